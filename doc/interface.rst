@@ -1,0 +1,718 @@
+Interface specification
+=======================
+
+Proximate-OFDM is the inner receiver of a 5G NR downlink modem for one 30 kHz carrier of up to
+273 resource blocks. It takes four antennas of complex baseband samples, transforms every OFDM
+symbol, estimates the channel from the PDSCH DMRS, computes MMSE weights and streams 8-bit
+log-likelihood ratios (LLRs) for the LDPC decoder. Firmware configures it over APB4, pushes one
+slot descriptor per scheduled PDSCH, and receives one completion record per descriptor in a
+memory ring written over AXI4.
+
+This page specifies everything seen at the ports and in the registers. The numerics that make
+the LLRs bit exact are in the microarchitecture page (:doc:`architecture`). Shared types and
+register addresses are in ``rtl/common/pxo_pkg.sv`` and, for software, in
+``include/pxo_regs.h``.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, at 368.64 MHz, which is three times the 122.88 Msps sample rate of
+a 4,096-point carrier. Every port is synchronous to it.
+
+``rst_n`` is asynchronous and active low. It must be asserted together with the reset of the
+interconnect and of the LLR sink, because the block drops every handshake at once. Inside, the
+deassertion is synchronized, so the logic leaves reset ``RST_SYNC_STAGES`` (2) rising edges
+after ``rst_n`` rises. Until then every port is held idle as the table below shows, and no port
+accepts a transfer.
+
+.. list-table:: Port state while the logic is in reset
+   :header-rows: 1
+
+   * - Port
+     - State in reset
+   * - Sample ports
+     - ``s_axis_ant_tready`` low
+   * - APB4
+     - ``pready`` low, so an access started in reset waits and completes after reset ends
+   * - AXI4 write master
+     - ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` low
+   * - LLR stream
+     - ``m_axis_llr_tvalid`` low
+   * - ``irq``
+     - low
+
+A hardware reset returns every register to its reset value and empties every queue. The soft
+reset, which clears only the datapath, is described under `Soft reset`_.
+
+Ports
+-----
+
+.. list-table:: Top-level ports of ``pxo_top``
+   :header-rows: 1
+   :widths: 28 6 10 56
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 368.64 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``s_axis_ant_tvalid``
+     - in
+     - 4
+     - Sample valid, one bit per antenna port
+   * - ``s_axis_ant_tready``
+     - out
+     - 4
+     - Sample ready, one bit per antenna port
+   * - ``s_axis_ant_tdata``
+     - in
+     - 4 x 32
+     - Sample, I in bits 15:0 and Q in bits 31:16, two's complement
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, must be all ones (partial writes get ``pslverr``)
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - High in the access phase once out of reset (no wait states)
+   * - ``pslverr``
+     - out
+     - 1
+     - Error, see `Register access rules`_
+   * - ``m_axi_aw*``
+     - out/in
+     - 
+     - AXI4 write address: ``awvalid``, ``awready``, ``awaddr`` (32), ``awid`` (4, always 0),
+       ``awlen`` (8, always 3), ``awsize`` (3, always 4), ``awburst`` (2, always INCR),
+       ``awlock`` (0), ``awcache`` (4, always 0010), ``awprot`` (3, always 000), ``awqos`` (0)
+   * - ``m_axi_w*``
+     - out/in
+     - 
+     - AXI4 write data: ``wvalid``, ``wready``, ``wdata`` (128), ``wstrb`` (16, all ones),
+       ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - AXI4 write response: ``bvalid``, ``bready``, ``bid`` (4), ``bresp`` (2)
+   * - ``m_axis_llr_tvalid``
+     - out
+     - 1
+     - LLR beat valid
+   * - ``m_axis_llr_tready``
+     - in
+     - 1
+     - LLR sink ready
+   * - ``m_axis_llr_tdata``
+     - out
+     - 128
+     - Sixteen LLRs, LLR i in bits 8i+7:8i
+   * - ``m_axis_llr_tkeep``
+     - out
+     - 16
+     - Byte i holds an LLR
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - Last beat of a slot
+   * - ``m_axis_llr_tuser``
+     - out
+     - 16
+     - Tag in bits 7:0, abort flag in bit 8, first beat of a slot in bit 9, zero above
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+
+Sample input
+------------
+
+Each antenna port is an AXI4-Stream slave of one 16-bit I and Q sample per transfer. Sample n of
+an antenna is the n-th transfer accepted on its port since the datapath was enabled. The block
+forms one four-antenna vector from sample n of every port, so the four ports may be skewed
+against each other by up to ``SKEW_DEPTH`` (16) samples without loss.
+
+``s_axis_ant_tready`` is high whenever the logic is out of reset and not in the two clear cycles
+of a soft reset. While the datapath is disabled (``CTRL.ENABLE`` low) samples are accepted and
+discarded. While enabled, samples must arrive at no more than one vector per three clocks on
+average, which is the rate of a 4,096-point carrier. Smaller carriers can be fed at that rate
+too, because outside a search the outputs depend only on the sample sequence.
+
+When a port's skew buffer is full, its port still accepts the sample and discards it. The vector
+with that sample number is then discarded on all four ports, so the antennas stay aligned. The
+count of discarded vectors is kept per port in ``DROP_COUNTn`` and ``IRQ_STATUS.INPUT_OVERFLOW``
+is set. A slot in flight while a vector is discarded completes with status ``INPUT_ERROR``. If
+more than 65,535 samples are pending discard on one port, alignment is lost,
+``IRQ_STATUS.ALIGN_LOST`` is set and firmware must disable and re-enable the datapath.
+
+Symbol timing
+-------------
+
+Before a search has run, the symbol grid comes from ``TIMING.GRID_OFFSET``. The first
+``GRID_OFFSET`` vectors after enable are discarded, and the next vector is the first sample of
+the cyclic prefix of symbol 0 of a slot. That slot takes the number last written to
+``ABS_SLOT``, and each following slot increments it modulo 20,480. The grid then advances by
+the NR symbol lengths for the configured FFT size N. The cyclic prefix is 9N/128 samples, and
+16N/128 samples longer (N/32 + 9N/128) for symbol 0 of every slot.
+
+The FFT window of every symbol starts ``TIMING.BACKOFF`` samples before the end of the cyclic
+prefix. A window slip, requested through ``SLIP``, lengthens (retard) or shortens (advance) the
+span of the next symbol that starts after the request is seen by the framer by one sample. The
+slip is applied at that symbol boundary, never inside a symbol. Within a slot the framer
+compensates every slip exactly, so all symbols of a slot are transformed against the window
+position the slot started with, and the new position takes effect from symbol 0 of the next
+slot. No sample is skipped or repeated by a slip.
+
+Register map
+------------
+
+All registers are 32 bits wide at word-aligned byte addresses. Reserved bits read as zero and
+ignore writes. Addresses not listed return ``pslverr``.
+
+.. list-table:: Registers
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50584F31
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major in 31:16, minor in 15:0
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE`` datapath enable. 1 ``SOFT_RESET``, write 1 to start, reads 1 until done
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``SR_BUSY``. 1 ``ENABLED``. 2 ``SLOT_VALID``, a slot has started since enable.
+       8:4 ``QUEUE_COUNT``. 18:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``COMPLETION``. 1 ``INPUT_OVERFLOW``. 2 ``REB_OVERRUN``. 3 ``AXI_ERROR``. 4 ``LATE``.
+       5 ``SEARCH_DONE``. 6 ``SOFT_RESET_DONE``. 7 ``ALIGN_LOST``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One enable per ``IRQ_STATUS`` bit
+   * - 0x020
+     - ``CARRIER``
+     - RW, locked
+     - 0x01110003
+     - 1:0 ``FFT_SIZE`` (0: 512, 1: 1,024, 2: 2,048, 3: 4,096). 24:16 ``N_RB``
+   * - 0x024
+     - ``F0_PHASE``
+     - RW, locked
+     - 0
+     - Phase word of the carrier frequency, round(2^32 frac(f0 / (N x 30 kHz)))
+   * - 0x028
+     - ``SSB_CENTER``
+     - RW, locked
+     - 0
+     - 11:0 subcarrier of the SSB centre in the carrier grid, used by the search
+   * - 0x02C
+     - ``INGRESS``
+     - RW
+     - 0x10000001
+     - 0 ``DC_ENABLE``. 31:16 ``GAIN``, unsigned with 12 fraction bits
+   * - 0x030
+     - ``NCO_FREQ``
+     - RW
+     - 0
+     - Signed phase increment per sample of the derotator, 2^32 per turn
+   * - 0x034
+     - ``TIMING``
+     - RW, locked
+     - 0
+     - 15:0 ``GRID_OFFSET`` in vectors. 24:16 ``BACKOFF`` in samples
+   * - 0x038
+     - ``SLIP``
+     - RW
+     - 0
+     - 0 ``ADVANCE``, 1 ``RETARD``. Write one bit to request, reads 1 while pending
+   * - 0x03C
+     - ``ABS_SLOT``
+     - RW
+     - 0
+     - Write 14:0, the number of the next slot to start. Read 14:0, the slot in progress
+   * - 0x040
+     - ``DRIFT``
+     - RW
+     - 0
+     - 15:0 signed sampling drift per symbol in units of 2^-16 sample
+   * - 0x044
+     - ``CHEST``
+     - RW
+     - 0
+     - 2:0 ``WIENER_SET``, coefficient set of the frequency interpolator
+   * - 0x048
+     - ``NOISE_FLOOR``
+     - RW
+     - 0x0010
+     - 15:0 floor of the noise load, in the format of the noise variance
+   * - 0x04C
+     - ``LLR_SCALE``
+     - RW
+     - 0x0100
+     - 15:0 unsigned LLR scale with 8 fraction bits
+   * - 0x050 to 0x05C
+     - ``DROP_COUNT0`` to ``3``
+     - RO
+     - 0
+     - Vectors discarded for a full skew buffer of port n, saturating, cleared at enable
+   * - 0x080 to 0x0BC
+     - ``DESC_DATA0`` to ``15``
+     - RW
+     - 0
+     - Descriptor staging words, see `Slot descriptor`_
+   * - 0x0C0
+     - ``DESC_PUSH``
+     - WO
+     - 
+     - Any write pushes the staged descriptor
+   * - 0x0C4
+     - ``QUEUE_STATUS``
+     - RO
+     - 0
+     - 4:0 entries in the queue. 8 full. 31:16 sequence number of the next push
+   * - 0x0D0
+     - ``RING_BASE``
+     - RW, locked
+     - 0
+     - Byte address of the completion ring, bits 5:0 read as zero
+   * - 0x0D4
+     - ``RING_SIZE``
+     - RW, locked
+     - 0
+     - 15:0 number of 64-byte records in the ring, 2 or more
+   * - 0x0D8
+     - ``RING_WPTR``
+     - RO
+     - 0
+     - 15:0 index of the next record the block writes
+   * - 0x0DC
+     - ``RING_RPTR``
+     - RW
+     - 0
+     - 15:0 index of the next record firmware reads
+   * - 0x0E0
+     - ``AXI_ERR_ADDR``
+     - RO
+     - 0
+     - Address of the last record whose write response was not OKAY
+   * - 0x0E4
+     - ``AXI_ERR_CNT``
+     - RO
+     - 0
+     - Records whose write response was not OKAY, saturating
+   * - 0x0E8
+     - ``LATE_CNT``
+     - RO
+     - 0
+     - Descriptors retired LATE, saturating
+   * - 0x0EC
+     - ``OVERRUN_CNT``
+     - RO
+     - 0
+     - Slots completed with status OVERRUN, saturating
+
+"Locked" registers can be written only while ``CTRL.ENABLE`` is low and no soft reset is
+running. A write to a locked register at another time gets ``pslverr`` and changes nothing.
+Writing ``RING_BASE`` or ``RING_SIZE`` also sets ``RING_WPTR`` and ``RING_RPTR`` to zero.
+
+Register access rules
+---------------------
+
+An APB4 access completes in its first access cycle. ``pslverr`` is returned, and the access has
+no side effect, in exactly these cases:
+
+- an address that is not in the register map, or not word aligned,
+- a write with ``pstrb`` not all ones, or a write to a read-only register,
+- a write to a locked register while it is locked,
+- a write to ``DESC_PUSH`` while the queue holds 16 descriptors, while a soft reset runs, or
+  when the staged descriptor breaks a rule of `Descriptor checks`_,
+- a write to ``SLIP`` with both bits set, or while a slip is pending,
+- a write to ``RING_SIZE`` of less than 2.
+
+Where a register write and a hardware event meet in one cycle, the outcome is as follows.
+
+.. list-table:: Requests that meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Push and dispatch in the same cycle
+     - Both happen. Fullness is judged before the dispatch, so a push to a full queue is refused
+       even when an entry leaves in the same cycle
+   * - W1C of an ``IRQ_STATUS`` bit in the cycle its event fires
+     - The bit stays set
+   * - ``RING_RPTR`` write while a record is in flight
+     - Allowed. The record in flight keeps its slot, and the ring-full test uses the new value
+       from the next cycle on
+   * - ``ABS_SLOT`` write in the cycle a slot starts
+     - The starting slot takes the old next number, and the written value is used for the slot
+       after it
+   * - ``CTRL`` write while a soft reset runs
+     - ``ENABLE`` is ignored and stays low, and a second ``SOFT_RESET`` is ignored
+   * - Any register access while a soft reset runs
+     - Served normally, except pushes, which are refused
+   * - ``SLIP`` request in the cycle a symbol starts
+     - Applied at the following symbol boundary
+
+Slot descriptor
+---------------
+
+A descriptor describes one PDSCH reception in one slot. Firmware writes the sixteen staging
+words and then writes ``DESC_PUSH``. The staging words keep their values, so consecutive
+descriptors need only the words that change. Word k holds bits 32k+31 to 32k of
+``slot_desc_t``. Reserved bits must be written as zero and are ignored.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+   :widths: 8 10 22 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 14:0
+     - ``abs_slot``
+     - Absolute slot number, SFN x 20 + slot, 0 to 20,479
+   * - 0
+     - 23:16
+     - ``tag``
+     - Returned in the LLR stream and the completion record
+   * - 0
+     - 24
+     - ``time_mode``
+     - 0 HOLD, 1 INTERP (INTERP is not built and is treated as HOLD)
+   * - 1
+     - 8:0
+     - ``rb_start``
+     - First RB of the allocation in the carrier
+   * - 1
+     - 24:16
+     - ``rb_count``
+     - Number of RBs, 1 to 273
+   * - 2
+     - 3:0
+     - ``sym_start``
+     - First PDSCH symbol, 0 to 13
+   * - 2
+     - 7:4
+     - ``sym_count``
+     - Number of PDSCH symbols, 1 to 14
+   * - 2
+     - 10:8
+     - ``layers``
+     - Number of layers, 1 to 4
+   * - 2
+     - 13:12
+     - ``qam``
+     - 0 QPSK, 1 16QAM, 2 64QAM, 3 256QAM
+   * - 2
+     - 16
+     - ``dmrs_type``
+     - DMRS configuration type, 0 type 1, 1 type 2
+   * - 2
+     - 17
+     - ``dmrs_double``
+     - Double-symbol DMRS
+   * - 2
+     - 21:20
+     - ``cdm_no_data``
+     - Number of CDM groups without data, 1 to 3
+   * - 2
+     - 25:24
+     - ``prg_size``
+     - 0 two RBs, 1 four RBs, 2 wideband
+   * - 2
+     - 28
+     - ``n_scid``
+     - DMRS scrambling identity selector
+   * - 3
+     - 13:0
+     - ``dmrs_sym_mask``
+     - Bit l set for every DMRS symbol l, both symbols of a double-symbol occasion
+   * - 3
+     - 29:16
+     - ``ssb_sym_mask``
+     - Bit l set for every symbol that carries the SSB
+   * - 4
+     - 15:0
+     - ``port[3:0]``
+     - Four 4-bit DMRS ports, layer v uses antenna port 1000 + ``port[v]``
+   * - 4
+     - 31:16
+     - ``n_id``
+     - DMRS scrambling identity N_ID for the selected ``n_scid``
+   * - 5
+     - 8:0
+     - ``ssb_rb_start``
+     - First RB overlapping the SSB
+   * - 5
+     - 20:16
+     - ``ssb_rb_count``
+     - RBs overlapping the SSB, 0 for none
+   * - 6
+     - 12:0
+     - ``ref_rb``
+     - Signed offset of carrier RB 0 from the DMRS reference point (see below)
+   * - 7 + 2p
+     - 8:0
+     - ``rm[p].rb_start``
+     - First RB of rate-matching pattern p
+   * - 7 + 2p
+     - 24:16
+     - ``rm[p].rb_count``
+     - Number of RBs the pattern spans
+   * - 7 + 2p
+     - 28:25
+     - ``rm[p].rb_period``
+     - The pattern applies to every ``rb_period``-th RB from ``rb_start``, 1 to 15
+   * - 7 + 2p
+     - 31
+     - ``rm[p].enable``
+     - Pattern enable
+   * - 8 + 2p
+     - 11:0
+     - ``rm[p].sc_mask``
+     - Bit i set for subcarrier i of every RB the pattern applies to
+   * - 8 + 2p
+     - 29:16
+     - ``rm[p].sym_mask``
+     - Bit l set for every symbol the pattern applies to
+
+The DMRS sequence of TS 38.211 section 7.4.1.1.2 is indexed from a reference RB. For a PDSCH
+scheduled with a common search space it is common RB 0, so ``ref_rb`` is the common RB index of
+carrier RB 0. For a PDSCH of SIB1 scheduled in CORESET 0 it is the lowest RB of CORESET 0, so
+``ref_rb`` is minus the carrier RB index of that RB. The sequence element used on carrier RB r
+is then counted from RB r + ``ref_rb``, which must not be negative for an allocated RB.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+A push is refused with ``pslverr`` unless the staged descriptor meets every rule below, with
+``N_RB`` from ``CARRIER``.
+
+- ``layers`` is 1 to 4, ``rb_count`` is at least 1 and ``rb_start + rb_count`` is at most
+  ``N_RB``.
+- ``sym_count`` is at least 1 and ``sym_start + sym_count`` is at most 14.
+- ``dmrs_sym_mask`` is not zero, lies inside the PDSCH symbols and forms at most four
+  occasions. With ``dmrs_double`` every occasion holds two adjacent symbols.
+- ``cdm_no_data`` is 1 or 2 for type 1 and 1 to 3 for type 2.
+- Each used ``port[v]`` (v below ``layers``) is below 8 for type 1 and below 12 for type 2,
+  its CDM group is below ``cdm_no_data``, ports with a time-domain cover (4 and up for type
+  1, 6 and up for type 2) need ``dmrs_double``, and the used ports are all different.
+- ``ref_rb + rb_start`` is not negative.
+
+Descriptor ordering and dispatch
+--------------------------------
+
+The queue holds 16 descriptors by value. Slots are compared modulo 20,480 with a half-range
+rule: slot a is later than slot b when (a - b) mod 20,480 lies in 1 to 10,239.
+
+When a slot starts, the head of the queue is examined, one descriptor per cycle.
+
+- A descriptor for that slot is dispatched. It takes a free entry of the four-entry in-flight
+  table, and its slot is processed.
+- A descriptor for a later slot waits at the head.
+- A descriptor for an earlier slot, or one for this slot that finds no free in-flight entry, is
+  retired with status ``LATE``. The next descriptor is then examined.
+
+A descriptor that reaches the head while its slot is in progress is dispatched if the first
+DMRS symbol of that slot, by its own ``dmrs_sym_mask``, has not yet been written to the
+resource-element buffer. Otherwise it is retired ``LATE``. A descriptor retired ``LATE``
+produces no LLRs.
+
+Every pushed descriptor produces exactly one completion record, in push order, unless a soft
+reset discards it. Every descriptor that is not ``LATE`` produces exactly its LLR count, even
+when its data is marked bad.
+
+LLR stream
+----------
+
+Each dispatched descriptor produces one stream of LLRs, the slots in dispatch order. Resource
+elements are visited symbol by symbol from ``sym_start``, and in each symbol by ascending
+subcarrier over the allocated RBs. An RE is skipped when it is a DMRS RE of a CDM group without
+data, lies in the SSB RBs of an SSB symbol, or is marked by an enabled rate-matching pattern.
+For every remaining RE, the LLRs of layer 0 come first, then those of layer 1 and so on, and
+within a layer the Qm LLRs in the bit order of TS 38.211 section 5.1 (b(0) first). LLRs are
+packed into beats without gaps, LLR j of the slot in byte j mod 16 of beat floor(j / 16).
+
+An LLR is a signed 8-bit value from -127 to 127. A positive value means bit 0 is more likely.
+
+``tuser`` carries the descriptor tag in every beat, and bit 9 marks the first beat of a slot.
+The last beat of a slot has ``tlast`` high, and its ``tkeep`` has ones in the low bytes that
+carry LLRs. Every other beat has ``tkeep`` all ones. A slot whose stream is cut by a soft reset
+ends with one extra beat that has ``tkeep`` zero, ``tlast`` high and the abort bit 8 set.
+
+The stream follows AXI4-Stream rules. Once ``tvalid`` is high, it and every other signal stay
+constant until ``tready`` is sampled high. The sink may hold ``tready`` low for any time, and the
+block then stops the back end but never the front end, so a long stall leads to an overrun.
+
+Completion record
+-----------------
+
+Each record is 64 bytes, written as one burst of four 128-bit beats to
+``RING_BASE + 64 x RING_WPTR``. Word k of the record is bits 32k+31 to 32k of ``comp_rec_t``
+and is stored little-endian at byte offset 4k. Records are written in push order.
+
+.. list-table:: Completion record fields
+   :header-rows: 1
+   :widths: 8 10 22 60
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - ``tag``
+     - Descriptor tag
+   * - 0
+     - 11:8
+     - ``status``
+     - 0 OK, 1 LATE, 2 OVERRUN, 3 INPUT_ERROR
+   * - 0
+     - 14:12
+     - ``layers``
+     - Layer count of the descriptor
+   * - 0
+     - 30:16
+     - ``abs_slot``
+     - Slot number of the descriptor
+   * - 1
+     - 31:0
+     - ``llr_count``
+     - LLRs streamed for the slot
+   * - 2
+     - 15:0
+     - ``re_count``
+     - Resource elements demapped
+   * - 2
+     - 31:16
+     - ``fft_sat_count``
+     - Saturated FFT outputs in the PDSCH symbols of the slot, saturating
+   * - 3
+     - 15:0
+     - ``clamp_count``
+     - Weight sets whose solve clamped a pivot, saturating
+   * - 4
+     - 15:0
+     - ``residual_cfo``
+     - Signed residual CFO in Hz, zero while tracking is disabled
+   * - 4
+     - 31:16
+     - ``timing_error``
+     - Signed timing error in 1/256 sample, zero while tracking is disabled
+   * - 5 to 8
+     - 31:0
+     - ``sinr_sum[v]``
+     - Sum over the demapped REs of the post-equalization SINR of layer v, unsigned with 4
+       fraction bits. Divide by ``re_count`` for the mean
+   * - 9
+     - 15:0
+     - ``seq``
+     - Push sequence number of the descriptor
+   * - 10 to 15
+     - 
+     - reserved
+     - Zero
+
+Status priority is LATE, then OVERRUN, then INPUT_ERROR. A LATE record has zero counts.
+
+The block writes a record only when the ring is not full, that is when
+(``RING_WPTR`` + 1) mod ``RING_SIZE`` differs from ``RING_RPTR``. At most one burst is
+outstanding. ``RING_WPTR`` advances when the write response arrives, whatever its value, and
+``IRQ_STATUS.COMPLETION`` is set at the same time. A response other than OKAY is not retried,
+its address goes to ``AXI_ERR_ADDR``, ``AXI_ERR_CNT`` counts it and ``IRQ_STATUS.AXI_ERROR`` is
+set. While the ring is full, records wait in a 16-entry FIFO. When that FIFO is full, the back
+end stalls at the end of the next slot, which in time leads to an overrun.
+
+Errors
+------
+
+.. list-table:: Error outcomes
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Skew buffer full on a sample port
+     - Vector discarded on all ports, ``DROP_COUNTn``, ``INPUT_OVERFLOW`` interrupt, slot status
+       ``INPUT_ERROR``
+   * - FFT writes a symbol that a reader of an older slot still needs
+     - The write goes ahead. The older slot keeps its LLR count, completes with status
+       ``OVERRUN``, and ``REB_OVERRUN`` is raised
+   * - Descriptor for a past slot, past its cut-off, or without a free in-flight entry
+     - Status ``LATE``, no LLRs, ``LATE`` interrupt
+   * - Bad register access, locked register, push to a full queue
+     - ``pslverr``, no side effect
+   * - Write response not OKAY
+     - Record not retried, ring pointer advances, ``AXI_ERR_ADDR``, ``AXI_ERROR`` interrupt
+   * - Completion ring full
+     - Records wait in a 16-entry FIFO, then the back end stalls
+   * - FFT output saturation, clamped MMSE pivot
+     - Counted in the completion record
+
+Soft reset
+----------
+
+Writing 1 to ``CTRL.SOFT_RESET`` drains the datapath and then clears it. The bit reads 1, and
+``STATUS.SR_BUSY`` is high, until the clear is done. APB stays live throughout. The steps are:
+
+1. Pushes are refused from the cycle after the write.
+2. If an LLR beat is waiting, it is held until the sink takes it. If a slot's stream is open,
+   it is closed by one beat with ``tkeep`` zero, ``tlast`` high and the abort flag.
+3. The AXI4 master completes the burst it has issued, if any, and collects its response.
+   Records not yet issued are discarded.
+4. For two cycles the datapath, the descriptor queue, the in-flight table and the completion
+   FIFO are cleared. The sample ports hold ``tready`` low during these two cycles.
+5. ``CTRL.ENABLE`` and ``CTRL.SOFT_RESET`` read 0, and ``IRQ_STATUS.SOFT_RESET_DONE`` is set.
+
+Configuration registers, counters, the ring registers and ``IRQ_ENABLE`` keep their values.
+Slots that had not completed produce no record. After a soft reset firmware enables the
+datapath again, and the grid restarts from ``GRID_OFFSET`` as after a hardware reset.

@@ -1,0 +1,521 @@
+// Proximate-OFDM shared definitions
+
+package pxo_pkg;
+
+  // Carrier and array sizes
+  localparam int unsigned N_ANT = 4;
+  localparam int unsigned N_LAYER = 4;
+  localparam int unsigned ANT_W = 2;
+  localparam int unsigned LAYER_W = 2;
+  localparam int unsigned FFT_LOG2_MAX = 12;
+  localparam int unsigned FFT_MAX = 4096;
+  localparam int unsigned BIN_W = FFT_LOG2_MAX - 1;
+  localparam int unsigned N_RB_MAX = 273;
+  localparam int unsigned RB_W = 9;
+  localparam int unsigned SC_PER_RB = 12;
+  localparam int unsigned N_SC_MAX = N_RB_MAX * SC_PER_RB;
+  localparam int unsigned SC_W = 12;
+  localparam int unsigned HALF_SC_MAX = N_SC_MAX / 2;
+  localparam int unsigned N_SYM = 14;
+  localparam int unsigned SYM_W = 4;
+  localparam int unsigned N_OCC_MAX = 4;
+  localparam int unsigned OCC_W = 2;
+  localparam int unsigned N_RM_PATTERN = 4;
+
+  // Sample and RE formats
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned ENERGY_W = 48;
+  localparam int unsigned SAT_W = 16;
+
+  // Slot numbering
+  localparam int unsigned ABS_SLOT_W = 15;
+  localparam int unsigned ABS_SLOT_MOD = 20480;
+  localparam int unsigned ABS_SLOT_HALF = ABS_SLOT_MOD / 2;
+  localparam int unsigned SLOTS_PER_FRAME = 20;
+
+  // Queues and tables
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QUEUE_CNT_W = 5;
+  localparam int unsigned INFLIGHT_DEPTH = 4;
+  localparam int unsigned INFLIGHT_W = 2;
+  localparam int unsigned COMP_FIFO_DEPTH = 16;
+
+  // Register interface
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // Completion record master
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned REC_BYTES = 64;
+  localparam int unsigned REC_BEATS = REC_BYTES / (AXI_DATA_W / 8);
+
+  // LLR stream
+  localparam int unsigned LLR_W = 8;
+  localparam int unsigned LLR_PER_BEAT = 16;
+  localparam int unsigned LLR_DATA_W = LLR_W * LLR_PER_BEAT;
+  localparam int unsigned LLR_TUSER_W = 16;
+  localparam int unsigned LLR_MAX = 127;
+
+  // REB read latency in cycles from accept to data
+  localparam int unsigned REB_RD_LAT = 2;
+
+  // Weight buffer read latency in cycles from accept to data
+  localparam int unsigned WBUF_RD_LAT = 2;
+
+  // Descriptor staging words
+  localparam int unsigned DESC_WORDS = 16;
+  localparam int unsigned REC_WORDS = 16;
+
+  typedef logic [ABS_SLOT_W-1:0] abs_slot_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_idx_t;
+  typedef logic signed [EXP_W-1:0] exp_t;
+
+  // Complex sample, real part in the low half
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] im;
+    logic signed [SAMPLE_W-1:0] re;
+  } cplx16_t;
+
+  typedef cplx16_t [N_ANT-1:0] ant_vec_t;
+
+  typedef enum logic [1:0] {
+    FFT_512  = 2'd0,
+    FFT_1024 = 2'd1,
+    FFT_2048 = 2'd2,
+    FFT_4096 = 2'd3
+  } fft_size_e;
+
+  typedef enum logic [1:0] {
+    QAM_QPSK = 2'd0,
+    QAM_16   = 2'd1,
+    QAM_64   = 2'd2,
+    QAM_256  = 2'd3
+  } qam_e;
+
+  typedef enum logic {
+    DMRS_TYPE1 = 1'b0,
+    DMRS_TYPE2 = 1'b1
+  } dmrs_type_e;
+
+  typedef enum logic {
+    TIME_HOLD   = 1'b0,
+    TIME_INTERP = 1'b1
+  } time_mode_e;
+
+  typedef enum logic [1:0] {
+    PRG_2  = 2'd0,
+    PRG_4  = 2'd1,
+    PRG_WB = 2'd2
+  } prg_size_e;
+
+  typedef enum logic [3:0] {
+    ST_OK          = 4'd0,
+    ST_LATE        = 4'd1,
+    ST_OVERRUN     = 4'd2,
+    ST_INPUT_ERROR = 4'd3
+  } status_e;
+
+  // Descriptor word 0
+  typedef struct packed {
+    logic [6:0]            rsvd1;
+    time_mode_e            time_mode;
+    logic [7:0]            tag;
+    logic                  rsvd0;
+    abs_slot_t             abs_slot;
+  } desc_slot_t;
+
+  // Descriptor word 1
+  typedef struct packed {
+    logic [6:0]            rsvd1;
+    logic [RB_W-1:0]       rb_count;
+    logic [6:0]            rsvd0;
+    logic [RB_W-1:0]       rb_start;
+  } desc_alloc_t;
+
+  // Descriptor word 2
+  typedef struct packed {
+    logic [2:0]            rsvd6;
+    logic                  n_scid;
+    logic [1:0]            rsvd5;
+    prg_size_e             prg_size;
+    logic [1:0]            rsvd4;
+    logic [1:0]            cdm_no_data;
+    logic [1:0]            rsvd3;
+    logic                  dmrs_double;
+    dmrs_type_e            dmrs_type;
+    logic [1:0]            rsvd2;
+    qam_e                  qam;
+    logic                  rsvd1;
+    logic [2:0]            layers;
+    logic [SYM_W-1:0]      sym_count;
+    logic [SYM_W-1:0]      sym_start;
+  } desc_mode_t;
+
+  // Descriptor word 3
+  typedef struct packed {
+    logic [1:0]            rsvd1;
+    logic [N_SYM-1:0]      ssb_sym_mask;
+    logic [1:0]            rsvd0;
+    logic [N_SYM-1:0]      dmrs_sym_mask;
+  } desc_masks_t;
+
+  // Descriptor word 4, port p means antenna port 1000 + p
+  typedef struct packed {
+    logic [15:0]           n_id;
+    logic [N_LAYER-1:0][3:0] port;
+  } desc_dmrs_t;
+
+  // Descriptor word 5
+  typedef struct packed {
+    logic [10:0]           rsvd1;
+    logic [4:0]            rb_count;
+    logic [6:0]            rsvd0;
+    logic [RB_W-1:0]       rb_start;
+  } desc_ssb_t;
+
+  // Descriptor word 6, signed RB offset of carrier RB 0 from the DMRS reference point
+  typedef struct packed {
+    logic [18:0]           rsvd0;
+    logic signed [12:0]    ref_rb;
+  } desc_ref_t;
+
+  // Rate-matching pattern, low word
+  typedef struct packed {
+    logic                  enable;
+    logic [1:0]            rsvd1;
+    logic [3:0]            rb_period;
+    logic [RB_W-1:0]       rb_count;
+    logic [6:0]            rsvd0;
+    logic [RB_W-1:0]       rb_start;
+  } rm_lo_t;
+
+  // Rate-matching pattern, high word
+  typedef struct packed {
+    logic [1:0]            rsvd1;
+    logic [N_SYM-1:0]      sym_mask;
+    logic [3:0]            rsvd0;
+    logic [SC_PER_RB-1:0]  sc_mask;
+  } rm_hi_t;
+
+  typedef struct packed {
+    rm_hi_t hi;
+    rm_lo_t lo;
+  } rm_pattern_t;
+
+  // Slot descriptor, word k is bits [32k+31:32k]
+  typedef struct packed {
+    logic [31:0]                        rsvd15;
+    rm_pattern_t [N_RM_PATTERN-1:0]     rm;
+    desc_ref_t                          dmrs_ref;
+    desc_ssb_t                          ssb;
+    desc_dmrs_t                         dmrs;
+    desc_masks_t                        masks;
+    desc_mode_t                         mode;
+    desc_alloc_t                        alloc;
+    desc_slot_t                         slot;
+  } slot_desc_t;
+
+  // Completion record, word k is bits [32k+31:32k], AXI beat b holds words 4b to 4b+3
+  typedef struct packed {
+    logic [5:0][31:0]                   rsvd10;
+    logic [15:0]                        rsvd9;
+    logic [15:0]                        seq;
+    logic [N_LAYER-1:0][31:0]           sinr_sum;
+    logic signed [15:0]                 timing_error;
+    logic signed [15:0]                 residual_cfo;
+    logic [15:0]                        rsvd3;
+    logic [15:0]                        clamp_count;
+    logic [15:0]                        fft_sat_count;
+    logic [15:0]                        re_count;
+    logic [31:0]                        llr_count;
+    logic                               rsvd0b;
+    abs_slot_t                          abs_slot;
+    logic                               rsvd0a;
+    logic [2:0]                         layers;
+    status_e                            status;
+    logic [7:0]                         tag;
+  } comp_rec_t;
+
+  // In-flight table entry
+  typedef struct packed {
+    logic                               valid;
+    logic                               overrun;
+    logic                               input_error;
+    slot_desc_t                         desc;
+  } inflight_t;
+
+  typedef inflight_t [INFLIGHT_DEPTH-1:0] inflight_table_t;
+
+  // LLR stream sideband
+  typedef struct packed {
+    logic [5:0]                         rsvd;
+    logic                               first;
+    logic                               aborted;
+    logic [7:0]                         tag;
+  } llr_tuser_t;
+
+  // Configuration from registers
+  typedef struct packed {
+    fft_size_e                          fft_size;
+    logic [RB_W-1:0]                    n_rb;
+    logic [31:0]                        f0_phase;
+    logic [SC_W-1:0]                    ssb_center;
+  } carrier_cfg_t;
+
+  typedef struct packed {
+    logic                               dc_enable;
+    logic [15:0]                        gain;
+    logic [31:0]                        nco_freq;
+  } ingress_cfg_t;
+
+  typedef struct packed {
+    logic [15:0]                        grid_offset;
+    logic [8:0]                         backoff;
+  } fram_cfg_t;
+
+  typedef struct packed {
+    logic [2:0]                         wiener_set;
+    logic [15:0]                        noise_floor;
+    logic signed [15:0]                 drift;
+    logic [15:0]                        llr_scale;
+  } be_cfg_t;
+
+  // Framer to FFT, constant for the whole symbol
+  typedef struct packed {
+    abs_slot_t                          abs_slot;
+    logic [SYM_W-1:0]                   sym;
+    logic [SAMPLE_W-2:0]                peak;
+    logic [ENERGY_W-1:0]                energy;
+  } fram_sym_meta_t;
+
+  // Framer to FFT, one beat of two samples x[n] and x[n + N/2]
+  typedef struct packed {
+    logic                               first;
+    logic                               last;
+    logic [ANT_W-1:0]                   ant;
+    cplx16_t [1:0]                      sample;
+  } fram_fft_beat_t;
+
+  // FFT to REB, one beat of bins k and k + N/2
+  typedef struct packed {
+    abs_slot_t                          abs_slot;
+    logic [SYM_W-1:0]                   sym;
+    logic [ANT_W-1:0]                   ant;
+    logic [BIN_W-1:0]                   bin;
+    exp_t                               exponent;
+    cplx16_t [1:0]                      re;
+  } fft_reb_beat_t;
+
+  // FFT to REB, end of a symbol after antenna 3
+  typedef struct packed {
+    abs_slot_t                          abs_slot;
+    logic [SYM_W-1:0]                   sym;
+    exp_t                               exponent;
+    logic [SAT_W-1:0]                   sat_count;
+  } fft_reb_done_t;
+
+  // REB per-symbol status seen by readers
+  typedef struct packed {
+    logic                               written;
+    abs_slot_t                          abs_slot;
+    exp_t                               exponent;
+    logic [SAT_W-1:0]                   sat_count;
+  } reb_sym_info_t;
+
+  typedef reb_sym_info_t [N_SYM-1:0] reb_sym_table_t;
+
+  // REB claim for the slot now arriving
+  typedef struct packed {
+    abs_slot_t                          abs_slot;
+    logic [N_SYM-1:0]                   eq_mask;
+    logic [N_SYM-1:0]                   dmrs_mask;
+  } reb_claim_t;
+
+  // Channel estimate set from pxo_chest to pxo_mmse
+  typedef struct packed {
+    inflight_idx_t                      idx;
+    logic [OCC_W-1:0]                   group;
+    logic [SC_W-1:0]                    sc;
+    logic                               first;
+    logic                               last;
+    exp_t                               h_exp;
+    cplx16_t [N_LAYER-1:0][N_ANT-1:0]   h;
+    exp_t                               nv_exp;
+    logic [N_ANT-1:0][15:0]             nv;
+  } chest_set_t;
+
+  // Weight set held in the weight buffer and read by pxo_eq
+  typedef struct packed {
+    exp_t                               w_exp;
+    cplx16_t [N_LAYER-1:0][N_ANT-1:0]   w;
+    logic [N_LAYER-1:0][15:0]           sinr;
+  } wset_t;
+
+  // Stamp of one weight-buffer half
+  typedef struct packed {
+    logic                               valid;
+    inflight_idx_t                      idx;
+    logic [OCC_W-1:0]                   group;
+    logic [SC_W:0]                      count;
+  } wbuf_stamp_t;
+
+  // Slot statistics from pxo_eq at the end of a slot
+  typedef struct packed {
+    inflight_idx_t                      idx;
+    logic                               aborted;
+    logic [31:0]                        llr_count;
+    logic [15:0]                        re_count;
+    logic [15:0]                        fft_sat_count;
+    logic [N_LAYER-1:0][31:0]           sinr_sum;
+  } eq_slot_stats_t;
+
+  // Register byte addresses
+  localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION      = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL         = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS       = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS   = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE   = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_CARRIER      = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_F0_PHASE     = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_SSB_CENTER   = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_INGRESS      = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_NCO_FREQ     = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_TIMING       = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_SLIP         = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_ABS_SLOT     = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT        = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_CHEST        = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_NOISE_FLOOR  = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_LLR_SCALE    = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_DROP_COUNT0  = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_DATA0   = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_PUSH    = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_QUEUE_STATUS = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE    = 12'h0D0;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE    = 12'h0D4;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_WPTR    = 12'h0D8;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_RPTR    = 12'h0DC;
+  localparam logic [APB_ADDR_W-1:0] REG_AXI_ERR_ADDR = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] REG_AXI_ERR_CNT  = 12'h0E4;
+  localparam logic [APB_ADDR_W-1:0] REG_LATE_CNT     = 12'h0E8;
+  localparam logic [APB_ADDR_W-1:0] REG_OVERRUN_CNT  = 12'h0EC;
+
+  localparam logic [31:0] PXO_ID = 32'h5058_4F31;
+  localparam logic [31:0] PXO_VERSION = 32'h0001_0000;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_COMPLETION = 0;
+  localparam int unsigned IRQ_INPUT_OVERFLOW = 1;
+  localparam int unsigned IRQ_REB_OVERRUN = 2;
+  localparam int unsigned IRQ_AXI_ERROR = 3;
+  localparam int unsigned IRQ_LATE = 4;
+  localparam int unsigned IRQ_SEARCH_DONE = 5;
+  localparam int unsigned IRQ_SOFT_RESET_DONE = 6;
+  localparam int unsigned IRQ_ALIGN_LOST = 7;
+  localparam int unsigned IRQ_W = 8;
+
+  // Round half up, then arithmetic shift
+  function automatic logic signed [63:0] pxo_rnd_shift(input logic signed [63:0] value,
+                                                       input int unsigned shift);
+    logic signed [63:0] bias;
+    if (shift == 0) begin
+      return value;
+    end
+    bias = 64'sd1 <<< (shift - 1);
+    return (value + bias) >>> shift;
+  endfunction
+
+  // Saturate symmetrically to a signed width
+  function automatic logic signed [63:0] pxo_sat(input logic signed [63:0] value,
+                                                 input int unsigned width);
+    logic signed [63:0] limit;
+    limit = (64'sd1 <<< (width - 1)) - 64'sd1;
+    if (value > limit) begin
+      return limit;
+    end
+    if (value < -limit) begin
+      return -limit;
+    end
+    return value;
+  endfunction
+
+  // FFT size in samples
+  function automatic logic [FFT_LOG2_MAX:0] pxo_fft_len(input fft_size_e size);
+    return (FFT_LOG2_MAX + 1)'(512) << size;
+  endfunction
+
+  // Slot a is later than slot b under the half-range rule
+  function automatic logic pxo_slot_after(input abs_slot_t a, input abs_slot_t b);
+    logic [ABS_SLOT_W:0] diff;
+    diff = (a >= b) ? ({1'b0, a} - {1'b0, b}) : ({1'b0, a} + (ABS_SLOT_W + 1)'(ABS_SLOT_MOD) - {1'b0, b});
+    return (diff != 0) && (diff < (ABS_SLOT_W + 1)'(ABS_SLOT_HALF));
+  endfunction
+
+  // Next absolute slot number
+  function automatic abs_slot_t pxo_slot_next(input abs_slot_t a);
+    return (a == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : a + 1'b1;
+  endfunction
+
+  // Symbols that start a DMRS occasion
+  function automatic logic [N_SYM-1:0] pxo_occ_starts(input slot_desc_t desc);
+    logic [N_SYM-1:0] starts;
+    logic             skip;
+    starts = '0;
+    skip = 1'b0;
+    for (int sym = 0; sym < N_SYM; sym++) begin
+      if (skip) begin
+        skip = 1'b0;
+      end else if (desc.masks.dmrs_sym_mask[sym]) begin
+        starts[sym] = 1'b1;
+        skip = desc.mode.dmrs_double;
+      end
+    end
+    return starts;
+  endfunction
+
+  // Symbols that end a DMRS occasion
+  function automatic logic [N_SYM-1:0] pxo_occ_ends(input slot_desc_t desc);
+    logic [N_SYM-1:0] starts;
+    starts = pxo_occ_starts(desc);
+    return desc.mode.dmrs_double ? (starts << 1) : starts;
+  endfunction
+
+  // Number of DMRS occasions
+  function automatic logic [OCC_W:0] pxo_occ_count(input slot_desc_t desc);
+    logic [N_SYM-1:0] starts;
+    logic [OCC_W:0]   count;
+    starts = pxo_occ_starts(desc);
+    count = '0;
+    for (int sym = 0; sym < N_SYM; sym++) begin
+      count = count + (OCC_W + 1)'(starts[sym]);
+    end
+    return count;
+  endfunction
+
+  // Symbol group of a symbol in HOLD mode
+  function automatic logic [OCC_W-1:0] pxo_hold_group(input slot_desc_t desc,
+                                                      input logic [SYM_W-1:0] sym);
+    logic [N_SYM-1:0] ends;
+    logic [OCC_W:0]   seen;
+    logic [OCC_W:0]   group;
+    ends = pxo_occ_ends(desc);
+    seen = '0;
+    group = '0;
+    for (int s = 0; s < N_SYM; s++) begin
+      if (ends[s] && (SYM_W'(s) < sym)) begin
+        seen = seen + 1'b1;
+      end
+    end
+    group = (seen == 0) ? '0 : seen - 1'b1;
+    if (group >= pxo_occ_count(desc)) begin
+      group = (pxo_occ_count(desc) == 0) ? '0 : pxo_occ_count(desc) - 1'b1;
+    end
+    return group[OCC_W-1:0];
+  endfunction
+
+endpackage
