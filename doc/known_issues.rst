@@ -1,0 +1,29 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets and features not yet built. Each line
+gives the item and the reason. A test named here still runs in ``make test`` and is reported as
+a known failure, without failing the run.
+
+Features not built
+------------------
+
+- ``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` (cell search and tracking) are not built. The grid
+  comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and the completion
+  record reports zero residual CFO and timing error.
+- INTERP time mode is not built. A descriptor that asks for it is processed in HOLD mode.
+- The delay-spread and SNR based choice of the Wiener coefficient set is not built. The set
+  comes from ``CHEST.WIENER_SET``.
+
+Missed targets
+--------------
+
+- INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
+  DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
+  puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
+  LLR port. The 60 us target applies to HOLD.
+
+Failing tests
+-------------
+
+None listed.
