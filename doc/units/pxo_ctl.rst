@@ -1,0 +1,375 @@
+pxo_ctl
+=======
+
+``pxo_ctl`` is the control unit. It serves the APB4 registers, checks and queues slot
+descriptors, dispatches them into the in-flight table that the back end reads, keeps the
+absolute slot counter, builds one completion record per descriptor in push order, writes the
+records to memory over its AXI4 master, raises the interrupt and runs the soft reset. This page
+adds to :doc:`../interface` every cycle and ordering rule that the interface leaves to the
+design, so that you can predict each register value and each record from the port activity.
+
+Cycle numbers below count rising edges. An event "in cycle n" is sampled at the edge that ends
+cycle n, and a register it updates shows the new value from cycle n + 1.
+
+Structure
+---------
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``pxo_ctl_regs``
+     - APB4 decode, access rules, configuration and status registers, descriptor staging words,
+       slot counter, slip request, counters, interrupt
+   * - ``pxo_ctl_desc_chk``
+     - Registered checks of the staged descriptor and the symbol masks derived from it
+   * - ``pxo_ctl_queue``
+     - The 16-entry descriptor queue and the dispatch decision on its head
+   * - ``pxo_ctl_inflight``
+     - The four-entry in-flight table, its error flags and clamp counters, the REB claim
+   * - ``pxo_ctl_retire``
+     - The retire-order FIFO, record assembly and the 16-entry completion FIFO
+   * - ``pxo_ctl_axi``
+     - The AXI4 write master for completion records
+   * - ``pxo_ctl_sr``
+     - The soft reset sequencer
+
+Every table and FIFO is held in flops. The queue and the in-flight table hold descriptors by
+value, without their reserved bits.
+
+Ports
+-----
+
+.. list-table:: Ports of ``pxo_ctl``
+   :header-rows: 1
+   :widths: 30 6 22 42
+
+   * - Name
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and the synchronized reset, active low
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 12, 1, 1, 1, 32, 4, 3
+     - APB4 request (``pprot`` is ignored)
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write master, with the widths and fixed values of :doc:`../interface`
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+   * - ``ctl_dp_enable`` to ``ctl_eq_stats_ready``
+     - out
+     - 
+     - The signals from ``pxo_ctl`` in :doc:`../architecture`
+   * - ``fram_ctl_slot_start`` to ``eq_ctl_abort_done``
+     - in
+     - 
+     - The signals to ``pxo_ctl`` in :doc:`../architecture`
+
+There are no other ports. ``IRQ_STATUS.SEARCH_DONE`` has no source while the search is not
+built, so it stays low.
+
+Registers
+---------
+
+APB4 access
+~~~~~~~~~~~
+
+``pready`` follows the synchronized ``rst_n``. It is low in reset and high from the first cycle
+out of reset, so every access phase completes in one cycle. ``prdata`` and ``pslverr`` are
+combinational in the access cycle. A read returns the register values of the access cycle, and
+a write takes effect from the next cycle. ``prdata`` is zero outside an access phase and for
+writes. A read of ``DESC_PUSH`` returns zero without an error.
+
+The staging words ``DESC_DATA0`` to ``15`` hold only the defined fields of ``slot_desc_t``. The
+reserved bits read as zero, and ``DESC_DATA15`` reads as zero.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+A ``CTRL`` write with ``SOFT_RESET`` set starts a soft reset and leaves ``ENABLE`` unchanged. A
+write with ``SOFT_RESET`` clear sets ``ENABLE`` to bit 0. While a soft reset runs, ``CTRL``
+writes are ignored (they are still accepted without ``pslverr``). A write that raises
+``ENABLE`` from 0 to 1 clears ``DROP_COUNT0`` to ``3``. A drop pulse in the cycle of that write
+is not counted.
+
+``STATUS.SLOT_VALID`` is set in the cycle after ``fram_ctl_slot_start`` while ``ENABLE`` is
+high, and it is clear while ``ENABLE`` is low and after a soft reset. The queue head is
+examined only while it is set.
+
+``DROP_COUNTn``, ``LATE_CNT``, ``OVERRUN_CNT`` and ``AXI_ERR_CNT`` are 32-bit counters that
+stop at 2^32 - 1. A hardware reset clears them. A soft reset does not.
+
+Slot counter
+~~~~~~~~~~~~
+
+Two 15-bit registers hold the slot numbers. ``next_slot`` is the number the next slot will
+take, and ``ctl_fram_abs_slot`` is the slot in progress, which ``ABS_SLOT`` reads.
+
+- A write to ``ABS_SLOT`` sets ``next_slot``.
+- When ``fram_ctl_slot_start`` is high in cycle n, ``ctl_fram_abs_slot`` takes ``next_slot``
+  and ``next_slot`` takes its successor modulo 20,480, both from cycle n + 1. If ``ABS_SLOT``
+  is written in cycle n, the slot still takes the old ``next_slot`` and ``next_slot`` takes the
+  written value.
+- Neither register is changed by a soft reset or by ``ENABLE``. After a soft reset, write
+  ``ABS_SLOT`` before you enable the datapath again.
+
+Only values 0 to 20,479 may be written. A larger value is stored as written and counts on to
+32,767 and then 0.
+
+Slip
+~~~~
+
+A ``SLIP`` write of one bit sets that pending bit, which drives ``ctl_fram_slip_advance`` or
+``ctl_fram_slip_retard`` from the next cycle. ``fram_ctl_slip_done`` in cycle n clears it from
+cycle n + 1. A write of zero has no effect. A soft reset clears a pending slip in its clear
+cycles.
+
+Interrupts
+~~~~~~~~~~
+
+Each ``IRQ_STATUS`` bit is set in the cycle after its event and cleared by writing 1 to it. An
+event in the cycle of the clearing write keeps the bit set. ``irq`` is the OR of
+``IRQ_STATUS & IRQ_ENABLE`` taken from the registers, so it rises one cycle after the event.
+
+.. list-table:: Interrupt events
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - ``COMPLETION``
+     - AXI write response accepted (the cycle ``RING_WPTR`` advances)
+   * - ``INPUT_OVERFLOW``
+     - Any bit of ``ingress_ctl_drop``
+   * - ``REB_OVERRUN``
+     - ``reb_ctl_overrun``
+   * - ``AXI_ERROR``
+     - Write response other than OKAY
+   * - ``LATE``
+     - A descriptor retired LATE by the dispatch decision
+   * - ``SEARCH_DONE``
+     - None while the search is not built
+   * - ``SOFT_RESET_DONE``
+     - End of a soft reset
+   * - ``ALIGN_LOST``
+     - ``ingress_ctl_align_lost``
+
+Descriptor checks
+-----------------
+
+``pxo_ctl_desc_chk`` evaluates every rule of the interface's descriptor checks on the staging
+words and ``CARRIER.N_RB``, and registers the result together with two derived masks, the PDSCH
+symbol mask (bits ``sym_start`` to ``sym_start + sym_count - 1``) and the lowest set bit of
+``dmrs_sym_mask``. The registered result is one cycle behind the staging words. Because an APB
+write takes effect at the end of its access cycle and the next access phase is at least two
+cycles later, a push always sees the checks of the words as written.
+
+The rules are evaluated as follows, with v below ``layers`` for the port rules.
+
+.. list-table:: Check details
+   :header-rows: 1
+
+   * - Rule
+     - Evaluation
+   * - Occasions
+     - ``pxo_occ_starts`` gives the occasion starts. Without ``dmrs_double`` at most four bits
+       of ``dmrs_sym_mask`` may be set. With it, each start s needs bit s + 1 set and s below
+       13, and at most four starts may exist
+   * - CDM group of a port
+     - Type 1: (p mod 4) / 2. Type 2: (p mod 6) / 2
+   * - Time-domain cover
+     - Type 1: p of 4 and up. Type 2: p of 6 and up
+   * - Inside the PDSCH symbols
+     - ``dmrs_sym_mask`` has no bit outside the PDSCH symbol mask
+   * - ``ref_rb + rb_start``
+     - 13-bit signed plus 9-bit unsigned, must not be negative
+
+Fields outside these rules, such as ``prg_size``, ``qam`` and the rate-matching patterns, are
+not checked.
+
+Queue and dispatch
+------------------
+
+A push in cycle n writes the staged descriptor, its push sequence number and the two derived
+masks into the queue tail, and the queue count and ``QUEUE_STATUS`` show it from cycle n + 1.
+The sequence number starts at 0 after a hardware reset, increments by one on every accepted
+push and wraps at 2^16. A soft reset does not change it.
+
+Dispatch examines the queue head in every cycle in which the queue is not empty,
+``STATUS.SLOT_VALID`` is set, no soft reset runs and the retire FIFO (below) is not full. With
+the head's slot h and the slot in progress c, the decision in cycle n is:
+
+.. list-table:: Dispatch decision
+   :header-rows: 1
+
+   * - Head
+     - Outcome in cycle n
+   * - h later than c
+     - Waits. Nothing changes
+   * - h earlier than c
+     - Retired LATE
+   * - h equal to c, and symbol f of ``reb_sym_table`` is written with slot c, where f is the
+       head's first DMRS symbol
+     - Retired LATE (past the cut-off)
+   * - h equal to c, before the cut-off, four entries valid in cycle n
+     - Retired LATE (no free entry)
+   * - h equal to c, before the cut-off, an entry free in cycle n
+     - Dispatched
+
+The table is read in cycle n. An entry freed in cycle n does not count as free, just as a push
+to a full queue is refused in the cycle an entry leaves. A dispatched or retired head leaves the
+queue in cycle n, so the next descriptor is examined in cycle n + 1. When a slot starts with
+``fram_ctl_slot_start`` in cycle t, its first descriptor is examined in cycle t + 1, and if it
+is dispatched its in-flight entry and its REB claim appear in cycle t + 2.
+
+A dispatch in cycle n writes the head into entry ``alloc`` of the in-flight table, with
+``overrun`` and ``input_error`` clear and its clamp count zero. The entry is valid from cycle
+n + 1, and ``ctl_reb_claim_valid`` is high for exactly cycle n + 1 with the slot number, the
+PDSCH symbol mask as ``eq_mask`` and ``dmrs_sym_mask`` as ``dmrs_mask``. ``alloc`` starts at 0
+and steps by one modulo 4 on every dispatch. A LATE retirement in cycle n raises
+``IRQ_STATUS.LATE`` and increments ``LATE_CNT`` in cycle n + 1.
+
+In-flight table
+---------------
+
+Entries are freed in allocation order. The entry at ``free`` (which also starts at 0) is freed
+when its statistics are accepted, and ``eq_ctl_stats.idx`` must equal ``free``. The table is
+``ctl_be_table``, the registers themselves.
+
+While an entry is valid, its flags and its clamp count are updated as follows.
+
+- ``overrun`` is set when ``reb_ctl_overrun`` is high with ``reb_ctl_overrun_slot`` equal to
+  the entry's slot.
+- ``input_error`` is set when any bit of ``ingress_ctl_drop`` is high, for every valid entry.
+- The clamp count of entry ``mmse_ctl_clamp_idx`` increments on ``mmse_ctl_clamp`` and stops at
+  65,535.
+
+An event in cycle n affects the entries that are valid in cycle n. An entry dispatched in
+cycle n is valid from cycle n + 1 and so does not see it. An event in the cycle the entry's
+statistics are accepted is included in its record.
+
+Completion records
+------------------
+
+Retire order
+~~~~~~~~~~~~
+
+The queue is left in push order, one descriptor per cycle, whether it is dispatched or retired
+LATE. Every descriptor that leaves the queue writes one entry into the retire-order FIFO, which
+has 20 entries (16 plus 4). An entry holds the LATE flag, the sequence number, and the tag,
+slot and layer count of the descriptor. The FIFO head decides the next record.
+
+- If the head is LATE, its record is written into the completion FIFO in the first cycle in
+  which that FIFO is not full. The record has status LATE and zero counts.
+- If the head is a dispatched slot, the record waits for that slot's statistics. It is the
+  oldest valid in-flight entry, at ``free``.
+
+So a LATE record always waits behind every slot dispatched before it. While the retire FIFO is
+full the queue head is not examined, which matters only when more than 16 descriptors are
+retired LATE behind slots in flight.
+
+Statistics handshake
+~~~~~~~~~~~~~~~~~~~~
+
+``ctl_eq_stats_ready`` is high when the retire head is a dispatched slot and the completion
+FIFO is not full, and always while a soft reset runs. It depends only on registers. When
+``eq_ctl_stats_valid`` and ``ctl_eq_stats_ready`` are both high in cycle n, and no soft reset
+runs, the record is written into the completion FIFO, the entry at ``free`` is freed and the
+retire head is removed, all visible from cycle n + 1. ``OVERRUN_CNT`` counts the record in
+cycle n + 1 if its status is OVERRUN.
+
+Statistics that carry ``aborted``, or arrive while a soft reset runs, are accepted and
+discarded without a record. Outside a soft reset they still free their entry and remove the
+retire head.
+
+Record fields
+~~~~~~~~~~~~~
+
+.. list-table:: Record assembly
+   :header-rows: 1
+
+   * - Field
+     - Dispatched slot
+     - LATE
+   * - ``tag``, ``layers``, ``abs_slot``
+     - From the descriptor
+     - From the descriptor
+   * - ``status``
+     - OVERRUN if ``overrun``, else INPUT_ERROR if ``input_error``, else OK
+     - LATE
+   * - ``llr_count``, ``re_count``, ``fft_sat_count``, ``sinr_sum``
+     - From ``eq_ctl_stats``
+     - 0
+   * - ``clamp_count``
+     - The entry's clamp count
+     - 0
+   * - ``residual_cfo``, ``timing_error``
+     - 0
+     - 0
+   * - ``seq``
+     - Push sequence number
+     - Push sequence number
+
+Reserved words and bits are zero.
+
+AXI4 write master
+-----------------
+
+The completion FIFO holds 16 records, and ``STATUS.COMP_FIFO_COUNT`` counts every record in
+it, including the one being written. The master is idle, issuing or waiting for the response.
+
+1. In an idle cycle n, if the FIFO is not empty, the ring is not full ((``RING_WPTR`` + 1) mod
+   ``RING_SIZE`` differs from ``RING_RPTR``) and no soft reset runs, the master issues the
+   head record. From cycle n + 1 ``m_axi_awvalid`` and ``m_axi_wvalid`` are high together,
+   with ``m_axi_awaddr`` equal to ``RING_BASE + 64 x RING_WPTR`` as it was in cycle n.
+2. The address and the four data beats are sent independently. Beat b carries record words 4b
+   to 4b + 3, ``m_axi_wlast`` is high on beat 3, and ``m_axi_wstrb`` is all ones.
+3. ``m_axi_bready`` is high from the cycle after both the address and the last beat have been
+   accepted until the response is accepted.
+4. When the response is accepted in cycle m, from cycle m + 1 ``RING_WPTR`` holds
+   (``RING_WPTR`` + 1) mod ``RING_SIZE``, ``IRQ_STATUS.COMPLETION`` is set, the record leaves
+   the FIFO and the master is idle. A response other than OKAY (``bresp`` not 0) also sets
+   ``AXI_ERR_ADDR`` to the burst address, increments ``AXI_ERR_CNT`` and sets
+   ``IRQ_STATUS.AXI_ERROR``.
+
+So a new burst can start its address in cycle m + 2 at the earliest. ``m_axi_bid`` is not
+checked.
+
+A write to ``RING_BASE`` or ``RING_SIZE`` sets both pointers to zero. These registers are
+locked while the datapath is enabled, but a record can still be in flight while it is disabled.
+The response of such a burst then advances ``RING_WPTR`` from zero, and a write in the same
+cycle as the response wins, leaving both pointers at zero.
+
+Soft reset
+----------
+
+A ``CTRL`` write with ``SOFT_RESET`` set in cycle w, while no soft reset runs, starts the
+sequence.
+
+1. From cycle w + 1 ``STATUS.SR_BUSY`` and ``CTRL.SOFT_RESET`` read 1, pushes are refused,
+   dispatch and the retire FIFO stop, no new burst is issued, and ``ctl_eq_abort`` is high.
+2. ``ctl_eq_abort`` stays high up to and including the cycle of ``eq_ctl_abort_done``.
+3. A burst issued in cycle w or earlier finishes, including its response, which advances
+   ``RING_WPTR`` as usual.
+4. In the first cycle x in which the abort has been acknowledged and the master is idle,
+   ``ctl_dp_clear`` is set for cycles x + 1 and x + 2. These two cycles empty the queue, the
+   in-flight table with its flags and clamp counts, the retire FIFO and the completion FIFO,
+   and clear the pending slip, ``STATUS.SLOT_VALID`` and both ring indices of ``alloc`` and
+   ``free``.
+5. From cycle x + 3 ``CTRL.ENABLE``, ``CTRL.SOFT_RESET`` and ``STATUS.SR_BUSY`` read 0, and
+   ``IRQ_STATUS.SOFT_RESET_DONE`` is set.
+
+Every other register keeps its value, including the staging words, the push sequence number,
+the slot counter, the ring registers and the counters.

@@ -1,0 +1,1 @@
+rtl/ctl/pxo_ctl.sv
