@@ -1,0 +1,1 @@
+rtl/mmse/pxo_mmse.sv

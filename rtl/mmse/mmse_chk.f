@@ -1,0 +1,2 @@
+rtl/mmse/pxo_mmse_chk.sv
+rtl/mmse/pxo_mmse_bind.sv
