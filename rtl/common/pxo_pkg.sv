@@ -348,6 +348,35 @@ package pxo_pkg;
     logic [N_ANT-1:0][15:0]             nv;
   } chest_set_t;
 
+  // DMRS RE index inside one CDM group of an allocation
+  localparam int unsigned DMRS_RE_W = 11;
+
+  // DMRS extraction to channel estimation, one DMRS RE of one CDM group and TD component
+  typedef struct packed {
+    inflight_idx_t                      idx;
+    logic [OCC_W-1:0]                   occ;
+    logic                               first;
+    logic                               last;
+    logic [1:0]                         group;
+    logic                               td;
+    logic [DMRS_RE_W-1:0]               re;
+    exp_t                               exponent;
+    cplx16_t [N_ANT-1:0]                ls;
+  } dmrs_chest_beat_t;
+
+  // Channel measurements of one occasion
+  typedef struct packed {
+    inflight_idx_t                      idx;
+    logic [OCC_W-1:0]                   occ;
+    logic [DMRS_RE_W-1:0]               count;
+    exp_t                               exponent;
+    logic [N_ANT-1:0][31:0]             power;
+    logic signed [35:0]                 corr_re;
+    logic signed [35:0]                 corr_im;
+    exp_t                               nv_exp;
+    logic [N_ANT-1:0][15:0]             nv;
+  } chest_meas_t;
+
   // Weight set held in the weight buffer and read by pxo_eq
   typedef struct packed {
     exp_t                               w_exp;
