@@ -1,0 +1,1 @@
+rtl/chest/pxo_chest.sv

@@ -1,0 +1,2 @@
+rtl/chest/pxo_chest_chk.sv
+rtl/chest/pxo_chest_bind.sv

@@ -1,0 +1,1 @@
+rtl/dmrs/pxo_dmrs.sv

@@ -1,0 +1,2 @@
+rtl/dmrs/pxo_dmrs_chk.sv
+rtl/dmrs/pxo_dmrs_bind.sv
