@@ -1,0 +1,1 @@
+rtl/fft/pxo_fft.sv

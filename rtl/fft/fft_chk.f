@@ -1,0 +1,2 @@
+rtl/fft/pxo_fft_chk.sv
+rtl/fft/pxo_fft_bind.sv
