@@ -1,0 +1,1 @@
+rtl/eq/pxo_eq.sv

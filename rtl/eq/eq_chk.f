@@ -1,0 +1,2 @@
+rtl/eq/pxo_eq_chk.sv
+rtl/eq/pxo_eq_bind.sv
