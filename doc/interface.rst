@@ -180,7 +180,7 @@ Before a search has run, the symbol grid comes from ``TIMING.GRID_OFFSET``. The 
 the cyclic prefix of symbol 0 of a slot. That slot takes the number last written to
 ``ABS_SLOT``, and each following slot increments it modulo 20,480. The grid then advances by
 the NR symbol lengths for the configured FFT size N. The cyclic prefix is 9N/128 samples, and
-16N/128 samples longer (N/32 + 9N/128) for symbol 0 of every slot.
+N/64 samples longer (11N/128, 352 at N = 4,096) for symbol 0 of every slot.
 
 The FFT window of every symbol starts ``TIMING.BACKOFF`` samples before the end of the cyclic
 prefix. A window slip, requested through ``SLIP``, lengthens (retard) or shortens (advance) the

@@ -1,0 +1,227 @@
+pxo_fram
+========
+
+``pxo_fram`` is the framer. It counts the vectors from ``pxo_ingress`` against the symbol grid,
+cuts the FFT window out of every OFDM symbol, applies the per-symbol carrier phase of TS 38.211
+section 5.4, stores the window in a two-symbol buffer and streams it to ``pxo_fft`` at two
+samples per clock, antennas 0 to 3 in turn. It measures each symbol's peak and energy while it
+writes, so the FFT can choose its block exponent before its first output. One-sample window
+slips requested by firmware (later by ``pxo_trk``) are applied at symbol boundaries and
+compensated inside the slot.
+
+This page gives every rule that changes an output bit. Cycle numbers count rising edges. An
+event "in cycle n" is sampled at the edge that ends cycle n. N is the FFT size from
+``ctl_carrier_cfg`` (512, 1,024, 2,048 or 4,096).
+
+Structure
+---------
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``pxo_fram_grid``
+     - Grid offset, symbol spans, slips, window position and read rotation, slot start
+   * - ``pxo_fram_phase``
+     - The 28-entry table of per-symbol carrier phase factors, filled at enable
+   * - ``pxo_fram_rot``
+     - Phase rotation, peak and energy on two time-shared complex multipliers
+   * - ``pxo_fram_buf``
+     - The 16-bank symbol buffer and the read side towards the FFT
+   * - ``pxo_fram_sincos``
+     - Generated quarter-wave cosine and sine table, the same as the ingress table
+
+Ports
+-----
+
+.. list-table:: Ports of ``pxo_fram``
+   :header-rows: 1
+   :widths: 32 6 20 42
+
+   * - Name
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and the synchronized reset, active low
+   * - ``ctl_dp_enable``, ``ctl_dp_clear``
+     - in
+     - 1 each
+     - Datapath enable and the soft-reset clear
+   * - ``ctl_carrier_cfg``
+     - in
+     - ``carrier_cfg_t``
+     - FFT size and ``F0_PHASE``, stable while enabled
+   * - ``ctl_fram_cfg``
+     - in
+     - ``fram_cfg_t``
+     - ``GRID_OFFSET`` and ``BACKOFF``, stable while enabled
+   * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``
+     - in
+     - 1 each
+     - Pending slip, held until ``fram_ctl_slip_done``
+   * - ``ctl_fram_abs_slot``
+     - in
+     - ``abs_slot_t``
+     - Number of the slot in progress
+   * - ``ingress_fram_valid``, ``ingress_fram_vec``
+     - in
+     - 1, ``ant_vec_t``
+     - Vectors, at most one every three clocks
+   * - ``fram_ctl_slot_start``
+     - out
+     - 1
+     - Pulse, the first vector of a slot has been taken
+   * - ``fram_ctl_slip_done``
+     - out
+     - 1
+     - Pulse, the pending slip has been applied to a symbol
+   * - ``fram_fft_valid``, ``fram_fft_beat``
+     - out
+     - 1, ``fram_fft_beat_t``
+     - Two samples x[n] and x[n + N/2] of one antenna per clock
+   * - ``fram_fft_meta``
+     - out
+     - ``fram_sym_meta_t``
+     - Slot, symbol, peak and energy of the symbol being streamed
+
+Symbol grid
+-----------
+
+Vectors are numbered from 0 at enable in the order they arrive. The first ``GRID_OFFSET``
+vectors are discarded. The next vector is the first sample of symbol 0 of a slot, and the
+symbols then follow each other without gaps, 14 to a slot. The span of symbol l is
+CP(l) + N vectors, with
+
+- CP(0) = 11N/128 (352 at N = 4,096), the long cyclic prefix of symbol 0 of every slot,
+- CP(l) = 9N/128 (288 at N = 4,096) for l = 1 to 13,
+
+except that a slip symbol spans one vector less (advance) or one more (retard). A slot is
+therefore 15N vectors long without slips.
+
+``fram_ctl_slot_start`` pulses in the cycle after the first vector of symbol 0 is taken.
+``pxo_ctl`` updates ``ctl_fram_abs_slot`` one cycle later, and the framer uses that value for
+every symbol of the slot.
+
+Window
+------
+
+The effective back-off is B = min(max(``BACKOFF``, 1), 9N/128). The window of symbol l is the
+N vectors at positions CP(l) - B to CP(l) - B + N - 1 of its span (position 0 is the first
+vector of the span). In a slip symbol the added or missing vector is at the end of the span,
+after the window, so the slip moves the spans of the symbols that follow.
+
+Slips
+-----
+
+A slip request is applied to the first symbol whose first vector is taken in a cycle after one
+in which the request was high. ``fram_ctl_slip_done`` pulses in the cycle after that vector
+is taken. At most one slip is applied per symbol. A request that arrives well inside a symbol
+therefore applies to the next symbol, and a request in the cycle a symbol starts applies to
+the symbol after it.
+
+Within a slot the framer keeps the rotation d(l), the number of retards minus the number of
+advances applied to symbols 0 to l - 1 of the slot. d(0) = 0. The window of symbol l is written
+as taken, and read back rotated by d(l) (see `FFT stream`_), so every symbol of the slot is
+transformed against the window position that the slot started with. Because d restarts at 0
+in the next slot, the new position takes effect from its symbol 0.
+
+The rotation is exact when the samples it wraps lie in the cyclic prefix, that is when
+``BACKOFF`` is at least the largest abs(d) of the slot.
+
+Carrier phase
+-------------
+
+The framer multiplies every window sample of symbol l by exp(+j phi(l)), which undoes the
+phase that the upconversion of TS 38.211 section 5.4 gives the symbol at f0.
+
+- p is the slot number ``ctl_fram_abs_slot`` mod 2, the position of the slot in its subframe.
+- n(l) = p x 15N + l x N + (11 + 9l) N/128 is the number of samples from the start of the
+  subframe to the first useful sample of symbol l, after its full cyclic prefix. So
+  n(l) = m(l) x N/128 with m(l) = 1,920p + 137l + 11.
+- The phase word is P(l) = (W x m(l) x N/128) mod 2^32, with W the unsigned 32-bit
+  ``F0_PHASE``.
+- The table index is k = ((P(l) + 2^19) mod 2^32) >> 20, with quadrant q = k >> 10 and
+  address i = k mod 1,024. TABLE and the quadrant map (C, S) are those of
+  :doc:`pxo_ingress`.
+- For a window sample v, the stored sample is
+
+  - re = sat(rnd(v.re C - v.im S, 15), 16)
+  - im = sat(rnd(v.re S + v.im C, 15), 16)
+
+The 28 factors (C, S) for p = 0, 1 and l = 0 to 13 are computed into a table in the first 40
+cycles after enable, symbol 0 first. The phase uses the nominal grid, so slips do not change
+it.
+
+Peak and energy
+---------------
+
+For each symbol the framer measures, over the 4N stored samples of its four antennas,
+
+- peak = the largest max(abs(re), abs(im)), 15 bits,
+- energy = the sum of re^2 + im^2, at most 46 bits, carried in 48.
+
+FFT stream
+----------
+
+Let buf_a[i], i = 0 to N - 1, be the stored samples of antenna a in window order, and
+x_a[n] = buf_a[(n - d(l)) mod N]. The framer sends antennas 0 to 3 back to back, N/2 beats
+each, with no gaps. Beat n of antenna a carries ``sample[0]`` = x_a[n] and ``sample[1]`` =
+x_a[n + N/2], ``ant`` = a, ``first`` high for n = 0 and ``last`` high for n = N/2 - 1.
+
+The stream of a symbol starts 12 cycles after the last vector of its window is taken.
+``fram_fft_meta`` carries ``abs_slot`` (the slot number of the symbol), ``sym`` = l, ``peak``
+and ``energy``. It changes in the cycle before the first beat of the symbol and holds until
+the next symbol's first beat.
+
+A symbol's stream takes 2N cycles. The next window completes at least 3(N + 9N/128 - 1)
+cycles later, so streams never overlap and the FFT sees at least N cycles between symbols.
+
+Symbol buffer
+-------------
+
+The buffer has 16 banks of ``pxo_ram_sp`` with 2,048 words of 32 bits (bank = symbol parity,
+antenna, half). The symbol parity toggles for every window and restarts at 0 at enable. Window
+sample i of antenna a is written to half i >> (log2 N - 1) at address i mod N/2. The read of
+beat n uses address (n - d(l)) mod N/2 in both halves of the antenna, and takes x[n] from
+the half that holds (n - d(l)) mod N. Writes go to one parity and reads to the other, so a
+bank never sees a read and a write in one cycle.
+
+Pipeline
+--------
+
+Vectors wait in a holding register for the next phase-0 cycle of the framer's own three-phase
+counter, so a vector is taken at most two cycles after it arrives. The rotation uses the eight
+multipliers for antennas 0 and 1 in phase 1, antennas 2 and 3 in phase 2 and the eight squares
+of the energy in phase 0. Samples are written to the buffer four cycles after they are taken.
+
+Disabling the datapath stops the stream at once, clears the grid, and drops the symbol being
+written. A new enable restarts from ``GRID_OFFSET``.
+
+Sample accounting
+-----------------
+
+``pxo_fram_chk`` holds the properties that the formal run proves and that every simulation
+checks:
+
+- every vector after the grid offset belongs to exactly one symbol span,
+- a span is CP(l) + N vectors, or one more or one less in a slip symbol,
+- the window moves at most one sample per symbol (d changes by at most one per symbol and
+  restarts at slot start),
+- no vector is skipped or repeated: every arriving vector is taken once, and window indices
+  run from 0 to N - 1 without gaps.
+
+Each property is written twice, once as a single-expression assertion for the SymbiYosys flow
+and once as a concurrent assertion for Verilator.
+
+Special cases
+-------------
+
+- A slip in a DMRS symbol changes only the span of that symbol. The DMRS symbol itself is
+  transformed against the slot's window, so the channel estimate and the data symbols after it
+  stay consistent.
+- Small carriers fed at the full rate (one vector every three clocks at N = 512) give spans of
+  548 vectors, 1,644 cycles, against 1,024 cycles of stream.

@@ -1,0 +1,223 @@
+pxo_ingress
+===========
+
+``pxo_ingress`` takes the four antenna sample streams, lines them up into four-antenna vectors,
+removes the DC offset, applies the digital gain and derotates every vector with one shared
+numerically controlled oscillator (NCO). It hands one vector at a time to ``pxo_fram`` and, in a
+later release, to ``pxo_pss``. It has no backpressure towards the framer and emits at most one
+vector every three clocks.
+
+This page gives every rule that changes an output bit, so that you can write a bit-true model
+of the unit from the sample streams and the register values alone. Cycle numbers count rising
+edges. An event "in cycle n" is sampled at the edge that ends cycle n.
+
+Structure
+---------
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``pxo_ingress_skew``
+     - One port's skew buffer of 16 samples with a hole count per entry
+   * - ``pxo_ingress_align``
+     - Four skew buffers, vector alignment and discard, numbering since enable
+   * - ``pxo_ingress_dsp``
+     - Block statistics, DC removal, gain and NCO derotation on two time-shared complex
+       multipliers
+   * - ``pxo_ingress_sincos``
+     - Generated quarter-wave cosine and sine table
+
+Ports
+-----
+
+.. list-table:: Ports of ``pxo_ingress``
+   :header-rows: 1
+   :widths: 30 6 20 44
+
+   * - Name
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and the synchronized reset, active low
+   * - ``ctl_dp_enable``
+     - in
+     - 1
+     - Datapath enable (``CTRL.ENABLE``)
+   * - ``ctl_dp_clear``
+     - in
+     - 1
+     - Two-cycle clear at the end of a soft reset
+   * - ``ctl_ingress_cfg``
+     - in
+     - ``ingress_cfg_t``
+     - DC enable, gain and NCO word, sampled at block boundaries
+   * - ``s_axis_ant_tvalid``, ``s_axis_ant_tready``
+     - in, out
+     - 4, 4
+     - AXI4-Stream handshake of the four sample ports
+   * - ``s_axis_ant_tdata``
+     - in
+     - 4 x 32
+     - Sample of port n in bits 32n+31 to 32n, I low and Q high
+   * - ``ingress_fram_valid``, ``ingress_fram_vec``
+     - out
+     - 1, ``ant_vec_t``
+     - One derotated four-antenna vector, at most one every three clocks
+   * - ``ingress_ctl_drop``
+     - out
+     - 4
+     - Pulse on bit n when port n discards a sample because its skew buffer is full
+   * - ``ingress_ctl_align_lost``
+     - out
+     - 1
+     - Pulse when a port would have more than 65,535 discards pending
+
+Sample ports
+------------
+
+``s_axis_ant_tready`` is high on all four ports whenever the unit is out of reset and
+``ctl_dp_clear`` is low. The unit never holds a port back for any other reason.
+
+While ``ctl_dp_enable`` is low every transfer is accepted and dropped, the skew buffers are
+empty and every counter and estimate described below is at its start value. Sample 0 of a port
+is the first transfer accepted in a cycle in which ``ctl_dp_enable`` is high.
+
+Vector alignment
+----------------
+
+Each port has a skew buffer of ``SKEW_DEPTH`` = 16 entries. Vector v is formed from sample v
+of all four ports. The unit takes one vector from the heads of the four buffers in a cycle in
+which every buffer holds sample v and the output pipeline has a free slot. Output slots come
+once every three clocks from a phase counter that runs freely from reset.
+
+A sample that is accepted on a port whose buffer holds 16 entries at the start of the cycle is
+discarded, even if a vector leaves in the same cycle. The sample number is kept as a hole, and
+``ingress_ctl_drop`` pulses for that port in the next cycle. When the vector with that number
+reaches the heads, it is discarded on all four ports. Discarding a vector does not use an
+output slot, so holes are consumed at up to one per clock.
+
+Holes are counted in the entry that follows them (the number of discarded samples just before
+this sample on this port) and, while no later sample has arrived, in a tail counter. The total
+of holes pending on a port is at most 65,535. A discard that would make it 65,536 is not
+recorded. Instead ``ingress_ctl_align_lost`` pulses once, the four buffers are emptied and the
+unit drops every sample and emits no vector until ``ctl_dp_enable`` goes low.
+
+Which samples are discarded depends on arrival cycles. The outcome is independent of the cycle
+phase when a port stops sending long enough for the other ports to fill their buffers and then
+all ports pause until the stopped port has caught up. For example, if port 0 sends samples up
+to s - 1 and stops, and the other ports send up to s + 16 + K - 1 and stop, then vectors s + 16
+to s + 16 + K - 1 are discarded (K drops on each of ports 1 to 3), and every later vector is
+aligned.
+
+Vector numbering and blocks
+---------------------------
+
+Vector n is the n-th vector emitted on ``ingress_fram_vec`` since enable. Discarded vectors do
+not count. Vectors are grouped into blocks of ``BLOCK`` = 1,024 vectors, block b holding
+vectors 1,024b to 1,024b + 1,023. Every recursion of the unit updates only at block
+boundaries:
+
+- ``ctl_ingress_cfg`` is sampled in the cycle in which vector 1,024b is taken from the skew
+  buffers. Its DC enable, gain and NCO word (written E_b, G_b and F_b below) hold for the
+  whole of block b.
+- The DC estimate used in block b + 1 is computed from the samples of block b.
+
+Numerics
+--------
+
+Let x_a[n] be the sample of antenna a in vector n, with real and imaginary parts treated
+separately where a formula uses a real operation. ``rnd`` and ``sat`` are those of
+:doc:`../architecture`.
+
+DC estimate
+~~~~~~~~~~~
+
+The estimate D_a has 10 fraction bits and starts at D = 0 at enable. With S_b the integer sum
+of x_a[n] over the 1,024 vectors of block b:
+
+- D(b+1) = D(b) + rnd(S_b - D(b), 4), a first-order average with a time constant of 16
+  blocks.
+- The DC value of block b is dc_a(b) = sat(rnd(D_a(b), 10), 16).
+
+D fits in 27 signed bits. The estimate runs whether or not DC removal is enabled.
+
+DC removal and gain
+~~~~~~~~~~~~~~~~~~~
+
+- y = sat(x - dc, 16) when E_b is set, and y = sat(x, 16) otherwise. So the input value
+  -32,768 becomes -32,767.
+- z = sat(rnd(y G_b, 12), 16), with G_b the unsigned gain with 12 fraction bits (0x1000 is
+  unity).
+
+NCO
+~~~
+
+The phase accumulator has 32 bits and starts at 0 at enable:
+
+- phase(0) = 0 and phase(n + 1) = (phase(n) + F_b) mod 2^32 for vector n in block b, with F_b
+  taken as a 32-bit two's complement number.
+- The table index is k = ((phase(n) + 2^19) mod 2^32) >> 20, which is 0 to 4,095, the phase
+  rounded to 4,096 steps per turn. The quadrant is q = k >> 10 and the table address is
+  i = k mod 1,024.
+- (c, s) = TABLE[i] and then, by quadrant, (C, S) = (c, s), (-s, c), (-c, -s) or (s, -c) for
+  q = 0, 1, 2 or 3.
+- The output is z times exp(-j 2 pi k / 4,096):
+
+  - re = sat(rnd(z.re C + z.im S, 15), 16)
+  - im = sat(rnd(z.im C - z.re S, 15), 16)
+
+TABLE[i] = (floor(32,767 cos(2 pi i / 4,096) + 0.5), floor(32,767 sin(2 pi i / 4,096) + 0.5))
+for i = 0 to 1,023, computed in double precision. The table is generated by
+``rtl/ingress/gen/gen_sincos.py``, which writes ``pxo_ingress_sincos.sv`` and the framer's
+identical ``pxo_fram_sincos.sv``.
+
+Pipeline
+--------
+
+The output pipeline has three phases, and each vector spends exactly one phase in each use of
+the multiplier bank, so two complex multipliers (eight 17 x 17 real multipliers) serve one
+vector every three clocks.
+
+.. list-table:: Schedule of one vector taken at the end of a phase-0 cycle
+   :header-rows: 1
+
+   * - Cycle after the take
+     - Phase
+     - Work
+   * - 1
+     - 1
+     - DC subtraction, table read
+   * - 2
+     - 2
+     - Gain products of the four antennas
+   * - 3
+     - 0
+     - Round and saturate the gain, quadrant of the table value
+   * - 4
+     - 1
+     - Derotation products of antennas 0 and 1
+   * - 5
+     - 2
+     - Derotation products of antennas 2 and 3, sums of antennas 0 and 1
+   * - 6
+     - 0
+     - Sums of antennas 2 and 3
+
+The vector appears on ``ingress_fram_vec`` with ``ingress_fram_valid`` in cycle 7. The latency
+changes no output value.
+
+Special cases
+-------------
+
+- A skew-buffer overflow on one port while the others continue discards the same-numbered
+  vectors on all ports, and the vectors after them stay aligned. The framer then sees a stream
+  that is shorter by the discarded vectors, so its grid no longer matches the air. Firmware
+  must search again, and ``pxo_ctl`` marks the slots in flight ``INPUT_ERROR``.
+- Small carriers may be fed at one vector every three clocks. Nothing here depends on the
+  carrier size.
+- Disabling the datapath drops every vector in the pipeline.

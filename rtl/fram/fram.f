@@ -1,0 +1,1 @@
+rtl/fram/pxo_fram.sv

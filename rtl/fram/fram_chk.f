@@ -1,0 +1,2 @@
+rtl/fram/pxo_fram_chk.sv
+rtl/fram/pxo_fram_bind.sv

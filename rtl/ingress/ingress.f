@@ -1,0 +1,1 @@
+rtl/ingress/pxo_ingress.sv

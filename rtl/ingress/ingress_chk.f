@@ -1,0 +1,2 @@
+rtl/ingress/pxo_ingress_chk.sv
+rtl/ingress/pxo_ingress_bind.sv

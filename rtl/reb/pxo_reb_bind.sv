@@ -1,0 +1,3 @@
+// Resource-element buffer checker binding
+
+bind pxo_reb pxo_reb_chk u_pxo_reb_chk (.*);

@@ -1,0 +1,1 @@
+rtl/reb/pxo_reb.sv

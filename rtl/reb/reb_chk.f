@@ -1,0 +1,2 @@
+rtl/reb/pxo_reb_chk.sv
+rtl/reb/pxo_reb_bind.sv
