@@ -1,0 +1,303 @@
+pxo_mmse
+========
+
+``pxo_mmse`` turns each channel set from ``pxo_chest`` into an unbiased MMSE weight set and a
+post-equalization SINR per layer, and stores them in a ping-pong weight buffer that ``pxo_eq``
+reads. For one subcarrier and symbol group it forms the Gram matrix G = H^H H of the active
+layers, adds the noise load, factors the result as L D L^H in block-scaled fixed point, solves
+for W = (G + s I)^-1 H^H and for the diagonal of (G + s I)^-1, removes the per-layer bias and
+normalizes the weights to 16 bits with one exponent per set.
+
+The arithmetic below is bit exact. The bit-true model reproduces it from this page alone.
+
+Design
+------
+
+.. code-block:: text
+
+   chest set --> accept --> Gram (4 antennas, 1 per clock) --> block scaling --> LDL^H, 4 column cells
+                  |                                                                  |
+                  |   (one set per 6 clocks, each lane one per 12)                   v
+                  |                                           lane 0 (even offsets) / lane 1 (odd)
+                  |                                           column solve, 8 columns per set
+                  |                                                                  |
+                  +-- claim, stamp                  bias removal, SINR, output scaling
+                                                                                     |
+   pxo_eq <-- read port <-- weight buffer: 2 halves x 2 lane banks of pxo_ram_sp <---+
+
+The unit is one fixed-latency pipeline. A set is accepted, its Gram matrix is accumulated over
+the four antennas, it is scaled, factored and handed to the solve lane of its subcarrier
+parity. Each lane streams eight right-hand columns through a forward substitution, a diagonal
+scaling and a backward substitution. The shared post stage removes the bias, computes the SINR,
+normalizes the set and writes it into the bank of its lane. Because every set takes the same
+number of clocks from accept to write, sets are written in the order they arrive.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``ctl_dp_clear``
+     - in
+     - 1
+     - Synchronous clear of every set in flight, the stamps and the claim state
+   * - ``ctl_be_cfg``
+     - in
+     - ``be_cfg_t``
+     - ``noise_floor`` is sampled when the first set of group 0 of a slot is accepted
+   * - ``ctl_be_table``
+     - in
+     - ``inflight_table_t``
+     - ``desc.mode.layers`` of entry ``idx`` is read when a set is accepted
+   * - ``chest_mmse_valid``, ``chest_mmse_ready``, ``chest_mmse_set``
+     - in, out, in
+     - 1, 1, ``chest_set_t``
+     - Channel sets, valid/ready
+   * - ``mmse_eq_stamp``
+     - out
+     - ``wbuf_stamp_t [1:0]``
+     - Stamp of each weight-buffer half
+   * - ``eq_mmse_release``, ``eq_mmse_release_half``
+     - in
+     - 1, 1
+     - Pulse, ``pxo_eq`` has finished with a half
+   * - ``eq_mmse_rd_valid``, ``eq_mmse_rd_half``, ``eq_mmse_rd_sc``
+     - in
+     - 1, 1, ``SC_W``
+     - Weight read request, held until accepted
+   * - ``mmse_eq_rd_ready``
+     - out
+     - 1
+     - Read accept
+   * - ``mmse_eq_rd_valid``, ``mmse_eq_rd_wset``
+     - out
+     - 1, ``wset_t``
+     - Weight set, ``WBUF_RD_LAT`` (2) cycles after the accept
+   * - ``mmse_ctl_clamp``, ``mmse_ctl_clamp_idx``
+     - out
+     - 1, ``inflight_idx_t``
+     - Pulse when a weight set whose solve clamped a pivot is written
+
+Input sets and rate
+-------------------
+
+``chest_mmse_set.sc`` is the subcarrier offset inside the allocation. The sets of a group arrive
+with offsets 0, 1, 2 and so on, the first with ``first`` set and the last with ``last`` set, and
+groups arrive in order. The layer count L is ``ctl_be_table[idx].desc.mode.layers``, read at the
+accept, with 0 taken as 1 and values above 4 taken as 4. Layers v of L and above are treated as
+zero whatever ``h[v]`` holds.
+
+A set is accepted when all of these hold:
+
+- at least 6 cycles have passed since the previous accept,
+- at least 12 cycles have passed since the previous accept with the same parity of ``sc`` (the
+  same lane),
+- for a set with ``first`` set, the half it claims is free (see `Weight buffer`_), and
+- the unit is not in reset and ``ctl_dp_clear`` is low.
+
+So each lane takes one set per 12 cycles and the unit one set per 6 cycles.
+
+Arithmetic
+----------
+
+All quantities are integers. ``rnd(x, s)`` and ``sat(x, w)`` are those of the
+microarchitecture page. ``sh(x, t)`` is ``rnd(x, t)`` for t > 0 and x x 2^-t (a left shift) for
+t <= 0. ``bitlen(x)`` of a non-negative integer is the number of bits needed to write it, so
+bitlen(0) = 0 and bitlen(1) = 1. ``floor`` and ``ceil`` act on integers divided by two. A complex
+product is formed at full precision, and its real and imaginary parts are rounded separately
+with the same shift. Complex values below are pairs (re, im).
+
+Gram matrix
+~~~~~~~~~~~
+
+With h[v][a] the input values (16-bit, ``-32768`` allowed) and h[v][a] = 0 for v >= L, the Gram
+matrix is exact:
+
+   G[i][j] = sum over a of conj(h[i][a]) x h[j][a], for 0 <= j <= i <= 3.
+
+Only the lower triangle is formed. G[i][i] is real and below 2^34.
+
+Noise load and floor
+~~~~~~~~~~~~~~~~~~~~
+
+The noise load is the mean of the four antennas' noise variances, floored by the register
+``NOISE_FLOOR``, which is in the format of ``nv`` (a 16-bit mantissa with the set's ``nv_exp``):
+
+   n_m = max(nv[0] + nv[1] + nv[2] + nv[3], 4 x noise_floor)
+
+so sigma^2 = n_m x 2^(nv_exp - 2) in absolute units. Expressed in the units of G (which are
+2^(2 h_exp)) the load is n_m x 2^e_s with e_s = nv_exp - 2 - 2 h_exp.
+
+Block scaling
+~~~~~~~~~~~~~
+
+One exponent is chosen per set so that the largest diagonal element of A = G + s I lies between
+2^20 and 2^22:
+
+- m_g = the largest G[v][v] over v < L, b_g = bitlen(m_g).
+- b_s = bitlen(n_m) + e_s, or minus infinity when n_m = 0.
+- P = max(b_g, b_s), E = P - 21, E_b = ceil(P / 2) - 21.
+
+The scaled matrix and right-hand sides are:
+
+- A[i][j] = (sh(Re G[i][j], min(E, 40)), sh(Im G[i][j], min(E, 40))) for j < i.
+- s_n = sh(n_m, min(E - e_s, 24)).
+- A[v][v] = sh(G[v][v], min(E, 40)) + s_n for v < L, and A[v][v] = 2^21 for v >= L.
+- B[v][a] = (sh(Re h[v][a], min(E_b, 24)), sh(-Im h[v][a], min(E_b, 24))), the conjugate of the
+  channel, so B = H^H.
+
+A[i][j] fits 24 bits and B[v][a] 23 bits. The true matrices are A x 2^(E + 2 h_exp) and
+B x 2^(E_b + h_exp).
+
+Reciprocal
+~~~~~~~~~~
+
+``recip(d)`` takes an integer 1 <= d < 2^24 and returns (r, k) with 1/d close to
+r x 2^-(23 + k):
+
+1. k = bitlen(d) - 1 and m = d x 2^(23 - k), so 2^23 <= m < 2^24.
+2. i = bits 22 to 14 of m (9 bits) and y0 = RECIP_TABLE[i].
+3. t = m x y0, u = rnd(2^43 - t, 19).
+4. r = rnd(y0 x u, 19).
+
+RECIP_TABLE[i] = floor(2^19 x 1024 / (1024 + 2 i + 1) + 1/2) for i = 0 to 511, which is the
+reciprocal of the centre of the table interval, unsigned 19 bits. Step 3 and 4 are one Newton
+step y1 = y0 (2 - m y0). The result r lies in (2^22, 2^23] and is accurate to about 2^-20. The
+table is generated by ``rtl/mmse/gen_recip_table.py`` into ``rtl/mmse/pxo_mmse_recip_table.sv``.
+
+LDL factorization
+~~~~~~~~~~~~~~~~~
+
+S starts as the lower triangle of A. The columns j = 0, 1, 2, 3 are processed in this order, and
+within a column the steps run in this order:
+
+1. Pivot. d_j = Re S[j][j]. If j < L and d_j < D_FLOOR (256), d_j = 256 and the set is flagged
+   as clamped.
+2. (r_j, k_j) = recip(d_j).
+3. Multipliers. For i > j, l[i][j] = (sat(rnd(Re S[i][j] x r_j, 5 + k_j), 26),
+   sat(rnd(Im S[i][j] x r_j, 5 + k_j), 26)). The format is signed with 18 fraction bits.
+4. Schur update. For every k and i with j < k <= i, using the values of S from before this
+   step, p = l[i][j] x conj(S[k][j]) and
+   S[i][k] = (sat(Re S[i][k] - rnd(Re p, 18), 24), sat(Im S[i][k] - rnd(Im p, 18), 24)). On
+   the diagonal (i = k) only the real part is updated and the imaginary part is zero.
+
+Inactive layers keep d_v = 2^21 and l[i][v] = 0, and are never flagged.
+
+Solve
+~~~~~
+
+F = min(k_0, k_1, k_2, k_3) sets the fixed-point scale of the solution. Eight columns x are
+solved with the factors. Column c < 4 is x[v] = B[v][c] (antenna c). Column 4 + v is the unit
+vector 2^21 at row v. Every x[v] is a 26-bit complex value.
+
+1. Forward. For j = 0, 1, 2 in this order and each i > j:
+   p = l[i][j] x x[j], x[i] = (sat(Re x[i] - rnd(Re p, 18), 26), sat(Im x[i] - rnd(Im p, 18), 26)).
+2. Diagonal. For each j: y[j] = (sat(rnd(Re x[j] x r_j, 23 + k_j - F), 26),
+   sat(rnd(Im x[j] x r_j, 23 + k_j - F), 26)).
+3. Backward. For j = 3, 2, 1 in this order and each i < j:
+   p = conj(l[j][i]) x y[j], y[i] = (sat(Re y[i] - rnd(Re p, 18), 26), sat(Im y[i] - rnd(Im p, 18), 26)).
+
+The result of column c < 4 is w[v][c] = y[v]. The result of column 4 + v gives
+q_v = max(Re y[v], 0), the v-th diagonal element of A^-1 times 2^(21 + F).
+
+Bias and SINR
+~~~~~~~~~~~~~
+
+For each active layer v:
+
+1. The mean-square error, unsigned with 23 fraction bits:
+   e_v = min(sh(n_m x q_v, max(F + E - 2 - e_s, -24)), 2^23). A shift above 44 gives 0.
+2. The bias beta_v = max(2^23 - e_v, 2^11).
+3. The SINR in u12.4. If e_v = 0, ``sinr[v]`` = 65535. Otherwise (r_e, k_e) = recip(e_v), and
+   ``sinr[v]`` is 65535 if k_e < 4, else min(max(rnd(r_e, k_e - 4) - 16, 0), 65535). This is
+   16 x (1 / e - 1) = 16 x beta / (1 - beta).
+4. The unbiased weights. (r_b, k_b) = recip(beta_v), and
+   u[v][a] = (rnd(Re w[v][a] x r_b, k_b), rnd(Im w[v][a] x r_b, k_b)), which divides the row by
+   beta_v / 2^23.
+
+For inactive layers ``sinr[v]`` = 0 and u[v][a] = 0.
+
+Output scaling
+~~~~~~~~~~~~~~
+
+Let M be the largest of the 32 values abs(Re u[v][a]) and abs(Im u[v][a]). If M = 0 the set is
+written with ``w_exp`` = 0 and all weights zero. Otherwise:
+
+- t = bitlen(M) - 15,
+- raw = t - floor(P / 2) - h_exp - F,
+- ``w_exp`` = min(max(raw, -128), 127),
+- n = min(max(t + w_exp - raw, -16), 41),
+- ``w[v][a]`` = (sat(sh(Re u[v][a], n), 16), sat(sh(Im u[v][a], n), 16)).
+
+The weight applied to antenna a for layer v is then ``w[v][a]`` x 2^``w_exp`` in the absolute
+units of the channel set.
+
+Clamp
+~~~~~
+
+A set whose factorization clamped at least one pivot of an active layer is written like any
+other, and ``mmse_ctl_clamp`` pulses with ``mmse_ctl_clamp_idx`` = ``idx`` in the cycle the set
+is written. Clamping replaces the pivot, so the weights solve a matrix whose smallest pivots are
+raised to 2^-13 to 2^-14 of the largest diagonal element. No value in the pipeline overflows,
+because every stage saturates.
+
+Accuracy
+--------
+
+Let A_t = H^H H + sigma^2 I with the exact channel and sigma^2 of `Noise load and floor`_, and
+W_u the weights as written (times 2^``w_exp``). Let beta be the exact bias of layer v,
+beta_v = 1 - sigma^2 [A_t^-1]_vv, and kappa the 2-norm condition number of A_t (active layers
+only). For every set with no clamped pivot and ``w_exp`` inside -128 to 127:
+
+   ||A_t diag(beta) W_u - H^H||_F <= 2^-12 x kappa / min_v(beta_v) x ||H^H||_F
+
+Here diag(beta) W_u is the biased MMSE weight matrix, so the bound is the residual of
+(H^H H + sigma^2 I) W - H^H. It is dominated by the 16-bit output rounding, which the common
+exponent applies to every layer.
+
+When in addition kappa <= 1,024, the reported SINR meets, for every active layer,
+
+   abs(``sinr[v]`` / 16 - min(SINR_v, 4095.9375)) <= 1/32 + 2^-9 x SINR_v + 2^-18 x kappa x (1 + SINR_v)^2
+
+where SINR_v = beta_v / (1 - beta_v) in double precision. Above that condition number the noise
+load, which is rounded to the scale of the largest diagonal element, has too few bits for the
+weakest direction, and only the residual bound holds.
+
+Weight buffer
+-------------
+
+The buffer has two halves. Each half holds up to 3,276 weight sets in two banks, bank b holding
+the offsets of parity b at address offset / 2. A bank is a row of 15 ``pxo_ram_sp`` macros of
+2,048 x 39 bits side by side, which hold the 584 bits of ``wset_t`` (bits 39 s + 38 to 39 s of
+the set in slice s, the top bit of slice 14 unused).
+
+The n-th group since reset or clear uses half n mod 2. A set with ``first`` set claims that
+half. It can be accepted only when the half is free and no set of the half's previous group is
+still in flight. A half is free after reset, after ``ctl_dp_clear`` and after
+``eq_mmse_release`` for it, and it stops being free at the claim. The claim writes the stamp of
+the half: ``valid`` 1, ``idx`` and ``group`` from the set, ``count`` 0. Each set written to the
+half increments ``count`` in the cycle after its write, so ``count`` is the number of sets
+written from offset 0 on without a gap. A release clears ``valid``.
+
+The read port serves ``pxo_eq``. A request for (half, offset) is accepted when
+``eq_mmse_rd_valid`` is high and the pipeline does not write the same bank of the same half in
+that cycle. A write always wins, and the reader waits a cycle. The set arrives on
+``mmse_eq_rd_wset`` with ``mmse_eq_rd_valid`` two cycles after the accept. Reading an offset
+that has not been written returns whatever the bank holds.
+
+Clear and reset
+---------------
+
+``rst_n`` and ``ctl_dp_clear`` drop every set in flight, free both halves, clear both stamps
+and restart the group count at half 0. While either is active ``chest_mmse_ready`` and
+``mmse_eq_rd_ready`` are low. The weight buffer contents are not cleared.
