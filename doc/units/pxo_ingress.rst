@@ -179,37 +179,45 @@ identical ``pxo_fram_sincos.sv``.
 Pipeline
 --------
 
-The output pipeline has three phases, and each vector spends exactly one phase in each use of
-the multiplier bank, so two complex multipliers (eight 17 x 17 real multipliers) serve one
-vector every three clocks.
+The output pipeline runs on a three-phase counter, and each vector uses the multiplier bank in
+exactly one cycle of each phase, so two complex multipliers (eight 17 x 17 real multipliers)
+serve one vector every three clocks. A vector is taken from the skew buffers at the end of a
+phase-0 cycle, called cycle 0 below.
 
-.. list-table:: Schedule of one vector taken at the end of a phase-0 cycle
+.. list-table:: Schedule of one vector
    :header-rows: 1
 
-   * - Cycle after the take
+   * - Cycle
      - Phase
      - Work
    * - 1
      - 1
-     - DC subtraction, table read
+     - DC subtraction, table read, block sum
    * - 2
      - 2
-     - Gain products of the four antennas
+     - Gain products of the four antennas, quadrant map, DC update step
    * - 3
      - 0
-     - Round and saturate the gain, quadrant of the table value
+     - Gain rounding and saturation, DC estimate update at a block end
    * - 4
      - 1
      - Derotation products of antennas 0 and 1
    * - 5
      - 2
-     - Derotation products of antennas 2 and 3, sums of antennas 0 and 1
+     - Sums of antennas 0 and 1
    * - 6
      - 0
+     - Derotation products of antennas 2 and 3
+   * - 7
+     - 1
      - Sums of antennas 2 and 3
 
-The vector appears on ``ingress_fram_vec`` with ``ingress_fram_valid`` in cycle 7. The latency
-changes no output value.
+The vector appears on ``ingress_fram_vec`` with ``ingress_fram_valid`` in cycle 8. A sample
+accepted in cycle t can be taken from its buffer from cycle t + 1. The latency changes no output
+value.
+
+The skew buffers are flops (16 entries of 32-bit sample and 16-bit hole count per port). The
+table is a 1,024 x 32-bit constant read once per vector.
 
 Special cases
 -------------

@@ -1,1 +1,5 @@
+rtl/ingress/pxo_ingress_sincos.sv
+rtl/ingress/pxo_ingress_skew.sv
+rtl/ingress/pxo_ingress_align.sv
+rtl/ingress/pxo_ingress_dsp.sv
 rtl/ingress/pxo_ingress.sv

@@ -1,2 +1,3 @@
 rtl/ingress/pxo_ingress_chk.sv
+rtl/ingress/pxo_ingress_skew_chk.sv
 rtl/ingress/pxo_ingress_bind.sv

@@ -24,10 +24,43 @@ module pxo_ingress
     output logic             ingress_ctl_align_lost
 );
 
-  assign s_axis_ant_tready      = '0;
-  assign ingress_fram_valid     = 1'b0;
-  assign ingress_fram_vec       = '0;
-  assign ingress_ctl_drop       = '0;
-  assign ingress_ctl_align_lost = 1'b0;
+  logic     take_slot;
+  logic     take_valid;
+  ant_vec_t take_vec;
+  logic     align_active;
+
+  // Skew buffers and alignment
+  pxo_ingress_align #(
+      .SKEW_DEPTH(SKEW_DEPTH)
+  ) u_align (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctl_dp_enable         (ctl_dp_enable),
+      .ctl_dp_clear          (ctl_dp_clear),
+      .s_axis_ant_tvalid     (s_axis_ant_tvalid),
+      .s_axis_ant_tready     (s_axis_ant_tready),
+      .s_axis_ant_tdata      (s_axis_ant_tdata),
+      .take_slot             (take_slot),
+      .take_valid            (take_valid),
+      .take_vec              (take_vec),
+      .align_active          (align_active),
+      .ingress_ctl_drop      (ingress_ctl_drop),
+      .ingress_ctl_align_lost(ingress_ctl_align_lost)
+  );
+
+  // DC removal, gain and derotation
+  pxo_ingress_dsp #(
+      .BLOCK_LOG2(BLOCK_LOG2)
+  ) u_dsp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (align_active),
+      .ctl_ingress_cfg   (ctl_ingress_cfg),
+      .take_slot         (take_slot),
+      .take_valid        (take_valid),
+      .take_vec          (take_vec),
+      .ingress_fram_valid(ingress_fram_valid),
+      .ingress_fram_vec  (ingress_fram_vec)
+  );
 
 endmodule

@@ -2,20 +2,14 @@
 
 module pxo_ingress_chk
   import pxo_pkg::*;
-#(
-    parameter int unsigned SKEW_DEPTH = 16,
-    parameter int unsigned BLOCK_LOG2 = 10
-) (
+(
     input logic clk,
     input logic rst_n,
 
-    input logic         ctl_dp_enable,
-    input logic         ctl_dp_clear,
-    input ingress_cfg_t ctl_ingress_cfg,
+    input logic ctl_dp_enable,
+    input logic ctl_dp_clear,
 
-    input logic [N_ANT-1:0]                   s_axis_ant_tvalid,
-    input logic [N_ANT-1:0]                   s_axis_ant_tready,
-    input logic [N_ANT-1:0][2*SAMPLE_W-1:0] s_axis_ant_tdata,
+    input logic [N_ANT-1:0] s_axis_ant_tready,
 
     input logic     ingress_fram_valid,
     input ant_vec_t ingress_fram_vec,
@@ -23,5 +17,57 @@ module pxo_ingress_chk
     input logic [N_ANT-1:0] ingress_ctl_drop,
     input logic             ingress_ctl_align_lost
 );
+
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = -16'sd32768;
+
+  logic most_negative;
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    most_negative = 1'b0;
+    for (int unsigned ant = 0; ant < N_ANT; ant++) begin
+      most_negative |= (ingress_fram_vec[ant].re == SAMPLE_MIN);
+      most_negative |= (ingress_fram_vec[ant].im == SAMPLE_MIN);
+    end
+  end
+
+  // Ports are held back only while clearing
+  a_ready_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_clear |-> (s_axis_ant_tready == '0));
+  a_ready_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_dp_clear && out_of_reset_q |-> (s_axis_ant_tready == '1));
+  a_ready_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axis_ant_tready == '0) || (s_axis_ant_tready == '1));
+
+  // Output at most one vector every three clocks
+  a_out_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_fram_valid |=> !ingress_fram_valid ##1 !ingress_fram_valid);
+
+  // No output and no error while disabled
+  a_out_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_dp_enable |=> !ingress_fram_valid);
+  a_drop_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctl_dp_enable |=> (ingress_ctl_drop == '0) && !ingress_ctl_align_lost);
+
+  // Saturated outputs stay symmetric
+  a_out_symmetric :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_fram_valid |-> !most_negative);
+
+  // Output values are known
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_fram_valid |-> !$isunknown(
+      ingress_fram_vec
+  ));
 
 endmodule

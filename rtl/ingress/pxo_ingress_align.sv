@@ -1,0 +1,97 @@
+// Ingress vector alignment
+
+module pxo_ingress_align
+  import pxo_pkg::*;
+#(
+    parameter int unsigned SKEW_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic ctl_dp_enable,
+    input logic ctl_dp_clear,
+
+    input  logic [N_ANT-1:0]                 s_axis_ant_tvalid,
+    output logic [N_ANT-1:0]                 s_axis_ant_tready,
+    input  logic [N_ANT-1:0][2*SAMPLE_W-1:0] s_axis_ant_tdata,
+
+    input  logic     take_slot,
+    output logic     take_valid,
+    output ant_vec_t take_vec,
+    output logic     align_active,
+
+    output logic [N_ANT-1:0] ingress_ctl_drop,
+    output logic             ingress_ctl_align_lost
+);
+
+  logic             ready_q;
+  logic             lost_q;
+  logic             align_lost_q;
+  logic             flush;
+  logic [N_ANT-1:0] push_valid;
+  logic [N_ANT-1:0] head_avail;
+  logic [N_ANT-1:0] head_hole;
+  logic [N_ANT-1:0] overflow;
+  logic             all_avail;
+  logic             any_hole;
+  logic             step;
+
+  // Accept on every port once out of reset, except while clearing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign s_axis_ant_tready = {N_ANT{ready_q && !ctl_dp_clear}};
+
+  // Keep samples only while enabled and aligned
+  assign align_active = ctl_dp_enable && !ctl_dp_clear && !lost_q;
+  assign flush = !align_active;
+  assign push_valid = s_axis_ant_tvalid & s_axis_ant_tready & {N_ANT{align_active}};
+
+  // Skew buffers
+  for (genvar ant = 0; ant < N_ANT; ant++) begin : g_skew
+    pxo_ingress_skew #(
+        .DEPTH(SKEW_DEPTH)
+    ) u_skew (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (flush),
+        .push_valid (push_valid[ant]),
+        .push_sample(s_axis_ant_tdata[ant]),
+        .head_avail (head_avail[ant]),
+        .head_hole  (head_hole[ant]),
+        .head_sample(take_vec[ant]),
+        .head_step  (step),
+        .drop       (ingress_ctl_drop[ant]),
+        .overflow   (overflow[ant])
+    );
+  end
+
+  // Step when every port has an item, holes at once and samples in an output slot
+  assign all_avail = &head_avail;
+  assign any_hole = |head_hole;
+  assign take_valid = align_active && all_avail && !any_hole && take_slot;
+  assign step = align_active && all_avail && (any_hole || take_slot);
+
+  // Lose alignment on a discard count overflow
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q       <= 1'b0;
+      align_lost_q <= 1'b0;
+    end else begin
+      align_lost_q <= align_active && (|overflow);
+      if (!ctl_dp_enable || ctl_dp_clear) begin
+        lost_q <= 1'b0;
+      end else if (|overflow) begin
+        lost_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ingress_ctl_align_lost = align_lost_q;
+
+endmodule
