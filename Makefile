@@ -1,0 +1,154 @@
+# Proximate-OFDM build and test
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+.DELETE_ON_ERROR:
+
+# Tools and shared settings
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON_HOST ?= python3
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+JOBS ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n < 1 ? 1 : n )))
+BUILD := build
+RESULTS := $(BUILD)/results
+VLT_WAIVERS := rtl/lint/pxo.vlt
+KNOWN_FAILURES := dv/tests/known_failures.list
+TEST_TIMEOUT ?= 900
+
+# Python environment for the model and the waveform generator
+VENV := $(BUILD)/venv
+PYTHON := $(abspath $(VENV))/bin/python
+VENV_STAMP := $(VENV)/.installed
+VENV_PACKAGES := numpy==2.4.6 scipy==1.17.1 importlib_resources==7.1.0 py3gpp==0.6.0
+
+# Macro views read as black boxes by elab and synth
+MACRO_LIBS := $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile*.lib))
+
+VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
+# SLANG_FLAGS waivers go here, one per line with their reason
+SLANG_FLAGS := -q -Weverything -Werror
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-initial unique \
+  --timescale 1ns/1ps --threads 1 -j $(JOBS)
+RUN_FLAGS := +verilator+rand+reset+2
+
+# Registries filled by the fragments
+LINT_BUILDS :=
+ELAB_BUILDS :=
+TESTS :=
+MUTANT_TESTS :=
+
+# List every source named by file lists, following nested -f lines
+pxo_flist = $(shell dv/scripts/flist $(1))
+
+# Build a Verilator binary: name, top module, file lists, extra flags
+define pxo_verilate
+$(BUILD)/$(1)/obj_dir/sim: $(call pxo_flist,$(3)) $(VLT_WAIVERS) | $(RESULTS)
+	@echo "build $(1): verilator $(2)"
+	@mkdir -p $(BUILD)/$(1)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1)/obj_dir -o sim \
+	  $(VLT_WAIVERS) $(4) $(addprefix -f ,$(3)) > $(BUILD)/$(1)/build.log 2>&1 \
+	  || { cat $(BUILD)/$(1)/build.log; echo FAIL > $(RESULTS)/$(1).status; \
+	       cp $(BUILD)/$(1)/build.log $(RESULTS)/$(1).log; exit 1; }
+endef
+
+# Register a Verilator test: name, top module, file lists, seed, plusargs, extra flags
+define pxo_sv_test
+$(call pxo_verilate,$(1),$(2),$(3),$(6))
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/obj_dir/sim
+	@echo "run $(1): seed $(4)"
+	@dv/scripts/run_test $(1) $(TEST_TIMEOUT) $(RESULTS) -- \
+	  $(BUILD)/$(1)/obj_dir/sim +verilator+seed+$(4) $(RUN_FLAGS) +test=$(1) $(5)
+endef
+
+# Register a Python test: name, script, arguments
+define pxo_py_test
+.PHONY: test-$(1)
+test-$(1): $(VENV_STAMP) | $(RESULTS)
+	@echo "run $(1): $(2)"
+	@mkdir -p $(BUILD)/$(1)
+	@dv/scripts/run_test $(1) $(TEST_TIMEOUT) $(RESULTS) -- $(PYTHON) $(2) $(3)
+endef
+
+include $(sort $(wildcard dv/mk/*.mk))
+
+.PHONY: all lint test elab venv mutants synth pnr clean help
+all: lint test elab
+
+help:
+	@echo "targets: lint test elab venv mutants synth pnr clean"
+	@echo "single runs: lint-<build> elab-<build> test-<test>"
+	@echo "lint builds: $(LINT_BUILDS)"
+	@echo "elab builds: $(ELAB_BUILDS)"
+	@echo "tests: $(TESTS)"
+
+$(RESULTS):
+	@mkdir -p $@
+
+# Lint every registered build with Verilator and slang
+lint: $(addprefix lint-,$(LINT_BUILDS))
+	@if [ -z "$(strip $(LINT_BUILDS))" ]; then echo "lint: no build registered"; exit 1; fi
+	@echo "lint: $(words $(LINT_BUILDS)) builds clean"
+
+lint-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(LINT_TOP_$*) $(VLT_WAIVERS) \
+	  $(addprefix -f ,$(LINT_F_$*))
+	@echo "lint $*: slang"
+	@$(SLANG) $(SLANG_FLAGS) --top $(LINT_TOP_$*) $(addprefix -f ,$(LINT_F_$*))
+
+# Elaborate every registered build in Yosys and reject latches, loops and bad drivers
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+	@if [ -z "$(strip $(ELAB_BUILDS))" ]; then echo "elab: no build registered"; exit 1; fi
+	@echo "elab: $(words $(ELAB_BUILDS)) builds clean"
+
+elab-%:
+	@echo "elab $*: yosys"
+	@mkdir -p $(BUILD)/elab
+	@[ -n "$(MACRO_LIBS)" ] || { echo "elab: no macro views under $(ASAP7_DIR)"; exit 1; }
+	@TMPDIR=/tmp PXO_TOP=$(ELAB_TOP_$*) PXO_MACRO_LIBS="$(MACRO_LIBS)" PXO_FLISTS="$(ELAB_F_$*)" \
+	  PXO_DUMP=$(BUILD)/elab/$*.il \
+	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c dv/scripts/elab.tcl \
+	  || { echo "elab $*: FAIL, see $(BUILD)/elab/$*.log"; exit 1; }
+	@echo "elab $*: clean"
+
+# Run every registered test and summarize
+test:
+	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(TESTS)))
+	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true,true)
+	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TESTS)
+
+# Python environment
+venv: $(VENV_STAMP)
+
+$(VENV_STAMP):
+	@echo "venv: creating $(VENV)"
+	@rm -rf $(VENV)
+	@$(PYTHON_HOST) -m venv $(VENV)
+	@$(VENV)/bin/pip install --disable-pip-version-check --no-input -q $(VENV_PACKAGES)
+	@$(PYTHON) -c "import numpy, py3gpp; print('venv: numpy', numpy.__version__, 'py3gpp ready')"
+	@touch $@
+
+# Apply each mutant of the table to a copy and run its test
+mutants:
+	@dv/scripts/mutants run dv/mutants/mutants.tsv
+
+# Synthesize the shipped build and report area
+synth:
+	@mkdir -p $(BUILD)/synth
+	@[ -n "$(MACRO_LIBS)" ] || { echo "synth: no macro views under $(ASAP7_DIR)"; exit 1; }
+	@TMPDIR=/tmp PXO_MACRO_LIBS="$(MACRO_LIBS)" PXO_ASAP7="$(ASAP7_DIR)" PXO_OUT=$(BUILD)/synth \
+	  $(YOSYS) -l $(BUILD)/synth/synth.log -c syn/synth.tcl
+
+# Place and route with the OpenROAD flow on ASAP7
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  PXO_ROOT=$(abspath .) NUM_CORES=$$(nproc) WORK_HOME=$(abspath $(BUILD)/pnr)
+
+clean:
+	rm -rf $(BUILD)

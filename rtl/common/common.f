@@ -1,0 +1,1 @@
+rtl/common/pxo_rst_sync.sv
