@@ -29,8 +29,11 @@ VENV_PACKAGES := numpy==2.4.6 scipy==1.17.1 importlib_resources==7.1.0 py3gpp==0
 MACRO_LIBS := $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile*.lib))
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall --quiet
-# SLANG_FLAGS waivers go here, one per line with their reason
 SLANG_FLAGS := -q -Weverything -Werror
+# The package holds the constants, types and functions of every unit, so a
+# build of one unit leaves the others' unused.
+SLANG_FLAGS += -Wno-unused-package-parameter -Wno-unused-package-typedef
+SLANG_FLAGS += -Wno-unused-package-subroutine
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-initial unique \
   --timescale 1ns/1ps --threads 1 -j $(JOBS)
 RUN_FLAGS := +verilator+rand+reset+2

@@ -4,6 +4,11 @@
 
 `verilator_config
 
+// Shared package
+// The package holds the constants of every unit, so a build of one unit
+// leaves the others' constants unused.
+lint_off -rule UNUSEDPARAM -file "rtl/common/pxo_pkg.sv"
+
 // Testbenches
 // Monitors in testbenches bump counters with blocking assignments so that the
 // final report sees them at once.
