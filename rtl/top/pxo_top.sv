@@ -1,0 +1,399 @@
+// Proximate-OFDM top level
+
+module pxo_top
+  import pxo_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [N_ANT-1:0]                 s_axis_ant_tvalid,
+    output logic [N_ANT-1:0]                 s_axis_ant_tready,
+    input  logic [N_ANT-1:0][2*SAMPLE_W-1:0] s_axis_ant_tdata,
+
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+
+    output logic                    m_axis_llr_tvalid,
+    input  logic                    m_axis_llr_tready,
+    output logic [  LLR_DATA_W-1:0] m_axis_llr_tdata,
+    output logic [LLR_PER_BEAT-1:0] m_axis_llr_tkeep,
+    output logic                    m_axis_llr_tlast,
+    output logic [ LLR_TUSER_W-1:0] m_axis_llr_tuser,
+
+    output logic irq
+);
+
+  localparam int unsigned RST_SYNC_STAGES = 2;
+
+  logic rst_sync_n;
+
+  // Control and configuration
+  logic            ctl_dp_enable;
+  logic            ctl_dp_clear;
+  carrier_cfg_t    ctl_carrier_cfg;
+  ingress_cfg_t    ctl_ingress_cfg;
+  fram_cfg_t       ctl_fram_cfg;
+  be_cfg_t         ctl_be_cfg;
+  logic            ctl_fram_slip_advance;
+  logic            ctl_fram_slip_retard;
+  abs_slot_t       ctl_fram_abs_slot;
+  logic            ctl_reb_claim_valid;
+  reb_claim_t      ctl_reb_claim;
+  inflight_table_t ctl_be_table;
+  logic            ctl_eq_abort;
+  logic            ctl_eq_stats_ready;
+
+  // Front end
+  logic                 ingress_fram_valid;
+  ant_vec_t             ingress_fram_vec;
+  logic     [N_ANT-1:0] ingress_ctl_drop;
+  logic                 ingress_ctl_align_lost;
+
+  logic                 fram_ctl_slot_start;
+  logic                 fram_ctl_slip_done;
+  logic                 fram_fft_valid;
+  fram_fft_beat_t       fram_fft_beat;
+  fram_sym_meta_t       fram_fft_meta;
+
+  logic                 fft_reb_valid;
+  fft_reb_beat_t        fft_reb_beat;
+  logic                 fft_reb_done_valid;
+  fft_reb_done_t        fft_reb_done;
+
+  // Resource-element buffer
+  reb_sym_table_t             reb_sym_table;
+  logic                       reb_ctl_overrun;
+  abs_slot_t                  reb_ctl_overrun_slot;
+
+  logic                       dmrs_reb_rd_valid;
+  logic           [SYM_W-1:0] dmrs_reb_rd_sym;
+  logic           [ SC_W-1:0] dmrs_reb_rd_sc;
+  logic                       reb_dmrs_rd_ready;
+  logic                       reb_dmrs_rd_valid;
+  ant_vec_t                   reb_dmrs_rd_data;
+  logic                       dmrs_reb_release;
+  logic           [SYM_W-1:0] dmrs_reb_release_sym;
+
+  logic                       eq_reb_rd_valid;
+  logic           [SYM_W-1:0] eq_reb_rd_sym;
+  logic           [ SC_W-1:0] eq_reb_rd_sc;
+  logic                       reb_eq_rd_ready;
+  logic                       reb_eq_rd_valid;
+  ant_vec_t                   reb_eq_rd_data;
+  logic                       eq_reb_release;
+  logic           [SYM_W-1:0] eq_reb_release_sym;
+
+  // Back end
+  logic                       dmrs_chest_valid;
+  logic                       dmrs_chest_ready;
+  dmrs_chest_beat_t           dmrs_chest_beat;
+
+  logic                       chest_mmse_valid;
+  logic                       chest_mmse_ready;
+  chest_set_t                 chest_mmse_set;
+  logic                       chest_meas_valid;
+  chest_meas_t                chest_meas;
+
+  wbuf_stamp_t    [      1:0] mmse_eq_stamp;
+  logic                       eq_mmse_release;
+  logic                       eq_mmse_release_half;
+  logic                       eq_mmse_rd_valid;
+  logic                       eq_mmse_rd_half;
+  logic           [ SC_W-1:0] eq_mmse_rd_sc;
+  logic                       mmse_eq_rd_ready;
+  logic                       mmse_eq_rd_valid;
+  wset_t                      mmse_eq_rd_wset;
+  logic                       mmse_ctl_clamp;
+  inflight_idx_t              mmse_ctl_clamp_idx;
+
+  logic                       eq_ctl_stats_valid;
+  eq_slot_stats_t             eq_ctl_stats;
+  logic                       eq_ctl_abort_done;
+
+  // Synchronize reset release
+  pxo_rst_sync #(
+      .STAGES(RST_SYNC_STAGES)
+  ) u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // Registers, queue and completion records
+  pxo_ctl u_ctl (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .paddr                 (paddr),
+      .psel                  (psel),
+      .penable               (penable),
+      .pwrite                (pwrite),
+      .pwdata                (pwdata),
+      .pstrb                 (pstrb),
+      .pprot                 (pprot),
+      .prdata                (prdata),
+      .pready                (pready),
+      .pslverr               (pslverr),
+      .m_axi_awvalid         (m_axi_awvalid),
+      .m_axi_awready         (m_axi_awready),
+      .m_axi_awaddr          (m_axi_awaddr),
+      .m_axi_awid            (m_axi_awid),
+      .m_axi_awlen           (m_axi_awlen),
+      .m_axi_awsize          (m_axi_awsize),
+      .m_axi_awburst         (m_axi_awburst),
+      .m_axi_awlock          (m_axi_awlock),
+      .m_axi_awcache         (m_axi_awcache),
+      .m_axi_awprot          (m_axi_awprot),
+      .m_axi_awqos           (m_axi_awqos),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .m_axi_bvalid          (m_axi_bvalid),
+      .m_axi_bready          (m_axi_bready),
+      .m_axi_bid             (m_axi_bid),
+      .m_axi_bresp           (m_axi_bresp),
+      .irq                   (irq),
+      .ctl_dp_enable         (ctl_dp_enable),
+      .ctl_dp_clear          (ctl_dp_clear),
+      .ctl_carrier_cfg       (ctl_carrier_cfg),
+      .ctl_ingress_cfg       (ctl_ingress_cfg),
+      .ctl_fram_cfg          (ctl_fram_cfg),
+      .ctl_be_cfg            (ctl_be_cfg),
+      .ctl_fram_slip_advance (ctl_fram_slip_advance),
+      .ctl_fram_slip_retard  (ctl_fram_slip_retard),
+      .ctl_fram_abs_slot     (ctl_fram_abs_slot),
+      .ctl_reb_claim_valid   (ctl_reb_claim_valid),
+      .ctl_reb_claim         (ctl_reb_claim),
+      .ctl_be_table          (ctl_be_table),
+      .ctl_eq_abort          (ctl_eq_abort),
+      .ctl_eq_stats_ready    (ctl_eq_stats_ready),
+      .fram_ctl_slot_start   (fram_ctl_slot_start),
+      .fram_ctl_slip_done    (fram_ctl_slip_done),
+      .ingress_ctl_drop      (ingress_ctl_drop),
+      .ingress_ctl_align_lost(ingress_ctl_align_lost),
+      .reb_sym_table         (reb_sym_table),
+      .reb_ctl_overrun       (reb_ctl_overrun),
+      .reb_ctl_overrun_slot  (reb_ctl_overrun_slot),
+      .mmse_ctl_clamp        (mmse_ctl_clamp),
+      .mmse_ctl_clamp_idx    (mmse_ctl_clamp_idx),
+      .eq_ctl_stats_valid    (eq_ctl_stats_valid),
+      .eq_ctl_stats          (eq_ctl_stats),
+      .eq_ctl_abort_done     (eq_ctl_abort_done)
+  );
+
+  // Sample ports, DC, gain and NCO
+  pxo_ingress u_ingress (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ctl_dp_enable         (ctl_dp_enable),
+      .ctl_dp_clear          (ctl_dp_clear),
+      .ctl_ingress_cfg       (ctl_ingress_cfg),
+      .s_axis_ant_tvalid     (s_axis_ant_tvalid),
+      .s_axis_ant_tready     (s_axis_ant_tready),
+      .s_axis_ant_tdata      (s_axis_ant_tdata),
+      .ingress_fram_valid    (ingress_fram_valid),
+      .ingress_fram_vec      (ingress_fram_vec),
+      .ingress_ctl_drop      (ingress_ctl_drop),
+      .ingress_ctl_align_lost(ingress_ctl_align_lost)
+  );
+
+  // Symbol grid, CP removal and symbol buffer
+  pxo_fram u_fram (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ctl_dp_enable        (ctl_dp_enable),
+      .ctl_dp_clear         (ctl_dp_clear),
+      .ctl_carrier_cfg      (ctl_carrier_cfg),
+      .ctl_fram_cfg         (ctl_fram_cfg),
+      .ctl_fram_slip_advance(ctl_fram_slip_advance),
+      .ctl_fram_slip_retard (ctl_fram_slip_retard),
+      .ctl_fram_abs_slot    (ctl_fram_abs_slot),
+      .ingress_fram_valid   (ingress_fram_valid),
+      .ingress_fram_vec     (ingress_fram_vec),
+      .fram_ctl_slot_start  (fram_ctl_slot_start),
+      .fram_ctl_slip_done   (fram_ctl_slip_done),
+      .fram_fft_valid       (fram_fft_valid),
+      .fram_fft_beat        (fram_fft_beat),
+      .fram_fft_meta        (fram_fft_meta)
+  );
+
+  // Shared FFT
+  pxo_fft u_fft (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .ctl_dp_clear      (ctl_dp_clear),
+      .ctl_carrier_cfg   (ctl_carrier_cfg),
+      .fram_fft_valid    (fram_fft_valid),
+      .fram_fft_beat     (fram_fft_beat),
+      .fram_fft_meta     (fram_fft_meta),
+      .fft_reb_valid     (fft_reb_valid),
+      .fft_reb_beat      (fft_reb_beat),
+      .fft_reb_done_valid(fft_reb_done_valid),
+      .fft_reb_done      (fft_reb_done)
+  );
+
+  // Resource-element buffer
+  pxo_reb u_reb (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_carrier_cfg     (ctl_carrier_cfg),
+      .fft_reb_valid       (fft_reb_valid),
+      .fft_reb_beat        (fft_reb_beat),
+      .fft_reb_done_valid  (fft_reb_done_valid),
+      .fft_reb_done        (fft_reb_done),
+      .ctl_reb_claim_valid (ctl_reb_claim_valid),
+      .ctl_reb_claim       (ctl_reb_claim),
+      .dmrs_reb_rd_valid   (dmrs_reb_rd_valid),
+      .dmrs_reb_rd_sym     (dmrs_reb_rd_sym),
+      .dmrs_reb_rd_sc      (dmrs_reb_rd_sc),
+      .reb_dmrs_rd_ready   (reb_dmrs_rd_ready),
+      .reb_dmrs_rd_valid   (reb_dmrs_rd_valid),
+      .reb_dmrs_rd_data    (reb_dmrs_rd_data),
+      .dmrs_reb_release    (dmrs_reb_release),
+      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .eq_reb_rd_valid     (eq_reb_rd_valid),
+      .eq_reb_rd_sym       (eq_reb_rd_sym),
+      .eq_reb_rd_sc        (eq_reb_rd_sc),
+      .reb_eq_rd_ready     (reb_eq_rd_ready),
+      .reb_eq_rd_valid     (reb_eq_rd_valid),
+      .reb_eq_rd_data      (reb_eq_rd_data),
+      .eq_reb_release      (eq_reb_release),
+      .eq_reb_release_sym  (eq_reb_release_sym),
+      .reb_sym_table       (reb_sym_table),
+      .reb_ctl_overrun     (reb_ctl_overrun),
+      .reb_ctl_overrun_slot(reb_ctl_overrun_slot)
+  );
+
+  // DMRS extraction
+  pxo_dmrs u_dmrs (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_be_table        (ctl_be_table),
+      .reb_sym_table       (reb_sym_table),
+      .dmrs_reb_rd_valid   (dmrs_reb_rd_valid),
+      .dmrs_reb_rd_sym     (dmrs_reb_rd_sym),
+      .dmrs_reb_rd_sc      (dmrs_reb_rd_sc),
+      .reb_dmrs_rd_ready   (reb_dmrs_rd_ready),
+      .reb_dmrs_rd_valid   (reb_dmrs_rd_valid),
+      .reb_dmrs_rd_data    (reb_dmrs_rd_data),
+      .dmrs_reb_release    (dmrs_reb_release),
+      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .dmrs_chest_valid    (dmrs_chest_valid),
+      .dmrs_chest_ready    (dmrs_chest_ready),
+      .dmrs_chest_beat     (dmrs_chest_beat)
+  );
+
+  // Channel estimation
+  pxo_chest u_chest (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ctl_dp_clear    (ctl_dp_clear),
+      .ctl_carrier_cfg (ctl_carrier_cfg),
+      .ctl_fram_cfg    (ctl_fram_cfg),
+      .ctl_be_cfg      (ctl_be_cfg),
+      .ctl_be_table    (ctl_be_table),
+      .dmrs_chest_valid(dmrs_chest_valid),
+      .dmrs_chest_ready(dmrs_chest_ready),
+      .dmrs_chest_beat (dmrs_chest_beat),
+      .chest_mmse_valid(chest_mmse_valid),
+      .chest_mmse_ready(chest_mmse_ready),
+      .chest_mmse_set  (chest_mmse_set),
+      .chest_meas_valid(chest_meas_valid),
+      .chest_meas      (chest_meas)
+  );
+
+  // MMSE solver and weight buffer
+  pxo_mmse u_mmse (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_be_cfg          (ctl_be_cfg),
+      .ctl_be_table        (ctl_be_table),
+      .chest_mmse_valid    (chest_mmse_valid),
+      .chest_mmse_ready    (chest_mmse_ready),
+      .chest_mmse_set      (chest_mmse_set),
+      .mmse_eq_stamp       (mmse_eq_stamp),
+      .eq_mmse_release     (eq_mmse_release),
+      .eq_mmse_release_half(eq_mmse_release_half),
+      .eq_mmse_rd_valid    (eq_mmse_rd_valid),
+      .eq_mmse_rd_half     (eq_mmse_rd_half),
+      .eq_mmse_rd_sc       (eq_mmse_rd_sc),
+      .mmse_eq_rd_ready    (mmse_eq_rd_ready),
+      .mmse_eq_rd_valid    (mmse_eq_rd_valid),
+      .mmse_eq_rd_wset     (mmse_eq_rd_wset),
+      .mmse_ctl_clamp      (mmse_ctl_clamp),
+      .mmse_ctl_clamp_idx  (mmse_ctl_clamp_idx)
+  );
+
+  // Equalizer, demapper and LLR stream
+  pxo_eq u_eq (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_carrier_cfg     (ctl_carrier_cfg),
+      .ctl_be_cfg          (ctl_be_cfg),
+      .ctl_be_table        (ctl_be_table),
+      .ctl_eq_abort        (ctl_eq_abort),
+      .eq_ctl_abort_done   (eq_ctl_abort_done),
+      .eq_ctl_stats_valid  (eq_ctl_stats_valid),
+      .ctl_eq_stats_ready  (ctl_eq_stats_ready),
+      .eq_ctl_stats        (eq_ctl_stats),
+      .reb_sym_table       (reb_sym_table),
+      .eq_reb_rd_valid     (eq_reb_rd_valid),
+      .eq_reb_rd_sym       (eq_reb_rd_sym),
+      .eq_reb_rd_sc        (eq_reb_rd_sc),
+      .reb_eq_rd_ready     (reb_eq_rd_ready),
+      .reb_eq_rd_valid     (reb_eq_rd_valid),
+      .reb_eq_rd_data      (reb_eq_rd_data),
+      .eq_reb_release      (eq_reb_release),
+      .eq_reb_release_sym  (eq_reb_release_sym),
+      .mmse_eq_stamp       (mmse_eq_stamp),
+      .eq_mmse_release     (eq_mmse_release),
+      .eq_mmse_release_half(eq_mmse_release_half),
+      .eq_mmse_rd_valid    (eq_mmse_rd_valid),
+      .eq_mmse_rd_half     (eq_mmse_rd_half),
+      .eq_mmse_rd_sc       (eq_mmse_rd_sc),
+      .mmse_eq_rd_ready    (mmse_eq_rd_ready),
+      .mmse_eq_rd_valid    (mmse_eq_rd_valid),
+      .mmse_eq_rd_wset     (mmse_eq_rd_wset),
+      .m_axis_llr_tvalid   (m_axis_llr_tvalid),
+      .m_axis_llr_tready   (m_axis_llr_tready),
+      .m_axis_llr_tdata    (m_axis_llr_tdata),
+      .m_axis_llr_tkeep    (m_axis_llr_tkeep),
+      .m_axis_llr_tlast    (m_axis_llr_tlast),
+      .m_axis_llr_tuser    (m_axis_llr_tuser)
+  );
+
+endmodule
