@@ -2,14 +2,18 @@
 
 module pxo_eq
   import pxo_pkg::*;
+  import pxo_eq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // Configuration and control
     input  logic            ctl_dp_clear,
+    // The unit reads only the FFT size, N_RB, drift and LLR scale of these two
+    /* verilator lint_off UNUSEDSIGNAL */
     input  carrier_cfg_t    ctl_carrier_cfg,
     input  be_cfg_t         ctl_be_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  inflight_table_t ctl_be_table,
     input  logic            ctl_eq_abort,
     output logic            eq_ctl_abort_done,
@@ -50,23 +54,253 @@ module pxo_eq
     output logic [ LLR_TUSER_W-1:0] m_axis_llr_tuser
 );
 
-  assign eq_ctl_abort_done = 1'b0;
-  assign eq_ctl_stats_valid = 1'b0;
-  assign eq_ctl_stats = '0;
-  assign eq_reb_rd_valid = 1'b0;
-  assign eq_reb_rd_sym = '0;
-  assign eq_reb_rd_sc = '0;
-  assign eq_reb_release = 1'b0;
-  assign eq_reb_release_sym = '0;
-  assign eq_mmse_release = 1'b0;
-  assign eq_mmse_release_half = 1'b0;
-  assign eq_mmse_rd_valid = 1'b0;
-  assign eq_mmse_rd_half = 1'b0;
-  assign eq_mmse_rd_sc = '0;
-  assign m_axis_llr_tvalid = 1'b0;
-  assign m_axis_llr_tdata = '0;
-  assign m_axis_llr_tkeep = '0;
-  assign m_axis_llr_tlast = 1'b0;
-  assign m_axis_llr_tuser = '0;
+  // Abort, held until the clear
+  logic abort_q;
+  logic eq_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      abort_q <= 1'b0;
+    end else if (ctl_eq_abort) begin
+      abort_q <= 1'b1;
+    end
+  end
+
+  assign eq_abort = ctl_eq_abort || abort_q;
+
+  // Walk to issue
+  logic walk_fifo_push;
+  logic walk_fifo_full_n;
+  eq_ent_t walk_fifo_ent;
+  logic [$bits(eq_ent_t)-1:0] ent_head_bits;
+  logic ent_empty;
+  logic walk_issue_ent_pop;
+  eq_ctx_t walk_issue_ctx;
+  logic [RB_W-1:0] walk_issue_rb_start;
+  logic [SC_W:0] walk_issue_n_sc;
+  logic [OCC_W:0] walk_issue_n_groups;
+  logic issue_walk_slot_done;
+  logic stats_walk_accept;
+  logic [1:0] ent_count_q;
+
+  // Issue to join and output credits
+  logic issue_join_tok_valid;
+  eq_tok_t issue_join_tok;
+  logic join_issue_tok_pop;
+  logic out_issue_beat_pop;
+
+  // Join to statistics and datapath
+  logic join_stats_re;
+  logic join_stats_end;
+  inflight_idx_t join_stats_idx;
+  qam_e join_stats_qam;
+  logic [2:0] join_stats_layers;
+  logic [SAT_W-1:0] join_stats_fft_sat;
+  logic [N_LAYER-1:0][SINR_W-1:0] join_stats_sinr;
+  logic join_mac_valid_s1;
+  eq_item_t join_mac_item_s1;
+  logic mac_rot_valid_s7;
+  eq_zside_t mac_rot_side_s7;
+  zcplx_t [ITEM_LAYERS-1:0] mac_rot_z_s7;
+  logic rot_demap_valid_s10;
+  eq_zside_t rot_demap_side_s10;
+  zcplx_t [ITEM_LAYERS-1:0] rot_demap_z_s10;
+  logic demap_pack_valid_s16;
+  eq_lside_t demap_pack_side_s16;
+  logic [ITEM_LAYERS-1:0][QM_MAX-1:0][LLR_W-1:0] demap_pack_llr_s16;
+  logic pack_out_push;
+  eq_beat_t pack_out_beat;
+  logic out_stats_closed;
+
+  pxo_eq_walk u_walk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .eq_abort            (eq_abort),
+      .ctl_fft_size        (ctl_carrier_cfg.fft_size),
+      .ctl_drift           (ctl_be_cfg.drift),
+      .ctl_llr_scale       (ctl_be_cfg.llr_scale),
+      .ctl_be_table        (ctl_be_table),
+      .reb_sym_table       (reb_sym_table),
+      .stats_walk_accept   (stats_walk_accept),
+      .walk_issue_ent_valid(walk_fifo_push),
+      .walk_issue_ent_ready(walk_fifo_full_n),
+      .walk_issue_ent      (walk_fifo_ent),
+      .walk_issue_ctx      (walk_issue_ctx),
+      .walk_issue_rb_start (walk_issue_rb_start),
+      .walk_issue_n_sc     (walk_issue_n_sc),
+      .walk_issue_n_groups (walk_issue_n_groups),
+      .issue_walk_slot_done(issue_walk_slot_done)
+  );
+
+  // Entry FIFO between the walk and the issue stage
+  pxo_eq_fifo #(
+      .WIDTH($bits(eq_ent_t)),
+      .DEPTH(ENT_DEPTH),
+      .CNT_W(2)
+  ) u_ent_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_dp_clear),
+      .push     (walk_fifo_push),
+      .push_data(walk_fifo_ent),
+      .pop      (walk_issue_ent_pop),
+      .head     (ent_head_bits),
+      .empty    (ent_empty)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_count_q <= '0;
+    end else if (ctl_dp_clear) begin
+      ent_count_q <= '0;
+    end else if (walk_fifo_push != walk_issue_ent_pop) begin
+      ent_count_q <= walk_fifo_push ? ent_count_q + 1'b1 : ent_count_q - 1'b1;
+    end
+  end
+
+  assign walk_fifo_full_n = (ent_count_q < 2'(ENT_DEPTH));
+
+  pxo_eq_issue u_issue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .eq_abort            (eq_abort),
+      .ctl_n_rb            (ctl_carrier_cfg.n_rb),
+      .walk_issue_ent_valid(!ent_empty),
+      .walk_issue_ent_pop  (walk_issue_ent_pop),
+      .walk_issue_ent      (eq_ent_t'(ent_head_bits)),
+      .walk_issue_ctx      (walk_issue_ctx),
+      .walk_issue_rb_start (walk_issue_rb_start),
+      .walk_issue_n_sc     (walk_issue_n_sc),
+      .walk_issue_n_groups (walk_issue_n_groups),
+      .issue_walk_slot_done(issue_walk_slot_done),
+      .eq_reb_rd_valid     (eq_reb_rd_valid),
+      .eq_reb_rd_sym       (eq_reb_rd_sym),
+      .eq_reb_rd_sc        (eq_reb_rd_sc),
+      .reb_eq_rd_ready     (reb_eq_rd_ready),
+      .eq_reb_release      (eq_reb_release),
+      .eq_reb_release_sym  (eq_reb_release_sym),
+      .mmse_eq_stamp       (mmse_eq_stamp),
+      .eq_mmse_rd_valid    (eq_mmse_rd_valid),
+      .eq_mmse_rd_half     (eq_mmse_rd_half),
+      .eq_mmse_rd_sc       (eq_mmse_rd_sc),
+      .mmse_eq_rd_ready    (mmse_eq_rd_ready),
+      .eq_mmse_release     (eq_mmse_release),
+      .eq_mmse_release_half(eq_mmse_release_half),
+      .issue_join_tok_valid(issue_join_tok_valid),
+      .issue_join_tok      (issue_join_tok),
+      .join_issue_tok_pop  (join_issue_tok_pop),
+      .out_issue_beat_pop  (out_issue_beat_pop)
+  );
+
+  pxo_eq_join u_join (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .issue_join_tok_valid(issue_join_tok_valid),
+      .issue_join_tok      (issue_join_tok),
+      .join_issue_tok_pop  (join_issue_tok_pop),
+      .reb_eq_rd_valid     (reb_eq_rd_valid),
+      .reb_eq_rd_data      (reb_eq_rd_data),
+      .mmse_eq_rd_valid    (mmse_eq_rd_valid),
+      .mmse_eq_rd_wset     (mmse_eq_rd_wset),
+      .join_stats_re       (join_stats_re),
+      .join_stats_end      (join_stats_end),
+      .join_stats_idx      (join_stats_idx),
+      .join_stats_qam      (join_stats_qam),
+      .join_stats_layers   (join_stats_layers),
+      .join_stats_fft_sat  (join_stats_fft_sat),
+      .join_stats_sinr     (join_stats_sinr),
+      .join_mac_valid_s1   (join_mac_valid_s1),
+      .join_mac_item_s1    (join_mac_item_s1)
+  );
+
+  pxo_eq_stats u_stats (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_dp_clear      (ctl_dp_clear),
+      .join_stats_re     (join_stats_re),
+      .join_stats_end    (join_stats_end),
+      .join_stats_idx    (join_stats_idx),
+      .join_stats_qam    (join_stats_qam),
+      .join_stats_layers (join_stats_layers),
+      .join_stats_fft_sat(join_stats_fft_sat),
+      .join_stats_sinr   (join_stats_sinr),
+      .out_stats_closed  (out_stats_closed),
+      .eq_ctl_stats_valid(eq_ctl_stats_valid),
+      .ctl_eq_stats_ready(ctl_eq_stats_ready),
+      .eq_ctl_stats      (eq_ctl_stats),
+      .stats_walk_accept (stats_walk_accept)
+  );
+
+  pxo_eq_mac u_mac (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_dp_clear     (ctl_dp_clear),
+      .join_mac_valid_s1(join_mac_valid_s1),
+      .join_mac_item_s1 (join_mac_item_s1),
+      .mac_rot_valid_s7 (mac_rot_valid_s7),
+      .mac_rot_side_s7  (mac_rot_side_s7),
+      .mac_rot_z_s7     (mac_rot_z_s7)
+  );
+
+  pxo_eq_rot u_rot (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_dp_clear       (ctl_dp_clear),
+      .join_rot_valid_s1  (join_mac_valid_s1),
+      .join_rot_kc_s1     (join_mac_item_s1.side.kc),
+      .join_rot_step_s1   (join_mac_item_s1.side.step),
+      .mac_rot_valid_s7   (mac_rot_valid_s7),
+      .mac_rot_side_s7    (mac_rot_side_s7),
+      .mac_rot_z_s7       (mac_rot_z_s7),
+      .rot_demap_valid_s10(rot_demap_valid_s10),
+      .rot_demap_side_s10 (rot_demap_side_s10),
+      .rot_demap_z_s10    (rot_demap_z_s10)
+  );
+
+  pxo_eq_demap u_demap (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .rot_demap_valid_s10 (rot_demap_valid_s10),
+      .rot_demap_side_s10  (rot_demap_side_s10),
+      .rot_demap_z_s10     (rot_demap_z_s10),
+      .demap_pack_valid_s16(demap_pack_valid_s16),
+      .demap_pack_side_s16 (demap_pack_side_s16),
+      .demap_pack_llr_s16  (demap_pack_llr_s16)
+  );
+
+  pxo_eq_pack u_pack (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .demap_pack_valid_s16(demap_pack_valid_s16),
+      .demap_pack_side_s16 (demap_pack_side_s16),
+      .demap_pack_llr_s16  (demap_pack_llr_s16),
+      .pack_out_push       (pack_out_push),
+      .pack_out_beat       (pack_out_beat)
+  );
+
+  pxo_eq_out u_out (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_dp_clear      (ctl_dp_clear),
+      .eq_abort          (eq_abort),
+      .pack_out_push     (pack_out_push),
+      .pack_out_beat     (pack_out_beat),
+      .out_issue_beat_pop(out_issue_beat_pop),
+      .out_stats_closed  (out_stats_closed),
+      .eq_ctl_abort_done (eq_ctl_abort_done),
+      .m_axis_llr_tvalid (m_axis_llr_tvalid),
+      .m_axis_llr_tready (m_axis_llr_tready),
+      .m_axis_llr_tdata  (m_axis_llr_tdata),
+      .m_axis_llr_tkeep  (m_axis_llr_tkeep),
+      .m_axis_llr_tlast  (m_axis_llr_tlast),
+      .m_axis_llr_tuser  (m_axis_llr_tuser)
+  );
 
 endmodule
