@@ -1,0 +1,188 @@
+// APB4 requester
+
+module pxo_tb_apb_bfm
+  import pxo_pkg::*;
+  import pxo_tb_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    output logic [APB_ADDR_W-1:0] paddr,
+    output logic                  psel,
+    output logic                  penable,
+    output logic                  pwrite,
+    output logic [APB_DATA_W-1:0] pwdata,
+    output logic [3:0]            pstrb,
+    output logic [2:0]            pprot,
+    input  logic [APB_DATA_W-1:0] prdata,
+    input  logic                  pready,
+    input  logic                  pslverr
+);
+
+  // Accesses, checks and the edge of the last completion
+  longint      accesses;
+  longint      checks;
+  longint      cycle;
+  longint      done_cycle;
+  time         done_time;
+  int unsigned rise_edges;
+  int unsigned prot_state;
+  bit          verbose;
+
+  initial begin
+    paddr = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    accesses = 0;
+    checks = 0;
+    cycle = 0;
+    done_cycle = -1;
+    done_time = 0;
+    rise_edges = 0;
+    prot_state = 32'h1234_5678;
+    verbose = 1'b0;
+  end
+
+  // Count edges since rst_n rose, the logic is out of reset after two
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rise_edges <= 0;
+    end else if (rise_edges < 1000) begin
+      rise_edges <= rise_edges + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic bit out_of_reset();
+    return rst_n && rise_edges >= 2;
+  endfunction
+
+  // Issue one access from the current rising edge
+  task automatic issue(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                       input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
+                       output logic [APB_DATA_W-1:0] rdata, output bit err);
+    bit first;
+
+    // Drive the setup phase
+    paddr <= addr;
+    pwrite <= write;
+    pwdata <= write ? wdata : '0;
+    pstrb <= write ? strb : 4'b0000;
+    pprot <= 3'(rand_next(prot_state));
+    psel <= 1'b1;
+    penable <= 1'b0;
+
+    // Enter the access phase and wait for pready
+    @(posedge clk);
+    penable <= 1'b1;
+    first = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready === 1'b1) begin
+        break;
+      end
+      if (first && out_of_reset()) begin
+        $fatal(1, "FAIL apb: pready low in the first access cycle at 0x%03h out of reset", addr);
+      end
+      first = 1'b0;
+    end
+    rdata = prdata;
+    err = pslverr;
+    if ($isunknown(pslverr) || (!write && !err && $isunknown(prdata))) begin
+      $fatal(1, "FAIL apb: unknown response at 0x%03h: pslverr %b prdata %h", addr, pslverr,
+             prdata);
+    end
+
+    // Complete on the next rising edge
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    accesses++;
+    done_cycle = cycle;
+    done_time = $time;
+    if (verbose) begin
+      $display("[%0d] apb: %s 0x%03h data %08h err %0d", cycle, write ? "write" : "read", addr,
+               write ? wdata : rdata, err);
+    end
+  endtask
+
+  // Start on the next rising edge unless an access has just completed on this one
+  task automatic access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                        input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
+                        output logic [APB_DATA_W-1:0] rdata, output bit err);
+    if ($time != done_time || done_cycle < 0) begin
+      @(posedge clk);
+    end
+    issue(write, addr, wdata, strb, rdata, err);
+  endtask
+
+  task automatic write_expect(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                              input bit expect_err);
+    logic [31:0] rdata;
+    bit          err;
+    access(1'b1, addr, data, 4'hF, rdata, err);
+    checks++;
+    if (err != expect_err) begin
+      $fatal(1, "FAIL apb: write 0x%03h data %08h: pslverr %0d, expected %0d", addr, data, err,
+             expect_err);
+    end
+  endtask
+
+  task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+    write_expect(addr, data, 1'b0);
+  endtask
+
+  task automatic write_err(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+    write_expect(addr, data, 1'b1);
+  endtask
+
+  task automatic write_strb(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input bit expect_err);
+    logic [31:0] rdata;
+    bit          err;
+    access(1'b1, addr, data, strb, rdata, err);
+    checks++;
+    if (err != expect_err) begin
+      $fatal(1, "FAIL apb: write 0x%03h strobes %04b: pslverr %0d, expected %0d", addr, strb,
+             err, expect_err);
+    end
+  endtask
+
+  task automatic read_expect(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                             input bit expect_err);
+    bit err;
+    access(1'b0, addr, '0, 4'h0, data, err);
+    checks++;
+    if (err != expect_err) begin
+      $fatal(1, "FAIL apb: read 0x%03h: pslverr %0d, expected %0d", addr, err, expect_err);
+    end
+  endtask
+
+  task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    read_expect(addr, data, 1'b0);
+  endtask
+
+  task automatic read_err(input logic [APB_ADDR_W-1:0] addr);
+    logic [31:0] data;
+    read_expect(addr, data, 1'b1);
+  endtask
+
+  // Read and compare under a mask
+  task automatic read_check(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask, input string what);
+    logic [31:0] data;
+    read(addr, data);
+    checks++;
+    if ((data & mask) !== (expected & mask)) begin
+      $fatal(1, "FAIL apb: %s at 0x%03h reads %08h, expected %08h under mask %08h", what, addr,
+             data, expected, mask);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,286 @@
+// Replay of a model case directory
+
+module pxo_test_case
+  import pxo_pkg::*;
+  import pxo_tb_pkg::*;
+();
+
+  string case_dir;
+  string dump_dir;
+  int    line_number;
+  string file_name;
+
+  function automatic string strip(input string line);
+    int last;
+    int hash;
+    hash = -1;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") begin
+        hash = i;
+        break;
+      end
+    end
+    last = (hash >= 0) ? hash - 1 : line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == "\r" || line[last] == " " ||
+                         line[last] == "\t")) begin
+      last--;
+    end
+    return (last < 0) ? "" : line.substr(0, last);
+  endfunction
+
+  task automatic bad_line(input string line);
+    tb.fail($sformatf("%s line %0d cannot be parsed: %s", file_name, line_number, line));
+  endtask
+
+  // Expected LLR slots with their beats
+  task automatic load_llr(input string path);
+    int          fd;
+    string       line;
+    string       word;
+    string       flag;
+    int unsigned tag;
+    int unsigned slot;
+    int unsigned count;
+    int unsigned beats_left;
+    logic [127:0] beat;
+    int unsigned slots;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb.fail({"cannot open ", path});
+    end
+    file_name = path;
+    line_number = 0;
+    beats_left = 0;
+    slots = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      line = strip(line);
+      if (line.len() == 0) begin
+        continue;
+      end
+      if (beats_left != 0) begin
+        if ($sscanf(line, "%h", beat) != 1) begin
+          bad_line(line);
+        end
+        tb.sb.add_beat(beat);
+        beats_left--;
+        continue;
+      end
+      if ($sscanf(line, "%s %h %d %d %s", word, tag, slot, count, flag) != 5 || word != "slot" ||
+          (flag != "req" && flag != "opt")) begin
+        bad_line(line);
+      end
+      tb.sb.expect_slot_data(tag, slot, count, flag == "opt");
+      beats_left = (count + LLR_PER_BEAT - 1) / LLR_PER_BEAT;
+      slots++;
+    end
+    $fclose(fd);
+    if (beats_left != 0) begin
+      tb.fail($sformatf("%s ends %0d beats short", path, beats_left));
+    end
+    $display("case: %0d expected LLR slots", slots);
+  endtask
+
+  task automatic load_records(input string path);
+    int          fd;
+    string       line;
+    string       flag;
+    logic [31:0] w[REC_WORDS];
+    int unsigned records;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb.fail({"cannot open ", path});
+    end
+    file_name = path;
+    line_number = 0;
+    records = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      line = strip(line);
+      if (line.len() == 0) begin
+        continue;
+      end
+      if ($sscanf(line, "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", flag, w[0], w[1],
+                  w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], w[10], w[11], w[12], w[13],
+                  w[14], w[15]) != 17 || (flag != "req" && flag != "opt")) begin
+        bad_line(line);
+      end
+      tb.sb.expect_record_words(w, flag == "opt");
+      records++;
+    end
+    $fclose(fd);
+    $display("case: %0d expected records", records);
+  endtask
+
+  // Run the scenario commands in order
+  task automatic run_scenario(input string path);
+    int          fd;
+    string       line;
+    string       cmd;
+    string       word;
+    int          fields;
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    logic [31:0] h;
+    logic [31:0] w[DESC_WORDS];
+    slot_desc_t  desc;
+    int unsigned seq;
+    int          scenario_line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb.fail({"cannot open ", path});
+    end
+    scenario_line = 0;
+    while ($fgets(line, fd) != 0) begin
+      scenario_line++;
+      file_name = path;
+      line_number = scenario_line;
+      line = strip(line);
+      if (line.len() == 0) begin
+        continue;
+      end
+      void'($sscanf(line, "%s", cmd));
+      $display("[%0d] case: %s", tb.clk_rst.cycle, line);
+      case (cmd)
+        "carrier": begin
+          if ($sscanf(line, "%s %d %d %h %d", word, a, b, h, c) != 5) bad_line(line);
+          tb.fw.pxo_carrier(a, b, h, c);
+        end
+        "ingress": begin
+          logic [31:0] gain;
+          if ($sscanf(line, "%s %d %h %h", word, a, gain, h) != 4) bad_line(line);
+          tb.fw.pxo_ingress(a[0], gain[15:0], h);
+        end
+        "timing": begin
+          if ($sscanf(line, "%s %d %d", word, a, b) != 3) bad_line(line);
+          tb.fw.pxo_timing(a, b);
+        end
+        "abs_slot": begin
+          if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
+          tb.fw.pxo_abs_slot(a);
+        end
+        "drift", "noise_floor", "llr_scale": begin
+          if ($sscanf(line, "%s %h", word, h) != 2) bad_line(line);
+          tb.apb.write(cmd == "drift" ? REG_DRIFT : cmd == "noise_floor" ? REG_NOISE_FLOOR :
+                       REG_LLR_SCALE, h);
+        end
+        "chest": begin
+          if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
+          tb.apb.write(REG_CHEST, 32'(a));
+        end
+        "ring": begin
+          if ($sscanf(line, "%s %h %d", word, h, a) != 3) bad_line(line);
+          tb.fw.pxo_ring(h, a);
+        end
+        "pace": begin
+          if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
+          tb.ant.set_pace(a);
+        end
+        "hold": begin
+          if ($sscanf(line, "%s %d %d", word, a, b) != 3) bad_line(line);
+          tb.ant.hold(a, b);
+        end
+        "sink": begin
+          string mode;
+          fields = $sscanf(line, "%s %s %d %d", word, mode, a, b);
+          if (mode == "ready" && fields == 2) begin
+            tb.sink.mode = SINK_READY;
+          end else if (mode == "random" && fields == 4) begin
+            tb.sink.set_random(a, b);
+          end else if (mode == "periodic" && fields == 4) begin
+            tb.sink.set_periodic(a, b);
+          end else begin
+            bad_line(line);
+          end
+        end
+        "axi": begin
+          if ($sscanf(line, "%s %d %d %d", word, a, b, c) != 4) bad_line(line);
+          tb.mem.aw_delay = a;
+          tb.mem.w_delay = b;
+          tb.mem.b_delay = c;
+        end
+        "desc": begin
+          if ($sscanf(line, "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", word, w[0],
+                      w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], w[10], w[11], w[12],
+                      w[13], w[14], w[15]) != 17) begin
+            bad_line(line);
+          end
+          for (int k = 0; k < DESC_WORDS; k++) begin
+            desc[k*32+:32] = w[k];
+          end
+          tb.fw.pxo_slot(desc, seq);
+        end
+        "enable": begin
+          fields = $sscanf(line, "%s %d", word, a);
+          tb.apb.write(REG_CTRL, 32'h1);
+          if (fields == 2) begin
+            tb.ant.start_at(a);
+          end else begin
+            tb.ant.start();
+          end
+        end
+        "wait": begin
+          if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
+          tb.dog.arm(64'd4 * slot_samples(tb.fw.fft_code) * tb.ant.pace, {"vector ", line});
+          tb.ant.wait_vectors(a);
+          tb.dog.disarm();
+        end
+        "slip": begin
+          if ($sscanf(line, "%s %s", word, cmd) != 2 || (cmd != "advance" && cmd != "retard"))
+          begin
+            bad_line(line);
+          end
+          tb.fw.pxo_slip(cmd == "retard");
+        end
+        "soft_reset": begin
+          tb.fw.pxo_soft_reset();
+        end
+        "end": begin
+          tb.dog.arm(64'd4 * slot_samples(tb.fw.fft_code) * tb.ant.pace, "the waveform to end");
+          while (!tb.ant.finished()) begin
+            @(posedge tb.clk);
+          end
+          tb.dog.disarm();
+          tb.wait_all(64'd4 * slot_samples(tb.fw.fft_code) * tb.ant.pace,
+                      "every expected slot and record");
+          break;
+        end
+        default: bad_line(line);
+      endcase
+    end
+    $fclose(fd);
+    if (cmd != "end") begin
+      tb.fail({path, " has no end command"});
+    end
+  endtask
+
+  initial begin
+    if (tb.test_is("top_case")) begin
+      if (!$value$plusargs("case=%s", case_dir)) begin
+        tb.fail("no +case= directory given");
+      end
+      if (!$value$plusargs("dump=%s", dump_dir)) begin
+        dump_dir = "";
+      end
+      tb.wait_reset_done();
+      $display("case: %s", case_dir);
+      tb.ant.load_file({case_dir, "/antenna.hex"});
+      load_llr({case_dir, "/expect_llr.txt"});
+      load_records({case_dir, "/expect_records.txt"});
+`ifdef PXO_TB_UNIT_MON
+      if (dump_dir != "") begin
+        tb.mon.start(dump_dir, case_dir);
+      end
+`endif
+      run_scenario({case_dir, "/scenario.txt"});
+`ifdef PXO_TB_UNIT_MON
+      if (dump_dir != "") begin
+        tb.mon.stop();
+      end
+`endif
+      tb.pass();
+    end
+  end
+
+endmodule

@@ -1,0 +1,128 @@
+// Descriptor ordering against the slot in progress
+
+module pxo_test_dispatch
+  import pxo_pkg::*;
+  import pxo_tb_pkg::*;
+();
+
+  localparam int unsigned FFT = 0;
+  localparam int unsigned N_RB = 24;
+
+  int unsigned late_expected;
+
+  function automatic slot_desc_t make(input int unsigned slot, input int unsigned tag);
+    slot_desc_t d;
+    d = desc_default(slot, tag);
+    d.alloc.rb_start = 9'(tag % 8);
+    d.alloc.rb_count = 9'd3;
+    return d;
+  endfunction
+
+  // Push a descriptor and record what it must produce
+  task automatic push(input int unsigned slot, input int unsigned tag, input bit late,
+                      input string why);
+    slot_desc_t d;
+    int unsigned seq;
+    d = make(slot, tag);
+    tb.fw.pxo_slot(d, seq);
+    if (late) begin
+      tb.expect_late(d, seq);
+      late_expected++;
+    end else begin
+      tb.expect_ok(d, seq, 1'b0);
+    end
+    $display("dispatch: tag %0d for slot %0d expects %s (%s)", tag, slot, late ? "LATE" : "OK",
+             why);
+  endtask
+
+  task automatic expect_queue(input int unsigned count, input string when);
+    int unsigned queue;
+    int unsigned inflight;
+    int unsigned comp;
+    tb.fw.read_status(queue, inflight, comp);
+    tb.check_eq(queue, count, {"STATUS.QUEUE_COUNT ", when});
+  endtask
+
+  task automatic expect_slot(input int unsigned slot, input string when);
+    int unsigned current;
+    tb.fw.current_slot(current);
+    tb.check_eq(current, slot, {"ABS_SLOT ", when});
+  endtask
+
+  // Wait until a point of slot k after enable
+  task automatic at(input int unsigned k, input int unsigned sym, input int unsigned extra);
+    tb.wait_slot_point(k, sym, extra);
+  endtask
+
+  initial begin
+    if (tb.test_is("top_dispatch")) begin
+      logic [31:0] late_count;
+      logic [IRQ_W-1:0] irq_status;
+      late_expected = 0;
+      tb.dog.set_limit(64'd30 * 23040);
+      tb.setup_basic(FFT, N_RB, 100);
+      tb.sink.set_random(30, tb.test_seed());
+
+      // Before enable: one for the first slot, one three slots early
+      push(100, 1, 1'b0, "first slot");
+      push(103, 2, 1'b0, "three slots early, waits");
+      tb.fw.pxo_enable();
+
+      at(1, 0, 300);
+      expect_slot(101, "in the second slot");
+      expect_queue(1, "while an early descriptor waits");
+      at(2, 0, 300);
+      expect_queue(1, "while an early descriptor waits");
+      at(3, 0, 300);
+      expect_slot(103, "in slot 103");
+      expect_queue(0, "after the early descriptor's slot started");
+
+      // Same slot, before and after the first DMRS symbol
+      at(4, 0, 200);
+      push(104, 3, 1'b0, "slot in progress, in symbol 0 before the DMRS at symbol 2");
+      at(5, 7, 0);
+      push(105, 4, 1'b1, "slot in progress, five symbols after its DMRS symbol");
+
+      // Late by 1 and 11, early by 12
+      at(6, 0, 200);
+      push(105, 5, 1'b1, "late by one slot");
+      push(95, 6, 1'b1, "late by eleven slots");
+      push(118, 7, 1'b0, "twelve slots early, waits");
+      at(7, 0, 300);
+      expect_queue(1, "while a descriptor twelve slots early waits");
+      tb.fw.pxo_abs_slot(118);
+      at(8, 0, 300);
+      expect_slot(118, "after ABS_SLOT was written");
+      expect_queue(0, "after its slot started");
+
+      // Half-range edges
+      push(slot_add(118, 10239), 8, 1'b0, "10,239 slots later, waits");
+      at(9, 0, 300);
+      expect_queue(1, "while a descriptor 10,239 slots later waits");
+      tb.fw.pxo_abs_slot(slot_add(118, 10239));
+      at(10, 0, 200);
+      expect_queue(0, "after the 10,239-later slot started");
+      push(slot_add(118, 10239 + 10240), 9, 1'b1, "10,240 slots later counts as earlier");
+
+      // Across the wrap of 20,480
+      tb.fw.pxo_abs_slot(ABS_SLOT_MOD - 1);
+      at(11, 0, 200);
+      expect_slot(ABS_SLOT_MOD - 1, "in slot 20,479");
+      push(0, 10, 1'b0, "slot 0 from slot 20,479, waits");
+      at(12, 0, 300);
+      expect_slot(0, "after the wrap");
+      expect_queue(0, "after slot 0 started");
+      at(13, 0, 200);
+      push(ABS_SLOT_MOD - 1, 11, 1'b1, "slot 20,479 from slot 1, late across the wrap");
+
+      tb.wait_all(64'd3 * 23040, "every record and LLR slot");
+      tb.apb.read(REG_LATE_CNT, late_count);
+      tb.check_eq(late_count, late_expected, "LATE_CNT");
+      tb.fw.irq_status(irq_status);
+      tb.check(irq_status[IRQ_LATE] && irq_status[IRQ_COMPLETION],
+               $sformatf("IRQ_STATUS %02h lacks LATE or COMPLETION", irq_status));
+      tb.pass();
+    end
+  end
+
+endmodule

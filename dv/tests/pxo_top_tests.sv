@@ -1,0 +1,22 @@
+// Top-level test bench
+
+module pxo_top_tests;
+
+  pxo_tb_top tb ();
+
+  pxo_test_scene scene ();
+
+  pxo_test_regs test_regs ();
+  pxo_test_desc_checks test_desc_checks ();
+  pxo_test_queue test_queue ();
+  pxo_test_dispatch test_dispatch ();
+  pxo_test_inflight test_inflight ();
+  pxo_test_axi_err test_axi_err ();
+  pxo_test_ring_full test_ring_full ();
+  pxo_test_irq test_irq ();
+  pxo_test_soft_reset test_soft_reset ();
+  pxo_test_hard_reset test_hard_reset ();
+  pxo_test_llr_count test_llr_count ();
+  pxo_test_case test_case ();
+
+endmodule

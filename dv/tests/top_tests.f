@@ -1,0 +1,14 @@
+dv/tests/pxo_test_scene.sv
+dv/tests/pxo_test_regs.sv
+dv/tests/pxo_test_desc_checks.sv
+dv/tests/pxo_test_queue.sv
+dv/tests/pxo_test_dispatch.sv
+dv/tests/pxo_test_inflight.sv
+dv/tests/pxo_test_axi_err.sv
+dv/tests/pxo_test_ring_full.sv
+dv/tests/pxo_test_irq.sv
+dv/tests/pxo_test_soft_reset.sv
+dv/tests/pxo_test_hard_reset.sv
+dv/tests/pxo_test_llr_count.sv
+dv/tests/pxo_test_case.sv
+dv/tests/pxo_top_tests.sv
