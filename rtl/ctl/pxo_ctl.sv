@@ -73,4 +73,251 @@ module pxo_ctl
     input logic                       eq_ctl_abort_done
 );
 
+  import pxo_ctl_pkg::*;
+
+  // Internal connections
+  slot_desc_t                      regs_staged_desc;
+  carrier_cfg_t                    regs_carrier_cfg;
+  logic                            regs_queue_push;
+  abs_slot_t                       regs_cur_slot;
+  logic                            regs_slot_valid;
+  logic          [ AXI_ADDR_W-1:0] regs_ring_base;
+  ring_idx_t                       regs_ring_size;
+  ring_idx_t                       regs_ring_wptr;
+  ring_idx_t                       regs_ring_rptr;
+  logic                            regs_sr_start;
+  logic                            chk_desc_ok;
+  logic          [      N_SYM-1:0] chk_eq_mask;
+  logic          [      N_SYM-1:0] chk_dmrs_first;
+  logic                            queue_dispatch;
+  logic                            queue_late;
+  slot_desc_t                      queue_head_desc;
+  seq_t                            queue_head_seq;
+  logic          [      N_SYM-1:0] queue_head_eq_mask;
+  logic          [QUEUE_CNT_W-1:0] queue_count;
+  seq_t                            queue_next_seq;
+  logic                            inflight_free_overrun;
+  logic                            inflight_free_input_error;
+  logic          [    CLAMP_W-1:0] inflight_free_clamp_count;
+  inflight_idx_t                   retire_inflight_idx;
+  logic          [   INFLIGHT_W:0] inflight_count;
+  logic                            inflight_full;
+  logic                            retire_inflight_free;
+  logic                            retire_axi_valid;
+  comp_rec_t                       retire_axi_record;
+  logic          [ COMP_CNT_W-1:0] retire_comp_count;
+  logic                            retire_queue_full;
+  logic                            retire_overrun;
+  logic                            axi_retire_done;
+  logic                            axi_regs_error;
+  logic          [ AXI_ADDR_W-1:0] axi_regs_addr;
+  logic                            axi_idle;
+  logic                            sr_busy;
+  logic                            sr_done;
+
+  // The protection type and the response ID carry no information here
+  logic                            unused_inputs;
+
+  assign unused_inputs = ^{pprot, m_axi_bid};
+
+  // Registers
+  pxo_ctl_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .paddr                 (paddr),
+      .psel                  (psel),
+      .penable               (penable),
+      .pwrite                (pwrite),
+      .pwdata                (pwdata),
+      .pstrb                 (pstrb),
+      .prdata                (prdata),
+      .pready                (pready),
+      .pslverr               (pslverr),
+      .regs_dp_enable        (ctl_dp_enable),
+      .regs_carrier_cfg      (regs_carrier_cfg),
+      .regs_ingress_cfg      (ctl_ingress_cfg),
+      .regs_fram_cfg         (ctl_fram_cfg),
+      .regs_be_cfg           (ctl_be_cfg),
+      .regs_staged_desc      (regs_staged_desc),
+      .chk_regs_desc_ok      (chk_desc_ok),
+      .queue_regs_count      (queue_count),
+      .queue_regs_next_seq   (queue_next_seq),
+      .regs_queue_push       (regs_queue_push),
+      .fram_ctl_slot_start   (fram_ctl_slot_start),
+      .fram_ctl_slip_done    (fram_ctl_slip_done),
+      .regs_cur_slot         (regs_cur_slot),
+      .regs_slot_valid       (regs_slot_valid),
+      .regs_slip_advance     (ctl_fram_slip_advance),
+      .regs_slip_retard      (ctl_fram_slip_retard),
+      .regs_ring_base        (regs_ring_base),
+      .regs_ring_size        (regs_ring_size),
+      .regs_ring_wptr        (regs_ring_wptr),
+      .regs_ring_rptr        (regs_ring_rptr),
+      .axi_regs_done         (axi_retire_done),
+      .axi_regs_error        (axi_regs_error),
+      .axi_regs_addr         (axi_regs_addr),
+      .inflight_regs_count   (inflight_count),
+      .retire_regs_comp_count(retire_comp_count),
+      .queue_regs_late       (queue_late),
+      .retire_regs_overrun   (retire_overrun),
+      .ingress_ctl_drop      (ingress_ctl_drop),
+      .ingress_ctl_align_lost(ingress_ctl_align_lost),
+      .reb_ctl_overrun       (reb_ctl_overrun),
+      .sr_regs_busy          (sr_busy),
+      .sr_regs_done          (sr_done),
+      .sr_regs_clear         (ctl_dp_clear),
+      .regs_sr_start         (regs_sr_start),
+      .irq                   (irq)
+  );
+
+  assign ctl_carrier_cfg   = regs_carrier_cfg;
+  assign ctl_fram_abs_slot = regs_cur_slot;
+
+  // Descriptor checks
+  pxo_ctl_desc_chk u_desc_chk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_rb_start     (regs_staged_desc.alloc.rb_start),
+      .regs_rb_count     (regs_staged_desc.alloc.rb_count),
+      .regs_sym_start    (regs_staged_desc.mode.sym_start),
+      .regs_sym_count    (regs_staged_desc.mode.sym_count),
+      .regs_layers       (regs_staged_desc.mode.layers),
+      .regs_dmrs_type    (regs_staged_desc.mode.dmrs_type),
+      .regs_dmrs_double  (regs_staged_desc.mode.dmrs_double),
+      .regs_cdm_no_data  (regs_staged_desc.mode.cdm_no_data),
+      .regs_dmrs_sym_mask(regs_staged_desc.masks.dmrs_sym_mask),
+      .regs_port         (regs_staged_desc.dmrs.port),
+      .regs_ref_rb       (regs_staged_desc.dmrs_ref.ref_rb),
+      .regs_n_rb         (regs_carrier_cfg.n_rb),
+      .chk_desc_ok       (chk_desc_ok),
+      .chk_eq_mask       (chk_eq_mask),
+      .chk_dmrs_first    (chk_dmrs_first)
+  );
+
+  // Queue and dispatch
+  pxo_ctl_queue u_queue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sr_queue_clear     (ctl_dp_clear),
+      .regs_queue_push    (regs_queue_push),
+      .regs_staged_desc   (regs_staged_desc),
+      .chk_eq_mask        (chk_eq_mask),
+      .chk_dmrs_first     (chk_dmrs_first),
+      .regs_cur_slot      (regs_cur_slot),
+      .regs_slot_valid    (regs_slot_valid),
+      .sr_queue_busy      (sr_busy),
+      .retire_queue_full  (retire_queue_full),
+      .inflight_queue_full(inflight_full),
+      .reb_sym_table      (reb_sym_table),
+      .queue_dispatch     (queue_dispatch),
+      .queue_late         (queue_late),
+      .queue_head_desc    (queue_head_desc),
+      .queue_head_seq     (queue_head_seq),
+      .queue_head_eq_mask (queue_head_eq_mask),
+      .queue_count        (queue_count),
+      .queue_next_seq     (queue_next_seq)
+  );
+
+  // In-flight table
+  pxo_ctl_inflight u_inflight (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sr_inflight_clear        (ctl_dp_clear),
+      .queue_dispatch           (queue_dispatch),
+      .queue_head_desc          (queue_head_desc),
+      .queue_head_eq_mask       (queue_head_eq_mask),
+      .retire_inflight_free     (retire_inflight_free),
+      .retire_inflight_idx      (retire_inflight_idx),
+      .ingress_ctl_drop         (ingress_ctl_drop),
+      .reb_ctl_overrun          (reb_ctl_overrun),
+      .reb_ctl_overrun_slot     (reb_ctl_overrun_slot),
+      .mmse_ctl_clamp           (mmse_ctl_clamp),
+      .mmse_ctl_clamp_idx       (mmse_ctl_clamp_idx),
+      .ctl_be_table             (ctl_be_table),
+      .ctl_reb_claim_valid      (ctl_reb_claim_valid),
+      .ctl_reb_claim            (ctl_reb_claim),
+      .inflight_free_overrun    (inflight_free_overrun),
+      .inflight_free_input_error(inflight_free_input_error),
+      .inflight_free_clamp_count(inflight_free_clamp_count),
+      .inflight_count           (inflight_count),
+      .inflight_full            (inflight_full)
+  );
+
+  // Retire order and completion FIFO
+  pxo_ctl_retire u_retire (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sr_retire_clear          (ctl_dp_clear),
+      .sr_retire_busy           (sr_busy),
+      .queue_dispatch           (queue_dispatch),
+      .queue_late               (queue_late),
+      .queue_head_seq           (queue_head_seq),
+      .queue_head_tag           (queue_head_desc.slot.tag),
+      .queue_head_abs_slot      (queue_head_desc.slot.abs_slot),
+      .queue_head_layers        (queue_head_desc.mode.layers),
+      .eq_ctl_stats_valid       (eq_ctl_stats_valid),
+      .eq_ctl_stats             (eq_ctl_stats),
+      .ctl_eq_stats_ready       (ctl_eq_stats_ready),
+      .inflight_free_overrun    (inflight_free_overrun),
+      .inflight_free_input_error(inflight_free_input_error),
+      .inflight_free_clamp_count(inflight_free_clamp_count),
+      .retire_inflight_free     (retire_inflight_free),
+      .retire_inflight_idx      (retire_inflight_idx),
+      .axi_retire_done          (axi_retire_done),
+      .retire_axi_valid         (retire_axi_valid),
+      .retire_axi_record        (retire_axi_record),
+      .retire_comp_count        (retire_comp_count),
+      .retire_queue_full        (retire_queue_full),
+      .retire_overrun           (retire_overrun)
+  );
+
+  // Completion record master
+  pxo_ctl_axi u_axi (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sr_axi_busy      (sr_busy),
+      .retire_axi_valid (retire_axi_valid),
+      .retire_axi_record(retire_axi_record),
+      .axi_retire_done  (axi_retire_done),
+      .regs_ring_base   (regs_ring_base),
+      .regs_ring_size   (regs_ring_size),
+      .regs_ring_wptr   (regs_ring_wptr),
+      .regs_ring_rptr   (regs_ring_rptr),
+      .axi_regs_error   (axi_regs_error),
+      .axi_regs_addr    (axi_regs_addr),
+      .axi_idle         (axi_idle),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awqos      (m_axi_awqos),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bresp      (m_axi_bresp)
+  );
+
+  // Soft reset
+  pxo_ctl_sr u_sr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_sr_start    (regs_sr_start),
+      .eq_ctl_abort_done(eq_ctl_abort_done),
+      .axi_idle         (axi_idle),
+      .sr_busy          (sr_busy),
+      .sr_done          (sr_done),
+      .ctl_eq_abort     (ctl_eq_abort),
+      .ctl_dp_clear     (ctl_dp_clear)
+  );
+
 endmodule

@@ -2,14 +2,20 @@
 
 module pxo_ctl_chk
   import pxo_pkg::*;
+  import pxo_ctl_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic psel,
-    input logic penable,
-    input logic pready,
+    // APB4
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic [APB_DATA_W-1:0] prdata,
 
+    // AXI4 write master
     input logic                  m_axi_awvalid,
     input logic                  m_axi_awready,
     input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -19,12 +25,41 @@ module pxo_ctl_chk
     input logic                  m_axi_wlast,
     input logic                  m_axi_bvalid,
     input logic                  m_axi_bready,
+    input logic [  AXI_ID_W-1:0] m_axi_bid,
 
-    input logic ctl_dp_clear,
-    input logic ctl_eq_abort,
-    input logic eq_ctl_abort_done,
-    input logic ctl_fram_slip_advance,
-    input logic ctl_fram_slip_retard
+    // Datapath control
+    input logic            irq,
+    input logic            ctl_dp_clear,
+    input logic            ctl_eq_abort,
+    input logic            ctl_fram_slip_advance,
+    input logic            ctl_fram_slip_retard,
+    input logic            ctl_reb_claim_valid,
+    input reb_claim_t      ctl_reb_claim,
+    input inflight_table_t ctl_be_table,
+    input logic            ctl_eq_stats_ready,
+    input logic            eq_ctl_stats_valid,
+    input eq_slot_stats_t  eq_ctl_stats,
+    input logic            eq_ctl_abort_done,
+
+    // Internal state
+    input logic          [      IRQ_W-1:0] irq_status,
+    input logic          [      IRQ_W-1:0] irq_enable,
+    input logic                            queue_push,
+    input logic          [QUEUE_CNT_W-1:0] queue_count,
+    input logic                            queue_dispatch,
+    input logic                            queue_late,
+    input abs_slot_t                       queue_head_slot,
+    input abs_slot_t                       cur_slot,
+    input logic                            slot_valid,
+    input logic          [   INFLIGHT_W:0] inflight_count,
+    input inflight_idx_t                   inflight_alloc,
+    input logic                            retire_free,
+    input logic                            retire_full,
+    input logic                            comp_push,
+    input logic          [ COMP_CNT_W-1:0] comp_count,
+    input seq_t                            comp_seq,
+    input logic                            sr_busy,
+    input logic                            axi_idle
 );
 
   default clocking cb @(posedge clk);
@@ -32,9 +67,13 @@ module pxo_ctl_chk
 
   default disable iff (!rst_n);
 
-  // APB completes in its first access cycle
+  // APB completes in its first access cycle and drives nothing outside it
   a_apb_ready :
   assert property (psel && penable |-> pready);
+  a_apb_error_in_access :
+  assert property (pslverr |-> psel && penable);
+  a_apb_rdata_idle :
+  assert property (!(psel && penable && !pwrite) |-> prdata == '0);
 
   // AXI address and data held until accepted
   a_aw_stable :
@@ -45,18 +84,134 @@ module pxo_ctl_chk
   ) && $stable(
       m_axi_wlast
   ));
+  a_aw_aligned :
+  assert property (m_axi_awvalid |-> m_axi_awaddr[5:0] == '0);
 
-  // Response accepted only while no address or data is open
+  // Response accepted only after the address and every beat
   a_b_after_w :
   assert property (m_axi_bready |-> !m_axi_awvalid && !m_axi_wvalid);
+  a_b_id :
+  assert property (m_axi_bvalid |-> m_axi_bid == '0);
 
-  // Clear lasts exactly two cycles
+  // Count beats so that the last of four carries wlast
+  logic [BEAT_W-1:0] beat_q;
+  logic              burst_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+      burst_open_q <= 1'b0;
+    end else begin
+      if (m_axi_wvalid && m_axi_wready) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if ($rose(m_axi_awvalid)) begin
+        burst_open_q <= 1'b1;
+      end else if (m_axi_bvalid && m_axi_bready) begin
+        burst_open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_wlast_fourth :
+  assert property (m_axi_wvalid |-> m_axi_wlast == (beat_q == BEAT_W'(REC_BEATS - 1)));
+  a_one_burst :
+  assert property ($rose(m_axi_awvalid) |-> !burst_open_q);
+
+  // Interrupt follows its registers
+  a_irq_level :
+  assert property (irq == |(irq_status & irq_enable));
+
+  // Queue never overflows and dispatch takes only the slot in progress
+  a_queue_bound :
+  assert property (queue_count <= QUEUE_CNT_W'(QUEUE_DEPTH));
+  a_push_not_full :
+  assert property (queue_push |-> queue_count < QUEUE_CNT_W'(QUEUE_DEPTH));
+  a_dispatch_slot :
+  assert property (queue_dispatch |-> slot_valid && queue_head_slot == cur_slot && !sr_busy);
+  a_leave_one :
+  assert property (!(queue_dispatch && queue_late));
+  a_leave_not_full :
+  assert property (queue_dispatch || queue_late |-> !retire_full);
+
+  // In-flight table: count matches valid entries, allocation into a free entry
+  logic [INFLIGHT_W:0] valid_entries;
+
+  always_comb begin
+    valid_entries = '0;
+    for (int unsigned idx = 0; idx < INFLIGHT_DEPTH; idx++) begin
+      valid_entries = valid_entries + (INFLIGHT_W + 1)'(ctl_be_table[idx].valid);
+    end
+  end
+
+  a_inflight_count :
+  assert property (inflight_count == valid_entries);
+  a_inflight_bound :
+  assert property (inflight_count <= (INFLIGHT_W + 1)'(INFLIGHT_DEPTH));
+  a_alloc_free_entry :
+  assert property (queue_dispatch |-> !ctl_be_table[inflight_alloc].valid);
+  a_claim_entry :
+  assert property (ctl_reb_claim_valid |->
+                   ctl_be_table[inflight_alloc - 1'b1].valid &&
+                   ctl_be_table[inflight_alloc - 1'b1].desc.slot.abs_slot == ctl_reb_claim.abs_slot &&
+                   ctl_reb_claim.eq_mask != '0 &&
+                   (ctl_reb_claim.dmrs_mask & ~ctl_reb_claim.eq_mask) == '0);
+
+  // Statistics arrive in ring order for a valid entry and are held until taken
+  inflight_idx_t free_model_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_model_q <= '0;
+    end else if (ctl_dp_clear) begin
+      free_model_q <= '0;
+    end else if (retire_free) begin
+      free_model_q <= free_model_q + 1'b1;
+    end
+  end
+
+  a_stats_ring_order :
+  assert property (eq_ctl_stats_valid && ctl_eq_stats_ready && !sr_busy |->
+                   eq_ctl_stats.idx == free_model_q && ctl_be_table[eq_ctl_stats.idx].valid);
+  a_stats_hold :
+  assert property (eq_ctl_stats_valid && !ctl_eq_stats_ready |=> eq_ctl_stats_valid && $stable(
+      eq_ctl_stats
+  ));
+  a_stats_abort_only_in_reset :
+  assert property (eq_ctl_stats_valid && eq_ctl_stats.aborted |-> sr_busy);
+
+  // Records leave in push order
+  seq_t last_seq_q;
+  logic last_seq_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seq_q <= '0;
+      last_seq_valid_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      last_seq_valid_q <= 1'b0;
+    end else if (comp_push) begin
+      last_seq_q <= comp_seq;
+      last_seq_valid_q <= 1'b1;
+    end
+  end
+
+  a_record_order :
+  assert property (comp_push && last_seq_valid_q |-> comp_seq == last_seq_q + 1'b1);
+  a_comp_bound :
+  assert property (comp_count <= COMP_CNT_W'(COMP_FIFO_DEPTH));
+  a_comp_push_not_full :
+  assert property (comp_push |-> comp_count < COMP_CNT_W'(COMP_FIFO_DEPTH));
+
+  // Soft reset: clear lasts two cycles after the drain
   a_clear_two :
   assert property ($rose(ctl_dp_clear) |=> ctl_dp_clear ##1 !ctl_dp_clear);
-
-  // Abort held until acknowledged
+  a_clear_drained :
+  assert property (ctl_dp_clear |-> axi_idle && !ctl_eq_abort && sr_busy);
   a_abort_hold :
   assert property (ctl_eq_abort && !eq_ctl_abort_done |=> ctl_eq_abort);
+  a_no_issue_in_reset :
+  assert property (sr_busy && !m_axi_awvalid |=> !$rose(m_axi_awvalid));
 
   // One slip direction at a time
   a_slip_one :

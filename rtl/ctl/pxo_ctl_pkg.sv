@@ -1,0 +1,89 @@
+// Control unit internal types
+
+package pxo_ctl_pkg;
+
+  import pxo_pkg::*;
+
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned CLAMP_W = 16;
+  localparam int unsigned RETIRE_DEPTH = 16;
+  localparam int unsigned RETIRE_PTR_W = 4;
+  localparam int unsigned QUEUE_PTR_W = 4;
+  localparam int unsigned COMP_PTR_W = 4;
+  localparam int unsigned COMP_CNT_W = 5;
+  localparam int unsigned RING_IDX_W = 16;
+  localparam int unsigned BEAT_W = 2;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [RING_IDX_W-1:0] ring_idx_t;
+
+  // Defined bits of each descriptor word
+  localparam logic [DESC_WORDS-1:0][31:0] DESC_WORD_MASK = {
+    32'h0000_0000,
+    32'h3FFF_0FFF,
+    32'h9FFF_01FF,
+    32'h3FFF_0FFF,
+    32'h9FFF_01FF,
+    32'h3FFF_0FFF,
+    32'h9FFF_01FF,
+    32'h3FFF_0FFF,
+    32'h9FFF_01FF,
+    32'h0000_1FFF,
+    32'h001F_01FF,
+    32'hFFFF_FFFF,
+    32'h3FFF_3FFF,
+    32'h1333_37FF,
+    32'h01FF_01FF,
+    32'h01FF_7FFF
+  };
+
+  // Queue entry, the descriptor with its push number and derived masks
+  typedef struct packed {
+    slot_desc_t       desc;
+    seq_t             seq;
+    logic [N_SYM-1:0] eq_mask;
+    logic [N_SYM-1:0] dmrs_first;
+  } queue_entry_t;
+
+  // Retire-order entry, one per descriptor that left the queue
+  typedef struct packed {
+    logic       late;
+    seq_t       seq;
+    logic [7:0] tag;
+    abs_slot_t  abs_slot;
+    logic [2:0] layers;
+  } retire_entry_t;
+
+  // Completion FIFO entry, the non-constant fields of a record
+  typedef struct packed {
+    logic [7:0]               tag;
+    status_e                  status;
+    logic [2:0]               layers;
+    abs_slot_t                abs_slot;
+    logic [31:0]              llr_count;
+    logic [15:0]              re_count;
+    logic [15:0]              fft_sat_count;
+    logic [CLAMP_W-1:0]       clamp_count;
+    logic [N_LAYER-1:0][31:0] sinr_sum;
+    seq_t                     seq;
+  } comp_entry_t;
+
+  // Completion record from a FIFO entry
+  function automatic comp_rec_t pxo_ctl_record(input comp_entry_t entry);
+    comp_rec_t rec;
+    rec = '0;
+    rec.tag = entry.tag;
+    rec.status = entry.status;
+    rec.layers = entry.layers;
+    rec.abs_slot = entry.abs_slot;
+    rec.llr_count = entry.llr_count;
+    rec.re_count = entry.re_count;
+    rec.fft_sat_count = entry.fft_sat_count;
+    rec.clamp_count = entry.clamp_count;
+    rec.sinr_sum = entry.sinr_sum;
+    rec.seq = entry.seq;
+    return rec;
+  endfunction
+
+endpackage

@@ -1,0 +1,581 @@
+// Control register file
+
+module pxo_ctl_regs
+  import pxo_pkg::*;
+  import pxo_ctl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    // Configuration
+    output logic         regs_dp_enable,
+    output carrier_cfg_t regs_carrier_cfg,
+    output ingress_cfg_t regs_ingress_cfg,
+    output fram_cfg_t    regs_fram_cfg,
+    output be_cfg_t      regs_be_cfg,
+    output slot_desc_t   regs_staged_desc,
+
+    // Descriptor push
+    input  logic                   chk_regs_desc_ok,
+    input  logic [QUEUE_CNT_W-1:0] queue_regs_count,
+    input  seq_t                   queue_regs_next_seq,
+    output logic                   regs_queue_push,
+
+    // Slot counter and slip
+    input  logic      fram_ctl_slot_start,
+    input  logic      fram_ctl_slip_done,
+    output abs_slot_t regs_cur_slot,
+    output logic      regs_slot_valid,
+    output logic      regs_slip_advance,
+    output logic      regs_slip_retard,
+
+    // Completion ring
+    output logic      [AXI_ADDR_W-1:0] regs_ring_base,
+    output ring_idx_t                  regs_ring_size,
+    output ring_idx_t                  regs_ring_wptr,
+    output ring_idx_t                  regs_ring_rptr,
+    input  logic                       axi_regs_done,
+    input  logic                       axi_regs_error,
+    input  logic      [AXI_ADDR_W-1:0] axi_regs_addr,
+
+    // Status and events
+    input logic [  INFLIGHT_W:0] inflight_regs_count,
+    input logic [COMP_CNT_W-1:0] retire_regs_comp_count,
+    input logic                  queue_regs_late,
+    input logic                  retire_regs_overrun,
+    input logic [     N_ANT-1:0] ingress_ctl_drop,
+    input logic                  ingress_ctl_align_lost,
+    input logic                  reb_ctl_overrun,
+
+    // Soft reset
+    input  logic sr_regs_busy,
+    input  logic sr_regs_done,
+    input  logic sr_regs_clear,
+    output logic regs_sr_start,
+
+    output logic irq
+);
+
+  localparam logic [3:0] STRB_ALL = 4'hF;
+  localparam logic [APB_ADDR_W-1:0] DESC_SPAN_MASK = 12'hFC0;
+  localparam logic [APB_ADDR_W-1:0] DROP_SPAN_MASK = 12'hFF0;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int unsigned DESC_IDX_W = 4;
+  localparam int unsigned RING_BASE_LSB = 6;
+
+  // Register state
+  logic                                                enable_q;
+  logic      [                 IRQ_W-1:0]              irq_status_q;
+  logic      [                 IRQ_W-1:0]              irq_enable_q;
+  fft_size_e                                           fft_size_q;
+  logic      [                  RB_W-1:0]              n_rb_q;
+  logic      [                      31:0]              f0_phase_q;
+  logic      [                  SC_W-1:0]              ssb_center_q;
+  logic                                                dc_enable_q;
+  logic      [                      15:0]              gain_q;
+  logic      [                      31:0]              nco_freq_q;
+  logic      [                      15:0]              grid_offset_q;
+  logic      [                       8:0]              backoff_q;
+  logic                                                slip_advance_q;
+  logic                                                slip_retard_q;
+  abs_slot_t                                           next_slot_q;
+  abs_slot_t                                           cur_slot_q;
+  logic                                                slot_valid_q;
+  logic      [                      15:0]              drift_q;
+  logic      [                       2:0]              wiener_set_q;
+  logic      [                      15:0]              noise_floor_q;
+  logic      [                      15:0]              llr_scale_q;
+  logic      [                 N_ANT-1:0][COUNT_W-1:0] drop_count_q;
+  logic      [            DESC_WORDS-1:0][       31:0] desc_word_q;
+  logic      [AXI_ADDR_W-1:RING_BASE_LSB]              ring_base_q;
+  ring_idx_t                                           ring_size_q;
+  ring_idx_t                                           ring_wptr_q;
+  ring_idx_t                                           ring_rptr_q;
+  logic      [            AXI_ADDR_W-1:0]              axi_err_addr_q;
+  logic      [               COUNT_W-1:0]              axi_err_cnt_q;
+  logic      [               COUNT_W-1:0]              late_cnt_q;
+  logic      [               COUNT_W-1:0]              overrun_cnt_q;
+
+  // Address decode
+  logic                                                access;
+  logic                                                hit_desc_data;
+  logic                                                hit_drop_count;
+  logic      [            DESC_IDX_W-1:0]              desc_idx;
+  logic      [                 ANT_W-1:0]              drop_idx;
+  logic                                                addr_valid;
+  logic                                                addr_read_only;
+  logic                                                addr_locked;
+  logic                                                locked;
+  logic                                                write_refused;
+  logic                                                write_ok;
+  logic      [            APB_DATA_W-1:0]              read_data;
+
+  assign pready = rst_n;
+  assign access = psel && penable;
+  assign hit_desc_data = (paddr & DESC_SPAN_MASK) == REG_DESC_DATA0;
+  assign hit_drop_count = (paddr & DROP_SPAN_MASK) == REG_DROP_COUNT0;
+  assign desc_idx = paddr[DESC_IDX_W+1:2];
+  assign drop_idx = paddr[ANT_W+1:2];
+  assign locked = enable_q || sr_regs_busy;
+
+  always_comb begin
+    addr_valid = paddr[1:0] == 2'b00;
+    addr_read_only = 1'b0;
+    addr_locked = 1'b0;
+    if (hit_desc_data || hit_drop_count) begin
+      addr_read_only = hit_drop_count;
+    end else begin
+      case (paddr)
+        REG_ID, REG_VERSION, REG_STATUS, REG_QUEUE_STATUS, REG_RING_WPTR, REG_AXI_ERR_ADDR,
+        REG_AXI_ERR_CNT, REG_LATE_CNT, REG_OVERRUN_CNT:
+        addr_read_only = 1'b1;
+        REG_CARRIER, REG_F0_PHASE, REG_SSB_CENTER, REG_TIMING, REG_RING_BASE, REG_RING_SIZE:
+        addr_locked = 1'b1;
+        REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_INGRESS, REG_NCO_FREQ, REG_SLIP,
+        REG_ABS_SLOT, REG_DRIFT, REG_CHEST, REG_NOISE_FLOOR, REG_LLR_SCALE, REG_DESC_PUSH,
+        REG_RING_RPTR: begin
+        end
+        default: addr_valid = 1'b0;
+      endcase
+    end
+  end
+
+  // Refuse writes by the access rules
+  always_comb begin
+    write_refused = 1'b0;
+    if (pstrb != STRB_ALL || addr_read_only || (addr_locked && locked)) begin
+      write_refused = 1'b1;
+    end
+    if (paddr == REG_DESC_PUSH) begin
+      write_refused = write_refused || (queue_regs_count == QUEUE_CNT_W'(QUEUE_DEPTH)) ||
+          sr_regs_busy || !chk_regs_desc_ok;
+    end
+    if (paddr == REG_SLIP) begin
+      write_refused = write_refused || (pwdata[1:0] == 2'b11) || slip_advance_q || slip_retard_q;
+    end
+    if (paddr == REG_RING_SIZE) begin
+      write_refused = write_refused || (pwdata[15:0] < 16'd2);
+    end
+  end
+
+  assign pslverr  = access && (!addr_valid || (pwrite && write_refused));
+  assign write_ok = access && pwrite && !pslverr;
+
+  // Write strobes
+  logic wr_ctrl;
+  logic wr_irq_status;
+  logic wr_irq_enable;
+  logic wr_carrier;
+  logic wr_f0_phase;
+  logic wr_ssb_center;
+  logic wr_ingress;
+  logic wr_nco_freq;
+  logic wr_timing;
+  logic wr_slip;
+  logic wr_abs_slot;
+  logic wr_drift;
+  logic wr_chest;
+  logic wr_noise_floor;
+  logic wr_llr_scale;
+  logic wr_desc_data;
+  logic wr_ring_base;
+  logic wr_ring_size;
+  logic wr_ring_rptr;
+
+  assign wr_ctrl = write_ok && (paddr == REG_CTRL);
+  assign wr_irq_status = write_ok && (paddr == REG_IRQ_STATUS);
+  assign wr_irq_enable = write_ok && (paddr == REG_IRQ_ENABLE);
+  assign wr_carrier = write_ok && (paddr == REG_CARRIER);
+  assign wr_f0_phase = write_ok && (paddr == REG_F0_PHASE);
+  assign wr_ssb_center = write_ok && (paddr == REG_SSB_CENTER);
+  assign wr_ingress = write_ok && (paddr == REG_INGRESS);
+  assign wr_nco_freq = write_ok && (paddr == REG_NCO_FREQ);
+  assign wr_timing = write_ok && (paddr == REG_TIMING);
+  assign wr_slip = write_ok && (paddr == REG_SLIP);
+  assign wr_abs_slot = write_ok && (paddr == REG_ABS_SLOT);
+  assign wr_drift = write_ok && (paddr == REG_DRIFT);
+  assign wr_chest = write_ok && (paddr == REG_CHEST);
+  assign wr_noise_floor = write_ok && (paddr == REG_NOISE_FLOOR);
+  assign wr_llr_scale = write_ok && (paddr == REG_LLR_SCALE);
+  assign wr_desc_data = write_ok && hit_desc_data;
+  assign wr_ring_base = write_ok && (paddr == REG_RING_BASE);
+  assign wr_ring_size = write_ok && (paddr == REG_RING_SIZE);
+  assign wr_ring_rptr = write_ok && (paddr == REG_RING_RPTR);
+  assign regs_queue_push = write_ok && (paddr == REG_DESC_PUSH);
+
+  // Control, ignored while a soft reset runs
+  logic ctrl_take;
+  logic enable_rise;
+
+  assign ctrl_take = wr_ctrl && !sr_regs_busy;
+  assign regs_sr_start = ctrl_take && pwdata[1];
+  assign enable_rise = ctrl_take && !pwdata[1] && pwdata[0] && !enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else if (sr_regs_done) begin
+      enable_q <= 1'b0;
+    end else if (ctrl_take && !pwdata[1]) begin
+      enable_q <= pwdata[0];
+    end
+  end
+
+  // Interrupt status, an event wins over its clear
+  logic [IRQ_W-1:0] irq_event;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_COMPLETION] = axi_regs_done;
+    irq_event[IRQ_INPUT_OVERFLOW] = |ingress_ctl_drop;
+    irq_event[IRQ_REB_OVERRUN] = reb_ctl_overrun;
+    irq_event[IRQ_AXI_ERROR] = axi_regs_done && axi_regs_error;
+    irq_event[IRQ_LATE] = queue_regs_late;
+    irq_event[IRQ_SOFT_RESET_DONE] = sr_regs_done;
+    irq_event[IRQ_ALIGN_LOST] = ingress_ctl_align_lost;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~(wr_irq_status ? pwdata[IRQ_W-1:0] : '0)) | irq_event;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (wr_irq_enable) begin
+      irq_enable_q <= pwdata[IRQ_W-1:0];
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // Carrier and front-end configuration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_size_q <= FFT_4096;
+      n_rb_q <= RB_W'(N_RB_MAX);
+    end else if (wr_carrier) begin
+      fft_size_q <= fft_size_e'(pwdata[1:0]);
+      n_rb_q <= pwdata[16+:RB_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f0_phase_q <= '0;
+    end else if (wr_f0_phase) begin
+      f0_phase_q <= pwdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ssb_center_q <= '0;
+    end else if (wr_ssb_center) begin
+      ssb_center_q <= pwdata[SC_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_enable_q <= 1'b1;
+      gain_q <= 16'h1000;
+    end else if (wr_ingress) begin
+      dc_enable_q <= pwdata[0];
+      gain_q <= pwdata[31:16];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_freq_q <= '0;
+    end else if (wr_nco_freq) begin
+      nco_freq_q <= pwdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_offset_q <= '0;
+      backoff_q <= '0;
+    end else if (wr_timing) begin
+      grid_offset_q <= pwdata[15:0];
+      backoff_q <= pwdata[24:16];
+    end
+  end
+
+  // Back-end configuration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_q <= '0;
+    end else if (wr_drift) begin
+      drift_q <= pwdata[15:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wiener_set_q <= '0;
+    end else if (wr_chest) begin
+      wiener_set_q <= pwdata[2:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_floor_q <= 16'h0010;
+    end else if (wr_noise_floor) begin
+      noise_floor_q <= pwdata[15:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_scale_q <= 16'h0100;
+    end else if (wr_llr_scale) begin
+      llr_scale_q <= pwdata[15:0];
+    end
+  end
+
+  // Slip request, held until the framer applies it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_advance_q <= 1'b0;
+      slip_retard_q  <= 1'b0;
+    end else if (sr_regs_clear || fram_ctl_slip_done) begin
+      slip_advance_q <= 1'b0;
+      slip_retard_q  <= 1'b0;
+    end else if (wr_slip) begin
+      slip_advance_q <= pwdata[0];
+      slip_retard_q  <= pwdata[1];
+    end
+  end
+
+  // Absolute slot counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_slot_q <= '0;
+    end else if (wr_abs_slot) begin
+      next_slot_q <= pwdata[ABS_SLOT_W-1:0];
+    end else if (fram_ctl_slot_start) begin
+      next_slot_q <= pxo_slot_next(next_slot_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_slot_q <= '0;
+    end else if (fram_ctl_slot_start) begin
+      cur_slot_q <= next_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 1'b0;
+    end else if (sr_regs_clear || !enable_q) begin
+      slot_valid_q <= 1'b0;
+    end else if (fram_ctl_slot_start) begin
+      slot_valid_q <= 1'b1;
+    end
+  end
+
+  // Drop counters, cleared when the datapath is enabled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_count_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < N_ANT; port++) begin
+        if (enable_rise) begin
+          drop_count_q[port] <= '0;
+        end else if (ingress_ctl_drop[port] && drop_count_q[port] != COUNT_MAX) begin
+          drop_count_q[port] <= drop_count_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Descriptor staging words, defined bits only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_word_q <= '0;
+    end else if (wr_desc_data) begin
+      desc_word_q[desc_idx] <= pwdata & DESC_WORD_MASK[desc_idx];
+    end
+  end
+
+  // Completion ring
+  ring_idx_t ring_wptr_inc;
+
+  assign ring_wptr_inc = (ring_wptr_q + 1'b1 == ring_size_q) ? '0 : ring_wptr_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_base_q <= '0;
+    end else if (wr_ring_base) begin
+      ring_base_q <= pwdata[AXI_ADDR_W-1:RING_BASE_LSB];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_size_q <= '0;
+    end else if (wr_ring_size) begin
+      ring_size_q <= pwdata[RING_IDX_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wptr_q <= '0;
+    end else if (wr_ring_base || wr_ring_size) begin
+      ring_wptr_q <= '0;
+    end else if (axi_regs_done) begin
+      ring_wptr_q <= ring_wptr_inc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_rptr_q <= '0;
+    end else if (wr_ring_base || wr_ring_size) begin
+      ring_rptr_q <= '0;
+    end else if (wr_ring_rptr) begin
+      ring_rptr_q <= pwdata[RING_IDX_W-1:0];
+    end
+  end
+
+  // Error and retirement counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_err_addr_q <= '0;
+      axi_err_cnt_q  <= '0;
+    end else if (axi_regs_done && axi_regs_error) begin
+      axi_err_addr_q <= axi_regs_addr;
+      if (axi_err_cnt_q != COUNT_MAX) begin
+        axi_err_cnt_q <= axi_err_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_cnt_q <= '0;
+    end else if (queue_regs_late && late_cnt_q != COUNT_MAX) begin
+      late_cnt_q <= late_cnt_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_cnt_q <= '0;
+    end else if (retire_regs_overrun && overrun_cnt_q != COUNT_MAX) begin
+      overrun_cnt_q <= overrun_cnt_q + 1'b1;
+    end
+  end
+
+  // Read multiplexer
+  always_comb begin
+    read_data = '0;
+    if (hit_desc_data) begin
+      read_data = desc_word_q[desc_idx];
+    end else if (hit_drop_count) begin
+      read_data = drop_count_q[drop_idx];
+    end else begin
+      case (paddr)
+        REG_ID: read_data = PXO_ID;
+        REG_VERSION: read_data = PXO_VERSION;
+        REG_CTRL: read_data[1:0] = {sr_regs_busy, enable_q};
+        REG_STATUS: begin
+          read_data[0] = sr_regs_busy;
+          read_data[1] = enable_q;
+          read_data[2] = slot_valid_q;
+          read_data[8:4] = queue_regs_count;
+          read_data[18:16] = inflight_regs_count;
+          read_data[28:24] = retire_regs_comp_count;
+        end
+        REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
+        REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
+        REG_CARRIER: begin
+          read_data[1:0] = fft_size_q;
+          read_data[16+:RB_W] = n_rb_q;
+        end
+        REG_F0_PHASE: read_data = f0_phase_q;
+        REG_SSB_CENTER: read_data[SC_W-1:0] = ssb_center_q;
+        REG_INGRESS: begin
+          read_data[0] = dc_enable_q;
+          read_data[31:16] = gain_q;
+        end
+        REG_NCO_FREQ: read_data = nco_freq_q;
+        REG_TIMING: begin
+          read_data[15:0]  = grid_offset_q;
+          read_data[24:16] = backoff_q;
+        end
+        REG_SLIP: read_data[1:0] = {slip_retard_q, slip_advance_q};
+        REG_ABS_SLOT: read_data[ABS_SLOT_W-1:0] = cur_slot_q;
+        REG_DRIFT: read_data[15:0] = drift_q;
+        REG_CHEST: read_data[2:0] = wiener_set_q;
+        REG_NOISE_FLOOR: read_data[15:0] = noise_floor_q;
+        REG_LLR_SCALE: read_data[15:0] = llr_scale_q;
+        REG_QUEUE_STATUS: begin
+          read_data[4:0] = queue_regs_count;
+          read_data[8] = queue_regs_count == QUEUE_CNT_W'(QUEUE_DEPTH);
+          read_data[31:16] = queue_regs_next_seq;
+        end
+        REG_RING_BASE: read_data[AXI_ADDR_W-1:RING_BASE_LSB] = ring_base_q;
+        REG_RING_SIZE: read_data[RING_IDX_W-1:0] = ring_size_q;
+        REG_RING_WPTR: read_data[RING_IDX_W-1:0] = ring_wptr_q;
+        REG_RING_RPTR: read_data[RING_IDX_W-1:0] = ring_rptr_q;
+        REG_AXI_ERR_ADDR: read_data = axi_err_addr_q;
+        REG_AXI_ERR_CNT: read_data = axi_err_cnt_q;
+        REG_LATE_CNT: read_data = late_cnt_q;
+        REG_OVERRUN_CNT: read_data = overrun_cnt_q;
+        default: read_data = '0;
+      endcase
+    end
+  end
+
+  assign prdata = (access && !pwrite && addr_valid) ? read_data : '0;
+
+  // Outputs
+  assign regs_dp_enable = enable_q;
+  assign regs_carrier_cfg = '{
+          fft_size: fft_size_q,
+          n_rb: n_rb_q,
+          f0_phase: f0_phase_q,
+          ssb_center: ssb_center_q
+      };
+  assign regs_ingress_cfg = '{dc_enable: dc_enable_q, gain: gain_q, nco_freq: nco_freq_q};
+  assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_q};
+  assign regs_be_cfg = '{
+          wiener_set: wiener_set_q,
+          noise_floor: noise_floor_q,
+          drift: $signed(drift_q),
+          llr_scale: llr_scale_q
+      };
+  assign regs_staged_desc = slot_desc_t'(desc_word_q);
+  assign regs_cur_slot = cur_slot_q;
+  assign regs_slot_valid = slot_valid_q;
+  assign regs_slip_advance = slip_advance_q;
+  assign regs_slip_retard = slip_retard_q;
+  assign regs_ring_base = {ring_base_q, RING_BASE_LSB'(0)};
+  assign regs_ring_size = ring_size_q;
+  assign regs_ring_wptr = ring_wptr_q;
+  assign regs_ring_rptr = ring_rptr_q;
+
+endmodule
