@@ -34,6 +34,8 @@ SLANG_FLAGS := -q -Weverything -Werror
 # build of one unit leaves the others' unused.
 SLANG_FLAGS += -Wno-unused-package-parameter -Wno-unused-package-typedef
 SLANG_FLAGS += -Wno-unused-package-subroutine
+# The common file list carries the whole library into every build.
+SLANG_FLAGS += -Wno-unused-def
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-initial unique \
   --timescale 1ns/1ps --threads 1 -j $(JOBS)
 RUN_FLAGS := +verilator+rand+reset+2
@@ -100,9 +102,10 @@ lint: $(addprefix lint-,$(LINT_BUILDS))
 lint-%:
 	@echo "lint $*: verilator"
 	@$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(LINT_TOP_$*) $(VLT_WAIVERS) \
-	  $(addprefix -f ,$(LINT_F_$*))
+	  $(addprefix -G,$(LINT_PARAMS_$*)) $(addprefix -f ,$(LINT_F_$*))
 	@echo "lint $*: slang"
-	@$(SLANG) $(SLANG_FLAGS) --top $(LINT_TOP_$*) $(addprefix -f ,$(LINT_F_$*))
+	@$(SLANG) $(SLANG_FLAGS) --top $(LINT_TOP_$*) $(addprefix -G ,$(LINT_PARAMS_$*)) \
+	  $(addprefix -f ,$(LINT_F_$*))
 
 # Elaborate every registered build in Yosys and reject latches, loops and bad drivers
 elab: $(addprefix elab-,$(ELAB_BUILDS))
@@ -114,6 +117,7 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	@[ -n "$(MACRO_LIBS)" ] || { echo "elab: no macro views under $(ASAP7_DIR)"; exit 1; }
 	@TMPDIR=/tmp PXO_TOP=$(ELAB_TOP_$*) PXO_MACRO_LIBS="$(MACRO_LIBS)" PXO_FLISTS="$(ELAB_F_$*)" \
+	  PXO_PARAMS="$(ELAB_PARAMS_$*)" \
 	  PXO_DUMP=$(BUILD)/elab/$*.il \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c dv/scripts/elab.tcl \
 	  || { echo "elab $*: FAIL, see $(BUILD)/elab/$*.log"; exit 1; }

@@ -3,15 +3,31 @@
 COMMON_F := rtl/common/common.f
 COMMON_CHK_F := rtl/common/common_chk.f
 
-# Lint and elaborate each library module on its own
-COMMON_MODULES := pxo_rst_sync
-LINT_BUILDS += $(COMMON_MODULES)
-ELAB_BUILDS += $(COMMON_MODULES)
-$(foreach module,$(COMMON_MODULES),$(eval LINT_TOP_$(module) := $(module)))
-$(foreach module,$(COMMON_MODULES),$(eval LINT_F_$(module) := $(COMMON_F)))
-$(foreach module,$(COMMON_MODULES),$(eval ELAB_TOP_$(module) := $(module)))
-$(foreach module,$(COMMON_MODULES),$(eval ELAB_F_$(module) := $(COMMON_F)))
+# Lint each library module with its checkers, and elaborate it alone, in both
+# its flop and its macro form
+COMMON_BUILDS := pxo_rst_sync pxo_skid pxo_ram_sp pxo_ram_sp_flops pxo_rf_1r1w pxo_rf_1r1w_macros
+COMMON_BUILDS += pxo_fifo pxo_fifo_rf
+COMMON_TOP_pxo_rst_sync := pxo_rst_sync
+COMMON_TOP_pxo_skid := pxo_skid
+COMMON_TOP_pxo_ram_sp := pxo_ram_sp
+COMMON_TOP_pxo_ram_sp_flops := pxo_ram_sp
+COMMON_PARAMS_pxo_ram_sp_flops := DEPTH=100 WIDTH=40
+COMMON_TOP_pxo_rf_1r1w := pxo_rf_1r1w
+COMMON_TOP_pxo_rf_1r1w_macros := pxo_rf_1r1w
+COMMON_PARAMS_pxo_rf_1r1w_macros := DEPTH=300 WIDTH=70
+COMMON_TOP_pxo_fifo := pxo_fifo
+COMMON_TOP_pxo_fifo_rf := pxo_fifo
+COMMON_PARAMS_pxo_fifo_rf := DEPTH=200 WIDTH=48
+
+LINT_BUILDS += $(COMMON_BUILDS)
+ELAB_BUILDS += $(COMMON_BUILDS)
+$(foreach build,$(COMMON_BUILDS),$(eval LINT_TOP_$(build) := $(COMMON_TOP_$(build))))
+$(foreach build,$(COMMON_BUILDS),$(eval LINT_F_$(build) := $(COMMON_F) $(COMMON_CHK_F)))
+$(foreach build,$(COMMON_BUILDS),$(eval LINT_PARAMS_$(build) := $(COMMON_PARAMS_$(build))))
+$(foreach build,$(COMMON_BUILDS),$(eval ELAB_TOP_$(build) := $(COMMON_TOP_$(build))))
+$(foreach build,$(COMMON_BUILDS),$(eval ELAB_F_$(build) := $(COMMON_F)))
+$(foreach build,$(COMMON_BUILDS),$(eval ELAB_PARAMS_$(build) := $(COMMON_PARAMS_$(build))))
 
 # Library unit tests
 TESTS += common_rst_sync
-$(eval $(call pxo_sv_test,common_rst_sync,tb_pxo_rst_sync,$(COMMON_F) dv/unit/common/tb_pxo_rst_sync.f,101))
+$(eval $(call pxo_sv_test,common_rst_sync,tb_pxo_rst_sync,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_rst_sync.f,101))

@@ -10,13 +10,44 @@ foreach lib $::env(PXO_MACRO_LIBS) {
 
 # Read the design as synthesis sees it
 set slang_args [list -DSYNTHESIS --top $top]
+foreach param $::env(PXO_PARAMS) {
+  lappend slang_args -G $param
+}
 foreach flist $::env(PXO_FLISTS) {
   lappend slang_args -f $flist
 }
 yosys read_slang {*}$slang_args
 
-# Elaborate and flatten so that loops across modules are seen
+# Elaborate
 yosys hierarchy -check -top $top
+
+# Reject undriven nets. The slang front end drives them with x through a
+# buffer, which check cannot see, so look for those buffers.
+yosys write_rtlil $dump
+set handle [open $dump r]
+set undriven 0
+set cell_type "-"
+while {[gets $handle line] >= 0} {
+  regexp {^\s*cell\s+(\S+)\s+\S+} $line -> cell_type
+  if {[regexp {^\s*end\s*$} $line]} {
+    set cell_type "-"
+  }
+  if {$cell_type eq "\$buf" && [regexp {^\s*connect\s+\\A\s+.*[0-9]+'[01xz]*x} $line]} {
+    set undriven_line $line
+  }
+  if {$cell_type eq "\$buf" && [info exists undriven_line]
+      && [regexp {^\s*connect\s+\\Y\s+(.*)$} $line -> net]} {
+    puts "elab $top: undriven bits in $net"
+    incr undriven
+    unset undriven_line
+  }
+}
+close $handle
+if {$undriven > 0} {
+  error "elab $top: $undriven undriven nets"
+}
+
+# Flatten so that loops across modules are seen
 yosys proc
 yosys flatten
 yosys opt_clean
@@ -25,23 +56,4 @@ yosys opt_clean
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH_* t:\$_SR_*
 yosys check -assert
 
-# Reject undriven nets, which the slang front end ties to x
-yosys write_rtlil $dump
-set handle [open $dump r]
-set undriven 0
-set cell "-"
-while {[gets $handle line] >= 0} {
-  regexp {^\s*cell\s+\S+\s+(\S+)} $line -> cell
-  if {[regexp {^\s*end\s*$} $line]} {
-    set cell "-"
-  }
-  if {[regexp {^\s*connect\s+(\S+)\s+.*[0-9]+'[01xz]*x} $line -> net]} {
-    puts "elab $top: undriven or x-driven net $net (cell $cell)"
-    incr undriven
-  }
-}
-close $handle
-if {$undriven > 0} {
-  error "elab $top: $undriven undriven or x-driven nets"
-}
 yosys stat

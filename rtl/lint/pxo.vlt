@@ -8,6 +8,8 @@
 // The package holds the constants of every unit, so a build of one unit
 // leaves the others' constants unused.
 lint_off -rule UNUSEDPARAM -file "rtl/common/pxo_pkg.sv"
+// The macro table serves both memory wrappers, and each uses part of it.
+lint_off -rule UNUSEDPARAM -file "rtl/common/pxo_mem_pkg.sv"
 
 // Testbenches
 // Monitors in testbenches bump counters with blocking assignments so that the
@@ -18,3 +20,13 @@ lint_off -rule ZERODLY -file "dv/*"
 // The reference edge counter uses the reset input asynchronously, like the
 // design it models, and the comparison samples it.
 lint_off -rule SYNCASYNCNET -file "dv/unit/common/tb_pxo_rst_sync.sv"
+
+// Checkers
+// Checkers clear their scoreboards on the asynchronous reset and also use it
+// in the disable condition of their properties.
+lint_off -rule SYNCASYNCNET -file "rtl/*_chk.sv"
+
+// Common library
+// The flop variant of the register file holds no control state, so only the
+// macro variant uses the reset.
+lint_off -rule UNUSEDSIGNAL -file "rtl/common/pxo_rf_1r1w.sv" -match "*'rst_n'*"

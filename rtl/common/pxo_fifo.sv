@@ -1,0 +1,163 @@
+// Synchronous FIFO
+
+module pxo_fifo
+  import pxo_mem_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned WIDTH   = 32,
+    localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data,
+
+    output logic               full,
+    output logic               empty,
+    output logic [COUNT_W-1:0] count
+);
+
+  localparam int unsigned PTR_W = unsigned'($clog2(DEPTH > 1 ? DEPTH : 2));
+  localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(DEPTH);
+
+  logic               push;
+  logic               pop;
+  logic [COUNT_W-1:0] count_q;
+  logic [  PTR_W-1:0] write_ptr_q;
+  logic [  PTR_W-1:0] read_ptr_q;
+  logic               read_step;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  // Count every entry, including those still on their way to the output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (push != pop) begin
+      count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+  assign full = count_q == COUNT_FULL;
+  assign empty = count_q == '0;
+  assign count = count_q;
+  assign in_ready = !full;
+
+  // Advance the pointers with wrap at DEPTH
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+    end else if (push) begin
+      write_ptr_q <= write_ptr_q == PTR_LAST ? '0 : write_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr_q <= '0;
+    end else if (read_step) begin
+      read_ptr_q <= read_ptr_q == PTR_LAST ? '0 : read_ptr_q + 1'b1;
+    end
+  end
+
+  if (DEPTH * WIDTH <= MACRO_BITS_MAX) begin : g_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    // Store and show the oldest entry
+    always_ff @(posedge clk) begin
+      if (push) begin
+        mem_q[write_ptr_q] <= in_data;
+      end
+    end
+
+    assign read_step = pop;
+    assign out_valid = !empty;
+    assign out_data  = mem_q[read_ptr_q];
+
+  end else begin : g_rf
+
+    localparam int unsigned BUFFER_DEPTH = 3;
+    localparam logic [1:0] BUFFER_LAST = 2'(BUFFER_DEPTH - 1);
+    localparam logic [1:0] BUFFER_FULL = 2'(BUFFER_DEPTH);
+
+    logic [COUNT_W-1:0] stored_q;
+    logic               fetch;
+    logic               fetch_q;
+    logic [        1:0] buffer_count_q;
+    logic [        1:0] buffer_write_q;
+    logic [        1:0] buffer_read_q;
+    logic [  WIDTH-1:0] buffer_q       [BUFFER_DEPTH];
+    logic [  WIDTH-1:0] store_rdata;
+
+    pxo_rf_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_store (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .we   (push),
+        .waddr(write_ptr_q),
+        .wdata(in_data),
+        .re   (fetch),
+        .raddr(read_ptr_q),
+        .rdata(store_rdata)
+    );
+
+    // Fetch ahead into a three-entry buffer. Counting the fetch in flight
+    // keeps out_ready off the register-file enable and still allows one
+    // entry per cycle.
+    assign fetch = stored_q != '0 && {1'b0, buffer_count_q} + {2'b0, fetch_q} < 3'(BUFFER_FULL);
+    assign read_step = fetch;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stored_q <= '0;
+        fetch_q  <= 1'b0;
+      end else begin
+        fetch_q <= fetch;
+        if (push != fetch) begin
+          stored_q <= push ? stored_q + 1'b1 : stored_q - 1'b1;
+        end
+      end
+    end
+
+    // Keep fetched entries in order
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_count_q <= '0;
+        buffer_write_q <= '0;
+        buffer_read_q  <= '0;
+      end else begin
+        if (fetch_q != pop) begin
+          buffer_count_q <= fetch_q ? buffer_count_q + 1'b1 : buffer_count_q - 1'b1;
+        end
+        if (fetch_q) begin
+          buffer_write_q <= buffer_write_q == BUFFER_LAST ? '0 : buffer_write_q + 1'b1;
+        end
+        if (pop) begin
+          buffer_read_q <= buffer_read_q == BUFFER_LAST ? '0 : buffer_read_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fetch_q) begin
+        buffer_q[buffer_write_q] <= store_rdata;
+      end
+    end
+
+    assign out_valid = buffer_count_q != '0;
+    assign out_data  = buffer_q[buffer_read_q];
+
+  end
+
+endmodule

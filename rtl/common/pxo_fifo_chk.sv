@@ -1,0 +1,115 @@
+// FIFO checker
+
+module pxo_fifo_chk
+  import pxo_mem_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned WIDTH   = 32,
+    localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [  WIDTH-1:0] out_data,
+    input logic               full,
+    input logic               empty,
+    input logic [COUNT_W-1:0] count
+);
+
+  // Entries reach the output at once from flops, or within three cycles
+  // through the register file and its fetch buffer.
+  localparam int unsigned OUT_LATENCY = DEPTH * WIDTH <= MACRO_BITS_MAX ? 0 : 3;
+
+  logic             push;
+  logic             pop;
+  logic [WIDTH-1:0] expected     [$];
+  int               count_next_q;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  // Check the output side's own handshake
+  pxo_handshake_chk #(
+      .WIDTH(WIDTH)
+  ) u_out_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(out_valid),
+      .ready(out_ready),
+      .data (out_data)
+  );
+
+  // Keep the count and flags consistent
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  else $error("count %0d above depth %0d", count, DEPTH);
+
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)))
+  else $error("full flag disagrees with count %0d", count);
+
+  a_empty_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0))
+  else $error("empty flag disagrees with count %0d", count);
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) full |-> !in_ready)
+  else $error("ready while full");
+
+  a_ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !full |-> in_ready)
+  else $error("not ready while there is room");
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !out_valid)
+  else $error("valid while empty");
+
+  always_ff @(posedge clk) begin
+    count_next_q <= int'(count) + int'(push) - int'(pop);
+  end
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 int'(count) == count_next_q)
+  else $error("count moved by other than push minus pop");
+
+  a_output_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> ##[0:OUT_LATENCY] out_valid)
+  else $error("entry did not reach the output within %0d cycles", OUT_LATENCY);
+
+  // Compare the output with the order of pushes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected.delete();
+    end else begin
+      if (pop) begin
+        if (expected.size() == 0) begin
+          $error("pop with no entry pushed");
+        end else begin
+          a_data_order :
+          assert (out_data == expected[0])
+          else $error("out_data %h, expected %h", out_data, expected[0]);
+          void'(expected.pop_front());
+        end
+      end
+      if (push) begin
+        expected.push_back(in_data);
+      end
+    end
+  end
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == expected.size())
+  else $error("count %0d, %0d entries pushed and not popped", count, expected.size());
+
+  // See the FIFO fill and drain
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full);
+
+  c_push_pop_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full && pop);
+
+endmodule
