@@ -395,7 +395,14 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
      - The starting slot takes the old next number, and the written value is used for the slot
        after it
    * - ``CTRL`` write while a soft reset runs
-     - ``ENABLE`` is ignored and stays low, and a second ``SOFT_RESET`` is ignored
+     - ``ENABLE`` keeps its value until the end of the soft reset clears it, and a second
+       ``SOFT_RESET`` is ignored
+   * - ``RING_BASE`` or ``RING_SIZE`` write while a record is in flight (possible while the
+       datapath is disabled)
+     - The record is written to its old address. Its response advances ``RING_WPTR`` from the
+       new value zero, unless it arrives in the cycle of the write, when both pointers stay zero
+   * - ``CTRL`` write that sets ``ENABLE`` in the cycle a vector is discarded
+     - ``DROP_COUNTn`` is cleared and the discarded vector is not counted
    * - Any register access while a soft reset runs
      - Served normally, except pushes, which are refused
    * - ``SLIP`` request in the cycle a symbol starts
@@ -665,8 +672,8 @@ and is stored little-endian at byte offset 4k. Records are written in push order
 
 Status priority is LATE, then OVERRUN, then INPUT_ERROR. A LATE record has zero counts.
 
-The block writes a record only when the ring is not full, that is when
-(``RING_WPTR`` + 1) mod ``RING_SIZE`` differs from ``RING_RPTR``. At most one burst is
+The block writes a record only when ``RING_SIZE`` is at least 2 and the ring is not full, that
+is when (``RING_WPTR`` + 1) mod ``RING_SIZE`` differs from ``RING_RPTR``. At most one burst is
 outstanding. ``RING_WPTR`` advances when the write response arrives, whatever its value, and
 ``IRQ_STATUS.COMPLETION`` is set at the same time. A response other than OKAY is not retried,
 its address goes to ``AXI_ERR_ADDR``, ``AXI_ERR_CNT`` counts it and ``IRQ_STATUS.AXI_ERROR`` is
