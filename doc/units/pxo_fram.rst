@@ -152,9 +152,8 @@ phase that the upconversion of TS 38.211 section 5.4 gives the symbol at f0.
   - re = sat(rnd(v.re C - v.im S, 15), 16)
   - im = sat(rnd(v.re S + v.im C, 15), 16)
 
-The 28 factors (C, S) for p = 0, 1 and l = 0 to 13 are computed into a table in the first 40
-cycles after enable, symbol 0 first. The phase uses the nominal grid, so slips do not change
-it.
+The 28 factors (C, S) for p = 0, 1 and l = 0 to 13 are computed into a table after enable,
+symbol 0 first. The phase uses the nominal grid, so slips do not change it.
 
 Peak and energy
 ---------------
@@ -172,10 +171,10 @@ x_a[n] = buf_a[(n - d(l)) mod N]. The framer sends antennas 0 to 3 back to back,
 each, with no gaps. Beat n of antenna a carries ``sample[0]`` = x_a[n] and ``sample[1]`` =
 x_a[n + N/2], ``ant`` = a, ``first`` high for n = 0 and ``last`` high for n = N/2 - 1.
 
-The stream of a symbol starts 12 cycles after the last vector of its window is taken.
-``fram_fft_meta`` carries ``abs_slot`` (the slot number of the symbol), ``sym`` = l, ``peak``
-and ``energy``. It changes in the cycle before the first beat of the symbol and holds until
-the next symbol's first beat.
+If the last vector of a window is taken in cycle 0, the first beat of the symbol is on
+``fram_fft_valid`` in cycle 14. ``fram_fft_meta`` carries ``abs_slot`` (the slot number of the
+symbol), ``sym`` = l, ``peak`` and ``energy``. It changes in cycle 12 and holds until the next
+symbol's stream is about to start.
 
 A symbol's stream takes 2N cycles. The next window completes at least 3(N + 9N/128 - 1)
 cycles later, so streams never overlap and the FFT sees at least N cycles between symbols.
@@ -193,10 +192,19 @@ bank never sees a read and a write in one cycle.
 Pipeline
 --------
 
-Vectors wait in a holding register for the next phase-0 cycle of the framer's own three-phase
-counter, so a vector is taken at most two cycles after it arrives. The rotation uses the eight
-multipliers for antennas 0 and 1 in phase 1, antennas 2 and 3 in phase 2 and the eight squares
-of the energy in phase 0. Samples are written to the buffer four cycles after they are taken.
+A vector that arrives in cycle t waits in a holding register and is taken at the end of the
+first phase-0 cycle of the framer's own three-phase counter from cycle t + 1 on, so at most
+three cycles later. The grid classifies it as it is taken. The eight multipliers rotate
+antennas 0 and 1 in phase 2, antennas 2 and 3 in phase 0 and form the eight squares of the
+energy in phase 1. With the take in cycle 0, the phase factor is registered in cycle 1, the
+rotated vector is complete in cycle 4 and written to the buffer in cycle 5, the peak is
+updated in cycle 7 and the energy in cycle 10. The symbol is then closed, and its stream is
+set up in cycle 12.
+
+The phase table is a register file of 28 entries of 32 bits. It is filled by one pipeline
+(count, two 32 x 6 partial products, index rounding, table read, quadrant map) that issues one
+entry per cycle, so entries for symbol 0 are ready four cycles after enable and all 28 within
+32 cycles.
 
 Disabling the datapath stops the stream at once, clears the grid, and drops the symbol being
 written. A new enable restarts from ``GRID_OFFSET``.
@@ -204,18 +212,23 @@ written. A new enable restarts from ``GRID_OFFSET``.
 Sample accounting
 -----------------
 
-``pxo_fram_chk`` holds the properties that the formal run proves and that every simulation
-checks:
+``pxo_fram_chk`` follows the spans of this page independently of the grid logic, from the
+taken vectors, the grid offset and the slip pulses, and checks the framer against them:
 
-- every vector after the grid offset belongs to exactly one symbol span,
-- a span is CP(l) + N vectors, or one more or one less in a slip symbol,
-- the window moves at most one sample per symbol (d changes by at most one per symbol and
-  restarts at slot start),
-- no vector is skipped or repeated: every arriving vector is taken once, and window indices
-  run from 0 to N - 1 without gaps.
+- every arriving vector is taken once, and at most one waits,
+- every vector after the grid offset is in exactly one span,
+- a span is CP(l) + N vectors, or one more or one less when a slip was applied to it, and
+  slips and slot starts happen only at the first vector of a span,
+- the window lies where this page puts it, with indices 0 to N - 1 in order, so no sample is
+  skipped or repeated,
+- the window moves by at most one sample per symbol (d changes by at most one and restarts at
+  0 in symbol 0),
+- each antenna's stream has N/2 beats without gaps, ``first`` and ``last`` at its ends.
 
-Each property is written twice, once as a single-expression assertion for the SymbiYosys flow
-and once as a concurrent assertion for Verilator.
+Each property is written twice: once as a single-expression ``assert property`` (labels
+``f_*``) that the SymbiYosys flow can read, and once as a concurrent assertion (labels
+``a_*``) for Verilator. ``pxo_fram_buf_chk`` checks that a bank never sees a read and a write
+in one cycle and that streams do not overlap.
 
 Special cases
 -------------

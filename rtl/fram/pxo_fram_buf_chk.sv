@@ -1,0 +1,56 @@
+// Framer symbol buffer checker
+
+module pxo_fram_buf_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic active,
+    input logic wr_en,
+    input logic wr_parity,
+    input logic wr_half,
+    input logic done_valid,
+    input logic rd_active_q,
+    input logic rd_parity_q,
+    input logic [1:0] rd_ant_q
+);
+
+  logic out_of_reset_q;
+
+  // Hold the checks off until the first edge after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Reads and writes never meet in one bank
+  f_bank_apart :
+  assert property (@(posedge clk)
+      !out_of_reset_q || !(wr_en && rd_active_q && (wr_parity == rd_parity_q)));
+  a_bank_apart :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+      wr_en && rd_active_q |-> (wr_parity != rd_parity_q));
+
+  // Give every bank its collision check
+  for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+    for (genvar ant = 0; ant < 4; ant++) begin : g_ant
+      for (genvar half = 0; half < 2; half++) begin : g_half
+        pxo_ram_collision_chk u_collision (
+            .clk   (clk),
+            .rst_n (rst_n),
+            .rd_req(rd_active_q && (rd_parity_q == parity[0]) && (rd_ant_q == ant[1:0])),
+            .wr_req(wr_en && (wr_parity == parity[0]) && (wr_half == half[0]))
+        );
+      end
+    end
+  end
+
+  // A symbol stream ends before the next one starts
+  f_stream_apart :
+  assert property (@(posedge clk) !out_of_reset_q || !active || !(done_valid && rd_active_q));
+  a_stream_apart :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !active) done_valid |-> !rd_active_q);
+
+endmodule

@@ -1,0 +1,186 @@
+// Framer symbol grid
+
+module pxo_fram_grid
+  import pxo_pkg::*;
+  import pxo_fram_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic             active,
+    input logic [POS_W-1:0] length,
+    input logic [POS_W-1:0] cp_normal,
+    input logic [POS_W-1:0] cp_long,
+    input logic [POS_W-1:0] backoff,
+    input logic [     15:0] grid_offset,
+
+    input logic ctl_fram_slip_advance,
+    input logic ctl_fram_slip_retard,
+    input abs_slot_t ctl_fram_abs_slot,
+
+    input logic take,
+
+    output fram_tag_t      tag_q,
+    output fram_sym_info_t info_q,
+
+    output logic fram_ctl_slot_start,
+    output logic fram_ctl_slip_done
+);
+
+  localparam logic [SYM_W-1:0] LAST_SYM = SYM_W'(N_SYM - 1);
+
+  logic                      run_q;
+  logic        [       15:0] offset_count_q;
+  logic        [  POS_W-1:0] pos_q;
+  logic        [  SYM_W-1:0] sym_q;
+  logic        [  POS_W-1:0] span_last_q;
+  logic        [  POS_W-1:0] win_start_q;
+  logic        [  POS_W-1:0] win_end_q;
+  logic        [INDEX_W-1:0] win_index_q;
+  logic signed [  ROT_W-1:0] rotation_q;
+  logic signed [        1:0] adjust_q;
+  logic                      parity_q;
+  logic                      slip_seen_q;
+  logic                      slip_done_q;
+  logic                      slot_start_q;
+
+  logic                      run_now;
+  logic                      grid_take;
+  logic                      span_start;
+  logic                      span_end;
+  logic                      in_window;
+  logic                      window_first;
+  logic                      window_last;
+  logic                      slip_apply;
+  logic signed [        1:0] slip_step;
+  logic        [  SYM_W-1:0] sym_next;
+  logic        [  POS_W-1:0] cp_next;
+
+  // Leave the grid offset after GRID_OFFSET vectors
+  assign run_now   = run_q || (offset_count_q == grid_offset);
+  assign grid_take = take && run_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q          <= 1'b0;
+      offset_count_q <= '0;
+    end else if (!active) begin
+      run_q          <= 1'b0;
+      offset_count_q <= '0;
+    end else if (!run_q) begin
+      if (run_now) begin
+        run_q <= 1'b1;
+      end else if (take) begin
+        offset_count_q <= offset_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Classify the vector against the span and the window
+  assign span_start = (pos_q == '0);
+  assign span_end = !span_start && (pos_q == span_last_q);
+  assign in_window = (pos_q >= win_start_q) && (pos_q <= win_end_q);
+  assign window_first = (pos_q == win_start_q);
+  assign window_last = (pos_q == win_end_q);
+
+  // Apply a slip seen before the first vector of a span
+  assign slip_apply = span_start && slip_seen_q;
+  assign slip_step = !slip_apply ? 2'sd0 : (ctl_fram_slip_advance ? -2'sd1 : 2'sd1);
+
+  // Parameters of the next span
+  assign sym_next = (sym_q == LAST_SYM) ? '0 : sym_q + 1'b1;
+  assign cp_next = (sym_next == '0) ? cp_long : cp_normal;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_q       <= '0;
+      sym_q       <= '0;
+      span_last_q <= '0;
+      win_start_q <= '0;
+      win_end_q   <= '0;
+      rotation_q  <= '0;
+      adjust_q    <= '0;
+    end else if (!active) begin
+      pos_q       <= '0;
+      sym_q       <= '0;
+      span_last_q <= cp_long + length - 1'b1;
+      win_start_q <= cp_long - backoff;
+      win_end_q   <= cp_long - backoff + length - 1'b1;
+      rotation_q  <= '0;
+      adjust_q    <= '0;
+    end else if (grid_take) begin
+      if (span_start) begin
+        adjust_q    <= slip_step;
+        span_last_q <= span_last_q + $unsigned(POS_W'(slip_step));
+      end
+      if (span_end) begin
+        pos_q       <= '0;
+        sym_q       <= sym_next;
+        span_last_q <= cp_next + length - 1'b1;
+        win_start_q <= cp_next - backoff;
+        win_end_q   <= cp_next - backoff + length - 1'b1;
+        rotation_q  <= (sym_next == '0) ? ROT_W'(0) : rotation_q + ROT_W'(adjust_q);
+      end else begin
+        pos_q <= pos_q + 1'b1;
+      end
+    end
+  end
+
+  // Number the window samples
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_index_q <= '0;
+      parity_q    <= 1'b0;
+    end else if (!active) begin
+      win_index_q <= '0;
+      parity_q    <= 1'b0;
+    end else if (grid_take && in_window) begin
+      win_index_q <= window_first ? INDEX_W'(1) : win_index_q + 1'b1;
+      if (window_last) begin
+        parity_q <= !parity_q;
+      end
+    end
+  end
+
+  // Tag the taken vector
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+    end else if (take) begin
+      tag_q.window <= grid_take && in_window;
+      tag_q.first  <= grid_take && window_first;
+      tag_q.last   <= grid_take && window_last;
+      tag_q.index  <= window_first ? '0 : win_index_q;
+    end
+  end
+
+  // Describe the symbol at its first window sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_q <= '0;
+    end else if (grid_take && window_first) begin
+      info_q.parity   <= parity_q;
+      info_q.rotation <= rotation_q;
+      info_q.abs_slot <= ctl_fram_abs_slot;
+      info_q.sym      <= sym_q;
+    end
+  end
+
+  // Watch for a slip request and report its use
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_seen_q  <= 1'b0;
+      slip_done_q  <= 1'b0;
+      slot_start_q <= 1'b0;
+    end else begin
+      slip_seen_q  <= active && (ctl_fram_slip_advance || ctl_fram_slip_retard) &&
+          !(grid_take && slip_apply) && !slip_done_q;
+      slip_done_q <= active && grid_take && slip_apply;
+      slot_start_q <= active && grid_take && span_start && (sym_q == '0);
+    end
+  end
+
+  assign fram_ctl_slot_start = slot_start_q;
+  assign fram_ctl_slip_done  = slip_done_q;
+
+endmodule
