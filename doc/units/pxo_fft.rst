@@ -115,7 +115,8 @@ FFT size, and the mean of |out|^2 before rounding is energy / 4^(e + 1). With e 
 of the four antennas lies between -45.15 dBFS (included) and -39.13 dBFS (excluded). Full scale
 here is a complex value of magnitude 2^15, so dBFS = 10 log10(mean |out|^2 / 2^30). The window is
 6.02 dB wide because the exponent moves in steps of one bit, and its edges are multiples of
-3.01 dB because only the leading-one position of the energy is used.
+3.01 dB because only the leading-one position of the energy is used. No rule that scales by
+powers of two can hold the level in a narrower window.
 
 The level is fixed for the smallest allocation rather than for a full carrier. One RB of 256QAM
 on an otherwise empty 4,096-point carrier puts all the energy into 12 bins, 25.3 dB above the
@@ -135,6 +136,12 @@ Saturation count
 An output RE is saturated when sat() changes its real or imaginary part (or both). The count of
 saturated REs over all N bins of the four antennas (at most 16,384) is reported in
 ``fft_reb_done.sat_count``. Bins outside the carrier's subcarriers are counted too.
+
+Because the mean output power is below 2^17, a component reaches 32,767.5 only when its RE
+carries more than half of the symbol's energy over all four antennas at 4,096 points, and almost
+all of it at 2,048 points. It never does at 512 or 1,024 points. With metadata that matches the
+samples, at most one RE per symbol saturates. A larger count means that the energy in
+``fram_fft_meta`` is below the true energy of the samples.
 
 Arithmetic
 ----------
@@ -157,17 +164,17 @@ Algorithm
 
 Start from the array a[i] = x'[i], i = 0 to N - 1. For each stage s = s0 to 12, with
 h = 2^(12 - s), split a into blocks of 2h elements. In block b (elements 2hb to 2hb + 2h - 1) and
-for j = 0 to h - 1, with p = a[2hb + j] and q = a[2hb + j + h]:
+for m = 0 to h - 1, with f = a[2hb + m] and g = a[2hb + m + h]:
 
-1. u = p + q and v = p - q, exactly.
-2. If s is odd and j >= h/2, v is replaced by -j v, that is (v_re, v_im) becomes (v_im, -v_re).
-3. If s is even, let k1 = b mod 2. Then u = R(u, W(j k1 2^(s-2))) and
-   v = R(v, W(j (k1 + 2) 2^(s-2))).
-4. a[2hb + j] = u and a[2hb + j + h] = v.
+1. u = f + g and v = f - g, exactly.
+2. If s is odd and m >= h/2, v is replaced by -j v, that is (v_re, v_im) becomes (v_im, -v_re).
+3. If s is even, let k1 = b mod 2. Then u = R(u, W(m k1 2^(s-2))) and
+   v = R(v, W(m (k1 + 2) 2^(s-2))).
+4. a[2hb + m] = u and a[2hb + m + h] = v.
 
 For s = s0 there is only one block, so an even first stage has k1 = 0 and multiplies v by
-W(j 2^(s-1)), which is exp(-j 2 pi j / N). At s = 12 every twiddle index is zero and W(0) is
-exactly one, so the last stage has no multiplier.
+W(m 2^(s-1)), which approximates 2^14 exp(-j 2 pi m / N). At s = 12 every twiddle index is zero
+and W(0) is exactly 2^14, so the last stage has no multiplier.
 
 After stage 12, a[i] holds bin bitrev_L(i) of the DFT of x'. The output beat t holds a[2t] as
 ``re[0]`` and a[2t + 1] as ``re[1]``, each after the output shift, and its ``bin`` field is
@@ -220,8 +227,9 @@ With o = floor(e / 512) and r = e mod 512:
      - C[512 - r]
 
 The result equals floor(2^14 cos(2 pi e / 4,096) + 1/2) and -floor(2^14 sin(2 pi e / 4,096) + 1/2)
-for every e, because no entry lies at a rounding tie. ``rtl/fft/gen/gen_twiddle.py`` generates
-the table as ``rtl/fft/pxo_fft_twiddle_rom.sv`` and checks that identity.
+for every e. No scaled value lies closer than 2.3 x 10^-4 to a rounding tie, so any
+double-precision evaluation gives the same table. ``rtl/fft/gen/gen_twiddle.py`` generates the
+table as ``rtl/fft/pxo_fft_twiddle_rom.sv`` and checks the identity for all 4,096 indices.
 
 Widths
 ~~~~~~
@@ -250,68 +258,83 @@ Accuracy against the exact DFT
 ------------------------------
 
 For an RE that is not saturated, the error err = out - Y[k] 2^-e has three sources, all expressed
-in output LSBs. Let R be the set of even stages s0 <= s <= 10 (the stages with twiddles).
+in output LSBs. Let R be the set of even stages s0 <= s <= 10 (the stages with twiddles), and
+let S be the sum of |x'[n]| over the antenna's N samples.
 
-- The output rounding adds at most 1/2 per component, variance 1/12 per component.
+- The output rounding adds at most 1/2 per component, with variance 1/12 per component.
 - The rounding after the twiddle multiply of stage s adds at most 1/2 per component in units of
   x'. It passes through 12 - s further butterfly stages, each of which sums two errors, so it
   reaches a bin as a sum of 2^(12 - s) errors. In output units that is at most
   2^(12 - s) sqrt(2)/2 2^-shift in magnitude and 2^(12 - s) / 6 4^-shift in variance.
-- Each twiddle deviates from the exact value by at most 2^-15 sqrt(2). The error it causes in one
-  bin is at most 2^-15 sqrt(2) times the sum of |x'[n]| over the antenna's samples, and the error
-  energy over all bins is at most 2^-29 times the energy of the output.
+- Each twiddle deviates from the exact value by at most 2^-14.5 in magnitude. The error it causes
+  in one bin is at most 2^-14.5 S 2^-shift, and the error energy over all bins is at most 2^-29
+  times the energy of the output.
 
-The unit testbench checks two bounds derived from these terms. The hard bound holds for every
-input: for each component,
+The hard bound holds for every input and every component:
 
-  |err| <= 1/2 + 2^-shift (1.001 sum over s in R of 2^(12 - s) sqrt(2)/2 + |R| 2^-14.5 sum |x'[n]|).
+  |err| <= 1/2 + 1.001 x 2^-shift x (sum over s in R of 2^(12 - s) sqrt(2)/2 + |R| 2^-14.5 S)
 
-The RMS bound holds for noise-like inputs, whose rounding errors are uniform and uncorrelated:
-the mean of |err|^2 over the non-saturated REs of an antenna is at most
-1.25 (1/6 + sum over s in R of 2^(12 - s) / 6 4^-shift + |R| 2^-29 P), where P is the mean of
-|out|^2 of the antenna. The factor 1.25 covers the statistical spread of a mean over at least 256
-REs. Tones, impulses and other structured inputs have correlated rounding errors and are checked
-against the hard bound only.
+The factor 1.001 covers twiddle magnitudes slightly above one. The RMS bound holds for
+noise-like inputs, whose rounding errors are uniform and uncorrelated. The mean of |err|^2 over
+the non-saturated REs of one antenna is at most
 
-Saturation is checked against an independent count: an RE must be counted when a component of
-Y[k] 2^-e exceeds 32,767.5 by more than the hard internal bound, must not be counted when both
-components are below 32,767.5 by more than that bound, and may go either way in between.
+  1.25 x (1/6 + sum over s in R of 2^(12 - s) / 6 x 4^-shift + |R| 2^-29 P)
+
+where P is the mean of |Y[k] 2^-e|^2 over the antenna. The factor 1.25 covers the statistical
+spread of a mean over at least 256 REs, which is below 3% for uniform rounding errors. Tones,
+impulses and other structured inputs have correlated rounding errors and are held to the hard
+bound only. For shift 11 to 13, which noise-like symbols get, the bound is close to 1/6, the
+output rounding alone.
+
+A component must saturate when |Y[k] 2^-e| in that component exceeds 32,767.5 by more than the
+internal part of the hard bound, and must not when both components are below 32,767.5 by more
+than that. In between, either result is correct.
 
 Latency
 -------
 
-The latency from an input beat to its output beat is fixed for each FFT size.
+An output beat leaves a fixed number of cycles after its input beat. If input beat n of an
+antenna is presented in cycle c, output beat n of that antenna is presented in cycle c + L.
 
 .. list-table::
    :header-rows: 1
 
    * - N
-     - Cycles from input beat to output beat
+     - L (cycles)
    * - 512
-     - to be measured
+     - 293
    * - 1,024
-     - to be measured
+     - 551
    * - 2,048
-     - to be measured
+     - 1,069
    * - 4,096
-     - to be measured
+     - 2,095
+
+L is N/2 - 1 for the commutators, plus 3 for the input normalization, 2 for each odd stage,
+6 for each even stage up to 10, 1 for stage 12 and 2 for the output rounding.
 
 Pipeline
 --------
 
-Each stage has a butterfly, then its rotation, then a commutator that pairs samples at distance
-h/2 for the next stage. Odd stages fold the -j into the subtraction (the operands are swapped),
-so they take one cycle. Even stages up to 10 have two twiddle rotators, one per lane: the lane-0
-rotator gives the sum u, the lane-1 rotator the difference v. A rotator registers the four
-products in one cycle and adds and rounds in the next, so no multiplier and adder share a cycle.
-The twiddle index comes from the beat index of the data, and the twiddle is read from the octant
-table and folded in two cycles that run in parallel with the data.
+The input stage counts the beats of each antenna, captures the metadata on the first beat of
+antenna 0, finds the two leading-one positions in the next cycle and shifts the samples in the
+cycle after, so the exponent is fixed three cycles after the symbol's first beat.
+
+Each butterfly stage adds and subtracts its lane pair, rotates, and then passes the pair through
+a commutator that pairs samples at distance h/2 for the next stage. Odd stages fold the -j into
+the subtraction by swapping its operands, so they take one cycle. Even stages up to 10 have two
+twiddle rotators, one per lane: lane 0 rotates the sum u and lane 1 the difference v. A rotator
+registers the four products in one cycle and adds and rounds in the next, so no multiplier and
+adder share a cycle. The twiddle index comes from the beat index, and the twiddle lookup takes
+three cycles (octant fold, table read, unfold) while the butterfly result waits in two
+registers.
 
 The commutator after stage s has two delay lines of D = 2^(11 - s) words. The lower lane is
-delayed by D before a switch, and the upper lane by D after it. The switch crosses the lanes for
-the second half of every block of 2D beats. Delay lines of 64 words and more (stages 1 to 5) are
-built from two one-port RAM banks of D/2 words that alternate: each cycle one bank is written and
-the other is read, and a word written in one cycle is read D - 1 cycles later with the RAM's
+delayed by D before a switch, and the upper lane by D after it. The switch crosses the lanes in
+the second half of every block of 2D beats, and a register follows it. Delay lines of 64 words
+and more (stages 1 to 5) are two one-port ``pxo_ram_sp`` banks of D/2 words that alternate. Each
+cycle one bank is written and the other is read, so a bank never sees a read and a write in the
+same cycle. A word written in one cycle is read D - 1 cycles later and appears with the RAM's
 one-cycle read latency. Shorter delay lines are flop shift registers.
 
 .. list-table:: Delay-line memories
@@ -319,35 +342,84 @@ one-cycle read latency. Shorter delay lines are flop shift registers.
 
    * - Stage
      - D
-     - Word bits
+     - Banks
      - Build
    * - 1
      - 1,024
-     - 36
-     - 2 lines x 2 banks of 512 x 36, ``pxo_ram_sp``
+     - 4 of 512 x 36
+     - ``pxo_ram_sp`` on macros
    * - 2
      - 512
-     - 38
-     - 2 lines x 2 banks of 256 x 38, ``pxo_ram_sp``
+     - 4 of 256 x 38
+     - ``pxo_ram_sp`` on macros
    * - 3
      - 256
-     - 40
-     - 2 lines x 2 banks of 128 x 40, ``pxo_ram_sp``
+     - 4 of 128 x 40
+     - ``pxo_ram_sp`` on macros
    * - 4
      - 128
-     - 42
-     - 2 lines x 2 banks of 64 x 42, ``pxo_ram_sp``
+     - 4 of 64 x 42
+     - ``pxo_ram_sp`` in flops (below 4,096 bits)
    * - 5
      - 64
-     - 44
-     - 2 lines x 2 banks of 32 x 44, ``pxo_ram_sp``
+     - 4 of 32 x 44
+     - ``pxo_ram_sp`` in flops (below 4,096 bits)
    * - 6 to 11
      - 32 to 1
-     - 46 to 56
-     - Flops
+     - 
+     - Flop shift registers, 46 to 56 bits wide
 
-The control that travels with the data (valid, beat index, antenna and a one-bit symbol tag) is
-not stored in the delay lines, whose RAMs are not reset. Each commutator regenerates it with a
-counter that starts D cycles after the first beat of an antenna arrives. Two symbol records
-(slot, symbol, exponent, shift) are held in flops and selected by the tag, because at most two
-symbols are in flight at once.
+The delay lines hold data only. The control that travels with the data (valid, beat index,
+antenna and a one-bit symbol tag) is not stored in them, because RAM contents are not reset.
+Each commutator regenerates it with a timer that starts D cycles after the first beat of an
+antenna reaches the switch, and a counter that replays the antenna's N/2 beats. Two symbol
+records (slot, symbol, exponent, shift) are held in flops and selected by the tag, because at
+most two symbols are in flight at once.
+
+Reset and clear
+---------------
+
+``rst_n`` and ``ctl_dp_clear`` reset the beat counters, the symbol tag and records, the
+commutator timers and pointers, the control pipeline and the saturation count. Symbols in flight
+are dropped, and no beat or done of theirs leaves afterwards. The first beat may be presented in
+the first cycle after either ends. Delay lines and data registers are not reset, and no output
+depends on their contents before valid data has reached them.
+
+``ctl_carrier_cfg.fft_size`` may change only while no beat is in flight, that is before the
+first input beat or at least L cycles after the last one.
+
+Checker
+-------
+
+``pxo_fft_chk`` is bound to the unit. It assumes the input rules of `Normal operation`_
+(consecutive beats, ``first`` and ``last`` on the antenna boundaries, stable antenna, size and
+metadata, and a peak and energy that match the samples) and asserts the following.
+
+- Every output beat leaves exactly L cycles after its input beat, with the same antenna and the
+  bit-reversed beat index as ``bin``, and no other output beat appears.
+- The beats of an output antenna are consecutive and carry one exponent per symbol.
+- ``fft_reb_done_valid`` pulses exactly in the cycle after the last beat of antenna 3, and never
+  at another time, with a count of at most 4N.
+- At most two symbols are in flight.
+
+``pxo_fft_run_delay_chk`` asserts that a commutator timer never sees a second antenna start
+while one is pending, and ``pxo_fft_rotate_chk`` that every rotator sum fits its stage width
+after rounding, which is the no-overflow claim of `Widths`_.
+
+Verification
+------------
+
+The unit test ``make test-fft_unit`` runs ``dv/unit/fft/fft_test.py``. It writes a stimulus of 72
+symbols at all four sizes (noise at several levels, full-band and single-RB 256QAM through a
+three-tap channel, single-RB and tone signals on one antenna only, tones on and between bins,
+full-scale impulse, DC, alternation and random signs, and an all-zero symbol), sent back to back
+or with random gaps between antennas and symbols. It also cuts a symbol with ``ctl_dp_clear``
+and one with ``rst_n`` after two antennas, and sends the next symbol in the first cycle after
+each. ``pxo_fft_tb`` replays the stimulus from random initial state with the checkers bound and
+dumps every output beat and done. The script then checks each symbol: beat order and bins, the
+exponent against the rule above, the output level window, the saturation count and saturated
+values, the hard bound for every RE and the RMS bound for noise-like symbols. It fails on any
+mismatch, a missing beat or done, a beat of an unknown symbol, or a simulator error.
+
+The test compares against numpy.fft within the bounds above. It does not yet compare bit for
+bit against the bit-true model of the block.
