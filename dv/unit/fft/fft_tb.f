@@ -1,0 +1,1 @@
+dv/unit/fft/pxo_fft_tb.sv
