@@ -276,7 +276,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``ABS_SLOT``
      - RW
      - 0
-     - Write 14:0, the number of the next slot to start. Read 14:0, the slot in progress
+     - Write 14:0, the number of the next slot to start. Read 14:0, the slot in progress, or 0
+       before the first slot since reset
    * - 0x040
      - ``DRIFT``
      - RW
@@ -519,7 +520,8 @@ descriptors need only the words that change. Word k holds bits 32k+31 to 32k of
    * - 7 + 2p
      - 28:25
      - ``rm[p].rb_period``
-     - The pattern applies to every ``rb_period``-th RB from ``rb_start``, 1 to 15
+     - The pattern applies to every ``rb_period``-th RB from ``rb_start``, 1 to 15. A period
+       of 0 is treated as 1
    * - 7 + 2p
      - 31
      - ``rm[p].enable``
@@ -594,8 +596,10 @@ An LLR is a signed 8-bit value from -127 to 127. A positive value means bit 0 is
 
 ``tuser`` carries the descriptor tag in every beat, and bit 9 marks the first beat of a slot.
 The last beat of a slot has ``tlast`` high, and its ``tkeep`` has ones in the low bytes that
-carry LLRs. Every other beat has ``tkeep`` all ones. A slot whose stream is cut by a soft reset
-ends with one extra beat that has ``tkeep`` zero, ``tlast`` high and the abort bit 8 set.
+carry LLRs. Every other beat has ``tkeep`` all ones. A slot without a single data RE sends one
+beat with ``tkeep`` zero, ``tlast`` high and bit 9 set, and its record has an LLR count of 0. A
+slot whose stream is cut by a soft reset ends with one extra beat that has ``tkeep`` zero,
+``tlast`` high and the abort bit 8 set.
 
 The stream follows AXI4-Stream rules. Once ``tvalid`` is high, it and every other signal stay
 constant until ``tready`` is sampled high. The sink may hold ``tready`` low for any time, and the
