@@ -1,1 +1,2 @@
+rtl/dmrs/pxo_dmrs_gold.sv
 rtl/dmrs/pxo_dmrs.sv
