@@ -93,7 +93,9 @@ Waveform
 Each line of ``antenna.hex`` holds four 8-digit words, antenna 0 first. A word is the
 ``s_axis_ant_tdata`` word of its port, Q in bits 31:16 and I in bits 15:0. Line n (from 0)
 is sample n of every antenna after the first ``enable``. After a later ``enable`` the stream
-goes on with the next line that has not been sent.
+goes on with the next line that has not been sent, or with the line that the command names.
+Because the number of lines sent before a soft reset depends on the cycle timing, a case
+names the line in every ``enable`` that follows a ``soft_reset``.
 
 Scenario
 ~~~~~~~~
@@ -130,8 +132,8 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
      - Cycles the AXI slave waits before each ready and before each response
    * - ``desc h:w0 ... h:w15``
      - Stage the sixteen descriptor words and push, and expect the push to be accepted
-   * - ``enable``
-     - Set ``CTRL.ENABLE`` and start the waveform
+   * - ``enable``, ``enable d:line``
+     - Set ``CTRL.ENABLE`` and start the waveform, from ``line`` when it is given
    * - ``wait d:vector``
      - Wait until ``vector`` vectors have been accepted on every port since the last
        ``enable``
@@ -190,3 +192,182 @@ with a sign, complex values are 8-digit words with the imaginary part in the upp
    * - ``wset``
      - ``d:idx d:group d:sc d:w_exp h:w[0][0] ... h:w[3][3] h:sinr[0] ... h:sinr[3]``, the
        first read of each subcarrier of each group, in the order of first reads
+
+Building and running
+--------------------
+
+Every top-level test runs in one Verilator build of ``pxo_top``, its bound checkers and the
+testbench, so a test is a plusarg of that build rather than a build of its own. You run one
+test with ``make test-<name>`` and all of them with ``make test``. Each test has a fixed seed,
+given to the simulator as ``+verilator+seed`` and to the bus models as ``+seed``, and the
+design starts from random register contents (``+verilator+rand+reset+2``). A case directory
+is registered as its own test with the ``pxo_top_case`` function of ``dv/mk/top.mk``, which
+also writes the interface dumps to the test's build folder.
+
+Control tests
+-------------
+
+These tests need no model numerics. Where a slot has to complete, the testbench counts its REs
+from the descriptor by the rules of the LLR stream (its own count, written from the
+specification) and checks the LLR count of the stream and of the record, the beat count,
+``tkeep``, ``tlast``, the first flag and the tag. LLR values are checked only for the range
+-127 to 127 until the model provides them. All of them run on a 512-point carrier of 24 RBs
+with noise on the antennas, one vector per three clocks, so one slot takes 23,040 clocks.
+
+.. list-table:: Control tests
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``top_regs``
+     - 201
+     - Reset value of every register. Read and write of every field with reserved bits reading
+       zero. ``pslverr`` and no side effect for 40 unmapped addresses, every unaligned address,
+       writes to read-only registers and partial strobes on every register. Locked registers
+       refused while enabled and writable again after. ``RING_SIZE`` below 2 refused, ring
+       writes clearing both pointers. Slip requests with both bits or while pending refused. A
+       read of ``DESC_PUSH``. A soft reset while idle keeping the configuration, and W1C and
+       ``irq`` for ``SOFT_RESET_DONE``
+   * - ``top_desc_checks``
+     - 202
+     - Every rule of the descriptor checks refused on its own (34 cases) with no change to
+       the queue or the sequence number, and 17 boundary cases accepted, among them unused
+       ports that repeat, reserved bits set, INTERP and slot 20,479
+   * - ``top_queue``
+     - 203
+     - Queue count, full flag and sequence numbers while filling 16 descriptors, a push to the
+       full queue refused, back-to-back pushes around two slot starts with a full queue (one
+       at each phase of the two-cycle access), two PDSCHs in one slot, LATE descriptors
+       between dispatched ones, and every record in push order
+   * - ``top_dispatch``
+     - 204
+     - An early descriptor waits, a descriptor for the slot in progress is dispatched before
+       its first DMRS symbol and retired LATE five symbols after it, late by 1 and by 11
+       slots, early by 12 slots, 10,239 slots later waits while 10,240 counts as earlier, and
+       the wrap from 20,479 to 0 both ways. ``ABS_SLOT`` reads, ``LATE_CNT`` and the
+       interrupt
+   * - ``top_inflight``
+     - 205
+     - With the sink held, four slots take the four in-flight entries and two more
+       descriptors for the fifth slot are retired LATE. No record leaves before the first slot
+       finishes, then the held slots finish with their exact LLR counts (OK or OVERRUN), and
+       ``OVERRUN_CNT`` and ``REB_OVERRUN`` agree with the records
+   * - ``top_axi_err``
+     - 206
+     - SLVERR and DECERR on three of seven records with random channel delays: no retry, the
+       ring index advancing, ``AXI_ERR_CNT``, ``AXI_ERR_ADDR`` of the last failed record,
+       ``AXI_ERROR`` and the ``irq`` pin
+   * - ``top_ring_full``
+     - 207
+     - A ring of four records holds three. Records wait in the completion FIFO with
+       ``COMP_FIFO_COUNT`` and ``RING_WPTR`` as the ring test predicts, move when
+       ``RING_RPTR`` moves, wrap the ring, and a slot record waits like a LATE one
+   * - ``top_irq``
+     - 208
+     - ``irq`` low while every enable is clear, then each set bit of ``IRQ_STATUS`` drives
+       ``irq`` alone, survives the W1C of other bits and clears with its own. A port held for
+       40 vectors overflows the other ports' skew buffers: ``DROP_COUNTn``,
+       ``INPUT_OVERFLOW``, the slot's INPUT_ERROR status and the exact LLR count, and the
+       counters cleared by the next enable
+   * - ``top_soft_reset``
+     - 209
+     - Soft reset with an LLR beat held by the sink and a record burst stopped after two data
+       beats: pushes and locked writes refused, other registers served, the held beat kept
+       stable until taken, then exactly one abort beat, the burst finished and its response
+       collected, no record for the cut slot, two cycles of sample ``tready`` low, a push
+       accepted in the first cycle after the clear, the kept registers, and a clean slot
+       afterwards
+   * - ``top_hard_reset``
+     - 210
+     - ``rst_n`` asserted at a seeded point of a cycle in the same scene: every port idle at
+       every falling edge of the reset and of the two synchronizing edges, an ID read waiting
+       through the reset that completes on the third edge after the release, a push in the
+       next access refused because the staging words are cleared, all registers at their
+       reset values, a second reset with a register write waiting through it, and a slot
+       with sequence number 0 afterwards
+   * - ``top_llr_count``
+     - 211
+     - Eight allocations with a sink stalling 30% of cycles plus long stalls and random AXI
+       delays: four layers of 256QAM at full band, type 2 with three CDM groups without data,
+       double-symbol DMRS with time-domain covers, SSB RBs, rate-matching patterns, symbols 0
+       to 13 on the top RB, two PDSCHs in one slot and a one-beat slot with a partial
+       ``tkeep``
+
+The bus models check protocol in every test. The AXI4 slave checks the fixed address
+attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
+stability of a waiting address or data beat, and that no second burst starts before the first
+response. The LLR sink checks stability of a waiting beat, ``tkeep`` all ones except on the
+last beat, a contiguous ``tkeep`` on the last beat, the abort beat's zero ``tkeep``, the first
+flag on exactly the first beat of a slot, a constant tag, zero reserved ``tuser`` bits and no
+LLR of -128. The APB4 model checks that every access phase completes in its first cycle once
+out of reset.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points below are reached by construction of the tests named. No coverage database
+measures them yet, so a change of the design's timing can move an event past its test
+without notice.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Test
+   * - Push refused in the cycle a full queue dispatches (printed as a cover line)
+     - ``top_queue``
+   * - Two descriptors dispatched for one slot
+     - ``top_queue``, ``top_llr_count``
+   * - LATE record behind a dispatched slot
+     - ``top_queue``, ``top_inflight``
+   * - Descriptor for the slot in progress, before and after its cut-off
+     - ``top_dispatch``
+   * - Half-range edges 10,239 and 10,240, wrap of 20,480
+     - ``top_dispatch``
+   * - Four in-flight entries busy at a slot start
+     - ``top_inflight``
+   * - SLVERR and DECERR responses, ring wrap, ring full with records waiting
+     - ``top_axi_err``, ``top_ring_full``
+   * - Abort beat after a held beat, soft reset with a burst open
+     - ``top_soft_reset``
+   * - Hardware reset with a burst open and a beat held, access waiting through reset
+     - ``top_hard_reset``
+   * - Last beat with a partial ``tkeep``
+     - ``top_llr_count``
+   * - Skew-buffer overflow with a slot in flight
+     - ``top_irq``
+
+Not covered yet
+~~~~~~~~~~~~~~~
+
+- A W1C in the exact cycle of its interrupt event, a ``RING_RPTR`` write in the cycle of a
+  response, and an ``ABS_SLOT`` write in the cycle a slot starts need cycle-exact timing that
+  the tests do not force.
+- ``ALIGN_LOST`` needs more than 65,535 pending discards, about ten slots of a held port, and
+  has no test.
+- A full completion FIFO that stalls the back end at the end of a slot has no test.
+- Slips, tracking, search and the LLR values need the model's cases.
+
+Open questions
+--------------
+
+These points of the specification are not settled, and the tests avoid depending on them.
+
+- ``RING_SIZE`` resets to 0, for which the ring-full test (``RING_WPTR`` + 1) mod
+  ``RING_SIZE`` is undefined. The tests always write the ring before they enable the
+  datapath.
+- A rate-matching pattern with ``rb_period`` 0 is not refused by the descriptor checks, and
+  the RE map does not say what it excludes. The testbench counts it as excluding nothing.
+- A descriptor whose REs are all excluded has an LLR count of 0. The stream rules do not say
+  whether such a slot sends a beat.
+- When ``ENABLE`` is high at the ``SOFT_RESET`` write, the register table of requests that
+  meet says ``ENABLE`` stays low during the soft reset, while the control unit's page keeps
+  it until the end. The tests check ``ENABLE`` only after the soft reset.
+- ``DROP_COUNTn`` counts "vectors discarded for a full skew buffer of port n". The
+  ``top_irq`` test reads this as the count of the ports whose buffers filled, so the port that
+  fell behind counts zero.
+- ``ABS_SLOT`` reads the slot in progress. Before any slot has started it is taken to read its
+  reset value 0.
