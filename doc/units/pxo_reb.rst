@@ -116,9 +116,9 @@ N/2 - 1. Following the bin map of :doc:`../architecture`:
 - ``re[1]``, bin k + N/2, is subcarrier N_sc/2 - N/2 + k and is written to the lower half-band
   at address N_sc/2 - N/2 + k when k >= N/2 - N_sc/2. Otherwise it is dropped.
 
-A beat is registered once and written one cycle after it arrives. ``fft_reb_done`` is
-registered the same way, so the written flag rises in the cycle after the last RE is in the
-bank.
+A beat is registered once and written to its bank one cycle after it arrives. ``fft_reb_done``
+is registered the same way, so an entry reads written two cycles after the done pulse, one
+cycle after the last RE is in its bank.
 
 Symbol table
 ------------
@@ -130,9 +130,9 @@ Entry l of ``reb_sym_table`` describes symbol slot l.
 
    * - Event
      - Update
-   * - Any write beat for symbol l
+   * - Any write beat for symbol l, one cycle after it arrives
      - ``written`` cleared, ``abs_slot`` set to the beat's slot
-   * - ``fft_reb_done`` for symbol l
+   * - ``fft_reb_done`` for symbol l, one cycle after it arrives
      - ``written`` set, ``abs_slot``, ``exponent`` and ``sat_count`` from the done record
    * - Reset or ``ctl_dp_clear``
      - Every field zero
@@ -146,26 +146,42 @@ Each symbol slot has two need flags, one for ``pxo_dmrs`` and one for ``pxo_eq``
 protects the data of the slot that the entry holds.
 
 A claim names a slot, the DMRS symbols (``dmrs_mask``) and the PDSCH symbols (``eq_mask``).
-For each symbol in a mask, the need flag is set at once when the entry is written with that
-slot number, and otherwise when ``fft_reb_done`` of that symbol arrives with that slot number.
-The unit keeps two pending claims. A claim for a slot that already has a pending claim is
-merged into it. A claim for a new slot takes a free place, or else replaces the pending claim
-of the older slot. A symbol of a pending claim is dropped when a done record of a later slot
-arrives for it, and a pending claim ends when it has no symbols left.
+For each symbol in a mask, the need flag is set in the cycle after the claim when the entry is
+written with that slot number (or its done record for that slot arrives in the claim's cycle),
+and otherwise in the cycle after the symbol's done record with that slot number arrives. The
+unit keeps two pending claims, because the claim of slot n + 1 arrives while the last symbols
+of slot n are still in the FFT. A claim for a slot that already has a pending claim is merged
+into it. A claim for a new slot takes a free place, or else replaces the pending claim of the
+older slot. A pending claim ends when all its symbols are needed or dropped.
 
-A release pulse clears the reader's need flag of that symbol. It carries no slot number, so
-the unit pairs it by order: after an overrun took a need flag away, the next release of that
-symbol by that reader is the victim's and is ignored.
+A release pulse clears the reader's need flag of that symbol in the next cycle. It carries no
+slot number, so the unit pairs releases by order. Every need flag that an overrun took away,
+and every pending claim symbol that was dropped, adds one to a count of stale releases for
+that reader and symbol (three bits, saturating at 7). A release that finds the count above
+zero lowers the count and leaves the need flag alone, because it is the victim's release.
+
+When an overrun, a release and a new need meet on one symbol in one cycle, the overrun is
+applied first, then the release, then the new need.
 
 Overrun
 -------
 
-A write beat for symbol l whose slot differs from the entry's slot, while either need flag of
-the entry is set, is an overrun. The write goes ahead. In the next cycle
-``reb_ctl_overrun`` pulses with ``reb_ctl_overrun_slot`` set to the entry's old slot, the need
-flags are cleared and the victim's pending releases are noted. There is one pulse per victim
-symbol, at the first beat of the new slot. Under a long back-end stall the front end goes on
-writing, so every symbol slot that the stalled slot still needs gives one pulse.
+There are two kinds of victim, and each gives one ``reb_ctl_overrun`` pulse with its slot on
+``reb_ctl_overrun_slot``:
+
+- A write beat for symbol l whose slot differs from the entry's slot, while either need flag
+  of the entry is set. The write goes ahead. The victim is the entry's old slot, reported in
+  the cycle after the beat, and its need flags are cleared. Because the entry then carries the
+  new slot, this happens once per victim symbol, at the first beat of the new slot.
+- A done record of a slot later than a pending claim that still waits for that symbol. The
+  claimed symbol was never written, and the claim's symbol is dropped. The victim is the
+  claim's slot, reported in the cycle after the done record.
+
+When both kinds meet in one cycle, the first kind is reported first and the second in the
+next cycle. A long back-end stall therefore gives one pulse for every symbol that the stalled
+slot still needs when the next slot overwrites it, and ``pxo_ctl`` marks every in-flight entry
+of that slot ``OVERRUN``. The readers of the victim slot go on reading, and see in
+``reb_sym_table`` that the entry now carries a later slot.
 
 Reads
 -----
@@ -177,5 +193,21 @@ banks of that symbol and half-band. The request is accepted (ready high) in a cy
 - for ``pxo_eq``, ``pxo_dmrs`` does not request the same symbol and half-band.
 
 The four REs appear on ``reb_<r>_rd_data`` with ``reb_<r>_rd_valid`` exactly two cycles after
-the accept (``REB_RD_LAT``). Ready may depend on the request in the same cycle, so a reader
-must not make its valid depend on ready.
+the accept (``REB_RD_LAT``): the banks are read at the end of the accept cycle, and their
+outputs are selected and registered in the next cycle. Ready may depend on the request in the
+same cycle, so a reader must not make its valid depend on ready. A read of a subcarrier at or
+above N_sc returns whatever the bank holds there.
+
+A reader that reads the symbol being written sees the FFT win every cycle in which a beat of
+that symbol has a bin in its half-band, so it waits until the symbol is written. Readers never
+need to do that, because they check ``reb_sym_table`` first.
+
+Checks
+------
+
+``pxo_reb_chk`` holds a collision check for each of the 112 banks (accepted reads against the
+write), the read handshakes, the two-cycle latency, the arbitration order and the rule that a
+beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a new slot
+over a needed symbol is reported, that every report has a victim, and that the report queue
+never overflows.
+

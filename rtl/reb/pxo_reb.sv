@@ -6,11 +6,17 @@ module pxo_reb
     input logic clk,
     input logic rst_n,
 
-    input logic         ctl_dp_clear,
+    input logic ctl_dp_clear,
+    // The carrier struct also serves the framer and the search, so its other fields stay unused.
+    /* verilator lint_off UNUSEDSIGNAL */
     input carrier_cfg_t ctl_carrier_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic          fft_reb_valid,
+    // The table takes the exponent from the done record, so the copy in each beat stays unused.
+    /* verilator lint_off UNUSEDSIGNAL */
     input fft_reb_beat_t fft_reb_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          fft_reb_done_valid,
     input fft_reb_done_t fft_reb_done,
 
@@ -40,14 +46,200 @@ module pxo_reb
     output abs_slot_t      reb_ctl_overrun_slot
 );
 
-  assign reb_dmrs_rd_ready    = 1'b0;
-  assign reb_dmrs_rd_valid    = 1'b0;
-  assign reb_dmrs_rd_data     = '0;
-  assign reb_eq_rd_ready      = 1'b0;
-  assign reb_eq_rd_valid      = 1'b0;
-  assign reb_eq_rd_data       = '0;
-  assign reb_sym_table        = '0;
-  assign reb_ctl_overrun      = 1'b0;
-  assign reb_ctl_overrun_slot = '0;
+  localparam int unsigned N_HALF = 2;
+  localparam int unsigned N_READER = 2;
+  localparam int unsigned READER_DMRS = 0;
+  localparam int unsigned READER_EQ = 1;
+  localparam int unsigned BANK_DEPTH = FFT_MAX / 2;
+  localparam int unsigned ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned HALF_LOWER = 0;
+  localparam int unsigned HALF_UPPER = 1;
+
+  logic          [   BIN_W-1:0]                                     half_fft;
+  logic          [    SC_W-1:0]                                     half_band;
+  logic          [   BIN_W-1:0]                                     lower_first;
+
+  logic                                                             wr_valid_q;
+  abs_slot_t                                                        wr_slot_q;
+  logic          [   SYM_W-1:0]                                     wr_sym_q;
+  logic          [   ANT_W-1:0]                                     wr_ant_q;
+  logic          [  N_HALF-1:0]                                     wr_half_en_q;
+  logic          [  N_HALF-1:0][ADDR_W-1:0]                         wr_addr_q;
+  cplx16_t       [  N_HALF-1:0]                                     wr_data_q;
+  logic                                                             done_valid_q;
+  fft_reb_done_t                                                    done_q;
+
+  logic          [N_READER-1:0]                                     rd_valid;
+  logic          [N_READER-1:0][ SYM_W-1:0]                         rd_sym;
+  logic          [N_READER-1:0][  SC_W-1:0]                         rd_sc;
+  logic          [N_READER-1:0]                                     rd_half;
+  logic          [N_READER-1:0][ADDR_W-1:0]                         rd_addr;
+  logic          [N_READER-1:0]                                     rd_write_block;
+  logic          [N_READER-1:0]                                     rd_ready;
+  logic          [N_READER-1:0]                                     rd_accept;
+
+  logic          [N_READER-1:0]                                     data_v_q;
+  logic          [N_READER-1:0][ SYM_W-1:0]                         data_sym_q;
+  logic          [N_READER-1:0]                                     data_half_q;
+  logic          [N_READER-1:0]                                     out_v_q;
+  ant_vec_t      [N_READER-1:0]                                     out_data_q;
+
+  logic          [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_en;
+  logic          [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_we;
+  logic          [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0][ADDR_W-1:0] bank_addr;
+  cplx16_t       [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_rdata;
+
+  // Size the half-bands from the carrier
+  assign half_fft = BIN_W'(pxo_fft_len(ctl_carrier_cfg.fft_size) >> 1);
+  assign half_band = SC_W'(ctl_carrier_cfg.n_rb) * SC_W'(SC_PER_RB / 2);
+  assign lower_first = half_fft - BIN_W'(half_band);
+
+  // Register each write beat with its banks and addresses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q   <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      wr_valid_q   <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q   <= fft_reb_valid;
+      done_valid_q <= fft_reb_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fft_reb_valid) begin
+      wr_slot_q                <= fft_reb_beat.abs_slot;
+      wr_sym_q                 <= fft_reb_beat.sym;
+      wr_ant_q                 <= fft_reb_beat.ant;
+      wr_half_en_q[HALF_UPPER] <= (SC_W'(fft_reb_beat.bin) < half_band);
+      wr_half_en_q[HALF_LOWER] <= (fft_reb_beat.bin >= lower_first);
+      wr_addr_q[HALF_UPPER]    <= fft_reb_beat.bin;
+      wr_addr_q[HALF_LOWER]    <= fft_reb_beat.bin - lower_first;
+      wr_data_q[HALF_UPPER]    <= fft_reb_beat.re[0];
+      wr_data_q[HALF_LOWER]    <= fft_reb_beat.re[1];
+    end
+    if (fft_reb_done_valid) begin
+      done_q <= fft_reb_done;
+    end
+  end
+
+  // Locate each read request
+  assign rd_valid = {eq_reb_rd_valid, dmrs_reb_rd_valid};
+  assign rd_sym   = {eq_reb_rd_sym, dmrs_reb_rd_sym};
+  assign rd_sc    = {eq_reb_rd_sc, dmrs_reb_rd_sc};
+
+  always_comb begin
+    for (int unsigned reader = 0; reader < N_READER; reader++) begin
+      rd_half[reader] = (rd_sc[reader] >= half_band);
+      rd_addr[reader] = ADDR_W'(rd_half[reader] ? rd_sc[reader] - half_band : rd_sc[reader]);
+      rd_write_block[reader] = wr_valid_q && (wr_sym_q == rd_sym[reader]) &&
+          wr_half_en_q[rd_half[reader]];
+    end
+  end
+
+  // Let the FFT write win, then pxo_dmrs over pxo_eq
+  assign rd_ready[READER_DMRS] = !rd_write_block[READER_DMRS];
+  assign rd_ready[READER_EQ] = !rd_write_block[READER_EQ] &&
+      !(rd_valid[READER_DMRS] && (rd_sym[READER_DMRS] == rd_sym[READER_EQ]) &&
+        (rd_half[READER_DMRS] == rd_half[READER_EQ]));
+  assign rd_accept = rd_valid & rd_ready;
+
+  assign reb_dmrs_rd_ready = rd_ready[READER_DMRS];
+  assign reb_eq_rd_ready = rd_ready[READER_EQ];
+
+  // Drive the banks, one owner each per cycle
+  always_comb begin
+    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
+      for (int unsigned ant = 0; ant < N_ANT; ant++) begin
+        for (int unsigned half = 0; half < N_HALF; half++) begin
+          bank_we[sym][ant][half] = wr_valid_q && (wr_sym_q == SYM_W'(sym)) &&
+              (wr_ant_q == ANT_W'(ant)) && wr_half_en_q[half];
+          bank_en[sym][ant][half] = bank_we[sym][ant][half];
+          bank_addr[sym][ant][half] = wr_addr_q[half];
+          for (int unsigned reader = 0; reader < N_READER; reader++) begin
+            if (rd_accept[reader] && (rd_sym[reader] == SYM_W'(sym)) &&
+                (rd_half[reader] == half[0])) begin
+              bank_en[sym][ant][half]   = 1'b1;
+              bank_addr[sym][ant][half] = rd_addr[reader];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar sym = 0; sym < N_SYM; sym++) begin : g_sym
+    for (genvar ant = 0; ant < N_ANT; ant++) begin : g_ant
+      for (genvar half = 0; half < N_HALF; half++) begin : g_half
+        pxo_ram_sp #(
+            .DEPTH(BANK_DEPTH),
+            .WIDTH(2 * SAMPLE_W)
+        ) u_bank (
+            .clk  (clk),
+            .en   (bank_en[sym][ant][half]),
+            .we   (bank_we[sym][ant][half]),
+            .addr (bank_addr[sym][ant][half]),
+            .wdata(wr_data_q[half]),
+            .rdata(bank_rdata[sym][ant][half])
+        );
+      end
+    end
+  end
+
+  // Return the four antennas two cycles after the accept
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_v_q <= '0;
+      out_v_q  <= '0;
+    end else if (ctl_dp_clear) begin
+      data_v_q <= '0;
+      out_v_q  <= '0;
+    end else begin
+      data_v_q <= rd_accept;
+      out_v_q  <= data_v_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned reader = 0; reader < N_READER; reader++) begin
+      if (rd_accept[reader]) begin
+        data_sym_q[reader]  <= rd_sym[reader];
+        data_half_q[reader] <= rd_half[reader];
+      end
+      if (data_v_q[reader]) begin
+        for (int unsigned ant = 0; ant < N_ANT; ant++) begin
+          out_data_q[reader][ant] <= bank_rdata[data_sym_q[reader]][ant][data_half_q[reader]];
+        end
+      end
+    end
+  end
+
+  assign reb_dmrs_rd_valid = out_v_q[READER_DMRS];
+  assign reb_dmrs_rd_data  = out_data_q[READER_DMRS];
+  assign reb_eq_rd_valid   = out_v_q[READER_EQ];
+  assign reb_eq_rd_data    = out_data_q[READER_EQ];
+
+  // Symbol table and ownership
+  pxo_reb_own u_own (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .wr_valid            (wr_valid_q),
+      .wr_sym              (wr_sym_q),
+      .wr_slot             (wr_slot_q),
+      .done_valid          (done_valid_q),
+      .done                (done_q),
+      .ctl_reb_claim_valid (ctl_reb_claim_valid),
+      .ctl_reb_claim       (ctl_reb_claim),
+      .dmrs_reb_release    (dmrs_reb_release),
+      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .eq_reb_release      (eq_reb_release),
+      .eq_reb_release_sym  (eq_reb_release_sym),
+      .reb_sym_table       (reb_sym_table),
+      .reb_ctl_overrun     (reb_ctl_overrun),
+      .reb_ctl_overrun_slot(reb_ctl_overrun_slot)
+  );
 
 endmodule

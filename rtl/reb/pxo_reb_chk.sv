@@ -6,16 +6,7 @@ module pxo_reb_chk
     input logic clk,
     input logic rst_n,
 
-    input logic         ctl_dp_clear,
-    input carrier_cfg_t ctl_carrier_cfg,
-
-    input logic          fft_reb_valid,
-    input fft_reb_beat_t fft_reb_beat,
-    input logic          fft_reb_done_valid,
-    input fft_reb_done_t fft_reb_done,
-
-    input logic       ctl_reb_claim_valid,
-    input reb_claim_t ctl_reb_claim,
+    input logic ctl_dp_clear,
 
     input logic                 dmrs_reb_rd_valid,
     input logic     [SYM_W-1:0] dmrs_reb_rd_sym,
@@ -23,8 +14,6 @@ module pxo_reb_chk
     input logic                 reb_dmrs_rd_ready,
     input logic                 reb_dmrs_rd_valid,
     input ant_vec_t             reb_dmrs_rd_data,
-    input logic                 dmrs_reb_release,
-    input logic     [SYM_W-1:0] dmrs_reb_release_sym,
 
     input logic                 eq_reb_rd_valid,
     input logic     [SYM_W-1:0] eq_reb_rd_sym,
@@ -32,12 +21,131 @@ module pxo_reb_chk
     input logic                 reb_eq_rd_ready,
     input logic                 reb_eq_rd_valid,
     input ant_vec_t             reb_eq_rd_data,
-    input logic                 eq_reb_release,
-    input logic     [SYM_W-1:0] eq_reb_release_sym,
 
-    input reb_sym_table_t reb_sym_table,
-    input logic           reb_ctl_overrun,
-    input abs_slot_t      reb_ctl_overrun_slot
+    input logic [1:0] rd_half,
+    input logic [1:0] rd_accept,
+
+    input logic                             wr_valid_q,
+    input logic [SYM_W-1:0]                 wr_sym_q,
+    input logic [ANT_W-1:0]                 wr_ant_q,
+    input logic [      1:0]                 wr_half_en_q,
+    input logic [N_SYM-1:0][N_ANT-1:0][1:0] bank_we,
+
+    input logic      reb_ctl_overrun,
+    input abs_slot_t reb_ctl_overrun_slot
 );
+
+  localparam int unsigned READ_FIELDS_W = SYM_W + SC_W;
+
+  logic out_of_reset_q;
+  logic checking;
+
+  // Hold the checks off until the first edge after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign checking = out_of_reset_q && !ctl_dp_clear;
+
+  // Readers hold their requests until accepted
+  pxo_handshake_chk #(
+      .WIDTH(READ_FIELDS_W)
+  ) u_dmrs_request (
+      .clk  (clk),
+      .rst_n(checking),
+      .valid(dmrs_reb_rd_valid),
+      .ready(reb_dmrs_rd_ready),
+      .data ({dmrs_reb_rd_sym, dmrs_reb_rd_sc})
+  );
+
+  pxo_handshake_chk #(
+      .WIDTH(READ_FIELDS_W)
+  ) u_eq_request (
+      .clk  (clk),
+      .rst_n(checking),
+      .valid(eq_reb_rd_valid),
+      .ready(reb_eq_rd_ready),
+      .data ({eq_reb_rd_sym, eq_reb_rd_sc})
+  );
+
+  // Give every bank its collision check, with accepted reads against the write
+  for (genvar sym = 0; sym < N_SYM; sym++) begin : g_sym
+    for (genvar ant = 0; ant < N_ANT; ant++) begin : g_ant
+      for (genvar half = 0; half < 2; half++) begin : g_half
+        pxo_ram_collision_chk u_collision (
+            .clk(clk),
+            .rst_n(checking),
+            .rd_req((rd_accept[0] && (dmrs_reb_rd_sym == sym[SYM_W-1:0]) && (rd_half[0] == half[0])) ||
+                    (rd_accept[1] && (eq_reb_rd_sym == sym[SYM_W-1:0]) && (rd_half[1] == half[0]))),
+            .wr_req(bank_we[sym][ant][half])
+        );
+      end
+    end
+  end
+
+  // The two readers never share a bank
+  f_readers_apart :
+  assert property (@(posedge clk) !checking || !(rd_accept[0] && rd_accept[1] &&
+      (dmrs_reb_rd_sym == eq_reb_rd_sym) && (rd_half[0] == rd_half[1])));
+  a_readers_apart :
+  assert property (@(posedge clk) disable iff (!checking)
+      rd_accept[0] && rd_accept[1] |-> (dmrs_reb_rd_sym != eq_reb_rd_sym) ||
+      (rd_half[0] != rd_half[1]));
+
+  // An FFT write blocks every read of its banks
+  a_write_wins :
+  assert property (@(posedge clk) disable iff (!checking)
+      wr_valid_q && dmrs_reb_rd_valid && (dmrs_reb_rd_sym == wr_sym_q) &&
+      wr_half_en_q[rd_half[0]] |-> !reb_dmrs_rd_ready);
+
+  // pxo_dmrs waits only for the FFT
+  a_dmrs_first :
+  assert property (@(posedge clk) disable iff (!checking)
+      dmrs_reb_rd_valid && !(wr_valid_q && (dmrs_reb_rd_sym == wr_sym_q) &&
+      wr_half_en_q[rd_half[0]]) |-> reb_dmrs_rd_ready);
+
+  // Data returns exactly two cycles after the accept
+  a_dmrs_latency :
+  assert property (@(posedge clk) disable iff (!checking)
+      rd_accept[0] |-> ##REB_RD_LAT reb_dmrs_rd_valid);
+  a_dmrs_latency_only :
+  assert property (@(posedge clk) disable iff (!checking) reb_dmrs_rd_valid |-> $past(
+      rd_accept[0], REB_RD_LAT
+  ));
+  a_eq_latency :
+  assert property (@(posedge clk) disable iff (!checking)
+      rd_accept[1] |-> ##REB_RD_LAT reb_eq_rd_valid);
+  a_eq_latency_only :
+  assert property (@(posedge clk) disable iff (!checking) reb_eq_rd_valid |-> $past(
+      rd_accept[1], REB_RD_LAT
+  ));
+
+  // Returned data is known
+  a_dmrs_known :
+  assert property (@(posedge clk) disable iff (!checking) reb_dmrs_rd_valid |-> !$isunknown(
+      reb_dmrs_rd_data
+  ));
+  a_eq_known :
+  assert property (@(posedge clk) disable iff (!checking) reb_eq_rd_valid |-> !$isunknown(
+      reb_eq_rd_data
+  ));
+
+  // A write beat goes to one antenna's banks
+  a_write_one_antenna :
+  assert property (@(posedge clk) disable iff (!checking) wr_valid_q |-> ($countones(
+      bank_we
+  ) == $countones(
+      wr_half_en_q
+  )) && (bank_we[wr_sym_q][wr_ant_q] == wr_half_en_q));
+
+  // Overrun reports carry a known slot
+  a_overrun_known :
+  assert property (@(posedge clk) disable iff (!checking) reb_ctl_overrun |-> !$isunknown(
+      reb_ctl_overrun_slot
+  ));
 
 endmodule

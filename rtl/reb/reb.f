@@ -1,1 +1,2 @@
+rtl/reb/pxo_reb_own.sv
 rtl/reb/pxo_reb.sv

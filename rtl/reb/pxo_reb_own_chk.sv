@@ -1,0 +1,83 @@
+// Resource-element buffer ownership checker
+
+module pxo_reb_own_chk
+  import pxo_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic ctl_dp_clear,
+
+    input logic                      wr_valid,
+    input logic          [SYM_W-1:0] wr_sym,
+    input abs_slot_t                 wr_slot,
+    input logic                      done_valid,
+    input fft_reb_done_t             done,
+
+    input reb_sym_table_t table_q,
+    input logic [N_SYM-1:0] need_eq_q,
+    input logic [N_SYM-1:0] need_dmrs_q,
+
+    input logic victim_beat,
+    input logic victim_drop,
+    input logic report_next_q,
+    input logic reb_ctl_overrun
+);
+
+  logic out_of_reset_q;
+  logic checking;
+  logic new_slot_write;
+
+  // Hold the checks off until the first edge after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign checking = out_of_reset_q && !ctl_dp_clear;
+  assign new_slot_write = wr_valid && (table_q[wr_sym].abs_slot != wr_slot);
+
+  // A write of a new slot over a needed symbol is an overrun, reported the next cycle
+  f_overrun_seen :
+  assert property (@(posedge clk) !checking || !new_slot_write ||
+      !(need_eq_q[wr_sym] || need_dmrs_q[wr_sym]) || victim_beat);
+  a_overrun_seen :
+  assert property (@(posedge clk) disable iff (!checking)
+      new_slot_write && (need_eq_q[wr_sym] || need_dmrs_q[wr_sym]) |=> reb_ctl_overrun);
+
+  // Overrun pulses come only from a victim
+  a_overrun_cause :
+  assert property (@(posedge clk) disable iff (!checking) reb_ctl_overrun |-> $past(
+      victim_beat || victim_drop || report_next_q
+  ));
+
+  // At most two victims wait for a report
+  f_report_room :
+  assert property (@(posedge clk) !checking || !(report_next_q && (victim_beat || victim_drop)));
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!checking)
+      report_next_q |-> !victim_beat && !victim_drop);
+
+  // A done record closes a symbol that the FFT has just written for that slot
+  a_done_after_write :
+  assert property (@(posedge clk) disable iff (!checking)
+      done_valid |-> (table_q[done.sym].abs_slot == done.abs_slot) && !table_q[done.sym].written);
+
+  // The table takes the exponent and saturation count of the done record
+  a_done_recorded :
+  assert property (@(posedge clk) disable iff (!checking) done_valid |=> table_q[$past(
+      done.sym
+  )].written && (table_q[$past(
+      done.sym
+  )].exponent == $past(
+      done.exponent
+  )) && (table_q[$past(
+      done.sym
+  )].sat_count == $past(
+      done.sat_count
+  )));
+
+endmodule
