@@ -84,6 +84,7 @@ module pxo_eq
   logic issue_walk_slot_done;
   logic stats_walk_accept;
   logic [1:0] ent_count_q;
+  logic ent_accept;
 
   // Issue to join and output credits
   logic issue_join_tok_valid;
@@ -144,7 +145,7 @@ module pxo_eq
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (walk_fifo_push),
+      .push     (ent_accept),
       .push_data(walk_fifo_ent),
       .pop      (walk_issue_ent_pop),
       .head     (ent_head_bits),
@@ -156,12 +157,13 @@ module pxo_eq
       ent_count_q <= '0;
     end else if (ctl_dp_clear) begin
       ent_count_q <= '0;
-    end else if (walk_fifo_push != walk_issue_ent_pop) begin
-      ent_count_q <= walk_fifo_push ? ent_count_q + 1'b1 : ent_count_q - 1'b1;
+    end else if (ent_accept != walk_issue_ent_pop) begin
+      ent_count_q <= ent_accept ? ent_count_q + 1'b1 : ent_count_q - 1'b1;
     end
   end
 
   assign walk_fifo_full_n = (ent_count_q < 2'(ENT_DEPTH));
+  assign ent_accept = walk_fifo_push && walk_fifo_full_n;
 
   pxo_eq_issue u_issue (
       .clk                 (clk),
