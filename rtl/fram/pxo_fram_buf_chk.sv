@@ -25,15 +25,26 @@ module pxo_fram_buf_chk (
     end
   end
 
+  // Single-expression forms for the proof flow
+
   // Reads and writes never meet in one bank
   f_bank_apart :
   assert property (@(posedge clk)
       !out_of_reset_q || !(wr_en && rd_active_q && (wr_parity == rd_parity_q)));
+
+  // A symbol stream ends before the next one starts
+  f_stream_apart :
+  assert property (@(posedge clk) !out_of_reset_q || !active || !(done_valid && rd_active_q));
+
+  // Concurrent forms and per-bank checks, which the proof flow does not read
+`ifndef FORMAL
   a_bank_apart :
   assert property (@(posedge clk) disable iff (!out_of_reset_q)
       wr_en && rd_active_q |-> (wr_parity != rd_parity_q));
 
-  // Give every bank its collision check
+  a_stream_apart :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !active) done_valid |-> !rd_active_q);
+
   for (genvar parity = 0; parity < 2; parity++) begin : g_parity
     for (genvar ant = 0; ant < 4; ant++) begin : g_ant
       for (genvar half = 0; half < 2; half++) begin : g_half
@@ -46,11 +57,6 @@ module pxo_fram_buf_chk (
       end
     end
   end
-
-  // A symbol stream ends before the next one starts
-  f_stream_apart :
-  assert property (@(posedge clk) !out_of_reset_q || !active || !(done_valid && rd_active_q));
-  a_stream_apart :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q || !active) done_valid |-> !rd_active_q);
+`endif
 
 endmodule
