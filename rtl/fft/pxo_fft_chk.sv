@@ -56,7 +56,6 @@ module pxo_fft_chk
   logic      [SAMPLE_W-1:0] beat_peak;
   logic      [ENERGY_W-1:0] beat_energy;
   exp_t                     out_exponent_q;
-  logic                     live_q;
   fft_size_e                size_q;
   logic                     settled;
 
@@ -65,15 +64,6 @@ module pxo_fft_chk
   assign in_sym_start = fram_fft_valid && !in_busy_q && (fram_fft_beat.ant == '0);
   assign in_sym_end = fram_fft_valid && fram_fft_beat.last
       && (fram_fft_beat.ant == ANT_W'(N_ANT - 1));
-
-  // Arm the properties from the first edge after reset, without sampling the reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
 
   // Count the beats of the open input and output antennas
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,14 +175,14 @@ module pxo_fft_chk
 
   // Input beats of an antenna are consecutive
   property p_in_no_gap;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear) in_busy_q |-> fram_fft_valid;
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) in_busy_q |-> fram_fft_valid;
   endproperty
   a_in_no_gap :
   assume property (p_in_no_gap);
 
   // First and last mark the antenna boundaries
   property p_in_marks;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       fram_fft_valid |-> (fram_fft_beat.first == !in_busy_q)
                       && (fram_fft_beat.last == (in_count_q == half_last));
   endproperty
@@ -201,7 +191,7 @@ module pxo_fft_chk
 
   // Antennas arrive in the order 0 to 3
   property p_in_ant_order;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear) fram_fft_valid && in_busy_q |-> $stable(
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) fram_fft_valid && in_busy_q |-> $stable(
         fram_fft_beat.ant
     );
   endproperty
@@ -210,7 +200,7 @@ module pxo_fft_chk
 
   // Size holds while beats are in flight
   property p_size_stable;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       (in_flight_q != '0) || fram_fft_valid |-> $stable(
         ctl_carrier_cfg.fft_size
     );
@@ -220,7 +210,7 @@ module pxo_fft_chk
 
   // Metadata holds for the symbol and matches its samples
   property p_meta_stable;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear) fram_fft_valid && !in_sym_start |-> $stable(
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) fram_fft_valid && !in_sym_start |-> $stable(
         fram_fft_meta
     );
   endproperty
@@ -228,7 +218,7 @@ module pxo_fft_chk
   assume property (p_meta_stable);
 
   property p_meta_match;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       in_sym_end |-> (fram_fft_meta.peak == peak_total) && (fram_fft_meta.energy == energy_total);
   endproperty
   a_meta_match :
@@ -236,14 +226,14 @@ module pxo_fft_chk
 
   // Every beat leaves after the fixed latency, in bit-reversed order
   property p_latency;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       settled |-> (fft_reb_valid == expected.valid);
   endproperty
   a_latency :
   assert property (p_latency);
 
   property p_out_order;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       fft_reb_valid && settled
       |-> (fft_reb_beat.ant == expected.ant) && (fft_reb_beat.bin == expected_bin);
   endproperty
@@ -252,14 +242,14 @@ module pxo_fft_chk
 
   // Output beats of an antenna are consecutive
   property p_out_no_gap;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear) out_busy_q |-> fft_reb_valid;
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) out_busy_q |-> fft_reb_valid;
   endproperty
   a_out_no_gap :
   assert property (p_out_no_gap);
 
   // One exponent for the whole symbol
   property p_out_exponent;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       fft_reb_valid && (out_busy_q || (fft_reb_beat.ant != '0))
       |-> fft_reb_beat.exponent == out_exponent_q;
   endproperty
@@ -268,14 +258,14 @@ module pxo_fft_chk
 
   // At most two symbols in flight, so the two records suffice
   property p_symbols;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear) symbols_q <= 2'd2;
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) symbols_q <= 2'd2;
   endproperty
   a_symbols :
   assert property (p_symbols);
 
   // Done follows the last beat of antenna 3
   property p_done_after_beat;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear) fft_reb_done_valid |-> $past(
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) fft_reb_done_valid |-> $past(
         fft_reb_valid
     ) && ($past(
         fft_reb_beat.ant
@@ -287,7 +277,7 @@ module pxo_fft_chk
   assert property (p_done_after_beat);
 
   property p_done_present;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       fft_reb_valid && (fft_reb_beat.ant == ANT_W'(N_ANT - 1)) && (out_count_q == half_last)
       |=> fft_reb_done_valid;
   endproperty
@@ -296,7 +286,7 @@ module pxo_fft_chk
 
   // The count cannot exceed the REs of a symbol
   property p_done_count;
-    @(posedge clk) disable iff (!live_q || ctl_dp_clear)
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       fft_reb_done_valid |-> 32'(fft_reb_done.sat_count) <= 4 * 32'(pxo_fft_len(
         ctl_carrier_cfg.fft_size
     ));

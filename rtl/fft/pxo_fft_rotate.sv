@@ -6,6 +6,7 @@ module pxo_fft_rotate
     parameter int unsigned WIDTH = 19
 ) (
     input logic clk,
+    input logic rst_n,
 
     input logic                    valid_mul,
     input logic signed [WIDTH-1:0] z_re,
@@ -13,7 +14,6 @@ module pxo_fft_rotate
     input logic signed [ TW_W-1:0] tw_re,
     input logic signed [ TW_W-1:0] tw_im,
 
-    input  logic                    valid_add,
     output logic signed [WIDTH-1:0] rot_re,
     output logic signed [WIDTH-1:0] rot_im
 );
@@ -27,6 +27,16 @@ module pxo_fft_rotate
   logic signed [PROD_W-1:0] prod_ir_q;
   logic signed [ SUM_W-1:0] sum_re;
   logic signed [ SUM_W-1:0] sum_im;
+  logic                     valid_add;
+
+  // Track the products in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_add <= 1'b0;
+    end else begin
+      valid_add <= valid_mul;
+    end
+  end
 
   // Form the four products
   always_ff @(posedge clk) begin

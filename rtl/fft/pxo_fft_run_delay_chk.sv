@@ -8,20 +8,9 @@ module pxo_fft_run_delay_chk (
     input logic pend_q
 );
 
-  logic live_q;
-
-  // Arm the property from the first edge after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
   // One antenna start waits at a time
   property p_single_pending;
-    @(posedge clk) disable iff (!live_q || clear) start |-> !pend_q;
+    @(posedge clk) disable iff (!rst_n || clear) start |-> !pend_q;
   endproperty
   a_single_pending :
   assert property (p_single_pending);

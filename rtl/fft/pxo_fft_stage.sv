@@ -155,12 +155,12 @@ module pxo_fft_stage
           .WIDTH(W)
       ) u_rotate (
           .clk      (clk),
+          .rst_n    (rst_n),
           .valid_mul(wait_ctl_q[1].valid),
           .z_re     (wait_re_q[1][lane]),
           .z_im     (wait_im_q[1][lane]),
           .tw_re    (tw_re[lane]),
           .tw_im    (tw_im[lane]),
-          .valid_add(mul_ctl_q.valid),
           .rot_re   (rot_re[lane]),
           .rot_im   (rot_im[lane])
       );
