@@ -1,0 +1,133 @@
+// One substitution step of a solve column
+
+module pxo_mmse_elim
+  import pxo_pkg::*;
+  import pxo_mmse_pkg::*;
+#(
+    parameter int unsigned PIVOT = 0,
+    parameter bit BACKWARD = 1'b0,
+    parameter int unsigned TAG_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic                  in_valid,
+    input logic    [  TAG_W-1:0] in_tag,
+    input xvec_t                 in_x,
+    input cplx_l_t [N_LAYER-1:0] in_coef,
+
+    output logic              out_valid,
+    output logic  [TAG_W-1:0] out_tag,
+    output xvec_t             out_x
+);
+
+  localparam int unsigned P_W = L_W + X_W;
+  localparam int unsigned SUM_W = P_W + 1;
+  localparam logic signed [SUM_W-1:0] SUM_HALF = SUM_W'(1) <<< (L_F - 1);
+
+  typedef struct packed {
+    logic signed [P_W-1:0] rr;
+    logic signed [P_W-1:0] ii;
+    logic signed [P_W-1:0] ri;
+    logic signed [P_W-1:0] ir;
+  } products_t;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] im;
+    logic signed [SUM_W-1:0] re;
+  } sum_t;
+
+  typedef struct packed {
+    logic signed [SUM_W-L_F-1:0] im;
+    logic signed [SUM_W-L_F-1:0] re;
+  } update_t;
+
+  logic [2:0] valid_q;
+  logic [TAG_W-1:0] tag_q[3];
+  xvec_t x_q[3];
+  products_t [N_LAYER-1:0] product_q;
+  update_t [N_LAYER-1:0] update_q;
+  sum_t [N_LAYER-1:0] product_sum;
+  logic [N_LAYER-1:0] row_used;
+
+  // Rows that this step updates
+  always_comb begin
+    for (int unsigned i = 0; i < N_LAYER; i++) begin
+      row_used[i] = BACKWARD ? (i < PIVOT) : (i > PIVOT);
+    end
+  end
+
+  // Track valid through the stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (clear) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], in_valid};
+    end
+  end
+
+  // Multiply the pivot entry by each row's coefficient
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int unsigned i = 0; i < N_LAYER; i++) begin
+        if (row_used[i]) begin
+          product_q[i].rr <= P_W'(in_coef[i].re) * P_W'(in_x[PIVOT].re);
+          product_q[i].ii <= P_W'(in_coef[i].im) * P_W'(in_x[PIVOT].im);
+          product_q[i].ri <= P_W'(in_coef[i].re) * P_W'(in_x[PIVOT].im);
+          product_q[i].ir <= P_W'(in_coef[i].im) * P_W'(in_x[PIVOT].re);
+        end else begin
+          product_q[i] <= '0;
+        end
+      end
+      tag_q[0] <= in_tag;
+      x_q[0]   <= in_x;
+    end
+  end
+
+  // Sum the products, conjugating the coefficient on the backward pass
+  always_comb begin
+    for (int unsigned i = 0; i < N_LAYER; i++) begin
+      if (BACKWARD) begin
+        product_sum[i].re = SUM_W'(product_q[i].rr) + SUM_W'(product_q[i].ii) + SUM_HALF;
+        product_sum[i].im = SUM_W'(product_q[i].ri) - SUM_W'(product_q[i].ir) + SUM_HALF;
+      end else begin
+        product_sum[i].re = SUM_W'(product_q[i].rr) - SUM_W'(product_q[i].ii) + SUM_HALF;
+        product_sum[i].im = SUM_W'(product_q[i].ri) + SUM_W'(product_q[i].ir) + SUM_HALF;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      for (int unsigned i = 0; i < N_LAYER; i++) begin
+        update_q[i].re <= $signed(product_sum[i].re[SUM_W-1:L_F]);
+        update_q[i].im <= $signed(product_sum[i].im[SUM_W-1:L_F]);
+      end
+      tag_q[1] <= tag_q[0];
+      x_q[1]   <= x_q[0];
+    end
+  end
+
+  // Subtract and saturate
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int unsigned i = 0; i < N_LAYER; i++) begin
+        if (row_used[i]) begin
+          x_q[2][i].re <= X_W'(pxo_sat(64'(x_q[1][i].re) - 64'(update_q[i].re), X_W));
+          x_q[2][i].im <= X_W'(pxo_sat(64'(x_q[1][i].im) - 64'(update_q[i].im), X_W));
+        end else begin
+          x_q[2][i] <= x_q[1][i];
+        end
+      end
+      tag_q[2] <= tag_q[1];
+    end
+  end
+
+  assign out_valid = valid_q[2];
+  assign out_tag = tag_q[2];
+  assign out_x = x_q[2];
+
+endmodule

@@ -1,0 +1,334 @@
+// One column of the LDL factorization
+
+module pxo_mmse_ldl_col
+  import pxo_pkg::*;
+  import pxo_mmse_pkg::*;
+#(
+    parameter int unsigned COL = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic       in_valid,
+    input ldl_state_t in_state,
+
+    output logic       out_valid,
+    output ldl_state_t out_state
+);
+
+  localparam int unsigned ROWS = N_LAYER - 1 - COL;
+  localparam int unsigned FIFO_DEPTH = 3;
+  localparam int unsigned LP_W = A_W + R_W + 1;
+  localparam int unsigned SP_W = L_W + A_W;
+  localparam int unsigned SUM_W = SP_W + 1;
+  localparam logic signed [A_W-1:0] PIVOT_FLOOR = A_W'(D_FLOOR);
+  localparam logic signed [LP_W-1:0] LP_ONE = LP_W'(1);
+  localparam logic signed [SUM_W-1:0] SUM_HALF = SUM_W'(1) <<< (L_F - 1);
+
+  typedef struct packed {
+    logic signed [SP_W-1:0] rr;
+    logic signed [SP_W-1:0] ii;
+    logic signed [SP_W-1:0] ir;
+    logic signed [SP_W-1:0] ri;
+  } schur_products_t;
+
+  typedef struct packed {
+    logic signed [LP_W-1:0] im;
+    logic signed [LP_W-1:0] re;
+  } l_wide_t;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] im;
+    logic signed [SUM_W-1:0] re;
+  } sum_t;
+
+  typedef struct packed {
+    logic signed [SUM_W-L_F-1:0] im;
+    logic signed [SUM_W-L_F-1:0] re;
+  } update_t;
+
+  logic pivot_valid_q;
+  logic [R_W-1:0] pivot_q;
+  logic clamp_q;
+
+  logic recip_valid;
+  logic [R_W-1:0] recip_r;
+  logic [K_W-1:0] recip_k;
+
+  ldl_state_t head;
+
+  logic pivot_low;
+  logic signed [A_W-1:0] pivot_value;
+
+  // Clamp the pivot
+  assign pivot_value = in_state.s[tri_index(COL, COL)].re;
+  assign pivot_low   = in_state.active[COL] && (pivot_value < PIVOT_FLOOR);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pivot_valid_q <= 1'b0;
+    end else if (clear) begin
+      pivot_valid_q <= 1'b0;
+    end else begin
+      pivot_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      pivot_q <= pivot_low ? R_W'(D_FLOOR) : $unsigned(pivot_value);
+      clamp_q <= pivot_low;
+    end
+  end
+
+  // Invert the pivot
+  pxo_mmse_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (pivot_valid_q),
+      .in_value (pivot_q),
+      .out_valid(recip_valid),
+      .out_r    (recip_r),
+      .out_k    (recip_k)
+  );
+
+  if (ROWS == 0) begin : g_last
+
+    logic recip_clamp_q;
+    logic [RECIP_LAT-1:0] clamp_pipe_q;
+
+    // Carry the clamp flag beside the reciprocal
+    always_ff @(posedge clk) begin
+      clamp_pipe_q <= {clamp_pipe_q[RECIP_LAT-2:0], clamp_q};
+    end
+
+    assign recip_clamp_q = clamp_pipe_q[RECIP_LAT-1];
+
+    // Hold the state while the pivot is inverted
+    pxo_mmse_fifo #(
+        .WIDTH($bits(ldl_state_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .push     (in_valid),
+        .push_data(in_state),
+        .pop      (recip_valid),
+        .head_data(head)
+    );
+
+    always_comb begin
+      out_state = head;
+      out_state.r[COL] = recip_r;
+      out_state.k[COL] = recip_k;
+      out_state.clamp = head.clamp || recip_clamp_q;
+    end
+
+    assign out_valid = recip_valid;
+
+  end else begin : g_column
+
+    logic [4:0] valid_q;
+    logic [R_W-1:0] r_q[3];
+    logic [K_W-1:0] k_q[3];
+    logic [RECIP_LAT+4:0] clamp_pipe_q;
+    l_wide_t [ROWS-1:0] l_product_q;
+    l_wide_t [ROWS-1:0] l_pre_q;
+    cplx_l_t [ROWS-1:0] l_q;
+    cplx_l_t [ROWS-1:0] l_hold_q[2];
+    schur_products_t [N_TRI-1:0] schur_product_q;
+    update_t [N_TRI-1:0] update_q;
+    ldl_state_t state_q;
+
+    // Track valid after the reciprocal
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else if (clear) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= {valid_q[3:0], recip_valid};
+      end
+    end
+
+    // Carry the clamp flag beside the arithmetic
+    always_ff @(posedge clk) begin
+      clamp_pipe_q <= {clamp_pipe_q[RECIP_LAT+3:0], clamp_q};
+    end
+
+    // Hold the state until the update
+    pxo_mmse_fifo #(
+        .WIDTH($bits(ldl_state_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .push     (in_valid),
+        .push_data(in_state),
+        .pop      (valid_q[4]),
+        .head_data(head)
+    );
+
+    // Multiply the column by the reciprocal
+    always_ff @(posedge clk) begin
+      if (recip_valid) begin
+        for (int unsigned n = 0; n < ROWS; n++) begin
+          l_product_q[n].re <= LP_W'(head.s[tri_index(
+              COL+1+n, COL
+          )].re) * LP_W'($signed(
+              {1'b0, recip_r}
+          ));
+          l_product_q[n].im <= LP_W'(head.s[tri_index(
+              COL+1+n, COL
+          )].im) * LP_W'($signed(
+              {1'b0, recip_r}
+          ));
+        end
+        r_q[0] <= recip_r;
+        k_q[0] <= recip_k;
+      end
+    end
+
+    // Shift to one bit above the multiplier
+    always_ff @(posedge clk) begin
+      if (valid_q[0]) begin
+        for (int unsigned n = 0; n < ROWS; n++) begin
+          l_pre_q[n].re <= l_product_q[n].re >>> (6'(k_q[0]) + 6'(E_FRAC - L_F - 1));
+          l_pre_q[n].im <= l_product_q[n].im >>> (6'(k_q[0]) + 6'(E_FRAC - L_F - 1));
+        end
+        r_q[1] <= r_q[0];
+        k_q[1] <= k_q[0];
+      end
+    end
+
+    // Round and saturate the multipliers
+    l_wide_t [ROWS-1:0] l_round;
+
+    always_comb begin
+      for (int unsigned n = 0; n < ROWS; n++) begin
+        l_round[n].re = (l_pre_q[n].re + LP_ONE) >>> 1;
+        l_round[n].im = (l_pre_q[n].im + LP_ONE) >>> 1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[1]) begin
+        for (int unsigned n = 0; n < ROWS; n++) begin
+          l_q[n].re <= L_W'(pxo_sat(64'(l_round[n].re), L_W));
+          l_q[n].im <= L_W'(pxo_sat(64'(l_round[n].im), L_W));
+        end
+        r_q[2] <= r_q[1];
+        k_q[2] <= k_q[1];
+      end
+    end
+
+    // Form l(i) conj(s(k)) for the trailing block
+    always_ff @(posedge clk) begin
+      if (valid_q[2]) begin
+        schur_product_q <= '0;
+        for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
+          for (int unsigned i = k; i < N_LAYER; i++) begin
+            schur_product_q[tri_index(
+                i, k
+            )].rr <= SP_W'(l_q[i-COL-1].re) * SP_W'(head.s[tri_index(
+                k, COL
+            )].re);
+            schur_product_q[tri_index(
+                i, k
+            )].ii <= SP_W'(l_q[i-COL-1].im) * SP_W'(head.s[tri_index(
+                k, COL
+            )].im);
+            schur_product_q[tri_index(
+                i, k
+            )].ir <= SP_W'(l_q[i-COL-1].im) * SP_W'(head.s[tri_index(
+                k, COL
+            )].re);
+            schur_product_q[tri_index(
+                i, k
+            )].ri <= SP_W'(l_q[i-COL-1].re) * SP_W'(head.s[tri_index(
+                k, COL
+            )].im);
+          end
+        end
+        l_hold_q[0] <= l_q;
+      end
+    end
+
+    // Sum and round the products
+    sum_t [N_TRI-1:0] product_sum;
+
+    always_comb begin
+      product_sum = '0;
+      for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
+        for (int unsigned i = k; i < N_LAYER; i++) begin
+          product_sum[tri_index(i, k)].re = SUM_W'(schur_product_q[tri_index(i, k)].rr) +
+              SUM_W'(schur_product_q[tri_index(i, k)].ii) + SUM_HALF;
+          product_sum[tri_index(i, k)].im = SUM_W'(schur_product_q[tri_index(i, k)].ir) -
+              SUM_W'(schur_product_q[tri_index(i, k)].ri) + SUM_HALF;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[3]) begin
+        update_q <= '0;
+        for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
+          for (int unsigned i = k; i < N_LAYER; i++) begin
+            update_q[tri_index(i, k)].re <= $signed(product_sum[tri_index(i, k)].re[SUM_W-1:L_F]);
+            update_q[tri_index(i, k)].im <= $signed(product_sum[tri_index(i, k)].im[SUM_W-1:L_F]);
+          end
+        end
+        l_hold_q[1] <= l_hold_q[0];
+      end
+    end
+
+    // Subtract from the trailing block
+    always_ff @(posedge clk) begin
+      if (valid_q[4]) begin
+        state_q <= head;
+        for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
+          for (int unsigned i = k; i < N_LAYER; i++) begin
+            state_q.s[tri_index(
+                i, k
+            )].re <= A_W'(pxo_sat(
+                64'(head.s[tri_index(i, k)].re) - 64'(update_q[tri_index(i, k)].re), A_W
+            ));
+            if (i == k) begin
+              state_q.s[tri_index(i, k)].im <= '0;
+            end else begin
+              state_q.s[tri_index(i, k)].im <= A_W'(pxo_sat(64'(head.s[tri_index(i, k)].im) - 64
+                                                            '(update_q[tri_index(i, k)].im), A_W));
+            end
+          end
+        end
+        for (int unsigned n = 0; n < ROWS; n++) begin
+          state_q.l[l_index(COL+1+n, COL)] <= l_hold_q[1][n];
+        end
+        state_q.r[COL] <= r_q[2];
+        state_q.k[COL] <= k_q[2];
+        state_q.clamp  <= head.clamp || clamp_pipe_q[RECIP_LAT+4];
+      end
+    end
+
+    logic out_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid_q <= 1'b0;
+      end else if (clear) begin
+        out_valid_q <= 1'b0;
+      end else begin
+        out_valid_q <= valid_q[4];
+      end
+    end
+
+    assign out_valid = out_valid_q;
+    assign out_state = state_q;
+
+  end
+
+endmodule

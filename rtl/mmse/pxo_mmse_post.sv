@@ -1,0 +1,480 @@
+// Bias removal, SINR and output scaling
+
+module pxo_mmse_post
+  import pxo_pkg::*;
+  import pxo_mmse_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic    in_valid,
+    input solved_t in_solved,
+
+    output logic                     out_valid,
+    output wset_t                    out_wset,
+    output inflight_idx_t            out_idx,
+    output logic          [SC_W-1:0] out_sc,
+    output logic                     out_half,
+    output logic                     out_clamp
+);
+
+  localparam int unsigned MSE_P_W = NM_W + X_W;
+  localparam int unsigned MSE_W = 64;
+  localparam int unsigned WP_W = X_W + R_W + 1;
+  localparam int unsigned ROW_LAT = 13;
+  localparam int unsigned SINR_W = 16;
+  localparam int unsigned MAN_W = U_W + 17;
+  localparam int unsigned EXP_W_WIDE = SH_W + 1;
+  localparam logic [MSE_W-1:0] MSE_ONE = MSE_W'(1) << E_FRAC;
+  localparam logic [R_W-1:0] BETA_ONE = R_W'(1) << E_FRAC;
+  localparam logic signed [WP_W-1:0] WP_ONE = WP_W'(1);
+  localparam logic signed [MAN_W-1:0] MAN_ONE = MAN_W'(1);
+  localparam logic signed [EXP_W_WIDE-1:0] EXP_MAX = EXP_W_WIDE'(127);
+  localparam logic signed [EXP_W_WIDE-1:0] EXP_MIN = -EXP_W_WIDE'(128);
+  localparam logic signed [EXP_W_WIDE-1:0] N_MAX = EXP_W_WIDE'(41);
+  localparam logic signed [EXP_W_WIDE-1:0] N_MIN = -EXP_W_WIDE'(16);
+
+  localparam logic signed [U_W-1:0] U_ZERO = '0;
+  localparam exp_t EXP_ZERO = '0;
+
+  typedef logic signed [EXP_W_WIDE-1:0] wide_exp_t;
+
+  typedef struct packed {
+    logic signed [U_W-1:0] im;
+    logic signed [U_W-1:0] re;
+  } cplx_u_t;
+
+  typedef cplx_u_t [N_ANT-1:0] urow_t;
+
+  typedef struct packed {
+    logic signed [WP_W-1:0] im;
+    logic signed [WP_W-1:0] re;
+  } wprod_t;
+
+  typedef struct packed {
+    logic signed [MAN_W-1:0] im;
+    logic signed [MAN_W-1:0] re;
+  } man_t;
+
+  // Row pipeline payload
+  typedef struct packed {
+    logic [LAYER_W-1:0]  layer;
+    logic                active;
+    cplx_x_t [N_ANT-1:0] w;
+    inflight_idx_t       idx;
+    logic [SC_W-1:0]     sc;
+    logic                half;
+    logic                clamp;
+    shift_t              exp_base;
+    logic [K_W-1:0]      k_min;
+  } row_t;
+
+  // Set held during output scaling
+  typedef struct packed {
+    inflight_idx_t                  idx;
+    logic [SC_W-1:0]                sc;
+    logic                           half;
+    logic                           clamp;
+    shift_t                         exp_base;
+    logic [K_W-1:0]                 k_min;
+    urow_t [N_LAYER-1:0]            u;
+    logic [N_LAYER-1:0][SINR_W-1:0] sinr;
+  } out_set_t;
+
+  solved_t solved_q;
+  logic issue_q;
+  logic [LAYER_W-1:0] issue_layer_q;
+
+  logic [ROW_LAT-1:0] row_valid_q;
+  row_t row_q[ROW_LAT];
+
+  logic [MSE_P_W-1:0] mse_product_q;
+  shift_t mse_shift_q;
+  logic [MSE_W-1:0] mse_pre_q;
+  logic mse_round_q;
+  logic [R_W-1:0] mse_q;
+  logic [R_W-1:0] mse_in_q;
+  logic [R_W-1:0] beta_q;
+  logic [RECIP_LAT:0] mse_zero_q;
+
+  logic recip_e_valid;
+  logic [R_W-1:0] recip_e_r;
+  logic [K_W-1:0] recip_e_k;
+  logic recip_b_valid;
+  logic [R_W-1:0] recip_b_r;
+  logic [K_W-1:0] recip_b_k;
+
+  logic [R_W:0] sinr_pre_q;
+  logic sinr_max_q;
+  wprod_t [N_ANT-1:0] wprod_q;
+  logic [K_W-1:0] k_b_q;
+  logic [SINR_W-1:0] sinr_q;
+  wprod_t [N_ANT-1:0] wpre_q;
+  wprod_t [N_ANT-1:0] wround;
+  logic [SINR_W-1:0] sinr_row_q;
+  urow_t urow_q;
+
+  urow_t [N_LAYER-1:0] gather_u_q;
+  logic [N_LAYER-1:0][SINR_W-1:0] gather_sinr_q;
+  logic gather_done_q;
+  out_set_t hold_q;
+
+  logic [4:0] out_valid_q;
+  logic [N_LAYER-1:0][U_W-1:0] row_max_q;
+  logic [U_W-1:0] set_max_q;
+  logic [6:0] set_length_q;
+  wide_exp_t shift_q;
+  exp_t w_exp_q;
+  logic zero_q;
+  man_t [N_LAYER-1:0][N_ANT-1:0] man_pre_q;
+  wset_t wset_q;
+
+  logic [X_W-1:0] q_positive;
+  logic [MSE_W-1:0] mse_full;
+  logic [R_W:0] sinr_full;
+  logic [N_LAYER-1:0][U_W-1:0] row_max;
+  logic [U_W-1:0] set_max;
+  wide_exp_t scale_t;
+  wide_exp_t raw_exp;
+  wide_exp_t clipped_exp;
+  wide_exp_t man_shift;
+  man_t [N_LAYER-1:0][N_ANT-1:0] man_round;
+
+  // Hold the solved set and issue its layers
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      solved_q <= in_solved;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= 1'b0;
+      issue_layer_q <= '0;
+      row_valid_q <= '0;
+    end else if (clear) begin
+      issue_q <= 1'b0;
+      issue_layer_q <= '0;
+      row_valid_q <= '0;
+    end else begin
+      if (in_valid) begin
+        issue_q <= 1'b1;
+        issue_layer_q <= '0;
+      end else if (issue_q) begin
+        issue_q <= (issue_layer_q != LAYER_W'(N_LAYER - 1));
+        issue_layer_q <= issue_layer_q + 1'b1;
+      end
+      row_valid_q <= {row_valid_q[ROW_LAT-2:0], issue_q};
+    end
+  end
+
+  // Carry each row beside its arithmetic
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      row_q[0].layer <= issue_layer_q;
+      row_q[0].active <= (32'(issue_layer_q) < 32'(solved_q.side.meta.layers));
+      row_q[0].idx <= solved_q.side.meta.idx;
+      row_q[0].sc <= solved_q.side.meta.sc;
+      row_q[0].half <= solved_q.side.meta.half;
+      row_q[0].clamp <= solved_q.clamp;
+      row_q[0].exp_base <= solved_q.side.exp_base;
+      row_q[0].k_min <= solved_q.k_min;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        row_q[0].w[a] <= solved_q.w[a][issue_layer_q];
+      end
+    end
+    for (int unsigned n = 1; n < ROW_LAT; n++) begin
+      if (row_valid_q[n-1]) begin
+        row_q[n] <= row_q[n-1];
+      end
+    end
+  end
+
+  // Multiply the noise load by the diagonal of the inverse
+  assign q_positive = solved_q.q[issue_layer_q][X_W-1] ? '0 : solved_q.q[issue_layer_q];
+
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      mse_product_q <= MSE_P_W'(solved_q.side.noise) * MSE_P_W'(q_positive);
+      mse_shift_q   <= solved_q.side.e_shift + shift_t'(solved_q.k_min);
+    end
+  end
+
+  // Scale the error to 23 fraction bits
+  always_ff @(posedge clk) begin
+    if (row_valid_q[0]) begin
+      if (mse_shift_q > shift_t'(MSE_W)) begin
+        mse_pre_q <= '0;
+      end else if (mse_shift_q > 0) begin
+        mse_pre_q <= MSE_W'(mse_product_q) >> (mse_shift_q - shift_t'(1));
+      end else begin
+        mse_pre_q <= MSE_W'(mse_product_q) << (-mse_shift_q);
+      end
+      mse_round_q <= (mse_shift_q > 0);
+    end
+  end
+
+  assign mse_full = mse_round_q ? ((mse_pre_q + MSE_W'(1'b1)) >> 1) : mse_pre_q;
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[1]) begin
+      mse_q <= (mse_full > MSE_ONE) ? BETA_ONE : mse_full[R_W-1:0];
+    end
+  end
+
+  // Form the bias and start both reciprocals
+  always_ff @(posedge clk) begin
+    if (row_valid_q[2]) begin
+      beta_q   <= ((BETA_ONE - mse_q) < R_W'(BETA_MIN)) ? R_W'(BETA_MIN) : BETA_ONE - mse_q;
+      mse_in_q <= (mse_q == '0) ? R_W'(1) : mse_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mse_zero_q <= {mse_zero_q[RECIP_LAT-1:0], (mse_q == '0)};
+  end
+
+  pxo_mmse_recip u_recip_mse (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (row_valid_q[3]),
+      .in_value (mse_in_q),
+      .out_valid(recip_e_valid),
+      .out_r    (recip_e_r),
+      .out_k    (recip_e_k)
+  );
+
+  pxo_mmse_recip u_recip_beta (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (row_valid_q[3]),
+      .in_value (beta_q),
+      .out_valid(recip_b_valid),
+      .out_r    (recip_b_r),
+      .out_k    (recip_b_k)
+  );
+
+  // Scale the SINR and multiply the row by 1 / beta
+  always_ff @(posedge clk) begin
+    if (recip_e_valid) begin
+      sinr_max_q <= mse_zero_q[RECIP_LAT] || (recip_e_k < K_W'(3'd4));
+      sinr_pre_q <= {recip_e_r, 1'b0} >> (recip_e_k - K_W'(3'd4));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recip_b_valid) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        wprod_q[a].re <= WP_W'(row_q[9].w[a].re) * WP_W'($signed({1'b0, recip_b_r}));
+        wprod_q[a].im <= WP_W'(row_q[9].w[a].im) * WP_W'($signed({1'b0, recip_b_r}));
+      end
+      k_b_q <= recip_b_k;
+    end
+  end
+
+  assign sinr_full = ((sinr_pre_q + (R_W + 1)'(1'b1)) >> 1) - (R_W + 1)'(5'd16);
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[10]) begin
+      if (!row_q[10].active) begin
+        sinr_q <= '0;
+      end else if (sinr_max_q) begin
+        sinr_q <= '1;
+      end else if (((sinr_pre_q + (R_W + 1)'(1'b1)) >> 1) < (R_W + 1)'(5'd16)) begin
+        sinr_q <= '0;
+      end else if (sinr_full > (R_W + 1)'(16'hFFFF)) begin
+        sinr_q <= '1;
+      end else begin
+        sinr_q <= sinr_full[SINR_W-1:0];
+      end
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        wpre_q[a].re <= wprod_q[a].re >>> (k_b_q - K_W'(1'b1));
+        wpre_q[a].im <= wprod_q[a].im >>> (k_b_q - K_W'(1'b1));
+      end
+    end
+  end
+
+  // Round the unbiased row
+  always_comb begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      wround[a].re = (wpre_q[a].re + WP_ONE) >>> 1;
+      wround[a].im = (wpre_q[a].im + WP_ONE) >>> 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[11]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        urow_q[a].re <= row_q[11].active ? U_W'(wround[a].re) : U_ZERO;
+        urow_q[a].im <= row_q[11].active ? U_W'(wround[a].im) : U_ZERO;
+      end
+      sinr_row_q <= sinr_q;
+    end
+  end
+
+  // Gather the rows of the set
+  always_ff @(posedge clk) begin
+    if (row_valid_q[12]) begin
+      gather_u_q[row_q[12].layer] <= urow_q;
+      gather_sinr_q[row_q[12].layer] <= sinr_row_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_done_q <= 1'b0;
+      out_valid_q   <= '0;
+    end else if (clear) begin
+      gather_done_q <= 1'b0;
+      out_valid_q   <= '0;
+    end else begin
+      gather_done_q <= row_valid_q[12] && (row_q[12].layer == LAYER_W'(N_LAYER - 1));
+      out_valid_q   <= {out_valid_q[3:0], gather_done_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gather_done_q) begin
+      hold_q.idx <= row_q[ROW_LAT-1].idx;
+      hold_q.sc <= row_q[ROW_LAT-1].sc;
+      hold_q.half <= row_q[ROW_LAT-1].half;
+      hold_q.clamp <= row_q[ROW_LAT-1].clamp;
+      hold_q.exp_base <= row_q[ROW_LAT-1].exp_base;
+      hold_q.k_min <= row_q[ROW_LAT-1].k_min;
+      hold_q.u <= gather_u_q;
+      hold_q.sinr <= gather_sinr_q;
+    end
+  end
+
+  // Find the largest magnitude of each row
+  always_comb begin
+    for (int unsigned v = 0; v < N_LAYER; v++) begin
+      row_max[v] = '0;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        if ($unsigned(
+                hold_q.u[v][a].re[U_W-1] ? -hold_q.u[v][a].re : hold_q.u[v][a].re
+            ) > row_max[v]) begin
+          row_max[v] = $unsigned(hold_q.u[v][a].re[U_W-1] ? -hold_q.u[v][a].re : hold_q.u[v][a].re);
+        end
+        if ($unsigned(
+                hold_q.u[v][a].im[U_W-1] ? -hold_q.u[v][a].im : hold_q.u[v][a].im
+            ) > row_max[v]) begin
+          row_max[v] = $unsigned(hold_q.u[v][a].im[U_W-1] ? -hold_q.u[v][a].im : hold_q.u[v][a].im);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid_q[0]) begin
+      row_max_q <= row_max;
+    end
+  end
+
+  // Find the largest magnitude of the set
+  always_comb begin
+    set_max = '0;
+    for (int unsigned v = 0; v < N_LAYER; v++) begin
+      if (row_max_q[v] > set_max) begin
+        set_max = row_max_q[v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid_q[1]) begin
+      set_max_q <= set_max;
+      set_length_q <= bit_length(64'(set_max));
+    end
+  end
+
+  // Choose the exponent and the mantissa shift
+  always_comb begin
+    scale_t = wide_exp_t'(set_length_q) - wide_exp_t'(SAMPLE_W - 1);
+    raw_exp = scale_t + wide_exp_t'(hold_q.exp_base) - wide_exp_t'(hold_q.k_min);
+    if (raw_exp > EXP_MAX) begin
+      clipped_exp = EXP_MAX;
+    end else if (raw_exp < EXP_MIN) begin
+      clipped_exp = EXP_MIN;
+    end else begin
+      clipped_exp = raw_exp;
+    end
+    man_shift = scale_t + clipped_exp - raw_exp;
+    if (man_shift > N_MAX) begin
+      man_shift = N_MAX;
+    end else if (man_shift < N_MIN) begin
+      man_shift = N_MIN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid_q[2]) begin
+      shift_q <= man_shift;
+      w_exp_q <= EXP_W'(clipped_exp);
+      zero_q  <= (set_max_q == '0);
+    end
+  end
+
+  // Shift the mantissas to one bit above the result
+  always_ff @(posedge clk) begin
+    if (out_valid_q[3]) begin
+      for (int unsigned v = 0; v < N_LAYER; v++) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          if (shift_q > 0) begin
+            man_pre_q[v][a].re <= MAN_W'(hold_q.u[v][a].re) >>> (shift_q - wide_exp_t'(1));
+            man_pre_q[v][a].im <= MAN_W'(hold_q.u[v][a].im) >>> (shift_q - wide_exp_t'(1));
+          end else begin
+            man_pre_q[v][a].re <= MAN_W'(hold_q.u[v][a].re) <<< (-shift_q);
+            man_pre_q[v][a].im <= MAN_W'(hold_q.u[v][a].im) <<< (-shift_q);
+          end
+        end
+      end
+    end
+  end
+
+  // Round, saturate and pack the weight set
+  always_comb begin
+    for (int unsigned v = 0; v < N_LAYER; v++) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        man_round[v][a].re = (shift_q > 0) ? ((man_pre_q[v][a].re + MAN_ONE) >>> 1) : man_pre_q[v][a].re;
+        man_round[v][a].im = (shift_q > 0) ? ((man_pre_q[v][a].im + MAN_ONE) >>> 1) : man_pre_q[v][a].im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid_q[4]) begin
+      wset_q.w_exp <= zero_q ? EXP_ZERO : w_exp_q;
+      for (int unsigned v = 0; v < N_LAYER; v++) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          wset_q.w[v][a].re <= SAMPLE_W'(pxo_sat(64'(man_round[v][a].re), SAMPLE_W));
+          wset_q.w[v][a].im <= SAMPLE_W'(pxo_sat(64'(man_round[v][a].im), SAMPLE_W));
+        end
+      end
+      wset_q.sinr <= hold_q.sinr;
+    end
+  end
+
+  logic write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else if (clear) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= out_valid_q[4];
+    end
+  end
+
+  assign out_valid = write_q;
+  assign out_wset = wset_q;
+  assign out_idx = hold_q.idx;
+  assign out_sc = hold_q.sc;
+  assign out_half = hold_q.half;
+  assign out_clamp = hold_q.clamp;
+
+endmodule
