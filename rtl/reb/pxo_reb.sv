@@ -90,9 +90,17 @@ module pxo_reb
   cplx16_t       [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_rdata;
 
   // Size the half-bands from the carrier
-  assign half_fft = BIN_W'(pxo_fft_len(ctl_carrier_cfg.fft_size) >> 1);
-  assign half_band = SC_W'(ctl_carrier_cfg.n_rb) * SC_W'(SC_PER_RB / 2);
-  assign lower_first = half_fft - BIN_W'(half_band);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_fft    <= '0;
+      half_band   <= '0;
+      lower_first <= '0;
+    end else begin
+      half_fft    <= BIN_W'(pxo_fft_len(ctl_carrier_cfg.fft_size) >> 1);
+      half_band   <= SC_W'(ctl_carrier_cfg.n_rb) * SC_W'(SC_PER_RB / 2);
+      lower_first <= half_fft - BIN_W'(half_band);
+    end
+  end
 
   // Register each write beat with its banks and addresses
   always_ff @(posedge clk or negedge rst_n) begin
