@@ -85,15 +85,17 @@ Sample ports
 
 While ``ctl_dp_enable`` is low every transfer is accepted and dropped, the skew buffers are
 empty and every counter and estimate described below is at its start value. Sample 0 of a port
-is the first transfer accepted in a cycle in which ``ctl_dp_enable`` is high.
+is the first transfer accepted in a cycle in which ``ctl_dp_enable`` is high and
+``ctl_dp_clear`` is low.
 
 Vector alignment
 ----------------
 
 Each port has a skew buffer of ``SKEW_DEPTH`` = 16 entries. Vector v is formed from sample v
-of all four ports. The unit takes one vector from the heads of the four buffers in a cycle in
-which every buffer holds sample v and the output pipeline has a free slot. Output slots come
-once every three clocks from a phase counter that runs freely from reset.
+of all four ports. A sample accepted in cycle t is in its buffer from cycle t + 1. The unit
+takes one vector from the heads of the four buffers in a cycle in which every buffer holds
+sample v and the output pipeline has a free slot. Output slots come once every three clocks
+from a phase counter that runs freely from reset.
 
 A sample that is accepted on a port whose buffer holds 16 entries at the start of the cycle is
 discarded, even if a vector leaves in the same cycle. The sample number is kept as a hole, and
@@ -218,6 +220,15 @@ value.
 
 The skew buffers are flops (16 entries of 32-bit sample and 16-bit hole count per port). The
 table is a 1,024 x 32-bit constant read once per vector.
+
+Checks
+------
+
+``pxo_ingress_chk`` checks the ready rule, the spacing of output vectors, that nothing leaves
+and no error is reported while the datapath is disabled, and that no output component is
+-32,768. ``pxo_ingress_skew_chk`` checks each skew buffer: occupancy against its pointers, the
+pending hole count against the holes held in its entries and tail, and a drop pulse for every
+recorded discard.
 
 Special cases
 -------------
