@@ -109,11 +109,11 @@ butterfly stage (see `Arithmetic`_).
 Output level
 ~~~~~~~~~~~~
 
-By Parseval the mean of |Y[k]|^2 over all N bins of the four antennas is energy / 4 for every
-FFT size, and the mean of |out|^2 before rounding is energy / 4^(e + 1). With e = e0 this lies in
+By Parseval the mean of abs(Y[k])^2 over all N bins of the four antennas is energy / 4 for every
+FFT size, and the mean of abs(out)^2 before rounding is energy / 4^(e + 1). With e = e0 this lies in
 2^15 to 2^17 (including 2^15, excluding 2^17) whatever the energy, so the output RMS over all bins
 of the four antennas lies between -45.15 dBFS (included) and -39.13 dBFS (excluded). Full scale
-here is a complex value of magnitude 2^15, so dBFS = 10 log10(mean |out|^2 / 2^30). The window is
+here is a complex value of magnitude 2^15, so dBFS = 10 log10(mean of abs(out)^2 / 2^30). The window is
 6.02 dB wide because the exponent moves in steps of one bit, and its edges are multiples of
 3.01 dB because only the leading-one position of the energy is used. No rule that scales by
 powers of two can hold the level in a narrower window.
@@ -258,8 +258,8 @@ Accuracy against the exact DFT
 ------------------------------
 
 For an RE that is not saturated, the error err = out - Y[k] 2^-e has three sources, all expressed
-in output LSBs. Let R be the set of even stages s0 <= s <= 10 (the stages with twiddles), and
-let S be the sum of |x'[n]| over the antenna's N samples.
+in output LSBs. Let R be the set of even stages s0 <= s <= 10 (the stages with twiddles), n_R
+the number of stages in R, and S the sum of abs(x'[n]) over the antenna's N samples.
 
 - The output rounding adds at most 1/2 per component, with variance 1/12 per component.
 - The rounding after the twiddle multiply of stage s adds at most 1/2 per component in units of
@@ -272,21 +272,21 @@ let S be the sum of |x'[n]| over the antenna's N samples.
 
 The hard bound holds for every input and every component:
 
-  |err| <= 1/2 + 1.001 x 2^-shift x (sum over s in R of 2^(12 - s) sqrt(2)/2 + |R| 2^-14.5 S)
+  abs(err) <= 1/2 + 1.001 x 2^-shift x (sum over s in R of 2^(12 - s) sqrt(2)/2 + n_R 2^-14.5 S)
 
 The factor 1.001 covers twiddle magnitudes slightly above one. The RMS bound holds for
-noise-like inputs, whose rounding errors are uniform and uncorrelated. The mean of |err|^2 over
+noise-like inputs, whose rounding errors are uniform and uncorrelated. The mean of abs(err)^2 over
 the non-saturated REs of one antenna is at most
 
-  1.25 x (1/6 + sum over s in R of 2^(12 - s) / 6 x 4^-shift + |R| 2^-29 P)
+  1.25 x (1/6 + sum over s in R of 2^(12 - s) / 6 x 4^-shift + n_R 2^-29 P)
 
-where P is the mean of |Y[k] 2^-e|^2 over the antenna. The factor 1.25 covers the statistical
+where P is the mean of abs(Y[k] 2^-e)^2 over the antenna. The factor 1.25 covers the statistical
 spread of a mean over at least 256 REs, which is below 3% for uniform rounding errors. Tones,
 impulses and other structured inputs have correlated rounding errors and are held to the hard
-bound only. For shift 11 to 13, which noise-like symbols get, the bound is close to 1/6, the
-output rounding alone.
+bound only. With a shift of 8 or more the internal rounding adds less than 3% to the 1/6 of
+the output rounding.
 
-A component must saturate when |Y[k] 2^-e| in that component exceeds 32,767.5 by more than the
+A component must saturate when its magnitude in Y[k] 2^-e exceeds 32,767.5 by more than the
 internal part of the hard bound, and must not when both components are below 32,767.5 by more
 than that. In between, either result is correct.
 
