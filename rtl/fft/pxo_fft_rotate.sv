@@ -8,6 +8,8 @@ module pxo_fft_rotate
     input logic clk,
     input logic rst_n,
 
+    input logic clear,
+
     input logic                    valid_mul,
     input logic signed [WIDTH-1:0] z_re,
     input logic signed [WIDTH-1:0] z_im,
@@ -32,6 +34,8 @@ module pxo_fft_rotate
   // Track the products in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_add <= 1'b0;
+    end else if (clear) begin
       valid_add <= 1'b0;
     end else begin
       valid_add <= valid_mul;

@@ -8,6 +8,7 @@ module pxo_fft_rotate_chk
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    clear,
     input logic                    valid_add,
     input logic signed [SUM_W-1:0] sum_re,
     input logic signed [SUM_W-1:0] sum_im
@@ -17,7 +18,7 @@ module pxo_fft_rotate_chk
 
   // The rounded product fits the stage width
   property p_no_overflow;
-    @(posedge clk) disable iff (!rst_n) valid_add |-> (sum_re < LIMIT) && (sum_re >= -LIMIT)
+    @(posedge clk) disable iff (!rst_n || clear) valid_add |-> (sum_re < LIMIT) && (sum_re >= -LIMIT)
                              && (sum_im < LIMIT) && (sum_im >= -LIMIT);
   endproperty
   a_no_overflow :

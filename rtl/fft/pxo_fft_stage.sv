@@ -106,6 +106,7 @@ module pxo_fft_stage
     pxo_fft_twiddle u_twiddle_upper (
         .clk     (clk),
         .rst_n   (rst_n),
+        .clear   (clear),
         .valid   (in_ctl.valid),
         .exponent(exp_upper),
         .tw_re   (tw_re[0]),
@@ -115,6 +116,7 @@ module pxo_fft_stage
     pxo_fft_twiddle u_twiddle_lower (
         .clk     (clk),
         .rst_n   (rst_n),
+        .clear   (clear),
         .valid   (in_ctl.valid),
         .exponent(exp_lower),
         .tw_re   (tw_re[1]),
@@ -156,6 +158,7 @@ module pxo_fft_stage
       ) u_rotate (
           .clk      (clk),
           .rst_n    (rst_n),
+          .clear    (clear),
           .valid_mul(wait_ctl_q[1].valid),
           .z_re     (wait_re_q[1][lane]),
           .z_im     (wait_im_q[1][lane]),

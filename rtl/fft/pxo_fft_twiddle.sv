@@ -6,6 +6,8 @@ module pxo_fft_twiddle
     input logic clk,
     input logic rst_n,
 
+    input logic clear,
+
     input logic                valid,
     input logic [TW_EXP_W-1:0] exponent,
 
@@ -33,6 +35,8 @@ module pxo_fft_twiddle
   // Track the valid lookups
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q <= '0;
+    end else if (clear) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[0], valid};
