@@ -38,6 +38,7 @@ SLANG_FLAGS += -Wno-unused-package-subroutine
 SLANG_FLAGS += -Wno-unused-def
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-initial unique \
   --timescale 1ns/1ps --threads 1 -j $(JOBS)
+VERILATOR_USER_FLAGS ?=
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Registries filled by the fragments
@@ -54,9 +55,10 @@ define pxo_verilate
 $(BUILD)/$(1)/obj_dir/sim: $(call pxo_flist,$(3)) $(VLT_WAIVERS) | $(RESULTS)
 	@echo "build $(1): verilator $(2)"
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1)/obj_dir -o sim \
-	  $(VLT_WAIVERS) $(4) $(addprefix -f ,$(3)) > $(BUILD)/$(1)/build.log 2>&1 \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_USER_FLAGS) --top-module $(2) \
+	  -Mdir $(BUILD)/$(1)/obj_dir -o sim $(VLT_WAIVERS) $(4) $(addprefix -f ,$(3)) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(BUILD)/$(1)/build.log; echo FAIL > $(RESULTS)/$(1).status; \
+	       echo "build failed" > $(RESULTS)/$(1).reason; \
 	       cp $(BUILD)/$(1)/build.log $(RESULTS)/$(1).log; exit 1; }
 endef
 

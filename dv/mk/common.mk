@@ -31,3 +31,15 @@ $(foreach build,$(COMMON_BUILDS),$(eval ELAB_PARAMS_$(build) := $(COMMON_PARAMS_
 # Library unit tests
 TESTS += common_rst_sync
 $(eval $(call pxo_sv_test,common_rst_sync,tb_pxo_rst_sync,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_rst_sync.f,101))
+
+TESTS += common_fifo
+$(eval $(call pxo_sv_test,common_fifo,tb_pxo_fifo,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_fifo.f,202))
+
+TESTS += common_skid
+$(eval $(call pxo_sv_test,common_skid,tb_pxo_skid,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_skid.f,303))
+
+TESTS += common_ram_sp
+$(eval $(call pxo_sv_test,common_ram_sp,tb_pxo_ram_sp,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_ram_sp.f,404))
+
+TESTS += common_rf_1r1w
+$(eval $(call pxo_sv_test,common_rf_1r1w,tb_pxo_rf_1r1w,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_rf_1r1w.f,505))

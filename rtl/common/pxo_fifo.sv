@@ -33,6 +33,7 @@ module pxo_fifo
   logic [  PTR_W-1:0] write_ptr_q;
   logic [  PTR_W-1:0] read_ptr_q;
   logic               read_step;
+  logic               live_q;
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
@@ -46,10 +47,20 @@ module pxo_fifo
     end
   end
 
-  assign full = count_q == COUNT_FULL;
+  assign full  = count_q == COUNT_FULL;
   assign empty = count_q == '0;
   assign count = count_q;
-  assign in_ready = !full;
+
+  // Accept nothing until the first edge after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign in_ready = live_q && !full;
 
   // Advance the pointers with wrap at DEPTH
   always_ff @(posedge clk or negedge rst_n) begin

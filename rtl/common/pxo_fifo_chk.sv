@@ -44,9 +44,11 @@ module pxo_fifo_chk
   );
 
   // Keep the count and flags consistent
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
-  else $error("count %0d above depth %0d", count, DEPTH);
+  if (2 ** COUNT_W - 1 != DEPTH) begin : g_count_bound
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+    else $error("count %0d above depth %0d", count, DEPTH);
+  end
 
   a_full_flag :
   assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)))
@@ -61,8 +63,13 @@ module pxo_fifo_chk
   else $error("ready while full");
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !full |-> in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !full |-> in_ready)
   else $error("not ready while there is room");
+
+  // Accept and offer nothing in reset
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid)
+  else $error("handshake open in reset");
 
   a_no_pop_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !out_valid)

@@ -20,11 +20,21 @@ module pxo_skid #(
   logic             out_valid_q;
   logic [WIDTH-1:0] out_data_q;
   logic             skid_valid_q;
+  logic             live_q;
   logic [WIDTH-1:0] skid_data_q;
 
-  // Ready comes from a flop, so it closes one cycle late and the skid
+  // Accept nothing until the first edge after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Ready comes from flops, so it closes one cycle late and the skid
   // register catches the word accepted meanwhile.
-  assign in_ready = !skid_valid_q;
+  assign in_ready = live_q && !skid_valid_q;
   assign accept = in_valid && in_ready;
   assign load = !out_valid_q || out_ready;
 

@@ -36,9 +36,20 @@ module pxo_skid_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) expected.size() <= 2)
   else $error("%0d words held", expected.size());
 
+  a_no_ready_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> expected.size() < 2)
+  else $error("in_ready with %0d words held", expected.size());
+
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (expected.size() < 2))
-  else $error("in_ready %b with %0d words held", in_ready, expected.size());
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && expected.size() < 2 |-> in_ready)
+  else $error("not ready with %0d words held", expected.size());
+
+  // Accept and offer nothing in reset
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid)
+  else $error("handshake open in reset");
 
   a_valid_with_data :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (expected.size() > 0))

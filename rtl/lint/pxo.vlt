@@ -8,6 +8,8 @@
 // The package holds the constants of every unit, so a build of one unit
 // leaves the others' constants unused.
 lint_off -rule UNUSEDPARAM -file "rtl/common/pxo_pkg.sv"
+// pxo_occ_starts takes the whole descriptor and reads only its DMRS fields.
+lint_off -rule UNUSEDSIGNAL -file "rtl/common/pxo_pkg.sv" -match "*'desc'*"
 // The macro table serves both memory wrappers, and each uses part of it.
 lint_off -rule UNUSEDPARAM -file "rtl/common/pxo_mem_pkg.sv"
 
