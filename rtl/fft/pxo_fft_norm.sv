@@ -45,6 +45,7 @@ module pxo_fft_norm
   logic signed    [    POS_W:0] level_shift;
   logic signed    [    POS_W:0] out_shift;
   logic           [SHIFT_W-1:0] out_shift_sat;
+  exp_t                         sym_exponent;
 
   // Leading-one position, zero for a zero value
   function automatic logic [POS_W-1:0] lead_one(input logic [ENERGY_W-1:0] value);
@@ -105,6 +106,7 @@ module pxo_fft_norm
     end
   end
 
+  // Delay the samples until their shift is known
   always_ff @(posedge clk) begin
     if (fram_fft_valid) begin
       raw_q1 <= fram_fft_beat.sample;
@@ -159,11 +161,19 @@ module pxo_fft_norm
 
   // Choose the output shift from the energy, then the exponent
   assign level_shift = ($signed({1'b0, energy_pos_q}) - LEVEL_POS_S) >>> 1;
-  assign out_shift = level_shift + $signed({3'b0, shift_in_q});
-  assign out_shift_sat = (out_shift < 0) ? '0 :
-      (out_shift > SHIFT_MAX_S) ? SHIFT_W'(SHIFT_MAX) : SHIFT_W'($unsigned(
-      out_shift
-  ));
+  assign out_shift   = level_shift + $signed((POS_W + 1)'(shift_in_q));
+
+  always_comb begin
+    if (out_shift < 0) begin
+      out_shift_sat = '0;
+    end else if (out_shift > SHIFT_MAX_S) begin
+      out_shift_sat = SHIFT_W'(SHIFT_MAX);
+    end else begin
+      out_shift_sat = SHIFT_W'($unsigned(out_shift));
+    end
+  end
+
+  assign sym_exponent = $signed(EXP_W'(out_shift_sat) - EXP_W'(shift_in_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,13 +182,9 @@ module pxo_fft_norm
       rec_table <= '0;
     end else if (rec_pending_q[1]) begin
       rec_table[meta_tag_q].abs_slot <= meta_q.abs_slot;
-      rec_table[meta_tag_q].sym <= meta_q.sym;
-      rec_table[meta_tag_q].exponent <= EXP_W'($signed(
-          {1'b0, out_shift_sat}
-      )) - EXP_W'($signed(
-          {1'b0, shift_in_q}
-      ));
-      rec_table[meta_tag_q].shift <= out_shift_sat;
+      rec_table[meta_tag_q].sym      <= meta_q.sym;
+      rec_table[meta_tag_q].exponent <= sym_exponent;
+      rec_table[meta_tag_q].shift    <= out_shift_sat;
     end
   end
 

@@ -62,9 +62,11 @@ module pxo_fft_out
     return SAMPLE_W'(rounded);
   endfunction
 
-  // Shift right by one bit less than the symbol's shift
+  // Select the record of the beat's symbol
   assign rec = rec_table[last_ctl.tag];
 
+  // Shift right by one bit less than the symbol's shift. The bias is added after the register,
+  // and the extra low bit makes the same two steps exact for a shift of zero.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       half_re[lane] = $signed({last_re[lane], 1'b0}) >>> rec.shift;
@@ -72,6 +74,7 @@ module pxo_fft_out
     end
   end
 
+  // Register the pair with its labels
   always_ff @(posedge clk) begin
     if (last_ctl.valid) begin
       half_re_q   <= half_re;
@@ -114,9 +117,11 @@ module pxo_fft_out
     bin = reversed >> (2'(FFT_4096) - 2'(fft_size));
   end
 
+  // Flag the last beat of antenna 3
   assign beat_last = half_valid_q && (half_ant_q == ANT_W'(N_ANT - 1)) && (half_idx_q == half_last);
   assign count_base = (fft_reb_valid && beat_last_q) ? '0 : count_q;
 
+  // Register the output beat
   always_ff @(posedge clk) begin
     if (half_valid_q) begin
       fft_reb_beat.abs_slot <= half_slot_q;
