@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""FFT unit test: make the stimulus, run the simulation and check it against numpy.fft."""
+"""FFT unit test against numpy.fft."""
 
 import argparse
 import math

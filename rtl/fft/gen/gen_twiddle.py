@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the FFT twiddle octant table as a SystemVerilog module."""
+"""FFT twiddle table generator."""
 
 import argparse
 import math
