@@ -26,11 +26,55 @@ Design
    pxo_eq <-- read port <-- weight buffer: 2 halves x 2 lane banks of pxo_ram_sp <---+
 
 The unit is one fixed-latency pipeline. A set is accepted, its Gram matrix is accumulated over
-the four antennas, it is scaled, factored and handed to the solve lane of its subcarrier
-parity. Each lane streams eight right-hand columns through a forward substitution, a diagonal
-scaling and a backward substitution. The shared post stage removes the bias, computes the SINR,
-normalizes the set and writes it into the bank of its lane. Because every set takes the same
-number of clocks from accept to write, sets are written in the order they arrive.
+the four antennas, it is scaled and factored, and it is handed to the solve lane of its
+subcarrier parity. Each lane streams eight right-hand columns through a forward substitution, a
+diagonal scaling and a backward substitution. The post stage, shared by the lanes, removes the
+bias, computes the SINR, normalizes the set and writes it into the bank of its lane. Every set
+takes 113 cycles from its accept to its write (measured by ``make test-mmse_unit``), so sets are
+written in the order they arrive.
+
+.. list-table:: Pipeline
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Section
+     - Stages
+     - Work
+   * - Accept
+     - 1
+     - Layers at and above L zeroed, noise floor and layer count taken
+   * - Gram
+     - 4 + 1
+     - One antenna per cycle, ten 16 x 16 complex products, exact accumulation
+   * - Block scaling
+     - 5
+     - Largest diagonal, exponent, shifts, rounding, noise load
+   * - LDL columns 0 to 2
+     - 13 each
+     - Pivot clamp, reciprocal (6 stages), multipliers (3), Schur update (3)
+   * - LDL column 3
+     - 7
+     - Pivot clamp and reciprocal
+   * - Solve lane
+     - 1 + 8 + 23
+     - Operands stored, then eight columns, one per cycle, each through 2 feed, 9 forward, 3
+       diagonal and 9 backward stages
+   * - Post
+     - 4 + 14 + 6
+     - One layer per cycle through the bias, SINR and unbiasing stages, then output scaling and
+       the write
+
+Every product is registered alone, and its sum or rounding follows in the next stage. The
+products are 16 x 16 (Gram), 24 x 25 and 26 x 24 (factorization), 24 x 19 and 19 x 25
+(reciprocal), 26 x 32 and 32 x 25 (solve), and 18 x 32 and 32 x 25 (post). The factorization
+cells and the post stage take a set per cycle and so run at most one cycle in six, and each lane
+is busy eight cycles in twelve.
+
+Three kinds of flop store carry a set's wide data beside the narrow pipelines: a 3-entry FIFO
+in each LDL column holds the matrix until its Schur update, a 9-entry FIFO holds the channel
+and the scaling results across the factorization, and each lane keeps the operands of its last
+three sets in a 3-slot bank. Their depths follow from the accept spacing, which the bound
+checker asserts, together with the absence of overflow.
 
 Ports
 -----
@@ -103,7 +147,7 @@ A set is accepted when all of these hold:
 - at least 12 cycles have passed since the previous accept with the same parity of ``sc`` (the
   same lane),
 - for a set with ``first`` set, the half it claims is free (see `Weight buffer`_), and
-- the unit is not in reset and ``ctl_dp_clear`` is low.
+- the unit is out of reset for at least one cycle and ``ctl_dp_clear`` is low.
 
 So each lane takes one set per 12 cycles and the unit one set per 6 cycles.
 
@@ -198,14 +242,15 @@ Solve
 
 F = min(k_0, k_1, k_2, k_3) sets the fixed-point scale of the solution. Eight columns x are
 solved with the factors. Column c < 4 is x[v] = B[v][c] (antenna c). Column 4 + v is the unit
-vector 2^21 at row v. Every x[v] is a 26-bit complex value.
+vector 2^21 at row v. Every x[v] is a 32-bit complex value, which leaves 10 bits above the scale
+of B and of the unit vector.
 
 1. Forward. For j = 0, 1, 2 in this order and each i > j:
-   p = l[i][j] x x[j], x[i] = (sat(Re x[i] - rnd(Re p, 18), 26), sat(Im x[i] - rnd(Im p, 18), 26)).
-2. Diagonal. For each j: y[j] = (sat(rnd(Re x[j] x r_j, 23 + k_j - F), 26),
-   sat(rnd(Im x[j] x r_j, 23 + k_j - F), 26)).
+   p = l[i][j] x x[j], x[i] = (sat(Re x[i] - rnd(Re p, 18), 32), sat(Im x[i] - rnd(Im p, 18), 32)).
+2. Diagonal. For each j: y[j] = (sat(rnd(Re x[j] x r_j, 23 + k_j - F), 32),
+   sat(rnd(Im x[j] x r_j, 23 + k_j - F), 32)).
 3. Backward. For j = 3, 2, 1 in this order and each i < j:
-   p = conj(l[j][i]) x y[j], y[i] = (sat(Re y[i] - rnd(Re p, 18), 26), sat(Im y[i] - rnd(Im p, 18), 26)).
+   p = conj(l[j][i]) x y[j], y[i] = (sat(Re y[i] - rnd(Re p, 18), 32), sat(Im y[i] - rnd(Im p, 18), 32)).
 
 The result of column c < 4 is w[v][c] = y[v]. The result of column 4 + v gives
 q_v = max(Re y[v], 0), the v-th diagonal element of A^-1 times 2^(21 + F).
@@ -216,14 +261,15 @@ Bias and SINR
 For each active layer v:
 
 1. The mean-square error, unsigned with 23 fraction bits:
-   e_v = min(sh(n_m x q_v, max(F + E - 2 - e_s, -24)), 2^23). A shift above 44 gives 0.
+   e_v = min(sh(n_m x q_v, F + E - 2 - e_s), 2^23). The shift is never below -14 when n_m is not
+   zero, and the product is below 2^49.
 2. The bias beta_v = max(2^23 - e_v, 2^11).
 3. The SINR in u12.4. If e_v = 0, ``sinr[v]`` = 65535. Otherwise (r_e, k_e) = recip(e_v), and
    ``sinr[v]`` is 65535 if k_e < 4, else min(max(rnd(r_e, k_e - 4) - 16, 0), 65535). This is
    16 x (1 / e - 1) = 16 x beta / (1 - beta).
 4. The unbiased weights. (r_b, k_b) = recip(beta_v), and
    u[v][a] = (rnd(Re w[v][a] x r_b, k_b), rnd(Im w[v][a] x r_b, k_b)), which divides the row by
-   beta_v / 2^23.
+   beta_v / 2^23. Each part of u is below 2^45.
 
 For inactive layers ``sinr[v]`` = 0 and u[v][a] = 0.
 
@@ -236,7 +282,7 @@ written with ``w_exp`` = 0 and all weights zero. Otherwise:
 - t = bitlen(M) - 15,
 - raw = t - floor(P / 2) - h_exp - F,
 - ``w_exp`` = min(max(raw, -128), 127),
-- n = min(max(t + w_exp - raw, -16), 41),
+- n = min(max(t + w_exp - raw, -16), 48),
 - ``w[v][a]`` = (sat(sh(Re u[v][a], n), 16), sat(sh(Im u[v][a], n), 16)).
 
 The weight applied to antenna a for layer v is then ``w[v][a]`` x 2^``w_exp`` in the absolute
@@ -248,7 +294,7 @@ Clamp
 A set whose factorization clamped at least one pivot of an active layer is written like any
 other, and ``mmse_ctl_clamp`` pulses with ``mmse_ctl_clamp_idx`` = ``idx`` in the cycle the set
 is written. Clamping replaces the pivot, so the weights solve a matrix whose smallest pivots are
-raised to 2^-13 to 2^-14 of the largest diagonal element. No value in the pipeline overflows,
+raised to between 2^-14 and 2^-12 of the largest diagonal element. No value in the pipeline overflows,
 because every stage saturates.
 
 Accuracy
@@ -257,13 +303,16 @@ Accuracy
 Let A_t = H^H H + sigma^2 I with the exact channel and sigma^2 of `Noise load and floor`_, and
 W_u the weights as written (times 2^``w_exp``). Let beta be the exact bias of layer v,
 beta_v = 1 - sigma^2 [A_t^-1]_vv, and kappa the 2-norm condition number of A_t (active layers
-only). For every set with no clamped pivot and ``w_exp`` inside -128 to 127:
+only). For every set with no clamped pivot, kappa <= 1,024 and ``w_exp`` inside -128 to 127:
 
    ||A_t diag(beta) W_u - H^H||_F <= 2^-12 x kappa / min_v(beta_v) x ||H^H||_F
 
 Here diag(beta) W_u is the biased MMSE weight matrix, so the bound is the residual of
 (H^H H + sigma^2 I) W - H^H. It is dominated by the 16-bit output rounding, which the common
-exponent applies to every layer.
+exponent applies to every layer. The condition on kappa keeps every solve value inside its 32
+bits, because the largest of them is about 2^21 times the ratio of the smallest pivot to the
+smallest eigenvalue. ``make test-mmse_unit`` checks the bound on every set without a clamped
+pivot, whatever its condition number.
 
 When in addition kappa <= 1,024, the reported SINR meets, for every active layer,
 
@@ -277,9 +326,9 @@ Weight buffer
 -------------
 
 The buffer has two halves. Each half holds up to 3,276 weight sets in two banks, bank b holding
-the offsets of parity b at address offset / 2. A bank is a row of 15 ``pxo_ram_sp`` macros of
-2,048 x 39 bits side by side, which hold the 584 bits of ``wset_t`` (bits 39 s + 38 to 39 s of
-the set in slice s, the top bit of slice 14 unused).
+the offsets of parity b at address offset / 2. Each bank is one ``pxo_ram_sp`` of 1,638 words of
+the 584 bits of ``wset_t``, which the wrapper places on 15 macros of 2,048 x 39 bits side by
+side. The bank's checker fails on a read and a write in one cycle.
 
 The n-th group since reset or clear uses half n mod 2. A set with ``first`` set claims that
 half. It can be accepted only when the half is free and no set of the half's previous group is
@@ -301,3 +350,27 @@ Clear and reset
 ``rst_n`` and ``ctl_dp_clear`` drop every set in flight, free both halves, clear both stamps
 and restart the group count at half 0. While either is active ``chest_mmse_ready`` and
 ``mmse_eq_rd_ready`` are low. The weight buffer contents are not cleared.
+
+Checks
+------
+
+The bound checker ``pxo_mmse_chk`` asserts the valid/ready rules of the channel-set and read
+ports, the read latency, the accept spacing of the unit and of each lane, the dispatch spacing
+of each lane, that the two lanes never finish in one cycle, that a claim finds its half free and
+drained, that only a claimed half is released, that every write belongs to a set in flight, that
+the clamp pulse comes with its write and entry, and that each group's offsets arrive from 0
+without gaps. Every internal FIFO asserts no overflow and no underflow, and every bank of the
+weight buffer carries the common RAM collision checker.
+
+``make test-mmse_unit`` and ``make test-mmse_unit_full`` run the unit testbench in
+``dv/unit/mmse``. Its script draws slots of random, correlated, identical-antenna, diagonal,
+orthogonal, zero, full-scale, small, low-SNR, high-SNR and wide-exponent channels for 1 to 4
+layers, feeds them with random gaps (none in the second test), and reads every set back through
+the read port as soon as the stamp allows, reading earlier offsets again while the writer works
+on the same half so that reads meet writes of their bank. Some groups are cut by
+``ctl_dp_clear`` or ``rst_n`` while their sets are in flight. The script then checks the
+residual bound and the SINR tolerance of `Accuracy`_ in double precision, the clamp of every
+set with two identical layers and no noise, zero weights and SINR for inactive layers, the
+normalization of the largest weight, a constant accept-to-write latency and, in the second
+test, an accept every 6 cycles inside a group. It compares every weight set bit for bit with
+the bit-true model when ``dv/model`` provides it.

@@ -91,6 +91,10 @@ module pxo_mmse_chk
       since_accept_q <= '1;
       since_lane_q <= '1;
       since_dispatch_q <= '1;
+    end else if (ctl_dp_clear) begin
+      since_accept_q <= '1;
+      since_lane_q <= '1;
+      since_dispatch_q <= '1;
     end else begin
       since_accept_q <= accept ? 4'd1 : ((since_accept_q == '1) ? since_accept_q : since_accept_q + 1'b1);
       for (int unsigned lane = 0; lane < 2; lane++) begin

@@ -32,7 +32,7 @@ module pxo_mmse_post
   localparam logic signed [MAN_W-1:0] MAN_ONE = MAN_W'(1);
   localparam logic signed [EXP_W_WIDE-1:0] EXP_MAX = EXP_W_WIDE'(127);
   localparam logic signed [EXP_W_WIDE-1:0] EXP_MIN = -EXP_W_WIDE'(128);
-  localparam logic signed [EXP_W_WIDE-1:0] N_MAX = EXP_W_WIDE'(41);
+  localparam logic signed [EXP_W_WIDE-1:0] N_MAX = EXP_W_WIDE'(48);
   localparam logic signed [EXP_W_WIDE-1:0] N_MIN = -EXP_W_WIDE'(16);
 
   localparam logic signed [U_W-1:0] U_ZERO = '0;

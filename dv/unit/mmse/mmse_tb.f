@@ -1,0 +1,1 @@
+dv/unit/mmse/pxo_mmse_tb.sv
