@@ -41,32 +41,32 @@ module pxo_ingress_chk
 
   // Ports are held back only while clearing
   a_ready_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_clear |-> (s_axis_ant_tready == '0));
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) ctl_dp_clear |-> (s_axis_ant_tready == '0));
   a_ready_run :
-  assert property (@(posedge clk) disable iff (!rst_n) !ctl_dp_clear && out_of_reset_q |-> (s_axis_ant_tready == '1));
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) !ctl_dp_clear |-> (s_axis_ant_tready == '1));
   a_ready_equal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
       (s_axis_ant_tready == '0) || (s_axis_ant_tready == '1));
 
   // Output at most one vector every three clocks
   a_out_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
       ingress_fram_valid |=> !ingress_fram_valid ##1 !ingress_fram_valid);
 
   // No output and no error while disabled
   a_out_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !ctl_dp_enable |=> !ingress_fram_valid);
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) !ctl_dp_enable |=> !ingress_fram_valid);
   a_drop_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
       !ctl_dp_enable |=> (ingress_ctl_drop == '0) && !ingress_ctl_align_lost);
 
   // Saturated outputs stay symmetric
   a_out_symmetric :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_fram_valid |-> !most_negative);
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) ingress_fram_valid |-> !most_negative);
 
   // Output values are known
   a_out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_fram_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) ingress_fram_valid |-> !$isunknown(
       ingress_fram_vec
   ));
 

@@ -27,6 +27,17 @@ module pxo_ingress_skew_chk #(
 
   logic [SUM_W-1:0] hole_sum;
 
+  logic out_of_reset_q;
+
+  // Hold the checks off until the first edge after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // Add the holes of every stored entry and the tail
   always_comb begin
     hole_sum = SUM_W'(tail_holes_q) - SUM_W'(head_used_q);
@@ -39,27 +50,27 @@ module pxo_ingress_skew_chk #(
 
   // Occupancy stays within the buffer
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= (PTR_W + 1)'(DEPTH));
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) count_q <= (PTR_W + 1)'(DEPTH));
   a_count_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
       (wr_ptr_q - rd_ptr_q) == count_q[PTR_W-1:0]);
 
   // Pending holes match the holes held in the entries and the tail
   a_pending_total :
-  assert property (@(posedge clk) disable iff (!rst_n) SUM_W'(pending_q) == hole_sum);
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) SUM_W'(pending_q) == hole_sum);
   a_tail_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) (count_q == '0) |-> (head_used_q == '0));
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) (count_q == '0) |-> (head_used_q == '0));
 
   // The head is consumed only when present
   a_step_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) head_step |-> head_avail);
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) head_step |-> head_avail);
 
   // A drop is reported for every discard that was recorded
   a_drop_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
       push_valid && (count_q == (PTR_W + 1)'(DEPTH)) && !overflow && !flush |=> drop);
   a_drop_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) drop |-> $past(
+  assert property (@(posedge clk) disable iff (!out_of_reset_q) drop |-> $past(
       push_valid && (count_q == (PTR_W + 1)'(DEPTH))
   ));
 
