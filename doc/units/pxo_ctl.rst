@@ -228,25 +228,26 @@ the head's slot h and the slot in progress c, the decision in cycle n is:
    * - h equal to c, before the cut-off, an entry free in cycle n
      - Dispatched
 
-The table is read in cycle n. An entry freed in cycle n does not count as free, just as a push
-to a full queue is refused in the cycle an entry leaves. A dispatched or retired head leaves the
-queue in cycle n, so the next descriptor is examined in cycle n + 1. When a slot starts with
-``fram_ctl_slot_start`` in cycle t, its first descriptor is examined in cycle t + 1, and if it
-is dispatched its in-flight entry and its REB claim appear in cycle t + 2.
+The table occupancy is taken in cycle n. An entry freed in cycle n does not count as free,
+just as a push to a full queue is refused in the cycle an entry leaves. A dispatched or retired
+head leaves the queue in cycle n, so the next descriptor is examined in cycle n + 1. When a
+slot starts with ``fram_ctl_slot_start`` in cycle t, its first descriptor is examined in cycle
+t + 1, and if it is dispatched its in-flight entry and its REB claim appear in cycle t + 2.
 
 A dispatch in cycle n writes the head into entry ``alloc`` of the in-flight table, with
 ``overrun`` and ``input_error`` clear and its clamp count zero. The entry is valid from cycle
 n + 1, and ``ctl_reb_claim_valid`` is high for exactly cycle n + 1 with the slot number, the
 PDSCH symbol mask as ``eq_mask`` and ``dmrs_sym_mask`` as ``dmrs_mask``. ``alloc`` starts at 0
-and steps by one modulo 4 on every dispatch. A LATE retirement in cycle n raises
-``IRQ_STATUS.LATE`` and increments ``LATE_CNT`` in cycle n + 1.
+after a reset or a soft reset and steps by one modulo 4 on every dispatch. A LATE retirement in
+cycle n raises ``IRQ_STATUS.LATE`` and increments ``LATE_CNT`` in cycle n + 1.
 
 In-flight table
 ---------------
 
-Entries are freed in allocation order. The entry at ``free`` (which also starts at 0) is freed
-when its statistics are accepted, and ``eq_ctl_stats.idx`` must equal ``free``. The table is
-``ctl_be_table``, the registers themselves.
+The entry named by ``eq_ctl_stats.idx`` is freed when its statistics are accepted. Because
+entries are allocated in ring order and the back end finishes slots in dispatch order, that is
+always the oldest valid entry, and the checker asserts it. The table is ``ctl_be_table``, the
+registers themselves.
 
 While an entry is valid, its flags and its clamp count are updated as follows.
 
@@ -268,17 +269,17 @@ Retire order
 
 The queue is left in push order, one descriptor per cycle, whether it is dispatched or retired
 LATE. Every descriptor that leaves the queue writes one entry into the retire-order FIFO, which
-has 20 entries (16 plus 4). An entry holds the LATE flag, the sequence number, and the tag,
+has 16 entries. An entry holds the LATE flag, the sequence number, and the tag,
 slot and layer count of the descriptor. The FIFO head decides the next record.
 
 - If the head is LATE, its record is written into the completion FIFO in the first cycle in
   which that FIFO is not full. The record has status LATE and zero counts.
-- If the head is a dispatched slot, the record waits for that slot's statistics. It is the
-  oldest valid in-flight entry, at ``free``.
+- If the head is a dispatched slot, the record waits for that slot's statistics.
 
-So a LATE record always waits behind every slot dispatched before it. While the retire FIFO is
-full the queue head is not examined, which matters only when more than 16 descriptors are
-retired LATE behind slots in flight.
+So a LATE record always waits behind every slot dispatched before it. While the retire FIFO
+holds 16 entries the queue head is not examined. This happens only when at least 12 LATE
+descriptors wait behind slots in flight, and a head for the slot in progress can then reach
+its cut-off and be retired LATE as well.
 
 Statistics handshake
 ~~~~~~~~~~~~~~~~~~~~
@@ -286,13 +287,14 @@ Statistics handshake
 ``ctl_eq_stats_ready`` is high when the retire head is a dispatched slot and the completion
 FIFO is not full, and always while a soft reset runs. It depends only on registers. When
 ``eq_ctl_stats_valid`` and ``ctl_eq_stats_ready`` are both high in cycle n, and no soft reset
-runs, the record is written into the completion FIFO, the entry at ``free`` is freed and the
+runs, the record is written into the completion FIFO, the entry named by ``idx`` is freed and the
 retire head is removed, all visible from cycle n + 1. ``OVERRUN_CNT`` counts the record in
 cycle n + 1 if its status is OVERRUN.
 
-Statistics that carry ``aborted``, or arrive while a soft reset runs, are accepted and
-discarded without a record. Outside a soft reset they still free their entry and remove the
-retire head.
+Statistics that arrive while a soft reset runs are accepted and discarded, and the table is
+left to the clear. Statistics with ``aborted`` set are expected only during a soft reset (the
+checker asserts it). If they arrive at another time they free their entry and remove the
+retire head without writing a record.
 
 Record fields
 ~~~~~~~~~~~~~
@@ -331,8 +333,8 @@ The completion FIFO holds 16 records, and ``STATUS.COMP_FIFO_COUNT`` counts ever
 it, including the one being written. The master is idle, issuing or waiting for the response.
 
 1. In an idle cycle n, if the FIFO is not empty, the ring is not full ((``RING_WPTR`` + 1) mod
-   ``RING_SIZE`` differs from ``RING_RPTR``) and no soft reset runs, the master issues the
-   head record. From cycle n + 1 ``m_axi_awvalid`` and ``m_axi_wvalid`` are high together,
+   ``RING_SIZE`` differs from ``RING_RPTR``), ``RING_SIZE`` is at least 2 and no soft reset
+   runs, the master issues the head record. From cycle n + 1 ``m_axi_awvalid`` and ``m_axi_wvalid`` are high together,
    with ``m_axi_awaddr`` equal to ``RING_BASE + 64 x RING_WPTR`` as it was in cycle n.
 2. The address and the four data beats are sent independently. Beat b carries record words 4b
    to 4b + 3, ``m_axi_wlast`` is high on beat 3, and ``m_axi_wstrb`` is all ones.
@@ -363,11 +365,10 @@ sequence.
 2. ``ctl_eq_abort`` stays high up to and including the cycle of ``eq_ctl_abort_done``.
 3. A burst issued in cycle w or earlier finishes, including its response, which advances
    ``RING_WPTR`` as usual.
-4. In the first cycle x in which the abort has been acknowledged and the master is idle,
-   ``ctl_dp_clear`` is set for cycles x + 1 and x + 2. These two cycles empty the queue, the
+4. Let x be the first cycle, from the cycle of ``eq_ctl_abort_done`` on, in which the master
+   is idle. ``ctl_dp_clear`` is high in cycles x + 1 and x + 2. These two cycles empty the queue, the
    in-flight table with its flags and clamp counts, the retire FIFO and the completion FIFO,
-   and clear the pending slip, ``STATUS.SLOT_VALID`` and both ring indices of ``alloc`` and
-   ``free``.
+   and clear the pending slip, ``STATUS.SLOT_VALID``, the REB claim and the allocation index.
 5. From cycle x + 3 ``CTRL.ENABLE``, ``CTRL.SOFT_RESET`` and ``STATUS.SR_BUSY`` read 0, and
    ``IRQ_STATUS.SOFT_RESET_DONE`` is set.
 
