@@ -331,11 +331,12 @@ registers.
 
 The commutator after stage s has two delay lines of D = 2^(11 - s) words. The lower lane is
 delayed by D before a switch, and the upper lane by D after it. The switch crosses the lanes in
-the second half of every block of 2D beats, and a register follows it. Delay lines of 64 words
-and more (stages 1 to 5) are two one-port ``pxo_ram_sp`` banks of D/2 words that alternate. Each
-cycle one bank is written and the other is read, so a bank never sees a read and a write in the
-same cycle. A word written in one cycle is read D - 1 cycles later and appears with the RAM's
-one-cycle read latency. Shorter delay lines are flop shift registers.
+the second half of every block of 2D beats, and a register follows it. Both lines have the same
+delay, so they are built as one line whose word holds both lanes. Lines of 64 words and more
+(stages 1 to 5) are two one-port ``pxo_ram_sp`` banks of D/2 words that alternate. Each cycle
+one bank is written and the other is read, so a bank never sees a read and a write in the same
+cycle. A word written in one cycle is read D - 1 cycles later and appears with the RAM's
+one-cycle read latency. Shorter lines are flop shift registers.
 
 .. list-table:: Delay-line memories
    :header-rows: 1
@@ -346,28 +347,28 @@ one-cycle read latency. Shorter delay lines are flop shift registers.
      - Build
    * - 1
      - 1,024
-     - 4 of 512 x 36
+     - 2 of 512 x 72
      - ``pxo_ram_sp`` on macros
    * - 2
      - 512
-     - 4 of 256 x 38
+     - 2 of 256 x 76
      - ``pxo_ram_sp`` on macros
    * - 3
      - 256
-     - 4 of 128 x 40
+     - 2 of 128 x 80
      - ``pxo_ram_sp`` on macros
    * - 4
      - 128
-     - 4 of 64 x 42
-     - ``pxo_ram_sp`` in flops (below 4,096 bits)
+     - 2 of 64 x 84
+     - ``pxo_ram_sp`` on macros
    * - 5
      - 64
-     - 4 of 32 x 44
+     - 2 of 32 x 88
      - ``pxo_ram_sp`` in flops (below 4,096 bits)
    * - 6 to 11
      - 32 to 1
      - 
-     - Flop shift registers, 46 to 56 bits wide
+     - Flop shift registers, 92 to 112 bits wide
 
 The delay lines hold data only. The control that travels with the data (valid, beat index,
 antenna and a one-bit symbol tag) is not stored in them, because RAM contents are not reset.

@@ -187,35 +187,24 @@ module pxo_fft_stage
     logic               swap_lanes;
     fft_ctl_t           commute_ctl;
 
-    // Delay the lower lane ahead of the switch
-    pxo_fft_delay #(
-        .WIDTH  (2 * W),
-        .DEPTH  (DEPTH),
-        .USE_RAM(USE_RAM)
-    ) u_delay_lower (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .clear   (clear),
-        .line_in ({rot_im[1], rot_re[1]}),
-        .line_out(lower_delayed)
-    );
-
     // Cross the lanes in the second half of each block
     assign swap_lanes = rot_ctl.valid && rot_ctl.idx[STAGES-1-STAGE];
     assign upper_switched = swap_lanes ? lower_delayed : {rot_im[0], rot_re[0]};
     assign lower_switched = swap_lanes ? {rot_im[0], rot_re[0]} : lower_delayed;
 
-    // Delay the upper lane behind the switch
+    // Delay the lower lane ahead of the switch and the upper lane behind it. Both lines have
+    // the same delay, so they share one line of double width. The switch feeds the line from
+    // its registered output, so the sharing closes no combinational loop.
     pxo_fft_delay #(
-        .WIDTH  (2 * W),
+        .WIDTH  (4 * W),
         .DEPTH  (DEPTH),
         .USE_RAM(USE_RAM)
-    ) u_delay_upper (
+    ) u_delay (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (clear),
-        .line_in (upper_switched),
-        .line_out(upper_delayed)
+        .line_in ({upper_switched, rot_im[1], rot_re[1]}),
+        .line_out({upper_delayed, lower_delayed})
     );
 
     pxo_fft_run_delay #(
