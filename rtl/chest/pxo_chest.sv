@@ -2,15 +2,19 @@
 
 module pxo_chest
   import pxo_pkg::*;
+  import pxo_chest_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // Configuration
     input logic            ctl_dp_clear,
+    // The unit reads the FFT size, the back-off and the Wiener set of these three
+    /* verilator lint_off UNUSEDSIGNAL */
     input carrier_cfg_t    ctl_carrier_cfg,
     input fram_cfg_t       ctl_fram_cfg,
     input be_cfg_t         ctl_be_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input inflight_table_t ctl_be_table,
 
     // LS values from DMRS extraction
@@ -28,10 +32,209 @@ module pxo_chest
     output chest_meas_t chest_meas
 );
 
-  assign dmrs_chest_ready = 1'b0;
-  assign chest_mmse_valid = 1'b0;
-  assign chest_mmse_set = '0;
-  assign chest_meas_valid = 1'b0;
-  assign chest_meas = '0;
+  // Store write and read
+  logic                                wr_valid;
+  logic                                wr_half;
+  logic       [STORE_ADDR_W-1:0]       wr_addr;
+  ls_vec_t                             wr_data;
+  ls_vec_t    [      N_BANK-1:0]       rd_data;
+  logic       [      N_HALF-1:0]       half_release;
+
+  // Occasion records
+  logic                                rec_valid;
+  logic                                rec_pop;
+  occ_rec_t                            rec;
+
+  // Walk
+  logic                                op_valid;
+  mac_op_t                             op;
+  group_cfg_t                          cfg;
+  // The measurement report takes the record's measured fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  occ_rec_t                            cfg_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                noise_start;
+  logic                                noise_end;
+  logic                                noise_done;
+  logic                                set_credit;
+  logic                                set_issue;
+  logic       [   OUT_CNT_W-1:0]       sets_open_q;
+
+  // ROMs
+  logic       [       ROW_W-1:0]       interp_row;
+  logic       [ NOISE_ROW_W-1:0]       noise_row;
+
+  // Filter results
+  logic                                res_valid;
+  mac_op_t                             res_op;
+  acc_vec_t                            res_even;
+  acc_vec_t                            res_odd;
+  ls_vec_t                             res_self;
+  logic                                res_has_self;
+  logic       [       N_ANT-1:0][15:0] nv;
+  exp_t                                nv_exp;
+  logic                                set_pop;
+
+  pxo_chest_ingest u_ingest (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctl_dp_clear),
+      .ctl_be_table(ctl_be_table),
+      .wiener_set  (ctl_be_cfg.wiener_set),
+      .backoff     (ctl_fram_cfg.backoff),
+      .fft_size    (ctl_carrier_cfg.fft_size),
+      .beat_valid  (dmrs_chest_valid),
+      .beat_ready  (dmrs_chest_ready),
+      .beat        (dmrs_chest_beat),
+      .wr_valid    (wr_valid),
+      .wr_half     (wr_half),
+      .wr_addr     (wr_addr),
+      .wr_data     (wr_data),
+      .half_release(half_release),
+      .rec_valid   (rec_valid),
+      .rec_pop     (rec_pop),
+      .rec         (rec)
+  );
+
+  pxo_chest_store u_store (
+      .clk     (clk),
+      .wr_valid(wr_valid),
+      .wr_half (wr_half),
+      .wr_addr (wr_addr),
+      .wr_data (wr_data),
+      .rd_valid(op_valid),
+      .rd_half (op.half),
+      .rd_base (op.base),
+      .rd_data (rd_data)
+  );
+
+  pxo_chest_walk u_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctl_dp_clear),
+      .ctl_be_table(ctl_be_table),
+      .rec_valid   (rec_valid),
+      .rec         (rec),
+      .rec_pop     (rec_pop),
+      .op_valid    (op_valid),
+      .op          (op),
+      .cfg         (cfg),
+      .cfg_rec     (cfg_rec),
+      .noise_start (noise_start),
+      .noise_end   (noise_end),
+      .noise_done  (noise_done),
+      .set_credit  (set_credit),
+      .set_issue   (set_issue),
+      .half_release(half_release)
+  );
+
+  pxo_chest_wiener_rom u_wiener_rom (
+      .clk     (clk),
+      .rom_en  (op_valid && !op.noise),
+      .rom_addr(op.row),
+      .rom_row (interp_row)
+  );
+
+  pxo_chest_noise_rom u_noise_rom (
+      .clk     (clk),
+      .rom_en  (op_valid && op.noise),
+      .rom_addr(op.row[NOISE_ADDR_W-1:0]),
+      .rom_row (noise_row)
+  );
+
+  pxo_chest_mac u_mac (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctl_dp_clear),
+      .op_valid    (op_valid),
+      .op          (op),
+      .rd_data     (rd_data),
+      .interp_row  (interp_row),
+      .noise_row   (noise_row),
+      .res_valid   (res_valid),
+      .res_op      (res_op),
+      .res_even    (res_even),
+      .res_odd     (res_odd),
+      .res_self    (res_self),
+      .res_has_self(res_has_self)
+  );
+
+  pxo_chest_noise u_noise (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (ctl_dp_clear),
+      .store_exp     (cfg.store_exp),
+      .double_symbol (cfg.double_symbol),
+      .noise_start   (noise_start),
+      .noise_end     (noise_end),
+      .noise_done    (noise_done),
+      .noise_weight  (noise_row[NOISE_ROW_W-1-:NW_W]),
+      .res_valid     (res_valid),
+      .res_noise     (res_op.noise),
+      .res_part      (res_op.part),
+      .res_last_part (res_op.last_part),
+      .res_window_end(res_op.window_end),
+      .res_even      (res_even),
+      .res_odd       (res_odd),
+      .res_self      (res_self),
+      .res_has_self  (res_has_self),
+      .nv            (nv),
+      .nv_exp        (nv_exp)
+  );
+
+  pxo_chest_out u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_dp_clear),
+      .cfg      (cfg),
+      .nv       (nv),
+      .nv_exp   (nv_exp),
+      .res_valid(res_valid),
+      .res_op   (res_op),
+      .res_even (res_even),
+      .res_odd  (res_odd),
+      .set_valid(chest_mmse_valid),
+      .set_ready(chest_mmse_ready),
+      .set      (chest_mmse_set),
+      .set_pop  (set_pop)
+  );
+
+  // Count sets between issue and output so the FIFO never overflows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sets_open_q <= '0;
+    end else if (ctl_dp_clear) begin
+      sets_open_q <= '0;
+    end else begin
+      sets_open_q <= sets_open_q + OUT_CNT_W'(set_issue) - OUT_CNT_W'(set_pop);
+    end
+  end
+
+  assign set_credit = (sets_open_q < OUT_CNT_W'(OUT_DEPTH));
+
+  // Report the measurements of an occasion with the noise of its group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_meas_valid <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      chest_meas_valid <= 1'b0;
+    end else begin
+      chest_meas_valid <= noise_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (noise_done) begin
+      chest_meas.idx <= cfg_rec.idx;
+      chest_meas.occ <= cfg_rec.occ;
+      chest_meas.count <= cfg_rec.count;
+      chest_meas.exponent <= cfg_rec.exponent;
+      chest_meas.power <= cfg_rec.power;
+      chest_meas.corr_re <= cfg_rec.corr_re;
+      chest_meas.corr_im <= cfg_rec.corr_im;
+      chest_meas.nv_exp <= nv_exp;
+      chest_meas.nv <= nv;
+    end
+  end
 
 endmodule

@@ -2,11 +2,13 @@
 
 module pxo_chest_chk
   import pxo_pkg::*;
+  import pxo_chest_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic ctl_dp_clear,
+    input logic            ctl_dp_clear,
+    input inflight_table_t ctl_be_table,
 
     input logic             dmrs_chest_valid,
     input logic             dmrs_chest_ready,
@@ -14,15 +16,77 @@ module pxo_chest_chk
 
     input logic       chest_mmse_valid,
     input logic       chest_mmse_ready,
-    input chest_set_t chest_mmse_set
+    input chest_set_t chest_mmse_set,
+
+    // Internal state
+    input logic                    wr_valid,
+    input logic                    wr_half,
+    input logic                    op_valid,
+    // Only the half of an operation is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mac_op_t                 op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [OUT_CNT_W-1:0] sets_open_q,
+    input logic                    set_issue
 );
+
+  logic [SC_W-1:0] next_sc_q;
+  logic group_open_q;
 
   // Hold a channel set until accepted
   property p_set_hold;
     @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-      chest_mmse_valid && !chest_mmse_ready |=> chest_mmse_valid && $stable(chest_mmse_set);
+      chest_mmse_valid && !chest_mmse_ready |=> chest_mmse_valid && $stable(
+        chest_mmse_set
+    );
   endproperty
   a_set_hold :
   assert property (p_set_hold);
+
+  // Hold a beat until accepted
+  property p_beat_hold;
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+      dmrs_chest_valid && !dmrs_chest_ready |=> dmrs_chest_valid && $stable(
+        dmrs_chest_beat
+    );
+  endproperty
+  a_beat_hold :
+  assume property (p_beat_hold);
+
+  // Never write and read one store half in the same cycle
+  a_store_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+    wr_valid && op_valid |-> (wr_half != op.half));
+
+  // Keep the sets in flight within the output FIFO
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+    (sets_open_q <= OUT_CNT_W'(OUT_DEPTH)) && !(set_issue && (sets_open_q == OUT_CNT_W'(OUT_DEPTH))));
+
+  // Stream the sets of a group from subcarrier 0 without gaps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_sc_q <= '0;
+      group_open_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      next_sc_q <= '0;
+      group_open_q <= 1'b0;
+    end else if (chest_mmse_valid && chest_mmse_ready) begin
+      next_sc_q <= chest_mmse_set.sc + 1'b1;
+      group_open_q <= !chest_mmse_set.last;
+    end
+  end
+
+  a_set_order :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+    chest_mmse_valid |-> (chest_mmse_set.first == (chest_mmse_set.sc == '0)) &&
+      (group_open_q ? (chest_mmse_set.sc == next_sc_q) : chest_mmse_set.first));
+
+  // Zero the layers above the slot's layer count
+  a_unused_layers :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+    chest_mmse_valid && ctl_be_table[chest_mmse_set.idx].valid |->
+      (ctl_be_table[chest_mmse_set.idx].desc.mode.layers >= 3'd4 ||
+       chest_mmse_set.h[N_LAYER-1] == '0));
 
 endmodule

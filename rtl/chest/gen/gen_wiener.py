@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+"""Generate the constant tables of pxo_chest.
+
+Writes pxo_chest_wiener_rom.sv (frequency interpolator rows), pxo_chest_noise_rom.sv
+(leave-one-out noise predictor rows) and pxo_chest_sin_rom.sv (quarter-wave sine) into the
+directory given with --out (default: the parent of this script). Import the module and call
+tables() to get the same integers in Python.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+SCS_HZ = 30e3
+PHASE_BITS = 20
+COEF_FRAC = 13
+COEF_W = 16
+NW_FRAC = 12
+NW_W = 16
+TAPS = 16
+NOISE_TAPS = 32
+NOISE_SNR_DB = 60.0
+SIN_ENTRIES = 1025
+SIN_AMP = 32767
+
+# Delay windows in seconds, one per window variant
+WINDOWS = ((-0.3e-6, 3.0e-6), (-0.2e-6, 1.2e-6))
+# Design SNR in dB, by the two low bits of the set number
+SNRS_DB = (50.0, 30.0, 20.0, 10.0)
+N_SETS = len(WINDOWS) * len(SNRS_DB)
+
+# Window lengths in pairs of DMRS REs, per DMRS type
+PAIR_COUNTS = {1: (3, 6, 8), 2: (2, 4, 6, 8)}
+# Noise window lengths in REs, per DMRS type
+NOISE_LENGTHS = {1: (6, 12, 16), 2: (4, 8, 12, 16, 20, 24, 28, 32)}
+ROWS_PER_SET = 128
+NOISE_ROWS_PER_VARIANT = 16
+
+
+def pair_span(dmrs_type):
+    """Subcarriers per pair of DMRS REs of one CDM group."""
+    return 4 if dmrs_type == 1 else 6
+
+
+def x_min(dmrs_type):
+    """Lowest output offset from the first RE of a window."""
+    return -1 if dmrs_type == 1 else -4
+
+
+def positions(dmrs_type, n_res):
+    """Subcarrier offsets of n_res consecutive DMRS REs from the first one."""
+    pos = []
+    for re_index in range(n_res):
+        pair, kp = divmod(re_index, 2)
+        pos.append(pair_span(dmrs_type) * pair + (2 * kp if dmrs_type == 1 else kp))
+    return np.array(pos, dtype=float)
+
+
+def mirror_total(dmrs_type, pairs):
+    """Sum of the first and last RE offsets of a window, the mirror axis times two."""
+    return 4 * pairs - 2 if dmrs_type == 1 else 6 * pairs - 5
+
+
+def x_half(dmrs_type, pairs):
+    """Highest output offset stored, higher offsets use the mirrored row."""
+    return 2 * pairs - 1 if dmrs_type == 1 else 3 * pairs - 3
+
+
+def row_bases():
+    """Row address of the first stored offset of each (type, pairs) window."""
+    bases = {}
+    addr = 0
+    for dmrs_type in (1, 2):
+        for pairs in PAIR_COUNTS[dmrs_type]:
+            bases[(dmrs_type, pairs)] = addr
+            addr += x_half(dmrs_type, pairs) - x_min(dmrs_type) + 1
+    return bases, addr
+
+
+def correlation(delta_sc, window):
+    """Frequency correlation of a uniform delay window after centring."""
+    width = window[1] - window[0]
+    return np.sinc(SCS_HZ * delta_sc * width)
+
+
+def covers(n_res):
+    """FD-OCC sign of the second port of the CDM group on each RE."""
+    return np.array([1.0 if i % 2 == 0 else -1.0 for i in range(n_res)])
+
+
+def interp_row(dmrs_type, pairs, x, window, snr_db):
+    """Wiener interpolator of the first port at offset x, both ports present."""
+    pos = positions(dmrs_type, 2 * pairs)
+    sign = covers(len(pos))
+    r_hh = correlation(pos[:, None] - pos[None, :], window)
+    r_zz = r_hh * (1.0 + np.outer(sign, sign)) + 10.0 ** (-snr_db / 10.0) * np.eye(len(pos))
+    r_hz = correlation(x - pos, window)
+    return np.linalg.solve(r_zz, r_hz)
+
+
+def noise_row(dmrs_type, n_res, window):
+    """Leave-one-out predictor of RE n_res/2 - 1 from the other REs of its window."""
+    pos = positions(dmrs_type, n_res)
+    sign = covers(n_res)
+    r_zz = correlation(pos[:, None] - pos[None, :], window) * (1.0 + np.outer(sign, sign))
+    self_index = n_res // 2 - 1
+    others = [i for i in range(n_res) if i != self_index]
+    a = r_zz[np.ix_(others, others)] + 10.0 ** (-NOISE_SNR_DB / 10.0) * np.eye(n_res - 1)
+    w = np.linalg.solve(a, r_zz[others, self_index])
+    coef = np.zeros(n_res)
+    coef[others] = w
+    return coef
+
+
+def quantize(values, frac, width):
+    q = np.round(np.asarray(values) * (1 << frac)).astype(np.int64)
+    limit = (1 << (width - 1)) - 1
+    if np.any(np.abs(q) > limit):
+        raise ValueError("coefficient out of range")
+    return q
+
+
+def tables():
+    """All tables as integers."""
+    bases, used = row_bases()
+    interp = np.zeros((N_SETS, ROWS_PER_SET, TAPS), dtype=np.int64)
+    for set_index in range(N_SETS):
+        window = WINDOWS[set_index >> 2]
+        snr_db = SNRS_DB[set_index & 3]
+        for (dmrs_type, pairs), base in bases.items():
+            for x in range(x_min(dmrs_type), x_half(dmrs_type, pairs) + 1):
+                coef = interp_row(dmrs_type, pairs, x, window, snr_db)
+                interp[set_index, base + x - x_min(dmrs_type), :len(coef)] = quantize(
+                    coef, COEF_FRAC, COEF_W)
+    noise = np.zeros((len(WINDOWS), NOISE_ROWS_PER_VARIANT, NOISE_TAPS), dtype=np.int64)
+    noise_weight = np.zeros((len(WINDOWS), NOISE_ROWS_PER_VARIANT), dtype=np.int64)
+    for variant, window in enumerate(WINDOWS):
+        row = 0
+        for dmrs_type in (1, 2):
+            for n_res in NOISE_LENGTHS[dmrs_type]:
+                coef = noise_row(dmrs_type, n_res, window)
+                qcoef = quantize(coef, COEF_FRAC, COEF_W)
+                noise[variant, row, :n_res] = qcoef
+                factor = 1.0 + float(np.sum((qcoef / (1 << COEF_FRAC)) ** 2))
+                noise_weight[variant, row] = int(np.round((1 << NW_FRAC) / factor))
+                row += 1
+    sine = np.round(SIN_AMP * np.sin(2.0 * np.pi * np.arange(SIN_ENTRIES) / 4096.0))
+    centre = [int(np.round((w[0] + w[1]) / 2.0 * SCS_HZ * (1 << PHASE_BITS))) for w in WINDOWS]
+    return {
+        "interp": interp,
+        "interp_bases": bases,
+        "interp_rows_used": used,
+        "noise": noise,
+        "noise_weight": noise_weight,
+        "sine": sine.astype(np.int64),
+        "centre": centre,
+    }
+
+
+def hex_word(values, width):
+    word = 0
+    for i, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (width * i)
+    return word
+
+
+def header(title):
+    return (f"// {title}\n"
+            "// Generated by rtl/chest/gen/gen_wiener.py, do not edit\n\n")
+
+
+def write_interp_rom(path, t):
+    row_w = TAPS * COEF_W
+    lines = [header("Wiener interpolator coefficient ROM")]
+    lines.append("module pxo_chest_wiener_rom (\n")
+    lines.append("    input  logic             clk,\n")
+    lines.append("    input  logic             rom_en,\n")
+    lines.append("    input  logic [      9:0] rom_addr,\n")
+    lines.append(f"    output logic [{row_w - 1}:0] rom_row\n")
+    lines.append(");\n\n")
+    lines.append("  // Look up and register one row\n")
+    lines.append("  always_ff @(posedge clk) begin\n")
+    lines.append("    if (rom_en) begin\n")
+    lines.append("      case (rom_addr)\n")
+    used = t["interp_rows_used"]
+    for set_index in range(N_SETS):
+        for row in range(used):
+            addr = set_index * ROWS_PER_SET + row
+            word = hex_word(t["interp"][set_index, row], COEF_W)
+            lines.append(f"        10'd{addr}: rom_row <= {row_w}'h{word:0{row_w // 4}x};\n")
+    lines.append(f"        default: rom_row <= '0;\n")
+    lines.append("      endcase\n")
+    lines.append("    end\n")
+    lines.append("  end\n\n")
+    lines.append("endmodule\n")
+    with open(path, "w") as f:
+        f.writelines(lines)
+
+
+def write_noise_rom(path, t):
+    row_w = NOISE_TAPS * COEF_W + NW_W
+    lines = [header("Noise predictor coefficient ROM")]
+    lines.append("module pxo_chest_noise_rom (\n")
+    lines.append("    input  logic             clk,\n")
+    lines.append("    input  logic             rom_en,\n")
+    lines.append("    input  logic [      4:0] rom_addr,\n")
+    lines.append(f"    output logic [{row_w - 1}:0] rom_row\n")
+    lines.append(");\n\n")
+    lines.append("  // Look up and register one row, weight in the top bits\n")
+    lines.append("  always_ff @(posedge clk) begin\n")
+    lines.append("    if (rom_en) begin\n")
+    lines.append("      case (rom_addr)\n")
+    n_rows = sum(len(v) for v in NOISE_LENGTHS.values())
+    for variant in range(len(WINDOWS)):
+        for row in range(n_rows):
+            addr = variant * NOISE_ROWS_PER_VARIANT + row
+            word = hex_word(t["noise"][variant, row], COEF_W)
+            word |= int(t["noise_weight"][variant, row]) << (NOISE_TAPS * COEF_W)
+            lines.append(f"        5'd{addr}: rom_row <= {row_w}'h{word:0{row_w // 4}x};\n")
+    lines.append("        default: rom_row <= '0;\n")
+    lines.append("      endcase\n")
+    lines.append("    end\n")
+    lines.append("  end\n\n")
+    lines.append("endmodule\n")
+    with open(path, "w") as f:
+        f.writelines(lines)
+
+
+def write_sin_rom(path, t):
+    lines = [header("Quarter-wave sine ROM")]
+    lines.append("module pxo_chest_sin_rom (\n")
+    lines.append("    input  logic        clk,\n")
+    lines.append("    input  logic        rom_en,\n")
+    lines.append("    input  logic [10:0] rom_addr,\n")
+    lines.append("    output logic [14:0] rom_value\n")
+    lines.append(");\n\n")
+    lines.append("  // Look up and register one value\n")
+    lines.append("  always_ff @(posedge clk) begin\n")
+    lines.append("    if (rom_en) begin\n")
+    lines.append("      case (rom_addr)\n")
+    for i, value in enumerate(t["sine"]):
+        lines.append(f"        11'd{i}: rom_value <= 15'd{int(value)};\n")
+    lines.append("        default: rom_value <= '0;\n")
+    lines.append("      endcase\n")
+    lines.append("    end\n")
+    lines.append("  end\n\n")
+    lines.append("endmodule\n")
+    with open(path, "w") as f:
+        f.writelines(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), ".."))
+    args = parser.parse_args()
+    print("gen_wiener: solving coefficient sets", flush=True)
+    t = tables()
+    print(f"gen_wiener: {t['interp_rows_used']} interpolator rows per set, {N_SETS} sets")
+    print(f"gen_wiener: largest coefficient {np.abs(t['interp']).max()} "
+          f"of {(1 << (COEF_W - 1)) - 1}")
+    print(f"gen_wiener: window centres {t['centre']} in 2^-{PHASE_BITS} turn per subcarrier")
+    write_interp_rom(os.path.join(args.out, "pxo_chest_wiener_rom.sv"), t)
+    write_noise_rom(os.path.join(args.out, "pxo_chest_noise_rom.sv"), t)
+    write_sin_rom(os.path.join(args.out, "pxo_chest_sin_rom.sv"), t)
+    print("gen_wiener: wrote the three ROM files")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,389 @@
+// LS intake, derotation and occasion measurements
+
+module pxo_chest_ingest
+  import pxo_pkg::*;
+  import pxo_chest_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  clear,
+    input inflight_table_t       ctl_be_table,
+    input logic            [2:0] wiener_set,
+    input logic            [8:0] backoff,
+    input fft_size_e             fft_size,
+
+    // LS values from DMRS extraction
+    input  logic             beat_valid,
+    output logic             beat_ready,
+    input  dmrs_chest_beat_t beat,
+
+    // Store write port
+    output logic                       wr_valid,
+    output logic                       wr_half,
+    output logic    [STORE_ADDR_W-1:0] wr_addr,
+    output ls_vec_t                    wr_data,
+
+    // Store halves freed by the walker
+    input logic [N_HALF-1:0] half_release,
+
+    // Completed occasions
+    output logic     rec_valid,
+    input  logic     rec_pop,
+    output occ_rec_t rec
+);
+
+  localparam int unsigned ROT_LAT = 3;
+  localparam int unsigned CLOSE_LAT = 8;
+  localparam int unsigned SQ_W = 33;
+  localparam int unsigned MEAS_SHIFT = 10;
+
+  typedef logic signed [31:0] prod_t;
+  typedef logic signed [SQ_W-1:0] sq_t;
+
+  localparam logic [SQ_W-1:0] SQ_HALF = 33'd512;
+  localparam logic signed [CORR_W-1:0] CORR_HALF = 36'sd512;
+
+  typedef struct packed {
+    logic                    half;
+    logic [STORE_ADDR_W-1:0] addr;
+    ls_vec_t                 ls;
+  } wr_stage_t;
+
+  // Only the DMRS fields of the descriptor are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_desc_t                                  desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        type2;
+  logic                                        double_symbol;
+  logic                                        accept;
+  logic                                        first_ok;
+  logic                                        open_q;
+  logic                                        half_q;
+  logic                                        next_half_q;
+  logic        [      N_HALF-1:0]              busy_q;
+  logic        [      N_HALF-1:0]              busy_next;
+  logic        [             2:0]              set_q;
+  logic        [     PHASE_W-1:0]              theta_q;
+  logic        [     PHASE_W-1:0]              theta_now;
+  logic                                        opening;
+  logic        [             1:0]              c0_group;
+  logic                                        c0_td;
+
+  // Pipeline
+  logic        [     ROT_LAT-1:0]              wr_valid_q;
+  wr_stage_t   [     ROT_LAT-1:0]              wr_stage_q;
+  logic signed [       ROT_W-1:0]              rot_cos;
+  logic signed [       ROT_W-1:0]              rot_sin;
+  logic                                        prod_valid_q;
+  logic                                        prod_half_q;
+  logic        [STORE_ADDR_W-1:0]              prod_addr_q;
+  prod_t       [       N_ANT-1:0][        3:0] prod_q;
+  logic                                        out_valid_q;
+  wr_stage_t                                   out_stage_q;
+  logic        [       SIN_W-1:0]              peak_or_q;
+
+  // Measurements
+  logic                                        meas_valid_q;
+  logic        [       N_ANT-1:0][   SQ_W-1:0] sq_q;
+  prod_t       [       N_ANT-1:0][        1:0] cross_q;
+  ls_vec_t                                     prev1_q;
+  ls_vec_t                                     prev2_q;
+  logic        [   DMRS_RE_W-1:0]              c0_count_q;
+  logic        [       N_ANT-1:0][POWER_W-1:0] power_q;
+  logic signed [      CORR_W-1:0]              corr_re_q;
+  logic signed [      CORR_W-1:0]              corr_im_q;
+
+  // Occasion close and records
+  logic        [   CLOSE_LAT-1:0]              close_q;
+  occ_rec_t                                    open_rec_q;
+  occ_rec_t    [      N_HALF-1:0]              rec_q;
+  logic                                        rec_wr_q;
+  logic                                        rec_rd_q;
+  logic        [             1:0]              rec_count_q;
+
+  // Magnitude of a stored value, which is never -32768
+  function automatic logic [SIN_W-1:0] magnitude(input ls_t value);
+    return unsigned'(SIN_W'((value < 0) ? -value : value));
+  endfunction
+
+  // Bits needed to write a magnitude
+  function automatic logic [4:0] bit_length(input logic [SIN_W-1:0] value);
+    logic [4:0] length;
+    length = '0;
+    for (int unsigned b = 0; b < SIN_W; b++) begin
+      if (value[b]) begin
+        length = 5'(b + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  assign desc = ctl_be_table[beat.idx].desc;
+  assign type2 = (desc.mode.dmrs_type == DMRS_TYPE2);
+  assign double_symbol = desc.mode.dmrs_double;
+
+  // Find the CDM group and TD component of layer 0
+  always_comb begin
+    logic [3:0] port;
+    port = desc.dmrs.port[0];
+    if (!type2) begin
+      c0_group = {1'b0, port[1]};
+      c0_td = port[2];
+    end else begin
+      c0_td = (port >= 4'd6);
+      c0_group = c0_td ? 2'((port - 4'd6) >> 1) : 2'(port >> 1);
+    end
+  end
+
+  // Open an occasion when its store halves are free
+  assign first_ok = beat.first && (close_q == '0) &&
+      (double_symbol ? (busy_q == '0) : !busy_q[next_half_q]);
+  assign beat_ready = open_q || first_ok;
+  assign accept = beat_valid && beat_ready;
+  assign opening = accept && !open_q;
+
+  // Mark the halves of an opening occasion busy and free those the walker releases
+  always_comb begin
+    busy_next = busy_q & ~half_release;
+    if (opening) begin
+      if (double_symbol) begin
+        busy_next = '1;
+      end else begin
+        busy_next[next_half_q] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      half_q <= 1'b0;
+      next_half_q <= 1'b0;
+      busy_q <= '0;
+      set_q <= '0;
+      close_q <= '0;
+    end else if (clear) begin
+      open_q <= 1'b0;
+      half_q <= 1'b0;
+      next_half_q <= 1'b0;
+      busy_q <= '0;
+      set_q <= '0;
+      close_q <= '0;
+    end else begin
+      close_q <= {close_q[CLOSE_LAT-2:0], accept && beat.last};
+      busy_q  <= busy_next;
+      if (opening) begin
+        open_q <= !beat.last;
+        half_q <= next_half_q;
+        if (!double_symbol) begin
+          next_half_q <= !next_half_q;
+        end
+        if (beat.occ == '0) begin
+          set_q <= wiener_set;
+        end
+      end else if (accept && beat.last) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+
+  // Phase slope of the window back-off and the set's window centre, fixed at a slot's start
+  assign theta_now = (opening && (beat.occ == '0)) ?
+      (({11'b0, backoff} << (4'd11 - 4'(fft_size))) +
+       (wiener_set[2] ? CENTRE_NARROW : CENTRE_WIDE)) : theta_q;
+
+  always_ff @(posedge clk) begin
+    if (opening) begin
+      theta_q <= theta_now;
+    end
+  end
+
+  // Register each accepted beat with its store address
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q   <= '0;
+      prod_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      meas_valid_q <= 1'b0;
+    end else if (clear) begin
+      wr_valid_q   <= '0;
+      prod_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      meas_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q   <= {wr_valid_q[ROT_LAT-2:0], accept};
+      prod_valid_q <= wr_valid_q[ROT_LAT-1];
+      out_valid_q  <= prod_valid_q;
+      meas_valid_q <= accept && (beat.group == c0_group) && (beat.td == c0_td);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      logic [STORE_ADDR_W-1:0] region;
+      region = type2 ? REGION_TYPE2 : REGION_TYPE1;
+      wr_stage_q[0].half <= double_symbol ? beat.td : (open_q ? half_q : next_half_q);
+      wr_stage_q[0].addr <= region * STORE_ADDR_W'(beat.group) + STORE_ADDR_W'(beat.re);
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        wr_stage_q[0].ls[a].re <= beat.ls[a].re;
+        wr_stage_q[0].ls[a].im <= beat.ls[a].im;
+      end
+    end
+    for (int unsigned stage = 1; stage < ROT_LAT; stage++) begin
+      wr_stage_q[stage] <= wr_stage_q[stage-1];
+    end
+  end
+
+  // Look up the derotation factor of the RE's subcarrier
+  pxo_chest_rot u_rot (
+      .clk      (clk),
+      .rot_en   (accept),
+      .rot_sc   (re_subcarrier(type2, beat.group, beat.re)),
+      .rot_theta(theta_now),
+      .rot_cos  (rot_cos),
+      .rot_sin  (rot_sin)
+  );
+
+  // Multiply by cos and sin
+  always_ff @(posedge clk) begin
+    prod_half_q <= wr_stage_q[ROT_LAT-1].half;
+    prod_addr_q <= wr_stage_q[ROT_LAT-1].addr;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      prod_q[a][0] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].re) * prod_t'(rot_cos);
+      prod_q[a][1] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].im) * prod_t'(rot_sin);
+      prod_q[a][2] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].re) * prod_t'(rot_sin);
+      prod_q[a][3] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].im) * prod_t'(rot_cos);
+    end
+  end
+
+  // Sum and round to the store format, z exp(j phi) / 2
+  always_ff @(posedge clk) begin
+    out_stage_q.half <= prod_half_q;
+    out_stage_q.addr <= prod_addr_q;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      logic signed [32:0] sum_re;
+      logic signed [32:0] sum_im;
+      sum_re = 33'(prod_q[a][0]) - 33'(prod_q[a][1]) + 33'sd32768;
+      sum_im = 33'(prod_q[a][2]) + 33'(prod_q[a][3]) + 33'sd32768;
+      out_stage_q.ls[a].re <= LS_W'(sum_re >>> 16);
+      out_stage_q.ls[a].im <= LS_W'(sum_im >>> 16);
+    end
+  end
+
+  assign wr_valid = out_valid_q;
+  assign wr_half  = out_stage_q.half;
+  assign wr_addr  = out_stage_q.addr;
+  assign wr_data  = out_stage_q.ls;
+
+  // Track the largest stored magnitude of the occasion
+  always_ff @(posedge clk) begin
+    if (opening) begin
+      peak_or_q <= '0;
+    end else if (out_valid_q) begin
+      logic [SIN_W-1:0] acc;
+      acc = peak_or_q;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        acc = acc | magnitude(out_stage_q.ls[a].re) | magnitude(out_stage_q.ls[a].im);
+      end
+      peak_or_q <= acc;
+    end
+  end
+
+  // Square and correlate the values of layer 0's combo
+  always_ff @(posedge clk) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      sq_q[a] <= unsigned'(sq_t'(beat.ls[a].re) * sq_t'(beat.ls[a].re) +
+                           sq_t'(beat.ls[a].im) * sq_t'(beat.ls[a].im));
+      cross_q[a][0] <= prod_t'(beat.ls[a].re) * prod_t'(prev2_q[a].re) +
+          prod_t'(beat.ls[a].im) * prod_t'(prev2_q[a].im);
+      cross_q[a][1] <= prod_t'(beat.ls[a].im) * prod_t'(prev2_q[a].re) -
+          prod_t'(beat.ls[a].re) * prod_t'(prev2_q[a].im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && (beat.group == c0_group) && (beat.td == c0_td)) begin
+      prev1_q <= beat.ls;
+      prev2_q <= prev1_q;
+    end
+  end
+
+  // Accumulate power and lag correlation, the lag product from the third value on
+  always_ff @(posedge clk) begin
+    if (opening) begin
+      c0_count_q <= '0;
+      power_q <= '0;
+      corr_re_q <= '0;
+      corr_im_q <= '0;
+    end else if (meas_valid_q) begin
+      logic signed [CORR_W-1:0] add_re;
+      logic signed [CORR_W-1:0] add_im;
+      c0_count_q <= c0_count_q + 1'b1;
+      add_re = '0;
+      add_im = '0;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        power_q[a] <= power_q[a] + POWER_W'((sq_q[a] + SQ_HALF) >> MEAS_SHIFT);
+        add_re = add_re + ((CORR_W'(cross_q[a][0]) + CORR_HALF) >>> MEAS_SHIFT);
+        add_im = add_im + ((CORR_W'(cross_q[a][1]) + CORR_HALF) >>> MEAS_SHIFT);
+      end
+      if (c0_count_q >= DMRS_RE_W'(2'd2)) begin
+        corr_re_q <= corr_re_q + add_re;
+        corr_im_q <= corr_im_q + add_im;
+      end
+    end
+  end
+
+  // Latch the occasion's fixed fields when it opens
+  always_ff @(posedge clk) begin
+    if (opening) begin
+      open_rec_q <= '0;
+      open_rec_q.idx <= beat.idx;
+      open_rec_q.occ <= beat.occ;
+      open_rec_q.half <= next_half_q;
+      open_rec_q.double_symbol <= double_symbol;
+      open_rec_q.exponent <= beat.exponent;
+      open_rec_q.wiener_set <= (beat.occ == '0) ? wiener_set : set_q;
+    end
+  end
+
+  // Push a record once the occasion's last write is done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_wr_q <= 1'b0;
+      rec_rd_q <= 1'b0;
+      rec_count_q <= '0;
+    end else if (clear) begin
+      rec_wr_q <= 1'b0;
+      rec_rd_q <= 1'b0;
+      rec_count_q <= '0;
+    end else begin
+      if (close_q[CLOSE_LAT-1]) begin
+        rec_wr_q <= !rec_wr_q;
+      end
+      if (rec_pop) begin
+        rec_rd_q <= !rec_rd_q;
+      end
+      rec_count_q <= rec_count_q + 2'(close_q[CLOSE_LAT-1]) - 2'(rec_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_q[CLOSE_LAT-1]) begin
+      occ_rec_t r;
+      r = open_rec_q;
+      r.theta = theta_q;
+      r.peak_bits = bit_length(peak_or_q);
+      r.count = c0_count_q;
+      r.power = power_q;
+      r.corr_re = corr_re_q;
+      r.corr_im = corr_im_q;
+      rec_q[rec_wr_q] <= r;
+    end
+  end
+
+  assign rec_valid = (rec_count_q != '0);
+  assign rec = rec_q[rec_rd_q];
+
+endmodule

@@ -1,0 +1,81 @@
+// LS store, two halves of sixteen banks
+
+module pxo_chest_store
+  import pxo_pkg::*;
+  import pxo_chest_pkg::*;
+(
+    input logic clk,
+
+    // Write one RE
+    input logic                       wr_valid,
+    input logic                       wr_half,
+    input logic    [STORE_ADDR_W-1:0] wr_addr,
+    input ls_vec_t                    wr_data,
+
+    // Read sixteen consecutive REs from base, in bank order one cycle later
+    input  logic                       rd_valid,
+    input  logic                       rd_half,
+    input  logic    [STORE_ADDR_W-1:0] rd_base,
+    output ls_vec_t [      N_BANK-1:0] rd_data
+);
+
+  localparam int unsigned WORD_W = N_ANT * 2 * LS_W;
+  localparam logic [BANK_ROW_W-1:0] LAST_ROW = BANK_ROW_W'(BANK_DEPTH - 1);
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  logic [BANK_W-1:0] wr_bank;
+  logic [BANK_ROW_W-1:0] wr_row;
+  logic [BANK_W-1:0] rd_low;
+  logic [BANK_ROW_W-1:0] rd_row;
+  logic [N_BANK-1:0] row_bump;
+  logic [WORD_W-1:0] wr_word;
+  logic rd_half_q;
+  logic [N_HALF-1:0][N_BANK-1:0][WORD_W-1:0] bank_rdata;
+
+  assign wr_bank  = wr_addr[BANK_W-1:0];
+  assign wr_row   = BANK_ROW_W'(wr_addr >> BANK_W);
+  assign rd_low   = rd_base[BANK_W-1:0];
+  assign rd_row   = BANK_ROW_W'(rd_base >> BANK_W);
+  assign row_bump = ~({N_BANK{1'b1}} << rd_low);
+  assign wr_word  = word_t'(wr_data);
+
+  for (genvar half = 0; half < N_HALF; half++) begin : g_half
+    for (genvar bank = 0; bank < N_BANK; bank++) begin : g_bank
+      localparam logic HALF_ID = half[0];
+      localparam logic [BANK_W-1:0] BANK_ID = bank[BANK_W-1:0];
+      logic write;
+      logic read;
+      logic [BANK_ROW_W-1:0] row;
+      logic [BANK_ROW_W-1:0] read_row;
+
+      // Banks below the base's bank hold the window's REs one row further on
+      assign read_row = rd_row + BANK_ROW_W'(row_bump[bank]);
+      assign write = wr_valid && (wr_half == HALF_ID) && (wr_bank == BANK_ID);
+      assign read = rd_valid && (rd_half == HALF_ID);
+      assign row = write ? wr_row : ((read_row > LAST_ROW) ? LAST_ROW : read_row);
+
+      pxo_ram_sp #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (write || read),
+          .we   (write),
+          .addr (row),
+          .wdata(wr_word),
+          .rdata(bank_rdata[half][bank])
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_half_q <= rd_half;
+  end
+
+  // Select the half that was read
+  for (genvar bank = 0; bank < N_BANK; bank++) begin : g_out
+    assign rd_data[bank] = ls_vec_t'(rd_half_q ? bank_rdata[1][bank] : bank_rdata[0][bank]);
+  end
+
+endmodule
