@@ -19,7 +19,7 @@ Structure
    * - Module
      - Job
    * - ``pxo_reb_own``
-     - Symbol table, pending claims, need flags, overrun detection
+     - Symbol table, pending claims, need counts, overrun detection
    * - ``pxo_reb``
      - Bin mapping, the 112 banks, bank arbitration and the two read ports
 
@@ -41,7 +41,7 @@ Ports
    * - ``ctl_dp_clear``
      - in
      - 1
-     - Clears the table, the claims and the need flags
+     - Clears the table, the claims and the need counts
    * - ``ctl_carrier_cfg``
      - in
      - ``carrier_cfg_t``
@@ -142,23 +142,26 @@ A reader may read symbol l only while its entry is written and carries the reade
 Ownership
 ---------
 
-Each symbol slot has two need flags, one for ``pxo_dmrs`` and one for ``pxo_eq``. A need flag
-protects the data of the slot that the entry holds.
+Each symbol slot has two need counts, one for ``pxo_dmrs`` and one for ``pxo_eq``, because
+several descriptors of one slot can claim the same symbol and each reader releases it once per
+descriptor. A need count protects the data of the slot that the entry holds. Counts have three
+bits and saturate at 7.
 
 A claim names a slot, the DMRS symbols (``dmrs_mask``) and the PDSCH symbols (``eq_mask``).
-For each symbol in a mask, the need flag is set in the cycle after the claim when the entry is
-written with that slot number (or its done record for that slot arrives in the claim's cycle),
-and otherwise in the cycle after the symbol's done record with that slot number arrives. The
-unit keeps two pending claims, because the claim of slot n + 1 arrives while the last symbols
-of slot n are still in the FFT. A claim for a slot that already has a pending claim is merged
-into it. A claim for a new slot takes a free place, or else replaces the pending claim of the
-older slot. A pending claim ends when all its symbols are needed or dropped.
+For each symbol in a mask, the reader's need count goes up by one in the cycle after the claim
+when the entry is written with that slot number (or its done record for that slot arrives in
+the claim's cycle), and otherwise in the cycle after the symbol's done record with that slot
+number arrives. The unit keeps two pending claims, each with a count per reader and symbol,
+because the claim of slot n + 1 arrives while the last symbols of slot n are still in the FFT.
+A claim for a slot that already has a pending claim is added into it. A claim for a new slot
+takes a free place, or else replaces the pending claim of the older slot. A pending claim ends
+when all its counts have moved to the need counts or been dropped.
 
-A release pulse clears the reader's need flag of that symbol in the next cycle. It carries no
-slot number, so the unit pairs releases by order. Every need flag that an overrun took away,
-and every pending claim symbol that was dropped, adds one to a count of stale releases for
-that reader and symbol (three bits, saturating at 7). A release that finds the count above
-zero lowers the count and leaves the need flag alone, because it is the victim's release.
+A release pulse lowers the reader's need count of that symbol by one in the next cycle. It
+carries no slot number, so the unit pairs releases by order. Every need that an overrun took
+away, and every pending claim that was dropped, adds to a count of stale releases for that
+reader and symbol (three bits, saturating). A release that finds this count above zero lowers
+it and leaves the need count alone, because it is the victim's release.
 
 When an overrun, a release and a new need meet on one symbol in one cycle, the overrun is
 applied first, then the release, then the new need.
@@ -169,9 +172,9 @@ Overrun
 There are two kinds of victim, and each gives one ``reb_ctl_overrun`` pulse with its slot on
 ``reb_ctl_overrun_slot``:
 
-- A write beat for symbol l whose slot differs from the entry's slot, while either need flag
-  of the entry is set. The write goes ahead. The victim is the entry's old slot, reported in
-  the cycle after the beat, and its need flags are cleared. Because the entry then carries the
+- A write beat for symbol l whose slot differs from the entry's slot, while either need count
+  of the entry is above zero. The write goes ahead. The victim is the entry's old slot,
+  reported in the cycle after the beat, and its need counts are cleared. Because the entry then carries the
   new slot, this happens once per victim symbol, at the first beat of the new slot.
 - A done record of a slot later than a pending claim that still waits for that symbol. The
   claimed symbol was never written, and the claim's symbol is dropped. The victim is the

@@ -29,64 +29,73 @@ module pxo_reb_own
 );
 
   localparam int unsigned N_CLAIM = 2;
-  localparam int unsigned SKIP_W = 3;
-  localparam logic [SKIP_W-1:0] SKIP_MAX = '1;
+  localparam int unsigned N_READER = 2;
+  localparam int unsigned READER_DMRS = 0;
+  localparam int unsigned READER_EQ = 1;
+  localparam int unsigned COUNT_W = 3;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  typedef logic [N_READER-1:0][N_SYM-1:0][COUNT_W-1:0] reb_count_t;
 
   typedef struct packed {
-    logic             valid;
-    abs_slot_t        abs_slot;
-    logic [N_SYM-1:0] eq_mask;
-    logic [N_SYM-1:0] dmrs_mask;
+    logic       valid;
+    abs_slot_t  abs_slot;
+    reb_count_t count;
   } reb_pending_t;
 
-  reb_sym_table_t                                   table_q;
-  logic           [          N_SYM-1:0]             need_eq_q;
-  logic           [          N_SYM-1:0]             need_dmrs_q;
-  logic           [          N_SYM-1:0][SKIP_W-1:0] skip_eq_q;
-  logic           [          N_SYM-1:0][SKIP_W-1:0] skip_dmrs_q;
-  reb_pending_t   [        N_CLAIM-1:0]             pending_q;
-  reb_pending_t   [        N_CLAIM-1:0]             pending_next;
+  // Add two counts, saturating
+  function automatic logic [COUNT_W-1:0] add_sat(input logic [COUNT_W-1:0] first,
+                                                 input logic [COUNT_W-1:0] second);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, first} + {1'b0, second};
+    return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+  endfunction
 
-  logic           [          N_SYM-1:0]             written_now;
-  logic           [          N_SYM-1:0]             claim_now_eq;
-  logic           [          N_SYM-1:0]             claim_now_dmrs;
-  logic           [        N_CLAIM-1:0]             claim_match;
-  logic                                             claim_merge;
-  logic           [$clog2(N_CLAIM)-1:0]             claim_slot_index;
-  logic           [$clog2(N_CLAIM)-1:0]             claim_free_index;
-  logic                                             claim_free;
+  reb_sym_table_t                           table_q;
+  reb_count_t                               need_q;
+  reb_count_t                               need_next;
+  reb_count_t                               skip_q;
+  reb_count_t                               skip_next;
+  reb_pending_t   [ N_CLAIM-1:0]            pending_q;
+  reb_pending_t   [ N_CLAIM-1:0]            pending_next;
 
-  logic           [          N_SYM-1:0]             beat_victim;
-  logic           [        N_CLAIM-1:0]             done_hit;
-  logic           [        N_CLAIM-1:0]             done_drop;
-  logic           [          N_SYM-1:0]             set_eq;
-  logic           [          N_SYM-1:0]             set_dmrs;
-  logic           [          N_SYM-1:0]             clear_eq;
-  logic           [          N_SYM-1:0]             clear_dmrs;
-  logic           [          N_SYM-1:0][SKIP_W-1:0] skip_eq_next;
-  logic           [          N_SYM-1:0][SKIP_W-1:0] skip_dmrs_next;
-  logic           [          N_SYM-1:0]             stale_eq;
-  logic           [          N_SYM-1:0]             stale_dmrs;
+  logic           [N_READER-1:0][N_SYM-1:0] claim_mask;
+  logic           [N_READER-1:0]            release_valid;
+  logic           [N_READER-1:0][SYM_W-1:0] release_sym;
+  logic           [   N_SYM-1:0]            written_now;
+  logic           [ N_CLAIM-1:0]            claim_match;
+  logic                                     claim_merge;
+  logic                                     claim_index;
+  logic           [   N_SYM-1:0]            need_any;
 
-  logic                                             victim_beat;
-  abs_slot_t                                        victim_beat_slot;
-  logic                                             victim_drop;
-  abs_slot_t                                        victim_drop_slot;
-  logic                                             report_q;
-  abs_slot_t                                        report_slot_q;
-  logic                                             report_next_q;
-  abs_slot_t                                        report_next_slot_q;
+  logic           [   N_SYM-1:0]            beat_victim;
+  logic           [ N_CLAIM-1:0]            pending_done;
+  logic           [ N_CLAIM-1:0]            done_hit;
+  logic           [ N_CLAIM-1:0]            done_drop;
+
+  logic                                     victim_beat;
+  abs_slot_t                                victim_beat_slot;
+  logic                                     victim_drop;
+  abs_slot_t                                victim_drop_slot;
+  logic                                     report_q;
+  abs_slot_t                                report_slot_q;
+  logic                                     report_next_q;
+  abs_slot_t                                report_next_slot_q;
+
+  assign claim_mask[READER_DMRS] = ctl_reb_claim.dmrs_mask;
+  assign claim_mask[READER_EQ] = ctl_reb_claim.eq_mask;
+  assign release_valid = {eq_reb_release, dmrs_reb_release};
+  assign release_sym = {eq_reb_release_sym, dmrs_reb_release_sym};
 
   // Symbols that hold, or finish with, the claimed slot in this cycle
   always_comb begin
     for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-      written_now[sym] = (table_q[sym].written && (table_q[sym].abs_slot == ctl_reb_claim.abs_slot)) ||
+      written_now[sym] = (table_q[sym].written &&
+                          (table_q[sym].abs_slot == ctl_reb_claim.abs_slot)) ||
           (done_valid && (done.sym == SYM_W'(sym)) && (done.abs_slot == ctl_reb_claim.abs_slot));
+      need_any[sym] = (need_q[READER_DMRS][sym] != '0) || (need_q[READER_EQ][sym] != '0);
     end
   end
-
-  assign claim_now_eq   = ctl_reb_claim.eq_mask & written_now;
-  assign claim_now_dmrs = ctl_reb_claim.dmrs_mask & written_now;
 
   // Merge a claim into its slot's entry, or take a free or the older entry
   always_comb begin
@@ -95,17 +104,20 @@ module pxo_reb_own
           (pending_q[entry].abs_slot == ctl_reb_claim.abs_slot);
     end
     claim_merge = |claim_match;
-    claim_free = !pending_q[0].valid || !pending_q[1].valid;
-    claim_free_index = claim_free ? (pending_q[0].valid ? 1'b1 : 1'b0) :
-        (pxo_slot_after(pending_q[0].abs_slot, pending_q[1].abs_slot) ? 1'b1 : 1'b0);
-    claim_slot_index = claim_merge ? (claim_match[1] ? 1'b1 : 1'b0) : claim_free_index;
+    if (claim_merge) begin
+      claim_index = claim_match[1];
+    end else if (!pending_q[0].valid || !pending_q[1].valid) begin
+      claim_index = pending_q[0].valid;
+    end else begin
+      claim_index = pxo_slot_after(pending_q[0].abs_slot, pending_q[1].abs_slot);
+    end
   end
 
   // Find what a write beat of a new slot takes away
   always_comb begin
     for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-      beat_victim[sym] = wr_valid && (wr_sym == SYM_W'(sym)) && (table_q[sym].abs_slot != wr_slot) &&
-          (need_eq_q[sym] || need_dmrs_q[sym]);
+      beat_victim[sym] = wr_valid && (wr_sym == SYM_W'(sym)) &&
+          (table_q[sym].abs_slot != wr_slot) && need_any[sym];
     end
     victim_beat = |beat_victim;
     victim_beat_slot = table_q[wr_sym].abs_slot;
@@ -114,64 +126,54 @@ module pxo_reb_own
   // Apply pending claims when their symbols finish, and drop those a later slot overtook
   always_comb begin
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
-      logic claimed;
-      claimed = pending_q[entry].eq_mask[done.sym] || pending_q[entry].dmrs_mask[done.sym];
-      done_hit[entry] = done_valid && pending_q[entry].valid && claimed &&
-          (pending_q[entry].abs_slot == done.abs_slot);
-      done_drop[entry] = done_valid && pending_q[entry].valid && claimed &&
+      pending_done[entry] = done_valid && pending_q[entry].valid &&
+          ((pending_q[entry].count[READER_DMRS][done.sym] != '0) ||
+           (pending_q[entry].count[READER_EQ][done.sym] != '0));
+      done_hit[entry] = pending_done[entry] && (pending_q[entry].abs_slot == done.abs_slot);
+      done_drop[entry] = pending_done[entry] &&
           pxo_slot_after(done.abs_slot, pending_q[entry].abs_slot);
     end
     victim_drop = |done_drop;
     victim_drop_slot = done_drop[0] ? pending_q[0].abs_slot : pending_q[1].abs_slot;
   end
 
-  // Update the need flags: overrun, then release, then new needs
+  // Count needs and stale releases: overrun first, then release, then new needs
   always_comb begin
-    set_eq = ctl_reb_claim_valid ? claim_now_eq : '0;
-    set_dmrs = ctl_reb_claim_valid ? claim_now_dmrs : '0;
-    stale_eq = '0;
-    stale_dmrs = '0;
-    for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
-      if (done_hit[entry]) begin
-        set_eq[done.sym]   = set_eq[done.sym] || pending_q[entry].eq_mask[done.sym];
-        set_dmrs[done.sym] = set_dmrs[done.sym] || pending_q[entry].dmrs_mask[done.sym];
-      end
-      if (done_drop[entry]) begin
-        stale_eq[done.sym]   = stale_eq[done.sym] || pending_q[entry].eq_mask[done.sym];
-        stale_dmrs[done.sym] = stale_dmrs[done.sym] || pending_q[entry].dmrs_mask[done.sym];
-      end
-    end
-    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-      logic eq_more;
-      logic dmrs_more;
-      logic eq_release;
-      logic dmrs_release;
-      eq_more = (beat_victim[sym] && need_eq_q[sym]) || stale_eq[sym];
-      dmrs_more = (beat_victim[sym] && need_dmrs_q[sym]) || stale_dmrs[sym];
-      eq_release = eq_reb_release && (eq_reb_release_sym == SYM_W'(sym));
-      dmrs_release = dmrs_reb_release && (dmrs_reb_release_sym == SYM_W'(sym));
-      skip_eq_next[sym] = skip_eq_q[sym];
-      skip_dmrs_next[sym] = skip_dmrs_q[sym];
-      clear_eq[sym] = beat_victim[sym];
-      clear_dmrs[sym] = beat_victim[sym];
-      if (eq_more && (skip_eq_q[sym] != SKIP_MAX)) begin
-        skip_eq_next[sym] = skip_eq_q[sym] + 1'b1;
-      end
-      if (dmrs_more && (skip_dmrs_q[sym] != SKIP_MAX)) begin
-        skip_dmrs_next[sym] = skip_dmrs_q[sym] + 1'b1;
-      end
-      if (eq_release) begin
-        if (skip_eq_next[sym] != '0) begin
-          skip_eq_next[sym] = skip_eq_next[sym] - 1'b1;
-        end else begin
-          clear_eq[sym] = 1'b1;
+    for (int unsigned reader = 0; reader < N_READER; reader++) begin
+      for (int unsigned sym = 0; sym < N_SYM; sym++) begin
+        need_next[reader][sym] = need_q[reader][sym];
+        skip_next[reader][sym] = skip_q[reader][sym];
+
+        // Take the needs of an overrun victim away and expect its releases
+        if (beat_victim[sym]) begin
+          need_next[reader][sym] = '0;
+          skip_next[reader][sym] = add_sat(skip_next[reader][sym], need_q[reader][sym]);
         end
-      end
-      if (dmrs_release) begin
-        if (skip_dmrs_next[sym] != '0) begin
-          skip_dmrs_next[sym] = skip_dmrs_next[sym] - 1'b1;
-        end else begin
-          clear_dmrs[sym] = 1'b1;
+        for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+          if (done_drop[entry] && (done.sym == SYM_W'(sym))) begin
+            skip_next[reader][sym] =
+                add_sat(skip_next[reader][sym], pending_q[entry].count[reader][sym]);
+          end
+        end
+
+        // Release, or swallow a victim's release
+        if (release_valid[reader] && (release_sym[reader] == SYM_W'(sym))) begin
+          if (skip_next[reader][sym] != '0) begin
+            skip_next[reader][sym] = skip_next[reader][sym] - 1'b1;
+          end else if (need_next[reader][sym] != '0) begin
+            need_next[reader][sym] = need_next[reader][sym] - 1'b1;
+          end
+        end
+
+        // Add the needs of a claim on written data and of pending claims now written
+        if (ctl_reb_claim_valid && claim_mask[reader][sym] && written_now[sym]) begin
+          need_next[reader][sym] = add_sat(need_next[reader][sym], COUNT_W'(1));
+        end
+        for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+          if (done_hit[entry] && (done.sym == SYM_W'(sym))) begin
+            need_next[reader][sym] =
+                add_sat(need_next[reader][sym], pending_q[entry].count[reader][sym]);
+          end
         end
       end
     end
@@ -179,20 +181,14 @@ module pxo_reb_own
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      need_eq_q   <= '0;
-      need_dmrs_q <= '0;
-      skip_eq_q   <= '0;
-      skip_dmrs_q <= '0;
+      need_q <= '0;
+      skip_q <= '0;
     end else if (ctl_dp_clear) begin
-      need_eq_q   <= '0;
-      need_dmrs_q <= '0;
-      skip_eq_q   <= '0;
-      skip_dmrs_q <= '0;
+      need_q <= '0;
+      skip_q <= '0;
     end else begin
-      need_eq_q   <= (need_eq_q & ~clear_eq) | set_eq;
-      need_dmrs_q <= (need_dmrs_q & ~clear_dmrs) | set_dmrs;
-      skip_eq_q   <= skip_eq_next;
-      skip_dmrs_q <= skip_dmrs_next;
+      need_q <= need_next;
+      skip_q <= skip_next;
     end
   end
 
@@ -200,23 +196,26 @@ module pxo_reb_own
   always_comb begin
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
       pending_next[entry] = pending_q[entry];
-      if (done_hit[entry] || done_drop[entry]) begin
-        pending_next[entry].eq_mask[done.sym]   = 1'b0;
-        pending_next[entry].dmrs_mask[done.sym] = 1'b0;
+      if (pending_done[entry] && (done_hit[entry] || done_drop[entry])) begin
+        for (int unsigned reader = 0; reader < N_READER; reader++) begin
+          pending_next[entry].count[reader][done.sym] = '0;
+        end
       end
-      if (ctl_reb_claim_valid && (claim_slot_index == entry[0])) begin
+      if (ctl_reb_claim_valid && (claim_index == entry[0])) begin
         if (!claim_merge) begin
-          pending_next[entry].eq_mask   = '0;
-          pending_next[entry].dmrs_mask = '0;
+          pending_next[entry].count = '0;
         end
         pending_next[entry].abs_slot = ctl_reb_claim.abs_slot;
-        pending_next[entry].eq_mask = pending_next[entry].eq_mask |
-            (ctl_reb_claim.eq_mask & ~written_now);
-        pending_next[entry].dmrs_mask = pending_next[entry].dmrs_mask |
-            (ctl_reb_claim.dmrs_mask & ~written_now);
+        for (int unsigned reader = 0; reader < N_READER; reader++) begin
+          for (int unsigned sym = 0; sym < N_SYM; sym++) begin
+            if (claim_mask[reader][sym] && !written_now[sym]) begin
+              pending_next[entry].count[reader][sym] =
+                  add_sat(pending_next[entry].count[reader][sym], COUNT_W'(1));
+            end
+          end
+        end
       end
-      pending_next[entry].valid = (pending_next[entry].eq_mask != '0) ||
-          (pending_next[entry].dmrs_mask != '0);
+      pending_next[entry].valid = (pending_next[entry].count != '0);
     end
   end
 

@@ -15,8 +15,7 @@ module pxo_reb_own_chk
     input fft_reb_done_t             done,
 
     input reb_sym_table_t table_q,
-    input logic [N_SYM-1:0] need_eq_q,
-    input logic [N_SYM-1:0] need_dmrs_q,
+    input logic [1:0][N_SYM-1:0][2:0] need_q,
 
     input logic victim_beat,
     input logic victim_drop,
@@ -27,6 +26,7 @@ module pxo_reb_own_chk
   logic out_of_reset_q;
   logic checking;
   logic new_slot_write;
+  logic needed;
 
   // Hold the checks off until the first edge after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -39,14 +39,14 @@ module pxo_reb_own_chk
 
   assign checking = out_of_reset_q && !ctl_dp_clear;
   assign new_slot_write = wr_valid && (table_q[wr_sym].abs_slot != wr_slot);
+  assign needed = (need_q[0][wr_sym] != '0) || (need_q[1][wr_sym] != '0);
 
   // A write of a new slot over a needed symbol is an overrun, reported the next cycle
   f_overrun_seen :
-  assert property (@(posedge clk) !checking || !new_slot_write ||
-      !(need_eq_q[wr_sym] || need_dmrs_q[wr_sym]) || victim_beat);
+  assert property (@(posedge clk) !checking || !new_slot_write || !needed || victim_beat);
   a_overrun_seen :
   assert property (@(posedge clk) disable iff (!checking)
-      new_slot_write && (need_eq_q[wr_sym] || need_dmrs_q[wr_sym]) |=> reb_ctl_overrun);
+      new_slot_write && needed |=> reb_ctl_overrun);
 
   // Overrun pulses come only from a victim
   a_overrun_cause :
