@@ -31,6 +31,8 @@ Structure
      - The 16-bank symbol buffer and the read side towards the FFT
    * - ``pxo_fram_sincos``
      - Generated quarter-wave cosine and sine table, the same as the ingress table
+   * - ``pxo_fram_pkg``
+     - Widths and the tag, flag, symbol and factor structs shared by the submodules
 
 Ports
 -----
