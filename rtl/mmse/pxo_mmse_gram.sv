@@ -56,6 +56,7 @@ module pxo_mmse_gram
   logic done_q;
 
   logic [NM_W-1:0] noise_sum;
+  cplx16_t [N_LAYER-1:0] antenna_h;
   logic [NM_W-1:0] noise_min;
 
   // Hold the set
@@ -115,22 +116,24 @@ module pxo_mmse_gram
   end
 
   // Multiply one antenna's entries
+  always_comb begin
+    for (int unsigned v = 0; v < N_LAYER; v++) begin
+      antenna_h[v] = h_q[v][antenna_q];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue_q) begin
       for (int unsigned i = 0; i < N_LAYER; i++) begin
         for (int unsigned j = 0; j <= i; j++) begin
-          product_q[tri_index(i, j)].rr <= P_W'(h_q[i][antenna_q].re) * P_W'(h_q[j][antenna_q].re);
-          product_q[tri_index(i, j)].ii <= P_W'(h_q[i][antenna_q].im) * P_W'(h_q[j][antenna_q].im);
+          product_q[tri_index(i, j)].rr <= P_W'(antenna_h[i].re) * P_W'(antenna_h[j].re);
+          product_q[tri_index(i, j)].ii <= P_W'(antenna_h[i].im) * P_W'(antenna_h[j].im);
           if (i == j) begin
             product_q[tri_index(i, j)].ri <= '0;
             product_q[tri_index(i, j)].ir <= '0;
           end else begin
-            product_q[tri_index(
-                i, j
-            )].ri <= P_W'(h_q[i][antenna_q].re) * P_W'(h_q[j][antenna_q].im);
-            product_q[tri_index(
-                i, j
-            )].ir <= P_W'(h_q[i][antenna_q].im) * P_W'(h_q[j][antenna_q].re);
+            product_q[tri_index(i, j)].ri <= P_W'(antenna_h[i].re) * P_W'(antenna_h[j].im);
+            product_q[tri_index(i, j)].ir <= P_W'(antenna_h[i].im) * P_W'(antenna_h[j].re);
           end
         end
       end

@@ -23,7 +23,7 @@ module pxo_mmse_lane
   localparam int unsigned DP_W = X_W + R_W + 1;
   localparam logic signed [PRE_W-1:0] PRE_ONE = PRE_W'(1);
   localparam logic signed [DP_W-1:0] DP_ONE = DP_W'(1);
-  localparam logic signed [X_W-1:0] UNIT_X = X_W'(UNIT);
+  localparam logic signed [X_W-1:0] UNIT_X = signed'(UNIT);
   localparam logic signed [X_W-1:0] ZERO_X = '0;
 
   typedef struct packed {
@@ -77,6 +77,7 @@ module pxo_mmse_lane
   shift_t feed_b_shift;
   logic [N_LAYER-1:0][K_W-1:0] diag_k;
   logic [K_W-1:0] diag_k_min;
+  logic signed [R_W:0] diag_r[N_LAYER];
   pre_t [N_LAYER-1:0] column_value;
 
   // Store the operands of a dispatched set
@@ -210,18 +211,20 @@ module pxo_mmse_lane
     end
   end
 
+  always_comb begin
+    for (int unsigned j = 0; j < N_LAYER; j++) begin
+      diag_r[j] = $signed({1'b0, bank_q[forward_tag[N_LAYER-1].slot].r[j]});
+    end
+  end
+
   assign diag_k = bank_q[diag_tag_q[0].slot].k;
   assign diag_k_min = bank_q[diag_tag_q[0].slot].k_min;
 
   always_ff @(posedge clk) begin
     if (forward_valid[N_LAYER-1]) begin
       for (int unsigned j = 0; j < N_LAYER; j++) begin
-        diag_product_q[j].re <= DP_W'(forward_x[N_LAYER-1][j].re) * DP_W'($signed(
-            {1'b0, bank_q[forward_tag[N_LAYER-1].slot].r[j]}
-        ));
-        diag_product_q[j].im <= DP_W'(forward_x[N_LAYER-1][j].im) * DP_W'($signed(
-            {1'b0, bank_q[forward_tag[N_LAYER-1].slot].r[j]}
-        ));
+        diag_product_q[j].re <= DP_W'(forward_x[N_LAYER-1][j].re) * DP_W'(diag_r[j]);
+        diag_product_q[j].im <= DP_W'(forward_x[N_LAYER-1][j].im) * DP_W'(diag_r[j]);
       end
       diag_tag_q[0] <= forward_tag[N_LAYER-1];
     end

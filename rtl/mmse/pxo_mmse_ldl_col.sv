@@ -23,6 +23,7 @@ module pxo_mmse_ldl_col
   localparam int unsigned SP_W = L_W + A_W;
   localparam int unsigned SUM_W = SP_W + 1;
   localparam logic signed [A_W-1:0] PIVOT_FLOOR = A_W'(D_FLOOR);
+  localparam logic signed [A_W-1:0] A_ZERO = '0;
   localparam logic signed [LP_W-1:0] LP_ONE = LP_W'(1);
   localparam logic signed [SUM_W-1:0] SUM_HALF = SUM_W'(1) <<< (L_F - 1);
 
@@ -139,8 +140,13 @@ module pxo_mmse_ldl_col
     l_wide_t [ROWS-1:0] l_pre_q;
     cplx_l_t [ROWS-1:0] l_q;
     cplx_l_t [ROWS-1:0] l_hold_q[2];
-    schur_products_t [N_TRI-1:0] schur_product_q;
-    update_t [N_TRI-1:0] update_q;
+    schur_products_t [N_LAYER-1:0][N_LAYER-1:0] schur_product_q;
+    update_t [N_LAYER-1:0][N_LAYER-1:0] update_q;
+    sum_t [N_LAYER-1:0][N_LAYER-1:0] product_sum;
+    cplx_a_t [N_LAYER-1:0] pivot_column;
+    cplx_a_t [N_LAYER-1:0][N_LAYER-1:0] trailing;
+    cplx_a_t [N_LAYER-1:0][N_LAYER-1:0] updated;
+    logic signed [R_W:0] recip_signed;
     ldl_state_t state_q;
 
     // Track valid after the reciprocal
@@ -174,19 +180,13 @@ module pxo_mmse_ldl_col
     );
 
     // Multiply the column by the reciprocal
+    assign recip_signed = $signed({1'b0, recip_r});
+
     always_ff @(posedge clk) begin
       if (recip_valid) begin
         for (int unsigned n = 0; n < ROWS; n++) begin
-          l_product_q[n].re <= LP_W'(head.s[tri_index(
-              COL+1+n, COL
-          )].re) * LP_W'($signed(
-              {1'b0, recip_r}
-          ));
-          l_product_q[n].im <= LP_W'(head.s[tri_index(
-              COL+1+n, COL
-          )].im) * LP_W'($signed(
-              {1'b0, recip_r}
-          ));
+          l_product_q[n].re <= LP_W'(pivot_column[COL+1+n].re) * LP_W'(recip_signed);
+          l_product_q[n].im <= LP_W'(pivot_column[COL+1+n].im) * LP_W'(recip_signed);
         end
         r_q[0] <= recip_r;
         k_q[0] <= recip_k;
@@ -226,32 +226,23 @@ module pxo_mmse_ldl_col
       end
     end
 
+    // Take column COL of the held matrix
+    always_comb begin
+      for (int unsigned k = 0; k < N_LAYER; k++) begin
+        pivot_column[k] = (k > COL) ? head.s[tri_index(k, COL)] : '0;
+      end
+    end
+
     // Form l(i) conj(s(k)) for the trailing block
     always_ff @(posedge clk) begin
       if (valid_q[2]) begin
         schur_product_q <= '0;
         for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
           for (int unsigned i = k; i < N_LAYER; i++) begin
-            schur_product_q[tri_index(
-                i, k
-            )].rr <= SP_W'(l_q[i-COL-1].re) * SP_W'(head.s[tri_index(
-                k, COL
-            )].re);
-            schur_product_q[tri_index(
-                i, k
-            )].ii <= SP_W'(l_q[i-COL-1].im) * SP_W'(head.s[tri_index(
-                k, COL
-            )].im);
-            schur_product_q[tri_index(
-                i, k
-            )].ir <= SP_W'(l_q[i-COL-1].im) * SP_W'(head.s[tri_index(
-                k, COL
-            )].re);
-            schur_product_q[tri_index(
-                i, k
-            )].ri <= SP_W'(l_q[i-COL-1].re) * SP_W'(head.s[tri_index(
-                k, COL
-            )].im);
+            schur_product_q[i][k].rr <= SP_W'(l_q[i-COL-1].re) * SP_W'(pivot_column[k].re);
+            schur_product_q[i][k].ii <= SP_W'(l_q[i-COL-1].im) * SP_W'(pivot_column[k].im);
+            schur_product_q[i][k].ir <= SP_W'(l_q[i-COL-1].im) * SP_W'(pivot_column[k].re);
+            schur_product_q[i][k].ri <= SP_W'(l_q[i-COL-1].re) * SP_W'(pivot_column[k].im);
           end
         end
         l_hold_q[0] <= l_q;
@@ -259,27 +250,23 @@ module pxo_mmse_ldl_col
     end
 
     // Sum and round the products
-    sum_t [N_TRI-1:0] product_sum;
-
     always_comb begin
-      product_sum = '0;
-      for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
-        for (int unsigned i = k; i < N_LAYER; i++) begin
-          product_sum[tri_index(i, k)].re = SUM_W'(schur_product_q[tri_index(i, k)].rr) +
-              SUM_W'(schur_product_q[tri_index(i, k)].ii) + SUM_HALF;
-          product_sum[tri_index(i, k)].im = SUM_W'(schur_product_q[tri_index(i, k)].ir) -
-              SUM_W'(schur_product_q[tri_index(i, k)].ri) + SUM_HALF;
+      for (int unsigned i = 0; i < N_LAYER; i++) begin
+        for (int unsigned k = 0; k < N_LAYER; k++) begin
+          product_sum[i][k].re = SUM_W'(schur_product_q[i][k].rr) + SUM_W'(schur_product_q[i][k].ii)
+              + SUM_HALF;
+          product_sum[i][k].im = SUM_W'(schur_product_q[i][k].ir) - SUM_W'(schur_product_q[i][k].ri)
+              + SUM_HALF;
         end
       end
     end
 
     always_ff @(posedge clk) begin
       if (valid_q[3]) begin
-        update_q <= '0;
-        for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
-          for (int unsigned i = k; i < N_LAYER; i++) begin
-            update_q[tri_index(i, k)].re <= $signed(product_sum[tri_index(i, k)].re[SUM_W-1:L_F]);
-            update_q[tri_index(i, k)].im <= $signed(product_sum[tri_index(i, k)].im[SUM_W-1:L_F]);
+        for (int unsigned i = 0; i < N_LAYER; i++) begin
+          for (int unsigned k = 0; k < N_LAYER; k++) begin
+            update_q[i][k].re <= $signed(product_sum[i][k].re[SUM_W-1:L_F]);
+            update_q[i][k].im <= $signed(product_sum[i][k].im[SUM_W-1:L_F]);
           end
         end
         l_hold_q[1] <= l_hold_q[0];
@@ -287,22 +274,28 @@ module pxo_mmse_ldl_col
     end
 
     // Subtract from the trailing block
+    always_comb begin
+      for (int unsigned i = 0; i < N_LAYER; i++) begin
+        for (int unsigned k = 0; k < N_LAYER; k++) begin
+          if ((k > COL) && (i >= k)) begin
+            trailing[i][k] = head.s[tri_index(i, k)];
+            updated[i][k].re = A_W'(pxo_sat(64'(trailing[i][k].re) - 64'(update_q[i][k].re), A_W));
+            updated[i][k].im = (i == k) ? A_ZERO :
+                A_W'(pxo_sat(64'(trailing[i][k].im) - 64'(update_q[i][k].im), A_W));
+          end else begin
+            trailing[i][k] = '0;
+            updated[i][k]  = '0;
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (valid_q[4]) begin
         state_q <= head;
         for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
           for (int unsigned i = k; i < N_LAYER; i++) begin
-            state_q.s[tri_index(
-                i, k
-            )].re <= A_W'(pxo_sat(
-                64'(head.s[tri_index(i, k)].re) - 64'(update_q[tri_index(i, k)].re), A_W
-            ));
-            if (i == k) begin
-              state_q.s[tri_index(i, k)].im <= '0;
-            end else begin
-              state_q.s[tri_index(i, k)].im <= A_W'(pxo_sat(64'(head.s[tri_index(i, k)].im) - 64
-                                                            '(update_q[tri_index(i, k)].im), A_W));
-            end
+            state_q.s[tri_index(i, k)] <= updated[i][k];
           end
         end
         for (int unsigned n = 0; n < ROWS; n++) begin

@@ -61,6 +61,10 @@ module pxo_mmse_norm
   shift_t top;
   shift_t block_exp;
   shift_t b_exp;
+  // The rounded load is below 2^22, so its top bits stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRE_W-1:0] noise_round;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [A_W-1:0] noise_load;
 
   // Track valid through the stages
@@ -152,9 +156,8 @@ module pxo_mmse_norm
   end
 
   // Round and add the noise load
-  assign noise_load = $signed(
-      A_W'((s_shift_q > 0) ? ((noise_pre_q + PRE_W'(1'b1)) >> 1) : noise_pre_q)
-  );
+  assign noise_round = (s_shift_q > 0) ? ((noise_pre_q + PRE_W'(1'b1)) >> 1) : noise_pre_q;
+  assign noise_load  = $signed(A_W'(noise_round));
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin

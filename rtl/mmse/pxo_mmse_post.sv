@@ -133,6 +133,7 @@ module pxo_mmse_post
   logic [X_W-1:0] q_positive;
   logic [MSE_W-1:0] mse_full;
   logic [R_W:0] sinr_full;
+  logic [N_LAYER-1:0][2*N_ANT-1:0][U_W-1:0] magnitude;
   logic [N_LAYER-1:0][U_W-1:0] row_max;
   logic [U_W-1:0] set_max;
   wide_exp_t scale_t;
@@ -352,17 +353,21 @@ module pxo_mmse_post
   // Find the largest magnitude of each row
   always_comb begin
     for (int unsigned v = 0; v < N_LAYER; v++) begin
-      row_max[v] = '0;
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        if ($unsigned(
-                hold_q.u[v][a].re[U_W-1] ? -hold_q.u[v][a].re : hold_q.u[v][a].re
-            ) > row_max[v]) begin
-          row_max[v] = $unsigned(hold_q.u[v][a].re[U_W-1] ? -hold_q.u[v][a].re : hold_q.u[v][a].re);
-        end
-        if ($unsigned(
-                hold_q.u[v][a].im[U_W-1] ? -hold_q.u[v][a].im : hold_q.u[v][a].im
-            ) > row_max[v]) begin
-          row_max[v] = $unsigned(hold_q.u[v][a].im[U_W-1] ? -hold_q.u[v][a].im : hold_q.u[v][a].im);
+        magnitude[v][2*a] =
+            $unsigned(hold_q.u[v][a].re[U_W-1] ? -hold_q.u[v][a].re : hold_q.u[v][a].re);
+        magnitude[v][2*a+1] =
+            $unsigned(hold_q.u[v][a].im[U_W-1] ? -hold_q.u[v][a].im : hold_q.u[v][a].im);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < N_LAYER; v++) begin
+      row_max[v] = '0;
+      for (int unsigned n = 0; n < 2 * N_ANT; n++) begin
+        if (magnitude[v][n] > row_max[v]) begin
+          row_max[v] = magnitude[v][n];
         end
       end
     end
