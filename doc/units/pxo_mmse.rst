@@ -294,8 +294,16 @@ Clamp
 A set whose factorization clamped at least one pivot of an active layer is written like any
 other, and ``mmse_ctl_clamp`` pulses with ``mmse_ctl_clamp_idx`` = ``idx`` in the cycle the set
 is written. Clamping replaces the pivot, so the weights solve a matrix whose smallest pivots are
-raised to between 2^-14 and 2^-12 of the largest diagonal element. No value in the pipeline overflows,
-because every stage saturates.
+raised to between 2^-14 and 2^-12 of the largest diagonal element. No value in the pipeline
+overflows, because every stage saturates.
+
+The floor catches a loss of rank when the rounding error of the pivot stays below it. Two
+identical layers always clamp, because the second one's pivot is formed by a single subtraction
+of nearly equal values. Two identical antennas at four layers make the whole matrix singular,
+and the last pivot carries a rounding error that grows with the condition number of the leading
+three-by-three block. When that block is itself badly conditioned the error can exceed the floor,
+and the set is then written unflagged, with large weights for the weakest direction that the
+saturation of every stage keeps in range.
 
 Accuracy
 --------
@@ -363,14 +371,15 @@ without gaps. Every internal FIFO asserts no overflow and no underflow, and ever
 weight buffer carries the common RAM collision checker.
 
 ``make test-mmse_unit`` and ``make test-mmse_unit_full`` run the unit testbench in
-``dv/unit/mmse``. Its script draws slots of random, correlated, identical-antenna, diagonal,
-orthogonal, zero, full-scale, small, low-SNR, high-SNR and wide-exponent channels for 1 to 4
-layers, feeds them with random gaps (none in the second test), and reads every set back through
-the read port as soon as the stamp allows, reading earlier offsets again while the writer works
-on the same half so that reads meet writes of their bank. Some groups are cut by
-``ctl_dp_clear`` or ``rst_n`` while their sets are in flight. The script then checks the
-residual bound and the SINR tolerance of `Accuracy`_ in double precision, the clamp of every
-set with two identical layers and no noise, zero weights and SINR for inactive layers, the
-normalization of the largest weight, a constant accept-to-write latency and, in the second
-test, an accept every 6 cycles inside a group. It compares every weight set bit for bit with
-the bit-true model when ``dv/model`` provides it.
+``dv/unit/mmse``. Its script draws slots of random, correlated, identical-layer,
+identical-antenna, diagonal, orthogonal, zero, full-scale, small, low-SNR, high-SNR and
+wide-exponent channels for 1 to 4 layers, feeds them with random gaps (none in the second test),
+and reads every set back through the read port as soon as the stamp allows. While the writer
+works on the same half it reads earlier offsets again, so that reads meet writes of their bank.
+Some groups are cut by ``ctl_dp_clear`` or ``rst_n`` while their sets are in flight. The script
+then checks in double precision the residual bound and the SINR tolerance of `Accuracy`_, and it
+checks the clamp of every set with no noise and two identical layers, zero weights and SINR for
+inactive layers, the normalization of the largest weight, a constant accept-to-write latency
+and, in the second test, an accept every 6 cycles inside a group. It prints how many four-layer
+sets with two identical antennas and no noise clamped, which it does not require. It compares
+every weight set bit for bit with the bit-true model when ``dv/model`` provides it.

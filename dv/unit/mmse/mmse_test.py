@@ -37,6 +37,9 @@ def make_set(rng, kind, layers):
     if kind == "identical":
         h[:, 1] = h[:, 0]
         snr_db = 90
+    elif kind == "same_antenna":
+        h[1, :] = h[0, :]
+        snr_db = 90
     elif kind == "correlated":
         h[:, 1] = h[:, 0] + 0.2 * h[:, 1]
     elif kind == "diagonal":
@@ -66,12 +69,12 @@ def make_set(rng, kind, layers):
     nv_exp = int(np.clip(nv_exp, -128, 127))
     nv = [int(np.clip(np.round(noise * rng.uniform(0.6, 1.4) / 2.0 ** nv_exp), 0, 65535))
           for _ in range(N)]
-    if kind == "identical":
+    if kind in ("identical", "same_antenna"):
         nv = [int(x) for x in rng.integers(0, 3, N)]
     return dict(h=hv, h_exp=h_exp, nv=nv, nv_exp=nv_exp, kind=label)
 
 
-KINDS = ["random"] * 8 + ["identical", "correlated", "diagonal", "orthogonal", "zero",
+KINDS = ["random"] * 8 + ["identical", "same_antenna", "correlated", "diagonal", "orthogonal", "zero",
                           "extreme", "small", "low_snr", "high_snr", "wide_exp"]
 
 
@@ -138,7 +141,8 @@ def reference(s):
 def check(sets, results, written):
     cut_groups = {s["group_seq"] for s in sets if "cut" in s}
     failures = []
-    stats = dict(residual_worst=0.0, sinr_worst=0.0, checked_res=0, checked_sinr=0, clamped=0)
+    stats = dict(residual_worst=0.0, sinr_worst=0.0, checked_res=0, checked_sinr=0, clamped=0,
+                 same_antenna=0, same_antenna_clamped=0)
     for n, s in enumerate(sets):
         if s["group_seq"] in cut_groups:
             continue
@@ -167,6 +171,9 @@ def check(sets, results, written):
         A, H, sigma2 = reference(s)
         if s["kind"] == "identical" and L >= 2 and not clamp:
             failures.append(f"{label}: two identical layers with no noise did not clamp")
+        if s["kind"] == "same_antenna" and L == N:
+            stats["same_antenna"] += 1
+            stats["same_antenna_clamped"] += int(clamp)
         if s["kind"] == "zero":
             if mag != 0:
                 failures.append(f"{label}: zero channel gave non-zero weights")
@@ -336,6 +343,8 @@ def main():
     log(f"{args.name}: residual checked on {stats['checked_res']} sets, worst {stats['residual_worst']:.3f} "
         f"of the bound; SINR checked on {stats['checked_sinr']} layers, worst "
         f"{stats['sinr_worst']:.3f} of the tolerance; {stats['clamped']} sets clamped")
+    log(f"{args.name}: {stats['same_antenna_clamped']} of {stats['same_antenna']} four-layer sets "
+        f"with two identical antennas and no noise clamped")
     model_failures, model_note = bit_exact(sets, results, written)
     if model_failures is None:
         log(f"{args.name}: bit-exact comparison not run, {model_note}")
