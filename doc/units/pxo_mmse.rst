@@ -355,8 +355,8 @@ that has not been written returns whatever the bank holds.
 Clear and reset
 ---------------
 
-``rst_n`` and ``ctl_dp_clear`` drop every set in flight, free both halves, clear both stamps
-and restart the group count at half 0. While either is active ``chest_mmse_ready`` and
+``rst_n`` and ``ctl_dp_clear`` drop every set and every read in flight, free both halves, clear
+both stamps and restart the group count at half 0. While either is active ``chest_mmse_ready`` and
 ``mmse_eq_rd_ready`` are low. The weight buffer contents are not cleared.
 
 Checks
