@@ -10,7 +10,7 @@ from pathlib import Path
 import numpy as np
 
 N = 4
-UNIT_TOL_KAPPA = 1024.0
+KAPPA_LIMIT = 1024.0
 SINR_MAX = 65535 / 16
 
 
@@ -27,13 +27,12 @@ def quantize(values, amp):
     return re, im
 
 
-def make_set(rng, kind, layers):
+def make_set(rng, kind):
     """One channel set: h[v][a] as (re, im), exponents, noise and a label."""
     h = (rng.standard_normal((N, N)) + 1j * rng.standard_normal((N, N))) / np.sqrt(2)
     amp = 2.0 ** rng.uniform(9, 14)
     snr_db = rng.uniform(0, 30)
     h_exp = int(rng.integers(-24, 8))
-    label = kind
     if kind == "identical":
         h[:, 1] = h[:, 0]
         snr_db = 90
@@ -71,11 +70,11 @@ def make_set(rng, kind, layers):
           for _ in range(N)]
     if kind in ("identical", "same_antenna"):
         nv = [int(x) for x in rng.integers(0, 3, N)]
-    return dict(h=hv, h_exp=h_exp, nv=nv, nv_exp=nv_exp, kind=label)
+    return dict(h=hv, h_exp=h_exp, nv=nv, nv_exp=nv_exp, kind=kind)
 
 
-KINDS = ["random"] * 8 + ["identical", "same_antenna", "correlated", "diagonal", "orthogonal", "zero",
-                          "extreme", "small", "low_snr", "high_snr", "wide_exp"]
+KINDS = ["random"] * 8 + ["identical", "same_antenna", "correlated", "diagonal", "orthogonal",
+                          "zero", "extreme", "small", "low_snr", "high_snr", "wide_exp"]
 
 
 def generate(rng, n_slots):
@@ -92,7 +91,7 @@ def generate(rng, n_slots):
             kind_group = rng.choice(KINDS)
             for sc in range(size):
                 kind = kind_group if rng.random() < 0.7 else rng.choice(KINDS)
-                entry = make_set(rng, kind, layers)
+                entry = make_set(rng, kind)
                 entry.update(idx=idx, group=group, sc=sc, first=int(sc == 0),
                              last=int(sc == size - 1), layers=layers, floor=noise_floor,
                              group_seq=None)
@@ -100,7 +99,7 @@ def generate(rng, n_slots):
         if slot % 8 == 7:
             size = int(rng.integers(3, 20))
             for sc in range(size):
-                entry = make_set(rng, "random", layers)
+                entry = make_set(rng, "random")
                 entry.update(idx=idx, group=0, sc=sc, first=int(sc == 0), last=0,
                              layers=layers, floor=noise_floor, group_seq=None)
                 sets.append(entry)
@@ -196,7 +195,7 @@ def check(sets, results, written):
             for v in range(L):
                 if beta[v] >= 1.0 and sinr[v] != 65535:
                     failures.append(f"{label}: SINR of layer {v} without noise is {sinr[v]}")
-        elif kappa <= UNIT_TOL_KAPPA:
+        elif kappa <= KAPPA_LIMIT:
             true_sinr = beta / (1 - beta)
             for v in range(L):
                 tol = 1 / 32 + 2.0 ** -9 * true_sinr[v] + 2.0 ** -18 * kappa * (1 + true_sinr[v]) ** 2
