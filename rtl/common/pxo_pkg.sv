@@ -475,7 +475,7 @@ package pxo_pkg;
 
   // FFT size in samples
   function automatic logic [FFT_LOG2_MAX:0] pxo_fft_len(input fft_size_e size);
-    return (FFT_LOG2_MAX + 1)'(512) << size;
+    return (FFT_LOG2_MAX + 1)'(unsigned'(512)) << size;
   endfunction
 
   // Slot a is later than slot b under the half-range rule
@@ -496,7 +496,7 @@ package pxo_pkg;
     logic             skip;
     starts = '0;
     skip = 1'b0;
-    for (int sym = 0; sym < N_SYM; sym++) begin
+    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
       if (skip) begin
         skip = 1'b0;
       end else if (desc.masks.dmrs_sym_mask[sym]) begin
@@ -520,7 +520,7 @@ package pxo_pkg;
     logic [OCC_W:0]   count;
     starts = pxo_occ_starts(desc);
     count = '0;
-    for (int sym = 0; sym < N_SYM; sym++) begin
+    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
       count = count + (OCC_W + 1)'(starts[sym]);
     end
     return count;
@@ -535,7 +535,7 @@ package pxo_pkg;
     ends = pxo_occ_ends(desc);
     seen = '0;
     group = '0;
-    for (int s = 0; s < N_SYM; s++) begin
+    for (int unsigned s = 0; s < N_SYM; s++) begin
       if (ends[s] && (SYM_W'(s) < sym)) begin
         seen = seen + 1'b1;
       end
