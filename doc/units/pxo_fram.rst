@@ -29,8 +29,9 @@ Structure
      - Phase rotation, peak and energy on two time-shared complex multipliers
    * - ``pxo_fram_buf``
      - The 16-bank symbol buffer and the read side towards the FFT
-   * - ``pxo_fram_sincos``
-     - Generated quarter-wave cosine and sine table, the same as the ingress table
+   * - ``pxo_sincos_rom``
+     - Generated quarter-wave cosine and sine table of the common library, shared with the
+       ingress
    * - ``pxo_fram_pkg``
      - Widths and the tag, flag, symbol and factor structs shared by the submodules
 

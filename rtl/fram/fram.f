@@ -1,5 +1,4 @@
 rtl/fram/pxo_fram_pkg.sv
-rtl/fram/pxo_fram_sincos.sv
 rtl/fram/pxo_fram_grid.sv
 rtl/fram/pxo_fram_phase.sv
 rtl/fram/pxo_fram_rot.sv

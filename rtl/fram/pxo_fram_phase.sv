@@ -121,7 +121,7 @@ module pxo_fram_phase
   end
 
   // Read the quarter-wave table
-  pxo_fram_sincos u_sincos (
+  pxo_sincos_rom u_sincos (
       .clk    (clk),
       .rd_en  (word_v_q),
       .rd_addr(word_index_q[TABLE_ADDR_W-1:0]),

@@ -1,4 +1,3 @@
-rtl/ingress/pxo_ingress_sincos.sv
 rtl/ingress/pxo_ingress_skew.sv
 rtl/ingress/pxo_ingress_align.sv
 rtl/ingress/pxo_ingress_dsp.sv

@@ -281,7 +281,7 @@ module pxo_ingress_dsp
   end
 
   // Read the rotation table
-  pxo_ingress_sincos u_sincos (
+  pxo_sincos_rom u_sincos (
       .clk    (clk),
       .rd_en  (phase_q == PH_ROT_LOW),
       .rd_addr(take_index_q[TABLE_ADDR_W-1:0]),

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the quarter-wave cosine and sine tables of the ingress NCO and the framer phase."""
+"""Write the quarter-wave cosine and sine table shared by the ingress NCO and the framer phase."""
 
 import math
 import pathlib
@@ -9,10 +9,9 @@ ADDR_W = 10
 ENTRIES = 1 << ADDR_W
 STEPS_PER_TURN = 4 * ENTRIES
 AMPLITUDE = 32767
-SCRIPT = "rtl/ingress/gen/gen_sincos.py"
+SCRIPT = "rtl/common/gen/gen_sincos.py"
 TARGETS = {
-    "pxo_ingress_sincos": "rtl/ingress/pxo_ingress_sincos.sv",
-    "pxo_fram_sincos": "rtl/fram/pxo_fram_sincos.sv",
+    "pxo_sincos_rom": "rtl/common/pxo_sincos_rom.sv",
 }
 
 
