@@ -23,6 +23,15 @@ Missed targets
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. The 60 us target applies to HOLD.
 
+Weaknesses
+----------
+
+- Two identical antennas with the noise near zero do not always give a clamped, flagged solve
+  at four layers. When the leading 3 x 3 block of the Gram matrix is itself badly conditioned,
+  rounding can leave the last pivot above the clamp floor, and the set is written unflagged
+  with large weights that saturation keeps in range. A sweep of 3,000 random such channels
+  missed the flag on 6. ``test-mmse_unit`` reports the count without failing on it.
+
 Failing tests
 -------------
 
