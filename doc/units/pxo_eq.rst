@@ -220,11 +220,13 @@ symbol was accepted, so the read data have returned. A symbol without data REs i
 soon after its check.
 
 ``eq_mmse_release`` is pulsed once for every group of the slot, in group order, with the half of
-the group. The unit releases group g after the walk has passed the last PDSCH symbol of g,
-``WBUF_RD_LAT`` cycles after the last weight read of g was accepted, and only while the half's
-stamp shows the slot, group g and a count of 12 ``rb_count``. A group without data REs, and a
-last group without PDSCH symbols, is released as soon as its stamp shows that full count, so
-the unit waits for ``pxo_mmse`` to finish every group of the slot.
+the group. When the issue stage has passed the last PDSCH symbol of group g, or reaches the slot
+end for a last group without PDSCH symbols, and every weight read of g has been accepted, it
+queues the release and goes on. The head of the queue (four groups deep) is released once its
+half's stamp shows the slot, group g and a count of 12 ``rb_count``, and the pulse follows
+``WBUF_RD_LAT`` cycles later. So the unit waits for ``pxo_mmse`` to finish every group before
+it frees the half, but neither the stream nor the statistics of the slot wait for a group that
+holds no data RE.
 
 Equalization
 ------------

@@ -49,6 +49,16 @@ module pxo_eq_issue
 );
 
   localparam int unsigned IDX_W = $clog2(SC_PER_RB);
+  localparam int unsigned REL_DEPTH = 4;
+  localparam int unsigned REL_CNT_W = 3;
+
+  // Group whose half waits for its full count before the release
+  typedef struct packed {
+    logic             half;
+    inflight_idx_t    idx;
+    logic [OCC_W-1:0] group;
+    logic [SC_W:0]    n_sc;
+  } rel_t;
 
   // RB being issued
   logic rb_valid_q;
@@ -95,7 +105,14 @@ module pxo_eq_issue
   logic [1:0] re_beats;
   logic end_beat;
   logic stamp_ok;
-  logic group_full;
+  logic rel_full;
+  logic rel_empty;
+  logic rel_ready;
+  logic [REL_CNT_W-1:0] rel_count_q;
+  logic [$bits(rel_t)-1:0] rel_head_bits;
+  rel_t rel_head;
+  rel_t rel_entry;
+  wbuf_stamp_t rel_stamp;
   logic reb_free;
   logic w_free;
   logic credit_ok;
@@ -105,7 +122,7 @@ module pxo_eq_issue
   logic reb_idle;
   logic w_idle;
   logic eos_reb_fire;
-  logic group_fire;
+  logic group_queue;
   logic end_fire;
   logic ent_pop;
   logic [1:0] beats_add;
@@ -140,8 +157,9 @@ module pxo_eq_issue
     stamp = mmse_eq_stamp[half_q];
     stamp_ok = stamp.valid && (stamp.idx == walk_issue_ctx.idx) && (stamp.group == group_q[OCC_W-1:0]) &&
         (stamp.count > {1'b0, re_k});
-    group_full = stamp.valid && (stamp.idx == walk_issue_ctx.idx) &&
-        (stamp.group == group_q[OCC_W-1:0]) && (stamp.count == walk_issue_n_sc);
+    rel_stamp = mmse_eq_stamp[rel_head.half];
+    rel_ready = !rel_empty && rel_stamp.valid && (rel_stamp.idx == rel_head.idx) &&
+        (rel_stamp.group == rel_head.group) && (rel_stamp.count == rel_head.n_sc) && !eq_abort;
   end
 
   // Issue one data RE every second cycle at most
@@ -159,7 +177,7 @@ module pxo_eq_issue
       (!rb_valid_q || (re_issue && (mask_rest == '0)));
   assign eos_reb_fire = walk_issue_ent_valid && (walk_issue_ent.kind == ENT_EOS) && !rb_valid_q &&
       !eos_reb_done_q && reb_idle && !eq_abort;
-  assign group_fire = walk_issue_ent_valid && !rb_valid_q && !eq_abort && w_idle && group_full &&
+  assign group_queue = walk_issue_ent_valid && !rb_valid_q && !eq_abort && w_idle && !rel_full &&
       (((walk_issue_ent.kind == ENT_EOS) && walk_issue_ent.group_last && eos_reb_done_q) ||
        ((walk_issue_ent.kind == ENT_END) && (group_q < walk_issue_n_groups)));
   assign end_fire = walk_issue_ent_valid && (walk_issue_ent.kind == ENT_END) && !rb_valid_q &&
@@ -169,7 +187,7 @@ module pxo_eq_issue
   always_comb begin
     ent_pop = rb_load || end_fire;
     if ((walk_issue_ent.kind == ENT_EOS) && walk_issue_ent_valid && !rb_valid_q && !eq_abort) begin
-      ent_pop = walk_issue_ent.group_last ? group_fire : eos_reb_done_q;
+      ent_pop = walk_issue_ent.group_last ? group_queue : eos_reb_done_q;
     end
   end
 
@@ -220,7 +238,7 @@ module pxo_eq_issue
       pace_q <= 1'b0;
     end else begin
       pace_q <= re_issue;
-      if (group_fire) begin
+      if (group_queue) begin
         group_q <= group_q + 1'b1;
         half_q  <= !half_q;
       end else if (end_fire) begin
@@ -324,6 +342,43 @@ module pxo_eq_issue
     end
   end
 
+  // Queue group releases, so the issue never waits for a full count
+  always_comb begin
+    rel_entry.half  = half_q;
+    rel_entry.idx   = walk_issue_ctx.idx;
+    rel_entry.group = group_q[OCC_W-1:0];
+    rel_entry.n_sc  = walk_issue_n_sc;
+  end
+
+  pxo_eq_fifo #(
+      .WIDTH($bits(rel_t)),
+      .DEPTH(REL_DEPTH),
+      .CNT_W(REL_CNT_W)
+  ) u_rel_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_dp_clear),
+      .push     (group_queue),
+      .push_data(rel_entry),
+      .pop      (rel_ready),
+      .head     (rel_head_bits),
+      .empty    (rel_empty)
+  );
+
+  assign rel_head = rel_t'(rel_head_bits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_count_q <= '0;
+    end else if (ctl_dp_clear) begin
+      rel_count_q <= '0;
+    end else if (group_queue != rel_ready) begin
+      rel_count_q <= group_queue ? rel_count_q + 1'b1 : rel_count_q - 1'b1;
+    end
+  end
+
+  assign rel_full = (rel_count_q == REL_CNT_W'(REL_DEPTH));
+
   // Release after the last read data has returned
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,7 +389,7 @@ module pxo_eq_issue
       w_rel_valid_q   <= '0;
     end else begin
       reb_rel_valid_q <= {reb_rel_valid_q[REB_RD_LAT-2:0], eos_reb_fire};
-      w_rel_valid_q   <= {w_rel_valid_q[WBUF_RD_LAT-2:0], group_fire};
+      w_rel_valid_q   <= {w_rel_valid_q[WBUF_RD_LAT-2:0], rel_ready};
     end
   end
 
@@ -343,7 +398,7 @@ module pxo_eq_issue
     for (int unsigned s = 1; s < REB_RD_LAT; s++) begin
       reb_rel_sym_q[s] <= reb_rel_sym_q[s-1];
     end
-    w_rel_half_q <= {w_rel_half_q[WBUF_RD_LAT-2:0], half_q};
+    w_rel_half_q <= {w_rel_half_q[WBUF_RD_LAT-2:0], rel_head.half};
   end
 
   assign eq_reb_release = reb_rel_valid_q[REB_RD_LAT-1];
