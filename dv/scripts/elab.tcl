@@ -21,39 +21,53 @@ yosys read_slang {*}$slang_args
 # Elaborate
 yosys hierarchy -check -top $top
 
-# Reject undriven nets. The slang front end drives them with x through a
-# buffer, which check cannot see, so look for those buffers.
-yosys write_rtlil $dump
-set handle [open $dump r]
-set undriven 0
-set cell_type "-"
-while {[gets $handle line] >= 0} {
-  regexp {^\s*cell\s+(\S+)\s+\S+} $line -> cell_type
-  if {[regexp {^\s*end\s*$} $line]} {
-    set cell_type "-"
-  }
-  if {$cell_type eq "\$buf" && [regexp {^\s*connect\s+\\A\s+.*[0-9]+'[01xz]*x} $line]} {
-    set undriven_line $line
-  }
-  if {$cell_type eq "\$buf" && [info exists undriven_line]
-      && [regexp {^\s*connect\s+\\Y\s+(.*)$} $line -> net]} {
-    puts "elab $top: undriven bits in $net"
-    incr undriven
-    unset undriven_line
-  }
-}
-close $handle
-if {$undriven > 0} {
-  error "elab $top: $undriven undriven nets"
-}
-
-# Flatten so that loops across modules are seen
+# Flatten so that loops across modules are seen, and drop unused nets
 yosys proc
 yosys flatten
-yosys opt_clean
+yosys opt_clean -purge
 
 # Reject latches, loops and multiply driven nets
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH_* t:\$_SR_*
 yosys check -assert
+
+# Reject undriven nets that are used. The slang front end ties them to x, so
+# look for x where it reaches logic. Multiplexer data inputs (unused branches
+# of full cases, indices past an array), asynchronous read clocks and masked
+# memory write lanes carry x legitimately, and are not searched.
+yosys write_rtlil $dump
+set handle [open $dump r]
+set undriven 0
+set cell_type "-"
+set allowed {
+  {$mux A} {$mux B} {$pmux A} {$pmux B} {$bmux A} {$bwmux A} {$bwmux B}
+  {$memrd_v2 CLK} {$memwr_v2 DATA}
+}
+while {[gets $handle line] >= 0} {
+  if {[regexp {^\s*cell\s+(\S+)\s+(\S+)} $line -> cell_type cell_name]} {
+    continue
+  }
+  if {[regexp {^\s*end\s*$} $line]} {
+    set cell_type "-"
+    continue
+  }
+  if {![regexp {^\s*connect\s+(\S+)\s+(.*)$} $line -> port value]} {
+    continue
+  }
+  if {![regexp {[0-9]+'[01xz]*x} [string range $value 0 2000]]} {
+    continue
+  }
+  set port [string trimleft $port "\\"]
+  if {$cell_type eq "-"} {
+    puts "elab $top: undriven net $port"
+    incr undriven
+  } elseif {[lsearch -exact $allowed "$cell_type $port"] < 0} {
+    puts "elab $top: undriven value reaches port $port of $cell_type $cell_name"
+    incr undriven
+  }
+}
+close $handle
+if {$undriven > 0} {
+  error "elab $top: $undriven undriven nets in use"
+}
 
 yosys stat
