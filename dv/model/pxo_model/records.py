@@ -1,0 +1,208 @@
+"""Dispatch decisions, completion records and LLR stream framing of the interface page.
+
+``dispatch`` decides for every pushed descriptor whether it is dispatched or retired
+LATE, from the vector at which it is pushed and the slot grid. It refuses a scenario
+whose outcome would depend on cycle timing: a push within ``SLOT_MARGIN`` vectors of a
+slot start, a push for the slot in progress closer to its first DMRS symbol than the
+verification page allows, or more descriptors in flight than the four-entry table holds.
+``record_words`` builds the sixteen words of ``comp_rec_t`` and ``llr_block`` the lines of
+one slot in ``expect_llr.txt``.
+"""
+
+from dataclasses import dataclass, field
+
+from .common import ABS_SLOT_MOD
+
+SLOT_MARGIN = 64
+INFLIGHT_DEPTH = 4
+
+STATUS_OK = 0
+STATUS_LATE = 1
+STATUS_OVERRUN = 2
+STATUS_INPUT_ERROR = 3
+
+
+def slot_after(a, b):
+    """Slot a is later than slot b under the half-range rule."""
+    diff = (a - b) % ABS_SLOT_MOD
+    return 1 <= diff <= ABS_SLOT_MOD // 2 - 1
+
+
+@dataclass
+class Push:
+    """One accepted push: the descriptor, its sequence number and the vector of the push
+    (None when it was pushed before the first enable)."""
+
+    desc: object
+    seq: int
+    vector: int = None
+
+
+@dataclass
+class Outcome:
+    """Dispatch decision of one push. ``vector`` is the decision instant in vectors."""
+
+    push: Push
+    dispatched: bool
+    vector: float
+    reason: str
+
+
+@dataclass
+class SlotGrid:
+    """Slot and symbol timing of one enable segment, in vectors since the enable.
+
+    slots: list of (start vector, abs_slot) in time order. symbols: dict (abs_slot, sym)
+    -> (first vector, end vector) of the symbol span.
+    """
+
+    slots: list = field(default_factory=list)
+    symbols: dict = field(default_factory=dict)
+
+    def slot_at(self, vector):
+        """abs_slot in progress at a vector, or None before the first slot start."""
+        current = None
+        for start, slot in self.slots:
+            if start <= vector:
+                current = slot
+            else:
+                break
+        return current
+
+    def start_of(self, abs_slot, after):
+        """First start of slot ``abs_slot`` at or after vector ``after``, or None."""
+        for start, slot in self.slots:
+            if start >= after and slot == abs_slot:
+                return start
+        return None
+
+
+def grid_from_front(front_symbols):
+    """SlotGrid from the framer symbols of one segment (objects with abs_slot, sym, start, span)."""
+    grid = SlotGrid()
+    for fs in front_symbols:
+        grid.symbols[(fs.abs_slot, fs.sym)] = (fs.start, fs.start + fs.span)
+        if fs.sym == 0:
+            grid.slots.append((fs.start, fs.abs_slot))
+    grid.slots.sort()
+    return grid
+
+
+def dispatch(pushes, grid, symbol_vectors):
+    """Dispatch or LATE for every push, in push order.
+
+    symbol_vectors: length of one symbol in vectors, the unit of the cut-off margins (a
+    push for the slot in progress must lie one symbol before its first DMRS symbol
+    begins, or three symbols after it ends).
+    """
+    outcomes = []
+    free_at = float("-inf")
+    if not grid.slots:
+        raise ValueError("no slot starts in the waveform")
+    first_start = grid.slots[0][0]
+    for push in pushes:
+        t = float("-inf") if push.vector is None else float(push.vector)
+        if push.vector is not None:
+            for start, _ in grid.slots:
+                if abs(push.vector - start) < SLOT_MARGIN:
+                    raise ValueError("push seq %d at vector %d is within %d vectors of a slot start"
+                                     % (push.seq, push.vector, SLOT_MARGIN))
+        t = max(t, free_at, first_start)
+        h = push.desc.abs_slot
+        c = grid.slot_at(t)
+        at_start = any(start == t for start, _ in grid.slots)
+        if at_start and h == c:
+            # Decided at the slot start, before any symbol of the slot is written
+            outcome = Outcome(push, True, t, "dispatched at its slot start")
+        elif slot_after(h, c):
+            start = grid.start_of(h, t)
+            if start is None:
+                raise ValueError("push seq %d waits for slot %d, which does not start in the "
+                                 "waveform" % (push.seq, h))
+            outcome = Outcome(push, True, start, "dispatched at its slot start")
+        elif h != c:
+            outcome = Outcome(push, False, t, "slot %d earlier than slot %d in progress" % (h, c))
+        else:
+            first_dmrs = min(l for l in range(14) if push.desc.dmrs_sym_mask >> l & 1)
+            span = grid.symbols.get((c, first_dmrs))
+            if span is None:
+                raise ValueError("first DMRS symbol of slot %d is not in the waveform" % c)
+            if t <= span[0] - symbol_vectors:
+                outcome = Outcome(push, True, t, "dispatched before the cut-off")
+            elif t >= span[1] + 3 * symbol_vectors:
+                outcome = Outcome(push, False, t, "past the cut-off of slot %d" % c)
+            else:
+                raise ValueError("push seq %d for slot %d at vector %d is too close to its "
+                                 "first DMRS symbol" % (push.seq, c, t))
+        free_at = outcome.vector
+        outcomes.append(outcome)
+
+    # At most four dispatched descriptors of two neighbouring slots share the table
+    counts = {}
+    for outcome in outcomes:
+        if outcome.dispatched:
+            slot = outcome.push.desc.abs_slot
+            counts[slot] = counts.get(slot, 0) + 1
+    for slot, count in counts.items():
+        previous = counts.get((slot - 1) % ABS_SLOT_MOD, 0)
+        if count + previous > INFLIGHT_DEPTH:
+            raise ValueError("slots %d and %d dispatch %d descriptors, more than the in-flight "
+                             "table holds" % ((slot - 1) % ABS_SLOT_MOD, slot, count + previous))
+    return outcomes
+
+
+def record_words(desc, seq, status, llr_count=0, re_count=0, fft_sat_count=0, clamp_count=0,
+                 sinr_sum=(0, 0, 0, 0), residual_cfo=0, timing_error=0):
+    """The sixteen 32-bit words of ``comp_rec_t``."""
+    words = [0] * 16
+    words[0] = ((desc.tag & 0xFF) | (status & 0xF) << 8 | (desc.layers & 7) << 12
+                | (desc.abs_slot & 0x7FFF) << 16)
+    words[1] = llr_count & 0xFFFFFFFF
+    words[2] = (re_count & 0xFFFF) | (min(fft_sat_count, 0xFFFF) & 0xFFFF) << 16
+    words[3] = min(clamp_count, 0xFFFF)
+    words[4] = (residual_cfo & 0xFFFF) | (timing_error & 0xFFFF) << 16
+    for v in range(4):
+        words[5 + v] = min(int(sinr_sum[v]), 0xFFFFFFFF)
+    words[9] = seq & 0xFFFF
+    return words
+
+
+def late_record_words(desc, seq):
+    return record_words(desc, seq, STATUS_LATE)
+
+
+def record_line(words, flag="req"):
+    return flag + " " + " ".join("%08x" % w for w in words)
+
+
+def llr_block(tag, abs_slot, llrs, flag="req"):
+    """Lines of one slot in ``expect_llr.txt``: the header, then one line per beat."""
+    llrs = [int(x) for x in llrs]
+    lines = ["slot %x %d %d %s" % (tag & 0xFF, abs_slot, len(llrs), flag)]
+    for b in range(0, len(llrs), 16):
+        chunk = llrs[b:b + 16]
+        word = 0
+        for i, value in enumerate(chunk):
+            if not -127 <= value <= 127:
+                raise ValueError("LLR %d outside -127 to 127" % value)
+            word |= (value & 0xFF) << (8 * i)
+        lines.append("%032x" % word)
+    return lines
+
+
+def parse_llr_blocks(lines):
+    """(tag, abs_slot, llr_count, flag, beats) of every slot of ``expect_llr.txt`` lines."""
+    blocks = []
+    index = 0
+    lines = [line.split("#", 1)[0].strip() for line in lines]
+    lines = [line for line in lines if line]
+    while index < len(lines):
+        fields = lines[index].split()
+        if len(fields) != 5 or fields[0] != "slot":
+            raise ValueError("bad slot header: %s" % lines[index])
+        count = int(fields[3])
+        beats = (count + 15) // 16
+        blocks.append((int(fields[1], 16), int(fields[2]), count, fields[4],
+                       lines[index + 1:index + 1 + beats]))
+        index += 1 + beats
+    return blocks
