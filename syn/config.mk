@@ -1,0 +1,34 @@
+# OpenROAD flow configuration for ASAP7
+
+PXO_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+PXO_PNR_TOP ?= pxo_top
+PXO_PNR_F ?= rtl/pxo_top.f
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PXO_PNR_TOP)
+export DESIGN_NICKNAME = $(PXO_PNR_TOP)
+
+# Sources from the shipped file list, read by the slang front end
+export VERILOG_FILES = $(addprefix $(PXO_ROOT)/,$(filter %.sv,$(shell cd $(PXO_ROOT) && dv/scripts/flist $(PXO_PNR_F))))
+export SDC_FILE = $(PXO_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Memory macros behind pxo_ram_sp and pxo_rf_1r1w
+export ADDITIONAL_LEFS = $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram*.lef $(FLOW_HOME)/platforms/asap7/lef/fakeregfile*.lef)
+export ADDITIONAL_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram*.lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile*.lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners, macros included in each
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Keep adders as the generic mapping gives them
+export ADDER_MAP_FILE :=
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
