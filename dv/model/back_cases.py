@@ -1,0 +1,358 @@
+#!/usr/bin/env python3
+"""Make an end-to-end case directory of a named type from a seed."""
+
+import argparse
+import copy
+import os
+import sys
+import time
+from dataclasses import dataclass, field
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from pxo_model.case import Case, Descriptor, Scenario, write_case  # noqa: E402
+from pxo_model.common import (f0_phase_word, slot_vectors, symbol_offset)  # noqa: E402
+from pxo_model.front import run_front  # noqa: E402
+from pxo_model.top import ReplayChest, run_back  # noqa: E402
+from pxo_model.wavegen import Channel, WaveConfig, generate  # noqa: E402
+
+CARRIER_RBS = {512: 24, 1024: 51, 2048: 106, 4096: 273}
+RING_BASE = 0x10000
+RING_SIZE = 256
+
+
+@dataclass
+class TimedPush:
+    """A descriptor pushed ``delay`` vectors after the start of symbol ``sym`` of case slot
+    ``slot`` (counted from 0). It is meant for case slot ``target`` (``slot`` by default),
+    and the waveform carries it when ``on_air`` is set."""
+
+    slot: int
+    sym: int
+    desc: Descriptor
+    delay: int = 0
+    target: int = None
+    on_air: bool = True
+
+
+@dataclass
+class BackCase:
+    """Parameters of one end-to-end case.
+
+    slots: one list of descriptors per slot, pushed before enable; abs_slot and tag are
+    filled in. extra: descriptors pushed before enable but not carried by the waveform
+    (their abs_slot is kept). timed: TimedPush list. sink: scenario sink arguments.
+    drift_ppm: sampling offset of the channel, with DRIFT written to match.
+    """
+
+    name: str
+    n_fft: int = 512
+    n_rb: int = None
+    first_slot: int = 7
+    slots: list = field(default_factory=list)
+    extra: list = field(default_factory=list)
+    timed: list = field(default_factory=list)
+    grid_offset: int = 211
+    backoff: int = 8
+    pace: int = 3
+    channel: Channel = field(default_factory=lambda: Channel(delay_spread_ns=300.0,
+                                                             doppler_hz=100.0, snr_db=30.0))
+    backoff_db: float = 15.0
+    ssb: list = None
+    sink: tuple = ("ready",)
+    axi: tuple = None
+    drift: int = 0
+    llr_scale: int = None
+    noise_floor: int = None
+    wiener_set: int = None
+    notes: list = field(default_factory=list)
+
+
+def pdsch(rb_start, rb_count, layers=1, qam=3, dmrs_type=0, dmrs_double=0,
+          dmrs_sym_mask=(1 << 2) | (1 << 11), cdm_no_data=2, ports=None, sym_start=0,
+          sym_count=14, n_id=501, n_scid=0, ssb=None, rm=None, ref_rb=0):
+    """A descriptor template. ``ssb`` is (rb_start, rb_count, sym_mask)."""
+    desc = Descriptor(rb_start=rb_start, rb_count=rb_count, sym_start=sym_start,
+                      sym_count=sym_count, layers=layers, qam=qam, dmrs_type=dmrs_type,
+                      dmrs_double=dmrs_double, cdm_no_data=cdm_no_data,
+                      dmrs_sym_mask=dmrs_sym_mask,
+                      ports=list(ports) if ports is not None else [0, 1, 2, 3][:layers]
+                      + [0] * (4 - layers), n_id=n_id, n_scid=n_scid, ref_rb=ref_rb)
+    if ssb is not None:
+        desc.ssb_rb_start, desc.ssb_rb_count, desc.ssb_sym_mask = ssb
+    if rm is not None:
+        for p, pattern in enumerate(rm):
+            desc.rm[p] = dict(pattern)
+    return desc
+
+
+def symbol_vector(params, slot, sym):
+    """Vector of the first sample of symbol ``sym`` of case slot ``slot`` (no slips)."""
+    return params.grid_offset + slot * slot_vectors(params.n_fft) + symbol_offset(params.n_fft, sym)
+
+
+def build(params, seed, progress=print, chest_dump=None):
+    """Generate the waveform, run the front-end and back-end models and assemble the Case."""
+    n_fft = params.n_fft
+    n_rb = params.n_rb or CARRIER_RBS[n_fft]
+    f0_phase = f0_phase_word(3.5e9, n_fft)
+    tag = 0x10
+    slots = []
+    for k, template in enumerate(params.slots):
+        descs = []
+        for desc in template:
+            desc = copy.deepcopy(desc)
+            desc.abs_slot = (params.first_slot + k) % 20480
+            desc.tag = tag
+            tag += 1
+            descs.append(desc)
+        slots.append(descs)
+    extra = []
+    for desc in params.extra:
+        desc = copy.deepcopy(desc)
+        desc.tag = tag
+        tag += 1
+        extra.append(desc)
+    timed = []
+    for push in sorted(params.timed, key=lambda p: symbol_vector(params, p.slot, p.sym) + p.delay):
+        desc = copy.deepcopy(push.desc)
+        target = push.slot if push.target is None else push.target
+        desc.abs_slot = (params.first_slot + target) % 20480
+        desc.tag = tag
+        tag += 1
+        timed.append((symbol_vector(params, push.slot, push.sym) + push.delay, push, desc))
+        if push.on_air:
+            slots[target].append(desc)
+    on_air = [[d for d in descs] for descs in slots]
+    wave = generate(WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=params.first_slot,
+                               slots=on_air, f0_phase=f0_phase, lead=params.grid_offset,
+                               tail=n_fft, ssb=params.ssb, channel=params.channel,
+                               backoff_db=params.backoff_db, seed=seed), progress=progress)
+
+    # Scenario: configuration, pushes, enable, timed pushes, end
+    scenario = Scenario()
+    scenario.note("End-to-end case %s, seed %d" % (params.name, seed))
+    channel = params.channel
+    scenario.note("FFT %d, %d RB, first slot %d, %d slots, pace %d, back-off %d"
+                  % (n_fft, n_rb, params.first_slot, len(slots), params.pace, params.backoff))
+    scenario.note("channel rms delay %.1f ns, Doppler %g Hz, SCO %g ppm, SNR %s dB"
+                  % (wave.rms_delay_ns, channel.doppler_hz, channel.sco_ppm,
+                     "none" if channel.snr_db is None else "%g" % channel.snr_db))
+    for line in params.notes:
+        scenario.note(line)
+    scenario.carrier(n_fft, n_rb, f0_phase, 0)
+    scenario.ingress(1, 0x1000, 0)
+    scenario.timing(params.grid_offset, params.backoff)
+    scenario.abs_slot(params.first_slot)
+    for name, value in (("drift", params.drift), ("llr_scale", params.llr_scale),
+                        ("noise_floor", params.noise_floor), ("chest", params.wiener_set)):
+        if value:
+            scenario.add(name, value & 0xFFFF if name != "chest" else value)
+    scenario.ring(RING_BASE, RING_SIZE)
+    scenario.pace(params.pace)
+    scenario.add("sink", *params.sink)
+    if params.axi is not None:
+        scenario.add("axi", *params.axi)
+    timed_descs = [desc for _, _, desc in timed]
+    for desc in extra + [d for descs in slots for d in descs if d not in timed_descs]:
+        scenario.desc(desc, comment="slot %d tag %02x" % (desc.abs_slot, desc.tag))
+    scenario.enable()
+    for vector, push, desc in timed:
+        scenario.wait(vector, comment="slot %d symbol %d"
+                      % ((params.first_slot + push.slot) % 20480, push.sym))
+        scenario.desc(desc, comment="slot %d tag %02x" % (desc.abs_slot, desc.tag))
+    scenario.end()
+
+    # Expected files from the bit-true model
+    front = run_front(scenario, wave.re, wave.im, progress=progress)
+    chest = ReplayChest(chest_dump) if chest_dump else None
+    if chest is None:
+        back = run_back(scenario, front, progress=progress)
+    else:
+        back = run_back(scenario, front, chest=chest, progress=progress)
+    case = Case(scenario=scenario, re=wave.re, im=wave.im, expect_llr=back.llr_lines,
+                expect_records=back.record_lines, expect_fft_reb=front.fft_reb_lines(),
+                expect_chest_mmse=None if chest else back.chest_lines,
+                expect_wset=back.wset_lines)
+    return case, dict(wave=wave, front=front, back=back)
+
+
+# Case types
+
+def _one_layer(qam, n_fft, snr_db):
+    def make():
+        n_rb = CARRIER_RBS[n_fft]
+        return BackCase(name="e2e_1l_%d" % qam, n_fft=n_fft,
+                        slots=[[pdsch(0, n_rb, layers=1, qam=qam)]] * 2,
+                        channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=snr_db),
+                        notes=["one layer of %s, DMRS type 1 at symbols 2 and 11, two CDM "
+                               "groups without data" % ("QPSK", "16QAM", "64QAM", "256QAM")[qam]])
+    return make
+
+
+def _layers(count):
+    def make():
+        qam = {2: 1, 3: 2, 4: 3}[count]
+        return BackCase(name="e2e_%dl" % count, n_fft=512,
+                        slots=[[pdsch(0, 24, layers=count, qam=qam)]] * 2,
+                        channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=35.0),
+                        notes=["%d layers on ports 1000 to %d" % (count, 999 + count)])
+    return make
+
+
+def _type2_double():
+    desc = pdsch(2, 20, layers=4, qam=2, dmrs_type=1, dmrs_double=1,
+                 dmrs_sym_mask=(3 << 2) | (3 << 10), cdm_no_data=3, ports=[0, 1, 6, 7],
+                 sym_start=2, sym_count=12, n_id=77, n_scid=1)
+    return BackCase(name="e2e_type2_double", n_fft=512, slots=[[desc]] * 2,
+                    channel=Channel(delay_spread_ns=100.0, doppler_hz=100.0, snr_db=35.0),
+                    notes=["DMRS type 2, double symbol at 2-3 and 10-11, ports 1000, 1001, 1006 "
+                           "and 1007, three CDM groups without data"])
+
+
+def _type1_double():
+    desc = pdsch(0, 24, layers=4, qam=1, dmrs_type=0, dmrs_double=1,
+                 dmrs_sym_mask=(3 << 3) | (3 << 9), cdm_no_data=1, ports=[0, 1, 4, 5])
+    return BackCase(name="e2e_type1_double", n_fft=512, slots=[[desc]] * 2,
+                    notes=["DMRS type 1, double symbol at 3-4 and 9-10, ports with time-domain "
+                           "covers, data in the DMRS symbols"])
+
+
+def _positions():
+    desc = pdsch(0, 51, layers=2, qam=2, dmrs_sym_mask=(1 << 2) | (1 << 5) | (1 << 8) | (1 << 11),
+                 cdm_no_data=1, ports=[0, 2, 0, 0])
+    return BackCase(name="e2e_positions", n_fft=1024, slots=[[desc]] * 2,
+                    channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=30.0),
+                    notes=["four occasions at 2, 5, 8 and 11, two layers in two CDM groups"])
+
+
+def _ssb_rm():
+    trs = dict(enable=1, rb_start=0, rb_count=51, rb_period=1, sc_mask=0x111,
+               sym_mask=(1 << 5) | (1 << 9))
+    zp = dict(enable=1, rb_start=3, rb_count=40, rb_period=3, sc_mask=0x00F, sym_mask=1 << 12)
+    desc = pdsch(0, 51, layers=2, qam=3, ssb=(16, 20, 0xF << 4), rm=[trs, zp],
+                 dmrs_sym_mask=(1 << 2) | (1 << 11), cdm_no_data=2)
+    return BackCase(name="e2e_ssb_rm", n_fft=1024, slots=[[desc]] * 2,
+                    ssb=[(16, 20, 0xF << 4, 1.0)] * 2,
+                    notes=["SSB in RBs 16 to 35 of symbols 4 to 7, a TRS-like pattern on every "
+                           "fourth subcarrier of symbols 5 and 9, a ZP pattern every third RB"])
+
+
+def _bwp():
+    slots = [[pdsch(0, 24, layers=1, qam=0)],
+             [pdsch(4, 12, layers=4, qam=3, sym_start=0, dmrs_sym_mask=(1 << 2) | (1 << 9))],
+             [pdsch(10, 14, layers=2, qam=1, dmrs_type=1, cdm_no_data=2, ports=[0, 2, 0, 0]),
+              pdsch(0, 10, layers=3, qam=2, dmrs_type=1, cdm_no_data=3, ports=[0, 1, 4, 0])],
+             [pdsch(2, 20, layers=3, qam=2, sym_start=0, dmrs_sym_mask=1 << 2, cdm_no_data=1)]]
+    return BackCase(name="e2e_bwp", n_fft=512, slots=slots,
+                    channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=30.0),
+                    notes=["back-to-back slots changing layer count, RB range, DMRS type and "
+                           "modulation, two PDSCHs in one slot, PDSCH from symbol 0"])
+
+
+def _sink(kind):
+    def make():
+        params = _layers(4)()
+        params.name = "e2e_sink_%s" % kind
+        params.slots = [[pdsch(0, 24, layers=4, qam=3)]] * 3
+        if kind == "random":
+            params.sink = ("random", 30, 77)
+            params.axi = (3, 5, 7)
+            params.notes = ["sink ready 70% of cycles on seed 77, AXI delays"]
+        else:
+            params.sink = ("periodic", 3000, 4000)
+            params.notes = ["sink ready 3,000 cycles then held 4,000, repeatedly"]
+        return params
+    return make
+
+
+def _sco():
+    n_fft = 512
+    ppm = 10.0
+    drift = int(round(ppm * 1e-6 * 15 * n_fft / 14 * 2 ** 16))
+    return BackCase(name="e2e_sco", n_fft=n_fft, slots=[[pdsch(0, 24, layers=2, qam=2)]] * 3,
+                    channel=Channel(delay_spread_ns=100.0, doppler_hz=100.0, snr_db=35.0,
+                                    sco_ppm=ppm),
+                    drift=drift,
+                    notes=["sampling offset of %g ppm, DRIFT %d (2^-16 sample per symbol)"
+                           % (ppm, drift)])
+
+
+def _sib1():
+    desc = pdsch(4, 16, layers=1, qam=0, cdm_no_data=2, n_id=301, ref_rb=-4,
+                 dmrs_sym_mask=(1 << 2) | (1 << 7) | (1 << 11))
+    return BackCase(name="e2e_sib1", n_fft=512, slots=[[desc]] * 2,
+                    channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=5.0),
+                    notes=["SIB1-like PDSCH in CORESET 0 from carrier RB 4, ref_rb -4, "
+                           "N_ID 301, QPSK at 5 dB"])
+
+
+def _dispatch():
+    late = pdsch(0, 24, layers=1, qam=1)
+    late.abs_slot = 20470
+    return BackCase(name="e2e_dispatch", n_fft=512, first_slot=20479,
+                    slots=[[pdsch(0, 24, layers=2, qam=2)], [], []],
+                    extra=[late],
+                    timed=[TimedPush(slot=1, sym=0, delay=100, desc=pdsch(0, 12, layers=1, qam=0)),
+                           TimedPush(slot=1, sym=0, delay=300,
+                                     desc=pdsch(12, 12, layers=1, qam=1, n_id=9)),
+                           TimedPush(slot=1, sym=7, desc=pdsch(12, 12, layers=1, qam=1),
+                                     on_air=False),
+                           TimedPush(slot=1, sym=10, target=2,
+                                     desc=pdsch(0, 24, layers=1, qam=3))],
+                    notes=["a descriptor for a past slot retired LATE at the first slot start",
+                           "two pushes for the slot in progress before its cut-off and one past "
+                           "it, and a push for the next slot that waits",
+                           "slots 20,479, 0 and 1 across the wrap"])
+
+
+CASE_TYPES = {
+    "e2e_qpsk": _one_layer(0, 512, 10.0),
+    "e2e_16qam": _one_layer(1, 512, 20.0),
+    "e2e_64qam": _one_layer(2, 1024, 28.0),
+    "e2e_256qam": _one_layer(3, 1024, 35.0),
+    "e2e_2l": _layers(2),
+    "e2e_3l": _layers(3),
+    "e2e_4l": _layers(4),
+    "e2e_type2_double": _type2_double,
+    "e2e_type1_double": _type1_double,
+    "e2e_positions": _positions,
+    "e2e_ssb_rm": _ssb_rm,
+    "e2e_bwp": _bwp,
+    "e2e_sink_random": _sink("random"),
+    "e2e_sink_long": _sink("long"),
+    "e2e_sco": _sco,
+    "e2e_sib1": _sib1,
+    "e2e_dispatch": _dispatch,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case_type", nargs="?", help="case type, see --list")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", help="case directory to write")
+    parser.add_argument("--chest-dump", help="take the channel sets from a chest_mmse dump")
+    parser.add_argument("--list", action="store_true", help="list the case types")
+    args = parser.parse_args()
+    if args.list or not args.case_type:
+        for name in CASE_TYPES:
+            print(name)
+        return 0
+    if args.case_type not in CASE_TYPES:
+        parser.error("unknown case type %s" % args.case_type)
+    if not args.out:
+        parser.error("--out is required")
+    start = time.time()
+    print("back_cases: %s seed %d into %s" % (args.case_type, args.seed, args.out))
+    case, summary = build(CASE_TYPES[args.case_type](), args.seed, chest_dump=args.chest_dump)
+    write_case(args.out, case)
+    back = summary["back"]
+    print("back_cases: %s done in %.1f s, %d slots dispatched, %d records, %d LLR lines"
+          % (args.case_type, time.time() - start, len(back.slots), len(back.record_lines),
+             len(back.llr_lines)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
