@@ -1,0 +1,79 @@
+"""Double-precision twin of the receiver: the same algorithms without quantization.
+
+``front_twin`` runs the ingress, framer and DFT in double precision on the same antenna
+samples and returns the REB contents of every slot in absolute units (the unnormalized
+DFT of the framer's samples). ``mmse_twin`` and ``eq_twin`` are the MMSE solve, the bias
+removal, the SINR and the drift rotation of the MMSE and equalizer pages in double
+precision. ``evm_db`` and ``measured_sinr`` measure the layer estimates against the
+transmitted symbols.
+"""
+
+import numpy as np
+
+from .case import front_setup
+from .fram import fram_double
+from .ingress import block_configs, ingress_double
+from .reb import subcarrier_bins
+
+N_SYM = 14
+
+
+def front_twin(scenario, re, im):
+    """REB contents in double precision: dict abs_slot -> complex (14, 4, N_sc)."""
+    setups = front_setup(scenario)
+    if len(setups) != 1:
+        raise ValueError("the twin takes one enable segment")
+    setup = setups[0]
+    seg_re = np.asarray(re)[:, setup.start_line:]
+    seg_im = np.asarray(im)[:, setup.start_line:]
+    configs = block_configs(seg_re.shape[1], setup.ingress_changes, setup.ingress_initial)
+    x = ingress_double(seg_re, seg_im, configs)
+    index = subcarrier_bins(setup.n_fft, setup.n_rb)
+    slots = {}
+    for entry, samples in fram_double(x, setup.fram):
+        grid = slots.setdefault(entry["abs_slot"], np.zeros((N_SYM, 4, index.size), complex))
+        grid[entry["sym"]] = np.fft.fft(samples, axis=-1)[:, index]
+    return slots
+
+
+def mmse_twin(h, sigma2, layers):
+    """Unbiased MMSE weights and SINR in double precision.
+
+    h: complex (n, 4, 4) indexed [set, layer, antenna] in absolute units, sigma2: (n,)
+    noise load. Returns (w_u (n, layers, 4), sinr (n, layers), beta (n, layers)).
+    """
+    hm = np.transpose(np.asarray(h)[:, :layers, :], (0, 2, 1))
+    gram = np.conj(np.transpose(hm, (0, 2, 1))) @ hm
+    a = gram + np.asarray(sigma2)[:, None, None] * np.eye(layers)[None]
+    w = np.linalg.solve(a, np.conj(np.transpose(hm, (0, 2, 1))))
+    beta = np.real(np.einsum("nva,nav->nv", w, hm))
+    w_u = w / beta[:, :, None]
+    with np.errstate(divide="ignore"):
+        sinr = beta / (1 - beta)
+    return w_u, sinr, beta
+
+
+def drift_phase(sym, sc, s_g, e_g, drift, n_fft, n_rb):
+    """Exact drift angle in turns, -kc (dh / 2) (d / 2^16) / N."""
+    dh = 2 * np.asarray(sym) - s_g - e_g
+    kc = np.asarray(sc) - 6 * n_rb
+    return -kc * (dh / 2.0) * (drift / 2.0 ** 16) / n_fft
+
+
+def eq_twin(w_u, y, turns):
+    """Layer estimates z = W_u y rotated by the drift angle: w_u (n, L, 4), y (n, 4)."""
+    z = np.einsum("nva,na->nv", w_u, y)
+    return z * np.exp(2j * np.pi * np.asarray(turns))[:, None]
+
+
+def evm_db(z, x):
+    """EVM in dB of estimates z against unit-energy symbols x (same shape)."""
+    err = np.mean(np.abs(np.asarray(z) - np.asarray(x)) ** 2)
+    ref = np.mean(np.abs(np.asarray(x)) ** 2)
+    return 10 * np.log10(err / ref) if err > 0 else -np.inf
+
+
+def measured_sinr_db(z, x):
+    """Mean post-equalization SINR per layer in dB from the error of z against x: (L,)."""
+    err = np.mean(np.abs(np.asarray(z) - np.asarray(x)) ** 2, axis=0)
+    return 10 * np.log10(1.0 / err)

@@ -1,0 +1,482 @@
+"""NR downlink waveform generator with the project's own channel.
+
+Slots of a 30 kHz carrier (FFT 512 to 4,096) carry PDSCH on each descriptor's allocation
+for 1 to 4 layers and QPSK to 256QAM, with the PDSCH DMRS of TS 38.211 section 7.4.1.1
+(types 1 and 2, single and double symbol, ports 1000 + p with their FD and TD covers,
+beta_DMRS of TS 38.214 Table 4.1-1, sequence counted from the descriptor's ``ref_rb``),
+optional SSB-like QPSK in the SSB RBs and symbols, and rate-matching REs left empty.
+OFDM modulation uses the long cyclic prefix on symbol 0 of every slot and the f0 phase
+term of TS 38.211 section 5.4, referred to the subframe start as the framer undoes it.
+
+The channel is the project's own: a tapped delay line per receive antenna and layer with
+an exponential power-delay profile (or a given tap list), Rayleigh taps from a sum of
+sinusoids at the given Doppler, held constant over each OFDM symbol (block fading per
+symbol), then CFO, sampling-clock offset by band-limited resampling, AWGN at a
+per-antenna SNR, and quantization to 16-bit I/Q at a stated back-off.
+
+The Gold sequence comes from py3gpp (``nrPRBS``). The modulation mapper and the OFDM
+modulator are vectorized here and cross-checked against py3gpp's ``nrSymbolModulate``
+and ``nrOFDMModulate`` by the model self-tests.
+"""
+
+from dataclasses import dataclass, field
+import math
+
+import numpy as np
+
+from .common import N_SYM, SC_PER_RB, SLOTS_PER_FRAME, cp_length, sample_rate, slot_vectors
+
+# CDM group, delta and covers of the DMRS ports, TS 38.211 Tables 7.4.1.1.2-1 and -2
+_TYPE1 = [(0, 0, (1, 1), (1, 1)), (0, 0, (1, -1), (1, 1)), (1, 1, (1, 1), (1, 1)),
+          (1, 1, (1, -1), (1, 1)), (0, 0, (1, 1), (1, -1)), (0, 0, (1, -1), (1, -1)),
+          (1, 1, (1, 1), (1, -1)), (1, 1, (1, -1), (1, -1))]
+_TYPE2 = [(0, 0, (1, 1), (1, 1)), (0, 0, (1, -1), (1, 1)), (1, 2, (1, 1), (1, 1)),
+          (1, 2, (1, -1), (1, 1)), (2, 4, (1, 1), (1, 1)), (2, 4, (1, -1), (1, 1)),
+          (0, 0, (1, 1), (1, -1)), (0, 0, (1, -1), (1, -1)), (1, 2, (1, 1), (1, -1)),
+          (1, 2, (1, -1), (1, -1)), (2, 4, (1, 1), (1, -1)), (2, 4, (1, -1), (1, -1))]
+
+QAM_NAMES = ("QPSK", "16QAM", "64QAM", "256QAM")
+
+
+def port_table(dmrs_type, port):
+    """(CDM group, delta, w_f, w_t) of DMRS port 1000 + ``port``."""
+    return (_TYPE1 if dmrs_type == 0 else _TYPE2)[port]
+
+
+def beta_dmrs(cdm_no_data):
+    """DMRS amplitude scaling from the CDM groups without data (TS 38.214 Table 4.1-1)."""
+    return math.sqrt(cdm_no_data)
+
+
+def gold(c_init, length):
+    """Pseudo-random sequence c(n) of TS 38.211 section 5.2.1, from py3gpp."""
+    from py3gpp import nrPRBS
+    return np.asarray(nrPRBS(int(c_init), int(length)), dtype=np.int64)
+
+
+def dmrs_cinit(abs_slot, sym, n_id, n_scid):
+    """c_init of the PDSCH DMRS of TS 38.211 section 7.4.1.1.1 (without the Rel-16 term)."""
+    slot = abs_slot % SLOTS_PER_FRAME
+    return (2 ** 17 * (N_SYM * slot + sym + 1) * (2 * n_id + 1) + 2 * n_id + n_scid) % 2 ** 31
+
+
+def dmrs_cdm_group_of_sc(dmrs_type, sc):
+    """CDM group whose DMRS occupies carrier subcarrier ``sc`` (pattern period divides 12)."""
+    sc = np.asarray(sc)
+    return sc % 2 if dmrs_type == 0 else (sc % 6) // 2
+
+
+def dmrs_port_res(desc, v, sym):
+    """DMRS REs of layer v in symbol ``sym``: (subcarriers, values) in carrier subcarriers.
+
+    The sequence element of carrier subcarrier sc is counted from k = sc + 12 ref_rb.
+    """
+    port = desc.ports[v]
+    group, delta, w_f, w_t = port_table(desc.dmrs_type, port)
+    occasion = [occ for occ in desc.occasions() if sym in occ][0]
+    l_prime = occasion.index(sym)
+    sc = np.arange(SC_PER_RB * desc.rb_start, SC_PER_RB * (desc.rb_start + desc.rb_count))
+    k = sc + SC_PER_RB * desc.ref_rb
+    if desc.dmrs_type == 0:
+        use = (k - delta) % 2 == 0
+        k_prime = ((k - delta) // 2) % 2
+        n = (k - delta) // 4
+    else:
+        use = (k - delta) % 6 < 2
+        k_prime = (k - delta) % 6
+        n = (k - delta) // 6
+    sc, k_prime, n = sc[use], k_prime[use], n[use]
+    m = 2 * n + k_prime
+    c = gold(dmrs_cinit(desc.abs_slot, sym, desc.n_id, desc.n_scid), 2 * (int(m.max()) + 1))
+    r = ((1 - 2 * c[2 * m]) + 1j * (1 - 2 * c[2 * m + 1])) / math.sqrt(2)
+    wf = np.where(k_prime % 2 == 0, w_f[0], w_f[1])
+    value = beta_dmrs(desc.cdm_no_data) * wf * w_t[l_prime] * r
+    return sc, value
+
+
+def data_mask(desc):
+    """Boolean (14, N_sc_alloc) mask of the data REs of a descriptor in its RBs.
+
+    Follows the LLR stream rules: DMRS REs of CDM groups without data, SSB RBs of SSB
+    symbols and REs of enabled rate-matching patterns are excluded.
+    """
+    n = SC_PER_RB * desc.rb_count
+    sc = np.arange(n) + SC_PER_RB * desc.rb_start
+    rb = sc // SC_PER_RB
+    within = sc % SC_PER_RB
+    mask = np.zeros((N_SYM, n), dtype=bool)
+    group = dmrs_cdm_group_of_sc(desc.dmrs_type, sc)
+    for sym in range(desc.sym_start, min(desc.sym_start + desc.sym_count, N_SYM)):
+        keep = np.ones(n, dtype=bool)
+        if desc.dmrs_sym_mask >> sym & 1:
+            keep &= group >= desc.cdm_no_data
+        if desc.ssb_sym_mask >> sym & 1:
+            keep &= ~((rb >= desc.ssb_rb_start) & (rb < desc.ssb_rb_start + desc.ssb_rb_count))
+        for pattern in desc.rm:
+            if not pattern["enable"] or not pattern["sym_mask"] >> sym & 1:
+                continue
+            period = pattern["rb_period"] or 1
+            lo = pattern["rb_start"]
+            hit = (rb >= lo) & (rb < lo + pattern["rb_count"]) & ((rb - lo) % period == 0)
+            hit &= (pattern["sc_mask"] >> within) & 1 == 1
+            keep &= ~hit
+        mask[sym] = keep
+    return mask
+
+
+def qam_map(bits, qm):
+    """Modulation mapper of TS 38.211 section 5.1, bits (n, qm) of 0/1 to unit-energy symbols."""
+    b = 1 - 2 * np.asarray(bits, dtype=np.int64)
+    if qm == 2:
+        return (b[:, 0] + 1j * b[:, 1]) / math.sqrt(2)
+    if qm == 4:
+        return (b[:, 0] * (2 - b[:, 2]) + 1j * b[:, 1] * (2 - b[:, 3])) / math.sqrt(10)
+    if qm == 6:
+        return (b[:, 0] * (4 - b[:, 2] * (2 - b[:, 4]))
+                + 1j * b[:, 1] * (4 - b[:, 3] * (2 - b[:, 5]))) / math.sqrt(42)
+    if qm == 8:
+        return (b[:, 0] * (8 - b[:, 2] * (4 - b[:, 4] * (2 - b[:, 6])))
+                + 1j * b[:, 1] * (8 - b[:, 3] * (4 - b[:, 5] * (2 - b[:, 7])))) / math.sqrt(170)
+    raise ValueError("bits per symbol %d" % qm)
+
+
+@dataclass
+class PdschTx:
+    """What one descriptor put on the air.
+
+    bits: codeword bits in LLR stream order, shape (re_count, layers, Qm). mask: data RE
+    mask (14, N_sc of the allocation). symbols: the data symbols (re_count, layers).
+    dmrs: dict sym -> list per layer of (subcarriers, values).
+    """
+
+    desc: object
+    bits: np.ndarray
+    mask: np.ndarray
+    symbols: np.ndarray
+    dmrs: dict
+
+
+def slot_grid(n_rb, descriptors, rng, ssb=None, streams=4):
+    """Transmit grid of one slot, complex (streams, 14, N_sc), and the PdschTx list.
+
+    ssb: optional (rb_start, rb_count, sym_mask, amplitude) of SSB-like QPSK on stream 0.
+    """
+    n_sc = SC_PER_RB * n_rb
+    grid = np.zeros((streams, N_SYM, n_sc), dtype=np.complex128)
+    txs = []
+    if ssb is not None:
+        rb_start, rb_count, sym_mask, amplitude = ssb
+        for sym in range(N_SYM):
+            if sym_mask >> sym & 1:
+                sc = np.arange(SC_PER_RB * rb_start, SC_PER_RB * (rb_start + rb_count))
+                bits = rng.integers(0, 2, (sc.size, 2))
+                grid[0, sym, sc] = amplitude * qam_map(bits, 2)
+    for desc in descriptors:
+        if desc.rb_start + desc.rb_count > n_rb:
+            raise ValueError("allocation beyond the carrier")
+        mask = data_mask(desc)
+        count = int(mask.sum())
+        bits = rng.integers(0, 2, (count, desc.layers, desc.qm), dtype=np.int64)
+        symbols = qam_map(bits.reshape(-1, desc.qm), desc.qm).reshape(count, desc.layers)
+        sym_index, sc_index = np.nonzero(mask)
+        sc_index = sc_index + SC_PER_RB * desc.rb_start
+        for v in range(desc.layers):
+            grid[v, sym_index, sc_index] = symbols[:, v]
+        dmrs = {}
+        for sym in desc.dmrs_symbols():
+            dmrs[sym] = []
+            for v in range(desc.layers):
+                sc, value = dmrs_port_res(desc, v, sym)
+                grid[v, sym, sc] = value
+                dmrs[sym].append((sc, value))
+        txs.append(PdschTx(desc=desc, bits=bits, mask=mask, symbols=symbols, dmrs=dmrs))
+    return grid, txs
+
+
+def ofdm_symbol_phase(f0_phase, n_fft, abs_slot, sym):
+    """Phase of TS 38.211 section 5.4 for a symbol, 2 pi W n(l) / 2^32, subframe based."""
+    p = abs_slot % 2
+    m = 1920 * p + 137 * sym + 11
+    word = (int(f0_phase) * m * (n_fft // 128)) % 2 ** 32
+    return 2 * np.pi * word / 2 ** 32
+
+
+def ofdm_modulate(grid, n_fft, abs_slot, f0_phase=0):
+    """OFDM-modulate one slot grid (streams, 14, N_sc) into (streams, 15N) samples.
+
+    Subcarrier sc goes to bin (sc - N_sc/2) mod N, the symbol is the inverse DFT (1/N)
+    with its cyclic prefix, and the upconversion phase exp(-j phi(l)) is applied.
+    """
+    streams, _, n_sc = grid.shape
+    bins = (np.arange(n_sc) - n_sc // 2) % n_fft
+    full = np.zeros((streams, N_SYM, n_fft), dtype=np.complex128)
+    full[:, :, bins] = grid
+    phase = np.array([ofdm_symbol_phase(f0_phase, n_fft, abs_slot, l) for l in range(N_SYM)])
+    full *= np.exp(-1j * phase)[None, :, None]
+    body = np.fft.ifft(full, axis=-1)
+    parts = []
+    for l in range(N_SYM):
+        cp = cp_length(n_fft, l)
+        parts.append(body[:, l, n_fft - cp:])
+        parts.append(body[:, l, :])
+    return np.concatenate(parts, axis=-1)
+
+
+@dataclass
+class Channel:
+    """The project's channel.
+
+    profile: "exp" (exponential power-delay profile with ``delay_spread_ns`` rms, taps at
+    the sample spacing up to ``max_delay_ns``, default 4 rms delay spreads), "flat" (one
+    Rayleigh tap), "identity" (receive antenna a gets layer a, no fading) or a list of
+    (delay_ns, power_db) taps rounded to the sample grid. doppler_hz: maximum Doppler of
+    the sum-of-sinusoids taps, held constant over each OFDM symbol. cfo_hz: carrier
+    offset applied after the channel. sco_ppm: sampling-clock offset, receive sample n is
+    taken at transmit time n (1 + sco_ppm 10^-6). snr_db: per-antenna SNR, the mean
+    noiseless received power per occupied RE over the antennas divided by the noise power
+    per RE, None for no noise.
+    """
+
+    n_rx: int = 4
+    profile: object = "exp"
+    delay_spread_ns: float = 300.0
+    max_delay_ns: float = None
+    doppler_hz: float = 0.0
+    cfo_hz: float = 0.0
+    sco_ppm: float = 0.0
+    snr_db: float = None
+
+    def taps(self, n_fft):
+        """(delays in samples, linear powers summing to 1)."""
+        ts_ns = 1e9 / sample_rate(n_fft)
+        if self.profile in ("flat", "identity"):
+            return np.array([0]), np.array([1.0])
+        if self.profile == "exp":
+            limit = self.max_delay_ns if self.max_delay_ns is not None else 4 * self.delay_spread_ns
+            count = max(1, int(math.floor(limit / ts_ns)) + 1)
+            delays = np.arange(count)
+            target = self.delay_spread_ns
+            if count == 1 or target <= 0:
+                return delays[:1], np.array([1.0])
+
+            # Find the decay that gives the rms delay spread after truncation
+            low, high = 1e-3 * target, 1e3 * target
+            for _ in range(100):
+                decay = math.sqrt(low * high)
+                power = np.exp(-delays * ts_ns / decay)
+                if rms_delay_ns(delays, power / power.sum(), n_fft) < target:
+                    low = decay
+                else:
+                    high = decay
+            return delays, power / power.sum()
+        delays = np.array([int(round(d / ts_ns)) for d, _ in self.profile])
+        power = np.array([10 ** (p / 10) for _, p in self.profile])
+        return delays, power / power.sum()
+
+
+def rms_delay_ns(delays, power, n_fft):
+    ts_ns = 1e9 / sample_rate(n_fft)
+    mean = (delays * power).sum()
+    return math.sqrt(max(((delays - mean) ** 2 * power).sum(), 0.0)) * ts_ns
+
+
+def fading_gains(channel, n_fft, streams, symbol_times, rng):
+    """Tap gains (n_rx, streams, taps, n_symbols) at the given symbol times in seconds."""
+    delays, power = channel.taps(n_fft)
+    n_taps = delays.size
+    if channel.profile == "identity":
+        gains = np.zeros((channel.n_rx, streams, 1, len(symbol_times)), dtype=np.complex128)
+        for a in range(min(channel.n_rx, streams)):
+            gains[a, a, 0, :] = 1.0
+        return delays, gains
+    shape = (channel.n_rx, streams, n_taps)
+    if channel.doppler_hz == 0:
+        g = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / math.sqrt(2)
+        gains = np.repeat(g[..., None], len(symbol_times), axis=-1)
+    else:
+        sinusoids = 16
+        alpha = (2 * np.pi * (np.arange(sinusoids) + rng.uniform(size=shape + (sinusoids,)))
+                 / sinusoids)
+        phi = rng.uniform(0, 2 * np.pi, size=shape + (sinusoids,))
+        t = np.asarray(symbol_times)[None, None, None, None, :]
+        arg = 2 * np.pi * channel.doppler_hz * np.cos(alpha)[..., None] * t + phi[..., None]
+        gains = np.exp(1j * arg).sum(axis=-2) / math.sqrt(sinusoids)
+    gains *= np.sqrt(power)[None, None, :, None]
+    return delays, gains
+
+
+def resample(x, ppm, taps=32):
+    """Band-limited resampling: y[n] = x(n (1 + ppm 10^-6)), Kaiser-windowed sinc."""
+    if ppm == 0:
+        return x.copy()
+    n = x.shape[-1]
+    position = np.arange(n) * (1 + ppm * 1e-6)
+    base = np.floor(position).astype(np.int64)
+    frac = position - base
+    out = np.zeros_like(x)
+    window = np.kaiser(2 * taps, 8.0)
+    for i, k in enumerate(range(-taps + 1, taps + 1)):
+        index = base + k
+        valid = (index >= 0) & (index < n)
+        weight = np.sinc(frac - k) * window[i]
+        out[..., valid] += x[..., index[valid]] * weight[valid]
+    return out
+
+
+@dataclass
+class WaveConfig:
+    """A sequence of slots and the channel.
+
+    first_slot: absolute number of the first slot. slots: one list of Descriptor per slot
+    (their abs_slot fields are set from first_slot). lead: vectors before the first slot
+    (the grid offset). tail: vectors after the last slot. Lead and tail come from the
+    neighbouring slots, generated with the same allocations. ssb: optional per-slot list
+    of (rb_start, rb_count, sym_mask, amplitude) or None. backoff_db: RMS of the quantized
+    waveform below full scale (2^15), over all antennas and samples. dc: optional
+    per-antenna complex DC offsets in LSB added after scaling.
+    """
+
+    n_fft: int
+    n_rb: int
+    first_slot: int = 0
+    slots: list = field(default_factory=lambda: [[]])
+    f0_phase: int = 0
+    lead: int = 0
+    tail: int = 0
+    ssb: list = None
+    channel: Channel = field(default_factory=Channel)
+    backoff_db: float = 15.0
+    dc: list = None
+    seed: int = 1
+
+
+@dataclass
+class Waveform:
+    """Generated waveform and what it carries.
+
+    re, im: quantized int64 (n_rx, n) antenna samples. rx: the received complex waveform
+    before scaling (n_rx, n). scale: factor from rx to the quantized units. clipped:
+    components clipped to the 16-bit range. slots: per slot dict with abs_slot, start
+    (vector of its first sample), grid, txs (PdschTx), channel response H (n_rx, streams,
+    14, N_sc) of the block fading. noise_var_re: noise power per RE in the units of the
+    receiver's unnormalized DFT of the quantized samples.
+    """
+
+    config: WaveConfig
+    re: np.ndarray
+    im: np.ndarray
+    rx: np.ndarray
+    scale: float
+    clipped: int
+    slots: list
+    delays: np.ndarray
+    noise_var_re: float
+    rms_delay_ns: float
+
+
+def generate(config, progress=None):
+    """Generate the waveform of a WaveConfig."""
+    rng = np.random.default_rng(config.seed)
+    n_fft = config.n_fft
+    per_slot = slot_vectors(n_fft)
+    n_slots = len(config.slots)
+    streams = 4
+
+    # Slots with one neighbour on each side for the lead and the tail
+    numbers = [(config.first_slot + k) % 20480 for k in range(-1, n_slots + 1)]
+    templates = [config.slots[0]] + list(config.slots) + [config.slots[-1]]
+    tx_parts = []
+    slot_info = []
+    for index, (number, template) in enumerate(zip(numbers, templates)):
+        descriptors = []
+        for desc in template:
+            copy = type(desc).from_words(desc.words())
+            copy.abs_slot = number
+            descriptors.append(copy)
+        ssb = None
+        if config.ssb is not None:
+            ssb = config.ssb[min(max(index - 1, 0), n_slots - 1)]
+        grid, txs = slot_grid(config.n_rb, descriptors, rng, ssb=ssb, streams=streams)
+        tx_parts.append(ofdm_modulate(grid, n_fft, number, config.f0_phase))
+        slot_info.append(dict(abs_slot=number, grid=grid, txs=txs))
+        if progress:
+            progress("wavegen: slot %d modulated (%d descriptors)" % (number, len(descriptors)))
+    tx = np.concatenate(tx_parts, axis=-1)
+
+    # Symbol boundaries of the whole transmit sequence
+    starts = []
+    for k in range(len(numbers)):
+        offset = k * per_slot
+        for l in range(N_SYM):
+            starts.append(offset + sum(cp_length(n_fft, s) + n_fft for s in range(l)))
+    starts = np.array(starts)
+    fs = sample_rate(n_fft)
+    delays, gains = fading_gains(config.channel, n_fft, streams, starts / fs, rng)
+
+    # Tapped delay line with per-symbol gains
+    total = tx.shape[-1]
+    symbol_of = np.searchsorted(starts, np.arange(total), side="right") - 1
+    rx = np.zeros((config.channel.n_rx, total), dtype=np.complex128)
+    for tap, delay in enumerate(delays):
+        shifted = np.zeros_like(tx)
+        shifted[:, delay:] = tx[:, :total - delay]
+        g = gains[:, :, tap, :][:, :, symbol_of]
+        rx += np.einsum("avn,vn->an", g, shifted)
+
+    # Channel response per RE of every symbol
+    n_sc = SC_PER_RB * config.n_rb
+    bins = (np.arange(n_sc) - n_sc // 2) % n_fft
+    steering = np.exp(-2j * np.pi * np.outer(delays, bins) / n_fft)
+    response = np.einsum("avts,tk->avsk", gains, steering)
+    for k, info in enumerate(slot_info):
+        info["H"] = response[:, :, k * N_SYM:(k + 1) * N_SYM, :]
+
+    # Carrier and clock offsets
+    n = np.arange(total)
+    if config.channel.cfo_hz:
+        rx *= np.exp(2j * np.pi * config.channel.cfo_hz * n / fs)[None, :]
+    rx = resample(rx, config.channel.sco_ppm)
+
+    # Noise at the per-antenna SNR over the occupied REs of the real slots
+    noise_var_re = 0.0
+    lo = per_slot
+    hi = per_slot * (n_slots + 1)
+    used_counts = []
+    for info in slot_info[1:-1]:
+        used_counts.extend((np.abs(info["grid"]).sum(axis=0) > 0).sum(axis=1))
+    mean_used = float(np.mean(used_counts)) if used_counts else 0.0
+    if config.channel.snr_db is not None and mean_used > 0:
+        # Time power is the mean over symbols of the RE power sum over N^2
+        power_re = np.mean(np.abs(rx[:, lo:hi]) ** 2) * n_fft ** 2 / mean_used
+        noise_var_re = power_re / 10 ** (config.channel.snr_db / 10)
+        sigma_t = math.sqrt(noise_var_re / n_fft)
+        noise = rng.standard_normal(rx.shape) + 1j * rng.standard_normal(rx.shape)
+        rx = rx + sigma_t * noise / math.sqrt(2)
+
+    # Cut the lead and tail
+    first = per_slot - config.lead
+    last = per_slot * (n_slots + 1) + config.tail
+    if first < 0 or config.tail > per_slot:
+        raise ValueError("lead and tail must be at most one slot")
+    rx = rx[:, first:last]
+    for k, info in enumerate(slot_info):
+        info["start"] = (k - 1) * per_slot + config.lead
+
+    # Quantize at the back-off
+    rms = math.sqrt(np.mean(np.abs(rx) ** 2)) if rx.size else 0.0
+    scale = (2 ** 15 * 10 ** (-config.backoff_db / 20) / rms) if rms > 0 else 1.0
+    scaled = rx * scale
+    if config.dc is not None:
+        scaled = scaled + np.asarray(config.dc, dtype=np.complex128)[:, None]
+    re = np.rint(scaled.real)
+    im = np.rint(scaled.imag)
+    clipped = int((np.abs(re) > 32767).sum() + (np.abs(im) > 32767).sum())
+    re = np.clip(re, -32767, 32767).astype(np.int64)
+    im = np.clip(im, -32767, 32767).astype(np.int64)
+    if progress:
+        progress("wavegen: %d vectors, scale %.4g, %d components clipped"
+                 % (re.shape[1], scale, clipped))
+    return Waveform(config=config, re=re, im=im, rx=rx, scale=scale, clipped=clipped,
+                    slots=slot_info[1:-1], delays=delays,
+                    noise_var_re=noise_var_re * scale ** 2,
+                    rms_delay_ns=rms_delay_ns(delays, config.channel.taps(n_fft)[1], n_fft))

@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Front-end model: sample accounting, slip compensation, ingress twin, case files."""
+
+import os
+import tempfile
+
+import numpy as np
+
+from checks import Checks
+from pxo_model.case import Descriptor, Scenario, load_case, write_case, Case
+from pxo_model.common import cp_length, nco_word
+from pxo_model.fram import FramConfig, effective_backoff, fram, grid
+from pxo_model.front import run_front
+from pxo_model.ingress import IngressConfig, block_configs, ingress, ingress_double
+from pxo_model.wavegen import Channel, WaveConfig, generate
+
+
+def check_accounting(t):
+    for n_fft, offset, backoff, slips in ((512, 0, 0, []), (1024, 77, 9 * 8, []),
+                                          (512, 33, 4, [(700, "retard"), (1300, "advance"),
+                                                        (5200, "advance"), (8000, "retard"),
+                                                        (9000, "retard")]),
+                                          (2048, 5, 400, [(3000, "advance")])):
+        config = FramConfig(n_fft=n_fft, grid_offset=offset, backoff=backoff, slips=slips,
+                            abs_slot_writes=[(-1, 20478)])
+        entries = grid(config, 4 * 15 * n_fft)
+        b = effective_backoff(n_fft, backoff)
+        position = offset
+        applied = 0
+        previous_d = 0
+        for entry in entries:
+            t.check(entry["start"] == position, "spans follow without gaps")
+            span = cp_length(n_fft, entry["sym"]) + n_fft + entry["slip"]
+            t.check(entry["span"] == span, "span of symbol %d" % entry["sym"])
+            t.check(entry["window"] == position + cp_length(n_fft, entry["sym"]) - b, "window")
+            t.check(entry["window"] + n_fft <= position + span, "window inside its span")
+            if entry["sym"] == 0:
+                t.check(entry["d"] == 0, "rotation restarts in symbol 0")
+            else:
+                t.check(abs(entry["d"] - previous_d) <= 1, "window moves at most one sample")
+            if entry["slip"]:
+                request = slips[applied][0]
+                t.check(request <= position and (applied + 1 == len(slips)
+                                                  or slips[applied + 1][0] > position),
+                        "slip lands on the first symbol after its request")
+                applied += 1
+            previous_d = entry["d"] + entry["slip"]
+            position += span
+        t.check(applied == len(slips), "every slip applied")
+        slots = [e["abs_slot"] for e in entries if e["sym"] == 0]
+        t.check(slots[:3] == [20478, 20479, 0], "slot numbers wrap")
+        print("accounting: N=%d offset %d back-off %d, %d symbols, %d slips"
+              % (n_fft, offset, b, len(entries), len(slips)))
+
+
+def check_slip_compensation(t):
+    # With an exact cyclic prefix, slips inside a slot leave every FFT input unchanged
+    n_fft, n_rb = 512, 24
+    desc = Descriptor(rb_count=24, layers=4, qam=3, cdm_no_data=2, dmrs_sym_mask=(1 << 2) | (1 << 11))
+    wave = generate(WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=2, slots=[[desc]] * 2,
+                               f0_phase=0x12345678, lead=50, tail=n_fft,
+                               channel=Channel(profile="identity"), seed=9))
+    re, im = wave.re, wave.im
+    base = FramConfig(n_fft=n_fft, grid_offset=50, backoff=3, f0_phase=0x12345678,
+                      abs_slot_writes=[(-1, 2)])
+    plain = fram(re, im, base)
+    starts = [s.start for s in plain]
+    plan = [(2, "retard"), (3, "retard"), (5, "advance"), (11, "advance"), (12, "advance"),
+            (13, "advance")]
+    slips = []
+    shift = 0
+    for sym, kind in plan:
+        slips.append((starts[sym] + shift - 150, kind))
+        shift += 1 if kind == "retard" else -1
+    slipped = fram(re, im, FramConfig(n_fft=n_fft, grid_offset=50, backoff=3, f0_phase=0x12345678,
+                                      abs_slot_writes=[(-1, 2)], slips=slips))
+    t.check(len(slipped) == len(plain), "same symbols with slips")
+    for a, b in zip(plain[:14], slipped[:14]):
+        t.check(np.array_equal(a.x_re, b.x_re) and np.array_equal(a.x_im, b.x_im),
+                "symbol %d with d=%d differs from the unslipped window" % (b.sym, b.d))
+        t.check(a.peak == b.peak and a.energy == b.energy, "peak and energy")
+    moved = slipped[14:]
+    t.check(moved[0].window == plain[14].window - 2, "next slot starts at the new position")
+    print("slips: six slips in one slot, every FFT input equal to the unslipped one")
+
+
+def check_ingress(t):
+    rng = np.random.default_rng(4)
+    n = 1024 * 40
+
+    # DC estimate converges to a constant offset and removes it
+    n = 1024 * 300
+    re = np.full((4, n), 0, dtype=np.int64) + np.array([[123], [-77], [5], [0]])
+    im = np.full((4, n), 0, dtype=np.int64) + np.array([[-9], [300], [-1], [2000]])
+    out_re, out_im, info = ingress(re, im, block_configs(n, [], IngressConfig()))
+    dc_re, dc_im = info["dc"][-1]
+    t.check(list(dc_re) == [123, -77, 5, 0] and list(dc_im) == [-9, 300, -1, 2000],
+            "DC converges to %s %s" % (dc_re, dc_im))
+    t.check(not out_re[:, -1024:].any() and not out_im[:, -1024:].any(), "DC removed")
+    t.check((out_re[:, :1024] == re[:, :1024]).all(), "first block keeps its DC")
+    n = 1024 * 40
+
+    # NCO derotates a tone at its frequency to a constant
+    word = nco_word(123456.0, 1024)
+    phase = 2 * np.pi * word / 2 ** 32 * np.arange(n)
+    re = np.rint(20000 * np.cos(phase)).astype(np.int64)[None, :].repeat(4, 0)
+    im = np.rint(20000 * np.sin(phase)).astype(np.int64)[None, :].repeat(4, 0)
+    out_re, out_im, _ = ingress(re, im, block_configs(n, [], IngressConfig(0, 0x1000, word)))
+    error = np.abs(out_re - 20000) + np.abs(out_im)
+    t.check(error.max() < 20000 * 2 * np.pi / 4096 + 4, "NCO residual %d" % error.max())
+
+    # Bit-true against the double twin with DC, gain and NCO changes
+    re = rng.integers(-9000, 9000, (4, n)) + 400
+    im = rng.integers(-9000, 9000, (4, n)) - 250
+    configs = block_configs(n, [(7, IngressConfig(0, 0x0C00, 0x80000000 - 12345)),
+                                (20, IngressConfig(1, 0x1FFF, 98765))],
+                            IngressConfig(1, 0x1400, 4444444))
+    out_re, out_im, _ = ingress(re, im, configs)
+    twin = ingress_double(re, im, configs)
+    error = np.abs(out_re + 1j * out_im - twin)
+    bound = 1.5 + np.abs(twin) * (2 * np.pi / 8192 + 2 ** -14) + 2.0
+    t.check((error <= bound).all(), "ingress against its twin, error %.2f" % error.max())
+    t.check(np.abs(out_re).max() <= 32767 and np.abs(out_im).max() <= 32767, "no -32768")
+    print("ingress: DC estimate, NCO derotation and twin within %.2f LSB" % error.max())
+
+
+def check_case_files(t):
+    desc = Descriptor(abs_slot=20479, tag=0xA5, time_mode=1, rb_start=17, rb_count=256,
+                      sym_start=1, sym_count=13, layers=3, qam=2, dmrs_type=1, dmrs_double=1,
+                      cdm_no_data=3, prg_size=2, n_scid=1, dmrs_sym_mask=0b11 << 2,
+                      ssb_sym_mask=0b1111 << 8, ports=[11, 10, 6, 0], n_id=65535,
+                      ssb_rb_start=300, ssb_rb_count=20, ref_rb=-17)
+    desc.rm[3] = dict(enable=1, rb_start=511, rb_count=511, rb_period=15, sc_mask=0xFFF,
+                      sym_mask=0x3FFF)
+    t.check(Descriptor.from_words(desc.words()) == desc, "descriptor words round trip")
+    t.check(desc.words()[6] == 0x1FEF, "ref_rb is 13-bit two's complement")
+    scenario = (Scenario().carrier(2048, 106, 0xDEADBEEF, 700).ingress(0, 0x1234, -5)
+                .timing(65535, 511).abs_slot(20479).ring(0x10000000, 64).pace(7)
+                .desc(desc).enable().wait(3000).slip("retard").hold(2, 16).wait(9000).end())
+    again = Scenario.parse(scenario.text())
+    t.check([c[:2] for c in again.commands] == [c[:2] for c in scenario.commands],
+            "scenario text round trip")
+    t.check(again.descriptors()[0][2] == desc, "descriptor through scenario.txt")
+    n_fft, n_rb = 512, 24
+    wave = generate(WaveConfig(n_fft=n_fft, n_rb=n_rb, slots=[[Descriptor(rb_count=24)]],
+                               lead=10, tail=n_fft, seed=2))
+    small = Scenario().carrier(n_fft, n_rb, 77).ingress().timing(10, 2).abs_slot(5).enable().end()
+    lines = run_front(small, wave.re, wave.im).fft_reb_lines()
+    with tempfile.TemporaryDirectory() as directory:
+        write_case(directory, Case(scenario=small, re=wave.re, im=wave.im, expect_llr=[],
+                                   expect_records=[], expect_fft_reb=lines), progress=lambda m: None)
+        loaded, re, im = load_case(directory)
+        t.check(np.array_equal(re, wave.re) and np.array_equal(im, wave.im), "antenna.hex round trip")
+        t.check(run_front(loaded, re, im).fft_reb_lines() == lines, "model from the case directory")
+        with open(os.path.join(directory, "expect_fft_reb.txt")) as handle:
+            first = handle.readline().split()
+    t.check(len(lines) == 14 * 4 * n_fft // 2, "one line per beat")
+    t.check(first[:4] == ["5", "0", "0", "0"] and len(first[5]) == 8, "fft_reb line format")
+    print("case files: descriptor, scenario, antenna.hex and fft_reb lines")
+
+
+def main():
+    t = Checks("model_front")
+    check_accounting(t)
+    check_slip_compensation(t)
+    check_ingress(t)
+    check_case_files(t)
+    t.done()
+
+
+if __name__ == "__main__":
+    main()
