@@ -152,7 +152,7 @@ module pxo_eq_issue
     end_beat   = (llr_res_q != '0) || !slot_llr_q;
   end
 
-  // Weight stamp of the current group
+  // Check the stamps of the current group and of the oldest queued release
   always_comb begin
     stamp = mmse_eq_stamp[half_q];
     stamp_ok = stamp.valid && (stamp.idx == walk_issue_ctx.idx) && (stamp.group == group_q[OCC_W-1:0]) &&
