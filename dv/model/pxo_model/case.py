@@ -1,11 +1,4 @@
-"""Case directories: scenario commands, slot descriptors, waveform and expected files.
-
-A case is the directory format of the verification page: ``scenario.txt``,
-``antenna.hex``, ``expect_llr.txt``, ``expect_records.txt`` and the optional interface
-dumps such as ``expect_fft_reb.txt``. ``Scenario`` builds and parses the command list,
-``Descriptor`` packs and unpacks the sixteen descriptor words, and ``write_case`` and
-``load_case`` move a case to and from a directory.
-"""
+"""Case directories in the format of the verification page."""
 
 import os
 from dataclasses import dataclass, field

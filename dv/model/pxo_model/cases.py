@@ -1,9 +1,6 @@
-"""Front-end case types: known-timing slots through ingress, framer, FFT and REB.
+"""Front-end case types.
 
-Each builder takes a seed and returns a Case whose expected ``fft_reb`` lines come from the
-bit-true front end. No descriptor is pushed, so the back end stays idle and the LLR and
-record files are empty. The descriptors that shaped the waveform are listed as comments in
-the scenario.
+No descriptor is pushed, so the back end stays idle and the LLR and record files are empty.
 """
 
 from dataclasses import dataclass, field

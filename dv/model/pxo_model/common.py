@@ -1,10 +1,4 @@
-"""Shared arithmetic, tables, carrier numerology and text formats of the model.
-
-Every integer function works element-wise on NumPy int64 arrays and on Python ints.
-``rnd`` and ``sat`` are the arithmetic conventions of the microarchitecture page:
-``rnd(x, s)`` adds 2^(s-1) and shifts right arithmetically by s, and ``sat(x, w)``
-clamps to the symmetric range -(2^(w-1) - 1) to 2^(w-1) - 1.
-"""
+"""Shared arithmetic, tables and case-file formats."""
 
 import math
 

@@ -1,4 +1,4 @@
-"""Bit-true model of pxo_fft: block exponent, radix-2^2 stages, output rounding.
+"""Bit-true model of pxo_fft.
 
 Arrays hold one symbol of four antennas as int64 (4, N) real and imaginary parts.
 """

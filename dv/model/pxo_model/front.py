@@ -1,9 +1,4 @@
-"""Front end of the receiver: ingress, framer, FFT and REB contents of a scenario.
-
-``run_front`` is the entry point for the back-end model: it takes the scenario and the
-antenna samples of a case and returns the REB contents per slot, symbol, antenna and
-subcarrier with exponents and saturation counts, and the ``fft_reb`` dump lines.
-"""
+"""Front end of the receiver, from antenna samples to REB contents."""
 
 from dataclasses import dataclass, field
 
@@ -75,6 +70,10 @@ class FrontResult:
 def run_front(scenario, re, im, progress=None):
     """Run the bit-true front end on a scenario and its antenna samples.
 
+    This is the entry point for a back-end model: ``result.reb[0].slot_arrays(slot)``
+    gives the REB values per symbol, antenna and carrier subcarrier with the symbol
+    exponents and saturation counts, and ``result.fft_reb_lines()`` the interface dump.
+
     re, im: int arrays (4, n) of antenna.hex, line n being sample n of every antenna.
     Returns a FrontResult. Each enable segment starts at its line and, when a soft reset
     ends it, stops at the last vector the scenario waited for.
@@ -103,3 +102,26 @@ def run_front(scenario, re, im, progress=None):
                          % (index, count + 1, len(symbols)))
         result.reb.append(store)
     return result
+
+
+def run_front_double(scenario, re, im):
+    """Double-precision twin of ``run_front`` with no quantization after the input.
+
+    Returns a dict (abs_slot, sym) -> complex (4, N_sc) REB values in absolute units (the
+    unnormalized DFT of the exactly derotated samples), for the first enable segment.
+    """
+    from .fram import fram_double
+    from .ingress import ingress_double
+    from .reb import subcarrier_bins
+
+    setup = front_setup(scenario)[0]
+    stop = np.asarray(re).shape[1] if setup.end_vector is None else setup.start_line + setup.end_vector
+    seg_re = np.asarray(re)[:, setup.start_line:stop]
+    seg_im = np.asarray(im)[:, setup.start_line:stop]
+    configs = block_configs(seg_re.shape[1], setup.ingress_changes, setup.ingress_initial)
+    vectors = ingress_double(seg_re, seg_im, configs)
+    index = subcarrier_bins(setup.n_fft, setup.n_rb)
+    out = {}
+    for entry, samples in fram_double(vectors, setup.fram):
+        out[(entry["abs_slot"], entry["sym"])] = np.fft.fft(samples, axis=-1)[:, index]
+    return out

@@ -1,8 +1,7 @@
-"""Bit-true model of pxo_ingress: DC estimate and removal, gain, NCO derotation.
+"""Bit-true model of pxo_ingress.
 
-The model starts after vector alignment. Without skew-buffer overflow (holds of 16
-vectors or fewer) vector n is sample n of every port since enable, so the input is
-simply the antenna samples in order.
+Without skew-buffer overflow (holds of 16 vectors or fewer) vector n is sample n of every
+port since enable, so the model starts after vector alignment.
 """
 
 from dataclasses import dataclass

@@ -1,7 +1,6 @@
-"""Model of the pxo_reb contents: bin map, per-symbol table entries and the slot store.
+"""Model of the pxo_reb contents.
 
-Only the data path is modelled. Need counts, claims and overruns depend on back-end
-timing and are outside this model.
+Need counts, claims and overruns depend on back-end timing and are not modelled.
 """
 
 from dataclasses import dataclass, field

@@ -1,22 +1,8 @@
 """NR downlink waveform generator with the project's own channel.
 
-Slots of a 30 kHz carrier (FFT 512 to 4,096) carry PDSCH on each descriptor's allocation
-for 1 to 4 layers and QPSK to 256QAM, with the PDSCH DMRS of TS 38.211 section 7.4.1.1
-(types 1 and 2, single and double symbol, ports 1000 + p with their FD and TD covers,
-beta_DMRS of TS 38.214 Table 4.1-1, sequence counted from the descriptor's ``ref_rb``),
-optional SSB-like QPSK in the SSB RBs and symbols, and rate-matching REs left empty.
-OFDM modulation uses the long cyclic prefix on symbol 0 of every slot and the f0 phase
-term of TS 38.211 section 5.4, referred to the subframe start as the framer undoes it.
-
-The channel is the project's own: a tapped delay line per receive antenna and layer with
-an exponential power-delay profile (or a given tap list), Rayleigh taps from a sum of
-sinusoids at the given Doppler, held constant over each OFDM symbol (block fading per
-symbol), then CFO, sampling-clock offset by band-limited resampling, AWGN at a
-per-antenna SNR, and quantization to 16-bit I/Q at a stated back-off.
-
-The Gold sequence comes from py3gpp (``nrPRBS``). The modulation mapper and the OFDM
-modulator are vectorized here and cross-checked against py3gpp's ``nrSymbolModulate``
-and ``nrOFDMModulate`` by the model self-tests.
+The Gold sequence comes from py3gpp. The modulation mapper and the OFDM modulator are
+vectorized here and checked against py3gpp by the model self-tests, because py3gpp's
+modulator refers the f0 phase to the slot rather than the subframe.
 """
 
 from dataclasses import dataclass, field
@@ -375,7 +361,14 @@ class Waveform:
 
 
 def generate(config, progress=None):
-    """Generate the waveform of a WaveConfig."""
+    """Generate the slots of a WaveConfig, pass them through the channel and quantize.
+
+    Layer v of every descriptor and the SSB (on stream 0) go out on transmit stream v.
+    Each receive antenna sums the streams through its tapped delay lines, whose gains are
+    held over each OFDM symbol (block fading per symbol). CFO, the sampling-clock offset
+    and AWGN follow, then scaling to the back-off, the DC offsets and rounding to 16 bits
+    with clipping at +/-32,767.
+    """
     rng = np.random.default_rng(config.seed)
     n_fft = config.n_fft
     per_slot = slot_vectors(n_fft)

@@ -10,7 +10,7 @@ from checks import Checks
 from pxo_model.case import Descriptor, Scenario, load_case, write_case, Case
 from pxo_model.common import cp_length, nco_word
 from pxo_model.fram import FramConfig, effective_backoff, fram, grid
-from pxo_model.front import run_front
+from pxo_model.front import run_front, run_front_double
 from pxo_model.ingress import IngressConfig, block_configs, ingress, ingress_double
 from pxo_model.wavegen import Channel, WaveConfig, generate
 
@@ -124,6 +124,38 @@ def check_ingress(t):
     print("ingress: DC estimate, NCO derotation and twin within %.2f LSB" % error.max())
 
 
+def check_dc_leak(t):
+    # Full band with data on the DC subcarrier, noiseless identity channel
+    n_fft, n_rb, backoff = 1024, 51, 16
+    desc = Descriptor(rb_count=n_rb, layers=4, qam=3, cdm_no_data=2, dmrs_sym_mask=(1 << 2) | (1 << 11))
+    wave = generate(WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=2, slots=[[desc]] * 3, lead=100,
+                               tail=n_fft, channel=Channel(profile="identity"), seed=5))
+    bins = np.arange(12 * n_rb) - 6 * n_rb
+    figures = []
+    for dc_enable in (0, 1):
+        scenario = (Scenario().carrier(n_fft, n_rb, 0).ingress(dc_enable).timing(100, backoff)
+                    .abs_slot(2).enable().end())
+        store = run_front(scenario, wave.re, wave.im).reb[0]
+        info = wave.slots[2]
+        re, im, exponent, _, _ = store.slot_arrays(info["abs_slot"])
+        got = (re + 1j * im) * 2.0 ** exponent[:, None, None]
+        want = info["grid"].transpose(1, 0, 2) * wave.scale * np.exp(-2j * np.pi * bins * backoff / n_fft)
+        worst = max(10 * np.log10(np.sum(np.abs(got[l] - want[l]) ** 2) / np.sum(np.abs(want[l]) ** 2))
+                    for l in range(14))
+        figures.append(worst)
+        if dc_enable:
+            # The twin agrees with the bit-true front end to its quantization
+            twin = run_front_double(scenario, wave.re, wave.im)
+            exact = np.stack([twin[(info["abs_slot"], l)] for l in range(14)])
+            error = max(10 * np.log10(np.sum(np.abs(got[l] - exact[l]) ** 2) / np.sum(np.abs(exact[l]) ** 2))
+                        for l in range(14))
+            print("twin: bit-true front end within %.1f dB of the double-precision twin" % error)
+            t.check(error < -50, "bit-true front end against its twin %.1f dB" % error)
+    t.check(figures[0] < -50, "front-end error without DC removal %.1f dB" % figures[0])
+    print("dc leak: worst symbol error %.1f dB without DC removal, %.1f dB with it (known issue)"
+          % tuple(figures))
+
+
 def check_case_files(t):
     desc = Descriptor(abs_slot=20479, tag=0xA5, time_mode=1, rb_start=17, rb_count=256,
                       sym_start=1, sym_count=13, layers=3, qam=2, dmrs_type=1, dmrs_double=1,
@@ -164,6 +196,7 @@ def main():
     check_accounting(t)
     check_slip_compensation(t)
     check_ingress(t)
+    check_dc_leak(t)
     check_case_files(t)
     t.done()
 

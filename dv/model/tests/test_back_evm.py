@@ -1,0 +1,35 @@
+#!/usr/bin/env python3
+"""EVM of a noiseless 4x4 full carrier at 300 ns on the bit-true model and its twin."""
+
+import sys
+
+from checks import Checks
+from pxo_model.twin import evm_db
+from pxo_model.wavegen import Channel
+
+TARGET_DB = -38.0
+
+
+def main():
+    t = Checks("model_back_evm")
+    try:
+        from accuracy import full_band, run_slot
+        import pxo_model.chest  # noqa: F401
+    except ImportError as error:
+        print("FAIL %s: the channel estimation has no bit-true model (%s)" % (t.name, error))
+        sys.exit(1)
+    for dmrs_type, name in ((0, "type 1"), (1, "type 2")):
+        desc = full_band(273, 4, 3, dmrs_type)
+        channel = Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None)
+        print("evm: DMRS %s, FFT 4096, 273 RB, 4 layers of 256QAM, 300 ns, no noise" % name)
+        out = run_slot(4096, desc, channel, seed=61 + dmrs_type, progress=print)
+        bit = evm_db(out["z_bit"], out["x"])
+        twin = evm_db(out["z_twin"], out["x"])
+        print("evm: DMRS %s: bit-true %.2f dB, twin %.2f dB, target %.1f dB or better"
+              % (name, bit, twin, TARGET_DB))
+        t.check(bit <= TARGET_DB, "DMRS %s EVM %.2f dB misses %.1f dB" % (name, bit, TARGET_DB))
+    t.done()
+
+
+if __name__ == "__main__":
+    main()

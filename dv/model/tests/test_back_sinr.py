@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+"""Mean post-equalization SINR of the bit-true model against its twin over SNR and delay."""
+
+import argparse
+import sys
+
+import numpy as np
+
+from checks import Checks
+from pxo_model.wavegen import Channel
+
+LIMIT_DB = 0.2
+SWEEPS = {
+    "reduced": dict(n_fft=1024, snr=(0, 10, 20, 30), delays=(30, 100, 300), slots=1),
+    "full": dict(n_fft=4096, snr=tuple(range(0, 31, 3)), delays=(30, 100, 300), slots=2),
+}
+
+
+def mean_db(values):
+    return 10 * np.log10(np.mean(values))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sweep", choices=sorted(SWEEPS), default="reduced")
+    args = parser.parse_args()
+    t = Checks("model_back_sinr" if args.sweep == "reduced" else "model_back_sinr_full")
+    try:
+        from accuracy import CARRIER_RBS, full_band, run_slot
+        import pxo_model.chest  # noqa: F401
+    except ImportError as error:
+        print("FAIL %s: the channel estimation has no bit-true model (%s)" % (t.name, error))
+        sys.exit(1)
+    sweep = SWEEPS[args.sweep]
+    n_fft = sweep["n_fft"]
+    print("sinr: %s sweep, FFT %d, SNR %s dB, rms delay %s ns, 100 Hz Doppler, 4 layers"
+          % (args.sweep, n_fft, sweep["snr"], sweep["delays"]))
+    worst = 0.0
+    for delay in sweep["delays"]:
+        for snr in sweep["snr"]:
+            measured = {"bit": [], "twin": []}
+            reported = {"bit": [], "twin": []}
+            for k in range(sweep["slots"]):
+                desc = full_band(CARRIER_RBS[n_fft], 4, 1, 0)
+                channel = Channel(delay_spread_ns=float(delay), doppler_hz=100.0, snr_db=float(snr))
+                out = run_slot(n_fft, desc, channel, seed=1000 * delay + 10 * snr + k)
+                x = out["x"]
+                measured["bit"].append(1.0 / np.mean(np.abs(out["z_bit"] - x) ** 2, axis=0))
+                measured["twin"].append(1.0 / np.mean(np.abs(out["z_twin"] - x) ** 2, axis=0))
+                reported["bit"].append(np.mean(out["sinr_bit"], axis=0))
+                reported["twin"].append(np.mean(out["sinr_twin"], axis=0))
+            m_bit = mean_db(measured["bit"])
+            m_twin = mean_db(measured["twin"])
+            r_bit = mean_db(reported["bit"])
+            r_twin = mean_db(reported["twin"])
+            print("sinr: %4d ns %3d dB: measured bit-true %.2f dB, twin %.2f dB (%+.3f); "
+                  "reported bit-true %.2f dB, twin %.2f dB (%+.3f)"
+                  % (delay, snr, m_bit, m_twin, m_bit - m_twin, r_bit, r_twin, r_bit - r_twin))
+            worst = max(worst, abs(m_bit - m_twin), abs(r_bit - r_twin))
+            t.check(abs(m_bit - m_twin) <= LIMIT_DB,
+                    "%d ns %d dB: measured SINR %.3f dB from the twin" % (delay, snr, m_bit - m_twin))
+            t.check(abs(r_bit - r_twin) <= LIMIT_DB,
+                    "%d ns %d dB: reported SINR %.3f dB from the twin" % (delay, snr, r_bit - r_twin))
+    print("sinr: largest difference %.3f dB, limit %.1f dB" % (worst, LIMIT_DB))
+    t.done()
+
+
+if __name__ == "__main__":
+    main()
