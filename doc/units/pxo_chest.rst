@@ -2,15 +2,30 @@ pxo_chest
 =========
 
 ``pxo_chest`` estimates the channel of every layer from the LS values that ``pxo_dmrs``
-delivers. It stores one value per DMRS RE, CDM group, time-domain component and antenna,
-measures signal power and delay spread while the values arrive, measures the noise variance
-per antenna, and interpolates in frequency with one Wiener filter per port. The filter's delay
-window passes the port's own channel and rejects the other port of its CDM group, so the
-frequency-domain cover is separated without averaging REs. In time the unit works in HOLD mode
-(INTERP is not built and is treated as HOLD): group g uses occasion g. For each group it streams
-one ``chest_set_t`` per allocated subcarrier, in allocation order, to ``pxo_mmse``.
+delivers. It stores one value per DMRS RE, CDM group, TD component and antenna, measures signal
+power and delay spread while the values arrive, measures the noise variance per antenna with a
+leave-one-out predictor, and interpolates in frequency with one Wiener filter per port. The
+filter's delay window passes the port's own channel and rejects the other port of its CDM group
+(8.3 us away for type 1), so the FD-OCC ports are separated without averaging REs. DMRS power
+boosting is removed, and the window back-off of the FFT is taken out before filtering and put
+back after it.
 
-This page is a draft. The numerics sections are completed with the RTL.
+In time the unit works in HOLD mode: group g uses occasion g (see Symbol groups in
+:doc:`../architecture`). INTERP is not built, and a descriptor that asks for it is processed in
+HOLD mode. For each group the unit streams one ``chest_set_t`` per allocated subcarrier, in
+allocation order, to ``pxo_mmse``, at one set per four cycles.
+
+.. code-block:: text
+
+    beats --> intake: derotate, round --> LS store (2 halves x 16 banks) --> occasion record
+              power, lag correlation, peak                 |
+                                                           v
+    walk: noise windows, then one frame per subcarrier --> 16-tap read (one cycle)
+                                                           |
+    Wiener ROM / noise ROM --> coefficients --> 128 products --> even and odd tap sums
+                                                           |
+                         noise: residual, weight, sum --> nv, nv_exp
+                         sets: A +/- B per layer, rotate back with the DMRS scale --> FIFO (8)
 
 Ports
 -----
@@ -34,23 +49,23 @@ Ports
    * - ``ctl_carrier_cfg``
      - in
      - ``carrier_cfg_t``
-     - FFT size, used to turn the window back-off into a phase slope
+     - ``fft_size``, used to turn the window back-off into a phase slope
    * - ``ctl_fram_cfg``
      - in
      - ``fram_cfg_t``
-     - Window back-off ``TIMING.BACKOFF`` in samples
+     - ``backoff``, the window back-off ``TIMING.BACKOFF`` in samples
    * - ``ctl_be_cfg``
      - in
      - ``be_cfg_t``
-     - ``wiener_set`` selects the coefficient set, sampled when a slot starts in this unit
+     - ``wiener_set`` selects the coefficient set
    * - ``ctl_be_table``
      - in
      - ``inflight_table_t``
-     - In-flight table, walked in ring order from entry 0
+     - In-flight table, read at the entry that each beat and set names
    * - ``dmrs_chest_valid``, ``dmrs_chest_ready``, ``dmrs_chest_beat``
      - in, out, in
      - valid/ready, ``dmrs_chest_beat_t``
-     - LS values from ``pxo_dmrs``
+     - LS values from ``pxo_dmrs`` (see :doc:`pxo_dmrs`)
    * - ``chest_mmse_valid``, ``chest_mmse_ready``, ``chest_mmse_set``
      - out, in, out
      - valid/ready, ``chest_set_t``
@@ -58,4 +73,410 @@ Ports
    * - ``chest_meas_valid``, ``chest_meas``
      - out
      - 1, ``chest_meas_t``
-     - Pulse with the power, delay-spread and noise measurements of one occasion
+     - Pulse with the measurements of one occasion and the noise of its group
+
+``ctl_carrier_cfg`` and ``ctl_fram_cfg`` must be stable while the datapath is enabled. The
+unit takes ``wiener_set`` from ``ctl_be_cfg`` with the first beat of occasion 0 of each slot and
+uses it for all groups of that slot. To be sure which slot a new value reaches, write
+``CHEST.WIENER_SET`` while no slot is in flight.
+
+Notation
+--------
+
+``rnd`` and ``sat`` are those of :doc:`../architecture`. ``bitlen(x)`` of a non-negative integer
+is the number of bits needed to write it (bitlen(0) = 0). Complex products are formed at full
+precision and their I and Q parts are rounded separately with the same shift. Every formula
+acts on each antenna a separately.
+
+.. list-table:: Constants by DMRS type
+   :header-rows: 1
+
+   * - Quantity
+     - Type 1
+     - Type 2
+   * - DMRS REs per RB and CDM group, R
+     - 6
+     - 4
+   * - Pairs of REs per RB, Q_RB
+     - 3
+     - 2
+   * - Subcarriers per pair, S
+     - 4
+     - 6
+   * - Offset of CDM group g, D_g
+     - g
+     - 2 g
+   * - Subcarrier of RE j of group g in the allocation, pos(j)
+     - 4 floor(j/2) + 2 (j mod 2) + g
+     - 6 floor(j/2) + (j mod 2) + 2 g
+   * - Store region size, J_MAX
+     - 1,638
+     - 1,092
+
+J = R ``rb_count`` is the number of REs of a CDM group in the allocation. The allocation
+subcarrier k runs from 0 to 12 ``rb_count`` - 1, and k = 0 is carrier subcarrier
+12 ``rb_start``.
+
+A layer v uses the combo (g, t) and the FD cover bit f of its port (see :doc:`pxo_dmrs`). The
+combos are numbered in the order in which the layers first use them, so layer 0 always uses
+combo 0 (at most four combos).
+
+Occasion intake
+---------------
+
+The LS store has two halves of 3,276 REs of four antennas, each half in 16 banks of 205 words of
+128 bits. RE j of group g goes to address g J_MAX + j of its half, bank (address mod 16), word
+floor(address / 16). A single-symbol occasion takes one half, the halves alternating from half 0
+after a reset or clear. A double-symbol occasion takes both halves, the sum beats in half 0 and
+the difference beats in half 1. ``dmrs_chest_ready`` is low for the first beat of an occasion
+until its halves are free and the previous occasion's record is complete (eight cycles after
+its last beat), and then high until the last beat. A half is freed 24 cycles after the group
+that uses it has issued its last filter operation.
+
+Every stored value is derotated by the phase ramp of the window back-off and of the centre of
+the set's delay window. With b = ``backoff``, n = 9 + ``fft_size`` (log2 of the FFT size) and
+C the set's centre word (42,467 for sets 0 to 3, 15,729 for sets 4 to 7), the phase slope in
+units of 2^-20 turn per subcarrier is
+
+   theta = (b x 2^(20 - n) + C) mod 2^20,
+
+fixed at the first beat of occasion 0 of the slot. For allocation subcarrier k,
+
+   phi(k) = (k theta) mod 2^20, i = floor((phi(k) + 128) / 256) mod 4096,
+
+and the rotation factor (CS, SN) = (cos, sin)(2 pi i / 4096) x 32767 comes from the quarter-wave
+table Q[r] = round(32767 sin(2 pi r / 4096)), r = 0 to 1024, folded by the quadrant q = i / 1024
+and r = i mod 1024:
+
+.. list-table:: Quadrant folding
+   :header-rows: 1
+
+   * - q
+     - CS
+     - SN
+   * - 0
+     - Q[1024 - r]
+     - Q[r]
+   * - 1
+     - -Q[r]
+     - Q[1024 - r]
+   * - 2
+     - -Q[1024 - r]
+     - -Q[r]
+   * - 3
+     - Q[r]
+     - -Q[1024 - r]
+
+The stored value of a beat with LS value z at k = pos(j) is
+
+   s.re = rnd(z.re CS - z.im SN, 16), s.im = rnd(z.re SN + z.im CS, 16),
+
+which is z exp(j 2 pi phi / 2^20) / 2 and never exceeds 23,171 in magnitude. The store exponent
+is E_s = E + 1, with E the beats' exponent.
+
+While the beats arrive the unit also records, for the occasion:
+
+- the peak P = bitlen of the OR over all stored I and Q magnitudes of all combos and antennas,
+- for the beats of combo 0, in arrival order, the count N0, the power
+  power[a] = sum of rnd(z.re^2 + z.im^2, 10) and the lag correlation
+  corr = sum over antennas and over beats n >= 2 of (rnd(re(z_n conj(z_n-2)), 10),
+  rnd(im(z_n conj(z_n-2)), 10)), with z the beat values.
+
+The lag of two REs joins REs with the same FD cover, 120 kHz apart for type 1 and 180 kHz apart
+for type 2, so corr / power falls with the delay spread. These values are measured but not yet
+used to choose a set.
+
+Groups
+------
+
+The groups are processed in the order their occasions arrive, one at a time. Group g first runs
+the noise walk over occasion g's combo 0, then streams its sets. The PRG segments below bound
+both walks.
+
+Segments
+~~~~~~~~
+
+With ``prg_size`` 2 or 4 RBs, a segment boundary lies before every allocation RB r for which
+(``rb_start`` + r + ``ref_rb``) mod P_RB = 0, with P_RB the PRG size. With ``prg_size`` wideband
+the allocation is one segment. A segment from RB r0 to r1 (exclusive) holds the pairs
+Q_RB r0 to Q_RB r1 of every group.
+
+Noise walk
+~~~~~~~~~~
+
+The noise window length L_n, in REs, is the smallest of 16 (type 1) or 32 (type 2), J, and
+12 or 8 (type 1 or 2) for PRG size 2, 24 or 16 for PRG size 4. Windows start at the first RE
+of each segment and step by two REs while the whole window lies in the segment. At most 512
+windows are used. For each window starting at RE w, two REs are predicted: j = w + L_n/2 - 1
+with the noise row of L_n as stored, and j = w + L_n/2 with that row reversed (tap i uses
+coefficient L_n - 1 - i). The row's coefficients c (Q3.13, with c = 0 at the predicted RE) and
+its weight W come from the noise ROM.
+
+For each predicted RE, with s the stored values of combo 0,
+
+   r = rnd(s_j x 2^13 - sum over i < L_n of c_i s_(w+i), 11)   (per I and Q)
+
+   q = rnd((r.re^2 + r.im^2) W, 12)
+
+and q is added to the antenna's sum S[a]. After each window the window count is incremented,
+and whenever it is a power of two the sums are latched. The walk ends at the last window.
+With K the latched window count and 2K residuals:
+
+- if K = 0, nv[a] = 0 and nv_exp = 0,
+- otherwise sh = max(0, bitlen(max of S[a] over a) - 16), nv[a] = min(rnd(S[a], sh), 65535)
+  and nv_exp = sh - 4 - log2(2K) + 2 E_s - 1 - d, with d = 1 for double-symbol DMRS and 0
+  otherwise.
+
+nv[a] x 2^nv_exp is then the noise variance per RE of antenna a in absolute REB units: the
+weight W = round(2^12 / (1 + sum of c_i^2)) makes q an unbiased estimate of the stored value's
+noise variance, 2^-4 undoes the two fraction bits of r, and the last terms convert the stored
+units to REB units.
+
+Frames
+~~~~~~
+
+Each allocation subcarrier k is one frame of four cycles, cycle c handling combo c when it
+exists. For subcarrier k in segment [r0, r1):
+
+- q0 = Q_RB r0, q1 = Q_RB r1, the window length in pairs Qw = min(8, q1 - q0),
+- the window's first pair w = min(max(floor(k / S) - 4, q0), q1 - Qw), so the window holds the
+  REs 2w to 2w + 2Qw - 1 of each group,
+- the output offset of combo c of group g is x = k - S w - D_g, measured from the window's
+  first RE.
+
+Qw is one of 3, 6 or 8 for type 1 and 2, 4, 6 or 8 for type 2. The row of (type, Qw, x) in the
+set's interpolator ROM is stored for x_min <= x <= x_half. Larger x use the mirrored row
+x' = X - x with its first 2Qw coefficients reversed.
+
+.. list-table:: Interpolator rows
+   :header-rows: 1
+
+   * - Type
+     - x_min
+     - x_half
+     - X
+     - Row base for Qw
+   * - 1
+     - -1
+     - 2 Qw - 1
+     - 4 Qw - 2
+     - Qw 3: 0, Qw 6: 7, Qw 8: 20
+   * - 2
+     - -4
+     - 3 Qw - 3
+     - 6 Qw - 5
+     - Qw 2: 37, Qw 4: 45, Qw 6: 59, Qw 8: 79
+
+The row is at ROM address 128 x ``wiener_set`` + base + (x - x_min). Coefficient i of the row
+multiplies RE 2w + i of the combo. Coefficients from 2Qw on are zero.
+
+Filter arithmetic
+~~~~~~~~~~~~~~~~~
+
+For a combo with coefficients c (Q3.13) and stored values s of its group and TD component, the
+sums over the even and the odd taps are exact:
+
+   A = sum over even i of c_i s_(2w+i), B = sum over odd i of c_i s_(2w+i).
+
+The even taps are the REs with k' = 0. The port with FD cover bit f = 0 takes P = A + B and the
+port with f = 1 takes P = A - B, which applies the port's FD-OCC sign (+1, -1) to the LS
+values. Then, per layer v with combo and f of its port,
+
+   Pr = rnd(P, 12)   (one fraction bit in stored units)
+
+   u = (rnd(K CS, 15), rnd(K SN, 15)) with (CS, SN) for phi(k) and K from the table below
+
+   h[v][a].re = sat(rnd(Pr.re u.re + Pr.im u.im, Sh), 16)
+
+   h[v][a].im = sat(rnd(Pr.im u.re - Pr.re u.im, Sh), 16)
+
+with Sh = P + 2 (P the occasion's peak bits), which multiplies by exp(-j 2 pi phi(k) / 2^20)
+and by K / 2^15. Layers v >= ``layers`` are zero.
+
+K removes the DMRS boosting of TS 38.214 Table 4.1-1 together with the factor sqrt(2) of the
+Gold removal:
+
+.. list-table:: DMRS scale K = round(2^15 / (sqrt(2) beta))
+   :header-rows: 1
+
+   * - ``cdm_no_data``
+     - beta
+     - K
+   * - 1
+     - 1 (0 dB)
+     - 23,170
+   * - 2
+     - sqrt(2) (3 dB)
+     - 16,384
+   * - 3
+     - sqrt(3) (4.77 dB)
+     - 13,378
+
+The set's exponent is h_exp = E + P - 13 - d, so that h x 2^h_exp is the channel H[a][v] of
+:doc:`../architecture` (Channel and weight semantics) in absolute REB units, for the REB values
+of the occasion's symbols.
+
+Channel set
+~~~~~~~~~~~
+
+.. list-table:: Fields of each ``chest_set_t``
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``idx``
+     - In-flight entry of the slot
+   * - ``group``
+     - g, the occasion number
+   * - ``sc``
+     - k, the subcarrier offset inside the allocation
+   * - ``first``, ``last``
+     - k = 0, and k = 12 ``rb_count`` - 1
+   * - ``h_exp``, ``h[v][a]``
+     - As above, zero for v >= ``layers``
+   * - ``nv_exp``, ``nv[a]``
+     - The group's noise, the same in every set of the group
+
+``chest_meas`` pulses when the noise walk of group g ends, with the occasion's ``idx``, ``occ``,
+``count`` (N0), ``exponent`` (E), ``power``, ``corr_re`` and ``corr_im``, and the group's
+``nv`` and ``nv_exp``.
+
+Coefficient sets
+----------------
+
+The ROMs are generated by ``rtl/chest/gen/gen_wiener.py``, which writes
+``pxo_chest_wiener_rom.sv``, ``pxo_chest_noise_rom.sv`` and ``pxo_chest_sin_rom.sv`` and says so
+in their title comment. The committed files are the reference. ``gen_wiener.py --report``
+prints the expected errors below, and the script's ``tables()`` returns every table as integers
+for a model.
+
+.. list-table:: Sets
+   :header-rows: 1
+
+   * - ``wiener_set``
+     - Assumed delay window (us)
+     - Design SNR (dB)
+   * - 0, 1, 2, 3
+     - -0.3 to 3.0
+     - 50, 30, 20, 10
+   * - 4, 5, 6, 7
+     - -0.2 to 1.2
+     - 50, 30, 20, 10
+
+The window is given after the back-off is removed, relative to the FFT window timing. Set 0 is
+the register's reset value.
+
+Each interpolator row solves the Wiener equation for the first port of a CDM group with both
+ports present and a uniform power delay profile over the set's window, centred by the
+derotation:
+
+   R(d) = sinc(30 kHz x d x (t_hi - t_lo)) for d subcarriers,
+
+   R_zz[i][l] = R(p_i - p_l)(1 + s_i s_l) + 10^(-SNR/10) delta_il, r_i = R(x - p_i),
+
+   c = R_zz^-1 r,
+
+with p_i the RE offsets of the window (as in the position table) and s_i = (-1)^i the second
+port's cover. The coefficients are rounded to Q3.13 (16 bits). The largest is 24,620.
+
+The noise rows (one per DMRS type and noise window length, for each of the two windows) are the
+same equation for predicting RE L_n/2 - 1 of the combined value z = H1 + s H2 from the other REs,
+at 60 dB design SNR. W = round(2^12 / (1 + sum of c_i^2)) uses the rounded coefficients.
+
+Expected interpolation error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the noiseless mean square error of the rounded coefficients, relative to the
+port's power, for an exponential delay profile of 300 ns rms starting at the window timing, with
+a window of 8 pairs: the mean over the outputs of the window's centre, and the worst output
+anywhere in the window (which is at an allocation or PRG edge). It is printed by
+``gen_wiener.py --report``.
+
+.. list-table:: Expected error at 300 ns rms (dB)
+   :header-rows: 1
+
+   * - Set
+     - Type 1 centre
+     - Type 1 worst
+     - Type 2 centre
+     - Type 2 worst
+   * - 0
+     - -67.7
+     - -36.5
+     - -60.8
+     - -19.6
+   * - 1
+     - -49.3
+     - -25.9
+     - -47.9
+     - -15.9
+   * - 2
+     - -40.1
+     - -20.6
+     - -40.6
+     - -12.2
+   * - 3
+     - -35.1
+     - -14.6
+     - -31.2
+     - -8.1
+
+Sets 4 to 7 assume a window of 1.4 us and are meant for delay spreads well below 300 ns. The
+worst outputs are the last subcarriers beyond the outermost DMRS RE of a group at an allocation
+edge (up to four subcarriers for type 2), where the filter extrapolates. The noiseless 4 x 4
+target at 300 ns relies on set 0 with a wideband PRG, where edges are two of 3,276 subcarriers.
+With PRG sizes 2 and 4 every segment has such edges and the error is set by them.
+
+With set 0, the leave-one-out noise estimate of a noiseless channel at 300 ns lies about 55 to
+65 dB below the signal with 16 REs (type 1) or 32 REs (type 2) per window. Shorter windows,
+which small allocations and PRG sizes 2 and 4 force, leave much more of the channel in the
+residual (about -39 dB for 12 REs of type 1, -15 dB for 8 REs of type 2), so there the noise
+variance is overstated at high SNR.
+
+Throughput and latency
+----------------------
+
+The intake accepts one beat per cycle. A group's noise walk issues one filter operation per
+predicted RE (two for type 2 windows of more than 16 REs), at most 1,024 predictions, and its
+result is ready about 20 cycles after the last operation. The stream then issues one set per four
+cycles whatever the number of combos, and a set enters the FIFO about 15 cycles after its
+frame started. The output FIFO holds eight sets and frames wait for room, so ``chest_mmse_ready`` may
+stall for any time. A group's store half is reused only after its stream ends, and a
+double-symbol occasion waits for both halves, so its intake may wait for the previous group's
+stream.
+
+Memories and arithmetic units
+-----------------------------
+
+.. list-table:: Resources
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - LS store
+     - 32 banks of 205 x 128 bits behind ``pxo_ram_sp`` (macros of 256 x 128)
+   * - Interpolator ROM
+     - 8 sets x 105 rows x 16 coefficients of 16 bits
+   * - Noise ROM
+     - 2 windows x 11 rows x (32 coefficients + weight)
+   * - Sine table
+     - 1,025 x 15 bits, four copies
+   * - Filter
+     - 128 multipliers of 16 x 16 bits, adder trees of three levels
+
+Reset and clear
+---------------
+
+``rst_n`` and ``ctl_dp_clear`` empty the intake, the record FIFO, the walk, the noise
+accumulator control, the output FIFO and the set counter, and free both store halves. The
+store contents, the ROM outputs and the data path registers are not reset and are written
+before use.
+
+Checks
+------
+
+The bound checker ``pxo_chest_chk`` asserts that a set is held until accepted, that a store
+half is never written and read in the same cycle, that the sets in flight never exceed the
+output FIFO, that the sets of a group run from subcarrier 0 without gaps with ``first`` and
+``last`` in place, and that layer 3 is zero when the slot has fewer than four layers. It
+assumes that ``pxo_dmrs`` holds a beat until accepted.

@@ -9,6 +9,8 @@ tables() to get the same integers in Python.
 
 import argparse
 import os
+import shutil
+import subprocess
 import sys
 
 import numpy as np
@@ -159,6 +161,57 @@ def tables():
     }
 
 
+def expected_error(dmrs_type, pairs, x, coef, window, rms_s):
+    """Noiseless mean square error relative to the port power, exponential delay profile."""
+    delays = np.arange(0.0, 10.0 * rms_s, rms_s / 50.0)
+    power = np.exp(-delays / rms_s)
+    power /= power.sum()
+    centre = (window[0] + window[1]) / 2.0
+    pos = positions(dmrs_type, 2 * pairs)
+    sign = covers(len(pos))
+
+    def corr(delta):
+        return np.sum(power * np.exp(-2j * np.pi * SCS_HZ * np.multiply.outer(delta, delays - centre)),
+                      axis=-1)
+
+    r_zz = corr(pos[:, None] - pos[None, :]) * (1.0 + np.outer(sign, sign))
+    r_hz = corr(x - pos)
+    err = np.real(coef @ r_zz @ coef - 2.0 * np.real(coef @ r_hz) + 1.0)
+    return max(err, 1e-30)
+
+
+def report(t):
+    """Print the expected interpolation error of every set."""
+    rms_s = 300e-9
+    print("set window_us snr_db type interior_db edge_db noise_gain_db")
+    for set_index in range(N_SETS):
+        window = WINDOWS[set_index >> 2]
+        bases = t["interp_bases"]
+        for dmrs_type in (1, 2):
+            pairs = 8
+            base = bases[(dmrs_type, pairs)]
+            span = pair_span(dmrs_type)
+            interior = []
+            for x in range(span * 4 - 4, span * 5):
+                sel = x if x <= x_half(dmrs_type, pairs) else mirror_total(dmrs_type, pairs) - x
+                coef = t["interp"][set_index, base + sel - x_min(dmrs_type), :2 * pairs] / 2.0 ** COEF_FRAC
+                if sel != x:
+                    coef = coef[::-1]
+                interior.append(expected_error(dmrs_type, pairs, x, coef, window, rms_s))
+            edge = []
+            gain = []
+            for x in range(x_min(dmrs_type), span * pairs):
+                sel = x if x <= x_half(dmrs_type, pairs) else mirror_total(dmrs_type, pairs) - x
+                coef = t["interp"][set_index, base + sel - x_min(dmrs_type), :2 * pairs] / 2.0 ** COEF_FRAC
+                if sel != x:
+                    coef = coef[::-1]
+                edge.append(expected_error(dmrs_type, pairs, x, coef, window, rms_s))
+                gain.append(np.sum(coef ** 2))
+            print(f"{set_index} {window[0] * 1e6:.1f}..{window[1] * 1e6:.1f} {SNRS_DB[set_index & 3]:.0f} "
+                  f"{dmrs_type} {10 * np.log10(np.mean(interior)):.1f} {10 * np.log10(max(edge)):.1f} "
+                  f"{10 * np.log10(max(gain)):.1f}", flush=True)
+
+
 def hex_word(values, width):
     word = 0
     for i, value in enumerate(values):
@@ -254,17 +307,30 @@ def write_sin_rom(path, t):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), ".."))
+    parser.add_argument("--report", action="store_true",
+                        help="print the expected interpolation errors instead of writing files")
     args = parser.parse_args()
     print("gen_wiener: solving coefficient sets", flush=True)
     t = tables()
+    if args.report:
+        report(t)
+        return 0
     print(f"gen_wiener: {t['interp_rows_used']} interpolator rows per set, {N_SETS} sets")
     print(f"gen_wiener: largest coefficient {np.abs(t['interp']).max()} "
           f"of {(1 << (COEF_W - 1)) - 1}")
     print(f"gen_wiener: window centres {t['centre']} in 2^-{PHASE_BITS} turn per subcarrier")
-    write_interp_rom(os.path.join(args.out, "pxo_chest_wiener_rom.sv"), t)
-    write_noise_rom(os.path.join(args.out, "pxo_chest_noise_rom.sv"), t)
-    write_sin_rom(os.path.join(args.out, "pxo_chest_sin_rom.sv"), t)
+    paths = [os.path.join(args.out, name) for name in
+             ("pxo_chest_wiener_rom.sv", "pxo_chest_noise_rom.sv", "pxo_chest_sin_rom.sv")]
+    write_interp_rom(paths[0], t)
+    write_noise_rom(paths[1], t)
+    write_sin_rom(paths[2], t)
     print("gen_wiener: wrote the three ROM files")
+    formatter = shutil.which("verible-verilog-format")
+    if formatter is None:
+        print("gen_wiener: verible-verilog-format not found, files left unformatted")
+        return 1
+    subprocess.run([formatter, "--inplace"] + paths, check=True)
+    print("gen_wiener: formatted with verible-verilog-format")
     return 0
 
 
