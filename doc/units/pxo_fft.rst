@@ -419,8 +419,7 @@ and one with ``rst_n`` after two antennas, and sends the next symbol in the firs
 each. ``pxo_fft_tb`` replays the stimulus from random initial state with the checkers bound and
 dumps every output beat and done. The script then checks each symbol: beat order and bins, the
 exponent against the rule above, the output level window, the saturation count and saturated
-values, the hard bound for every RE and the RMS bound for noise-like symbols. It fails on any
-mismatch, a missing beat or done, a beat of an unknown symbol, or a simulator error.
-
-The test compares against numpy.fft within the bounds above. It does not yet compare bit for
-bit against the bit-true model of the block.
+values, the hard bound for every RE and the RMS bound for noise-like symbols. It also compares
+every beat, the exponent and the saturation count bit for bit with the FFT of the bit-true model
+(``fft_symbol`` in ``dv/model/pxo_model/fft.py``). It fails on any mismatch, a missing beat or
+done, a beat of an unknown symbol, or a simulator error.

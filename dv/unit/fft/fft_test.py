@@ -9,6 +9,9 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from pxo_model import fft as fft_model  # noqa: E402
+
 SIZE_CODES = {512: 0, 1024: 1, 2048: 2, 4096: 3}
 STAGES = 12
 FULL_SCALE = 32767
@@ -263,6 +266,7 @@ def check_symbol(symbol, beats, done):
     if len(beats) != 4 * half:
         raise CheckError(f"{len(beats)} beats instead of {4 * half}")
     out = np.zeros((4, size), dtype=complex)
+    beat_values = []
     for number, (ant, bin_index, beat_exp, word0, word1) in enumerate(beats):
         expect_ant = number // half
         expect_bin = bit_reverse(number % half, log_size - 1)
@@ -275,11 +279,27 @@ def check_symbol(symbol, beats, done):
         re1, im1 = unpack(word1)
         out[ant, bin_index] = re0 + 1j * im0
         out[ant, bin_index + half] = re1 + 1j * im1
+        beat_values.append((re0 + 1j * im0, re1 + 1j * im1))
 
     if done is None:
         raise CheckError("no done")
     if done[0] != exponent:
         raise CheckError(f"done exponent {done[0]}, expected {exponent}")
+
+    # Bit-true model, beat t holding a[2t] and a[2t + 1]
+    model = fft_model.fft_symbol(symbol.samples.real.astype(np.int64),
+                                 symbol.samples.imag.astype(np.int64), symbol.peak,
+                                 symbol.energy)
+    if model.exponent != exponent or model.sat_count != done[1]:
+        raise CheckError(f"model exponent {model.exponent} and count {model.sat_count}, "
+                         f"design {exponent} and {done[1]}")
+    model_out = model.out_re + 1j * model.out_im
+    for number in range(4 * half):
+        ant, beat = divmod(number, half)
+        expect = (model_out[ant, 2 * beat], model_out[ant, 2 * beat + 1])
+        got = (beat_values[number][0], beat_values[number][1])
+        if expect != got:
+            raise CheckError(f"antenna {ant} beat {beat}: design {got}, bit-true model {expect}")
 
     # Output level of the exponent rule
     level = symbol.energy / 4.0 ** (exponent + 1)
