@@ -149,5 +149,6 @@ Second review
    * - R5
      - Output scaling from total energy clips symbols with a one-RB allocation by about 25 dB
      - Serious
-     - The output level is set for the smallest allocation, -46 to -40 dBFS RMS over all bins
+     - The output level is set for the smallest allocation, -45.2 to -39.1 dBFS RMS over all
+       bins, which leaves a one-RB 256QAM corner at -12.6 dBFS per component
      - Not yet written
