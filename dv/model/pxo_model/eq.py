@@ -1,10 +1,4 @@
-"""Bit-true model of pxo_eq: RE map, W y, drift rotation, max-log demapper and statistics.
-
-``equalize_slot`` takes one descriptor, the REB contents of its slot and the weight sets
-of its groups, and returns the LLRs in stream order with the slot statistics. The
-occasion and group rules are those of the ``pxo_occ_*`` and ``pxo_hold_group`` functions
-of the shared package.
-"""
+"""Bit-true model of pxo_eq."""
 
 from dataclasses import dataclass
 

@@ -1,12 +1,4 @@
-"""Bit-true model of pxo_mmse: Gram matrix, block scaling, LDL, solve, bias, SINR, scaling.
-
-Every function works on a batch of n channel sets at once. A batch holds the channel
-``h_re``/``h_im`` as int64 (n, 4, 4) indexed [set, layer v, antenna a], ``h_exp``,
-``nv_exp``, ``noise_floor`` and ``layers`` as int64 (n,), and ``nv`` as int64 (n, 4).
-``mmse_sets`` returns the weight sets as ``wset_t`` fields: ``w_exp`` (n,), ``w_re`` and
-``w_im`` (n, 4, 4) indexed [set, layer, antenna], ``sinr`` (n, 4) and the clamp flag (n,).
-``mmse_weight_set`` is the one-set form that the unit testbench compares against.
-"""
+"""Bit-true model of pxo_mmse."""
 
 import numpy as np
 
@@ -95,9 +87,12 @@ def cmul_conj_b(a_re, a_im, b_re, b_im):
 
 
 def mmse_sets(h_re, h_im, h_exp, nv, nv_exp, noise_floor, layers):
-    """Weight sets of a batch of channel sets, as the pxo_mmse page computes them.
+    """Weight sets of a batch of n channel sets, as the pxo_mmse page computes them.
 
-    Returns a dict with w_exp, w_re, w_im, sinr, clamp and the intermediate P, E, F.
+    h_re, h_im: int64 (n, 4, 4) indexed [set, layer, antenna]. h_exp, nv_exp, noise_floor,
+    layers: (n,) or scalars. nv: (n, 4). Returns a dict with the ``wset_t`` fields w_exp
+    (n,), w_re and w_im (n, 4, 4) [set, layer, antenna], sinr (n, 4), the clamp flag (n,)
+    and the intermediate P, E, F and n_m.
     """
     h_re = np.array(h_re, dtype=np.int64).reshape(-1, N_LAYER, N_ANT)
     h_im = np.array(h_im, dtype=np.int64).reshape(-1, N_LAYER, N_ANT)

@@ -1,13 +1,4 @@
-"""Dispatch decisions, completion records and LLR stream framing of the interface page.
-
-``dispatch`` decides for every pushed descriptor whether it is dispatched or retired
-LATE, from the vector at which it is pushed and the slot grid. It refuses a scenario
-whose outcome would depend on cycle timing: a push within ``SLOT_MARGIN`` vectors of a
-slot start, a push for the slot in progress closer to its first DMRS symbol than the
-verification page allows, or more descriptors in flight than the four-entry table holds.
-``record_words`` builds the sixteen words of ``comp_rec_t`` and ``llr_block`` the lines of
-one slot in ``expect_llr.txt``.
-"""
+"""Dispatch decisions, completion records and LLR stream framing."""
 
 from dataclasses import dataclass, field
 
@@ -90,6 +81,11 @@ def grid_from_front(front_symbols):
 
 def dispatch(pushes, grid, symbol_vectors):
     """Dispatch or LATE for every push, in push order.
+
+    A scenario whose outcome would depend on cycle timing is refused: a push within
+    SLOT_MARGIN vectors of a slot start, a push for the slot in progress closer to its
+    first DMRS symbol than the verification page allows, or more descriptors in flight
+    than the four-entry table holds.
 
     symbol_vectors: length of one symbol in vectors, the unit of the cut-off margins (a
     push for the slot in progress must lie one symbol before its first DMRS symbol

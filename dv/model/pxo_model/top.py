@@ -1,13 +1,4 @@
-"""Whole-slot back end: REB contents, descriptors and registers to LLRs, records and dumps.
-
-``run_back`` takes a scenario and the ``FrontResult`` of its waveform. It decides the
-dispatch of every pushed descriptor, and for every dispatched one it forms the channel
-sets of each group (``pxo_chest``), the weight sets (``pxo_mmse``) and the LLRs
-(``pxo_eq``). It returns the expected LLR stream, the completion records and the
-``chest_mmse`` and ``wset`` dump lines of the verification page. The channel sets come
-from ``chest.channel_sets`` or, to check the units after ``pxo_chest`` on their own, from
-a ``chest_mmse`` dump of a run (``ReplayChest``).
-"""
+"""Whole-slot back end from REB contents to LLRs, records and interface dumps."""
 
 from dataclasses import dataclass, field
 

@@ -1,12 +1,4 @@
-"""Double-precision twin of the receiver: the same algorithms without quantization.
-
-``front_twin`` runs the ingress, framer and DFT in double precision on the same antenna
-samples and returns the REB contents of every slot in absolute units (the unnormalized
-DFT of the framer's samples). ``mmse_twin`` and ``eq_twin`` are the MMSE solve, the bias
-removal, the SINR and the drift rotation of the MMSE and equalizer pages in double
-precision. ``evm_db`` and ``measured_sinr`` measure the layer estimates against the
-transmitted symbols.
-"""
+"""Double-precision twin of the receiver."""
 
 import numpy as np
 

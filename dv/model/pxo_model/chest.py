@@ -1,0 +1,417 @@
+"""Bit-true model of pxo_chest and its double-precision twin."""
+
+import math
+from dataclasses import dataclass
+
+import numpy as np
+
+from .dmrs import combos, gold_rho, occasions
+from .eq import occ_starts
+from .mmse import bitlen, rnd_v, sat_v
+
+SC_PER_RB = 12
+
+# Per DMRS type: REs per RB and group, pairs per RB, subcarriers per pair, group offset step
+TYPE_CONST = {0: dict(R=6, Q_RB=3, S=4, D=1), 1: dict(R=4, Q_RB=2, S=6, D=2)}
+
+# Delay windows of sets 0 to 3 and 4 to 7 in seconds, their centre words and design SNRs
+WINDOWS = ((-0.3e-6, 3.0e-6), (-0.2e-6, 1.2e-6))
+CENTRE_WORD = (42467, 15729)
+DESIGN_SNR_DB = (50.0, 30.0, 20.0, 10.0)
+NOISE_SNR_DB = 60.0
+SCS_HZ = 30e3
+
+# Interpolator rows: x_min, x_half, X and the row base per Qw
+ROW_LAYOUT = {0: dict(x_min=-1, x_half=lambda q: 2 * q - 1, X=lambda q: 4 * q - 2,
+                      base={3: 0, 6: 7, 8: 20}),
+              1: dict(x_min=-4, x_half=lambda q: 3 * q - 3, X=lambda q: 6 * q - 5,
+                      base={2: 37, 4: 45, 6: 59, 8: 79})}
+ROM_ROWS = 105
+NOISE_LENGTHS = {0: (6, 12, 16), 1: (4, 8, 12, 16, 20, 24, 28, 32)}
+
+# DMRS scale K = round(2^15 / (sqrt(2) beta)) by CDM groups without data
+DMRS_SCALE = {1: 23170, 2: 16384, 3: 13378}
+
+
+# Coefficient tables, generated here from the formulas of the unit page
+
+def re_positions(dmrs_type, count):
+    """Subcarrier offset of RE i of a group from the group's RE 0, i = 0 to count - 1."""
+    i = np.arange(count)
+    if dmrs_type == 0:
+        return 4 * (i // 2) + 2 * (i % 2)
+    return 6 * (i // 2) + (i % 2)
+
+
+def correlation(d, window):
+    return np.sinc(SCS_HZ * np.asarray(d, dtype=np.float64) * (window[1] - window[0]))
+
+
+def interpolator_row(dmrs_type, qw, x, window, snr_db):
+    """Wiener coefficients (double) of the first port at offset x from 2 Qw REs."""
+    p = re_positions(dmrs_type, 2 * qw)
+    s = (-1.0) ** np.arange(2 * qw)
+    r_zz = correlation(p[:, None] - p[None, :], window) * (1 + np.outer(s, s))
+    r_zz += 10 ** (-snr_db / 10) * np.eye(2 * qw)
+    return np.linalg.solve(r_zz, correlation(x - p, window))
+
+
+def noise_row(dmrs_type, length, window):
+    """Predictor (double) of RE length/2 - 1 of the combined value from the other REs."""
+    p = re_positions(dmrs_type, length)
+    s = (-1.0) ** np.arange(length)
+    target = length // 2 - 1
+    others = np.array([i for i in range(length) if i != target])
+    full = correlation(p[:, None] - p[None, :], window) * (1 + np.outer(s, s))
+    r_zz = full[np.ix_(others, others)] + 10 ** (-NOISE_SNR_DB / 10) * np.eye(others.size)
+    c = np.zeros(length)
+    c[others] = np.linalg.solve(r_zz, full[others, target])
+    return c
+
+
+def q313(c):
+    return np.round(np.asarray(c) * 8192.0).astype(np.int64)
+
+
+def build_tables():
+    """Interpolator ROM (8, 105, 16) in Q3.13 and its double rows, noise rows per
+    (window, type, length) as (Q3.13 coefficients, W, double coefficients)."""
+    rom = np.zeros((8, ROM_ROWS, 16), dtype=np.int64)
+    rom_double = np.zeros((8, ROM_ROWS, 16))
+    for wiener_set in range(8):
+        window = WINDOWS[wiener_set // 4]
+        snr = DESIGN_SNR_DB[wiener_set % 4]
+        for dmrs_type, layout in ROW_LAYOUT.items():
+            for qw, base in layout["base"].items():
+                for x in range(layout["x_min"], layout["x_half"](qw) + 1):
+                    c = interpolator_row(dmrs_type, qw, x, window, snr)
+                    row = base + x - layout["x_min"]
+                    rom_double[wiener_set, row, :2 * qw] = c
+                    rom[wiener_set, row, :2 * qw] = q313(c)
+    noise = {}
+    for w_index, window in enumerate(WINDOWS):
+        for dmrs_type, lengths in NOISE_LENGTHS.items():
+            for length in lengths:
+                c = noise_row(dmrs_type, length, window)
+                c_q = q313(c)
+                weight = int(np.round(4096.0 / (1 + np.sum((c_q / 8192.0) ** 2))))
+                noise[(w_index, dmrs_type, length)] = (c_q, weight, c)
+    return rom, rom_double, noise
+
+
+_TABLES = {}
+
+
+def tables():
+    if not _TABLES:
+        _TABLES["rom"], _TABLES["rom_double"], _TABLES["noise"] = build_tables()
+    return _TABLES["rom"], _TABLES["rom_double"], _TABLES["noise"]
+
+
+# Derotation
+
+QUARTER = np.round(32767.0 * np.sin(2 * np.pi * np.arange(1025) / 4096)).astype(np.int64)
+
+
+def rotation(phi):
+    """(CS, SN) of a phase in 2^-20 turns, from the quarter-wave table."""
+    i = ((np.asarray(phi, dtype=np.int64) + 128) >> 8) % 4096
+    q = i // 1024
+    r = i % 1024
+    a = QUARTER[1024 - r]
+    b = QUARTER[r]
+    cs = np.select([q == 0, q == 1, q == 2], [a, -b, -a], b)
+    sn = np.select([q == 0, q == 1, q == 2], [b, a, -b], -a)
+    return cs, sn
+
+
+def theta_word(backoff, fft_code, wiener_set):
+    n = 9 + fft_code
+    return (int(backoff) * (1 << (20 - n)) + CENTRE_WORD[wiener_set // 4]) % (1 << 20)
+
+
+def group_position(dmrs_type, group, j):
+    """Allocation subcarrier pos(j) of RE j of a CDM group."""
+    j = np.asarray(j, dtype=np.int64)
+    if dmrs_type == 0:
+        return 4 * (j // 2) + 2 * (j % 2) + group
+    return 6 * (j // 2) + (j % 2) + 2 * group
+
+
+# Occasion intake
+
+@dataclass
+class Store:
+    """Stored values of one occasion per combo: s_re, s_im (J, 4), with E, E_s and the peak."""
+
+    s_re: list
+    s_im: list
+    exponent: int
+    peak: int
+
+
+def intake(desc, occasion, theta, order):
+    const = TYPE_CONST[desc.dmrs_type]
+    n_re = const["R"] * desc.rb_count
+    k = group_position(desc.dmrs_type, occasion.group, occasion.re)
+    cs, sn = rotation((k * theta) % (1 << 20))
+    cs = cs[:, None]
+    sn = sn[:, None]
+    s_re_all = rnd_v(occasion.ls_re * cs - occasion.ls_im * sn, 16)
+    s_im_all = rnd_v(occasion.ls_re * sn + occasion.ls_im * cs, 16)
+    magnitude = np.bitwise_or.reduce(np.concatenate([np.abs(s_re_all).ravel(),
+                                                     np.abs(s_im_all).ravel(), [0]]))
+    s_re = []
+    s_im = []
+    for g, t in order:
+        pick = (occasion.group == g) & (occasion.td == t)
+        re = np.zeros((n_re, 4), dtype=np.int64)
+        im = np.zeros((n_re, 4), dtype=np.int64)
+        re[occasion.re[pick]] = s_re_all[pick]
+        im[occasion.re[pick]] = s_im_all[pick]
+        if pick.sum() != n_re:
+            raise ValueError("combo (%d, %d) has %d of %d REs" % (g, t, pick.sum(), n_re))
+        s_re.append(re)
+        s_im.append(im)
+    return Store(s_re=s_re, s_im=s_im, exponent=occasion.exponent,
+                 peak=int(bitlen(np.array([magnitude]))[0]))
+
+
+# Segments and the noise walk
+
+def segments(desc):
+    """Allocation RB segments [r0, r1) of the PRG size."""
+    if desc.prg_size == 2:
+        return [(0, desc.rb_count)]
+    if desc.prg_size not in (0, 1):
+        raise ValueError("prg_size %d is not defined" % desc.prg_size)
+    size = 2 if desc.prg_size == 0 else 4
+    starts = [r for r in range(desc.rb_count)
+              if r == 0 or (desc.rb_start + r + desc.ref_rb) % size == 0]
+    return [(s, e) for s, e in zip(starts, starts[1:] + [desc.rb_count])]
+
+
+def noise_length(desc):
+    const = TYPE_CONST[desc.dmrs_type]
+    n_re = const["R"] * desc.rb_count
+    limit = 16 if desc.dmrs_type == 0 else 32
+    if desc.prg_size == 0:
+        limit = min(limit, 12 if desc.dmrs_type == 0 else 8)
+    elif desc.prg_size == 1:
+        limit = min(limit, 24 if desc.dmrs_type == 0 else 16)
+    return min(limit, n_re)
+
+
+def noise_windows(desc, length):
+    const = TYPE_CONST[desc.dmrs_type]
+    starts = []
+    for r0, r1 in segments(desc):
+        w = const["R"] * r0
+        while w + length <= const["R"] * r1 and len(starts) < 512:
+            starts.append(w)
+            w += 2
+    return np.array(starts, dtype=np.int64)
+
+
+def noise(desc, store, wiener_set):
+    """(nv (4,), nv_exp) of a group from combo 0 of its occasion."""
+    length = noise_length(desc)
+    c, weight, _ = tables()[2][(wiener_set // 4, desc.dmrs_type, length)]
+    starts = noise_windows(desc, length)
+    if starts.size == 0:
+        return np.zeros(4, dtype=np.int64), 0
+    s_re = store.s_re[0]
+    s_im = store.s_im[0]
+    taps = starts[:, None] + np.arange(length)[None, :]
+    sums = []
+    for coeff, target in ((c, length // 2 - 1), (c[::-1], length // 2)):
+        j = starts + target
+        r_re = rnd_v(s_re[j] * 8192 - np.einsum("i,wia->wa", coeff, s_re[taps]), 11)
+        r_im = rnd_v(s_im[j] * 8192 - np.einsum("i,wia->wa", coeff, s_im[taps]), 11)
+        sums.append(rnd_v((r_re * r_re + r_im * r_im) * weight, 12))
+    per_window = sums[0] + sums[1]
+    count = starts.size
+    k = 1 << (count.bit_length() - 1)
+    total = per_window[:k].sum(axis=0)
+    sh = max(0, int(bitlen(np.array([total.max()]))[0]) - 16)
+    nv = np.minimum(rnd_v(total, sh), 65535)
+    nv_exp = sh - 4 - int(math.log2(2 * k)) + 2 * (store.exponent + 1) - 1 - int(desc.dmrs_double)
+    return nv, nv_exp
+
+
+# Frames
+
+def frame_windows(desc):
+    """Per allocation subcarrier k: window first pair w and pair count Qw."""
+    const = TYPE_CONST[desc.dmrs_type]
+    n = SC_PER_RB * desc.rb_count
+    w = np.zeros(n, dtype=np.int64)
+    qw = np.zeros(n, dtype=np.int64)
+    for r0, r1 in segments(desc):
+        q0 = const["Q_RB"] * r0
+        q1 = const["Q_RB"] * r1
+        width = min(8, q1 - q0)
+        k = np.arange(SC_PER_RB * r0, SC_PER_RB * r1)
+        w[k] = np.minimum(np.maximum(k // const["S"] - 4, q0), q1 - width)
+        qw[k] = width
+    return w, qw
+
+
+def frame_rows(desc, group, w, qw, rom):
+    """Coefficients (n, 16) of a group's combo for every subcarrier, mirrored where needed."""
+    const = TYPE_CONST[desc.dmrs_type]
+    layout = ROW_LAYOUT[desc.dmrs_type]
+    n = w.size
+    k = np.arange(n)
+    x = k - const["S"] * w - const["D"] * group
+    coeff = np.zeros((n, 16), dtype=rom.dtype)
+    for width in np.unique(qw):
+        pick = qw == width
+        x_half = layout["x_half"](int(width))
+        mirror = pick & (x > x_half)
+        xm = np.where(mirror, layout["X"](int(width)) - x, x)
+        if np.any(pick & ((xm < layout["x_min"]) | (xm > x_half))):
+            raise ValueError("interpolator offset outside the stored rows")
+        rows = rom[layout["base"][int(width)] + xm[pick] - layout["x_min"]]
+        span = 2 * int(width)
+        flipped = rows.copy()
+        flipped[:, :span] = rows[:, :span][:, ::-1]
+        coeff[pick] = np.where(mirror[pick][:, None], flipped, rows)
+    return coeff
+
+
+def gather(values, w, span=16):
+    """values (J, 4) at REs 2w + i for i < 16, zero past the end: (n, 16, 4)."""
+    index = 2 * w[:, None] + np.arange(span)[None, :]
+    inside = index < values.shape[0]
+    out = values[np.minimum(index, values.shape[0] - 1)]
+    return np.where(inside[:, :, None], out, 0)
+
+
+@dataclass
+class GroupSets:
+    h_exp: np.ndarray
+    h_re: np.ndarray
+    h_im: np.ndarray
+    nv_exp: np.ndarray
+    nv: np.ndarray
+
+
+def group_sets(desc, store, theta, wiener_set, order, per_layer):
+    rom = tables()[0][wiener_set]
+    n = SC_PER_RB * desc.rb_count
+    layers = min(max(desc.layers, 1), 4)
+    w, qw = frame_windows(desc)
+    k = np.arange(n)
+    cs, sn = rotation((k * theta) % (1 << 20))
+    scale = DMRS_SCALE[desc.cdm_no_data]
+    u_re = rnd_v(scale * cs, 15)[:, None]
+    u_im = rnd_v(scale * sn, 15)[:, None]
+    even = (np.arange(16) % 2 == 0)[None, :, None]
+    shift = store.peak + 2
+    h_re = np.zeros((n, 4, 4), dtype=np.int64)
+    h_im = np.zeros((n, 4, 4), dtype=np.int64)
+    for v in range(layers):
+        combo, f = per_layer[v]
+        g, _ = order[combo]
+        coeff = frame_rows(desc, g, w, qw, rom)[:, :, None]
+        s_re = gather(store.s_re[combo], w)
+        s_im = gather(store.s_im[combo], w)
+        a_re = np.where(even, coeff * s_re, 0).sum(axis=1)
+        a_im = np.where(even, coeff * s_im, 0).sum(axis=1)
+        b_re = np.where(even, 0, coeff * s_re).sum(axis=1)
+        b_im = np.where(even, 0, coeff * s_im).sum(axis=1)
+        sign = -1 if f else 1
+        p_re = rnd_v(a_re + sign * b_re, 12)
+        p_im = rnd_v(a_im + sign * b_im, 12)
+        h_re[:, v, :] = sat_v(rnd_v(p_re * u_re + p_im * u_im, shift), 16)
+        h_im[:, v, :] = sat_v(rnd_v(p_im * u_re - p_re * u_im, shift), 16)
+    h_exp = store.exponent + store.peak - 13 - int(desc.dmrs_double)
+    return h_exp, h_re, h_im
+
+
+def channel_sets(desc, idx, context):
+    """Channel sets of every group of a descriptor (list of top.ChannelSets)."""
+    from .top import ChannelSets
+
+    fft_code = {512: 0, 1024: 1, 2048: 2, 4096: 3}[context.n_fft]
+    wiener_set = int(context.regs["chest"]) & 7
+    theta = theta_word(context.backoff, fft_code, wiener_set)
+    order, per_layer = combos(desc)
+    n = SC_PER_RB * desc.rb_count
+    out = []
+    for occasion in occasions(desc, context.reb_re, context.reb_im, context.exponent):
+        store = intake(desc, occasion, theta, order)
+        nv, nv_exp = noise(desc, store, wiener_set)
+        h_exp, h_re, h_im = group_sets(desc, store, theta, wiener_set, order, per_layer)
+        out.append(ChannelSets(h_exp=np.full(n, h_exp, dtype=np.int64), h_re=h_re, h_im=h_im,
+                               nv_exp=np.full(n, nv_exp, dtype=np.int64),
+                               nv=np.repeat(nv[None, :], n, axis=0)))
+    return out
+
+
+# Double-precision twin
+
+def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set):
+    """Per group (h (n, 4, 4) [offset, layer, antenna], nv (4,), nv_exp) in double precision.
+
+    reb: complex (14, 4, N_sc) REB values of the slot in absolute units. The same walk as
+    the bit-true model with exact DMRS removal, exact derotation, the coefficients before
+    rounding and no rounding of values.
+    """
+    _, rom_double, noise_rows = tables()
+    rom = rom_double[wiener_set]
+    const = TYPE_CONST[desc.dmrs_type]
+    order, per_layer = combos(desc)
+    layers = min(max(desc.layers, 1), 4)
+    n_re = const["R"] * desc.rb_count
+    n = SC_PER_RB * desc.rb_count
+    window = WINDOWS[wiener_set // 4]
+    turns_per_sc = backoff / n_fft + SCS_HZ * (window[0] + window[1]) / 2
+    beta = math.sqrt(desc.cdm_no_data)
+    out = []
+    for number, sym in enumerate(occ_starts(desc)):
+        # LS values in absolute units, one array per combo
+        stores = []
+        for g, t in order:
+            j = np.arange(n_re)
+            k = group_position(desc.dmrs_type, g, j)
+            sc = SC_PER_RB * desc.rb_start + k
+            symbols = [sym, sym + 1] if desc.dmrs_double else [sym]
+            ls = np.zeros((n_re, 4), dtype=complex)
+            for index, s in enumerate(symbols):
+                a, b = gold_rho(desc, s, j)
+                z = reb[s][:, sc].T * (a - 1j * b)[:, None]
+                ls += z if (index == 0 or t == 0) else -z
+            stores.append(ls * np.exp(2j * np.pi * turns_per_sc * k)[:, None])
+
+        # Noise from combo 0
+        length = noise_length(desc)
+        _, _, c = noise_rows[(wiener_set // 4, desc.dmrs_type, length)]
+        starts = noise_windows(desc, length)
+        nv = np.zeros(4)
+        if starts.size:
+            count = 1 << (starts.size.bit_length() - 1)
+            taps = starts[:count, None] + np.arange(length)[None, :]
+            total = np.zeros(4)
+            for coeff, target in ((c, length // 2 - 1), (c[::-1], length // 2)):
+                r = stores[0][starts[:count] + target] - np.einsum("i,wia->wa", coeff,
+                                                                   stores[0][taps])
+                total += (np.abs(r) ** 2).sum(axis=0) / (1 + np.sum(c ** 2))
+            nv = total / (2 * count) / 2 ** (1 + int(desc.dmrs_double))
+
+        # Interpolation per layer
+        w, qw = frame_windows(desc)
+        k = np.arange(n)
+        back = np.exp(-2j * np.pi * turns_per_sc * k) / (math.sqrt(2) * beta
+                                                          * 2 ** int(desc.dmrs_double))
+        h = np.zeros((n, 4, 4), dtype=complex)
+        for v in range(layers):
+            combo, f = per_layer[v]
+            g, _ = order[combo]
+            coeff = frame_rows(desc, g, w, qw, rom)
+            cover = np.where(np.arange(16) % 2 == 0, 1.0, -1.0 if f else 1.0)
+            values = gather(stores[combo], w)
+            h[:, v, :] = np.einsum("ni,nia->na", coeff * cover, values) * back[:, None]
+        out.append((h, nv))
+    return out
