@@ -385,8 +385,8 @@ Slot statistics
      - Sum of ``sat_count`` over the PDSCH symbols, each sampled at its check, saturating at
        65,535
    * - ``sinr_sum[v]``
-     - Sum of ``sinr[v]`` of the weight sets over the data REs for v below ``layers``,
-       saturating at 2^32 - 1, and 0 for the other layers
+     - Sum of ``sinr[v]`` of the weight sets over the data REs for v below ``layers``, and 0
+       for the other layers. A slot has at most 45,864 data REs, so the sum cannot overflow
 
 ``eq_ctl_stats_valid`` rises in the cycle after the slot's last beat (the beat with ``tlast``)
 has been accepted by the sink, and ``eq_ctl_stats`` holds until ``ctl_eq_stats_ready`` is high.

@@ -93,7 +93,8 @@ module pxo_eq_chk
   // Mark the abort beat and keep reserved sideband bits at zero
   a_llr_abort_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_llr_tvalid && tuser.aborted |-> m_axis_llr_tlast && (m_axis_llr_tkeep == '0) && !tuser.first);
+    m_axis_llr_tvalid && tuser.aborted |-> m_axis_llr_tlast && (m_axis_llr_tkeep == '0) && !tuser.first &&
+      open_q);
   a_llr_rsvd :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_llr_tvalid |-> (tuser.rsvd == '0));
 

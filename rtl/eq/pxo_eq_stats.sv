@@ -34,7 +34,6 @@ module pxo_eq_stats
   logic [31:0] llr_count_q;
   logic [15:0] re_count_q;
   logic [N_LAYER-1:0][SUM_W-1:0] sinr_sum_q;
-  logic [N_LAYER-1:0][SUM_W:0] sinr_wide;
   logic [N_LAYER-1:0][SUM_W-1:0] sinr_next;
   logic [STATS_CNT_W-1:0] closed_q;
   logic stats_empty;
@@ -43,16 +42,13 @@ module pxo_eq_stats
   logic [5:0] llr_per_re;
   eq_slot_stats_t stats_d;
 
-  // Accumulate the data REs of the slot
+  // Add the layer SINRs. A slot has at most 45,864 data REs, so the sums stay below 2^32.
   always_comb begin
     for (int unsigned v = 0; v < N_LAYER; v++) begin
-      sinr_wide[v] = {1'b0, sinr_sum_q[v]} + (SUM_W + 1)'(join_stats_sinr[v]);
-      if (3'(v) >= join_stats_layers) begin
-        sinr_next[v] = sinr_sum_q[v];
-      end else if (sinr_wide[v][SUM_W]) begin
-        sinr_next[v] = '1;
+      if (3'(v) < join_stats_layers) begin
+        sinr_next[v] = sinr_sum_q[v] + SUM_W'(join_stats_sinr[v]);
       end else begin
-        sinr_next[v] = sinr_wide[v][SUM_W-1:0];
+        sinr_next[v] = sinr_sum_q[v];
       end
     end
   end
