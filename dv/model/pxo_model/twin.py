@@ -28,12 +28,25 @@ def front_twin(scenario, re, im):
     return slots
 
 
+def noise_load(nv, noise_floor):
+    """sigma^2 from the per-antenna noise variances nv (4,) and NOISE_FLOOR.
+
+    The floor is in the format of the noise variance, whose exponent the channel estimator
+    picks so that the largest mantissa has 16 bits, and the twin places it the same way.
+    """
+    nv = np.asarray(nv, dtype=np.float64)
+    largest = nv.max()
+    exponent = np.floor(np.log2(largest)) - 15 if largest > 0 else 0.0
+    return max(nv.sum(), 4 * noise_floor * 2.0 ** exponent) / 4
+
+
 def mmse_twin(h, sigma2, layers):
     """Unbiased MMSE weights and SINR in double precision.
 
     h: complex (n, 4, 4) indexed [set, layer, antenna] in absolute units, sigma2: (n,)
     noise load. Returns (w_u (n, layers, 4), sinr (n, layers), beta (n, layers)).
     """
+    sigma2 = np.broadcast_to(np.asarray(sigma2, dtype=np.float64), (np.shape(h)[0],))
     hm = np.transpose(np.asarray(h)[:, :layers, :], (0, 2, 1))
     gram = np.conj(np.transpose(hm, (0, 2, 1))) @ hm
     a = gram + np.asarray(sigma2)[:, None, None] * np.eye(layers)[None]

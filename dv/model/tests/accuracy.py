@@ -7,7 +7,7 @@ from pxo_model.common import f0_phase_word
 from pxo_model.eq import hold_group, occ_ends, occ_starts
 from pxo_model.front import run_front
 from pxo_model.top import run_back
-from pxo_model.twin import drift_phase, eq_twin, front_twin, mmse_twin
+from pxo_model.twin import drift_phase, eq_twin, front_twin, mmse_twin, noise_load
 from pxo_model.wavegen import WaveConfig, generate
 
 CARRIER_RBS = {512: 24, 1024: 51, 2048: 106, 4096: 273}
@@ -18,7 +18,8 @@ BACKOFF = 16
 def full_band(n_rb, layers, qam, dmrs_type, cdm_no_data=2):
     return Descriptor(abs_slot=3, tag=1, rb_start=0, rb_count=n_rb, sym_start=0, sym_count=14,
                       layers=layers, qam=qam, dmrs_type=dmrs_type, cdm_no_data=cdm_no_data,
-                      dmrs_sym_mask=(1 << 2) | (1 << 11), ports=[0, 1, 2, 3], n_id=501)
+                      dmrs_sym_mask=(1 << 2) | (1 << 11), ports=[0, 1, 2, 3], n_id=501,
+                      prg_size=2)
 
 
 def run_slot(n_fft, desc, channel, seed, progress=None):
@@ -59,8 +60,8 @@ def run_slot(n_fft, desc, channel, seed, progress=None):
     layers = desc.layers
     w_u = []
     sinr_twin_groups = []
-    for h, sigma2 in groups:
-        w, s, _ = mmse_twin(h, sigma2, layers)
+    for h, nv in groups:
+        w, s, _ = mmse_twin(h, noise_load(nv, regs["noise_floor"]), layers)
         w_u.append(w)
         sinr_twin_groups.append(s)
     sym, sc = eq.sym, eq.sc
