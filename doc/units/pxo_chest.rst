@@ -439,7 +439,7 @@ Throughput and latency
 The intake accepts one beat per cycle. A group's noise walk issues one filter operation per
 predicted RE (two for type 2 windows of more than 16 REs), at most 1,024 predictions, and its
 result is ready about 20 cycles after the last operation. The stream then issues one set per four
-cycles whatever the number of combos, and a set enters the FIFO about 15 cycles after its
+cycles whatever the number of combos, and a set enters the FIFO about 20 cycles after its
 frame started. The output FIFO holds eight sets and frames wait for room, so ``chest_mmse_ready`` may
 stall for any time. A group's store half is reused only after its stream ends, and a
 double-symbol occasion waits for both halves, so its intake may wait for the previous group's

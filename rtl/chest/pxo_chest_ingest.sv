@@ -33,13 +33,14 @@ module pxo_chest_ingest
     output occ_rec_t rec
 );
 
-  localparam int unsigned ROT_LAT = 3;
-  localparam int unsigned CLOSE_LAT = 8;
+  localparam int unsigned CLOSE_LAT = 10;
   localparam int unsigned SQ_W = 33;
   localparam int unsigned MEAS_SHIFT = 10;
+  localparam int unsigned MEAS_STAGES = 5;
 
   typedef logic signed [31:0] prod_t;
   typedef logic signed [SQ_W-1:0] sq_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
 
   localparam logic [SQ_W-1:0] SQ_HALF = 33'd512;
   localparam logic signed [CORR_W-1:0] CORR_HALF = 36'sd512;
@@ -66,13 +67,14 @@ module pxo_chest_ingest
   logic        [             2:0]              set_q;
   logic        [     PHASE_W-1:0]              theta_q;
   logic        [     PHASE_W-1:0]              theta_now;
+  logic        [        SC_W-1:0]              rot_sc_q;
   logic                                        opening;
   logic        [             1:0]              c0_group;
   logic                                        c0_td;
 
   // Pipeline
-  logic        [     ROT_LAT-1:0]              wr_valid_q;
-  wr_stage_t   [     ROT_LAT-1:0]              wr_stage_q;
+  logic        [       ROT_LAT:0]              wr_valid_q;
+  wr_stage_t   [       ROT_LAT:0]              wr_stage_q;
   logic signed [       ROT_W-1:0]              rot_cos;
   logic signed [       ROT_W-1:0]              rot_sin;
   logic                                        prod_valid_q;
@@ -84,11 +86,19 @@ module pxo_chest_ingest
   logic        [       SIN_W-1:0]              peak_or_q;
 
   // Measurements
-  logic                                        meas_valid_q;
-  logic        [       N_ANT-1:0][   SQ_W-1:0] sq_q;
-  prod_t       [       N_ANT-1:0][        1:0] cross_q;
+  logic                                        c0_beat;
+  logic        [ MEAS_STAGES-1:0]              meas_valid_q;
+  logic        [ MEAS_STAGES-1:0]              meas_lag_q;
   ls_vec_t                                     prev1_q;
   ls_vec_t                                     prev2_q;
+  ls_vec_t                                     m0_z_q;
+  ls_vec_t                                     m0_prev_q;
+  sq_t         [       N_ANT-1:0][        5:0] m1_prod_q;
+  logic        [       N_ANT-1:0][   SQ_W-1:0] m2_sq_q;
+  corr_t       [       N_ANT-1:0][        1:0] m2_cross_q;
+  logic        [       N_ANT-1:0][POWER_W-1:0] m3_power_q;
+  corr_t       [       N_ANT-1:0][        1:0] m3_cross_q;
+  corr_t       [             1:0]              m4_cross_q;
   logic        [   DMRS_RE_W-1:0]              c0_count_q;
   logic        [       N_ANT-1:0][POWER_W-1:0] power_q;
   logic signed [      CORR_W-1:0]              corr_re_q;
@@ -206,17 +216,14 @@ module pxo_chest_ingest
       wr_valid_q   <= '0;
       prod_valid_q <= 1'b0;
       out_valid_q  <= 1'b0;
-      meas_valid_q <= 1'b0;
     end else if (clear) begin
       wr_valid_q   <= '0;
       prod_valid_q <= 1'b0;
       out_valid_q  <= 1'b0;
-      meas_valid_q <= 1'b0;
     end else begin
-      wr_valid_q   <= {wr_valid_q[ROT_LAT-2:0], accept};
-      prod_valid_q <= wr_valid_q[ROT_LAT-1];
+      wr_valid_q   <= {wr_valid_q[ROT_LAT-1:0], accept};
+      prod_valid_q <= wr_valid_q[ROT_LAT];
       out_valid_q  <= prod_valid_q;
-      meas_valid_q <= accept && (beat.group == c0_group) && (beat.td == c0_td);
     end
   end
 
@@ -224,6 +231,7 @@ module pxo_chest_ingest
     if (accept) begin
       logic [STORE_ADDR_W-1:0] region;
       region = type2 ? REGION_TYPE2 : REGION_TYPE1;
+      rot_sc_q <= re_subcarrier(type2, beat.group, beat.re);
       wr_stage_q[0].half <= double_symbol ? beat.td : (open_q ? half_q : next_half_q);
       wr_stage_q[0].addr <= region * STORE_ADDR_W'(beat.group) + STORE_ADDR_W'(beat.re);
       for (int unsigned a = 0; a < N_ANT; a++) begin
@@ -231,7 +239,7 @@ module pxo_chest_ingest
         wr_stage_q[0].ls[a].im <= beat.ls[a].im;
       end
     end
-    for (int unsigned stage = 1; stage < ROT_LAT; stage++) begin
+    for (int unsigned stage = 1; stage <= ROT_LAT; stage++) begin
       wr_stage_q[stage] <= wr_stage_q[stage-1];
     end
   end
@@ -239,22 +247,22 @@ module pxo_chest_ingest
   // Look up the derotation factor of the RE's subcarrier
   pxo_chest_rot u_rot (
       .clk      (clk),
-      .rot_en   (accept),
-      .rot_sc   (re_subcarrier(type2, beat.group, beat.re)),
-      .rot_theta(theta_now),
+      .rot_en   (wr_valid_q[0]),
+      .rot_sc   (rot_sc_q),
+      .rot_theta(theta_q),
       .rot_cos  (rot_cos),
       .rot_sin  (rot_sin)
   );
 
   // Multiply by cos and sin
   always_ff @(posedge clk) begin
-    prod_half_q <= wr_stage_q[ROT_LAT-1].half;
-    prod_addr_q <= wr_stage_q[ROT_LAT-1].addr;
+    prod_half_q <= wr_stage_q[ROT_LAT].half;
+    prod_addr_q <= wr_stage_q[ROT_LAT].addr;
     for (int unsigned a = 0; a < N_ANT; a++) begin
-      prod_q[a][0] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].re) * prod_t'(rot_cos);
-      prod_q[a][1] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].im) * prod_t'(rot_sin);
-      prod_q[a][2] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].re) * prod_t'(rot_sin);
-      prod_q[a][3] <= prod_t'(wr_stage_q[ROT_LAT-1].ls[a].im) * prod_t'(rot_cos);
+      prod_q[a][0] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].re) * prod_t'(rot_cos);
+      prod_q[a][1] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].im) * prod_t'(rot_sin);
+      prod_q[a][2] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].re) * prod_t'(rot_sin);
+      prod_q[a][3] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].im) * prod_t'(rot_cos);
     end
   end
 
@@ -291,47 +299,87 @@ module pxo_chest_ingest
     end
   end
 
-  // Square and correlate the values of layer 0's combo
-  always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      sq_q[a] <= unsigned'(sq_t'(beat.ls[a].re) * sq_t'(beat.ls[a].re) +
-                           sq_t'(beat.ls[a].im) * sq_t'(beat.ls[a].im));
-      cross_q[a][0] <= prod_t'(beat.ls[a].re) * prod_t'(prev2_q[a].re) +
-          prod_t'(beat.ls[a].im) * prod_t'(prev2_q[a].im);
-      cross_q[a][1] <= prod_t'(beat.ls[a].im) * prod_t'(prev2_q[a].re) -
-          prod_t'(beat.ls[a].re) * prod_t'(prev2_q[a].im);
-    end
-  end
+  // Take each value of layer 0's combo with the one two REs before it
+  assign c0_beat = accept && (beat.group == c0_group) && (beat.td == c0_td);
 
   always_ff @(posedge clk) begin
-    if (accept && (beat.group == c0_group) && (beat.td == c0_td)) begin
+    if (c0_beat) begin
       prev1_q <= beat.ls;
       prev2_q <= prev1_q;
     end
+    m0_z_q <= beat.ls;
+    m0_prev_q <= prev2_q;
   end
 
-  // Accumulate power and lag correlation, the lag product from the third value on
+  // Square and multiply
+  always_ff @(posedge clk) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      m1_prod_q[a][0] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_z_q[a].re);
+      m1_prod_q[a][1] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_z_q[a].im);
+      m1_prod_q[a][2] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_prev_q[a].re);
+      m1_prod_q[a][3] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_prev_q[a].im);
+      m1_prod_q[a][4] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_prev_q[a].re);
+      m1_prod_q[a][5] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_prev_q[a].im);
+    end
+  end
+
+  // Add to power and lag products
+  always_ff @(posedge clk) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      m2_sq_q[a] <= unsigned'(m1_prod_q[a][0] + m1_prod_q[a][1]);
+      m2_cross_q[a][0] <= CORR_W'(m1_prod_q[a][2] + m1_prod_q[a][3]);
+      m2_cross_q[a][1] <= CORR_W'(m1_prod_q[a][4] - m1_prod_q[a][5]);
+    end
+  end
+
+  // Round each antenna's terms
+  always_ff @(posedge clk) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      m3_power_q[a] <= POWER_W'((m2_sq_q[a] + SQ_HALF) >> MEAS_SHIFT);
+      m3_cross_q[a][0] <= (m2_cross_q[a][0] + CORR_HALF) >>> MEAS_SHIFT;
+      m3_cross_q[a][1] <= (m2_cross_q[a][1] + CORR_HALF) >>> MEAS_SHIFT;
+    end
+  end
+
+  // Sum the lag terms over the antennas
+  always_ff @(posedge clk) begin
+    m4_cross_q[0] <= m3_cross_q[0][0] + m3_cross_q[1][0] + m3_cross_q[2][0] + m3_cross_q[3][0];
+    m4_cross_q[1] <= m3_cross_q[0][1] + m3_cross_q[1][1] + m3_cross_q[2][1] + m3_cross_q[3][1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_valid_q <= '0;
+      meas_lag_q   <= '0;
+    end else if (clear) begin
+      meas_valid_q <= '0;
+      meas_lag_q   <= '0;
+    end else begin
+      meas_valid_q <= {meas_valid_q[MEAS_STAGES-2:0], c0_beat};
+      meas_lag_q   <= {meas_lag_q[MEAS_STAGES-2:0], !opening && (c0_count_q >= DMRS_RE_W'(2'd2))};
+    end
+  end
+
+  // Count, and accumulate power and lag correlation, the lag from the third value on
   always_ff @(posedge clk) begin
     if (opening) begin
-      c0_count_q <= '0;
+      c0_count_q <= DMRS_RE_W'(c0_beat);
+    end else if (c0_beat) begin
+      c0_count_q <= c0_count_q + 1'b1;
+    end
+    if (opening) begin
       power_q <= '0;
+    end else if (meas_valid_q[3]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        power_q[a] <= power_q[a] + m3_power_q[a];
+      end
+    end
+    if (opening) begin
       corr_re_q <= '0;
       corr_im_q <= '0;
-    end else if (meas_valid_q) begin
-      logic signed [CORR_W-1:0] add_re;
-      logic signed [CORR_W-1:0] add_im;
-      c0_count_q <= c0_count_q + 1'b1;
-      add_re = '0;
-      add_im = '0;
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        power_q[a] <= power_q[a] + POWER_W'((sq_q[a] + SQ_HALF) >> MEAS_SHIFT);
-        add_re = add_re + ((CORR_W'(cross_q[a][0]) + CORR_HALF) >>> MEAS_SHIFT);
-        add_im = add_im + ((CORR_W'(cross_q[a][1]) + CORR_HALF) >>> MEAS_SHIFT);
-      end
-      if (c0_count_q >= DMRS_RE_W'(2'd2)) begin
-        corr_re_q <= corr_re_q + add_re;
-        corr_im_q <= corr_im_q + add_im;
-      end
+    end else if (meas_valid_q[4] && meas_lag_q[4]) begin
+      corr_re_q <= corr_re_q + m4_cross_q[0];
+      corr_im_q <= corr_im_q + m4_cross_q[1];
     end
   end
 

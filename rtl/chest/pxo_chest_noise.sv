@@ -33,38 +33,41 @@ module pxo_chest_noise
     output exp_t                   nv_exp
 );
 
-  localparam int unsigned END_DELAY = 16;
+  localparam int unsigned END_DELAY = 20;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned R_W = 24;
   localparam int unsigned SQ_W = 2 * R_W;
   localparam int unsigned Q_W = 48;
   localparam int unsigned NV_W = 16;
+  localparam int unsigned WEIGHT_W = SQ_W + NW_W + 1;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [R_W-1:0] res_t;
   typedef logic signed [SQ_W-1:0] sq_t;
 
-  localparam int unsigned WEIGHT_W = 64;
-  localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = 64'd2048;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(2048);
+  localparam acc_t RESID_HALF = acc_t'(1024);
 
-  acc_vec_t                                  part_sum_q;
-  ls_vec_t                                   part_self_q;
-  logic                                      n1_valid_q;
-  logic                                      n1_window_end_q;
-  res_t     [    N_ANT-1:0][            1:0] resid_q;
-  logic                                      n2_valid_q;
-  logic                                      n2_window_end_q;
-  logic     [    N_ANT-1:0][       SQ_W-1:0] square_q;
-  logic                                      n3_valid_q;
-  logic                                      n3_window_end_q;
-  logic     [    N_ANT-1:0][        Q_W-1:0] weighted_q;
-  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0] sum_q;
-  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0] latch_q;
-  logic     [          9:0]                  windows_q;
-  logic     [          9:0]                  latch_windows_q;
-  logic     [END_DELAY-1:0]                  end_q;
-  logic                                      done_q;
-  logic     [    N_ANT-1:0][       NV_W-1:0] nv_q;
-  exp_t                                      nv_exp_q;
+  acc_vec_t                                            part_sum_q;
+  ls_vec_t                                             part_self_q;
+  logic     [   STAGES-1:0]                            valid_q;
+  logic     [   STAGES-1:0]                            window_end_q;
+  acc_vec_t                                            pred_q;
+  acc_vec_t                                            self_q;
+  res_t     [    N_ANT-1:0][            1:0]           resid_q;
+  logic     [    N_ANT-1:0][            1:0][SQ_W-1:0] part_square_q;
+  logic     [    N_ANT-1:0][       SQ_W-1:0]           square_q;
+  logic     [    N_ANT-1:0][   WEIGHT_W-1:0]           product_q;
+  logic     [    N_ANT-1:0][        Q_W-1:0]           weighted_q;
+  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0]           sum_q;
+  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0]           latch_q;
+  logic     [          9:0]                            windows_q;
+  logic     [          9:0]                            latch_windows_q;
+  logic     [END_DELAY+1:0]                            end_q;
+  logic     [          5:0]                            shift_q;
+  logic     [          4:0]                            count_log_q;
+  logic     [    N_ANT-1:0][       NV_W-1:0]           nv_q;
+  exp_t                                                nv_exp_q;
 
   // Bits needed to write a sum
   function automatic logic [5:0] bit_length(input logic [NOISE_SUM_W-1:0] value);
@@ -91,63 +94,55 @@ module pxo_chest_noise
     end
   end
 
-  // Form the residual z - prediction, rounded to two fraction bits
+  // Sum the prediction and align the predicted RE
   always_ff @(posedge clk) begin
-    if (res_valid && res_noise && res_last_part) begin
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        acc_t pred_re;
-        acc_t pred_im;
-        acc_t self_re;
-        acc_t self_im;
-        ls_t  self_part_re;
-        ls_t  self_part_im;
-        self_part_re = res_has_self ? res_self[a].re : part_self_q[a].re;
-        self_part_im = res_has_self ? res_self[a].im : part_self_q[a].im;
-        pred_re = res_even[a].re + res_odd[a].re + (res_part ? part_sum_q[a].re : acc_t'(0));
-        pred_im = res_even[a].im + res_odd[a].im + (res_part ? part_sum_q[a].im : acc_t'(0));
-        self_re = acc_t'(self_part_re) <<< COEF_FRAC;
-        self_im = acc_t'(self_part_im) <<< COEF_FRAC;
-        resid_q[a][0] <= R_W'((self_re - pred_re + acc_t'(1 << 10)) >>> 11);
-        resid_q[a][1] <= R_W'((self_im - pred_im + acc_t'(1 << 10)) >>> 11);
-      end
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      ls_t self_re;
+      ls_t self_im;
+      self_re = res_has_self ? res_self[a].re : part_self_q[a].re;
+      self_im = res_has_self ? res_self[a].im : part_self_q[a].im;
+      pred_q[a].re <= res_even[a].re + res_odd[a].re + (res_part ? part_sum_q[a].re : acc_t'(0));
+      pred_q[a].im <= res_even[a].im + res_odd[a].im + (res_part ? part_sum_q[a].im : acc_t'(0));
+      self_q[a].re <= acc_t'(self_re) <<< COEF_FRAC;
+      self_q[a].im <= acc_t'(self_im) <<< COEF_FRAC;
     end
   end
 
-  // Square, weight and accumulate
+  // Form the residual z - prediction, rounded to two fraction bits
   always_ff @(posedge clk) begin
     for (int unsigned a = 0; a < N_ANT; a++) begin
-      square_q[a] <= unsigned'(sq_t'(resid_q[a][0]) * sq_t'(resid_q[a][0])) +
-          unsigned'(sq_t'(resid_q[a][1]) * sq_t'(resid_q[a][1]));
-      weighted_q[a] <= Q_W'((WEIGHT_W'(square_q[a]) * WEIGHT_W'(noise_weight) + WEIGHT_HALF) >> 12);
+      resid_q[a][0] <= R_W'((self_q[a].re - pred_q[a].re + RESID_HALF) >>> 11);
+      resid_q[a][1] <= R_W'((self_q[a].im - pred_q[a].im + RESID_HALF) >>> 11);
+    end
+  end
+
+  // Square, add, weight and round
+  always_ff @(posedge clk) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        part_square_q[a][c] <= unsigned'(sq_t'(resid_q[a][c]) * sq_t'(resid_q[a][c]));
+      end
+      square_q[a]   <= part_square_q[a][0] + part_square_q[a][1];
+      product_q[a]  <= WEIGHT_W'(square_q[a]) * WEIGHT_W'(noise_weight);
+      weighted_q[a] <= Q_W'((product_q[a] + WEIGHT_HALF) >> 12);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      n1_valid_q <= 1'b0;
-      n2_valid_q <= 1'b0;
-      n3_valid_q <= 1'b0;
-      end_q <= '0;
-      done_q <= 1'b0;
+      valid_q <= '0;
+      end_q   <= '0;
     end else if (clear) begin
-      n1_valid_q <= 1'b0;
-      n2_valid_q <= 1'b0;
-      n3_valid_q <= 1'b0;
-      end_q <= '0;
-      done_q <= 1'b0;
+      valid_q <= '0;
+      end_q   <= '0;
     end else begin
-      n1_valid_q <= res_valid && res_noise && res_last_part;
-      n2_valid_q <= n1_valid_q;
-      n3_valid_q <= n2_valid_q;
-      end_q <= {end_q[END_DELAY-2:0], noise_end};
-      done_q <= end_q[END_DELAY-1];
+      valid_q <= {valid_q[STAGES-2:0], res_valid && res_noise && res_last_part};
+      end_q   <= {end_q[END_DELAY:0], noise_end};
     end
   end
 
   always_ff @(posedge clk) begin
-    n1_window_end_q <= res_window_end;
-    n2_window_end_q <= n1_window_end_q;
-    n3_window_end_q <= n2_window_end_q;
+    window_end_q <= {window_end_q[STAGES-2:0], res_window_end};
   end
 
   // Keep the sum at every power-of-two count of windows
@@ -157,7 +152,7 @@ module pxo_chest_noise
       latch_q <= '0;
       windows_q <= '0;
       latch_windows_q <= '0;
-    end else if (n3_valid_q) begin
+    end else if (valid_q[STAGES-1]) begin
       logic [N_ANT-1:0][NOISE_SUM_W-1:0] sum_next;
       logic [9:0] count_next;
       for (int unsigned a = 0; a < N_ANT; a++) begin
@@ -165,7 +160,7 @@ module pxo_chest_noise
       end
       sum_q <= sum_next;
       count_next = windows_q + 1'b1;
-      if (n3_window_end_q) begin
+      if (window_end_q[STAGES-1]) begin
         windows_q <= count_next;
         if ((count_next & (count_next - 1'b1)) == '0) begin
           latch_q <= sum_next;
@@ -175,44 +170,48 @@ module pxo_chest_noise
     end
   end
 
-  // Scale the latched sums to 16 bits with one exponent
+  // Pick one shift for the four sums
   always_ff @(posedge clk) begin
     if (end_q[END_DELAY-1]) begin
       logic [NOISE_SUM_W-1:0] largest;
-      logic [5:0] shift;
-      logic [4:0] count_log;
       largest = '0;
       for (int unsigned a = 0; a < N_ANT; a++) begin
         largest = largest | latch_q[a];
       end
-      shift = (bit_length(largest) > 6'(NV_W)) ? (bit_length(largest) - 6'(NV_W)) : '0;
-      count_log = '0;
+      shift_q <= (bit_length(largest) > 6'(NV_W)) ? (bit_length(largest) - 6'(NV_W)) : '0;
+      count_log_q <= '0;
       for (int unsigned b = 0; b < 10; b++) begin
         if (latch_windows_q[b]) begin
-          count_log = 5'(b + 1);
+          count_log_q <= 5'(b + 1);
         end
       end
+    end
+  end
+
+  // Scale the latched sums to 16 bits with that exponent
+  always_ff @(posedge clk) begin
+    if (end_q[END_DELAY]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         logic [NOISE_SUM_W:0] rounded;
         rounded = {1'b0, latch_q[a]};
-        if (shift != '0) begin
+        if (shift_q != '0) begin
           logic [NOISE_SUM_W:0] bias;
           bias = '0;
-          bias[shift-1'b1] = 1'b1;
-          rounded = (rounded + bias) >> shift;
+          bias[shift_q-1'b1] = 1'b1;
+          rounded = (rounded + bias) >> shift_q;
         end
         nv_q[a] <= (rounded > (NOISE_SUM_W + 1)'(16'hFFFF)) ? 16'hFFFF : NV_W'(rounded);
       end
       if (latch_windows_q == '0) begin
         nv_exp_q <= '0;
       end else begin
-        nv_exp_q <= exp_t'(shift) - 8'sd4 - exp_t'(count_log) + (store_exp <<< 1) - 8'sd1 -
+        nv_exp_q <= exp_t'(shift_q) - 8'sd4 - exp_t'(count_log_q) + (store_exp <<< 1) - 8'sd1 -
             (double_symbol ? 8'sd1 : 8'sd0);
       end
     end
   end
 
-  assign noise_done = done_q;
+  assign noise_done = end_q[END_DELAY+1];
   assign nv = nv_q;
   assign nv_exp = nv_exp_q;
 

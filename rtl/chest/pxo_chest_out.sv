@@ -34,9 +34,10 @@ module pxo_chest_out
 );
 
   localparam int unsigned FRAME_SLOTS = 4;
-  localparam int unsigned START_DELAY = 4;
+  localparam int unsigned START_DELAY = ROT_LAT + 1;
   localparam int unsigned PROD_W = P_W + ROT_W;
   localparam int unsigned SUM_W = PROD_W + 1;
+  localparam int unsigned LAYER_STAGES = 5;
 
   typedef logic signed [ACC_W:0] p_full_t;
   typedef logic signed [P_W-1:0] p_t;
@@ -44,58 +45,63 @@ module pxo_chest_out
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ROT_W-1:0] rot_t;
 
+  localparam p_full_t P_HALF = p_full_t'(2048);
+
   typedef struct packed {
     acc_vec_t even;
     acc_vec_t odd;
   } ab_t;
 
-  ab_t        [      FRAME_SLOTS-1:0]            set_ab_q;
-  ab_t        [      FRAME_SLOTS-1:0]            lay_ab_q;
-  logic       [             SC_W-1:0]            lay_sc_q;
-  logic       [      START_DELAY-1:0]            start_q;
-  logic       [             SC_W-1:0]            start_sc_q;
-  rot_t                                          rot_cos;
-  rot_t                                          rot_sin;
-  rot_t                                          u_cos_q;
-  rot_t                                          u_sin_q;
-  logic       [      FRAME_SLOTS-1:0]            layer_run_q;
+  ab_t  [FRAME_SLOTS-1:0] set_ab_q;
+  ab_t  [FRAME_SLOTS-1:0] lay_ab_q;
+  logic [       SC_W-1:0] lay_sc_q;
+  logic [START_DELAY-1:0] start_q;
+  logic [       SC_W-1:0] start_sc_q;
+  rot_t                   rot_cos;
+  rot_t                   rot_sin;
+  rot_t                   u_cos_q;
+  rot_t                   u_sin_q;
+  logic [FRAME_SLOTS-1:0] layer_run_q;
 
   // Layer pipeline
-  logic                                          l0_valid_q;
-  logic       [                  1:0]            l0_layer_q;
-  logic                                          l0_used_q;
-  p_t         [            N_ANT-1:0][      1:0] l0_p_q;
-  rot_t                                          l0_cos_q;
-  rot_t                                          l0_sin_q;
-  logic       [             SC_W-1:0]            l0_sc_q;
-  logic                                          l1_valid_q;
-  logic       [                  1:0]            l1_layer_q;
-  logic                                          l1_used_q;
-  prod_t      [            N_ANT-1:0][      3:0] l1_prod_q;
-  logic       [             SC_W-1:0]            l1_sc_q;
-  cplx16_t    [          N_LAYER-1:0][N_ANT-1:0] h_q;
+  typedef struct packed {
+    logic            valid;
+    logic [1:0]      layer;
+    logic            used;
+    logic [SC_W-1:0] sc;
+  } layer_meta_t;
+
+  logic        [                  1:0]            run_layer;
+  layer_meta_t                                    run_meta;
+  logic        [     LAYER_STAGES-1:0]            meta_valid_q;
+  layer_meta_t [     LAYER_STAGES-1:0]            meta_q;
+  p_full_t     [            N_ANT-1:0][      1:0] s0_p_q;
+  rot_t                                           s0_cos_q;
+  rot_t                                           s0_sin_q;
+  p_t          [            N_ANT-1:0][      1:0] s1_p_q;
+  rot_t                                           s1_cos_q;
+  rot_t                                           s1_sin_q;
+  prod_t       [            N_ANT-1:0][      3:0] s2_prod_q;
+  sum_t        [            N_ANT-1:0][      1:0] s3_sum_q;
+  cplx16_t     [          N_LAYER-1:0][N_ANT-1:0] h_q;
 
   // Output FIFO
-  chest_set_t [        OUT_DEPTH-1:0]            fifo_q;
-  logic       [$clog2(OUT_DEPTH)-1:0]            wr_q;
-  logic       [$clog2(OUT_DEPTH)-1:0]            rd_q;
-  logic       [        OUT_CNT_W-1:0]            count_q;
-  logic                                          push;
-  chest_set_t                                    push_set;
+  chest_set_t  [        OUT_DEPTH-1:0]            fifo_q;
+  logic        [$clog2(OUT_DEPTH)-1:0]            wr_q;
+  logic        [$clog2(OUT_DEPTH)-1:0]            rd_q;
+  logic        [        OUT_CNT_W-1:0]            count_q;
+  logic                                           push;
+  chest_set_t                                     push_set;
 
-  // Round and saturate a sum to 16 bits by a variable shift
-  function automatic logic signed [15:0] round_h(input sum_t value, input logic [4:0] shift);
-    sum_t bias;
-    sum_t shifted;
-    bias = sum_t'(1) <<< (shift - 5'd1);
-    shifted = (value + bias) >>> shift;
-    if (shifted > sum_t'(32767)) begin
+  // Saturate a shifted sum to 16 bits
+  function automatic logic signed [15:0] sat_h(input sum_t value);
+    if (value > sum_t'(32767)) begin
       return 16'sd32767;
     end
-    if (shifted < -sum_t'(32767)) begin
+    if (value < -sum_t'(32767)) begin
       return -16'sd32767;
     end
-    return 16'(shifted);
+    return 16'(value);
   endfunction
 
   // Collect the sums of each combo of the set
@@ -106,7 +112,7 @@ module pxo_chest_out
     end
   end
 
-  // Start the rotation at the set's first sum and the layers four cycles later
+  // Start the rotation at the set's first sum and the layers once its factor is ready
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q <= '0;
@@ -127,10 +133,6 @@ module pxo_chest_out
     if (start_q[START_DELAY-2]) begin
       lay_ab_q <= set_ab_q;
       lay_sc_q <= start_sc_q;
-      if (res_valid && !res_op.noise) begin
-        lay_ab_q[res_op.slot].even <= res_even;
-        lay_ab_q[res_op.slot].odd  <= res_odd;
-      end
     end
   end
 
@@ -154,101 +156,109 @@ module pxo_chest_out
   end
 
   // Separate the two ports of a combo, A + B or A - B, one layer per cycle
+  always_comb begin
+    run_layer = '0;
+    for (int unsigned v = 0; v < FRAME_SLOTS; v++) begin
+      if (layer_run_q[v]) begin
+        run_layer = 2'(v);
+      end
+    end
+    run_meta.valid = |layer_run_q;
+    run_meta.layer = run_layer;
+    run_meta.used = (3'(run_layer) < cfg.layers);
+    run_meta.sc = lay_sc_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l0_valid_q <= 1'b0;
-      l1_valid_q <= 1'b0;
+      meta_valid_q <= '0;
     end else if (clear) begin
-      l0_valid_q <= 1'b0;
-      l1_valid_q <= 1'b0;
+      meta_valid_q <= '0;
     end else begin
-      l0_valid_q <= |layer_run_q;
-      l1_valid_q <= l0_valid_q;
+      meta_valid_q <= {meta_valid_q[LAYER_STAGES-2:0], run_meta.valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [1:0] layer;
+    meta_q[0] <= run_meta;
+    for (int unsigned stage = 1; stage < LAYER_STAGES; stage++) begin
+      meta_q[stage] <= meta_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     logic [1:0] slot;
-    layer = '0;
-    for (int unsigned v = 0; v < FRAME_SLOTS; v++) begin
-      if (layer_run_q[v]) begin
-        layer = 2'(v);
+    slot = cfg.layer_slot[run_layer];
+    s0_cos_q <= u_cos_q;
+    s0_sin_q <= u_sin_q;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      if (cfg.layer_fd[run_layer]) begin
+        s0_p_q[a][0] <= p_full_t'(lay_ab_q[slot].even[a].re) - p_full_t'(lay_ab_q[slot].odd[a].re);
+        s0_p_q[a][1] <= p_full_t'(lay_ab_q[slot].even[a].im) - p_full_t'(lay_ab_q[slot].odd[a].im);
+      end else begin
+        s0_p_q[a][0] <= p_full_t'(lay_ab_q[slot].even[a].re) + p_full_t'(lay_ab_q[slot].odd[a].re);
+        s0_p_q[a][1] <= p_full_t'(lay_ab_q[slot].even[a].im) + p_full_t'(lay_ab_q[slot].odd[a].im);
       end
     end
-    slot = cfg.layer_slot[layer];
-    l0_layer_q <= layer;
-    l0_used_q <= (3'(layer) < cfg.layers);
-    l0_cos_q <= u_cos_q;
-    l0_sin_q <= u_sin_q;
-    l0_sc_q <= lay_sc_q;
+  end
+
+  // Round to one fraction bit
+  always_ff @(posedge clk) begin
+    s1_cos_q <= s0_cos_q;
+    s1_sin_q <= s0_sin_q;
     for (int unsigned a = 0; a < N_ANT; a++) begin
-      p_full_t p_re;
-      p_full_t p_im;
-      if (cfg.layer_fd[layer]) begin
-        p_re = p_full_t'(lay_ab_q[slot].even[a].re) - p_full_t'(lay_ab_q[slot].odd[a].re);
-        p_im = p_full_t'(lay_ab_q[slot].even[a].im) - p_full_t'(lay_ab_q[slot].odd[a].im);
-      end else begin
-        p_re = p_full_t'(lay_ab_q[slot].even[a].re) + p_full_t'(lay_ab_q[slot].odd[a].re);
-        p_im = p_full_t'(lay_ab_q[slot].even[a].im) + p_full_t'(lay_ab_q[slot].odd[a].im);
+      for (int unsigned c = 0; c < 2; c++) begin
+        s1_p_q[a][c] <= P_W'((s0_p_q[a][c] + P_HALF) >>> 12);
       end
-      l0_p_q[a][0] <= P_W'((p_re + p_full_t'(1 << 11)) >>> 12);
-      l0_p_q[a][1] <= P_W'((p_im + p_full_t'(1 << 11)) >>> 12);
     end
   end
 
   // Rotate back by the conjugate factor
   always_ff @(posedge clk) begin
-    l1_layer_q <= l0_layer_q;
-    l1_used_q <= l0_used_q;
-    l1_sc_q <= l0_sc_q;
     for (int unsigned a = 0; a < N_ANT; a++) begin
-      l1_prod_q[a][0] <= prod_t'(l0_p_q[a][0]) * prod_t'(l0_cos_q);
-      l1_prod_q[a][1] <= prod_t'(l0_p_q[a][1]) * prod_t'(l0_sin_q);
-      l1_prod_q[a][2] <= prod_t'(l0_p_q[a][1]) * prod_t'(l0_cos_q);
-      l1_prod_q[a][3] <= prod_t'(l0_p_q[a][0]) * prod_t'(l0_sin_q);
+      s2_prod_q[a][0] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_cos_q);
+      s2_prod_q[a][1] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_sin_q);
+      s2_prod_q[a][2] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_cos_q);
+      s2_prod_q[a][3] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_sin_q);
     end
   end
 
-  // Round each layer to 16 bits and send the set after layer 3
-  always_comb begin
-    cplx16_t [N_ANT-1:0] h_layer;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      if (l1_used_q) begin
-        h_layer[a].re = round_h(sum_t'(l1_prod_q[a][0]) + sum_t'(l1_prod_q[a][1]), cfg.h_shift);
-        h_layer[a].im = round_h(sum_t'(l1_prod_q[a][2]) - sum_t'(l1_prod_q[a][3]), cfg.h_shift);
-      end else begin
-        h_layer[a] = '0;
-      end
-    end
-    push = l1_valid_q && (l1_layer_q == 2'(N_LAYER - 1));
-    push_set.idx = cfg.idx;
-    push_set.group = cfg.group;
-    push_set.sc = l1_sc_q;
-    push_set.first = (l1_sc_q == '0);
-    push_set.last = (l1_sc_q == cfg.last_sc);
-    push_set.h_exp = cfg.h_exp;
-    push_set.h = h_q;
-    push_set.h[N_LAYER-1] = h_layer;
-    push_set.nv_exp = nv_exp;
-    push_set.nv = nv;
-  end
-
+  // Add the products with the rounding bias of the set's shift
   always_ff @(posedge clk) begin
-    if (l1_valid_q) begin
+    sum_t bias;
+    bias = sum_t'(1) <<< (cfg.h_shift - 5'd1);
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      s3_sum_q[a][0] <= sum_t'(s2_prod_q[a][0]) + sum_t'(s2_prod_q[a][1]) + bias;
+      s3_sum_q[a][1] <= sum_t'(s2_prod_q[a][2]) - sum_t'(s2_prod_q[a][3]) + bias;
+    end
+  end
+
+  // Shift, saturate and keep each layer
+  always_ff @(posedge clk) begin
+    if (meta_valid_q[3]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        if (l1_used_q) begin
-          h_q[l1_layer_q][a].re <= round_h(
-              sum_t'(l1_prod_q[a][0]) + sum_t'(l1_prod_q[a][1]), cfg.h_shift
-          );
-          h_q[l1_layer_q][a].im <= round_h(
-              sum_t'(l1_prod_q[a][2]) - sum_t'(l1_prod_q[a][3]), cfg.h_shift
-          );
+        if (meta_q[3].used) begin
+          h_q[meta_q[3].layer][a].re <= sat_h(s3_sum_q[a][0] >>> cfg.h_shift);
+          h_q[meta_q[3].layer][a].im <= sat_h(s3_sum_q[a][1] >>> cfg.h_shift);
         end else begin
-          h_q[l1_layer_q][a] <= '0;
+          h_q[meta_q[3].layer][a] <= '0;
         end
       end
     end
+  end
+
+  // Send the set after layer 3
+  always_comb begin
+    push = meta_valid_q[4] && (meta_q[4].layer == 2'(N_LAYER - 1));
+    push_set.idx = cfg.idx;
+    push_set.group = cfg.group;
+    push_set.sc = meta_q[4].sc;
+    push_set.first = (meta_q[4].sc == '0);
+    push_set.last = (meta_q[4].sc == cfg.last_sc);
+    push_set.h_exp = cfg.h_exp;
+    push_set.h = h_q;
+    push_set.nv_exp = nv_exp;
+    push_set.nv = nv;
   end
 
   // Output FIFO

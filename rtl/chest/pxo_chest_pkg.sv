@@ -31,6 +31,7 @@ package pxo_chest_pkg;
 
   // Phase and rotation
   localparam int unsigned PHASE_W = 20;
+  localparam int unsigned ROT_LAT = 4;
   localparam int unsigned ROT_W = 16;
   localparam int unsigned SIN_ADDR_W = 11;
   localparam int unsigned SIN_W = 15;

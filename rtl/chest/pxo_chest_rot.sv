@@ -35,8 +35,11 @@ module pxo_chest_rot
   end
 
   // Round to 4,096 steps per turn and fold into one quadrant
-  assign index = INDEX_W'((phase_q + PHASE_HALF_STEP) >> INDEX_SHIFT);
-  assign addr_low = {1'b0, index[9:0]};
+  always_ff @(posedge clk) begin
+    index <= INDEX_W'((phase_q + PHASE_HALF_STEP) >> INDEX_SHIFT);
+  end
+
+  assign addr_low  = {1'b0, index[9:0]};
   assign addr_high = 11'd1024 - {1'b0, index[9:0]};
 
   always_ff @(posedge clk) begin

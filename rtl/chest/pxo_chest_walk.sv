@@ -89,8 +89,26 @@ module pxo_chest_walk
   logic        [            1:0]                   slot_q;
   logic        [            4:0]                   drain_q;
   logic                                            frame_go;
-  logic signed [           12:0]                   q_first;
-  logic signed [           12:0]                   q_last;
+  logic signed [           12:0]                   p1_first_q;
+  logic signed [           12:0]                   p1_last_q;
+  logic signed [           12:0]                   p1_want_q;
+  logic        [           10:0]                   p1_block_q;
+  logic        [            2:0]                   p1_in_block_q;
+  logic        [       SC_W-1:0]                   p1_sc_q;
+  logic signed [           12:0]                   p2_pairs_q;
+  logic signed [           12:0]                   p2_first_q;
+  logic signed [           12:0]                   p2_last_q;
+  logic signed [           12:0]                   p2_want_q;
+  logic        [           10:0]                   p2_block_q;
+  logic        [            2:0]                   p2_in_block_q;
+  logic        [       SC_W-1:0]                   p2_sc_q;
+  logic signed [           12:0]                   p3_start_q;
+  logic signed [           12:0]                   p3_pairs_q;
+  logic        [           10:0]                   p3_block_q;
+  logic        [            2:0]                   p3_in_block_q;
+  logic        [       SC_W-1:0]                   p3_sc_q;
+  logic                                            frame_load;
+  logic        [       SC_W-1:0]                   out_sc_q;
   logic signed [           12:0]                   win_pairs;
   logic signed [           12:0]                   win_start;
   // The offset fits eight bits inside a window
@@ -114,20 +132,48 @@ module pxo_chest_walk
     end
   end
 
-  // Window of the current output subcarrier
-  always_comb begin
-    logic signed [12:0] q_low;
-    logic signed [12:0] q_high;
-    logic signed [12:0] q_want;
-    q_first = signed'(13'(seg_start_q) * 13'(pairs_per_rb_q));
-    q_last = signed'(13'(seg_end_q) * 13'(pairs_per_rb_q));
-    win_pairs = ((q_last - q_first) > 13'sd8) ? 13'sd8 : (q_last - q_first);
-    q_low = q_first;
-    q_high = q_last - win_pairs;
-    q_want = signed'(13'(block_q)) - 13'sd4;
-    win_start = (q_want < q_low) ? q_low : ((q_want > q_high) ? q_high : q_want);
-    out_offset = (signed'(13'(block_q)) - win_start) * signed'(13'(pair_span_q)) +
-        signed'(13'(in_block_q));
+  // Window of the subcarrier one frame ahead, over three stages
+  always_ff @(posedge clk) begin
+    p1_first_q <= signed'(13'(seg_start_q) * 13'(pairs_per_rb_q));
+    p1_last_q <= signed'(13'(seg_end_q) * 13'(pairs_per_rb_q));
+    p1_want_q <= signed'(13'(block_q)) - 13'sd4;
+    p1_block_q <= block_q;
+    p1_in_block_q <= in_block_q;
+    p1_sc_q <= sc_q;
+
+    p2_pairs_q <= ((p1_last_q - p1_first_q) > 13'sd8) ? 13'sd8 : (p1_last_q - p1_first_q);
+    p2_first_q <= p1_first_q;
+    p2_last_q <= p1_last_q;
+    p2_want_q <= p1_want_q;
+    p2_block_q <= p1_block_q;
+    p2_in_block_q <= p1_in_block_q;
+    p2_sc_q <= p1_sc_q;
+
+    if (p2_want_q < p2_first_q) begin
+      p3_start_q <= p2_first_q;
+    end else if (p2_want_q > p2_last_q - p2_pairs_q) begin
+      p3_start_q <= p2_last_q - p2_pairs_q;
+    end else begin
+      p3_start_q <= p2_want_q;
+    end
+    p3_pairs_q <= p2_pairs_q;
+    p3_block_q <= p2_block_q;
+    p3_in_block_q <= p2_in_block_q;
+    p3_sc_q <= p2_sc_q;
+  end
+
+  // Take the window of the next frame
+  assign frame_load = ((state_q == WK_NOISE_WAIT) && noise_done) ||
+      ((state_q == WK_STREAM) && frame_go && (slot_q == 2'(FRAME_SLOTS - 1)));
+
+  always_ff @(posedge clk) begin
+    if (frame_load) begin
+      win_start <= p3_start_q;
+      win_pairs <= p3_pairs_q;
+      out_offset <= (signed'(13'(p3_block_q)) - p3_start_q) * signed'(13'(pair_span_q)) +
+          signed'(13'(p3_in_block_q));
+      out_sc_q <= p3_sc_q;
+    end
   end
 
   assign win_fits = (32'(win_q) + 32'(noise_len_q) <= 32'(seg_end_q) * 32'(per_rb_q)) &&
@@ -168,7 +214,7 @@ module pxo_chest_walk
       op_d.length = 6'(unsigned'(win_pairs) << 1);
       op_d.slot = slot_q;
       op_d.set_end = (slot_q == last_slot_q);
-      op_d.sc = sc_q;
+      op_d.sc = out_sc_q;
     end
   end
 
@@ -206,7 +252,7 @@ module pxo_chest_walk
         WK_STREAM: begin
           if (frame_go) begin
             slot_q <= slot_q + 1'b1;
-            if ((slot_q == 2'(FRAME_SLOTS - 1)) && (sc_q == cfg_q.last_sc)) begin
+            if ((slot_q == 2'(FRAME_SLOTS - 1)) && (out_sc_q == cfg_q.last_sc)) begin
               state_q <= WK_DRAIN;
               drain_q <= '0;
             end
@@ -384,7 +430,7 @@ module pxo_chest_walk
         seg_end_q <= seg_next;
         win_q <= DMRS_RE_W'(seg_end_q) * DMRS_RE_W'(per_rb_q);
       end
-    end else if (state_q == WK_NOISE_WAIT) begin
+    end else if ((state_q == WK_NOISE_WAIT) && !noise_done) begin
       seg_start_q <= '0;
       seg_end_q <= first_end(prg_q, prg_phase_q, rb_count_q);
       sc_q <= '0;
@@ -392,7 +438,7 @@ module pxo_chest_walk
       rb_q <= '0;
       in_block_q <= '0;
       block_q <= '0;
-    end else if ((state_q == WK_STREAM) && frame_go && (slot_q == 2'(FRAME_SLOTS - 1))) begin
+    end else if (frame_load) begin
       sc_q <= sc_q + 1'b1;
       if (in_block_q == 3'(pair_span_q - 1'b1)) begin
         in_block_q <= '0;

@@ -46,6 +46,7 @@ module pxo_dmrs
     ST_LOAD,
     ST_WAIT,
     ST_CINIT,
+    ST_PROD,
     ST_START,
     ST_JUMP,
     ST_RUN,
@@ -112,6 +113,8 @@ module pxo_dmrs
   logic             [              15:0]      n_id_q;
   logic                                       n_scid_q;
   logic             [               4:0]      slot_in_frame_q;
+  logic             [               9:0]      slot_frames_q;
+  logic             [               8:0]      sym_count_q;
   logic             [              15:0]      gold_jump_q;
   logic             [               2:0][1:0] combo_used_q;
   logic             [     SC_PER_RB-1:0]      pos_mask_q;
@@ -256,6 +259,9 @@ module pxo_dmrs
           end
         end
         ST_CINIT: begin
+          state_q <= ST_PROD;
+        end
+        ST_PROD: begin
           state_q <= ST_START;
         end
         ST_START: begin
@@ -311,8 +317,7 @@ module pxo_dmrs
       n_id_q <= desc.dmrs.n_id;
       n_scid_q <= desc.mode.n_scid;
       slot_quotient = (ABS_SLOT_W + 18)'(desc.slot.abs_slot) * (ABS_SLOT_W + 18)'(SLOT_RECIP);
-      slot_in_frame_q <= 5'(desc.slot.abs_slot - ABS_SLOT_W'(
-          (slot_quotient >> SLOT_RECIP_SHIFT) * SLOTS_PER_FRAME));
+      slot_frames_q <= 10'(slot_quotient >> SLOT_RECIP_SHIFT);
       ref_start = (RB_W + 14)'(desc.alloc.rb_start) + unsigned'((RB_W + 14)'(desc.dmrs_ref.ref_rb));
       if (desc.mode.dmrs_type == DMRS_TYPE1) begin
         gold_jump_q <= GOLD_OFFSET + 16'(ref_start * (RB_W + 14)'(4'd12));
@@ -371,19 +376,25 @@ module pxo_dmrs
     end
   end
 
+  // Slot in the frame, abs_slot mod 20
+  always_ff @(posedge clk) begin
+    if (state_q == ST_WAIT) begin
+      slot_in_frame_q <= 5'(abs_slot_q - ABS_SLOT_W'(slot_frames_q * 10'd20));
+    end
+  end
+
   // Form c_init of TS 38.211 section 7.4.1.1.1 for both symbols
   always_ff @(posedge clk) begin
     if (state_q == ST_CINIT) begin
-      logic [ 8:0] sym_count_a;
-      logic [ 8:0] sym_count_b;
+      sym_count_q <= 9'(slot_in_frame_q) * 9'd14 + 9'(sym_a_q) + 9'd1;
+    end
+    if (state_q == ST_PROD) begin
       logic [13:0] id_odd;
       logic [13:0] product_a;
       logic [13:0] product_b;
-      sym_count_a = 9'(slot_in_frame_q) * 9'd14 + 9'(sym_a_q) + 9'd1;
-      sym_count_b = sym_count_a + 9'd1;
       id_odd = {n_id_q[12:0], 1'b1};
-      product_a = 14'(sym_count_a) * id_odd;
-      product_b = 14'(sym_count_b) * id_odd;
+      product_a = 14'(sym_count_q) * id_odd;
+      product_b = 14'(sym_count_q + 9'd1) * id_odd;
       cinit_a_q <= {product_a, n_id_q, n_scid_q};
       cinit_b_q <= {product_b, n_id_q, n_scid_q};
     end
