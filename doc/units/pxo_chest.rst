@@ -386,11 +386,13 @@ at 60 dB design SNR. W = round(2^12 / (1 + sum of c_i^2)) uses the rounded coeff
 Expected interpolation error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the noiseless mean square error of the rounded coefficients, relative to the
-port's power, for an exponential delay profile of 300 ns rms starting at the window timing, with
-a window of 8 pairs: the mean over the outputs of the window's centre, and the worst output
-anywhere in the window (which is at an allocation or PRG edge). It is printed by
-``gen_wiener.py --report``.
+The table gives the noiseless mean square error of the rounded coefficients of a window of 8
+pairs, relative to the port's power, for both ports of the group present with the same
+exponential delay profile of 300 ns rms. The profile has taps at delays from 0 to 3 us in steps
+of 6 ns, power proportional to exp(-delay / 300 ns), and the first tap at the FFT window timing
+(the back-off removed). "Centre" is the mean over the outputs x = 4S - 4 to 5S - 1 (the
+interior outputs of a group offset of 0), and "worst" is the largest error over every output x
+of the window. ``gen_wiener.py --report`` prints the table.
 
 .. list-table:: Expected error at 300 ns rms (dB)
    :header-rows: 1
