@@ -284,7 +284,10 @@ def front_setup(scenario, margin=64):
     Register writes before an enable configure its segment. An ``ingress`` write at
     vector V takes effect from the first block of 1,024 vectors that starts after V, and
     must lie ``margin`` vectors from every block boundary. A ``soft_reset`` ends its
-    segment at the last waited vector, the number of vectors known to be sent.
+    segment at the last waited vector, the number of vectors known to be sent. A hold
+    of k vectors leaves k samples in the other ports' buffers, and the arrival at the
+    catch-up makes k + 1, so holds longer than 15 vectors are refused. At pace 3 the
+    buffers cannot drain, the next arrival meets k + 1 too, and the limit is 14.
     """
     carrier = None
     ingress = IngressConfig()
@@ -293,6 +296,7 @@ def front_setup(scenario, margin=64):
     segments = []
     current = None
     next_line = 0
+    pace = 3
     for segment, vector, command, args in scenario.timeline():
         if command == "carrier":
             carrier = args
@@ -320,10 +324,13 @@ def front_setup(scenario, margin=64):
             if current is None:
                 raise ValueError("slip before enable")
             current.fram.slips.append((max(vector, 0), args[0]))
+        elif command == "pace":
+            pace = args[0]
         elif command == "hold":
-            if args[1] > 16:
-                raise ValueError("hold of %d vectors discards samples at timing-dependent instants"
-                                 % args[1])
+            limit = 14 if pace == 3 else 15
+            if args[1] > limit:
+                raise ValueError("hold of %d vectors at pace %d may discard samples at "
+                                 "timing-dependent instants" % (args[1], pace))
         elif command == "enable":
             if carrier is None:
                 raise ValueError("enable before carrier")

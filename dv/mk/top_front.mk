@@ -1,0 +1,16 @@
+# Front-end case replays on pxo_top, compared on the fft_reb interface
+
+$(eval $(call pxo_model_case,top_fe_512,fe_512,301))
+$(eval $(call pxo_model_case,top_fe_1024,fe_1024,302))
+$(eval $(call pxo_model_case,top_fe_2048,fe_2048,303))
+$(eval $(call pxo_model_case,top_fe_4096,fe_4096,304))
+$(eval $(call pxo_model_case,top_fe_long_cp,fe_long_cp,305))
+$(eval $(call pxo_model_case,top_fe_backoff_min,fe_backoff_min,306))
+$(eval $(call pxo_model_case,top_fe_backoff_max,fe_backoff_max,307))
+$(eval $(call pxo_model_case,top_fe_slips,fe_slips,308))
+$(eval $(call pxo_model_case,top_fe_f0,fe_f0,309))
+$(eval $(call pxo_model_case,top_fe_ingress,fe_ingress,310))
+$(eval $(call pxo_model_case,top_fe_one_rb,fe_one_rb,311))
+$(eval $(call pxo_model_case,top_fe_one_rb_one_ant,fe_one_rb_one_ant,312))
+$(eval $(call pxo_model_case,top_fe_real_rate,fe_real_rate,313))
+$(eval $(call pxo_model_case,top_fe_skew,fe_skew,314))
