@@ -406,15 +406,20 @@ def generate(config, progress=None):
     fs = sample_rate(n_fft)
     delays, gains = fading_gains(config.channel, n_fft, streams, starts / fs, rng)
 
-    # Tapped delay line with per-symbol gains
+    # Tapped delay line with per-symbol gains, by fast convolution over each symbol
     total = tx.shape[-1]
-    symbol_of = np.searchsorted(starts, np.arange(total), side="right") - 1
+    depth = int(delays.max())
+    bounds = list(starts) + [total]
     rx = np.zeros((config.channel.n_rx, total), dtype=np.complex128)
-    for tap, delay in enumerate(delays):
-        shifted = np.zeros_like(tx)
-        shifted[:, delay:] = tx[:, :total - delay]
-        g = gains[:, :, tap, :][:, :, symbol_of]
-        rx += np.einsum("avn,vn->an", g, shifted)
+    padded = np.concatenate([np.zeros((streams, depth), dtype=np.complex128), tx], axis=-1)
+    for k in range(len(starts)):
+        lo, hi = bounds[k], bounds[k + 1]
+        size = 1 << int(np.ceil(np.log2(hi - lo + depth)))
+        impulse = np.zeros((config.channel.n_rx, streams, size), dtype=np.complex128)
+        impulse[:, :, delays] = gains[:, :, :, k]
+        spectrum = np.fft.fft(padded[:, lo:hi + depth], size, axis=-1)
+        out = np.fft.ifft(np.einsum("avl,vl->al", np.fft.fft(impulse, axis=-1), spectrum), axis=-1)
+        rx[:, lo:hi] = out[:, depth:depth + hi - lo]
 
     # Channel response per RE of every symbol
     n_sc = SC_PER_RB * config.n_rb
