@@ -124,8 +124,9 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
    * - ``pace d:clocks``
      - Offer one vector every ``clocks`` clocks (3 or more)
    * - ``hold d:port d:vectors``
-     - Stop one port for that many vector periods. It then catches up at one transfer per
-       clock, so a hold of more than 16 vectors overflows the skew buffers
+     - Stop one port for that many vector periods while the others go on. Then every port
+       waits until the held port has caught up at the pace. A hold of H vectors over 16
+       discards H - 16 vectors, counted on each of the other ports
    * - ``sink random d:percent d:seed``, ``sink periodic d:on d:off``, ``sink ready``
      - LLR sink ready pattern. ``random`` holds ``tready`` low on ``percent`` of the cycles
    * - ``axi d:aw_delay d:w_delay d:b_delay``
@@ -147,9 +148,9 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
 The model needs no cycle timing except through ``wait``. A case that pushes a descriptor for
 the slot in progress places the push at least one symbol before the first DMRS symbol of that
 slot begins, or at least three symbols after it ends, so the outcome does not depend on
-latency. A slip request is placed at least 64 vectors away from a symbol boundary. A hold of
-more than 16 vectors discards vectors at instants that depend on the cycle timing, so cases
-for the model use only holds of 16 vectors or fewer.
+latency. A slip request is placed at least 64 vectors away from a symbol boundary. A hold
+discards vectors only when it is longer than 16 vectors, and then exactly the vectors that
+the other ports sent beyond their 16 buffered ones.
 
 Expected LLRs
 ~~~~~~~~~~~~~
@@ -268,7 +269,8 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - 208
      - ``irq`` low while every enable is clear, then each set bit of ``IRQ_STATUS`` drives
        ``irq`` alone, survives the W1C of other bits and clears with its own. A port held for
-       40 vectors overflows the other ports' skew buffers: ``DROP_COUNTn``,
+       40 vectors overflows the other ports' skew buffers: exactly 24 in ``DROP_COUNTn`` of
+       each of the other ports and none on the held one,
        ``INPUT_OVERFLOW``, the slot's INPUT_ERROR status and the exact LLR count, and the
        counters cleared by the next enable
    * - ``top_soft_reset``
@@ -366,8 +368,5 @@ These points of the specification are not settled, and the tests avoid depending
 - When ``ENABLE`` is high at the ``SOFT_RESET`` write, the register table of requests that
   meet says ``ENABLE`` stays low during the soft reset, while the control unit's page keeps
   it until the end. The tests check ``ENABLE`` only after the soft reset.
-- ``DROP_COUNTn`` counts "vectors discarded for a full skew buffer of port n". The
-  ``top_irq`` test reads this as the count of the ports whose buffers filled, so the port that
-  fell behind counts zero.
 - ``ABS_SLOT`` reads the slot in progress. Before any slot has started it is taken to read its
   reset value 0.

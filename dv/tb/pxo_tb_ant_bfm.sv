@@ -31,6 +31,8 @@ module pxo_tb_ant_bfm
   int unsigned stop_seen;
   int unsigned hold_seen[N_ANT];
   int unsigned hold_left[N_ANT];
+  bit          catch_up[N_ANT];
+  int unsigned space_left[N_ANT];
   bit          running;
   int unsigned pace_count;
   longint      due;
@@ -63,6 +65,8 @@ module pxo_tb_ant_bfm
       hold_clocks[p] = 0;
       hold_seen[p] = 0;
       hold_left[p] = 0;
+      catch_up[p] = 1'b0;
+      space_left[p] = 0;
       sent[p] = 0;
       total[p] = 0;
     end
@@ -101,6 +105,7 @@ module pxo_tb_ant_bfm
 
   // Offer, account and pace on every rising edge
   always @(posedge clk) begin
+    bit waiting;
     for (int p = 0; p < N_ANT; p++) begin
       if (tvalid[p] && tready[p]) begin
         sent[p] = sent[p] + 1;
@@ -129,7 +134,17 @@ module pxo_tb_ant_bfm
       running = 1'b1;
     end
 
-    if (running) begin
+    // Every port waits while a held port catches up
+    for (int p = 0; p < N_ANT; p++) begin
+      if (catch_up[p] && sent[p] + lag[p] >= due) begin
+        catch_up[p] = 1'b0;
+      end
+    end
+    waiting = 1'b0;
+    for (int p = 0; p < N_ANT; p++) begin
+      waiting |= catch_up[p];
+    end
+    if (running && !waiting) begin
       pace_count = pace_count + 1;
       if (pace_count >= pace) begin
         pace_count = 0;
@@ -145,12 +160,18 @@ module pxo_tb_ant_bfm
         hold_left[p] = hold_clocks[p];
       end else if (hold_left[p] != 0) begin
         hold_left[p] = hold_left[p] - 1;
+        catch_up[p] = (hold_left[p] == 0);
+      end
+      if (space_left[p] != 0) begin
+        space_left[p] = space_left[p] - 1;
       end
 
-      // Keep an offered sample until it is taken
-      if (!pending[p] && running && hold_left[p] == 0 && sent[p] + lag[p] < due) begin
+      // Keep an offered sample until it is taken, and catch up at the pace
+      if (!pending[p] && running && hold_left[p] == 0 && space_left[p] == 0 &&
+          sent[p] + lag[p] < due) begin
         pending[p] = 1'b1;
         tdata[p] <= sample(base + sent[p], p);
+        space_left[p] = catch_up[p] ? pace - 1 : 0;
       end
     end
     tvalid <= pending;

@@ -26,6 +26,7 @@ module pxo_tb_apb_bfm
   time         done_time;
   int unsigned rise_edges;
   int unsigned prot_state;
+  int unsigned gap;
   bit          verbose;
 
   initial begin
@@ -43,7 +44,10 @@ module pxo_tb_apb_bfm
     done_time = 0;
     rise_edges = 0;
     prot_state = 32'h1234_5678;
-    verbose = 1'b0;
+    if (!$value$plusargs("apb_gap=%d", gap)) begin
+      gap = 0;
+    end
+    verbose = $test$plusargs("apb_verbose");
   end
 
   // Count edges since rst_n rose, the logic is out of reset after two
@@ -112,13 +116,15 @@ module pxo_tb_apb_bfm
     end
   endtask
 
-  // Start on the next rising edge unless an access has just completed on this one
+  // Start on the next rising edge unless an access has just completed on this one, so that
+  // accesses run back to back unless a gap of idle cycles is asked for
   task automatic access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                         input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
                         output logic [APB_DATA_W-1:0] rdata, output bit err);
     if ($time != done_time || done_cycle < 0) begin
       @(posedge clk);
     end
+    repeat (gap) @(posedge clk);
     issue(write, addr, wdata, strb, rdata, err);
   endtask
 

@@ -76,9 +76,9 @@ module pxo_test_irq
         tb.apb.read(REG_DROP_COUNT0 + 12'(4 * n), drops[n]);
       end
       tb.check(drops[2] == 0, $sformatf("DROP_COUNT2 %0d for the held port", drops[2]));
-      tb.check(drops[0] != 0 && drops[0] == drops[1] && drops[0] == drops[3],
-               $sformatf("DROP_COUNT %0d %0d %0d for the ports that ran ahead", drops[0],
-                         drops[1], drops[3]));
+      tb.check(drops[0] == 24 && drops[1] == 24 && drops[3] == 24,
+               $sformatf("DROP_COUNT %0d %0d %0d for the ports that ran 40 vectors ahead, expected 24",
+                         drops[0], drops[1], drops[3]));
       tb.wait_all(64'd3 * 23040, "the slot with discarded vectors");
       begin
         comp_rec_t rec;

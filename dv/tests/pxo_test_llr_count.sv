@@ -120,7 +120,7 @@ module pxo_test_llr_count
       end
       tb.fw.pxo_enable();
       tb.wait_all(64'd3 * 23040, "every slot and record");
-      $display("llr_count: sink ready on %0d of %0d cycles with LLRs offered", tb.sink.ready_cycles,
+      $display("llr_count: sink ready on %0d of %0d cycles", tb.sink.ready_cycles,
                tb.sink.cycle);
       tb.pass();
     end

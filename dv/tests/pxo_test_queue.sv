@@ -55,6 +55,7 @@ module pxo_test_queue
     refused = 0;
     @(posedge tb.clk);
     forever begin
+      repeat (tb.apb.gap) @(posedge tb.clk);
       tb.apb.issue(1'b1, REG_DESC_PUSH, 32'h1, 4'hF, rdata, err);
       if (!err) begin
         break;

@@ -322,7 +322,7 @@ module pxo_test_regs
 
     // The slot in progress is not the written next slot
     tb.apb.write(REG_ABS_SLOT, 32'd123);
-    tb.apb.read_check(REG_ABS_SLOT, 32'd0, '1, "ABS_SLOT saved any slot started");
+    tb.apb.read_check(REG_ABS_SLOT, 32'd0, '1, "ABS_SLOT before any slot started");
 
     // The zero staging words break the descriptor checks
     tb.apb.write_err(REG_DESC_PUSH, 32'h1);
@@ -333,9 +333,9 @@ module pxo_test_regs
   task automatic check_soft_reset_idle();
     logic [31:0] saved[$];
     logic [IRQ_W-1:0] status;
-    snapshot(saved);
     tb.fw.irq_enable(8'h40);
-    tb.check(tb.irq == 1'b0, "irq high saved any event");
+    tb.check(tb.irq == 1'b0, "irq high before any event");
+    snapshot(saved);
     tb.fw.pxo_soft_reset();
     check_snapshot(saved, "a soft reset");
     tb.apb.read_check(REG_CTRL, 32'h0, '1, "CTRL after a soft reset");

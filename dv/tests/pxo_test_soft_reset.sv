@@ -21,15 +21,17 @@ module pxo_test_soft_reset
     tb.check(status[0] == 1'b1, {"STATUS.SR_BUSY reads 0 ", when});
   endtask
 
-  // Issue the push so that its access phase falls in the first cycle after the clear
+  // Issue the push so that its access phase falls in the first cycle after the clear, seen
+  // from the first clear cycle at a falling edge
   task automatic push_after_clear(output bit refused);
     logic [31:0] rdata;
     forever begin
-      @(posedge tb.clk);
+      @(negedge tb.clk);
       if (tb.s_axis_ant_tready == '0) begin
         break;
       end
     end
+    @(posedge tb.clk);
     tb.apb.issue(1'b1, REG_DESC_PUSH, 32'h1, 4'hF, rdata, refused);
   endtask
 
@@ -40,7 +42,7 @@ module pxo_test_soft_reset
     low_runs = 0;
     previous = '1;
     for (int unsigned i = 0; i < cycles; i++) begin
-      @(posedge tb.clk);
+      @(negedge tb.clk);
       ready = tb.s_axis_ant_tready;
       if (ready != '0 && ready != '1) begin
         tb.fail($sformatf("sample ports disagree on tready: %04b", ready));
