@@ -1,0 +1,36 @@
+# Top-level testbench and tests
+
+TOP_TB_F := rtl/pxo_top.f rtl/pxo_top_chk.f dv/tb/pxo_tb.f dv/tests/top_tests.f
+TOP_TB_FLAGS := --no-sched-zero-delay -DPXO_TB_UNIT_MON dv/tb/pxo_tb.vlt
+
+# One build serves every top-level test
+$(eval $(call pxo_verilate,top_tb,pxo_top_tests,$(TOP_TB_F),$(TOP_TB_FLAGS)))
+
+# Register a top-level test: name, seed, plusargs
+define pxo_top_test
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/top_tb/obj_dir/sim
+	@echo "run $(1): seed $(2)"
+	@mkdir -p $(BUILD)/$(1)
+	@dv/scripts/run_test $(1) $(TEST_TIMEOUT) $(RESULTS) -- \
+	  $(BUILD)/top_tb/obj_dir/sim +verilator+seed+$(2) $(RUN_FLAGS) +seed=$(2) $(3)
+endef
+
+# Register a replay of a case directory: name, seed, case directory
+define pxo_top_case
+$(call pxo_top_test,$(1),$(2),+test=top_case +name=$(1) +case=$(3) +dump=$(BUILD)/$(1))
+endef
+
+# Control tests
+$(eval $(call pxo_top_test,top_regs,201,+test=top_regs))
+$(eval $(call pxo_top_test,top_desc_checks,202,+test=top_desc_checks))
+$(eval $(call pxo_top_test,top_queue,203,+test=top_queue))
+$(eval $(call pxo_top_test,top_dispatch,204,+test=top_dispatch))
+$(eval $(call pxo_top_test,top_inflight,205,+test=top_inflight))
+$(eval $(call pxo_top_test,top_axi_err,206,+test=top_axi_err))
+$(eval $(call pxo_top_test,top_ring_full,207,+test=top_ring_full))
+$(eval $(call pxo_top_test,top_irq,208,+test=top_irq))
+$(eval $(call pxo_top_test,top_soft_reset,209,+test=top_soft_reset))
+$(eval $(call pxo_top_test,top_hard_reset,210,+test=top_hard_reset))
+$(eval $(call pxo_top_test,top_llr_count,211,+test=top_llr_count))
