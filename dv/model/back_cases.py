@@ -150,7 +150,8 @@ def build(params, seed, progress=print, chest_dump=None):
             scenario.add(name, value & 0xFFFF if name != "chest" else value)
     scenario.ring(RING_BASE, RING_SIZE)
     scenario.pace(params.pace)
-    scenario.add("sink", *params.sink)
+    if params.sink != ("ready",):
+        scenario.add("sink", *params.sink)
     if params.axi is not None:
         scenario.add("axi", *params.axi)
     timed_descs = [desc for _, _, desc in timed]

@@ -11,10 +11,9 @@ from pxo_model.case import Descriptor
 from pxo_model.chest import (ROW_LAYOUT, TYPE_CONST, WINDOWS, intake, noise, re_positions, tables,
                              theta_word, group_sets)
 from pxo_model.dmrs import c_init, combos, gold, occasions, port_fields
-from pxo_model.wavegen import Channel, dmrs_port_res
+from pxo_model.wavegen import dmrs_port_res
 
-# Expected interpolation error at 300 ns rms of the channel-estimation page (centre, worst).
-# The page does not state its profile or its centre outputs, so the check allows 1 dB.
+# Expected interpolation error at 300 ns rms of the channel-estimation page (centre, worst)
 PAGE_ERROR_DB = {(0, 0): (-67.7, -36.5), (0, 1): (-60.8, -19.6), (1, 0): (-49.3, -25.9),
                  (1, 1): (-47.9, -15.9), (2, 0): (-40.1, -20.6), (2, 1): (-40.6, -12.2),
                  (3, 0): (-35.1, -14.6), (3, 1): (-31.2, -8.1)}
@@ -44,8 +43,9 @@ def check_ports(t):
 
 
 def expected_error(wiener_set, dmrs_type, rows):
-    """Noiseless MSE of the rounded rows for the waveform generator's 300 ns exponential
-    profile (taps at the 4,096-point sample spacing up to 4 rms delays) from the window timing."""
+    """Noiseless MSE of the rounded rows of a window of 8 pairs, both ports present, for taps
+    every 6 ns from 0 to 3 us with power exp(-delay / 300 ns), first tap at the window timing:
+    (mean over x = 4S - 4 to 5S - 1, worst over every output of the window) in dB."""
     const = TYPE_CONST[dmrs_type]
     layout = ROW_LAYOUT[dmrs_type]
     qw = 8
@@ -53,13 +53,13 @@ def expected_error(wiener_set, dmrs_type, rows):
     centre = (window[0] + window[1]) / 2
     p = re_positions(dmrs_type, 2 * qw)
     s = (-1.0) ** np.arange(2 * qw)
-
-    delays, power = Channel(delay_spread_ns=300.0).taps(4096)
-    spacing = 1.0 / (4096 * 30e3)
+    delays = np.arange(0, 3001, 6) * 1e-9
+    power = np.exp(-delays / 300e-9)
+    power /= power.sum()
 
     def corr(d):
         d = np.asarray(d, dtype=np.float64)[..., None]
-        return (power * np.exp(-2j * np.pi * d * 30e3 * (delays * spacing - centre))).sum(axis=-1)
+        return (power * np.exp(-2j * np.pi * d * 30e3 * (delays - centre))).sum(axis=-1)
 
     def mse(x):
         x_half = layout["x_half"](qw)
@@ -72,7 +72,7 @@ def expected_error(wiener_set, dmrs_type, rows):
         auto = c @ (corr(p[:, None] - p[None, :]) * (1 + np.outer(s, s))) @ c
         return float(np.real(1 - 2 * cross + auto))
 
-    centre_x = range(4 * const["S"], 5 * const["S"])
+    centre_x = range(4 * const["S"] - 4, 5 * const["S"])
     mean = np.mean([mse(x) for x in centre_x])
     worst = max(mse(x) for x in range(layout["x_min"], const["S"] * qw))
     return 10 * math.log10(mean), 10 * math.log10(worst)
@@ -86,7 +86,7 @@ def check_tables(t):
         got = expected_error(wiener_set, dmrs_type, rom[wiener_set])
         print("tables: set %d type %d: centre %.1f dB (page %.1f), worst %.1f dB (page %.1f)"
               % (wiener_set, dmrs_type + 1, got[0], centre, got[1], worst))
-        t.check(abs(got[0] - centre) <= 1.0 and abs(got[1] - worst) <= 1.0,
+        t.check(abs(got[0] - centre) <= 0.1 and abs(got[1] - worst) <= 0.1,
                 "set %d type %d expected error differs from the page" % (wiener_set, dmrs_type + 1))
     for key, (c, weight, _) in noise_rows.items():
         length = key[2]

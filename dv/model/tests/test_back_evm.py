@@ -18,6 +18,7 @@ def main():
     except ImportError as error:
         print("FAIL %s: the channel estimation has no bit-true model (%s)" % (t.name, error))
         sys.exit(1)
+    results = []
     for dmrs_type, name in ((0, "type 1"), (1, "type 2")):
         desc = full_band(273, 4, 3, dmrs_type)
         channel = Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None)
@@ -27,6 +28,10 @@ def main():
         twin = evm_db(out["z_twin"], out["x"])
         print("evm: DMRS %s: bit-true %.2f dB, twin %.2f dB, target %.1f dB or better"
               % (name, bit, twin, TARGET_DB))
+        results.append((name, bit))
+
+    # Check only after every figure is printed
+    for name, bit in results:
         t.check(bit <= TARGET_DB, "DMRS %s EVM %.2f dB misses %.1f dB" % (name, bit, TARGET_DB))
     t.done()
 

@@ -36,6 +36,7 @@ def main():
     print("sinr: %s sweep, FFT %d, SNR %s dB, rms delay %s ns, 100 Hz Doppler, 4 layers"
           % (args.sweep, n_fft, sweep["snr"], sweep["delays"]))
     worst = 0.0
+    points = []
     for delay in sweep["delays"]:
         for snr in sweep["snr"]:
             measured = {"bit": [], "twin": []}
@@ -57,11 +58,15 @@ def main():
                   "reported bit-true %.2f dB, twin %.2f dB (%+.3f)"
                   % (delay, snr, m_bit, m_twin, m_bit - m_twin, r_bit, r_twin, r_bit - r_twin))
             worst = max(worst, abs(m_bit - m_twin), abs(r_bit - r_twin))
-            t.check(abs(m_bit - m_twin) <= LIMIT_DB,
-                    "%d ns %d dB: measured SINR %.3f dB from the twin" % (delay, snr, m_bit - m_twin))
-            t.check(abs(r_bit - r_twin) <= LIMIT_DB,
-                    "%d ns %d dB: reported SINR %.3f dB from the twin" % (delay, snr, r_bit - r_twin))
+            points.append((delay, snr, m_bit - m_twin, r_bit - r_twin))
     print("sinr: largest difference %.3f dB, limit %.1f dB" % (worst, LIMIT_DB))
+
+    # Check only after every point is printed
+    for delay, snr, measured_diff, reported_diff in points:
+        t.check(abs(measured_diff) <= LIMIT_DB,
+                "%d ns %d dB: measured SINR %+.3f dB from the twin" % (delay, snr, measured_diff))
+        t.check(abs(reported_diff) <= LIMIT_DB,
+                "%d ns %d dB: reported SINR %+.3f dB from the twin" % (delay, snr, reported_diff))
     t.done()
 
 
