@@ -36,3 +36,13 @@ Failing tests
 -------------
 
 None listed.
+- ``top_regs``, ``top_desc_checks``, ``top_queue``, ``top_dispatch``, ``top_inflight``,
+  ``top_axi_err``, ``top_ring_full``, ``top_irq``, ``top_soft_reset``, ``top_hard_reset`` and
+  ``top_llr_count`` fail because ``pxo_top`` does not decode an APB4 access that follows
+  another one without an idle cycle (``psel`` held high into the next setup phase). The
+  second access of such a pair reads zero and a write is lost, so staged descriptors are
+  refused. With ``+apb_gap=1`` and without random initial state, all but ``top_regs``,
+  ``top_queue`` and ``top_irq`` pass.
+- With random initial state (``+verilator+rand+reset+2``) the bound checkers of
+  ``pxo_mmse`` (ready high in reset) and of the ingress skew buffers (count range) fail at
+  1 ns, before the first clock edge of the reset.
