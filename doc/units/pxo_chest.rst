@@ -169,10 +169,10 @@ and r = i mod 1024:
 
 The stored value of a beat with LS value z at k = pos(j) is
 
-   s.re = rnd(z.re CS - z.im SN, 16), s.im = rnd(z.re SN + z.im CS, 16),
+   s.re = sat(rnd(z.re CS - z.im SN, 15), 16), s.im = sat(rnd(z.re SN + z.im CS, 15), 16),
 
-which is z exp(j 2 pi phi / 2^20) / 2 and never exceeds 23,171 in magnitude. The store exponent
-is E_s = E + 1, with E the beats' exponent.
+which is z exp(j 2 pi phi / 2^20). sat acts only when abs(z) exceeds 32,767, which needs REB
+values above half of full scale. The store exponent is E_s = E, with E the beats' exponent.
 
 While the beats arrive the unit also records, for the occasion:
 
@@ -312,7 +312,7 @@ Gold removal:
      - sqrt(3) (4.77 dB)
      - 13,378
 
-The set's exponent is h_exp = E + P - 13 - d, so that h x 2^h_exp is the channel H[a][v] of
+The set's exponent is h_exp = E + P - 14 - d, so that h x 2^h_exp is the channel H[a][v] of
 :doc:`../architecture` (Channel and weight semantics) in absolute REB units, for the REB values
 of the occasion's symbols.
 

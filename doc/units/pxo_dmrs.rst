@@ -213,22 +213,26 @@ a = 1 - 2 c0 and b = 1 - 2 c1 the Gold removal of an REB value y is exact:
    z = y conj(rho), so z.re = a y.re + b y.im and z.im = a y.im - b y.re (17 bits).
 
 Single-symbol DMRS
-   ``ls`` = sat(rnd(z, 1), 16) and E = e_l + 1.
+   ``ls`` = sat(z, 16) and E = e_l.
 
 Double-symbol DMRS
    With e_max = max(e_l, e_l+1), each symbol's values are first aligned,
    y' = rnd(y, min(e_max - e_s, 17)) (unchanged for the symbol with e_max), and z1 and z2 are
    formed from y' of symbols l and l + 1 with their own Gold bits. Then the sum beat has
-   ``ls`` = sat(rnd(z1 + z2, 2), 16) and the difference beat sat(rnd(z1 - z2, 2), 16), both
-   with E = e_max + 2.
+   ``ls`` = sat(rnd(z1 + z2, 1), 16) and the difference beat sat(rnd(z1 - z2, 1), 16), both
+   with E = e_max + 1.
 
-None of these can saturate for REB values between -32767 and 32767, and sat only catches
--32768. Exponents are 8-bit two's complement, which the REB exponents leave far from the limits.
+The values keep the REB's resolution, because the FFT holds the REB's RMS near -42 dBFS (see
+:doc:`pxo_fft`). sat acts only when an REB value's I and Q magnitudes add up to more than 32,767
+(single symbol) or the two symbols' sum does (double symbol), which needs REB values above half
+of full scale. Exponents are 8-bit two's complement, which the REB exponents leave far from the
+limits.
 
 For a single port of CDM group g with channel H, DMRS amplitude beta (TS 38.214 Table 4.1-1)
-and covers w_f and w_t, the value ``ls`` x 2^E is sqrt(2) beta w_f(k') H for single-symbol DMRS
-and 2 sqrt(2) beta w_f(k') H for double-symbol DMRS, plus the other port of the group with its
-own cover, plus noise. ``pxo_chest`` removes the factors.
+and FD cover w_f, the value ``ls`` x 2^E is sqrt(2) beta w_f(k') H for single-symbol DMRS. For
+double-symbol DMRS it is 2 sqrt(2) beta w_f(k') H in the sum beat for a port with w_t = (+1, +1)
+and in the difference beat for a port with w_t = (+1, -1). The other port of the group adds its
+own term with its own cover, and noise adds to both. ``pxo_chest`` removes the factors.
 
 Flow control and timing
 -----------------------

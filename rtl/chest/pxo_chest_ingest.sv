@@ -112,6 +112,17 @@ module pxo_chest_ingest
   logic                                        rec_rd_q;
   logic        [             1:0]              rec_count_q;
 
+  // Saturate a derotated value to 16 bits
+  function automatic ls_t sat_ls(input logic signed [32:0] value);
+    if (value > 33'sd32767) begin
+      return 16'sd32767;
+    end
+    if (value < -33'sd32767) begin
+      return -16'sd32767;
+    end
+    return LS_W'(value);
+  endfunction
+
   // Magnitude of a stored value, which is never -32768
   function automatic logic [SIN_W-1:0] magnitude(input ls_t value);
     return unsigned'(SIN_W'((value < 0) ? -value : value));
@@ -266,17 +277,17 @@ module pxo_chest_ingest
     end
   end
 
-  // Sum and round to the store format, z exp(j phi) / 2
+  // Sum and round to the store format, z exp(j phi)
   always_ff @(posedge clk) begin
     out_stage_q.half <= prod_half_q;
     out_stage_q.addr <= prod_addr_q;
     for (int unsigned a = 0; a < N_ANT; a++) begin
       logic signed [32:0] sum_re;
       logic signed [32:0] sum_im;
-      sum_re = 33'(prod_q[a][0]) - 33'(prod_q[a][1]) + 33'sd32768;
-      sum_im = 33'(prod_q[a][2]) + 33'(prod_q[a][3]) + 33'sd32768;
-      out_stage_q.ls[a].re <= LS_W'(sum_re >>> 16);
-      out_stage_q.ls[a].im <= LS_W'(sum_im >>> 16);
+      sum_re = (33'(prod_q[a][0]) - 33'(prod_q[a][1]) + 33'sd16384) >>> 15;
+      sum_im = (33'(prod_q[a][2]) + 33'(prod_q[a][3]) + 33'sd16384) >>> 15;
+      out_stage_q.ls[a].re <= sat_ls(sum_re);
+      out_stage_q.ls[a].im <= sat_ls(sum_im);
     end
   end
 

@@ -384,9 +384,9 @@ module pxo_chest_walk
       endcase
       cfg_q.theta <= rec.theta;
       cfg_q.h_shift <= rec.peak_bits + 5'd2;
-      cfg_q.h_exp <= rec.exponent + exp_t'(rec.peak_bits) - 8'sd13 -
+      cfg_q.h_exp <= rec.exponent + exp_t'(rec.peak_bits) - 8'sd14 -
           (rec.double_symbol ? 8'sd1 : 8'sd0);
-      cfg_q.store_exp <= rec.exponent + 8'sd1;
+      cfg_q.store_exp <= rec.exponent;
     end
   end
 

@@ -372,7 +372,7 @@ module pxo_dmrs
           SHIFT_W'(unsigned'(diff_a));
       shift_b_q <= (diff_b > MAX_SHIFT) ? SHIFT_W'(unsigned'(MAX_SHIFT)) :
           SHIFT_W'(unsigned'(diff_b));
-      exp_ls_q <= double_q ? (exp_max + 8'sd2) : (exp_a + 8'sd1);
+      exp_ls_q <= double_q ? (exp_max + 8'sd1) : exp_a;
     end
   end
 
@@ -611,17 +611,17 @@ module pxo_dmrs
     for (int unsigned a = 0; a < N_ANT; a++) begin
       if (double_q) begin
         sum_beat.ls[a].re = sat16(
-            rnd_shift((Z_W + 2)'(z_first_q[a].re) + (Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(2'd2)));
+            rnd_shift((Z_W + 2)'(z_first_q[a].re) + (Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(1'b1)));
         sum_beat.ls[a].im = sat16(
-            rnd_shift((Z_W + 2)'(z_first_q[a].im) + (Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(2'd2)));
+            rnd_shift((Z_W + 2)'(z_first_q[a].im) + (Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(1'b1)));
       end else begin
-        sum_beat.ls[a].re = sat16(rnd_shift((Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(1'b1)));
-        sum_beat.ls[a].im = sat16(rnd_shift((Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(1'b1)));
+        sum_beat.ls[a].re = sat16((Z_W + 2)'(s3_z_q[a].re));
+        sum_beat.ls[a].im = sat16((Z_W + 2)'(s3_z_q[a].im));
       end
       diff_beat.ls[a].re =
-          sat16(rnd_shift((Z_W + 2)'(z_first_q[a].re) - (Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(2'd2)));
+          sat16(rnd_shift((Z_W + 2)'(z_first_q[a].re) - (Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(1'b1)));
       diff_beat.ls[a].im =
-          sat16(rnd_shift((Z_W + 2)'(z_first_q[a].im) - (Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(2'd2)));
+          sat16(rnd_shift((Z_W + 2)'(z_first_q[a].im) - (Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(1'b1)));
     end
   end
 
