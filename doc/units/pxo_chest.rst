@@ -429,11 +429,12 @@ edge (up to four subcarriers for type 2), where the filter extrapolates. The noi
 target at 300 ns relies on set 0 with a wideband PRG, where edges are two of 3,276 subcarriers.
 With PRG sizes 2 and 4 every segment has such edges and the error is set by them.
 
-With set 0, the leave-one-out noise estimate of a noiseless channel at 300 ns lies about 55 to
-65 dB below the signal with 16 REs (type 1) or 32 REs (type 2) per window. Shorter windows,
-which small allocations and PRG sizes 2 and 4 force, leave much more of the channel in the
-residual (about -39 dB for 12 REs of type 1, -15 dB for 8 REs of type 2), so there the noise
-variance is overstated at high SNR.
+The noise predictor is designed at 60 dB, so a noiseless channel inside the set's window leaves
+little of itself in the residual when a window holds 16 REs (type 1) or 32 REs (type 2). Shorter
+windows, which small allocations and PRG sizes 2 and 4 force, cannot predict a channel of 300 ns
+from the other REs, and the noise variance is then overstated at high SNR. Below 3 RBs for type
+1 and 8 RBs for type 2, and with PRG size 2 for type 2, expect the estimate to be set by the
+channel rather than by the noise above about 15 to 20 dB SNR.
 
 Throughput and latency
 ----------------------
