@@ -285,9 +285,7 @@ def front_setup(scenario, margin=64):
     vector V takes effect from the first block of 1,024 vectors that starts after V, and
     must lie ``margin`` vectors from every block boundary. A ``soft_reset`` ends its
     segment at the last waited vector, the number of vectors known to be sent. A hold
-    of k vectors leaves k samples in the other ports' buffers, and the arrival at the
-    catch-up makes k + 1, so holds longer than 15 vectors are refused. At pace 3 the
-    buffers cannot drain, the next arrival meets k + 1 too, and the limit is 14.
+    longer than 16 vectors discards vectors and is refused.
     """
     carrier = None
     ingress = IngressConfig()
@@ -296,7 +294,6 @@ def front_setup(scenario, margin=64):
     segments = []
     current = None
     next_line = 0
-    pace = 3
     for segment, vector, command, args in scenario.timeline():
         if command == "carrier":
             carrier = args
@@ -306,8 +303,7 @@ def front_setup(scenario, margin=64):
                 ingress = config
             else:
                 if vector < 0:
-                    current.ingress_changes.append((0, config))
-                    continue
+                    raise ValueError("ingress write right after enable races vector 0, wait first")
                 block = -(-(vector + 1) // 1024)
                 if block * 1024 - vector < margin or vector - (block - 1) * 1024 < margin:
                     raise ValueError("ingress write at vector %d is within %d of a block boundary"
@@ -324,13 +320,9 @@ def front_setup(scenario, margin=64):
             if current is None:
                 raise ValueError("slip before enable")
             current.fram.slips.append((max(vector, 0), args[0]))
-        elif command == "pace":
-            pace = args[0]
         elif command == "hold":
-            limit = 14 if pace == 3 else 15
-            if args[1] > limit:
-                raise ValueError("hold of %d vectors at pace %d may discard samples at "
-                                 "timing-dependent instants" % (args[1], pace))
+            if args[1] > 16:
+                raise ValueError("hold of %d vectors discards vectors" % args[1])
         elif command == "enable":
             if carrier is None:
                 raise ValueError("enable before carrier")

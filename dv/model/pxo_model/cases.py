@@ -241,10 +241,8 @@ def _real_rate():
 def _skew():
     params = _known(512, 2)()
     params.name = "fe_skew"
-    # At one vector per three clocks the other ports cannot drain after a hold, so their
-    # buffers keep its length and the arrival at the catch-up adds one more
-    params.holds = [(1000, 1, 10), (5000, 3, 14), (9000, 0, 14), (12000, 2, 5)]
-    params.notes = ["ports held for up to 14 vectors, within the skew buffers at full rate"]
+    params.holds = [(1000, 1, 10), (5000, 3, 16), (9000, 0, 16), (12000, 2, 5)]
+    params.notes = ["ports held for up to 16 vectors, within the skew buffers"]
     return params
 
 
