@@ -315,7 +315,7 @@ def front_setup(scenario, margin=64):
         elif command == "abs_slot":
             abs_slot = args[0]
             if current is not None:
-                current.fram.abs_slot_writes.append((vector, args[0]))
+                current.fram.abs_slot_writes.append((max(vector, 0), args[0]))
         elif command == "slip":
             if current is None:
                 raise ValueError("slip before enable")
