@@ -28,7 +28,9 @@ The harness ``pxo_tb_top`` instantiates ``pxo_top`` with a 368.64 MHz clock (2,7
        accepted transfers of each port
    * - ``pxo_tb_apb_bfm``
      - APB4 reads and writes with a ``pslverr`` expectation, and a check that every access
-       phase completes in its first cycle once out of reset
+       phase completes in its first cycle once out of reset. Accesses run back to back, with
+       ``psel`` held high into the next setup phase, unless ``+apb_gap=N`` asks for N idle
+       cycles between them
    * - ``pxo_tb_fw``
      - The firmware calls built on the APB4 tasks: carrier, timing, ingress, ring, slot
        descriptor staging and push, enable, soft reset, interrupt helpers
@@ -125,8 +127,8 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
      - Offer one vector every ``clocks`` clocks (3 or more)
    * - ``hold d:port d:vectors``
      - Stop one port for that many vector periods while the others go on. Then every port
-       waits until the held port has caught up at the pace. A hold of H vectors over 16
-       discards H - 16 vectors, counted on each of the other ports
+       waits until the held port has caught up at the pace. When the other ports run more
+       than 16 samples ahead, the samples beyond 16 are discarded and counted on each of them
    * - ``sink random d:percent d:seed``, ``sink periodic d:on d:off``, ``sink ready``
      - LLR sink ready pattern. ``random`` holds ``tready`` low on ``percent`` of the cycles
    * - ``axi d:aw_delay d:w_delay d:b_delay``
@@ -269,8 +271,8 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - 208
      - ``irq`` low while every enable is clear, then each set bit of ``IRQ_STATUS`` drives
        ``irq`` alone, survives the W1C of other bits and clears with its own. A port held for
-       40 vectors overflows the other ports' skew buffers: exactly 24 in ``DROP_COUNTn`` of
-       each of the other ports and none on the held one,
+       40 vectors overflows the other ports' skew buffers: ``DROP_COUNTn`` of each of the
+       other ports equal to their lead over the held port less 16, none on the held one,
        ``INPUT_OVERFLOW``, the slot's INPUT_ERROR status and the exact LLR count, and the
        counters cleared by the next enable
    * - ``top_soft_reset``
@@ -287,7 +289,8 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        every falling edge of the reset and of the two synchronizing edges, an ID read waiting
        through the reset that completes on the third edge after the release, a push in the
        next access refused because the staging words are cleared, all registers at their
-       reset values, a second reset with a register write waiting through it, and a slot
+       reset values, a second reset with a register write waiting through it, a third with a
+       push waiting through it (refused, because the staging words are cleared), and a slot
        with sequence number 0 afterwards
    * - ``top_llr_count``
      - 211

@@ -32,6 +32,7 @@ module pxo_tb_ant_bfm
   int unsigned hold_seen[N_ANT];
   int unsigned hold_left[N_ANT];
   bit          catch_up[N_ANT];
+  longint      hold_lag[N_ANT];
   int unsigned space_left[N_ANT];
   bit          running;
   int unsigned pace_count;
@@ -66,6 +67,7 @@ module pxo_tb_ant_bfm
       hold_seen[p] = 0;
       hold_left[p] = 0;
       catch_up[p] = 1'b0;
+      hold_lag[p] = 0;
       space_left[p] = 0;
       sent[p] = 0;
       total[p] = 0;
@@ -161,6 +163,16 @@ module pxo_tb_ant_bfm
       end else if (hold_left[p] != 0) begin
         hold_left[p] = hold_left[p] - 1;
         catch_up[p] = (hold_left[p] == 0);
+
+        // Record how far the other ports ran ahead
+        if (catch_up[p]) begin
+          hold_lag[p] = 0;
+          for (int q = 0; q < N_ANT; q++) begin
+            if (sent[q] - sent[p] > hold_lag[p]) begin
+              hold_lag[p] = sent[q] - sent[p];
+            end
+          end
+        end
       end
       if (space_left[p] != 0) begin
         space_left[p] = space_left[p] - 1;

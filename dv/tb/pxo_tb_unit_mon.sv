@@ -123,8 +123,9 @@ module pxo_tb_unit_mon
     if (active && pxo_tb_top.dut.fft_reb_valid) begin
       fft_reb_beat_t beat;
       beat = pxo_tb_top.dut.fft_reb_beat;
-      emit(DUMP_FFT, $sformatf("%0d %0d %0d %0d %0d %s %s", beat.abs_slot, beat.sym, beat.ant,
-                               beat.bin, beat.exponent, cplx(beat.re[0]), cplx(beat.re[1])));
+      emit(DUMP_FFT, $sformatf("%0d %0d %0d %0d %0d %s %s", int'(beat.abs_slot), int'(beat.sym),
+                               int'(beat.ant), int'(beat.bin), int'(beat.exponent),
+                               cplx(beat.re[0]), cplx(beat.re[1])));
     end
   end
 
@@ -135,14 +136,14 @@ module pxo_tb_unit_mon
       chest_set_t set;
       string      line;
       set = pxo_tb_top.dut.chest_mmse_set;
-      line = $sformatf("%0d %0d %0d %0d %0d %0d", set.idx, set.group, set.sc, set.first,
-                       set.last, set.h_exp);
+      line = $sformatf("%0d %0d %0d %0d %0d %0d", int'(set.idx), int'(set.group), int'(set.sc),
+                       int'(set.first), int'(set.last), int'(set.h_exp));
       for (int v = 0; v < N_LAYER; v++) begin
         for (int a = 0; a < N_ANT; a++) begin
           line = {line, " ", cplx(set.h[v][a])};
         end
       end
-      line = {line, $sformatf(" %0d", set.nv_exp)};
+      line = {line, $sformatf(" %0d", int'(set.nv_exp))};
       for (int a = 0; a < N_ANT; a++) begin
         line = {line, $sformatf(" %04h", set.nv[a])};
       end
@@ -168,8 +169,8 @@ module pxo_tb_unit_mon
         if (!seen[half].exists(int'(rd_sc_pipe[WBUF_RD_LAT-1]))) begin
           string line;
           seen[half][int'(rd_sc_pipe[WBUF_RD_LAT-1])] = 1'b1;
-          line = $sformatf("%0d %0d %0d %0d", stamp.idx, stamp.group,
-                           rd_sc_pipe[WBUF_RD_LAT-1], wset.w_exp);
+          line = $sformatf("%0d %0d %0d %0d", int'(stamp.idx), int'(stamp.group),
+                           int'(rd_sc_pipe[WBUF_RD_LAT-1]), int'(wset.w_exp));
           for (int v = 0; v < N_LAYER; v++) begin
             for (int a = 0; a < N_ANT; a++) begin
               line = {line, " ", cplx(wset.w[v][a])};

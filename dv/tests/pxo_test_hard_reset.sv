@@ -113,6 +113,12 @@ module pxo_test_hard_reset
       tb.apb.read_check(REG_IRQ_ENABLE, 32'h55, '1, "IRQ_ENABLE written in the first cycle");
       tb.check(tb.ant.total[0] > accepted_before, "sample port never accepted after reset");
 
+      // A third reset with a push waiting across it, refused for the cleared staging words
+      reset_with_access(1'b1, REG_DESC_PUSH, 32'h1, rdata, err,
+                        rand_below(state, CLK_PERIOD_PS - 1) + 1);
+      tb.check(err, "push of cleared staging words in the first cycle after reset accepted");
+      tb.apb.read_check(REG_QUEUE_STATUS, 32'h0, '1, "QUEUE_STATUS after the refused push");
+
       // A full slot runs after the reset, with sequence numbers from zero
       tb.mem.w_stall_beat = -1;
       tb.sink.release_stall();

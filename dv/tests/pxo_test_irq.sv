@@ -5,6 +5,8 @@ module pxo_test_irq
   import pxo_tb_pkg::*;
 ();
 
+  localparam longint SKEW_DEPTH = 16;
+
   bit irq_must_stay_low;
 
   // Fail if irq rises while every enable is clear
@@ -45,6 +47,7 @@ module pxo_test_irq
       slot_desc_t  d;
       int unsigned seq;
       logic [31:0] drops[N_ANT];
+      longint      lead;
 
       tb.dog.set_limit(64'd14 * 23040);
       irq_must_stay_low = 1'b0;
@@ -75,10 +78,15 @@ module pxo_test_irq
       for (int n = 0; n < N_ANT; n++) begin
         tb.apb.read(REG_DROP_COUNT0 + 12'(4 * n), drops[n]);
       end
+      lead = tb.ant.hold_lag[2];
+      tb.check(lead > SKEW_DEPTH, $sformatf("the other ports ran only %0d samples ahead", lead));
       tb.check(drops[2] == 0, $sformatf("DROP_COUNT2 %0d for the held port", drops[2]));
-      tb.check(drops[0] == 24 && drops[1] == 24 && drops[3] == 24,
-               $sformatf("DROP_COUNT %0d %0d %0d for the ports that ran 40 vectors ahead, expected 24",
-                         drops[0], drops[1], drops[3]));
+      tb.check(drops[0] == lead - SKEW_DEPTH && drops[1] == lead - SKEW_DEPTH &&
+               drops[3] == lead - SKEW_DEPTH,
+               $sformatf("DROP_COUNT %0d %0d %0d for ports %0d samples ahead, expected %0d each",
+                         drops[0], drops[1], drops[3], lead, lead - SKEW_DEPTH));
+      $display("irq: %0d samples ahead of the held port, %0d discarded on each other port",
+               lead, drops[0]);
       tb.wait_all(64'd3 * 23040, "the slot with discarded vectors");
       begin
         comp_rec_t rec;
