@@ -36,6 +36,9 @@ SLANG_FLAGS += -Wno-unused-package-parameter -Wno-unused-package-typedef
 SLANG_FLAGS += -Wno-unused-package-subroutine
 # The common file list carries the whole library into every build.
 SLANG_FLAGS += -Wno-unused-def
+# Inputs that a unit deliberately ignores are reduced into a signal named unused_*, which
+# Verilator's unused pattern accepts. slang has no such pattern, so the check is left to Verilator.
+SLANG_FLAGS += -Wno-unused-but-set-variable
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-initial unique \
   --timescale 1ns/1ps --threads 1 -j $(JOBS)
 VERILATOR_USER_FLAGS ?=

@@ -358,9 +358,44 @@ ignore writes. Addresses not listed return ``pslverr``.
      - RO
      - 0
      - Slots completed with status OVERRUN, saturating
+   * - 0x100
+     - ``MEAS_INFO``
+     - RO
+     - 0
+     - Latest channel measurement: 14:0 slot, 17:16 occasion, 31:24 signed exponent E
+   * - 0x104
+     - ``MEAS_COUNT``
+     - RO
+     - 0
+     - 10:0 DMRS REs measured
+   * - 0x108 to 0x114
+     - ``MEAS_POWER0`` to ``3``
+     - RO
+     - 0
+     - Power sum of antenna n
+   * - 0x118, 0x11C
+     - ``MEAS_CORR_RE``, ``MEAS_CORR_IM``
+     - RO
+     - 0
+     - Bits 35:4 of the lag correlation, real and imaginary
+   * - 0x120, 0x124
+     - ``MEAS_NV01``, ``MEAS_NV23``
+     - RO
+     - 0
+     - Noise variance of antennas 0 and 1 (2 and 3), the lower antenna in 15:0
+   * - 0x128
+     - ``MEAS_NV_EXP``
+     - RO
+     - 0
+     - 7:0 signed exponent of the noise variances
 
 "Locked" registers can be written only while ``CTRL.ENABLE`` is low and no soft reset is
 running. A write to a locked register at another time gets ``pslverr`` and changes nothing.
+
+The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
+finished, as its page defines them. Firmware can use the ratio of the lag correlation to the
+power as a delay-spread measure and the noise variances for the SNR, and choose
+``CHEST.WIENER_SET`` from them for later slots.
 Writing ``RING_BASE`` or ``RING_SIZE`` also sets ``RING_WPTR`` and ``RING_RPTR`` to zero.
 
 Register access rules

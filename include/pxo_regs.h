@@ -40,10 +40,26 @@
 #define PXO_REG_AXI_ERR_CNT 0x0E4u
 #define PXO_REG_LATE_CNT 0x0E8u
 #define PXO_REG_OVERRUN_CNT 0x0ECu
+#define PXO_REG_MEAS_INFO 0x100u
+#define PXO_REG_MEAS_COUNT 0x104u
+#define PXO_REG_MEAS_POWER(n) (0x108u + 4u * (uint32_t)(n))
+#define PXO_REG_MEAS_CORR_RE 0x118u
+#define PXO_REG_MEAS_CORR_IM 0x11Cu
+#define PXO_REG_MEAS_NV01 0x120u
+#define PXO_REG_MEAS_NV23 0x124u
+#define PXO_REG_MEAS_NV_EXP 0x128u
 
 /* Field helpers */
 #define PXO_FIELD_GET(value, name) (((uint32_t)(value) & name##_MASK) >> name##_SHIFT)
 #define PXO_FIELD_PUT(field, name) (((uint32_t)(field) << name##_SHIFT) & name##_MASK)
+
+/* MEAS_INFO */
+#define PXO_MEAS_INFO_SLOT_SHIFT 0u
+#define PXO_MEAS_INFO_SLOT_MASK 0x00007FFFu
+#define PXO_MEAS_INFO_OCC_SHIFT 16u
+#define PXO_MEAS_INFO_OCC_MASK 0x00030000u
+#define PXO_MEAS_INFO_EXP_SHIFT 24u
+#define PXO_MEAS_INFO_EXP_MASK 0xFF000000u
 
 /* CTRL */
 #define PXO_CTRL_ENABLE_SHIFT 0u

@@ -70,7 +70,7 @@ Ports
      - out, in, out
      - valid/ready, ``chest_set_t``
      - One channel set per allocated subcarrier and group
-   * - ``chest_meas_valid``, ``chest_meas``
+   * - ``chest_ctl_meas_valid``, ``chest_ctl_meas``
      - out
      - 1, ``chest_meas_t``
      - Pulse with the measurements of one occasion and the noise of its group
@@ -337,7 +337,7 @@ Channel set
    * - ``nv_exp``, ``nv[a]``
      - The group's noise, the same in every set of the group
 
-``chest_meas`` pulses when the noise walk of group g ends, with the occasion's ``idx``, ``occ``,
+``chest_ctl_meas`` pulses when the noise walk of group g ends, with the occasion's ``idx``, ``occ``,
 ``count`` (N0), ``exponent`` (E), ``power``, ``corr_re`` and ``corr_im``, and the group's
 ``nv`` and ``nv_exp``.
 

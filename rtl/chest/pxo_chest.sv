@@ -28,8 +28,8 @@ module pxo_chest
     output chest_set_t chest_mmse_set,
 
     // Measurements
-    output logic        chest_meas_valid,
-    output chest_meas_t chest_meas
+    output logic        chest_ctl_meas_valid,
+    output chest_meas_t chest_ctl_meas
 );
 
   // Store write and read
@@ -215,25 +215,25 @@ module pxo_chest
   // Report the measurements of an occasion with the noise of its group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chest_meas_valid <= 1'b0;
+      chest_ctl_meas_valid <= 1'b0;
     end else if (ctl_dp_clear) begin
-      chest_meas_valid <= 1'b0;
+      chest_ctl_meas_valid <= 1'b0;
     end else begin
-      chest_meas_valid <= noise_done;
+      chest_ctl_meas_valid <= noise_done;
     end
   end
 
   always_ff @(posedge clk) begin
     if (noise_done) begin
-      chest_meas.idx <= cfg_rec.idx;
-      chest_meas.occ <= cfg_rec.occ;
-      chest_meas.count <= cfg_rec.count;
-      chest_meas.exponent <= cfg_rec.exponent;
-      chest_meas.power <= cfg_rec.power;
-      chest_meas.corr_re <= cfg_rec.corr_re;
-      chest_meas.corr_im <= cfg_rec.corr_im;
-      chest_meas.nv_exp <= nv_exp;
-      chest_meas.nv <= nv;
+      chest_ctl_meas.idx <= cfg_rec.idx;
+      chest_ctl_meas.occ <= cfg_rec.occ;
+      chest_ctl_meas.count <= cfg_rec.count;
+      chest_ctl_meas.exponent <= cfg_rec.exponent;
+      chest_ctl_meas.power <= cfg_rec.power;
+      chest_ctl_meas.corr_re <= cfg_rec.corr_re;
+      chest_ctl_meas.corr_im <= cfg_rec.corr_im;
+      chest_ctl_meas.nv_exp <= nv_exp;
+      chest_ctl_meas.nv <= nv;
     end
   end
 

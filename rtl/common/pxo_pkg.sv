@@ -433,6 +433,14 @@ package pxo_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_AXI_ERR_CNT  = 12'h0E4;
   localparam logic [APB_ADDR_W-1:0] REG_LATE_CNT     = 12'h0E8;
   localparam logic [APB_ADDR_W-1:0] REG_OVERRUN_CNT  = 12'h0EC;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_INFO    = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_COUNT   = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_POWER0  = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_CORR_RE = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_CORR_IM = 12'h11C;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_NV01    = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_NV23    = 12'h124;
+  localparam logic [APB_ADDR_W-1:0] REG_MEAS_NV_EXP  = 12'h128;
 
   localparam logic [31:0] PXO_ID = 32'h5058_4F31;
   localparam logic [31:0] PXO_VERSION = 32'h0001_0000;

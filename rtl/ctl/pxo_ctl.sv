@@ -70,7 +70,9 @@ module pxo_ctl
     input inflight_idx_t              mmse_ctl_clamp_idx,
     input logic                       eq_ctl_stats_valid,
     input eq_slot_stats_t             eq_ctl_stats,
-    input logic                       eq_ctl_abort_done
+    input logic                       eq_ctl_abort_done,
+    input logic                       chest_ctl_meas_valid,
+    input chest_meas_t                chest_ctl_meas
 );
 
   import pxo_ctl_pkg::*;
@@ -167,6 +169,9 @@ module pxo_ctl
       .sr_regs_done          (sr_done),
       .sr_regs_clear         (ctl_dp_clear),
       .regs_sr_start         (regs_sr_start),
+      .chest_ctl_meas_valid  (chest_ctl_meas_valid),
+      .chest_ctl_meas        (chest_ctl_meas),
+      .chest_ctl_meas_slot   (ctl_be_table[chest_ctl_meas.idx].desc.slot.abs_slot),
       .irq                   (irq)
   );
 

@@ -58,6 +58,11 @@ module pxo_ctl_regs
     input logic                  ingress_ctl_align_lost,
     input logic                  reb_ctl_overrun,
 
+    // Channel measurements
+    input logic        chest_ctl_meas_valid,
+    input chest_meas_t chest_ctl_meas,
+    input abs_slot_t   chest_ctl_meas_slot,
+
     // Soft reset
     input  logic sr_regs_busy,
     input  logic sr_regs_done,
@@ -73,6 +78,18 @@ module pxo_ctl_regs
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned DESC_IDX_W = 4;
   localparam int unsigned RING_BASE_LSB = 6;
+
+  // Latest channel measurements as firmware reads them
+  typedef struct packed {
+    logic [OCC_W-1:0]       occ;
+    logic [DMRS_RE_W-1:0]   count;
+    exp_t                   exponent;
+    logic [N_ANT-1:0][31:0] power;
+    logic [31:0]            corr_re;
+    logic [31:0]            corr_im;
+    exp_t                   nv_exp;
+    logic [N_ANT-1:0][15:0] nv;
+  } meas_reg_t;
 
   // Register state
   logic                                                enable_q;
@@ -106,6 +123,8 @@ module pxo_ctl_regs
   logic      [               COUNT_W-1:0]              axi_err_cnt_q;
   logic      [               COUNT_W-1:0]              late_cnt_q;
   logic      [               COUNT_W-1:0]              overrun_cnt_q;
+  meas_reg_t                                           meas_q;
+  abs_slot_t                                           meas_slot_q;
 
   // Address decode
   logic                                                access;
@@ -138,7 +157,9 @@ module pxo_ctl_regs
     end else begin
       case (paddr)
         REG_ID, REG_VERSION, REG_STATUS, REG_QUEUE_STATUS, REG_RING_WPTR, REG_AXI_ERR_ADDR,
-        REG_AXI_ERR_CNT, REG_LATE_CNT, REG_OVERRUN_CNT:
+        REG_AXI_ERR_CNT, REG_LATE_CNT, REG_OVERRUN_CNT, REG_MEAS_INFO, REG_MEAS_COUNT,
+        REG_MEAS_POWER0, REG_MEAS_POWER0 + 12'h4, REG_MEAS_POWER0 + 12'h8, REG_MEAS_POWER0 + 12'hC,
+        REG_MEAS_CORR_RE, REG_MEAS_CORR_IM, REG_MEAS_NV01, REG_MEAS_NV23, REG_MEAS_NV_EXP:
         addr_read_only = 1'b1;
         REG_CARRIER, REG_F0_PHASE, REG_SSB_CENTER, REG_TIMING, REG_RING_BASE, REG_RING_SIZE:
         addr_locked = 1'b1;
@@ -489,6 +510,31 @@ module pxo_ctl_regs
     end
   end
 
+  // The caller resolves the in-flight index to the slot number
+  logic unused_meas_idx;
+
+  assign unused_meas_idx = ^chest_ctl_meas.idx;
+
+  // Keep the latest channel measurements
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_q <= '0;
+      meas_slot_q <= '0;
+    end else if (chest_ctl_meas_valid) begin
+      meas_q <= '{
+          occ: chest_ctl_meas.occ,
+          count: chest_ctl_meas.count,
+          exponent: chest_ctl_meas.exponent,
+          power: chest_ctl_meas.power,
+          corr_re: chest_ctl_meas.corr_re[35:4],
+          corr_im: chest_ctl_meas.corr_im[35:4],
+          nv_exp: chest_ctl_meas.nv_exp,
+          nv: chest_ctl_meas.nv
+      };
+      meas_slot_q <= chest_ctl_meas_slot;
+    end
+  end
+
   // Read multiplexer
   always_comb begin
     read_data = '0;
@@ -545,6 +591,21 @@ module pxo_ctl_regs
         REG_AXI_ERR_CNT: read_data = axi_err_cnt_q;
         REG_LATE_CNT: read_data = late_cnt_q;
         REG_OVERRUN_CNT: read_data = overrun_cnt_q;
+        REG_MEAS_INFO: begin
+          read_data[ABS_SLOT_W-1:0] = meas_slot_q;
+          read_data[16+:OCC_W] = meas_q.occ;
+          read_data[31:24] = unsigned'(meas_q.exponent);
+        end
+        REG_MEAS_COUNT: read_data[DMRS_RE_W-1:0] = meas_q.count;
+        REG_MEAS_POWER0: read_data = meas_q.power[0];
+        REG_MEAS_POWER0 + 12'h4: read_data = meas_q.power[1];
+        REG_MEAS_POWER0 + 12'h8: read_data = meas_q.power[2];
+        REG_MEAS_POWER0 + 12'hC: read_data = meas_q.power[3];
+        REG_MEAS_CORR_RE: read_data = meas_q.corr_re;
+        REG_MEAS_CORR_IM: read_data = meas_q.corr_im;
+        REG_MEAS_NV01: read_data = {meas_q.nv[1], meas_q.nv[0]};
+        REG_MEAS_NV23: read_data = {meas_q.nv[3], meas_q.nv[2]};
+        REG_MEAS_NV_EXP: read_data[EXP_W-1:0] = unsigned'(meas_q.nv_exp);
         default: read_data = '0;
       endcase
     end

@@ -32,3 +32,8 @@ lint_off -rule SYNCASYNCNET -file "rtl/*_chk.sv"
 // The flop variant of the register file holds no control state, so only the
 // macro variant uses the reset.
 lint_off -rule UNUSEDSIGNAL -file "rtl/common/pxo_rf_1r1w.sv" -match "*'rst_n'*"
+
+// Reset synchronizer
+// The synchronized reset is the asynchronous reset of every unit, and pxo_ctl also drives
+// pready from it so that an APB access waits while the logic is in reset.
+lint_off -rule SYNCASYNCNET -file "rtl/common/pxo_rst_sync.sv"

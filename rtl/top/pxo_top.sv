@@ -120,8 +120,8 @@ module pxo_top
   logic                       chest_mmse_valid;
   logic                       chest_mmse_ready;
   chest_set_t                 chest_mmse_set;
-  logic                       chest_meas_valid;
-  chest_meas_t                chest_meas;
+  logic                       chest_ctl_meas_valid;
+  chest_meas_t                chest_ctl_meas;
 
   wbuf_stamp_t    [      1:0] mmse_eq_stamp;
   logic                       eq_mmse_release;
@@ -208,7 +208,9 @@ module pxo_top
       .mmse_ctl_clamp_idx    (mmse_ctl_clamp_idx),
       .eq_ctl_stats_valid    (eq_ctl_stats_valid),
       .eq_ctl_stats          (eq_ctl_stats),
-      .eq_ctl_abort_done     (eq_ctl_abort_done)
+      .eq_ctl_abort_done     (eq_ctl_abort_done),
+      .chest_ctl_meas_valid  (chest_ctl_meas_valid),
+      .chest_ctl_meas        (chest_ctl_meas)
   );
 
   // Sample ports, DC, gain and NCO
@@ -330,8 +332,8 @@ module pxo_top
       .chest_mmse_valid(chest_mmse_valid),
       .chest_mmse_ready(chest_mmse_ready),
       .chest_mmse_set  (chest_mmse_set),
-      .chest_meas_valid(chest_meas_valid),
-      .chest_meas      (chest_meas)
+      .chest_ctl_meas_valid(chest_ctl_meas_valid),
+      .chest_ctl_meas      (chest_ctl_meas)
   );
 
   // MMSE solver and weight buffer
