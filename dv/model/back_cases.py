@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from pxo_model.case import Case, Descriptor, Scenario, write_case  # noqa: E402
 from pxo_model.common import (f0_phase_word, slot_vectors, symbol_offset)  # noqa: E402
 from pxo_model.front import run_front  # noqa: E402
+from pxo_model.records import descriptor_errors  # noqa: E402
 from pxo_model.top import ReplayChest, run_back  # noqa: E402
 from pxo_model.wavegen import Channel, WaveConfig, generate  # noqa: E402
 
@@ -70,14 +71,15 @@ class BackCase:
 
 def pdsch(rb_start, rb_count, layers=1, qam=3, dmrs_type=0, dmrs_double=0,
           dmrs_sym_mask=(1 << 2) | (1 << 11), cdm_no_data=2, ports=None, sym_start=0,
-          sym_count=14, n_id=501, n_scid=0, ssb=None, rm=None, ref_rb=0):
+          sym_count=14, n_id=501, n_scid=0, ssb=None, rm=None, ref_rb=0, prg_size=0, time_mode=0):
     """A descriptor template. ``ssb`` is (rb_start, rb_count, sym_mask)."""
     desc = Descriptor(rb_start=rb_start, rb_count=rb_count, sym_start=sym_start,
                       sym_count=sym_count, layers=layers, qam=qam, dmrs_type=dmrs_type,
                       dmrs_double=dmrs_double, cdm_no_data=cdm_no_data,
                       dmrs_sym_mask=dmrs_sym_mask,
                       ports=list(ports) if ports is not None else [0, 1, 2, 3][:layers]
-                      + [0] * (4 - layers), n_id=n_id, n_scid=n_scid, ref_rb=ref_rb)
+                      + [0] * (4 - layers), n_id=n_id, n_scid=n_scid, ref_rb=ref_rb,
+                      prg_size=prg_size, time_mode=time_mode)
     if ssb is not None:
         desc.ssb_rb_start, desc.ssb_rb_count, desc.ssb_sym_mask = ssb
     if rm is not None:
@@ -155,6 +157,11 @@ def build(params, seed, progress=print, chest_dump=None):
     if params.axi is not None:
         scenario.add("axi", *params.axi)
     timed_descs = [desc for _, _, desc in timed]
+    for desc in extra + [d for descs in slots for d in descs]:
+        errors = descriptor_errors(desc, n_rb)
+        if errors:
+            raise ValueError("descriptor for slot %d tag %02x breaks the checks: %s"
+                             % (desc.abs_slot, desc.tag, ", ".join(errors)))
     for desc in extra + [d for descs in slots for d in descs if d not in timed_descs]:
         scenario.desc(desc, comment="slot %d tag %02x" % (desc.abs_slot, desc.tag))
     scenario.enable()
@@ -180,14 +187,20 @@ def build(params, seed, progress=print, chest_dump=None):
 
 # Case types
 
-def _one_layer(qam, n_fft, snr_db):
+def _one_layer(qam, n_fft, snr_db, prg_size=0, wiener_set=0, llr_scale=None, noise_floor=None):
     def make():
         n_rb = CARRIER_RBS[n_fft]
+        notes = ["one layer of %s at %g dB, DMRS type 1 at symbols 2 and 11, two CDM groups "
+                 "without data, PRG %s, Wiener set %d"
+                 % (("QPSK", "16QAM", "64QAM", "256QAM")[qam], snr_db,
+                    ("2 RB", "4 RB", "wideband")[prg_size], wiener_set)]
+        if llr_scale or noise_floor:
+            notes.append("LLR_SCALE %s, NOISE_FLOOR %s" % (llr_scale, noise_floor))
         return BackCase(name="e2e_1l_%d" % qam, n_fft=n_fft,
-                        slots=[[pdsch(0, n_rb, layers=1, qam=qam)]] * 2,
+                        slots=[[pdsch(0, n_rb, layers=1, qam=qam, prg_size=prg_size)]] * 2,
                         channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=snr_db),
-                        notes=["one layer of %s, DMRS type 1 at symbols 2 and 11, two CDM "
-                               "groups without data" % ("QPSK", "16QAM", "64QAM", "256QAM")[qam]])
+                        wiener_set=wiener_set, llr_scale=llr_scale, noise_floor=noise_floor,
+                        notes=notes)
     return make
 
 
@@ -221,7 +234,7 @@ def _type1_double():
 
 def _positions():
     desc = pdsch(0, 51, layers=2, qam=2, dmrs_sym_mask=(1 << 2) | (1 << 5) | (1 << 8) | (1 << 11),
-                 cdm_no_data=1, ports=[0, 2, 0, 0])
+                 cdm_no_data=2, ports=[0, 2, 0, 0])
     return BackCase(name="e2e_positions", n_fft=1024, slots=[[desc]] * 2,
                     channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=30.0),
                     notes=["four occasions at 2, 5, 8 and 11, two layers in two CDM groups"])
@@ -244,11 +257,13 @@ def _bwp():
              [pdsch(4, 12, layers=4, qam=3, sym_start=0, dmrs_sym_mask=(1 << 2) | (1 << 9))],
              [pdsch(10, 14, layers=2, qam=1, dmrs_type=1, cdm_no_data=2, ports=[0, 2, 0, 0]),
               pdsch(0, 10, layers=3, qam=2, dmrs_type=1, cdm_no_data=3, ports=[0, 1, 4, 0])],
-             [pdsch(2, 20, layers=3, qam=2, sym_start=0, dmrs_sym_mask=1 << 2, cdm_no_data=1)]]
+             [pdsch(2, 20, layers=3, qam=2, sym_start=0, dmrs_sym_mask=1 << 2, cdm_no_data=2,
+                    time_mode=1)]]
     return BackCase(name="e2e_bwp", n_fft=512, slots=slots,
                     channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=30.0),
                     notes=["back-to-back slots changing layer count, RB range, DMRS type and "
-                           "modulation, two PDSCHs in one slot, PDSCH from symbol 0"])
+                           "modulation, two PDSCHs in one slot, PDSCH from symbol 0, INTERP "
+                           "requested in the last slot"])
 
 
 def _sink(kind):
@@ -292,9 +307,9 @@ def _dispatch():
     late = pdsch(0, 24, layers=1, qam=1)
     late.abs_slot = 20470
     return BackCase(name="e2e_dispatch", n_fft=512, first_slot=20479,
-                    slots=[[pdsch(0, 24, layers=2, qam=2)], [], []],
+                    slots=[[], [], []],
                     extra=[late],
-                    timed=[TimedPush(slot=1, sym=0, delay=100, desc=pdsch(0, 12, layers=1, qam=0)),
+                    timed=[TimedPush(slot=0, sym=12, target=1, desc=pdsch(0, 12, layers=1, qam=2)),
                            TimedPush(slot=1, sym=0, delay=300,
                                      desc=pdsch(12, 12, layers=1, qam=1, n_id=9)),
                            TimedPush(slot=1, sym=7, desc=pdsch(12, 12, layers=1, qam=1),
@@ -302,16 +317,24 @@ def _dispatch():
                            TimedPush(slot=1, sym=10, target=2,
                                      desc=pdsch(0, 24, layers=1, qam=3))],
                     notes=["a descriptor for a past slot retired LATE at the first slot start",
-                           "two pushes for the slot in progress before its cut-off and one past "
-                           "it, and a push for the next slot that waits",
-                           "slots 20,479, 0 and 1 across the wrap"])
+                           "a push for the next slot that waits, a push for the slot in progress "
+                           "before its cut-off and one past it",
+                           "slots 20,479, 0 and 1 across the wrap, the first slot without a "
+                           "descriptor"])
+
+
+def _first_slot_high():
+    return BackCase(name="e2e_first_slot_high", n_fft=512, first_slot=20479,
+                    slots=[[pdsch(0, 24, layers=2, qam=2)]],
+                    notes=["the first slot after reset is 20,479, which the reset value of the "
+                           "REB symbol table (slot 0) counts as earlier than that table's slot"])
 
 
 CASE_TYPES = {
-    "e2e_qpsk": _one_layer(0, 512, 10.0),
-    "e2e_16qam": _one_layer(1, 512, 20.0),
-    "e2e_64qam": _one_layer(2, 1024, 28.0),
-    "e2e_256qam": _one_layer(3, 1024, 35.0),
+    "e2e_qpsk": _one_layer(0, 512, 10.0, wiener_set=3),
+    "e2e_16qam": _one_layer(1, 512, 20.0, wiener_set=2, llr_scale=0x180, noise_floor=0x40),
+    "e2e_64qam": _one_layer(2, 1024, 28.0, prg_size=1, wiener_set=5),
+    "e2e_256qam": _one_layer(3, 1024, 35.0, prg_size=2),
     "e2e_2l": _layers(2),
     "e2e_3l": _layers(3),
     "e2e_4l": _layers(4),
@@ -325,6 +348,7 @@ CASE_TYPES = {
     "e2e_sco": _sco,
     "e2e_sib1": _sib1,
     "e2e_dispatch": _dispatch,
+    "e2e_first_slot_high": _first_slot_high,
 }
 
 

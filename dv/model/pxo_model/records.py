@@ -147,6 +147,46 @@ def dispatch(pushes, grid, symbol_vectors):
     return outcomes
 
 
+def descriptor_errors(desc, n_rb):
+    """Rules of the interface page's descriptor checks that a descriptor breaks (empty if none)."""
+    errors = []
+    if not 1 <= desc.layers <= 4:
+        errors.append("layers %d" % desc.layers)
+    if desc.rb_count < 1 or desc.rb_start + desc.rb_count > n_rb:
+        errors.append("RBs %d + %d beyond %d" % (desc.rb_start, desc.rb_count, n_rb))
+    if desc.sym_count < 1 or desc.sym_start + desc.sym_count > 14:
+        errors.append("symbols %d + %d" % (desc.sym_start, desc.sym_count))
+    pdsch = ((1 << desc.sym_count) - 1) << desc.sym_start
+    if desc.dmrs_sym_mask == 0 or desc.dmrs_sym_mask & ~pdsch:
+        errors.append("DMRS mask %04x outside the PDSCH symbols" % desc.dmrs_sym_mask)
+    starts = []
+    skip = False
+    for sym in range(14):
+        if skip:
+            skip = False
+        elif desc.dmrs_sym_mask >> sym & 1:
+            starts.append(sym)
+            skip = bool(desc.dmrs_double)
+    if len(starts) > 4:
+        errors.append("%d occasions" % len(starts))
+    if desc.dmrs_double and any(s >= 13 or not desc.dmrs_sym_mask >> (s + 1) & 1 for s in starts):
+        errors.append("double-symbol occasion without its second symbol")
+    if not 1 <= desc.cdm_no_data <= (2 if desc.dmrs_type == 0 else 3):
+        errors.append("cdm_no_data %d" % desc.cdm_no_data)
+    used = desc.ports[:max(min(desc.layers, 4), 0)]
+    for port in used:
+        limit = 8 if desc.dmrs_type == 0 else 12
+        group = (port % 4) // 2 if desc.dmrs_type == 0 else (port % 6) // 2
+        cover = port >= (4 if desc.dmrs_type == 0 else 6)
+        if port >= limit or group >= desc.cdm_no_data or (cover and not desc.dmrs_double):
+            errors.append("port %d" % port)
+    if len(set(used)) != len(used):
+        errors.append("ports repeat")
+    if desc.ref_rb + desc.rb_start < 0:
+        errors.append("ref_rb + rb_start negative")
+    return errors
+
+
 def record_words(desc, seq, status, llr_count=0, re_count=0, fft_sat_count=0, clamp_count=0,
                  sinr_sum=(0, 0, 0, 0), residual_cfo=0, timing_error=0):
     """The sixteen 32-bit words of ``comp_rec_t``."""

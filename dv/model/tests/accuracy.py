@@ -22,7 +22,7 @@ def full_band(n_rb, layers, qam, dmrs_type, cdm_no_data=2):
                       prg_size=2)
 
 
-def run_slot(n_fft, desc, channel, seed, progress=None):
+def run_slot(n_fft, desc, channel, seed, wiener_set=0, progress=None):
     """Waveform of one slot, then the bit-true model and the twin on the same samples.
 
     Returns dict with x (re_count, layers) transmitted symbols, z_bit and z_twin layer
@@ -41,6 +41,8 @@ def run_slot(n_fft, desc, channel, seed, progress=None):
     scenario.ingress(0, 0x1000, 0)
     scenario.timing(GRID_OFFSET, BACKOFF)
     scenario.abs_slot(desc.abs_slot)
+    if wiener_set:
+        scenario.add("chest", wiener_set)
     scenario.desc(desc)
     scenario.enable()
     scenario.end()
@@ -56,7 +58,7 @@ def run_slot(n_fft, desc, channel, seed, progress=None):
     # Twin on the same samples
     reb = front_twin(scenario, wave.re, wave.im)[desc.abs_slot]
     regs = dict(noise_floor=0x10, drift=0)
-    groups = channel_twin(desc, reb, n_fft, n_rb, BACKOFF, 0)
+    groups = channel_twin(desc, reb, n_fft, n_rb, BACKOFF, wiener_set)
     layers = desc.layers
     w_u = []
     sinr_twin_groups = []

@@ -16,6 +16,11 @@ SWEEPS = {
 }
 
 
+def wiener_set(snr_db):
+    """Coefficient set whose design SNR (50, 30, 20 or 10 dB) is nearest the channel's."""
+    return min(range(4), key=lambda k: abs((50, 30, 20, 10)[k] - snr_db))
+
+
 def mean_db(values):
     return 10 * np.log10(np.mean(values))
 
@@ -33,8 +38,8 @@ def main():
         sys.exit(1)
     sweep = SWEEPS[args.sweep]
     n_fft = sweep["n_fft"]
-    print("sinr: %s sweep, FFT %d, SNR %s dB, rms delay %s ns, 100 Hz Doppler, 4 layers"
-          % (args.sweep, n_fft, sweep["snr"], sweep["delays"]))
+    print("sinr: %s sweep, FFT %d, SNR %s dB, rms delay %s ns, 100 Hz Doppler, 4 layers, "
+          "Wiener set of the nearest design SNR" % (args.sweep, n_fft, sweep["snr"], sweep["delays"]))
     worst = 0.0
     points = []
     for delay in sweep["delays"]:
@@ -44,7 +49,8 @@ def main():
             for k in range(sweep["slots"]):
                 desc = full_band(CARRIER_RBS[n_fft], 4, 1, 0)
                 channel = Channel(delay_spread_ns=float(delay), doppler_hz=100.0, snr_db=float(snr))
-                out = run_slot(n_fft, desc, channel, seed=1000 * delay + 10 * snr + k)
+                out = run_slot(n_fft, desc, channel, seed=1000 * delay + 10 * snr + k,
+                               wiener_set=wiener_set(snr))
                 x = out["x"]
                 measured["bit"].append(1.0 / np.mean(np.abs(out["z_bit"] - x) ** 2, axis=0))
                 measured["twin"].append(1.0 / np.mean(np.abs(out["z_twin"] - x) ** 2, axis=0))
