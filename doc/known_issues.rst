@@ -52,14 +52,10 @@ None listed.
 - With random initial state (``+verilator+rand+reset+2``) the bound checkers of
   ``pxo_mmse`` (ready high in reset) and of the ingress skew buffers (count range) fail at
   1 ns, before the first clock edge of the reset.
-- The fourteen front-end case tests (``top_fe_512``, ``top_fe_1024``, ``top_fe_2048``,
-  ``top_fe_4096``, ``top_fe_long_cp``, ``top_fe_backoff_min``, ``top_fe_backoff_max``,
-  ``top_fe_slips``, ``top_fe_f0``, ``top_fe_ingress``, ``top_fe_one_rb``,
-  ``top_fe_one_rb_one_ant``, ``top_fe_real_rate`` and ``top_fe_skew``) stop at the first line
-  of the ``fft_reb`` comparison. The monitor prints a positive beat exponent as a large number
-  (234,881,033 for 9), because Verilator 5.052 formats a signed member of a packed struct
-  wrongly under ``%0d`` in ``$sformatf``. ``int'(beat.exponent)`` prints it correctly, and the
-  ``h_exp``, ``nv_exp`` and ``w_exp`` fields of the other two dumps have the same fault. With
-  that cast, at the commit before the APB4 gap change, all fourteen cases matched the model on
-  every beat with simulator seed 301. They also meet the two failures above, the lost
-  back-to-back APB4 writes and, for eleven of their fourteen seeds, the checkers at 1 ns.
+- Eleven of the fourteen front-end case tests (``top_fe_1024``, ``top_fe_2048``,
+  ``top_fe_backoff_min``, ``top_fe_backoff_max``, ``top_fe_slips``, ``top_fe_f0``,
+  ``top_fe_ingress``, ``top_fe_one_rb``, ``top_fe_one_rb_one_ant``, ``top_fe_real_rate`` and
+  ``top_fe_skew``) fail at 1 ns with their seeds, in the checkers of the framer buffer
+  (``f_bank_apart``, ``f_stream_apart``), the framer (``f_take_once``), the ingress skew
+  buffers (``a_count_range``) or the reset synchronizer (``a_assert_follows``). With
+  simulator seed 301 all fourteen cases match the model on every ``fft_reb`` beat.

@@ -284,8 +284,9 @@ def front_setup(scenario, margin=64):
     Register writes before an enable configure its segment. An ``ingress`` write at
     vector V takes effect from the first block of 1,024 vectors that starts after V, and
     must lie ``margin`` vectors from every block boundary. A ``soft_reset`` ends its
-    segment at the last waited vector, the number of vectors known to be sent. A hold
-    longer than 16 vectors discards vectors and is refused.
+    segment at the last waited vector, the number of vectors known to be sent. The other
+    ports may run one sample more than a hold ahead, depending on the pace phase, and
+    samples beyond 16 ahead are discarded, so holds longer than 15 vectors are refused.
     """
     carrier = None
     ingress = IngressConfig()
@@ -321,8 +322,8 @@ def front_setup(scenario, margin=64):
                 raise ValueError("slip before enable")
             current.fram.slips.append((max(vector, 0), args[0]))
         elif command == "hold":
-            if args[1] > 16:
-                raise ValueError("hold of %d vectors discards vectors" % args[1])
+            if args[1] > 15:
+                raise ValueError("hold of %d vectors may discard vectors" % args[1])
         elif command == "enable":
             if carrier is None:
                 raise ValueError("enable before carrier")

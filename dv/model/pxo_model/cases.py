@@ -241,8 +241,9 @@ def _real_rate():
 def _skew():
     params = _known(512, 2)()
     params.name = "fe_skew"
-    params.holds = [(1000, 1, 10), (5000, 3, 16), (9000, 0, 16), (12000, 2, 5)]
-    params.notes = ["ports held for up to 16 vectors, within the skew buffers"]
+    # The other ports can run one sample more than the hold ahead
+    params.holds = [(1000, 1, 10), (5000, 3, 15), (9000, 0, 15), (12000, 2, 5)]
+    params.notes = ["ports held for up to 15 vectors, within the skew buffers"]
     return params
 
 

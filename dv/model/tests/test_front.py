@@ -168,7 +168,7 @@ def check_case_files(t):
     t.check(desc.words()[6] == 0x1FEF, "ref_rb is 13-bit two's complement")
     scenario = (Scenario().carrier(2048, 106, 0xDEADBEEF, 700).ingress(0, 0x1234, -5)
                 .timing(65535, 511).abs_slot(20479).ring(0x10000000, 64).pace(7)
-                .desc(desc).enable().wait(3000).slip("retard").hold(2, 16).wait(9000).end())
+                .desc(desc).enable().wait(3000).slip("retard").hold(2, 15).wait(9000).end())
     again = Scenario.parse(scenario.text())
     t.check([c[:2] for c in again.commands] == [c[:2] for c in scenario.commands],
             "scenario text round trip")
