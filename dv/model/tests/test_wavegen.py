@@ -8,9 +8,9 @@ from py3gpp import (nrCarrierConfig, nrOFDMModulate, nrPDSCHConfig, nrPDSCHDMRS,
 from checks import Checks
 from pxo_model.case import Descriptor, Scenario
 from pxo_model.common import f0_phase_word, sample_rate
-from pxo_model.front import run_front
+from pxo_model.front import run_front, run_front_double
 from pxo_model.wavegen import (Channel, WaveConfig, data_mask, dmrs_port_res, generate,
-                               ofdm_modulate, qam_map)
+                               ofdm_modulate, qam_map, resample)
 
 
 def check_qam(t, rng):
@@ -163,6 +163,47 @@ def check_round_trip(t):
                 "empty REs stay empty")
 
 
+def check_channel(t):
+    # Received REs are H x X per symbol, at the requested SNR over the occupied REs
+    n_fft, n_rb, backoff = 1024, 51, 10
+    desc = Descriptor(rb_count=n_rb, layers=4, qam=2, cdm_no_data=2, dmrs_sym_mask=(1 << 2) | (1 << 11))
+    bins = np.arange(12 * n_rb) - 6 * n_rb
+    ramp = np.exp(-2j * np.pi * bins * backoff / n_fft)
+    for snr in (None, 20.0):
+        channel = Channel(delay_spread_ns=300.0, doppler_hz=300.0, snr_db=snr)
+        wave = generate(WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=4, slots=[[desc]] * 2,
+                                   lead=50, tail=n_fft, channel=channel, backoff_db=18.0, seed=8))
+        scenario = (Scenario().carrier(n_fft, n_rb, 0).ingress(0).timing(50, backoff).abs_slot(4)
+                    .enable().end())
+        twin = run_front_double(scenario, wave.re, wave.im)
+        signal = 0.0
+        noise = 0.0
+        for info in wave.slots:
+            for l in range(14):
+                want = np.einsum("avk,vk->ak", info["H"][:, :, l, :], info["grid"][:, l, :])
+                want = want * wave.scale * ramp
+                got = twin[(info["abs_slot"], l)]
+                signal += np.sum(np.abs(want) ** 2)
+                noise += np.sum(np.abs(got - want) ** 2)
+        ratio = 10 * np.log10(signal / noise)
+        print("channel: SNR %s, received REs against H x X at %.2f dB" % (snr, ratio))
+        if snr is None:
+            t.check(ratio > 60, "noiseless received REs differ from H x X by %.1f dB" % ratio)
+        else:
+            t.check(abs(ratio - snr) < 0.5, "measured SNR %.2f dB for %.1f dB" % (ratio, snr))
+            measured = noise / (2 * 14 * 4 * 12 * n_rb)
+            t.check(abs(10 * np.log10(measured / wave.noise_var_re)) < 0.3, "noise_var_re")
+
+    # Resampling moves a tone by the clock offset
+    n = np.arange(20000)
+    tone = np.exp(2j * np.pi * 0.01 * n)[None, :]
+    shifted = resample(tone, 50.0)
+    want = np.exp(2j * np.pi * 0.01 * n * (1 + 50e-6))
+    inner = slice(100, 19900)
+    t.check(np.abs(shifted[0, inner] - want[inner]).max() < 1e-3, "resampling by 50 ppm")
+    print("channel: resampling by 50 ppm within %.1e" % np.abs(shifted[0, inner] - want[inner]).max())
+
+
 def main():
     t = Checks("model_wavegen")
     rng = np.random.default_rng(11)
@@ -172,6 +213,7 @@ def main():
     check_re_map(t)
     check_ofdm(t, rng)
     check_round_trip(t)
+    check_channel(t)
     t.done()
 
 
