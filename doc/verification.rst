@@ -356,6 +356,159 @@ Not covered yet
 - A full completion FIFO that stalls the back end at the end of a slot has no test.
 - Slips, tracking, search and the LLR values need the model's cases.
 
+Back-end model and end-to-end cases
+-----------------------------------
+
+The bit-true model of the back end has one module per unit (``dmrs``, ``chest``, ``mmse`` and
+``eq`` in ``dv/model/pxo_model``), each written from its unit page with the unit's interface
+values as inputs and outputs. ``top`` runs them over a whole slot: from the REB contents of the
+front-end model, the pushed descriptors and the back-end registers it forms the channel sets of
+every group, the weight sets and the LLRs of every dispatched descriptor, and ``records`` decides
+dispatch and builds the completion records and the LLR stream. The model refuses a scenario
+whose outcome would depend on cycle timing (a push near a slot start or near the cut-off, more
+descriptors in flight than the table holds, a back-end register written after enable, a soft
+reset), so its cases need no cycle timing. It does not predict an overrun, so a case keeps the
+back end within the slot that the REB holds. ``mmse_weight_set`` is the one-set form that
+``make test-mmse_unit`` compares bit for bit with every weight set of the unit testbench.
+
+The double-precision twin (``twin`` and ``chest.channel_twin``) runs the same algorithms on the
+same antenna samples: the ingress, framer and DFT without rounding, DMRS removal and TD-OCC
+despreading, the derotation with the exact window centre, the Wiener and noise filters with
+their coefficients before rounding to Q3.13, the MMSE solve and bias removal in floating point
+with the same noise floor rule, and the exact drift rotation.
+
+.. list-table:: Model self-tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``model_back_mmse``
+     - ``bitlen`` and ``sh`` against their definitions, the reciprocal table and its error
+       below 2^-19 over 205,000 operands, the residual bound and the SINR tolerance of the MMSE
+       page on 6,000 random and correlated sets, clamps of identical layers, zero sets, and the
+       one-set form against the batch form
+   * - ``model_back_eq``
+     - The RE map against the waveform generator's on 300 random descriptors, the HOLD groups,
+       layer estimates against Python integers, the drift phase against its exact angle, exact
+       and piecewise linear distance terms, hard decisions and layer gains for QPSK to 256QAM,
+       and the LLR beat layout
+   * - ``model_back_chest``
+     - The Gold sequence against py3gpp, port fields and combo order, the sixteen expected
+       interpolation errors of the channel-estimation page to 0.1 dB (which ties the
+       generated coefficient rows to the page), the noise rows and weights, and the estimates
+       of noiseless flat channels for three DMRS configurations
+   * - ``model_back_records``
+     - The half-range slot rule, dispatch at a slot start, waiting, LATE before and after the
+       cut-off, head-of-line blocking, the refused timing-dependent pushes, and the record
+       words
+
+Accuracy targets
+~~~~~~~~~~~~~~~~
+
+Both measurements run the bit-true model and the twin on the same waveform and print every
+figure before they check it. ``make test`` runs the reduced SINR sweep. The full sweep,
+``make model-sinr``, runs outside ``make test``.
+
+.. list-table:: Accuracy measurements
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Configuration
+     - Target
+   * - ``model_back_evm``
+     - FFT 4,096, 273 RB, four layers of 256QAM, DMRS type 1 and type 2 at symbols 2 and 11,
+       two CDM groups without data, wideband PRG, Wiener set 0, 300 ns rms exponential delay
+       profile, no Doppler, no noise
+     - Post-equalization EVM of the bit-true model -38 dB or better for each DMRS type
+   * - ``model_back_sinr``
+     - FFT 1,024, 51 RB, four layers of 16QAM, one slot per point, SNR 0, 10, 20 and 30 dB,
+       rms delay 30, 100 and 300 ns, 100 Hz Doppler, the Wiener set whose design SNR is
+       nearest
+     - Mean SINR of the bit-true model within 0.2 dB of the twin at every point, both measured
+       from the error of the layer estimates and as reported in the weight sets
+   * - ``model_back_sinr_full`` (``make model-sinr``)
+     - FFT 4,096, 273 RB, SNR 0 to 30 dB in steps of 3 dB, the same delays, two slots per point
+     - The same
+
+End-to-end cases
+~~~~~~~~~~~~~~~~
+
+``dv/model/back_cases.py`` writes a case directory of a named type from a seed, with all five
+expected files, so every LLR and record is compared exactly and a mismatch in ``fft_reb``,
+``chest_mmse`` or ``wset`` names the unit before it. ``dv/mk/model_back.mk`` defines
+``pxo_back_case``, and ``dv/mk/top_back.mk`` registers the cases. Every case runs at one vector
+per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The cases in
+``make test`` are the first seven below. ``make model-back-cases`` runs the others.
+
+.. list-table:: End-to-end cases
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Test
+     - Seed
+     - Case
+   * - ``top_e2e_qpsk``
+     - 401
+     - One layer of QPSK at 10 dB, 24 RB, two slots, Wiener set 3
+   * - ``top_e2e_16qam``
+     - 402
+     - One layer of 16QAM at 20 dB, Wiener set 2, ``LLR_SCALE`` 0x180, ``NOISE_FLOOR`` 0x40
+   * - ``top_e2e_4l``
+     - 407
+     - Four layers of 256QAM at 35 dB on ports 1000 to 1003
+   * - ``top_e2e_type2_double``
+     - 408
+     - DMRS type 2, double symbol at 2-3 and 10-11, ports 1000, 1001, 1006 and 1007, three CDM
+       groups without data, PDSCH from symbol 2, n_SCID 1
+   * - ``top_e2e_bwp``
+     - 412
+     - Four back-to-back slots changing layer count, RB range, DMRS type and modulation, two
+       PDSCHs in one slot, PDSCH from symbol 0, INTERP requested
+   * - ``top_e2e_dispatch``
+     - 417
+     - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next
+       slot that waits, pushes for the slot in progress before its cut-off and past it
+   * - ``top_e2e_first_slot_high``
+     - 418
+     - The first slot after reset is 20,479 (see `Open questions`_)
+   * - ``top_e2e_64qam``
+     - 403
+     - One layer of 64QAM at 28 dB, 51 RB, PRG of 4 RBs, Wiener set 5
+   * - ``top_e2e_256qam``
+     - 404
+     - One layer of 256QAM at 35 dB, 51 RB, wideband PRG
+   * - ``top_e2e_2l``, ``top_e2e_3l``
+     - 405, 406
+     - Two layers of 16QAM and three layers of 64QAM
+   * - ``top_e2e_type1_double``
+     - 409
+     - DMRS type 1, double symbol at 3-4 and 9-10, ports with time-domain covers, data in the
+       DMRS symbols
+   * - ``top_e2e_positions``
+     - 410
+     - Four occasions at 2, 5, 8 and 11, two layers in two CDM groups, 51 RB
+   * - ``top_e2e_ssb_rm``
+     - 411
+     - SSB RBs inside the allocation, a TRS-like rate-matching pattern on every fourth
+       subcarrier of two symbols and a second pattern on every third RB
+   * - ``top_e2e_sink_random``
+     - 413
+     - Four layers of 256QAM over three slots, the sink ready on 70% of cycles, AXI delays
+   * - ``top_e2e_sink_long``
+     - 414
+     - The same with the sink held for 4,000 cycles after every 3,000
+   * - ``top_e2e_sco``
+     - 415
+     - 10 ppm sampling offset over three slots with ``DRIFT`` set to match
+   * - ``top_e2e_sib1``
+     - 416
+     - SIB1-like QPSK at 5 dB from carrier RB 4 with ``ref_rb`` -4 and three DMRS symbols
+   * - ``top_e2e_full``
+     - 419
+     - A full 4,096-point carrier of 273 RB with four layers of 256QAM
+
 Open questions
 --------------
 
@@ -373,3 +526,307 @@ These points of the specification are not settled, and the tests avoid depending
   it until the end. The tests check ``ENABLE`` only after the soft reset.
 - ``ABS_SLOT`` reads the slot in progress. Before any slot has started it is taken to read its
   reset value 0.
+- ``pxo_chest`` turns ``backoff`` into a phase slope, and its port table names the register
+  field ``TIMING.BACKOFF``, while the framer clamps the register to 1 to 9N/128 before it uses
+  it. The page does not say which of the two values the slope uses. The model takes the
+  register value, and the cases keep ``BACKOFF`` inside the clamp range.
+- After a reset or a clear every ``reb_sym_table`` entry holds slot 0 and is not written. The
+  readers treat an entry that carries a later slot as overwritten and read it at once, and slot
+  0 is later than every slot from 10,241 to 20,479. So when the first slot after a reset or a
+  clear lies in that range, ``pxo_dmrs`` and ``pxo_eq`` read its symbols before the FFT has
+  written them. ``top_e2e_first_slot_high`` shows it and fails until this is settled.
+- ``prg_size`` 3 is not refused by the descriptor checks, and the channel-estimation page does
+  not say how it segments the allocation. The model refuses it.
+
+Mutants
+-------
+
+A mutant is a one-line fault planted on purpose in a copy of the RTL, to show that the test
+named for it notices the fault. Every mutant is a deliberate test bug. It is applied only to a
+copy of the repository under ``build/mutants/``, and the design never carries a mutant or a
+switch that selects one. ``make mutants`` runs them all.
+
+The table
+~~~~~~~~~
+
+``dv/mutants/mutants.tsv`` holds one row per mutant, with tab-separated columns. Its comment
+lines record every draw that added rows, with its unit, count, seed, test and kind.
+
+.. list-table:: Columns of the mutant table
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Column
+     - Contents
+   * - ``id``
+     - ``m`` and a three-digit number, in the order of drawing
+   * - ``unit``
+     - The unit whose file list holds the line
+   * - ``file``, ``line``
+     - The source file and the line number when it was drawn
+   * - ``old``, ``new``
+     - The whole line before and after the fault
+   * - ``kind``
+     - ``control`` or ``datapath``
+   * - ``test``
+     - The test that should catch the fault
+   * - ``note``
+     - ``waived:`` and a reason, or ``equivalent:`` and the proof, for a mutant that
+       survives. Empty otherwise
+
+The table is committed before any of its rows is run. Later draws only add rows. A row leaves
+the table only when its mutant does not build or its line is gone from the source, and the
+commit that removes it says which. The test of a row changes only to a test that existed
+before the row was drawn, and the commit says so.
+
+Drawing
+~~~~~~~
+
+``dv/scripts/mutants draw TABLE UNIT COUNT SEED TEST --kind KIND`` draws ``COUNT`` lines of one
+unit with ``shuf``, whose random source is a byte stream derived from ``SEED``, so a draw is
+repeated exactly from its seed. The candidates are the lines of the files in the unit's file
+list (``rtl/<unit>/<unit>.f``), read as committed. These lines are never candidates:
+
+- packages, the shared library in ``rtl/common`` and the generated constant tables, which
+  their generators check
+- comments, declarations, parameters, enumeration encodings, ``begin`` and ``end`` lines,
+  ``case`` headers, and lines inside preprocessor conditions or with strings
+- the condition of an asynchronous reset branch
+- lines that no fault operator changes, and lines already in the table
+
+A line is ``control`` when it belongs to ``pxo_ctl`` or mentions a handshake, state, counter,
+pointer, enable, start, end, stall, select, mode or reset signal, or is an ``if``. Every other
+line is ``datapath``. The fault of a drawn line is chosen from the operators that change it,
+by a hash of the seed, the file and the line number.
+
+.. list-table:: Fault operators
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Operator
+     - Change
+   * - Relational swap
+     - ``==`` and ``!=`` exchanged, ``<`` and ``<=``, ``>`` and ``>=``
+   * - Arithmetic swap
+     - ``+`` and ``-`` exchanged
+   * - Logical swap
+     - ``&&`` and ``||`` exchanged, and the bitwise ``&`` and ``|``
+   * - Negation dropped
+     - The first ``!`` removed
+   * - Condition inverted or forced
+     - The condition of an ``if`` negated, or replaced by ``1'b1``
+   * - Constant plus one
+     - The first constant of the right-hand side increased by one, within its width
+   * - Slice narrowed
+     - The upper index of the first part-select lowered by one
+
+Each operator is applied to the right-hand side of an assignment, never to its target.
+
+Share of each unit
+~~~~~~~~~~~~~~~~~~
+
+The 30 mutants are shared among the twelve units, three for the larger units and two for the
+others, with 15 in control lines and 15 in datapath lines. A unit's share is drawn when its own
+tests first pass, and from then on ``make mutants`` runs it. The seeds of every draw are fixed
+here in advance: a unit's control lines use the seed in the table and its datapath lines the
+seed plus one.
+
+.. list-table:: Mutant share of each unit
+   :header-rows: 1
+   :widths: 14 8 10 10 10 24 24
+
+   * - Unit
+     - Share
+     - Control
+     - Datapath
+     - Seed
+     - Test
+     - State
+   * - ``pxo_ingress``
+     - 2
+     - 1
+     - 1
+     - 3001
+     - ``top_fe_ingress``
+     - Waits for its tests
+   * - ``pxo_pss``
+     - 2
+     - 1
+     - 1
+     - 10001
+     - Search tests
+     - Waits for the unit
+   * - ``pxo_sss``
+     - 2
+     - 1
+     - 1
+     - 11001
+     - Search tests
+     - Waits for the unit
+   * - ``pxo_trk``
+     - 2
+     - 1
+     - 1
+     - 12001
+     - Tracking tests
+     - Waits for the unit
+   * - ``pxo_fram``
+     - 2
+     - 1
+     - 1
+     - 4001
+     - Front-end cases
+     - Waits for its tests
+   * - ``pxo_fft``
+     - 3
+     - 1
+     - 2
+     - 1001
+     - ``fft_unit``
+     - Drawn, m001 to m003
+   * - ``pxo_reb``
+     - 2
+     - 1
+     - 1
+     - 5001
+     - End-to-end cases
+     - Waits for its tests
+   * - ``pxo_dmrs``
+     - 3
+     - 1
+     - 2
+     - 6001
+     - End-to-end cases
+     - Waits for its tests
+   * - ``pxo_chest``
+     - 3
+     - 1
+     - 2
+     - 7001
+     - End-to-end cases
+     - Waits for its tests
+   * - ``pxo_mmse``
+     - 3
+     - 1
+     - 2
+     - 2001
+     - ``mmse_unit``
+     - Drawn, m004 to m006
+   * - ``pxo_eq``
+     - 3
+     - 2
+     - 1
+     - 8001
+     - End-to-end cases, ``top_llr_count``
+     - Waits for its tests
+   * - ``pxo_ctl``
+     - 3
+     - 3
+     - 0
+     - 9001
+     - Control tests
+     - Waits for its tests
+
+The FFT and MMSE shares are checked by their unit testbenches. The other built units are
+checked only by top-level tests, and when their shares were due every top-level test still
+failed, so those shares wait. A share that waits is drawn with its seeds, in one commit that
+adds the rows and names each row's test, before ``make mutants`` runs it.
+
+Running
+~~~~~~~
+
+``make mutants`` first runs every test that the table names once without a fault, in one copy
+of the repository. A mutant counts only against a test that passes there. It then copies the
+repository once per mutant, replaces the drawn line, which it finds by its old text nearest
+the recorded line number, and runs ``make test-<test>`` in the copy. Up to half of the cores
+(``nproc``/2) run mutants at once, each build with one job. The environment variables
+``MUTANT_WORKERS``, ``MUTANT_JOBS`` and ``MUTANT_TIMEOUT`` change these.
+
+Baseline and mutant builds are the same. They turn Verilator warnings into messages, because a
+fault often causes a width or unused-signal warning, and compile the C++ without optimization,
+which builds the top several times faster. A mutant's test may run four times as long as the
+unmutated run plus two minutes, and never more than ``MUTANT_TIMEOUT`` (900 s).
+
+.. list-table:: Outcome of a mutant
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Outcome
+     - Meaning
+   * - ``killed``
+     - The test failed a check, an assertion of a bound checker, or its cycle watchdog
+   * - ``survived``
+     - The test passed with the fault in place
+   * - ``waived``
+     - Survived, with a ``waived:`` or ``equivalent:`` note
+   * - ``build-error``
+     - The copy did not build. This is no kill, and the row leaves the table
+   * - ``line-gone``
+     - The old text is no longer in the file. The row leaves the table
+   * - ``timeout``
+     - The test or its build passed its wall-clock limit. This is no kill
+   * - ``no-baseline``
+     - The test fails without the fault, so the mutant cannot be judged
+   * - ``error``
+     - The copy or the case could not be made
+
+``make mutants`` prints one line per mutant and a summary line with the count of each outcome
+and the wall time, and writes ``build/mutants/results.tsv``. It exits non-zero when any
+mutant has an outcome other than ``killed`` or ``waived``, or when more than two survivors are
+waived. An equivalence claim needs an ``eqy`` or ``mcy`` proof that the note names.
+
+Results
+~~~~~~~
+
+``make mutants`` killed every mutant drawn so far. For these 6 mutants, which unit testbenches
+check, it took 2.6 minutes on 8 cores and 7.0 minutes when restricted to 2 cores
+(``taskset -c 2,3 make mutants``).
+
+.. list-table:: Mutant results from make mutants
+   :header-rows: 1
+   :widths: 8 12 11 40 14 15
+
+   * - Id
+     - Unit
+     - Kind
+     - Fault
+     - Test
+     - Result
+   * - m001
+     - ``pxo_fft``
+     - control
+     - Reset value of ``fft_reb_valid`` set to 1 (``pxo_fft_out``)
+     - ``fft_unit``
+     - killed
+   * - m002
+     - ``pxo_fft``
+     - datapath
+     - Twiddle octant fold taken from the wrong exponent bit (``pxo_fft_twiddle``)
+     - ``fft_unit``
+     - killed
+   * - m003
+     - ``pxo_fft``
+     - datapath
+     - Rounding constant of the imaginary rotation sum doubled (``pxo_fft_rotate``)
+     - ``fft_unit``
+     - killed
+   * - m004
+     - ``pxo_mmse``
+     - control
+     - Update condition of the per-layer error ``mse_q`` inverted (``pxo_mmse_post``)
+     - ``mmse_unit``
+     - killed
+   * - m005
+     - ``pxo_mmse``
+     - datapath
+     - Sign of the left shift of a weight mantissa flipped (``pxo_mmse_post``)
+     - ``mmse_unit``
+     - killed
+   * - m006
+     - ``pxo_mmse``
+     - datapath
+     - Sign of the Gram normalization shift flipped (``pxo_mmse_norm``)
+     - ``mmse_unit``
+     - killed
+
+No mutant has survived, failed to build or been waived.
