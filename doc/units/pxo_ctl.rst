@@ -35,8 +35,12 @@ Structure
    * - ``pxo_ctl_sr``
      - The soft reset sequencer
 
-Every table and FIFO is held in flops. The queue and the in-flight table hold descriptors by
-value, without their reserved bits.
+The internal entry types are in ``pxo_ctl_pkg``. Every table and FIFO is held in flops. The
+queue and the in-flight table hold descriptors by value, and their reserved bits are constant
+zero. The dispatch decision on the queue head is one stage: a 16-to-1 read of the head, one
+16-bit subtraction for the half-range compare and 14 slot comparisons against
+``reb_sym_table`` feed the enables of the table, the retire FIFO and the pointers. The
+descriptor checks are registered in their own stage, and every AXI4 output comes from a flop.
 
 Ports
 -----
@@ -374,3 +378,28 @@ sequence.
 
 Every other register keeps its value, including the staging words, the push sequence number,
 the slot counter, the ring registers and the counters.
+
+Checker
+-------
+
+``pxo_ctl_chk`` is bound to ``pxo_ctl`` and asserts the following.
+
+- An APB4 access phase completes at once out of reset, ``pslverr`` appears only in an access
+  phase, and ``prdata`` is zero outside a read.
+- ``m_axi_awvalid`` and ``m_axi_wvalid`` hold their payload until accepted, ``m_axi_wlast``
+  marks the fourth beat, the address is 64-byte aligned, a new burst starts only after the
+  previous response, ``m_axi_bready`` is high only after the address and every beat, and
+  ``m_axi_bid`` is zero.
+- ``irq`` equals the OR of ``IRQ_STATUS & IRQ_ENABLE``.
+- The queue never holds more than 16 descriptors, a push is accepted only below 16, a dispatch
+  takes only the slot in progress outside a soft reset, and at most one descriptor leaves per
+  cycle.
+- The in-flight count equals the number of valid entries, a dispatch writes a free entry, and
+  a claim names the slot of the entry just written, with ``dmrs_mask`` inside ``eq_mask``.
+- Statistics arrive for the oldest valid entry in ring order, are held until accepted, and
+  carry ``aborted`` only during a soft reset.
+- Records enter the completion FIFO with consecutive sequence numbers, and neither FIFO
+  overflows.
+- ``ctl_dp_clear`` lasts exactly two cycles and starts only with the master idle and the
+  abort acknowledged, ``ctl_eq_abort`` holds until acknowledged, and no burst starts during a
+  soft reset.
