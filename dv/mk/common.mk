@@ -3,10 +3,10 @@
 COMMON_F := rtl/common/common.f
 COMMON_CHK_F := rtl/common/common_chk.f
 
-# Lint each library module with its checkers, and elaborate it alone, in both
-# its flop and its macro form
+# Lint each library module with its checkers, and elaborate it alone, in its
+# flop and its macro form, and the FIFO also with flops forced above the macro size
 COMMON_BUILDS := pxo_rst_sync pxo_skid pxo_ram_sp pxo_ram_sp_flops pxo_rf_1r1w pxo_rf_1r1w_macros
-COMMON_BUILDS += pxo_fifo pxo_fifo_rf
+COMMON_BUILDS += pxo_fifo pxo_fifo_rf pxo_fifo_flops
 COMMON_TOP_pxo_rst_sync := pxo_rst_sync
 COMMON_TOP_pxo_skid := pxo_skid
 COMMON_TOP_pxo_ram_sp := pxo_ram_sp
@@ -18,6 +18,8 @@ COMMON_PARAMS_pxo_rf_1r1w_macros := DEPTH=300 WIDTH=70
 COMMON_TOP_pxo_fifo := pxo_fifo
 COMMON_TOP_pxo_fifo_rf := pxo_fifo
 COMMON_PARAMS_pxo_fifo_rf := DEPTH=200 WIDTH=48
+COMMON_TOP_pxo_fifo_flops := pxo_fifo
+COMMON_PARAMS_pxo_fifo_flops := DEPTH=9 WIDTH=581 FLOPS=1
 
 LINT_BUILDS += $(COMMON_BUILDS)
 ELAB_BUILDS += $(COMMON_BUILDS)

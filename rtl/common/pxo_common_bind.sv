@@ -22,10 +22,12 @@ bind pxo_rf_1r1w pxo_rf_1r1w_chk #(
 
 bind pxo_fifo pxo_fifo_chk #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .FLOPS(FLOPS)
 ) u_pxo_fifo_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .clear    (clear),
     .in_valid (in_valid),
     .in_ready (in_ready),
     .in_data  (in_data),

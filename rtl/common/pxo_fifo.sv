@@ -5,10 +5,14 @@ module pxo_fifo
 #(
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 32,
+    // Keep the entries in flops at any size, so that an entry is at the
+    // output in the cycle after its push
+    parameter  bit          FLOPS   = 1'b0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     input  logic             in_valid,
     output logic             in_ready,
@@ -38,9 +42,14 @@ module pxo_fifo
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
-  // Count every entry, including those still on their way to the output
+  // Count every entry, including those still on their way to the output.
+  // A clear empties the FIFO at the next edge and drops the push of its cycle.
+  // It leaves in_ready and out_valid alone, so a pop in that cycle still takes
+  // the head.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+    end else if (clear) begin
       count_q <= '0;
     end else if (push != pop) begin
       count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
@@ -66,6 +75,8 @@ module pxo_fifo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
+    end else if (clear) begin
+      write_ptr_q <= '0;
     end else if (push) begin
       write_ptr_q <= write_ptr_q == PTR_LAST ? '0 : write_ptr_q + 1'b1;
     end
@@ -74,14 +85,17 @@ module pxo_fifo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_ptr_q <= '0;
+    end else if (clear) begin
+      read_ptr_q <= '0;
     end else if (read_step) begin
       read_ptr_q <= read_ptr_q == PTR_LAST ? '0 : read_ptr_q + 1'b1;
     end
   end
 
-  if (DEPTH * WIDTH <= MACRO_BITS_MAX) begin : g_flops
+  if (FLOPS || DEPTH * WIDTH <= MACRO_BITS_MAX) begin : g_flops
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    // Use a packed array, so that synthesis builds flops and no memory
+    logic [DEPTH-1:0][WIDTH-1:0] mem_q;
 
     // Store and show the oldest entry
     always_ff @(posedge clk) begin
@@ -133,6 +147,9 @@ module pxo_fifo
       if (!rst_n) begin
         stored_q <= '0;
         fetch_q  <= 1'b0;
+      end else if (clear) begin
+        stored_q <= '0;
+        fetch_q  <= 1'b0;
       end else begin
         fetch_q <= fetch;
         if (push != fetch) begin
@@ -141,9 +158,13 @@ module pxo_fifo
       end
     end
 
-    // Keep fetched entries in order
+    // Keep fetched entries in order, and drop a fetch in flight on a clear
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        buffer_count_q <= '0;
+        buffer_write_q <= '0;
+        buffer_read_q  <= '0;
+      end else if (clear) begin
         buffer_count_q <= '0;
         buffer_write_q <= '0;
         buffer_read_q  <= '0;

@@ -5,10 +5,12 @@ module pxo_fifo_chk
 #(
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 32,
+    parameter  bit          FLOPS   = 1'b0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
 ) (
     input logic               clk,
     input logic               rst_n,
+    input logic               clear,
     input logic               in_valid,
     input logic               in_ready,
     input logic [  WIDTH-1:0] in_data,
@@ -22,7 +24,7 @@ module pxo_fifo_chk
 
   // Entries reach the output at once from flops, or within three cycles
   // through the register file and its fetch buffer.
-  localparam int unsigned OUT_LATENCY = DEPTH * WIDTH <= MACRO_BITS_MAX ? 0 : 3;
+  localparam int unsigned OUT_LATENCY = FLOPS || DEPTH * WIDTH <= MACRO_BITS_MAX ? 0 : 3;
 
   logic             push;
   logic             pop;
@@ -32,12 +34,13 @@ module pxo_fifo_chk
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
-  // Check the output side's own handshake
+  // Check the output side's own handshake. A clear may withdraw the head, so
+  // no handshake rule starts in a clear cycle.
   pxo_handshake_chk #(
       .WIDTH(WIDTH)
   ) u_out_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && !clear),
       .valid(out_valid),
       .ready(out_ready),
       .data (out_data)
@@ -76,18 +79,25 @@ module pxo_fifo_chk
   else $error("valid while empty");
 
   always_ff @(posedge clk) begin
-    count_next_q <= int'(count) + int'(push) - int'(pop);
+    count_next_q <= clear ? 0 : int'(count) + int'(push) - int'(pop);
   end
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 int'(count) == count_next_q)
-  else $error("count moved by other than push minus pop");
+  else $error("count moved by other than push minus pop, or kept entries over a clear");
 
   a_output_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> ##[0:OUT_LATENCY] out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+                   !empty |-> ##[0:OUT_LATENCY] out_valid)
   else $error("entry did not reach the output within %0d cycles", OUT_LATENCY);
 
-  // Compare the output with the order of pushes
+  // Empty at once on a clear
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> empty && !out_valid)
+  else $error("entries left after a clear");
+
+  // Compare the output with the order of pushes, and forget every entry on a
+  // clear after checking the pop of its cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected.delete();
@@ -102,7 +112,9 @@ module pxo_fifo_chk
           void'(expected.pop_front());
         end
       end
-      if (push) begin
+      if (clear) begin
+        expected.delete();
+      end else if (push) begin
         expected.push_back(in_data);
       end
     end
@@ -118,5 +130,11 @@ module pxo_fifo_chk
 
   c_push_pop_full :
   cover property (@(posedge clk) disable iff (!rst_n) full && pop);
+
+  c_clear_full :
+  cover property (@(posedge clk) disable iff (!rst_n) clear && full);
+
+  c_clear_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) clear && push && pop);
 
 endmodule

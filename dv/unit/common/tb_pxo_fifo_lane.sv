@@ -3,6 +3,7 @@
 module tb_pxo_fifo_lane #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8,
+    parameter bit FLOPS = 1'b0,
     parameter int unsigned OUT_LATENCY = 0,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -10,11 +11,16 @@ module tb_pxo_fifo_lane #(
     input  logic        rst_n,
     input  int unsigned push_percent,
     input  int unsigned pop_percent,
+    input  int unsigned clear_permille,
     output int unsigned pushes,
     output int unsigned pops,
+    output int unsigned clears,
+    output int unsigned clears_full,
+    output int unsigned clears_busy,
     output int unsigned errors
 );
 
+  logic                      clear;
   logic                      in_valid;
   logic                      in_ready;
   logic        [  WIDTH-1:0] in_data;
@@ -29,10 +35,12 @@ module tb_pxo_fifo_lane #(
 
   pxo_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .FLOPS(FLOPS)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  (in_data),
@@ -60,17 +68,19 @@ module tb_pxo_fifo_lane #(
     end
   endtask
 
-  // Drive a well-behaved source and a random sink between edges
+  // Drive a well-behaved source, a random sink and random clears between edges
   always @(negedge clk) begin
     if (!rst_n) begin
       in_valid  <= 1'b0;
       out_ready <= 1'b0;
+      clear     <= 1'b0;
     end else begin
       if (!in_valid || in_ready) begin
         in_valid <= $urandom_range(99) < push_percent;
         in_data  <= random_word();
       end
       out_ready <= $urandom_range(99) < pop_percent;
+      clear     <= $urandom_range(999) < clear_permille;
     end
   end
 
@@ -100,7 +110,14 @@ module tb_pxo_fifo_lane #(
         void'(reference.pop_front());
         pops++;
       end
-      if (in_valid && in_ready) begin
+      // Empty the reference on a clear, after the pop of its cycle, and
+      // drop the push of that cycle
+      if (clear) begin
+        clears++;
+        if (reference.size() == DEPTH) clears_full++;
+        if (in_valid && in_ready && out_valid && out_ready) clears_busy++;
+        reference.delete();
+      end else if (in_valid && in_ready) begin
         reference.push_back(in_data);
         pushes++;
       end
@@ -108,9 +125,12 @@ module tb_pxo_fifo_lane #(
   end
 
   initial begin
-    pushes = 0;
-    pops   = 0;
-    errors = 0;
+    pushes      = 0;
+    pops        = 0;
+    clears      = 0;
+    clears_full = 0;
+    clears_busy = 0;
+    errors      = 0;
   end
 
 endmodule
