@@ -81,6 +81,10 @@ Ports
      - in
      - 
      - The signals to ``pxo_ctl`` in :doc:`../architecture`
+   * - ``chest_ctl_meas_valid``, ``chest_ctl_meas``
+     - in
+     - 1, ``chest_meas_t``
+     - Channel measurements of one occasion, from :doc:`pxo_chest`
 
 There are no other ports. ``IRQ_STATUS.SEARCH_DONE`` has no source while the search is not
 built, so it stays low.
@@ -132,6 +136,14 @@ take, and ``ctl_fram_abs_slot`` is the slot in progress, which ``ABS_SLOT`` read
 
 Only values 0 to 20,479 may be written. A larger value is stored as written and counts on to
 32,767 and then 0.
+
+Channel measurements
+~~~~~~~~~~~~~~~~~~~~
+
+When ``chest_ctl_meas_valid`` is high in cycle n, the ``MEAS_*`` registers take the fields of
+``chest_ctl_meas`` from cycle n + 1. ``MEAS_INFO`` holds the slot number of in-flight entry
+``chest_ctl_meas.idx`` as it stands in cycle n, and ``MEAS_CORR_RE`` and ``MEAS_CORR_IM``
+hold bits 35:4 of the correlations. A hardware reset clears them, and a soft reset keeps them.
 
 Slip
 ~~~~
