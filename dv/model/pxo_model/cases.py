@@ -8,9 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .case import Case, Descriptor, Scenario
-from .common import (cp_length, f0_phase_word, nco_word, sample_rate, slot_vectors,
-                     symbol_offset)
-from .fram import effective_backoff
+from .common import f0_phase_word, nco_word, sample_rate, slot_vectors, symbol_offset
 from .front import run_front
 from .wavegen import Channel, WaveConfig, generate
 
@@ -118,9 +116,8 @@ def build(params, seed, progress=print):
     drain = wave.re.shape[1] - (last.window + n_fft)
     if drain < n_fft:
         raise ValueError("only %d vectors follow the last window, the FFT would not drain" % drain)
-    complete = [s for s in result.symbols]
-    if len(complete) != 14 * params.slots:
-        raise ValueError("%d symbols transformed, %d expected" % (len(complete), 14 * params.slots))
+    if len(result.symbols) != 14 * params.slots:
+        raise ValueError("%d symbols transformed, %d expected" % (len(result.symbols), 14 * params.slots))
     sat_total = result.sat_total()
     if params.expect_no_saturation and (sat_total or wave.clipped):
         raise ValueError("%d saturated FFT outputs and %d clipped samples" % (sat_total, wave.clipped))
@@ -175,15 +172,12 @@ def _slips():
             (0, 12, "advance"), (0, 13, "advance"), (1, 0, "advance"), (1, 2, "advance"),
             (1, 5, "retard"), (1, 11, "retard"), (1, 13, "retard")]
     net = 0
-    slot_net = {0: 0, 1: 0}
     slips = []
     for slot, sym, kind in plan:
         # Request well inside the symbol before, so the slip lands on this one
         start = symbol_start(params, slot, sym, net)
         slips.append((start - 200, kind))
-        step = 1 if kind == "retard" else -1
-        net += step
-        slot_net[slot] += step
+        net += 1 if kind == "retard" else -1
     params.slips = slips
     params.notes = ["slips (slot, symbol, kind): " + ", ".join("%d %d %s" % p for p in plan),
                     "DMRS symbols 2 and 11 carry slips in both slots"]
