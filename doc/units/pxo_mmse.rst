@@ -73,8 +73,9 @@ is busy eight cycles in twelve.
 Three kinds of flop store carry a set's wide data beside the narrow pipelines: a 3-entry FIFO
 in each LDL column holds the matrix until its Schur update, a 9-entry FIFO holds the channel
 and the scaling results across the factorization, and each lane keeps the operands of its last
-three sets in a 3-slot bank. Their depths follow from the accept spacing, which the bound
-checker asserts, together with the absence of overflow.
+three sets in a 3-slot bank. Both FIFOs are the common ``pxo_fifo`` kept in flops. Their depths
+follow from the accept spacing, which the bound checker asserts, together with the absence of
+overflow.
 
 Ports
 -----
@@ -367,8 +368,9 @@ ports, the read latency, the accept spacing of the unit and of each lane, the di
 of each lane, that the two lanes never finish in one cycle, that a claim finds its half free and
 drained, that only a claimed half is released, that every write belongs to a set in flight, that
 the clamp pulse comes with its write and entry, and that each group's offsets arrive from 0
-without gaps. Every internal FIFO asserts no overflow and no underflow, and every bank of the
-weight buffer carries the common RAM collision checker.
+without gaps. Every internal FIFO carries the common FIFO checker, and ``pxo_fifo_flow_chk``
+asserts that it never refuses a push and is never popped while empty. Every bank of the weight
+buffer carries the common RAM collision checker.
 
 ``make test-mmse_unit`` and ``make test-mmse_unit_full`` run the unit testbench in
 ``dv/unit/mmse``. Its script draws slots of random, correlated, identical-layer,

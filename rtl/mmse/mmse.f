@@ -1,7 +1,6 @@
 rtl/mmse/pxo_mmse_pkg.sv
 rtl/mmse/pxo_mmse_recip_table.sv
 rtl/mmse/pxo_mmse_recip.sv
-rtl/mmse/pxo_mmse_fifo.sv
 rtl/mmse/pxo_mmse_gram.sv
 rtl/mmse/pxo_mmse_norm.sv
 rtl/mmse/pxo_mmse_ldl_col.sv

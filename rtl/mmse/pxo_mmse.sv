@@ -82,6 +82,12 @@ module pxo_mmse
   ldl_state_t ldl_state[N_LAYER+1];
 
   side_t side_head;
+  logic side_in_ready;
+  logic side_out_valid;
+  logic side_full;
+  logic side_empty;
+  logic [$clog2(SIDE_DEPTH + 1)-1:0] side_count;
+  logic unused_side_flags;
   lane_op_t lane_op;
   logic [N_LANE-1:0] lane_in_valid;
   logic [N_LANE-1:0] lane_out_valid;
@@ -261,19 +267,30 @@ module pxo_mmse
     );
   end
 
-  // Hold the scaling results while the set is factored
-  pxo_mmse_fifo #(
+  // Hold the scaling results while the set is factored. The head must be
+  // there when the factorization ends, so the entries stay in flops.
+  pxo_fifo #(
+      .DEPTH(SIDE_DEPTH),
       .WIDTH($bits(side_t)),
-      .DEPTH(SIDE_DEPTH)
+      .FLOPS(1'b1)
   ) u_side_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (norm_valid),
-      .push_data(norm_side),
-      .pop      (ldl_valid[N_LAYER]),
-      .head_data(side_head)
+      .in_valid (norm_valid),
+      .in_ready (side_in_ready),
+      .in_data  (norm_side),
+      .out_valid(side_out_valid),
+      .out_ready(ldl_valid[N_LAYER]),
+      .out_data (side_head),
+      .full     (side_full),
+      .empty    (side_empty),
+      .count    (side_count)
   );
+
+  // The accept spacing keeps the FIFO below full, so only the checker reads
+  // its flags
+  assign unused_side_flags = ^{side_in_ready, side_out_valid, side_full, side_empty, side_count};
 
   // Dispatch the factored set to the lane of its subcarrier parity
   always_comb begin

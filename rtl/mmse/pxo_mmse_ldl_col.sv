@@ -58,6 +58,13 @@ module pxo_mmse_ldl_col
   logic [K_W-1:0] recip_k;
 
   ldl_state_t head;
+  logic fifo_pop;
+  logic fifo_in_ready;
+  logic fifo_out_valid;
+  logic fifo_full;
+  logic fifo_empty;
+  logic [$clog2(FIFO_DEPTH + 1)-1:0] fifo_count;
+  logic unused_fifo_flags;
 
   logic pivot_low;
   logic signed [A_W-1:0] pivot_value;
@@ -95,6 +102,11 @@ module pxo_mmse_ldl_col
       .out_k    (recip_k)
   );
 
+  // Keep the held state in flops, because it is read at fixed offsets from its
+  // push. The accept spacing keeps the FIFO below full, so only the checker
+  // reads its flags.
+  assign unused_fifo_flags = ^{fifo_in_ready, fifo_out_valid, fifo_full, fifo_empty, fifo_count};
+
   if (ROWS == 0) begin : g_last
 
     logic recip_clamp_q;
@@ -108,17 +120,25 @@ module pxo_mmse_ldl_col
     assign recip_clamp_q = clamp_pipe_q[RECIP_LAT-1];
 
     // Hold the state while the pivot is inverted
-    pxo_mmse_fifo #(
+    assign fifo_pop = recip_valid;
+
+    pxo_fifo #(
+        .DEPTH(FIFO_DEPTH),
         .WIDTH($bits(ldl_state_t)),
-        .DEPTH(FIFO_DEPTH)
+        .FLOPS(1'b1)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (clear),
-        .push     (in_valid),
-        .push_data(in_state),
-        .pop      (recip_valid),
-        .head_data(head)
+        .in_valid (in_valid),
+        .in_ready (fifo_in_ready),
+        .in_data  (in_state),
+        .out_valid(fifo_out_valid),
+        .out_ready(fifo_pop),
+        .out_data (head),
+        .full     (fifo_full),
+        .empty    (fifo_empty),
+        .count    (fifo_count)
     );
 
     always_comb begin
@@ -166,17 +186,25 @@ module pxo_mmse_ldl_col
     end
 
     // Hold the state until the update
-    pxo_mmse_fifo #(
+    assign fifo_pop = valid_q[4];
+
+    pxo_fifo #(
+        .DEPTH(FIFO_DEPTH),
         .WIDTH($bits(ldl_state_t)),
-        .DEPTH(FIFO_DEPTH)
+        .FLOPS(1'b1)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (clear),
-        .push     (in_valid),
-        .push_data(in_state),
-        .pop      (valid_q[4]),
-        .head_data(head)
+        .in_valid (in_valid),
+        .in_ready (fifo_in_ready),
+        .in_data  (in_state),
+        .out_valid(fifo_out_valid),
+        .out_ready(fifo_pop),
+        .out_data (head),
+        .full     (fifo_full),
+        .empty    (fifo_empty),
+        .count    (fifo_count)
     );
 
     // Multiply the column by the reciprocal
