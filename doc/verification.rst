@@ -564,9 +564,9 @@ seed plus one.
      - Waits for its tests
 
 The FFT and MMSE shares are checked by their unit testbenches. The other built units are
-checked only by top-level tests, and when their shares were due every top-level test still
-failed, so those shares wait. A share that waits is drawn with its seeds, in one commit that
-adds the rows and names each row's test, before ``make mutants`` runs it.
+checked only by top-level tests, which do not all pass yet, so their shares wait. A share that
+waits is drawn with its seeds, in one commit that adds the rows and names each row's test,
+before ``make mutants`` runs it.
 
 Running
 ~~~~~~~
@@ -607,7 +607,8 @@ unmutated run plus two minutes, and never more than ``MUTANT_TIMEOUT`` (900 s).
      - The copy or the case could not be made
 
 ``make mutants`` prints one line per mutant and a summary line with the count of each outcome
-and the wall time, and writes ``build/mutants/results.tsv``. It exits non-zero when any
+and the wall time, and writes ``build/mutants/results.tsv``. The copy of a killed mutant keeps
+its source, log and results, and its build is deleted. The run exits non-zero when any
 mutant has an outcome other than ``killed`` or ``waived``, or when more than two survivors are
 waived. An equivalence claim needs an ``eqy`` or ``mcy`` proof that the note names.
 
