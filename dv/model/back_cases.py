@@ -303,6 +303,13 @@ def _sib1():
                            "N_ID 301, QPSK at 5 dB"])
 
 
+def _full():
+    return BackCase(name="e2e_full", n_fft=4096, slots=[[pdsch(0, 273, layers=4, qam=3, prg_size=2)]],
+                    grid_offset=1500, backoff=100,
+                    channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=35.0),
+                    notes=["full carrier of 273 RB, four layers of 256QAM, wideband PRG"])
+
+
 def _dispatch():
     late = pdsch(0, 24, layers=1, qam=1)
     late.abs_slot = 20470
@@ -347,6 +354,7 @@ CASE_TYPES = {
     "e2e_sink_long": _sink("long"),
     "e2e_sco": _sco,
     "e2e_sib1": _sib1,
+    "e2e_full": _full,
     "e2e_dispatch": _dispatch,
     "e2e_first_slot_high": _first_slot_high,
 }

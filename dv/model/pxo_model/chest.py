@@ -142,7 +142,8 @@ def group_position(dmrs_type, group, j):
 
 @dataclass
 class Store:
-    """Stored values of one occasion per combo: s_re, s_im (J, 4), with E, E_s and the peak."""
+    """Stored values of one occasion per combo: s_re, s_im (J, 4), with the store exponent
+    E_s (equal to the beats' exponent E) and the peak."""
 
     s_re: list
     s_im: list
@@ -157,8 +158,8 @@ def intake(desc, occasion, theta, order):
     cs, sn = rotation((k * theta) % (1 << 20))
     cs = cs[:, None]
     sn = sn[:, None]
-    s_re_all = rnd_v(occasion.ls_re * cs - occasion.ls_im * sn, 16)
-    s_im_all = rnd_v(occasion.ls_re * sn + occasion.ls_im * cs, 16)
+    s_re_all = sat_v(rnd_v(occasion.ls_re * cs - occasion.ls_im * sn, 15), 16)
+    s_im_all = sat_v(rnd_v(occasion.ls_re * sn + occasion.ls_im * cs, 15), 16)
     magnitude = np.bitwise_or.reduce(np.concatenate([np.abs(s_re_all).ravel(),
                                                      np.abs(s_im_all).ravel(), [0]]))
     s_re = []
@@ -235,7 +236,7 @@ def noise(desc, store, wiener_set):
     total = per_window[:k].sum(axis=0)
     sh = max(0, int(bitlen(np.array([total.max()]))[0]) - 16)
     nv = np.minimum(rnd_v(total, sh), 65535)
-    nv_exp = sh - 4 - int(math.log2(2 * k)) + 2 * (store.exponent + 1) - 1 - int(desc.dmrs_double)
+    nv_exp = sh - 4 - int(math.log2(2 * k)) + 2 * store.exponent - 1 - int(desc.dmrs_double)
     return nv, nv_exp
 
 
@@ -326,7 +327,7 @@ def group_sets(desc, store, theta, wiener_set, order, per_layer):
         p_im = rnd_v(a_im + sign * b_im, 12)
         h_re[:, v, :] = sat_v(rnd_v(p_re * u_re + p_im * u_im, shift), 16)
         h_im[:, v, :] = sat_v(rnd_v(p_im * u_re - p_re * u_im, shift), 16)
-    h_exp = store.exponent + store.peak - 13 - int(desc.dmrs_double)
+    h_exp = store.exponent + store.peak - 14 - int(desc.dmrs_double)
     return h_exp, h_re, h_im
 
 

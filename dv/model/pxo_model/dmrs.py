@@ -128,9 +128,9 @@ def occasions(desc, reb_re, reb_im, exponent):
         if not desc.dmrs_double:
             a, b = gold_rho(desc, sym, j)
             z_re, z_im = remove_gold(reb_re[sym][:, sc].T, reb_im[sym][:, sc].T, a, b)
-            ls_re = sat_v(rnd_v(z_re, 1), 16)
-            ls_im = sat_v(rnd_v(z_im, 1), 16)
-            out.append(Occasion(occ=number, sym=sym, exponent=int(exponent[sym]) + 1, group=group,
+            ls_re = sat_v(z_re, 16)
+            ls_im = sat_v(z_im, 16)
+            out.append(Occasion(occ=number, sym=sym, exponent=int(exponent[sym]), group=group,
                                 td=np.zeros_like(group), re=j, ls_re=ls_re, ls_im=ls_im))
             continue
 
@@ -152,8 +152,8 @@ def occasions(desc, reb_re, reb_im, exponent):
         index = np.array([n for n, _ in beats], dtype=np.int64)
         td = np.array([t for _, t in beats], dtype=np.int64)
         sign = np.where(td == 0, 1, -1)[:, None]
-        ls_re = sat_v(rnd_v(z1_re[index] + sign * z2_re[index], 2), 16)
-        ls_im = sat_v(rnd_v(z1_im[index] + sign * z2_im[index], 2), 16)
-        out.append(Occasion(occ=number, sym=sym, exponent=e_max + 2, group=group[index], td=td,
+        ls_re = sat_v(rnd_v(z1_re[index] + sign * z2_re[index], 1), 16)
+        ls_im = sat_v(rnd_v(z1_im[index] + sign * z2_im[index], 1), 16)
+        out.append(Occasion(occ=number, sym=sym, exponent=e_max + 1, group=group[index], td=td,
                             re=j[index], ls_re=ls_re, ls_im=ls_im))
     return out
