@@ -616,8 +616,8 @@ Results
 ~~~~~~~
 
 ``make mutants`` killed every mutant drawn so far. For these 6 mutants, which unit testbenches
-check, it took 2.6 minutes on 8 cores and 7.0 minutes when restricted to 2 cores
-(``taskset -c 2,3 make mutants``).
+check, it took between 2.5 and 3.6 minutes in three runs on 8 cores shared with other builds,
+and 7.0 minutes when restricted to 2 cores (``taskset -c 2,3 make mutants``).
 
 .. list-table:: Mutant results from make mutants
    :header-rows: 1
