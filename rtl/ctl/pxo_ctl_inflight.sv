@@ -106,8 +106,11 @@ module pxo_ctl_inflight
       if (queue_dispatch) begin
         alloc_q <= alloc_q + 1'b1;
       end
-      count_q <= count_q + (INFLIGHT_W + 1)'(queue_dispatch) -
-          (INFLIGHT_W + 1)'(retire_inflight_free);
+      if (queue_dispatch && !retire_inflight_free) begin
+        count_q <= count_q + 1'b1;
+      end else if (retire_inflight_free && !queue_dispatch) begin
+        count_q <= count_q - 1'b1;
+      end
     end
   end
 

@@ -34,9 +34,6 @@ module pxo_ctl_queue
 );
 
   localparam int unsigned DIFF_W = ABS_SLOT_W + 1;
-  localparam logic signed [DIFF_W-1:0] DIFF_ZERO = '0;
-  localparam logic signed [DIFF_W-1:0] LATER_MAX = DIFF_W'(ABS_SLOT_HALF - 1);
-  localparam logic signed [DIFF_W-1:0] WRAP_LATER_MAX = -DIFF_W'(ABS_SLOT_HALF + 1);
 
   queue_entry_t [QUEUE_DEPTH-1:0] entry_q;
   logic         [QUEUE_PTR_W-1:0] wr_ptr_q;
@@ -68,14 +65,22 @@ module pxo_ctl_queue
 
   assign head = entry_q[rd_ptr_q];
 
-  // Compare the head slot with the slot in progress
-  logic signed [DIFF_W-1:0] slot_diff;
-  logic                     head_later;
-  logic                     head_equal;
+  // Compare the head slot with the slot in progress by the half-range rule. The bounds depend on
+  // the slot in progress only, so the head meets comparators rather than a subtraction.
+  logic [DIFF_W-1:0] cur_far;
+  logic [DIFF_W-1:0] cur_near;
+  logic              cur_near_valid;
+  logic              head_above;
+  logic              head_later;
+  logic              head_equal;
 
-  assign slot_diff = $signed({1'b0, head.desc.slot.abs_slot}) - $signed({1'b0, regs_cur_slot});
-  assign head_equal = slot_diff == DIFF_ZERO;
-  assign head_later = ((slot_diff > DIFF_ZERO) && (slot_diff <= LATER_MAX)) || (slot_diff <= WRAP_LATER_MAX);
+  assign cur_far = DIFF_W'(regs_cur_slot) + DIFF_W'(ABS_SLOT_HALF);
+  assign cur_near = DIFF_W'(regs_cur_slot) - DIFF_W'(ABS_SLOT_HALF);
+  assign cur_near_valid = DIFF_W'(regs_cur_slot) >= DIFF_W'(ABS_SLOT_HALF);
+  assign head_equal = head.desc.slot.abs_slot == regs_cur_slot;
+  assign head_above = head.desc.slot.abs_slot > regs_cur_slot;
+  assign head_later = (head_above && (DIFF_W'(head.desc.slot.abs_slot) < cur_far)) ||
+      (cur_near_valid && (DIFF_W'(head.desc.slot.abs_slot) < cur_near));
 
   // Find whether the first DMRS symbol of this slot is in the REB
   logic [N_SYM-1:0] sym_written;
@@ -117,7 +122,11 @@ module pxo_ctl_queue
       if (pop) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      count_q <= count_q + QUEUE_CNT_W'(regs_queue_push) - QUEUE_CNT_W'(pop);
+      if (regs_queue_push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !regs_queue_push) begin
+        count_q <= count_q - 1'b1;
+      end
     end
   end
 

@@ -142,7 +142,11 @@ module pxo_ctl_retire
       if (order_pop) begin
         order_rd_q <= order_rd_q + 1'b1;
       end
-      order_count_q <= order_count_q + RETIRE_CNT_W'(order_push) - RETIRE_CNT_W'(order_pop);
+      if (order_push && !order_pop) begin
+        order_count_q <= order_count_q + 1'b1;
+      end else if (order_pop && !order_push) begin
+        order_count_q <= order_count_q - 1'b1;
+      end
     end
   end
 
@@ -163,7 +167,11 @@ module pxo_ctl_retire
       if (axi_retire_done) begin
         comp_rd_q <= comp_rd_q + 1'b1;
       end
-      comp_count_q <= comp_count_q + COMP_CNT_W'(comp_push) - COMP_CNT_W'(axi_retire_done);
+      if (comp_push && !axi_retire_done) begin
+        comp_count_q <= comp_count_q + 1'b1;
+      end else if (axi_retire_done && !comp_push) begin
+        comp_count_q <= comp_count_q - 1'b1;
+      end
     end
   end
 
