@@ -37,9 +37,11 @@ Structure
 
 The internal entry types are in ``pxo_ctl_pkg``. Every table and FIFO is held in flops. The
 queue and the in-flight table hold descriptors by value, and their reserved bits are constant
-zero. The dispatch decision on the queue head is one stage: a 16-to-1 read of the head, one
-16-bit subtraction for the half-range compare and 14 slot comparisons against
-``reb_sym_table`` feed the enables of the table, the retire FIFO and the pointers. The
+zero. The dispatch decision on the queue head is one stage. A 16-to-1 read of the head feeds
+comparators against the slot in progress and the two half-range bounds (the slot in progress
+plus 10,240, and minus 10,240 when that is not negative), and 14 slot comparisons against
+``reb_sym_table`` run beside them. Their result drives the enables of the table, the retire
+FIFO and the pointers. The
 descriptor checks are registered in their own stage, and every AXI4 output comes from a flop.
 
 Ports
