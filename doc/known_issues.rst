@@ -22,6 +22,16 @@ Missed targets
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. The 60 us target applies to HOLD.
+- The noiseless 4 x 4 EVM target of -38 dB is missed by the bit-true model: -31.4 dB with DMRS
+  type 1 and -33.8 dB with type 2 (FFT 4,096, 273 RB, four layers of 256QAM, 300 ns rms, Wiener
+  set 0, wideband PRG, ``make test-model_back_evm``). The double-precision twin reaches
+  -50.0 dB and -41.7 dB on the same samples. The median RE lies at -43 dB, and the worst 1% of
+  the REs carry 79% (type 1) and 58% (type 2) of the error. They sit on subcarriers whose 4 x 4
+  channel is badly conditioned (condition numbers of H^H H up to about 3 x 10^5), which
+  amplify the error of the channel estimate. That error is about -52 dB against the twin's
+  estimate and comes from the REB's resolution, because the FFT output at -45 to -39 dBFS
+  leaves the REB values of a full carrier about -54 dB from the exact DFT. The weight sets of
+  the badly conditioned subcarriers add about 3 dB.
 
 Weaknesses
 ----------
@@ -31,6 +41,14 @@ Weaknesses
   rounding can leave the last pivot above the clamp floor, and the set is written unflagged
   with large weights that saturation keeps in range. A sweep of 3,000 random such channels
   missed the flag on 6. ``test-mmse_unit`` reports the count without failing on it.
+- A second PDSCH in a slot is read only after the first one has finished, and the first one's
+  last group waits for its last occasion, so the second one's first symbols are read late in
+  the next slot. On a 512-point carrier at full rate, a second PDSCH behind a 24-RB two-layer
+  PDSCH with DMRS at symbols 2 and 11 differed from the model from LLR 128 of its symbol 0 on,
+  while its weight sets and the REB contents matched, which points to symbol 0 being
+  overwritten by the next slot before it was read. Two full-band PDSCHs in one slot of a
+  4,096-point carrier have little margin as well. The end-to-end cases keep the first PDSCH of
+  such a slot small.
 
 - With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
   ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
@@ -59,3 +77,15 @@ None listed.
   (``f_bank_apart``, ``f_stream_apart``), the framer (``f_take_once``), the ingress skew
   buffers (``a_count_range``) or the reset synchronizer (``a_assert_follows``). With
   simulator seed 301 all fourteen cases match the model on every ``fft_reb`` beat.
+- ``model_back_evm`` fails on the missed EVM target above.
+- ``top_e2e_qpsk``, ``top_e2e_16qam``, ``top_e2e_4l``, ``top_e2e_type2_double``,
+  ``top_e2e_bwp`` and ``top_e2e_dispatch``, and the twelve cases of ``make model-back-cases``,
+  fail like the control tests: their descriptor pushes follow other APB4 accesses without an
+  idle cycle and are refused, and from random initial state checkers fail at 1 ns. With
+  ``+apb_gap=1`` and without random initial state all eighteen match the model on every LLR,
+  every record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line.
+- ``top_e2e_first_slot_high`` fails because its first slot after reset is 20,479, which the
+  reset value of the REB symbol table (slot 0, not written) counts as overwritten by a later
+  slot. The DMRS unit reads the slot's symbols before the FFT writes them, and the first
+  channel set is all zero where the model expects the slot's channel (see the open questions
+  of :doc:`verification`).

@@ -356,6 +356,159 @@ Not covered yet
 - A full completion FIFO that stalls the back end at the end of a slot has no test.
 - Slips, tracking, search and the LLR values need the model's cases.
 
+Back-end model and end-to-end cases
+-----------------------------------
+
+The bit-true model of the back end has one module per unit (``dmrs``, ``chest``, ``mmse`` and
+``eq`` in ``dv/model/pxo_model``), each written from its unit page with the unit's interface
+values as inputs and outputs. ``top`` runs them over a whole slot: from the REB contents of the
+front-end model, the pushed descriptors and the back-end registers it forms the channel sets of
+every group, the weight sets and the LLRs of every dispatched descriptor, and ``records`` decides
+dispatch and builds the completion records and the LLR stream. The model refuses a scenario
+whose outcome would depend on cycle timing (a push near a slot start or near the cut-off, more
+descriptors in flight than the table holds, a back-end register written after enable, a soft
+reset), so its cases need no cycle timing. It does not predict an overrun, so a case keeps the
+back end within the slot that the REB holds. ``mmse_weight_set`` is the one-set form that
+``make test-mmse_unit`` compares bit for bit with every weight set of the unit testbench.
+
+The double-precision twin (``twin`` and ``chest.channel_twin``) runs the same algorithms on the
+same antenna samples: the ingress, framer and DFT without rounding, DMRS removal and TD-OCC
+despreading, the derotation with the exact window centre, the Wiener and noise filters with
+their coefficients before rounding to Q3.13, the MMSE solve and bias removal in floating point
+with the same noise floor rule, and the exact drift rotation.
+
+.. list-table:: Model self-tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``model_back_mmse``
+     - ``bitlen`` and ``sh`` against their definitions, the reciprocal table and its error
+       below 2^-19 over 205,000 operands, the residual bound and the SINR tolerance of the MMSE
+       page on 6,000 random and correlated sets, clamps of identical layers, zero sets, and the
+       one-set form against the batch form
+   * - ``model_back_eq``
+     - The RE map against the waveform generator's on 300 random descriptors, the HOLD groups,
+       layer estimates against Python integers, the drift phase against its exact angle, exact
+       and piecewise linear distance terms, hard decisions and layer gains for QPSK to 256QAM,
+       and the LLR beat layout
+   * - ``model_back_chest``
+     - The Gold sequence against py3gpp, port fields and combo order, the sixteen expected
+       interpolation errors of the channel-estimation page to 0.1 dB (which ties the
+       generated coefficient rows to the page), the noise rows and weights, and the estimates
+       of noiseless flat channels for three DMRS configurations
+   * - ``model_back_records``
+     - The half-range slot rule, dispatch at a slot start, waiting, LATE before and after the
+       cut-off, head-of-line blocking, the refused timing-dependent pushes, and the record
+       words
+
+Accuracy targets
+~~~~~~~~~~~~~~~~
+
+Both measurements run the bit-true model and the twin on the same waveform and print every
+figure before they check it. ``make test`` runs the reduced SINR sweep. The full sweep,
+``make model-sinr``, runs outside ``make test``.
+
+.. list-table:: Accuracy measurements
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Configuration
+     - Target
+   * - ``model_back_evm``
+     - FFT 4,096, 273 RB, four layers of 256QAM, DMRS type 1 and type 2 at symbols 2 and 11,
+       two CDM groups without data, wideband PRG, Wiener set 0, 300 ns rms exponential delay
+       profile, no Doppler, no noise
+     - Post-equalization EVM of the bit-true model -38 dB or better for each DMRS type
+   * - ``model_back_sinr``
+     - FFT 1,024, 51 RB, four layers of 16QAM, one slot per point, SNR 0, 10, 20 and 30 dB,
+       rms delay 30, 100 and 300 ns, 100 Hz Doppler, the Wiener set whose design SNR is
+       nearest
+     - Mean SINR of the bit-true model within 0.2 dB of the twin at every point, both measured
+       from the error of the layer estimates and as reported in the weight sets
+   * - ``model_back_sinr_full`` (``make model-sinr``)
+     - FFT 4,096, 273 RB, SNR 0 to 30 dB in steps of 3 dB, the same delays, two slots per point
+     - The same
+
+End-to-end cases
+~~~~~~~~~~~~~~~~
+
+``dv/model/back_cases.py`` writes a case directory of a named type from a seed, with all five
+expected files, so every LLR and record is compared exactly and a mismatch in ``fft_reb``,
+``chest_mmse`` or ``wset`` names the unit before it. ``dv/mk/model_back.mk`` defines
+``pxo_back_case``, and ``dv/mk/top_back.mk`` registers the cases. Every case runs at one vector
+per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The cases in
+``make test`` are the first seven below. ``make model-back-cases`` runs the others.
+
+.. list-table:: End-to-end cases
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Test
+     - Seed
+     - Case
+   * - ``top_e2e_qpsk``
+     - 401
+     - One layer of QPSK at 10 dB, 24 RB, two slots, Wiener set 3
+   * - ``top_e2e_16qam``
+     - 402
+     - One layer of 16QAM at 20 dB, Wiener set 2, ``LLR_SCALE`` 0x180, ``NOISE_FLOOR`` 0x40
+   * - ``top_e2e_4l``
+     - 407
+     - Four layers of 256QAM at 35 dB on ports 1000 to 1003
+   * - ``top_e2e_type2_double``
+     - 408
+     - DMRS type 2, double symbol at 2-3 and 10-11, ports 1000, 1001, 1006 and 1007, three CDM
+       groups without data, PDSCH from symbol 2, n_SCID 1
+   * - ``top_e2e_bwp``
+     - 412
+     - Four back-to-back slots changing layer count, RB range, DMRS type and modulation, two
+       PDSCHs in one slot, PDSCH from symbol 0, INTERP requested
+   * - ``top_e2e_dispatch``
+     - 417
+     - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next
+       slot that waits, pushes for the slot in progress before its cut-off and past it
+   * - ``top_e2e_first_slot_high``
+     - 418
+     - The first slot after reset is 20,479 (see `Open questions`_)
+   * - ``top_e2e_64qam``
+     - 403
+     - One layer of 64QAM at 28 dB, 51 RB, PRG of 4 RBs, Wiener set 5
+   * - ``top_e2e_256qam``
+     - 404
+     - One layer of 256QAM at 35 dB, 51 RB, wideband PRG
+   * - ``top_e2e_2l``, ``top_e2e_3l``
+     - 405, 406
+     - Two layers of 16QAM and three layers of 64QAM
+   * - ``top_e2e_type1_double``
+     - 409
+     - DMRS type 1, double symbol at 3-4 and 9-10, ports with time-domain covers, data in the
+       DMRS symbols
+   * - ``top_e2e_positions``
+     - 410
+     - Four occasions at 2, 5, 8 and 11, two layers in two CDM groups, 51 RB
+   * - ``top_e2e_ssb_rm``
+     - 411
+     - SSB RBs inside the allocation, a TRS-like rate-matching pattern on every fourth
+       subcarrier of two symbols and a second pattern on every third RB
+   * - ``top_e2e_sink_random``
+     - 413
+     - Four layers of 256QAM over three slots, the sink ready on 70% of cycles, AXI delays
+   * - ``top_e2e_sink_long``
+     - 414
+     - The same with the sink held for 4,000 cycles after every 3,000
+   * - ``top_e2e_sco``
+     - 415
+     - 10 ppm sampling offset over three slots with ``DRIFT`` set to match
+   * - ``top_e2e_sib1``
+     - 416
+     - SIB1-like QPSK at 5 dB from carrier RB 4 with ``ref_rb`` -4 and three DMRS symbols
+   * - ``top_e2e_full``
+     - 419
+     - A full 4,096-point carrier of 273 RB with four layers of 256QAM
+
 Open questions
 --------------
 
@@ -373,6 +526,17 @@ These points of the specification are not settled, and the tests avoid depending
   it until the end. The tests check ``ENABLE`` only after the soft reset.
 - ``ABS_SLOT`` reads the slot in progress. Before any slot has started it is taken to read its
   reset value 0.
+- ``pxo_chest`` turns ``backoff`` into a phase slope, and its port table names the register
+  field ``TIMING.BACKOFF``, while the framer clamps the register to 1 to 9N/128 before it uses
+  it. The page does not say which of the two values the slope uses. The model takes the
+  register value, and the cases keep ``BACKOFF`` inside the clamp range.
+- After a reset or a clear every ``reb_sym_table`` entry holds slot 0 and is not written. The
+  readers treat an entry that carries a later slot as overwritten and read it at once, and slot
+  0 is later than every slot from 10,241 to 20,479. So when the first slot after a reset or a
+  clear lies in that range, ``pxo_dmrs`` and ``pxo_eq`` read its symbols before the FFT has
+  written them. ``top_e2e_first_slot_high`` shows it and fails until this is settled.
+- ``prg_size`` 3 is not refused by the descriptor checks, and the channel-estimation page does
+  not say how it segments the allocation. The model refuses it.
 
 Mutants
 -------

@@ -3,6 +3,8 @@
 
 import sys
 
+import numpy as np
+
 from checks import Checks
 from pxo_model.twin import evm_db
 from pxo_model.wavegen import Channel
@@ -28,6 +30,10 @@ def main():
         twin = evm_db(out["z_twin"], out["x"])
         print("evm: DMRS %s: bit-true %.2f dB, twin %.2f dB, target %.1f dB or better"
               % (name, bit, twin, TARGET_DB))
+        per_re = np.mean(np.abs(out["z_bit"] - out["x"]) ** 2, axis=1)
+        worst = np.sort(per_re)[::-1][:per_re.size // 100].sum() / per_re.sum()
+        print("evm: DMRS %s: median RE error %.1f dB, the worst 1%% of REs carry %.0f%% of the "
+              "error" % (name, 10 * np.log10(np.median(per_re)), 100 * worst))
         results.append((name, bit))
 
     # Check only after every figure is printed

@@ -1,0 +1,38 @@
+# Back-end model self-tests, accuracy measurements and end-to-end cases
+
+MODEL_BACK_SRC := $(wildcard dv/model/pxo_model/*.py) dv/model/back_cases.py
+
+# Model self-tests: MMSE against double precision, equalizer, dispatch and records,
+# DMRS extraction and channel estimation
+TESTS += model_back_mmse model_back_eq model_back_records model_back_chest
+$(eval $(call pxo_py_test,model_back_mmse,dv/model/tests/test_back_mmse.py,))
+$(eval $(call pxo_py_test,model_back_eq,dv/model/tests/test_back_eq.py,))
+$(eval $(call pxo_py_test,model_back_records,dv/model/tests/test_back_records.py,))
+$(eval $(call pxo_py_test,model_back_chest,dv/model/tests/test_back_chest.py,))
+
+# Accuracy targets of the bit-true model against its double-precision twin: EVM of a
+# noiseless full carrier, and SINR over a reduced sweep that fits the CI budget
+TESTS += model_back_evm model_back_sinr
+$(eval $(call pxo_py_test,model_back_evm,dv/model/tests/test_back_evm.py,))
+$(eval $(call pxo_py_test,model_back_sinr,dv/model/tests/test_back_sinr.py,--sweep reduced))
+
+# Full SINR sweep, outside make test
+$(eval $(call pxo_py_test,model_back_sinr_full,dv/model/tests/test_back_sinr.py,--sweep full))
+.PHONY: model-sinr
+model-sinr: test-model_back_sinr_full
+
+# Make an end-to-end case directory from a seed, then replay it on pxo_top: test name,
+# case type, seed. Cases are registered in top_back.mk, read after top.mk.
+define pxo_back_case
+$(BUILD)/$(1)/case/.made: $(MODEL_BACK_SRC) $(VENV_STAMP) | $(RESULTS)
+	@echo "case $(1): $(2) seed $(3)"
+	@rm -rf $(BUILD)/$(1)/case
+	@mkdir -p $(BUILD)/$(1)
+	@$(PYTHON) dv/model/back_cases.py $(2) --seed $(3) --out $(BUILD)/$(1)/case 2>&1 \
+	  | tee $(BUILD)/$(1)/make_case.log \
+	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
+	       cp $(BUILD)/$(1)/make_case.log $(RESULTS)/$(1).log; exit 1; }
+	@touch $$@
+$(call pxo_top_case,$(1),$(3),$(BUILD)/$(1)/case)
+test-$(1): $(BUILD)/$(1)/case/.made
+endef

@@ -1,0 +1,33 @@
+# End-to-end case replays on pxo_top, compared on every LLR, record and interface dump
+
+# Cases in make test
+$(eval $(call pxo_back_case,top_e2e_qpsk,e2e_qpsk,401))
+$(eval $(call pxo_back_case,top_e2e_16qam,e2e_16qam,402))
+$(eval $(call pxo_back_case,top_e2e_4l,e2e_4l,407))
+$(eval $(call pxo_back_case,top_e2e_type2_double,e2e_type2_double,408))
+$(eval $(call pxo_back_case,top_e2e_bwp,e2e_bwp,412))
+$(eval $(call pxo_back_case,top_e2e_dispatch,e2e_dispatch,417))
+$(eval $(call pxo_back_case,top_e2e_first_slot_high,e2e_first_slot_high,418))
+
+# Longer cases, run with make model-back-cases
+TOP_BACK_LONG := top_e2e_64qam top_e2e_256qam top_e2e_2l top_e2e_3l top_e2e_type1_double \
+  top_e2e_positions top_e2e_ssb_rm top_e2e_sink_random top_e2e_sink_long top_e2e_sco \
+  top_e2e_sib1 top_e2e_full
+$(eval $(call pxo_back_case,top_e2e_64qam,e2e_64qam,403))
+$(eval $(call pxo_back_case,top_e2e_256qam,e2e_256qam,404))
+$(eval $(call pxo_back_case,top_e2e_2l,e2e_2l,405))
+$(eval $(call pxo_back_case,top_e2e_3l,e2e_3l,406))
+$(eval $(call pxo_back_case,top_e2e_type1_double,e2e_type1_double,409))
+$(eval $(call pxo_back_case,top_e2e_positions,e2e_positions,410))
+$(eval $(call pxo_back_case,top_e2e_ssb_rm,e2e_ssb_rm,411))
+$(eval $(call pxo_back_case,top_e2e_sink_random,e2e_sink_random,413))
+$(eval $(call pxo_back_case,top_e2e_sink_long,e2e_sink_long,414))
+$(eval $(call pxo_back_case,top_e2e_sco,e2e_sco,415))
+$(eval $(call pxo_back_case,top_e2e_sib1,e2e_sib1,416))
+$(eval $(call pxo_back_case,top_e2e_full,e2e_full,419))
+TESTS := $(filter-out $(TOP_BACK_LONG),$(TESTS))
+
+.PHONY: model-back-cases
+model-back-cases:
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TOP_BACK_LONG)) || true
+	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TOP_BACK_LONG)
