@@ -3,28 +3,19 @@
 import numpy as np
 
 from .case import front_setup
-from .fram import fram_double
-from .ingress import block_configs, ingress_double
-from .reb import subcarrier_bins
+from .front import run_front_double
 
 N_SYM = 14
 
 
 def front_twin(scenario, re, im):
     """REB contents in double precision: dict abs_slot -> complex (14, 4, N_sc)."""
-    setups = front_setup(scenario)
-    if len(setups) != 1:
+    if len(front_setup(scenario)) != 1:
         raise ValueError("the twin takes one enable segment")
-    setup = setups[0]
-    seg_re = np.asarray(re)[:, setup.start_line:]
-    seg_im = np.asarray(im)[:, setup.start_line:]
-    configs = block_configs(seg_re.shape[1], setup.ingress_changes, setup.ingress_initial)
-    x = ingress_double(seg_re, seg_im, configs)
-    index = subcarrier_bins(setup.n_fft, setup.n_rb)
     slots = {}
-    for entry, samples in fram_double(x, setup.fram):
-        grid = slots.setdefault(entry["abs_slot"], np.zeros((N_SYM, 4, index.size), complex))
-        grid[entry["sym"]] = np.fft.fft(samples, axis=-1)[:, index]
+    for (abs_slot, sym), values in run_front_double(scenario, re, im).items():
+        grid = slots.setdefault(abs_slot, np.zeros((N_SYM, 4, values.shape[1]), complex))
+        grid[sym] = values
     return slots
 
 
