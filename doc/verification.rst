@@ -402,6 +402,10 @@ with the same noise floor rule, and the exact drift rotation.
      - The half-range slot rule, dispatch at a slot start, waiting, LATE before and after the
        cut-off, head-of-line blocking, the refused timing-dependent pushes, and the record
        words
+   * - ``model_back_drift``
+     - Two slots with a 40 ppm sampling offset: ``DRIFT`` of the offset's size must improve the
+       EVM by more than 10 dB over ``DRIFT`` 0 (-42.0 against -20.6 dB), and the opposite sign
+       must make it worse, which ties the sign of the drift rotation to the waveform generator
 
 Accuracy targets
 ~~~~~~~~~~~~~~~~

@@ -3,12 +3,13 @@
 MODEL_BACK_SRC := $(wildcard dv/model/pxo_model/*.py) dv/model/back_cases.py
 
 # Model self-tests: MMSE against double precision, equalizer, dispatch and records,
-# DMRS extraction and channel estimation
-TESTS += model_back_mmse model_back_eq model_back_records model_back_chest
+# DMRS extraction and channel estimation, and the drift rotation against a sampling offset
+TESTS += model_back_mmse model_back_eq model_back_records model_back_chest model_back_drift
 $(eval $(call pxo_py_test,model_back_mmse,dv/model/tests/test_back_mmse.py,))
 $(eval $(call pxo_py_test,model_back_eq,dv/model/tests/test_back_eq.py,))
 $(eval $(call pxo_py_test,model_back_records,dv/model/tests/test_back_records.py,))
 $(eval $(call pxo_py_test,model_back_chest,dv/model/tests/test_back_chest.py,))
+$(eval $(call pxo_py_test,model_back_drift,dv/model/tests/test_back_drift.py,))
 
 # Accuracy targets of the bit-true model against its double-precision twin: EVM of a
 # noiseless full carrier, and SINR over a reduced sweep that fits the CI budget
