@@ -33,6 +33,7 @@ module pxo_tb_ant_bfm
   int unsigned hold_left[N_ANT];
   bit          catch_up[N_ANT];
   longint      hold_lag[N_ANT];
+  bit          lag_taken[N_ANT];
   int unsigned space_left[N_ANT];
   bit          running;
   int unsigned pace_count;
@@ -68,6 +69,7 @@ module pxo_tb_ant_bfm
       hold_left[p] = 0;
       catch_up[p] = 1'b0;
       hold_lag[p] = 0;
+      lag_taken[p] = 1'b0;
       space_left[p] = 0;
       sent[p] = 0;
       total[p] = 0;
@@ -163,16 +165,6 @@ module pxo_tb_ant_bfm
       end else if (hold_left[p] != 0) begin
         hold_left[p] = hold_left[p] - 1;
         catch_up[p] = (hold_left[p] == 0);
-
-        // Record how far the other ports ran ahead
-        if (catch_up[p]) begin
-          hold_lag[p] = 0;
-          for (int q = 0; q < N_ANT; q++) begin
-            if (sent[q] - sent[p] > hold_lag[p]) begin
-              hold_lag[p] = sent[q] - sent[p];
-            end
-          end
-        end
       end
       if (space_left[p] != 0) begin
         space_left[p] = space_left[p] - 1;
@@ -187,6 +179,19 @@ module pxo_tb_ant_bfm
       end
     end
     tvalid <= pending;
+
+    // Record how far the other ports ran ahead of a held port, counting offered samples
+    for (int p = 0; p < N_ANT; p++) begin
+      if (catch_up[p] && hold_left[p] == 0 && !lag_taken[p]) begin
+        hold_lag[p] = 0;
+        for (int q = 0; q < N_ANT; q++) begin
+          if (sent[q] + pending[q] - sent[p] - pending[p] > hold_lag[p]) begin
+            hold_lag[p] = sent[q] + pending[q] - sent[p] - pending[p];
+          end
+        end
+      end
+      lag_taken[p] = catch_up[p];
+    end
   end
 
   // Load a waveform file of four hexadecimal words per line

@@ -9,6 +9,29 @@ module pxo_test_irq
 
   bit irq_must_stay_low;
 
+`ifdef PXO_TB_UNIT_MON
+  // Count the discard pulses of the ingress for the progress report
+  int unsigned drop_pulses[N_ANT];
+  longint      first_drop;
+  longint      last_drop;
+  initial begin
+    foreach (drop_pulses[n]) drop_pulses[n] = 0;
+    first_drop = -1;
+    last_drop = -1;
+  end
+  always @(posedge tb.clk) begin
+    if (tb.dut.ingress_ctl_drop != '0) begin
+      for (int n = 0; n < N_ANT; n++) begin
+        drop_pulses[n] <= drop_pulses[n] + 32'(tb.dut.ingress_ctl_drop[n]);
+      end
+      if (first_drop < 0) begin
+        first_drop <= tb.apb.cycle;
+      end
+      last_drop <= tb.apb.cycle;
+    end
+  end
+`endif
+
   // Fail if irq rises while every enable is clear
   always @(negedge tb.clk) begin
     if (irq_must_stay_low && tb.irq !== 1'b0) begin
@@ -73,8 +96,16 @@ module pxo_test_irq
       tb.fw.pxo_slot(d, seq);
       tb.expect_ok(d, seq, 1'b1);
       tb.wait_slot_point(3, 4, 0);
+      $display("irq: samples accepted per port before the hold: %0d %0d %0d %0d",
+               tb.ant.sent[0], tb.ant.sent[1], tb.ant.sent[2], tb.ant.sent[3]);
       tb.ant.hold(2, 40);
       tb.run_cycles(400);
+      $display("irq: samples accepted per port after the catch-up: %0d %0d %0d %0d",
+               tb.ant.sent[0], tb.ant.sent[1], tb.ant.sent[2], tb.ant.sent[3]);
+`ifdef PXO_TB_UNIT_MON
+      $display("irq: drop pulses per port %0d %0d %0d %0d, from cycle %0d to %0d", drop_pulses[0],
+               drop_pulses[1], drop_pulses[2], drop_pulses[3], first_drop, last_drop);
+`endif
       for (int n = 0; n < N_ANT; n++) begin
         tb.apb.read(REG_DROP_COUNT0 + 12'(4 * n), drops[n]);
       end
