@@ -67,27 +67,29 @@ module pxo_tb_apb_bfm
     return rst_n && rise_edges >= 2;
   endfunction
 
-  // Issue one access from the current rising edge
+  // Issue one access, starting at a falling edge
+  // Signals change only at falling edges, so the rising edges that the design samples never
+  // see a value set and cleared in one time step.
   task automatic issue(input bit write, input logic [APB_ADDR_W-1:0] addr,
                        input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
                        output logic [APB_DATA_W-1:0] rdata, output bit err);
     bit first;
 
     // Drive the setup phase
-    paddr <= addr;
-    pwrite <= write;
-    pwdata <= write ? wdata : '0;
-    pstrb <= write ? strb : 4'b0000;
-    pprot <= 3'(rand_next(prot_state));
-    psel <= 1'b1;
-    penable <= 1'b0;
+    paddr = addr;
+    pwrite = write;
+    pwdata = write ? wdata : '0;
+    pstrb = write ? strb : 4'b0000;
+    pprot = 3'(rand_next(prot_state));
+    psel = 1'b1;
+    penable = 1'b0;
 
     // Enter the access phase and wait for pready
-    @(posedge clk);
-    penable <= 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
     first = 1'b1;
     forever begin
-      @(negedge clk);
+      #((CLK_LOW_PS / 2) * 1ps);
       if (pready === 1'b1) begin
         break;
       end
@@ -95,6 +97,7 @@ module pxo_tb_apb_bfm
         $fatal(1, "FAIL apb: pready low in the first access cycle at 0x%03h out of reset", addr);
       end
       first = 1'b0;
+      @(negedge clk);
     end
     rdata = prdata;
     err = pslverr;
@@ -103,10 +106,10 @@ module pxo_tb_apb_bfm
              prdata);
     end
 
-    // Complete on the next rising edge
-    @(posedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
+    // Complete on the rising edge, then leave the bus idle unless another access follows
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
     accesses++;
     done_cycle = cycle;
     done_time = $time;
@@ -116,15 +119,15 @@ module pxo_tb_apb_bfm
     end
   endtask
 
-  // Start on the next rising edge unless an access has just completed on this one, so that
+  // Start at the next falling edge unless an access has just completed at this one, so that
   // accesses run back to back unless a gap of idle cycles is asked for
   task automatic access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                         input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
                         output logic [APB_DATA_W-1:0] rdata, output bit err);
     if ($time != done_time || done_cycle < 0) begin
-      @(posedge clk);
+      @(negedge clk);
     end
-    repeat (gap) @(posedge clk);
+    repeat (gap) @(negedge clk);
     issue(write, addr, wdata, strb, rdata, err);
   endtask
 

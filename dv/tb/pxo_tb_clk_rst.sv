@@ -12,8 +12,12 @@ module pxo_tb_clk_rst
   int unsigned resets;
 
   // Run the clock from time zero
+  // Reset falls just after time zero so that every flop sees its asynchronous reset edge,
+  // whatever random value the simulator gave it at start.
   initial begin
     clk = 1'b0;
+    rst_n = 1'b1;
+    #(1ps);
     rst_n = 1'b0;
     cycle = 0;
     release_cycle = 0;

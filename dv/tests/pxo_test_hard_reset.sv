@@ -43,6 +43,7 @@ module pxo_test_hard_reset
       begin
         @(negedge tb.rst_n);
         repeat (2) @(posedge tb.clk);
+        @(negedge tb.clk);
         tb.apb.issue(write, addr, wdata, 4'hF, rdata, err);
         edges_after = tb.clk_rst.since_release();
       end

@@ -51,11 +51,11 @@ module pxo_test_queue
     logic [31:0] value;
     tb.fw.pxo_stage(d);
     tb.ant.wait_vectors(tb.slot_vector(k) - 8);
-    repeat (phase) @(posedge tb.clk);
+    repeat (phase) @(negedge tb.clk);
     refused = 0;
-    @(posedge tb.clk);
+    @(negedge tb.clk);
     forever begin
-      repeat (tb.apb.gap) @(posedge tb.clk);
+      repeat (tb.apb.gap) @(negedge tb.clk);
       tb.apb.issue(1'b1, REG_DESC_PUSH, 32'h1, 4'hF, rdata, err);
       if (!err) begin
         break;

@@ -31,7 +31,7 @@ module pxo_test_soft_reset
         break;
       end
     end
-    @(posedge tb.clk);
+    @(negedge tb.clk);
     tb.apb.issue(1'b1, REG_DESC_PUSH, 32'h1, 4'hF, rdata, refused);
   endtask
 
