@@ -35,16 +35,34 @@ module pxo_handshake_chk #(
   else $error("data is unknown while valid");
 
   // Offer and accept nothing in reset where the bound side promises it
-  if (VALID_LOW_IN_RESET) begin : g_valid_reset
-    a_valid_low_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !valid)
-    else $error("valid is high in reset");
-  end
+  if (VALID_LOW_IN_RESET || READY_LOW_IN_RESET) begin : g_reset
+    bit reset_edge_seen;
 
-  if (READY_LOW_IN_RESET) begin : g_ready_reset
-    a_ready_low_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !ready)
-    else $error("ready is high in reset");
+    // Note the first rising edge in reset
+    // A simulator that starts every flop at a random value, with the reset already low, gives
+    // the flops no reset edge, so they hold their random values until the first clock edge.
+    // The reset rules therefore apply from the second edge on.
+    initial begin
+      reset_edge_seen = 1'b0;
+    end
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        reset_edge_seen <= 1'b1;
+      end
+    end
+
+    if (VALID_LOW_IN_RESET) begin : g_valid_reset
+      a_valid_low_in_reset :
+      assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !valid)
+      else $error("valid is high in reset");
+    end
+
+    if (READY_LOW_IN_RESET) begin : g_ready_reset
+      a_ready_low_in_reset :
+      assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !ready)
+      else $error("ready is high in reset");
+    end
   end
 
   // See transfers and stalls

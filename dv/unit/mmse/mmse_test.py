@@ -213,12 +213,12 @@ def bit_exact(sets, results, written):
     model_dir = Path(__file__).resolve().parents[2] / "model"
     sys.path.insert(0, str(model_dir))
     try:
-        model = importlib.import_module("pxo_model")
-    except ImportError:
-        return None, "package pxo_model not found"
+        model = importlib.import_module("pxo_model.mmse")
+    except ImportError as error:
+        return None, f"model not importable: {error}"
     solve = getattr(model, "mmse_weight_set", None)
     if solve is None:
-        return None, "pxo_model has no mmse_weight_set"
+        return None, "pxo_model.mmse has no mmse_weight_set"
     failures = []
     for n, s in enumerate(sets):
         key = (s["group_seq"], s["sc"])
@@ -346,7 +346,7 @@ def main():
         f"with two identical antennas and no noise clamped")
     model_failures, model_note = bit_exact(sets, results, written)
     if model_failures is None:
-        log(f"{args.name}: bit-exact comparison not run, {model_note}")
+        failures.append(f"bit-exact comparison could not run, {model_note}")
     else:
         log(f"{args.name}: bit-exact comparison with the model, {len(model_failures)} mismatches")
         failures += model_failures
