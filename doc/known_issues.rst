@@ -89,3 +89,6 @@ None listed.
   slot. The DMRS unit reads the slot's symbols before the FFT writes them, and the first
   channel set is all zero where the model expects the slot's channel (see the open questions
   of :doc:`verification`).
+- ``top_e2e_clamp`` fails for the same reason as the other end-to-end cases. With
+  ``+apb_gap=1`` and without random initial state it matches the model, including the clamp
+  counts of 4, 1 and 3 in its three records.

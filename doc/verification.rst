@@ -469,7 +469,7 @@ expected files, so every LLR and record is compared exactly and a mismatch in ``
 ``chest_mmse`` or ``wset`` names the unit before it. ``dv/mk/model_back.mk`` defines
 ``pxo_back_case``, and ``dv/mk/top_back.mk`` registers the cases. Every case runs at one vector
 per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The cases in
-``make test`` are the first seven below. ``make model-back-cases`` runs the others.
+``make test`` are the first eight below. ``make model-back-cases`` runs the others.
 
 .. list-table:: End-to-end cases
    :header-rows: 1
@@ -502,6 +502,10 @@ per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The 
    * - ``top_e2e_first_slot_high``
      - 418
      - The first slot after reset is 20,479 (see `Open questions`_)
+   * - ``top_e2e_clamp``
+     - 420
+     - Four layers without noise and ``NOISE_FLOOR`` 0 over three slots, with 4, 1 and 3 weight
+       sets that clamp a pivot
    * - ``top_e2e_64qam``
      - 403
      - One layer of 64QAM at 28 dB, 51 RB, PRG of 4 RBs, Wiener set 5

@@ -62,7 +62,7 @@ class BackCase:
     ssb: list = None
     sink: tuple = ("ready",)
     axi: tuple = None
-    drift: int = 0
+    drift: int = None
     llr_scale: int = None
     noise_floor: int = None
     wiener_set: int = None
@@ -148,7 +148,7 @@ def build(params, seed, progress=print, chest_dump=None):
     scenario.abs_slot(params.first_slot)
     for name, value in (("drift", params.drift), ("llr_scale", params.llr_scale),
                         ("noise_floor", params.noise_floor), ("chest", params.wiener_set)):
-        if value:
+        if value is not None:
             scenario.add(name, value & 0xFFFF if name != "chest" else value)
     scenario.ring(RING_BASE, RING_SIZE)
     scenario.pace(params.pace)
@@ -303,6 +303,15 @@ def _sib1():
                            "N_ID 301, QPSK at 5 dB"])
 
 
+def _clamp():
+    return BackCase(name="e2e_clamp", n_fft=512,
+                    slots=[[pdsch(0, 24, layers=4, qam=3, prg_size=2)]] * 3,
+                    channel=Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None),
+                    noise_floor=0,
+                    notes=["four layers without noise and NOISE_FLOOR 0, so that badly "
+                           "conditioned subcarriers clamp pivots and the records count them"])
+
+
 def _full():
     return BackCase(name="e2e_full", n_fft=4096, slots=[[pdsch(0, 273, layers=4, qam=3, prg_size=2)]],
                     grid_offset=1500, backoff=100,
@@ -354,6 +363,7 @@ CASE_TYPES = {
     "e2e_sink_long": _sink("long"),
     "e2e_sco": _sco,
     "e2e_sib1": _sib1,
+    "e2e_clamp": _clamp,
     "e2e_full": _full,
     "e2e_dispatch": _dispatch,
     "e2e_first_slot_high": _first_slot_high,
