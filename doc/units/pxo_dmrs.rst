@@ -121,9 +121,10 @@ valid, so a re-allocated entry is seen as new.
 
 The occasions are the symbols of ``pxo_occ_starts`` of the descriptor. For occasion number o
 starting at symbol l, the unit waits until symbol l (and l + 1 for double-symbol DMRS) is
-ready. A symbol s is ready when its ``reb_sym_table`` entry is written and carries the slot's
-``abs_slot``, or when the entry carries a later slot under the half-range rule (the symbol was
-overwritten and the slot will complete with status OVERRUN). An overwritten symbol is read like
+ready. A symbol s is ready when its ``reb_sym_table`` entry is written and carries either the
+slot's ``abs_slot`` or a later slot under the half-range rule (the symbol was overwritten and
+the slot will complete with status OVERRUN). An entry that is not written is never ready, so
+the zero slot number of an entry after reset cannot pass for a later slot. An overwritten symbol is read like
 any other, so the slot still produces all its beats. The exponent e_s of each symbol is taken
 from the table when the wait ends.
 

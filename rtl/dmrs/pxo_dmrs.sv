@@ -209,7 +209,7 @@ module pxo_dmrs
   // Check that a symbol holds this slot, or was overwritten by a later one
   function automatic logic sym_ready(input logic written, input abs_slot_t held,
                                      input abs_slot_t slot);
-    return (written && (held == slot)) || pxo_slot_after(held, slot);
+    return written && ((held == slot) || pxo_slot_after(held, slot));
   endfunction
 
   assign occ_sym_next = (occ_sym == SYM_W'(N_SYM - 1)) ? occ_sym : occ_sym + 1'b1;

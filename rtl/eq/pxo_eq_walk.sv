@@ -117,10 +117,11 @@ module pxo_eq_walk
   assign slot_start = (state_q == W_IDLE) && !eq_abort && ctl_be_table[ptr_q].valid && (open_q < 2'd2);
 
   // Accept a symbol of this slot, or one already overwritten by a later slot
-  assign sym_ready = (sym_info.written && (sym_info.abs_slot == desc_q.slot.abs_slot)) ||
-                     pxo_slot_after(
-      sym_info.abs_slot, desc_q.slot.abs_slot
-  );
+  // An entry that was never written carries slot 0 after reset, which counts as later than
+  // slots 10,241 to 20,479, so a symbol is accepted only once written.
+  assign sym_ready = sym_info.written &&
+                     ((sym_info.abs_slot == desc_q.slot.abs_slot) ||
+                      pxo_slot_after(sym_info.abs_slot, desc_q.slot.abs_slot));
 
   // Occasion tables of the slot
   always_comb begin
