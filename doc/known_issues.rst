@@ -60,16 +60,17 @@ Failing tests
 -------------
 
 None listed.
-- ``top_regs``, ``top_desc_checks``, ``top_queue``, ``top_dispatch``, ``top_inflight``,
-  ``top_axi_err``, ``top_ring_full``, ``top_irq``, ``top_soft_reset``, ``top_hard_reset`` and
-  ``top_llr_count`` fail because ``pxo_top`` does not decode an APB4 access that follows
-  another one without an idle cycle (``psel`` held high into the next setup phase). The
-  second access of such a pair reads zero and a write is lost, so staged descriptors are
-  refused. With ``+apb_gap=1`` and without random initial state, all but ``top_regs``,
-  ``top_queue`` and ``top_irq`` pass.
-- With random initial state (``+verilator+rand+reset+2``) the bound checkers of
-  ``pxo_mmse`` (ready high in reset) and of the ingress skew buffers (count range) fail at
-  1 ns, before the first clock edge of the reset.
+- ``top_regs`` fails because a read of the unmapped address 0x100 completes without
+  ``pslverr``. The register map leaves every address that it does not list to ``pslverr``.
+- ``top_irq`` fails because the skew buffers discard one vector more than the skew allowance
+  of the interface leaves. With the other ports 40 samples ahead of a held port, 25 vectors are
+  discarded on each of them where 24 are expected (40 less the 16 samples of skew that the
+  ports may have without loss). The held port counts none, as expected.
+- ``top_desc_checks``, ``top_dispatch``, ``top_inflight``, ``top_axi_err``, ``top_soft_reset``
+  and ``top_hard_reset`` fail with their seeds because bound checkers fail at 1 ns from random
+  initial state (``+verilator+rand+reset+2``), among them the REB ownership checker
+  (``f_report_room``) and the range checker of a weight-buffer RAM (address 1,920 beyond depth
+  1,638). Started from zero, all six pass.
 - Eleven of the fourteen front-end case tests (``top_fe_1024``, ``top_fe_2048``,
   ``top_fe_backoff_min``, ``top_fe_backoff_max``, ``top_fe_slips``, ``top_fe_f0``,
   ``top_fe_ingress``, ``top_fe_one_rb``, ``top_fe_one_rb_one_ant``, ``top_fe_real_rate`` and

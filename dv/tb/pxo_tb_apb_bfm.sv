@@ -169,7 +169,8 @@ module pxo_tb_apb_bfm
     access(1'b0, addr, '0, 4'h0, data, err);
     checks++;
     if (err != expect_err) begin
-      $fatal(1, "FAIL apb: read 0x%03h: pslverr %0d, expected %0d", addr, err, expect_err);
+      $fatal(1, "FAIL apb: read 0x%03h: pslverr %0d, expected %0d (prdata %08h)", addr, err,
+             expect_err, data);
     end
   endtask
 
