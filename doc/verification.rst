@@ -355,6 +355,8 @@ Not covered yet
   has no test.
 - A full completion FIFO that stalls the back end at the end of a slot has no test.
 - Slips, tracking, search and the LLR values need the model's cases.
+- A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
+  because a case file does not carry the layer count and modulation of its slots.
 
 Back-end model and end-to-end cases
 -----------------------------------
