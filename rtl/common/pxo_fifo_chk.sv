@@ -69,9 +69,25 @@ module pxo_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !full |-> in_ready)
   else $error("not ready while there is room");
 
+  // Note the first rising edge in reset. A simulator that starts every flop at
+  // a random value, with the reset already low, gives the flops no reset edge,
+  // so they keep their random values until the first clock edge. The reset
+  // rule therefore applies from the second edge on.
+  bit reset_edge_seen;
+
+  initial begin
+    reset_edge_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edge_seen <= 1'b1;
+    end
+  end
+
   // Accept and offer nothing in reset
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid)
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !in_ready && !out_valid)
   else $error("handshake open in reset");
 
   a_no_pop_when_empty :
