@@ -131,7 +131,7 @@ elab-%:
 # Run every registered test and summarize
 test:
 	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(TESTS)))
-	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true,true)
+	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true,true)
 	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TESTS)
 
 # Python environment

@@ -62,6 +62,19 @@ module pxo_tb_top
       .rst_n(rst_n)
   );
 
+  // Give every flop a reset edge at time zero
+  // An event-driven simulator applies an asynchronous reset only on its falling edge. With
+  // random initial values the synchronized reset may already be low at time zero, and the
+  // flops behind it would keep their random values until the first clock edge, which real
+  // level-sensitive reset pins never do.
+  initial begin
+    force dut.rst_sync_n = 1'b1;
+    #(1ps);
+    force dut.rst_sync_n = 1'b0;
+    #(1ps);
+    release dut.rst_sync_n;
+  end
+
   pxo_top dut (
       .clk              (clk),
       .rst_n            (rst_n),

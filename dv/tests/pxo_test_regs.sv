@@ -101,6 +101,16 @@ module pxo_test_regs
     add(REG_AXI_ERR_CNT, "AXI_ERR_CNT", ACC_RO, 32'h0, '1);
     add(REG_LATE_CNT, "LATE_CNT", ACC_RO, 32'h0, '1);
     add(REG_OVERRUN_CNT, "OVERRUN_CNT", ACC_RO, 32'h0, '1);
+    add(REG_MEAS_INFO, "MEAS_INFO", ACC_RO, 32'h0, '1);
+    add(REG_MEAS_COUNT, "MEAS_COUNT", ACC_RO, 32'h0, '1);
+    for (int n = 0; n < N_ANT; n++) begin
+      add(REG_MEAS_POWER0 + 12'(4 * n), $sformatf("MEAS_POWER%0d", n), ACC_RO, 32'h0, '1);
+    end
+    add(REG_MEAS_CORR_RE, "MEAS_CORR_RE", ACC_RO, 32'h0, '1);
+    add(REG_MEAS_CORR_IM, "MEAS_CORR_IM", ACC_RO, 32'h0, '1);
+    add(REG_MEAS_NV01, "MEAS_NV01", ACC_RO, 32'h0, '1);
+    add(REG_MEAS_NV23, "MEAS_NV23", ACC_RO, 32'h0, '1);
+    add(REG_MEAS_NV_EXP, "MEAS_NV_EXP", ACC_RO, 32'h0, '1);
   endfunction
 
   function automatic bit mapped(input logic [11:0] addr);
@@ -183,7 +193,7 @@ module pxo_test_regs
     logic [11:0] addrs[$];
     int unsigned state;
     logic [31:0] saved[$];
-    addrs = '{12'h018, 12'h01C, 12'h060, 12'h07C, 12'h0C8, 12'h0CC, 12'h0F0, 12'h0FC, 12'h100,
+    addrs = '{12'h018, 12'h01C, 12'h060, 12'h07C, 12'h0C8, 12'h0CC, 12'h0F0, 12'h0FC, 12'h12C,
               12'h800, 12'hFFC};
     state = seed;
     while (addrs.size() < 40) begin

@@ -1,0 +1,82 @@
+# Proximate-OFDM
+
+Proximate-OFDM is the inner receiver of a 5G NR downlink modem in SystemVerilog. It takes four
+antennas of 16-bit I/Q samples, removes the cyclic prefix, transforms every symbol with a shared
+block-floating-point FFT, buffers one slot of resource elements, estimates the channel from the
+PDSCH DMRS, solves a 4x4 MMSE problem per subcarrier and streams 8-bit LLRs with the layers
+interleaved. Firmware drives it over APB4 and a slot-descriptor queue, and receives one
+completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, three times the
+122.88 Msps sample rate.
+
+```
+ 4x AXIS in --> pxo_ingress --> pxo_fram --> pxo_fft --> pxo_reb --+--> pxo_dmrs --> pxo_chest
+  16b I/Q       skew, DC,       CP strip,    radix-2^2,  one slot,  |                    |
+                gain, NCO       window,      512..4096,  4 antennas |                pxo_mmse
+                                f0 phase     BFP                    |                    | weights
+                                                                    +-----------------> pxo_eq --> 128-bit AXIS LLRs
+ APB4 <--> pxo_ctl: registers, 16-entry queue, in-flight table, completion records --> AXI4, irq
+```
+
+## Features
+
+- Four AXI4-Stream sample ports with skew buffers that keep the antennas aligned when a port
+  overflows, DC removal, digital gain and a shared 32-bit NCO.
+- Known-timing symbol grid for FFT sizes 512 to 4,096, the long cyclic prefix of symbol 0 of
+  every slot, window back-off, one-sample slips compensated within the slot, and the carrier
+  phase of TS 38.211 section 5.4.
+- One 2-parallel radix-2^2 FFT for four antennas with one block exponent per symbol.
+- A resource-element buffer of one slot in 112 one-port banks with ownership and overrun
+  reporting.
+- PDSCH DMRS types 1 and 2, single and double symbol, up to four occasions, with the DMRS
+  reference point given per descriptor (common RB 0 or CORESET 0).
+- Per-port Wiener interpolation in frequency from coefficient ROMs, noise variance per antenna,
+  and channel measurements readable by firmware.
+- A two-lane LDL MMSE solver for 1 to 4 layers with unbiased weights, post-equalization SINR and
+  pivot clamping, and a stamped ping-pong weight buffer.
+- Drift phase ramp, max-log demapping of QPSK to 256QAM, rate-matching patterns and SSB
+  exclusion, 16 LLRs per beat with backpressure.
+- Absolute slot numbers with a half-range compare, same-slot descriptors up to the first DMRS
+  symbol, LATE retirement, records in push order, and a soft reset that drains before it clears.
+
+Cell search, tracking, INTERP time mode and automatic Wiener set selection are not built. The
+[known issues](doc/known_issues.rst) list them with every failing test and missed target.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | One folder per unit with its file lists, `rtl/pxo_top.f` for the shipped build and `rtl/pxo_top_chk.f` for its bound checkers |
+| `include/` | `pxo_regs.h`, the register map for software |
+| `dv/` | Testbench, bit-true NumPy model, unit testbenches, test lists and make fragments |
+| `doc/` | Interface specification, microarchitecture, unit pages, verification plan, design review, known issues |
+| `syn/` | Yosys synthesis script, SDC and the OpenROAD flow configuration |
+
+## Building and testing
+
+The test command is:
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on the shipped build, `make test` runs every unit
+and top-level test and ends with a `test: N passed, N failed` line, and `make elab` has Yosys
+check the whole design for latches, loops and bad drivers. `.ci/run` installs what these need
+and runs the command. The Python model runs in `build/venv`, which `make venv` creates with
+NumPy and py3gpp from PyPI.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, 256QAM, DMRS type 1 (bit-true model) | -38 dB or better | -31.4 dB (missed) | `make test-model_back_evm` |
+| Same, DMRS type 2 (bit-true model) | -38 dB or better | -33.8 dB (missed) | `make test-model_back_evm` |
+| Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz | within 0.2 dB | 0.050 dB worst (reduced sweep) | `make test-model_back_sinr` |
+| Same, full sweep of 33 points | within 0.2 dB | 0.025 dB worst | `make model-sinr` |
+| FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
+| MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
+
+The EVM figures are measured on the bit-true model, which the end-to-end tests compare with the
+RTL. The latency target (last LLR within 60 us of the slot's last sample at full load with a
+30% stalling sink), the search and tracking targets and timing closure at 368.64 MHz have not
+been measured. The known-issues list gives the reasons.
