@@ -1,37 +1,53 @@
 Known issues
 ============
 
-This is the one list of failing tests, missed targets and features not yet built. Each line
-gives the item and the reason. A test named here still runs in ``make test`` and is reported as
-a known failure, without failing the run.
+This is the one list of failing tests, missed targets, features not yet built and known
+weaknesses. Each line gives the item and the reason. A test named under failing tests still
+runs in ``make test`` and is reported as a known failure without failing the run, and it is
+also listed in ``dv/tests/known_failures.list``.
 
 Features not built
 ------------------
 
 - ``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` (cell search and tracking) are not built. The grid
   comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and the completion
-  record reports zero residual CFO and timing error.
+  record reports zero residual CFO and timing error. The search and tracking targets (PCI in
+  99% of 200 searches, 150 Hz rms residual CFO) are therefore not measured.
 - INTERP time mode is not built. A descriptor that asks for it is processed in HOLD mode.
-- The delay-spread and SNR based choice of the Wiener coefficient set is not built. The set
-  comes from ``CHEST.WIENER_SET``.
+- The delay-spread and SNR based choice of the Wiener coefficient set is not built in
+  hardware. The set comes from ``CHEST.WIENER_SET``, and firmware can read the measurements
+  from the ``MEAS_*`` registers.
+- ``make formal`` has no SymbiYosys proof in the build yet. The framer's sample-accounting
+  properties and the in-order retirement of ``pxo_ctl`` run as concurrent assertions in
+  simulation only.
+- Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
+  CI. The shares of the other built units were not drawn, because their top-level tests did
+  not pass when the draw was made. The shares of the three units not built wait for them.
 
-Missed targets
---------------
+Missed targets and unmeasured figures
+-------------------------------------
 
+- Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, is
+  -31.4 dB for DMRS type 1 and -33.8 dB for type 2 on the bit-true model
+  (``make test-model_back_evm``), against -38 dB. The double-precision twin reaches -50.0 dB
+  and -41.7 dB on the same samples. The worst 1% of REs, on badly conditioned subcarriers,
+  carry 79% (type 1) and 58% (type 2) of the error. The REB holds 16-bit values at -45 to -39
+  dBFS RMS, which the one-RB case needs, so the REB alone limits the estimate to about -54 dB
+  and the ill-conditioned subcarriers amplify it. Two attempts were made: the LS values and the
+  LS store now keep the REB's resolution, which moved the figures from -26.6 dB and -27.0 dB.
+  The next step is a 19-bit REB word, which still fits the 39-bit macro.
+- The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
+  (target 60 us) has no test yet and is not measured.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. The 60 us target applies to HOLD.
-- The noiseless 4 x 4 EVM target of -38 dB is missed by the bit-true model: -31.4 dB with DMRS
-  type 1 and -33.8 dB with type 2 (FFT 4,096, 273 RB, four layers of 256QAM, 300 ns rms, Wiener
-  set 0, wideband PRG, ``make test-model_back_evm``). The double-precision twin reaches
-  -50.0 dB and -41.7 dB on the same samples. The median RE lies at -43 dB, and the worst 1% of
-  the REs carry 79% (type 1) and 58% (type 2) of the error. They sit on subcarriers whose 4 x 4
-  channel is badly conditioned (condition numbers of H^H H up to about 3 x 10^5), which
-  amplify the error of the channel estimate. That error is about -52 dB against the twin's
-  estimate and comes from the REB's resolution, because the FFT output at -45 to -39 dBFS
-  leaves the REB values of a full carrier about -54 dB from the exact DFT. The weight sets of
-  the badly conditioned subcarriers add about 3 dB.
+- Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
+  44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
+  estimates of single units show paths that fail only on unbuffered enables with several
+  hundred loads in ``pxo_ingress``, ``pxo_fram``, ``pxo_fft`` and ``pxo_eq``.
+- CI takes longer than the ten minutes it aims at, mostly for the top-level testbench build
+  and the end-to-end cases.
 
 Weaknesses
 ----------
@@ -46,50 +62,26 @@ Weaknesses
   the next slot. On a 512-point carrier at full rate, a second PDSCH behind a 24-RB two-layer
   PDSCH with DMRS at symbols 2 and 11 differed from the model from LLR 128 of its symbol 0 on,
   while its weight sets and the REB contents matched, which points to symbol 0 being
-  overwritten by the next slot before it was read. Two full-band PDSCHs in one slot of a
-  4,096-point carrier have little margin as well. The end-to-end cases keep the first PDSCH of
-  such a slot small.
-
+  overwritten by the next slot before it was read. The end-to-end cases keep the first PDSCH
+  of such a slot small.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
   ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
   bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
-  REB error rises from -55 dB to -40 dB below the signal, against the -38 dB EVM target.
-  ``make test-model_front`` prints both figures.
+  REB error rises from -55 dB to -40 dB below the signal. ``make test-model_front`` prints
+  both figures.
+- The noise estimate of ``pxo_chest`` is overstated at high SNR for windows shorter than 16
+  REs (type 1) or 32 REs (type 2), that is for small allocations and PRG sizes of 2 or 4 RBs.
+- Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
+  -19.6 dB from the channel.
+- PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
+- The drift rotation of ``pxo_eq`` counts symbols and ignores the longer cyclic prefix of
+  symbol 0.
+- ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
+  them.
+- The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
+  could move to register-file macros.
 
 Failing tests
 -------------
 
-None listed.
-- ``top_regs`` fails because a read of the unmapped address 0x100 completes without
-  ``pslverr``. The register map leaves every address that it does not list to ``pslverr``.
-- ``top_irq`` fails because the skew buffers discard one vector more than the skew allowance
-  of the interface leaves. With the other ports 40 samples ahead of a held port, 25 vectors are
-  discarded on each of them where 24 are expected (40 less the 16 samples of skew that the
-  ports may have without loss). The held port counts none, as expected.
-- ``top_desc_checks``, ``top_dispatch``, ``top_inflight``, ``top_axi_err``, ``top_soft_reset``
-  and ``top_hard_reset`` fail with their seeds because bound checkers fail at 1 ns from random
-  initial state (``+verilator+rand+reset+2``), among them the REB ownership checker
-  (``f_report_room``) and the range checker of a weight-buffer RAM (address 1,920 beyond depth
-  1,638). Started from zero, all six pass.
-- Eleven of the fourteen front-end case tests (``top_fe_1024``, ``top_fe_2048``,
-  ``top_fe_backoff_min``, ``top_fe_backoff_max``, ``top_fe_slips``, ``top_fe_f0``,
-  ``top_fe_ingress``, ``top_fe_one_rb``, ``top_fe_one_rb_one_ant``, ``top_fe_real_rate`` and
-  ``top_fe_skew``) fail at 1 ns with their seeds, in the checkers of the framer buffer
-  (``f_bank_apart``, ``f_stream_apart``), the framer (``f_take_once``), the ingress skew
-  buffers (``a_count_range``) or the reset synchronizer (``a_assert_follows``). With
-  simulator seed 301 all fourteen cases match the model on every ``fft_reb`` beat.
 - ``model_back_evm`` fails on the missed EVM target above.
-- ``top_e2e_qpsk``, ``top_e2e_16qam``, ``top_e2e_4l``, ``top_e2e_type2_double``,
-  ``top_e2e_bwp`` and ``top_e2e_dispatch``, and the twelve cases of ``make model-back-cases``,
-  fail like the control tests: their descriptor pushes follow other APB4 accesses without an
-  idle cycle and are refused, and from random initial state checkers fail at 1 ns. With
-  ``+apb_gap=1`` and without random initial state all eighteen match the model on every LLR,
-  every record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line.
-- ``top_e2e_first_slot_high`` fails because its first slot after reset is 20,479, which the
-  reset value of the REB symbol table (slot 0, not written) counts as overwritten by a later
-  slot. The DMRS unit reads the slot's symbols before the FFT writes them, and the first
-  channel set is all zero where the model expects the slot's channel (see the open questions
-  of :doc:`verification`).
-- ``top_e2e_clamp`` fails for the same reason as the other end-to-end cases. With
-  ``+apb_gap=1`` and without random initial state it matches the model, including the clamp
-  counts of 4, 1 and 3 in its three records.
