@@ -160,7 +160,8 @@ Expected LLRs
 ``expect_llr.txt`` holds one block per dispatched descriptor, in dispatch order. The block
 starts with a header line ``slot h:tag d:abs_slot d:llr_count flag``, where ``flag`` is
 ``req``, or ``opt`` for a slot that a reset in the scenario may cut. The header is followed by
-ceil(``llr_count`` / 16) lines of 32 hexadecimal digits, one per beat, with LLR 16b + i in
+ceil(``llr_count`` / 16) lines of 32 hexadecimal digits (none for a slot without data REs,
+which sends one empty beat), one per beat, with LLR 16b + i in
 bits 8i+7:8i, so the last two digits of a line are the first LLR of the beat. Bytes of the last
 beat beyond ``llr_count`` are written as zero and are not compared. An ``opt`` slot may be
 missing, or it may end early with the abort beat, and the beats that did arrive must match.
@@ -294,11 +295,18 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        with sequence number 0 afterwards
    * - ``top_llr_count``
      - 211
-     - Eight allocations with a sink stalling 30% of cycles plus long stalls and random AXI
+     - Nine allocations with a sink stalling 30% of cycles plus long stalls and random AXI
        delays: four layers of 256QAM at full band, type 2 with three CDM groups without data,
        double-symbol DMRS with time-domain covers, SSB RBs, rate-matching patterns, symbols 0
-       to 13 on the top RB, two PDSCHs in one slot and a one-beat slot with a partial
-       ``tkeep``
+       to 13 on the top RB, two PDSCHs in one slot, a one-beat slot with a partial ``tkeep``
+       and a slot without data REs (one empty beat, LLR count 0)
+   * - ``top_meet``
+     - 212
+     - Requests that meet in one cycle, placed from the slot start pulse of the framer
+       (``fram_ctl_slot_start``, 23,040 clocks apart): an ``ABS_SLOT`` write in the cycle a
+       slot starts leaves that slot its old number and numbers the next one, and a write one
+       cycle earlier numbers the starting slot. A W1C of ``COMPLETION`` in the cycle its
+       write response is accepted leaves the bit set, and one cycle later clears it
 
 The bus models check protocol in every test. The AXI4 slave checks the fixed address
 attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
@@ -344,13 +352,17 @@ without notice.
      - ``top_llr_count``
    * - Skew-buffer overflow with a slot in flight
      - ``top_irq``
+   * - ``ABS_SLOT`` write in and before the cycle of a slot start, W1C in the cycle of its
+       event
+     - ``top_meet``
 
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-- A W1C in the exact cycle of its interrupt event, a ``RING_RPTR`` write in the cycle of a
-  response, and an ``ABS_SLOT`` write in the cycle a slot starts need cycle-exact timing that
-  the tests do not force.
+- A ``RING_RPTR`` write in the cycle of a response, a ring write while a record is in
+  flight, an enable in the cycle a vector is discarded, and a slip request in the cycle a
+  symbol starts need cycle-exact timing that the tests do not force.
+- No test keeps the reset ring size of 0 and checks that no record is written.
 - ``ALIGN_LOST`` needs more than 65,535 pending discards, about ten slots of a held port, and
   has no test.
 - A full completion FIFO that stalls the back end at the end of a slot has no test.
@@ -549,18 +561,6 @@ Open questions
 
 These points of the specification are not settled, and the tests avoid depending on them.
 
-- ``RING_SIZE`` resets to 0, for which the ring-full test (``RING_WPTR`` + 1) mod
-  ``RING_SIZE`` is undefined. The tests always write the ring before they enable the
-  datapath.
-- A rate-matching pattern with ``rb_period`` 0 is not refused by the descriptor checks, and
-  the RE map does not say what it excludes. The testbench counts it as excluding nothing.
-- A descriptor whose REs are all excluded has an LLR count of 0. The stream rules do not say
-  whether such a slot sends a beat.
-- When ``ENABLE`` is high at the ``SOFT_RESET`` write, the register table of requests that
-  meet says ``ENABLE`` stays low during the soft reset, while the control unit's page keeps
-  it until the end. The tests check ``ENABLE`` only after the soft reset.
-- ``ABS_SLOT`` reads the slot in progress. Before any slot has started it is taken to read its
-  reset value 0.
 - ``pxo_chest`` turns ``backoff`` into a phase slope, and its port table names the register
   field ``TIMING.BACKOFF``, while the framer clamps the register to 1 to 9N/128 before it uses
   it. The page does not say which of the two values the slope uses. The model takes the

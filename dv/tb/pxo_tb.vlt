@@ -7,9 +7,10 @@
 lint_off -rule WIDTHEXPAND -file "dv/tb/*"
 lint_off -rule WIDTHEXPAND -file "dv/tests/*"
 
-// Bus models update their private state in order inside one clocked process. Only the
-// signals they drive into the design use nonblocking assignments.
+// Bus models and test monitors update their private state in order inside one clocked
+// process. Only the signals they drive into the design use nonblocking assignments.
 lint_off -rule BLKSEQ -file "dv/tb/*"
+lint_off -rule BLKSEQ -file "dv/tests/*"
 
 // Tests read whole registers to check one field, and discard the data of accesses made only
 // for their response.

@@ -121,6 +121,8 @@ module pxo_tb_llr_sink
       if (tkeep != '0) begin
         $fatal(1, "FAIL llr: abort beat of tag 0x%02h with tkeep %04h", current.tag, tkeep);
       end
+    end else if (tkeep == '0 && current.beats == 0) begin
+      $display("[%0d] llr: slot tag 0x%02h without data REs", cycle, current.tag);
     end else if (!keep_contiguous(tkeep)) begin
       $fatal(1, "FAIL llr: last beat of tag 0x%02h with tkeep %04h", current.tag, tkeep);
     end

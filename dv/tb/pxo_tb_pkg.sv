@@ -112,12 +112,13 @@ package pxo_tb_pkg;
       rm_pattern_t pattern;
       int unsigned rm_lo;
       int unsigned rm_hi;
+      int unsigned period;
       pattern = desc.rm[p];
       rm_lo = pattern.lo.rb_start;
       rm_hi = rm_lo + pattern.lo.rb_count;
+      period = (pattern.lo.rb_period == 0) ? 1 : pattern.lo.rb_period;
       if (pattern.lo.enable && pattern.hi.sym_mask[sym] && pattern.hi.sc_mask[sc] &&
-          rb >= rm_lo && rb < rm_hi && pattern.lo.rb_period != 0 &&
-          ((rb - rm_lo) % pattern.lo.rb_period) == 0) begin
+          rb >= rm_lo && rb < rm_hi && ((rb - rm_lo) % period) == 0) begin
         return 1'b1;
       end
     end

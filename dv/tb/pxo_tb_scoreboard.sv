@@ -151,6 +151,17 @@ module pxo_tb_scoreboard
       return;
     end
 
+    // A slot without data REs sends one empty last beat
+    if (cur.llr_count == 0) begin
+      if (keep != '0 || !last) begin
+        fail_llr("empty slot beat with kept bytes or without tlast", 0, $countones(keep), 0);
+      end
+      in_slot = 1'b0;
+      slots_done++;
+      $display("scoreboard: slot tag 0x%02h slot %0d matched, no LLRs", cur.tag, cur.abs_slot);
+      return;
+    end
+
     if (cur_beat >= total_beats) begin
       fail_llr("beat past the slot's LLR count", total_beats, cur_beat + 1, int'(cur_llrs));
     end

@@ -101,6 +101,12 @@ module pxo_test_llr_count
     d.mode.sym_count = 4'd1;
     d.mode.cdm_no_data = 2'd1;
     add(d, "one RB of one DMRS symbol");
+
+    d = desc_default(106, 9);
+    d.alloc.rb_count = 9'd2;
+    d.mode.sym_count = 4'd1;
+    d.mode.cdm_no_data = 2'd2;
+    add(d, "one DMRS symbol with both CDM groups without data, no data RE");
   endtask
 
   initial begin

@@ -18,6 +18,7 @@ module pxo_test_soft_reset
     tb.apb.read(REG_CTRL, ctrl);
     tb.apb.read(REG_STATUS, status);
     tb.check(ctrl[1] == 1'b1, {"CTRL.SOFT_RESET reads 0 ", when});
+    tb.check(ctrl[0] == 1'b1, {"CTRL.ENABLE cleared before the end of the soft reset, ", when});
     tb.check(status[0] == 1'b1, {"STATUS.SR_BUSY reads 0 ", when});
   endtask
 

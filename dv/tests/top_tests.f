@@ -10,5 +10,6 @@ dv/tests/pxo_test_irq.sv
 dv/tests/pxo_test_soft_reset.sv
 dv/tests/pxo_test_hard_reset.sv
 dv/tests/pxo_test_llr_count.sv
+dv/tests/pxo_test_meet.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_top_tests.sv
