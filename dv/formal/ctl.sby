@@ -1,0 +1,25 @@
+# Control unit retirement order: the proof by k-induction over 3 cycles,
+# and the reachability checks that show the environment is not empty
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 24
+timeout 300
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top pxo_ctl_fv -f rtl/common/common.f -f rtl/ctl/ctl.f dv/formal/pxo_ctl_fv.sv
+cutpoint -blackbox
+prep -top pxo_ctl_fv
+
+[files]
+rtl rtl
+dv/formal dv/formal
