@@ -866,3 +866,210 @@ and 7.0 minutes when restricted to 2 cores (``taskset -c 2,3 make mutants``).
      - killed
 
 No mutant has survived, failed to build or been waived.
+
+Formal
+------
+
+SymbiYosys proves two properties of the block at the smallest size the RTL offers: the
+framer's sample accounting and the control unit's retirement order. ``make formal`` runs a
+proof and a reachability check for each unit, and it fails if any run ends in anything but a
+pass, including a failed assertion, an error, a time-out or an undecided proof. Each run has a
+time-out of 300 s inside SymbiYosys and 600 s around it.
+
+Each unit is wrapped in a harness in ``dv/formal`` that drives every input of the unit under
+the assumptions listed below and reads its internal state by hierarchical names. Yosys reads
+the RTL with ``read_slang -DFORMAL``, so the bound checkers contribute their single-expression
+``f_*`` assertions and leave out their concurrent ones. The harness adds properties of its own
+(``f_*``) and invariants (``lemma_*``) that make the properties inductive. The invariants are
+proved like the properties.
+
+.. list-table:: Formal runs
+   :header-rows: 1
+   :widths: 14 14 22 22 14 14
+
+   * - Run
+     - Harness
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``fram-prove``
+     - ``pxo_fram_fv``
+     - smtbmc with Bitwuzla
+     - k-induction over 14 cycles
+     - proved
+     - 22 s
+   * - ``fram-cover``
+     - ``pxo_fram_fv``
+     - smtbmc with Yices
+     - bounded, 40 cycles
+     - 4 of 4 reached
+     - 5 s
+   * - ``ctl-prove``
+     - ``pxo_ctl_fv``
+     - smtbmc with Bitwuzla
+     - k-induction over 3 cycles
+     - proved
+     - 146 s
+   * - ``ctl-cover``
+     - ``pxo_ctl_fv``
+     - smtbmc with Yices
+     - bounded, 24 cycles
+     - 3 of 3 reached
+     - 91 s
+
+The two proofs hold for every reachable state, not only up to a depth. The times were
+measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load.
+The cover runs show that the assumptions leave the harness room to act: they reach window
+starts, slot starts and slips of both directions in the framer, and a LATE record, a
+dispatched slot's record and a record after a soft reset in the control unit.
+
+Framer sample accounting
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pxo_fram_fv`` holds ``pxo_fram`` with its checkers ``pxo_fram_chk`` and
+``pxo_fram_buf_chk``, on a carrier of N = 512. The 16 banks of the symbol buffer are cut
+points: ``pxo_ram_sp`` is read as a black box and its read data are free in every cycle, so
+the proof covers the buffer's addressing, banking and stream control and says nothing about
+the stored values.
+
+.. list-table:: Framer properties
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Property
+     - Meaning
+     - Concurrent form
+   * - ``f_take_once``
+     - Every arriving vector is taken, and at most one waits
+     - ``a_take_once``, ``a_take_cause``
+   * - ``f_span_member``, ``f_span_length``
+     - After the grid offset every vector is in one span of CP(l) + N vectors, one more or one
+       less in a slip symbol
+     - ``a_span_member``, ``a_span_length``, ``a_span_slip``
+   * - ``f_window_place``, ``f_window_index``, ``f_window_first``, ``f_window_last``
+     - The window is where the framer page puts it, with indices 0 to N - 1 in order
+     - ``a_window_place``, ``a_window_index``, ``a_window_first``, ``a_window_last``
+   * - ``f_slip_boundary``, ``f_slot_start``
+     - Slips and slot starts happen at the first vector of a span
+     - ``a_slip_boundary``, ``a_slot_start``, ``a_slot_start_only``
+   * - ``f_window_step``, ``f_window_rotation``, ``f_window_symbol``
+     - The read rotation changes by at most one sample per symbol and restarts at symbol 0
+     - ``a_window_step``, ``a_window_rotation``
+   * - ``f_window_parity``
+     - Consecutive windows go to opposite halves of the buffer
+     - ``a_window_parity``
+   * - ``f_write_tag``, ``f_write_index``
+     - Every window vector is written to the buffer exactly once, four cycles after its tag,
+       at its index and in its symbol's half
+     - none yet
+   * - ``f_read_once``
+     - Each stream reads every address of an antenna's banks exactly once
+     - none yet
+   * - ``f_stream_first``, ``f_stream_antenna``, ``f_stream_last``
+     - Each antenna's stream has N/2 beats with ``first`` and ``last`` at its ends
+     - ``a_stream_shape``, ``a_stream_gapless`` (``last`` has no concurrent form yet)
+   * - ``f_bank_apart``, ``f_stream_apart``
+     - A bank never sees a read and a write in one cycle, and streams do not overlap
+     - ``a_bank_apart``, ``a_stream_apart``
+
+.. list-table:: Framer environment
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - ``rst_n``
+     - Low in the first cycle, free afterwards, so a reset can come at any point
+   * - ``ctl_carrier_cfg``
+     - ``fft_size`` is N = 512. The other fields are free
+   * - ``ctl_dp_enable``, ``ctl_dp_clear``
+     - The datapath is disabled for the first two cycles after reset and for at least two
+       cycles whenever it is disabled, as the control unit's register timing gives
+   * - ``ctl_fram_cfg``
+     - Stable while enabled and in the two cycles before, as the register lock gives
+   * - ``ingress_fram_valid``, ``ingress_fram_vec``
+     - At most one vector every three cycles, any data
+   * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``
+     - Never both. A request is held until ``fram_ctl_slip_done`` and is low in the cycle
+       after it. It may drop while the datapath is disabled
+   * - ``ctl_fram_abs_slot``
+     - Free
+
+The two-cycle disable is needed. In a run without it, the rotation stage kept the tag of the
+vector taken just before a one-cycle disable and wrote that vector to the buffer again after
+the enable. The control unit never disables the datapath for one cycle only.
+
+The framer has no size parameter, because the buffer and the grid are sized by the package's
+``FFT_MAX``, so N = 512 is the carrier configuration, not a smaller build. Larger carriers use
+the same logic with wider counts and are left to simulation.
+
+Control unit retirement order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pxo_ctl_fv`` holds the whole of ``pxo_ctl`` and observes it at its ports: a push is an
+accepted APB write to ``DESC_PUSH``, and a record is written when its AXI4 write response is
+accepted. The harness counts pushes and keeps the sequence number of the oldest descriptor
+that has been neither written nor discarded. A soft reset discards every descriptor not yet
+written when its clear cycles come.
+
+.. list-table:: Control unit properties
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Property
+     - Meaning
+     - Concurrent form
+   * - ``f_record_order``
+     - The sequence number in beat 2 of every record is the next one in push order, so records
+       leave in push order, LATE ones included, with none skipped or repeated
+     - ``a_record_order`` checks consecutive numbers at the completion FIFO only
+   * - ``f_held_count``
+     - Every descriptor pushed and not yet written or discarded is held exactly once in the
+       queue, the retire-order FIFO or the completion FIFO
+     - none yet
+   * - ``f_record_late``, ``f_record_tag``
+     - The record of any one descriptor, picked freely at its push, carries its tag and has
+       status LATE exactly when the dispatch decision retired it LATE
+     - none yet
+
+.. list-table:: Control unit environment
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - ``rst_n``
+     - Low in the first cycle, free afterwards
+   * - APB4
+     - Idle in reset. Every access phase follows a setup phase with the same address, data,
+       direction and strobes. Addresses and data are free, so every register, including
+       ``CTRL.SOFT_RESET``, can be written
+   * - ``eq_ctl_stats``
+     - Statistics with ``aborted`` set come only while a soft reset runs (``STATUS.SR_BUSY``),
+       which is what ``a_stats_abort_only_in_reset`` checks in simulation. Everything else,
+       including the in-flight index and the timing, is free
+   * - AXI4 write channels
+     - Free: any ready and response timing, and any response code
+   * - Slot starts, slips, REB table, drops, overruns, clamps, channel measurements
+     - Free
+
+The assumption on aborted statistics is needed, because statistics with ``aborted`` set
+outside a soft reset remove the retire head without writing a record, as the control unit
+page says.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Progress is not proved. The proofs show that no sample and no descriptor is lost,
+  duplicated or reordered, but not that a record is eventually written, because that depends
+  on the statistics, the ring space and the AXI4 responses.
+- The framer is proved at N = 512 only, and the symbol buffer's contents, the phase rotation,
+  the peak and the energy are not in the proof.
+- The path from the framer through ``pxo_fft`` into ``pxo_reb`` is not proved. The FFT
+  pipeline is too large for these engines, so the accounting stops at the framer's output
+  stream and the FFT and REB sides are left to the unit and top-level tests.
+- Record fields other than the sequence number, the tag and the LATE status are not
+  checked by the proof.
+- Properties marked "none yet" above have no concurrent form in a bound checker, so
+  simulation does not check them.
