@@ -69,11 +69,12 @@ them in a FIFO in front of the port.
      - LLR gearbox, first and last beat
    * - ``pxo_eq_out``
      - Beat FIFO, skid register, port, abort beat
-   * - ``pxo_eq_fifo``
-     - Flop FIFO with a synchronous clear
 
 Both tables are written by ``rtl/eq/gen/gen_eq_roms.py``, which also checks the demapper
 table against a brute-force max-log search. Run it again after any change of their formats.
+
+Every FIFO of the unit is the common ``pxo_fifo``, cleared by ``ctl_dp_clear`` and kept in
+flops, so an entry can leave in the cycle after its push.
 
 Ports
 -----
@@ -478,5 +479,6 @@ outside ``tkeep``, no value -128, first-beat and tag rules, the abort beat forma
 valid/ready rules of both read ports and of the statistics, that the statistics follow the
 ring order, the token credit, a single abort acknowledge inside the abort, silence of the port
 after it, and no new read once the abort is seen. It assumes the read data arrive exactly at
-the stated latencies. ``pxo_eq_fifo_chk``, bound to every FIFO of the unit, asserts no
-overflow and no underflow.
+the stated latencies. Each FIFO carries the common FIFO checker. The token, y, W, statistics
+and beat FIFOs are filled without a look at their ready, so ``pxo_fifo_flow_chk`` also asserts
+that none of them refuses a push or is popped while empty.

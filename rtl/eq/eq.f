@@ -1,5 +1,4 @@
 rtl/eq/pxo_eq_pkg.sv
-rtl/eq/pxo_eq_fifo.sv
 rtl/eq/pxo_eq_trig_rom.sv
 rtl/eq/pxo_eq_demap_rom.sv
 rtl/eq/pxo_eq_walk.sv

@@ -1,3 +1,2 @@
 rtl/eq/pxo_eq_chk.sv
-rtl/eq/pxo_eq_fifo_chk.sv
 rtl/eq/pxo_eq_bind.sv

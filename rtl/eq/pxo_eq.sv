@@ -72,10 +72,14 @@ module pxo_eq
 
   // Walk to issue
   logic walk_fifo_push;
-  logic walk_fifo_full_n;
+  logic walk_fifo_ready;
   eq_ent_t walk_fifo_ent;
   logic [$bits(eq_ent_t)-1:0] ent_head_bits;
+  logic ent_valid;
+  logic ent_full;
   logic ent_empty;
+  logic [$clog2(ENT_DEPTH + 1)-1:0] ent_count;
+  logic unused_ent_flags;
   logic walk_issue_ent_pop;
   eq_ctx_t walk_issue_ctx;
   logic [RB_W-1:0] walk_issue_rb_start;
@@ -83,8 +87,6 @@ module pxo_eq
   logic [OCC_W:0] walk_issue_n_groups;
   logic issue_walk_slot_done;
   logic stats_walk_accept;
-  logic [1:0] ent_count_q;
-  logic ent_accept;
 
   // Issue to join and output credits
   logic issue_join_tok_valid;
@@ -127,7 +129,7 @@ module pxo_eq
       .reb_sym_table       (reb_sym_table),
       .stats_walk_accept   (stats_walk_accept),
       .walk_issue_ent_valid(walk_fifo_push),
-      .walk_issue_ent_ready(walk_fifo_full_n),
+      .walk_issue_ent_ready(walk_fifo_ready),
       .walk_issue_ent      (walk_fifo_ent),
       .walk_issue_ctx      (walk_issue_ctx),
       .walk_issue_rb_start (walk_issue_rb_start),
@@ -137,33 +139,25 @@ module pxo_eq
   );
 
   // Entry FIFO between the walk and the issue stage
-  pxo_eq_fifo #(
-      .WIDTH($bits(eq_ent_t)),
+  pxo_fifo #(
       .DEPTH(ENT_DEPTH),
-      .CNT_W(2)
+      .WIDTH($bits(eq_ent_t))
   ) u_ent_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (ent_accept),
-      .push_data(walk_fifo_ent),
-      .pop      (walk_issue_ent_pop),
-      .head     (ent_head_bits),
-      .empty    (ent_empty)
+      .in_valid (walk_fifo_push),
+      .in_ready (walk_fifo_ready),
+      .in_data  (walk_fifo_ent),
+      .out_valid(ent_valid),
+      .out_ready(walk_issue_ent_pop),
+      .out_data (ent_head_bits),
+      .full     (ent_full),
+      .empty    (ent_empty),
+      .count    (ent_count)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_count_q <= '0;
-    end else if (ctl_dp_clear) begin
-      ent_count_q <= '0;
-    end else if (ent_accept != walk_issue_ent_pop) begin
-      ent_count_q <= ent_accept ? ent_count_q + 1'b1 : ent_count_q - 1'b1;
-    end
-  end
-
-  assign walk_fifo_full_n = (ent_count_q < 2'(ENT_DEPTH));
-  assign ent_accept = walk_fifo_push && walk_fifo_full_n;
+  assign unused_ent_flags = ^{ent_full, ent_empty, ent_count};
 
   pxo_eq_issue u_issue (
       .clk                 (clk),
@@ -171,7 +165,7 @@ module pxo_eq
       .ctl_dp_clear        (ctl_dp_clear),
       .eq_abort            (eq_abort),
       .ctl_n_rb            (ctl_carrier_cfg.n_rb),
-      .walk_issue_ent_valid(!ent_empty),
+      .walk_issue_ent_valid(ent_valid),
       .walk_issue_ent_pop  (walk_issue_ent_pop),
       .walk_issue_ent      (eq_ent_t'(ent_head_bits)),
       .walk_issue_ctx      (walk_issue_ctx),

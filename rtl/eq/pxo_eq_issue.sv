@@ -105,10 +105,13 @@ module pxo_eq_issue
   logic [1:0] re_beats;
   logic end_beat;
   logic stamp_ok;
+  logic rel_in_ready;
+  logic rel_valid;
   logic rel_full;
   logic rel_empty;
   logic rel_ready;
-  logic [REL_CNT_W-1:0] rel_count_q;
+  logic [REL_CNT_W-1:0] rel_count;
+  logic unused_rel_flags;
   logic [$bits(rel_t)-1:0] rel_head_bits;
   rel_t rel_head;
   rel_t rel_entry;
@@ -158,7 +161,7 @@ module pxo_eq_issue
     stamp_ok = stamp.valid && (stamp.idx == walk_issue_ctx.idx) && (stamp.group == group_q[OCC_W-1:0]) &&
         (stamp.count > {1'b0, re_k});
     rel_stamp = mmse_eq_stamp[rel_head.half];
-    rel_ready = !rel_empty && rel_stamp.valid && (rel_stamp.idx == rel_head.idx) &&
+    rel_ready = rel_valid && rel_stamp.valid && (rel_stamp.idx == rel_head.idx) &&
         (rel_stamp.group == rel_head.group) && (rel_stamp.count == rel_head.n_sc) && !eq_abort;
   end
 
@@ -177,7 +180,7 @@ module pxo_eq_issue
       (!rb_valid_q || (re_issue && (mask_rest == '0)));
   assign eos_reb_fire = walk_issue_ent_valid && (walk_issue_ent.kind == ENT_EOS) && !rb_valid_q &&
       !eos_reb_done_q && reb_idle && !eq_abort;
-  assign group_queue = walk_issue_ent_valid && !rb_valid_q && !eq_abort && w_idle && !rel_full &&
+  assign group_queue = walk_issue_ent_valid && !rb_valid_q && !eq_abort && w_idle && rel_in_ready &&
       (((walk_issue_ent.kind == ENT_EOS) && walk_issue_ent.group_last && eos_reb_done_q) ||
        ((walk_issue_ent.kind == ENT_END) && (group_q < walk_issue_n_groups)));
   assign end_fire = walk_issue_ent_valid && (walk_issue_ent.kind == ENT_END) && !rb_valid_q &&
@@ -350,34 +353,26 @@ module pxo_eq_issue
     rel_entry.n_sc  = walk_issue_n_sc;
   end
 
-  pxo_eq_fifo #(
-      .WIDTH($bits(rel_t)),
+  pxo_fifo #(
       .DEPTH(REL_DEPTH),
-      .CNT_W(REL_CNT_W)
+      .WIDTH($bits(rel_t))
   ) u_rel_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (group_queue),
-      .push_data(rel_entry),
-      .pop      (rel_ready),
-      .head     (rel_head_bits),
-      .empty    (rel_empty)
+      .in_valid (group_queue),
+      .in_ready (rel_in_ready),
+      .in_data  (rel_entry),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data (rel_head_bits),
+      .full     (rel_full),
+      .empty    (rel_empty),
+      .count    (rel_count)
   );
 
   assign rel_head = rel_t'(rel_head_bits);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_count_q <= '0;
-    end else if (ctl_dp_clear) begin
-      rel_count_q <= '0;
-    end else if (group_queue != rel_ready) begin
-      rel_count_q <= group_queue ? rel_count_q + 1'b1 : rel_count_q - 1'b1;
-    end
-  end
-
-  assign rel_full = (rel_count_q == REL_CNT_W'(REL_DEPTH));
+  assign unused_rel_flags = ^{rel_full, rel_empty, rel_count};
 
   // Release after the last read data has returned
   always_ff @(posedge clk or negedge rst_n) begin

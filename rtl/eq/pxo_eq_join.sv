@@ -37,15 +37,23 @@ module pxo_eq_join
   localparam int unsigned Y_W = $bits(ant_vec_t);
   localparam int unsigned WSET_W = $bits(wset_t);
 
-  logic tok_empty;
-  logic y_empty;
-  logic w_empty;
+  logic tok_in_ready;
+  logic y_in_ready;
+  logic w_in_ready;
+  logic tok_valid;
+  logic y_valid;
+  logic w_valid;
+  logic [2:0] fifo_full;
+  logic [2:0] fifo_empty;
+  logic [2:0][DATA_CNT_W-1:0] fifo_count;
+  logic unused_fifo_flags;
   logic [TOK_W-1:0] tok_head_bits;
   logic [Y_W-1:0] y_head_bits;
   logic [WSET_W-1:0] w_head_bits;
   eq_tok_t tok_head;
   wset_t w_head;
   logic pop;
+  logic data_pop;
   logic hold_free;
 
   // RE held for its two items
@@ -64,56 +72,70 @@ module pxo_eq_join
 
   eq_item_t item_d;
 
-  pxo_eq_fifo #(
-      .WIDTH(TOK_W),
+  pxo_fifo #(
       .DEPTH(DATA_DEPTH),
-      .CNT_W(DATA_CNT_W)
+      .WIDTH(TOK_W)
   ) u_tok_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (issue_join_tok_valid),
-      .push_data(TOK_W'(issue_join_tok)),
-      .pop      (pop),
-      .head     (tok_head_bits),
-      .empty    (tok_empty)
+      .in_valid (issue_join_tok_valid),
+      .in_ready (tok_in_ready),
+      .in_data  (TOK_W'(issue_join_tok)),
+      .out_valid(tok_valid),
+      .out_ready(pop),
+      .out_data (tok_head_bits),
+      .full     (fifo_full[0]),
+      .empty    (fifo_empty[0]),
+      .count    (fifo_count[0])
   );
 
-  pxo_eq_fifo #(
-      .WIDTH(Y_W),
+  pxo_fifo #(
       .DEPTH(DATA_DEPTH),
-      .CNT_W(DATA_CNT_W)
+      .WIDTH(Y_W)
   ) u_y_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (reb_eq_rd_valid),
-      .push_data(Y_W'(reb_eq_rd_data)),
-      .pop      (pop && !tok_head.slot_end),
-      .head     (y_head_bits),
-      .empty    (y_empty)
+      .in_valid (reb_eq_rd_valid),
+      .in_ready (y_in_ready),
+      .in_data  (Y_W'(reb_eq_rd_data)),
+      .out_valid(y_valid),
+      .out_ready(data_pop),
+      .out_data (y_head_bits),
+      .full     (fifo_full[1]),
+      .empty    (fifo_empty[1]),
+      .count    (fifo_count[1])
   );
 
-  pxo_eq_fifo #(
-      .WIDTH(WSET_W),
+  pxo_fifo #(
       .DEPTH(DATA_DEPTH),
-      .CNT_W(DATA_CNT_W)
+      .WIDTH(WSET_W)
   ) u_w_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (mmse_eq_rd_valid),
-      .push_data(WSET_W'(mmse_eq_rd_wset)),
-      .pop      (pop && !tok_head.slot_end),
-      .head     (w_head_bits),
-      .empty    (w_empty)
+      .in_valid (mmse_eq_rd_valid),
+      .in_ready (w_in_ready),
+      .in_data  (WSET_W'(mmse_eq_rd_wset)),
+      .out_valid(w_valid),
+      .out_ready(data_pop),
+      .out_data (w_head_bits),
+      .full     (fifo_full[2]),
+      .empty    (fifo_empty[2]),
+      .count    (fifo_count[2])
   );
+
+  // The token credit bounds all three FIFOs, so only the checker reads their ready and flags
+  assign unused_fifo_flags = ^{tok_in_ready, y_in_ready, w_in_ready, fifo_full, fifo_empty,
+                               fifo_count};
 
   assign tok_head = eq_tok_t'(tok_head_bits);
 
   // Pop a token with its data once the held RE has issued both items
   assign hold_free = !hold_valid_q || hold_phase_q || hold_end_q;
-  assign pop = hold_free && !tok_empty && (tok_head.slot_end || (!y_empty && !w_empty));
+  assign pop = hold_free && tok_valid && (tok_head.slot_end || (y_valid && w_valid));
+  assign data_pop = pop && !tok_head.slot_end;
   assign join_issue_tok_pop = pop;
 
   always_ff @(posedge clk or negedge rst_n) begin

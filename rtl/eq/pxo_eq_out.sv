@@ -46,7 +46,12 @@ module pxo_eq_out
   logic [7:0] open_tag_q;
   logic done_q;
 
+  logic fifo_in_ready;
+  logic fifo_valid;
+  logic fifo_full;
   logic fifo_empty;
+  logic [OUT_CNT_W-1:0] fifo_count;
+  logic unused_fifo_flags;
   logic [BEAT_W-1:0] fifo_head_bits;
   eq_beat_t fifo_head;
   logic fifo_pop;
@@ -56,27 +61,35 @@ module pxo_eq_out
   logic load_abort;
   llr_tuser_t tuser;
 
-  pxo_eq_fifo #(
-      .WIDTH(BEAT_W),
+  // Keep the beats in flops, so that a beat can leave in the cycle after its
+  // push. The issue stage reserves every beat, so only the checker reads ready
+  // and the flags.
+  pxo_fifo #(
       .DEPTH(OUT_DEPTH),
-      .CNT_W(OUT_CNT_W)
+      .WIDTH(BEAT_W),
+      .FLOPS(1'b1)
   ) u_beat_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (pack_out_push),
-      .push_data(pack_out_beat),
-      .pop      (fifo_pop),
-      .head     (fifo_head_bits),
-      .empty    (fifo_empty)
+      .in_valid (pack_out_push),
+      .in_ready (fifo_in_ready),
+      .in_data  (pack_out_beat),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_head_bits),
+      .full     (fifo_full),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
   );
 
   assign fifo_head = eq_beat_t'(fifo_head_bits);
+  assign unused_fifo_flags = ^{fifo_in_ready, fifo_full, fifo_empty, fifo_count};
 
   // Move beats forward only while no abort runs, so the sink ready stops at the skid
   assign take = out_valid_q && m_axis_llr_tready;
   assign out_free = !out_valid_q || take;
-  assign fifo_pop = !fifo_empty && !skid_valid_q && !eq_abort && (abort_state_q == A_RUN);
+  assign fifo_pop = fifo_valid && !skid_valid_q && !eq_abort && (abort_state_q == A_RUN);
   assign out_issue_beat_pop = fifo_pop;
   assign out_stats_closed = take && out_q.last && !out_aborted_q;
 

@@ -36,7 +36,12 @@ module pxo_eq_stats
   logic [N_LAYER-1:0][SUM_W-1:0] sinr_sum_q;
   logic [N_LAYER-1:0][SUM_W-1:0] sinr_next;
   logic [STATS_CNT_W-1:0] closed_q;
+  logic stats_in_ready;
+  logic stats_valid;
+  logic stats_full;
   logic stats_empty;
+  logic [STATS_CNT_W-1:0] stats_count;
+  logic unused_stats_flags;
   logic [STATS_W-1:0] stats_head;
   logic accept;
   logic [5:0] llr_per_re;
@@ -81,20 +86,26 @@ module pxo_eq_stats
     stats_d.sinr_sum = sinr_sum_q;
   end
 
-  pxo_eq_fifo #(
-      .WIDTH(STATS_W),
+  pxo_fifo #(
       .DEPTH(STATS_DEPTH),
-      .CNT_W(STATS_CNT_W)
+      .WIDTH(STATS_W)
   ) u_stats_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctl_dp_clear),
-      .push     (join_stats_end),
-      .push_data(stats_d),
-      .pop      (accept),
-      .head     (stats_head),
-      .empty    (stats_empty)
+      .in_valid (join_stats_end),
+      .in_ready (stats_in_ready),
+      .in_data  (stats_d),
+      .out_valid(stats_valid),
+      .out_ready(accept),
+      .out_data (stats_head),
+      .full     (stats_full),
+      .empty    (stats_empty),
+      .count    (stats_count)
   );
+
+  // The walk opens at most two slots, so only the checker reads ready and the flags
+  assign unused_stats_flags = ^{stats_in_ready, stats_full, stats_empty, stats_count};
 
   // Offer a slot's statistics once its last beat is taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,7 +118,7 @@ module pxo_eq_stats
     end
   end
 
-  assign eq_ctl_stats_valid = (closed_q != '0) && !stats_empty;
+  assign eq_ctl_stats_valid = (closed_q != '0) && stats_valid;
   assign eq_ctl_stats = eq_slot_stats_t'(stats_head);
   assign accept = eq_ctl_stats_valid && ctl_eq_stats_ready;
   assign stats_walk_accept = accept;
