@@ -90,7 +90,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab venv mutants synth pnr clean"
+	@echo "targets: lint test elab venv mutants formal synth pnr clean"
 	@echo "single runs: lint-<build> elab-<build> test-<test>"
 	@echo "lint builds: $(LINT_BUILDS)"
 	@echo "elab builds: $(ELAB_BUILDS)"

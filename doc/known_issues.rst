@@ -17,9 +17,11 @@ Features not built
 - The delay-spread and SNR based choice of the Wiener coefficient set is not built in
   hardware. The set comes from ``CHEST.WIENER_SET``, and firmware can read the measurements
   from the ``MEAS_*`` registers.
-- ``make formal`` has no SymbiYosys proof in the build yet. The framer's sample-accounting
-  properties and the in-order retirement of ``pxo_ctl`` run as concurrent assertions in
-  simulation only.
+- ``make formal`` proves the framer's sample accounting and the in-order retirement of
+  ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
+  progress, and not the stored buffer contents. Several of the proved properties (the record
+  sequence, tag and LATE checks of ``pxo_ctl`` and the write-once and read-once checks of the
+  framer) have no concurrent twin in a bound checker yet, so simulation does not run them.
 - Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
   CI. The shares of the other built units were not drawn, because their top-level tests did
   not pass when the draw was made. The shares of the three units not built wait for them.
@@ -76,6 +78,10 @@ Weaknesses
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 - The drift rotation of ``pxo_eq`` counts symbols and ignores the longer cyclic prefix of
   symbol 0.
+- The framer does not clear its last input tag while the datapath is disabled. A disable of a
+  single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
+  the symbol buffer again after the re-enable. The framer proof assumes disables of at least
+  two cycles.
 - ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
   them.
 - The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
@@ -84,4 +90,11 @@ Weaknesses
 Failing tests
 -------------
 
+- ``top_meet`` fails on an ``ABS_SLOT`` write in the cycle a slot starts. The slot reads back
+  the written number (500) where the test expects the old next number (102), as the table of
+  requests that meet specifies. Whether the design or the test's placement of the write is off
+  by one cycle has not been analysed.
+- ``top_irq`` fails on the discard count of a skew-buffer overflow. With the other ports 40
+  samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
+  24 (40 less the 16 samples of skew the ports may have without loss).
 - ``model_back_evm`` fails on the missed EVM target above.

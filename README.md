@@ -56,14 +56,15 @@ Cell search, tracking, INTERP time mode and automatic Wiener set selection are n
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build, `make test` runs every unit
 and top-level test and ends with a `test: N passed, N failed` line, `make elab` has Yosys
 check the whole design for latches, loops and bad drivers, and `make mutants` runs the drawn
 rows of the mutant table (deliberate one-line faults, each applied to a copy) against their
-tests. `.ci/run` installs what these need
+tests, and `make formal` runs the SymbiYosys proofs of the framer's sample accounting and of
+the in-order retirement of descriptors. `.ci/run` installs what these need
 and runs the command. The Python model runs in `build/venv`, which `make venv` creates with
 NumPy and py3gpp from PyPI.
 
