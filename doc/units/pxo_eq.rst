@@ -172,8 +172,9 @@ starts, the unit copies the entry's descriptor and samples ``ctl_be_cfg.drift`` 
 
 The PDSCH symbols l = ``sym_start`` to ``sym_start + sym_count - 1`` are visited in order.
 Symbol l is used once ``reb_sym_table[l]`` is written and carries the slot's ``abs_slot``. If
-the entry instead carries a later slot under the half-range rule, whether written or not, the
-symbol has been overwritten by the front end. The unit then reads it anyway, so the slot keeps
+the written entry instead carries a later slot under the half-range rule, the symbol has been
+overwritten by the front end. An entry that is not written is never used, so the zero slot
+number of an entry after reset cannot pass for a later slot. The unit then reads it anyway, so the slot keeps
 its LLR count and its stream, and ``pxo_ctl`` reports OVERRUN. When the symbol is accepted,
 its ``exponent`` (e_y below) and its ``sat_count`` are sampled.
 
