@@ -98,3 +98,9 @@ Failing tests
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
 - ``model_back_evm`` fails on the missed EVM target above.
+- The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
+  layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
+  stalls, 10 ppm sampling offset, SIB1 with ``ref_rb``, a full 4,096-point carrier) run outside
+  ``make test``. They matched the model on every LLR, record and interface line when last run,
+  which was with an idle cycle between APB4 accesses and without random initial state, before
+  the testbench fixes that ``make test`` now relies on. They have not been run since.

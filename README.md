@@ -79,7 +79,7 @@ NumPy and py3gpp from PyPI.
 | FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 
-The EVM figures are measured on the bit-true model, which the end-to-end tests compare with the
-RTL. The latency target (last LLR within 60 us of the slot's last sample at full load with a
+The EVM figures are measured on the bit-true model, which the end-to-end tests of `make test`
+match bit for bit on every LLR and completion record of their slots. The latency target (last LLR within 60 us of the slot's last sample at full load with a
 30% stalling sink), the search and tracking targets and timing closure at 368.64 MHz have not
 been measured. The known-issues list gives the reasons.
