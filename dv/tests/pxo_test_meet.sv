@@ -108,8 +108,8 @@ module pxo_test_meet
       end
     join
     tb.check(!err, "IRQ_STATUS write refused");
-    tb.check_eq(tb.mem.b_count, responses + 1, "responses accepted");
     tb.fw.irq_status(status);
+    tb.check_eq(tb.mem.b_count, responses + 1, "responses accepted");
     if (same_cycle) begin
       tb.check(status[IRQ_COMPLETION], "COMPLETION cleared by a W1C in the cycle of its event");
     end else begin
@@ -127,9 +127,9 @@ module pxo_test_meet
       tb.dog.set_limit(64'd12 * SLOT_CLOCKS);
       tb.setup_basic(0, 24, 100);
       tb.fw.pxo_enable();
-      abs_slot_meets_start();
       w1c_meets_event(1'b1);
       w1c_meets_event(1'b0);
+      abs_slot_meets_start();
       tb.wait_all(64'd2 * SLOT_CLOCKS, "the LATE records");
       tb.pass();
     end
