@@ -23,18 +23,18 @@ module pxo_test_meet
 `endif
   end
 
-  // Start an access whose access phase is the cycle seen at falling edge target
+  // Start an access whose access phase is the cycle seen at falling edge target. The APB
+  // model drives its setup phase from the falling edge it is called at.
   task automatic write_at(input longint target, input logic [11:0] addr,
                           input logic [31:0] data, output bit err);
     logic [31:0] rdata;
     if (edges >= target - 1) begin
       tb.fail($sformatf("access for falling edge %0d asked for at edge %0d", target, edges));
     end
-    while (edges < target - 2) begin
+    while (edges < target - 1) begin
       @(negedge tb.clk);
       #1ps;
     end
-    @(posedge tb.clk);
     tb.apb.issue(1'b1, addr, data, 4'hF, rdata, err);
   endtask
 
@@ -95,18 +95,15 @@ module pxo_test_meet
     tb.fw.irq_status(status);
     tb.check(!status[IRQ_COMPLETION], "COMPLETION set before the response");
 
-    // Accept the response in the W1C's access phase, or in its setup phase
+    // Accept the response in the W1C's access phase, or in its setup phase, releasing it at
+    // the falling edge before the cycle it is to be valid in
+    @(negedge tb.clk);
     if (!same_cycle) begin
       tb.mem.hold_b = 1'b0;
+      @(negedge tb.clk);
     end
-    @(posedge tb.clk);
-    fork
-      tb.apb.issue(1'b1, REG_IRQ_STATUS, 32'h1, 4'hF, rdata, err);
-      begin
-        #1ps;
-        tb.mem.hold_b = 1'b0;
-      end
-    join
+    tb.mem.hold_b = 1'b0;
+    tb.apb.issue(1'b1, REG_IRQ_STATUS, 32'h1, 4'hF, rdata, err);
     tb.check(!err, "IRQ_STATUS write refused");
     tb.fw.irq_status(status);
     tb.check_eq(tb.mem.b_count, responses + 1, "responses accepted");
