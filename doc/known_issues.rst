@@ -90,15 +90,11 @@ Weaknesses
 Failing tests
 -------------
 
-- ``top_meet`` fails on two requests that meet in one cycle. A W1C of ``COMPLETION`` in the
-  cycle after the write response was accepted leaves the bit set, where the record rules set
-  ``COMPLETION`` together with ``RING_WPTR`` from the cycle after the response, so that W1C
-  should clear it. The W1C in the response cycle itself keeps the bit, as specified. On an
-  earlier run, with the ``ABS_SLOT`` cases first, an ``ABS_SLOT`` write whose access phase
-  falls in the cycle in which ``fram_ctl_slot_start`` is high (checked by the test) gave the
-  starting slot the written number (500), where the table of requests that meet gives it the
-  old next number (102). Both look like the control unit taking an event one cycle later than
-  its page says.
+- ``top_meet`` failed on its W1C case after the APB4 model moved to driving from falling
+  edges, because the test still started its accesses from rising edges and so placed every
+  access one cycle early. The two design findings reported from those runs (a late
+  ``COMPLETION`` set and a late slot start) were caused by that placement and are withdrawn.
+  The placement is corrected, and the test has not been run since.
 - ``top_irq`` fails on the discard count of a skew-buffer overflow. With the other ports 40
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
