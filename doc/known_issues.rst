@@ -90,11 +90,6 @@ Weaknesses
 Failing tests
 -------------
 
-- ``top_meet`` failed on its W1C case after the APB4 model moved to driving from falling
-  edges, because the test still started its accesses from rising edges and so placed every
-  access one cycle early. The two design findings reported from those runs (a late
-  ``COMPLETION`` set and a late slot start) were caused by that placement and are withdrawn.
-  The placement is corrected, and the test has not been run since.
 - ``top_irq`` fails on the discard count of a skew-buffer overflow. With the other ports 40
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
