@@ -309,20 +309,106 @@ Memories
 Every RAM sits behind ``pxo_ram_sp`` or ``pxo_rf_1r1w``. The one-port wrapper's checker fails on
 a read and a write in one cycle, so every bank has one owner per cycle.
 
+Unit register windows
+---------------------
+
+Registers that belong to one unit's function are kept in a register block next to that unit
+and reached through a window of ``pxo_ctl``. Each window is 64 bytes (16 registers).
+
+.. list-table:: Windows
+   :header-rows: 1
+
+   * - Window
+     - Addresses
+     - Register block
+   * - ``WIN_CHEST``
+     - 0x140 to 0x17C
+     - Wiener set selection of ``pxo_chest``
+   * - ``WIN_SRCH``
+     - 0x180 to 0x1BC
+     - Cell search of ``pxo_sss``
+   * - ``WIN_TRK``
+     - 0x1C0 to 0x1FC
+     - Frequency and timing loops of ``pxo_trk``
+
+``pxo_ctl`` drives ``ctl_win_req[w]`` (``win_req_t``) and reads ``win_ctl_rsp[w]``
+(``win_rsp_t``). In the access cycle of an APB4 access inside window w, ``sel`` is high and
+``addr`` holds the byte offset inside the window. The block answers in the same cycle, from
+``addr``, ``wdata`` and ``locked`` alone: ``valid`` when the offset is one of its registers,
+``refused`` when a write to it must get ``pslverr`` (read-only, locked, a value out of range),
+and ``rdata``. ``commit`` is high in the cycle a write is taken, and the block updates its
+register at that edge. ``locked`` is high while ``CTRL.ENABLE`` is high or a soft reset runs.
+A window with no block answers ``valid`` low, so every access to it gets ``pslverr``.
+
 Search and tracking
 -------------------
 
-``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` are not built yet. The rules below are settled so that
-they can join without changing the ports.
+Cell search is ``pxo_pss`` (decimation, PSS correlation and peak detection) and ``pxo_sss``
+(the search sequencer, SSS and PBCH DMRS detection). Tracking is ``pxo_trk``. Once a search or
+tracking has run, ``pxo_trk`` is the only unit that changes the NCO word, the symbol grid and
+the window slips.
 
-- A search runs only while slot processing is stopped, and samples must arrive at the carrier's
-  real rate during it.
+A vector index names a sample time everywhere. Vector n is the n-th vector that
+``pxo_ingress`` emits since enable (``vec_idx_t``, 32 bits, wrapping), and ``pxo_fram`` counts
+the same vectors. Every load into ``pxo_ingress`` or ``pxo_fram`` names the vector from which it
+applies, so the model reproduces it whatever the processing latency. A load must be presented
+at least 64 cycles before the named vector leaves ``pxo_ingress``. A load that comes later is
+ignored and counted as a fault by the bound checker of the receiving unit.
+
+.. list-table:: Search and tracking interfaces
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``fram_trk_sym_valid``, ``fram_trk_sym``
+     - 1, ``fram_sym_start_t``
+     - Pulse when the first vector of a symbol span is taken: slot, symbol, vector index of
+       that vector, and the slip applied to the span
+   * - ``trk_ingress_nco_valid``, ``trk_ingress_nco``
+     - 1, ``nco_load_t``
+     - NCO word from vector ``at`` on. The phase accumulator continues, only its increment
+       changes. While a search or tracking runs, this word replaces ``NCO_FREQ``
+   * - ``trk_fram_grid_valid``, ``trk_fram_grid``
+     - 1, ``grid_load_t``
+     - Grid restart. Vector ``at`` is the first vector of the cyclic prefix of symbol ``sym``.
+       The slot in progress is closed without a slot start, and the next symbol 0 starts a slot
+   * - ``trk_fram_slip_advance``, ``trk_fram_slip_retard``
+     - 1 each
+     - Pending slip of the DLL, with the rules of the ``SLIP`` register, held until
+       ``fram_ctl_slip_done``. While tracking is enabled a write to ``SLIP`` gets ``pslverr``
+   * - ``srch_trk_acq_valid``, ``srch_trk_acq``
+     - 1, ``srch_acq_t``
+     - First PSS detection of a search: vector index of the first useful sample of the PSS
+       symbol, N_ID(2) and the frequency hypothesis in 15 kHz steps (-2 to 2)
+   * - ``chest_trk_meas_valid``, ``chest_trk_meas``
+     - 1, ``chest_meas_t``
+     - The measurements of each finished DMRS occasion, for the DMRS timing and frequency
+       estimates
+   * - ``trk_ctl_stats``
+     - ``trk_stats_t``
+     - Residual CFO and timing error for the completion record, sampled by ``pxo_ctl`` at a
+       slot's start
+   * - ``trk_ctl_drift``
+     - 16 bits
+     - Drift per symbol in 2^-16 samples. Replaces ``DRIFT`` in ``ctl_be_cfg`` while tracking
+       is enabled
+
+The rules below hold for both units.
+
+- A search runs only while slot processing is stopped, and samples must arrive at the
+  carrier's real rate during it.
+- The first burst of a search acquires. On its PSS detection ``pxo_trk`` loads the NCO and the
+  grid at vectors it names, and later bursts are predicted one SSB period ahead, confirmed by
+  their PSS and transformed on the corrected grid. A search of N bursts accumulates N - 1 SSBs.
 - A search ends after the requested number of bursts plus one SSB period. If no PSS was
   detected by then, or a predicted burst was not confirmed by its PSS, the search stops with a
   not-found status and ``IRQ_STATUS.SEARCH_DONE``.
+- ``pxo_sss`` reads SSB REs through the read port of ``pxo_dmrs``, which it owns while a
+  search runs.
 - The frequency loop updates only on symbols that a firmware downlink mask allows and whose CP
   correlation, normalized by the symbol energy, exceeds a threshold register. On all other
   symbols it holds. The same applies between bursts of a search.
 - While tracking is enabled the loop owns the NCO word, and a firmware write to ``NCO_FREQ``
   gets ``pslverr``.
-- An estimate measured on symbol s takes effect at the first sample of symbol s + 2.
+- An estimate measured on symbol s takes effect at the first vector of symbol s + 2.

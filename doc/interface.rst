@@ -388,6 +388,21 @@ ignore writes. Addresses not listed return ``pslverr``.
      - RO
      - 0
      - 7:0 signed exponent of the noise variances
+   * - 0x140 to 0x17C
+     - Channel estimation window
+     - 
+     - 
+     - Registers of the Wiener set selection, see `Unit register windows`_
+   * - 0x180 to 0x1BC
+     - Search window
+     - 
+     - 
+     - Registers of the cell search, see `Unit register windows`_
+   * - 0x1C0 to 0x1FC
+     - Tracking window
+     - 
+     - 
+     - Registers of the frequency and timing loops, see `Unit register windows`_
 
 "Locked" registers can be written only while ``CTRL.ENABLE`` is low and no soft reset is
 running. A write to a locked register at another time gets ``pslverr`` and changes nothing.
@@ -397,6 +412,14 @@ finished, as its page defines them. Firmware can use the ratio of the lag correl
 power as a delay-spread measure and the noise variances for the SNR, and choose
 ``CHEST.WIENER_SET`` from them for later slots.
 Writing ``RING_BASE`` or ``RING_SIZE`` also sets ``RING_WPTR`` and ``RING_RPTR`` to zero.
+
+Unit register windows
+~~~~~~~~~~~~~~~~~~~~~
+
+Three 64-byte windows hold the registers of the Wiener set selection, the cell search and the
+tracking loops. An address inside a window that names none of its registers gets ``pslverr``,
+like any unmapped address. The registers of each window are listed below as their units are
+built.
 
 Register access rules
 ---------------------

@@ -45,6 +45,13 @@ package pxo_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
+  // Register windows of unit register blocks, 16 registers each
+  localparam int unsigned WIN_ADDR_W = 6;
+  localparam int unsigned N_WIN = 3;
+  localparam int unsigned WIN_CHEST = 0;
+  localparam int unsigned WIN_SRCH = 1;
+  localparam int unsigned WIN_TRK = 2;
+
   // Completion record master
   localparam int unsigned AXI_ADDR_W = 32;
   localparam int unsigned AXI_DATA_W = 128;
@@ -402,6 +409,61 @@ package pxo_pkg;
     logic [N_LAYER-1:0][31:0]           sinr_sum;
   } eq_slot_stats_t;
 
+  // Access to a unit register window. The block answers with win_rsp_t from addr, wdata and
+  // locked alone, and takes a write in the cycle commit is high.
+  typedef struct packed {
+    logic                  sel;
+    logic                  write;
+    logic                  commit;
+    logic                  locked;
+    logic [WIN_ADDR_W-1:0] addr;
+    logic [31:0]           wdata;
+  } win_req_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  refused;
+    logic [31:0]           rdata;
+  } win_rsp_t;
+
+  // Vector index, counted from 0 at enable over the vectors pxo_ingress emits
+  localparam int unsigned VEC_IDX_W = 32;
+  typedef logic [VEC_IDX_W-1:0] vec_idx_t;
+
+  // Framer to tracking and search, one per symbol span
+  typedef struct packed {
+    abs_slot_t                          abs_slot;
+    logic [SYM_W-1:0]                   sym;
+    vec_idx_t                           start;
+    logic                               slip_advance;
+    logic                               slip_retard;
+  } fram_sym_start_t;
+
+  // NCO word taking effect from vector at on, phase continuous
+  typedef struct packed {
+    vec_idx_t                           at;
+    logic [31:0]                        freq;
+  } nco_load_t;
+
+  // Grid restart: vector at is the first vector of symbol sym of a slot
+  typedef struct packed {
+    vec_idx_t                           at;
+    logic [SYM_W-1:0]                   sym;
+  } grid_load_t;
+
+  // Tracking figures for the completion record
+  typedef struct packed {
+    logic signed [15:0]                 residual_cfo;
+    logic signed [15:0]                 timing_error;
+  } trk_stats_t;
+
+  // First PSS detection of a search, handed to pxo_trk
+  typedef struct packed {
+    vec_idx_t                           pss_at;
+    logic [1:0]                         n_id2;
+    logic signed [2:0]                  cfo_hyp;
+  } srch_acq_t;
+
   // Register byte addresses
   localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_VERSION      = 12'h004;
@@ -441,6 +503,12 @@ package pxo_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_MEAS_NV01    = 12'h120;
   localparam logic [APB_ADDR_W-1:0] REG_MEAS_NV23    = 12'h124;
   localparam logic [APB_ADDR_W-1:0] REG_MEAS_NV_EXP  = 12'h128;
+
+
+  // Unit register windows
+  localparam logic [APB_ADDR_W-1:0] REG_WIN_CHEST = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_WIN_SRCH  = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] REG_WIN_TRK   = 12'h1C0;
 
   localparam logic [31:0] PXO_ID = 32'h5058_4F31;
   localparam logic [31:0] PXO_VERSION = 32'h0001_0000;

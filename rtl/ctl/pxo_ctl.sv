@@ -72,7 +72,11 @@ module pxo_ctl
     input eq_slot_stats_t             eq_ctl_stats,
     input logic                       eq_ctl_abort_done,
     input logic                       chest_ctl_meas_valid,
-    input chest_meas_t                chest_ctl_meas
+    input chest_meas_t                chest_ctl_meas,
+
+    // Unit register windows
+    output win_req_t [N_WIN-1:0] ctl_win_req,
+    input  win_rsp_t [N_WIN-1:0] win_ctl_rsp
 );
 
   import pxo_ctl_pkg::*;
@@ -172,6 +176,8 @@ module pxo_ctl
       .chest_ctl_meas_valid  (chest_ctl_meas_valid),
       .chest_ctl_meas        (chest_ctl_meas),
       .chest_ctl_meas_slot   (ctl_be_table[chest_ctl_meas.idx].desc.slot.abs_slot),
+      .regs_win_req          (ctl_win_req),
+      .win_regs_rsp          (win_ctl_rsp),
       .irq                   (irq)
   );
 

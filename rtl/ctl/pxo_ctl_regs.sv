@@ -63,6 +63,10 @@ module pxo_ctl_regs
     input chest_meas_t chest_ctl_meas,
     input abs_slot_t   chest_ctl_meas_slot,
 
+    // Unit register windows
+    output win_req_t [N_WIN-1:0] regs_win_req,
+    input  win_rsp_t [N_WIN-1:0] win_regs_rsp,
+
     // Soft reset
     input  logic sr_regs_busy,
     input  logic sr_regs_done,
@@ -130,6 +134,9 @@ module pxo_ctl_regs
   logic                                                access;
   logic                                                hit_desc_data;
   logic                                                hit_drop_count;
+  logic                                                hit_win;
+  logic      [                 N_WIN-1:0]              win_sel;
+  win_rsp_t                                            win_rsp;
   logic      [            DESC_IDX_W-1:0]              desc_idx;
   logic      [                 ANT_W-1:0]              drop_idx;
   logic                                                addr_valid;
@@ -144,6 +151,7 @@ module pxo_ctl_regs
   assign access = psel && penable;
   assign hit_desc_data = (paddr & DESC_SPAN_MASK) == REG_DESC_DATA0;
   assign hit_drop_count = (paddr & DROP_SPAN_MASK) == REG_DROP_COUNT0;
+  assign hit_win = (paddr[APB_ADDR_W-1:8] == 4'h1) && (paddr[7:6] != 2'b00);
   assign desc_idx = paddr[DESC_IDX_W+1:2];
   assign drop_idx = paddr[ANT_W+1:2];
   assign locked = enable_q || sr_regs_busy;
@@ -152,7 +160,9 @@ module pxo_ctl_regs
     addr_valid = paddr[1:0] == 2'b00;
     addr_read_only = 1'b0;
     addr_locked = 1'b0;
-    if (hit_desc_data || hit_drop_count) begin
+    if (hit_win) begin
+      addr_valid = addr_valid && win_rsp.valid;
+    end else if (hit_desc_data || hit_drop_count) begin
       addr_read_only = hit_drop_count;
     end else begin
       case (paddr)
@@ -178,6 +188,9 @@ module pxo_ctl_regs
     if (pstrb != STRB_ALL || addr_read_only || (addr_locked && locked)) begin
       write_refused = 1'b1;
     end
+    if (hit_win && win_rsp.refused) begin
+      write_refused = 1'b1;
+    end
     if (paddr == REG_DESC_PUSH) begin
       write_refused = write_refused || (queue_regs_count == QUEUE_CNT_W'(QUEUE_DEPTH)) ||
           sr_regs_busy || !chk_regs_desc_ok;
@@ -192,6 +205,30 @@ module pxo_ctl_regs
 
   assign pslverr  = access && (!addr_valid || (pwrite && write_refused));
   assign write_ok = access && pwrite && !pslverr;
+
+  // Forward window accesses, window w at REG_WIN_CHEST + 64w
+  always_comb begin
+    win_rsp = '0;
+    for (int unsigned win = 0; win < N_WIN; win++) begin
+      win_sel[win] = hit_win && (paddr[7:6] == 2'(win + 1));
+      if (win_sel[win]) begin
+        win_rsp = win_regs_rsp[win];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned win = 0; win < N_WIN; win++) begin
+      regs_win_req[win] = '{
+          sel: access && win_sel[win],
+          write: pwrite,
+          commit: write_ok && win_sel[win],
+          locked: locked,
+          addr: paddr[WIN_ADDR_W-1:0],
+          wdata: pwdata
+      };
+    end
+  end
 
   // Write strobes
   logic wr_ctrl;
@@ -538,7 +575,9 @@ module pxo_ctl_regs
   // Read multiplexer
   always_comb begin
     read_data = '0;
-    if (hit_desc_data) begin
+    if (hit_win) begin
+      read_data = win_rsp.rdata;
+    end else if (hit_desc_data) begin
       read_data = desc_word_q[desc_idx];
     end else if (hit_drop_count) begin
       read_data = drop_count_q[drop_idx];

@@ -139,6 +139,10 @@ module pxo_top
   eq_slot_stats_t             eq_ctl_stats;
   logic                       eq_ctl_abort_done;
 
+  // Unit register windows
+  win_req_t       [N_WIN-1:0] ctl_win_req;
+  win_rsp_t       [N_WIN-1:0] win_ctl_rsp;
+
   // Synchronize reset release
   pxo_rst_sync #(
       .STAGES(RST_SYNC_STAGES)
@@ -210,8 +214,18 @@ module pxo_top
       .eq_ctl_stats          (eq_ctl_stats),
       .eq_ctl_abort_done     (eq_ctl_abort_done),
       .chest_ctl_meas_valid  (chest_ctl_meas_valid),
-      .chest_ctl_meas        (chest_ctl_meas)
+      .chest_ctl_meas        (chest_ctl_meas),
+      .ctl_win_req           (ctl_win_req),
+      .win_ctl_rsp           (win_ctl_rsp)
   );
+
+  // Windows without a register block answer with pslverr
+  logic unused_win_req;
+
+  assign win_ctl_rsp[WIN_CHEST] = '0;
+  assign win_ctl_rsp[WIN_SRCH] = '0;
+  assign win_ctl_rsp[WIN_TRK] = '0;
+  assign unused_win_req = ^ctl_win_req;
 
   // Sample ports, DC, gain and NCO
   pxo_ingress u_ingress (
