@@ -898,13 +898,13 @@ proved like the properties.
      - smtbmc with Bitwuzla
      - k-induction over 14 cycles
      - proved
-     - 22 s
+     - 116 s
    * - ``fram-cover``
      - ``pxo_fram_fv``
      - smtbmc with Yices
      - bounded, 40 cycles
-     - 4 of 4 reached
-     - 5 s
+     - 6 of 6 reached
+     - 38 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
@@ -921,7 +921,8 @@ proved like the properties.
 The two proofs hold for every reachable state, not only up to a depth. The times were
 measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load.
 The cover runs show that the assumptions leave the harness room to act: they reach window
-starts, slot starts and slips of both directions in the framer, and a LATE record, a
+starts, slot starts, slips of both directions, a slip requested by tracking and a span report
+of a slip in the framer, and a LATE record, a
 dispatched slot's record and a record after a soft reset in the control unit.
 
 Framer sample accounting
@@ -972,6 +973,10 @@ the stored values.
    * - ``f_bank_apart``, ``f_stream_apart``
      - A bank never sees a read and a write in one cycle, and streams do not overlap
      - ``a_bank_apart``, ``a_stream_apart``
+   * - ``f_span_report``, ``f_span_report_start``
+     - Every span start is reported on ``fram_trk_sym`` three cycles after its take, with its
+       vector index, symbol and slip
+     - ``a_span_report``, ``a_span_report_only``, ``a_span_report_fields``
 
 .. list-table:: Framer environment
    :header-rows: 1
@@ -990,9 +995,14 @@ the stored values.
      - Stable while enabled and in the two cycles before, as the register lock gives
    * - ``ingress_fram_valid``, ``ingress_fram_vec``
      - At most one vector every three cycles, any data
-   * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``
-     - Never both. A request is held until ``fram_ctl_slip_done`` and is low in the cycle
-       after it. It may drop while the datapath is disabled
+   * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``, ``trk_fram_slip_advance``,
+       ``trk_fram_slip_retard``
+     - The two pairs are free, and their combined requests (advance of either, retard of
+       either) obey the rules of one pair: never both directions, a request held until
+       ``fram_ctl_slip_done`` and low in the cycle after it. A request may drop while the
+       datapath is disabled
+   * - ``trk_fram_grid_valid``, ``trk_fram_grid``
+     - No restart is presented, so the proof leaves grid restarts to simulation
    * - ``ctl_fram_abs_slot``
      - Free
 

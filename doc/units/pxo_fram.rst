@@ -70,6 +70,14 @@ Ports
      - in
      - ``abs_slot_t``
      - Number of the slot in progress
+   * - ``trk_fram_grid_valid``, ``trk_fram_grid``
+     - in
+     - 1, ``grid_load_t``
+     - Grid restart of ``pxo_trk``: vector ``at`` starts the span of symbol ``sym``
+   * - ``trk_fram_slip_advance``, ``trk_fram_slip_retard``
+     - in
+     - 1 each
+     - Pending slip of ``pxo_trk``, held until ``fram_ctl_slip_done``
    * - ``ingress_fram_valid``, ``ingress_fram_vec``
      - in
      - 1, ``ant_vec_t``
@@ -82,6 +90,10 @@ Ports
      - out
      - 1
      - Pulse, the pending slip has been applied to a symbol
+   * - ``fram_trk_sym_valid``, ``fram_trk_sym``
+     - out
+     - 1, ``fram_sym_start_t``
+     - Pulse per span: slot, symbol, vector index of its first vector and its slip
    * - ``fram_fft_valid``, ``fram_fft_beat``
      - out
      - 1, ``fram_fft_beat_t``
@@ -94,7 +106,9 @@ Ports
 Symbol grid
 -----------
 
-Vectors are numbered from 0 at enable in the order they arrive. The first ``GRID_OFFSET``
+Vectors are numbered from 0 at enable in the order they arrive, in a ``vec_idx_t`` counter that
+wraps at 2^32. This is the numbering of ``pxo_ingress``, because the framer takes every vector
+that arrives. The first ``GRID_OFFSET``
 vectors are discarded. The next vector is the first sample of symbol 0 of a slot, and the
 symbols then follow each other without gaps, 14 to a slot. The span of symbol l is
 CP(l) + N vectors, with
@@ -109,6 +123,35 @@ therefore 15N vectors long without slips.
 ``pxo_ctl`` updates ``ctl_fram_abs_slot`` one cycle later, and the framer uses that value for
 every symbol of the slot.
 
+Grid restart
+------------
+
+``pxo_trk`` restarts the grid with a load on ``trk_fram_grid_valid`` and ``trk_fram_grid``. Let
+V be the number of vectors taken before the cycle of the load. The load is accepted when no
+other restart is pending and (at - V) mod 2^32 is between 1 and 2^31 - 1, so that vector
+``at`` is neither taken nor the next to be taken. Any other load is ignored. An accepted load
+is pending until vector ``at`` is taken. Under the rule of the architecture (a load is
+presented at least 64 cycles before vector ``at`` leaves ``pxo_ingress``, and one at a time)
+every load is accepted.
+
+Vector ``at`` is the first vector of the span of symbol s = ``sym``, and the grid goes on from
+there as in `Symbol grid`_:
+
+- The span and window of symbol s are those of any symbol s. A pending slip applies to it as
+  to any span.
+- The rotation restarts, d(s) = 0, and the slips of symbols s to 13 add up from there until
+  the next symbol 0 restarts it again.
+- If the grid offset has not yet run out, it ends at vector ``at``.
+- If s = 0, the restart is a slot start and ``fram_ctl_slot_start`` pulses as for any symbol 0.
+  If s > 0, no slot start is reported, so ``pxo_ctl`` keeps the slot number it has. Symbols s
+  to 13 carry that number in ``fram_fft_meta`` and use its parity for the carrier phase, and
+  the next symbol 0 starts a slot.
+
+The symbol in progress at vector ``at`` is cut short. If the last vector of its window was
+taken before vector ``at``, its stream is sent as usual. Otherwise its window is dropped: it is
+never streamed and has no metadata, and the window of symbol s is written to the same half of
+the buffer. Symbols whose streams were sent before the restart are not affected.
+
 Window
 ------
 
@@ -119,6 +162,13 @@ after the window, so the slip moves the spans of the symbols that follow.
 
 Slips
 -----
+
+``pxo_ctl`` and ``pxo_trk`` each have a pair of slip requests, and the framer serves them as
+one: a request is pending while any of the four inputs is high, and it is an advance when
+``ctl_fram_slip_advance`` or ``trk_fram_slip_advance`` is high in the cycle the slip is
+applied, otherwise a retard. One slip and one ``fram_ctl_slip_done`` pulse serve both pairs, and
+every requester drops its request after that pulse. The two pairs must never ask for opposite
+directions at once.
 
 A slip request is applied to the first symbol whose first vector is taken in a cycle after one
 in which the request was high. ``fram_ctl_slip_done`` pulses in the cycle after that vector
@@ -134,6 +184,29 @@ in the next slot, the new position takes effect from its symbol 0.
 
 The rotation is exact when the samples it wraps lie in the cyclic prefix, that is when
 ``BACKOFF`` is at least the largest abs(d) of the slot.
+
+Span reports
+------------
+
+For every span the framer reports its start to ``pxo_trk``. If the first vector of the span is
+taken in cycle t, ``fram_trk_sym_valid`` pulses in cycle t + 3 with ``fram_trk_sym``:
+
+.. list-table:: Fields of ``fram_trk_sym``
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``abs_slot``
+     - ``ctl_fram_abs_slot`` in cycle t + 2, which is the number of the new slot for symbol 0
+   * - ``sym``
+     - Symbol l of the span
+   * - ``start``
+     - Vector index of the first vector of the span
+   * - ``slip_advance``, ``slip_retard``
+     - The slip applied to this span, at most one of them high
+
+Vectors of the grid offset belong to no span and are not reported. A restart span is reported
+like any other.
 
 Carrier phase
 -------------
@@ -209,8 +282,9 @@ The phase table is a register file of 28 entries of 32 bits. It is filled by one
 entry per cycle, so entries for symbol 0 are ready four cycles after enable and all 28 within
 32 cycles.
 
-Disabling the datapath stops the stream at once, clears the grid, and drops the symbol being
-written. A new enable restarts from ``GRID_OFFSET``.
+Disabling the datapath stops the stream at once, clears the grid, the vector count and any
+pending restart, and drops the symbol being written. A new enable restarts from
+``GRID_OFFSET``.
 
 Sample accounting
 -----------------
@@ -226,7 +300,14 @@ taken vectors, the grid offset and the slip pulses, and checks the framer agains
   skipped or repeated,
 - the window moves by at most one sample per symbol (d changes by at most one and restarts at
   0 in symbol 0),
-- each antenna's stream has N/2 beats without gaps, ``first`` and ``last`` at its ends.
+- each antenna's stream has N/2 beats without gaps, ``first`` and ``last`` at its ends,
+- every span start is reported on ``fram_trk_sym`` three cycles after its take, with its
+  vector index, symbol, slip and the slot number.
+
+The checker follows a grid restart with its own copy of the acceptance rule, and it flags a
+restart load that breaks the rule of the architecture (presented while another is pending, for
+a vector already taken or next in line, or fewer than 64 cycles before its vector arrives) and
+slip requests of opposite directions at once.
 
 Each property is written twice: once as a single-expression ``assert property`` (labels
 ``f_*``) that the SymbiYosys flow can read, and once as a concurrent assertion (labels

@@ -56,6 +56,14 @@ Ports
      - in
      - ``ingress_cfg_t``
      - DC enable, gain and NCO word, sampled at block boundaries
+   * - ``trk_ingress_nco_valid``, ``trk_ingress_nco``
+     - in
+     - 1, ``nco_load_t``
+     - NCO word of ``pxo_trk`` from vector ``at`` on
+   * - ``trk_ingress_nco_own``
+     - in
+     - 1
+     - High while ``pxo_trk`` owns the NCO word
    * - ``s_axis_ant_tvalid``, ``s_axis_ant_tready``
      - in, out
      - 4, 4
@@ -121,13 +129,39 @@ Vector numbering and blocks
 
 Vector n is the n-th vector emitted on ``ingress_fram_vec`` since enable. Discarded vectors do
 not count. Vectors are grouped into blocks of ``BLOCK`` = 1,024 vectors, block b holding
-vectors 1,024b to 1,024b + 1,023. Every recursion of the unit updates only at block
-boundaries:
+vectors 1,024b to 1,024b + 1,023. The configuration and the DC estimate change only at block
+boundaries, and the NCO word also at tracking loads:
 
 - ``ctl_ingress_cfg`` is sampled in the cycle in which vector 1,024b is taken from the skew
-  buffers. Its DC enable, gain and NCO word (written E_b, G_b and F_b below) hold for the
-  whole of block b.
+  buffers. Its DC enable and gain (written E_b and G_b below) hold for the whole of block b,
+  and its NCO word F_b is used as `NCO`_ describes.
 - The DC estimate used in block b + 1 is computed from the samples of block b.
+
+The unit keeps n as a ``vec_idx_t`` counter, which wraps at 2^32 and counts the vectors taken
+from the skew buffers. Every vector taken is emitted unless the datapath is disabled first, so
+the two numberings agree.
+
+Tracking loads
+--------------
+
+While ``trk_ingress_nco_own`` is high, ``pxo_trk`` owns the NCO word and ``NCO_FREQ`` is not
+used. A load is presented for one cycle on ``trk_ingress_nco_valid`` with ``trk_ingress_nco``.
+Let V be the number of vectors taken before the cycle of the load. The load is accepted when,
+in that cycle, all of the following hold:
+
+- ``trk_ingress_nco_own`` is high,
+- no other load is pending,
+- (at - V) mod 2^32 is between 1 and 2^31 - 1, so vector ``at`` is neither taken nor the next
+  to be taken.
+
+Any other load is ignored. An accepted load is pending until vector ``at`` is taken, and its
+word takes effect exactly from vector ``at`` (see `NCO`_). Under the rule of the architecture
+(a load is presented at least 64 cycles before vector ``at`` leaves the unit, and one at a
+time) every load is accepted, so a model needs only the loads and their ``at``.
+
+``trk_ingress_nco_own`` is sampled in the cycle in which vector 1,024b is taken, together with
+``ctl_ingress_cfg``, and written O_b below. A model takes it per block like the configuration.
+It must stay high while a load is pending.
 
 Numerics
 --------
@@ -159,10 +193,18 @@ DC removal and gain
 NCO
 ~~~
 
-The phase accumulator has 32 bits and starts at 0 at enable:
+The phase accumulator has 32 bits and starts at 0 at enable. The word W(n) of vector n is
+kept from vector to vector:
 
-- phase(0) = 0 and phase(n + 1) = (phase(n) + F_b) mod 2^32 for vector n in block b, with F_b
-  taken as a 32-bit two's complement number.
+- W(n) is the word of a pending load whose ``at`` is n,
+- else F_b when n = 1,024b is the first vector of block b and O_b is low,
+- else W(n - 1), with W(-1) = 0.
+
+Then phase(0) = 0 and phase(n + 1) = (phase(n) + W(n)) mod 2^32, with W taken as a 32-bit two's
+complement number. So the phase is continuous across a load, and only the increment after
+vector ``at`` changes. Without tracking W(n) is F_b for every vector of block b. While O_b is
+high, the word stays as it was until a load changes it, and when O_b falls the next block
+start takes ``NCO_FREQ`` again.
 - The table index is k = ((phase(n) + 2^19) mod 2^32) >> 20, which is 0 to 4,095, the phase
   rounded to 4,096 steps per turn. The quadrant is q = k >> 10 and the table address is
   i = k mod 1,024.
@@ -226,7 +268,12 @@ Checks
 
 ``pxo_ingress_chk`` checks the ready rule, the spacing of output vectors, that nothing leaves
 and no error is reported while the datapath is disabled, and that no output component is
--32,768. ``pxo_ingress_skew_chk`` checks each skew buffer: occupancy against its pointers, the
+-32,768. It also flags a tracking load that breaks the rule of the architecture: a load
+presented while ``trk_ingress_nco_own`` is low, while an earlier load's vector has not yet
+left, or fewer than 64 cycles before its vector leaves, and ``trk_ingress_nco_own`` falling
+while a load is open. ``pxo_ingress_dsp_chk`` checks that vectors are numbered one by one, that a
+pending load never names a vector already taken, and that the word changes exactly at a
+load's vector or at an unowned block start and holds otherwise. ``pxo_ingress_skew_chk`` checks each skew buffer: occupancy against its pointers, the
 pending hole count against the holes held in its entries and tail, and a drop pulse for every
 recorded discard.
 

@@ -15,6 +15,11 @@ module pxo_fram_fv
     input logic         ctl_fram_slip_retard,
     input abs_slot_t    ctl_fram_abs_slot,
 
+    input logic       trk_fram_grid_valid,
+    input grid_load_t trk_fram_grid,
+    input logic       trk_fram_slip_advance,
+    input logic       trk_fram_slip_retard,
+
     input logic     ingress_fram_valid,
     input ant_vec_t ingress_fram_vec
 );
@@ -24,11 +29,13 @@ module pxo_fram_fv
   localparam int unsigned CP_LONG = 44;
   localparam logic [BANK_ADDR_W-1:0] ADDR_LAST = BANK_ADDR_W'(LENGTH / 2 - 1);
 
-  logic           fram_ctl_slot_start;
-  logic           fram_ctl_slip_done;
-  logic           fram_fft_valid;
-  fram_fft_beat_t fram_fft_beat;
-  fram_sym_meta_t fram_fft_meta;
+  logic            fram_ctl_slot_start;
+  logic            fram_ctl_slip_done;
+  logic            fram_trk_sym_valid;
+  fram_sym_start_t fram_trk_sym;
+  logic            fram_fft_valid;
+  fram_fft_beat_t  fram_fft_beat;
+  fram_sym_meta_t  fram_fft_meta;
 
   // Design under proof, with its bound checkers
   pxo_fram u_fram (
@@ -41,10 +48,16 @@ module pxo_fram_fv
       .ctl_fram_slip_advance(ctl_fram_slip_advance),
       .ctl_fram_slip_retard (ctl_fram_slip_retard),
       .ctl_fram_abs_slot    (ctl_fram_abs_slot),
+      .trk_fram_grid_valid  (trk_fram_grid_valid),
+      .trk_fram_grid        (trk_fram_grid),
+      .trk_fram_slip_advance(trk_fram_slip_advance),
+      .trk_fram_slip_retard (trk_fram_slip_retard),
       .ingress_fram_valid   (ingress_fram_valid),
       .ingress_fram_vec     (ingress_fram_vec),
       .fram_ctl_slot_start  (fram_ctl_slot_start),
       .fram_ctl_slip_done   (fram_ctl_slip_done),
+      .fram_trk_sym_valid   (fram_trk_sym_valid),
+      .fram_trk_sym         (fram_trk_sym),
       .fram_fft_valid       (fram_fft_valid),
       .fram_fft_beat        (fram_fft_beat),
       .fram_fft_meta        (fram_fft_meta)
@@ -58,8 +71,12 @@ module pxo_fram_fv
   end
 
   logic active;
+  logic slip_advance;
+  logic slip_retard;
 
   assign active = ctl_dp_enable && !ctl_dp_clear;
+  assign slip_advance = ctl_fram_slip_advance || trk_fram_slip_advance;
+  assign slip_retard = ctl_fram_slip_retard || trk_fram_slip_retard;
 
   // Remember the environment's last cycle
   logic [1:0] loaded_q;
@@ -92,8 +109,8 @@ module pxo_fram_fv
       loaded_q    <= {loaded_q[1] || (loaded_q[0] && !active), loaded_q[0] || !active};
       valid_1_q   <= ingress_fram_valid;
       valid_2_q   <= valid_1_q;
-      advance_q   <= ctl_fram_slip_advance;
-      retard_q    <= ctl_fram_slip_retard;
+      advance_q   <= slip_advance;
+      retard_q    <= slip_retard;
       slip_done_q <= fram_ctl_slip_done;
       active_q    <= active;
       active_2_q  <= active_q;
@@ -119,11 +136,14 @@ module pxo_fram_fv
     // Ingress delivers at most one vector every three clocks
     assume (!ingress_fram_valid || !(valid_1_q || valid_2_q));
 
-    // One pending slip, held until done, dropped after done or while disabled
-    assume (!(ctl_fram_slip_advance && ctl_fram_slip_retard));
-    assume (!advance_q || slip_done_q || !active_q || ctl_fram_slip_advance);
-    assume (!retard_q || slip_done_q || !active_q || ctl_fram_slip_retard);
-    assume (!slip_done_q || !(ctl_fram_slip_advance || ctl_fram_slip_retard));
+    // One pending slip from either requester, held until done, dropped after done
+    assume (!(slip_advance && slip_retard));
+    assume (!advance_q || slip_done_q || !active_q || slip_advance);
+    assume (!retard_q || slip_done_q || !active_q || slip_retard);
+    assume (!slip_done_q || !(slip_advance || slip_retard));
+
+    // No grid restart, so the grid comes from GRID_OFFSET alone
+    assume (!trk_fram_grid_valid);
   end
 
   // The lemma_ assertions below are invariants that make the properties inductive. They are
@@ -200,6 +220,15 @@ module pxo_fram_fv
     end else if (!active) begin
       grid_offset_seen_q <= u_fram.grid_offset_q;
     end
+  end
+
+  // No restart is pending, and both units number the vectors alike
+  always_comb begin
+    lemma_restart_idle :
+    assert (!rst_n || (!u_fram.u_grid.restart_pending_q && !u_fram.u_grid.restart_hit_q &&
+        !u_fram.u_pxo_fram_chk.restart_open_q && !u_fram.u_pxo_fram_chk.restart_tagged_q));
+    lemma_vec_idx :
+    assert (!rst_n || !active || (u_fram.u_grid.vec_idx_q == u_fram.u_pxo_fram_chk.takes_q));
   end
 
   // Carrier constants after the first disabled cycle
@@ -299,6 +328,8 @@ module pxo_fram_fv
     c_slot_start : cover (rst_n && checking && fram_ctl_slot_start && (grid_offset_seen_q != 0));
     c_slip_advance : cover (rst_n && checking && fram_ctl_slip_done && ctl_fram_slip_advance);
     c_slip_retard : cover (rst_n && checking && fram_ctl_slip_done && ctl_fram_slip_retard);
+    c_slip_trk : cover (rst_n && checking && fram_ctl_slip_done && trk_fram_slip_advance);
+    c_span_report : cover (rst_n && checking && fram_trk_sym_valid && fram_trk_sym.slip_retard);
   end
 
   // Windows alternate between the buffer halves

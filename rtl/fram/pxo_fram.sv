@@ -18,11 +18,19 @@ module pxo_fram
     input logic         ctl_fram_slip_retard,
     input abs_slot_t    ctl_fram_abs_slot,
 
+    input logic       trk_fram_grid_valid,
+    input grid_load_t trk_fram_grid,
+    input logic       trk_fram_slip_advance,
+    input logic       trk_fram_slip_retard,
+
     input logic     ingress_fram_valid,
     input ant_vec_t ingress_fram_vec,
 
     output logic fram_ctl_slot_start,
     output logic fram_ctl_slip_done,
+
+    output logic            fram_trk_sym_valid,
+    output fram_sym_start_t fram_trk_sym,
 
     output logic           fram_fft_valid,
     output fram_fft_beat_t fram_fft_beat,
@@ -98,11 +106,17 @@ module pxo_fram
       .ctl_fram_slip_advance(ctl_fram_slip_advance),
       .ctl_fram_slip_retard (ctl_fram_slip_retard),
       .ctl_fram_abs_slot    (ctl_fram_abs_slot),
+      .trk_fram_grid_valid  (trk_fram_grid_valid),
+      .trk_fram_grid        (trk_fram_grid),
+      .trk_fram_slip_advance(trk_fram_slip_advance),
+      .trk_fram_slip_retard (trk_fram_slip_retard),
       .take                 (take),
       .tag_q                (tag_q),
       .info_q               (info_q),
       .fram_ctl_slot_start  (fram_ctl_slot_start),
-      .fram_ctl_slip_done   (fram_ctl_slip_done)
+      .fram_ctl_slip_done   (fram_ctl_slip_done),
+      .fram_trk_sym_valid   (fram_trk_sym_valid),
+      .fram_trk_sym         (fram_trk_sym)
   );
 
   // Carrier phase table

@@ -18,43 +18,69 @@ module pxo_fram_grid
     input logic ctl_fram_slip_retard,
     input abs_slot_t ctl_fram_abs_slot,
 
+    input logic       trk_fram_grid_valid,
+    input grid_load_t trk_fram_grid,
+    input logic       trk_fram_slip_advance,
+    input logic       trk_fram_slip_retard,
+
     input logic take,
 
     output fram_tag_t      tag_q,
     output fram_sym_info_t info_q,
 
     output logic fram_ctl_slot_start,
-    output logic fram_ctl_slip_done
+    output logic fram_ctl_slip_done,
+
+    output logic            fram_trk_sym_valid,
+    output fram_sym_start_t fram_trk_sym
 );
 
   localparam logic [SYM_W-1:0] LAST_SYM = SYM_W'(N_SYM - 1);
 
-  logic                      run_q;
-  logic        [       15:0] offset_count_q;
-  logic        [  POS_W-1:0] pos_q;
-  logic        [  SYM_W-1:0] sym_q;
-  logic        [  POS_W-1:0] span_last_q;
-  logic        [  POS_W-1:0] win_start_q;
-  logic        [  POS_W-1:0] win_end_q;
-  logic        [INDEX_W-1:0] win_index_q;
-  logic signed [  ROT_W-1:0] rotation_q;
-  logic signed [        1:0] adjust_q;
-  logic                      parity_q;
-  logic                      slip_seen_q;
-  logic                      slip_done_q;
-  logic                      slot_start_q;
+  logic                          run_q;
+  logic            [       15:0] offset_count_q;
+  logic            [  POS_W-1:0] pos_q;
+  logic            [  SYM_W-1:0] sym_q;
+  logic            [  POS_W-1:0] span_last_q;
+  logic            [  POS_W-1:0] win_start_q;
+  logic            [  POS_W-1:0] win_end_q;
+  logic            [INDEX_W-1:0] win_index_q;
+  logic signed     [  ROT_W-1:0] rotation_q;
+  logic signed     [        1:0] adjust_q;
+  logic                          parity_q;
+  logic                          slip_seen_q;
+  logic                          slip_done_q;
+  logic                          slot_start_q;
 
-  logic                      run_now;
-  logic                      grid_take;
-  logic                      span_start;
-  logic                      span_end;
-  logic                      in_window;
-  logic                      window_first;
-  logic                      window_last;
-  logic                      slip_apply;
-  logic signed [        1:0] slip_step;
-  logic        [  SYM_W-1:0] sym_next;
-  logic        [  POS_W-1:0] cp_next;
+  vec_idx_t                      vec_idx_q;
+  vec_idx_t                      restart_ahead;
+  logic                          restart_accept;
+  logic                          restart_pending_q;
+  grid_load_t                    restart_q;
+  logic                          restart_hit_q;
+  logic                          restart_load;
+  logic            [  POS_W-1:0] restart_cp;
+
+  logic                          sym_start_q;
+  logic                          sym_start_2_q;
+  fram_sym_start_t               sym_start_info_q;
+  fram_sym_start_t               sym_start_info_2_q;
+  logic                          trk_sym_valid_q;
+  fram_sym_start_t               trk_sym_q;
+
+  logic                          run_now;
+  logic                          grid_take;
+  logic                          span_start;
+  logic                          span_end;
+  logic                          in_window;
+  logic                          window_first;
+  logic                          window_last;
+  logic                          slip_request;
+  logic                          slip_advance;
+  logic                          slip_apply;
+  logic signed     [        1:0] slip_step;
+  logic            [  SYM_W-1:0] sym_next;
+  logic            [  POS_W-1:0] cp_next;
 
   // Leave the grid offset after GRID_OFFSET vectors
   assign run_now   = run_q || (offset_count_q == grid_offset);
@@ -67,6 +93,8 @@ module pxo_fram_grid
     end else if (!active) begin
       run_q          <= 1'b0;
       offset_count_q <= '0;
+    end else if (restart_load) begin
+      run_q <= 1'b1;
     end else if (!run_q) begin
       if (run_now) begin
         run_q <= 1'b1;
@@ -76,6 +104,49 @@ module pxo_fram_grid
     end
   end
 
+  // Number the vectors taken since enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_idx_q <= '0;
+    end else if (!active) begin
+      vec_idx_q <= '0;
+    end else if (take) begin
+      vec_idx_q <= vec_idx_q + 1'b1;
+    end
+  end
+
+  // Accept one grid restart at a time, for a vector beyond the next one
+  assign restart_ahead = trk_fram_grid.at - vec_idx_q;
+  assign restart_accept = trk_fram_grid_valid && !restart_pending_q && (restart_ahead != '0) &&
+      !restart_ahead[VEC_IDX_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b0;
+      restart_q         <= '0;
+    end else if (!active) begin
+      restart_pending_q <= 1'b0;
+    end else if (restart_accept) begin
+      restart_pending_q <= 1'b1;
+      restart_q         <= trk_fram_grid;
+    end else if (take && restart_hit_q) begin
+      restart_pending_q <= 1'b0;
+    end
+  end
+
+  // Find the restart vector a cycle before its take. The index moves only on a take and takes
+  // are three cycles apart, so the grid is loaded before the restart vector is classified.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_hit_q <= 1'b0;
+    end else begin
+      restart_hit_q <= active && restart_pending_q && (restart_q.at == vec_idx_q) && !take;
+    end
+  end
+
+  assign restart_load = restart_hit_q && !take;
+  assign restart_cp = (restart_q.sym == '0) ? cp_long : cp_normal;
+
   // Classify the vector against the span and the window
   assign span_start = (pos_q == '0);
   assign span_end = !span_start && (pos_q == span_last_q);
@@ -83,9 +154,12 @@ module pxo_fram_grid
   assign window_first = (pos_q == win_start_q);
   assign window_last = (pos_q == win_end_q);
 
-  // Apply a slip seen before the first vector of a span
+  // Apply a slip of either requester seen before the first vector of a span
+  assign slip_request = ctl_fram_slip_advance || ctl_fram_slip_retard || trk_fram_slip_advance ||
+      trk_fram_slip_retard;
+  assign slip_advance = ctl_fram_slip_advance || trk_fram_slip_advance;
   assign slip_apply = span_start && slip_seen_q;
-  assign slip_step = !slip_apply ? 2'sd0 : (ctl_fram_slip_advance ? -2'sd1 : 2'sd1);
+  assign slip_step = !slip_apply ? 2'sd0 : (slip_advance ? -2'sd1 : 2'sd1);
 
   // Parameters of the next span
   assign sym_next = (sym_q == LAST_SYM) ? '0 : sym_q + 1'b1;
@@ -106,6 +180,14 @@ module pxo_fram_grid
       span_last_q <= cp_long + length - 1'b1;
       win_start_q <= cp_long - backoff;
       win_end_q   <= cp_long - backoff + length - 1'b1;
+      rotation_q  <= '0;
+      adjust_q    <= '0;
+    end else if (restart_load) begin
+      pos_q       <= '0;
+      sym_q       <= restart_q.sym;
+      span_last_q <= restart_cp + length - 1'b1;
+      win_start_q <= restart_cp - backoff;
+      win_end_q   <= restart_cp - backoff + length - 1'b1;
       rotation_q  <= '0;
       adjust_q    <= '0;
     end else if (grid_take) begin
@@ -173,14 +255,52 @@ module pxo_fram_grid
       slip_done_q  <= 1'b0;
       slot_start_q <= 1'b0;
     end else begin
-      slip_seen_q  <= active && (ctl_fram_slip_advance || ctl_fram_slip_retard) &&
-          !(grid_take && slip_apply) && !slip_done_q;
-      slip_done_q <= active && grid_take && slip_apply;
+      slip_seen_q  <= active && slip_request && !(grid_take && slip_apply) && !slip_done_q;
+      slip_done_q  <= active && grid_take && slip_apply;
       slot_start_q <= active && grid_take && span_start && (sym_q == '0);
     end
   end
 
   assign fram_ctl_slot_start = slot_start_q;
   assign fram_ctl_slip_done  = slip_done_q;
+
+  // Report each span start to tracking once the slot number of a new slot is in place
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_start_q     <= 1'b0;
+      sym_start_2_q   <= 1'b0;
+      trk_sym_valid_q <= 1'b0;
+    end else if (!active) begin
+      sym_start_q     <= 1'b0;
+      sym_start_2_q   <= 1'b0;
+      trk_sym_valid_q <= 1'b0;
+    end else begin
+      sym_start_q     <= grid_take && span_start;
+      sym_start_2_q   <= sym_start_q;
+      trk_sym_valid_q <= sym_start_2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grid_take && span_start) begin
+      sym_start_info_q <= '{
+          abs_slot: '0,
+          sym: sym_q,
+          start: vec_idx_q,
+          slip_advance: (slip_step < 0),
+          slip_retard: (slip_step > 0)
+      };
+    end
+    if (sym_start_q) begin
+      sym_start_info_2_q <= sym_start_info_q;
+    end
+    if (sym_start_2_q) begin
+      trk_sym_q          <= sym_start_info_2_q;
+      trk_sym_q.abs_slot <= ctl_fram_abs_slot;
+    end
+  end
+
+  assign fram_trk_sym_valid = trk_sym_valid_q;
+  assign fram_trk_sym       = trk_sym_q;
 
 endmodule

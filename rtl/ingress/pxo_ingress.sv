@@ -13,6 +13,10 @@ module pxo_ingress
     input logic         ctl_dp_clear,
     input ingress_cfg_t ctl_ingress_cfg,
 
+    input logic      trk_ingress_nco_valid,
+    input nco_load_t trk_ingress_nco,
+    input logic      trk_ingress_nco_own,
+
     input  logic [N_ANT-1:0]                 s_axis_ant_tvalid,
     output logic [N_ANT-1:0]                 s_axis_ant_tready,
     input  logic [N_ANT-1:0][2*SAMPLE_W-1:0] s_axis_ant_tdata,
@@ -52,15 +56,18 @@ module pxo_ingress
   pxo_ingress_dsp #(
       .BLOCK_LOG2(BLOCK_LOG2)
   ) u_dsp (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .active            (align_active),
-      .ctl_ingress_cfg   (ctl_ingress_cfg),
-      .take_slot         (take_slot),
-      .take_valid        (take_valid),
-      .take_vec          (take_vec),
-      .ingress_fram_valid(ingress_fram_valid),
-      .ingress_fram_vec  (ingress_fram_vec)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .active               (align_active),
+      .ctl_ingress_cfg      (ctl_ingress_cfg),
+      .trk_ingress_nco_valid(trk_ingress_nco_valid),
+      .trk_ingress_nco      (trk_ingress_nco),
+      .trk_ingress_nco_own  (trk_ingress_nco_own),
+      .take_slot            (take_slot),
+      .take_valid           (take_valid),
+      .take_vec             (take_vec),
+      .ingress_fram_valid   (ingress_fram_valid),
+      .ingress_fram_vec     (ingress_fram_vec)
   );
 
 endmodule

@@ -9,6 +9,10 @@ module pxo_ingress_chk
     input logic ctl_dp_enable,
     input logic ctl_dp_clear,
 
+    input logic      trk_ingress_nco_valid,
+    input nco_load_t trk_ingress_nco,
+    input logic      trk_ingress_nco_own,
+
     input logic [N_ANT-1:0] s_axis_ant_tready,
 
     input logic     ingress_fram_valid,
@@ -19,9 +23,18 @@ module pxo_ingress_chk
 );
 
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = -16'sd32768;
+  localparam int unsigned LOAD_LEAD = 64;
+  localparam int unsigned LEAD_W = $clog2(LOAD_LEAD) + 1;
 
-  logic most_negative;
-  logic out_of_reset_q;
+  logic                  most_negative;
+  logic                  out_of_reset_q;
+
+  vec_idx_t              out_idx_q;
+  logic                  load_open_q;
+  vec_idx_t              load_at_q;
+  logic     [LEAD_W-1:0] load_age_q;
+  logic                  load_leaves;
+  logic                  unused_load_freq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -38,6 +51,57 @@ module pxo_ingress_chk
       most_negative |= (ingress_fram_vec[ant].im == SAMPLE_MIN);
     end
   end
+
+  // Number the vectors leaving since enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_idx_q <= '0;
+    end else if (!ctl_dp_enable || ctl_dp_clear) begin
+      out_idx_q <= '0;
+    end else if (ingress_fram_valid) begin
+      out_idx_q <= out_idx_q + 1'b1;
+    end
+  end
+
+  assign unused_load_freq = ^trk_ingress_nco.freq;
+
+  // Follow a tracking load until its vector leaves
+  assign load_leaves = load_open_q && ingress_fram_valid && (out_idx_q == load_at_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open_q <= 1'b0;
+      load_at_q   <= '0;
+      load_age_q  <= '0;
+    end else if (!ctl_dp_enable || ctl_dp_clear) begin
+      load_open_q <= 1'b0;
+    end else if (trk_ingress_nco_valid) begin
+      load_open_q <= 1'b1;
+      load_at_q   <= trk_ingress_nco.at;
+      load_age_q  <= LEAD_W'(1);
+    end else begin
+      if (load_leaves) begin
+        load_open_q <= 1'b0;
+      end
+      if (load_age_q != LEAD_W'(LOAD_LEAD)) begin
+        load_age_q <= load_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Tracking loads come one at a time, while owned and 64 cycles ahead of their vector
+  a_nco_load_owned :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+      trk_ingress_nco_valid |-> trk_ingress_nco_own);
+  a_nco_load_single :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !ctl_dp_enable || ctl_dp_clear)
+      trk_ingress_nco_valid |-> !load_open_q);
+  a_nco_load_early :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !ctl_dp_enable || ctl_dp_clear)
+      load_leaves |-> (load_age_q == LEAD_W'(LOAD_LEAD)));
+  a_nco_own_kept :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !ctl_dp_enable || ctl_dp_clear)
+      load_open_q |-> trk_ingress_nco_own);
 
   // Ports are held back only while clearing
   a_ready_clear :

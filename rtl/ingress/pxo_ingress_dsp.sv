@@ -11,6 +11,10 @@ module pxo_ingress_dsp
     input logic         active,
     input ingress_cfg_t ctl_ingress_cfg,
 
+    input logic      trk_ingress_nco_valid,
+    input nco_load_t trk_ingress_nco,
+    input logic      trk_ingress_nco_own,
+
     output logic     take_slot,
     input  logic     take_valid,
     input  ant_vec_t take_vec,
@@ -79,6 +83,15 @@ module pxo_ingress_dsp
   logic        [      PHASE_W-1:0]      nco_freq_q;
   logic        [      PHASE_W-1:0]      nco_phase_q;
   logic        [TABLE_INDEX_W-1:0]      nco_index;
+  logic        [      PHASE_W-1:0]      nco_step;
+  logic                                 nco_step_load;
+
+  vec_idx_t                             vec_idx_q;
+  vec_idx_t                             load_ahead;
+  logic                                 load_accept;
+  logic                                 load_pending_q;
+  nco_load_t                            load_q;
+  logic                                 load_hit_q;
 
   logic                                 take_v_q;
   ant_vec_t                             take_vec_q;
@@ -107,9 +120,9 @@ module pxo_ingress_dsp
 
   cplx16_t     [              1:0]      rot_value;
   rot_t                                 rot_factor;
-  logic signed [    OPERAND_W-1:0]      mul_a        [N_MUL];
-  logic signed [    OPERAND_W-1:0]      mul_b        [N_MUL];
-  logic signed [    PRODUCT_W-1:0]      product_q    [N_MUL];
+  logic signed [    OPERAND_W-1:0]      mul_a          [N_MUL];
+  logic signed [    OPERAND_W-1:0]      mul_b          [N_MUL];
+  logic signed [    PRODUCT_W-1:0]      product_q      [N_MUL];
 
   logic                                 out_valid_q;
   ant_vec_t                             out_vec_q;
@@ -144,16 +157,77 @@ module pxo_ingress_dsp
     end
   end
 
+  // Number the vectors taken since enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_idx_q <= '0;
+    end else if (!active) begin
+      vec_idx_q <= '0;
+    end else if (take_valid) begin
+      vec_idx_q <= vec_idx_q + 1'b1;
+    end
+  end
+
+  // Accept one tracking load at a time, for a vector beyond the next one
+  assign load_ahead = trk_ingress_nco.at - vec_idx_q;
+  assign load_accept = trk_ingress_nco_valid && trk_ingress_nco_own && !load_pending_q &&
+      (load_ahead != '0) && !load_ahead[VEC_IDX_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_pending_q <= 1'b0;
+      load_q         <= '0;
+    end else if (!active) begin
+      load_pending_q <= 1'b0;
+    end else if (load_accept) begin
+      load_pending_q <= 1'b1;
+      load_q         <= trk_ingress_nco;
+    end else if (take_valid && load_hit_q) begin
+      load_pending_q <= 1'b0;
+    end
+  end
+
+  // Compare the pending load with the next vector one cycle ahead of its take. The index moves
+  // only on a take and takes are three cycles apart, so the flag is current at every take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_hit_q <= 1'b0;
+    end else begin
+      load_hit_q <= active && load_pending_q && (load_q.at == vec_idx_q) && !take_valid;
+    end
+  end
+
   // Sample the configuration at the first vector of a block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_q      <= '0;
       dc_enable_q <= 1'b0;
-      nco_freq_q  <= '0;
     end else if (take_valid && block_first) begin
       gain_q      <= ctl_ingress_cfg.gain;
       dc_enable_q <= ctl_ingress_cfg.dc_enable;
-      nco_freq_q  <= ctl_ingress_cfg.nco_freq;
+    end
+  end
+
+  // Choose the NCO word of the vector taken
+  always_comb begin
+    nco_step_load = 1'b1;
+    if (load_hit_q) begin
+      nco_step = load_q.freq;
+    end else if (block_first && !trk_ingress_nco_own) begin
+      nco_step = ctl_ingress_cfg.nco_freq;
+    end else begin
+      nco_step      = nco_freq_q;
+      nco_step_load = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_freq_q <= '0;
+    end else if (!active) begin
+      nco_freq_q <= '0;
+    end else if (take_valid && nco_step_load) begin
+      nco_freq_q <= nco_step;
     end
   end
 
@@ -167,7 +241,7 @@ module pxo_ingress_dsp
     end else if (!active) begin
       nco_phase_q <= '0;
     end else if (take_valid) begin
-      nco_phase_q <= nco_phase_q + (block_first ? ctl_ingress_cfg.nco_freq : nco_freq_q);
+      nco_phase_q <= nco_phase_q + nco_step;
     end
   end
 

@@ -80,6 +80,18 @@ module pxo_top
 
   logic                 fram_ctl_slot_start;
   logic                 fram_ctl_slip_done;
+  logic                 fram_trk_sym_valid;
+  fram_sym_start_t      fram_trk_sym;
+
+  // Search and tracking
+  logic                 trk_ingress_nco_valid;
+  nco_load_t            trk_ingress_nco;
+  logic                 trk_ingress_nco_own;
+  logic                 trk_fram_grid_valid;
+  grid_load_t           trk_fram_grid;
+  logic                 trk_fram_slip_advance;
+  logic                 trk_fram_slip_retard;
+  logic                 unused_trk_sym;
   logic                 fram_fft_valid;
   fram_fft_beat_t       fram_fft_beat;
   fram_sym_meta_t       fram_fft_meta;
@@ -227,6 +239,16 @@ module pxo_top
   assign win_ctl_rsp[WIN_TRK] = '0;
   assign unused_win_req = ^ctl_win_req;
 
+  // Tracking inputs idle and the span reports unread until pxo_trk drives them
+  assign trk_ingress_nco_valid = 1'b0;
+  assign trk_ingress_nco = '0;
+  assign trk_ingress_nco_own = 1'b0;
+  assign trk_fram_grid_valid = 1'b0;
+  assign trk_fram_grid = '0;
+  assign trk_fram_slip_advance = 1'b0;
+  assign trk_fram_slip_retard = 1'b0;
+  assign unused_trk_sym = fram_trk_sym_valid ^ (^fram_trk_sym);
+
   // Sample ports, DC, gain and NCO
   pxo_ingress u_ingress (
       .clk                   (clk),
@@ -234,6 +256,9 @@ module pxo_top
       .ctl_dp_enable         (ctl_dp_enable),
       .ctl_dp_clear          (ctl_dp_clear),
       .ctl_ingress_cfg       (ctl_ingress_cfg),
+      .trk_ingress_nco_valid (trk_ingress_nco_valid),
+      .trk_ingress_nco       (trk_ingress_nco),
+      .trk_ingress_nco_own   (trk_ingress_nco_own),
       .s_axis_ant_tvalid     (s_axis_ant_tvalid),
       .s_axis_ant_tready     (s_axis_ant_tready),
       .s_axis_ant_tdata      (s_axis_ant_tdata),
@@ -254,10 +279,16 @@ module pxo_top
       .ctl_fram_slip_advance(ctl_fram_slip_advance),
       .ctl_fram_slip_retard (ctl_fram_slip_retard),
       .ctl_fram_abs_slot    (ctl_fram_abs_slot),
+      .trk_fram_grid_valid  (trk_fram_grid_valid),
+      .trk_fram_grid        (trk_fram_grid),
+      .trk_fram_slip_advance(trk_fram_slip_advance),
+      .trk_fram_slip_retard (trk_fram_slip_retard),
       .ingress_fram_valid   (ingress_fram_valid),
       .ingress_fram_vec     (ingress_fram_vec),
       .fram_ctl_slot_start  (fram_ctl_slot_start),
       .fram_ctl_slip_done   (fram_ctl_slip_done),
+      .fram_trk_sym_valid   (fram_trk_sym_valid),
+      .fram_trk_sym         (fram_trk_sym),
       .fram_fft_valid       (fram_fft_valid),
       .fram_fft_beat        (fram_fft_beat),
       .fram_fft_meta        (fram_fft_meta)
