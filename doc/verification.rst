@@ -898,13 +898,13 @@ proved like the properties.
      - smtbmc with Bitwuzla
      - k-induction over 14 cycles
      - proved
-     - 116 s
+     - 148 s
    * - ``fram-cover``
      - ``pxo_fram_fv``
      - smtbmc with Yices
      - bounded, 40 cycles
      - 6 of 6 reached
-     - 38 s
+     - 69 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
@@ -989,8 +989,8 @@ the stored values.
    * - ``ctl_carrier_cfg``
      - ``fft_size`` is N = 512. The other fields are free
    * - ``ctl_dp_enable``, ``ctl_dp_clear``
-     - The datapath is disabled for the first two cycles after reset and for at least two
-       cycles whenever it is disabled, as the control unit's register timing gives
+     - The datapath is disabled for the first two cycles after reset. Later disables may last
+       a single cycle
    * - ``ctl_fram_cfg``
      - Stable while enabled and in the two cycles before, as the register lock gives
    * - ``ingress_fram_valid``, ``ingress_fram_vec``
@@ -1006,9 +1006,9 @@ the stored values.
    * - ``ctl_fram_abs_slot``
      - Free
 
-The two-cycle disable is needed. In a run without it, the rotation stage kept the tag of the
-vector taken just before a one-cycle disable and wrote that vector to the buffer again after
-the enable. The control unit never disables the datapath for one cycle only.
+A disable of a single cycle is allowed. ``lemma_timing`` then ties the held back-off and grid
+offset to the registers, which are stable around the enable, so the one disabled cycle reloads
+the same values.
 
 The framer has no size parameter, because the buffer and the grid are sized by the package's
 ``FFT_MAX``, so N = 512 is the carrier configuration, not a smaller build. Larger carriers use

@@ -86,7 +86,6 @@ module pxo_fram_fv
   logic retard_q;
   logic slip_done_q;
   logic active_q;
-  logic active_2_q;
   fram_cfg_t cfg_1_q;
   fram_cfg_t cfg_2_q;
 
@@ -104,7 +103,6 @@ module pxo_fram_fv
       retard_q    <= 1'b0;
       slip_done_q <= 1'b0;
       active_q    <= 1'b0;
-      active_2_q  <= 1'b0;
     end else begin
       loaded_q    <= {loaded_q[1] || (loaded_q[0] && !active), loaded_q[0] || !active};
       valid_1_q   <= ingress_fram_valid;
@@ -113,7 +111,6 @@ module pxo_fram_fv
       retard_q    <= slip_retard;
       slip_done_q <= fram_ctl_slip_done;
       active_q    <= active;
-      active_2_q  <= active_q;
     end
   end
 
@@ -126,9 +123,6 @@ module pxo_fram_fv
     // Carrier of N = 512, and two disabled cycles after reset as the registers give
     assume (ctl_carrier_cfg.fft_size == FFT_512);
     assume (!active || loaded_q[1]);
-
-    // The control unit disables the datapath for two cycles at least
-    assume (!(active && !active_q && active_2_q));
 
     // Timing registers written at least two cycles before the enable
     assume (!active || ((ctl_fram_cfg == cfg_1_q) && (cfg_1_q == cfg_2_q)));
@@ -238,6 +232,20 @@ module pxo_fram_fv
         (u_fram.length_q == POS_W'(LENGTH)) && (u_fram.cp_normal_q == POS_W'(CP_NORMAL)) &&
         (u_fram.cp_long_q == POS_W'(CP_LONG)) && (backoff >= POS_W'(1)) &&
         (backoff <= POS_W'(CP_NORMAL))))));
+  end
+
+  // While enabled the held timing constants are those of the stable registers, which a single
+  // disabled cycle reloads from the same values
+  logic [POS_W-1:0] backoff_expect;
+
+  assign backoff_expect = (ctl_fram_cfg.backoff == '0) ? POS_W'(1) :
+      ((POS_W'(ctl_fram_cfg.backoff) > POS_W'(CP_NORMAL)) ? POS_W'(CP_NORMAL) :
+      POS_W'(ctl_fram_cfg.backoff));
+
+  always_comb begin
+    lemma_timing :
+    assert (!rst_n || !active || !loaded_q[1] || ((backoff == backoff_expect) &&
+        (u_fram.grid_offset_q == ctl_fram_cfg.grid_offset)));
   end
 
   // The vector waiting to be taken is the one counted in and not yet out

@@ -180,10 +180,19 @@ module pxo_fram_rot
     end
   end
 
-  // Sum the rotation of antennas 0 and 1
+  // Sum the rotation of antennas 0 and 1, and drop the tag of a vector taken before a disable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_tag_q <= '0;
+    end else if (!active) begin
+      low_tag_q <= '0;
+    end else if (phase_q == PH_TAKE) begin
+      low_tag_q <= take_v_q ? tag_q : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (phase_q == PH_TAKE) begin
-      low_tag_q <= take_v_q ? tag_q : '0;
       for (int unsigned pair = 0; pair < 2; pair++) begin
         low_q[pair].re <= rnd_sat(SUM_W'(product_q[4*pair]) - SUM_W'(product_q[4*pair+1]));
         low_q[pair].im <= rnd_sat(SUM_W'(product_q[4*pair+2]) + SUM_W'(product_q[4*pair+3]));
