@@ -78,10 +78,6 @@ Weaknesses
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 - The drift rotation of ``pxo_eq`` counts symbols and ignores the longer cyclic prefix of
   symbol 0.
-- The framer does not clear its last input tag while the datapath is disabled. A disable of a
-  single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
-  the symbol buffer again after the re-enable. The framer proof assumes disables of at least
-  two cycles.
 - ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
   them.
 - The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
