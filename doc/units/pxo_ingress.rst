@@ -20,7 +20,7 @@ Structure
    * - Module
      - Job
    * - ``pxo_ingress_skew``
-     - One port's skew buffer of 16 samples with a hole count per entry
+     - One port's skew buffer of 20 samples with a hole count per entry
    * - ``pxo_ingress_align``
      - Four skew buffers, vector alignment and discard, numbering since enable
    * - ``pxo_ingress_dsp``
@@ -99,17 +99,28 @@ is the first transfer accepted in a cycle in which ``ctl_dp_enable`` is high and
 Vector alignment
 ----------------
 
-Each port has a skew buffer of ``SKEW_DEPTH`` = 16 entries. Vector v is formed from sample v
-of all four ports. A sample accepted in cycle t is in its buffer from cycle t + 1. The unit
-takes one vector from the heads of the four buffers in a cycle in which every buffer holds
-sample v and the output pipeline has a free slot. Output slots come once every three clocks
-from a phase counter that runs freely from reset.
+The four ports may be skewed against each other by up to ``SKEW_DEPTH`` = 16 samples. Vector v
+is formed from sample v of all four ports. A sample accepted in cycle t is in its port's buffer
+from cycle t + 1. The unit takes one vector from the heads of the four buffers in a cycle in
+which every buffer holds sample v and the output pipeline has a free slot. Output slots come
+once every three clocks from a phase counter that runs freely from reset.
 
-A sample that is accepted on a port whose buffer holds 16 entries at the start of the cycle is
-discarded, even if a vector leaves in the same cycle. The sample number is kept as a hole, and
-``ingress_ctl_drop`` pulses for that port in the next cycle. When the vector with that number
-reaches the heads, it is discarded on all four ports. Discarding a vector does not use an
-output slot, so holes are consumed at up to one per clock.
+Let A_q(t) be the number of samples accepted on port q since enable, up to and including cycle
+t, discarded ones included. Sample n of port p, accepted in cycle t, is discarded when
+
+- n >= min over q of A_q(t) + 16, so the port would be 17 or more samples ahead of the slowest
+  port, or
+- the port's buffer holds ``BUFFER_DEPTH`` = 20 samples at the start of the cycle.
+
+The second case needs complete vectors to wait for output slots, which happens only when
+samples arrive faster than one vector every three clocks for a while. Samples of the slowest
+port that arrive in the same cycle count, so a constant skew of 16 samples between ports that
+send at the same pace loses nothing.
+
+A discarded sample's number is kept as a hole, and ``ingress_ctl_drop`` pulses for that port in
+the next cycle. When the vector with that number reaches the heads, it is discarded on all four
+ports. Discarding a vector does not use an output slot, so holes are consumed at up to one per
+clock.
 
 Holes are counted in the entry that follows them (the number of discarded samples just before
 this sample on this port) and, while no later sample has arrived, in a tail counter. The total
@@ -117,12 +128,11 @@ of holes pending on a port is at most 65,535. A discard that would make it 65,53
 recorded. Instead ``ingress_ctl_align_lost`` pulses once, the four buffers are emptied and the
 unit drops every sample and emits no vector until ``ctl_dp_enable`` goes low.
 
-Which samples are discarded depends on arrival cycles. The outcome is independent of the cycle
-phase when a port stops sending long enough for the other ports to fill their buffers and then
-all ports pause until the stopped port has caught up. For example, if port 0 sends samples up
-to s - 1 and stops, and the other ports send up to s + 16 + K - 1 and stop, then vectors s + 16
-to s + 16 + K - 1 are discarded (K drops on each of ports 1 to 3), and every later vector is
-aligned.
+Which samples are discarded depends only on the cycles in which the ports' samples arrive,
+not on the output slots, as long as the second case above does not occur. For example, if port
+0 sends samples up to s - 1 and stops, and the other ports send up to s + 16 + K - 1, then
+vectors s + 16 to s + 16 + K - 1 are discarded (K drops on each of ports 1 to 3), and every later
+vector is aligned. A skew that stays above 16 samples discards every vector.
 
 Vector numbering and blocks
 ---------------------------
@@ -260,7 +270,7 @@ The vector appears on ``ingress_fram_vec`` with ``ingress_fram_valid`` in cycle 
 accepted in cycle t can be taken from its buffer from cycle t + 1. The latency changes no output
 value.
 
-The skew buffers are flops (16 entries of 32-bit sample and 16-bit hole count per port). The
+The skew buffers are flops (20 entries of 32-bit sample and 16-bit hole count per port). The
 table is a 1,024 x 32-bit constant read once per vector.
 
 Checks

@@ -3,8 +3,9 @@
 module pxo_ingress
   import pxo_pkg::*;
 #(
-    parameter int unsigned SKEW_DEPTH = 16,
-    parameter int unsigned BLOCK_LOG2 = 10
+    parameter int unsigned SKEW_DEPTH   = 16,
+    parameter int unsigned BUFFER_DEPTH = 20,
+    parameter int unsigned BLOCK_LOG2   = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,8 @@ module pxo_ingress
 
   // Skew buffers and alignment
   pxo_ingress_align #(
-      .SKEW_DEPTH(SKEW_DEPTH)
+      .SKEW_DEPTH  (SKEW_DEPTH),
+      .BUFFER_DEPTH(BUFFER_DEPTH)
   ) u_align (
       .clk                   (clk),
       .rst_n                 (rst_n),

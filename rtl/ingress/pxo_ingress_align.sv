@@ -3,7 +3,8 @@
 module pxo_ingress_align
   import pxo_pkg::*;
 #(
-    parameter int unsigned SKEW_DEPTH = 16
+    parameter int unsigned SKEW_DEPTH   = 16,
+    parameter int unsigned BUFFER_DEPTH = 20
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,17 +25,23 @@ module pxo_ingress_align
     output logic             ingress_ctl_align_lost
 );
 
-  logic             ready_q;
-  logic             lost_q;
-  logic             align_lost_q;
-  logic             flush;
-  logic [N_ANT-1:0] push_valid;
-  logic [N_ANT-1:0] head_avail;
-  logic [N_ANT-1:0] head_hole;
-  logic [N_ANT-1:0] overflow;
-  logic             all_avail;
-  logic             any_hole;
-  logic             step;
+  logic                   ready_q;
+  logic                   lost_q;
+  logic                   align_lost_q;
+  logic                   flush;
+  logic [N_ANT-1:0]       push_valid;
+  logic [N_ANT-1:0]       head_avail;
+  logic [N_ANT-1:0]       head_hole;
+  logic [N_ANT-1:0]       overflow;
+  logic                   all_avail;
+  logic                   any_hole;
+  logic                   step;
+
+  logic [N_ANT-1:0][16:0] occupancy;
+  logic [N_ANT-1:0][17:0] received;
+  logic [      1:0][17:0] received_pair;
+  logic [     17:0]       received_min;
+  logic [N_ANT-1:0]       push_ahead;
 
   // Accept on every port once out of reset, except while clearing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -52,20 +59,39 @@ module pxo_ingress_align
   assign flush = !align_active;
   assign push_valid = s_axis_ant_tvalid & s_axis_ant_tready & {N_ANT{align_active}};
 
-  // Skew buffers
+  // Find the slowest port, counting the samples accepted in this cycle
+  always_comb begin
+    for (int unsigned ant = 0; ant < N_ANT; ant++) begin
+      received[ant] = 18'(occupancy[ant]) + 18'(push_valid[ant]);
+    end
+    for (int unsigned pair = 0; pair < 2; pair++) begin
+      received_pair[pair] = (received[2*pair] < received[2*pair+1]) ? received[2*pair] :
+          received[2*pair+1];
+    end
+    received_min = (received_pair[0] < received_pair[1]) ? received_pair[0] : received_pair[1];
+  end
+
+  // Discard a sample that would put its port more than SKEW_DEPTH samples ahead of the slowest
+  for (genvar ant = 0; ant < N_ANT; ant++) begin : g_ahead
+    assign push_ahead[ant] = (18'(occupancy[ant]) >= received_min + 18'(SKEW_DEPTH));
+  end
+
+  // Skew buffers, with room for the complete vectors that wait for an output slot
   for (genvar ant = 0; ant < N_ANT; ant++) begin : g_skew
     pxo_ingress_skew #(
-        .DEPTH(SKEW_DEPTH)
+        .DEPTH(BUFFER_DEPTH)
     ) u_skew (
         .clk        (clk),
         .rst_n      (rst_n),
         .flush      (flush),
         .push_valid (push_valid[ant]),
+        .push_ahead (push_ahead[ant]),
         .push_sample(s_axis_ant_tdata[ant]),
         .head_avail (head_avail[ant]),
         .head_hole  (head_hole[ant]),
         .head_sample(take_vec[ant]),
         .head_step  (step),
+        .occupancy  (occupancy[ant]),
         .drop       (ingress_ctl_drop[ant]),
         .overflow   (overflow[ant])
     );

@@ -11,12 +11,15 @@ module pxo_ingress_skew
     input logic flush,
 
     input logic    push_valid,
+    input logic    push_ahead,
     input cplx16_t push_sample,
 
     output logic    head_avail,
     output logic    head_hole,
     output cplx16_t head_sample,
     input  logic    head_step,
+
+    output logic [16:0] occupancy,
 
     output logic drop,
     output logic overflow
@@ -26,6 +29,7 @@ module pxo_ingress_skew
   localparam int unsigned COUNT_W = PTR_W + 1;
   localparam int unsigned HOLE_W = 16;
   localparam logic [HOLE_W-1:0] HOLE_MAX = '1;
+  localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(DEPTH - 1);
 
   logic    [  DEPTH-1:0][HOLE_W-1:0] holes_q;
   cplx16_t [  DEPTH-1:0]             sample_q;
@@ -46,8 +50,8 @@ module pxo_ingress_skew
   logic                              consume_tail;
   logic                              pop;
 
-  // Classify the transfer of this cycle
-  assign full = (count_q == COUNT_W'(DEPTH));
+  // Classify the transfer of this cycle, discarding a sample too far ahead of the slowest port
+  assign full = (count_q == COUNT_W'(DEPTH)) || push_ahead;
   assign empty = (count_q == '0);
   assign store = push_valid && !full;
   assign discard = push_valid && full;
@@ -58,6 +62,9 @@ module pxo_ingress_skew
   assign head_avail = !empty || (tail_holes_q != '0);
   assign head_hole = empty || (holes_q[rd_ptr_q] != head_used_q);
   assign head_sample = sample_q[rd_ptr_q];
+
+  // Count the vectors held, stored or pending as holes
+  assign occupancy = 17'(count_q) + 17'(pending_q);
 
   // Consume the head item
   assign consume_hole = head_step && head_hole;
@@ -84,10 +91,10 @@ module pxo_ingress_skew
       count_q  <= '0;
     end else begin
       if (store) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == PTR_LAST) ? '0 : wr_ptr_q + 1'b1;
       end
       if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == PTR_LAST) ? '0 : rd_ptr_q + 1'b1;
       end
       if (store != pop) begin
         count_q <= store ? count_q + 1'b1 : count_q - 1'b1;

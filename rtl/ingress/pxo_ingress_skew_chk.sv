@@ -8,6 +8,7 @@ module pxo_ingress_skew_chk #(
 
     input logic flush,
     input logic push_valid,
+    input logic push_ahead,
     input logic head_avail,
     input logic head_step,
     input logic drop,
@@ -43,7 +44,7 @@ module pxo_ingress_skew_chk #(
     hole_sum = SUM_W'(tail_holes_q) - SUM_W'(head_used_q);
     for (int unsigned offset = 0; offset < DEPTH; offset++) begin
       if (offset < count_q) begin
-        hole_sum += SUM_W'(holes_q[rd_ptr_q+PTR_W'(offset)]);
+        hole_sum += SUM_W'(holes_q[(32'(rd_ptr_q)+offset)%DEPTH]);
       end
     end
   end
@@ -53,7 +54,10 @@ module pxo_ingress_skew_chk #(
   assert property (@(posedge clk) disable iff (!out_of_reset_q) count_q <= (PTR_W + 1)'(DEPTH));
   a_count_pointers :
   assert property (@(posedge clk) disable iff (!out_of_reset_q)
-      (wr_ptr_q - rd_ptr_q) == count_q[PTR_W-1:0]);
+      ((32'(wr_ptr_q) + DEPTH - 32'(rd_ptr_q)) % DEPTH) == (32'(count_q) % DEPTH));
+  a_pointer_range :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+      (32'(wr_ptr_q) < DEPTH) && (32'(rd_ptr_q) < DEPTH));
 
   // Pending holes match the holes held in the entries and the tail
   a_pending_total :
@@ -68,10 +72,11 @@ module pxo_ingress_skew_chk #(
   // A drop is reported for every discard that was recorded
   a_drop_pulse :
   assert property (@(posedge clk) disable iff (!out_of_reset_q)
-      push_valid && (count_q == (PTR_W + 1)'(DEPTH)) && !overflow && !flush |=> drop);
+      push_valid && ((count_q == (PTR_W + 1)'(DEPTH)) || push_ahead) && !overflow && !flush |=>
+      drop);
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!out_of_reset_q) drop |-> $past(
-      push_valid && (count_q == (PTR_W + 1)'(DEPTH))
+      push_valid && ((count_q == (PTR_W + 1)'(DEPTH)) || push_ahead)
   ));
 
 endmodule
