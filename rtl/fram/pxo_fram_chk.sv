@@ -34,6 +34,10 @@ module pxo_fram_chk
     input logic            fram_trk_sym_valid,
     input fram_sym_start_t fram_trk_sym,
 
+    input logic               wr_en,
+    input logic               wr_parity,
+    input logic [INDEX_W-1:0] wr_index,
+
     input logic           fram_fft_valid,
     input fram_fft_beat_t fram_fft_beat
 );
@@ -400,6 +404,27 @@ module pxo_fram_chk
   a_stream_gapless :
   assert property (@(posedge clk) disable iff (!checking)
       fram_fft_valid && !fram_fft_beat.last |=> fram_fft_valid);
+
+  // Each window vector is written once, four cycles after its tag, at its index and half
+  a_write_tag :
+  assert property (@(posedge clk) disable iff (!checking)
+      tagged_q && tag_q.window |-> ##4 wr_en && (wr_index == $past(
+      tag_q.index, 4
+  )) && (wr_parity == $past(
+      info_q.parity, 4
+  )));
+  a_write_only :
+  assert property (@(posedge clk) disable iff (!checking) wr_en |-> $past(
+      tagged_q && tag_q.window, 4
+  ) && $past(
+      checking, 1
+  ) && $past(
+      checking, 2
+  ) && $past(
+      checking, 3
+  ) && $past(
+      checking, 4
+  ));
 
   // Symbols alternate between the buffer halves, except after a dropped window
   a_window_parity :
