@@ -145,7 +145,7 @@ boundaries, and the NCO word also at tracking loads:
 - ``ctl_ingress_cfg`` is sampled in the cycle in which vector 1,024b is taken from the skew
   buffers. Its DC enable and gain (written E_b and G_b below) hold for the whole of block b,
   and its NCO word F_b is used as `NCO`_ describes.
-- The DC estimate used in block b + 1 is computed from the samples of block b.
+- The DC value removed in block b + 1 is computed from the samples of block b and earlier.
 
 The unit keeps n as a ``vec_idx_t`` counter, which wraps at 2^32 and counts the vectors taken
 from the skew buffers. Every vector taken is emitted unless the datapath is disabled first, so
@@ -188,14 +188,28 @@ of x_a[n] over the 1,024 vectors of block b:
 
 - D(b+1) = D(b) + rnd(S_b - D(b), 4), a first-order average with a time constant of 16
   blocks.
-- The DC value of block b is dc_a(b) = sat(rnd(D_a(b), 10), 16).
+- The target of block b is T_a(b) = sat(rnd(D_a(b), 10), 16).
+- The removed value starts at R_a(0) = 0 and moves one step per block towards the target of
+  the block before: R(b+1) = R(b) + 1 if T(b) > R(b), R(b) - 1 if T(b) < R(b), and R(b)
+  otherwise.
 
-D fits in 27 signed bits. The estimate runs whether or not DC removal is enabled.
+D fits in 27 signed bits. Real and imaginary parts are estimated separately with the same
+rules. The estimate and the removed value run whether or not DC removal is enabled.
+
+The removed value changes by one LSB at most, and only at block boundaries, because a change
+inside an FFT window is a step that spreads over every subcarrier. A step of one LSB in both
+parts adds at most 2N LSB^2 to a window of N samples of one antenna. For a signal of r LSB rms
+in each part that is 20 log10(r) dB below the signal, 70 dB at r = 3,200 (20 dB below full
+scale), so it sits under the quantization of the FFT. Removing a change of the offset by K LSB
+takes K blocks (8.3 us each at 122.88 Msps), so an offset of 1,000 LSB takes about 8.3 ms to
+remove after enable.
+Updating at symbol boundaries instead would let the value jump, but the ingress does not know
+the symbol grid, and the framer knows it only after the vectors have passed the ingress.
 
 DC removal and gain
 ~~~~~~~~~~~~~~~~~~~
 
-- y = sat(x - dc, 16) when E_b is set, and y = sat(x, 16) otherwise. So the input value
+- y = sat(x - R(b), 16) when E_b is set, and y = sat(x, 16) otherwise. So the input value
   -32,768 becomes -32,767.
 - z = sat(rnd(y G_b, 12), 16), with G_b the unsigned gain with 12 fraction bits (0x1000 is
   unity).
@@ -252,7 +266,7 @@ phase-0 cycle, called cycle 0 below.
      - Gain products of the four antennas, quadrant map, DC update step
    * - 3
      - 0
-     - Gain rounding and saturation, DC estimate update at a block end
+     - Gain rounding and saturation, DC estimate and removed value update at a block end
    * - 4
      - 1
      - Derotation products of antennas 0 and 1
