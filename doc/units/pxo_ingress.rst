@@ -296,8 +296,9 @@ and no error is reported while the datapath is disabled, and that no output comp
 presented while ``trk_ingress_nco_own`` is low, while an earlier load's vector has not yet
 left, or fewer than 64 cycles before its vector leaves, and ``trk_ingress_nco_own`` falling
 while a load is open. ``pxo_ingress_dsp_chk`` checks that vectors are numbered one by one, that a
-pending load never names a vector already taken, and that the word changes exactly at a
-load's vector or at an unowned block start and holds otherwise. ``pxo_ingress_skew_chk`` checks each skew buffer: occupancy against its pointers, the
+pending load never names a vector already taken, that the word changes exactly at a
+load's vector or at an unowned block start and holds otherwise, and that the removed DC value
+moves by one LSB at most. ``pxo_ingress_skew_chk`` checks each skew buffer: occupancy against its pointers, the
 pending hole count against the holes held in its entries and tail, and a drop pulse for every
 recorded discard.
 

@@ -73,6 +73,18 @@ module pxo_ingress_dsp
     return sat_sample((value + bias) >>> shift);
   endfunction
 
+  // Move a removed DC value one LSB towards its target
+  function automatic logic signed [SAMPLE_W-1:0] dc_step_toward(
+      input logic signed [SAMPLE_W-1:0] removed, input logic signed [SAMPLE_W-1:0] target);
+    if (target > removed) begin
+      return removed + 16'sd1;
+    end
+    if (target < removed) begin
+      return removed - 16'sd1;
+    end
+    return removed;
+  endfunction
+
   dsp_phase_e                           phase_q;
   logic        [   BLOCK_LOG2-1:0]      vec_count_q;
   logic                                 block_first;
@@ -103,6 +115,7 @@ module pxo_ingress_dsp
   dc_state_t   [        N_ANT-1:0][1:0] dc_state_q;
   dc_step_t    [        N_ANT-1:0][1:0] dc_step_q;
   cplx16_t     [        N_ANT-1:0]      dc_value_q;
+  cplx16_t     [        N_ANT-1:0]      dc_removed_q;
 
   logic                                 dc_v_q;
   ant_vec_t                             dc_vec_q;
@@ -299,28 +312,41 @@ module pxo_ingress_dsp
         end
       end
 
-      // Update the estimate at the end of the block
+      // Update the estimate at the end of the block, and move the removed value one step
+      // towards the previous target so that it never jumps inside an FFT window
+      logic signed [SAMPLE_W-1:0] target;
+      logic signed [SAMPLE_W-1:0] removed;
+
+      assign target  = (part == 0) ? dc_value_q[ant].re : dc_value_q[ant].im;
+      assign removed = (part == 0) ? dc_removed_q[ant].re : dc_removed_q[ant].im;
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           dc_state_q[ant][part] <= '0;
           if (part == 0) begin
-            dc_value_q[ant].re <= '0;
+            dc_value_q[ant].re   <= '0;
+            dc_removed_q[ant].re <= '0;
           end else begin
-            dc_value_q[ant].im <= '0;
+            dc_value_q[ant].im   <= '0;
+            dc_removed_q[ant].im <= '0;
           end
         end else if (!active) begin
           dc_state_q[ant][part] <= '0;
           if (part == 0) begin
-            dc_value_q[ant].re <= '0;
+            dc_value_q[ant].re   <= '0;
+            dc_removed_q[ant].re <= '0;
           end else begin
-            dc_value_q[ant].im <= '0;
+            dc_value_q[ant].im   <= '0;
+            dc_removed_q[ant].im <= '0;
           end
         end else if (take_v_q && take_last_q && (phase_q == PH_GAIN_ROUND)) begin
           dc_state_q[ant][part] <= DC_W'(state_next);
           if (part == 0) begin
-            dc_value_q[ant].re <= sat_sample((PRODUCT_W + 1)'(value_wide));
+            dc_value_q[ant].re   <= sat_sample((PRODUCT_W + 1)'(value_wide));
+            dc_removed_q[ant].re <= dc_step_toward(removed, target);
           end else begin
-            dc_value_q[ant].im <= sat_sample((PRODUCT_W + 1)'(value_wide));
+            dc_value_q[ant].im   <= sat_sample((PRODUCT_W + 1)'(value_wide));
+            dc_removed_q[ant].im <= dc_step_toward(removed, target);
           end
         end
       end
@@ -343,11 +369,11 @@ module pxo_ingress_dsp
       for (int unsigned ant = 0; ant < N_ANT; ant++) begin
         dc_vec_q[ant].re <= sat_sample(
             (PRODUCT_W + 1)'(take_vec_q[ant].re) -
-                                       (dc_enable_q ? (PRODUCT_W + 1)'(dc_value_q[ant].re) : (PRODUCT_W + 1)'(0))
+                                       (dc_enable_q ? (PRODUCT_W + 1)'(dc_removed_q[ant].re) : (PRODUCT_W + 1)'(0))
         );
         dc_vec_q[ant].im <= sat_sample(
             (PRODUCT_W + 1)'(take_vec_q[ant].im) -
-                                       (dc_enable_q ? (PRODUCT_W + 1)'(dc_value_q[ant].im) : (PRODUCT_W + 1)'(0))
+                                       (dc_enable_q ? (PRODUCT_W + 1)'(dc_removed_q[ant].im) : (PRODUCT_W + 1)'(0))
         );
       end
       quadrant_q <= take_index_q[TABLE_INDEX_W-1:TABLE_ADDR_W];

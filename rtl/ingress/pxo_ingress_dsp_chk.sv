@@ -1,4 +1,4 @@
-// Ingress NCO checker
+// Ingress NCO and DC checker
 
 module pxo_ingress_dsp_chk
   import pxo_pkg::*;
@@ -16,7 +16,9 @@ module pxo_ingress_dsp_chk
     input logic             load_pending_q,
     input nco_load_t        load_q,
     input logic             load_accept,
-    input logic      [31:0] nco_freq_q
+    input logic      [31:0] nco_freq_q,
+
+    input cplx16_t [N_ANT-1:0] dc_removed_q
 );
 
   logic     out_of_reset_q;
@@ -71,5 +73,27 @@ module pxo_ingress_dsp_chk
       take_valid && !load_due && !block_word |=> (nco_freq_q == $past(
       nco_freq_q
   )));
+
+  // The removed DC value moves by one LSB at most
+  cplx16_t [N_ANT-1:0] removed_last_q;
+
+  always_ff @(posedge clk) begin
+    removed_last_q <= dc_removed_q;
+  end
+
+  for (genvar ant = 0; ant < N_ANT; ant++) begin : g_dc
+    logic signed [SAMPLE_W:0] re_change;
+    logic signed [SAMPLE_W:0] im_change;
+
+    assign re_change = (SAMPLE_W + 1)'(dc_removed_q[ant].re) -
+        (SAMPLE_W + 1)'(removed_last_q[ant].re);
+    assign im_change = (SAMPLE_W + 1)'(dc_removed_q[ant].im) -
+        (SAMPLE_W + 1)'(removed_last_q[ant].im);
+
+    a_dc_step :
+    assert property (@(posedge clk) disable iff (!out_of_reset_q || !active) $past(
+        active
+    ) |-> (re_change >= -1) && (re_change <= 1) && (im_change >= -1) && (im_change <= 1));
+  end
 
 endmodule
