@@ -86,12 +86,12 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint test elab venv mutants synth pnr clean help
+.PHONY: all lint test elab venv mutants pnr clean help
 all: lint test elab
 
 help:
 	@echo "targets: lint test elab venv mutants formal synth pnr clean"
-	@echo "single runs: lint-<build> elab-<build> test-<test>"
+	@echo "single runs: lint-<build> elab-<build> test-<test> synth-<unit>"
 	@echo "lint builds: $(LINT_BUILDS)"
 	@echo "elab builds: $(ELAB_BUILDS)"
 	@echo "tests: $(TESTS)"
@@ -148,28 +148,6 @@ $(VENV_STAMP):
 # Apply each mutant of the table to a copy and run its test
 mutants:
 	@dv/scripts/mutants run dv/mutants/mutants.tsv
-
-# Synthesize the shipped build at the slow corner, report area and time it.
-# Only setup fails here, because hold is left to the routed design and its
-# clock tree.
-SYNTH_TOP ?= pxo_top
-SYNTH_F ?= rtl/pxo_top.f
-
-synth:
-	@mkdir -p $(BUILD)/synth /tmp/pxo_asap7_libs
-	@[ -n "$(MACRO_LIBS)" ] || { echo "synth: no macro views under $(ASAP7_DIR)"; exit 1; }
-	@echo "synth: yosys, log in $(BUILD)/synth/synth.log"
-	@TMPDIR=/tmp PXO_MACRO_LIBS="$(MACRO_LIBS)" PXO_ASAP7=$(ASAP7_DIR) PXO_OUT=$(BUILD)/synth \
-	  PXO_TOP=$(SYNTH_TOP) PXO_FLIST=$(SYNTH_F) \
-	  PXO_LIB_DIR=/tmp/pxo_asap7_libs $(YOSYS) -q -l $(BUILD)/synth/synth.log -c syn/synth.tcl
-	@grep -E "Chip area|cells$$" $(BUILD)/synth/area.txt | tail -n 3
-	@echo "synth: sta, paths in $(BUILD)/synth/timing.txt"
-	@PXO_MACRO_LIBS="$(MACRO_LIBS)" PXO_OUT=$(BUILD)/synth PXO_LIB_DIR=/tmp/pxo_asap7_libs \
-	  PXO_TOP=$(SYNTH_TOP) \
-	  sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | grep -v "^Warning 1212" | tee $(BUILD)/synth/sta.txt
-	@awk '/^(wns|worst slack) max/ && $$NF < 0 { bad = 1 } END { exit bad }' $(BUILD)/synth/sta.txt \
-	  || { echo "synth: negative setup slack"; exit 1; }
-	@grep -q "^wns max" $(BUILD)/synth/sta.txt || { echo "synth: no timing report"; exit 1; }
 
 # Place and route with the OpenROAD flow on ASAP7
 pnr:

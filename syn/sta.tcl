@@ -1,21 +1,28 @@
-# Static timing of the synthesized netlist
+# Static timing of a synthesized netlist
 
 set out $::env(PXO_OUT)
 set top $::env(PXO_TOP)
 
+# Read the slow-corner cells, the macros and every netlist of the design
 foreach lib [glob $::env(PXO_LIB_DIR)/*.lib] {
   read_liberty $lib
 }
 foreach lib $::env(PXO_MACRO_LIBS) {
   read_liberty $lib
 }
-read_verilog $out/$top.v
+foreach netlist $::env(PXO_NETLISTS) {
+  read_verilog $netlist
+}
 link_design $top
 read_sdc syn/constraint.sdc
 
-# Report the worst paths and the totals
+# Write the worst paths in full and the failing endpoints as a list
 report_checks -path_delay max -group_path_count 5 -digits 1 > $out/timing.txt
 report_checks -path_delay min -group_path_count 1 -digits 1 >> $out/timing.txt
+report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -unique_paths_to_endpoint \
+  -slack_max 0 -format summary -digits 1 > $out/failing.txt
+
+# Print the totals that the make target checks
 report_wns -digits 1
 report_tns -digits 1
 report_worst_slack -max -digits 1

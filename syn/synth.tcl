@@ -1,25 +1,30 @@
-# Synthesis for area and timing
+# Synthesis of one unit or of the top level
 
 set top $::env(PXO_TOP)
 set out $::env(PXO_OUT)
 set asap7 $::env(PXO_ASAP7)
 set lib_dir $::env(PXO_LIB_DIR)
+set black_boxes $::env(PXO_BLACK_BOXES)
 
-# Read the slow-corner cells and the macros
+# Unpack the slow-corner cell views
 set cell_libs {}
 foreach group {AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
                SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123} {
   set source [glob $asap7/lib/NLDM/asap7sc7p5t_$group.lib*]
   set target $lib_dir/asap7sc7p5t_$group.lib
   if {![file exists $target]} {
+    set partial $target.[pid]
     if {[string match *.gz $source]} {
-      exec gzip -dc $source > $target
+      exec gzip -dc $source > $partial
     } else {
-      file copy $source $target
+      file copy $source $partial
     }
+    file rename -force $partial $target
   }
   lappend cell_libs $target
 }
+
+# Read cells and macros as black boxes
 foreach lib $cell_libs {
   yosys read_liberty -lib $lib
 }
@@ -27,8 +32,15 @@ foreach lib $::env(PXO_MACRO_LIBS) {
   yosys read_liberty -lib $lib
 }
 
-# Read and synthesize the shipped build
-yosys read_slang -DSYNTHESIS --top $top -f $::env(PXO_FLIST)
+# Read the sources, leaving out units that are synthesized on their own
+set slang_args [list -DSYNTHESIS --top $top]
+foreach module $black_boxes {
+  lappend slang_args --blackboxed-module $module
+}
+foreach flist $::env(PXO_FLISTS) {
+  lappend slang_args -f $flist
+}
+yosys read_slang {*}$slang_args
 yosys hierarchy -check -top $top
 yosys synth -top $top -flatten
 
@@ -39,15 +51,28 @@ foreach lib $cell_libs {
   lappend lib_args -liberty $lib
 }
 yosys dfflibmap {*}$lib_args {*}$dont_use
-yosys abc -D 2713 {*}$lib_args {*}$dont_use
-yosys opt_clean -purge
+
+# Let abc buffer and size against a typical driver and flop load.
+# Without a constraint file abc leaves enables with hundreds of loads on
+# one minimum-size gate, which no placer would do.
+set constr $out/abc.constr
+set handle [open $constr w]
+puts $handle "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $handle "set_load 3.898"
+close $handle
+yosys abc -D 2713 -constr $constr {*}$lib_args {*}$dont_use
+yosys opt_clean
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys setundef -zero
-yosys opt_clean -purge
+
+# Name cells after the nets they drive so that paths can be read
+yosys opt_clean
+yosys autoname
 
 # Report area and write the netlist for timing
 foreach lib $::env(PXO_MACRO_LIBS) {
   lappend lib_args -liberty $lib
 }
 yosys tee -o $out/area.txt stat {*}$lib_args
+yosys tee -q -o $out/area.json stat -json {*}$lib_args
 yosys write_verilog -noattr -noexpr $out/$top.v

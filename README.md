@@ -49,7 +49,7 @@ Cell search, tracking, INTERP time mode and automatic Wiener set selection are n
 | `include/` | `pxo_regs.h`, the register map for software |
 | `dv/` | Testbench, bit-true NumPy model, unit testbenches, test lists and make fragments |
 | `doc/` | Interface specification, microarchitecture, unit pages, verification plan, design review, known issues |
-| `syn/` | Yosys synthesis script, SDC and the OpenROAD flow configuration |
+| `syn/` | Yosys synthesis and OpenSTA timing scripts, SDC, the OpenROAD flow configuration and a page on what the flow times |
 
 ## Building and testing
 
@@ -67,6 +67,14 @@ tests, and `make formal` runs the SymbiYosys proofs of the framer's sample accou
 the in-order retirement of descriptors. `.ci/run` installs what these need
 and runs the command. The Python model runs in `build/venv`, which `make venv` creates with
 NumPy and py3gpp from PyPI.
+
+`make synth` synthesizes every unit alone with Yosys, at most four at a time, and times it with
+OpenSTA at 368.64 MHz at the slow corner, before placement. It then times the whole design,
+with the glue of `pxo_top` linked to the unit netlists, so that the paths between units are
+timed as well. It ends with a table of cells, flops, macros, area and slack per unit in
+`build/synth/summary.txt` and fails on negative setup slack. `make synth-pxo_fft` runs one unit.
+Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
+[syn/README.md](syn/README.md) gives the details.
 
 ## Measured results
 

@@ -1,0 +1,51 @@
+# Synthesis and timing
+
+The design is synthesized one unit at a time and then timed as a whole. Each unit under `rtl/`
+that has its own file list (`rtl/fft/fft.f` for `pxo_fft`) is read by Yosys with the common
+library, flattened and mapped to the ASAP7 RVT cells of the slow corner. The memory macros stay
+black boxes and are timed through their Liberty views. OpenSTA then times the unit netlist
+against `constraint.sdc`. The top level is synthesized with every unit as a black box, which
+leaves only the glue (the reset synchronizer and wiring), and OpenSTA links the glue with all unit
+netlists and times the whole design.
+
+| Command | Result |
+|---|---|
+| `make synth-pxo_fft` | Synthesizes and times one unit, prints its row and its worst failing paths |
+| `make synth-pxo_top` | Times the whole design, synthesizing first every unit that is out of date |
+| `make synth` | Runs every unit in parallel, then the top level, and writes `build/synth/summary.txt` |
+
+`make synth` runs at most four Yosys processes at once, and fewer on a machine with under eight
+cores. You can set `SYNTH_JOBS` to change that. A unit is rebuilt only when one of its sources or
+the scripts change. A new unit is picked up as soon as its folder and file list exist.
+
+Every target fails on negative setup slack, on a missing report and on a Yosys or OpenSTA error.
+The files of one run are placed in `build/synth/<unit>/`.
+
+| File | Contents |
+|---|---|
+| `synth.log` | Yosys log |
+| `area.txt`, `area.json` | Cells by type and area, macros included |
+| `<unit>.v` | Mapped netlist |
+| `timing.txt` | The five worst setup paths in full and the worst hold path |
+| `failing.txt` | Up to 200 endpoints with negative setup slack, with their start points |
+| `sta.txt` | WNS, TNS and the worst setup and hold slack |
+
+## What is timed
+
+Timing is at the slow corner (RVT, SS) at 368.64 MHz with an ideal clock and no wires, so it is
+an estimate before placement. Every path between flops and macros inside a unit is timed. In the
+unit runs, every data port has 30% of the period outside the unit as its maximum delay and 20 ps
+as its minimum, which budgets the paths between units. The top-level run drops these budgets
+inside the design and times the paths between units through both unit netlists, and only the
+ports of `pxo_top` keep them. The asynchronous reset input is not timed, because it is released
+through the synchronizer.
+
+Some things are left out and come only from `make pnr`:
+
+- wire load, placement and the clock tree
+- hold, which is reported but does not fail the target, because it depends on the clock tree
+- the fast corner
+- optimization across unit boundaries, because each unit is mapped alone
+
+Abc buffers and sizes each unit against a BUFx2 driver on every input and a flop load on every
+output, so that nets with hundreds of loads are buffered as a placer would buffer them.
