@@ -15,6 +15,9 @@ Proximate-OFDM
    units/pxo_mmse
    units/pxo_eq
    units/pxo_ctl
+   units/pxo_pss
+   units/pxo_sss
+   units/pxo_trk
    verification
    design_review
    known_issues

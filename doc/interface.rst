@@ -421,6 +421,91 @@ tracking loops. An address inside a window that names none of its registers gets
 like any unmapped address. The registers of each window are listed below as their units are
 built.
 
+.. list-table:: Search window
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x180
+     - ``SRCH_CTRL``
+     - RW
+     - 0x0000024C
+     - 0 ``START``, write 1 to start a search, reads 1 while it runs. 3:2 ``N_ID2``, 0 to 2
+       fixes N_ID(2), 3 allows any. 7:4 ``BURSTS``, 2 to 15. 10:8 ``PERIOD``, SSB period of 5,
+       10, 20, 40, 80 or 160 ms for 0 to 5
+   * - 0x184
+     - ``SRCH_THR``
+     - RW
+     - 0x00000B00
+     - 15:0 threshold factor of the PSS detector
+   * - 0x188
+     - ``SRCH_STATUS``
+     - RO
+     - 0
+     - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM, 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4
+       ``BURSTS_SEEN``, bursts detected so far. 8 ``RATE_ERROR``
+   * - 0x18C
+     - ``SRCH_START``
+     - RO
+     - 0
+     - Vector index of the start vector n0
+   * - 0x190
+     - ``SRCH_PCI``
+     - RO
+     - 0
+     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 21:20 ``N_ID2``
+   * - 0x194
+     - ``SRCH_CFO``
+     - RO
+     - 0
+     - Signed frequency offset in Hz, integer plus fractional part
+   * - 0x198
+     - ``SRCH_CFO_PARTS``
+     - RO
+     - 0
+     - 2:0 signed hypothesis h (15 kHz steps). 31:16 signed fractional offset in Hz
+   * - 0x19C
+     - ``SRCH_T_OFF``
+     - RO
+     - 0
+     - 19:0 offset in vectors from ``SRCH_START`` to the next half-frame start
+   * - 0x1A0
+     - ``SRCH_PSS_AT``
+     - RO
+     - 0
+     - Vector index of the first useful sample of the last confirmed PSS
+   * - 0x1A4
+     - ``SRCH_FRAME``
+     - RW
+     - 0
+     - 9:0 ``SFN``. 16 ``HALF``. Frame and half-frame of the first burst after the search
+   * - 0x1A8
+     - ``SRCH_SSS_METRIC``
+     - RO
+     - 0
+     - Bits 39:8 of the winning accumulated SSS metric
+   * - 0x1AC
+     - ``SRCH_PBCH_METRIC``
+     - RO
+     - 0
+     - Bits 31:0 of the winning accumulated PBCH DMRS metric
+   * - 0x1B0
+     - ``SRCH_ACQ_AT``
+     - RO
+     - 0
+     - Vector index of the first useful sample of the acquired PSS
+   * - 0x1B4
+     - ``SRCH_ACQ_METRIC``
+     - RO
+     - 0
+     - Bits 42:11 of the acquired PSS metric
+
+The registers of the tracking window are listed with ``pxo_trk`` when its loops are built.
+
 Register access rules
 ---------------------
 
@@ -433,7 +518,12 @@ no side effect, in exactly these cases:
 - a write to ``DESC_PUSH`` while the queue holds 16 descriptors, while a soft reset runs, or
   when the staged descriptor breaks a rule of `Descriptor checks`_,
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
-- a write to ``RING_SIZE`` of less than 2.
+- a write to ``RING_SIZE`` of less than 2,
+- a write to ``DESC_PUSH`` while a search runs,
+- a write to ``SRCH_CTRL`` or ``SRCH_THR`` while a search runs, a write to ``SRCH_CTRL`` with
+  ``BURSTS`` below 2 or ``PERIOD`` above 5, and a write that sets ``START`` while
+  ``CTRL.ENABLE`` is low, a soft reset runs, or the descriptor queue or the in-flight table is
+  not empty.
 
 Where a register write and a hardware event meet in one cycle, the outcome is as follows.
 
@@ -466,6 +556,57 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
      - Served normally, except pushes, which are refused
    * - ``SLIP`` request in the cycle a symbol starts
      - Applied at the following symbol boundary
+
+Cell search
+-----------
+
+A search finds the cell, its timing and its frequency offset while slot processing is stopped.
+Firmware sets ``CARRIER`` and ``SSB_CENTER`` (the carrier subcarrier of subcarrier 120 of the
+SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number of bursts, the
+SSB period and the N_ID(2) selection. The samples must then arrive at the carrier's real rate,
+one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
+per sample. The first detected burst acquires timing and frequency, and each later burst is
+predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. So a
+search of B bursts accumulates B - 1 SSBs. A search lasts at most B + 1 periods.
+
+At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
+FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
+and leaves the NCO corrected and the symbol grid on the cell's true symbol numbers. The result
+values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
+:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when no PSS is detected
+within two periods of the start or a predicted burst is not confirmed, and its result registers
+read zero.
+
+The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
+starts after the search is the slot after the one holding the first SSB after the search, and
+it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
+``SRCH_FRAME`` while the status is FOUND realigns the counter at once, counting the slots that
+have started since.
+
+.. list-table:: Search requests that meet other events
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``START`` while descriptors are queued or slots are in flight
+     - ``pslverr``, no search. Firmware must let the slots complete or soft-reset first
+   * - ``DESC_PUSH`` while a search runs
+     - ``pslverr``, nothing queued
+   * - ``CTRL.ENABLE`` cleared while a search runs
+     - The search stops at once with STATE ABORTED, no ``SEARCH_DONE``, result registers zero
+   * - Soft reset while a search runs
+     - The search stops in the cycle after the ``SOFT_RESET`` write with STATE ABORTED, no
+       ``SEARCH_DONE``, result registers zero. The search configuration registers keep their
+       values, and the NCO returns to ``NCO_FREQ``
+   * - Hardware reset while a search runs
+     - Every search register returns to its reset value, STATE IDLE
+   * - Samples faster than the real rate
+     - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
+   * - ``SRCH_FRAME`` write in the cycle a slot starts
+     - The starting slot takes the old number, and the slot after it follows the new value
+   * - ``NCO_FREQ`` write after a search
+     - Taken by the register, but the search's NCO word stays in force until the next search,
+       a disable or a soft reset
 
 Slot descriptor
 ---------------

@@ -464,6 +464,34 @@ package pxo_pkg;
     logic signed [2:0]                  cfo_hyp;
   } srch_acq_t;
 
+  // PSS detector widths
+  localparam int unsigned PSS_METRIC_W = 43;
+  localparam int unsigned PSS_LEVEL_W = 42;
+  localparam int unsigned PSS_THR_W = 16;
+
+  // Search sequencer to PSS detector, sampled when the run level rises
+  typedef struct packed {
+    logic [1:0]                         n_id2_sel;
+    logic [PSS_THR_W-1:0]               thr;
+  } pss_cfg_t;
+
+  // One evaluated decimated sample: its last input vector and its best metric
+  typedef struct packed {
+    vec_idx_t                           at;
+    logic [PSS_METRIC_W-1:0]            metric;
+    logic [1:0]                         n_id2;
+    logic signed [2:0]                  cfo_hyp;
+  } pss_tick_t;
+
+  // PSS detection
+  typedef struct packed {
+    vec_idx_t                           pss_at;
+    logic [1:0]                         n_id2;
+    logic signed [2:0]                  cfo_hyp;
+    logic [PSS_METRIC_W-1:0]            metric;
+    logic [PSS_LEVEL_W-1:0]             level;
+  } pss_det_t;
+
   // Register byte addresses
   localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_VERSION      = 12'h004;

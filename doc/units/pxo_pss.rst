@@ -1,0 +1,334 @@
+pxo_pss
+=======
+
+``pxo_pss`` finds the primary synchronization signal (PSS) while a cell search runs. It shifts
+the SSB to DC, low-pass filters and decimates the four antennas to 3.84 Msps (N/128 for FFT
+size N), and correlates every decimated sample against the three PSS sequences on all four
+antennas with 16 complex multiply-accumulates per clock. Each 128-tap correlation is formed as
+four 32-tap partial sums, which are combined coherently under five frequency hypotheses and
+then non-coherently over the antennas. A detector compares the 15 metrics of every sample with
+a running average of the input power and reports the peak of each detection with its vector
+index, N_ID(2) and frequency hypothesis to the search sequencer in ``pxo_sss``.
+
+This page gives every rule that changes an output bit, so that you can write a bit-true model
+from the vectors of ``pxo_ingress`` and the register values alone. Cycle numbers count rising
+edges. N is the FFT size from ``ctl_carrier_cfg``, S = 4,096 / N, D = N / 128 is the
+decimation factor and ``N_RB`` is the carrier's RB count. ``rnd`` and ``sat`` are the rounding
+and saturation of the microarchitecture page.
+
+Structure
+---------
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``pxo_pss_mix``
+     - Vector count from the start vector, SSB shift to DC on four complex multipliers
+   * - ``pxo_pss_fir``
+     - Polyphase decimating FIR, eight accumulators per antenna
+   * - ``pxo_pss_fir_rom``
+     - Generated coefficient table of the four FFT sizes
+   * - ``pxo_pss_corr``
+     - 128-sample delay line, 96-cycle correlation schedule, 16 complex MACs, partial sums
+   * - ``pxo_pss_seq_rom``
+     - Generated table of the three quantized PSS waveforms
+   * - ``pxo_pss_comb``
+     - Frequency hypotheses, squared magnitudes and the sum over antennas
+   * - ``pxo_pss_det``
+     - Input power, block average, threshold level and peak detector
+   * - ``pxo_pss_pkg``
+     - Widths, schedule constants and the structs between the submodules
+
+The tables are written by ``rtl/pss/gen/gen_pss_tables.py``.
+
+Ports
+-----
+
+.. list-table:: Ports of ``pxo_pss``
+   :header-rows: 1
+   :widths: 30 6 20 44
+
+   * - Name
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and the synchronized reset, active low
+   * - ``ctl_dp_enable``, ``ctl_dp_clear``
+     - in
+     - 1 each
+     - Datapath enable and the soft-reset clear
+   * - ``ctl_carrier_cfg``
+     - in
+     - ``carrier_cfg_t``
+     - FFT size, ``N_RB`` and ``SSB_CENTER``, stable while enabled
+   * - ``ingress_fram_valid``, ``ingress_fram_vec``
+     - in
+     - 1, ``ant_vec_t``
+     - The vectors of ``pxo_ingress``, the same ones the framer takes
+   * - ``srch_pss_run``
+     - in
+     - 1
+     - Level. A rising edge starts the unit, a low level stops it and drops its pipeline
+   * - ``srch_pss_cfg``
+     - in
+     - ``pss_cfg_t``
+     - N_ID(2) selection and threshold factor, sampled in the cycle ``srch_pss_run`` rises
+   * - ``pss_srch_start_valid``, ``pss_srch_start``
+     - out
+     - 1, ``vec_idx_t``
+     - Pulse when the start vector n0 is taken, with its index
+   * - ``pss_srch_tick_valid``, ``pss_srch_tick``
+     - out
+     - 1, ``pss_tick_t``
+     - Pulse when decimated sample j has been evaluated: n0 + jD and the best metric at j
+   * - ``pss_srch_det_valid``, ``pss_srch_det``
+     - out
+     - 1, ``pss_det_t``
+     - Pulse, a detection: PSS vector index, N_ID(2), hypothesis, peak metric and level
+   * - ``pss_srch_rate_error``
+     - out
+     - 1
+     - Pulse, a decimated sample arrived before the previous one's correlation could start
+
+Start and vector count
+----------------------
+
+The unit counts the vectors of ``pxo_ingress`` from 0 at enable, as the framer does. The start
+vector n0 is the smallest multiple of N at or after c + 32, where c is the number of vectors
+that left ``pxo_ingress`` since enable before the first cycle in which ``srch_pss_run`` is
+high. ``pxo_trk`` reloads
+``NCO_FREQ`` from the same vector on. The index n0 is reported on ``pss_srch_start``, and the
+search sequencer shows it in ``SRCH_START``. Vectors before n0 are ignored. Below, t = n - n0 (modulo 2^32) is the vector
+count of vector n from the start, and x_a[t] is its sample on antenna a. Every accumulator,
+delay line, average and detector state is cleared at the start.
+
+Samples must arrive at the carrier's real rate, one vector per 3S clocks on average. The
+correlator needs exactly 96 clocks per decimated sample, which is D vectors at that rate.
+
+SSB shift
+---------
+
+The PSS occupies subcarriers 56 to 182 of the SSB. ``SSB_CENTER`` names the carrier subcarrier
+of SSB subcarrier 120, the reference point of the SSB, so PSS element m (0 to 126) lies on
+carrier subcarrier ``SSB_CENTER`` - 64 + m. The shift brings the PSS's middle element (m = 63,
+carrier subcarrier ``SSB_CENTER`` - 1) to DC, so PSS element m lands on baseband subcarrier
+m - 63 and the PSS spans -63 to +63 around DC.
+
+- d = ``SSB_CENTER`` - 1 - 6 ``N_RB``, the distance in subcarriers from the carrier centre,
+  as a signed integer.
+- The phase step is u = (d S) mod 4,096 in units of 2^-12 turn, and the phase of vector t is
+  k(t) = (t u) mod 4,096. Because n0 is a multiple of N, k is also (n u) mod 4,096 for the
+  absolute index n.
+- The quadrant is k >> 10, the table address k mod 1,024, and (C, S) comes from the shared
+  cosine and sine table with the quadrant map of the ingress page.
+- v_a[t] is x_a[t] times exp(-j 2 pi k / 4,096):
+
+  - re = sat(rnd(x.re C + x.im S, 15), 16)
+  - im = sat(rnd(x.im C - x.re S, 15), 16)
+
+Decimation filter
+-----------------
+
+The filter is a real, symmetric FIR of L = 8D taps (32, 64, 128 and 256 for N = 512 to
+4,096), with one coefficient set per FFT size. For i = 0 to L - 1, in double precision:
+
+- w[i] = 0.54 - 0.46 cos(2 pi i / (L - 1)), a Hamming window,
+- g[i] = w[i] sinc(2 f_c (i - (L - 1) / 2)) with sinc(x) = sin(pi x) / (pi x), sinc(0) = 1 and
+  f_c = 2.76 MHz / (N x 30 kHz) = 23 S / 1,024,
+- h[i] = floor(2^G g[i] / (sum of g) + 0.5) with G = 19 - log2(S), which is 16, 17, 18 and 19
+  for N = 512 to 4,096.
+
+The largest coefficient is below 2^15 for every size, and h[i] = h[L - 1 - i]. Decimated
+sample j (j = 0, 1, 2, ...) is
+
+  y_a[j] = sat(rnd(sum over i = 0 to L - 1 of h[i] v_a[jD - i], G - 1), 16)
+
+with v_a[t] = 0 for t < 0, so the filter has a gain of two. The sum is exact (40 bits are
+enough). y_a[j] represents time t = jD - (L - 1)/2, a delay of 4D - 1/2 vectors.
+
+.. list-table:: Response of the filter (computed from the quantized coefficients)
+   :header-rows: 1
+
+   * - FFT size
+     - Taps
+     - Passband 0 to 1.925 MHz
+     - Worst stopband from 3.57 MHz
+   * - 512
+     - 32
+     - within 0.04 dB
+     - -47.2 dB
+   * - 1,024
+     - 64
+     - within 0.04 dB
+     - -50.7 dB
+   * - 2,048
+     - 128
+     - within 0.03 dB
+     - -52.8 dB
+   * - 4,096
+     - 256
+     - within 0.03 dB
+     - -53.9 dB
+
+The passband holds the 127 PSS subcarriers (up to 1.89 MHz) with a frequency offset of up to
+35 kHz. The stopband starts where the carrier's own signal outside the SSB begins (120
+subcarriers, 3.6 MHz, from the SSB centre), less the offset. The SSB subcarriers between the
+PSS and 3.6 MHz are empty in the PSS symbol, so what the transition band folds onto the
+PSS band is zero there.
+
+The filter is polyphase. Each input vector t feeds the eight outputs j with jD - L < t <= jD,
+and output j is complete at t = jD, so every vector costs 8 complex-by-real products per
+antenna.
+
+Correlation
+-----------
+
+The reference of N_ID(2) = u (0, 1 or 2) is the PSS of TS 38.211 section 7.4.2.2.1, d_u(m) for
+m = 0 to 126, placed on baseband subcarriers m - 63 and sampled at 3.84 Msps from the first
+sample of the useful part:
+
+  c_u[n] = sum over m of d_u(m) exp(j 2 pi (m - 63) n / 128), n = 0 to 127
+
+and quantized to 8 bits, q_u[n] = floor(6 c_u[n] + 0.5) for the real and the imaginary part
+separately. The largest component is 111, and the mean of |q_u[n]|^2 over n is close to 4,572.
+
+For each decimated sample j, antenna a, sequence u and part p = 0 to 3, the partial sum is
+
+  P[a][u][p] = sum over i = 0 to 31 of y_a[j - 127 + 32p + i] conj(q_u[32p + i])
+
+with y_a[j] = 0 for j < 0. It is exact (30 bits).
+
+Frequency hypotheses
+~~~~~~~~~~~~~~~~~~~~
+
+Hypothesis h = -2 to 2 stands for a frequency offset of 15h kHz, which turns the phase by h/8 of
+a turn per 32 decimated samples. The parts are turned back and added:
+
+  C[a][u][h] = sum over p of R(P[a][u][p], (-h p) mod 8)
+
+R(z, r) turns z by r eighths of a turn, exp(j pi r / 4), in two steps:
+
+- When r is odd, z first becomes (rnd((re - im) 23,170, 15), rnd((re + im) 23,170, 15)), and r
+  becomes r - 1.
+- Then z is multiplied by j^(r/2): j (re + j im) = -im + j re, applied r/2 times.
+
+The metric is
+
+- Z[a][u][h] = sat(rnd(C[a][u][h], 8), 20) for the real and imaginary parts,
+- M[u][h] = sum over a of (Z.re^2 + Z.im^2), unsigned, 43 bits.
+
+Detector
+--------
+
+Input power
+~~~~~~~~~~~
+
+E[j] = sum over a of (y_a[j].re^2 + y_a[j].im^2). Block b holds decimated samples 128b to
+128b + 127, and B_b is the sum of E over it. The average A is updated at the end of each
+block:
+
+- A_0 = B_0,
+- A_b = A_{b-1} + rnd(B_b - A_{b-1}, 3) for b >= 1.
+
+The threshold level of block b (b >= 2) is T_b = A_{b-1} x ``THR``, where ``THR`` is the
+16-bit factor of ``SRCH_THR``.
+
+Candidate and peak
+~~~~~~~~~~~~~~~~~~
+
+For each decimated sample j, the candidate is the largest M[u][h] over the allowed sequences
+(all three, or only the one that ``SRCH_CTRL.N_ID2`` fixes) and h = -2 to 2. The metrics are
+visited with u ascending and h ascending from -2, and a later one replaces the candidate only
+when it is strictly larger, so the earliest wins a tie.
+
+The detector is armed from j = 256 on (block 2). While it is idle, a candidate at j opens a
+peak window when 2^12 M > T_b, with b = floor(j / 128). The window starts with the candidate
+as its best, and for j0 + 1 to j0 + 127 (j0 being the opening sample) a candidate that is
+strictly larger than the best replaces it. The detection is reported in the cycle of the tick
+of j0 + 127, and the detector is then idle again, so a new window can open at j0 + 128.
+
+With noise alone, the mean of 2^12 M / A is close to 4,572 / 16 = 286, and M over four
+antennas follows a chi-square law of eight degrees of freedom. The reset value of ``THR``,
+0x0B00 (2,816), is 9.85 times that mean, which keeps the false-alarm probability of one
+metric near 10^-13.
+
+Detection report
+~~~~~~~~~~~~~~~~
+
+A detection of best sample j_pk, sequence u and hypothesis h reports:
+
+.. list-table:: ``pss_det_t``
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``pss_at``
+     - n0 + (j_pk - 131) D modulo 2^32, the vector index of the first useful sample of the PSS
+       symbol. The correlation starts at y[j_pk - 127], and the filter delays by 4D - 1/2
+       vectors, rounded down to 4D
+   * - ``n_id2``
+     - u
+   * - ``cfo_hyp``
+     - h, signed, -2 to 2
+   * - ``metric``
+     - M[u][h] at j_pk, 43 bits
+   * - ``level``
+     - A_{b-1} of the opening sample's block, 42 bits
+
+``pss_tick_t`` carries ``at`` = n0 + jD modulo 2^32, the candidate's metric and its u and h.
+The sequencer uses ``at`` as the progress of the unit: once the tick of j has been sent, no
+detection with a peak at or before j can follow except from a window that is already open.
+
+Pipeline
+--------
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Mix
+     - Phase and table read, quadrant map, four complex products, rounding (four cycles)
+   * - Filter
+     - Coefficient read of the eight phases, 64 products, eight accumulators per antenna, output
+       rounding (four cycles)
+   * - Correlate
+     - Delay-line shift, then 96 issue cycles of 16 complex products each, adder tree and part
+       accumulation (five cycles)
+   * - Combine
+     - Five cycles per antenna and sequence, one hypothesis each: odd-turn products, rounding,
+       quarter turns, sum, squares and the sum over antennas
+   * - Detect
+     - Candidate, threshold compare, peak window, report
+
+The correlator issues cycle s = 0 to 95 of a decimated sample as group g = s / 8 (u = g / 4,
+a = g mod 4) and chunk c = s mod 8: taps 16c to 16c + 15 of antenna a against q_u, so part
+p = c / 2 ends on the odd chunks. A decimated sample that arrives while the previous one is
+still being issued waits in a one-entry buffer. One that finds the buffer full is dropped and
+pulses ``pss_srch_rate_error``, and the sequencer ends the search. The delay line shifts only
+when a pass starts, so the pass always sees samples j - 127 to j.
+
+The filter takes one vector in one cycle and needs at least three cycles between vectors, which
+the sample rate of any FFT size gives.
+
+Checks
+------
+
+``pxo_pss_chk`` checks that the start vector index is a multiple of N, that ticks come in order
+and one per decimated sample, that no tick or detection leaves while ``srch_pss_run`` is low,
+that a detection's ``pss_at`` follows from its tick, that the vectors come at least three
+cycles apart while the unit runs, and that the hypothesis is -2 to 2.
+
+Special cases
+-------------
+
+- ``srch_pss_run`` low, a disable or the soft-reset clear drop every sample in the pipeline
+  and every open window. No detection is reported for them.
+- A PSS that falls in the first 256 decimated samples after the start is not detected, because
+  the detector is not armed. The search waits for the next burst.
+- A window still open when the unit is stopped is lost.

@@ -1,0 +1,276 @@
+pxo_sss
+=======
+
+``pxo_sss`` runs the cell search. It starts ``pxo_pss``, hands the first PSS detection to
+``pxo_trk`` for the acquisition loads, predicts each later burst one SSB period ahead and
+confirms it by its PSS, and reads the four SSB symbols of every confirmed burst from the
+resource-element buffer. It detects the SSS over the 336 N_ID(1) hypotheses coherently against
+the channel of the PSS symbol, correlates the PBCH DMRS over the 8 SSB-index hypotheses, and
+accumulates both metrics over the bursts. The results (PCI, SSB index, CFO and timing offset)
+are in the search registers, and ``IRQ_STATUS.SEARCH_DONE`` is raised at the end. It also holds
+the register block of the search window and aligns the absolute slot counter of ``pxo_ctl``.
+
+This page gives every rule that changes a result, so that you can write a bit-true model from
+the REB contents, the detections of ``pxo_pss`` and the register values. The symbols N, S, D
+and ``rnd`` are those of the ``pxo_pss`` page. T = 30 N P is the SSB period in vectors, with P
+the period in ms, and CP = 9N/128 is the normal cyclic prefix.
+
+Ports
+-----
+
+.. list-table:: Ports of ``pxo_sss``
+   :header-rows: 1
+   :widths: 30 6 20 44
+
+   * - Name
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and the synchronized reset, active low
+   * - ``ctl_dp_enable``, ``ctl_dp_clear``
+     - in
+     - 1 each
+     - Datapath enable and the soft-reset clear. A clear or a disable aborts a search
+   * - ``ctl_carrier_cfg``
+     - in
+     - ``carrier_cfg_t``
+     - FFT size, ``N_RB``, ``SSB_CENTER``
+   * - ``ctl_ingress_cfg``
+     - in
+     - ``ingress_cfg_t``
+     - ``NCO_FREQ``, the base of the NCO load
+   * - ``ctl_win_req[WIN_SRCH]``, ``win_ctl_rsp[WIN_SRCH]``
+     - in, out
+     - ``win_req_t``, ``win_rsp_t``
+     - The search register window
+   * - ``ctl_srch_idle``
+     - in
+     - 1
+     - The descriptor queue and the in-flight table are empty
+   * - ``srch_ctl_busy``
+     - out
+     - 1
+     - A search runs. ``pxo_ctl`` refuses descriptor pushes while it is high
+   * - ``srch_ctl_done``
+     - out
+     - 1
+     - Pulse, sets ``IRQ_STATUS.SEARCH_DONE``
+   * - ``srch_ctl_slot_valid``, ``srch_ctl_slot``
+     - out
+     - 1, ``abs_slot_t``
+     - Pulse, load the number of the next slot to start, as a write of ``ABS_SLOT`` would
+   * - ``srch_pss_run``, ``srch_pss_cfg``
+     - out
+     - 1, ``pss_cfg_t``
+     - Run level and configuration of ``pxo_pss``
+   * - ``pss_srch_*``
+     - in
+     - 
+     - Start, tick, detection and rate error of ``pxo_pss``
+   * - ``srch_trk_acq_valid``, ``srch_trk_acq``
+     - out
+     - 1, ``srch_acq_t``
+     - First detection, for the acquisition loads of ``pxo_trk``
+   * - ``srch_trk_regrid_valid``, ``srch_trk_regrid``
+     - out
+     - 1, ``grid_load_t``
+     - Grid restart requested after a confirmation or at the end of the search
+   * - ``fram_trk_sym_valid``, ``fram_trk_sym``
+     - in
+     - 1, ``fram_sym_start_t``
+     - Symbol starts of the framer, to find the slot number of a burst
+   * - ``reb_sym_table``
+     - in
+     - ``reb_sym_table_t``
+     - Written flags and slot numbers of the REB symbols
+   * - ``srch_dmrs_rd_valid``, ``srch_dmrs_rd_sym``, ``srch_dmrs_rd_sc``
+     - out
+     - 1, ``SYM_W``, ``SC_W``
+     - Read request, forwarded by ``pxo_dmrs`` to its REB read port while ``srch_ctl_busy`` is
+       high
+   * - ``dmrs_srch_rd_ready``, ``dmrs_srch_rd_valid``, ``dmrs_srch_rd_data``
+     - in
+     - 1, 1, ``ant_vec_t``
+     - Accept and data of that port, with the REB read latency
+
+Search sequence
+---------------
+
+A search is started by a write of ``SRCH_CTRL`` with ``START`` set, with the number of bursts B
+(2 to 15), the period P and the N_ID(2) selection. The sequence has three phases.
+
+Acquisition
+~~~~~~~~~~~
+
+``pxo_pss`` is started and reports the start vector n0. The first detection whose ``n_id2`` is
+allowed is the acquisition. Its values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go
+to ``pxo_trk``, which loads the NCO and the grid (see the acquisition section of the
+``pxo_trk`` page). If the tick with ``at`` at or after n0 + 2T arrives with no acquisition
+before it or in its cycle, the search ends ``NOT_FOUND``. With the unarmed first 256
+decimated samples, this lets every search see at least one full SSB period.
+
+Confirmation
+~~~~~~~~~~~~
+
+Burst b = 1 to B - 1 is predicted at p_b = p'_(b-1) + T, where p'_(b-1) is the confirmed
+``pss_at`` of burst b - 1 (p'_0 = p_0). A detection confirms it when its ``n_id2`` is u and the
+signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D. The first such detection gives
+p'_b, and every other detection is ignored. If the tick with ``at`` at or after p_b + 272D
+arrives before a confirmation, the search ends ``NOT_FOUND``.
+
+On each confirmation, ``pxo_sss`` asks ``pxo_trk`` for a grid restart at vector
+p'_b + 4N + 27N/128 as symbol 6, which is the cyclic prefix of the symbol four after the PSS.
+The NCO is not changed. The SSB of burst b itself was transformed on the grid of the previous
+load.
+
+Burst processing
+~~~~~~~~~~~~~~~~
+
+The grid places the PSS of every burst on symbol 2 of a slot. The PSS symbol of burst b is the
+framer's symbol 2 whose span starts at vector p'_(b-1) + T - CP, and ``pxo_sss`` takes its slot
+number from ``fram_trk_sym``. After the confirmation, it reads symbols 2 to 5 of that slot from
+the REB as soon as the symbol table shows them written with that slot number, runs the SSS and
+PBCH DMRS passes below, and then updates the accumulated metrics. Bursts are processed in
+order. Burst 0 is never processed, so a search of B bursts accumulates B - 1 SSBs.
+
+End
+~~~
+
+After burst B - 1 has been processed, the search ends ``FOUND``. The results registers are
+written, ``pxo_sss`` asks for the final grid restart and loads the slot counter (see `Slot
+alignment`_), and ``srch_ctl_done`` pulses in the same cycle as the status changes. A search
+that ends ``NOT_FOUND`` also pulses ``srch_ctl_done``, and its result registers read zero.
+
+SSB resource elements
+---------------------
+
+Y_a[l][k] is the REB value (the 16-bit mantissas, exponents ignored) of antenna a in SSB symbol
+l (framer symbol 2 + l) and SSB subcarrier k (0 to 239), which is carrier subcarrier
+``SSB_CENTER`` - 120 + k. The FFT normalizes every symbol to the same output level, so the
+mantissas of different symbols and bursts carry comparable weight. The reads of one burst are
+the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2) and the 144 PBCH DMRS REs.
+
+SSS detection
+-------------
+
+With u the acquired N_ID(2) and d_u(m) the PSS of TS 38.211 section 7.4.2.2.1, for m = 0 to 126:
+
+- H_a[m] = Y_a[0][56 + m] d_u(m), the channel seen by the PSS,
+- G[m] = sat(rnd(sum over a of Y_a[2][56 + m] conj(H_a[m]), 15), 20) for the real and the
+  imaginary part, the product taken at full precision.
+
+For each N_ID(1) = n from 0 to 335, with s_n(m) the SSS of TS 38.211 section 7.4.2.3.1 for
+N_ID = 3n + u:
+
+- X_b(n) = sum over m of s_n(m) G[m], exact,
+- S_b(n) = rnd(X.re^2 + X.im^2, 16),
+- S(n) = sum over the processed bursts of S_b(n), saturating at 2^40 - 1.
+
+After burst b, n_b is the n with the largest S(n), the lowest n winning a tie. The combination
+is coherent over the antennas, because each antenna's term is turned by the same common phase,
+and non-coherent over the bursts. A residual frequency offset turns X but does not reduce it.
+
+PBCH DMRS
+---------
+
+With N_ID = 3 n_b + u and v = N_ID mod 4, the 144 DMRS REs of TS 38.211 section 7.4.3.1 are
+taken in this order, index m = 0 to 143:
+
+- symbol 1, k = v + 4i for i = 0 to 59,
+- symbol 2, k = v + 4i for i = 0 to 11, then k = 192 + v + 4i for i = 0 to 11,
+- symbol 3, k = v + 4i for i = 0 to 59.
+
+For each SSB-index hypothesis i from 0 to 7, c is the Gold sequence of TS 38.211 section 5.2.1
+with c_init = 2^11 (i + 1)(floor(N_ID / 4) + 1) + 2^6 (i + 1) + (N_ID mod 4), and
+rho_i(m) = (1 - 2c(2m)) + j (1 - 2c(2m + 1)). The 144 REs form 24 blocks of six
+consecutive m (two RBs of one symbol each). For block beta and antenna a:
+
+- W = sum over the six m of Y_a[l_m][k_m] conj(rho_i(m)), exact,
+- T_b(i) = sum over a and beta of rnd(W.re^2 + W.im^2, 16).
+
+The blocks are short enough that the channel is flat across each, so the metric needs no
+channel estimate and is blind to the residual frequency offset.
+
+Accumulation over bursts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PBCH metric and the frequency estimate depend on the N_ID(1) decision, so they restart when
+it changes:
+
+- For the first processed burst, and whenever n_b differs from n_(b-1), T(i) = T_b(i) and
+  Z = X_b(n_b).
+- Otherwise T(i) = T(i) + T_b(i), saturating at 2^32 - 1, and Z = Z + X_b(n_b), saturating to
+  32 bits per part.
+
+The SSB index is the i with the largest T(i), the lowest winning a tie.
+
+Fractional frequency offset
+---------------------------
+
+The SSS lies two symbols after the PSS, so the angle of Z is 2 pi f t_2, where f is the
+frequency offset left after the NCO load and t_2 = 2 (N + CP) / (30 N kHz) = 71.35 us. The
+estimate is unambiguous for |f| below 7 kHz, which covers the 7.5 kHz that the 15 kHz
+hypotheses leave. CP correlation in ``pxo_trk`` is not used during the search, because the
+tracking loops are not built.
+
+The angle is found by a vectoring CORDIC in units of 2^-16 turn:
+
+- (x, y) = (Z.re, Z.im) as 34-bit signed values. If x < 0, (x, y) = (-x, -y) and theta = 32,768,
+  otherwise theta = 0.
+- For i = 0 to 13: if y >= 0, (x, y) = (x + (y >>> i), y - (x >>> i)) and theta = theta +
+  A[i], otherwise (x, y) = (x - (y >>> i), y + (x >>> i)) and theta = theta - A[i]. Both new
+  values are computed from the old ones.
+- A[i] = floor(65,536 atan(2^-i) / (2 pi) + 0.5), so A[0] = 8,192.
+- phi = theta mod 2^16, taken as a signed 16-bit value.
+
+The fractional offset is f_frac = rnd(phi x 14,015, 16) Hz, and the reported offset is
+``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency that ``NCO_FREQ`` already removes.
+
+Results
+-------
+
+.. list-table:: Result registers at ``FOUND``
+   :header-rows: 1
+
+   * - Register
+     - Value
+   * - ``SRCH_PCI``
+     - PCI = 3 n + u with n the final N_ID(1), the SSB index, u
+   * - ``SRCH_CFO``
+     - ``CFO_HZ``
+   * - ``SRCH_CFO_PARTS``
+     - h and f_frac
+   * - ``SRCH_PSS_AT``
+     - p' of the last burst
+   * - ``SRCH_T_OFF``
+     - (p' - n0 - Delta) mod 150N, the vector offset from n0 of the half-frame starts
+   * - ``SRCH_SSS_METRIC``, ``SRCH_PBCH_METRIC``
+     - Bits 39:8 of S(n) and bits 31:0 of T(i) of the winners
+
+Delta is the distance from a half-frame start to the first useful sample of the PSS of SSB
+index i, in case C: the PSS is symbol l_p = 2 + 6 (i mod 2) of slot floor(i / 2), so
+Delta = 15N floor(i / 2) + (N + 11N/128) + (l_p - 1)(N + CP) + CP.
+
+Slot alignment
+--------------
+
+The final grid restart is at vector a_f = p' + T - CP as symbol l_p, the cyclic prefix of the
+PSS of the next burst after the search, now with its true symbol number. The reference slot is
+the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
+half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
+
+At ``FOUND``, and at every write of ``SRCH_FRAME`` while the status is ``FOUND``, ``pxo_sss``
+loads the number of the next slot to start into ``pxo_ctl`` as (R + 1 + K) mod 20,480, where K
+is the number of slot starts since a_f. The first slot start after a_f is the slot after the
+reference slot, because the restart closes the slot in progress without a start. Firmware that
+learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
+
+Special cases
+-------------
+
+The outcomes of a start while slots are in flight, a push during a search and the resets are
+given in the interface specification. A rate error from ``pxo_pss`` ends the search with status
+``NOT_FOUND`` and ``SRCH_STATUS.RATE_ERROR``.
