@@ -17,6 +17,11 @@ TESTS += model_back_evm model_back_sinr
 $(eval $(call pxo_py_test,model_back_evm,dv/model/tests/test_back_evm.py,))
 $(eval $(call pxo_py_test,model_back_sinr,dv/model/tests/test_back_sinr.py,--sweep reduced))
 
+# EVM budget of the noiseless full carrier, one fixed-point stage at a time, outside make test
+$(eval $(call pxo_py_test,model_back_evm_budget,dv/model/tests/evm_budget.py,))
+.PHONY: model-evm-budget
+model-evm-budget: test-model_back_evm_budget
+
 # Full SINR sweep, outside make test
 $(eval $(call pxo_py_test,model_back_sinr_full,dv/model/tests/test_back_sinr.py,--sweep full))
 .PHONY: model-sinr

@@ -353,15 +353,29 @@ def channel_sets(desc, idx, context):
 
 # Double-precision twin
 
-def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set):
-    """Per group (h (n, 4, 4) [offset, layer, antenna], nv (4,), nv_exp) in double precision.
+def _quantize(values, step, width=16):
+    """Values rounded to a grid of ``step`` per real and imaginary part, saturated to width bits."""
+    limit = (1 << (width - 1)) - 1
+    re = np.clip(np.floor(np.real(values) / step + 0.5), -limit, limit)
+    im = np.clip(np.floor(np.imag(values) / step + 0.5), -limit, limit)
+    return (re + 1j * im) * step
+
+
+def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponents=None):
+    """Per group (h (n, 4, 4) [offset, layer, antenna], nv (4,)) in double precision.
 
     reb: complex (14, 4, N_sc) REB values of the slot in absolute units. The same walk as
     the bit-true model with exact DMRS removal, exact derotation, the coefficients before
     rounding and no rounding of values.
+
+    For the error budget, ``stages`` may name roundings of the bit-true model to apply:
+    "store" (16-bit LS store), "coeff" (Q3.13 coefficients and noise weights) and "wiener"
+    (16-bit channel sets). ``exponents`` then gives per group the bit-true store exponent
+    and channel exponent as (E_s, h_exp).
     """
-    _, rom_double, noise_rows = tables()
-    rom = rom_double[wiener_set]
+    stages = set(stages)
+    rom_int, rom_double, noise_rows = tables()
+    rom = rom_int[wiener_set] / 8192.0 if "coeff" in stages else rom_double[wiener_set]
     const = TYPE_CONST[desc.dmrs_type]
     order, per_layer = combos(desc)
     layers = min(max(desc.layers, 1), 4)
@@ -384,11 +398,18 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set):
                 a, b = gold_rho(desc, s, j)
                 z = reb[s][:, sc].T * (a - 1j * b)[:, None]
                 ls += z if (index == 0 or t == 0) else -z
-            stores.append(ls * np.exp(2j * np.pi * turns_per_sc * k)[:, None])
+            stored = ls * np.exp(2j * np.pi * turns_per_sc * k)[:, None]
+            if "store" in stages:
+                stored = _quantize(stored, 2.0 ** exponents[number][0])
+            stores.append(stored)
 
         # Noise from combo 0
         length = noise_length(desc)
-        _, _, c = noise_rows[(wiener_set // 4, desc.dmrs_type, length)]
+        c_q, weight, c = noise_rows[(wiener_set // 4, desc.dmrs_type, length)]
+        gain = 1 / (1 + np.sum(c ** 2))
+        if "coeff" in stages:
+            c = c_q / 8192.0
+            gain = weight / 4096.0
         starts = noise_windows(desc, length)
         nv = np.zeros(4)
         if starts.size:
@@ -398,7 +419,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set):
             for coeff, target in ((c, length // 2 - 1), (c[::-1], length // 2)):
                 r = stores[0][starts[:count] + target] - np.einsum("i,wia->wa", coeff,
                                                                    stores[0][taps])
-                total += (np.abs(r) ** 2).sum(axis=0) / (1 + np.sum(c ** 2))
+                total += (np.abs(r) ** 2).sum(axis=0) * gain
             nv = total / (2 * count) / 2 ** (1 + int(desc.dmrs_double))
 
         # Interpolation per layer
@@ -414,5 +435,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set):
             cover = np.where(np.arange(16) % 2 == 0, 1.0, -1.0 if f else 1.0)
             values = gather(stores[combo], w)
             h[:, v, :] = np.einsum("ni,nia->na", coeff * cover, values) * back[:, None]
+        if "wiener" in stages:
+            h = _quantize(h, 2.0 ** exponents[number][1])
         out.append((h, nv))
     return out

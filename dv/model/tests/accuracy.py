@@ -79,4 +79,4 @@ def run_slot(n_fft, desc, channel, seed, wiener_set=0, progress=None):
     if progress:
         progress("slot: %d REs of %d layers, %d clamped sets" % (eq.re_count, layers, slot.clamp_count))
     return dict(x=x, z_bit=z_bit, z_twin=z_twin, sinr_bit=eq.sinr / 16.0, sinr_twin=sinr_twin,
-                wave=wave)
+                wave=wave, scenario=scenario, front=front, slot=slot, reb_twin=reb, regs=regs)
