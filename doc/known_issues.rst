@@ -33,11 +33,16 @@ Missed targets and unmeasured figures
   -31.4 dB for DMRS type 1 and -33.8 dB for type 2 on the bit-true model
   (``make test-model_back_evm``), against -38 dB. The double-precision twin reaches -50.0 dB
   and -41.7 dB on the same samples. The worst 1% of REs, on badly conditioned subcarriers,
-  carry 79% (type 1) and 58% (type 2) of the error. The REB holds 16-bit values at -45 to -39
-  dBFS RMS, which the one-RB case needs, so the REB alone limits the estimate to about -54 dB
-  and the ill-conditioned subcarriers amplify it. Two attempts were made: the LS values and the
-  LS store now keep the REB's resolution, which moved the figures from -26.6 dB and -27.0 dB.
-  The next step is a 19-bit REB word, which still fits the 39-bit macro.
+  carry 79% (type 1) and 58% (type 2) of the error. The budget by stage
+  (``make model-evm-budget``, table in :doc:`verification`) shows that type 1 is limited by the
+  pivot floor of ``pxo_mmse`` (-31.9 dB added on its own, all of it on the clamped sets) and
+  type 2 by the 16-bit REB word (-36.0 dB added on its own). The REB word also adds -34.6 dB
+  to type 1, about equally through the channel estimate and the data REs, so both changes are
+  needed for type 1. The LS store adds -41.6 dB (type 1) and -42.5 dB (type 2), and every other
+  stage less than -48 dB. Because the type 2 twin reaches only -41.7 dB, type 2 also needs the
+  fixed-point stages together below about -44 dB. Two attempts were made earlier: the LS values
+  and the LS store now keep the REB's resolution, which moved the figures from -26.6 dB and
+  -27.0 dB.
 - The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
   (target 60 us) has no test yet and is not measured.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With

@@ -475,6 +475,86 @@ up to 0.05 dB less, because its noise estimate includes the REB's rounding.
      - ``model-sinr``
      - Largest difference 0.025 dB over 33 points (10 minutes). Target met
 
+EVM budget
+~~~~~~~~~~
+
+``make model-evm-budget`` splits the EVM of the ``model_back_evm`` slots by fixed-point stage.
+It runs the twin on the same samples with the rounding of exactly one stage of the bit-true
+model applied and every other stage in double precision, and it prints each stage's EVM and
+the error power that the stage adds to the twin's. The stage rows follow the unit pages: the
+REB word is the exact DFT rounded to 16 bits at the symbol's FFT exponent, the LS store and the
+Wiener output are the 16-bit values of ``pxo_chest`` at its store and channel exponents, and the
+Gram, floor, LDL, solve and weight stages are the roundings of the ``pxo_mmse`` page, emulated
+in floating point. With every MMSE stage applied, the emulation reproduces the bit-true weights
+of the slot exactly, which the target checks. The target is not part of ``make test``, and it
+takes about a minute.
+
+.. list-table:: Error added by each stage, in dB below the signal (``make model-evm-budget``)
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Stage
+     - Type 1
+     - Type 2
+   * - REB word, both uses
+     - -34.6
+     - -36.0
+   * - REB word at the estimator input only
+     - -37.9
+     - -39.5
+   * - REB word at the equalizer input only
+     - -36.7
+     - -39.0
+   * - REB as built, with the FFT's internal rounding
+     - -34.6
+     - -36.4
+   * - LS store
+     - -41.6
+     - -42.5
+   * - Wiener coefficients (Q3.13)
+     - -58.8
+     - -63.4
+   * - Wiener output (16-bit channel sets)
+     - -55.7
+     - -59.5
+   * - Gram matrix and block scaling
+     - -55.6
+     - -88.8
+   * - Pivot floor (``D_FLOOR``)
+     - -31.9
+     - -43.0
+   * - LDL rounding
+     - -48.5
+     - -59.1
+   * - Solve
+     - -50.3
+     - -60.5
+   * - Weights (bias, unbiasing, 16-bit output)
+     - -55.7
+     - -67.7
+   * - Equalizer output
+     - -80.9
+     - -78.3
+   * - Twin alone (EVM)
+     - -50.0
+     - -41.7
+   * - Every stage together (EVM)
+     - -31.9
+     - -33.9
+   * - Bit-true model (EVM)
+     - -31.4
+     - -33.8
+
+Against the -38 dB target, DMRS type 1 is limited by the pivot floor and type 2 by the REB word.
+Two stages each add more error than the target on their own: the REB word (type 1 and 2) and
+the pivot floor (type 1). The REB word hurts the channel estimate and the data REs about
+equally, so a wider word only in the LS path would not be enough. The pivot floor error sits
+entirely on the sets that it clamps (11 in the bit-true type 1 slot), because raising a pivot of a badly
+conditioned subcarrier to 256 biases the weakest layer of that subcarrier. Note that the type 2
+twin leaves only 3.7 dB to the target, so the sum of all fixed-point stages must stay below
+about -44 dB for type 2. The worst 1% of REs carry 56% to 100% of the added error in every row,
+which shows that badly conditioned subcarriers amplify each stage.
+
 End-to-end cases
 ~~~~~~~~~~~~~~~~
 
