@@ -9,6 +9,7 @@ $(eval $(call pxo_back_case,top_e2e_bwp,e2e_bwp,412))
 $(eval $(call pxo_back_case,top_e2e_dispatch,e2e_dispatch,417))
 $(eval $(call pxo_back_case,top_e2e_first_slot_high,e2e_first_slot_high,418))
 $(eval $(call pxo_back_case,top_e2e_clamp,e2e_clamp,420))
+$(eval $(call pxo_back_case,top_e2e_same_antennas,e2e_same_antennas,421))
 
 # Longer cases, run with make model-back-cases
 TOP_BACK_LONG := top_e2e_64qam top_e2e_256qam top_e2e_2l top_e2e_3l top_e2e_type1_double \

@@ -8,6 +8,8 @@ import sys
 import time
 from dataclasses import dataclass, field
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from pxo_model.case import Case, Descriptor, Scenario, write_case  # noqa: E402
@@ -20,6 +22,9 @@ from pxo_model.wavegen import Channel, WaveConfig, generate  # noqa: E402
 CARRIER_RBS = {512: 24, 1024: 51, 2048: 106, 4096: 273}
 RING_BASE = 0x10000
 RING_SIZE = 256
+
+# A set flagged for a lost rank must report its weakest layer at or below this SINR
+SAME_ANTENNAS_SINR_DB = 10.0
 
 
 @dataclass
@@ -67,6 +72,8 @@ class BackCase:
     noise_floor: int = None
     wiener_set: int = None
     notes: list = field(default_factory=list)
+    same_antennas: list = field(default_factory=list)
+    verify: object = None
 
 
 def pdsch(rb_start, rb_count, layers=1, qam=3, dmrs_type=0, dmrs_double=0,
@@ -86,6 +93,14 @@ def pdsch(rb_start, rb_count, layers=1, qam=3, dmrs_type=0, dmrs_double=0,
         for p, pattern in enumerate(rm):
             desc.rm[p] = dict(pattern)
     return desc
+
+
+def same_antennas(wave, slot, n_fft):
+    """Give antenna 1 the samples of antenna 0 over case slot ``slot``."""
+    start = wave.slots[slot]["start"]
+    stop = min(start + slot_vectors(n_fft), wave.re.shape[1])
+    wave.re[1, start:stop] = wave.re[0, start:stop]
+    wave.im[1, start:stop] = wave.im[0, start:stop]
 
 
 def symbol_vector(params, slot, sym):
@@ -130,6 +145,8 @@ def build(params, seed, progress=print, chest_dump=None):
                                slots=on_air, f0_phase=f0_phase, lead=params.grid_offset,
                                tail=n_fft, ssb=params.ssb, channel=params.channel,
                                backoff_db=params.backoff_db, seed=seed), progress=progress)
+    for k in params.same_antennas:
+        same_antennas(wave, k, n_fft)
 
     # Scenario: configuration, pushes, enable, timed pushes, end
     scenario = Scenario()
@@ -178,6 +195,8 @@ def build(params, seed, progress=print, chest_dump=None):
         back = run_back(scenario, front, progress=progress)
     else:
         back = run_back(scenario, front, chest=chest, progress=progress)
+    if params.verify is not None:
+        params.verify(back, progress)
     case = Case(scenario=scenario, re=wave.re, im=wave.im, expect_llr=back.llr_lines,
                 expect_records=back.record_lines, expect_fft_reb=front.fft_reb_lines(),
                 expect_chest_mmse=None if chest else back.chest_lines,
@@ -312,6 +331,39 @@ def _clamp():
                            "conditioned subcarriers clamp pivots and the records count them"])
 
 
+def _verify_same_antennas(back, progress):
+    """Check that the slot with two identical antennas is flagged, weak and counted."""
+    normal, same = back.slots[0], back.slots[1]
+    flags = np.concatenate([w.clamp for w in same.weights])
+    sinr = np.concatenate([w.sinr for w in same.weights]) / 16.0
+    llr_normal = np.abs(normal.eq.llrs).mean()
+    llr_same = np.abs(same.eq.llrs).mean()
+    worst = 10 * np.log10(np.maximum(sinr[flags].min(axis=1), 1e-3)) if flags.any() else []
+    progress("same antennas: %d of %d sets flagged, clamp count %d, lowest layer SINR of the "
+             "flagged sets up to %.1f dB, mean |LLR| %.1f against %.1f with four antennas"
+             % (flags.sum(), flags.size, same.clamp_count, max(worst, default=float("nan")),
+                llr_same, llr_normal))
+    if not flags.any():
+        raise ValueError("no set of the slot with identical antennas is flagged")
+    if same.clamp_count != min(int(flags.sum()), 0xFFFF):
+        raise ValueError("the record counts %d clamped sets of %d flagged"
+                         % (same.clamp_count, flags.sum()))
+    if max(worst) > SAME_ANTENNAS_SINR_DB:
+        raise ValueError("a flagged set reports %.1f dB on its weakest layer" % max(worst))
+    if llr_same > llr_normal / 4:
+        raise ValueError("LLRs with identical antennas are not small: mean |LLR| %.1f against "
+                         "%.1f" % (llr_same, llr_normal))
+
+
+def _same_antennas():
+    return BackCase(name="e2e_same_antennas", n_fft=512,
+                    slots=[[pdsch(0, 24, layers=4, qam=3)]] * 2,
+                    channel=Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None),
+                    noise_floor=0, same_antennas=[1], verify=_verify_same_antennas,
+                    notes=["four layers without noise and NOISE_FLOOR 0, antenna 1 a copy of "
+                           "antenna 0 in the second slot"])
+
+
 def _full():
     return BackCase(name="e2e_full", n_fft=4096, slots=[[pdsch(0, 273, layers=4, qam=3, prg_size=2)]],
                     grid_offset=1500, backoff=100,
@@ -365,6 +417,7 @@ CASE_TYPES = {
     "e2e_sib1": _sib1,
     "e2e_clamp": _clamp,
     "e2e_full": _full,
+    "e2e_same_antennas": _same_antennas,
     "e2e_dispatch": _dispatch,
     "e2e_first_slot_high": _first_slot_high,
 }
