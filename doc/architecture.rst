@@ -156,7 +156,7 @@ Control and configuration
      - Pulse, discard count overflow
    * - ``reb_sym_table``
      - ``reb_sym_table_t``
-     - Per symbol slot: written flag, slot number, exponent, saturation count
+     - Per ring position: written flag, slot number, exponent, saturation count
    * - ``reb_ctl_overrun``, ``reb_ctl_overrun_slot``
      - 1, ``abs_slot_t``
      - Pulse, a symbol of that slot was overwritten while still needed
@@ -208,16 +208,19 @@ Subcarriers below N_sc/2 form the lower half-band of the REB, the others the upp
 Resource-element buffer readers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The buffer is a ring of 28 positions. Symbol l of slot s is at position
+``pxo_reb_pos(s, l)`` = 14 (s mod 2) + l, so the last two slots are held.
+
 ``pxo_dmrs`` and ``pxo_eq`` each have a read port. A reader holds ``<r>_reb_rd_valid`` with
-``<r>_reb_rd_sym`` and ``<r>_reb_rd_sc`` (subcarrier in the carrier) until
+``<r>_reb_rd_pos`` and ``<r>_reb_rd_sc`` (subcarrier in the carrier) until
 ``reb_<r>_rd_ready`` is high. The four antennas' REs arrive on ``reb_<r>_rd_data``
 (``ant_vec_t``) with ``reb_<r>_rd_valid`` exactly ``REB_RD_LAT`` cycles after the accept. When
 both readers want the same bank in one cycle, ``pxo_dmrs`` is served and ``pxo_eq`` waits. An
 FFT write to a bank wins over both reads.
 
-A reader must check ``reb_sym_table`` before it reads a symbol: the entry must be written and
-carry the reader's slot number. When it has finished with a symbol it pulses
-``<r>_reb_release`` with ``<r>_reb_release_sym``. ``pxo_dmrs`` releases each DMRS symbol of the
+A reader must check ``reb_sym_table`` before it reads a symbol: the entry at the symbol's
+position must be written and carry the reader's slot number. When it has finished with a
+symbol it pulses ``<r>_reb_release`` with ``<r>_reb_release_pos``. ``pxo_dmrs`` releases each DMRS symbol of the
 slot and ``pxo_eq`` each PDSCH symbol, including the ones with no data REs.
 
 Back end

@@ -225,7 +225,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - RO
      - 0
      - 0 ``SR_BUSY``. 1 ``ENABLED``. 2 ``SLOT_VALID``, a slot has started since enable.
-       8:4 ``QUEUE_COUNT``. 18:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
+       8:4 ``QUEUE_COUNT``. 19:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -624,8 +624,8 @@ rule: slot a is later than slot b when (a - b) mod 20,480 lies in 1 to 10,239.
 
 When a slot starts, the head of the queue is examined, one descriptor per cycle.
 
-- A descriptor for that slot is dispatched. It takes a free entry of the four-entry in-flight
-  table, and its slot is processed.
+- A descriptor for that slot is dispatched. It takes a free entry of the eight-entry
+  in-flight table, and its slot is processed.
 - A descriptor for a later slot waits at the head.
 - A descriptor for an earlier slot, or one for this slot that finds no free in-flight entry, is
   retired with status ``LATE``. The next descriptor is then examined.
@@ -638,6 +638,26 @@ produces no LLRs.
 Every pushed descriptor produces exactly one completion record, in push order, unless a soft
 reset discards it. Every descriptor that is not ``LATE`` produces exactly its LLR count, even
 when its data is marked bad.
+
+Buffer lifetime and overruns
+----------------------------
+
+The resource-element buffer keeps the symbols of the last two slots. Symbol l of a slot is
+overwritten when symbol l of the slot two later arrives, so a descriptor's data stay readable
+for 28 symbols after they are written. The back end serves the descriptors of a slot one after
+the other. At full load, with two or three PDSCHs sharing the carrier and the LLR sink ready
+70% of cycles, the last descriptor of a slot reads its first symbol at most 25.5 symbols after
+that symbol was written, so every descriptor completes ``OK``.
+
+When the sink holds ``tready`` low long enough, the front end goes on and overwrites symbols
+that a descriptor has not finished reading. The block never stalls the front end and never
+drops the descriptor. It completes with status ``OVERRUN``, streams its full LLR count, whose
+values are then not defined, and ``IRQ_STATUS.REB_OVERRUN`` is set. A sink held low from before
+a slot's first LLR for more than two slots always gives that slot ``OVERRUN``. Later slots
+overrun or not depending on when the sink resumes.
+
+The in-flight table has eight entries. Because a slot's descriptors stay in flight into the
+next slot, up to three descriptors per slot find a free entry at full load.
 
 LLR stream
 ----------
@@ -753,9 +773,10 @@ Errors
    * - Skew buffer full on a sample port
      - Vector discarded on all ports, ``DROP_COUNTn``, ``INPUT_OVERFLOW`` interrupt, slot status
        ``INPUT_ERROR``
-   * - FFT writes a symbol that a reader of an older slot still needs
-     - The write goes ahead. The older slot keeps its LLR count, completes with status
-       ``OVERRUN``, and ``REB_OVERRUN`` is raised
+   * - FFT writes a symbol that a descriptor has not finished reading (a slot two later
+       arrives at its place)
+     - The write goes ahead. Every descriptor of the older slot keeps its LLR count, completes
+       with status ``OVERRUN``, and ``REB_OVERRUN`` is raised
    * - Descriptor for a past slot, past its cut-off, or without a free in-flight entry
      - Status ``LATE``, no LLRs, ``LATE`` interrupt
    * - Bad register access, locked register, push to a full queue

@@ -27,7 +27,7 @@ Structure
    * - ``pxo_ctl_queue``
      - The 16-entry descriptor queue and the dispatch decision on its head
    * - ``pxo_ctl_inflight``
-     - The four-entry in-flight table, its error flags and clamp counters, the REB claim
+     - The eight-entry in-flight table, its error flags and clamp counters, the REB claim
    * - ``pxo_ctl_retire``
      - The retire-order FIFO, record assembly and the 16-entry completion FIFO
    * - ``pxo_ctl_axi``
@@ -238,10 +238,11 @@ the head's slot h and the slot in progress c, the decision in cycle n is:
      - Waits. Nothing changes
    * - h earlier than c
      - Retired LATE
-   * - h equal to c, and symbol f of ``reb_sym_table`` is written with slot c, where f is the
+   * - h equal to c, and entry ``pxo_reb_pos(c, f)`` of ``reb_sym_table`` is written with slot
+       c, where f is the
        head's first DMRS symbol
      - Retired LATE (past the cut-off)
-   * - h equal to c, before the cut-off, four entries valid in cycle n
+   * - h equal to c, before the cut-off, eight entries valid in cycle n
      - Retired LATE (no free entry)
    * - h equal to c, before the cut-off, an entry free in cycle n
      - Dispatched
@@ -256,7 +257,7 @@ A dispatch in cycle n writes the head into entry ``alloc`` of the in-flight tabl
 ``overrun`` and ``input_error`` clear and its clamp count zero. The entry is valid from cycle
 n + 1, and ``ctl_reb_claim_valid`` is high for exactly cycle n + 1 with the slot number, the
 PDSCH symbol mask as ``eq_mask`` and ``dmrs_sym_mask`` as ``dmrs_mask``. ``alloc`` starts at 0
-after a reset or a soft reset and steps by one modulo 4 on every dispatch. A LATE retirement in
+after a reset or a soft reset and steps by one modulo 8 on every dispatch. A LATE retirement in
 cycle n raises ``IRQ_STATUS.LATE`` and increments ``LATE_CNT`` in cycle n + 1.
 
 In-flight table

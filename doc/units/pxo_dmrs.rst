@@ -46,11 +46,12 @@ Ports
    * - ``reb_sym_table``
      - in
      - ``reb_sym_table_t``
-     - Per-symbol written flag, slot number and exponent of the REB
-   * - ``dmrs_reb_rd_valid``, ``dmrs_reb_rd_sym``, ``dmrs_reb_rd_sc``
+     - Per ring position written flag, slot number and exponent of the REB
+   * - ``dmrs_reb_rd_valid``, ``dmrs_reb_rd_pos``, ``dmrs_reb_rd_sc``
      - out
-     - 1, 4, 12
-     - Read request for one subcarrier of the carrier in one symbol, held until accepted
+     - 1, ``reb_pos_t``, 12
+     - Read request for one subcarrier of the carrier in one symbol, given by its ring position,
+       held until accepted
    * - ``reb_dmrs_rd_ready``
      - in
      - 1
@@ -59,10 +60,10 @@ Ports
      - in
      - 1, ``ant_vec_t``
      - Read data of four antennas, ``REB_RD_LAT`` (2) cycles after the accept
-   * - ``dmrs_reb_release``, ``dmrs_reb_release_sym``
+   * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``
      - out
-     - 1, 4
-     - Pulse, the DMRS symbol is no longer needed
+     - 1, ``reb_pos_t``
+     - Pulse, the DMRS symbol at that ring position is no longer needed
    * - ``dmrs_chest_valid``, ``dmrs_chest_ready``, ``dmrs_chest_beat``
      - out, in, out
      - valid/ready, ``dmrs_chest_beat_t``
@@ -121,7 +122,7 @@ valid, so a re-allocated entry is seen as new.
 
 The occasions are the symbols of ``pxo_occ_starts`` of the descriptor. For occasion number o
 starting at symbol l, the unit waits until symbol l (and l + 1 for double-symbol DMRS) is
-ready. A symbol s is ready when its ``reb_sym_table`` entry is written and carries either the
+ready. A symbol s is ready when its ``reb_sym_table`` entry ``pxo_reb_pos(abs_slot, s)`` is written and carries either the
 slot's ``abs_slot`` or a later slot under the half-range rule (the symbol was overwritten and
 the slot will complete with status OVERRUN). An entry that is not written is never ready, so
 the zero slot number of an entry after reset cannot pass for a later slot. An overwritten symbol is read like
@@ -129,7 +130,7 @@ any other, so the slot still produces all its beats. The exponent e_s of each sy
 from the table when the wait ends.
 
 After the last read of an occasion has returned its data, the unit pulses ``dmrs_reb_release``
-for symbol l, and for double-symbol DMRS for symbol l + 1 in the next cycle. It then moves to
+for the position of symbol l, and for double-symbol DMRS for symbol l + 1 in the next cycle. It then moves to
 the next occasion.
 
 Ports and CDM groups

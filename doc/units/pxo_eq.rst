@@ -118,19 +118,19 @@ Ports
    * - ``reb_sym_table``
      - in
      - ``reb_sym_table_t``
-     - Per-symbol state of the resource-element buffer
-   * - ``eq_reb_rd_valid``, ``eq_reb_rd_sym``, ``eq_reb_rd_sc``, ``reb_eq_rd_ready``
+     - Per ring position state of the resource-element buffer
+   * - ``eq_reb_rd_valid``, ``eq_reb_rd_pos``, ``eq_reb_rd_sc``, ``reb_eq_rd_ready``
      - out, out, out, in
-     - 1, 4, 12, 1
-     - REB read request, symbol and carrier subcarrier
+     - 1, ``reb_pos_t``, 12, 1
+     - REB read request, ring position of the symbol and carrier subcarrier
    * - ``reb_eq_rd_valid``, ``reb_eq_rd_data``
      - in
      - 1, ``ant_vec_t``
      - REB read data, ``REB_RD_LAT`` (2) cycles after the accept
-   * - ``eq_reb_release``, ``eq_reb_release_sym``
+   * - ``eq_reb_release``, ``eq_reb_release_pos``
      - out
-     - 1, 4
-     - Pulse, the unit has finished with that symbol
+     - 1, ``reb_pos_t``
+     - Pulse, the unit has finished with the symbol at that ring position
    * - ``mmse_eq_stamp``
      - in
      - ``wbuf_stamp_t [1:0]``
@@ -163,7 +163,7 @@ Slot walk
 ---------
 
 The unit keeps its own pointer into the in-flight ring. The pointer is 0 after reset and after
-a clear, and steps by one, modulo 4, when a slot is done. A slot starts when the entry at the
+a clear, and steps by one, modulo 8, when a slot is done. A slot starts when the entry at the
 pointer is valid, no soft reset runs, the previous slot has been walked to its end, and at most
 one earlier slot of the unit still waits for its statistics to be accepted. When the slot
 starts, the unit copies the entry's descriptor and samples ``ctl_be_cfg.drift`` and
@@ -171,7 +171,7 @@ starts, the unit copies the entry's descriptor and samples ``ctl_be_cfg.drift`` 
 ``port``, ``n_id``, ``n_scid``, ``prg_size`` and ``ref_rb`` are not used.
 
 The PDSCH symbols l = ``sym_start`` to ``sym_start + sym_count - 1`` are visited in order.
-Symbol l is used once ``reb_sym_table[l]`` is written and carries the slot's ``abs_slot``. If
+Symbol l is used once ``reb_sym_table[pxo_reb_pos(abs_slot, l)]`` is written and carries the slot's ``abs_slot``. If
 the written entry instead carries a later slot under the half-range rule, the symbol has been
 overwritten by the front end. An entry that is not written is never used, so the zero slot
 number of an entry after reset cannot pass for a later slot. The unit then reads it anyway, so the slot keeps
@@ -216,7 +216,8 @@ never used.
 Releases
 ~~~~~~~~
 
-``eq_reb_release`` is pulsed once for every PDSCH symbol, in symbol order. The pulse comes
+``eq_reb_release`` is pulsed once for every PDSCH symbol, in symbol order, with the symbol's
+ring position. The pulse comes
 after the symbol has passed its check and ``REB_RD_LAT`` cycles after the last REB read of the
 symbol was accepted, so the read data have returned. A symbol without data REs is released
 soon after its check.

@@ -1,11 +1,12 @@
 pxo_reb
 =======
 
-``pxo_reb`` is the resource-element buffer. It holds one slot of four antennas in 112 one-port
-banks, written by ``pxo_fft`` two resource elements per clock and read by ``pxo_dmrs`` and
-``pxo_eq`` four antennas per clock. A per-symbol table tells readers and ``pxo_ctl`` what each
-symbol slot holds, and an ownership record per symbol slot detects when the FFT overwrites a
-symbol that a reader of an older slot still needs.
+``pxo_reb`` is the resource-element buffer. It is a ring of 28 symbol slots, which holds the
+last two slots of four antennas in 224 one-port banks. ``pxo_fft`` writes it two resource
+elements per clock, and ``pxo_dmrs`` and ``pxo_eq`` read it four antennas per clock. A table
+entry per ring position tells readers and ``pxo_ctl`` what the position holds, and need counts
+per position detect when the FFT overwrites a symbol that a reader of an older slot still
+needs.
 
 Cycle numbers count rising edges. An event "in cycle n" is sampled at the edge that ends cycle
 n, and a register it updates shows the new value from cycle n + 1.
@@ -21,10 +22,12 @@ Structure
    * - ``pxo_reb_own``
      - Symbol table, pending claims, need counts, overrun detection
    * - ``pxo_reb``
-     - Bin mapping, the 112 banks, bank arbitration and the two read ports
+     - Bin mapping, the 224 banks, bank arbitration and the two read ports
 
 Ports
 -----
+
+Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ring`_).
 
 .. list-table:: Ports of ``pxo_reb``
    :header-rows: 1
@@ -57,10 +60,10 @@ Ports
    * - ``ctl_reb_claim_valid``, ``ctl_reb_claim``
      - in
      - 1, ``reb_claim_t``
-     - Symbols of a dispatched slot that ``pxo_eq`` and ``pxo_dmrs`` will read
-   * - ``dmrs_reb_rd_valid``, ``dmrs_reb_rd_sym``, ``dmrs_reb_rd_sc``
+     - Symbols of a dispatched descriptor that ``pxo_eq`` and ``pxo_dmrs`` will read
+   * - ``dmrs_reb_rd_valid``, ``dmrs_reb_rd_pos``, ``dmrs_reb_rd_sc``
      - in
-     - 1, 4, 12
+     - 1, ``reb_pos_t``, 12
      - Read request of ``pxo_dmrs``, held until accepted
    * - ``reb_dmrs_rd_ready``
      - out
@@ -70,46 +73,139 @@ Ports
      - out
      - 1, ``ant_vec_t``
      - Four antennas of the RE, two cycles after the accept
-   * - ``dmrs_reb_release``, ``dmrs_reb_release_sym``
+   * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``
      - in
-     - 1, 4
+     - 1, ``reb_pos_t``
      - ``pxo_dmrs`` has finished with a symbol
-   * - ``eq_reb_rd_valid``, ``eq_reb_rd_sym``, ``eq_reb_rd_sc``
+   * - ``eq_reb_rd_valid``, ``eq_reb_rd_pos``, ``eq_reb_rd_sc``
      - in
-     - 1, 4, 12
+     - 1, ``reb_pos_t``, 12
      - Read request of ``pxo_eq``
    * - ``reb_eq_rd_ready``, ``reb_eq_rd_valid``, ``reb_eq_rd_data``
      - out
      - 1, 1, ``ant_vec_t``
      - As for ``pxo_dmrs``
-   * - ``eq_reb_release``, ``eq_reb_release_sym``
+   * - ``eq_reb_release``, ``eq_reb_release_pos``
      - in
-     - 1, 4
+     - 1, ``reb_pos_t``
      - ``pxo_eq`` has finished with a symbol
    * - ``reb_sym_table``
      - out
      - ``reb_sym_table_t``
-     - Per symbol slot: written flag, slot number, exponent, saturation count
+     - Per ring position: written flag, slot number, exponent, saturation count
    * - ``reb_ctl_overrun``, ``reb_ctl_overrun_slot``
      - out
      - 1, ``abs_slot_t``
      - Pulse, a symbol of that slot was overwritten while still needed
 
+Ring
+----
+
+Symbol l of slot s is kept at ring position p = 14 (s mod 2) + l, which ``pxo_reb_pos`` in
+``pxo_pkg`` computes. ``N_REB_POS`` is 28. Because 20,480 is even, the slot parity alternates
+across the wrap of the slot number too, so consecutive slots always use opposite halves of the
+ring. The FFT side and every reader derive the position from the slot number and the symbol,
+so no reader searches the table and no base has to be handed over at dispatch. The slot number
+of a descriptor is its ring base.
+
+A symbol therefore stays in the buffer until the same symbol of the slot two later is written
+over it, which is 28 symbols later.
+
 Organization
 ------------
 
-Symbol l of every slot goes to symbol slot l. Each symbol slot has eight banks, one per antenna
-and half-band, each a ``pxo_ram_sp`` of 2,048 words of 32 bits (``cplx16_t``). With
-N_sc = 12 ``N_RB``:
+Each ring position has eight banks, one per antenna and half-band, each a ``pxo_ram_sp`` of
+2,048 words of 32 bits (``cplx16_t``). With N_sc = 12 ``N_RB``:
 
 - subcarrier sc below N_sc/2 is in the lower half-band at address sc,
 - subcarrier sc from N_sc/2 up is in the upper half-band at address sc - N_sc/2.
 
+.. list-table:: Memory
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Banks
+     - 28 positions x 4 antennas x 2 half-bands = 224
+   * - Macro
+     - 2,048 x 39 (``fakeram`` of the platform), 224 macros, 17.9 Mbit
+   * - Data held at 273 RB
+     - 28 x 3,276 x 4 x 32 bits = 11.7 Mbit
+
+Lifetime budget
+---------------
+
+The ring size follows from how long after a symbol is written its last reader may still need
+it. The figures below are for the 4,096-point carrier, where a symbol takes T = 13,152 clocks
+(13,344 for symbol 0) and a slot 184,320 clocks. Smaller carriers scale every figure with N.
+
+Let E_l be the clock at which the last sample of symbol l of slot s arrives. Then:
+
+- The FFT writes the symbol's first beat about 2,100 clocks after E_l (the 2,095-cycle FFT
+  latency) and its done record about 10,300 clocks after E_l (8,192 beats plus the latency).
+- With R ring positions, the symbol's data are overwritten from about R T + 2,100 clocks after
+  E_l, so a reader has R T - 8,200 clocks after the symbol is written.
+
+``pxo_eq`` serves the descriptors of a slot one after the other in dispatch order, and
+``pxo_dmrs`` reads every occasion long before ``pxo_eq`` needs it, so the last reader of a
+symbol is ``pxo_eq``. The worst case is a slot with two or three PDSCHs at full combined load:
+4 layers of 256QAM over all 273 RBs and all 14 symbols, with the sink ready 70% of cycles.
+
+- The first descriptor A cannot finish before its last symbol is written, at E_13 + 10,300.
+  A later descriptor B or C reads its first symbol only after everything before it in the slot
+  has left. The later the first symbol is read, the longer it must stay.
+- The slot carries at most 13 1/3 symbols of full-band data (one type 2 occasion with data in
+  its third CDM group). A full-band symbol takes 9,360 clocks of a 70% sink, so all the slot's
+  LLRs need at most S = 124,800 clocks of sink time.
+- At a change of descriptor ``pxo_eq`` can wait for the first weight sets of the next
+  descriptor's group. Two lanes make a set every 6 clocks, so a group of the whole band takes
+  19,656 clocks. The waits of the later descriptors add up to at most M = 2 x 19,656 = 39,312
+  clocks, because their bands add up to at most the carrier.
+
+In HOLD mode the last read of the slot's symbol 0 therefore comes at most
+(E_13 - E_0) + S + M = 170,976 + 124,800 + 39,312 = 335,088 clocks (25.5 T) after that symbol
+was written. In INTERP mode every group of the first descriptor also waits for the weights of
+its later occasion, which with two occasions at symbols 2 and 11 starts the slot's output about
+16,300 clocks after E_13 + 10,300. Two occasions leave at most 12 2/3 symbols of data
+(S = 118,560), so the worst INTERP figure is 170,976 + 16,300 + 118,560 + 39,312 = 345,148
+clocks (26.2 T).
+
+.. list-table:: Ring size
+   :header-rows: 1
+
+   * - R
+     - Time after the write (R T - 8,200)
+     - Margin over HOLD
+     - Margin over INTERP
+   * - 14 (one slot)
+     - 175,928
+     - -159,160
+     - -169,220
+   * - 27
+     - 346,904
+     - 11,816
+     - 1,756
+   * - 28 (this design)
+     - 360,056
+     - 24,968
+     - 14,908
+
+R must be at least 27. The ring uses 28, the smallest size at which the position needs no
+arithmetic, which leaves about 1.9 symbols (68 us) over HOLD and 1.1 symbols over INTERP. The
+slot's work ends within E_13 + 174,412, before the next slot's last symbol is written, so the
+backlog never grows from slot to slot.
+
+The same bound sets the in-flight table of ``pxo_ctl``. The descriptors of slot s stay in
+flight until E_13 + 174,412 at most, which is past the dispatch of slot s + 1 but before that
+of slot s + 2. With three descriptors per slot, six entries are in use at once, so the table
+has eight.
+
 Writes
 ------
 
-A beat carries bins k and k + N/2 of antenna ``ant`` of symbol ``sym``, for k from 0 to
-N/2 - 1. Following the bin map of :doc:`../architecture`:
+A beat carries bins k and k + N/2 of antenna ``ant`` of symbol ``sym`` of slot ``abs_slot``,
+for k from 0 to N/2 - 1. It is written at position ``pxo_reb_pos(abs_slot, sym)``. Following the
+bin map of :doc:`../architecture`:
 
 - ``re[0]``, bin k, is subcarrier N_sc/2 + k and is written to the upper half-band at address
   k when k < N_sc/2. Otherwise it is dropped.
@@ -123,47 +219,51 @@ cycle after the last RE is in its bank.
 Symbol table
 ------------
 
-Entry l of ``reb_sym_table`` describes symbol slot l.
+Entry p of ``reb_sym_table`` describes ring position p.
 
 .. list-table:: Table updates
    :header-rows: 1
 
    * - Event
      - Update
-   * - Any write beat for symbol l, one cycle after it arrives
+   * - Any write beat for position p, one cycle after it arrives
      - ``written`` cleared, ``abs_slot`` set to the beat's slot
-   * - ``fft_reb_done`` for symbol l, one cycle after it arrives
+   * - ``fft_reb_done`` for position p, one cycle after it arrives
      - ``written`` set, ``abs_slot``, ``exponent`` and ``sat_count`` from the done record
    * - Reset or ``ctl_dp_clear``
      - Every field zero
 
-A reader may read symbol l only while its entry is written and carries the reader's slot.
+A reader may read symbol l of slot s only while entry ``pxo_reb_pos(s, l)`` is written and
+carries slot s, or carries a later slot, in which case the symbol has been overwritten.
 
 Ownership
 ---------
 
-Each symbol slot has two need counts, one for ``pxo_dmrs`` and one for ``pxo_eq``, because
+Each ring position has two need counts, one for ``pxo_dmrs`` and one for ``pxo_eq``, because
 several descriptors of one slot can claim the same symbol and each reader releases it once per
-descriptor. A need count protects the data of the slot that the entry holds. Counts have three
-bits and saturate at 7.
+descriptor. A need count protects the data of the slot that the entry holds. Counts have
+``INFLIGHT_W`` + 1 bits, enough for every entry of the in-flight table, so they never
+saturate.
 
 A claim names a slot, the DMRS symbols (``dmrs_mask``) and the PDSCH symbols (``eq_mask``).
-For each symbol in a mask, the reader's need count goes up by one in the cycle after the claim
-when the entry is written with that slot number (or its done record for that slot arrives in
-the claim's cycle), and otherwise in the cycle after the symbol's done record with that slot
-number arrives. The unit keeps two pending claims, each with a count per reader and symbol,
-because the claim of slot n + 1 arrives while the last symbols of slot n are still in the FFT.
-A claim for a slot that already has a pending claim is added into it. A claim for a new slot
-takes a free place, or else replaces the pending claim of the older slot. A pending claim ends
-when all its counts have moved to the need counts or been dropped.
+For each symbol l in a mask, with p = ``pxo_reb_pos(slot, l)``, the reader's need count of p
+goes up by one in the cycle after the claim when entry p is written with that slot number (or
+its done record for that slot arrives in the claim's cycle), and otherwise in the cycle after
+the done record of symbol l of that slot arrives. The unit keeps two pending claims, each with
+a count per reader and symbol, because the claims of slot n + 1 arrive while the last symbols
+of slot n are still in the FFT. A claim for a slot that already has a pending claim is added
+into it. A claim for a new slot takes a free place, or else replaces the pending claim of the
+older slot. A pending claim ends when all its counts have moved to the need counts or been
+dropped.
 
-A release pulse lowers the reader's need count of that symbol by one in the next cycle. It
-carries no slot number, so the unit pairs releases by order. Every need that an overrun took
-away, and every pending claim that was dropped, adds to a count of stale releases for that
-reader and symbol (three bits, saturating). A release that finds this count above zero lowers
-it and leaves the need count alone, because it is the victim's release.
+A release pulse names a ring position and lowers the reader's need count there by one in the
+next cycle. It carries no slot number, so the unit pairs releases by order, which holds
+because each reader serves the slots in order. Every need that an overrun took away, and every
+pending claim that was dropped, adds to a count of stale releases for that reader and position
+(same width). A release that finds this count above zero lowers it and leaves the need count
+alone, because it is the victim's release.
 
-When an overrun, a release and a new need meet on one symbol in one cycle, the overrun is
+When an overrun, a release and a new need meet on one position in one cycle, the overrun is
 applied first, then the release, then the new need.
 
 Overrun
@@ -172,28 +272,51 @@ Overrun
 There are two kinds of victim, and each gives one ``reb_ctl_overrun`` pulse with its slot on
 ``reb_ctl_overrun_slot``:
 
-- A write beat for symbol l whose slot differs from the entry's slot, while either need count
-  of the entry is above zero. The write goes ahead. The victim is the entry's old slot,
-  reported in the cycle after the beat, and its need counts are cleared. Because the entry then carries the
-  new slot, this happens once per victim symbol, at the first beat of the new slot.
-- A done record of a slot later than a pending claim that still waits for that symbol. The
-  claimed symbol was never written, and the claim's symbol is dropped. The victim is the
+- A write beat for position p whose slot differs from the entry's slot, while either need
+  count of the entry is above zero. The write goes ahead. The victim is the entry's old slot,
+  reported in the cycle after the beat, and its need counts are cleared. Because the entry then
+  carries the new slot, this happens once per victim symbol, at the first beat of the new
+  slot.
+- A done record of symbol l of a slot later than a pending claim that still waits for symbol
+  l. The claimed symbol was never written, and the claim's symbol is dropped. The victim is the
   claim's slot, reported in the cycle after the done record.
 
 When both kinds meet in one cycle, the first kind is reported first and the second in the
-next cycle. A long back-end stall therefore gives one pulse for every symbol that the stalled
-slot still needs when the next slot overwrites it, and ``pxo_ctl`` marks every in-flight entry
-of that slot ``OVERRUN``. The readers of the victim slot go on reading, and see in
-``reb_sym_table`` that the entry now carries a later slot.
+next cycle. ``pxo_ctl`` marks every in-flight entry of the reported slot ``OVERRUN``. The
+readers of the victim slot go on reading, and see in ``reb_sym_table`` that the entry now
+carries a later slot, so every such descriptor still produces its full LLR count. Its LLR
+values are not defined.
+
+No overwrite of a claimed symbol can pass unreported:
+
+- A reader takes its need before it reads, because ``pxo_ctl`` claims at dispatch, and gives
+  it back only after the last read of the symbol has returned its data.
+- While any need of a position is held, the first beat of any other slot at that position
+  reports the holder. A need that is still pending when a later slot's symbol l is done reports
+  the claimant.
+- Counts cannot saturate, and a victim's late releases are absorbed by the stale counts, so no
+  release lowers the need of the slot that took the position over.
+
+Forcing an overrun
+~~~~~~~~~~~~~~~~~~
+
+Hold ``m_axis_llr_tready`` low from before the first LLR of slot s until after symbol 0 of slot
+s + 2 has started to arrive, that is for more than two slots (368,640 clocks at FFT 4,096,
+scaled with N). ``pxo_eq`` stops inside the first PDSCH symbol of slot s and keeps its need,
+so the first beat of slot s + 2 at that position reports slot s. Every descriptor of slot s
+then completes with status ``OVERRUN`` and its full LLR count, and ``IRQ_STATUS.REB_OVERRUN``
+is set. Whether the descriptors of slot s + 1 and later also overrun depends on when the sink
+resumes.
 
 Reads
 -----
 
-A read request names a symbol slot and a subcarrier of the carrier. It needs the four antenna
-banks of that symbol and half-band. The request is accepted (ready high) in a cycle in which
+A read request names a ring position and a subcarrier of the carrier. It needs the four
+antenna banks of that position and half-band. The request is accepted (ready high) in a cycle
+in which
 
 - no FFT write goes to one of those banks, and
-- for ``pxo_eq``, ``pxo_dmrs`` does not request the same symbol and half-band.
+- for ``pxo_eq``, ``pxo_dmrs`` does not request the same position and half-band.
 
 The four REs appear on ``reb_<r>_rd_data`` with ``reb_<r>_rd_valid`` exactly two cycles after
 the accept (``REB_RD_LAT``): the banks are read at the end of the accept cycle, and their
@@ -201,14 +324,14 @@ outputs are selected and registered in the next cycle. Ready may depend on the r
 same cycle, so a reader must not make its valid depend on ready. A read of a subcarrier at or
 above N_sc returns whatever the bank holds there.
 
-A reader that reads the symbol being written sees the FFT win every cycle in which a beat of
-that symbol has a bin in its half-band, so it waits until the symbol is written. Readers never
-need to do that, because they check ``reb_sym_table`` first.
+A reader that reads the position being written sees the FFT win every cycle in which a beat of
+that position has a bin in its half-band, so it waits until the symbol is written. Readers
+never need to do that, because they check ``reb_sym_table`` first.
 
 Checks
 ------
 
-``pxo_reb_chk`` holds a collision check for each of the 112 banks (accepted reads against the
+``pxo_reb_chk`` holds a collision check for each of the 224 banks (accepted reads against the
 write), the read handshakes, the two-cycle latency, the arbitration order and the rule that a
 beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a new slot
 over a needed symbol is reported, that every report has a victim, and that the report queue
