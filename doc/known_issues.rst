@@ -76,8 +76,6 @@ Weaknesses
 - Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
   -19.6 dB from the channel.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
-- The drift rotation of ``pxo_eq`` counts symbols and ignores the longer cyclic prefix of
-  symbol 0.
 - The framer does not clear its last input tag while the datapath is disabled. A disable of a
   single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
   the symbol buffer again after the re-enable. The framer proof assumes disables of at least

@@ -258,11 +258,20 @@ more.
 Drift rotation
 ~~~~~~~~~~~~~~
 
-A positive ``DRIFT`` d means that each symbol's FFT window lies d x 2^-16 samples later in the
-signal than the window of the symbol before, relative to the nominal grid. A symbol then carries
-an extra phase of 2 pi k tau / N on subcarrier k relative to DC, and the unit removes the part
-that has built up since the occasion that the symbol's weights come from. The distance counts
-symbols, whatever their CP lengths.
+A positive ``DRIFT`` d means that the FFT window drifts d x 2^-16 samples later in the signal,
+relative to the nominal grid, over every 137N/128 samples, the length of a symbol with the
+normal cyclic prefix. A symbol whose window lies tau samples later carries an extra phase of
+2 pi k tau / N on subcarrier k relative to DC, and the unit removes the part that has built up
+since the occasion that the symbol's weights come from.
+
+The distance is taken between window starts in samples. Window l of a slot starts
+(137 l + 11) N/128 - B samples after the slot's first sample (see :doc:`pxo_fram`), because the
+long cyclic prefix belongs to symbol 0 and lies before its window. Every cyclic prefix between
+two windows of one slot is therefore a normal one, and the windows are exactly 137N/128
+samples apart. A group and its occasions always lie in the same slot, so the distance in
+samples between symbol l and occasion symbol s is (l - s) x 137N/128, and counting half
+symbols as below gives the sample distance exactly. Only the step from symbol 13 to symbol 0
+of the next slot is longer (139N/128), and no rotation spans it.
 
 For symbol l in group g, let s_g and e_g be the first and last symbol of occasion g (equal for
 single-symbol DMRS). With the FFT size code f (``ctl_carrier_cfg.fft_size``, N = 512 x 2^f) and
@@ -280,6 +289,7 @@ the carrier's ``N_RB``:
     z'.im = sat(rnd(z.re * S + z.im * C, 14), 16)
 
 phi / 2^32 is the angle in turns, -kc (dh / 2) (d / 2^16) / N, rounded to 1,024 steps per turn.
+For double-symbol DMRS the reference is the midpoint of the two windows of the occasion.
 The tables are SIN[i] = round(16384 sin(2 pi i / 1024)) and COS[i] = round(16384 cos(2 pi i /
 1024)), which have no ties. With d = 0 the rotation leaves z unchanged. The hardware holds the
 257 values of one quarter wave and derives the four quadrants by symmetry, which gives exactly
