@@ -282,7 +282,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``DRIFT``
      - RW
      - 0
-     - 15:0 signed sampling drift per symbol in units of 2^-16 sample
+     - 15:0 signed sampling drift per symbol of normal cyclic prefix (137N/128 samples), in units
+       of 2^-16 sample
    * - 0x044
      - ``CHEST``
      - RW
