@@ -286,8 +286,9 @@ ignore writes. Addresses not listed return ``pslverr``.
    * - 0x044
      - ``CHEST``
      - RW
-     - 0
-     - 2:0 ``WIENER_SET``, coefficient set of the frequency interpolator
+     - 0x8
+     - 2:0 ``WIENER_SET``, coefficient set of the frequency interpolator when ``AUTO`` is
+       clear. 3 ``AUTO`` (reset 1), the unit chooses the set (see `Unit register windows`_)
    * - 0x048
      - ``NOISE_FLOOR``
      - RW
@@ -408,9 +409,12 @@ ignore writes. Addresses not listed return ``pslverr``.
 running. A write to a locked register at another time gets ``pslverr`` and changes nothing.
 
 The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
-finished, as its page defines them. Firmware can use the ratio of the lag correlation to the
-power as a delay-spread measure and the noise variances for the SNR, and choose
-``CHEST.WIENER_SET`` from them for later slots.
+finished, as its page defines them.
+
+After reset ``pxo_chest`` chooses the coefficient set of each slot itself. Firmware written
+for the earlier register map keeps working, because it writes ``CHEST`` with bit 3 clear, which
+forces the written set as before. Firmware that never writes ``CHEST`` gets the automatic
+choice instead of set 0.
 Writing ``RING_BASE`` or ``RING_SIZE`` also sets ``RING_WPTR`` and ``RING_RPTR`` to zero.
 
 Unit register windows
@@ -420,6 +424,52 @@ Three 64-byte windows hold the registers of the Wiener set selection, the cell s
 tracking loops. An address inside a window that names none of its registers gets ``pslverr``,
 like any unmapped address. The registers of each window are listed below as their units are
 built.
+
+The channel-estimation window (0x140 to 0x17C) holds the thresholds of the automatic set
+choice and the figures of the last choice, which the set selection of the ``pxo_chest`` page
+defines. A write to ``SEL_DS_THR`` or ``SEL_SNR_THR`` while it is locked gets ``pslverr``, and
+so does a write to a read-only register.
+
+.. list-table:: ``WIN_CHEST`` registers
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x140
+     - ``SEL_DS_THR``
+     - RW, locked
+     - 0xF8D6FCC5
+     - 15:0 T_DS for type 1, 31:16 T_DS for type 2, unsigned fractions of 2^16
+   * - 0x144
+     - ``SEL_SNR_THR``
+     - RW, locked
+     - 0x00101721
+     - 7:0 T0, 15:8 T1, 23:16 T2, each signed
+   * - 0x148
+     - ``SEL_STATUS``
+     - RO
+     - 0
+     - 2:0 the last automatic choice, 3 set once a choice has been made since reset or clear,
+       4 narrow window, 15:8 m (signed), 30:16 absolute slot of the measured occasion
+   * - 0x14C
+     - ``SEL_DS_MEAS``
+     - RO
+     - 0
+     - 15:0 p, 31:16 sh
+   * - 0x150
+     - ``SEL_DS_CORR``
+     - RO
+     - 0
+     - 15:0 c.re, 31:16 c.im, both signed
+
+The status registers change together, one cycle after each automatic choice, which is made
+once per processed slot, also while ``CHEST.AUTO`` is clear. The clear at the end of a soft
+reset sets them to zero and drops the choice, so the next slot uses set 0, but it keeps the
+thresholds.
 
 Register access rules
 ---------------------
@@ -494,7 +544,8 @@ descriptors need only the words that change. Word k holds bits 32k+31 to 32k of
    * - 0
      - 24
      - ``time_mode``
-     - 0 HOLD, 1 INTERP (INTERP is not built and is treated as HOLD)
+     - 0 HOLD, 1 INTERP. INTERP interpolates the channel between the occasions on either side
+       of each symbol group, see `INTERP latency`_
    * - 1
      - 8:0
      - ``rb_start``
@@ -662,6 +713,15 @@ slot whose stream is cut by a soft reset ends with one extra beat that has ``tke
 The stream follows AXI4-Stream rules. Once ``tvalid`` is high, it and every other signal stay
 constant until ``tready`` is sampled high. The sink may hold ``tready`` low for any time, and the
 block then stops the back end but never the front end, so a long stall leads to an overrun.
+
+INTERP latency
+~~~~~~~~~~~~~~
+
+In INTERP mode no LLR of a symbol group leaves before the group's later occasion has been
+estimated. The 60 us latency target applies to HOLD mode only. In INTERP mode the latency is
+bounded below by the LLR port: with DMRS at symbols 2 and 11, 273 RBs of four layers of 256QAM
+and a sink ready 70% of cycles, the ten data symbols' sink time alone puts the slot's last LLR
+at least 77,500 clocks (210 us) after the slot's last sample, and about 256 us is expected.
 
 Completion record
 -----------------

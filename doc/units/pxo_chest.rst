@@ -10,10 +10,12 @@ filter's delay window passes the port's own channel and rejects the other port o
 boosting is removed, and the window back-off of the FFT is taken out before filtering and put
 back after it.
 
-In time the unit works in HOLD mode: group g uses occasion g (see Symbol groups in
-:doc:`../architecture`). INTERP is not built, and a descriptor that asks for it is processed in
-HOLD mode. For each group the unit streams one ``chest_set_t`` per allocated subcarrier, in
-allocation order, to ``pxo_mmse``, at one set per four cycles.
+In time the unit follows the descriptor's ``time_mode``. In HOLD mode group g uses occasion g,
+and in INTERP mode group g interpolates linearly between occasions g and g + 1, with the last
+group holding the last occasion (see Symbol groups in :doc:`../architecture` and `Time
+modes`_ below). For each group the unit streams one ``chest_set_t`` per allocated subcarrier,
+in allocation order, to ``pxo_mmse``, at one set per four cycles in HOLD mode and one set per
+eight cycles in INTERP mode.
 
 .. code-block:: text
 
@@ -57,7 +59,15 @@ Ports
    * - ``ctl_be_cfg``
      - in
      - ``be_cfg_t``
-     - ``wiener_set`` selects the coefficient set
+     - ``wiener_auto`` and ``wiener_set`` (``CHEST.AUTO`` and ``CHEST.WIENER_SET``)
+   * - ``regs_chest_sel``
+     - in
+     - ``sel_cfg_t``
+     - Thresholds of the automatic set choice, from ``pxo_chest_regs``
+   * - ``chest_regs_sel_valid``, ``chest_regs_sel``
+     - out
+     - 1, ``sel_status_t``
+     - Pulse with each automatic choice and its figures, to ``pxo_chest_regs``
    * - ``ctl_be_table``
      - in
      - ``inflight_table_t``
@@ -74,11 +84,15 @@ Ports
      - out
      - 1, ``chest_meas_t``
      - Pulse with the measurements of one occasion and the noise of its group
+   * - ``chest_trk_meas_valid``, ``chest_trk_meas``
+     - out
+     - 1, ``chest_meas_t``
+     - Pulse with the same and the correlation with the previous occasion, for ``pxo_trk``
 
 ``ctl_carrier_cfg`` and ``ctl_fram_cfg`` must be stable while the datapath is enabled. The
-unit takes ``wiener_set`` from ``ctl_be_cfg`` with the first beat of occasion 0 of each slot and
-uses it for all groups of that slot. To be sure which slot a new value reaches, write
-``CHEST.WIENER_SET`` while no slot is in flight.
+unit takes ``wiener_auto`` and ``wiener_set`` from ``ctl_be_cfg`` with the first beat of
+occasion 0 of each slot and uses the slot's set for all its groups. To be sure which slot a new
+value reaches, write ``CHEST`` while no slot is in flight.
 
 Notation
 --------
@@ -124,14 +138,22 @@ combo 0 (at most four combos).
 Occasion intake
 ---------------
 
-The LS store has two halves of 3,276 REs of four antennas, each half in 16 banks of 205 words of
-128 bits. RE j of group g goes to address g J_MAX + j of its half, bank (address mod 16), word
-floor(address / 16). A single-symbol occasion takes one half, the halves alternating from half 0
-after a reset or clear. A double-symbol occasion takes both halves, the sum beats in half 0 and
-the difference beats in half 1. ``dmrs_chest_ready`` is low for the first beat of an occasion
-until its halves are free and the previous occasion's record is complete (eight cycles after
-its last beat), and then high until the last beat. A half is freed 24 cycles after the group
-that uses it has issued its last filter operation.
+The LS store has four pages of 3,276 REs of four antennas, each page in 16 banks of 205 words
+of 128 bits. RE j of group g goes to address g J_MAX + j of its page, bank (address mod 16),
+word floor(address / 16). Pages are taken in ring order from page 0 after a reset or clear. A
+single-symbol occasion takes the next page. A double-symbol occasion takes the next two pages,
+the sum beats in the first and the difference beats in the second (modulo 4). Four pages hold
+the two occasions that INTERP needs at once, also for double-symbol DMRS.
+
+``dmrs_chest_ready`` is low for the first beat of an occasion until all of these hold, and then
+high until the last beat:
+
+- the occasion's pages are free,
+- the previous occasion's record is complete (eight cycles after its last beat),
+- for occasion 0, the set choice of every earlier slot is done (see `Set selection`_).
+
+An occasion's pages are freed 24 cycles after the last filter operation of the last group that
+needs them (see `Group order`_).
 
 Every stored value is derotated by the phase ramp of the window back-off and of the centre of
 the set's delay window. With b = ``backoff``, n = 9 + ``fft_size`` (log2 of the FFT size) and
@@ -140,7 +162,8 @@ units of 2^-20 turn per subcarrier is
 
    theta = (b x 2^(20 - n) + C) mod 2^20,
 
-fixed at the first beat of occasion 0 of the slot. For allocation subcarrier k,
+fixed at the first beat of occasion 0 of the slot. The set is the slot's set of `Set
+selection`_. For allocation subcarrier k,
 
    phi(k) = (k theta) mod 2^20, i = floor((phi(k) + 128) / 256) mod 4096,
 
@@ -183,15 +206,89 @@ While the beats arrive the unit also records, for the occasion:
   rnd(im(z_n conj(z_n-2)), 10)), with z the beat values.
 
 The lag of two REs joins REs with the same FD cover, 120 kHz apart for type 1 and 180 kHz apart
-for type 2, so corr / power falls with the delay spread. These values are measured but not yet
-used to choose a set.
+for type 2, so corr / power falls with the delay spread. `Set selection`_ uses the values of
+occasion 0.
+
+Set selection
+-------------
+
+Every slot uses one coefficient set, fixed at the first beat of its occasion 0. With
+``CHEST.AUTO`` set (the reset value) it is the automatic choice, and with ``CHEST.AUTO`` clear
+it is ``CHEST.WIENER_SET``.
+
+The automatic choice is made from the measurements of occasion 0 of the previous slot that the
+unit processed, once that slot's group 0 has finished its noise walk. The first slot after a
+reset or clear uses set 0. The current occasion cannot be used, because the set's window
+centre sets the derotation of every stored value, which is applied while the occasion
+arrives. So the choice follows the channel one processed slot late. It adds no latency in
+normal operation, because the previous slot's group 0 ends long before the next slot's first
+DMRS symbol. Only when the unit falls that far behind does the first beat of occasion 0 wait for
+it.
+
+With P the sum of ``power[a]`` over the four antennas, (C.re, C.im) = (``corr_re``,
+``corr_im``), N0 the count, E the exponent, and NV the sum of ``nv[a]`` with ``nv_exp`` of
+that occasion:
+
+- sh = max(0, bitlen(P) - 15), p = floor(P / 2^sh), c.re = sat(floor(C.re / 2^sh), 16) and
+  the same for c.im.
+- The window is narrow when p > 0 and (c.re^2 + c.im^2) x 2^16 >= T_DS x p^2, with T_DS the
+  threshold of the slot's DMRS type (``SEL_DS_THR``). Then the set is 4 + i, otherwise i.
+- L(x) = 2 (bitlen(x) - 1) + b, with b the bit below the leading one of x (0 when x = 1), is
+  twice log2(x), rounded down to a half.
+- The SNR figure m is -128 if P = 0 or N0 = 0, 127 if NV = 0, and otherwise
+  min(max(L(P) - L(N0) + 20 + 4 E - L(NV) - 2 ``nv_exp``, -128), 127).
+- i = 0 if m >= T0, else 1 if m >= T1, else 2 if m >= T2, else 3, with T0, T1 and T2 the signed
+  thresholds of ``SEL_SNR_THR``.
+
+m is twice log2 of the LS power per RE over the noise variance per RE. With both ports of a
+CDM group present and a DMRS boost of 3 dB it is about 6 + SNR / 1.505 for the per-port SNR in
+dB, and the reset thresholds place the changes of set at 40, 25 and 15 dB. c^2 / p^2 is the
+squared lag correlation, which for an exponential delay profile of rms spread tau is
+1 / (1 + (2 pi f_lag tau)^2) with f_lag = 120 kHz (type 1) or 180 kHz (type 2). The reset
+thresholds choose the narrow window below about 150 ns. Noise lowers c^2 / p^2, so at low SNR
+the wide window is kept.
 
 Groups
 ------
 
-The groups are processed in the order their occasions arrive, one at a time. Group g first runs
-the noise walk over occasion g's combo 0, then streams its sets. The PRG segments below bound
-both walks.
+A slot has n = ``pxo_occ_count(desc)`` occasions and as many groups. The groups are processed
+in the order their occasions arrive, one at a time, and the PRG segments below bound every
+walk over a group.
+
+Time modes
+~~~~~~~~~~
+
+Group g uses occasion g alone (it holds) when ``time_mode`` is HOLD or when g = n - 1. Otherwise
+(INTERP and g < n - 1) it uses occasions g and g + 1 with the weight alpha of occasion g + 1,
+an integer from 0 to 256 (256 is 1):
+
+- start(o) is the first symbol of occasion o, end(o) its last symbol, and d = 1 for
+  double-symbol DMRS, else 0. The time of occasion o in half symbols is T(o) = 2 start(o) + d.
+- The group's symbols run from g_lo = 0 (g = 0) or end(g) + 1 (g > 0) to g_hi = end(g + 1).
+  Only PDSCH symbols count: first = max(g_lo, ``sym_start``) and
+  last = min(g_hi, ``sym_start`` + ``sym_count`` - 1).
+- D = T(g + 1) - T(g), and N = first + last - T(g) if first <= last, else N = 0.
+- alpha = min(max(rnd(N x RECIP[D], 8), 0), 256) with RECIP[D] = floor(65536 / D + 1/2).
+
+So alpha / 256 is the position of the group's centre (first + last) / 2 between the two
+occasions. For DMRS at symbols 2 and 11 and PDSCH symbols 2 to 13, group 0 runs from symbol 2
+to 11, N = 9, D = 18, RECIP[18] = 3641 and alpha = 128.
+
+Group order
+~~~~~~~~~~~
+
+Group g runs these steps in this order:
+
+1. It takes occasion g's record. In INTERP with g < n - 1 it also waits for occasion g + 1's
+   record, so no set of the group leaves before occasion g + 1 has been taken in.
+2. The noise walk over occasion g's combo 0. ``chest_ctl_meas`` pulses at its end.
+3. For g > 0, the correlation walk over combo 0 of occasions g and g - 1 (see `Occasion
+   correlation`_). ``chest_trk_meas`` pulses at its end, or at the end of step 2 for g = 0.
+4. The stream of its sets.
+
+Occasion g - 1's pages are freed after group g's stream, and the last occasion's pages after
+the last group's stream. So every occasion stays in the store until the next occasion of its
+slot has been correlated with it.
 
 Segments
 ~~~~~~~~
@@ -235,8 +332,10 @@ units to REB units.
 Frames
 ~~~~~~
 
-Each allocation subcarrier k is one frame of four cycles, cycle c handling combo c when it
-exists. For subcarrier k in segment [r0, r1):
+Each allocation subcarrier k is one frame of four cycles, cycle c handling combo c of the
+group's occasion when it exists. A group that interpolates has frames of eight cycles, and
+cycle 4 + c handles combo c of occasion g + 1 with the same window and row. For subcarrier k in
+segment [r0, r1):
 
 - q0 = Q_RB r0, q1 = Q_RB r1, the window length in pairs Qw = min(8, q1 - q0),
 - the window's first pair w = min(max(floor(k / S) - 4, q0), q1 - Qw), so the window holds the
@@ -316,6 +415,17 @@ The set's exponent is h_exp = E + P - 14 - d, so that h x 2^h_exp is the channel
 :doc:`../architecture` (Channel and weight semantics) in absolute REB units, for the REB values
 of the occasion's symbols.
 
+A group that holds sends h and h_exp of its occasion. A group that interpolates computes h_A,
+h_exp_A for occasion g and h_B, h_exp_B for occasion g + 1 with the rules above (each with its
+own E, P and peak shift, and the same phi(k), K and noise) and sends, per layer and antenna,
+
+   h_exp = max(h_exp_A, h_exp_B), s_A = min(h_exp - h_exp_A, 17), s_B = min(h_exp - h_exp_B, 17)
+
+   h.re = rnd((256 - alpha) rnd(h_A.re, s_A) + alpha rnd(h_B.re, s_B), 8)
+
+and the same for the imaginary part. rnd with a shift of 17 or more turns every 16-bit value
+into 0, so the limit of 17 changes nothing. The result never exceeds 32,767 in magnitude.
+
 Channel set
 ~~~~~~~~~~~
 
@@ -337,9 +447,35 @@ Channel set
    * - ``nv_exp``, ``nv[a]``
      - The group's noise, the same in every set of the group
 
-``chest_ctl_meas`` pulses when the noise walk of group g ends, with the occasion's ``idx``, ``occ``,
-``count`` (N0), ``exponent`` (E), ``power``, ``corr_re`` and ``corr_im``, and the group's
-``nv`` and ``nv_exp``.
+Every set of a group carries the noise of its own noise walk, also when the group
+interpolates.
+
+Measurement reports
+~~~~~~~~~~~~~~~~~~~
+
+``chest_ctl_meas`` pulses when the noise walk of group g ends, and ``chest_trk_meas`` when its
+correlation walk ends (g > 0) or with ``chest_ctl_meas`` (g = 0). Both carry the occasion's
+``idx``, ``occ``, ``count`` (N0), ``exponent`` (E), ``power``, ``corr_re`` and ``corr_im``, and
+the group's ``nv`` and ``nv_exp``. ``chest_trk_meas`` also carries ``occ_corr_valid`` (g > 0),
+``occ_corr_re`` and ``occ_corr_im`` (X below, zero for g = 0). In ``chest_ctl_meas`` these three
+fields are zero.
+
+Occasion correlation
+~~~~~~~~~~~~~~~~~~~~
+
+For g > 0 the correlation walk reads the stored values of combo 0 of occasion g (s) and of
+occasion g - 1 (s'), at the same store addresses, and sums over the J REs j of the group and the
+four antennas
+
+   X.re = sum of rnd(s_j.re s'_j.re + s_j.im s'_j.im, 10)
+
+   X.im = sum of rnd(s_j.im s'_j.re - s_j.re s'_j.im, 10)
+
+which is s conj(s'). Both occasions are derotated with the slot's single theta, so the phase of
+X is the phase that the channel turned between the two occasions, with the exponents E of the
+two occasions as scale. ``pxo_trk`` takes the DMRS frequency error from this phase and the time
+between the occasions' first symbols, which it finds from the descriptor of ``idx``. The walk
+reads 16 REs of each occasion per 10 cycles, so it takes 10 ceil(J / 16) cycles plus about 20.
 
 Coefficient sets
 ----------------
@@ -436,17 +572,37 @@ from the other REs, and the noise variance is then overstated at high SNR. Below
 1 and 8 RBs for type 2, and with PRG size 2 for type 2, expect the estimate to be set by the
 channel rather than by the noise above about 15 to 20 dB SNR.
 
+Register window
+---------------
+
+``pxo_chest_regs`` holds the registers of the window ``WIN_CHEST`` (see :doc:`../interface`).
+It passes the thresholds to the unit as ``sel_cfg_t`` and keeps the figures of each automatic
+choice that the unit reports as ``sel_status_t``. It answers in the access cycle from the
+request alone, as the window protocol of :doc:`../architecture` requires.
+
 Throughput and latency
 ----------------------
 
 The intake accepts one beat per cycle. A group's noise walk issues one filter operation per
 predicted RE (two for type 2 windows of more than 16 REs), at most 1,024 predictions, and its
-result is ready about 20 cycles after the last operation. The stream then issues one set per four
-cycles whatever the number of combos, and a set enters the FIFO about 20 cycles after its
-frame started. The output FIFO holds eight sets and frames wait for room, so ``chest_mmse_ready`` may
-stall for any time. A group's store half is reused only after its stream ends, and a
-double-symbol occasion waits for both halves, so its intake may wait for the previous group's
-stream.
+result is ready about 20 cycles after the last operation. The correlation walk follows for
+g > 0. The stream then issues one set per four cycles whatever the number of combos (eight
+cycles when the group interpolates), and a set enters the FIFO about 25 cycles after its frame
+started. The output FIFO holds eight sets and frames wait for room, so ``chest_mmse_ready``
+may stall for any time. An occasion's pages are reused only after the next group's stream ends,
+so an occasion's intake may wait for the stream of an earlier group.
+
+INTERP latency
+~~~~~~~~~~~~~~
+
+In INTERP mode no LLR of group g < n - 1 can leave before occasion g + 1 has been taken in. The
+128-bit LLR port then sets the latency. With DMRS at symbols 2 and 11 at full load (273 RB,
+four layers of 256QAM) and a sink ready 70% of cycles, all ten data symbols wait for occasion
+11, and their 93,600 clocks of sink time alone put the slot's last LLR at least 77,500 clocks
+(210 us) after the slot's last sample. The set rate of one per eight cycles delays the first
+symbol of group 0 by about 16,800 clocks more (3,276 sets in 26,208 clocks against 9,360
+clocks of sink time), so about 256 us is expected. This figure is not measured yet. The 60 us
+target applies to HOLD mode, where sets of a group never wait for a later occasion.
 
 Memories and arithmetic units
 -----------------------------
@@ -457,7 +613,7 @@ Memories and arithmetic units
    * - Item
      - Size
    * - LS store
-     - 32 banks of 205 x 128 bits behind ``pxo_ram_sp`` (macros of 256 x 128)
+     - 64 banks (4 pages) of 205 x 128 bits behind ``pxo_ram_sp`` (macros of 256 x 128)
    * - Interpolator ROM
      - 8 sets x 105 rows x 16 coefficients of 16 bits
    * - Noise ROM
@@ -466,20 +622,23 @@ Memories and arithmetic units
      - 1,025 x 15 bits, four copies
    * - Filter
      - 128 multipliers of 16 x 16 bits, adder trees of three levels
+   * - Occasion correlation
+     - 8 complex multipliers of 16 x 16 bits
 
 Reset and clear
 ---------------
 
 ``rst_n`` and ``ctl_dp_clear`` empty the intake, the record FIFO, the walk, the noise
-accumulator control, the output FIFO and the set counter, and free both store halves. The
+accumulator control, the output FIFO and the set counter, free all four store pages, restart
+the page ring at page 0 and drop the automatic set choice (the next slot uses set 0). The
 store contents, the ROM outputs and the data path registers are not reset and are written
-before use.
+before use. ``rst_n`` also resets the thresholds of ``pxo_chest_regs``.
 
 Checks
 ------
 
 The bound checker ``pxo_chest_chk`` asserts that a set is held until accepted, that a store
-half is never written and read in the same cycle, that the sets in flight never exceed the
+page is never written and read in the same cycle, that a page is taken only when free, that the sets in flight never exceed the
 output FIFO, that the sets of a group run from subcarrier 0 without gaps with ``first`` and
 ``last`` in place, and that layer 3 is zero when the slot has fewer than four layers. It
 assumes that ``pxo_dmrs`` holds a beat until accepted.
