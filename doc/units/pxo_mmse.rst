@@ -226,8 +226,9 @@ LDL factorization
 S starts as the lower triangle of A. The columns j = 0, 1, 2, 3 are processed in this order, and
 within a column the steps run in this order:
 
-1. Pivot. d_j = Re S[j][j]. If j < L and d_j < D_FLOOR (256), d_j = 256 and the set is flagged
-   as clamped.
+1. Pivot. d_j = Re S[j][j]. The floor of the column is F_j = max(256, floor(A[j][j] / 256)),
+   with A[j][j] the scaled diagonal element before the factorization (noise load included). If
+   j < L and d_j < F_j, d_j = F_j and the set is flagged as clamped.
 2. (r_j, k_j) = recip(d_j).
 3. Multipliers. For i > j, l[i][j] = (sat(rnd(Re S[i][j] x r_j, 5 + k_j), 26),
    sat(rnd(Im S[i][j] x r_j, 5 + k_j), 26)). The format is signed with 18 fraction bits.
@@ -294,17 +295,19 @@ Clamp
 
 A set whose factorization clamped at least one pivot of an active layer is written like any
 other, and ``mmse_ctl_clamp`` pulses with ``mmse_ctl_clamp_idx`` = ``idx`` in the cycle the set
-is written. Clamping replaces the pivot, so the weights solve a matrix whose smallest pivots are
-raised to between 2^-14 and 2^-12 of the largest diagonal element. No value in the pipeline
-overflows, because every stage saturates.
+is written. Clamping replaces the pivot, so the weights solve a matrix whose pivots are at
+least 2^-8 of their own diagonal element and at least 2^-14 of the largest one. No value in the
+pipeline overflows, because every stage saturates.
 
-The floor catches a loss of rank when the rounding error of the pivot stays below it. Two
-identical layers always clamp, because the second one's pivot is formed by a single subtraction
-of nearly equal values. Two identical antennas at four layers make the whole matrix singular,
-and the last pivot carries a rounding error that grows with the condition number of the leading
-three-by-three block. When that block is itself badly conditioned the error can exceed the floor,
-and the set is then written unflagged, with large weights for the weakest direction that the
-saturation of every stage keeps in range.
+The floor follows each layer's own diagonal element, because a pivot is the part of that
+element that the earlier layers do not explain, and a loss of rank shows as a pivot that is
+small against it. Exact arithmetic gives d_j / A[j][j] >= 1 / kappa, so a set with kappa
+below 256 is never flagged. A singular Gram matrix (two identical layers, or two identical
+antennas at four layers, with no noise) leaves in its last pivot only the rounding error of
+the earlier columns, which stays below 2^-9 of the diagonal for the channels of
+``make test-mmse_unit``, so such a set is always flagged. Two identical antennas with fewer
+than four layers leave the Gram matrix regular, because the layers' columns are still
+independent, and the set is solved and checked like any other.
 
 Accuracy
 --------
@@ -379,9 +382,8 @@ wide-exponent channels for 1 to 4 layers, feeds them with random gaps (none in t
 and reads every set back through the read port as soon as the stamp allows. While the writer
 works on the same half it reads earlier offsets again, so that reads meet writes of their bank.
 Some groups are cut by ``ctl_dp_clear`` or ``rst_n`` while their sets are in flight. The script
-then checks in double precision the residual bound and the SINR tolerance of `Accuracy`_, and it
-checks the clamp of every set with no noise and two identical layers, zero weights and SINR for
-inactive layers, the normalization of the largest weight, a constant accept-to-write latency
-and, in the second test, an accept every 6 cycles inside a group. It prints how many four-layer
-sets with two identical antennas and no noise clamped, which it does not require. It compares
-every weight set bit for bit with the bit-true model when ``dv/model`` provides it.
+then checks in double precision the residual bound and the SINR tolerance of `Accuracy`_. It
+fails on a missed clamp of any set with no noise and two identical layers, or with no noise,
+two identical antennas and four layers. It also checks zero weights and SINR for inactive
+layers, the normalization of the largest weight, a constant accept-to-write latency and, in
+the second test, an accept every 6 cycles inside a group. It compares every weight set bit for bit with the bit-true model when ``dv/model`` provides it.
