@@ -225,7 +225,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - RO
      - 0
      - 0 ``SR_BUSY``. 1 ``ENABLED``. 2 ``SLOT_VALID``, a slot has started since enable.
-       8:4 ``QUEUE_COUNT``. 18:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
+       8:4 ``QUEUE_COUNT``. 19:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -282,12 +282,14 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``DRIFT``
      - RW
      - 0
-     - 15:0 signed sampling drift per symbol in units of 2^-16 sample
+     - 15:0 signed sampling drift per symbol of normal cyclic prefix (137N/128 samples), in units
+       of 2^-16 sample
    * - 0x044
      - ``CHEST``
      - RW
-     - 0
-     - 2:0 ``WIENER_SET``, coefficient set of the frequency interpolator
+     - 0x8
+     - 2:0 ``WIENER_SET``, coefficient set of the frequency interpolator when ``AUTO`` is
+       clear. 3 ``AUTO`` (reset 1), the unit chooses the set (see `Unit register windows`_)
    * - 0x048
      - ``NOISE_FLOOR``
      - RW
@@ -408,9 +410,12 @@ ignore writes. Addresses not listed return ``pslverr``.
 running. A write to a locked register at another time gets ``pslverr`` and changes nothing.
 
 The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
-finished, as its page defines them. Firmware can use the ratio of the lag correlation to the
-power as a delay-spread measure and the noise variances for the SNR, and choose
-``CHEST.WIENER_SET`` from them for later slots.
+finished, as its page defines them.
+
+After reset ``pxo_chest`` chooses the coefficient set of each slot itself. Firmware written
+for the earlier register map keeps working, because it writes ``CHEST`` with bit 3 clear, which
+forces the written set as before. Firmware that never writes ``CHEST`` gets the automatic
+choice instead of set 0.
 Writing ``RING_BASE`` or ``RING_SIZE`` also sets ``RING_WPTR`` and ``RING_RPTR`` to zero.
 
 Unit register windows
@@ -420,6 +425,137 @@ Three 64-byte windows hold the registers of the Wiener set selection, the cell s
 tracking loops. An address inside a window that names none of its registers gets ``pslverr``,
 like any unmapped address. The registers of each window are listed below as their units are
 built.
+
+The channel-estimation window (0x140 to 0x17C) holds the thresholds of the automatic set
+choice and the figures of the last choice, which the set selection of the ``pxo_chest`` page
+defines. A write to ``SEL_DS_THR`` or ``SEL_SNR_THR`` while it is locked gets ``pslverr``, and
+so does a write to a read-only register.
+
+.. list-table:: ``WIN_CHEST`` registers
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x140
+     - ``SEL_DS_THR``
+     - RW, locked
+     - 0xF8D6FCC5
+     - 15:0 T_DS for type 1, 31:16 T_DS for type 2, unsigned fractions of 2^16
+   * - 0x144
+     - ``SEL_SNR_THR``
+     - RW, locked
+     - 0x00101721
+     - 7:0 T0, 15:8 T1, 23:16 T2, each signed
+   * - 0x148
+     - ``SEL_STATUS``
+     - RO
+     - 0
+     - 2:0 the last automatic choice, 3 set once a choice has been made since reset or clear,
+       4 narrow window, 15:8 m (signed), 30:16 absolute slot of the measured occasion
+   * - 0x14C
+     - ``SEL_DS_MEAS``
+     - RO
+     - 0
+     - 15:0 p, 31:16 sh
+   * - 0x150
+     - ``SEL_DS_CORR``
+     - RO
+     - 0
+     - 15:0 c.re, 31:16 c.im, both signed
+
+The status registers change together, one cycle after each automatic choice, which is made
+once per processed slot, also while ``CHEST.AUTO`` is clear. The clear at the end of a soft
+reset sets them to zero and drops the choice, so the next slot uses set 0, but it keeps the
+thresholds.
+
+.. list-table:: Search window
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x180
+     - ``SRCH_CTRL``
+     - RW
+     - 0x0000024C
+     - 0 ``START``, write 1 to start a search, reads 1 while it runs. 3:2 ``N_ID2``, 0 to 2
+       fixes N_ID(2), 3 allows any. 7:4 ``BURSTS``, 2 to 15. 10:8 ``PERIOD``, SSB period of 5,
+       10, 20, 40, 80 or 160 ms for 0 to 5
+   * - 0x184
+     - ``SRCH_THR``
+     - RW
+     - 0x00000B00
+     - 15:0 threshold factor of the PSS detector
+   * - 0x188
+     - ``SRCH_STATUS``
+     - RO
+     - 0
+     - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM, 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4
+       ``BURSTS_SEEN``, bursts detected so far. 8 ``RATE_ERROR``
+   * - 0x18C
+     - ``SRCH_START``
+     - RO
+     - 0
+     - Vector index of the start vector n0
+   * - 0x190
+     - ``SRCH_PCI``
+     - RO
+     - 0
+     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 21:20 ``N_ID2``
+   * - 0x194
+     - ``SRCH_CFO``
+     - RO
+     - 0
+     - Signed frequency offset in Hz, integer plus fractional part
+   * - 0x198
+     - ``SRCH_CFO_PARTS``
+     - RO
+     - 0
+     - 2:0 signed hypothesis h (15 kHz steps). 31:16 signed fractional offset in Hz
+   * - 0x19C
+     - ``SRCH_T_OFF``
+     - RO
+     - 0
+     - 19:0 offset in vectors from ``SRCH_START`` to the next half-frame start
+   * - 0x1A0
+     - ``SRCH_PSS_AT``
+     - RO
+     - 0
+     - Vector index of the first useful sample of the last confirmed PSS
+   * - 0x1A4
+     - ``SRCH_FRAME``
+     - RW
+     - 0
+     - 9:0 ``SFN``. 16 ``HALF``. Frame and half-frame of the first burst after the search
+   * - 0x1A8
+     - ``SRCH_SSS_METRIC``
+     - RO
+     - 0
+     - Bits 39:8 of the winning accumulated SSS metric
+   * - 0x1AC
+     - ``SRCH_PBCH_METRIC``
+     - RO
+     - 0
+     - Bits 31:0 of the winning accumulated PBCH DMRS metric
+   * - 0x1B0
+     - ``SRCH_ACQ_AT``
+     - RO
+     - 0
+     - Vector index of the first useful sample of the acquired PSS
+   * - 0x1B4
+     - ``SRCH_ACQ_METRIC``
+     - RO
+     - 0
+     - Bits 42:11 of the acquired PSS metric
+
+The registers of the tracking window are listed with ``pxo_trk`` when its loops are built.
 
 Register access rules
 ---------------------
@@ -433,7 +569,12 @@ no side effect, in exactly these cases:
 - a write to ``DESC_PUSH`` while the queue holds 16 descriptors, while a soft reset runs, or
   when the staged descriptor breaks a rule of `Descriptor checks`_,
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
-- a write to ``RING_SIZE`` of less than 2.
+- a write to ``RING_SIZE`` of less than 2,
+- a write to ``DESC_PUSH`` while a search runs,
+- a write to ``SRCH_CTRL`` or ``SRCH_THR`` while a search runs, a write to ``SRCH_CTRL`` with
+  ``BURSTS`` below 2 or ``PERIOD`` above 5, and a write that sets ``START`` while
+  ``CTRL.ENABLE`` is low, a soft reset runs, or the descriptor queue or the in-flight table is
+  not empty.
 
 Where a register write and a hardware event meet in one cycle, the outcome is as follows.
 
@@ -467,6 +608,57 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
    * - ``SLIP`` request in the cycle a symbol starts
      - Applied at the following symbol boundary
 
+Cell search
+-----------
+
+A search finds the cell, its timing and its frequency offset while slot processing is stopped.
+Firmware sets ``CARRIER`` and ``SSB_CENTER`` (the carrier subcarrier of subcarrier 120 of the
+SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number of bursts, the
+SSB period and the N_ID(2) selection. The samples must then arrive at the carrier's real rate,
+one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
+per sample. The first detected burst acquires timing and frequency, and each later burst is
+predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. So a
+search of B bursts accumulates B - 1 SSBs. A search lasts at most B + 1 periods.
+
+At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
+FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
+and leaves the NCO corrected and the symbol grid on the cell's true symbol numbers. The result
+values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
+:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when no PSS is detected
+within two periods of the start or a predicted burst is not confirmed, and its result registers
+read zero.
+
+The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
+starts after the search is the slot after the one holding the first SSB after the search, and
+it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
+``SRCH_FRAME`` while the status is FOUND realigns the counter at once, counting the slots that
+have started since.
+
+.. list-table:: Search requests that meet other events
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``START`` while descriptors are queued or slots are in flight
+     - ``pslverr``, no search. Firmware must let the slots complete or soft-reset first
+   * - ``DESC_PUSH`` while a search runs
+     - ``pslverr``, nothing queued
+   * - ``CTRL.ENABLE`` cleared while a search runs
+     - The search stops at once with STATE ABORTED, no ``SEARCH_DONE``, result registers zero
+   * - Soft reset while a search runs
+     - The search stops in the cycle after the ``SOFT_RESET`` write with STATE ABORTED, no
+       ``SEARCH_DONE``, result registers zero. The search configuration registers keep their
+       values, and the NCO returns to ``NCO_FREQ``
+   * - Hardware reset while a search runs
+     - Every search register returns to its reset value, STATE IDLE
+   * - Samples faster than the real rate
+     - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
+   * - ``SRCH_FRAME`` write in the cycle a slot starts
+     - The starting slot takes the old number, and the slot after it follows the new value
+   * - ``NCO_FREQ`` write after a search
+     - Taken by the register, but the search's NCO word stays in force until the next search,
+       a disable or a soft reset
+
 Slot descriptor
 ---------------
 
@@ -494,7 +686,8 @@ descriptors need only the words that change. Word k holds bits 32k+31 to 32k of
    * - 0
      - 24
      - ``time_mode``
-     - 0 HOLD, 1 INTERP (INTERP is not built and is treated as HOLD)
+     - 0 HOLD, 1 INTERP. INTERP interpolates the channel between the occasions on either side
+       of each symbol group, see `INTERP latency`_
    * - 1
      - 8:0
      - ``rb_start``
@@ -624,8 +817,8 @@ rule: slot a is later than slot b when (a - b) mod 20,480 lies in 1 to 10,239.
 
 When a slot starts, the head of the queue is examined, one descriptor per cycle.
 
-- A descriptor for that slot is dispatched. It takes a free entry of the four-entry in-flight
-  table, and its slot is processed.
+- A descriptor for that slot is dispatched. It takes a free entry of the eight-entry
+  in-flight table, and its slot is processed.
 - A descriptor for a later slot waits at the head.
 - A descriptor for an earlier slot, or one for this slot that finds no free in-flight entry, is
   retired with status ``LATE``. The next descriptor is then examined.
@@ -638,6 +831,26 @@ produces no LLRs.
 Every pushed descriptor produces exactly one completion record, in push order, unless a soft
 reset discards it. Every descriptor that is not ``LATE`` produces exactly its LLR count, even
 when its data is marked bad.
+
+Buffer lifetime and overruns
+----------------------------
+
+The resource-element buffer keeps the symbols of the last two slots. Symbol l of a slot is
+overwritten when symbol l of the slot two later arrives, so a descriptor's data stay readable
+for 28 symbols after they are written. The back end serves the descriptors of a slot one after
+the other. At full load, with two or three PDSCHs sharing the carrier and the LLR sink ready
+70% of cycles, the last descriptor of a slot reads its first symbol at most 25.5 symbols after
+that symbol was written, so every descriptor completes ``OK``.
+
+When the sink holds ``tready`` low long enough, the front end goes on and overwrites symbols
+that a descriptor has not finished reading. The block never stalls the front end and never
+drops the descriptor. It completes with status ``OVERRUN``, streams its full LLR count, whose
+values are then not defined, and ``IRQ_STATUS.REB_OVERRUN`` is set. A sink held low from before
+a slot's first LLR for more than two slots always gives that slot ``OVERRUN``. Later slots
+overrun or not depending on when the sink resumes.
+
+The in-flight table has eight entries. Because a slot's descriptors stay in flight into the
+next slot, up to three descriptors per slot find a free entry at full load.
 
 LLR stream
 ----------
@@ -662,6 +875,15 @@ slot whose stream is cut by a soft reset ends with one extra beat that has ``tke
 The stream follows AXI4-Stream rules. Once ``tvalid`` is high, it and every other signal stay
 constant until ``tready`` is sampled high. The sink may hold ``tready`` low for any time, and the
 block then stops the back end but never the front end, so a long stall leads to an overrun.
+
+INTERP latency
+~~~~~~~~~~~~~~
+
+In INTERP mode no LLR of a symbol group leaves before the group's later occasion has been
+estimated. The 60 us latency target applies to HOLD mode only. In INTERP mode the latency is
+bounded below by the LLR port: with DMRS at symbols 2 and 11, 273 RBs of four layers of 256QAM
+and a sink ready 70% of cycles, the ten data symbols' sink time alone puts the slot's last LLR
+at least 77,500 clocks (210 us) after the slot's last sample, and about 256 us is expected.
 
 Completion record
 -----------------
@@ -753,9 +975,10 @@ Errors
    * - Skew buffer full on a sample port
      - Vector discarded on all ports, ``DROP_COUNTn``, ``INPUT_OVERFLOW`` interrupt, slot status
        ``INPUT_ERROR``
-   * - FFT writes a symbol that a reader of an older slot still needs
-     - The write goes ahead. The older slot keeps its LLR count, completes with status
-       ``OVERRUN``, and ``REB_OVERRUN`` is raised
+   * - FFT writes a symbol that a descriptor has not finished reading (a slot two later
+       arrives at its place)
+     - The write goes ahead. Every descriptor of the older slot keeps its LLR count, completes
+       with status ``OVERRUN``, and ``REB_OVERRUN`` is raised
    * - Descriptor for a past slot, past its cut-off, or without a free in-flight entry
      - Status ``LATE``, no LLRs, ``LATE`` interrupt
    * - Bad register access, locked register, push to a full queue
