@@ -91,17 +91,17 @@ Sample ports
 ``s_axis_ant_tready`` is high on all four ports whenever the unit is out of reset and
 ``ctl_dp_clear`` is low. The unit never holds a port back for any other reason.
 
-While ``ctl_dp_enable`` is low every transfer is accepted and dropped, the skew buffers are
-empty and every counter and estimate described below is at its start value. Sample 0 of a port
-is the first transfer accepted in a cycle in which ``ctl_dp_enable`` is high and
-``ctl_dp_clear`` is low.
+While ``ctl_dp_enable`` is low every transfer is accepted and dropped. From the cycle after a
+disabled cycle, the skew buffers are empty and every counter and estimate described below is at
+its start value. Sample 0 of a port is the first transfer accepted in a cycle in which
+``ctl_dp_enable`` is high and ``ctl_dp_clear`` is low.
 
 Vector alignment
 ----------------
 
 The four ports may be skewed against each other by up to ``SKEW_DEPTH`` = 16 samples. Vector v
 is formed from sample v of all four ports. A sample accepted in cycle t is in its port's buffer
-from cycle t + 1. The unit takes one vector from the heads of the four buffers in a cycle in
+from cycle t + 2. The unit takes one vector from the heads of the four buffers in a cycle in
 which every buffer holds sample v and the output pipeline has a free slot. Output slots come
 once every three clocks from a phase counter that runs freely from reset.
 
@@ -281,8 +281,12 @@ phase-0 cycle, called cycle 0 below.
      - Sums of antennas 2 and 3
 
 The vector appears on ``ingress_fram_vec`` with ``ingress_fram_valid`` in cycle 8. A sample
-accepted in cycle t can be taken from its buffer from cycle t + 1. The latency changes no output
-value.
+accepted in cycle t can be taken from its buffer from cycle t + 2. The latency changes no output
+value. The samples and the enable are registered once before they reach the skew buffers,
+because ``ctl_dp_enable`` and ``ctl_dp_clear`` come from the control unit late in the cycle and
+would otherwise drive every buffer and pipeline flop. ``ingress_fram_valid``,
+``ingress_ctl_drop`` and ``ingress_ctl_align_lost`` are gated so that none of them is raised in
+the cycle after a disabled cycle.
 
 The skew buffers are flops (20 entries of 32-bit sample and 16-bit hole count per port). The
 table is a 1,024 x 32-bit constant read once per vector.

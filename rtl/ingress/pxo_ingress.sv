@@ -33,6 +33,7 @@ module pxo_ingress
   logic     take_valid;
   ant_vec_t take_vec;
   logic     align_active;
+  logic     align_active_q;
 
   // Skew buffers and alignment
   pxo_ingress_align #(
@@ -50,6 +51,7 @@ module pxo_ingress
       .take_valid            (take_valid),
       .take_vec              (take_vec),
       .align_active          (align_active),
+      .align_active_q        (align_active_q),
       .ingress_ctl_drop      (ingress_ctl_drop),
       .ingress_ctl_align_lost(ingress_ctl_align_lost)
   );
@@ -60,7 +62,8 @@ module pxo_ingress
   ) u_dsp (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .active               (align_active),
+      .active               (align_active_q),
+      .dp_active            (align_active),
       .ctl_ingress_cfg      (ctl_ingress_cfg),
       .trk_ingress_nco_valid(trk_ingress_nco_valid),
       .trk_ingress_nco      (trk_ingress_nco),

@@ -9,6 +9,7 @@ module pxo_ingress_dsp
     input logic rst_n,
 
     input logic         active,
+    input logic         dp_active,
     input ingress_cfg_t ctl_ingress_cfg,
 
     input logic      trk_ingress_nco_valid,
@@ -491,7 +492,7 @@ module pxo_ingress_dsp
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= active && low_v_q && (phase_q == PH_ROT_LOW);
+      out_valid_q <= active && dp_active && low_v_q && (phase_q == PH_ROT_LOW);
     end
   end
 
