@@ -1043,10 +1043,10 @@ the stored values.
    * - ``f_write_tag``, ``f_write_index``
      - Every window vector is written to the buffer exactly once, four cycles after its tag,
        at its index and in its symbol's half
-     - none yet
+     - ``a_write_tag``, ``a_write_only``
    * - ``f_read_once``
      - Each stream reads every address of an antenna's banks exactly once
-     - none yet
+     - ``a_read_once``, ``a_read_all`` (every address, not one chosen address)
    * - ``f_stream_first``, ``f_stream_antenna``, ``f_stream_last``
      - Each antenna's stream has N/2 beats with ``first`` and ``last`` at its ends
      - ``a_stream_shape``, ``a_stream_gapless`` (``last`` has no concurrent form yet)

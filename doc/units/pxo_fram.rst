@@ -301,6 +301,8 @@ taken vectors, the grid offset and the slip pulses, and checks the framer agains
 - the window moves by at most one sample per symbol (d changes by at most one and restarts at
   0 in symbol 0),
 - each antenna's stream has N/2 beats without gaps, ``first`` and ``last`` at its ends,
+- every window vector is written to the buffer once, four cycles after it is tagged, at its
+  index and in its symbol's half, and nothing else is written,
 - every span start is reported on ``fram_trk_sym`` three cycles after its take, with its
   vector index, symbol, slip and the slot number.
 
@@ -312,7 +314,8 @@ slip requests of opposite directions at once.
 Each property is written twice: once as a single-expression ``assert property`` (labels
 ``f_*``) that the SymbiYosys flow can read, and once as a concurrent assertion (labels
 ``a_*``) for Verilator. ``pxo_fram_buf_chk`` checks that a bank never sees a read and a write
-in one cycle and that streams do not overlap.
+in one cycle, that streams do not overlap, and that each antenna's pass of a stream reads every
+address of its banks exactly once.
 
 Special cases
 -------------
