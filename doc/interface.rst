@@ -276,8 +276,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``ABS_SLOT``
      - RW
      - 0
-     - Write 14:0, the number of the next slot to start. Read 14:0, the slot in progress, or 0
-       before the first slot since reset
+     - Write 14:0, the number of the next slot to start, 0 to 20,479. Read 14:0, the slot in
+       progress, or 0 before the first slot since reset
    * - 0x040
      - ``DRIFT``
      - RW
@@ -433,7 +433,8 @@ no side effect, in exactly these cases:
 - a write to ``DESC_PUSH`` while the queue holds 16 descriptors, while a soft reset runs, or
   when the staged descriptor breaks a rule of `Descriptor checks`_,
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
-- a write to ``RING_SIZE`` of less than 2.
+- a write to ``RING_SIZE`` of less than 2,
+- a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479.
 
 Where a register write and a hardware event meet in one cycle, the outcome is as follows.
 
@@ -605,6 +606,7 @@ Descriptor checks
 A push is refused with ``pslverr`` unless the staged descriptor meets every rule below, with
 ``N_RB`` from ``CARRIER``.
 
+- ``abs_slot`` is at most 20,479.
 - ``layers`` is 1 to 4, ``rb_count`` is at least 1 and ``rb_start + rb_count`` is at most
   ``N_RB``.
 - ``sym_count`` is at least 1 and ``sym_start + sym_count`` is at most 14.

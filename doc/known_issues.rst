@@ -82,8 +82,6 @@ Weaknesses
   single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
   the symbol buffer again after the re-enable. The framer proof assumes disables of at least
   two cycles.
-- ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
-  them.
 - The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
   could move to register-file macros.
 

@@ -230,13 +230,15 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - Reset value of every register. Read and write of every field with reserved bits reading
        zero. ``pslverr`` and no side effect for 40 unmapped addresses, every unaligned address,
        writes to read-only registers and partial strobes on every register. Locked registers
-       refused while enabled and writable again after. ``RING_SIZE`` below 2 refused, ring
+       refused while enabled and writable again after. ``ABS_SLOT`` writes above 20,479
+       refused. ``RING_SIZE`` below 2 refused, ring
        writes clearing both pointers. Slip requests with both bits or while pending refused. A
        read of ``DESC_PUSH``. A soft reset while idle keeping the configuration, and W1C and
        ``irq`` for ``SOFT_RESET_DONE``
    * - ``top_desc_checks``
      - 202
-     - Every rule of the descriptor checks refused on its own (34 cases) with no change to
+     - Every rule of the descriptor checks refused on its own (36 cases, slots 20,480 and
+       32,767 among them) with no change to
        the queue or the sequence number, and 17 boundary cases accepted, among them unused
        ports that repeat, reserved bits set, INTERP and slot 20,479
    * - ``top_queue``

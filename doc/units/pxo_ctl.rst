@@ -136,8 +136,8 @@ take, and ``ctl_fram_abs_slot`` is the slot in progress, which ``ABS_SLOT`` read
 - Neither register is changed by a soft reset or by ``ENABLE``. After a soft reset, write
   ``ABS_SLOT`` before you enable the datapath again.
 
-Only values 0 to 20,479 may be written. A larger value is stored as written and counts on to
-32,767 and then 0.
+A write of a value above 20,479 is refused with ``pslverr`` and changes neither register, so
+both always hold a slot number from 0 to 20,479.
 
 Channel measurements
 ~~~~~~~~~~~~~~~~~~~~
@@ -213,6 +213,8 @@ The rules are evaluated as follows, with v below ``layers`` for the port rules.
      - ``dmrs_sym_mask`` has no bit outside the PDSCH symbol mask
    * - ``ref_rb + rb_start``
      - 13-bit signed plus 9-bit unsigned, must not be negative
+   * - ``abs_slot``
+     - 15-bit unsigned, at most 20,479
 
 Fields outside these rules, such as ``prg_size``, ``qam`` and the rate-matching patterns, are
 not checked.

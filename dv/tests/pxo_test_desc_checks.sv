@@ -170,6 +170,14 @@ module pxo_test_desc_checks
     d.dmrs.port = {4'd0, 4'd8, 4'd1, 4'd0};
     try_push(d, 1'b0, "port 8 on layer 2 of three");
 
+    // Slot number past the frame counter range
+    d = base();
+    d.slot.abs_slot = abs_slot_t'(ABS_SLOT_MOD);
+    try_push(d, 1'b0, "slot 20,480");
+    d = base();
+    d.slot.abs_slot = '1;
+    try_push(d, 1'b0, "slot 32,767");
+
     // DMRS reference point
     d = base();
     d.dmrs_ref.ref_rb = -13'sd1;

@@ -334,6 +334,14 @@ module pxo_test_regs
     tb.apb.write(REG_ABS_SLOT, 32'd123);
     tb.apb.read_check(REG_ABS_SLOT, 32'd0, '1, "ABS_SLOT before any slot started");
 
+    // Slot numbers past 20,479 are refused, the upper bits are ignored
+    tb.apb.write_err(REG_ABS_SLOT, 32'd20480);
+    tb.apb.write_err(REG_ABS_SLOT, 32'h0000_7FFF);
+    tb.apb.write_err(REG_ABS_SLOT, 32'hFFFF_FFFF);
+    tb.apb.write(REG_ABS_SLOT, 32'd20479);
+    tb.apb.write(REG_ABS_SLOT, 32'hFFFF_0000);
+    tb.apb.read_check(REG_ABS_SLOT, 32'd0, '1, "ABS_SLOT after refused slot numbers");
+
     // The zero staging words break the descriptor checks
     tb.apb.write_err(REG_DESC_PUSH, 32'h1);
     tb.apb.read_check(REG_QUEUE_STATUS, 32'h0, '1, "QUEUE_STATUS after a refused push");

@@ -188,6 +188,7 @@ module pxo_ctl
   pxo_ctl_desc_chk u_desc_chk (
       .clk               (clk),
       .rst_n             (rst_n),
+      .regs_abs_slot     (regs_staged_desc.slot.abs_slot),
       .regs_rb_start     (regs_staged_desc.alloc.rb_start),
       .regs_rb_count     (regs_staged_desc.alloc.rb_count),
       .regs_sym_start    (regs_staged_desc.mode.sym_start),

@@ -7,6 +7,7 @@ module pxo_ctl_desc_chk
     input logic rst_n,
 
     // Checked fields of the staging words
+    input abs_slot_t                      regs_abs_slot,
     input logic        [   RB_W-1:0]      regs_rb_start,
     input logic        [   RB_W-1:0]      regs_rb_count,
     input logic        [  SYM_W-1:0]      regs_sym_start,
@@ -36,6 +37,12 @@ module pxo_ctl_desc_chk
   localparam logic [PORT_W-1:0] TYPE2_TD_FIRST = 4'd6;
   localparam logic [2:0] LAYERS_MAX = 3'(N_LAYER);
   localparam logic [1:0] CDM_GROUPS_TYPE2 = 2'd3;
+  localparam abs_slot_t SLOT_LAST = abs_slot_t'(ABS_SLOT_MOD - 1);
+
+  // Slot number inside the frame counter range
+  logic slot_ok;
+
+  assign slot_ok = regs_abs_slot <= SLOT_LAST;
 
   // Allocation in the carrier
   logic rb_ok;
@@ -147,7 +154,7 @@ module pxo_ctl_desc_chk
   // Register the verdict and the derived masks
   logic desc_ok;
 
-  assign desc_ok = layers_ok && rb_ok && sym_ok && dmrs_ok && cdm_ok && (&port_ok) &&
+  assign desc_ok = slot_ok && layers_ok && rb_ok && sym_ok && dmrs_ok && cdm_ok && (&port_ok) &&
       ports_differ && ref_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -82,6 +82,7 @@ module pxo_ctl_regs
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned DESC_IDX_W = 4;
   localparam int unsigned RING_BASE_LSB = 6;
+  localparam abs_slot_t SLOT_LAST = abs_slot_t'(ABS_SLOT_MOD - 1);
 
   // Latest channel measurements as firmware reads them
   typedef struct packed {
@@ -200,6 +201,9 @@ module pxo_ctl_regs
     end
     if (paddr == REG_RING_SIZE) begin
       write_refused = write_refused || (pwdata[15:0] < 16'd2);
+    end
+    if (paddr == REG_ABS_SLOT) begin
+      write_refused = write_refused || (pwdata[ABS_SLOT_W-1:0] > SLOT_LAST);
     end
   end
 
