@@ -1053,7 +1053,8 @@ written when its clear cycles come.
        including the in-flight index and the timing, is free
    * - AXI4 write channels
      - Free: any ready and response timing, and any response code
-   * - Slot starts, slips, REB table, drops, overruns, clamps, channel measurements
+   * - Slot starts, slips, REB table, drops, overruns, clamps, channel measurements, unit
+       register window responses
      - Free
 
 The assumption on aborted statistics is needed, because statistics with ``aborted`` set

@@ -35,6 +35,7 @@ module pxo_ctl_fv
     input logic                       eq_ctl_abort_done,
     input logic                       chest_ctl_meas_valid,
     input chest_meas_t                chest_ctl_meas,
+    input win_rsp_t       [N_WIN-1:0] win_ctl_rsp,
 
     // Free choice of the descriptor to follow
     input logic watch_pick
@@ -81,6 +82,7 @@ module pxo_ctl_fv
   inflight_table_t                  ctl_be_table;
   logic                             ctl_eq_abort;
   logic                             ctl_eq_stats_ready;
+  win_req_t        [     N_WIN-1:0] ctl_win_req;
 
   // Design under proof; every port has its namesake here
   pxo_ctl u_ctl (.*);
