@@ -19,9 +19,8 @@ Features not built
   from the ``MEAS_*`` registers.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
-  progress, and not the stored buffer contents. Several of the proved properties (the record
-  sequence, tag and LATE checks of ``pxo_ctl`` and the write-once and read-once checks of the
-  framer) have no concurrent twin in a bound checker yet, so simulation does not run them.
+  progress, and not the stored buffer contents. The write-once and read-once checks of the
+  framer have no concurrent twin in a bound checker yet, so simulation does not run them.
 - Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
   CI. The shares of the other built units were not drawn, because their top-level tests did
   not pass when the draw was made. The shares of the three units not built wait for them.

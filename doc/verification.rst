@@ -1025,15 +1025,16 @@ written when its clear cycles come.
    * - ``f_record_order``
      - The sequence number in beat 2 of every record is the next one in push order, so records
        leave in push order, LATE ones included, with none skipped or repeated
-     - ``a_record_order`` checks consecutive numbers at the completion FIFO only
+     - ``a_record_seq``, and ``a_record_order`` for consecutive numbers at the completion
+       FIFO
    * - ``f_held_count``
      - Every descriptor pushed and not yet written or discarded is held exactly once in the
        queue, the retire-order FIFO or the completion FIFO
-     - none yet
+     - ``a_held_count``
    * - ``f_record_late``, ``f_record_tag``
      - The record of any one descriptor, picked freely at its push, carries its tag and has
        status LATE exactly when the dispatch decision retired it LATE
-     - none yet
+     - ``a_record_late``, ``a_record_tag``, which follow every descriptor
 
 .. list-table:: Control unit environment
    :header-rows: 1

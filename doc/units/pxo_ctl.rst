@@ -416,6 +416,9 @@ Checker
   carry ``aborted`` only during a soft reset.
 - Records enter the completion FIFO with consecutive sequence numbers, and neither FIFO
   overflows.
+- Every record written carries the sequence number, the tag and the LATE decision of the next
+  descriptor in push order, and the queue and the two FIFOs together hold exactly the
+  descriptors pushed and not yet written.
 - ``ctl_dp_clear`` lasts exactly two cycles and starts only with the master idle and the
   abort acknowledged, ``ctl_eq_abort`` holds until acknowledged, and no burst starts during a
   soft reset.

@@ -45,6 +45,7 @@ module pxo_ctl_chk
     input logic          [      IRQ_W-1:0] irq_status,
     input logic          [      IRQ_W-1:0] irq_enable,
     input logic                            queue_push,
+    input logic          [            7:0] push_tag,
     input logic          [QUEUE_CNT_W-1:0] queue_count,
     input logic                            queue_dispatch,
     input logic                            queue_late,
@@ -55,6 +56,7 @@ module pxo_ctl_chk
     input inflight_idx_t                   inflight_alloc,
     input logic                            retire_free,
     input logic                            retire_full,
+    input logic          [ RETIRE_PTR_W:0] retire_count,
     input logic                            comp_push,
     input logic          [ COMP_CNT_W-1:0] comp_count,
     input seq_t                            comp_seq,
@@ -202,6 +204,75 @@ module pxo_ctl_chk
   assert property (comp_count <= COMP_CNT_W'(COMP_FIFO_DEPTH));
   a_comp_push_not_full :
   assert property (comp_push |-> comp_count < COMP_CNT_W'(COMP_FIFO_DEPTH));
+
+  // Follow every descriptor from its push to its record, as the proof does for one. Records
+  // leave in push order, so the descriptors not yet written are numbered from expect_q.
+  localparam int unsigned TRACK_W = 6;
+  localparam int unsigned SEQ_BEAT = 2;
+
+  seq_t                                pushed_q;
+  seq_t                                left_q;
+  seq_t                                expect_q;
+  logic      [(1 << TRACK_W)-1:0][7:0] track_tag_q;
+  logic      [(1 << TRACK_W)-1:0]      track_late_q;
+  logic                                record_done;
+  logic                                head_leave;
+  comp_rec_t                           beat_view;
+  seq_t                                held;
+
+  assign record_done = m_axi_bvalid && m_axi_bready;
+  assign head_leave = queue_dispatch || queue_late;
+  assign beat_view = comp_rec_t'({REC_BEATS{m_axi_wdata}});
+
+  // Only the tag, the status and the sequence number are followed
+  logic unused_beat_view;
+
+  assign unused_beat_view = ^beat_view;
+  assign held = seq_t'(queue_count) + seq_t'(retire_count) + seq_t'(comp_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+      left_q   <= '0;
+      expect_q <= '0;
+    end else begin
+      if (queue_push) begin
+        pushed_q <= pushed_q + 1'b1;
+      end
+      if (ctl_dp_clear) begin
+        left_q   <= pushed_q;
+        expect_q <= pushed_q;
+      end else begin
+        if (head_leave) begin
+          left_q <= left_q + 1'b1;
+        end
+        if (record_done) begin
+          expect_q <= expect_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      track_tag_q[pushed_q[TRACK_W-1:0]] <= push_tag;
+    end
+    if (head_leave) begin
+      track_late_q[left_q[TRACK_W-1:0]] <= queue_late;
+    end
+  end
+
+  a_record_seq :
+  assert property (m_axi_wvalid && m_axi_wready && beat_q == BEAT_W'(SEQ_BEAT) |->
+                   beat_view.seq == expect_q);
+  a_record_tag :
+  assert property (m_axi_wvalid && m_axi_wready && beat_q == '0 |->
+                   beat_view.tag == track_tag_q[expect_q[TRACK_W-1:0]]);
+  a_record_late :
+  assert property (m_axi_wvalid && m_axi_wready && beat_q == '0 |->
+                   (beat_view.status == ST_LATE) == track_late_q[expect_q[TRACK_W-1:0]]);
+  a_held_count :
+  assert property (pushed_q - expect_q == held);
 
   // Soft reset: clear lasts two cycles after the drain
   a_clear_two :
