@@ -180,6 +180,37 @@ module pxo_ctl_fv
 
   assign beat_view = comp_rec_t'({REC_BEATS{m_axi_wdata}});
 
+  // FIFO state of the queue, the retire order and the completion records
+  logic          [QUEUE_CNT_W-1:0] queue_count;
+  logic          [      PTR_W-1:0] queue_rd;
+  logic          [      PTR_W-1:0] queue_wr;
+  logic          [        PTR_W:0] order_count;
+  logic          [      PTR_W-1:0] order_rd;
+  logic          [      PTR_W-1:0] order_wr;
+  logic          [ COMP_CNT_W-1:0] comp_count;
+  logic          [      PTR_W-1:0] comp_rd;
+  logic          [      PTR_W-1:0] comp_wr;
+  logic          [     HELD_W-1:0] held;
+  queue_entry_t  [      DEPTH-1:0] queue_mem;
+  retire_entry_t [      DEPTH-1:0] order_mem;
+  comp_entry_t   [      DEPTH-1:0] comp_mem;
+  seq_t                            next_seq;
+
+  assign queue_count = u_ctl.u_queue.u_fifo.count_q;
+  assign queue_rd = u_ctl.u_queue.u_fifo.read_ptr_q;
+  assign queue_wr = u_ctl.u_queue.u_fifo.write_ptr_q;
+  assign queue_mem = u_ctl.u_queue.u_fifo.g_flops.mem_q;
+  assign order_count = u_ctl.u_retire.u_order_fifo.count_q;
+  assign order_rd = u_ctl.u_retire.u_order_fifo.read_ptr_q;
+  assign order_wr = u_ctl.u_retire.u_order_fifo.write_ptr_q;
+  assign order_mem = u_ctl.u_retire.u_order_fifo.g_flops.mem_q;
+  assign comp_count = u_ctl.u_retire.u_comp_fifo.count_q;
+  assign comp_rd = u_ctl.u_retire.u_comp_fifo.read_ptr_q;
+  assign comp_wr = u_ctl.u_retire.u_comp_fifo.write_ptr_q;
+  assign comp_mem = u_ctl.u_retire.u_comp_fifo.g_flops.mem_q;
+  assign held = HELD_W'(queue_count) + HELD_W'(order_count) + HELD_W'(comp_count);
+  assign next_seq = u_ctl.u_queue.next_seq_q;
+
   // Follow one descriptor, picked freely at its push, through the three FIFOs
   typedef enum logic [2:0] {
     WATCH_NONE  = 3'd0,
@@ -210,25 +241,25 @@ module pxo_ctl_fv
         WATCH_NONE: begin
           if (push && watch_pick) begin
             watch_q       <= WATCH_QUEUE;
-            watch_index_q <= u_ctl.u_queue.wr_ptr_q;
+            watch_index_q <= queue_wr;
             watch_tag_q   <= u_ctl.regs_staged_desc.slot.tag;
           end
         end
         WATCH_QUEUE: begin
-          if (head_leave && (watch_index_q == u_ctl.u_queue.rd_ptr_q)) begin
+          if (head_leave && (watch_index_q == queue_rd)) begin
             watch_q       <= WATCH_ORDER;
-            watch_index_q <= u_ctl.u_retire.order_wr_q;
+            watch_index_q <= order_wr;
             watch_late_q  <= u_ctl.queue_late;
           end
         end
         WATCH_ORDER: begin
-          if (u_ctl.u_retire.order_pop && (watch_index_q == u_ctl.u_retire.order_rd_q)) begin
+          if (u_ctl.u_retire.order_pop && (watch_index_q == order_rd)) begin
             watch_q       <= WATCH_COMP;
-            watch_index_q <= u_ctl.u_retire.comp_wr_q;
+            watch_index_q <= comp_wr;
           end
         end
         WATCH_COMP: begin
-          if (record_done && (watch_index_q == u_ctl.u_retire.comp_rd_q)) begin
+          if (record_done && (watch_index_q == comp_rd)) begin
             watch_q <= WATCH_DONE;
           end
         end
@@ -247,7 +278,7 @@ module pxo_ctl_fv
   // The watched descriptor's record keeps its tag, and is LATE exactly when it was retired LATE
   logic watch_sending;
 
-  assign watch_sending = (watch_q == WATCH_COMP) && (watch_index_q == u_ctl.u_retire.comp_rd_q);
+  assign watch_sending = (watch_q == WATCH_COMP) && (watch_index_q == comp_rd);
 
   always_comb begin
     f_record_late :
@@ -278,29 +309,6 @@ module pxo_ctl_fv
   // Nothing is lost or duplicated: every descriptor pushed and not yet written is held once.
   // The lemma_ assertions from here on are invariants that make the properties inductive, and
   // they are proved like the properties.
-  logic [QUEUE_CNT_W-1:0] queue_count;
-  logic [      PTR_W-1:0] queue_rd;
-  logic [      PTR_W-1:0] queue_wr;
-  logic [        PTR_W:0] order_count;
-  logic [      PTR_W-1:0] order_rd;
-  logic [      PTR_W-1:0] order_wr;
-  logic [ COMP_CNT_W-1:0] comp_count;
-  logic [      PTR_W-1:0] comp_rd;
-  logic [      PTR_W-1:0] comp_wr;
-  logic [     HELD_W-1:0] held;
-  seq_t                   next_seq;
-
-  assign queue_count = u_ctl.u_queue.count_q;
-  assign queue_rd = u_ctl.u_queue.rd_ptr_q;
-  assign queue_wr = u_ctl.u_queue.wr_ptr_q;
-  assign order_count = u_ctl.u_retire.order_count_q;
-  assign order_rd = u_ctl.u_retire.order_rd_q;
-  assign order_wr = u_ctl.u_retire.order_wr_q;
-  assign comp_count = u_ctl.u_retire.comp_count_q;
-  assign comp_rd = u_ctl.u_retire.comp_rd_q;
-  assign comp_wr = u_ctl.u_retire.comp_wr_q;
-  assign held = HELD_W'(queue_count) + HELD_W'(order_count) + HELD_W'(comp_count);
-  assign next_seq = u_ctl.u_queue.next_seq_q;
 
   always_comb begin
     lemma_push_seq : assert (!rst_n || (next_seq == pushed_q));
@@ -371,9 +379,9 @@ module pxo_ctl_fv
     assign queue_pair = (QUEUE_CNT_W'(queue_offset) + 1'b1) < queue_count;
     assign order_pair = ((PTR_W + 1)'(order_offset) + 1'b1) < order_count;
     assign comp_pair = (COMP_CNT_W'(comp_offset) + 1'b1) < comp_count;
-    assign queue_seq = u_ctl.u_queue.entry_q[entry].seq;
-    assign order_seq = u_ctl.u_retire.order_q[entry].seq;
-    assign comp_seq = u_ctl.u_retire.comp_q[entry].seq;
+    assign queue_seq = queue_mem[entry].seq;
+    assign order_seq = order_mem[entry].seq;
+    assign comp_seq = comp_mem[entry].seq;
 
     // Heads, tails and neighbours
     always_comb begin
@@ -381,32 +389,32 @@ module pxo_ctl_fv
       assert (!rst_n || !queue_used ||
           (((queue_offset != '0) || (queue_seq == queue_head_q)) &&
           ((ENTRY != queue_wr - 1'b1) || (queue_seq == next_seq - 1'b1)) &&
-          (!queue_pair || (u_ctl.u_queue.entry_q[NEXT].seq == queue_seq + 1'b1))));
+          (!queue_pair || (queue_mem[NEXT].seq == queue_seq + 1'b1))));
       lemma_order_seq :
       assert (!rst_n || !order_used ||
           (((order_offset != '0) || (order_seq == order_head_q)) &&
           ((ENTRY != order_wr - 1'b1) || (order_seq == queue_head_q - 1'b1)) &&
-          (!order_pair || (u_ctl.u_retire.order_q[NEXT].seq == order_seq + 1'b1))));
+          (!order_pair || (order_mem[NEXT].seq == order_seq + 1'b1))));
       lemma_comp_seq :
       assert (!rst_n || !comp_used ||
           (((comp_offset != '0) || (comp_seq == expect_q)) &&
           ((ENTRY != comp_wr - 1'b1) || (comp_seq == order_head_q - 1'b1)) &&
-          (!comp_pair || (u_ctl.u_retire.comp_q[NEXT].seq == comp_seq + 1'b1))));
+          (!comp_pair || (comp_mem[NEXT].seq == comp_seq + 1'b1))));
     end
 
     // The watched descriptor keeps its place, its tag and its LATE decision
     always_comb begin
       lemma_queue_watch :
       assert (!rst_n || (watch_q != WATCH_QUEUE) || (watch_index_q != ENTRY) ||
-          (queue_used && (u_ctl.u_queue.entry_q[entry].desc.slot.tag == watch_tag_q)));
+          (queue_used && (queue_mem[entry].desc.slot.tag == watch_tag_q)));
       lemma_order_watch :
       assert (!rst_n || (watch_q != WATCH_ORDER) || (watch_index_q != ENTRY) ||
-          (order_used && (u_ctl.u_retire.order_q[entry].tag == watch_tag_q) &&
-          (u_ctl.u_retire.order_q[entry].late == watch_late_q)));
+          (order_used && (order_mem[entry].tag == watch_tag_q) &&
+          (order_mem[entry].late == watch_late_q)));
       lemma_comp_watch :
       assert (!rst_n || (watch_q != WATCH_COMP) || (watch_index_q != ENTRY) ||
-          (comp_used && (u_ctl.u_retire.comp_q[entry].tag == watch_tag_q) &&
-          ((u_ctl.u_retire.comp_q[entry].status == ST_LATE) == watch_late_q)));
+          (comp_used && (comp_mem[entry].tag == watch_tag_q) &&
+          ((comp_mem[entry].status == ST_LATE) == watch_late_q)));
     end
   end
 

@@ -5,10 +5,9 @@ COMMON_CHK_F := rtl/common/common_chk.f
 
 # Lint each library module with its checkers, and elaborate it alone, in its
 # flop and its macro form, and the FIFO also with flops forced above the macro size
-COMMON_BUILDS := pxo_rst_sync pxo_skid pxo_ram_sp pxo_ram_sp_flops pxo_rf_1r1w pxo_rf_1r1w_macros
+COMMON_BUILDS := pxo_rst_sync pxo_ram_sp pxo_ram_sp_flops pxo_rf_1r1w pxo_rf_1r1w_macros
 COMMON_BUILDS += pxo_fifo pxo_fifo_rf pxo_fifo_flops
 COMMON_TOP_pxo_rst_sync := pxo_rst_sync
-COMMON_TOP_pxo_skid := pxo_skid
 COMMON_TOP_pxo_ram_sp := pxo_ram_sp
 COMMON_TOP_pxo_ram_sp_flops := pxo_ram_sp
 COMMON_PARAMS_pxo_ram_sp_flops := DEPTH=100 WIDTH=40
@@ -36,9 +35,6 @@ $(eval $(call pxo_sv_test,common_rst_sync,tb_pxo_rst_sync,$(COMMON_F) $(COMMON_C
 
 TESTS += common_fifo
 $(eval $(call pxo_sv_test,common_fifo,tb_pxo_fifo,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_fifo.f,202))
-
-TESTS += common_skid
-$(eval $(call pxo_sv_test,common_skid,tb_pxo_skid,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_skid.f,303))
 
 TESTS += common_ram_sp
 $(eval $(call pxo_sv_test,common_ram_sp,tb_pxo_ram_sp,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_ram_sp.f,404))

@@ -39,19 +39,6 @@ bind pxo_fifo pxo_fifo_chk #(
     .count    (count)
 );
 
-bind pxo_skid pxo_skid_chk #(
-    .WIDTH(WIDTH)
-) u_pxo_skid_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data)
-);
-
 bind pxo_rst_sync pxo_rst_sync_chk #(
     .STAGES(STAGES)
 ) u_pxo_rst_sync_chk (

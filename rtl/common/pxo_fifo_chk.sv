@@ -69,21 +69,14 @@ module pxo_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !full |-> in_ready)
   else $error("not ready while there is room");
 
-  // Note the first rising edge in reset. A simulator that starts every flop at
-  // a random value, with the reset already low, gives the flops no reset edge,
-  // so they keep their random values until the first clock edge. The reset
-  // rule therefore applies from the second edge on.
+  // Apply the reset rule from the second edge in reset
   bit reset_edge_seen;
 
-  initial begin
-    reset_edge_seen = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_edge_seen <= 1'b1;
-    end
-  end
+  pxo_reset_edge_chk u_reset_edge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reset_edge_seen(reset_edge_seen)
+  );
 
   // Accept and offer nothing in reset
   a_idle_in_reset :

@@ -38,19 +38,11 @@ module pxo_handshake_chk #(
   if (VALID_LOW_IN_RESET || READY_LOW_IN_RESET) begin : g_reset
     bit reset_edge_seen;
 
-    // Note the first rising edge in reset
-    // A simulator that starts every flop at a random value, with the reset already low, gives
-    // the flops no reset edge, so they hold their random values until the first clock edge.
-    // The reset rules therefore apply from the second edge on.
-    initial begin
-      reset_edge_seen = 1'b0;
-    end
-
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        reset_edge_seen <= 1'b1;
-      end
-    end
+    pxo_reset_edge_chk u_reset_edge (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .reset_edge_seen(reset_edge_seen)
+    );
 
     if (VALID_LOW_IN_RESET) begin : g_valid_reset
       a_valid_low_in_reset :

@@ -45,7 +45,7 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .inflight_alloc       (u_inflight.alloc_q),
     .retire_free          (retire_inflight_free),
     .retire_full          (retire_queue_full),
-    .retire_count         (u_retire.order_count_q),
+    .retire_count         (u_retire.order_count),
     .comp_push            (u_retire.comp_push),
     .comp_count           (retire_comp_count),
     .comp_seq             (u_retire.comp_entry.seq),

@@ -9,8 +9,6 @@ package pxo_ctl_pkg;
   localparam int unsigned CLAMP_W = 16;
   localparam int unsigned RETIRE_DEPTH = 16;
   localparam int unsigned RETIRE_PTR_W = 4;
-  localparam int unsigned QUEUE_PTR_W = 4;
-  localparam int unsigned COMP_PTR_W = 4;
   localparam int unsigned COMP_CNT_W = 5;
   localparam int unsigned RING_IDX_W = 16;
   localparam int unsigned BEAT_W = 2;

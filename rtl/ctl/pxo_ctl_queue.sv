@@ -35,24 +35,48 @@ module pxo_ctl_queue
 
   localparam int unsigned DIFF_W = ABS_SLOT_W + 1;
 
-  queue_entry_t [QUEUE_DEPTH-1:0] entry_q;
-  logic         [QUEUE_PTR_W-1:0] wr_ptr_q;
-  logic         [QUEUE_PTR_W-1:0] rd_ptr_q;
-  logic         [QUEUE_CNT_W-1:0] count_q;
-  seq_t                           next_seq_q;
+  seq_t         next_seq_q;
+  queue_entry_t head;
+  logic         head_valid;
+  logic         pop;
+  logic         fifo_in_ready;
+  logic         fifo_full;
+  logic         fifo_empty;
+  queue_entry_t push_entry;
 
-  // Store pushed descriptors by value
-  always_ff @(posedge clk) begin
-    if (regs_queue_push) begin
-      entry_q[wr_ptr_q] <= '{
+  assign push_entry = '{
           desc: regs_staged_desc,
           seq: next_seq_q,
           eq_mask: chk_eq_mask,
           dmrs_first: chk_dmrs_first
       };
-    end
-  end
 
+  // Store pushed descriptors by value. The register decode refuses a push to a full queue, so
+  // only the checker reads ready and the flags.
+  pxo_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(queue_entry_t)),
+      .FLOPS(1'b1)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (sr_queue_clear),
+      .in_valid (regs_queue_push),
+      .in_ready (fifo_in_ready),
+      .in_data  (push_entry),
+      .out_valid(head_valid),
+      .out_ready(pop),
+      .out_data (head),
+      .full     (fifo_full),
+      .empty    (fifo_empty),
+      .count    (queue_count)
+  );
+
+  logic unused_fifo_flags;
+
+  assign unused_fifo_flags = ^{fifo_in_ready, fifo_full, fifo_empty};
+
+  // Number the pushes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_seq_q <= '0;
@@ -60,10 +84,6 @@ module pxo_ctl_queue
       next_seq_q <= next_seq_q + 1'b1;
     end
   end
-
-  queue_entry_t head;
-
-  assign head = entry_q[rd_ptr_q];
 
   // Compare the head slot with the slot in progress by the half-range rule. The bounds depend on
   // the slot in progress only, so the head meets comparators rather than a subtraction.
@@ -97,43 +117,15 @@ module pxo_ctl_queue
   // Decide on the head, one descriptor per cycle
   logic examine;
 
-  assign examine = (count_q != '0) && regs_slot_valid && !sr_queue_busy && !retire_queue_full;
+  assign examine = head_valid && regs_slot_valid && !sr_queue_busy && !retire_queue_full;
   assign queue_dispatch = examine && head_equal && !cutoff_passed && !inflight_queue_full;
   assign queue_late = examine && !head_later && !queue_dispatch;
 
-  // Advance the pointers
-  logic pop;
-
   assign pop = queue_dispatch || queue_late;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else if (sr_queue_clear) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (regs_queue_push) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      if (regs_queue_push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !regs_queue_push) begin
-        count_q <= count_q - 1'b1;
-      end
-    end
-  end
 
   assign queue_head_desc = head.desc;
   assign queue_head_seq = head.seq;
   assign queue_head_eq_mask = head.eq_mask;
-  assign queue_count = count_q;
   assign queue_next_seq = next_seq_q;
 
 endmodule

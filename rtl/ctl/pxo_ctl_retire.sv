@@ -40,49 +40,86 @@ module pxo_ctl_retire
 );
 
   localparam int unsigned RETIRE_CNT_W = RETIRE_PTR_W + 1;
+
   // Retire-order FIFO
-  retire_entry_t [RETIRE_DEPTH-1:0] order_q;
-  logic          [RETIRE_PTR_W-1:0] order_wr_q;
-  logic          [RETIRE_PTR_W-1:0] order_rd_q;
-  logic          [RETIRE_CNT_W-1:0] order_count_q;
+  retire_entry_t                    order_entry;
   retire_entry_t                    order_head;
+  logic                             order_valid;
   logic                             order_push;
   logic                             order_pop;
+  logic                             order_in_ready;
+  logic                             order_full;
+  logic                             order_empty;
+  logic          [RETIRE_CNT_W-1:0] order_count;
 
   assign order_push = queue_dispatch || queue_late;
-  assign order_head = order_q[order_rd_q];
-
-  always_ff @(posedge clk) begin
-    if (order_push) begin
-      order_q[order_wr_q] <= '{
+  assign order_entry = '{
           late: queue_late,
           seq: queue_head_seq,
           tag: queue_head_tag,
           abs_slot: queue_head_abs_slot,
           layers: queue_head_layers
       };
-    end
-  end
+
+  // The queue stops examining its head while this FIFO is full, so only the checker reads ready
+  pxo_fifo #(
+      .DEPTH(RETIRE_DEPTH),
+      .WIDTH($bits(retire_entry_t))
+  ) u_order_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (sr_retire_clear),
+      .in_valid (order_push),
+      .in_ready (order_in_ready),
+      .in_data  (order_entry),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data (order_head),
+      .full     (order_full),
+      .empty    (order_empty),
+      .count    (order_count)
+  );
 
   // Completion FIFO
-  comp_entry_t [COMP_FIFO_DEPTH-1:0] comp_q;
-  logic        [     COMP_PTR_W-1:0] comp_wr_q;
-  logic        [     COMP_PTR_W-1:0] comp_rd_q;
-  logic        [     COMP_CNT_W-1:0] comp_count_q;
-  logic                              comp_full;
-  logic                              comp_push;
-  comp_entry_t                       comp_entry;
+  comp_entry_t                  comp_entry;
+  comp_entry_t                  comp_head;
+  logic                         comp_push;
+  logic                         comp_valid;
+  logic                         comp_in_ready;
+  logic                         comp_full;
+  logic                         comp_empty;
+  logic        [COMP_CNT_W-1:0] comp_count;
 
-  assign comp_full = comp_count_q == COMP_CNT_W'(COMP_FIFO_DEPTH);
+  // A record stays at the head until its write response, and nothing is pushed while full
+  pxo_fifo #(
+      .DEPTH(COMP_FIFO_DEPTH),
+      .WIDTH($bits(comp_entry_t)),
+      .FLOPS(1'b1)
+  ) u_comp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (sr_retire_clear),
+      .in_valid (comp_push),
+      .in_ready (comp_in_ready),
+      .in_data  (comp_entry),
+      .out_valid(comp_valid),
+      .out_ready(axi_retire_done),
+      .out_data (comp_head),
+      .full     (comp_full),
+      .empty    (comp_empty),
+      .count    (comp_count)
+  );
+
+  logic unused_fifo_flags;
+
+  assign unused_fifo_flags = ^{order_in_ready, order_empty, order_count, comp_in_ready, comp_empty};
 
   // Choose the next record by the retire head
-  logic order_valid;
   logic late_record;
   logic stats_take;
   logic stats_record;
   status_e stats_status;
 
-  assign order_valid = order_count_q != '0;
   assign late_record = order_valid && order_head.late && !comp_full && !sr_retire_busy;
   assign ctl_eq_stats_ready = sr_retire_busy || (order_valid && !order_head.late && !comp_full);
   assign stats_take = eq_ctl_stats_valid && ctl_eq_stats_ready && !sr_retire_busy;
@@ -119,68 +156,12 @@ module pxo_ctl_retire
   assign comp_push = late_record || stats_record;
   assign order_pop = late_record || stats_take;
 
-  always_ff @(posedge clk) begin
-    if (comp_push) begin
-      comp_q[comp_wr_q] <= comp_entry;
-    end
-  end
-
-  // Advance the retire-order pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_wr_q <= '0;
-      order_rd_q <= '0;
-      order_count_q <= '0;
-    end else if (sr_retire_clear) begin
-      order_wr_q <= '0;
-      order_rd_q <= '0;
-      order_count_q <= '0;
-    end else begin
-      if (order_push) begin
-        order_wr_q <= order_wr_q + 1'b1;
-      end
-      if (order_pop) begin
-        order_rd_q <= order_rd_q + 1'b1;
-      end
-      if (order_push && !order_pop) begin
-        order_count_q <= order_count_q + 1'b1;
-      end else if (order_pop && !order_push) begin
-        order_count_q <= order_count_q - 1'b1;
-      end
-    end
-  end
-
-  // Advance the completion FIFO pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      comp_wr_q <= '0;
-      comp_rd_q <= '0;
-      comp_count_q <= '0;
-    end else if (sr_retire_clear) begin
-      comp_wr_q <= '0;
-      comp_rd_q <= '0;
-      comp_count_q <= '0;
-    end else begin
-      if (comp_push) begin
-        comp_wr_q <= comp_wr_q + 1'b1;
-      end
-      if (axi_retire_done) begin
-        comp_rd_q <= comp_rd_q + 1'b1;
-      end
-      if (comp_push && !axi_retire_done) begin
-        comp_count_q <= comp_count_q + 1'b1;
-      end else if (axi_retire_done && !comp_push) begin
-        comp_count_q <= comp_count_q - 1'b1;
-      end
-    end
-  end
-
   assign retire_inflight_free = stats_take;
   assign retire_inflight_idx = eq_ctl_stats.idx;
   assign retire_overrun = stats_record && (stats_status == ST_OVERRUN);
-  assign retire_queue_full = order_count_q == RETIRE_CNT_W'(RETIRE_DEPTH);
-  assign retire_axi_valid = comp_count_q != '0;
-  assign retire_axi_record = pxo_ctl_record(comp_q[comp_rd_q]);
-  assign retire_comp_count = comp_count_q;
+  assign retire_queue_full = order_full;
+  assign retire_axi_valid = comp_valid;
+  assign retire_axi_record = pxo_ctl_record(comp_head);
+  assign retire_comp_count = comp_count;
 
 endmodule

@@ -1,1 +1,0 @@
-dv/unit/common/tb_pxo_skid.sv
