@@ -4,9 +4,10 @@ COMMON_F := rtl/common/common.f
 COMMON_CHK_F := rtl/common/common_chk.f
 
 # Lint each library module with its checkers, and elaborate it alone, in its
-# flop and its macro form, and the FIFO also with flops forced above the macro size
+# flop and its macro form, and the FIFO also with flops forced above the macro size and
+# with forwarding into macros forced below it
 COMMON_BUILDS := pxo_rst_sync pxo_ram_sp pxo_ram_sp_flops pxo_rf_1r1w pxo_rf_1r1w_macros
-COMMON_BUILDS += pxo_fifo pxo_fifo_rf pxo_fifo_flops
+COMMON_BUILDS += pxo_fifo pxo_fifo_rf pxo_fifo_flops pxo_fifo_forward
 COMMON_TOP_pxo_rst_sync := pxo_rst_sync
 COMMON_TOP_pxo_ram_sp := pxo_ram_sp
 COMMON_TOP_pxo_ram_sp_flops := pxo_ram_sp
@@ -19,6 +20,8 @@ COMMON_TOP_pxo_fifo_rf := pxo_fifo
 COMMON_PARAMS_pxo_fifo_rf := DEPTH=200 WIDTH=48
 COMMON_TOP_pxo_fifo_flops := pxo_fifo
 COMMON_PARAMS_pxo_fifo_flops := DEPTH=9 WIDTH=581 FLOPS=1
+COMMON_TOP_pxo_fifo_forward := pxo_fifo
+COMMON_PARAMS_pxo_fifo_forward := DEPTH=16 WIDTH=254 MACROS=1 FORWARD=1
 
 LINT_BUILDS += $(COMMON_BUILDS)
 ELAB_BUILDS += $(COMMON_BUILDS)

@@ -21,9 +21,11 @@ bind pxo_rf_1r1w pxo_rf_1r1w_chk #(
 );
 
 bind pxo_fifo pxo_fifo_chk #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH),
-    .FLOPS(FLOPS)
+    .DEPTH  (DEPTH),
+    .WIDTH  (WIDTH),
+    .FLOPS  (FLOPS),
+    .MACROS (MACROS),
+    .FORWARD(FORWARD)
 ) u_pxo_fifo_chk (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -6,6 +6,8 @@ module pxo_fifo_chk
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 32,
     parameter  bit          FLOPS   = 1'b0,
+    parameter  bit          MACROS  = 1'b0,
+    parameter  bit          FORWARD = 1'b0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
 ) (
     input logic               clk,
@@ -22,9 +24,10 @@ module pxo_fifo_chk
     input logic [COUNT_W-1:0] count
 );
 
-  // Entries reach the output at once from flops, or within three cycles
-  // through the register file and its fetch buffer.
-  localparam int unsigned OUT_LATENCY = FLOPS || DEPTH * WIDTH <= MACRO_BITS_MAX ? 0 : 3;
+  // Entries reach the output at once from flops or with forwarding, or within
+  // three cycles through the register file and its fetch buffer.
+  localparam bit IN_FLOPS = FLOPS || (!MACROS && DEPTH * WIDTH <= MACRO_BITS_MAX);
+  localparam int unsigned OUT_LATENCY = IN_FLOPS || FORWARD ? 0 : 3;
 
   logic             push;
   logic             pop;

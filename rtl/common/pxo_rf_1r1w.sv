@@ -5,6 +5,8 @@ module pxo_rf_1r1w
 #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
+    // Use macros at any size
+    parameter  bit          MACROS = 1'b0,
     localparam int unsigned ADDR_W = unsigned'($clog2(DEPTH > 1 ? DEPTH : 2))
 ) (
     input  logic              clk,
@@ -17,7 +19,7 @@ module pxo_rf_1r1w
     output logic [ WIDTH-1:0] rdata
 );
 
-  if (DEPTH * WIDTH <= MACRO_BITS_MAX) begin : g_flops
+  if (!MACROS && DEPTH * WIDTH <= MACRO_BITS_MAX) begin : g_flops
 
     logic [WIDTH-1:0] mem_q[DEPTH];
 

@@ -2,7 +2,7 @@
 
 module tb_pxo_fifo;
 
-  localparam int unsigned LANES = 6;
+  localparam int unsigned LANES = 8;
   localparam int unsigned CLEARS_MIN = 50;
   localparam int unsigned SINGLE_LANE = 2;
   localparam int unsigned CYCLES_PER_PHASE = 4000;
@@ -22,8 +22,9 @@ module tb_pxo_fifo;
   int unsigned total_pops;
   string       test_name;
 
-  // Flops, uneven depth, single entry, register file with fetch buffer, and
-  // flops kept above the macro size
+  // Flops, uneven depth, single entry, register file with fetch buffer, flops
+  // kept above the macro size, and forwarding register files, one of them
+  // forced below the macro size
   tb_pxo_fifo_lane #(
       .DEPTH(4),
       .WIDTH(8)
@@ -127,6 +128,43 @@ module tb_pxo_fifo;
       .clears_full   (clears_full[5]),
       .clears_busy   (clears_busy[5]),
       .errors        (errors[5])
+  );
+
+  tb_pxo_fifo_lane #(
+      .DEPTH  (16),
+      .WIDTH  (40),
+      .MACROS (1'b1),
+      .FORWARD(1'b1)
+  ) u_lane6 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_percent  (push_percent),
+      .pop_percent   (pop_percent),
+      .clear_permille(clear_permille),
+      .pushes        (pushes[6]),
+      .pops          (pops[6]),
+      .clears        (clears[6]),
+      .clears_full   (clears_full[6]),
+      .clears_busy   (clears_busy[6]),
+      .errors        (errors[6])
+  );
+
+  tb_pxo_fifo_lane #(
+      .DEPTH  (200),
+      .WIDTH  (48),
+      .FORWARD(1'b1)
+  ) u_lane7 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_percent  (push_percent),
+      .pop_percent   (pop_percent),
+      .clear_permille(clear_permille),
+      .pushes        (pushes[7]),
+      .pops          (pops[7]),
+      .clears        (clears[7]),
+      .clears_full   (clears_full[7]),
+      .clears_busy   (clears_busy[7]),
+      .errors        (errors[7])
   );
 
   initial begin

@@ -4,6 +4,8 @@ module tb_pxo_fifo_lane #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8,
     parameter bit FLOPS = 1'b0,
+    parameter bit MACROS = 1'b0,
+    parameter bit FORWARD = 1'b0,
     parameter int unsigned OUT_LATENCY = 0,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -34,9 +36,11 @@ module tb_pxo_fifo_lane #(
   int unsigned               waiting;
 
   pxo_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH),
-      .FLOPS(FLOPS)
+      .DEPTH  (DEPTH),
+      .WIDTH  (WIDTH),
+      .FLOPS  (FLOPS),
+      .MACROS (MACROS),
+      .FORWARD(FORWARD)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
