@@ -21,6 +21,9 @@ Features not built
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
   progress, and not the stored buffer contents. The write-once and read-once checks of the
   framer have no concurrent twin in a bound checker yet, so simulation does not run them.
+- ``make formal-ctl-prove`` can exceed its 300 s time-out on a loaded machine and then
+  fails. On the last run it needed 586 s (150 s of process time) and passed only with a longer
+  time-out.
 - Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
   CI. The shares of the other built units were not drawn, because their top-level tests did
   not pass when the draw was made. The shares of the three units not built wait for them.
@@ -81,8 +84,6 @@ Weaknesses
   single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
   the symbol buffer again after the re-enable. The framer proof assumes disables of at least
   two cycles.
-- The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
-  could move to register-file macros.
 
 Failing tests
 -------------

@@ -911,17 +911,20 @@ proved like the properties.
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
      - k-induction over 3 cycles
-     - proved
-     - 146 s
+     - proved, past the time-out
+     - 586 s
    * - ``ctl-cover``
      - ``pxo_ctl_fv``
      - smtbmc with Yices
      - bounded, 24 cycles
      - 3 of 3 reached
-     - 91 s
+     - 206 s
 
 The two proofs hold for every reachable state, not only up to a depth. The times were
-measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load.
+measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load. On
+the last run, with a load of about 25, ``ctl-prove`` took 586 s (150 s of process time), so
+``make formal-ctl-prove`` failed on its 300 s time-out, and the proof completed only in a copy
+of ``ctl.sby`` with a longer time-out.
 The cover runs show that the assumptions leave the harness room to act: they reach window
 starts, slot starts and slips of both directions in the framer, and a LATE record, a
 dispatched slot's record and a record after a soft reset in the control unit.
@@ -1011,7 +1014,10 @@ Control unit retirement order
 
 ``pxo_ctl_fv`` holds the whole of ``pxo_ctl`` and observes it at its ports: a push is an
 accepted APB write to ``DESC_PUSH``, and a record is written when its AXI4 write response is
-accepted. The harness counts pushes and keeps the sequence number of the oldest descriptor
+accepted. The proof reads a flop reference FIFO (``dv/formal/pxo_fifo_ref.sv``) in place of
+``pxo_fifo``. The queue and the completion FIFO use the register-file form with forwarding,
+which keeps the reference's port timing. That is asserted by the FIFO checker in every
+simulation and run by ``common_fifo`` at 16 x 40 and 200 x 48, but it is not proved. The harness counts pushes and keeps the sequence number of the oldest descriptor
 that has been neither written nor discarded. A soft reset discards every descriptor not yet
 written when its clear cycles come.
 
@@ -1075,5 +1081,7 @@ What the proofs leave out
   stream and the FFT and REB sides are left to the unit and top-level tests.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
+- The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the
+  flop reference FIFO in its place.
 - Properties marked "none yet" above have no concurrent form in a bound checker, so
   simulation does not check them.

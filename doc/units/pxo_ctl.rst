@@ -35,9 +35,35 @@ Structure
    * - ``pxo_ctl_sr``
      - The soft reset sequencer
 
-The internal entry types are in ``pxo_ctl_pkg``. Every table and FIFO is held in flops. The
-queue and the in-flight table hold descriptors by value, and their reserved bits are constant
-zero. The dispatch decision on the queue head is one stage. A 16-to-1 read of the head feeds
+The internal entry types are in ``pxo_ctl_pkg``. The descriptor queue and the completion FIFO
+are common FIFOs (``pxo_fifo``) that keep their entries in register-file macros behind
+``pxo_rf_1r1w``. The retire-order FIFO and the in-flight table are held in flops.
+
+.. list-table:: FIFO storage
+   :header-rows: 1
+
+   * - FIFO
+     - Entry
+     - Storage
+   * - Descriptor queue
+     - 389 bits: the 345 defined bits of the descriptor, the sequence number and the two
+       derived masks
+     - Nine 32 x 46 register files, 16 words used
+   * - Completion FIFO
+     - 254 bits: the record fields that are not constant
+     - Six 32 x 46 register files, 16 words used
+   * - Retire-order FIFO
+     - 43 bits
+     - Flops
+
+Each macro FIFO shows its oldest entries from a three-entry flop buffer, which fetches ahead
+from the macros, and a push that finds nothing older in the macros is written straight into
+that buffer. The macros therefore change no cycle of the unit: an entry is at the FIFO output
+in the cycle after its push, and one entry can leave in every cycle, as with flops. The FIFO
+checker asserts this in every simulation.
+
+The queue and the in-flight table hold descriptors by value, and their reserved bits are zero.
+The dispatch decision on the queue head is one stage. The head, read from the buffer, feeds
 comparators against the slot in progress and the two half-range bounds (the slot in progress
 plus 10,240, and minus 10,240 when that is not negative), and 14 slot comparisons against
 ``reb_sym_table`` run beside them. Their result drives the enables of the table, the retire

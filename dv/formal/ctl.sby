@@ -1,5 +1,7 @@
 # Control unit retirement order: the proof by k-induction over 3 cycles,
-# and the reachability checks that show the environment is not empty
+# and the reachability checks that show the environment is not empty. The
+# FIFOs are the flop reference, whose port timing the common FIFO keeps in
+# every form that the control unit uses.
 [tasks]
 prove
 cover
@@ -16,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top pxo_ctl_fv -f rtl/common/common.f -f rtl/ctl/ctl.f dv/formal/pxo_ctl_fv.sv
+read_slang --no-synthesis-define -DFORMAL --top pxo_ctl_fv rtl/common/pxo_pkg.sv rtl/common/pxo_mem_pkg.sv dv/formal/pxo_fifo_ref.sv -f rtl/ctl/ctl.f dv/formal/pxo_ctl_fv.sv
 cutpoint -blackbox
 prep -top pxo_ctl_fv
 

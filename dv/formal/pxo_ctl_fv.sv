@@ -191,7 +191,7 @@ module pxo_ctl_fv
   logic          [      PTR_W-1:0] comp_rd;
   logic          [      PTR_W-1:0] comp_wr;
   logic          [     HELD_W-1:0] held;
-  queue_entry_t  [      DEPTH-1:0] queue_mem;
+  queue_store_t  [      DEPTH-1:0] queue_mem;
   retire_entry_t [      DEPTH-1:0] order_mem;
   comp_entry_t   [      DEPTH-1:0] comp_mem;
   seq_t                            next_seq;
@@ -199,15 +199,15 @@ module pxo_ctl_fv
   assign queue_count = u_ctl.u_queue.u_fifo.count_q;
   assign queue_rd = u_ctl.u_queue.u_fifo.read_ptr_q;
   assign queue_wr = u_ctl.u_queue.u_fifo.write_ptr_q;
-  assign queue_mem = u_ctl.u_queue.u_fifo.g_flops.mem_q;
+  assign queue_mem = u_ctl.u_queue.u_fifo.mem_q;
   assign order_count = u_ctl.u_retire.u_order_fifo.count_q;
   assign order_rd = u_ctl.u_retire.u_order_fifo.read_ptr_q;
   assign order_wr = u_ctl.u_retire.u_order_fifo.write_ptr_q;
-  assign order_mem = u_ctl.u_retire.u_order_fifo.g_flops.mem_q;
+  assign order_mem = u_ctl.u_retire.u_order_fifo.mem_q;
   assign comp_count = u_ctl.u_retire.u_comp_fifo.count_q;
   assign comp_rd = u_ctl.u_retire.u_comp_fifo.read_ptr_q;
   assign comp_wr = u_ctl.u_retire.u_comp_fifo.write_ptr_q;
-  assign comp_mem = u_ctl.u_retire.u_comp_fifo.g_flops.mem_q;
+  assign comp_mem = u_ctl.u_retire.u_comp_fifo.mem_q;
   assign held = HELD_W'(queue_count) + HELD_W'(order_count) + HELD_W'(comp_count);
   assign next_seq = u_ctl.u_queue.next_seq_q;
 
@@ -357,18 +357,19 @@ module pxo_ctl_fv
     localparam logic [PTR_W-1:0] ENTRY = PTR_W'(entry);
     localparam logic [PTR_W-1:0] NEXT = PTR_W'(entry + 1);
 
-    logic [PTR_W-1:0] queue_offset;
-    logic [PTR_W-1:0] order_offset;
-    logic [PTR_W-1:0] comp_offset;
-    logic             queue_used;
-    logic             order_used;
-    logic             comp_used;
-    logic             queue_pair;
-    logic             order_pair;
-    logic             comp_pair;
-    seq_t             queue_seq;
-    seq_t             order_seq;
-    seq_t             comp_seq;
+    logic       [PTR_W-1:0] queue_offset;
+    logic       [PTR_W-1:0] order_offset;
+    logic       [PTR_W-1:0] comp_offset;
+    logic                   queue_used;
+    logic                   order_used;
+    logic                   comp_used;
+    logic                   queue_pair;
+    logic                   order_pair;
+    logic                   comp_pair;
+    seq_t                   queue_seq;
+    seq_t                   order_seq;
+    seq_t                   comp_seq;
+    slot_desc_t             queue_desc;
 
     assign queue_offset = ENTRY - queue_rd;
     assign order_offset = ENTRY - order_rd;
@@ -382,6 +383,7 @@ module pxo_ctl_fv
     assign queue_seq = queue_mem[entry].seq;
     assign order_seq = order_mem[entry].seq;
     assign comp_seq = comp_mem[entry].seq;
+    assign queue_desc = pxo_ctl_desc_unpack(queue_mem[entry].desc);
 
     // Heads, tails and neighbours
     always_comb begin
@@ -406,7 +408,7 @@ module pxo_ctl_fv
     always_comb begin
       lemma_queue_watch :
       assert (!rst_n || (watch_q != WATCH_QUEUE) || (watch_index_q != ENTRY) ||
-          (queue_used && (queue_mem[entry].desc.slot.tag == watch_tag_q)));
+          (queue_used && (queue_desc.slot.tag == watch_tag_q)));
       lemma_order_watch :
       assert (!rst_n || (watch_q != WATCH_ORDER) || (watch_index_q != ENTRY) ||
           (order_used && (order_mem[entry].tag == watch_tag_q) &&

@@ -36,6 +36,56 @@ package pxo_ctl_pkg;
     32'h01FF_7FFF
   };
 
+  localparam int unsigned DESC_BITS = DESC_WORDS * 32;
+
+  // Count the defined descriptor bits
+  function automatic int unsigned pxo_ctl_desc_defined();
+    int unsigned count;
+    count = 0;
+    for (int unsigned bit_index = 0; bit_index < DESC_BITS; bit_index++) begin
+      if (DESC_WORD_MASK[bit_index/32][bit_index%32]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned DESC_PACKED_W = pxo_ctl_desc_defined();
+
+  typedef logic [DESC_PACKED_W-1:0] desc_packed_t;
+
+  // Keep only the defined bits of a descriptor, lowest first
+  function automatic desc_packed_t pxo_ctl_desc_pack(input slot_desc_t desc);
+    logic [DESC_BITS-1:0] bits;
+    desc_packed_t packed_bits;
+    int unsigned index;
+    bits = desc;
+    packed_bits = '0;
+    index = 0;
+    for (int unsigned bit_index = 0; bit_index < DESC_BITS; bit_index++) begin
+      if (DESC_WORD_MASK[bit_index/32][bit_index%32]) begin
+        packed_bits[index] = bits[bit_index];
+        index++;
+      end
+    end
+    return packed_bits;
+  endfunction
+
+  // Restore a descriptor, with its reserved bits zero
+  function automatic slot_desc_t pxo_ctl_desc_unpack(input desc_packed_t packed_bits);
+    logic [DESC_BITS-1:0] bits;
+    int unsigned index;
+    bits  = '0;
+    index = 0;
+    for (int unsigned bit_index = 0; bit_index < DESC_BITS; bit_index++) begin
+      if (DESC_WORD_MASK[bit_index/32][bit_index%32]) begin
+        bits[bit_index] = packed_bits[index];
+        index++;
+      end
+    end
+    return slot_desc_t'(bits);
+  endfunction
+
   // Queue entry, the descriptor with its push number and derived masks
   typedef struct packed {
     slot_desc_t       desc;
@@ -43,6 +93,14 @@ package pxo_ctl_pkg;
     logic [N_SYM-1:0] eq_mask;
     logic [N_SYM-1:0] dmrs_first;
   } queue_entry_t;
+
+  // Queue entry as stored, the descriptor without its reserved bits
+  typedef struct packed {
+    desc_packed_t     desc;
+    seq_t             seq;
+    logic [N_SYM-1:0] eq_mask;
+    logic [N_SYM-1:0] dmrs_first;
+  } queue_store_t;
 
   // Retire-order entry, one per descriptor that left the queue
   typedef struct packed {

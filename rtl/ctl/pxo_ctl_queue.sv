@@ -42,21 +42,32 @@ module pxo_ctl_queue
   logic         fifo_in_ready;
   logic         fifo_full;
   logic         fifo_empty;
-  queue_entry_t push_entry;
+  queue_store_t push_entry;
+  queue_store_t head_stored;
 
+  // Store the defined descriptor bits only, because the reserved ones are zero
   assign push_entry = '{
-          desc: regs_staged_desc,
+          desc: pxo_ctl_desc_pack(regs_staged_desc),
           seq: next_seq_q,
           eq_mask: chk_eq_mask,
           dmrs_first: chk_dmrs_first
       };
 
-  // Store pushed descriptors by value. The register decode refuses a push to a full queue, so
-  // only the checker reads ready and the flags.
+  assign head = '{
+          desc: pxo_ctl_desc_unpack(head_stored.desc),
+          seq: head_stored.seq,
+          eq_mask: head_stored.eq_mask,
+          dmrs_first: head_stored.dmrs_first
+      };
+
+  // Store pushed descriptors by value in register-file macros. Forwarding puts a push at the
+  // head in the next cycle, and the head comes from flops. The register decode refuses a push
+  // to a full queue, so only the checker reads ready and the flags.
   pxo_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(queue_entry_t)),
-      .FLOPS(1'b1)
+      .DEPTH  (QUEUE_DEPTH),
+      .WIDTH  ($bits(queue_store_t)),
+      .MACROS (1'b1),
+      .FORWARD(1'b1)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -66,7 +77,7 @@ module pxo_ctl_queue
       .in_data  (push_entry),
       .out_valid(head_valid),
       .out_ready(pop),
-      .out_data (head),
+      .out_data (head_stored),
       .full     (fifo_full),
       .empty    (fifo_empty),
       .count    (queue_count)

@@ -90,11 +90,13 @@ module pxo_ctl_retire
   logic                         comp_empty;
   logic        [COMP_CNT_W-1:0] comp_count;
 
-  // A record stays at the head until its write response, and nothing is pushed while full
+  // Keep the records in register-file macros, although they fit under the macro size. A record
+  // stays at the head until its write response, and nothing is pushed while full.
   pxo_fifo #(
-      .DEPTH(COMP_FIFO_DEPTH),
-      .WIDTH($bits(comp_entry_t)),
-      .FLOPS(1'b1)
+      .DEPTH  (COMP_FIFO_DEPTH),
+      .WIDTH  ($bits(comp_entry_t)),
+      .MACROS (1'b1),
+      .FORWARD(1'b1)
   ) u_comp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
