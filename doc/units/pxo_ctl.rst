@@ -421,6 +421,30 @@ sequence.
 Every other register keeps its value, including the staging words, the push sequence number,
 the slot counter, the ring registers and the counters.
 
+Synthesis
+---------
+
+``make synth-pxo_ctl`` synthesizes the unit alone at the slow corner and times its data pins
+at 368.64 MHz, with 30% of the period outside the block on every port. The figures are
+estimates before placement.
+
+.. list-table:: Synthesis of ``pxo_ctl`` (``make synth-pxo_ctl``)
+   :header-rows: 1
+
+   * - Cells
+     - Flops
+     - Macros
+     - Area
+     - Worst setup slack
+   * - 32,544
+     - 7,057
+     - 15 register files of 32 x 46
+     - 6,203 um2
+     - 577 ps
+
+The worst paths run from ``paddr`` through the read multiplexer to ``prdata``. Every path
+between flops has more slack.
+
 Checker
 -------
 
