@@ -19,9 +19,11 @@ Features not built
   from the ``MEAS_*`` registers.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
-  progress, and not the stored buffer contents. Several of the proved properties (the record
-  sequence, tag and LATE checks of ``pxo_ctl`` and the write-once and read-once checks of the
-  framer) have no concurrent twin in a bound checker yet, so simulation does not run them.
+  progress, and not the stored buffer contents. The write-once and read-once checks of the
+  framer have no concurrent twin in a bound checker yet, so simulation does not run them.
+- ``make formal-ctl-prove`` can exceed its 300 s time-out on a loaded machine and then
+  fails. On the last run it needed 586 s (150 s of process time) and passed only with a longer
+  time-out.
 - Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
   CI. The shares of the other built units were not drawn, because their top-level tests did
   not pass when the draw was made. The shares of the three units not built wait for them.
@@ -81,10 +83,6 @@ Weaknesses
 - Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
   -19.6 dB from the channel.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
-- ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
-  them.
-- The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
-  could move to register-file macros.
 
 Failing tests
 -------------

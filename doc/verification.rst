@@ -230,13 +230,15 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - Reset value of every register. Read and write of every field with reserved bits reading
        zero. ``pslverr`` and no side effect for 40 unmapped addresses, every unaligned address,
        writes to read-only registers and partial strobes on every register. Locked registers
-       refused while enabled and writable again after. ``RING_SIZE`` below 2 refused, ring
+       refused while enabled and writable again after. ``ABS_SLOT`` writes above 20,479
+       refused. ``RING_SIZE`` below 2 refused, ring
        writes clearing both pointers. Slip requests with both bits or while pending refused. A
        read of ``DESC_PUSH``. A soft reset while idle keeping the configuration, and W1C and
        ``irq`` for ``SOFT_RESET_DONE``
    * - ``top_desc_checks``
      - 202
-     - Every rule of the descriptor checks refused on its own (34 cases) with no change to
+     - Every rule of the descriptor checks refused on its own (36 cases, slots 20,480 and
+       32,767 among them) with no change to
        the queue or the sequence number, and 17 boundary cases accepted, among them unused
        ports that repeat, reserved bits set, INTERP and slot 20,479
    * - ``top_queue``
@@ -989,17 +991,20 @@ proved like the properties.
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
      - k-induction over 3 cycles
-     - proved
-     - 146 s
+     - proved, past the time-out
+     - 586 s
    * - ``ctl-cover``
      - ``pxo_ctl_fv``
      - smtbmc with Yices
      - bounded, 24 cycles
      - 3 of 3 reached
-     - 91 s
+     - 206 s
 
 The two proofs hold for every reachable state, not only up to a depth. The times were
-measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load.
+measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load. On
+the last run, with a load of about 25, ``ctl-prove`` took 586 s (150 s of process time), so
+``make formal-ctl-prove`` failed on its 300 s time-out, and the proof completed only in a copy
+of ``ctl.sby`` with a longer time-out.
 The cover runs show that the assumptions leave the harness room to act: they reach window
 starts, slot starts, slips of both directions, a slip requested by tracking and a span report
 of a slip in the framer, and a LATE record, a
@@ -1099,7 +1104,10 @@ Control unit retirement order
 
 ``pxo_ctl_fv`` holds the whole of ``pxo_ctl`` and observes it at its ports: a push is an
 accepted APB write to ``DESC_PUSH``, and a record is written when its AXI4 write response is
-accepted. The harness counts pushes and keeps the sequence number of the oldest descriptor
+accepted. The proof reads a flop reference FIFO (``dv/formal/pxo_fifo_ref.sv``) in place of
+``pxo_fifo``. The queue and the completion FIFO use the register-file form with forwarding,
+which keeps the reference's port timing. That is asserted by the FIFO checker in every
+simulation and run by ``common_fifo`` at 16 x 40 and 200 x 48, but it is not proved. The harness counts pushes and keeps the sequence number of the oldest descriptor
 that has been neither written nor discarded. A soft reset discards every descriptor not yet
 written when its clear cycles come.
 
@@ -1113,15 +1121,16 @@ written when its clear cycles come.
    * - ``f_record_order``
      - The sequence number in beat 2 of every record is the next one in push order, so records
        leave in push order, LATE ones included, with none skipped or repeated
-     - ``a_record_order`` checks consecutive numbers at the completion FIFO only
+     - ``a_record_seq``, and ``a_record_order`` for consecutive numbers at the completion
+       FIFO
    * - ``f_held_count``
      - Every descriptor pushed and not yet written or discarded is held exactly once in the
        queue, the retire-order FIFO or the completion FIFO
-     - none yet
+     - ``a_held_count``
    * - ``f_record_late``, ``f_record_tag``
      - The record of any one descriptor, picked freely at its push, carries its tag and has
        status LATE exactly when the dispatch decision retired it LATE
-     - none yet
+     - ``a_record_late``, ``a_record_tag``, which follow every descriptor
 
 .. list-table:: Control unit environment
    :header-rows: 1
@@ -1141,7 +1150,8 @@ written when its clear cycles come.
        including the in-flight index and the timing, is free
    * - AXI4 write channels
      - Free: any ready and response timing, and any response code
-   * - Slot starts, slips, REB table, drops, overruns, clamps, channel measurements
+   * - Slot starts, slips, REB table, drops, overruns, clamps, channel measurements, unit
+       register window responses
      - Free
 
 The assumption on aborted statistics is needed, because statistics with ``aborted`` set
@@ -1161,5 +1171,7 @@ What the proofs leave out
   stream and the FFT and REB sides are left to the unit and top-level tests.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
+- The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the
+  flop reference FIFO in its place.
 - Properties marked "none yet" above have no concurrent form in a bound checker, so
   simulation does not check them.
