@@ -22,6 +22,10 @@ package pxo_pkg;
   localparam int unsigned OCC_W = 2;
   localparam int unsigned N_RM_PATTERN = 4;
 
+  // REB ring of two slots of symbols
+  localparam int unsigned N_REB_POS = 2 * N_SYM;
+  localparam int unsigned REB_POS_W = 5;
+
   // Sample and RE formats
   localparam int unsigned SAMPLE_W = 16;
   localparam int unsigned EXP_W = 8;
@@ -37,8 +41,8 @@ package pxo_pkg;
   // Queues and tables
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned QUEUE_CNT_W = 5;
-  localparam int unsigned INFLIGHT_DEPTH = 4;
-  localparam int unsigned INFLIGHT_W = 2;
+  localparam int unsigned INFLIGHT_DEPTH = 8;
+  localparam int unsigned INFLIGHT_W = 3;
   localparam int unsigned COMP_FIFO_DEPTH = 16;
 
   // Register interface
@@ -79,6 +83,7 @@ package pxo_pkg;
 
   typedef logic [ABS_SLOT_W-1:0] abs_slot_t;
   typedef logic [INFLIGHT_W-1:0] inflight_idx_t;
+  typedef logic [REB_POS_W-1:0] reb_pos_t;
   typedef logic signed [EXP_W-1:0] exp_t;
 
   // Complex sample, real part in the low half
@@ -333,7 +338,7 @@ package pxo_pkg;
     logic [SAT_W-1:0]                   sat_count;
   } reb_sym_info_t;
 
-  typedef reb_sym_info_t [N_SYM-1:0] reb_sym_table_t;
+  typedef reb_sym_info_t [N_REB_POS-1:0] reb_sym_table_t;
 
   // REB claim for the slot now arriving
   typedef struct packed {
@@ -560,6 +565,14 @@ package pxo_pkg;
     diff = (a >= b) ? ({1'b0, a} - {1'b0, b}) : ({1'b0, a} + (ABS_SLOT_W + 1)'(ABS_SLOT_MOD) - {1'b0, b});
     return (diff != 0) && (diff < (ABS_SLOT_W + 1)'(ABS_SLOT_HALF));
   endfunction
+
+  // REB ring position of a symbol, an even slot in the lower half. Only the slot's parity
+  // picks the half, so its other bits stay unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic reb_pos_t pxo_reb_pos(input abs_slot_t slot, input logic [SYM_W-1:0] sym);
+    return (slot[0] ? REB_POS_W'(N_SYM) : '0) + REB_POS_W'(sym);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Next absolute slot number
   function automatic abs_slot_t pxo_slot_next(input abs_slot_t a);

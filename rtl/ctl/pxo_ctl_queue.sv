@@ -88,7 +88,8 @@ module pxo_ctl_queue
 
   always_comb begin
     for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-      sym_written[sym] = reb_sym_table[sym].written && (reb_sym_table[sym].abs_slot == regs_cur_slot);
+      sym_written[sym] = reb_sym_table[pxo_reb_pos(regs_cur_slot, SYM_W'(sym))].written &&
+          (reb_sym_table[pxo_reb_pos(regs_cur_slot, SYM_W'(sym))].abs_slot == regs_cur_slot);
     end
   end
 

@@ -591,7 +591,7 @@ module pxo_ctl_regs
           read_data[1] = enable_q;
           read_data[2] = slot_valid_q;
           read_data[8:4] = queue_regs_count;
-          read_data[18:16] = inflight_regs_count;
+          read_data[19:16] = inflight_regs_count;
           read_data[28:24] = retire_regs_comp_count;
         end
         REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;

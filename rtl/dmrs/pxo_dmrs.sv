@@ -14,16 +14,16 @@ module pxo_dmrs
     input reb_sym_table_t reb_sym_table,
 
     // REB read port
-    output logic                 dmrs_reb_rd_valid,
-    output logic     [SYM_W-1:0] dmrs_reb_rd_sym,
-    output logic     [ SC_W-1:0] dmrs_reb_rd_sc,
-    input  logic                 reb_dmrs_rd_ready,
-    input  logic                 reb_dmrs_rd_valid,
-    input  ant_vec_t             reb_dmrs_rd_data,
+    output logic                dmrs_reb_rd_valid,
+    output reb_pos_t            dmrs_reb_rd_pos,
+    output logic     [SC_W-1:0] dmrs_reb_rd_sc,
+    input  logic                reb_dmrs_rd_ready,
+    input  logic                reb_dmrs_rd_valid,
+    input  ant_vec_t            reb_dmrs_rd_data,
 
     // REB symbol release
-    output logic             dmrs_reb_release,
-    output logic [SYM_W-1:0] dmrs_reb_release_sym,
+    output logic     dmrs_reb_release,
+    output reb_pos_t dmrs_reb_release_pos,
 
     // LS values to channel estimation
     output logic             dmrs_chest_valid,
@@ -180,6 +180,8 @@ module pxo_dmrs
   logic                                       sym_b_ready;
   logic             [         SYM_W-1:0]      occ_sym;
   logic             [         SYM_W-1:0]      occ_sym_next;
+  reb_pos_t                                   occ_pos;
+  reb_pos_t                                   occ_pos_next;
   logic                                       rd_accept;
   logic             [               1:0]      read_beats;
   logic                                       credit_ok;
@@ -213,11 +215,13 @@ module pxo_dmrs
   endfunction
 
   assign occ_sym_next = (occ_sym == SYM_W'(N_SYM - 1)) ? occ_sym : occ_sym + 1'b1;
+  assign occ_pos = pxo_reb_pos(abs_slot_q, occ_sym);
+  assign occ_pos_next = pxo_reb_pos(abs_slot_q, occ_sym_next);
   assign sym_a_ready = sym_ready(
-      reb_sym_table[occ_sym].written, reb_sym_table[occ_sym].abs_slot, abs_slot_q
+      reb_sym_table[occ_pos].written, reb_sym_table[occ_pos].abs_slot, abs_slot_q
   );
   assign sym_b_ready = !double_q || sym_ready(
-      reb_sym_table[occ_sym_next].written, reb_sym_table[occ_sym_next].abs_slot, abs_slot_q
+      reb_sym_table[occ_pos_next].written, reb_sym_table[occ_pos_next].abs_slot, abs_slot_q
   );
 
   // Control state machine
@@ -361,8 +365,8 @@ module pxo_dmrs
       exp_t exp_max;
       logic signed [EXP_W:0] diff_a;
       logic signed [EXP_W:0] diff_b;
-      exp_a   = reb_sym_table[occ_sym].exponent;
-      exp_b   = reb_sym_table[occ_sym_next].exponent;
+      exp_a   = reb_sym_table[occ_pos].exponent;
+      exp_b   = reb_sym_table[occ_pos_next].exponent;
       exp_max = (double_q && (exp_b > exp_a)) ? exp_b : exp_a;
       diff_a  = (EXP_W + 1)'(exp_max) - (EXP_W + 1)'(exp_a);
       diff_b  = (EXP_W + 1)'(exp_max) - (EXP_W + 1)'(exp_b);
@@ -460,7 +464,7 @@ module pxo_dmrs
 
   // Issue reads, never depending on ready
   assign dmrs_reb_rd_valid = (state_q == ST_RUN) && credit_ok;
-  assign dmrs_reb_rd_sym = walk_second_q ? sym_b_q : sym_a_q;
+  assign dmrs_reb_rd_pos = pxo_reb_pos(abs_slot_q, walk_second_q ? sym_b_q : sym_a_q);
   assign dmrs_reb_rd_sc = (SC_W'(rb_start_q) + SC_W'(walk_rb_q)) * SC_W'(SC_PER_RB) +
       SC_W'(walk_pos_q);
   assign rd_accept = dmrs_reb_rd_valid && reb_dmrs_rd_ready;
@@ -694,6 +698,6 @@ module pxo_dmrs
 
   // Release each DMRS symbol of the occasion
   assign dmrs_reb_release = (state_q == ST_RELEASE);
-  assign dmrs_reb_release_sym = release_second_q ? sym_b_q : sym_a_q;
+  assign dmrs_reb_release_pos = pxo_reb_pos(abs_slot_q, release_second_q ? sym_b_q : sym_a_q);
 
 endmodule

@@ -8,12 +8,12 @@ module pxo_dmrs_chk
 
     input logic ctl_dp_clear,
 
-    input logic             dmrs_reb_rd_valid,
-    input logic [SYM_W-1:0] dmrs_reb_rd_sym,
-    input logic [ SC_W-1:0] dmrs_reb_rd_sc,
-    input logic             reb_dmrs_rd_ready,
-    input logic             reb_dmrs_rd_valid,
-    input logic             dmrs_reb_release,
+    input logic                dmrs_reb_rd_valid,
+    input reb_pos_t            dmrs_reb_rd_pos,
+    input logic     [SC_W-1:0] dmrs_reb_rd_sc,
+    input logic                reb_dmrs_rd_ready,
+    input logic                reb_dmrs_rd_valid,
+    input logic                dmrs_reb_release,
 
     input logic             dmrs_chest_valid,
     input logic             dmrs_chest_ready,
@@ -37,7 +37,7 @@ module pxo_dmrs_chk
     @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       dmrs_reb_rd_valid && !reb_dmrs_rd_ready |=>
         dmrs_reb_rd_valid && $stable(
-        dmrs_reb_rd_sym
+        dmrs_reb_rd_pos
     ) && $stable(
         dmrs_reb_rd_sc
     );

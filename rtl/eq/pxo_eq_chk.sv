@@ -15,11 +15,11 @@ module pxo_eq_chk
     input logic           ctl_eq_stats_ready,
     input eq_slot_stats_t eq_ctl_stats,
 
-    input logic             eq_reb_rd_valid,
-    input logic [SYM_W-1:0] eq_reb_rd_sym,
-    input logic [ SC_W-1:0] eq_reb_rd_sc,
-    input logic             reb_eq_rd_ready,
-    input logic             reb_eq_rd_valid,
+    input logic                eq_reb_rd_valid,
+    input reb_pos_t            eq_reb_rd_pos,
+    input logic     [SC_W-1:0] eq_reb_rd_sc,
+    input logic                reb_eq_rd_ready,
+    input logic                reb_eq_rd_valid,
 
     input logic            eq_mmse_rd_valid,
     input logic            eq_mmse_rd_half,
@@ -123,7 +123,7 @@ module pxo_eq_chk
   a_reb_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
     eq_reb_rd_valid && !reb_eq_rd_ready |=> eq_reb_rd_valid && $stable(
-      {eq_reb_rd_sym, eq_reb_rd_sc}
+      {eq_reb_rd_pos, eq_reb_rd_sc}
   ));
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
@@ -134,7 +134,7 @@ module pxo_eq_chk
   // Read inside the carrier and the symbol range
   a_reb_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-    eq_reb_rd_valid |-> (eq_reb_rd_sym < SYM_W'(N_SYM)) && (eq_reb_rd_sc < SC_W'(N_SC_MAX)));
+    eq_reb_rd_valid |-> (eq_reb_rd_pos < REB_POS_W'(N_REB_POS)) && (eq_reb_rd_sc < SC_W'(N_SC_MAX)));
   a_w_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
     eq_mmse_rd_valid |-> (eq_mmse_rd_sc < SC_W'(N_SC_MAX)));

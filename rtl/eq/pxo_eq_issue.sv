@@ -23,12 +23,12 @@ module pxo_eq_issue
     output logic               issue_walk_slot_done,
 
     // Resource-element buffer reads and releases
-    output logic             eq_reb_rd_valid,
-    output logic [SYM_W-1:0] eq_reb_rd_sym,
-    output logic [ SC_W-1:0] eq_reb_rd_sc,
-    input  logic             reb_eq_rd_ready,
-    output logic             eq_reb_release,
-    output logic [SYM_W-1:0] eq_reb_release_sym,
+    output logic                eq_reb_rd_valid,
+    output reb_pos_t            eq_reb_rd_pos,
+    output logic     [SC_W-1:0] eq_reb_rd_sc,
+    input  logic                reb_eq_rd_ready,
+    output logic                eq_reb_release,
+    output reb_pos_t            eq_reb_release_pos,
 
     // Weight buffer reads and releases
     input  wbuf_stamp_t [     1:0] mmse_eq_stamp,
@@ -63,7 +63,7 @@ module pxo_eq_issue
   // RB being issued
   logic rb_valid_q;
   logic [SC_PER_RB-1:0] rb_mask_q;
-  logic [SYM_W-1:0] rb_sym_q;
+  reb_pos_t rb_pos_q;
   logic [SC_W-1:0] rb_sc_base_q;
   logic [SC_W-1:0] rb_k_base_q;
   kc_t rb_kc_base_q;
@@ -82,7 +82,7 @@ module pxo_eq_issue
 
   // Read requests
   logic reb_req_valid_q;
-  logic [SYM_W-1:0] reb_req_sym_q;
+  reb_pos_t reb_req_pos_q;
   logic [SC_W-1:0] reb_req_sc_q;
   logic w_req_valid_q;
   logic w_req_half_q;
@@ -90,7 +90,7 @@ module pxo_eq_issue
 
   // Release delay lines
   logic [REB_RD_LAT-1:0] reb_rel_valid_q;
-  logic [REB_RD_LAT-1:0][SYM_W-1:0] reb_rel_sym_q;
+  reb_pos_t [REB_RD_LAT-1:0] reb_rel_pos_q;
   logic [WBUF_RD_LAT-1:0] w_rel_valid_q;
   logic [WBUF_RD_LAT-1:0] w_rel_half_q;
 
@@ -213,7 +213,7 @@ module pxo_eq_issue
   always_ff @(posedge clk) begin
     if (rb_load) begin
       rb_mask_q <= walk_issue_ent.mask;
-      rb_sym_q <= walk_issue_ent.sym;
+      rb_pos_q <= walk_issue_ent.pos;
       rb_sc_base_q <= SC_W'(walk_issue_ent.rb) * SC_W'(SC_PER_RB);
       rb_k_base_q <= SC_W'(walk_issue_ent.rb - walk_issue_rb_start) * SC_W'(SC_PER_RB);
       rb_kc_base_q <= $signed(
@@ -279,7 +279,7 @@ module pxo_eq_issue
 
   always_ff @(posedge clk) begin
     if (re_issue) begin
-      reb_req_sym_q <= rb_sym_q;
+      reb_req_pos_q <= rb_pos_q;
       reb_req_sc_q <= re_sc;
       w_req_half_q <= half_q;
       w_req_sc_q <= re_k;
@@ -287,7 +287,7 @@ module pxo_eq_issue
   end
 
   assign eq_reb_rd_valid = reb_req_valid_q;
-  assign eq_reb_rd_sym = reb_req_sym_q;
+  assign eq_reb_rd_pos = reb_req_pos_q;
   assign eq_reb_rd_sc = reb_req_sc_q;
   assign eq_mmse_rd_valid = w_req_valid_q;
   assign eq_mmse_rd_half = w_req_half_q;
@@ -389,15 +389,15 @@ module pxo_eq_issue
   end
 
   always_ff @(posedge clk) begin
-    reb_rel_sym_q[0] <= walk_issue_ent.sym;
+    reb_rel_pos_q[0] <= walk_issue_ent.pos;
     for (int unsigned s = 1; s < REB_RD_LAT; s++) begin
-      reb_rel_sym_q[s] <= reb_rel_sym_q[s-1];
+      reb_rel_pos_q[s] <= reb_rel_pos_q[s-1];
     end
     w_rel_half_q <= {w_rel_half_q[WBUF_RD_LAT-2:0], rel_head.half};
   end
 
   assign eq_reb_release = reb_rel_valid_q[REB_RD_LAT-1];
-  assign eq_reb_release_sym = reb_rel_sym_q[REB_RD_LAT-1];
+  assign eq_reb_release_pos = reb_rel_pos_q[REB_RD_LAT-1];
   assign eq_mmse_release = w_rel_valid_q[WBUF_RD_LAT-1];
   assign eq_mmse_release_half = w_rel_half_q[WBUF_RD_LAT-1];
 

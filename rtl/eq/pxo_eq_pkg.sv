@@ -58,7 +58,7 @@ package pxo_eq_pkg;
 
   typedef struct packed {
     eq_ent_kind_e         kind;
-    logic [SYM_W-1:0]     sym;
+    reb_pos_t             pos;
     logic                 group_last;
     logic [RB_W-1:0]      rb;
     logic [SC_PER_RB-1:0] mask;

@@ -92,6 +92,7 @@ module pxo_eq_walk
   logic [N_RM_PATTERN-1:0][RB_W-1:0] rm_cnt_q;
 
   slot_desc_t table_desc;
+  reb_pos_t sym_pos;
   reb_sym_info_t sym_info;
   logic sym_ready;
   logic slot_start;
@@ -113,7 +114,8 @@ module pxo_eq_walk
   logic [SC_PER_RB-1:0] dmrs_mask_d;
 
   assign table_desc = ctl_be_table[ptr_q].desc;
-  assign sym_info = reb_sym_table[sym_q];
+  assign sym_pos = pxo_reb_pos(desc_q.slot.abs_slot, sym_q);
+  assign sym_info = reb_sym_table[sym_pos];
   assign slot_start = (state_q == W_IDLE) && !eq_abort && ctl_be_table[ptr_q].valid && (open_q < 2'd2);
 
   // Accept a symbol of this slot, or one already overwritten by a later slot
@@ -121,7 +123,9 @@ module pxo_eq_walk
   // slots 10,241 to 20,479, so a symbol is accepted only once written.
   assign sym_ready = sym_info.written &&
                      ((sym_info.abs_slot == desc_q.slot.abs_slot) ||
-                      pxo_slot_after(sym_info.abs_slot, desc_q.slot.abs_slot));
+                      pxo_slot_after(
+      sym_info.abs_slot, desc_q.slot.abs_slot
+  ));
 
   // Occasion tables of the slot
   always_comb begin
@@ -186,7 +190,7 @@ module pxo_eq_walk
     rb_advance = 1'b0;
     ent_push = 1'b0;
     walk_issue_ent = '0;
-    walk_issue_ent.sym = sym_q;
+    walk_issue_ent.pos = sym_pos;
     walk_issue_ent.group_last = sym_group_last_q;
     walk_issue_ent.rb = rb_q;
     walk_issue_ent.mask = rb_mask;

@@ -23,23 +23,23 @@ module pxo_reb
     input logic       ctl_reb_claim_valid,
     input reb_claim_t ctl_reb_claim,
 
-    input  logic                 dmrs_reb_rd_valid,
-    input  logic     [SYM_W-1:0] dmrs_reb_rd_sym,
-    input  logic     [ SC_W-1:0] dmrs_reb_rd_sc,
-    output logic                 reb_dmrs_rd_ready,
-    output logic                 reb_dmrs_rd_valid,
-    output ant_vec_t             reb_dmrs_rd_data,
-    input  logic                 dmrs_reb_release,
-    input  logic     [SYM_W-1:0] dmrs_reb_release_sym,
+    input  logic                dmrs_reb_rd_valid,
+    input  reb_pos_t            dmrs_reb_rd_pos,
+    input  logic     [SC_W-1:0] dmrs_reb_rd_sc,
+    output logic                reb_dmrs_rd_ready,
+    output logic                reb_dmrs_rd_valid,
+    output ant_vec_t            reb_dmrs_rd_data,
+    input  logic                dmrs_reb_release,
+    input  reb_pos_t            dmrs_reb_release_pos,
 
-    input  logic                 eq_reb_rd_valid,
-    input  logic     [SYM_W-1:0] eq_reb_rd_sym,
-    input  logic     [ SC_W-1:0] eq_reb_rd_sc,
-    output logic                 reb_eq_rd_ready,
-    output logic                 reb_eq_rd_valid,
-    output ant_vec_t             reb_eq_rd_data,
-    input  logic                 eq_reb_release,
-    input  logic     [SYM_W-1:0] eq_reb_release_sym,
+    input  logic                eq_reb_rd_valid,
+    input  reb_pos_t            eq_reb_rd_pos,
+    input  logic     [SC_W-1:0] eq_reb_rd_sc,
+    output logic                reb_eq_rd_ready,
+    output logic                reb_eq_rd_valid,
+    output ant_vec_t            reb_eq_rd_data,
+    input  logic                eq_reb_release,
+    input  reb_pos_t            eq_reb_release_pos,
 
     output reb_sym_table_t reb_sym_table,
     output logic           reb_ctl_overrun,
@@ -55,39 +55,40 @@ module pxo_reb
   localparam int unsigned HALF_LOWER = 0;
   localparam int unsigned HALF_UPPER = 1;
 
-  logic          [   BIN_W-1:0]                                     half_fft;
-  logic          [    SC_W-1:0]                                     half_band;
-  logic          [   BIN_W-1:0]                                     lower_first;
+  logic          [    BIN_W-1:0]                                     half_fft;
+  logic          [     SC_W-1:0]                                     half_band;
+  logic          [    BIN_W-1:0]                                     lower_first;
 
-  logic                                                             wr_valid_q;
-  abs_slot_t                                                        wr_slot_q;
-  logic          [   SYM_W-1:0]                                     wr_sym_q;
-  logic          [   ANT_W-1:0]                                     wr_ant_q;
-  logic          [  N_HALF-1:0]                                     wr_half_en_q;
-  logic          [  N_HALF-1:0][ADDR_W-1:0]                         wr_addr_q;
-  cplx16_t       [  N_HALF-1:0]                                     wr_data_q;
-  logic                                                             done_valid_q;
-  fft_reb_done_t                                                    done_q;
+  logic                                                              wr_valid_q;
+  abs_slot_t                                                         wr_slot_q;
+  reb_pos_t                                                          wr_pos_q;
+  logic          [    ANT_W-1:0]                                     wr_ant_q;
+  logic          [   N_HALF-1:0]                                     wr_half_en_q;
+  logic          [   N_HALF-1:0][ADDR_W-1:0]                         wr_addr_q;
+  cplx16_t       [   N_HALF-1:0]                                     wr_data_q;
+  logic                                                              done_valid_q;
+  fft_reb_done_t                                                     done_q;
+  reb_pos_t                                                          done_pos_q;
 
-  logic          [N_READER-1:0]                                     rd_valid;
-  logic          [N_READER-1:0][ SYM_W-1:0]                         rd_sym;
-  logic          [N_READER-1:0][  SC_W-1:0]                         rd_sc;
-  logic          [N_READER-1:0]                                     rd_half;
-  logic          [N_READER-1:0][ADDR_W-1:0]                         rd_addr;
-  logic          [N_READER-1:0]                                     rd_write_block;
-  logic          [N_READER-1:0]                                     rd_ready;
-  logic          [N_READER-1:0]                                     rd_accept;
+  logic          [ N_READER-1:0]                                     rd_valid;
+  reb_pos_t      [ N_READER-1:0]                                     rd_pos;
+  logic          [ N_READER-1:0][  SC_W-1:0]                         rd_sc;
+  logic          [ N_READER-1:0]                                     rd_half;
+  logic          [ N_READER-1:0][ADDR_W-1:0]                         rd_addr;
+  logic          [ N_READER-1:0]                                     rd_write_block;
+  logic          [ N_READER-1:0]                                     rd_ready;
+  logic          [ N_READER-1:0]                                     rd_accept;
 
-  logic          [N_READER-1:0]                                     data_v_q;
-  logic          [N_READER-1:0][ SYM_W-1:0]                         data_sym_q;
-  logic          [N_READER-1:0]                                     data_half_q;
-  logic          [N_READER-1:0]                                     out_v_q;
-  ant_vec_t      [N_READER-1:0]                                     out_data_q;
+  logic          [ N_READER-1:0]                                     data_v_q;
+  reb_pos_t      [ N_READER-1:0]                                     data_pos_q;
+  logic          [ N_READER-1:0]                                     data_half_q;
+  logic          [ N_READER-1:0]                                     out_v_q;
+  ant_vec_t      [ N_READER-1:0]                                     out_data_q;
 
-  logic          [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_en;
-  logic          [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_we;
-  logic          [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0][ADDR_W-1:0] bank_addr;
-  cplx16_t       [   N_SYM-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_rdata;
+  logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_en;
+  logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_we;
+  logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0][ADDR_W-1:0] bank_addr;
+  cplx16_t       [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_rdata;
 
   // Size the half-bands from the carrier
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,7 +120,7 @@ module pxo_reb
   always_ff @(posedge clk) begin
     if (fft_reb_valid) begin
       wr_slot_q                <= fft_reb_beat.abs_slot;
-      wr_sym_q                 <= fft_reb_beat.sym;
+      wr_pos_q                 <= pxo_reb_pos(fft_reb_beat.abs_slot, fft_reb_beat.sym);
       wr_ant_q                 <= fft_reb_beat.ant;
       wr_half_en_q[HALF_UPPER] <= (SC_W'(fft_reb_beat.bin) < half_band);
       wr_half_en_q[HALF_LOWER] <= (fft_reb_beat.bin >= lower_first);
@@ -129,20 +130,21 @@ module pxo_reb
       wr_data_q[HALF_LOWER]    <= fft_reb_beat.re[1];
     end
     if (fft_reb_done_valid) begin
-      done_q <= fft_reb_done;
+      done_q     <= fft_reb_done;
+      done_pos_q <= pxo_reb_pos(fft_reb_done.abs_slot, fft_reb_done.sym);
     end
   end
 
   // Locate each read request
   assign rd_valid = {eq_reb_rd_valid, dmrs_reb_rd_valid};
-  assign rd_sym   = {eq_reb_rd_sym, dmrs_reb_rd_sym};
+  assign rd_pos   = {eq_reb_rd_pos, dmrs_reb_rd_pos};
   assign rd_sc    = {eq_reb_rd_sc, dmrs_reb_rd_sc};
 
   always_comb begin
     for (int unsigned reader = 0; reader < N_READER; reader++) begin
       rd_half[reader] = (rd_sc[reader] >= half_band);
       rd_addr[reader] = ADDR_W'(rd_half[reader] ? rd_sc[reader] - half_band : rd_sc[reader]);
-      rd_write_block[reader] = wr_valid_q && (wr_sym_q == rd_sym[reader]) &&
+      rd_write_block[reader] = wr_valid_q && (wr_pos_q == rd_pos[reader]) &&
           wr_half_en_q[rd_half[reader]];
     end
   end
@@ -150,7 +152,7 @@ module pxo_reb
   // Let the FFT write win, then pxo_dmrs over pxo_eq
   assign rd_ready[READER_DMRS] = !rd_write_block[READER_DMRS];
   assign rd_ready[READER_EQ] = !rd_write_block[READER_EQ] &&
-      !(rd_valid[READER_DMRS] && (rd_sym[READER_DMRS] == rd_sym[READER_EQ]) &&
+      !(rd_valid[READER_DMRS] && (rd_pos[READER_DMRS] == rd_pos[READER_EQ]) &&
         (rd_half[READER_DMRS] == rd_half[READER_EQ]));
   assign rd_accept = rd_valid & rd_ready;
 
@@ -159,18 +161,18 @@ module pxo_reb
 
   // Drive the banks, one owner each per cycle
   always_comb begin
-    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
       for (int unsigned ant = 0; ant < N_ANT; ant++) begin
         for (int unsigned half = 0; half < N_HALF; half++) begin
-          bank_we[sym][ant][half] = wr_valid_q && (wr_sym_q == SYM_W'(sym)) &&
+          bank_we[pos][ant][half] = wr_valid_q && (wr_pos_q == REB_POS_W'(pos)) &&
               (wr_ant_q == ANT_W'(ant)) && wr_half_en_q[half];
-          bank_en[sym][ant][half] = bank_we[sym][ant][half];
-          bank_addr[sym][ant][half] = wr_addr_q[half];
+          bank_en[pos][ant][half] = bank_we[pos][ant][half];
+          bank_addr[pos][ant][half] = wr_addr_q[half];
           for (int unsigned reader = 0; reader < N_READER; reader++) begin
-            if (rd_accept[reader] && (rd_sym[reader] == SYM_W'(sym)) &&
+            if (rd_accept[reader] && (rd_pos[reader] == REB_POS_W'(pos)) &&
                 (rd_half[reader] == half[0])) begin
-              bank_en[sym][ant][half]   = 1'b1;
-              bank_addr[sym][ant][half] = rd_addr[reader];
+              bank_en[pos][ant][half]   = 1'b1;
+              bank_addr[pos][ant][half] = rd_addr[reader];
             end
           end
         end
@@ -178,7 +180,7 @@ module pxo_reb
     end
   end
 
-  for (genvar sym = 0; sym < N_SYM; sym++) begin : g_sym
+  for (genvar pos = 0; pos < N_REB_POS; pos++) begin : g_pos
     for (genvar ant = 0; ant < N_ANT; ant++) begin : g_ant
       for (genvar half = 0; half < N_HALF; half++) begin : g_half
         pxo_ram_sp #(
@@ -186,11 +188,11 @@ module pxo_reb
             .WIDTH(2 * SAMPLE_W)
         ) u_bank (
             .clk  (clk),
-            .en   (bank_en[sym][ant][half]),
-            .we   (bank_we[sym][ant][half]),
-            .addr (bank_addr[sym][ant][half]),
+            .en   (bank_en[pos][ant][half]),
+            .we   (bank_we[pos][ant][half]),
+            .addr (bank_addr[pos][ant][half]),
             .wdata(wr_data_q[half]),
-            .rdata(bank_rdata[sym][ant][half])
+            .rdata(bank_rdata[pos][ant][half])
         );
       end
     end
@@ -213,12 +215,12 @@ module pxo_reb
   always_ff @(posedge clk) begin
     for (int unsigned reader = 0; reader < N_READER; reader++) begin
       if (rd_accept[reader]) begin
-        data_sym_q[reader]  <= rd_sym[reader];
+        data_pos_q[reader]  <= rd_pos[reader];
         data_half_q[reader] <= rd_half[reader];
       end
       if (data_v_q[reader]) begin
         for (int unsigned ant = 0; ant < N_ANT; ant++) begin
-          out_data_q[reader][ant] <= bank_rdata[data_sym_q[reader]][ant][data_half_q[reader]];
+          out_data_q[reader][ant] <= bank_rdata[data_pos_q[reader]][ant][data_half_q[reader]];
         end
       end
     end
@@ -235,16 +237,17 @@ module pxo_reb
       .rst_n               (rst_n),
       .ctl_dp_clear        (ctl_dp_clear),
       .wr_valid            (wr_valid_q),
-      .wr_sym              (wr_sym_q),
+      .wr_pos              (wr_pos_q),
       .wr_slot             (wr_slot_q),
       .done_valid          (done_valid_q),
       .done                (done_q),
+      .done_pos            (done_pos_q),
       .ctl_reb_claim_valid (ctl_reb_claim_valid),
       .ctl_reb_claim       (ctl_reb_claim),
       .dmrs_reb_release    (dmrs_reb_release),
-      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .dmrs_reb_release_pos(dmrs_reb_release_pos),
       .eq_reb_release      (eq_reb_release),
-      .eq_reb_release_sym  (eq_reb_release_sym),
+      .eq_reb_release_pos  (eq_reb_release_pos),
       .reb_sym_table       (reb_sym_table),
       .reb_ctl_overrun     (reb_ctl_overrun),
       .reb_ctl_overrun_slot(reb_ctl_overrun_slot)

@@ -8,34 +8,34 @@ module pxo_reb_chk
 
     input logic ctl_dp_clear,
 
-    input logic                 dmrs_reb_rd_valid,
-    input logic     [SYM_W-1:0] dmrs_reb_rd_sym,
-    input logic     [ SC_W-1:0] dmrs_reb_rd_sc,
-    input logic                 reb_dmrs_rd_ready,
-    input logic                 reb_dmrs_rd_valid,
-    input ant_vec_t             reb_dmrs_rd_data,
+    input logic                dmrs_reb_rd_valid,
+    input reb_pos_t            dmrs_reb_rd_pos,
+    input logic     [SC_W-1:0] dmrs_reb_rd_sc,
+    input logic                reb_dmrs_rd_ready,
+    input logic                reb_dmrs_rd_valid,
+    input ant_vec_t            reb_dmrs_rd_data,
 
-    input logic                 eq_reb_rd_valid,
-    input logic     [SYM_W-1:0] eq_reb_rd_sym,
-    input logic     [ SC_W-1:0] eq_reb_rd_sc,
-    input logic                 reb_eq_rd_ready,
-    input logic                 reb_eq_rd_valid,
-    input ant_vec_t             reb_eq_rd_data,
+    input logic                eq_reb_rd_valid,
+    input reb_pos_t            eq_reb_rd_pos,
+    input logic     [SC_W-1:0] eq_reb_rd_sc,
+    input logic                reb_eq_rd_ready,
+    input logic                reb_eq_rd_valid,
+    input ant_vec_t            reb_eq_rd_data,
 
     input logic [1:0] rd_half,
     input logic [1:0] rd_accept,
 
-    input logic                             wr_valid_q,
-    input logic [SYM_W-1:0]                 wr_sym_q,
-    input logic [ANT_W-1:0]                 wr_ant_q,
-    input logic [      1:0]                 wr_half_en_q,
-    input logic [N_SYM-1:0][N_ANT-1:0][1:0] bank_we,
+    input logic                                     wr_valid_q,
+    input reb_pos_t                                 wr_pos_q,
+    input logic     [    ANT_W-1:0]                 wr_ant_q,
+    input logic     [          1:0]                 wr_half_en_q,
+    input logic     [N_REB_POS-1:0][N_ANT-1:0][1:0] bank_we,
 
     input logic      reb_ctl_overrun,
     input abs_slot_t reb_ctl_overrun_slot
 );
 
-  localparam int unsigned READ_FIELDS_W = SYM_W + SC_W;
+  localparam int unsigned READ_FIELDS_W = REB_POS_W + SC_W;
 
   logic out_of_reset_q;
   logic checking;
@@ -59,7 +59,7 @@ module pxo_reb_chk
       .rst_n(checking),
       .valid(dmrs_reb_rd_valid),
       .ready(reb_dmrs_rd_ready),
-      .data ({dmrs_reb_rd_sym, dmrs_reb_rd_sc})
+      .data ({dmrs_reb_rd_pos, dmrs_reb_rd_sc})
   );
 
   pxo_handshake_chk #(
@@ -69,19 +69,21 @@ module pxo_reb_chk
       .rst_n(checking),
       .valid(eq_reb_rd_valid),
       .ready(reb_eq_rd_ready),
-      .data ({eq_reb_rd_sym, eq_reb_rd_sc})
+      .data ({eq_reb_rd_pos, eq_reb_rd_sc})
   );
 
   // Give every bank its collision check, with accepted reads against the write
-  for (genvar sym = 0; sym < N_SYM; sym++) begin : g_sym
+  for (genvar pos = 0; pos < N_REB_POS; pos++) begin : g_pos
     for (genvar ant = 0; ant < N_ANT; ant++) begin : g_ant
       for (genvar half = 0; half < 2; half++) begin : g_half
         pxo_ram_collision_chk u_collision (
             .clk(clk),
             .rst_n(checking),
-            .rd_req((rd_accept[0] && (dmrs_reb_rd_sym == sym[SYM_W-1:0]) && (rd_half[0] == half[0])) ||
-                    (rd_accept[1] && (eq_reb_rd_sym == sym[SYM_W-1:0]) && (rd_half[1] == half[0]))),
-            .wr_req(bank_we[sym][ant][half])
+            .rd_req((rd_accept[0] && (dmrs_reb_rd_pos == pos[REB_POS_W-1:0]) &&
+                     (rd_half[0] == half[0])) ||
+                    (rd_accept[1] && (eq_reb_rd_pos == pos[REB_POS_W-1:0]) &&
+                     (rd_half[1] == half[0]))),
+            .wr_req(bank_we[pos][ant][half])
         );
       end
     end
@@ -90,22 +92,22 @@ module pxo_reb_chk
   // The two readers never share a bank
   f_readers_apart :
   assert property (@(posedge clk) !checking || !(rd_accept[0] && rd_accept[1] &&
-      (dmrs_reb_rd_sym == eq_reb_rd_sym) && (rd_half[0] == rd_half[1])));
+      (dmrs_reb_rd_pos == eq_reb_rd_pos) && (rd_half[0] == rd_half[1])));
   a_readers_apart :
   assert property (@(posedge clk) disable iff (!checking)
-      rd_accept[0] && rd_accept[1] |-> (dmrs_reb_rd_sym != eq_reb_rd_sym) ||
+      rd_accept[0] && rd_accept[1] |-> (dmrs_reb_rd_pos != eq_reb_rd_pos) ||
       (rd_half[0] != rd_half[1]));
 
   // An FFT write blocks every read of its banks
   a_write_wins :
   assert property (@(posedge clk) disable iff (!checking)
-      wr_valid_q && dmrs_reb_rd_valid && (dmrs_reb_rd_sym == wr_sym_q) &&
+      wr_valid_q && dmrs_reb_rd_valid && (dmrs_reb_rd_pos == wr_pos_q) &&
       wr_half_en_q[rd_half[0]] |-> !reb_dmrs_rd_ready);
 
   // pxo_dmrs waits only for the FFT
   a_dmrs_first :
   assert property (@(posedge clk) disable iff (!checking)
-      dmrs_reb_rd_valid && !(wr_valid_q && (dmrs_reb_rd_sym == wr_sym_q) &&
+      dmrs_reb_rd_valid && !(wr_valid_q && (dmrs_reb_rd_pos == wr_pos_q) &&
       wr_half_en_q[rd_half[0]]) |-> reb_dmrs_rd_ready);
 
   // Data returns exactly two cycles after the accept
@@ -140,7 +142,7 @@ module pxo_reb_chk
       bank_we
   ) == $countones(
       wr_half_en_q
-  )) && (bank_we[wr_sym_q][wr_ant_q] == wr_half_en_q));
+  )) && (bank_we[wr_pos_q][wr_ant_q] == wr_half_en_q));
 
   // Overrun reports carry a known slot
   a_overrun_known :

@@ -8,20 +8,21 @@ module pxo_reb_own
 
     input logic ctl_dp_clear,
 
-    input logic                  wr_valid,
-    input logic      [SYM_W-1:0] wr_sym,
-    input abs_slot_t             wr_slot,
+    input logic      wr_valid,
+    input reb_pos_t  wr_pos,
+    input abs_slot_t wr_slot,
 
     input logic          done_valid,
     input fft_reb_done_t done,
+    input reb_pos_t      done_pos,
 
     input logic       ctl_reb_claim_valid,
     input reb_claim_t ctl_reb_claim,
 
-    input logic             dmrs_reb_release,
-    input logic [SYM_W-1:0] dmrs_reb_release_sym,
-    input logic             eq_reb_release,
-    input logic [SYM_W-1:0] eq_reb_release_sym,
+    input logic     dmrs_reb_release,
+    input reb_pos_t dmrs_reb_release_pos,
+    input logic     eq_reb_release,
+    input reb_pos_t eq_reb_release_pos,
 
     output reb_sym_table_t reb_sym_table,
     output logic           reb_ctl_overrun,
@@ -32,15 +33,17 @@ module pxo_reb_own
   localparam int unsigned N_READER = 2;
   localparam int unsigned READER_DMRS = 0;
   localparam int unsigned READER_EQ = 1;
-  localparam int unsigned COUNT_W = 3;
+  // One count per in-flight entry at most, so counts never saturate in use
+  localparam int unsigned COUNT_W = INFLIGHT_W + 1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
-  typedef logic [N_READER-1:0][N_SYM-1:0][COUNT_W-1:0] reb_count_t;
+  typedef logic [N_READER-1:0][N_REB_POS-1:0][COUNT_W-1:0] reb_count_t;
+  typedef logic [N_READER-1:0][N_SYM-1:0][COUNT_W-1:0] reb_claim_count_t;
 
   typedef struct packed {
-    logic       valid;
-    abs_slot_t  abs_slot;
-    reb_count_t count;
+    logic             valid;
+    abs_slot_t        abs_slot;
+    reb_claim_count_t count;
   } reb_pending_t;
 
   // Add two counts, saturating
@@ -51,49 +54,55 @@ module pxo_reb_own
     return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
   endfunction
 
-  reb_sym_table_t                           table_q;
-  reb_count_t                               need_q;
-  reb_count_t                               need_next;
-  reb_count_t                               skip_q;
-  reb_count_t                               skip_next;
-  reb_pending_t   [ N_CLAIM-1:0]            pending_q;
-  reb_pending_t   [ N_CLAIM-1:0]            pending_next;
+  reb_sym_table_t                            table_q;
+  reb_count_t                                need_q;
+  reb_count_t                                need_next;
+  reb_count_t                                skip_q;
+  reb_count_t                                skip_next;
+  reb_pending_t   [  N_CLAIM-1:0]            pending_q;
+  reb_pending_t   [  N_CLAIM-1:0]            pending_next;
 
-  logic           [N_READER-1:0][N_SYM-1:0] claim_mask;
-  logic           [N_READER-1:0]            release_valid;
-  logic           [N_READER-1:0][SYM_W-1:0] release_sym;
-  logic           [   N_SYM-1:0]            written_now;
-  logic           [ N_CLAIM-1:0]            claim_match;
-  logic                                     claim_merge;
-  logic                                     claim_index;
-  logic           [   N_SYM-1:0]            need_any;
+  logic           [ N_READER-1:0][N_SYM-1:0] claim_mask;
+  logic           [ N_READER-1:0]            release_valid;
+  reb_pos_t       [ N_READER-1:0]            release_pos;
+  logic           [    N_SYM-1:0]            written_now;
+  reb_pos_t       [    N_SYM-1:0]            claim_pos;
+  logic           [  N_CLAIM-1:0]            claim_match;
+  logic                                      claim_merge;
+  logic                                      claim_index;
+  logic           [N_REB_POS-1:0]            need_any;
+  logic           [N_REB_POS-1:0]            claim_new;
 
-  logic           [   N_SYM-1:0]            beat_victim;
-  logic           [ N_CLAIM-1:0]            pending_done;
-  logic           [ N_CLAIM-1:0]            done_hit;
-  logic           [ N_CLAIM-1:0]            done_drop;
+  logic           [N_REB_POS-1:0]            beat_victim;
+  logic           [  N_CLAIM-1:0]            pending_done;
+  logic           [  N_CLAIM-1:0]            done_hit;
+  logic           [  N_CLAIM-1:0]            done_drop;
+  reb_pos_t       [  N_CLAIM-1:0]            drop_pos;
 
-  logic                                     victim_beat;
-  abs_slot_t                                victim_beat_slot;
-  logic                                     victim_drop;
-  abs_slot_t                                victim_drop_slot;
-  logic                                     report_q;
-  abs_slot_t                                report_slot_q;
-  logic                                     report_next_q;
-  abs_slot_t                                report_next_slot_q;
+  logic                                      victim_beat;
+  abs_slot_t                                 victim_beat_slot;
+  logic                                      victim_drop;
+  abs_slot_t                                 victim_drop_slot;
+  logic                                      report_q;
+  abs_slot_t                                 report_slot_q;
+  logic                                      report_next_q;
+  abs_slot_t                                 report_next_slot_q;
 
   assign claim_mask[READER_DMRS] = ctl_reb_claim.dmrs_mask;
   assign claim_mask[READER_EQ] = ctl_reb_claim.eq_mask;
   assign release_valid = {eq_reb_release, dmrs_reb_release};
-  assign release_sym = {eq_reb_release_sym, dmrs_reb_release_sym};
+  assign release_pos = {eq_reb_release_pos, dmrs_reb_release_pos};
 
   // Symbols that hold, or finish with, the claimed slot in this cycle
   always_comb begin
     for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-      written_now[sym] = (table_q[sym].written &&
-                          (table_q[sym].abs_slot == ctl_reb_claim.abs_slot)) ||
+      claim_pos[sym] = pxo_reb_pos(ctl_reb_claim.abs_slot, SYM_W'(sym));
+      written_now[sym] = (table_q[claim_pos[sym]].written &&
+                          (table_q[claim_pos[sym]].abs_slot == ctl_reb_claim.abs_slot)) ||
           (done_valid && (done.sym == SYM_W'(sym)) && (done.abs_slot == ctl_reb_claim.abs_slot));
-      need_any[sym] = (need_q[READER_DMRS][sym] != '0) || (need_q[READER_EQ][sym] != '0);
+    end
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+      need_any[pos] = (need_q[READER_DMRS][pos] != '0) || (need_q[READER_EQ][pos] != '0);
     end
   end
 
@@ -115,12 +124,12 @@ module pxo_reb_own
 
   // Find what a write beat of a new slot takes away
   always_comb begin
-    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-      beat_victim[sym] = wr_valid && (wr_sym == SYM_W'(sym)) &&
-          (table_q[sym].abs_slot != wr_slot) && need_any[sym];
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+      beat_victim[pos] = wr_valid && (wr_pos == REB_POS_W'(pos)) &&
+          (table_q[pos].abs_slot != wr_slot) && need_any[pos];
     end
     victim_beat = |beat_victim;
-    victim_beat_slot = table_q[wr_sym].abs_slot;
+    victim_beat_slot = table_q[wr_pos].abs_slot;
   end
 
   // Apply pending claims when their symbols finish, and drop those a later slot overtook
@@ -132,47 +141,60 @@ module pxo_reb_own
       done_hit[entry] = pending_done[entry] && (pending_q[entry].abs_slot == done.abs_slot);
       done_drop[entry] = pending_done[entry] &&
           pxo_slot_after(done.abs_slot, pending_q[entry].abs_slot);
+      drop_pos[entry] = pxo_reb_pos(pending_q[entry].abs_slot, done.sym);
     end
     victim_drop = |done_drop;
     victim_drop_slot = done_drop[0] ? pending_q[0].abs_slot : pending_q[1].abs_slot;
   end
 
+  // Mark the positions of the claimed symbols already written
+  always_comb begin
+    claim_new = '0;
+    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
+      if (written_now[sym]) begin
+        claim_new[claim_pos[sym]] = 1'b1;
+      end
+    end
+  end
+
   // Count needs and stale releases: overrun first, then release, then new needs
   always_comb begin
+    logic [SYM_W-1:0] pos_sym;
     for (int unsigned reader = 0; reader < N_READER; reader++) begin
-      for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-        need_next[reader][sym] = need_q[reader][sym];
-        skip_next[reader][sym] = skip_q[reader][sym];
+      for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+        pos_sym = SYM_W'((pos >= N_SYM) ? pos - N_SYM : pos);
+        need_next[reader][pos] = need_q[reader][pos];
+        skip_next[reader][pos] = skip_q[reader][pos];
 
         // Take the needs of an overrun victim away and expect its releases
-        if (beat_victim[sym]) begin
-          need_next[reader][sym] = '0;
-          skip_next[reader][sym] = add_sat(skip_next[reader][sym], need_q[reader][sym]);
+        if (beat_victim[pos]) begin
+          need_next[reader][pos] = '0;
+          skip_next[reader][pos] = add_sat(skip_next[reader][pos], need_q[reader][pos]);
         end
         for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
-          if (done_drop[entry] && (done.sym == SYM_W'(sym))) begin
-            skip_next[reader][sym] =
-                add_sat(skip_next[reader][sym], pending_q[entry].count[reader][sym]);
+          if (done_drop[entry] && (drop_pos[entry] == REB_POS_W'(pos))) begin
+            skip_next[reader][pos] =
+                add_sat(skip_next[reader][pos], pending_q[entry].count[reader][pos_sym]);
           end
         end
 
         // Release, or swallow a victim's release
-        if (release_valid[reader] && (release_sym[reader] == SYM_W'(sym))) begin
-          if (skip_next[reader][sym] != '0) begin
-            skip_next[reader][sym] = skip_next[reader][sym] - 1'b1;
-          end else if (need_next[reader][sym] != '0) begin
-            need_next[reader][sym] = need_next[reader][sym] - 1'b1;
+        if (release_valid[reader] && (release_pos[reader] == REB_POS_W'(pos))) begin
+          if (skip_next[reader][pos] != '0) begin
+            skip_next[reader][pos] = skip_next[reader][pos] - 1'b1;
+          end else if (need_next[reader][pos] != '0) begin
+            need_next[reader][pos] = need_next[reader][pos] - 1'b1;
           end
         end
 
         // Add the needs of a claim on written data and of pending claims now written
-        if (ctl_reb_claim_valid && claim_mask[reader][sym] && written_now[sym]) begin
-          need_next[reader][sym] = add_sat(need_next[reader][sym], COUNT_W'(1));
+        if (ctl_reb_claim_valid && claim_mask[reader][pos_sym] && claim_new[pos]) begin
+          need_next[reader][pos] = add_sat(need_next[reader][pos], COUNT_W'(1));
         end
         for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
-          if (done_hit[entry] && (done.sym == SYM_W'(sym))) begin
-            need_next[reader][sym] =
-                add_sat(need_next[reader][sym], pending_q[entry].count[reader][sym]);
+          if (done_hit[entry] && (done_pos == REB_POS_W'(pos))) begin
+            need_next[reader][pos] =
+                add_sat(need_next[reader][pos], pending_q[entry].count[reader][pos_sym]);
           end
         end
       end
@@ -237,14 +259,14 @@ module pxo_reb_own
       table_q <= '0;
     end else begin
       if (wr_valid) begin
-        table_q[wr_sym].written  <= 1'b0;
-        table_q[wr_sym].abs_slot <= wr_slot;
+        table_q[wr_pos].written  <= 1'b0;
+        table_q[wr_pos].abs_slot <= wr_slot;
       end
       if (done_valid) begin
-        table_q[done.sym].written   <= 1'b1;
-        table_q[done.sym].abs_slot  <= done.abs_slot;
-        table_q[done.sym].exponent  <= done.exponent;
-        table_q[done.sym].sat_count <= done.sat_count;
+        table_q[done_pos].written   <= 1'b1;
+        table_q[done_pos].abs_slot  <= done.abs_slot;
+        table_q[done_pos].exponent  <= done.exponent;
+        table_q[done_pos].sat_count <= done.sat_count;
       end
     end
   end

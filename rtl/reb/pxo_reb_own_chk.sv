@@ -8,14 +8,15 @@ module pxo_reb_own_chk
 
     input logic ctl_dp_clear,
 
-    input logic                      wr_valid,
-    input logic          [SYM_W-1:0] wr_sym,
-    input abs_slot_t                 wr_slot,
-    input logic                      done_valid,
-    input fft_reb_done_t             done,
+    input logic          wr_valid,
+    input reb_pos_t      wr_pos,
+    input abs_slot_t     wr_slot,
+    input logic          done_valid,
+    input fft_reb_done_t done,
+    input reb_pos_t      done_pos,
 
-    input reb_sym_table_t table_q,
-    input logic [1:0][N_SYM-1:0][2:0] need_q,
+    input reb_sym_table_t                                    table_q,
+    input logic           [1:0][N_REB_POS-1:0][INFLIGHT_W:0] need_q,
 
     input logic victim_beat,
     input logic victim_drop,
@@ -38,8 +39,8 @@ module pxo_reb_own_chk
   end
 
   assign checking = out_of_reset_q && !ctl_dp_clear;
-  assign new_slot_write = wr_valid && (table_q[wr_sym].abs_slot != wr_slot);
-  assign needed = (need_q[0][wr_sym] != '0) || (need_q[1][wr_sym] != '0);
+  assign new_slot_write = wr_valid && (table_q[wr_pos].abs_slot != wr_slot);
+  assign needed = (need_q[0][wr_pos] != '0) || (need_q[1][wr_pos] != '0);
 
   // A write of a new slot over a needed symbol is an overrun, reported the next cycle
   f_overrun_seen :
@@ -61,21 +62,27 @@ module pxo_reb_own_chk
   assert property (@(posedge clk) disable iff (!checking)
       report_next_q |-> !victim_beat && !victim_drop);
 
+  // Every symbol of a slot has its own ring position
+  a_pos_of_symbol :
+  assert property (@(posedge clk) disable iff (!checking) done_valid |-> done_pos == pxo_reb_pos(
+      done.abs_slot, done.sym
+  ));
+
   // A done record closes a symbol that the FFT has just written for that slot
   a_done_after_write :
   assert property (@(posedge clk) disable iff (!checking)
-      done_valid |-> (table_q[done.sym].abs_slot == done.abs_slot) && !table_q[done.sym].written);
+      done_valid |-> (table_q[done_pos].abs_slot == done.abs_slot) && !table_q[done_pos].written);
 
   // The table takes the exponent and saturation count of the done record
   a_done_recorded :
   assert property (@(posedge clk) disable iff (!checking) done_valid |=> table_q[$past(
-      done.sym
+      done_pos
   )].written && (table_q[$past(
-      done.sym
+      done_pos
   )].exponent == $past(
       done.exponent
   )) && (table_q[$past(
-      done.sym
+      done_pos
   )].sat_count == $past(
       done.sat_count
   )));

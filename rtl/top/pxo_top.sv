@@ -95,22 +95,22 @@ module pxo_top
   abs_slot_t                  reb_ctl_overrun_slot;
 
   logic                       dmrs_reb_rd_valid;
-  logic           [SYM_W-1:0] dmrs_reb_rd_sym;
+  reb_pos_t                   dmrs_reb_rd_pos;
   logic           [ SC_W-1:0] dmrs_reb_rd_sc;
   logic                       reb_dmrs_rd_ready;
   logic                       reb_dmrs_rd_valid;
   ant_vec_t                   reb_dmrs_rd_data;
   logic                       dmrs_reb_release;
-  logic           [SYM_W-1:0] dmrs_reb_release_sym;
+  reb_pos_t                   dmrs_reb_release_pos;
 
   logic                       eq_reb_rd_valid;
-  logic           [SYM_W-1:0] eq_reb_rd_sym;
+  reb_pos_t                   eq_reb_rd_pos;
   logic           [ SC_W-1:0] eq_reb_rd_sc;
   logic                       reb_eq_rd_ready;
   logic                       reb_eq_rd_valid;
   ant_vec_t                   reb_eq_rd_data;
   logic                       eq_reb_release;
-  logic           [SYM_W-1:0] eq_reb_release_sym;
+  reb_pos_t                   eq_reb_release_pos;
 
   // Back end
   logic                       dmrs_chest_valid;
@@ -291,21 +291,21 @@ module pxo_top
       .ctl_reb_claim_valid (ctl_reb_claim_valid),
       .ctl_reb_claim       (ctl_reb_claim),
       .dmrs_reb_rd_valid   (dmrs_reb_rd_valid),
-      .dmrs_reb_rd_sym     (dmrs_reb_rd_sym),
+      .dmrs_reb_rd_pos     (dmrs_reb_rd_pos),
       .dmrs_reb_rd_sc      (dmrs_reb_rd_sc),
       .reb_dmrs_rd_ready   (reb_dmrs_rd_ready),
       .reb_dmrs_rd_valid   (reb_dmrs_rd_valid),
       .reb_dmrs_rd_data    (reb_dmrs_rd_data),
       .dmrs_reb_release    (dmrs_reb_release),
-      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .dmrs_reb_release_pos(dmrs_reb_release_pos),
       .eq_reb_rd_valid     (eq_reb_rd_valid),
-      .eq_reb_rd_sym       (eq_reb_rd_sym),
+      .eq_reb_rd_pos       (eq_reb_rd_pos),
       .eq_reb_rd_sc        (eq_reb_rd_sc),
       .reb_eq_rd_ready     (reb_eq_rd_ready),
       .reb_eq_rd_valid     (reb_eq_rd_valid),
       .reb_eq_rd_data      (reb_eq_rd_data),
       .eq_reb_release      (eq_reb_release),
-      .eq_reb_release_sym  (eq_reb_release_sym),
+      .eq_reb_release_pos  (eq_reb_release_pos),
       .reb_sym_table       (reb_sym_table),
       .reb_ctl_overrun     (reb_ctl_overrun),
       .reb_ctl_overrun_slot(reb_ctl_overrun_slot)
@@ -319,13 +319,13 @@ module pxo_top
       .ctl_be_table        (ctl_be_table),
       .reb_sym_table       (reb_sym_table),
       .dmrs_reb_rd_valid   (dmrs_reb_rd_valid),
-      .dmrs_reb_rd_sym     (dmrs_reb_rd_sym),
+      .dmrs_reb_rd_pos     (dmrs_reb_rd_pos),
       .dmrs_reb_rd_sc      (dmrs_reb_rd_sc),
       .reb_dmrs_rd_ready   (reb_dmrs_rd_ready),
       .reb_dmrs_rd_valid   (reb_dmrs_rd_valid),
       .reb_dmrs_rd_data    (reb_dmrs_rd_data),
       .dmrs_reb_release    (dmrs_reb_release),
-      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .dmrs_reb_release_pos(dmrs_reb_release_pos),
       .dmrs_chest_valid    (dmrs_chest_valid),
       .dmrs_chest_ready    (dmrs_chest_ready),
       .dmrs_chest_beat     (dmrs_chest_beat)
@@ -388,13 +388,13 @@ module pxo_top
       .eq_ctl_stats        (eq_ctl_stats),
       .reb_sym_table       (reb_sym_table),
       .eq_reb_rd_valid     (eq_reb_rd_valid),
-      .eq_reb_rd_sym       (eq_reb_rd_sym),
+      .eq_reb_rd_pos       (eq_reb_rd_pos),
       .eq_reb_rd_sc        (eq_reb_rd_sc),
       .reb_eq_rd_ready     (reb_eq_rd_ready),
       .reb_eq_rd_valid     (reb_eq_rd_valid),
       .reb_eq_rd_data      (reb_eq_rd_data),
       .eq_reb_release      (eq_reb_release),
-      .eq_reb_release_sym  (eq_reb_release_sym),
+      .eq_reb_release_pos  (eq_reb_release_pos),
       .mmse_eq_stamp       (mmse_eq_stamp),
       .eq_mmse_release     (eq_mmse_release),
       .eq_mmse_release_half(eq_mmse_release_half),
