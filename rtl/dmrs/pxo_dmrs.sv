@@ -32,7 +32,6 @@ module pxo_dmrs
 );
 
   localparam int unsigned FIFO_DEPTH = 8;
-  localparam int unsigned FIFO_PTR_W = 3;
   localparam int unsigned CREDIT_W = 4;
   localparam int unsigned Z_W = SAMPLE_W + 1;
   localparam int unsigned SHIFT_W = 5;
@@ -166,13 +165,14 @@ module pxo_dmrs
   dmrs_chest_beat_t                           diff_beat;
 
   // Output FIFO
-  dmrs_chest_beat_t [    FIFO_DEPTH-1:0]      fifo_q;
-  logic             [    FIFO_PTR_W-1:0]      fifo_wr_q;
-  logic             [    FIFO_PTR_W-1:0]      fifo_rd_q;
-  logic             [      CREDIT_W-1:0]      fifo_count_q;
   logic                                       fifo_push;
   dmrs_chest_beat_t                           fifo_push_beat;
+  logic                                       fifo_in_ready;
   logic                                       fifo_pop;
+  logic             [      CREDIT_W-1:0]      fifo_count;
+  logic                                       fifo_full;
+  logic                                       fifo_empty;
+  logic                                       unused_fifo_flags;
 
   slot_desc_t                                 desc;
   logic                                       entry_new;
@@ -664,37 +664,29 @@ module pxo_dmrs
     end
   end
 
-  // Output FIFO
+  // Output FIFO, which a push never finds full because every read reserves its beats
   assign fifo_pop = dmrs_chest_valid && dmrs_chest_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fifo_wr_q <= '0;
-      fifo_rd_q <= '0;
-      fifo_count_q <= '0;
-    end else if (ctl_dp_clear) begin
-      fifo_wr_q <= '0;
-      fifo_rd_q <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_wr_q <= fifo_wr_q + 1'b1;
-      end
-      if (fifo_pop) begin
-        fifo_rd_q <= fifo_rd_q + 1'b1;
-      end
-      fifo_count_q <= fifo_count_q + CREDIT_W'(fifo_push) - CREDIT_W'(fifo_pop);
-    end
-  end
+  pxo_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH($bits(dmrs_chest_beat_t)),
+      .FLOPS(1'b1)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_dp_clear),
+      .in_valid (fifo_push),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_push_beat),
+      .out_valid(dmrs_chest_valid),
+      .out_ready(dmrs_chest_ready),
+      .out_data (dmrs_chest_beat),
+      .full     (fifo_full),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
+  );
 
-  always_ff @(posedge clk) begin
-    if (fifo_push) begin
-      fifo_q[fifo_wr_q] <= fifo_push_beat;
-    end
-  end
-
-  assign dmrs_chest_valid = (fifo_count_q != '0);
-  assign dmrs_chest_beat = fifo_q[fifo_rd_q];
+  assign unused_fifo_flags = ^{fifo_in_ready, fifo_full, fifo_empty, fifo_count};
 
   // Release each DMRS symbol of the occasion
   assign dmrs_reb_release = (state_q == ST_RELEASE);

@@ -20,8 +20,9 @@ module pxo_dmrs_chk
     input dmrs_chest_beat_t dmrs_chest_beat,
 
     // Internal state
-    input logic [           3:0] fifo_count_q,
+    input logic [           3:0] fifo_count,
     input logic                  fifo_push,
+    input logic                  fifo_in_ready,
     input logic                  fifo_pop,
     input logic                  td1_pending_q,
     input logic                  s3_emit,
@@ -68,12 +69,12 @@ module pxo_dmrs_chk
   // Never push into a full FIFO
   a_fifo_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    fifo_push |-> (fifo_count_q < 4'(FIFO_DEPTH)));
+    fifo_push |-> fifo_in_ready && (fifo_count < 4'(FIFO_DEPTH)));
 
   // Reserved beats cover the FIFO contents
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    (fifo_count_q <= credit_used_q) && (credit_used_q <= 4'(FIFO_DEPTH)));
+    (fifo_count <= credit_used_q) && (credit_used_q <= 4'(FIFO_DEPTH)));
 
   // The held difference beat never meets a new beat
   a_td1_alone :
@@ -87,6 +88,6 @@ module pxo_dmrs_chk
   // Pop only a valid beat
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    fifo_pop |-> (fifo_count_q != '0));
+    fifo_pop |-> (fifo_count != '0));
 
 endmodule
