@@ -40,6 +40,12 @@ Missed targets and unmeasured figures
   The next step is a 19-bit REB word, which still fits the 39-bit macro.
 - The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
   (target 60 us) has no test yet and is not measured.
+- The lifetime budget of the resource-element ring (see :doc:`units/pxo_reb`) is worked out by
+  hand. No test yet runs two or three PDSCHs per slot at full combined load with a 30%
+  stalling sink, forces an overrun by holding the sink, or runs 40 slots at full load. The
+  bit-true model still refuses cases in which two consecutive slots dispatch more than four
+  descriptors, so three PDSCHs per slot cannot be modelled until it has the eight-entry
+  in-flight table.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
@@ -59,13 +65,6 @@ Weaknesses
   rounding can leave the last pivot above the clamp floor, and the set is written unflagged
   with large weights that saturation keeps in range. A sweep of 3,000 random such channels
   missed the flag on 6. ``test-mmse_unit`` reports the count without failing on it.
-- A second PDSCH in a slot is read only after the first one has finished, and the first one's
-  last group waits for its last occasion, so the second one's first symbols are read late in
-  the next slot. On a 512-point carrier at full rate, a second PDSCH behind a 24-RB two-layer
-  PDSCH with DMRS at symbols 2 and 11 differed from the model from LLR 128 of its symbol 0 on,
-  while its weight sets and the REB contents matched, which points to symbol 0 being
-  overwritten by the next slot before it was read. The end-to-end cases keep the first PDSCH
-  of such a slot small.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
   ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
   bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
@@ -88,6 +87,14 @@ Weaknesses
 Failing tests
 -------------
 
+- ``top_inflight`` expects the four-entry in-flight table: it holds the sink, pushes four slots
+  and two more descriptors for a fifth and expects the last two to be ``LATE``. With the
+  eight-entry table all six are dispatched, and ``STATUS.INFLIGHT_COUNT`` reads 6. The test
+  needs eight held slots and then two more.
+- ``top_e2e_bwp`` dispatches five descriptors, and the bit-true model numbers in-flight entries
+  modulo four, so the fifth descriptor's channel sets carry index 0 in the expected
+  ``chest_mmse`` and ``wset`` dumps where the design gives 4. With that index column renumbered modulo
+  eight, the case matches on every LLR, record and dump line.
 - ``top_irq`` fails on the discard count of a skew-buffer overflow. With the other ports 40
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
