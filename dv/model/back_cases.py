@@ -10,7 +10,7 @@ from dataclasses import dataclass, field
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from pxo_model.case import Case, Descriptor, Scenario, write_case  # noqa: E402
+from pxo_model.case import Case, Descriptor, Scenario, replayed, write_case  # noqa: E402
 from pxo_model.common import (f0_phase_word, slot_vectors, symbol_offset)  # noqa: E402
 from pxo_model.front import run_front  # noqa: E402
 from pxo_model.records import descriptor_errors  # noqa: E402
@@ -20,6 +20,11 @@ from pxo_model.wavegen import Channel, WaveConfig, generate  # noqa: E402
 CARRIER_RBS = {512: 24, 1024: 51, 2048: 106, 4096: 273}
 RING_BASE = 0x10000
 RING_SIZE = 256
+QUEUE_DEPTH = 16
+FRAME_SLOTS = 20
+
+# Last LLR of a slot within 60 us of its last sample, in clocks of 368.64 MHz
+LATENCY_LIMIT = 22118
 
 
 @dataclass
@@ -185,6 +190,98 @@ def build(params, seed, progress=print, chest_dump=None):
     return case, dict(wave=wave, front=front, back=back)
 
 
+def load_maps(time_mode=0):
+    """Full-load RE maps: the example slot, type 2 with data on the third CDM group, and
+    double-symbol DMRS at symbols 10 and 11 with data in the DMRS symbols."""
+    common = dict(layers=4, qam=3, sym_start=2, sym_count=12, prg_size=2, time_mode=time_mode)
+    return [
+        ("type 1 at symbols 2 and 11, two CDM groups without data",
+         pdsch(0, 273, **common)),
+        ("type 2 at symbols 2 and 11, data on the third CDM group",
+         pdsch(0, 273, dmrs_type=1, cdm_no_data=2, **common)),
+        ("type 1 double symbol at 2-3 and 10-11, data on the second CDM group",
+         pdsch(0, 273, dmrs_double=1, dmrs_sym_mask=(3 << 2) | (3 << 10), cdm_no_data=1,
+               ports=[0, 1, 4, 5], **common)),
+    ]
+
+
+def build_load(seed, time_mode=0, n_slots=40, first_slot=100, sink_seed=61, limit=LATENCY_LIMIT,
+               progress=print):
+    """Full four-layer load on a 4,096-point carrier for ``n_slots`` slots.
+
+    The waveform holds one frame of 20 slots and the case replays it, which keeps the DMRS of
+    every slot right because the sequence depends only on the slot number inside the frame.
+    Slot k carries RE map (k mod 20) mod 3. Sixteen descriptors are pushed before enable and one
+    more early in every slot, so the queue stays full. Every slot is compared by LLR count and
+    checksum, every record exactly, and the latency of every slot is checked against ``limit``
+    clocks (0 reports it only)."""
+    if first_slot % FRAME_SLOTS:
+        raise ValueError("the replayed frame must start at slot 0 of a frame")
+    n_fft = 4096
+    n_rb = CARRIER_RBS[n_fft]
+    per_slot = slot_vectors(n_fft)
+    grid_offset = 0
+    backoff = 100
+    f0_phase = f0_phase_word(3.5e9, n_fft)
+    maps = load_maps(time_mode)
+    channel = Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=35.0)
+
+    descs = []
+    for k in range(n_slots):
+        desc = copy.deepcopy(maps[(k % FRAME_SLOTS) % len(maps)][1])
+        desc.abs_slot = (first_slot + k) % 20480
+        desc.tag = (0x10 + k) & 0xFF
+        descs.append(desc)
+    for desc in descs:
+        errors = descriptor_errors(desc, n_rb)
+        if errors:
+            raise ValueError("load descriptor breaks the checks: %s" % ", ".join(errors))
+    wave = generate(WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=first_slot,
+                               slots=[[d] for d in descs[:FRAME_SLOTS]], f0_phase=f0_phase,
+                               lead=0, tail=0, channel=channel, backoff_db=15.0, seed=seed),
+                    progress=progress)
+    if wave.re.shape[1] != FRAME_SLOTS * per_slot:
+        raise ValueError("frame waveform has %d vectors" % wave.re.shape[1])
+
+    # Scenario: queue filled before enable, one push early in every slot
+    scenario = Scenario()
+    scenario.note("Full-load case, seed %d: %d slots of four layers of 256QAM on 273 RB, FFT 4096"
+                  % (seed, n_slots))
+    scenario.note("one frame of 20 slots replayed, %s, sink stalls 30%% of cycles on seed %d"
+                  % ("INTERP" if time_mode else "HOLD", sink_seed))
+    for k, (text, _) in enumerate(maps):
+        scenario.note("RE map %d: %s" % (k, text))
+    scenario.note("channel rms delay %.1f ns, Doppler %g Hz, SNR %g dB"
+                  % (wave.rms_delay_ns, channel.doppler_hz, channel.snr_db))
+    scenario.carrier(n_fft, n_rb, f0_phase, 0)
+    scenario.ingress(1, 0x1000, 0)
+    scenario.timing(grid_offset, backoff)
+    scenario.abs_slot(first_slot)
+    scenario.ring(RING_BASE, RING_SIZE)
+    scenario.pace(3)
+    scenario.add("sink", "random", 30, sink_seed)
+    scenario.replay(grid_offset + n_slots * per_slot + 1024)
+    scenario.latency(limit)
+    for desc in descs[:QUEUE_DEPTH]:
+        scenario.desc(desc, comment="slot %d tag %02x" % (desc.abs_slot, desc.tag))
+    scenario.enable()
+    for k, desc in enumerate(descs[QUEUE_DEPTH:]):
+        scenario.wait(grid_offset + k * per_slot + 2000,
+                      comment="slot %d started" % ((first_slot + k) % 20480))
+        scenario.desc(desc, comment="slot %d tag %02x" % (desc.abs_slot, desc.tag))
+    scenario.end()
+
+    # Expected counts, checksums and records from the bit-true model
+    re, im = replayed(scenario, wave.re, wave.im)
+    front = run_front(scenario, re, im, progress=progress)
+    back = run_back(scenario, front, progress=progress, sums=True, reuse=True, dumps=False)
+    if len(back.slots) != n_slots:
+        raise ValueError("%d of %d slots dispatched in the model" % (len(back.slots), n_slots))
+    case = Case(scenario=scenario, re=wave.re, im=wave.im, expect_llr=back.llr_lines,
+                expect_records=back.record_lines)
+    return case, dict(wave=wave, front=front, back=back)
+
+
 # Case types
 
 def _one_layer(qam, n_fft, snr_db, prg_size=0, wiener_set=0, llr_scale=None, noise_floor=None):
@@ -319,6 +416,35 @@ def _full():
                     notes=["full carrier of 273 RB, four layers of 256QAM, wideband PRG"])
 
 
+def _multi(count):
+    """Two or three PDSCHs that together fill a 1,024-point carrier with four layers of
+    256QAM, fed at the full rate, with the sink stalling 30% of cycles. Each PDSCH of a slot
+    has its own DMRS configuration. With three PDSCHs, slots of three alternate with slots of
+    one, so that two neighbouring slots never hold more descriptors than the in-flight table."""
+    def make():
+        example = dict(layers=4, qam=3, sym_start=2, sym_count=12, prg_size=2)
+        if count == 2:
+            group = [pdsch(0, 25, n_id=501, **example),
+                     pdsch(25, 26, dmrs_type=1, cdm_no_data=2, n_id=77, **example)]
+            slots = [group] * 4
+            notes = ["two PDSCHs per slot: RBs 0 to 24 type 1 at 2 and 11, RBs 25 to 50 type 2 "
+                     "at 2 and 11 with data on the third CDM group"]
+        else:
+            group = [pdsch(0, 17, n_id=501, **example),
+                     pdsch(17, 17, dmrs_type=1, cdm_no_data=2, n_id=77, **example),
+                     pdsch(34, 17, dmrs_double=1, dmrs_sym_mask=(3 << 2) | (3 << 10),
+                           cdm_no_data=1, ports=[0, 1, 4, 5], n_id=9, **example)]
+            slots = [group, [pdsch(0, 51, n_id=501, **example)], group, [pdsch(0, 51, **example)]]
+            notes = ["three PDSCHs in slots 0 and 2: RBs 0 to 16 type 1, RBs 17 to 33 type 2 "
+                     "with data on the third CDM group, RBs 34 to 50 double-symbol type 1 at 2-3 "
+                     "and 10-11, and one full-band PDSCH in slots 1 and 3"]
+        return BackCase(name="e2e_pdsch%d" % count, n_fft=1024, slots=slots,
+                        channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=35.0),
+                        sink=("random", 30, 83 + count),
+                        notes=notes + ["sink ready 70% of cycles, full-rate feed"])
+    return make
+
+
 def _dispatch():
     late = pdsch(0, 24, layers=1, qam=1)
     late.abs_slot = 20470
@@ -366,7 +492,15 @@ CASE_TYPES = {
     "e2e_clamp": _clamp,
     "e2e_full": _full,
     "e2e_dispatch": _dispatch,
+    "e2e_pdsch2": _multi(2),
+    "e2e_pdsch3": _multi(3),
     "e2e_first_slot_high": _first_slot_high,
+}
+
+# Full-load cases: HOLD, checked against 60 us, and INTERP, whose latency is only reported
+LOAD_TYPES = {
+    "e2e_load": dict(time_mode=0, limit=LATENCY_LIMIT),
+    "e2e_load_interp": dict(time_mode=1, limit=0),
 }
 
 
@@ -377,10 +511,22 @@ def main():
     parser.add_argument("--out", help="case directory to write")
     parser.add_argument("--chest-dump", help="take the channel sets from a chest_mmse dump")
     parser.add_argument("--list", action="store_true", help="list the case types")
+    parser.add_argument("--slots", type=int, default=40, help="slots of a load case")
     args = parser.parse_args()
     if args.list or not args.case_type:
-        for name in CASE_TYPES:
+        for name in list(CASE_TYPES) + list(LOAD_TYPES):
             print(name)
+        return 0
+    if args.case_type in LOAD_TYPES:
+        if not args.out:
+            parser.error("--out is required")
+        start = time.time()
+        print("back_cases: %s seed %d into %s" % (args.case_type, args.seed, args.out))
+        case, summary = build_load(args.seed, n_slots=args.slots, **LOAD_TYPES[args.case_type])
+        write_case(args.out, case)
+        print("back_cases: %s done in %.1f s, %d slots dispatched, %d records"
+              % (args.case_type, time.time() - start, len(summary["back"].slots),
+                 len(summary["back"].record_lines)))
         return 0
     if args.case_type not in CASE_TYPES:
         parser.error("unknown case type %s" % args.case_type)

@@ -125,6 +125,8 @@ COMMANDS = {
     "axi": "ddd",
     "desc": "h" * 16,
     "wait": "d",
+    "replay": "d",
+    "latency": "d",
     "slip": "s",
     "soft_reset": "",
     "end": "",
@@ -184,6 +186,22 @@ class Scenario:
     def slip(self, kind, comment=None):
         assert kind in ("advance", "retard")
         return self.add("slip", kind, comment=comment)
+
+    def replay(self, vectors):
+        """Send antenna.hex cyclically until ``vectors`` vectors have gone out."""
+        return self.add("replay", vectors)
+
+    def latency(self, clocks):
+        """Check every slot's last LLR against its last sample, within ``clocks``."""
+        return self.add("latency", clocks)
+
+    def replay_vectors(self):
+        """The vector count of the last ``replay`` command, or None."""
+        count = None
+        for command, args, _ in self.commands:
+            if command == "replay":
+                count = args[0]
+        return count
 
     def end(self):
         return self.add("end")
@@ -412,9 +430,19 @@ def write_case(directory, case, progress=print):
         progress("case: wrote expect_%s.txt (%d lines)" % (name, len(lines)))
 
 
+def replayed(scenario, re, im):
+    """The sample stream that a ``replay`` command sends, antenna.hex repeated cyclically."""
+    count = scenario.replay_vectors()
+    if count is None:
+        return re, im
+    index = np.arange(count) % re.shape[1]
+    return re[:, index], im[:, index]
+
+
 def load_case(directory):
-    """(Scenario, re, im) of a case directory."""
+    """(Scenario, re, im) of a case directory, with the stream as a replay sends it."""
     with open(os.path.join(directory, "scenario.txt")) as handle:
         scenario = Scenario.parse(handle.read())
     re, im = read_antenna(os.path.join(directory, "antenna.hex"))
+    re, im = replayed(scenario, re, im)
     return scenario, re, im

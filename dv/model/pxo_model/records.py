@@ -226,6 +226,36 @@ def llr_block(tag, abs_slot, llrs, flag="req"):
     return lines
 
 
+LLR_SUM_FACTOR = 0x100000001B3
+LLR_SUM_MASK = (1 << 64) - 1
+
+
+def llr_checksum(llrs):
+    """Checksum of one slot's LLRs in stream order: h = h x 0x100000001B3 + (byte + 1) modulo
+    2^64 over the bytes of the LLRs, from h = 0."""
+    import numpy as np
+
+    values = (np.asarray(llrs, dtype=np.int64) & 0xFF).astype(np.uint64) + np.uint64(1)
+    n = values.shape[0]
+    if n == 0:
+        return 0
+    powers = np.full(n, LLR_SUM_FACTOR, dtype=np.uint64)
+    powers[0] = 1
+    with np.errstate(over="ignore"):
+        powers = np.cumprod(powers, dtype=np.uint64)[::-1]
+        return int(np.sum(values * powers, dtype=np.uint64))
+
+
+def llr_sum_block(tag, abs_slot, llrs, flag="req"):
+    """The line of one slot in ``expect_llr.txt`` when the slot is compared by checksum."""
+    import numpy as np
+
+    llrs = np.asarray(llrs, dtype=np.int64)
+    if llrs.size and (llrs.min() < -127 or llrs.max() > 127):
+        raise ValueError("LLR outside -127 to 127")
+    return ["sum %x %d %d %s %016x" % (tag & 0xFF, abs_slot, len(llrs), flag, llr_checksum(llrs))]
+
+
 def parse_llr_blocks(lines):
     """(tag, abs_slot, llr_count, flag, beats) of every slot of ``expect_llr.txt`` lines."""
     blocks = []

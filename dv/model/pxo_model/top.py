@@ -8,7 +8,7 @@ from .common import FFT_SIZES, cp_length
 from .eq import SlotWeights, equalize_slot, occ_count
 from .mmse import mmse_sets
 from .records import (STATUS_OK, Push, dispatch, grid_from_front, late_record_words,
-                      llr_block, record_line, record_words)
+                      llr_block, llr_sum_block, record_line, record_words)
 
 INFLIGHT_DEPTH = 4
 
@@ -175,8 +175,29 @@ class SlotContext:
     regs: dict
 
 
-def run_back(scenario, front, chest=model_chest, progress=None):
-    """Back end of a case. ``front`` is the FrontResult of the same scenario and waveform."""
+def _same_input(entry, desc, arrays):
+    if entry["words"] != desc_key(desc):
+        return False
+    return all(np.array_equal(a, b) for a, b in zip(entry["arrays"], arrays))
+
+
+def desc_key(desc):
+    """Descriptor words without the tag and with the slot number inside its frame, which is
+    all of the slot number that the DMRS sequence uses."""
+    words = list(desc.words())
+    words[0] = (words[0] & ~0x00FF7FFF) | (desc.abs_slot % 20)
+    return tuple(words)
+
+
+def run_back(scenario, front, chest=model_chest, progress=None, sums=False, reuse=False,
+             dumps=True):
+    """Back end of a case. ``front`` is the FrontResult of the same scenario and waveform.
+
+    sums: expect_llr.txt carries one checksum line per slot instead of its beats. reuse: a
+    slot whose descriptor (tag and frame number aside) and REB contents equal those of an
+    earlier slot takes that slot's channel sets, weights and LLRs instead of computing them
+    again, which is exact because the back end keeps no state from slot to slot. dumps: keep
+    the channel and weight dumps."""
     if len(front.setups) != 1:
         raise ValueError("the back-end model takes one enable segment")
     regs = back_registers(scenario)
@@ -191,6 +212,7 @@ def run_back(scenario, front, chest=model_chest, progress=None):
 
     records = {}
     dispatched = 0
+    computed = []
     for outcome in outcomes:
         push = outcome.push
         desc = push.desc
@@ -211,11 +233,24 @@ def run_back(scenario, front, chest=model_chest, progress=None):
                               backoff=setup.fram.backoff, regs=regs)
 
         # Channel sets, weights and LLRs of the slot
-        channel = chest(desc, idx, context)
-        layers = min(max(desc.layers, 1), 4)
-        weights = [solve_group(sets, layers, regs["noise_floor"]) for sets in channel]
-        eq = equalize_slot(desc, re, im, exponent, sat_count, weights, fft_code, front.n_rb,
-                           regs["drift"], regs["llr_scale"])
+        arrays = (re, im, exponent, sat_count, written)
+        earlier = None
+        if reuse:
+            earlier = next((entry for entry in computed if _same_input(entry, desc, arrays)), None)
+        if earlier is not None:
+            channel, weights, eq = earlier["channel"], earlier["weights"], earlier["eq"]
+            if progress:
+                progress("back: seq %d slot %d has the input of slot %d, results reused"
+                         % (push.seq, desc.abs_slot, earlier["abs_slot"]))
+        else:
+            channel = chest(desc, idx, context)
+            layers = min(max(desc.layers, 1), 4)
+            weights = [solve_group(sets, layers, regs["noise_floor"]) for sets in channel]
+            eq = equalize_slot(desc, re, im, exponent, sat_count, weights, fft_code, front.n_rb,
+                               regs["drift"], regs["llr_scale"])
+            if reuse:
+                computed.append(dict(words=desc_key(desc), arrays=arrays, channel=channel,
+                                     weights=weights, eq=eq, abs_slot=desc.abs_slot))
         clamp_count = min(int(sum(int(w.clamp.sum()) for w in weights)), 0xFFFF)
         slot = BackSlot(desc=desc, seq=push.seq, idx=idx, channel=channel, weights=weights,
                         eq=eq, clamp_count=clamp_count)
@@ -225,11 +260,13 @@ def run_back(scenario, front, chest=model_chest, progress=None):
                                          clamp_count=clamp_count, sinr_sum=eq.sinr_sum)
 
         # Expected streams and dumps
-        result.llr_lines.extend(llr_block(desc.tag, desc.abs_slot, eq.llrs))
-        for group, sets in enumerate(channel):
-            result.chest_lines.extend(chest_line(idx, group, sets, k)
-                                      for k in range(sets.h_exp.shape[0]))
-        result.wset_lines.extend(wset_line(idx, g, k, weights[g]) for g, k in eq.wset_order)
+        block = llr_sum_block if sums else llr_block
+        result.llr_lines.extend(block(desc.tag, desc.abs_slot, eq.llrs))
+        if dumps:
+            for group, sets in enumerate(channel):
+                result.chest_lines.extend(chest_line(idx, group, sets, k)
+                                          for k in range(sets.h_exp.shape[0]))
+            result.wset_lines.extend(wset_line(idx, g, k, weights[g]) for g, k in eq.wset_order)
         if progress:
             progress("back: seq %d slot %d tag %02x idx %d: %d groups, %d REs, %d LLRs, %d clamped "
                      "sets, mean SINR %s dB" % (push.seq, desc.abs_slot, desc.tag, idx, len(channel),
