@@ -144,6 +144,14 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
      - Request a window slip
    * - ``soft_reset``
      - Start a soft reset, wait until it is done, and stop the waveform
+   * - ``replay d:vectors``
+     - Send ``antenna.hex`` cyclically, line 0 again after its last line, until ``vectors``
+       vectors have been sent since the enable
+   * - ``latency d:clocks``
+     - Time every LLR slot from the cycle in which the last vector of its slot (by
+       ``ABS_SLOT`` and the grid of ``TIMING``) is taken on every port to the cycle in which its
+       last beat is accepted, print each figure and the worst, and at ``end`` fail when the
+       worst exceeds ``clocks`` (0 reports only)
    * - ``end``
      - Send the rest of the waveform, wait for every expected slot and record, and compare
 
@@ -165,6 +173,13 @@ which sends one empty beat), one per beat, with LLR 16b + i in
 bits 8i+7:8i, so the last two digits of a line are the first LLR of the beat. Bytes of the last
 beat beyond ``llr_count`` are written as zero and are not compared. An ``opt`` slot may be
 missing, or it may end early with the abort beat, and the beats that did arrive must match.
+
+A slot can instead be given by one line ``sum h:tag d:abs_slot d:llr_count flag h:checksum``
+without beat lines, which the full-load cases use to keep their expected files small. The
+checksum runs over the slot's LLRs in stream order from h = 0 as h = h x 0x100000001B3 +
+(b + 1) modulo 2^64, where b is the LLR's byte from 0 to 255. The LLR count and every stream
+rule are checked as for a slot with beats, and a wrong checksum is reported at the slot's last
+beat.
 
 Expected records
 ~~~~~~~~~~~~~~~~

@@ -3,8 +3,10 @@
 
 from checks import Checks
 from pxo_model.case import Descriptor
-from pxo_model.records import (STATUS_LATE, STATUS_OK, Push, SlotGrid, dispatch, record_line,
-                               record_words, slot_after)
+import random
+
+from pxo_model.records import (STATUS_LATE, STATUS_OK, Push, SlotGrid, dispatch, llr_checksum,
+                               llr_sum_block, record_line, record_words, slot_after)
 
 SPAN = 548
 
@@ -99,11 +101,31 @@ def check_records(t):
     print("records: fields, saturation, LATE record and line format")
 
 
+def check_llr_sums(t):
+    # Compare the vectorized checksum with the byte recursion on Python integers
+    rng = random.Random(7)
+    for length in (0, 1, 15, 16, 17, 1000, 40000):
+        llrs = [rng.randint(-127, 127) for _ in range(length)]
+        h = 0
+        for value in llrs:
+            h = (h * 0x100000001B3 + (value & 0xFF) + 1) % (1 << 64)
+        t.check(llr_checksum(llrs) == h, "checksum of %d LLRs" % length)
+    llrs = [rng.randint(-127, 127) for _ in range(64)]
+    swapped = list(llrs)
+    swapped[3], swapped[40] = swapped[40], swapped[3]
+    if llrs[3] != llrs[40]:
+        t.check(llr_checksum(llrs) != llr_checksum(swapped), "checksum sees two LLRs swapped")
+    line = llr_sum_block(0x1A, 20479, llrs)
+    t.check(line == ["sum 1a 20479 64 req %016x" % llr_checksum(llrs)], "sum line %s" % line)
+    print("records: LLR checksum against the byte recursion, sum line format")
+
+
 def main():
     t = Checks("model_back_records")
     check_slot_compare(t)
     check_dispatch(t)
     check_records(t)
+    check_llr_sums(t)
     t.done()
 
 
