@@ -18,6 +18,7 @@ module pxo_tb_ant_bfm
   bit          use_file;
   logic [31:0] file_words[$];
   longint      file_vectors;
+  longint      replay_vectors;
 
   // Requests from the test, counted so that only the clocked block changes the state
   int unsigned start_requests;
@@ -49,6 +50,7 @@ module pxo_tb_ant_bfm
     noise_seed = 1;
     use_file = 1'b0;
     file_vectors = 0;
+    replay_vectors = 0;
     start_requests = 0;
     start_line = -1;
     stop_requests = 0;
@@ -94,17 +96,22 @@ module pxo_tb_ant_bfm
   function automatic logic [31:0] sample(input longint index, input int unsigned port);
     int position;
     if (use_file) begin
-      if (index >= file_vectors) begin
+      if (index >= stream_vectors()) begin
         return '0;
       end
-      position = int'(index) * N_ANT + int'(port);
+      position = int'(index % file_vectors) * N_ANT + int'(port);
       return file_words[position];
     end
     return {noise_value(index, port, 1), noise_value(index, port, 0)};
   endfunction
 
+  // Vectors of the whole stream, the file repeated when a replay is set
+  function automatic longint stream_vectors();
+    return (replay_vectors > 0) ? replay_vectors : file_vectors;
+  endfunction
+
   function automatic longint limit();
-    return use_file ? file_vectors - base : 64'h7FFF_FFFF_FFFF_FFFF;
+    return use_file ? stream_vectors() - base : 64'h7FFF_FFFF_FFFF_FFFF;
   endfunction
 
   // Offer, account and pace on every rising edge
@@ -219,8 +226,18 @@ module pxo_tb_ant_bfm
     end
     $fclose(fd);
     use_file = 1'b1;
+    replay_vectors = 0;
     file_vectors = file_words.size() / N_ANT;
     $display("antenna: %0d vectors from %s", file_vectors, path);
+  endtask
+
+  // Send the file cyclically until the given number of vectors has gone out
+  task automatic replay(input longint vectors);
+    if (!use_file || file_vectors == 0) begin
+      $fatal(1, "FAIL antenna: replay without a waveform file");
+    end
+    replay_vectors = vectors;
+    $display("antenna: file of %0d vectors replayed to %0d vectors", file_vectors, vectors);
   endtask
 
   task automatic use_noise(input int unsigned amplitude, input int unsigned seed);
@@ -282,7 +299,7 @@ module pxo_tb_ant_bfm
   endtask
 
   function automatic bit finished();
-    return use_file && accepted_min() >= file_vectors - base;
+    return use_file && accepted_min() >= stream_vectors() - base;
   endfunction
 
 endmodule

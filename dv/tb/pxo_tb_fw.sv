@@ -11,6 +11,7 @@ module pxo_tb_fw
   int unsigned fft_code;
   int unsigned n_rb;
   int unsigned grid_offset;
+  int unsigned next_slot;
   logic [31:0] ring_base;
   int unsigned ring_size;
   int unsigned pushes;
@@ -22,6 +23,7 @@ module pxo_tb_fw
     fft_code = 3;
     n_rb = 273;
     grid_offset = 0;
+    next_slot = 0;
     ring_base = '0;
     ring_size = 0;
     pushes = 0;
@@ -52,6 +54,7 @@ module pxo_tb_fw
 
   task automatic pxo_abs_slot(input int unsigned slot);
     apb.write(REG_ABS_SLOT, 32'(slot));
+    next_slot = slot;
   endtask
 
   task automatic pxo_ring(input logic [31:0] base, input int unsigned size);

@@ -22,7 +22,18 @@ module pxo_tb_scoreboard
     bit          optional;
     bit          has_data;
     int unsigned first_beat;
+    bit          has_sum;
+    longint unsigned sum;
   } exp_slot_t;
+
+  // One slot whose last beat was accepted, with the cycle of that beat
+  typedef struct {
+    int unsigned tag;
+    int unsigned abs_slot;
+    longint      cycle;
+  } closed_slot_t;
+
+  localparam longint unsigned LlrSumFactor = 64'h0000_0100_0000_01B3;
 
   // One expected record, compared where mask bits are set
   typedef struct {
@@ -34,6 +45,7 @@ module pxo_tb_scoreboard
   exp_slot_t             exp_slots[$];
   logic [LLR_DATA_W-1:0] exp_beats[$];
   exp_rec_t              exp_recs[$];
+  closed_slot_t          closed[$];
 
   // Progress
   int unsigned slots_done;
@@ -50,6 +62,7 @@ module pxo_tb_scoreboard
   exp_slot_t   cur;
   int unsigned cur_beat;
   int unsigned cur_llrs;
+  longint unsigned cur_sum;
 
   initial begin
     slots_done = 0;
@@ -64,6 +77,7 @@ module pxo_tb_scoreboard
     cur = '{default: 0};
     cur_beat = 0;
     cur_llrs = 0;
+    cur_sum = 0;
   end
 
   function automatic void fail_llr(input string what, input longint expected,
@@ -82,6 +96,24 @@ module pxo_tb_scoreboard
     slot.optional = optional;
     slot.has_data = 1'b0;
     slot.first_beat = 0;
+    slot.has_sum = 1'b0;
+    slot.sum = 0;
+    exp_slots.push_back(slot);
+  endfunction
+
+  // Expect a slot by its LLR count and the checksum of its LLRs
+  function automatic void expect_slot_sum(input int unsigned tag, input int unsigned abs_slot,
+                                          input int unsigned llr_count, input bit optional,
+                                          input longint unsigned sum);
+    exp_slot_t slot;
+    slot.tag = tag;
+    slot.abs_slot = abs_slot;
+    slot.llr_count = llr_count;
+    slot.optional = optional;
+    slot.has_data = 1'b0;
+    slot.first_beat = 0;
+    slot.has_sum = 1'b1;
+    slot.sum = sum;
     exp_slots.push_back(slot);
   endfunction
 
@@ -95,6 +127,8 @@ module pxo_tb_scoreboard
     slot.optional = optional;
     slot.has_data = 1'b1;
     slot.first_beat = exp_beats.size();
+    slot.has_sum = 1'b0;
+    slot.sum = 0;
     exp_slots.push_back(slot);
   endfunction
 
@@ -124,6 +158,15 @@ module pxo_tb_scoreboard
     in_slot = 1'b1;
     cur_beat = 0;
     cur_llrs = 0;
+    cur_sum = 0;
+  endfunction
+
+  function automatic void close_slot();
+    closed_slot_t entry;
+    entry.tag = cur.tag;
+    entry.abs_slot = cur.abs_slot;
+    entry.cycle = cycle;
+    closed.push_back(entry);
   endfunction
 
   // Compare one accepted beat
@@ -158,6 +201,7 @@ module pxo_tb_scoreboard
       end
       in_slot = 1'b0;
       slots_done++;
+      close_slot();
       $display("scoreboard: slot tag 0x%02h slot %0d matched, no LLRs", cur.tag, cur.abs_slot);
       return;
     end
@@ -185,13 +229,27 @@ module pxo_tb_scoreboard
       end
     end
 
+    // Fold the kept LLRs into the checksum
+    if (cur.has_sum) begin
+      for (int i = 0; i < LLR_PER_BEAT; i++) begin
+        if (keep[i]) begin
+          cur_sum = cur_sum * LlrSumFactor + 64'(data[8*i+:8]) + 64'd1;
+        end
+      end
+    end
+
     cur_llrs += want;
     cur_beat++;
     if (last) begin
+      if (cur.has_sum && cur_sum != cur.sum) begin
+        $fatal(1, "FAIL scoreboard: tag 0x%02h slot %0d: LLR checksum %016h, expected %016h",
+               cur.tag, cur.abs_slot, cur_sum, cur.sum);
+      end
       in_slot = 1'b0;
       slots_done++;
-      $display("scoreboard: slot tag 0x%02h slot %0d matched, %0d LLRs", cur.tag, cur.abs_slot,
-               cur.llr_count);
+      close_slot();
+      $display("scoreboard: slot tag 0x%02h slot %0d matched, %0d LLRs%s", cur.tag, cur.abs_slot,
+               cur.llr_count, cur.has_sum ? " and their checksum" : "");
     end
   endfunction
 

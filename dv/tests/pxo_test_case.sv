@@ -10,6 +10,73 @@ module pxo_test_case
   int    line_number;
   string file_name;
 
+  // Latency from each slot's last sample to its last LLR
+  bit          latency_on;
+  longint      latency_limit;
+  int unsigned latency_first_slot;
+  longint      slot_end_cycle[$];
+  longint      latency_worst;
+  int unsigned latency_worst_slot;
+  int unsigned latency_slots;
+
+  initial begin
+    latency_on = 1'b0;
+    latency_limit = 0;
+    latency_first_slot = 0;
+    latency_worst = -1;
+    latency_worst_slot = 0;
+    latency_slots = 0;
+  end
+
+  function automatic real clocks_us(input longint clocks);
+    return real'(clocks) * CLK_PERIOD_PS / 1.0e6;
+  endfunction
+
+  // Note each slot end when its last vector is taken on every port, and time each closed slot
+  always @(posedge tb.clk) begin
+    if (latency_on) begin
+      while (tb.ant.accepted_min() >= longint'(tb.fw.grid_offset) +
+             longint'(slot_end_cycle.size() + 1) * longint'(slot_samples(tb.fw.fft_code))) begin
+        slot_end_cycle.push_back(tb.sb.cycle);
+      end
+      while (tb.sb.closed.size() != 0) begin
+        int unsigned k;
+        longint      clocks;
+        k = (tb.sb.closed[0].abs_slot + 20480 - latency_first_slot) % 20480;
+        if (k >= slot_end_cycle.size()) begin
+          tb.fail($sformatf("slot %0d closed before its last sample was taken",
+                            tb.sb.closed[0].abs_slot));
+        end
+        clocks = tb.sb.closed[0].cycle - slot_end_cycle[k];
+        $display("[%0d] latency: slot %0d tag 0x%02h last LLR %0d clocks (%0.2f us) after its last sample",
+                 tb.clk_rst.cycle, tb.sb.closed[0].abs_slot, tb.sb.closed[0].tag, clocks,
+                 clocks_us(clocks));
+        if (clocks > latency_worst) begin
+          latency_worst = clocks;
+          latency_worst_slot = tb.sb.closed[0].abs_slot;
+        end
+        latency_slots++;
+        void'(tb.sb.closed.pop_front());
+      end
+    end
+  end
+
+  task automatic latency_report();
+    if (!latency_on) begin
+      return;
+    end
+    tb.check(latency_slots != 0, "no slot was timed");
+    tb.check_eq(latency_slots, tb.sb.slots_done, "slots timed against slots matched");
+    $display("latency: worst %0d clocks (%0.2f us) at slot %0d over %0d slots, limit %0d clocks",
+             latency_worst, clocks_us(latency_worst), latency_worst_slot, latency_slots,
+             latency_limit);
+    if (latency_limit > 0) begin
+      tb.check(latency_worst <= latency_limit,
+               $sformatf("slot %0d last LLR %0d clocks after its last sample, limit %0d",
+                         latency_worst_slot, latency_worst, latency_limit));
+    end
+  endtask
+
   function automatic string strip(input string line);
     int last;
     int hash;
@@ -44,6 +111,7 @@ module pxo_test_case
     int unsigned beats_left;
     logic [127:0] beat;
     int unsigned slots;
+    longint unsigned sum;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb.fail({"cannot open ", path});
@@ -64,6 +132,16 @@ module pxo_test_case
         end
         tb.sb.add_beat(beat);
         beats_left--;
+        continue;
+      end
+      // A checksum line stands for the whole slot
+      if ($sscanf(line, "%s %h %d %d %s %h", word, tag, slot, count, flag, sum) == 6 &&
+          word == "sum") begin
+        if (flag != "req" && flag != "opt") begin
+          bad_line(line);
+        end
+        tb.sb.expect_slot_sum(tag, slot, count, flag == "opt", sum);
+        slots++;
         continue;
       end
       if ($sscanf(line, "%s %h %d %d %s", word, tag, slot, count, flag) != 5 || word != "slot" ||
@@ -177,6 +255,16 @@ module pxo_test_case
           if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
           tb.ant.set_pace(a);
         end
+        "replay": begin
+          if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
+          tb.ant.replay(longint'(a));
+        end
+        "latency": begin
+          if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
+          latency_limit = longint'(a);
+          latency_first_slot = tb.fw.next_slot;
+          latency_on = 1'b1;
+        end
         "hold": begin
           if ($sscanf(line, "%s %d %d", word, a, b) != 3) bad_line(line);
           tb.ant.hold(a, b);
@@ -244,6 +332,9 @@ module pxo_test_case
           tb.dog.disarm();
           tb.wait_all(64'd4 * slot_samples(tb.fw.fft_code) * tb.ant.pace,
                       "every expected slot and record");
+          @(posedge tb.clk);
+          #1ps;
+          latency_report();
           break;
         end
         default: bad_line(line);
