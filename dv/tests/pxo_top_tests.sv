@@ -18,6 +18,7 @@ module pxo_top_tests;
   pxo_test_hard_reset test_hard_reset ();
   pxo_test_llr_count test_llr_count ();
   pxo_test_meet test_meet ();
+  pxo_test_overrun test_overrun ();
   pxo_test_case test_case ();
 
 endmodule

@@ -11,5 +11,6 @@ dv/tests/pxo_test_soft_reset.sv
 dv/tests/pxo_test_hard_reset.sv
 dv/tests/pxo_test_llr_count.sv
 dv/tests/pxo_test_meet.sv
+dv/tests/pxo_test_overrun.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_top_tests.sv

@@ -1,0 +1,73 @@
+// REB overrun under a held sink
+
+module pxo_test_overrun
+  import pxo_pkg::*;
+  import pxo_tb_pkg::*;
+();
+
+  initial begin
+    if (tb.test_is("top_overrun")) begin
+      slot_desc_t  victim;
+      slot_desc_t  after;
+      comp_rec_t   rec;
+      comp_rec_t   mask;
+      int unsigned seq_victim;
+      int unsigned seq_after;
+      logic [31:0] value;
+      logic [IRQ_W-1:0] irq_status;
+
+      tb.dog.set_limit(64'd12 * 23040);
+      tb.setup_basic(0, 24, 100);
+      tb.sink.mode = SINK_HOLD;
+
+      // Full band of slot 100, and a later slot that must come through clean
+      victim = desc_default(100, 8'h31);
+      victim.alloc.rb_count = 9'd24;
+      victim.mode.layers = 3'd2;
+      victim.mode.qam = QAM_64;
+      victim.mode.cdm_no_data = 2'd2;
+      victim.masks.dmrs_sym_mask = 14'b00_1000_0000_0100;
+      tb.fw.pxo_slot(victim, seq_victim);
+      after = desc_default(104, 8'h32);
+      after.alloc.rb_count = 9'd8;
+      tb.fw.pxo_slot(after, seq_after);
+
+      // The victim keeps its LLR count and RE count, and only its status says OVERRUN
+      rec = '0;
+      rec.tag = victim.slot.tag;
+      rec.status = ST_OVERRUN;
+      rec.layers = victim.mode.layers;
+      rec.abs_slot = victim.slot.abs_slot;
+      rec.llr_count = desc_llr_count(victim);
+      rec.re_count = 16'(desc_re_count(victim));
+      rec.seq = 16'(seq_victim);
+      mask = '1;
+      mask.fft_sat_count = '0;
+      mask.clamp_count = '0;
+      mask.sinr_sum = '0;
+      tb.sb.expect_record(rec, mask, 1'b0);
+      tb.sb.expect_slot(victim.slot.tag, victim.slot.abs_slot, desc_llr_count(victim), 1'b0);
+      tb.expect_ok(after, seq_after, 1'b0);
+      $display("overrun: slot 100 expects %0d LLRs with status OVERRUN", desc_llr_count(victim));
+
+      // Hold the sink until slot 101 has overwritten every symbol of slot 100
+      tb.fw.pxo_enable();
+      tb.wait_slot_point(2, 0, 64);
+      tb.check_eq(tb.sink.beats_total, 0, "beats accepted while the sink was held");
+      tb.check(tb.sink.beat_waiting(), "no LLR beat offered to the held sink");
+      tb.check_eq(tb.mem.bursts.size(), 0, "records written while slot 100 was held");
+      tb.fw.irq_status(irq_status);
+      tb.check(irq_status[IRQ_REB_OVERRUN], "IRQ_STATUS.REB_OVERRUN not set by the overwrite");
+      $display("overrun: slot 100 overwritten, releasing the sink");
+      tb.sink.mode = SINK_READY;
+
+      // The victim drains with its full count, then slot 104 completes with status OK
+      tb.wait_slot_point(5, 0, 0);
+      tb.wait_all(64'd4 * 23040, "the overrun slot and the slot after it");
+      tb.apb.read(REG_OVERRUN_CNT, value);
+      tb.check_eq(value, 1, "OVERRUN_CNT after one overrun slot");
+      tb.pass();
+    end
+  end
+
+endmodule
