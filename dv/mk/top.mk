@@ -6,14 +6,15 @@ TOP_TB_FLAGS := --no-sched-zero-delay -DPXO_TB_UNIT_MON dv/tb/pxo_tb.vlt
 # One build serves every top-level test
 $(eval $(call pxo_verilate,top_tb,pxo_top_tests,$(TOP_TB_F),$(TOP_TB_FLAGS)))
 
-# Register a top-level test: name, seed, plusargs
+# Register a top-level test: name, seed, plusargs, and a wall-clock limit in seconds when
+# the test needs more than TEST_TIMEOUT
 define pxo_top_test
 TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/top_tb/obj_dir/sim
 	@echo "run $(1): seed $(2)"
 	@mkdir -p $(BUILD)/$(1)
-	@dv/scripts/run_test $(1) $(TEST_TIMEOUT) $(RESULTS) -- \
+	@dv/scripts/run_test $(1) $(or $(4),$(TEST_TIMEOUT)) $(RESULTS) -- \
 	  $(BUILD)/top_tb/obj_dir/sim +verilator+seed+$(2) $(RUN_FLAGS) +seed=$(2) $(3)
 endef
 
@@ -35,3 +36,4 @@ $(eval $(call pxo_top_test,top_soft_reset,209,+test=top_soft_reset))
 $(eval $(call pxo_top_test,top_hard_reset,210,+test=top_hard_reset))
 $(eval $(call pxo_top_test,top_llr_count,211,+test=top_llr_count))
 $(eval $(call pxo_top_test,top_meet,212,+test=top_meet))
+$(eval $(call pxo_top_test,top_overrun,213,+test=top_overrun))

@@ -10,7 +10,11 @@ $(eval $(call pxo_back_case,top_e2e_dispatch,e2e_dispatch,417))
 $(eval $(call pxo_back_case,top_e2e_first_slot_high,e2e_first_slot_high,418))
 $(eval $(call pxo_back_case,top_e2e_clamp,e2e_clamp,420))
 
-# Longer cases, run with make model-back-cases
+# Two and three PDSCHs in one slot at full combined load
+$(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,421))
+$(eval $(call pxo_back_case,top_e2e_pdsch3,e2e_pdsch3,422))
+
+# Longer cases, also run alone with make model-back-cases
 TOP_BACK_LONG := top_e2e_64qam top_e2e_256qam top_e2e_2l top_e2e_3l top_e2e_type1_double \
   top_e2e_positions top_e2e_ssb_rm top_e2e_sink_random top_e2e_sink_long top_e2e_sco \
   top_e2e_sib1 top_e2e_full
@@ -26,9 +30,17 @@ $(eval $(call pxo_back_case,top_e2e_sink_long,e2e_sink_long,414))
 $(eval $(call pxo_back_case,top_e2e_sco,e2e_sco,415))
 $(eval $(call pxo_back_case,top_e2e_sib1,e2e_sib1,416))
 $(eval $(call pxo_back_case,top_e2e_full,e2e_full,419))
-TESTS := $(filter-out $(TOP_BACK_LONG),$(TESTS))
 
 .PHONY: model-back-cases
 model-back-cases:
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TOP_BACK_LONG)) || true
 	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TOP_BACK_LONG)
+
+# Full load for 40 slots with the latency check, in make test, and the same load in INTERP,
+# which reports its latency figure, with make load-interp
+$(eval $(call pxo_load_case,top_load,e2e_load,501,3600))
+$(eval $(call pxo_load_case,top_load_interp,e2e_load_interp,501,3600))
+TESTS := $(filter-out top_load_interp,$(TESTS))
+
+.PHONY: load-interp
+load-interp: test-top_load_interp
