@@ -12,8 +12,8 @@ $(eval $(call pxo_back_case,top_e2e_clamp,e2e_clamp,420))
 $(eval $(call pxo_back_case,top_e2e_same_antennas,e2e_same_antennas,421))
 
 # Two and three PDSCHs in one slot at full combined load
-$(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,421))
-$(eval $(call pxo_back_case,top_e2e_pdsch3,e2e_pdsch3,422))
+$(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,423))
+$(eval $(call pxo_back_case,top_e2e_pdsch3,e2e_pdsch3,424))
 
 # Longer cases, also run alone with make model-back-cases
 TOP_BACK_LONG := top_e2e_64qam top_e2e_256qam top_e2e_2l top_e2e_3l top_e2e_type1_double \

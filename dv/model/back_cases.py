@@ -401,12 +401,12 @@ def _sink(kind):
 def _sco():
     n_fft = 512
     ppm = 10.0
-    drift = int(round(ppm * 1e-6 * 15 * n_fft / 14 * 2 ** 16))
+    drift = int(round(ppm * 1e-6 * 137 * n_fft / 128 * 2 ** 16))
     return BackCase(name="e2e_sco", n_fft=n_fft, slots=[[pdsch(0, 24, layers=2, qam=2)]] * 3,
                     channel=Channel(delay_spread_ns=100.0, doppler_hz=100.0, snr_db=35.0,
                                     sco_ppm=ppm),
                     drift=drift,
-                    notes=["sampling offset of %g ppm, DRIFT %d (2^-16 sample per symbol)"
+                    notes=["sampling offset of %g ppm, DRIFT %d (2^-16 sample per normal symbol)"
                            % (ppm, drift)])
 
 
@@ -470,15 +470,13 @@ def _full():
 
 def _multi(count):
     """Two or three PDSCHs that together fill a 1,024-point carrier with four layers of
-    256QAM, fed at the full rate, with the sink stalling 30% of cycles. Each PDSCH of a slot
-    has its own DMRS configuration. With three PDSCHs, slots of three alternate with slots of
-    one, so that two neighbouring slots never hold more descriptors than the in-flight table."""
+    256QAM in every slot, fed at the full rate, with the sink stalling 30% of cycles. Each
+    PDSCH of a slot has its own DMRS configuration."""
     def make():
         example = dict(layers=4, qam=3, sym_start=2, sym_count=12, prg_size=2)
         if count == 2:
             group = [pdsch(0, 25, n_id=501, **example),
                      pdsch(25, 26, dmrs_type=1, cdm_no_data=2, n_id=77, **example)]
-            slots = [group] * 4
             notes = ["two PDSCHs per slot: RBs 0 to 24 type 1 at 2 and 11, RBs 25 to 50 type 2 "
                      "at 2 and 11 with data on the third CDM group"]
         else:
@@ -486,11 +484,9 @@ def _multi(count):
                      pdsch(17, 17, dmrs_type=1, cdm_no_data=2, n_id=77, **example),
                      pdsch(34, 17, dmrs_double=1, dmrs_sym_mask=(3 << 2) | (3 << 10),
                            cdm_no_data=1, ports=[0, 1, 4, 5], n_id=9, **example)]
-            slots = [group, [pdsch(0, 51, n_id=501, **example)], group, [pdsch(0, 51, **example)]]
-            notes = ["three PDSCHs in slots 0 and 2: RBs 0 to 16 type 1, RBs 17 to 33 type 2 "
-                     "with data on the third CDM group, RBs 34 to 50 double-symbol type 1 at 2-3 "
-                     "and 10-11, and one full-band PDSCH in slots 1 and 3"]
-        return BackCase(name="e2e_pdsch%d" % count, n_fft=1024, slots=slots,
+            notes = ["three PDSCHs per slot: RBs 0 to 16 type 1, RBs 17 to 33 type 2 with data "
+                     "on the third CDM group, RBs 34 to 50 double-symbol type 1 at 2-3 and 10-11"]
+        return BackCase(name="e2e_pdsch%d" % count, n_fft=1024, slots=[group] * 4,
                         channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=35.0),
                         sink=("random", 30, 83 + count),
                         notes=notes + ["sink ready 70% of cycles, full-rate feed"])

@@ -16,7 +16,7 @@ module pxo_test_overrun
       logic [31:0] value;
       logic [IRQ_W-1:0] irq_status;
 
-      tb.dog.set_limit(64'd12 * 23040);
+      tb.dog.set_limit(64'd14 * 23040);
       tb.setup_basic(0, 24, 100);
       tb.sink.mode = SINK_HOLD;
 
@@ -50,9 +50,10 @@ module pxo_test_overrun
       tb.expect_ok(after, seq_after, 1'b0);
       $display("overrun: slot 100 expects %0d LLRs with status OVERRUN", desc_llr_count(victim));
 
-      // Hold the sink until slot 101 has overwritten every symbol of slot 100
+      // Hold the sink for more than two slots, so that every symbol of slot 100 is overwritten
+      // whether the buffer keeps one slot or two
       tb.fw.pxo_enable();
-      tb.wait_slot_point(2, 0, 64);
+      tb.wait_slot_point(3, 2, 0);
       tb.check_eq(tb.sink.beats_total, 0, "beats accepted while the sink was held");
       tb.check(tb.sink.beat_waiting(), "no LLR beat offered to the held sink");
       tb.check_eq(tb.mem.bursts.size(), 0, "records written while slot 100 was held");

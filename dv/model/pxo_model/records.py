@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 from .common import ABS_SLOT_MOD
 
 SLOT_MARGIN = 64
-INFLIGHT_DEPTH = 4
+INFLIGHT_DEPTH = 8
 
 STATUS_OK = 0
 STATUS_LATE = 1
@@ -85,7 +85,7 @@ def dispatch(pushes, grid, symbol_vectors):
     A scenario whose outcome would depend on cycle timing is refused: a push within
     SLOT_MARGIN vectors of a slot start, a push for the slot in progress closer to its
     first DMRS symbol than the verification page allows, or more descriptors in flight
-    than the four-entry table holds.
+    than the eight-entry table holds.
 
     symbol_vectors: length of one symbol in vectors, the unit of the cut-off margins (a
     push for the slot in progress must lie one symbol before its first DMRS symbol
@@ -133,7 +133,7 @@ def dispatch(pushes, grid, symbol_vectors):
         free_at = outcome.vector
         outcomes.append(outcome)
 
-    # At most four dispatched descriptors of two neighbouring slots share the table
+    # At most eight dispatched descriptors of two neighbouring slots share the table
     counts = {}
     for outcome in outcomes:
         if outcome.dispatched:

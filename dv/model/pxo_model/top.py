@@ -10,7 +10,7 @@ from .mmse import mmse_sets
 from .records import (STATUS_OK, Push, dispatch, grid_from_front, late_record_words,
                       llr_block, llr_sum_block, record_line, record_words)
 
-INFLIGHT_DEPTH = 4
+INFLIGHT_DEPTH = 8
 
 # Register reset values of the back end
 RESET_REGS = dict(drift=0, chest=0, noise_floor=0x0010, llr_scale=0x0100)

@@ -32,7 +32,7 @@ def slot_evm(drift):
 
 def main():
     t = Checks("model_back_drift")
-    matched = int(round(PPM * 1e-6 * 15 * 512 / 14 * 2 ** 16))
+    matched = int(round(PPM * 1e-6 * 137 * 512 / 128 * 2 ** 16))
     results = {}
     for drift in (matched, 0, -matched):
         results[drift] = slot_evm(drift)

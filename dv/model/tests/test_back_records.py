@@ -75,11 +75,14 @@ def check_dispatch(t):
         except ValueError:
             t.check(True, "")
 
-    # More than four descriptors over two neighbouring slots
+    # More than eight descriptors over two neighbouring slots
+    outcomes = dispatch([Push(desc(20479), k) for k in range(4)]
+                        + [Push(desc(0), k) for k in range(4, 8)], g, SPAN)
+    t.check(all(o.dispatched for o in outcomes), "eight descriptors over two slots dispatched")
     try:
-        dispatch([Push(desc(20479), k) for k in range(3)] + [Push(desc(0), k) for k in range(3, 5)],
+        dispatch([Push(desc(20479), k) for k in range(5)] + [Push(desc(0), k) for k in range(5, 9)],
                  g, SPAN)
-        t.check(False, "five descriptors in flight accepted")
+        t.check(False, "nine descriptors in flight accepted")
     except ValueError:
         t.check(True, "")
     print("dispatch: early, equal, past, blocking, cut-off and table limits")
