@@ -322,6 +322,14 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        slot starts leaves that slot its old number and numbers the next one, and a write one
        cycle earlier numbers the starting slot. A W1C of ``COMPLETION`` in the cycle its
        write response is accepted leaves the bit set, and one cycle later clears it
+   * - ``top_overrun``
+     - 213
+     - The sink held low from before slot 100's first LLR until symbol 2 of slot 103, so that
+       the front end overwrites every symbol of slot 100 whether the REB keeps one slot or two.
+       ``REB_OVERRUN`` set while the sink is held, no beat taken and no record written. After
+       the release, slot 100's stream with its full LLR count and its record with status
+       OVERRUN, its full LLR and RE counts and its sequence number, then a later slot with
+       status OK, and ``OVERRUN_CNT`` of 1
 
 The bus models check protocol in every test. The AXI4 slave checks the fixed address
 attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
@@ -577,8 +585,9 @@ End-to-end cases
 expected files, so every LLR and record is compared exactly and a mismatch in ``fft_reb``,
 ``chest_mmse`` or ``wset`` names the unit before it. ``dv/mk/model_back.mk`` defines
 ``pxo_back_case``, and ``dv/mk/top_back.mk`` registers the cases. Every case runs at one vector
-per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The cases in
-``make test`` are the first eight below. ``make model-back-cases`` runs the others.
+per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. Every case below
+runs in ``make test``, and ``make model-back-cases`` runs the longer ones from ``top_e2e_64qam``
+on by themselves.
 
 .. list-table:: End-to-end cases
    :header-rows: 1
@@ -650,6 +659,41 @@ per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The 
    * - ``top_e2e_full``
      - 419
      - A full 4,096-point carrier of 273 RB with four layers of 256QAM
+   * - ``top_e2e_pdsch2``
+     - 423
+     - Two PDSCHs in every one of four slots that together fill a 1,024-point carrier with four
+       layers of 256QAM (RBs 0 to 24 type 1, RBs 25 to 50 type 2 with data on the third CDM
+       group), the sink ready on 70% of cycles
+   * - ``top_e2e_pdsch3``
+     - 424
+     - The same with three PDSCHs in every slot (17 RBs each: type 1, type 2 with data on the
+       third CDM group, double-symbol type 1 at 2-3 and 10-11)
+
+Full-load latency
+~~~~~~~~~~~~~~~~~
+
+``top_load`` runs the target's load: 40 slots of four layers of 256QAM over the full 273 RB of
+a 4,096-point carrier at the real sample rate, PDSCH symbols 2 to 13, the sink stalling 30% of
+cycles on seed 61, and the queue kept full (16 descriptors pushed before enable, one more early
+in every slot). Slot k uses RE map (k mod 20) mod 3 of these three:
+
+- DMRS type 1 at symbols 2 and 11, two CDM groups without data (the example slot)
+- DMRS type 2 at symbols 2 and 11 with data on the third CDM group
+- double-symbol DMRS type 1 at 2-3 and 10-11 with data on the second CDM group
+
+The last two are the worst legal HOLD maps of the design review, because data REs of the last
+occasion's DMRS symbols wait for the previous occasion's weights. The waveform is one frame of
+20 slots, and the case replays it twice (``replay``). The DMRS sequence depends only on the slot
+number inside the frame, so every slot of the second frame is still right. Each slot is compared
+by its exact LLR count and the checksum of its LLRs, and every record word for word. The model
+computes every slot, and takes the results of an earlier slot only where the descriptor and
+the whole REB contents of the two slots are equal (17 of the 20 slots of the second frame). The
+interface dumps are not written, because the ``fft_reb`` dump alone would be 4.6 million lines.
+
+The ``latency`` command times every slot from the cycle its last vector is taken on every port
+to the cycle its last LLR is accepted, with a resolution of one clock, and fails when one slot
+takes more than 22,118 clocks (60 us). ``make load-interp`` runs the same load with every
+descriptor in INTERP mode and reports the figure without a limit.
 
 Open questions
 --------------
