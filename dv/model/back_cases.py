@@ -292,13 +292,15 @@ def build_load(seed, time_mode=0, n_slots=40, first_slot=100, sink_seed=61, limi
 
     # Expected counts, checksums and records from the bit-true model
     re, im = replayed(scenario, wave.re, wave.im)
-    front = run_front(scenario, re, im, progress=progress)
+    front = run_front(scenario, re, im, progress=progress, light=True)
+    del re, im
     back = run_back(scenario, front, progress=progress, sums=True, reuse=True, dumps=False)
+    del front
     if len(back.slots) != n_slots:
         raise ValueError("%d of %d slots dispatched in the model" % (len(back.slots), n_slots))
     case = Case(scenario=scenario, re=wave.re, im=wave.im, expect_llr=back.llr_lines,
                 expect_records=back.record_lines)
-    return case, dict(wave=wave, front=front, back=back)
+    return case, dict(wave=wave, back=back)
 
 
 # Case types

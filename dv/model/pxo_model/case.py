@@ -387,10 +387,10 @@ def write_antenna(path, re, im):
         if part.size and (part.min() < -32768 or part.max() > 32767):
             raise ValueError("sample out of 16-bit range")
     words = ((im & 0xFFFF) << 16) | (re & 0xFFFF)
-    text = np.char.mod("%08x", words.T)
     with open(path, "w") as handle:
-        for row in text:
-            handle.write(" ".join(row) + "\n")
+        for lo in range(0, words.shape[1], 65536):
+            text = np.char.mod("%08x", words[:, lo:lo + 65536].T)
+            handle.write("".join(" ".join(row) + "\n" for row in text))
 
 
 @dataclass

@@ -67,7 +67,7 @@ class FrontResult:
         return lines
 
 
-def run_front(scenario, re, im, progress=None):
+def run_front(scenario, re, im, progress=None, light=False):
     """Run the bit-true front end on a scenario and its antenna samples.
 
     This is the entry point for a back-end model: ``result.reb[0].slot_arrays(slot)``
@@ -76,7 +76,9 @@ def run_front(scenario, re, im, progress=None):
 
     re, im: int arrays (4, n) of antenna.hex, line n being sample n of every antenna.
     Returns a FrontResult. Each enable segment starts at its line and, when a soft reset
-    ends it, stops at the last vector the scenario waited for.
+    ends it, stops at the last vector the scenario waited for. With ``light`` only the REB
+    contents and the symbol timing are kept, which long cases need to fit in memory, and
+    ``fft_reb_lines`` is not available.
     """
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
@@ -90,13 +92,18 @@ def run_front(scenario, re, im, progress=None):
         seg_im = im[:, setup.start_line:stop]
         configs = block_configs(seg_re.shape[1], setup.ingress_changes, setup.ingress_initial)
         in_re, in_im, _ = ingress(seg_re, seg_im, configs)
-        result.ingress_out.append((in_re, in_im))
+        if not light:
+            result.ingress_out.append((in_re, in_im))
         store = RebStore(n_fft=setup.n_fft, n_rb=setup.n_rb)
         symbols = fram(in_re, in_im, setup.fram)
+        del in_re, in_im
         for count, fs in enumerate(symbols):
             out = fft_symbol(fs.x_re, fs.x_im, fs.peak, fs.energy)
-            result.symbols.append(FrontSymbol(segment=index, fram=fs, fft=out))
             store.write(fs.abs_slot, fs.sym, out.exponent, out.sat_count, out.bins_re, out.bins_im)
+            if light:
+                fs.buf_re = fs.buf_im = fs.x_re = fs.x_im = None
+                out = None
+            result.symbols.append(FrontSymbol(segment=index, fram=fs, fft=out))
             if progress and (count % 14 == 13 or count == len(symbols) - 1):
                 progress("front: segment %d, %d of %d symbols transformed"
                          % (index, count + 1, len(symbols)))
