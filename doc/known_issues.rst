@@ -84,9 +84,11 @@ Weaknesses
 - The framer does not clear its last input tag while the datapath is disabled. A disable of a
   single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
   the symbol buffer again after the re-enable. The framer proof assumes disables of at least
-  two cycles.
+  two cycles. No top-level test disables the datapath briefly, because the shortest disable
+  that two back-to-back APB4 writes give is two cycles and the model has no disable command.
 - ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
-  them.
+  them. The control unit page states that such an ``ABS_SLOT`` value is stored and counts on to
+  32,767, so no test expects ``pslverr`` for it.
 - The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
   could move to register-file macros.
 
@@ -97,9 +99,14 @@ Failing tests
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
 - ``model_back_evm`` fails on the missed EVM target above.
-- The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
-  layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
-  stalls, 10 ppm sampling offset, SIB1 with ``ref_rb``, a full 4,096-point carrier) run outside
-  ``make test``. They matched the model on every LLR, record and interface line when last run,
-  which was with an idle cycle between APB4 accesses and without random initial state, before
-  the testbench fixes that ``make test`` now relies on. They have not been run since.
+- ``top_e2e_bwp`` fails on the in-flight index of its fifth descriptor. The interface page
+  now gives an eight-entry in-flight table, and the model allocates entry 4, while the RTL
+  still has four entries and gives entry 0 (``chest_mmse`` line 1441, channel values equal).
+- ``top_e2e_pdsch2`` (two PDSCHs per slot at full combined load, sink stalling 30%) fails the
+  same way at ``chest_mmse`` line 2449, the fifth descriptor (slot 9, tag 0x14), after the LLRs
+  of the first two slots matched. It cannot yet show whether the REB keeps a second PDSCH
+  intact. It should pass once the REB ring and the eight-entry table land.
+- ``top_e2e_pdsch3`` (three PDSCHs per slot) fails at ``chest_mmse`` line 1633, the fifth
+  descriptor (slot 8, tag 0x14): the index is 0 instead of 4 and the channel values differ,
+  because with four entries the RTL finds none free at the start of slot 8 and retires that
+  descriptor LATE, where the interface page's eight entries dispatch it.
