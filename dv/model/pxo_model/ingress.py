@@ -34,13 +34,40 @@ def block_configs(n_vectors, changes, initial):
     return configs
 
 
-def ingress(re, im, configs):
+def nco_words(n, configs, loads=(), own=None):
+    """NCO word W(n) of every vector: the word of a load at that vector, else the block's
+    NCO_FREQ at a block start while tracking does not own the word, else the word before.
+
+    loads: (at, word) pairs, each taking effect exactly from vector ``at``. own: per block,
+    whether pxo_trk owns the word (O_b), all low when None.
+    """
+    words = np.zeros(n, dtype=np.int64)
+    starts = {}
+    for b, config in enumerate(configs):
+        if b * INGRESS_BLOCK < n and not (own is not None and own[b]):
+            starts[b * INGRESS_BLOCK] = int(config.nco_freq) & 0xFFFFFFFF
+    for at, word in loads:
+        if 0 <= at < n:
+            starts[at] = int(word) & 0xFFFFFFFF
+    word = 0
+    previous = 0
+    for at in sorted(starts):
+        words[previous:at] = word
+        word = starts[at]
+        previous = at
+    words[previous:] = word
+    return words
+
+
+def ingress(re, im, configs, loads=(), own=None):
     """Run the ingress numerics.
 
     re, im: int arrays of shape (4, n), the input samples of antennas 0 to 3.
     configs: IngressConfig per block of 1,024 vectors (see ``block_configs``).
+    loads, own: tracking loads of the NCO word and the per-block ownership (see ``nco_words``).
     Returns (re, im, info), the derotated vectors as int64 arrays of shape (4, n) and a
-    dict with the per-block DC values and the NCO phase of every vector.
+    dict with the per-block removed DC values, their targets and the NCO phase of every
+    vector.
     """
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
@@ -48,12 +75,18 @@ def ingress(re, im, configs):
     out_re = np.zeros_like(re)
     out_im = np.zeros_like(im)
 
-    # Per-antenna DC estimates with 10 fraction bits
+    # Per-antenna DC estimates with 10 fraction bits, and the removed values
     d_re = np.zeros(re.shape[0], dtype=np.int64)
     d_im = np.zeros(re.shape[0], dtype=np.int64)
-    phase = 0
+    r_re = np.zeros(re.shape[0], dtype=np.int64)
+    r_im = np.zeros(re.shape[0], dtype=np.int64)
     dc_values = []
-    phases = np.zeros(n, dtype=np.int64)
+    targets = []
+
+    # Phase of every vector from the word of the vector before
+    words = nco_words(n, configs, loads, own)
+    steps = np.concatenate([[0], words[:-1]]) if n else words
+    phases = np.cumsum(steps, dtype=np.int64) & 0xFFFFFFFF
 
     for b, config in enumerate(configs):
         lo = b * INGRESS_BLOCK
@@ -63,13 +96,14 @@ def ingress(re, im, configs):
         x_re = re[:, lo:hi]
         x_im = im[:, lo:hi]
 
-        # Remove the DC of the previous blocks' estimate
-        dc_re = sat(rnd(d_re, 10), 16)
-        dc_im = sat(rnd(d_im, 10), 16)
-        dc_values.append((dc_re.copy(), dc_im.copy()))
+        # Remove the value that steps towards the previous blocks' estimate
+        t_re = sat(rnd(d_re, 10), 16)
+        t_im = sat(rnd(d_im, 10), 16)
+        dc_values.append((r_re.copy(), r_im.copy()))
+        targets.append((t_re.copy(), t_im.copy()))
         if config.dc_enable:
-            y_re = sat(x_re - dc_re[:, None], 16)
-            y_im = sat(x_im - dc_im[:, None], 16)
+            y_re = sat(x_re - r_re[:, None], 16)
+            y_im = sat(x_im - r_im[:, None], 16)
         else:
             y_re = sat(x_re, 16)
             y_im = sat(x_im, 16)
@@ -80,45 +114,45 @@ def ingress(re, im, configs):
         z_im = sat(rnd(y_im * gain, 12), 16)
 
         # Derotate by the NCO phase of every vector
-        step = int(config.nco_freq) & 0xFFFFFFFF
-        count = hi - lo
-        block_phase = (phase + step * np.arange(count, dtype=np.int64)) & 0xFFFFFFFF
-        phases[lo:hi] = block_phase
-        phase = (phase + step * count) & 0xFFFFFFFF
-        big_c, big_s = phase_factor(block_phase)
+        big_c, big_s = phase_factor(phases[lo:hi])
         out_re[:, lo:hi] = sat(rnd(z_re * big_c + z_im * big_s, 15), 16)
         out_im[:, lo:hi] = sat(rnd(z_im * big_c - z_re * big_s, 15), 16)
 
-        # Update the estimate from a complete block
+        # Step the removed value by one LSB, and update the estimate from a complete block
+        r_re = r_re + np.sign(t_re - r_re)
+        r_im = r_im + np.sign(t_im - r_im)
         if hi - lo == INGRESS_BLOCK:
             s_re = x_re.sum(axis=1)
             s_im = x_im.sum(axis=1)
             d_re = d_re + rnd(s_re - d_re, 4)
             d_im = d_im + rnd(s_im - d_im, 4)
 
-    return out_re, out_im, {"dc": dc_values, "phase": phases}
+    return out_re, out_im, {"dc": dc_values, "target": targets, "phase": phases, "word": words}
 
 
-def ingress_double(re, im, configs):
-    """Double-precision twin: the same DC average, gain and an exact NCO phase."""
+def ingress_double(re, im, configs, loads=(), own=None):
+    """Double-precision twin: the same DC average and one-LSB steps of the removed value
+    towards the unrounded target, the same gain and an exact NCO phase."""
     x = np.asarray(re, dtype=np.float64) + 1j * np.asarray(im, dtype=np.float64)
     n = x.shape[1]
     out = np.zeros_like(x)
     d = np.zeros(x.shape[0], dtype=np.complex128)
-    phase = 0
+    removed = np.zeros(x.shape[0], dtype=np.complex128)
+    words = nco_words(n, configs, loads, own)
+    steps = np.concatenate([[0], words[:-1]]) if n else words
+    phases = np.cumsum(steps, dtype=np.int64) & 0xFFFFFFFF
     for b, config in enumerate(configs):
         lo = b * INGRESS_BLOCK
         hi = min(n, lo + INGRESS_BLOCK)
         if lo >= n:
             break
         block = x[:, lo:hi]
-        y = block - (d[:, None] / 1024.0 if config.dc_enable else 0.0)
+        y = block - (removed[:, None] if config.dc_enable else 0.0)
         z = y * (int(config.gain) / 4096.0)
-        step = int(config.nco_freq) & 0xFFFFFFFF
-        count = hi - lo
-        ph = (phase + step * np.arange(count, dtype=np.int64)) & 0xFFFFFFFF
-        phase = (phase + step * count) & 0xFFFFFFFF
-        out[:, lo:hi] = z * np.exp(-2j * np.pi * ph / 2 ** 32)
-        if count == INGRESS_BLOCK:
+        out[:, lo:hi] = z * np.exp(-2j * np.pi * phases[lo:hi] / 2 ** 32)
+        target = d / 1024.0
+        removed = (removed.real + np.clip(target.real - removed.real, -1, 1)
+                   + 1j * (removed.imag + np.clip(target.imag - removed.imag, -1, 1)))
+        if hi - lo == INGRESS_BLOCK:
             d = d + (block.sum(axis=1) - d) / 16.0
     return out

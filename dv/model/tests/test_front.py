@@ -88,8 +88,8 @@ def check_ingress(t):
     rng = np.random.default_rng(4)
     n = 1024 * 40
 
-    # DC estimate converges to a constant offset and removes it
-    n = 1024 * 300
+    # Removed DC steps by one LSB per block to a constant offset and removes it
+    n = 1024 * 2100
     re = np.full((4, n), 0, dtype=np.int64) + np.array([[123], [-77], [5], [0]])
     im = np.full((4, n), 0, dtype=np.int64) + np.array([[-9], [300], [-1], [2000]])
     out_re, out_im, info = ingress(re, im, block_configs(n, [], IngressConfig()))
@@ -98,7 +98,34 @@ def check_ingress(t):
             "DC converges to %s %s" % (dc_re, dc_im))
     t.check(not out_re[:, -1024:].any() and not out_im[:, -1024:].any(), "DC removed")
     t.check((out_re[:, :1024] == re[:, :1024]).all(), "first block keeps its DC")
+    removed = np.array([np.concatenate(pair) for pair in info["dc"]])
+    t.check(np.abs(np.diff(removed, axis=0)).max() == 1, "removed DC moves one LSB per block")
+    # The estimate is zero in block 0, so the value first moves after block 1
+    t.check(list(info["dc"][1000][1]) == [-9, 300, -1, 999],
+            "removed value %s after 1,000 blocks" % list(info["dc"][1000][1]))
+    print("ingress: removed DC reaches an offset of 2,000 LSB in %d blocks, one LSB per block"
+          % next(b for b, pair in enumerate(info["dc"]) if pair[1][3] == 2000))
     n = 1024 * 40
+
+    # NCO load: the word changes exactly from the named vector and the phase is continuous
+    loads = [(5000, nco_word(-40000.0, 1024)), (5001, nco_word(7000.0, 1024)),
+             (17000, nco_word(0.0, 1024))]
+    own = [b >= 3 for b in range(n // 1024)]
+    configs = block_configs(n, [], IngressConfig(0, 0x1000, nco_word(1000.0, 1024)))
+    zero = np.zeros((4, n), dtype=np.int64)
+    _, _, info = ingress(zero + 1000, zero, configs, loads=loads, own=own)
+    word = np.full(n, nco_word(1000.0, 1024), dtype=np.int64)
+    word[5000] = loads[0][1]
+    word[5001:17000] = loads[1][1]
+    word[17000:] = loads[2][1]
+    phase = np.zeros(n, dtype=np.int64)
+    acc = 0
+    for k in range(1, n):
+        acc = (acc + int(word[k - 1])) & 0xFFFFFFFF
+        phase[k] = acc
+    t.check((info["word"] == word).all(), "NCO words around the loads")
+    t.check((info["phase"] == phase).all(), "NCO phase continuous across the loads")
+    print("ingress: NCO loads at vectors 5000, 5001 and 17000 while tracking owns the word")
 
     # NCO derotates a tone at its frequency to a constant
     word = nco_word(123456.0, 1024)
@@ -132,6 +159,8 @@ def check_dc_leak(t):
                                tail=n_fft, channel=Channel(profile="identity"), seed=5))
     bins = np.arange(12 * n_rb) - 6 * n_rb
     figures = []
+    off_dc_figures = []
+    dc_figures = []
     for dc_enable in (0, 1):
         scenario = (Scenario().carrier(n_fft, n_rb, 0).ingress(dc_enable).timing(100, backoff)
                     .abs_slot(2).enable().end())
@@ -143,6 +172,15 @@ def check_dc_leak(t):
         worst = max(10 * np.log10(np.sum(np.abs(got[l] - want[l]) ** 2) / np.sum(np.abs(want[l]) ** 2))
                     for l in range(14))
         figures.append(worst)
+
+        # The same without the DC subcarrier, which a removed constant hits directly
+        off_dc = bins != 0
+        worst = max(10 * np.log10(np.sum(np.abs(got[l][:, off_dc] - want[l][:, off_dc]) ** 2)
+                                  / np.sum(np.abs(want[l][:, off_dc]) ** 2)) for l in range(14))
+        dc_error = max(10 * np.log10(np.sum(np.abs(got[l][:, ~off_dc] - want[l][:, ~off_dc]) ** 2)
+                                     / np.sum(np.abs(want[l][:, ~off_dc]) ** 2)) for l in range(14))
+        off_dc_figures.append(worst)
+        dc_figures.append(dc_error)
         if dc_enable:
             # The twin agrees with the bit-true front end to its quantization
             twin = run_front_double(scenario, wave.re, wave.im)
@@ -152,8 +190,26 @@ def check_dc_leak(t):
             print("twin: bit-true front end within %.1f dB of the double-precision twin" % error)
             t.check(error < -50, "bit-true front end against its twin %.1f dB" % error)
     t.check(figures[0] < -50, "front-end error without DC removal %.1f dB" % figures[0])
-    print("dc leak: worst symbol error %.1f dB without DC removal, %.1f dB with it (known issue)"
-          % tuple(figures))
+
+    # A one-LSB step of the removed value adds 20 log10(r) dB below the signal at most
+    r = np.sqrt(np.mean(wave.re.astype(float) ** 2 + wave.im.astype(float) ** 2) / 2)
+    floor = 10 * np.log10(10 ** (figures[0] / 10) + 10 ** (-20 * np.log10(r) / 10))
+    off_floor = 10 * np.log10(10 ** (off_dc_figures[0] / 10) + 10 ** (-20 * np.log10(r) / 10))
+    print("dc removal: worst symbol error %.1f dB without DC removal, %.1f dB with it, floor of "
+          "the one-LSB rule %.1f dB (signal %.0f LSB rms per part)"
+          % (figures[0], figures[1], floor, r))
+    print("dc removal: without the DC subcarrier %.1f dB and %.1f dB, floor %.1f dB. The DC "
+          "subcarrier's own error is %.1f dB and %.1f dB of its power"
+          % (off_dc_figures[0], off_dc_figures[1], off_floor, dc_figures[0], dc_figures[1]))
+    t.check(off_dc_figures[1] <= off_floor + 0.5, "error off the DC subcarrier with DC removal "
+            "%.1f dB above the floor %.1f dB" % (off_dc_figures[1], off_floor))
+    return figures[1], floor
+
+
+def check_dc_floor(t, figure, floor):
+    # Run last, so that a miss leaves every other check run
+    t.check(figure <= floor + 0.5, "front-end error with DC removal %.1f dB above the floor "
+            "%.1f dB of the one-LSB rule, from the DC subcarrier" % (figure, floor))
 
 
 def check_case_files(t):
@@ -196,8 +252,9 @@ def main():
     check_accounting(t)
     check_slip_compensation(t)
     check_ingress(t)
-    check_dc_leak(t)
+    figure, floor = check_dc_leak(t)
     check_case_files(t)
+    check_dc_floor(t, figure, floor)
     t.done()
 
 
