@@ -15,6 +15,7 @@ class FramConfig:
       enable (vector -1). A later write at vector V names the first slot that starts after V.
     slips: list of (vector, kind) with kind "advance" or "retard". A request made when V
       vectors have been accepted applies to the first symbol whose first vector is V or later.
+    restarts: list of (vector, sym), grid restarts of pxo_trk.
     Requests must lie at least ``margin`` vectors from the boundary they refer to, so that
     the outcome does not depend on cycle timing.
     """
@@ -25,6 +26,7 @@ class FramConfig:
     f0_phase: int = 0
     abs_slot_writes: list = field(default_factory=lambda: [(-1, 0)])
     slips: list = field(default_factory=list)
+    restarts: list = field(default_factory=list)
     margin: int = 64
 
 
@@ -70,67 +72,99 @@ def grid(config, n_vectors):
     """Walk the symbol grid over ``n_vectors`` vectors.
 
     Returns a list of dicts (slot_index, abs_slot, sym, start, window, span, slip, d) for
-    every symbol whose window ends inside the vectors.
+    every symbol whose window ends inside the vectors. A grid restart (at, sym) makes vector
+    ``at`` the first vector of the span of symbol ``sym``. The symbol in progress keeps its
+    window only if the window ended before ``at``, and its span is then cut at ``at``.
     """
     n_fft = config.n_fft
     b = effective_backoff(n_fft, config.backoff)
     slips = sorted(config.slips, key=lambda item: item[0])
     writes = sorted(config.abs_slot_writes, key=lambda item: item[0])
+    restarts = sorted(config.restarts, key=lambda item: item[0])
     symbols = []
     pos = config.grid_offset
-    slot_index = 0
+    sym = 0
+    d = 0
+    slot_index = -1
     abs_slot = None
     write_index = 0
     slip_index = 0
+    restart_index = 0
+
+    # A restart during the grid offset ends the offset at its vector
+    if restarts and restarts[0][0] <= pos:
+        pos, sym = restarts[0]
+        restart_index = 1
 
     while True:
-        d = 0
-        slot_start = pos
-
-        # Number the slot from the last write before its start
-        written = None
-        while write_index < len(writes) and writes[write_index][0] < slot_start:
-            vector, value = writes[write_index]
-            if vector >= 0 and slot_start - vector < config.margin:
+        if sym == 0:
+            # Number the slot from the last write before its start
+            slot_start = pos
+            slot_index += 1
+            d = 0
+            written = None
+            while write_index < len(writes) and writes[write_index][0] < slot_start:
+                vector, value = writes[write_index]
+                if vector >= 0 and slot_start - vector < config.margin:
+                    raise ValueError("ABS_SLOT write at vector %d is within %d of the slot start %d"
+                                     % (vector, config.margin, slot_start))
+                written = value % ABS_SLOT_MOD
+                write_index += 1
+            if write_index < len(writes) and writes[write_index][0] - slot_start < config.margin:
                 raise ValueError("ABS_SLOT write at vector %d is within %d of the slot start %d"
-                                 % (vector, config.margin, slot_start))
-            written = value % ABS_SLOT_MOD
-            write_index += 1
-        if write_index < len(writes) and writes[write_index][0] - slot_start < config.margin:
-            raise ValueError("ABS_SLOT write at vector %d is within %d of the slot start %d"
-                             % (writes[write_index][0], config.margin, slot_start))
-        if written is not None:
-            abs_slot = written
+                                 % (writes[write_index][0], config.margin, slot_start))
+            if written is not None:
+                abs_slot = written
+            elif abs_slot is None:
+                abs_slot = 0
+            else:
+                abs_slot = (abs_slot + 1) % ABS_SLOT_MOD
         elif abs_slot is None:
+            # A restart into a later symbol before any slot start carries the slot number that
+            # ABS_SLOT reads before the first slot, and the written number waits for symbol 0
             abs_slot = 0
-        else:
-            abs_slot = (abs_slot + 1) % ABS_SLOT_MOD
+            slot_index = 0
 
-        for sym in range(N_SYM):
-            cp = cp_length(n_fft, sym)
-            window = pos + cp - b
-            if window + n_fft > n_vectors:
-                return symbols
+        cp = cp_length(n_fft, sym)
+        window = pos + cp - b
+        if window + n_fft > n_vectors:
+            return symbols
 
-            # Apply the first pending slip requested before this symbol starts
-            slip = 0
-            if slip_index < len(slips):
-                vector, kind = slips[slip_index]
-                if abs(pos - vector) < config.margin:
-                    raise ValueError("slip request at vector %d is within %d of the symbol start %d"
-                                     % (vector, config.margin, pos))
-                if vector <= pos:
-                    slip = 1 if kind == "retard" else -1
-                    slip_index += 1
-                    if slip_index < len(slips) and slips[slip_index][0] <= pos:
-                        raise ValueError("slip request at vector %d while the previous one is "
-                                         "pending" % slips[slip_index][0])
-            span = cp + n_fft + slip
-            symbols.append(dict(slot_index=slot_index, abs_slot=abs_slot, sym=sym, start=pos,
-                                window=window, span=span, slip=slip, d=d))
-            d += slip
-            pos += span
-        slot_index += 1
+        # Apply the first pending slip requested before this symbol starts
+        slip = 0
+        if slip_index < len(slips):
+            vector, kind = slips[slip_index]
+            if abs(pos - vector) < config.margin:
+                raise ValueError("slip request at vector %d is within %d of the symbol start %d"
+                                 % (vector, config.margin, pos))
+            if vector <= pos:
+                slip = 1 if kind == "retard" else -1
+                slip_index += 1
+                if slip_index < len(slips) and slips[slip_index][0] <= pos:
+                    raise ValueError("slip request at vector %d while the previous one is "
+                                     "pending" % slips[slip_index][0])
+        span = cp + n_fft + slip
+
+        # Cut the span at a restart inside it
+        if restart_index < len(restarts) and restarts[restart_index][0] < pos + span:
+            at, restart_sym = restarts[restart_index]
+            restart_index += 1
+            if at <= pos:
+                raise ValueError("grid restart at vector %d is not after the span start %d"
+                                 % (at, pos))
+            if window + n_fft <= at:
+                symbols.append(dict(slot_index=slot_index, abs_slot=abs_slot, sym=sym, start=pos,
+                                    window=window, span=at - pos, slip=slip, d=d))
+            pos = at
+            sym = restart_sym
+            d = 0
+            continue
+
+        symbols.append(dict(slot_index=slot_index, abs_slot=abs_slot, sym=sym, start=pos,
+                            window=window, span=span, slip=slip, d=d))
+        d += slip
+        pos += span
+        sym = (sym + 1) % N_SYM
 
 
 def fram(re, im, config):

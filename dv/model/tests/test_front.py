@@ -53,6 +53,42 @@ def check_accounting(t):
               % (n_fft, offset, b, len(entries), len(slips)))
 
 
+def check_restart(t):
+    # Restarts into symbol 6 mid-slot, into symbol 0, and one inside the grid offset
+    n_fft = 512
+    span = [cp_length(n_fft, l) + n_fft for l in range(14)]
+    b = 4
+    for offset, at, sym in ((100, 100 + span[0] + span[1] + 300, 6),
+                            (100, 100 + sum(span[:5]) + 40, 0), (5000, 1234, 6)):
+        config = FramConfig(n_fft=n_fft, grid_offset=offset, backoff=b,
+                            abs_slot_writes=[(-1, 700)], restarts=[(at, sym)])
+        entries = grid(config, at + 3 * 15 * n_fft)
+        before = [e for e in entries if e["start"] < at]
+        after = [e for e in entries if e["start"] >= at]
+        for e in before:
+            t.check(e["window"] + n_fft <= at, "a window that ends after the restart is dropped")
+        if offset < at:
+            cut = offset + sum(span[:len(before) + 1])
+            t.check(len(before) == 0 or cut > at or before[-1]["start"] + span[before[-1]["sym"]]
+                    <= at, "spans before the restart follow the grid")
+        first = after[0]
+        t.check(first["start"] == at and first["sym"] == sym and first["d"] == 0,
+                "restart span %s" % first)
+        t.check(first["window"] == at + cp_length(n_fft, sym) - b, "restart window")
+        expected_slot = (700 if before else 0) if sym else (701 if before else 700)
+        t.check(first["abs_slot"] == expected_slot, "restart keeps or starts the slot number: %d"
+                % first["abs_slot"])
+        position = at
+        for k, e in enumerate(after):
+            t.check(e["start"] == position and e["sym"] == (sym + k) % 14, "grid after the restart")
+            position += span[e["sym"]]
+        next_zero = next(e for e in after if e["sym"] == 0 and e["start"] > at)
+        t.check(next_zero["abs_slot"] == (700 if not before and sym else first["abs_slot"] + 1),
+                "the next symbol 0 starts the next slot")
+        print("restart: offset %d, vector %d into symbol %d, %d symbols kept before it, slot %d"
+              % (offset, at, sym, len(before), first["abs_slot"]))
+
+
 def check_slip_compensation(t):
     # With an exact cyclic prefix, slips inside a slot leave every FFT input unchanged
     n_fft, n_rb = 512, 24
@@ -250,6 +286,7 @@ def check_case_files(t):
 def main():
     t = Checks("model_front")
     check_accounting(t)
+    check_restart(t)
     check_slip_compensation(t)
     check_ingress(t)
     figure, floor = check_dc_leak(t)
