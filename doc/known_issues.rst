@@ -19,9 +19,11 @@ Features not built
   from the ``MEAS_*`` registers.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
-  progress, and not the stored buffer contents. Several of the proved properties (the record
-  sequence, tag and LATE checks of ``pxo_ctl`` and the write-once and read-once checks of the
-  framer) have no concurrent twin in a bound checker yet, so simulation does not run them.
+  progress, and not the stored buffer contents. The write-once and read-once checks of the
+  framer have no concurrent twin in a bound checker yet, so simulation does not run them.
+- ``make formal-ctl-prove`` can exceed its 300 s time-out on a loaded machine and then
+  fails. On the last run it needed 586 s (150 s of process time) and passed only with a longer
+  time-out.
 - Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
   CI. The shares of the other built units were not drawn, because their top-level tests did
   not pass when the draw was made. The shares of the three units not built wait for them.
@@ -72,25 +74,18 @@ Weaknesses
   overwritten by the next slot before it was read. The end-to-end cases keep the first PDSCH
   of such a slot small.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
-  ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
-  bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
-  REB error rises from -55 dB to -40 dB below the signal. ``make test-model_front`` prints
-  both figures.
+  ``pxo_ingress``, and the removed value follows it one LSB per block. The steps now stay
+  under the rule's floor (-55.1 dB off the DC subcarrier against -55.0 dB), but the removed
+  value itself, tens of LSB at times, is subtracted from the DC subcarrier's RE. On a
+  noiseless full 1,024-point carrier of four layers of 256QAM that RE is 19.1 dB from its
+  value, and the worst symbol's REB error is -47.9 dB below the signal where the rule's floor
+  is -55.0 dB (-55.1 dB without DC removal). ``make test-model_front`` prints the figures and
+  fails on this check, which it runs last.
 - The noise estimate of ``pxo_chest`` is overstated at high SNR for windows shorter than 16
   REs (type 1) or 32 REs (type 2), that is for small allocations and PRG sizes of 2 or 4 RBs.
 - Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
   -19.6 dB from the channel.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
-- The framer does not clear its last input tag while the datapath is disabled. A disable of a
-  single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
-  the symbol buffer again after the re-enable. The framer proof assumes disables of at least
-  two cycles. No top-level test disables the datapath briefly, because the shortest disable
-  that two back-to-back APB4 writes give is two cycles and the model has no disable command.
-- ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
-  them. The control unit page states that such an ``ABS_SLOT`` value is stored and counts on to
-  32,767, so no test expects ``pslverr`` for it.
-- The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
-  could move to register-file macros.
 
 Failing tests
 -------------
@@ -99,6 +94,8 @@ Failing tests
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
 - ``model_back_evm`` fails on the missed EVM target above.
+- ``model_front`` fails on the error floor of DC removal with data on the DC subcarrier
+  (weakness above). Its other checks run before that one and pass.
 - ``top_e2e_bwp`` fails on the in-flight index of its fifth descriptor. The interface page
   now gives an eight-entry in-flight table, and the model allocates entry 4, while the RTL
   still has four entries and gives entry 0 (``chest_mmse`` line 1441, channel values equal).

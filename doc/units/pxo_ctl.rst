@@ -35,9 +35,35 @@ Structure
    * - ``pxo_ctl_sr``
      - The soft reset sequencer
 
-The internal entry types are in ``pxo_ctl_pkg``. Every table and FIFO is held in flops. The
-queue and the in-flight table hold descriptors by value, and their reserved bits are constant
-zero. The dispatch decision on the queue head is one stage. A 16-to-1 read of the head feeds
+The internal entry types are in ``pxo_ctl_pkg``. The descriptor queue and the completion FIFO
+are common FIFOs (``pxo_fifo``) that keep their entries in register-file macros behind
+``pxo_rf_1r1w``. The retire-order FIFO and the in-flight table are held in flops.
+
+.. list-table:: FIFO storage
+   :header-rows: 1
+
+   * - FIFO
+     - Entry
+     - Storage
+   * - Descriptor queue
+     - 389 bits: the 345 defined bits of the descriptor, the sequence number and the two
+       derived masks
+     - Nine 32 x 46 register files, 16 words used
+   * - Completion FIFO
+     - 254 bits: the record fields that are not constant
+     - Six 32 x 46 register files, 16 words used
+   * - Retire-order FIFO
+     - 43 bits
+     - Flops
+
+Each macro FIFO shows its oldest entries from a three-entry flop buffer, which fetches ahead
+from the macros, and a push that finds nothing older in the macros is written straight into
+that buffer. The macros therefore change no cycle of the unit: an entry is at the FIFO output
+in the cycle after its push, and one entry can leave in every cycle, as with flops. The FIFO
+checker asserts this in every simulation.
+
+The queue and the in-flight table hold descriptors by value, and their reserved bits are zero.
+The dispatch decision on the queue head is one stage. The head, read from the buffer, feeds
 comparators against the slot in progress and the two half-range bounds (the slot in progress
 plus 10,240, and minus 10,240 when that is not negative), and 14 slot comparisons against
 ``reb_sym_table`` run beside them. Their result drives the enables of the table, the retire
@@ -136,8 +162,8 @@ take, and ``ctl_fram_abs_slot`` is the slot in progress, which ``ABS_SLOT`` read
 - Neither register is changed by a soft reset or by ``ENABLE``. After a soft reset, write
   ``ABS_SLOT`` before you enable the datapath again.
 
-Only values 0 to 20,479 may be written. A larger value is stored as written and counts on to
-32,767 and then 0.
+A write of a value above 20,479 is refused with ``pslverr`` and changes neither register, so
+both always hold a slot number from 0 to 20,479.
 
 Channel measurements
 ~~~~~~~~~~~~~~~~~~~~
@@ -213,6 +239,8 @@ The rules are evaluated as follows, with v below ``layers`` for the port rules.
      - ``dmrs_sym_mask`` has no bit outside the PDSCH symbol mask
    * - ``ref_rb + rb_start``
      - 13-bit signed plus 9-bit unsigned, must not be negative
+   * - ``abs_slot``
+     - 15-bit unsigned, at most 20,479
 
 Fields outside these rules, such as ``prg_size``, ``qam`` and the rate-matching patterns, are
 not checked.
@@ -394,6 +422,30 @@ sequence.
 Every other register keeps its value, including the staging words, the push sequence number,
 the slot counter, the ring registers and the counters.
 
+Synthesis
+---------
+
+``make synth-pxo_ctl`` synthesizes the unit alone at the slow corner and times its data pins
+at 368.64 MHz, with 30% of the period outside the block on every port. The figures are
+estimates before placement.
+
+.. list-table:: Synthesis of ``pxo_ctl`` (``make synth-pxo_ctl``)
+   :header-rows: 1
+
+   * - Cells
+     - Flops
+     - Macros
+     - Area
+     - Worst setup slack
+   * - 32,544
+     - 7,057
+     - 15 register files of 32 x 46
+     - 6,203 um2
+     - 577 ps
+
+The worst paths run from ``paddr`` through the read multiplexer to ``prdata``. Every path
+between flops has more slack.
+
 Checker
 -------
 
@@ -415,6 +467,9 @@ Checker
   carry ``aborted`` only during a soft reset.
 - Records enter the completion FIFO with consecutive sequence numbers, and neither FIFO
   overflows.
+- Every record written carries the sequence number, the tag and the LATE decision of the next
+  descriptor in push order, and the queue and the two FIFOs together hold exactly the
+  descriptors pushed and not yet written.
 - ``ctl_dp_clear`` lasts exactly two cycles and starts only with the master idle and the
   abort acknowledged, ``ctl_eq_abort`` holds until acknowledged, and no burst starts during a
   soft reset.

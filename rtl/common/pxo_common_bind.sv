@@ -21,9 +21,11 @@ bind pxo_rf_1r1w pxo_rf_1r1w_chk #(
 );
 
 bind pxo_fifo pxo_fifo_chk #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH),
-    .FLOPS(FLOPS)
+    .DEPTH  (DEPTH),
+    .WIDTH  (WIDTH),
+    .FLOPS  (FLOPS),
+    .MACROS (MACROS),
+    .FORWARD(FORWARD)
 ) u_pxo_fifo_chk (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -37,19 +39,6 @@ bind pxo_fifo pxo_fifo_chk #(
     .full     (full),
     .empty    (empty),
     .count    (count)
-);
-
-bind pxo_skid pxo_skid_chk #(
-    .WIDTH(WIDTH)
-) u_pxo_skid_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data)
 );
 
 bind pxo_rst_sync pxo_rst_sync_chk #(

@@ -6,6 +6,8 @@ module pxo_fifo_chk
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 32,
     parameter  bit          FLOPS   = 1'b0,
+    parameter  bit          MACROS  = 1'b0,
+    parameter  bit          FORWARD = 1'b0,
     localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1))
 ) (
     input logic               clk,
@@ -22,9 +24,10 @@ module pxo_fifo_chk
     input logic [COUNT_W-1:0] count
 );
 
-  // Entries reach the output at once from flops, or within three cycles
-  // through the register file and its fetch buffer.
-  localparam int unsigned OUT_LATENCY = FLOPS || DEPTH * WIDTH <= MACRO_BITS_MAX ? 0 : 3;
+  // Entries reach the output at once from flops or with forwarding, or within
+  // three cycles through the register file and its fetch buffer.
+  localparam bit IN_FLOPS = FLOPS || (!MACROS && DEPTH * WIDTH <= MACRO_BITS_MAX);
+  localparam int unsigned OUT_LATENCY = IN_FLOPS || FORWARD ? 0 : 3;
 
   logic             push;
   logic             pop;
@@ -69,21 +72,14 @@ module pxo_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !full |-> in_ready)
   else $error("not ready while there is room");
 
-  // Note the first rising edge in reset. A simulator that starts every flop at
-  // a random value, with the reset already low, gives the flops no reset edge,
-  // so they keep their random values until the first clock edge. The reset
-  // rule therefore applies from the second edge on.
+  // Apply the reset rule from the second edge in reset
   bit reset_edge_seen;
 
-  initial begin
-    reset_edge_seen = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_edge_seen <= 1'b1;
-    end
-  end
+  pxo_reset_edge_chk u_reset_edge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reset_edge_seen(reset_edge_seen)
+  );
 
   // Accept and offer nothing in reset
   a_idle_in_reset :
