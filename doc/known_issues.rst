@@ -73,10 +73,13 @@ Weaknesses
   with large weights that saturation keeps in range. A sweep of 3,000 random such channels
   missed the flag on 6. ``test-mmse_unit`` reports the count without failing on it.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
-  ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
-  bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
-  REB error rises from -55 dB to -40 dB below the signal. ``make test-model_front`` prints
-  both figures.
+  ``pxo_ingress``, and the removed value follows it one LSB per block. The steps now stay
+  under the rule's floor (-55.1 dB off the DC subcarrier against -55.0 dB), but the removed
+  value itself, tens of LSB at times, is subtracted from the DC subcarrier's RE. On a
+  noiseless full 1,024-point carrier of four layers of 256QAM that RE is 19.1 dB from its
+  value, and the worst symbol's REB error is -47.9 dB below the signal where the rule's floor
+  is -55.0 dB (-55.1 dB without DC removal). ``make test-model_front`` prints the figures and
+  fails on this check, which it runs last.
 - The noise estimate of ``pxo_chest`` is overstated at high SNR for windows shorter than 16
   REs (type 1) or 32 REs (type 2), that is for small allocations and PRG sizes of 2 or 4 RBs.
 - Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
@@ -98,9 +101,16 @@ Failing tests
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
 - ``model_back_evm`` fails on the missed EVM target above.
-- The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
-  layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
-  stalls, 10 ppm sampling offset, SIB1 with ``ref_rb``, a full 4,096-point carrier) run outside
-  ``make test``. They matched the model on every LLR, record and interface line when last run,
-  which was with an idle cycle between APB4 accesses and without random initial state, before
-  the testbench fixes that ``make test`` now relies on. They have not been run since.
+- ``model_front`` fails on the error floor of DC removal with data on the DC subcarrier
+  (weakness above). Its other checks run before that one and pass.
+- ``top_e2e_bwp`` fails on the in-flight index of its fifth descriptor. The interface page
+  now gives an eight-entry in-flight table, and the model allocates entry 4, while the RTL
+  still has four entries and gives entry 0 (``chest_mmse`` line 1441, channel values equal).
+- ``top_e2e_pdsch2`` (two PDSCHs per slot at full combined load, sink stalling 30%) fails the
+  same way at ``chest_mmse`` line 2449, the fifth descriptor (slot 9, tag 0x14), after the LLRs
+  of the first two slots matched. It cannot yet show whether the REB keeps a second PDSCH
+  intact. It should pass once the REB ring and the eight-entry table land.
+- ``top_e2e_pdsch3`` (three PDSCHs per slot) fails at ``chest_mmse`` line 1633, the fifth
+  descriptor (slot 8, tag 0x14): the index is 0 instead of 4 and the channel values differ,
+  because with four entries the RTL finds none free at the start of slot 8 and retires that
+  descriptor LATE, where the interface page's eight entries dispatch it.

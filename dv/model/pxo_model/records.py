@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 from .common import ABS_SLOT_MOD
 
 SLOT_MARGIN = 64
-INFLIGHT_DEPTH = 4
+INFLIGHT_DEPTH = 8
 
 STATUS_OK = 0
 STATUS_LATE = 1
@@ -85,7 +85,7 @@ def dispatch(pushes, grid, symbol_vectors):
     A scenario whose outcome would depend on cycle timing is refused: a push within
     SLOT_MARGIN vectors of a slot start, a push for the slot in progress closer to its
     first DMRS symbol than the verification page allows, or more descriptors in flight
-    than the four-entry table holds.
+    than the eight-entry table holds.
 
     symbol_vectors: length of one symbol in vectors, the unit of the cut-off margins (a
     push for the slot in progress must lie one symbol before its first DMRS symbol
@@ -133,7 +133,7 @@ def dispatch(pushes, grid, symbol_vectors):
         free_at = outcome.vector
         outcomes.append(outcome)
 
-    # At most four dispatched descriptors of two neighbouring slots share the table
+    # At most eight dispatched descriptors of two neighbouring slots share the table
     counts = {}
     for outcome in outcomes:
         if outcome.dispatched:
@@ -224,6 +224,36 @@ def llr_block(tag, abs_slot, llrs, flag="req"):
             word |= (value & 0xFF) << (8 * i)
         lines.append("%032x" % word)
     return lines
+
+
+LLR_SUM_FACTOR = 0x100000001B3
+LLR_SUM_MASK = (1 << 64) - 1
+
+
+def llr_checksum(llrs):
+    """Checksum of one slot's LLRs in stream order: h = h x 0x100000001B3 + (byte + 1) modulo
+    2^64 over the bytes of the LLRs, from h = 0."""
+    import numpy as np
+
+    values = (np.asarray(llrs, dtype=np.int64) & 0xFF).astype(np.uint64) + np.uint64(1)
+    n = values.shape[0]
+    if n == 0:
+        return 0
+    powers = np.full(n, LLR_SUM_FACTOR, dtype=np.uint64)
+    powers[0] = 1
+    with np.errstate(over="ignore"):
+        powers = np.cumprod(powers, dtype=np.uint64)[::-1]
+        return int(np.sum(values * powers, dtype=np.uint64))
+
+
+def llr_sum_block(tag, abs_slot, llrs, flag="req"):
+    """The line of one slot in ``expect_llr.txt`` when the slot is compared by checksum."""
+    import numpy as np
+
+    llrs = np.asarray(llrs, dtype=np.int64)
+    if llrs.size and (llrs.min() < -127 or llrs.max() > 127):
+        raise ValueError("LLR outside -127 to 127")
+    return ["sum %x %d %d %s %016x" % (tag & 0xFF, abs_slot, len(llrs), flag, llr_checksum(llrs))]
 
 
 def parse_llr_blocks(lines):

@@ -3,8 +3,10 @@
 
 from checks import Checks
 from pxo_model.case import Descriptor
-from pxo_model.records import (STATUS_LATE, STATUS_OK, Push, SlotGrid, dispatch, record_line,
-                               record_words, slot_after)
+import random
+
+from pxo_model.records import (STATUS_LATE, STATUS_OK, Push, SlotGrid, dispatch, llr_checksum,
+                               llr_sum_block, record_line, record_words, slot_after)
 
 SPAN = 548
 
@@ -73,11 +75,14 @@ def check_dispatch(t):
         except ValueError:
             t.check(True, "")
 
-    # More than four descriptors over two neighbouring slots
+    # More than eight descriptors over two neighbouring slots
+    outcomes = dispatch([Push(desc(20479), k) for k in range(4)]
+                        + [Push(desc(0), k) for k in range(4, 8)], g, SPAN)
+    t.check(all(o.dispatched for o in outcomes), "eight descriptors over two slots dispatched")
     try:
-        dispatch([Push(desc(20479), k) for k in range(3)] + [Push(desc(0), k) for k in range(3, 5)],
+        dispatch([Push(desc(20479), k) for k in range(5)] + [Push(desc(0), k) for k in range(5, 9)],
                  g, SPAN)
-        t.check(False, "five descriptors in flight accepted")
+        t.check(False, "nine descriptors in flight accepted")
     except ValueError:
         t.check(True, "")
     print("dispatch: early, equal, past, blocking, cut-off and table limits")
@@ -99,11 +104,31 @@ def check_records(t):
     print("records: fields, saturation, LATE record and line format")
 
 
+def check_llr_sums(t):
+    # Compare the vectorized checksum with the byte recursion on Python integers
+    rng = random.Random(7)
+    for length in (0, 1, 15, 16, 17, 1000, 40000):
+        llrs = [rng.randint(-127, 127) for _ in range(length)]
+        h = 0
+        for value in llrs:
+            h = (h * 0x100000001B3 + (value & 0xFF) + 1) % (1 << 64)
+        t.check(llr_checksum(llrs) == h, "checksum of %d LLRs" % length)
+    llrs = [rng.randint(-127, 127) for _ in range(64)]
+    swapped = list(llrs)
+    swapped[3], swapped[40] = swapped[40], swapped[3]
+    if llrs[3] != llrs[40]:
+        t.check(llr_checksum(llrs) != llr_checksum(swapped), "checksum sees two LLRs swapped")
+    line = llr_sum_block(0x1A, 20479, llrs)
+    t.check(line == ["sum 1a 20479 64 req %016x" % llr_checksum(llrs)], "sum line %s" % line)
+    print("records: LLR checksum against the byte recursion, sum line format")
+
+
 def main():
     t = Checks("model_back_records")
     check_slot_compare(t)
     check_dispatch(t)
     check_records(t)
+    check_llr_sums(t)
     t.done()
 
 
