@@ -22,8 +22,8 @@ Features not built
   progress, and not the stored buffer contents. The write-once and read-once checks of the
   framer have no concurrent twin in a bound checker yet, so simulation does not run them.
 - ``make formal-ctl-prove`` can exceed its 300 s time-out on a loaded machine and then
-  fails. On the last run it needed 586 s (150 s of process time) and passed only with a longer
-  time-out.
+  fails. It passed in 169 s with a load of about 20 and needed 586 s (150 s of process time)
+  with a load of about 30.
 - Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
   CI. The shares of the other built units were not drawn, because their top-level tests did
   not pass when the draw was made. The shares of the three units not built wait for them.

@@ -911,8 +911,8 @@ proved like the properties.
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
      - k-induction over 3 cycles
-     - proved, past the time-out
-     - 586 s
+     - proved
+     - 169 s
    * - ``ctl-cover``
      - ``pxo_ctl_fv``
      - smtbmc with Yices
@@ -921,10 +921,9 @@ proved like the properties.
      - 206 s
 
 The two proofs hold for every reachable state, not only up to a depth. The times were
-measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load. On
-the last run, with a load of about 25, ``ctl-prove`` took 586 s (150 s of process time), so
-``make formal-ctl-prove`` failed on its 300 s time-out, and the proof completed only in a copy
-of ``ctl.sby`` with a longer time-out.
+measured by ``make formal`` on a shared machine with 8 cores, the control unit rows by ``make
+formal-ctl-prove`` and ``make formal-ctl-cover``, and they vary with the load. With a load of
+about 30, ``ctl-prove`` took 586 s (150 s of process time) and failed on its 300 s time-out.
 The cover runs show that the assumptions leave the harness room to act: they reach window
 starts, slot starts and slips of both directions in the framer, and a LATE record, a
 dispatched slot's record and a record after a soft reset in the control unit.
