@@ -195,7 +195,7 @@ sample of the useful part:
   c_u[n] = sum over m of d_u(m) exp(j 2 pi (m - 63) n / 128), n = 0 to 127
 
 and quantized to 8 bits, q_u[n] = floor(6 c_u[n] + 0.5) for the real and the imaginary part
-separately. The largest component is 111, and the mean of |q_u[n]|^2 over n is close to 4,572.
+separately. The largest component is 111, and the mean of |q_u[n]|^2 over n and u is 4,569.
 
 For each decimated sample j, antenna a, sequence u and part p = 0 to 3, the partial sum is
 
@@ -247,12 +247,18 @@ visited with u ascending and h ascending from -2, and a later one replaces the c
 when it is strictly larger, so the earliest wins a tie.
 
 The detector is armed from j = 256 on (block 2). While it is idle, a candidate at j opens a
-peak window when 2^12 M > T_b, with b = floor(j / 128). The window starts with the candidate
-as its best, and for j0 + 1 to j0 + 127 (j0 being the opening sample) a candidate that is
-strictly larger than the best replaces it. The detection is reported in the cycle of the tick
-of j0 + 127, and the detector is then idle again, so a new window can open at j0 + 128.
+peak window when 2^12 M > T_b, with b = floor(j / 128), and becomes the window's best. In the
+window, a candidate that is strictly larger than the best replaces it. When 127 samples have
+followed the best without a larger one, that is after sample j_pk + 127, the detection of the
+best is reported in the cycle of the tick of j_pk + 127, and the detector is idle again, so a
+new window can open at the next sample.
 
-With noise alone, the mean of 2^12 M / A is close to 4,572 / 16 = 286, and M over four
+The window follows the best rather than the opening sample, because a strong PSS crosses the
+threshold some samples before its correlation window holds it, when only its cyclic prefix and
+the filter's tail have entered. A window of fixed length from the crossing would then close
+before the true peak.
+
+With noise alone, the mean of 2^12 M / A is close to 4,569 / 16 = 286, and M over four
 antennas follows a chi-square law of eight degrees of freedom. The reset value of ``THR``,
 0x0B00 (2,816), is 9.85 times that mean, which keeps the false-alarm probability of one
 metric near 10^-13.
@@ -281,8 +287,8 @@ A detection of best sample j_pk, sequence u and hypothesis h reports:
      - A_{b-1} of the opening sample's block, 42 bits
 
 ``pss_tick_t`` carries ``at`` = n0 + jD modulo 2^32, the candidate's metric and its u and h.
-The sequencer uses ``at`` as the progress of the unit: once the tick of j has been sent, no
-detection with a peak at or before j can follow except from a window that is already open.
+The sequencer uses ``at`` as the progress of the unit: a detection always comes with the tick
+that is 258D vectors after its ``pss_at``.
 
 Pipeline
 --------

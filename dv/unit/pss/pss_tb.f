@@ -1,0 +1,1 @@
+dv/unit/pss/pxo_pss_tb.sv
