@@ -1,0 +1,10 @@
+# Cell search builds and unit tests
+
+SSS_F := rtl/common/common.f rtl/sss/sss.f
+
+# Unit test of the burst processor against a NumPy evaluation of its page
+TESTS += sss_proc_unit
+$(eval $(call pxo_verilate,sss_proc_unit_tb,pxo_sss_proc_tb,$(SSS_F) dv/unit/sss/sss_proc_tb.f,-Wno-UNUSEDPARAM))
+$(eval $(call pxo_py_test,sss_proc_unit,dv/unit/sss/sss_proc_test.py,--sim $(BUILD)/sss_proc_unit_tb/obj_dir/sim \
+  --work $(BUILD)/sss_proc_unit --seed 23 -- $(RUN_FLAGS) +verilator+seed+23))
+test-sss_proc_unit: $(BUILD)/sss_proc_unit_tb/obj_dir/sim

@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+"""SSB burst processor unit test against a NumPy evaluation of the pxo_sss page."""
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
+
+SIM_TIMEOUT = 1200
+
+
+class CheckError(Exception):
+    pass
+
+
+def rnd(value, shift):
+    return (int(value) + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    limit = (1 << (width - 1)) - 1
+    return max(-limit, min(limit, int(value)))
+
+
+# Sequences from the formulas of TS 38.211 section 7.4.2 and 5.2.1, written out here
+def mseq(seed, taps):
+    x = list(seed)
+    for i in range(127 - 7):
+        x.append(sum(x[i + t] for t in taps) % 2)
+    return x
+
+
+PSS_X = mseq([0, 1, 1, 0, 1, 1, 1], (4, 0))
+SSS_X0 = mseq([1, 0, 0, 0, 0, 0, 0], (4, 0))
+SSS_X1 = mseq([1, 0, 0, 0, 0, 0, 0], (1, 0))
+
+
+def pss(u):
+    return [1 - 2 * PSS_X[(m + 43 * u) % 127] for m in range(127)]
+
+
+def sss(n1, u):
+    m0 = 15 * (n1 // 112) + 5 * u
+    m1 = n1 % 112
+    return [(1 - 2 * SSS_X0[(m + m0) % 127]) * (1 - 2 * SSS_X1[(m + m1) % 127]) for m in range(127)]
+
+
+def gold(cinit, length):
+    x1 = [1] + [0] * 30
+    x2 = [(cinit >> k) & 1 for k in range(31)]
+    for n in range(1600 + length):
+        x1.append((x1[n + 3] + x1[n]) % 2)
+        x2.append((x2[n + 3] + x2[n + 2] + x2[n + 1] + x2[n]) % 2)
+    return [(x1[n + 1600] + x2[n + 1600]) % 2 for n in range(length)]
+
+
+def dmrs_positions(v):
+    pos = [(1, v + 4 * i) for i in range(60)]
+    pos += [(2, v + 4 * i) for i in range(12)]
+    pos += [(2, 192 + v + 4 * i) for i in range(12)]
+    pos += [(3, v + 4 * i) for i in range(60)]
+    return pos
+
+
+def cordic(zr, zi):
+    x, y, theta = zr, zi, 0
+    if x < 0:
+        x, y, theta = -x, -y, 32768
+    for i in range(14):
+        step = math.floor(65536 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5)
+        if y >= 0:
+            x, y, theta = x + (y >> i), y - (x >> i), theta + step
+        else:
+            x, y, theta = x - (y >> i), y + (x >> i), theta - step
+    phi = theta % 65536
+    return phi - 65536 if phi >= 32768 else phi
+
+
+class Reference:
+    """The page's burst processing and accumulation over bursts."""
+
+    def __init__(self):
+        self.s_acc = None
+        self.t_acc = None
+        self.z = None
+        self.n_prev = None
+        self.sss_table = {}
+
+    def burst(self, grid, u):
+        # SSS over the PSS channel
+        d = pss(u)
+        g = []
+        for m in range(127):
+            total_re = 0
+            total_im = 0
+            for a in range(4):
+                yp = grid[0][56 + m][a] * d[m]
+                ys = grid[2][56 + m][a]
+                total_re += int(ys.real) * int(yp.real) + int(ys.imag) * int(yp.imag)
+                total_im += int(ys.imag) * int(yp.real) - int(ys.real) * int(yp.imag)
+            g.append((sat(rnd(total_re, 15), 20), sat(rnd(total_im, 15), 20)))
+        g_re = np.array([v[0] for v in g], dtype=np.int64)
+        g_im = np.array([v[1] for v in g], dtype=np.int64)
+        x_all = []
+        s_burst = []
+        for n1 in range(336):
+            key = (n1, u)
+            if key not in self.sss_table:
+                self.sss_table[key] = np.array(sss(n1, u), dtype=np.int64)
+            s = self.sss_table[key]
+            xr = int((s * g_re).sum())
+            xi = int((s * g_im).sum())
+            x_all.append((xr, xi))
+            s_burst.append(rnd(xr * xr + xi * xi, 16))
+        if self.s_acc is None:
+            self.s_acc = s_burst
+        else:
+            self.s_acc = [min(a + b, (1 << 40) - 1) for a, b in zip(self.s_acc, s_burst)]
+        n_b = max(range(336), key=lambda n: (self.s_acc[n], -n))
+
+        # PBCH DMRS over the eight SSB-index hypotheses
+        n_id = 3 * n_b + u
+        positions = dmrs_positions(n_id % 4)
+        t_burst = []
+        for i in range(8):
+            cinit = (1 << 11) * (i + 1) * (n_id // 4 + 1) + (1 << 6) * (i + 1) + n_id % 4
+            c = gold(cinit, 288)
+            total = 0
+            for block in range(24):
+                for a in range(4):
+                    wr = 0
+                    wi = 0
+                    for m in range(6 * block, 6 * block + 6):
+                        s0 = 1 - 2 * c[2 * m]
+                        s1 = 1 - 2 * c[2 * m + 1]
+                        l, k = positions[m]
+                        y = grid[l][k][a]
+                        wr += int(y.real) * s0 + int(y.imag) * s1
+                        wi += int(y.imag) * s0 - int(y.real) * s1
+                    total += rnd(wr * wr + wi * wi, 16)
+            t_burst.append(total)
+        restart = self.n_prev is None or n_b != self.n_prev
+        xb = x_all[n_b]
+        if restart:
+            self.t_acc = t_burst
+            self.z = xb
+        else:
+            self.t_acc = [min(a + b, (1 << 32) - 1) for a, b in zip(self.t_acc, t_burst)]
+            self.z = (sat(self.z[0] + xb[0], 32), sat(self.z[1] + xb[1], 32))
+        self.n_prev = n_b
+        ssb = max(range(8), key=lambda i: (self.t_acc[i], -i))
+        phi = cordic(*self.z)
+        frac = (phi * 14015 + (1 << 15)) >> 16
+        return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac)
+
+
+# SSB grids from py3gpp with a flat channel per antenna, a timing slope, CFO phase and noise
+def make_grid(rng, pci, ssb_idx, snr_db, level, cfo_hz, delay):
+    grid = np.zeros((4, 240), dtype=complex)
+    grid[0, 56:183] = nrPSS(pci)
+    grid[2, 56:183] = nrSSS(pci)
+    dmrs = nrPBCHDMRS(pci, ssb_idx)
+    idx = nrPBCHDMRSIndices(pci)
+    for value, linear in zip(dmrs, idx):
+        grid[linear // 240, linear % 240] = value
+    data_mask = np.abs(grid) == 0
+    data_mask[0, :] = False
+    data_mask[2, 48:192] = False
+    data_mask[2, 56:183] = False
+    qpsk = (rng.choice([-1, 1], grid.shape) + 1j * rng.choice([-1, 1], grid.shape)) / math.sqrt(2)
+    grid[data_mask] = qpsk[data_mask]
+    out = np.zeros((4, 240, 4), dtype=complex)
+    k = np.arange(240)
+    for a in range(4):
+        h = (rng.normal() + 1j * rng.normal()) / math.sqrt(2)
+        slope = np.exp(-2j * np.pi * k * delay / 4096)
+        for l in range(4):
+            phase = np.exp(2j * np.pi * cfo_hz * l * (4096 + 288) / (4096 * 30e3))
+            noise = (rng.normal(size=240) + 1j * rng.normal(size=240)) * 10 ** (-snr_db / 20) / math.sqrt(2)
+            out[l, :, a] = h * slope * phase * grid[l] + noise
+    out *= level / np.sqrt(np.mean(np.abs(out) ** 2))
+    return np.round(out.real).clip(-32767, 32767) + 1j * np.round(out.imag).clip(-32767, 32767)
+
+
+def word(value):
+    return (int(value.real) & 0xFFFF) | ((int(value.imag) & 0xFFFF) << 16)
+
+
+def run(args):
+    rng = np.random.default_rng(args.seed)
+    plans = [
+        dict(pci=3 * 101 + 1, ssb=5, snr=0, level=3000, cfo=2500, delay=7, slot=40, center=400),
+        dict(pci=3 * 101 + 1, ssb=5, snr=-3, level=2000, cfo=2500, delay=7, slot=80, center=400),
+        dict(pci=3 * 7 + 1, ssb=2, snr=25, level=20000, cfo=-4000, delay=-3, slot=120, center=400),
+        dict(pci=3 * 7 + 1, ssb=2, snr=10, level=8000, cfo=-4000, delay=-3, slot=160, center=400),
+        dict(pci=3 * 7 + 1, ssb=2, snr=-6, level=1000, cfo=-4000, delay=-3, slot=200, center=400),
+    ]
+    os.makedirs(args.work, exist_ok=True)
+    stim = os.path.join(args.work, "stim.txt")
+    out = os.path.join(args.work, "out.txt")
+    reference = Reference()
+    expected = []
+    print("generating bursts and reference results")
+    with open(stim, "w") as handle:
+        for number, plan in enumerate(plans):
+            u = plan["pci"] % 3
+            grid = make_grid(rng, plan["pci"], plan["ssb"], plan["snr"], plan["level"], plan["cfo"],
+                             plan["delay"])
+            delay = int(rng.integers(0, 50))
+            handle.write(f"burst {plan['slot']} {int(number == 0)} {u} {plan['center']} {delay}\n")
+            for l in range(4):
+                for k in range(240):
+                    handle.write(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)) + "\n")
+            result = reference.burst(grid[:, :, :], u)
+            expected.append(result)
+            print(f"burst {number}: PCI {plan['pci']} SSB {plan['ssb']}, reference N_ID(1) "
+                  f"{result[0]} SSB {result[1]} fractional CFO {result[4]} Hz")
+    print(f"running {args.sim}")
+    result = subprocess.run([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs,
+                            timeout=SIM_TIMEOUT, capture_output=True, text=True)
+    sys.stdout.write(result.stdout)
+    if result.returncode != 0:
+        sys.stdout.write(result.stderr)
+        raise CheckError(f"simulator exit code {result.returncode}")
+    got = []
+    with open(out) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] != "result":
+                raise CheckError(f"unparsed output line: {line.strip()}")
+            got.append(tuple(int(f) for f in fields[1:]))
+    failures = 0
+    if len(got) != len(expected):
+        raise CheckError(f"{len(got)} results for {len(expected)} bursts")
+    for number, (g, e) in enumerate(zip(got, expected)):
+        if g != e:
+            print(f"FAIL burst {number}: got {g}, expected {e}")
+            failures += 1
+        else:
+            print(f"burst {number}: result {g} matches")
+    # The last bursts carry the second cell strongly enough to win
+    last = expected[-1]
+    truth = plans[-1]
+    if (3 * last[0] + truth["pci"] % 3, last[1]) != (truth["pci"], truth["ssb"]):
+        print(f"FAIL the reference did not find PCI {truth['pci']} and SSB {truth['ssb']}")
+        failures += 1
+    if abs(last[4] - truth["cfo"]) > 300:
+        print(f"FAIL fractional CFO {last[4]} Hz, applied {truth['cfo']} Hz")
+        failures += 1
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--name", default=os.environ.get("PXO_TEST", "sss_proc_unit"))
+    parser.add_argument("plusargs", nargs="*")
+    args = parser.parse_args()
+    try:
+        failures = run(args)
+    except CheckError as error:
+        print(f"FAIL {error}")
+        return 1
+    if failures:
+        print(f"FAIL {args.name}: {failures} checks failed")
+        return 1
+    print(f"PASS {args.name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+rtl/sss/pxo_sss_pkg.sv
+rtl/sss/pxo_sss_proc.sv
