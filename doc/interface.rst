@@ -595,9 +595,10 @@ have started since.
    * - ``CTRL.ENABLE`` cleared while a search runs
      - The search stops at once with STATE ABORTED, no ``SEARCH_DONE``, result registers zero
    * - Soft reset while a search runs
-     - The search stops in the cycle after the ``SOFT_RESET`` write with STATE ABORTED, no
+     - The search stops in the first clear cycle of the soft reset with STATE ABORTED, no
        ``SEARCH_DONE``, result registers zero. The search configuration registers keep their
-       values, and the NCO returns to ``NCO_FREQ``
+       values, and the NCO returns to ``NCO_FREQ``. A search that ends during the drain keeps
+       its outcome
    * - Hardware reset while a search runs
      - Every search register returns to its reset value, STATE IDLE
    * - Samples faster than the real rate

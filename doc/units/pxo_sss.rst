@@ -124,7 +124,9 @@ arrives before a confirmation, the search ends ``NOT_FOUND``.
 On each confirmation, ``pxo_sss`` asks ``pxo_trk`` for a grid restart at vector
 p'_b + 4N + 27N/128 as symbol 6, which is the cyclic prefix of the symbol four after the PSS.
 The NCO is not changed. The SSB of burst b itself was transformed on the grid of the previous
-load.
+load. If the framer has not reported the span of the predicted PSS symbol (see below) by the
+time of the confirmation, or the previous burst is still being processed, the search ends
+``NOT_FOUND``.
 
 Burst processing
 ~~~~~~~~~~~~~~~~
@@ -262,11 +264,26 @@ PSS of the next burst after the search, now with its true symbol number. The ref
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
 
-At ``FOUND``, and at every write of ``SRCH_FRAME`` while the status is ``FOUND``, ``pxo_sss``
-loads the number of the next slot to start into ``pxo_ctl`` as (R + 1 + K) mod 20,480, where K
-is the number of slot starts since a_f. The first slot start after a_f is the slot after the
-reference slot, because the restart closes the slot in progress without a start. Firmware that
-learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
+When the framer reports the span that starts at a_f, ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as
+the number of the next slot to start, because the restart closes the slot in progress without a
+start and the next slot start is the slot after the reference slot. At every later write of
+``SRCH_FRAME`` while the status is ``FOUND``, it loads (R + 1 + K) mod 20,480, where K is the
+number of slot starts since a_f, counting one in the cycle of the write. The load takes effect
+in the cycle of the write, with the rules of an ``ABS_SLOT`` write, so a slot that starts in
+that cycle takes the old number. A value written before the restart is used at the restart.
+Firmware that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
+
+Schedule
+--------
+
+The burst processor reads one RE at a time and waits for its data, because its budget is the
+life of the SSB symbols in the REB (one slot, 184,320 cycles at FFT size 4,096) rather than a
+rate. Each SSS pass of 16 hypotheses reads the 127 PSS and SSS RE pairs again instead of
+storing the channel, and the accumulated SSS metrics sit in a 336-word register file. A burst
+takes about 49,000 cycles with the REB ready 70% of the time (``make test-sss_proc_unit``). The
+PBCH DMRS Gold sequence is advanced two bits per cycle, 800 cycles per hypothesis for the first
+1,600 bits. The timing offset is reduced modulo 150N by conditional subtraction of 150N 2^k for
+k = 17 down to 0.
 
 Special cases
 -------------

@@ -1,6 +1,19 @@
 # Cell search builds and unit tests
 
 SSS_F := rtl/common/common.f rtl/sss/sss.f
+TRK_F := rtl/common/common.f rtl/trk/trk.f
+
+# Lint and elaborate the search unit and the tracking unit alone
+LINT_BUILDS += sss trk
+LINT_TOP_sss := pxo_sss
+LINT_F_sss := $(SSS_F)
+LINT_TOP_trk := pxo_trk
+LINT_F_trk := $(TRK_F)
+ELAB_BUILDS += sss trk
+ELAB_TOP_sss := pxo_sss
+ELAB_F_sss := $(SSS_F)
+ELAB_TOP_trk := pxo_trk
+ELAB_F_trk := $(TRK_F)
 
 # Unit test of the burst processor against a NumPy evaluation of its page
 TESTS += sss_proc_unit

@@ -113,12 +113,12 @@ module pxo_sss_proc
       lane_n_id1[lane] = N_ID1_W'(32'(pass_next) * SSS_LANES + lane);
       lane_m0[lane] = SEQ_W'(5 * 32'(n_id2_q));
       lane_m1[lane] = SEQ_W'(lane_n_id1[lane]);
-      if (lane_n_id1[lane] >= N_ID1_W'(224)) begin
+      if (lane_n_id1[lane] >= 9'd224) begin
         lane_m0[lane] = SEQ_W'(30 + 5 * 32'(n_id2_q));
-        lane_m1[lane] = SEQ_W'(lane_n_id1[lane] - N_ID1_W'(224));
-      end else if (lane_n_id1[lane] >= N_ID1_W'(112)) begin
+        lane_m1[lane] = SEQ_W'(lane_n_id1[lane] - 9'd224);
+      end else if (lane_n_id1[lane] >= 9'd112) begin
         lane_m0[lane] = SEQ_W'(15 + 5 * 32'(n_id2_q));
-        lane_m1[lane] = SEQ_W'(lane_n_id1[lane] - N_ID1_W'(112));
+        lane_m1[lane] = SEQ_W'(lane_n_id1[lane] - 9'd112);
       end
     end
   end
@@ -142,13 +142,13 @@ module pxo_sss_proc
   assign nu = n_id_q[1:0];
 
   always_comb begin
-    if (dmrs_m_q < PBCH_RE_W'(60)) begin
+    if (dmrs_m_q < 8'd60) begin
       dmrs_sym = SYM_W'(SSB_FIRST_SYM + 1);
       dmrs_k   = SC_W'(4 * 32'(dmrs_m_q)) + SC_W'(nu);
-    end else if (dmrs_m_q < PBCH_RE_W'(72)) begin
+    end else if (dmrs_m_q < 8'd72) begin
       dmrs_sym = SYM_W'(SSB_FIRST_SYM + 2);
       dmrs_k   = SC_W'(4 * (32'(dmrs_m_q) - 60)) + SC_W'(nu);
-    end else if (dmrs_m_q < PBCH_RE_W'(84)) begin
+    end else if (dmrs_m_q < 8'd84) begin
       dmrs_sym = SYM_W'(SSB_FIRST_SYM + 2);
       dmrs_k   = SC_W'(192 + 4 * (32'(dmrs_m_q) - 72)) + SC_W'(nu);
     end else begin
@@ -617,7 +617,7 @@ module pxo_sss_proc
     end
     if (state_q == S_FETCH) begin
       s_burst_q <= S_W'(((2 * X_W + 1)'(sq_re_q) + (2 * X_W + 1)'(sq_im_q)
-          + (2 * X_W + 1)'(1 << (S_SHIFT - 1))) >> S_SHIFT);
+          + (2 * X_W + 1)'(32'd1 << (S_SHIFT - 1))) >> S_SHIFT);
     end
     if ((state_q == S_UPDATE) && (!best_set_q || (s_new > best_s_q))) begin
       best_s_q <= s_new;
@@ -670,7 +670,7 @@ module pxo_sss_proc
         );
       end
       if (block_step_q != 3'd0) begin
-        t_burst_q <= t_burst_q + T_W'((w_mag + (2 * W_W + 1)'(1 << (S_SHIFT - 1))) >> S_SHIFT);
+        t_burst_q <= t_burst_q + T_W'((w_mag + (2 * W_W + 1)'(32'd1 << (S_SHIFT - 1))) >> S_SHIFT);
       end
       if (block_step_q == 3'd4) begin
         for (int unsigned a = 0; a < N_ANT; a++) begin

@@ -1,0 +1,443 @@
+// Search sequencer
+
+module pxo_sss_seq
+  import pxo_pkg::*;
+  import pxo_sss_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      ctl_dp_enable,
+    input logic      ctl_dp_clear,
+    input fft_size_e ctl_fft_size,
+
+    input logic            regs_seq_start,
+    input srch_cfg_t       regs_seq_cfg,
+    input logic            regs_seq_frame_write,
+    input logic      [9:0] regs_seq_sfn,
+    input logic            regs_seq_half,
+
+    output logic     srch_pss_run,
+    output pss_cfg_t srch_pss_cfg,
+
+    input logic      pss_srch_start_valid,
+    input vec_idx_t  pss_srch_start,
+    input logic      pss_srch_tick_valid,
+    input pss_tick_t pss_srch_tick,
+    input logic      pss_srch_det_valid,
+    input pss_det_t  pss_srch_det,
+    input logic      pss_srch_rate_error,
+
+    output logic       srch_trk_acq_valid,
+    output srch_acq_t  srch_trk_acq,
+    output logic       srch_trk_regrid_valid,
+    output grid_load_t srch_trk_regrid,
+
+    input logic            fram_trk_sym_valid,
+    input fram_sym_start_t fram_trk_sym,
+    input logic            fram_ctl_slot_start,
+
+    output logic               seq_proc_clear,
+    output logic               seq_proc_start,
+    output abs_slot_t          seq_proc_slot,
+    output logic               seq_proc_first,
+    output logic         [1:0] seq_proc_n_id2,
+    input  logic               proc_seq_busy,
+    input  logic               proc_seq_done,
+    input  srch_result_t       proc_seq_result,
+
+    output logic      srch_ctl_busy,
+    output logic      srch_ctl_done,
+    output logic      srch_ctl_slot_valid,
+    output abs_slot_t srch_ctl_slot,
+
+    output logic               seq_regs_running,
+    output srch_state_e        seq_regs_state,
+    output logic        [ 3:0] seq_regs_bursts_seen,
+    output logic               seq_regs_rate_error,
+    output vec_idx_t           seq_regs_start,
+    output logic        [31:0] seq_regs_pci,
+    output logic        [31:0] seq_regs_cfo,
+    output logic        [31:0] seq_regs_cfo_parts,
+    output logic        [31:0] seq_regs_t_off,
+    output vec_idx_t           seq_regs_pss_at,
+    output logic        [31:0] seq_regs_sss_metric,
+    output logic        [31:0] seq_regs_pbch_metric,
+    output vec_idx_t           seq_regs_acq_at,
+    output logic        [31:0] seq_regs_acq_metric
+);
+
+  localparam int unsigned REDUCE_STEPS = 18;
+  localparam int unsigned OFFSET_W = 40;
+  localparam int unsigned CONFIRM_SPAN = 8;
+  localparam int unsigned CONFIRM_WAIT = 272;
+  localparam int unsigned LOAD_AHEAD = 539;
+
+  // Vector counts of the carrier: D, CP, T and the half-frame
+  logic [4:0] decim_log2;
+  vec_idx_t cyclic_prefix;
+  vec_idx_t period;
+  vec_idx_t half_frame;
+  logic [12:0] period_units;
+
+  assign decim_log2    = 5'd2 + 5'(ctl_fft_size);
+  assign cyclic_prefix = vec_idx_t'(9) << decim_log2;
+  assign half_frame    = vec_idx_t'(19200) << decim_log2;
+
+  always_comb begin
+    case (regs_seq_cfg.period)
+      3'd0: period_units = 13'd150;
+      3'd1: period_units = 13'd300;
+      3'd2: period_units = 13'd600;
+      3'd3: period_units = 13'd1200;
+      3'd4: period_units = 13'd2400;
+      default: period_units = 13'd4800;
+    endcase
+  end
+
+  assign period = vec_idx_t'(period_units) << (decim_log2 + 5'd7);
+
+  // The metrics and slips are for the registers and tracking, not for the sequence
+  logic unused_fields;
+
+  assign unused_fields = ^{
+    pss_srch_tick.metric,
+    pss_srch_tick.n_id2,
+    pss_srch_tick.cfo_hyp,
+    pss_srch_det.level,
+    pss_srch_det.metric[PSS_METRIC_W-33:0],
+    fram_trk_sym.slip_advance,
+    fram_trk_sym.slip_retard
+  };
+
+  // Sequence state
+  srch_state_e       state_q;
+  logic              running;
+  logic              abort;
+  logic              start_seen_q;
+  vec_idx_t          n0_q;
+  vec_idx_t          predicted_q;
+  vec_idx_t          span_q;
+  logic              slot_seen_q;
+  abs_slot_t         slot_q;
+  logic        [3:0] burst_q;
+  logic        [3:0] processed_q;
+  logic              confirm_open_q;
+  logic        [1:0] n_id2_q;
+  logic signed [2:0] hyp_q;
+  vec_idx_t          last_at_q;
+
+  assign running = (state_q == SRCH_ACQUIRE) || (state_q == SRCH_CONFIRM);
+  assign abort   = running && (!ctl_dp_enable || ctl_dp_clear);
+
+  // Deadlines and matches, as signed vector differences
+  logic     acq_late;
+  logic     confirm_late;
+  logic     det_match;
+  vec_idx_t det_offset;
+  vec_idx_t acq_deadline;
+  vec_idx_t confirm_deadline;
+  logic     acq_before;
+  logic     confirm_before;
+
+  assign acq_deadline = n0_q + (period << 1);
+  assign confirm_deadline = predicted_q + (vec_idx_t'(CONFIRM_WAIT) << decim_log2);
+  // A tick is before a deadline when their difference is negative as a 32-bit number
+  assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
+  assign confirm_before = (pss_srch_tick.at - confirm_deadline) >= 32'h8000_0000;
+  assign acq_late = pss_srch_tick_valid && start_seen_q && !acq_before;
+  assign confirm_late = pss_srch_tick_valid && confirm_open_q && !confirm_before;
+  assign det_offset = pss_srch_det.pss_at - predicted_q + (vec_idx_t'(CONFIRM_SPAN) << decim_log2);
+  assign det_match = pss_srch_det_valid && confirm_open_q && (pss_srch_det.n_id2 == n_id2_q)
+      && (det_offset <= (vec_idx_t'(2 * CONFIRM_SPAN) << decim_log2));
+
+  // Final steps after the last burst
+  typedef enum logic [1:0] {
+    FIN_IDLE,
+    FIN_REDUCE,
+    FIN_REPORT
+  } fin_e;
+
+  fin_e                       fin_q;
+  logic        [         4:0] reduce_step_q;
+  logic signed [OFFSET_W-1:0] offset_q;
+  logic signed [OFFSET_W-1:0] reduce_unit;
+  logic        [         2:0] ssb_q;
+  logic        [   SYM_W-1:0] final_sym;
+  vec_idx_t                   delta;
+  logic        [ N_ID1_W-1:0] n_id1_q;
+
+  assign final_sym = ssb_q[0] ? 4'd8 : 4'd2;
+  assign reduce_unit = $signed(OFFSET_W'(half_frame)) <<< (5'(REDUCE_STEPS - 1) - reduce_step_q);
+  assign delta = (vec_idx_t'(1920 * 32'(proc_seq_result.ssb_idx[2:1]))
+      + (proc_seq_result.ssb_idx[0] ? vec_idx_t'(1107) : vec_idx_t'(285))) << decim_log2;
+
+  // Slot alignment after the final restart
+  vec_idx_t                 final_at_q;
+  logic                     final_seen_q;
+  logic                     final_event;
+  logic                     found_q;
+  abs_slot_t                k_count_q;
+  abs_slot_t                reference;
+  logic      [ABS_SLOT_W:0] next_sum;
+
+  assign reference = abs_slot_t'(20 * 32'(regs_seq_sfn) + 10 * 32'(regs_seq_half)
+      + 32'(ssb_q[2:1]));
+  assign next_sum = (ABS_SLOT_W + 1)'(reference) + (ABS_SLOT_W + 1)'(k_count_q)
+      + (ABS_SLOT_W + 1)'(fram_ctl_slot_start) + 16'd1;
+  assign final_event = found_q && !final_seen_q && fram_trk_sym_valid
+      && (fram_trk_sym.start == final_at_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q               <= SRCH_IDLE;
+      srch_pss_run          <= 1'b0;
+      srch_pss_cfg          <= '0;
+      start_seen_q          <= 1'b0;
+      n0_q                  <= '0;
+      predicted_q           <= '0;
+      span_q                <= '0;
+      slot_seen_q           <= 1'b0;
+      slot_q                <= '0;
+      burst_q               <= '0;
+      processed_q           <= '0;
+      confirm_open_q        <= 1'b0;
+      n_id2_q               <= '0;
+      hyp_q                 <= '0;
+      last_at_q             <= '0;
+      srch_trk_acq_valid    <= 1'b0;
+      srch_trk_acq          <= '0;
+      srch_trk_regrid_valid <= 1'b0;
+      srch_trk_regrid       <= '0;
+      seq_proc_start        <= 1'b0;
+      seq_proc_slot         <= '0;
+      seq_proc_first        <= 1'b0;
+      srch_ctl_done         <= 1'b0;
+      seq_regs_bursts_seen  <= '0;
+      seq_regs_rate_error   <= 1'b0;
+      seq_regs_acq_at       <= '0;
+      seq_regs_acq_metric   <= '0;
+      fin_q                 <= FIN_IDLE;
+      reduce_step_q         <= '0;
+      offset_q              <= '0;
+      ssb_q                 <= '0;
+      n_id1_q               <= '0;
+      found_q               <= 1'b0;
+      final_at_q            <= '0;
+    end else begin
+      srch_trk_acq_valid    <= 1'b0;
+      srch_trk_regrid_valid <= 1'b0;
+      seq_proc_start        <= 1'b0;
+      srch_ctl_done         <= 1'b0;
+
+      if (regs_seq_start) begin
+        state_q              <= SRCH_ACQUIRE;
+        srch_pss_run         <= 1'b1;
+        srch_pss_cfg         <= '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
+        start_seen_q         <= 1'b0;
+        confirm_open_q       <= 1'b0;
+        processed_q          <= '0;
+        seq_regs_bursts_seen <= '0;
+        seq_regs_rate_error  <= 1'b0;
+        seq_regs_acq_at      <= '0;
+        seq_regs_acq_metric  <= '0;
+        fin_q                <= FIN_IDLE;
+        found_q              <= 1'b0;
+      end else if (abort) begin
+        found_q        <= 1'b0;
+        state_q        <= SRCH_ABORTED;
+        srch_pss_run   <= 1'b0;
+        confirm_open_q <= 1'b0;
+        fin_q          <= FIN_IDLE;
+      end else if (running) begin
+        if (pss_srch_start_valid) begin
+          start_seen_q <= 1'b1;
+          n0_q         <= pss_srch_start;
+        end
+
+        // Acquire on the first detection
+        if (state_q == SRCH_ACQUIRE) begin
+          if (pss_srch_det_valid && start_seen_q) begin
+            state_q <= SRCH_CONFIRM;
+            n_id2_q <= pss_srch_det.n_id2;
+            hyp_q <= pss_srch_det.cfo_hyp;
+            last_at_q <= pss_srch_det.pss_at;
+            predicted_q <= pss_srch_det.pss_at + period;
+            span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
+            slot_seen_q <= 1'b0;
+            burst_q <= 4'd1;
+            confirm_open_q <= 1'b1;
+            seq_regs_bursts_seen <= 4'd1;
+            seq_regs_acq_at <= pss_srch_det.pss_at;
+            seq_regs_acq_metric <= pss_srch_det.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+            srch_trk_acq_valid <= 1'b1;
+            srch_trk_acq <= '{
+                pss_at: pss_srch_det.pss_at,
+                n_id2: pss_srch_det.n_id2,
+                cfo_hyp: pss_srch_det.cfo_hyp
+            };
+          end else if (acq_late) begin
+            state_q       <= SRCH_NOT_FOUND;
+            srch_pss_run  <= 1'b0;
+            srch_ctl_done <= 1'b1;
+          end
+        end
+
+        // Find the slot of the predicted PSS symbol
+        if (confirm_open_q && fram_trk_sym_valid && (fram_trk_sym.sym == SYM_W'(SSB_FIRST_SYM))
+            && (fram_trk_sym.start == span_q)) begin
+          slot_seen_q <= 1'b1;
+          slot_q      <= fram_trk_sym.abs_slot;
+        end
+
+        // Confirm the predicted burst, restart the grid on it and process its SSB
+        if ((state_q == SRCH_CONFIRM) && det_match) begin
+          seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
+          last_at_q <= pss_srch_det.pss_at;
+          predicted_q <= pss_srch_det.pss_at + period;
+          span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
+          slot_seen_q <= 1'b0;
+          burst_q <= burst_q + 1'b1;
+          srch_trk_regrid_valid <= 1'b1;
+          srch_trk_regrid <= '{
+              at: pss_srch_det.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2),
+              sym: SYM_W'(6)
+          };
+          if (burst_q == regs_seq_cfg.bursts - 1'b1) begin
+            confirm_open_q <= 1'b0;
+          end
+          if (!slot_seen_q || proc_seq_busy) begin
+            state_q        <= SRCH_NOT_FOUND;
+            srch_pss_run   <= 1'b0;
+            confirm_open_q <= 1'b0;
+            srch_ctl_done  <= 1'b1;
+          end else begin
+            seq_proc_start <= 1'b1;
+            seq_proc_slot  <= slot_q;
+            seq_proc_first <= (burst_q == 4'd1);
+          end
+        end else if ((state_q == SRCH_CONFIRM) && confirm_late) begin
+          state_q        <= SRCH_NOT_FOUND;
+          srch_pss_run   <= 1'b0;
+          confirm_open_q <= 1'b0;
+          srch_ctl_done  <= 1'b1;
+        end
+
+        if (pss_srch_rate_error) begin
+          state_q             <= SRCH_NOT_FOUND;
+          srch_pss_run        <= 1'b0;
+          confirm_open_q      <= 1'b0;
+          seq_regs_rate_error <= 1'b1;
+          srch_ctl_done       <= 1'b1;
+        end
+
+        // Finish after the last burst: reduce the timing offset, then report
+        if (proc_seq_done) begin
+          processed_q <= processed_q + 1'b1;
+          if (processed_q + 1'b1 == regs_seq_cfg.bursts - 1'b1) begin
+            fin_q         <= FIN_REDUCE;
+            reduce_step_q <= '0;
+            ssb_q         <= proc_seq_result.ssb_idx;
+            n_id1_q       <= proc_seq_result.n_id1;
+            offset_q      <= $signed(OFFSET_W'(last_at_q - n0_q)) - $signed(OFFSET_W'(delta));
+          end
+        end
+        if (fin_q == FIN_REDUCE) begin
+          if (offset_q < 0) begin
+            offset_q <= offset_q + ($signed(OFFSET_W'(half_frame)) <<< 10);
+          end else begin
+            reduce_step_q <= reduce_step_q + 1'b1;
+            if (offset_q >= reduce_unit) begin
+              offset_q <= offset_q - reduce_unit;
+            end
+            if (reduce_step_q == 5'(REDUCE_STEPS - 1)) begin
+              fin_q <= FIN_REPORT;
+            end
+          end
+        end
+        if (fin_q == FIN_REPORT) begin
+          fin_q                 <= FIN_IDLE;
+          state_q               <= SRCH_FOUND;
+          srch_pss_run          <= 1'b0;
+          srch_ctl_done         <= 1'b1;
+          found_q               <= 1'b1;
+          final_at_q            <= last_at_q + period - cyclic_prefix;
+          srch_trk_regrid_valid <= 1'b1;
+          srch_trk_regrid       <= '{at: last_at_q + period - cyclic_prefix, sym: final_sym};
+        end
+      end else if (!ctl_dp_enable || ctl_dp_clear) begin
+        found_q <= 1'b0;
+      end
+    end
+  end
+
+  // Count slot starts after the final restart and load the slot counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_seen_q <= 1'b0;
+      k_count_q    <= '0;
+    end else if (regs_seq_start || !found_q || ctl_dp_clear || !ctl_dp_enable) begin
+      final_seen_q <= 1'b0;
+      k_count_q    <= '0;
+    end else if (final_event) begin
+      final_seen_q <= 1'b1;
+    end else if (final_seen_q && fram_ctl_slot_start) begin
+      k_count_q <= (k_count_q == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : k_count_q + 1'b1;
+    end
+  end
+
+  // The load meets a slot start in the same cycle as an ABS_SLOT write would
+  assign srch_ctl_slot_valid = final_event || (found_q && final_seen_q && regs_seq_frame_write);
+  assign srch_ctl_slot = final_event ? reference + 1'b1
+      : (next_sum >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD))
+      ? abs_slot_t'(next_sum - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) : abs_slot_t'(next_sum);
+
+  // Results
+  logic signed [31:0] cfo_hz;
+
+  assign cfo_hz = 32'(hyp_q) * $signed(CFO_STEP_HZ) + 32'(proc_seq_result.cfo_frac);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_regs_start       <= '0;
+      seq_regs_pci         <= '0;
+      seq_regs_cfo         <= '0;
+      seq_regs_cfo_parts   <= '0;
+      seq_regs_t_off       <= '0;
+      seq_regs_pss_at      <= '0;
+      seq_regs_sss_metric  <= '0;
+      seq_regs_pbch_metric <= '0;
+    end else if (regs_seq_start || abort) begin
+      seq_regs_pci         <= '0;
+      seq_regs_cfo         <= '0;
+      seq_regs_cfo_parts   <= '0;
+      seq_regs_t_off       <= '0;
+      seq_regs_pss_at      <= '0;
+      seq_regs_sss_metric  <= '0;
+      seq_regs_pbch_metric <= '0;
+      if (regs_seq_start) begin
+        seq_regs_start <= '0;
+      end
+    end else begin
+      if (running && pss_srch_start_valid) begin
+        seq_regs_start <= pss_srch_start;
+      end
+      if (running && (fin_q == FIN_REPORT)) begin
+        seq_regs_pci <= {10'd0, n_id2_q, 1'b0, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))};
+        seq_regs_cfo <= $unsigned(cfo_hz);
+        seq_regs_cfo_parts <= {proc_seq_result.cfo_frac, 13'd0, hyp_q};
+        seq_regs_t_off <= $unsigned(32'(offset_q));
+        seq_regs_pss_at <= last_at_q;
+        seq_regs_sss_metric <= proc_seq_result.sss_metric[S_W-1:8];
+        seq_regs_pbch_metric <= proc_seq_result.pbch_metric;
+      end
+    end
+  end
+
+  assign seq_regs_running = running;
+  assign seq_regs_state   = state_q;
+  assign srch_ctl_busy    = running;
+  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear;
+  assign seq_proc_n_id2   = n_id2_q;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/trk/pxo_trk.sv
