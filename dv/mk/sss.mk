@@ -21,3 +21,10 @@ $(eval $(call pxo_verilate,sss_proc_unit_tb,pxo_sss_proc_tb,$(SSS_F) dv/unit/sss
 $(eval $(call pxo_py_test,sss_proc_unit,dv/unit/sss/sss_proc_test.py,--sim $(BUILD)/sss_proc_unit_tb/obj_dir/sim \
   --work $(BUILD)/sss_proc_unit --seed 23 -- $(RUN_FLAGS) +verilator+seed+23))
 test-sss_proc_unit: $(BUILD)/sss_proc_unit_tb/obj_dir/sim
+
+# Unit test of the search sequencer and its register window
+TESTS += sss_unit
+$(eval $(call pxo_verilate,sss_unit_tb,pxo_sss_tb,$(SSS_F) dv/unit/sss/sss_tb.f))
+$(eval $(call pxo_py_test,sss_unit,dv/unit/sss/sss_test.py,--sim $(BUILD)/sss_unit_tb/obj_dir/sim \
+  --work $(BUILD)/sss_unit --seed 29 -- $(RUN_FLAGS) +verilator+seed+29))
+test-sss_unit: $(BUILD)/sss_unit_tb/obj_dir/sim

@@ -35,11 +35,14 @@ module pxo_sss_regs
     output logic            regs_seq_half
 );
 
+  logic [9:0] sfn_q;
+  logic       half_q;
+
   // Decode the access
-  logic ctrl_refused;
-  logic thr_refused;
-  logic ro_refused;
-  logic start_bit;
+  logic       ctrl_refused;
+  logic       thr_refused;
+  logic       ro_refused;
+  logic       start_bit;
   logic [3:0] bursts_field;
   logic [2:0] period_field;
 
@@ -102,7 +105,7 @@ module pxo_sss_regs
           win_ctl_rsp.rdata   = seq_regs_pss_at;
         end
         SRCH_FRAME: begin
-          win_ctl_rsp.rdata = {15'd0, regs_seq_half, 6'd0, regs_seq_sfn};
+          win_ctl_rsp.rdata = {15'd0, half_q, 6'd0, sfn_q};
         end
         SRCH_SSS_METRIC: begin
           win_ctl_rsp.refused = ctl_win_req.write;
@@ -135,14 +138,18 @@ module pxo_sss_regs
   assign regs_seq_start = take && (ctl_win_req.addr == SRCH_CTRL) && start_bit;
   assign regs_seq_frame_write = take && (ctl_win_req.addr == SRCH_FRAME);
 
+  // The slot load of a SRCH_FRAME write uses the written value
+  assign regs_seq_sfn = regs_seq_frame_write ? ctl_win_req.wdata[9:0] : sfn_q;
+  assign regs_seq_half = regs_seq_frame_write ? ctl_win_req.wdata[16] : half_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_seq_cfg.bursts    <= SRCH_CTRL_RESET[7:4];
       regs_seq_cfg.period    <= SRCH_CTRL_RESET[10:8];
       regs_seq_cfg.n_id2_sel <= SRCH_CTRL_RESET[3:2];
       regs_seq_cfg.thr       <= SRCH_THR_RESET;
-      regs_seq_sfn           <= '0;
-      regs_seq_half          <= 1'b0;
+      sfn_q                  <= '0;
+      half_q                 <= 1'b0;
     end else begin
       if (take && (ctl_win_req.addr == SRCH_CTRL)) begin
         regs_seq_cfg.bursts    <= bursts_field;
@@ -153,8 +160,8 @@ module pxo_sss_regs
         regs_seq_cfg.thr <= ctl_win_req.wdata[PSS_THR_W-1:0];
       end
       if (take && (ctl_win_req.addr == SRCH_FRAME)) begin
-        regs_seq_sfn  <= ctl_win_req.wdata[9:0];
-        regs_seq_half <= ctl_win_req.wdata[16];
+        sfn_q  <= ctl_win_req.wdata[9:0];
+        half_q <= ctl_win_req.wdata[16];
       end
     end
   end

@@ -192,7 +192,6 @@ module pxo_sss_seq
     if (!rst_n) begin
       state_q               <= SRCH_IDLE;
       srch_pss_run          <= 1'b0;
-      srch_pss_cfg          <= '0;
       start_seen_q          <= 1'b0;
       n0_q                  <= '0;
       predicted_q           <= '0;
@@ -233,7 +232,6 @@ module pxo_sss_seq
       if (regs_seq_start) begin
         state_q              <= SRCH_ACQUIRE;
         srch_pss_run         <= 1'b1;
-        srch_pss_cfg         <= '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
         start_seen_q         <= 1'b0;
         confirm_open_q       <= 1'b0;
         processed_q          <= '0;
@@ -298,11 +296,6 @@ module pxo_sss_seq
           span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
           slot_seen_q <= 1'b0;
           burst_q <= burst_q + 1'b1;
-          srch_trk_regrid_valid <= 1'b1;
-          srch_trk_regrid <= '{
-              at: pss_srch_det.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2),
-              sym: SYM_W'(6)
-          };
           if (burst_q == regs_seq_cfg.bursts - 1'b1) begin
             confirm_open_q <= 1'b0;
           end
@@ -313,8 +306,13 @@ module pxo_sss_seq
             srch_ctl_done  <= 1'b1;
           end else begin
             seq_proc_start <= 1'b1;
-            seq_proc_slot  <= slot_q;
+            seq_proc_slot <= slot_q;
             seq_proc_first <= (burst_q == 4'd1);
+            srch_trk_regrid_valid <= 1'b1;
+            srch_trk_regrid <= '{
+                at: pss_srch_det.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2),
+                sym: SYM_W'(6)
+            };
           end
         end else if ((state_q == SRCH_CONFIRM) && confirm_late) begin
           state_q        <= SRCH_NOT_FOUND;
@@ -434,6 +432,8 @@ module pxo_sss_seq
     end
   end
 
+  // The configuration registers cannot change while the search runs
+  assign srch_pss_cfg     = '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
   assign seq_regs_running = running;
   assign seq_regs_state   = state_q;
   assign srch_ctl_busy    = running;

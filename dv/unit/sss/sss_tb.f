@@ -1,0 +1,1 @@
+dv/unit/sss/pxo_sss_tb.sv

@@ -1,0 +1,249 @@
+#!/usr/bin/env python3
+"""Search sequencer unit test: register window, sequence rules and results from the pages."""
+
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from sss_proc_test import Reference, make_grid, word  # noqa: E402
+
+SIM_TIMEOUT = 1200
+CTRL, THR, STATUS, START, PCI, CFO, PARTS, T_OFF, PSS_AT, FRAME = (
+    0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24)
+SSS_METRIC, PBCH_METRIC, ACQ_AT, ACQ_METRIC = 0x28, 0x2C, 0x30, 0x34
+
+
+class CheckError(Exception):
+    pass
+
+
+def ctrl(start, n_id2, bursts, period):
+    return start | (n_id2 << 2) | (bursts << 4) | (period << 8)
+
+
+class Script:
+    """Commands for the testbench and the log lines the pages predict."""
+
+    def __init__(self):
+        self.commands = []
+        self.expected = []
+
+    def cmd(self, text):
+        self.commands.append(text)
+
+    def expect(self, text):
+        self.expected.append(text)
+
+    def note(self, name):
+        self.cmd(f"note {name}")
+        self.expect(f"note {name}")
+
+    def write(self, addr, value, refused):
+        self.cmd(f"write {addr:x} {value & 0xFFFFFFFF:x}")
+        self.expect(f"write {addr:x} {int(refused)}")
+
+    def read(self, addr, value):
+        self.cmd(f"read {addr:x}")
+        self.expect(f"read {addr:x} {value & 0xFFFFFFFF}")
+
+
+def found_case(script, rng, fft_code):
+    fft = 512 << fft_code
+    decim = fft // 128
+    cp = 9 * decim
+    period = 150 * fft
+    pci, ssb, hyp, u = 3 * 55 + 1, 3, 2, 1
+    n0 = 2 * fft
+    p0 = n0 + 9000
+    p1 = p0 + period + 3 * decim
+    p2 = p1 + period - 5 * decim
+    script.note("found")
+    script.write(THR, 0x0B00, False)
+    script.write(CTRL, ctrl(1, 3, 3, 0), False)
+    script.read(STATUS, 1)
+    script.write(THR, 0x0900, True)
+    script.write(CTRL, ctrl(1, 3, 3, 0), True)
+    script.cmd(f"start {n0}")
+    script.cmd(f"tick {n0 + decim}")
+    script.cmd(f"det {p0} {u} {hyp} 4660")
+    script.expect(f"acq {p0} {u} {hyp}")
+    reference = Reference()
+    results = None
+    for slot, p_prev, p_now in ((40, p0, p1), (80, p1, p2)):
+        script.cmd(f"span 2 {p_prev + period - cp} {slot}")
+        grid = make_grid(rng, pci, ssb, 5, 4000, 1500, 3)
+        script.cmd(f"burst {slot}")
+        for l in range(4):
+            for k in range(240):
+                script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
+        results = reference.burst(grid, u)
+        script.cmd(f"det {p_now} {u} {hyp} 1")
+        script.expect(f"regrid {p_now + 539 * decim} 6")
+        script.expect(f"proc {slot} {int(slot == 40)}")
+        script.cmd("waitproc")
+    n1, ssb_found, s_metric, t_metric, frac = results
+    if (3 * n1 + u, ssb_found) != (pci, ssb):
+        raise CheckError(f"reference found PCI {3 * n1 + u} SSB {ssb_found}, sent {pci} {ssb}")
+    sym = 8 if ssb_found % 2 else 2
+    final_at = p2 + period - cp
+    script.expect(f"regrid {final_at} {sym}")
+    script.expect("done")
+    delta = (1920 * (ssb_found // 2) + (1107 if ssb_found % 2 else 285)) * decim
+    t_off = (p2 - n0 - delta) % (150 * fft)
+    script.read(STATUS, 3 | (3 << 4))
+    script.read(START, n0)
+    script.read(PCI, (3 * n1 + u) | (ssb_found << 16) | (u << 20))
+    script.read(CFO, 15000 * hyp + frac)
+    script.read(PARTS, ((frac & 0xFFFF) << 16) | (hyp & 7))
+    script.read(T_OFF, t_off)
+    script.read(PSS_AT, p2)
+    script.read(SSS_METRIC, s_metric >> 8)
+    script.read(PBCH_METRIC, t_metric)
+    script.read(ACQ_AT, p0)
+    script.read(ACQ_METRIC, 4660)
+    script.read(CTRL, ctrl(0, 3, 3, 0))
+
+    # Slot counter: loaded at the final restart, then realigned by SRCH_FRAME
+    script.write(FRAME, 100 | (1 << 16), False)
+    script.cmd(f"span {sym} {final_at} 9")
+    script.expect(f"slot {20 * 100 + 10 + ssb_found // 2 + 1}")
+    script.cmd("slotstart")
+    script.cmd("slotstart")
+    script.expect(f"slot {(20 * 1023 + ssb_found // 2 + 1 + 2) % 20480}")
+    script.write(FRAME, 1023, False)
+    script.read(FRAME, 1023)
+    return dict(pci=pci, ssb=ssb, cfo=15000 * hyp + frac)
+
+
+def miss_cases(script, fft_code):
+    fft = 512 << fft_code
+    decim = fft // 128
+    period = 150 * fft
+
+    script.note("acquisition_timeout")
+    script.write(CTRL, ctrl(1, 0, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"tick {2 * period - decim}")
+    script.read(STATUS, 1)
+    script.cmd(f"tick {2 * period}")
+    script.expect("done")
+    script.read(STATUS, 4)
+    script.read(PCI, 0)
+
+    script.note("confirm_timeout")
+    p0 = 7000
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"det {p0} 0 -1 9")
+    script.expect(f"acq {p0} 0 -1")
+    script.cmd(f"span 2 {p0 + period - 9 * decim} 12")
+    script.cmd(f"det {p0 + period} 2 0 9")
+    script.cmd(f"det {p0 + period + 9 * decim} 0 0 9")
+    script.cmd(f"tick {p0 + period + 271 * decim}")
+    script.read(STATUS, 2 | (1 << 4))
+    script.cmd(f"tick {p0 + period + 272 * decim}")
+    script.expect("done")
+    script.read(STATUS, 4 | (1 << 4))
+
+    script.note("missing_span")
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"det {p0} 1 0 9")
+    script.expect(f"acq {p0} 1 0")
+    script.cmd(f"span 2 {p0 + period - 9 * decim + 1} 12")
+    script.cmd(f"det {p0 + period - 8 * decim} 1 0 9")
+    script.expect("done")
+    script.read(STATUS, 4 | (2 << 4))
+
+    script.note("rate_error")
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd("rate")
+    script.expect("done")
+    script.read(STATUS, 4 | (1 << 8))
+
+    script.note("abort")
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"det {p0} 1 1 9")
+    script.expect(f"acq {p0} 1 1")
+    script.cmd("clear")
+    script.read(STATUS, 5 | (1 << 4))
+    script.read(ACQ_AT, p0)
+    script.read(PCI, 0)
+
+    script.note("refusals")
+    script.cmd("idle 0")
+    script.write(CTRL, ctrl(1, 3, 2, 0), True)
+    script.write(CTRL, ctrl(0, 2, 7, 1), False)
+    script.read(CTRL, ctrl(0, 2, 7, 1))
+    script.cmd("idle 1")
+    script.write(CTRL, ctrl(0, 3, 1, 0), True)
+    script.write(CTRL, ctrl(0, 3, 2, 6), True)
+    script.write(STATUS, 0, True)
+    script.write(0x38, 0, True)
+    script.read(STATUS, 5 | (1 << 4))
+
+
+def run(args):
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.work, exist_ok=True)
+    stim = os.path.join(args.work, "stim.txt")
+    out = os.path.join(args.work, "out.txt")
+    script = Script()
+    script.cmd("carrier 0 24 300")
+    print("building the script")
+    truth = found_case(script, rng, 0)
+    miss_cases(script, 0)
+    with open(stim, "w") as handle:
+        handle.write("\n".join(script.commands) + "\n")
+    print(f"running {args.sim}")
+    result = subprocess.run([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs,
+                            timeout=SIM_TIMEOUT, capture_output=True, text=True)
+    sys.stdout.write(result.stdout)
+    if result.returncode != 0:
+        sys.stdout.write(result.stderr)
+        raise CheckError(f"simulator exit code {result.returncode}")
+    with open(out) as handle:
+        got = [line.strip() for line in handle if line.strip()]
+    failures = 0
+    for index in range(max(len(got), len(script.expected))):
+        g = got[index] if index < len(got) else "(nothing)"
+        e = script.expected[index] if index < len(script.expected) else "(nothing)"
+        if g != e:
+            print(f"FAIL line {index}: got '{g}', expected '{e}'")
+            failures += 1
+            if failures > 10:
+                break
+    if not failures:
+        print(f"{len(got)} log lines match, found PCI {truth['pci']} SSB {truth['ssb']} "
+              f"CFO {truth['cfo']} Hz")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--name", default=os.environ.get("PXO_TEST", "sss_unit"))
+    parser.add_argument("plusargs", nargs="*")
+    args = parser.parse_args()
+    try:
+        failures = run(args)
+    except CheckError as error:
+        print(f"FAIL {error}")
+        return 1
+    if failures:
+        print(f"FAIL {args.name}: {failures} log lines differ")
+        return 1
+    print(f"PASS {args.name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
