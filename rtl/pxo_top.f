@@ -8,4 +8,7 @@
 -f rtl/chest/chest.f
 -f rtl/mmse/mmse.f
 -f rtl/eq/eq.f
+-f rtl/pss/pss.f
+-f rtl/sss/sss.f
+-f rtl/trk/trk.f
 rtl/top/pxo_top.sv

@@ -8,3 +8,4 @@
 -f rtl/chest/chest_chk.f
 -f rtl/mmse/mmse_chk.f
 -f rtl/eq/eq_chk.f
+-f rtl/pss/pss_chk.f

@@ -76,7 +76,14 @@ module pxo_ctl
 
     // Unit register windows
     output win_req_t [N_WIN-1:0] ctl_win_req,
-    input  win_rsp_t [N_WIN-1:0] win_ctl_rsp
+    input  win_rsp_t [N_WIN-1:0] win_ctl_rsp,
+
+    // Cell search
+    output logic      ctl_srch_idle,
+    input  logic      srch_ctl_busy,
+    input  logic      srch_ctl_done,
+    input  logic      srch_ctl_slot_valid,
+    input  abs_slot_t srch_ctl_slot
 );
 
   import pxo_ctl_pkg::*;
@@ -125,6 +132,9 @@ module pxo_ctl
   logic                            unused_inputs;
 
   assign unused_inputs = ^{pprot, m_axi_bid};
+
+  // A search may start only with no descriptor and no slot in flight and no soft reset
+  assign ctl_srch_idle = (queue_count == '0) && (inflight_count == '0) && !sr_busy;
 
   // Registers
   pxo_ctl_regs u_regs (
@@ -178,6 +188,10 @@ module pxo_ctl
       .chest_ctl_meas_slot   (ctl_be_table[chest_ctl_meas.idx].desc.slot.abs_slot),
       .regs_win_req          (ctl_win_req),
       .win_regs_rsp          (win_ctl_rsp),
+      .srch_ctl_busy         (srch_ctl_busy),
+      .srch_ctl_done         (srch_ctl_done),
+      .srch_ctl_slot_valid   (srch_ctl_slot_valid),
+      .srch_ctl_slot         (srch_ctl_slot),
       .irq                   (irq)
   );
 

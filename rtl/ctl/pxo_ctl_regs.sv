@@ -67,6 +67,12 @@ module pxo_ctl_regs
     output win_req_t [N_WIN-1:0] regs_win_req,
     input  win_rsp_t [N_WIN-1:0] win_regs_rsp,
 
+    // Cell search
+    input logic      srch_ctl_busy,
+    input logic      srch_ctl_done,
+    input logic      srch_ctl_slot_valid,
+    input abs_slot_t srch_ctl_slot,
+
     // Soft reset
     input  logic sr_regs_busy,
     input  logic sr_regs_done,
@@ -193,7 +199,7 @@ module pxo_ctl_regs
     end
     if (paddr == REG_DESC_PUSH) begin
       write_refused = write_refused || (queue_regs_count == QUEUE_CNT_W'(QUEUE_DEPTH)) ||
-          sr_regs_busy || !chk_regs_desc_ok;
+          sr_regs_busy || !chk_regs_desc_ok || srch_ctl_busy;
     end
     if (paddr == REG_SLIP) begin
       write_refused = write_refused || (pwdata[1:0] == 2'b11) || slip_advance_q || slip_retard_q;
@@ -300,6 +306,7 @@ module pxo_ctl_regs
     irq_event[IRQ_REB_OVERRUN] = reb_ctl_overrun;
     irq_event[IRQ_AXI_ERROR] = axi_regs_done && axi_regs_error;
     irq_event[IRQ_LATE] = queue_regs_late;
+    irq_event[IRQ_SEARCH_DONE] = srch_ctl_done;
     irq_event[IRQ_SOFT_RESET_DONE] = sr_regs_done;
     irq_event[IRQ_ALIGN_LOST] = ingress_ctl_align_lost;
   end
@@ -430,6 +437,8 @@ module pxo_ctl_regs
       next_slot_q <= '0;
     end else if (wr_abs_slot) begin
       next_slot_q <= pwdata[ABS_SLOT_W-1:0];
+    end else if (srch_ctl_slot_valid) begin
+      next_slot_q <= srch_ctl_slot;
     end else if (fram_ctl_slot_start) begin
       next_slot_q <= pxo_slot_next(next_slot_q);
     end

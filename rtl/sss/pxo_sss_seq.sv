@@ -437,7 +437,7 @@ module pxo_sss_seq
   assign seq_regs_running = running;
   assign seq_regs_state   = state_q;
   assign srch_ctl_busy    = running;
-  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear;
+  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running;
   assign seq_proc_n_id2   = n_id2_q;
 
 endmodule

@@ -54,94 +54,128 @@ module pxo_top
 
   localparam int unsigned RST_SYNC_STAGES = 2;
 
-  logic rst_sync_n;
+  logic                              rst_sync_n;
 
   // Control and configuration
-  logic            ctl_dp_enable;
-  logic            ctl_dp_clear;
-  carrier_cfg_t    ctl_carrier_cfg;
-  ingress_cfg_t    ctl_ingress_cfg;
-  fram_cfg_t       ctl_fram_cfg;
-  be_cfg_t         ctl_be_cfg;
-  logic            ctl_fram_slip_advance;
-  logic            ctl_fram_slip_retard;
-  abs_slot_t       ctl_fram_abs_slot;
-  logic            ctl_reb_claim_valid;
-  reb_claim_t      ctl_reb_claim;
-  inflight_table_t ctl_be_table;
-  logic            ctl_eq_abort;
-  logic            ctl_eq_stats_ready;
+  logic                              ctl_dp_enable;
+  logic                              ctl_dp_clear;
+  carrier_cfg_t                      ctl_carrier_cfg;
+  ingress_cfg_t                      ctl_ingress_cfg;
+  fram_cfg_t                         ctl_fram_cfg;
+  be_cfg_t                           ctl_be_cfg;
+  logic                              ctl_fram_slip_advance;
+  logic                              ctl_fram_slip_retard;
+  abs_slot_t                         ctl_fram_abs_slot;
+  logic                              ctl_reb_claim_valid;
+  reb_claim_t                        ctl_reb_claim;
+  inflight_table_t                   ctl_be_table;
+  logic                              ctl_eq_abort;
+  logic                              ctl_eq_stats_ready;
+
+  // Cell search
+  logic                              ctl_srch_idle;
+  logic                              srch_ctl_busy;
+  logic                              srch_ctl_done;
+  logic                              srch_ctl_slot_valid;
+  abs_slot_t                         srch_ctl_slot;
+  logic                              srch_pss_run;
+  pss_cfg_t                          srch_pss_cfg;
+  logic                              pss_srch_start_valid;
+  vec_idx_t                          pss_srch_start;
+  logic                              pss_srch_tick_valid;
+  pss_tick_t                         pss_srch_tick;
+  logic                              pss_srch_det_valid;
+  pss_det_t                          pss_srch_det;
+  logic                              pss_srch_rate_error;
+  logic                              srch_trk_acq_valid;
+  srch_acq_t                         srch_trk_acq;
+  logic                              srch_trk_regrid_valid;
+  grid_load_t                        srch_trk_regrid;
+  logic                              srch_dmrs_rd_valid;
+  logic             [     SYM_W-1:0] srch_dmrs_rd_sym;
+  logic             [      SC_W-1:0] srch_dmrs_rd_sc;
+  logic                              dmrs_srch_rd_ready;
+  logic                              dmrs_srch_rd_valid;
+  logic             [REB_RD_LAT-1:0] srch_rd_own_q;
+  logic                              srch_fram_sym_valid;
+  fram_sym_start_t                   srch_fram_sym;
+
 
   // Front end
-  logic                 ingress_fram_valid;
-  ant_vec_t             ingress_fram_vec;
-  logic     [N_ANT-1:0] ingress_ctl_drop;
-  logic                 ingress_ctl_align_lost;
+  logic                              ingress_fram_valid;
+  ant_vec_t                          ingress_fram_vec;
+  logic             [     N_ANT-1:0] ingress_ctl_drop;
+  logic                              ingress_ctl_align_lost;
 
-  logic                 fram_ctl_slot_start;
-  logic                 fram_ctl_slip_done;
-  logic                 fram_fft_valid;
-  fram_fft_beat_t       fram_fft_beat;
-  fram_sym_meta_t       fram_fft_meta;
+  logic                              fram_ctl_slot_start;
+  logic                              fram_ctl_slip_done;
+  logic                              fram_fft_valid;
+  fram_fft_beat_t                    fram_fft_beat;
+  fram_sym_meta_t                    fram_fft_meta;
 
-  logic                 fft_reb_valid;
-  fft_reb_beat_t        fft_reb_beat;
-  logic                 fft_reb_done_valid;
-  fft_reb_done_t        fft_reb_done;
+  logic                              fft_reb_valid;
+  fft_reb_beat_t                     fft_reb_beat;
+  logic                              fft_reb_done_valid;
+  fft_reb_done_t                     fft_reb_done;
 
   // Resource-element buffer
-  reb_sym_table_t             reb_sym_table;
-  logic                       reb_ctl_overrun;
-  abs_slot_t                  reb_ctl_overrun_slot;
+  reb_sym_table_t                    reb_sym_table;
+  logic                              reb_ctl_overrun;
+  abs_slot_t                         reb_ctl_overrun_slot;
 
-  logic                       dmrs_reb_rd_valid;
-  logic           [SYM_W-1:0] dmrs_reb_rd_sym;
-  logic           [ SC_W-1:0] dmrs_reb_rd_sc;
-  logic                       reb_dmrs_rd_ready;
-  logic                       reb_dmrs_rd_valid;
-  ant_vec_t                   reb_dmrs_rd_data;
-  logic                       dmrs_reb_release;
-  logic           [SYM_W-1:0] dmrs_reb_release_sym;
+  logic                              dmrs_reb_rd_valid;
+  logic             [     SYM_W-1:0] dmrs_reb_rd_sym;
+  logic             [      SC_W-1:0] dmrs_reb_rd_sc;
+  logic                              reb_dmrs_rd_ready;
+  logic                              reb_dmrs_rd_valid;
+  ant_vec_t                          reb_dmrs_rd_data;
+  logic                              dmrs_port_rd_valid;
+  logic             [     SYM_W-1:0] dmrs_port_rd_sym;
+  logic             [      SC_W-1:0] dmrs_port_rd_sc;
+  logic                              dmrs_port_rd_ready;
+  logic                              dmrs_port_rd_data_valid;
+  logic                              dmrs_reb_release;
+  logic             [     SYM_W-1:0] dmrs_reb_release_sym;
 
-  logic                       eq_reb_rd_valid;
-  logic           [SYM_W-1:0] eq_reb_rd_sym;
-  logic           [ SC_W-1:0] eq_reb_rd_sc;
-  logic                       reb_eq_rd_ready;
-  logic                       reb_eq_rd_valid;
-  ant_vec_t                   reb_eq_rd_data;
-  logic                       eq_reb_release;
-  logic           [SYM_W-1:0] eq_reb_release_sym;
+  logic                              eq_reb_rd_valid;
+  logic             [     SYM_W-1:0] eq_reb_rd_sym;
+  logic             [      SC_W-1:0] eq_reb_rd_sc;
+  logic                              reb_eq_rd_ready;
+  logic                              reb_eq_rd_valid;
+  ant_vec_t                          reb_eq_rd_data;
+  logic                              eq_reb_release;
+  logic             [     SYM_W-1:0] eq_reb_release_sym;
 
   // Back end
-  logic                       dmrs_chest_valid;
-  logic                       dmrs_chest_ready;
-  dmrs_chest_beat_t           dmrs_chest_beat;
+  logic                              dmrs_chest_valid;
+  logic                              dmrs_chest_ready;
+  dmrs_chest_beat_t                  dmrs_chest_beat;
 
-  logic                       chest_mmse_valid;
-  logic                       chest_mmse_ready;
-  chest_set_t                 chest_mmse_set;
-  logic                       chest_ctl_meas_valid;
-  chest_meas_t                chest_ctl_meas;
+  logic                              chest_mmse_valid;
+  logic                              chest_mmse_ready;
+  chest_set_t                        chest_mmse_set;
+  logic                              chest_ctl_meas_valid;
+  chest_meas_t                       chest_ctl_meas;
 
-  wbuf_stamp_t    [      1:0] mmse_eq_stamp;
-  logic                       eq_mmse_release;
-  logic                       eq_mmse_release_half;
-  logic                       eq_mmse_rd_valid;
-  logic                       eq_mmse_rd_half;
-  logic           [ SC_W-1:0] eq_mmse_rd_sc;
-  logic                       mmse_eq_rd_ready;
-  logic                       mmse_eq_rd_valid;
-  wset_t                      mmse_eq_rd_wset;
-  logic                       mmse_ctl_clamp;
-  inflight_idx_t              mmse_ctl_clamp_idx;
+  wbuf_stamp_t      [           1:0] mmse_eq_stamp;
+  logic                              eq_mmse_release;
+  logic                              eq_mmse_release_half;
+  logic                              eq_mmse_rd_valid;
+  logic                              eq_mmse_rd_half;
+  logic             [      SC_W-1:0] eq_mmse_rd_sc;
+  logic                              mmse_eq_rd_ready;
+  logic                              mmse_eq_rd_valid;
+  wset_t                             mmse_eq_rd_wset;
+  logic                              mmse_ctl_clamp;
+  inflight_idx_t                     mmse_ctl_clamp_idx;
 
-  logic                       eq_ctl_stats_valid;
-  eq_slot_stats_t             eq_ctl_stats;
-  logic                       eq_ctl_abort_done;
+  logic                              eq_ctl_stats_valid;
+  eq_slot_stats_t                    eq_ctl_stats;
+  logic                              eq_ctl_abort_done;
 
   // Unit register windows
-  win_req_t       [N_WIN-1:0] ctl_win_req;
-  win_rsp_t       [N_WIN-1:0] win_ctl_rsp;
+  win_req_t         [     N_WIN-1:0] ctl_win_req;
+  win_rsp_t         [     N_WIN-1:0] win_ctl_rsp;
 
   // Synchronize reset release
   pxo_rst_sync #(
@@ -216,16 +250,149 @@ module pxo_top
       .chest_ctl_meas_valid  (chest_ctl_meas_valid),
       .chest_ctl_meas        (chest_ctl_meas),
       .ctl_win_req           (ctl_win_req),
-      .win_ctl_rsp           (win_ctl_rsp)
+      .win_ctl_rsp           (win_ctl_rsp),
+      .ctl_srch_idle         (ctl_srch_idle),
+      .srch_ctl_busy         (srch_ctl_busy),
+      .srch_ctl_done         (srch_ctl_done),
+      .srch_ctl_slot_valid   (srch_ctl_slot_valid),
+      .srch_ctl_slot         (srch_ctl_slot)
   );
 
   // Windows without a register block answer with pslverr
   logic unused_win_req;
 
   assign win_ctl_rsp[WIN_CHEST] = '0;
-  assign win_ctl_rsp[WIN_SRCH] = '0;
-  assign win_ctl_rsp[WIN_TRK] = '0;
-  assign unused_win_req = ^ctl_win_req;
+  assign unused_win_req = ^ctl_win_req[WIN_CHEST];
+
+  // Cell search
+  pxo_pss u_pss (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_enable       (ctl_dp_enable),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_carrier_cfg     (ctl_carrier_cfg),
+      .ingress_fram_valid  (ingress_fram_valid),
+      .ingress_fram_vec    (ingress_fram_vec),
+      .srch_pss_run        (srch_pss_run),
+      .srch_pss_cfg        (srch_pss_cfg),
+      .pss_srch_start_valid(pss_srch_start_valid),
+      .pss_srch_start      (pss_srch_start),
+      .pss_srch_tick_valid (pss_srch_tick_valid),
+      .pss_srch_tick       (pss_srch_tick),
+      .pss_srch_det_valid  (pss_srch_det_valid),
+      .pss_srch_det        (pss_srch_det),
+      .pss_srch_rate_error (pss_srch_rate_error)
+  );
+
+  pxo_sss u_sss (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ctl_dp_enable        (ctl_dp_enable),
+      .ctl_dp_clear         (ctl_dp_clear),
+      .ctl_carrier_cfg      (ctl_carrier_cfg),
+      .ctl_win_req          (ctl_win_req[WIN_SRCH]),
+      .ctl_srch_idle        (ctl_srch_idle),
+      .win_ctl_rsp          (win_ctl_rsp[WIN_SRCH]),
+      .srch_ctl_busy        (srch_ctl_busy),
+      .srch_ctl_done        (srch_ctl_done),
+      .srch_ctl_slot_valid  (srch_ctl_slot_valid),
+      .srch_ctl_slot        (srch_ctl_slot),
+      .srch_pss_run         (srch_pss_run),
+      .srch_pss_cfg         (srch_pss_cfg),
+      .pss_srch_start_valid (pss_srch_start_valid),
+      .pss_srch_start       (pss_srch_start),
+      .pss_srch_tick_valid  (pss_srch_tick_valid),
+      .pss_srch_tick        (pss_srch_tick),
+      .pss_srch_det_valid   (pss_srch_det_valid),
+      .pss_srch_det         (pss_srch_det),
+      .pss_srch_rate_error  (pss_srch_rate_error),
+      .srch_trk_acq_valid   (srch_trk_acq_valid),
+      .srch_trk_acq         (srch_trk_acq),
+      .srch_trk_regrid_valid(srch_trk_regrid_valid),
+      .srch_trk_regrid      (srch_trk_regrid),
+      .fram_trk_sym_valid   (srch_fram_sym_valid),
+      .fram_trk_sym         (srch_fram_sym),
+      .fram_ctl_slot_start  (fram_ctl_slot_start),
+      .reb_sym_table        (reb_sym_table),
+      .srch_dmrs_rd_valid   (srch_dmrs_rd_valid),
+      .srch_dmrs_rd_sym     (srch_dmrs_rd_sym),
+      .srch_dmrs_rd_sc      (srch_dmrs_rd_sc),
+      .dmrs_srch_rd_ready   (dmrs_srch_rd_ready),
+      .dmrs_srch_rd_valid   (dmrs_srch_rd_valid),
+      .dmrs_srch_rd_data    (reb_dmrs_rd_data)
+  );
+
+  // The search owns the DMRS read port of the REB while it runs, and its responses for
+  // the REB read latency after that.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      srch_rd_own_q <= '0;
+    end else begin
+      srch_rd_own_q <= {srch_rd_own_q[REB_RD_LAT-2:0], srch_ctl_busy};
+    end
+  end
+
+  assign dmrs_reb_rd_valid       = srch_ctl_busy ? srch_dmrs_rd_valid : dmrs_port_rd_valid;
+  assign dmrs_reb_rd_sym         = srch_ctl_busy ? srch_dmrs_rd_sym : dmrs_port_rd_sym;
+  assign dmrs_reb_rd_sc          = srch_ctl_busy ? srch_dmrs_rd_sc : dmrs_port_rd_sc;
+  assign dmrs_srch_rd_ready      = srch_ctl_busy && reb_dmrs_rd_ready;
+  assign dmrs_port_rd_ready      = !srch_ctl_busy && reb_dmrs_rd_ready;
+  assign dmrs_srch_rd_valid      = srch_rd_own_q[REB_RD_LAT-1] && reb_dmrs_rd_valid;
+  assign dmrs_port_rd_data_valid = !srch_rd_own_q[REB_RD_LAT-1] && reb_dmrs_rd_valid;
+
+  // Tracking: the acquisition loads wait for the load ports of the ingress and the framer
+  win_rsp_t          trk_win_rsp;
+  logic              trk_ingress_nco_valid;
+  nco_load_t         trk_ingress_nco;
+  logic              trk_ingress_nco_own;
+  logic              trk_fram_grid_valid;
+  grid_load_t        trk_fram_grid;
+  logic              trk_fram_slip_advance;
+  logic              trk_fram_slip_retard;
+  trk_stats_t        trk_ctl_stats;
+  logic       [15:0] trk_ctl_drift;
+  logic              unused_trk;
+
+  pxo_trk u_trk (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ctl_dp_enable        (ctl_dp_enable),
+      .ctl_dp_clear         (ctl_dp_clear),
+      .ctl_carrier_cfg      (ctl_carrier_cfg),
+      .ctl_ingress_cfg      (ctl_ingress_cfg),
+      .ctl_win_req          (ctl_win_req[WIN_TRK]),
+      .ingress_fram_valid   (ingress_fram_valid),
+      .srch_pss_run         (srch_pss_run),
+      .srch_trk_acq_valid   (srch_trk_acq_valid),
+      .srch_trk_acq         (srch_trk_acq),
+      .srch_trk_regrid_valid(srch_trk_regrid_valid),
+      .srch_trk_regrid      (srch_trk_regrid),
+      .win_ctl_rsp          (trk_win_rsp),
+      .trk_ingress_nco_valid(trk_ingress_nco_valid),
+      .trk_ingress_nco      (trk_ingress_nco),
+      .trk_ingress_nco_own  (trk_ingress_nco_own),
+      .trk_fram_grid_valid  (trk_fram_grid_valid),
+      .trk_fram_grid        (trk_fram_grid),
+      .trk_fram_slip_advance(trk_fram_slip_advance),
+      .trk_fram_slip_retard (trk_fram_slip_retard),
+      .trk_ctl_stats        (trk_ctl_stats),
+      .trk_ctl_drift        (trk_ctl_drift)
+  );
+
+  assign win_ctl_rsp[WIN_TRK] = trk_win_rsp;
+  assign srch_fram_sym_valid = 1'b0;
+  assign srch_fram_sym = '0;
+  assign unused_trk = ^{
+    trk_ingress_nco_valid,
+    trk_ingress_nco,
+    trk_ingress_nco_own,
+    trk_fram_grid_valid,
+    trk_fram_grid,
+    trk_fram_slip_advance,
+    trk_fram_slip_retard,
+    trk_ctl_stats,
+    trk_ctl_drift
+  };
 
   // Sample ports, DC, gain and NCO
   pxo_ingress u_ingress (
@@ -318,11 +485,11 @@ module pxo_top
       .ctl_dp_clear        (ctl_dp_clear),
       .ctl_be_table        (ctl_be_table),
       .reb_sym_table       (reb_sym_table),
-      .dmrs_reb_rd_valid   (dmrs_reb_rd_valid),
-      .dmrs_reb_rd_sym     (dmrs_reb_rd_sym),
-      .dmrs_reb_rd_sc      (dmrs_reb_rd_sc),
-      .reb_dmrs_rd_ready   (reb_dmrs_rd_ready),
-      .reb_dmrs_rd_valid   (reb_dmrs_rd_valid),
+      .dmrs_reb_rd_valid   (dmrs_port_rd_valid),
+      .dmrs_reb_rd_sym     (dmrs_port_rd_sym),
+      .dmrs_reb_rd_sc      (dmrs_port_rd_sc),
+      .reb_dmrs_rd_ready   (dmrs_port_rd_ready),
+      .reb_dmrs_rd_valid   (dmrs_port_rd_data_valid),
       .reb_dmrs_rd_data    (reb_dmrs_rd_data),
       .dmrs_reb_release    (dmrs_reb_release),
       .dmrs_reb_release_sym(dmrs_reb_release_sym),
@@ -333,19 +500,19 @@ module pxo_top
 
   // Channel estimation
   pxo_chest u_chest (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .ctl_dp_clear    (ctl_dp_clear),
-      .ctl_carrier_cfg (ctl_carrier_cfg),
-      .ctl_fram_cfg    (ctl_fram_cfg),
-      .ctl_be_cfg      (ctl_be_cfg),
-      .ctl_be_table    (ctl_be_table),
-      .dmrs_chest_valid(dmrs_chest_valid),
-      .dmrs_chest_ready(dmrs_chest_ready),
-      .dmrs_chest_beat (dmrs_chest_beat),
-      .chest_mmse_valid(chest_mmse_valid),
-      .chest_mmse_ready(chest_mmse_ready),
-      .chest_mmse_set  (chest_mmse_set),
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_carrier_cfg     (ctl_carrier_cfg),
+      .ctl_fram_cfg        (ctl_fram_cfg),
+      .ctl_be_cfg          (ctl_be_cfg),
+      .ctl_be_table        (ctl_be_table),
+      .dmrs_chest_valid    (dmrs_chest_valid),
+      .dmrs_chest_ready    (dmrs_chest_ready),
+      .dmrs_chest_beat     (dmrs_chest_beat),
+      .chest_mmse_valid    (chest_mmse_valid),
+      .chest_mmse_ready    (chest_mmse_ready),
+      .chest_mmse_set      (chest_mmse_set),
       .chest_ctl_meas_valid(chest_ctl_meas_valid),
       .chest_ctl_meas      (chest_ctl_meas)
   );
