@@ -59,11 +59,21 @@ Units
      - APB4 registers, descriptor queue, dispatch, in-flight table, completion records, irq,
        soft reset
      - 
+   * - ``pxo_pss``
+     - SSB shift, decimation to 3.84 Msps, PSS correlation under five frequency hypotheses,
+       power average, peak detector
+     - 16 complex MACs per clock, one decimated sample per 96 clocks
+   * - ``pxo_sss``
+     - Search sequence and registers, SSS and PBCH DMRS detection, accumulation over bursts
+     - One burst in about 49,000 clocks
+   * - ``pxo_trk``
+     - Acquisition loads of the NCO and the grid (the loops are not built)
+     - 
 
 Each unit has its own page with its internals and numerics:
 :doc:`units/pxo_ingress`, :doc:`units/pxo_fram`, :doc:`units/pxo_fft`, :doc:`units/pxo_reb`,
-:doc:`units/pxo_dmrs`, :doc:`units/pxo_chest`, :doc:`units/pxo_mmse`, :doc:`units/pxo_eq` and
-:doc:`units/pxo_ctl`.
+:doc:`units/pxo_dmrs`, :doc:`units/pxo_chest`, :doc:`units/pxo_mmse`, :doc:`units/pxo_eq`,
+:doc:`units/pxo_ctl`, :doc:`units/pxo_pss`, :doc:`units/pxo_sss` and :doc:`units/pxo_trk`.
 
 Arithmetic conventions
 ----------------------

@@ -9,10 +9,18 @@ also listed in ``dv/tests/known_failures.list``.
 Features not built
 ------------------
 
-- ``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` (cell search and tracking) are not built. The grid
-  comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and the completion
-  record reports zero residual CFO and timing error. The search and tracking targets (PCI in
-  99% of 200 searches, 150 Hz rms residual CFO) are therefore not measured.
+- The tracking loops of ``pxo_trk`` (CP correlation, DMRS phase slope, FLL, DLL, drift) are
+  not built. Only its acquisition loader is. The completion record reports zero residual CFO
+  and timing error, and the fractional CFO of a search comes from the SSS-to-PSS phase of
+  ``pxo_sss`` instead of CP correlation.
+- A search cannot complete at the top level yet. ``pxo_pss``, ``pxo_sss`` and the loader of
+  ``pxo_trk`` are in ``pxo_top``, but the NCO and grid load ports of ``pxo_ingress`` and
+  ``pxo_fram`` and the framer's span reports are not on this build, so the loads go nowhere
+  and by the sequence rules a search ends NOT_FOUND at its first confirmation, because the span
+  of the predicted PSS symbol is never reported. This was not run. The search units are
+  checked by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit`` only. No top-level search test
+  exists, and the search targets (PCI and SSB index in 99% of 200 searches at -3 dB and
+  +/-35 kHz) are not measured, on the model or the RTL.
 - INTERP time mode is not built. A descriptor that asks for it is processed in HOLD mode.
 - The delay-spread and SNR based choice of the Wiener coefficient set is not built in
   hardware. The set comes from ``CHEST.WIENER_SET``, and firmware can read the measurements
@@ -22,9 +30,9 @@ Features not built
   progress, and not the stored buffer contents. Several of the proved properties (the record
   sequence, tag and LATE checks of ``pxo_ctl`` and the write-once and read-once checks of the
   framer) have no concurrent twin in a bound checker yet, so simulation does not run them.
-- Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
-  CI. The shares of the other built units were not drawn, because their top-level tests did
-  not pass when the draw was made. The shares of the three units not built wait for them.
+- Of the 30 mutants, the shares of ``pxo_fft``, ``pxo_mmse``, ``pxo_pss`` and ``pxo_sss`` (10
+  rows) are drawn. The shares of the other built units were not drawn, because their top-level
+  tests did not pass when the draw was made. The share of ``pxo_trk`` waits for its loops.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -54,6 +62,24 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- ``pxo_pss`` synthesized alone (``make synth SYNTH_TOP=pxo_pss`` with the common and PSS
+  file lists) has 303,748 cells and 42,728 um2, and its unplaced worst setup slack is
+  -155.8 ns. The failing paths start at one flop that drives 7,054 loads through one unbuffered
+  inverter (the correlator's delay-line shift and chunk select, 16,384 flops of delay line read
+  through a 32-to-1 select). Paths without such a net were not separated from them, so the
+  logic depth of the correlator's adder stages is not yet shown to meet 368.64 MHz.
+- With ``SRCH_CTRL.N_ID2`` fixed, a strong PSS of another N_ID(2) can pass the threshold
+  through its cross-correlation with the fixed sequence (``pss_unit`` case 4, at full scale
+  and 20 dB SNR, detects N_ID(2) 2 nine decimated samples before an N_ID(2) 0 PSS). The
+  search would then acquire on a wrong timing.
+- The peak window of ``pxo_pss`` closes 127 samples after its best, so a metric that keeps
+  growing keeps it open. Nothing bounds it except the search deadlines.
+- The PBCH DMRS metric is non-coherent over blocks of six REs, and the fractional CFO comes
+  from one SSS-to-PSS phase per burst. Their error rates at -3 dB have not been measured.
+- The search's timing offset and PSS vector index carry the 4D-sample quantization of the
+  decimated correlator (32 samples at N = 4,096). No fine timing step follows it.
+- Acquisition uses the first detection over the threshold. With several SSBs per burst it
+  takes the first beam, not the strongest.
 - Two identical antennas with the noise near zero do not always give a clamped, flagged solve
   at four layers. When the leading 3 x 3 block of the Gram matrix is itself badly conditioned,
   rounding can leave the last pivot above the clamp floor, and the set is written unflagged

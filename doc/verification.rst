@@ -573,6 +573,37 @@ These points of the specification are not settled, and the tests avoid depending
 - ``prg_size`` 3 is not refused by the descriptor checks, and the channel-estimation page does
   not say how it segments the allocation. The model refuses it.
 
+Search unit testbenches
+-----------------------
+
+The search units have unit testbenches of their own, because a search at the top level costs
+millions of cycles. Each script computes its expected values from the unit page with its own
+NumPy code, which follows the page's formulas and not the RTL's schedule.
+
+.. list-table:: Search unit tests
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``pss_unit``
+     - ``pxo_pss`` at all four FFT sizes, fed at the real rate: OFDM symbols with PSS symbols,
+       data outside the SSB, noise from 20 to -3 dB and offsets of -31 to +34 kHz. The start
+       vector, every tick (best metric, N_ID(2) and hypothesis of every decimated sample) and
+       every detection must match. One case runs at full scale, one with N_ID(2) fixed. The
+       bound checker runs
+   * - ``sss_proc_unit``
+     - The burst processor of ``pxo_sss`` on five SSB grids made with py3gpp (two cells, a
+       timing slope, a frequency offset, -6 to 25 dB), served by a REB model with its read
+       latency and a ready low 30% of cycles. N_ID(1), SSB index, both accumulated metrics and
+       the fractional CFO must match after each burst, including a change of the N_ID(1)
+       decision, and the last burst must find the cell
+   * - ``sss_unit``
+     - ``pxo_sss`` with a scripted PSS detector and framer: the window's access rules, a found
+       search of three bursts with every result register and the slot counter loads, the
+       acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
+       clear and the refusals of ``SRCH_CTRL``
+
 Mutants
 -------
 
@@ -689,15 +720,15 @@ seed plus one.
      - 1
      - 1
      - 10001
-     - Search tests
-     - Waits for the unit
+     - ``pss_unit``
+     - Drawn, m007 and m008
    * - ``pxo_sss``
      - 2
      - 1
      - 1
      - 11001
-     - Search tests
-     - Waits for the unit
+     - ``sss_unit``
+     - Drawn, m009 and m010
    * - ``pxo_trk``
      - 2
      - 1

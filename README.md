@@ -37,9 +37,16 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   exclusion, 16 LLRs per beat with backpressure.
 - Absolute slot numbers with a half-range compare, same-slot descriptors up to the first DMRS
   symbol, LATE retirement, records in push order, and a soft reset that drains before it clears.
+- Cell search units: a PSS detector with a polyphase decimator to 3.84 Msps, 16 complex MACs
+  per clock over three sequences, four antennas and five frequency hypotheses, and an
+  adaptive threshold. SSS detection over 336 hypotheses on the PSS channel, PBCH DMRS over 8
+  SSB indices, accumulation over bursts, the search sequence and its registers, and the
+  acquisition loads of the NCO and the grid.
 
-Cell search, tracking, INTERP time mode and automatic Wiener set selection are not built. The
-[known issues](doc/known_issues.rst) list them with every failing test and missed target.
+The tracking loops, INTERP time mode and automatic Wiener set selection are not built, and a
+search cannot yet complete at the top level because the front end's load ports are not on this
+build. The [known issues](doc/known_issues.rst) list them with every failing test and missed
+target.
 
 ## Layout
 
