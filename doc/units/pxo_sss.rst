@@ -49,7 +49,7 @@ Ports
    * - ``ctl_srch_idle``
      - in
      - 1
-     - The descriptor queue and the in-flight table are empty
+     - The descriptor queue and the in-flight table are empty and no soft reset runs
    * - ``srch_ctl_busy``
      - out
      - 1
@@ -89,8 +89,8 @@ Ports
    * - ``srch_dmrs_rd_valid``, ``srch_dmrs_rd_sym``, ``srch_dmrs_rd_sc``
      - out
      - 1, ``SYM_W``, ``SC_W``
-     - Read request, forwarded by ``pxo_dmrs`` to its REB read port while ``srch_ctl_busy`` is
-       high
+     - Read request on the REB read port of ``pxo_dmrs``, which ``pxo_top`` hands to the search
+       while ``srch_ctl_busy`` is high, and its responses for ``REB_RD_LAT`` cycles after
    * - ``dmrs_srch_rd_ready``, ``dmrs_srch_rd_valid``, ``dmrs_srch_rd_data``
      - in
      - 1, 1, ``ant_vec_t``
@@ -142,8 +142,10 @@ End
 ~~~
 
 After burst B - 1 has been processed, the search ends ``FOUND``. The results registers are
-written, ``pxo_sss`` asks for the final grid restart and loads the slot counter (see `Slot
-alignment`_), and ``srch_ctl_done`` pulses in the same cycle as the status changes. A search
+written, ``pxo_sss`` asks for the final grid restart, which later aligns the slot counter (see
+`Slot alignment`_), and ``srch_ctl_done`` pulses in the same cycle as the status changes. The
+burst processor stops whenever the search does not run, so a search that ends ``NOT_FOUND``
+leaves no read behind. A search
 that ends ``NOT_FOUND`` also pulses ``srch_ctl_done``, and its result registers read zero.
 
 SSB resource elements
