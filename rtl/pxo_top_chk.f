@@ -9,3 +9,4 @@
 -f rtl/mmse/mmse_chk.f
 -f rtl/eq/eq_chk.f
 -f rtl/pss/pss_chk.f
+-f rtl/sss/sss_chk.f

@@ -1,0 +1,2 @@
+rtl/sss/pxo_sss_chk.sv
+rtl/sss/pxo_sss_bind.sv
