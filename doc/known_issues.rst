@@ -66,8 +66,12 @@ Weaknesses
   file lists) has 303,748 cells and 42,728 um2, and its unplaced worst setup slack is
   -155.8 ns. The failing paths start at one flop that drives 7,054 loads through one unbuffered
   inverter (the correlator's delay-line shift and chunk select, 16,384 flops of delay line read
-  through a 32-to-1 select). Paths without such a net were not separated from them, so the
-  logic depth of the correlator's adder stages is not yet shown to meet 368.64 MHz.
+  through a 32-to-1 select). The 4,000 worst endpoints start at that flop, and with it
+  excluded the next 3,000 start at a flop that drives 15,336 loads, so the logic depth of the
+  correlator's adder stages is not yet shown to meet 368.64 MHz. Synthesized
+  alone, ``pxo_pss_det`` meets the clock (worst slack +8.8 ps), and ``pxo_pss_comb`` fails by
+  1.47 ns on one flop's unbuffered enable (an inverter stage of 1.7 ns, the rest of the path
+  about 1.1 ns of logic).
 - With ``SRCH_CTRL.N_ID2`` fixed, a strong PSS of another N_ID(2) can pass the threshold
   through its cross-correlation with the fixed sequence (``pss_unit`` case 4, at full scale
   and 20 dB SNR, detects N_ID(2) 2 nine decimated samples before an N_ID(2) 0 PSS). The
