@@ -553,7 +553,7 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
    * - ``CTRL`` write that sets ``ENABLE`` in the cycle a vector is discarded
      - ``DROP_COUNTn`` is cleared and the discarded vector is not counted
    * - Any register access while a soft reset runs
-     - Served normally, except pushes, which are refused
+     - Served normally, except pushes and search starts, which are refused
    * - ``SLIP`` request in the cycle a symbol starts
      - Applied at the following symbol boundary
 
