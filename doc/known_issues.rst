@@ -69,9 +69,12 @@ Weaknesses
   through a 32-to-1 select). The 4,000 worst endpoints start at that flop, and with it
   excluded the next 3,000 start at a flop that drives 15,336 loads, so the logic depth of the
   correlator's adder stages is not yet shown to meet 368.64 MHz. Synthesized
-  alone, ``pxo_pss_det`` meets the clock (worst slack +8.8 ps), and ``pxo_pss_comb`` fails by
-  1.47 ns on one flop's unbuffered enable (an inverter stage of 1.7 ns, the rest of the path
-  about 1.1 ns of logic).
+  alone, ``pxo_pss_det`` meets the clock (worst slack +8.8 ps). ``pxo_pss_comb`` (15,592
+  cells) fails by 1.47 ns, ``pxo_pss_mix`` (29,917 cells) by 5.1 ns and ``pxo_pss_fir``
+  (123,919 cells) by 31.7 ns, each on one valid flop that enables its unbuffered pipeline
+  registers (in ``pxo_pss_comb`` the rest of the worst path is about 1.1 ns of logic). The
+  pipeline registers could drop their enables, because their valid bits already gate their
+  use.
 - With ``SRCH_CTRL.N_ID2`` fixed, a strong PSS of another N_ID(2) can pass the threshold
   through its cross-correlation with the fixed sequence (``pss_unit`` case 4, at full scale
   and 20 dB SNR, detects N_ID(2) 2 nine decimated samples before an N_ID(2) 0 PSS). The
