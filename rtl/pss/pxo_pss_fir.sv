@@ -86,11 +86,9 @@ module pxo_pss_fir
   end
 
   always_ff @(posedge clk) begin
-    if (mix_fir_valid) begin
-      s1_final_q <= (count_now == '0);
-      s1_slot_q  <= slot_now;
-      s1_vec_q   <= mix_fir_vec;
-    end
+    s1_final_q <= (count_now == '0);
+    s1_slot_q  <= slot_now;
+    s1_vec_q   <= mix_fir_vec;
   end
 
   // Multiply each accumulator's coefficient
@@ -116,14 +114,12 @@ module pxo_pss_fir
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_final_q <= s1_final_q;
-      s2_slot_q  <= s1_slot_q;
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        for (int unsigned s = 0; s < FIR_PHASES; s++) begin
-          s2_prod_q[a][s].re <= s1_vec_q[a].re * slot_coef[s];
-          s2_prod_q[a][s].im <= s1_vec_q[a].im * slot_coef[s];
-        end
+    s2_final_q <= s1_final_q;
+    s2_slot_q  <= s1_slot_q;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      for (int unsigned s = 0; s < FIR_PHASES; s++) begin
+        s2_prod_q[a][s].re <= s1_vec_q[a].re * slot_coef[s];
+        s2_prod_q[a][s].im <= s1_vec_q[a].im * slot_coef[s];
       end
     end
   end
@@ -179,10 +175,8 @@ module pxo_pss_fir
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q && s2_final_q) begin
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        s3_out_q[a] <= acc_sum[a][s2_slot_q];
-      end
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      s3_out_q[a] <= acc_sum[a][s2_slot_q];
     end
   end
 
