@@ -62,19 +62,19 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- ``pxo_pss`` synthesized alone (``make synth SYNTH_TOP=pxo_pss`` with the common and PSS
-  file lists) has 303,748 cells and 42,728 um2, and its unplaced worst setup slack is
-  -155.8 ns. The failing paths start at one flop that drives 7,054 loads through one unbuffered
-  inverter (the correlator's delay-line shift and chunk select, 16,384 flops of delay line read
-  through a 32-to-1 select). The 4,000 worst endpoints start at that flop, and with it
-  excluded the next 3,000 start at a flop that drives 15,336 loads, so the logic depth of the
-  correlator's adder stages is not yet shown to meet 368.64 MHz. Synthesized
-  alone, ``pxo_pss_det`` meets the clock (worst slack +8.8 ps). ``pxo_pss_comb`` (15,592
-  cells) fails by 1.47 ns, ``pxo_pss_mix`` (29,917 cells) by 5.1 ns and ``pxo_pss_fir``
-  (123,919 cells) by 31.7 ns, each on one valid flop that enables its unbuffered pipeline
-  registers (in ``pxo_pss_comb`` the rest of the worst path is about 1.1 ns of logic). The
-  pipeline registers could drop their enables, because their valid bits already gate their
-  use.
+- ``pxo_pss`` does not meet 368.64 MHz in the unplaced estimate. Synthesized alone
+  (``make synth SYNTH_TOP=pxo_pss`` with the common and PSS file lists, before the pipeline
+  enables were dropped) it has 303,748 cells and 42,728 um2 and a worst setup slack of
+  -155.8 ns. The 4,000 worst endpoints start at one flop that drives 7,054 loads through one
+  unbuffered inverter, and with it excluded the next 3,000 start at a flop that drives 15,336
+  loads: the delay line's shift enable and clear and its 32-to-1 chunk select. Synthesized
+  alone after the mixer, filter and combiner pipeline registers lost their enables,
+  ``pxo_pss_mix`` meets the clock (+409 ps), ``pxo_pss_det`` meets it (+8.8 ps, before the
+  change, which did not touch it), ``pxo_pss_comb`` fails by 109 ps on its 31 x 18-bit
+  multiply of the odd turns, which needs a stage of its own, and ``pxo_pss_fir`` (118,793
+  cells) fails by 16.5 ns on the shared update enable of its 64 accumulators (2,560 flops).
+  ``pxo_pss_corr`` was not synthesized alone, and the whole unit was not synthesized again
+  after the change.
 - With ``SRCH_CTRL.N_ID2`` fixed, a strong PSS of another N_ID(2) can pass the threshold
   through its cross-correlation with the fixed sequence (``pss_unit`` case 4, at full scale
   and 20 dB SNR, detects N_ID(2) 2 nine decimated samples before an N_ID(2) 0 PSS). The
