@@ -115,7 +115,53 @@ module pxo_pss_comb
     end
   end
 
-  // Multiply by cos(pi/4), or by one for even turns
+  // Multiply by cos(pi/4) as two sums of shifted copies, 23,170 = 2^14 + 2^12 + 2^11 + 2^9 +
+  // 2^7 + 2^1, or by one (2^15) for even turns. The product takes two stages to meet the clock.
+  logic            k1p_valid_q;
+  comb_tag_t       k1p_tag_q;
+  rot_t            k1p_high_q   [PSS_PARTS];
+  rot_t            k1p_low_q    [PSS_PARTS];
+  logic      [1:0] k1p_quarter_q[PSS_PARTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k1p_valid_q <= 1'b0;
+    end else begin
+      k1p_valid_q <= k0_valid_q && !pss_clear;
+    end
+  end
+
+  function automatic logic signed [PSS_ROT_W-1:0] high_part(
+      input logic signed [PSS_PRE_W-1:0] value, input logic odd);
+    logic signed [PSS_ROT_W-1:0] wide;
+    wide = PSS_ROT_W'(value);
+    if (!odd) begin
+      return wide <<< 15;
+    end
+    return (wide <<< 14) + (wide <<< 12) + (wide <<< 11);
+  endfunction
+
+  function automatic logic signed [PSS_ROT_W-1:0] low_part(input logic signed [PSS_PRE_W-1:0] value,
+                                                           input logic odd);
+    logic signed [PSS_ROT_W-1:0] wide;
+    wide = PSS_ROT_W'(value);
+    if (!odd) begin
+      return '0;
+    end
+    return (wide <<< 9) + (wide <<< 7) + (wide <<< 1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    k1p_tag_q <= k0_tag_q;
+    for (int unsigned p = 0; p < PSS_PARTS; p++) begin
+      k1p_quarter_q[p] <= k0_quarter_q[p];
+      k1p_high_q[p].re <= high_part(k0_pre_q[p].re, k0_odd_q[p]);
+      k1p_high_q[p].im <= high_part(k0_pre_q[p].im, k0_odd_q[p]);
+      k1p_low_q[p].re  <= low_part(k0_pre_q[p].re, k0_odd_q[p]);
+      k1p_low_q[p].im  <= low_part(k0_pre_q[p].im, k0_odd_q[p]);
+    end
+  end
+
   logic            k1_valid_q;
   comb_tag_t       k1_tag_q;
   rot_t            k1_rot_q    [PSS_PARTS];
@@ -125,24 +171,16 @@ module pxo_pss_comb
     if (!rst_n) begin
       k1_valid_q <= 1'b0;
     end else begin
-      k1_valid_q <= k0_valid_q && !pss_clear;
-    end
-  end
-
-  logic signed [PSS_ROT_W-1:0] rot_factor[PSS_PARTS];
-
-  always_comb begin
-    for (int unsigned p = 0; p < PSS_PARTS; p++) begin
-      rot_factor[p] = PSS_ROT_W'($signed({1'b0, k0_odd_q[p] ? PSS_HALF_TURN_COS : PSS_UNIT}));
+      k1_valid_q <= k1p_valid_q && !pss_clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    k1_tag_q <= k0_tag_q;
+    k1_tag_q <= k1p_tag_q;
     for (int unsigned p = 0; p < PSS_PARTS; p++) begin
-      k1_quarter_q[p] <= k0_quarter_q[p];
-      k1_rot_q[p].re  <= PSS_ROT_W'(k0_pre_q[p].re) * rot_factor[p];
-      k1_rot_q[p].im  <= PSS_ROT_W'(k0_pre_q[p].im) * rot_factor[p];
+      k1_quarter_q[p] <= k1p_quarter_q[p];
+      k1_rot_q[p].re  <= k1p_high_q[p].re + k1p_low_q[p].re;
+      k1_rot_q[p].im  <= k1p_high_q[p].im + k1p_low_q[p].im;
     end
   end
 

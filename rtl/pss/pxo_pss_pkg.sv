@@ -43,8 +43,6 @@ package pxo_pss_pkg;
   localparam int unsigned PSS_Z_SHIFT = 8;
   localparam int unsigned PSS_SQ_W = 40;
   localparam int unsigned PSS_MAG_W = 41;
-  localparam logic [16:0] PSS_HALF_TURN_COS = 17'd23170;
-  localparam logic [16:0] PSS_UNIT = 17'd32768;
 
   // Power average and detector
   localparam int unsigned PSS_BLOCK = 128;
