@@ -70,9 +70,9 @@ Weaknesses
   loads: the delay line's shift enable and clear and its 32-to-1 chunk select. Synthesized
   alone after the mixer, filter and combiner pipeline registers lost their enables,
   ``pxo_pss_mix`` meets the clock (+409 ps), ``pxo_pss_det`` meets it (+8.8 ps, before the
-  change, which did not touch it), ``pxo_pss_comb`` fails by 109 ps on its 31 x 18-bit
-  multiply of the odd turns, which needs a stage of its own, and ``pxo_pss_fir`` (118,793
-  cells) fails by 16.5 ns on the shared update enable of its 64 accumulators (2,560 flops).
+  change, which did not touch it), ``pxo_pss_comb`` meets it (+452 ps) once its odd-turn
+  product was split into two stages, and ``pxo_pss_fir`` (118,793 cells) fails by 16.5 ns on
+  the shared update enable of its 64 accumulators (2,560 flops).
   ``pxo_pss_corr`` was not synthesized alone, and the whole unit was not synthesized again
   after the change.
 - With ``SRCH_CTRL.N_ID2`` fixed, a strong PSS of another N_ID(2) can pass the threshold
