@@ -605,7 +605,7 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
    * - ``CTRL`` write that sets ``ENABLE`` in the cycle a vector is discarded
      - ``DROP_COUNTn`` is cleared and the discarded vector is not counted
    * - Any register access while a soft reset runs
-     - Served normally, except pushes, which are refused
+     - Served normally, except pushes and search starts, which are refused
    * - ``SLIP`` request in the cycle a symbol starts
      - Applied at the following symbol boundary
 
@@ -647,9 +647,10 @@ have started since.
    * - ``CTRL.ENABLE`` cleared while a search runs
      - The search stops at once with STATE ABORTED, no ``SEARCH_DONE``, result registers zero
    * - Soft reset while a search runs
-     - The search stops in the cycle after the ``SOFT_RESET`` write with STATE ABORTED, no
+     - The search stops in the first clear cycle of the soft reset with STATE ABORTED, no
        ``SEARCH_DONE``, result registers zero. The search configuration registers keep their
-       values, and the NCO returns to ``NCO_FREQ``
+       values, and the NCO returns to ``NCO_FREQ``. A search that ends during the drain keeps
+       its outcome
    * - Hardware reset while a search runs
      - Every search register returns to its reset value, STATE IDLE
    * - Samples faster than the real rate
