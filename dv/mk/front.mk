@@ -1,0 +1,8 @@
+# Front-end unit tests
+
+FRONT_F := rtl/common/common.f rtl/common/common_chk.f rtl/ingress/ingress.f rtl/ingress/ingress_chk.f
+FRONT_F += rtl/fram/fram.f rtl/fram/fram_chk.f
+
+# Tracking loads, a grid restart and a tracking slip through the ingress and the framer
+TESTS += front_trk_unit
+$(eval $(call pxo_sv_test,front_trk_unit,tb_pxo_front_trk,$(FRONT_F) dv/unit/front/tb_pxo_front_trk.f,505))
