@@ -72,10 +72,25 @@ Weaknesses
   overwritten by the next slot before it was read. The end-to-end cases keep the first PDSCH
   of such a slot small.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
-  ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
-  bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
-  REB error rises from -55 dB to -40 dB below the signal. ``make test-model_front`` prints
-  both figures.
+  ``pxo_ingress``. The removed value now moves by at most one LSB per block towards the
+  estimate (see the ingress page), so it no longer steps by the estimate's jitter inside FFT
+  windows, but it still follows the data on the DC subcarrier slowly. The model still removes
+  the block estimate itself, so ``make test-model_front`` still prints the old rule's figures
+  (-55.1 dB without DC removal, -40.2 dB with it), and the new rule's REB error has not been
+  measured.
+- Until the model follows the ingress page's DC rule, every top-level case that is compared
+  with the model (``top_fe_*`` and ``top_e2e_*``, all of which enable DC removal) is expected to
+  mismatch from the first block in which the removed value and the estimate differ. They have
+  not been run on the new rule.
+- A change of the DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at
+  122.88 Msps.
+- The tracking and search ports of ``pxo_ingress`` and ``pxo_fram`` are tied idle or left
+  unread in ``pxo_top`` until ``pxo_trk`` exists. Only ``test-front_trk_unit`` drives them (one
+  NCO load, one grid restart at symbol 5 and one tracking advance, with the bound checkers),
+  and the framer proof assumes that no grid restart is presented. The model does not follow
+  NCO loads or grid restarts yet.
+- A skew between ports that stays above 16 samples discards every vector, because each new
+  sample of the leading port is again 17 or more samples ahead.
 - The noise estimate of ``pxo_chest`` is overstated at high SNR for windows shorter than 16
   REs (type 1) or 32 REs (type 2), that is for small allocations and PRG sizes of 2 or 4 RBs.
 - Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
@@ -89,9 +104,13 @@ Weaknesses
 Failing tests
 -------------
 
-- ``top_irq`` fails on the discard count of a skew-buffer overflow. With the other ports 40
-  samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
-  24 (40 less the 16 samples of skew the ports may have without loss).
+- ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on
+  each of the other ports where the test expects 24 for a lead of 40 samples. The antenna BFM
+  takes the lead in the cycle in which the held port offers its next sample again and counts
+  that sample as already accepted, so the lead in accepted samples is 41, and 41 less 16 is 25.
+  A run of ``pxo_ingress`` alone with the same BFM gives 24 discards where the BFM reports 39 and
+  25 where it reports 40, with the skew-buffer rule before and after the change to the
+  lead-based discard. The test's lead needs to count accepted samples only.
 - ``model_back_evm`` fails on the missed EVM target above.
 - The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
   layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
