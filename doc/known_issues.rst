@@ -109,8 +109,8 @@ Failing tests
   takes the lead in the cycle in which the held port offers its next sample again and counts
   that sample as already accepted, so the lead in accepted samples is 41, and 41 less 16 is 25.
   A run of ``pxo_ingress`` alone with the same BFM gives 24 discards where the BFM reports 39 and
-  25 where it reports 40, with the skew-buffer rule before and after the change to the
-  lead-based discard. The test's lead needs to count accepted samples only.
+  25 where it reports 40 (the old occupancy rule also gave 24 where it reported 39). The test's
+  lead needs to count accepted samples only.
 - ``model_back_evm`` fails on the missed EVM target above.
 - The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
   layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
