@@ -370,6 +370,19 @@ Not covered yet
 - A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
   because a case file does not carry the layer count and modulation of its slots.
 
+Front-end unit test
+-------------------
+
+``make test-front_trk_unit`` (seed 505) drives the tracking and search inputs of
+``pxo_ingress`` and ``pxo_fram``, which ``pxo_top`` ties idle until ``pxo_trk`` exists. It feeds a
+paced four-port stream on a 512-point carrier with the bound checkers of both units, takes the
+NCO word and loads a new one 200 vectors ahead, restarts the grid at vector 9,000 as symbol 5
+and requests one advance from the tracking pair. The testbench follows the spans itself from
+the grid offset, the restart and the reported slip, and it checks every span report's vector
+index and symbol, exactly one restart and one advance, the NCO word after the load and that no
+vector is discarded. Values of the derotated samples are left to the model, which does not
+follow tracking loads yet.
+
 Back-end model and end-to-end cases
 -----------------------------------
 
