@@ -78,10 +78,11 @@ Weaknesses
   the block estimate itself, so ``make test-model_front`` still prints the old rule's figures
   (-55.1 dB without DC removal, -40.2 dB with it), and the new rule's REB error has not been
   measured.
-- Until the model follows the ingress page's DC rule, every top-level case that is compared
-  with the model (``top_fe_*`` and ``top_e2e_*``, all of which enable DC removal) is expected to
-  mismatch from the first block in which the removed value and the estimate differ. They have
-  not been run on the new rule.
+- Until the model follows the ingress page's DC rule, the top-level cases that are compared
+  with the model mismatch, because all of them enable DC removal. All 14 ``top_fe_*`` cases
+  fail on the first differing ``fft_reb`` line (line 1, 23, 1,025, 1,038 or 8,193). With the
+  ingress subtracting the block estimate again and every other change kept, all 14 passed. The ``top_e2e_*`` cases have not been run on the new rule and are
+  expected to fail the same way.
 - A change of the DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at
   122.88 Msps.
 - The tracking and search ports of ``pxo_ingress`` and ``pxo_fram`` are tied idle or left
