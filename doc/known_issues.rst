@@ -112,6 +112,26 @@ Weaknesses
   value, and the worst symbol's REB error is -47.9 dB below the signal where the rule's floor
   is -55.0 dB (-55.1 dB without DC removal). ``make test-model_front`` prints the figures and
   fails on this check, which it runs last.
+  ``pxo_ingress``. The removed value now moves by at most one LSB per block towards the
+  estimate (see the ingress page), so it no longer steps by the estimate's jitter inside FFT
+  windows, but it still follows the data on the DC subcarrier slowly. The model still removes
+  the block estimate itself, so ``make test-model_front`` still prints the old rule's figures
+  (-55.1 dB without DC removal, -40.2 dB with it), and the new rule's REB error has not been
+  measured.
+- Until the model follows the ingress page's DC rule, the top-level cases that are compared
+  with the model mismatch, because all of them enable DC removal. All 14 ``top_fe_*`` cases
+  fail on the first differing ``fft_reb`` line (line 1, 23, 1,025, 1,038 or 8,193). With the
+  ingress subtracting the block estimate again and every other change kept, all 14 passed. The ``top_e2e_*`` cases have not been run on the new rule and are
+  expected to fail the same way.
+- A change of the DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at
+  122.88 Msps.
+- The tracking and search ports of ``pxo_ingress`` and ``pxo_fram`` are tied idle or left
+  unread in ``pxo_top`` until ``pxo_trk`` exists. Only ``test-front_trk_unit`` drives them (one
+  NCO load, one grid restart at symbol 5 and one tracking advance, with the bound checkers),
+  and the framer proof assumes that no grid restart is presented. The model does not follow
+  NCO loads or grid restarts yet.
+- A skew between ports that stays above 16 samples discards every vector, because each new
+  sample of the leading port is again 17 or more samples ahead.
 - The noise estimate of ``pxo_chest`` is overstated at high SNR for windows shorter than 16
   REs (type 1) or 32 REs (type 2), that is for small allocations and PRG sizes of 2 or 4 RBs.
 - Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
@@ -132,6 +152,13 @@ Failing tests
 - ``top_irq`` fails on the discard count of a skew-buffer overflow. With the other ports 40
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
+- ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on
+  each of the other ports where the test expects 24 for a lead of 40 samples. The antenna BFM
+  takes the lead in the cycle in which the held port offers its next sample again and counts
+  that sample as already accepted, so the lead in accepted samples is 41, and 41 less 16 is 25.
+  A run of ``pxo_ingress`` alone with the same BFM gives 24 discards where the BFM reports 39 and
+  25 where it reports 40 (the old occupancy rule also gave 24 where it reported 39). The test's
+  lead needs to count accepted samples only.
 - ``model_back_evm`` fails on the missed EVM target above.
 - ``model_front`` fails on the error floor of DC removal with data on the DC subcarrier
   (weakness above). Its other checks run before that one and pass.
