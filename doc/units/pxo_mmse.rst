@@ -386,4 +386,5 @@ then checks in double precision the residual bound and the SINR tolerance of `Ac
 fails on a missed clamp of any set with no noise and two identical layers, or with no noise,
 two identical antennas and four layers. It also checks zero weights and SINR for inactive
 layers, the normalization of the largest weight, a constant accept-to-write latency and, in
-the second test, an accept every 6 cycles inside a group. It compares every weight set bit for bit with the bit-true model when ``dv/model`` provides it.
+the second test, an accept every 6 cycles inside a group. It compares every weight set bit for
+bit with the bit-true model when ``dv/model`` provides it.

@@ -285,6 +285,7 @@ package pxo_pkg;
   } fram_cfg_t;
 
   typedef struct packed {
+    logic                               wiener_auto;
     logic [2:0]                         wiener_set;
     logic [15:0]                        noise_floor;
     logic signed [15:0]                 drift;
@@ -371,7 +372,7 @@ package pxo_pkg;
     cplx16_t [N_ANT-1:0]                ls;
   } dmrs_chest_beat_t;
 
-  // Channel measurements of one occasion
+  // Channel measurements of one occasion, with its correlation to the previous occasion
   typedef struct packed {
     inflight_idx_t                      idx;
     logic [OCC_W-1:0]                   occ;
@@ -382,6 +383,9 @@ package pxo_pkg;
     logic signed [35:0]                 corr_im;
     exp_t                               nv_exp;
     logic [N_ANT-1:0][15:0]             nv;
+    logic                               occ_corr_valid;
+    logic signed [35:0]                 occ_corr_re;
+    logic signed [35:0]                 occ_corr_im;
   } chest_meas_t;
 
   // Weight set held in the weight buffer and read by pxo_eq

@@ -115,6 +115,7 @@ module pxo_ctl_regs
   logic                                                slot_valid_q;
   logic      [                      15:0]              drift_q;
   logic      [                       2:0]              wiener_set_q;
+  logic                                                wiener_auto_q;
   logic      [                      15:0]              noise_floor_q;
   logic      [                      15:0]              llr_scale_q;
   logic      [                 N_ANT-1:0][COUNT_W-1:0] drop_count_q;
@@ -388,9 +389,11 @@ module pxo_ctl_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wiener_set_q <= '0;
+      wiener_set_q  <= '0;
+      wiener_auto_q <= 1'b1;
     end else if (wr_chest) begin
-      wiener_set_q <= pwdata[2:0];
+      wiener_set_q  <= pwdata[2:0];
+      wiener_auto_q <= pwdata[3];
     end
   end
 
@@ -614,7 +617,7 @@ module pxo_ctl_regs
         REG_SLIP: read_data[1:0] = {slip_retard_q, slip_advance_q};
         REG_ABS_SLOT: read_data[ABS_SLOT_W-1:0] = cur_slot_q;
         REG_DRIFT: read_data[15:0] = drift_q;
-        REG_CHEST: read_data[2:0] = wiener_set_q;
+        REG_CHEST: read_data[3:0] = {wiener_auto_q, wiener_set_q};
         REG_NOISE_FLOOR: read_data[15:0] = noise_floor_q;
         REG_LLR_SCALE: read_data[15:0] = llr_scale_q;
         REG_QUEUE_STATUS: begin
@@ -663,6 +666,7 @@ module pxo_ctl_regs
   assign regs_ingress_cfg = '{dc_enable: dc_enable_q, gain: gain_q, nco_freq: nco_freq_q};
   assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_q};
   assign regs_be_cfg = '{
+          wiener_auto: wiener_auto_q,
           wiener_set: wiener_set_q,
           noise_floor: noise_floor_q,
           drift: $signed(drift_q),
