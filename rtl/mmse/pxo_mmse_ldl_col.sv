@@ -22,7 +22,6 @@ module pxo_mmse_ldl_col
   localparam int unsigned LP_W = A_W + R_W + 1;
   localparam int unsigned SP_W = L_W + A_W;
   localparam int unsigned SUM_W = SP_W + 1;
-  localparam logic signed [A_W-1:0] PIVOT_FLOOR = A_W'(D_FLOOR);
   localparam logic signed [A_W-1:0] A_ZERO = '0;
   localparam logic signed [LP_W-1:0] LP_ONE = LP_W'(1);
   localparam logic signed [SUM_W-1:0] SUM_HALF = SUM_W'(1) <<< (L_F - 1);
@@ -68,10 +67,23 @@ module pxo_mmse_ldl_col
 
   logic pivot_low;
   logic signed [A_W-1:0] pivot_value;
+  logic [FLOOR_W-1:0] floor_value;
+  ldl_state_t held_state;
+
+  // Take the floors of all columns from the diagonal before the first column
+  always_comb begin
+    held_state = in_state;
+    if (COL == 0) begin
+      for (int unsigned v = 0; v < N_LAYER; v++) begin
+        held_state.floor[v] = pivot_floor(in_state.s[tri_index(v, v)].re);
+      end
+    end
+  end
 
   // Clamp the pivot
+  assign floor_value = held_state.floor[COL];
   assign pivot_value = in_state.s[tri_index(COL, COL)].re;
-  assign pivot_low   = in_state.active[COL] && (pivot_value < PIVOT_FLOOR);
+  assign pivot_low   = in_state.active[COL] && (pivot_value < $signed(A_W'(floor_value)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,7 +97,7 @@ module pxo_mmse_ldl_col
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      pivot_q <= pivot_low ? R_W'(D_FLOOR) : $unsigned(pivot_value);
+      pivot_q <= pivot_low ? R_W'(floor_value) : $unsigned(pivot_value);
       clamp_q <= pivot_low;
     end
   end
@@ -132,7 +144,7 @@ module pxo_mmse_ldl_col
         .clear    (clear),
         .in_valid (in_valid),
         .in_ready (fifo_in_ready),
-        .in_data  (in_state),
+        .in_data  (held_state),
         .out_valid(fifo_out_valid),
         .out_ready(fifo_pop),
         .out_data (head),
@@ -198,7 +210,7 @@ module pxo_mmse_ldl_col
         .clear    (clear),
         .in_valid (in_valid),
         .in_ready (fifo_in_ready),
-        .in_data  (in_state),
+        .in_data  (held_state),
         .out_valid(fifo_out_valid),
         .out_ready(fifo_pop),
         .out_data (head),

@@ -19,6 +19,8 @@ package pxo_mmse_pkg;
   localparam int unsigned TABLE_BITS = 9;
   localparam int unsigned TABLE_W = 19;
   localparam int unsigned D_FLOOR = 256;
+  localparam int unsigned FLOOR_SHIFT = 8;
+  localparam int unsigned FLOOR_W = A_W - FLOOR_SHIFT;
   localparam int unsigned UNIT = 1 << 21;
   localparam int unsigned BETA_MIN = 1 << 11;
   localparam int unsigned N_TRI = 10;
@@ -79,12 +81,13 @@ package pxo_mmse_pkg;
 
   // Factorization state passed from column to column
   typedef struct packed {
-    cplx_a_t [N_TRI-1:0]         s;
-    cplx_l_t [N_L-1:0]           l;
-    logic [N_LAYER-1:0][R_W-1:0] r;
-    logic [N_LAYER-1:0][K_W-1:0] k;
-    logic [N_LAYER-1:0]          active;
-    logic                        clamp;
+    cplx_a_t [N_TRI-1:0]             s;
+    cplx_l_t [N_L-1:0]               l;
+    logic [N_LAYER-1:0][R_W-1:0]     r;
+    logic [N_LAYER-1:0][K_W-1:0]     k;
+    logic [N_LAYER-1:0]              active;
+    logic [N_LAYER-1:0][FLOOR_W-1:0] floor;
+    logic                            clamp;
   } ldl_state_t;
 
   // Per-set operands of a solve lane
@@ -114,6 +117,13 @@ package pxo_mmse_pkg;
   // Index of multiplier l(i, j), i > j
   function automatic int unsigned l_index(input int unsigned i, input int unsigned j);
     return (i * (i - 1)) / 2 + j;
+  endfunction
+
+  // Pivot floor of a column from its diagonal element before the factorization
+  function automatic logic [FLOOR_W-1:0] pivot_floor(input logic signed [A_W-1:0] diag);
+    logic [FLOOR_W-1:0] scaled;
+    scaled = FLOOR_W'($unsigned(diag) >> FLOOR_SHIFT);
+    return (scaled < FLOOR_W'(D_FLOOR)) ? FLOOR_W'(D_FLOOR) : scaled;
   endfunction
 
   // Number of bits needed to write a non-negative value

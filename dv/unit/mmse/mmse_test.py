@@ -173,6 +173,8 @@ def check(sets, results, written):
         if s["kind"] == "same_antenna" and L == N:
             stats["same_antenna"] += 1
             stats["same_antenna_clamped"] += int(clamp)
+            if not clamp:
+                failures.append(f"{label}: two identical antennas with no noise did not clamp")
         if s["kind"] == "zero":
             if mag != 0:
                 failures.append(f"{label}: zero channel gave non-zero weights")
