@@ -499,21 +499,30 @@ for a model.
      - -0.2 to 1.2
      - 50, 30, 20, 10
 
-The window is given after the back-off is removed, relative to the FFT window timing. Set 0 is
-the register's reset value.
+The window is given after the back-off is removed, relative to the FFT window timing.
 
 Each interpolator row solves the Wiener equation for the first port of a CDM group with both
-ports present and a uniform power delay profile over the set's window, centred by the
-derotation:
+ports present. The design delay profile of a window [t_lo, t_hi] has taps at
+tau_m = t_lo + 2 ns (m + 1/2) for m = 0 to M - 1, M = round((t_hi - t_lo) / 2 ns), and the power
 
-   R(d) = sinc(30 kHz x d x (t_hi - t_lo)) for d subcarriers,
+   q_m = sum over rho of e_rho(tau_m) / (sum over m' of e_rho(tau_m')) for rho = 100, 300 and
+   1,000 ns, with e_rho(tau) = exp(-tau / rho) for tau >= 0 and 0 before,
+
+   w_m = q_m / (sum of q) + 10^(-20/10) / M, then normalized to a sum of 1.
+
+So the profile is the mean of three exponential profiles that start at the FFT window timing,
+plus a floor 20 dB down over the whole window. With C = (t_lo + t_hi) / 2 the centre of the
+derotation,
+
+   R(d) = sum over m of w_m cos(2 pi x 30 kHz x d x (tau_m - C)) for d subcarriers,
 
    R_zz[i][l] = R(p_i - p_l)(1 + s_i s_l) + 10^(-SNR/10) delta_il, r_i = R(x - p_i),
 
    c = R_zz^-1 r,
 
 with p_i the RE offsets of the window (as in the position table) and s_i = (-1)^i the second
-port's cover. The coefficients are rounded to Q3.13 (16 bits). The largest is 24,620.
+port's cover. R is the real part of the profile's correlation, because real coefficients see
+only that part. The coefficients are rounded to Q3.13 (16 bits). The largest is 28,819.
 
 The noise rows (one per DMRS type and noise window length, for each of the two windows) are the
 same equation for predicting RE L_n/2 - 1 of the combined value z = H1 + s H2 from the other REs,
@@ -539,25 +548,25 @@ of the window. ``gen_wiener.py --report`` prints the table.
      - Type 2 centre
      - Type 2 worst
    * - 0
-     - -67.7
-     - -36.5
-     - -60.8
-     - -19.6
+     - -71.3
+     - -41.6
+     - -67.6
+     - -25.4
    * - 1
-     - -49.3
-     - -25.9
-     - -47.9
-     - -15.9
+     - -50.9
+     - -30.2
+     - -52.1
+     - -20.3
    * - 2
-     - -40.1
-     - -20.6
-     - -40.6
-     - -12.2
+     - -40.8
+     - -23.4
+     - -40.0
+     - -15.9
    * - 3
-     - -35.1
-     - -14.6
-     - -31.2
-     - -8.1
+     - -29.9
+     - -15.9
+     - -28.2
+     - -11.1
 
 Sets 4 to 7 assume a window of 1.4 us and are meant for delay spreads well below 300 ns. The
 worst outputs are the last subcarriers beyond the outermost DMRS RE of a group at an allocation
@@ -565,12 +574,21 @@ edge (up to four subcarriers for type 2), where the filter extrapolates. The noi
 target at 300 ns relies on set 0 with a wideband PRG, where edges are two of 3,276 subcarriers.
 With PRG sizes 2 and 4 every segment has such edges and the error is set by them.
 
-The noise predictor is designed at 60 dB, so a noiseless channel inside the set's window leaves
-little of itself in the residual when a window holds 16 REs (type 1) or 32 REs (type 2). Shorter
-windows, which small allocations and PRG sizes 2 and 4 force, cannot predict a channel of 300 ns
-from the other REs, and the noise variance is then overstated at high SNR. Below 3 RBs for type
-1 and 8 RBs for type 2, and with PRG size 2 for type 2, expect the estimate to be set by the
-channel rather than by the noise above about 15 to 20 dB SNR.
+The design profile favours early paths. A channel whose paths stay within the cyclic prefix
+(0 to 2.3 us) is interpolated as well as or better than with a uniform profile, but a channel
+spread evenly over the whole window from -0.3 to 3.0 us gets about 10 dB more interior error
+(-56.9 dB for set 0, type 1) and a worst type 2 output of -12.4 dB. Paths beyond the cyclic
+prefix cause intersymbol interference anyway.
+
+The noise predictor leaves little of a noiseless channel inside the set's window in its
+residual when a window holds 12 or 16 REs (type 1) or at least 16 REs (type 2). For a 300 ns
+channel at 30 dB SNR the estimate is high by 0.1 dB at 16 REs of type 2 and 2.7 dB at 12 REs.
+With both ports of a CDM group present, the two FD covers make the REs of the other cover carry
+no information about an RE, so a window predicts from its same-cover REs alone, which lie 120
+kHz (type 1) or 180 kHz (type 2) apart. Windows with at most four of them (6 REs of type 1, and
+4 or 8 REs of type 2, that is allocations of 1 RB, type 2 allocations of 2 RBs and type 2 with
+PRG size 2) cannot separate a 300 ns channel from noise at high SNR, and the estimate is high by
+about 12 dB (type 1, 6 REs), 14 dB (type 2, 8 REs) and 29 dB (type 2, 4 REs) at 30 dB SNR.
 
 Register window
 ---------------
