@@ -29,6 +29,11 @@ SIN_AMP = 32767
 
 # Delay windows in seconds, one per window variant
 WINDOWS = ((-0.3e-6, 3.0e-6), (-0.2e-6, 1.2e-6))
+# Design delay profile inside a window: the mean of exponential profiles of these rms spreads,
+# starting at the FFT window timing, plus a uniform floor over the whole window
+PRIOR_RMS_S = (100e-9, 300e-9, 1000e-9)
+PRIOR_FLOOR_DB = -20.0
+PRIOR_STEP_S = 2e-9
 # Design SNR in dB, by the two low bits of the set number
 SNRS_DB = (50.0, 30.0, 20.0, 10.0)
 N_SETS = len(WINDOWS) * len(SNRS_DB)
@@ -81,10 +86,27 @@ def row_bases():
     return bases, addr
 
 
+def prior_profile(window):
+    """Delays and powers of the design profile of a window, powers summing to one."""
+    count = int(round((window[1] - window[0]) / PRIOR_STEP_S))
+    delays = window[0] + PRIOR_STEP_S * (np.arange(count) + 0.5)
+    power = np.zeros(count)
+    for rms in PRIOR_RMS_S:
+        shape = np.where(delays >= 0.0, np.exp(-np.maximum(delays, 0.0) / rms), 0.0)
+        power += shape / shape.sum()
+    power /= power.sum()
+    power += 10.0 ** (PRIOR_FLOOR_DB / 10.0) / count
+    return delays, power / power.sum()
+
+
 def correlation(delta_sc, window):
-    """Frequency correlation of a uniform delay window after centring."""
-    width = window[1] - window[0]
-    return np.sinc(SCS_HZ * delta_sc * width)
+    """Real part of the frequency correlation of the design profile after centring. Real
+    coefficients see only the real part, because the profile's imaginary part is odd."""
+    delays, power = prior_profile(window)
+    centre = (window[0] + window[1]) / 2.0
+    phase = -2.0 * np.pi * SCS_HZ * np.multiply.outer(np.asarray(delta_sc, dtype=float),
+                                                       delays - centre)
+    return np.sum(power * np.cos(phase), axis=-1)
 
 
 def covers(n_res):
