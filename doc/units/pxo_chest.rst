@@ -656,7 +656,7 @@ Checks
 ------
 
 The bound checker ``pxo_chest_chk`` asserts that a set is held until accepted, that a store
-page is never written and read in the same cycle, that a page is taken only when free, that the sets in flight never exceed the
+page is never written and read in the same cycle, that the sets in flight never exceed the
 output FIFO, that the sets of a group run from subcarrier 0 without gaps with ``first`` and
 ``last`` in place, and that layer 3 is zero when the slot has fewer than four layers. It
 assumes that ``pxo_dmrs`` holds a beat until accepted.

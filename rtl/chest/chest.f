@@ -9,4 +9,7 @@ rtl/chest/pxo_chest_walk.sv
 rtl/chest/pxo_chest_mac.sv
 rtl/chest/pxo_chest_noise.sv
 rtl/chest/pxo_chest_out.sv
+rtl/chest/pxo_chest_xcorr.sv
+rtl/chest/pxo_chest_select.sv
+rtl/chest/pxo_chest_regs.sv
 rtl/chest/pxo_chest.sv

@@ -20,9 +20,9 @@ module pxo_chest_chk
 
     // Internal state
     input logic                    wr_valid,
-    input logic                    wr_half,
+    input logic    [   PAGE_W-1:0] wr_page,
     input logic                    op_valid,
-    // Only the half of an operation is checked
+    // Only the page of an operation is checked
     /* verilator lint_off UNUSEDSIGNAL */
     input mac_op_t                 op,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,10 +53,10 @@ module pxo_chest_chk
   a_beat_hold :
   assume property (p_beat_hold);
 
-  // Never write and read one store half in the same cycle
+  // Never write and read one store page in the same cycle
   a_store_owner :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    wr_valid && op_valid |-> (wr_half != op.half));
+    wr_valid && op_valid |-> (wr_page != op.page));
 
   // Keep the sets in flight within the output FIFO
   a_out_credit :

@@ -9,9 +9,15 @@ module pxo_chest_ingest
 
     input logic                  clear,
     input inflight_table_t       ctl_be_table,
+    input logic                  wiener_auto,
     input logic            [2:0] wiener_set,
     input logic            [8:0] backoff,
     input fft_size_e             fft_size,
+
+    // Automatic set choice, and whether an earlier slot's choice is still open
+    input  logic [2:0] auto_set,
+    input  logic       auto_pending,
+    output logic       occ0_open,
 
     // LS values from DMRS extraction
     input  logic             beat_valid,
@@ -20,12 +26,12 @@ module pxo_chest_ingest
 
     // Store write port
     output logic                       wr_valid,
-    output logic                       wr_half,
+    output logic    [      PAGE_W-1:0] wr_page,
     output logic    [STORE_ADDR_W-1:0] wr_addr,
     output ls_vec_t                    wr_data,
 
-    // Store halves freed by the walker
-    input logic [N_HALF-1:0] half_release,
+    // Store pages freed by the walker
+    input logic [N_PAGE-1:0] page_release,
 
     // Completed occasions
     output logic     rec_valid,
@@ -46,71 +52,74 @@ module pxo_chest_ingest
   localparam logic signed [CORR_W-1:0] CORR_HALF = 36'sd512;
 
   typedef struct packed {
-    logic                    half;
+    logic [PAGE_W-1:0]       page;
     logic [STORE_ADDR_W-1:0] addr;
     ls_vec_t                 ls;
   } wr_stage_t;
 
   // Only the DMRS fields of the descriptor are read
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_desc_t                                  desc;
+  slot_desc_t                                         desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        type2;
-  logic                                        double_symbol;
-  logic                                        accept;
-  logic                                        first_ok;
-  logic                                        open_q;
-  logic                                        half_q;
-  logic                                        next_half_q;
-  logic        [      N_HALF-1:0]              busy_q;
-  logic        [      N_HALF-1:0]              busy_next;
-  logic        [             2:0]              set_q;
-  logic        [     PHASE_W-1:0]              theta_q;
-  logic        [     PHASE_W-1:0]              theta_now;
-  logic        [        SC_W-1:0]              rot_sc_q;
-  logic                                        opening;
-  logic        [             1:0]              c0_group;
-  logic                                        c0_td;
+  logic                                               type2;
+  logic                                               double_symbol;
+  logic                                               accept;
+  logic                                               first_ok;
+  logic                                               open_q;
+  logic        [             PAGE_W-1:0]              page_q;
+  logic        [             PAGE_W-1:0]              next_page_q;
+  logic        [             PAGE_W-1:0]              second_page;
+  logic        [             N_PAGE-1:0]              busy_q;
+  logic        [             N_PAGE-1:0]              busy_next;
+  logic        [                    2:0]              set_q;
+  logic        [                    2:0]              set_now;
+  logic        [            PHASE_W-1:0]              theta_q;
+  logic        [            PHASE_W-1:0]              theta_now;
+  logic        [               SC_W-1:0]              rot_sc_q;
+  logic                                               opening;
+  logic        [                    1:0]              c0_group;
+  logic                                               c0_td;
 
   // Pipeline
-  logic        [       ROT_LAT:0]              wr_valid_q;
-  wr_stage_t   [       ROT_LAT:0]              wr_stage_q;
-  logic signed [       ROT_W-1:0]              rot_cos;
-  logic signed [       ROT_W-1:0]              rot_sin;
-  logic                                        prod_valid_q;
-  logic                                        prod_half_q;
-  logic        [STORE_ADDR_W-1:0]              prod_addr_q;
-  prod_t       [       N_ANT-1:0][        3:0] prod_q;
-  logic                                        out_valid_q;
-  wr_stage_t                                   out_stage_q;
-  logic        [       SIN_W-1:0]              peak_or_q;
+  logic        [              ROT_LAT:0]              wr_valid_q;
+  wr_stage_t   [              ROT_LAT:0]              wr_stage_q;
+  logic signed [              ROT_W-1:0]              rot_cos;
+  logic signed [              ROT_W-1:0]              rot_sin;
+  logic                                               prod_valid_q;
+  logic        [             PAGE_W-1:0]              prod_page_q;
+  logic        [       STORE_ADDR_W-1:0]              prod_addr_q;
+  prod_t       [              N_ANT-1:0][        3:0] prod_q;
+  logic                                               out_valid_q;
+  wr_stage_t                                          out_stage_q;
+  logic        [              SIN_W-1:0]              peak_or_q;
 
   // Measurements
-  logic                                        c0_beat;
-  logic        [ MEAS_STAGES-1:0]              meas_valid_q;
-  logic        [ MEAS_STAGES-1:0]              meas_lag_q;
-  ls_vec_t                                     prev1_q;
-  ls_vec_t                                     prev2_q;
-  ls_vec_t                                     m0_z_q;
-  ls_vec_t                                     m0_prev_q;
-  sq_t         [       N_ANT-1:0][        5:0] m1_prod_q;
-  logic        [       N_ANT-1:0][   SQ_W-1:0] m2_sq_q;
-  corr_t       [       N_ANT-1:0][        1:0] m2_cross_q;
-  logic        [       N_ANT-1:0][POWER_W-1:0] m3_power_q;
-  corr_t       [       N_ANT-1:0][        1:0] m3_cross_q;
-  corr_t       [             1:0]              m4_cross_q;
-  logic        [   DMRS_RE_W-1:0]              c0_count_q;
-  logic        [       N_ANT-1:0][POWER_W-1:0] power_q;
-  logic signed [      CORR_W-1:0]              corr_re_q;
-  logic signed [      CORR_W-1:0]              corr_im_q;
+  logic                                               c0_beat;
+  logic        [        MEAS_STAGES-1:0]              meas_valid_q;
+  logic        [        MEAS_STAGES-1:0]              meas_lag_q;
+  ls_vec_t                                            prev1_q;
+  ls_vec_t                                            prev2_q;
+  ls_vec_t                                            m0_z_q;
+  ls_vec_t                                            m0_prev_q;
+  sq_t         [              N_ANT-1:0][        5:0] m1_prod_q;
+  logic        [              N_ANT-1:0][   SQ_W-1:0] m2_sq_q;
+  corr_t       [              N_ANT-1:0][        1:0] m2_cross_q;
+  logic        [              N_ANT-1:0][POWER_W-1:0] m3_power_q;
+  corr_t       [              N_ANT-1:0][        1:0] m3_cross_q;
+  corr_t       [                    1:0]              m4_cross_q;
+  logic        [          DMRS_RE_W-1:0]              c0_count_q;
+  logic        [              N_ANT-1:0][POWER_W-1:0] power_q;
+  logic signed [             CORR_W-1:0]              corr_re_q;
+  logic signed [             CORR_W-1:0]              corr_im_q;
 
   // Occasion close and records
-  logic        [   CLOSE_LAT-1:0]              close_q;
-  occ_rec_t                                    open_rec_q;
-  occ_rec_t    [      N_HALF-1:0]              rec_q;
-  logic                                        rec_wr_q;
-  logic                                        rec_rd_q;
-  logic        [             1:0]              rec_count_q;
+  logic        [          CLOSE_LAT-1:0]              close_q;
+  occ_rec_t                                           open_rec_q;
+  occ_rec_t                                           close_rec;
+  logic                                               rec_in_ready;
+  logic                                               rec_full;
+  logic                                               rec_empty;
+  logic        [$clog2(REC_DEPTH+1)-1:0]              rec_count;
 
   // Saturate a derotated value to 16 bits
   function automatic ls_t sat_ls(input logic signed [32:0] value);
@@ -157,21 +166,26 @@ module pxo_chest_ingest
     end
   end
 
-  // Open an occasion when its store halves are free
-  assign first_ok = beat.first && (close_q == '0) &&
-      (double_symbol ? (busy_q == '0) : !busy_q[next_half_q]);
+  // Open an occasion when its store pages are free, the record FIFO has room and, for a
+  // slot's first occasion, every earlier set choice is made
+  assign second_page = next_page_q + 1'b1;
+  assign first_ok = beat.first && (close_q == '0) && (rec_count < $bits(
+      rec_count
+  )'(REC_DEPTH)) && !busy_q[next_page_q] && !(double_symbol && busy_q[second_page]) &&
+      !((beat.occ == '0) && auto_pending);
   assign beat_ready = open_q || first_ok;
   assign accept = beat_valid && beat_ready;
   assign opening = accept && !open_q;
+  assign set_now = wiener_auto ? auto_set : wiener_set;
+  assign occ0_open = opening && (beat.occ == '0);
 
-  // Mark the halves of an opening occasion busy and free those the walker releases
+  // Mark the pages of an opening occasion busy and free those the walker releases
   always_comb begin
-    busy_next = busy_q & ~half_release;
+    busy_next = busy_q & ~page_release;
     if (opening) begin
+      busy_next[next_page_q] = 1'b1;
       if (double_symbol) begin
-        busy_next = '1;
-      end else begin
-        busy_next[next_half_q] = 1'b1;
+        busy_next[second_page] = 1'b1;
       end
     end
   end
@@ -179,15 +193,15 @@ module pxo_chest_ingest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
-      half_q <= 1'b0;
-      next_half_q <= 1'b0;
+      page_q <= '0;
+      next_page_q <= '0;
       busy_q <= '0;
       set_q <= '0;
       close_q <= '0;
     end else if (clear) begin
       open_q <= 1'b0;
-      half_q <= 1'b0;
-      next_half_q <= 1'b0;
+      page_q <= '0;
+      next_page_q <= '0;
       busy_q <= '0;
       set_q <= '0;
       close_q <= '0;
@@ -196,12 +210,10 @@ module pxo_chest_ingest
       busy_q  <= busy_next;
       if (opening) begin
         open_q <= !beat.last;
-        half_q <= next_half_q;
-        if (!double_symbol) begin
-          next_half_q <= !next_half_q;
-        end
+        page_q <= next_page_q;
+        next_page_q <= double_symbol ? (next_page_q + 2'd2) : second_page;
         if (beat.occ == '0) begin
-          set_q <= wiener_set;
+          set_q <= set_now;
         end
       end else if (accept && beat.last) begin
         open_q <= 1'b0;
@@ -213,7 +225,7 @@ module pxo_chest_ingest
   // Phase slope of the window back-off and the set's window centre, fixed at a slot's start
   assign theta_now = (opening && (beat.occ == '0)) ?
       (({11'b0, backoff} << (4'd11 - 4'(fft_size))) +
-       (wiener_set[2] ? CENTRE_NARROW : CENTRE_WIDE)) : theta_q;
+       (set_now[2] ? CENTRE_NARROW : CENTRE_WIDE)) : theta_q;
 
   always_ff @(posedge clk) begin
     if (opening) begin
@@ -243,7 +255,7 @@ module pxo_chest_ingest
       logic [STORE_ADDR_W-1:0] region;
       region = type2 ? REGION_TYPE2 : REGION_TYPE1;
       rot_sc_q <= re_subcarrier(type2, beat.group, beat.re);
-      wr_stage_q[0].half <= double_symbol ? beat.td : (open_q ? half_q : next_half_q);
+      wr_stage_q[0].page <= (open_q ? page_q : next_page_q) + PAGE_W'(double_symbol && beat.td);
       wr_stage_q[0].addr <= region * STORE_ADDR_W'(beat.group) + STORE_ADDR_W'(beat.re);
       for (int unsigned a = 0; a < N_ANT; a++) begin
         wr_stage_q[0].ls[a].re <= beat.ls[a].re;
@@ -267,7 +279,7 @@ module pxo_chest_ingest
 
   // Multiply by cos and sin
   always_ff @(posedge clk) begin
-    prod_half_q <= wr_stage_q[ROT_LAT].half;
+    prod_page_q <= wr_stage_q[ROT_LAT].page;
     prod_addr_q <= wr_stage_q[ROT_LAT].addr;
     for (int unsigned a = 0; a < N_ANT; a++) begin
       prod_q[a][0] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].re) * prod_t'(rot_cos);
@@ -279,7 +291,7 @@ module pxo_chest_ingest
 
   // Sum and round to the store format, z exp(j phi)
   always_ff @(posedge clk) begin
-    out_stage_q.half <= prod_half_q;
+    out_stage_q.page <= prod_page_q;
     out_stage_q.addr <= prod_addr_q;
     for (int unsigned a = 0; a < N_ANT; a++) begin
       logic signed [32:0] sum_re;
@@ -292,7 +304,7 @@ module pxo_chest_ingest
   end
 
   assign wr_valid = out_valid_q;
-  assign wr_half  = out_stage_q.half;
+  assign wr_page  = out_stage_q.page;
   assign wr_addr  = out_stage_q.addr;
   assign wr_data  = out_stage_q.ls;
 
@@ -400,49 +412,45 @@ module pxo_chest_ingest
       open_rec_q <= '0;
       open_rec_q.idx <= beat.idx;
       open_rec_q.occ <= beat.occ;
-      open_rec_q.half <= next_half_q;
+      open_rec_q.page <= next_page_q;
       open_rec_q.double_symbol <= double_symbol;
       open_rec_q.exponent <= beat.exponent;
-      open_rec_q.wiener_set <= (beat.occ == '0) ? wiener_set : set_q;
+      open_rec_q.wiener_set <= (beat.occ == '0) ? set_now : set_q;
     end
   end
 
   // Push a record once the occasion's last write is done
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_wr_q <= 1'b0;
-      rec_rd_q <= 1'b0;
-      rec_count_q <= '0;
-    end else if (clear) begin
-      rec_wr_q <= 1'b0;
-      rec_rd_q <= 1'b0;
-      rec_count_q <= '0;
-    end else begin
-      if (close_q[CLOSE_LAT-1]) begin
-        rec_wr_q <= !rec_wr_q;
-      end
-      if (rec_pop) begin
-        rec_rd_q <= !rec_rd_q;
-      end
-      rec_count_q <= rec_count_q + 2'(close_q[CLOSE_LAT-1]) - 2'(rec_pop);
-    end
+  always_comb begin
+    close_rec = open_rec_q;
+    close_rec.theta = theta_q;
+    close_rec.peak_bits = bit_length(peak_or_q);
+    close_rec.count = c0_count_q;
+    close_rec.power = power_q;
+    close_rec.corr_re = corr_re_q;
+    close_rec.corr_im = corr_im_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (close_q[CLOSE_LAT-1]) begin
-      occ_rec_t r;
-      r = open_rec_q;
-      r.theta = theta_q;
-      r.peak_bits = bit_length(peak_or_q);
-      r.count = c0_count_q;
-      r.power = power_q;
-      r.corr_re = corr_re_q;
-      r.corr_im = corr_im_q;
-      rec_q[rec_wr_q] <= r;
-    end
-  end
+  // Room is checked when the occasion opens, so a push is never refused
+  pxo_fifo #(
+      .DEPTH(REC_DEPTH),
+      .WIDTH($bits(occ_rec_t)),
+      .FLOPS(1'b1)
+  ) u_rec_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (close_q[CLOSE_LAT-1]),
+      .in_ready (rec_in_ready),
+      .in_data  (close_rec),
+      .out_valid(rec_valid),
+      .out_ready(rec_pop),
+      .out_data (rec),
+      .full     (rec_full),
+      .empty    (rec_empty),
+      .count    (rec_count)
+  );
 
-  assign rec_valid = (rec_count_q != '0);
-  assign rec = rec_q[rec_rd_q];
+  logic unused_rec_flags;
+  assign unused_rec_flags = ^{rec_in_ready, rec_full, rec_empty};
 
 endmodule

@@ -33,11 +33,12 @@ module pxo_chest_out
     output logic       set_pop
 );
 
-  localparam int unsigned FRAME_SLOTS = 4;
   localparam int unsigned START_DELAY = ROT_LAT + 1;
+  localparam int unsigned START_W = START_DELAY + N_LAYER - 1;
   localparam int unsigned PROD_W = P_W + ROT_W;
   localparam int unsigned SUM_W = PROD_W + 1;
-  localparam int unsigned LAYER_STAGES = 5;
+  localparam int unsigned LAYER_STAGES = 8;
+  localparam int unsigned MIX_W = 16 + ALPHA_W + 1;
 
   typedef logic signed [ACC_W:0] p_full_t;
   typedef logic signed [P_W-1:0] p_t;
@@ -55,7 +56,13 @@ module pxo_chest_out
   ab_t  [FRAME_SLOTS-1:0] set_ab_q;
   ab_t  [FRAME_SLOTS-1:0] lay_ab_q;
   logic [       SC_W-1:0] lay_sc_q;
-  logic [START_DELAY-1:0] start_q;
+  logic                   set_start;
+  logic                   copy_go;
+  logic                   rot_go;
+  logic [       SC_W-1:0] rot_sc;
+  logic [            4:0] meta_shift;
+  logic [            4:0] sum_shift;
+  logic [    START_W-1:0] start_q;
   logic [       SC_W-1:0] start_sc_q;
   rot_t                   rot_cos;
   rot_t                   rot_sin;
@@ -67,31 +74,43 @@ module pxo_chest_out
   typedef struct packed {
     logic            valid;
     logic [1:0]      layer;
+    logic            second;
     logic            used;
     logic [SC_W-1:0] sc;
   } layer_meta_t;
 
-  logic        [                  1:0]            run_layer;
-  layer_meta_t                                    run_meta;
-  logic        [     LAYER_STAGES-1:0]            meta_valid_q;
-  layer_meta_t [     LAYER_STAGES-1:0]            meta_q;
-  p_full_t     [            N_ANT-1:0][      1:0] s0_p_q;
-  rot_t                                           s0_cos_q;
-  rot_t                                           s0_sin_q;
-  p_t          [            N_ANT-1:0][      1:0] s1_p_q;
-  rot_t                                           s1_cos_q;
-  rot_t                                           s1_sin_q;
-  prod_t       [            N_ANT-1:0][      3:0] s2_prod_q;
-  sum_t        [            N_ANT-1:0][      1:0] s3_sum_q;
-  cplx16_t     [          N_LAYER-1:0][N_ANT-1:0] h_q;
+  typedef logic signed [MIX_W-1:0] mix_t;
+  typedef logic signed [15:0] h16_t;
+
+  logic        [      SLOT_W-1:0]            run_index;
+  logic        [             1:0]            run_layer;
+  layer_meta_t                               run_meta;
+  logic        [LAYER_STAGES-1:0]            meta_valid_q;
+  layer_meta_t [LAYER_STAGES-1:0]            meta_q;
+  p_full_t     [       N_ANT-1:0][      1:0] s0_p_q;
+  rot_t                                      s0_cos_q;
+  rot_t                                      s0_sin_q;
+  p_t          [       N_ANT-1:0][      1:0] s1_p_q;
+  rot_t                                      s1_cos_q;
+  rot_t                                      s1_sin_q;
+  prod_t       [       N_ANT-1:0][      3:0] s2_prod_q;
+  sum_t        [       N_ANT-1:0][      1:0] s3_sum_q;
+  cplx16_t     [     N_LAYER-1:0][N_ANT-1:0] h_q;
+  cplx16_t     [     N_LAYER-1:0][N_ANT-1:0] h_first_q;
+  cplx16_t     [       N_ANT-1:0]            h_second_q;
+  h16_t        [       N_ANT-1:0][      1:0] align_first_q;
+  h16_t        [       N_ANT-1:0][      1:0] align_second_q;
+  mix_t        [       N_ANT-1:0][      1:0] mix_first_q;
+  mix_t        [       N_ANT-1:0][      1:0] mix_second_q;
 
   // Output FIFO
-  chest_set_t  [        OUT_DEPTH-1:0]            fifo_q;
-  logic        [$clog2(OUT_DEPTH)-1:0]            wr_q;
-  logic        [$clog2(OUT_DEPTH)-1:0]            rd_q;
-  logic        [        OUT_CNT_W-1:0]            count_q;
-  logic                                           push;
-  chest_set_t                                     push_set;
+  logic                                      push;
+  logic                                      fifo_in_ready;
+  logic                                      fifo_full;
+  logic                                      fifo_empty;
+  logic        [   OUT_CNT_W-1:0]            fifo_count;
+  logic                                      unused_fifo_flags;
+  chest_set_t                                push_set;
 
   // Saturate a shifted sum to 16 bits
   function automatic logic signed [15:0] sat_h(input sum_t value);
@@ -104,9 +123,24 @@ module pxo_chest_out
     return 16'(value);
   endfunction
 
+  // Round a value to an exponent larger by shift, rnd(x, shift)
+  function automatic logic signed [15:0] align(input logic signed [15:0] value,
+                                               input logic [4:0] shift);
+    if (shift == '0) begin
+      return value;
+    end
+    return 16'(((ALIGN_MAX + 17)'(value) + ((ALIGN_MAX + 17)'(1) <<< (shift - 5'd1))) >>> shift);
+  endfunction
+
   // Collect the sums of each combo of the set
+  // A frame's sums are complete four cycles after its first (eight when interpolating)
+  assign set_start = res_valid && !res_op.noise && !res_op.corr && (res_op.slot == '0);
+  assign copy_go = cfg.interp ? start_q[START_W-1] : start_q[START_DELAY-2];
+  assign rot_go = cfg.interp ? start_q[N_LAYER-1] : set_start;
+  assign rot_sc = cfg.interp ? start_sc_q : res_op.sc;
+
   always_ff @(posedge clk) begin
-    if (res_valid && !res_op.noise) begin
+    if (res_valid && !res_op.noise && !res_op.corr) begin
       set_ab_q[res_op.slot].even <= res_even;
       set_ab_q[res_op.slot].odd  <= res_odd;
     end
@@ -121,16 +155,16 @@ module pxo_chest_out
       start_q <= '0;
       layer_run_q <= '0;
     end else begin
-      start_q <= {start_q[START_DELAY-2:0], res_valid && !res_op.noise && (res_op.slot == '0)};
-      layer_run_q <= {layer_run_q[FRAME_SLOTS-2:0], start_q[START_DELAY-2]};
+      start_q <= {start_q[START_W-2:0], set_start};
+      layer_run_q <= {layer_run_q[FRAME_SLOTS-2:0], copy_go};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (res_valid && !res_op.noise && (res_op.slot == '0)) begin
+    if (set_start) begin
       start_sc_q <= res_op.sc;
     end
-    if (start_q[START_DELAY-2]) begin
+    if (copy_go) begin
       lay_ab_q <= set_ab_q;
       lay_sc_q <= start_sc_q;
     end
@@ -138,8 +172,8 @@ module pxo_chest_out
 
   pxo_chest_rot u_rot (
       .clk      (clk),
-      .rot_en   (res_valid && !res_op.noise && (res_op.slot == '0)),
-      .rot_sc   (res_op.sc),
+      .rot_en   (rot_go),
+      .rot_sc   (rot_sc),
       .rot_theta(cfg.theta),
       .rot_cos  (rot_cos),
       .rot_sin  (rot_sin)
@@ -157,14 +191,16 @@ module pxo_chest_out
 
   // Separate the two ports of a combo, A + B or A - B, one layer per cycle
   always_comb begin
-    run_layer = '0;
+    run_index = '0;
     for (int unsigned v = 0; v < FRAME_SLOTS; v++) begin
-      if (layer_run_q[v]) begin
-        run_layer = 2'(v);
+      if (layer_run_q[v] && ((v < N_LAYER) || cfg.interp)) begin
+        run_index = SLOT_W'(v);
       end
     end
-    run_meta.valid = |layer_run_q;
+    run_layer = run_index[1:0];
+    run_meta.valid = |layer_run_q[N_LAYER-1:0] || (cfg.interp && |layer_run_q[FRAME_SLOTS-1:N_LAYER]);
     run_meta.layer = run_layer;
+    run_meta.second = run_index[2];
     run_meta.used = (3'(run_layer) < cfg.layers);
     run_meta.sc = lay_sc_q;
   end
@@ -187,8 +223,8 @@ module pxo_chest_out
   end
 
   always_ff @(posedge clk) begin
-    logic [1:0] slot;
-    slot = cfg.layer_slot[run_layer];
+    logic [SLOT_W-1:0] slot;
+    slot = {run_index[2], cfg.layer_slot[run_layer]};
     s0_cos_q <= u_cos_q;
     s0_sin_q <= u_sin_q;
     for (int unsigned a = 0; a < N_ANT; a++) begin
@@ -223,39 +259,84 @@ module pxo_chest_out
     end
   end
 
-  // Add the products with the rounding bias of the set's shift
+  // Add the products with the rounding bias of the occasion's shift
+  assign meta_shift = meta_q[2].second ? cfg.h_shift_next : cfg.h_shift;
+  assign sum_shift  = meta_q[3].second ? cfg.h_shift_next : cfg.h_shift;
+
   always_ff @(posedge clk) begin
     sum_t bias;
-    bias = sum_t'(1) <<< (cfg.h_shift - 5'd1);
+    bias = sum_t'(1) <<< (meta_shift - 5'd1);
     for (int unsigned a = 0; a < N_ANT; a++) begin
       s3_sum_q[a][0] <= sum_t'(s2_prod_q[a][0]) + sum_t'(s2_prod_q[a][1]) + bias;
       s3_sum_q[a][1] <= sum_t'(s2_prod_q[a][2]) - sum_t'(s2_prod_q[a][3]) + bias;
     end
   end
 
-  // Shift, saturate and keep each layer
+  // Shift, saturate and keep each layer, the first occasion's apart when interpolating
   always_ff @(posedge clk) begin
     if (meta_valid_q[3]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        if (meta_q[3].used) begin
-          h_q[meta_q[3].layer][a].re <= sat_h(s3_sum_q[a][0] >>> cfg.h_shift);
-          h_q[meta_q[3].layer][a].im <= sat_h(s3_sum_q[a][1] >>> cfg.h_shift);
+        cplx16_t value;
+        value.re = meta_q[3].used ? sat_h(s3_sum_q[a][0] >>> sum_shift) : 16'sd0;
+        value.im = meta_q[3].used ? sat_h(s3_sum_q[a][1] >>> sum_shift) : 16'sd0;
+        if (!cfg.interp) begin
+          h_q[meta_q[3].layer][a] <= value;
+        end else if (!meta_q[3].second) begin
+          h_first_q[meta_q[3].layer][a] <= value;
         end else begin
-          h_q[meta_q[3].layer][a] <= '0;
+          h_second_q[a] <= value;
         end
+      end
+    end
+    if (meta_valid_q[6] && cfg.interp && meta_q[6].second) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        mix_t sum_re;
+        mix_t sum_im;
+        sum_re = (mix_first_q[a][0] + mix_second_q[a][0] + mix_t'(128)) >>> 8;
+        sum_im = (mix_first_q[a][1] + mix_second_q[a][1] + mix_t'(128)) >>> 8;
+        h_q[meta_q[6].layer][a].re <= 16'(pxo_sat(64'(sum_re), 16));
+        h_q[meta_q[6].layer][a].im <= 16'(pxo_sat(64'(sum_im), 16));
       end
     end
   end
 
-  // Send the set after layer 3
+  // Align both occasions to the set's exponent, then weight them and sum in the stage above
+  always_ff @(posedge clk) begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      align_first_q[a][0]  <= align(h_first_q[meta_q[4].layer][a].re, cfg.align);
+      align_first_q[a][1]  <= align(h_first_q[meta_q[4].layer][a].im, cfg.align);
+      align_second_q[a][0] <= align(h_second_q[a].re, cfg.align_next);
+      align_second_q[a][1] <= align(h_second_q[a].im, cfg.align_next);
+    end
+  end
+
+  // Weight the two occasions
+  always_ff @(posedge clk) begin
+    mix_t weight_first;
+    mix_t weight_second;
+    weight_second = mix_t'(signed'({1'b0, cfg.alpha}));
+    weight_first  = mix_t'(ALPHA_ONE) - weight_second;
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        mix_first_q[a][c]  <= mix_t'(align_first_q[a][c]) * weight_first;
+        mix_second_q[a][c] <= mix_t'(align_second_q[a][c]) * weight_second;
+      end
+    end
+  end
+
+  // Send the set after its last layer
   always_comb begin
-    push = meta_valid_q[4] && (meta_q[4].layer == 2'(N_LAYER - 1));
+    if (cfg.interp) begin
+      push = meta_valid_q[7] && meta_q[7].second && (meta_q[7].layer == 2'(N_LAYER - 1));
+    end else begin
+      push = meta_valid_q[4] && (meta_q[4].layer == 2'(N_LAYER - 1));
+    end
     push_set.idx = cfg.idx;
     push_set.group = cfg.group;
-    push_set.sc = meta_q[4].sc;
-    push_set.first = (meta_q[4].sc == '0);
-    push_set.last = (meta_q[4].sc == cfg.last_sc);
-    push_set.h_exp = cfg.h_exp;
+    push_set.sc = cfg.interp ? meta_q[7].sc : meta_q[4].sc;
+    push_set.first = (push_set.sc == '0);
+    push_set.last = (push_set.sc == cfg.last_sc);
+    push_set.h_exp = cfg.h_exp_out;
     push_set.h = h_q;
     push_set.nv_exp = nv_exp;
     push_set.nv = nv;
@@ -264,33 +345,26 @@ module pxo_chest_out
   // Output FIFO
   assign set_pop = set_valid && set_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_q <= '0;
-      rd_q <= '0;
-      count_q <= '0;
-    end else if (clear) begin
-      wr_q <= '0;
-      rd_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (push) begin
-        wr_q <= wr_q + 1'b1;
-      end
-      if (set_pop) begin
-        rd_q <= rd_q + 1'b1;
-      end
-      count_q <= count_q + OUT_CNT_W'(push) - OUT_CNT_W'(set_pop);
-    end
-  end
+  // The walker issues a frame only with room for its set, so a push is never refused
+  pxo_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(chest_set_t)),
+      .FLOPS(1'b1)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (push),
+      .in_ready (fifo_in_ready),
+      .in_data  (push_set),
+      .out_valid(set_valid),
+      .out_ready(set_ready),
+      .out_data (set),
+      .full     (fifo_full),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
+  );
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      fifo_q[wr_q] <= push_set;
-    end
-  end
-
-  assign set_valid = (count_q != '0);
-  assign set = fifo_q[rd_q];
+  assign unused_fifo_flags = ^{fifo_in_ready, fifo_full, fifo_empty, fifo_count};
 
 endmodule

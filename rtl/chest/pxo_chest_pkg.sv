@@ -5,7 +5,8 @@ package pxo_chest_pkg;
   import pxo_pkg::*;
 
   // LS store
-  localparam int unsigned N_HALF = 2;
+  localparam int unsigned N_PAGE = 4;
+  localparam int unsigned PAGE_W = 2;
   localparam int unsigned N_BANK = 16;
   localparam int unsigned BANK_W = 4;
   localparam int unsigned BANK_DEPTH = 205;
@@ -52,6 +53,18 @@ package pxo_chest_pkg;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_CNT_W = 4;
 
+  // Occasion records and frames
+  localparam int unsigned REC_DEPTH = 4;
+  localparam int unsigned FRAME_SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned ALPHA_W = 9;
+  localparam int unsigned ALPHA_ONE = 256;
+  localparam int unsigned ALIGN_MAX = 17;
+
+  // Set selection figures
+  localparam int unsigned SEL_P_W = 15;
+  localparam int unsigned SEL_SH_W = 5;
+
   typedef logic signed [LS_W-1:0] ls_t;
 
   typedef struct packed {
@@ -72,7 +85,7 @@ package pxo_chest_pkg;
   typedef struct packed {
     inflight_idx_t                 idx;
     logic [OCC_W-1:0]              occ;
-    logic                          half;
+    logic [PAGE_W-1:0]             page;
     logic                          double_symbol;
     exp_t                          exponent;
     logic [4:0]                    peak_bits;
@@ -87,7 +100,11 @@ package pxo_chest_pkg;
   // One filter operation, issued to the store and the ROMs
   typedef struct packed {
     logic                    noise;
-    logic                    half;
+    logic                    corr;
+    logic                    corr_prev;
+    logic [BANK_W:0]         corr_count;
+    logic                    corr_end;
+    logic [PAGE_W-1:0]       page;
     logic [STORE_ADDR_W-1:0] base;
     logic [ROM_ADDR_W-1:0]   row;
     logic                    reverse;
@@ -96,7 +113,7 @@ package pxo_chest_pkg;
     logic                    last_part;
     logic [4:0]              self_tap;
     logic                    window_end;
-    logic [1:0]              slot;
+    logic [SLOT_W-1:0]       slot;
     logic                    set_end;
     logic [SC_W-1:0]         sc;
   } mac_op_t;
@@ -115,7 +132,43 @@ package pxo_chest_pkg;
     logic [4:0]              h_shift;
     exp_t                    h_exp;
     exp_t                    store_exp;
+    logic                    interp;
+    logic [ALPHA_W-1:0]      alpha;
+    logic [4:0]              h_shift_next;
+    logic [4:0]              align;
+    logic [4:0]              align_next;
+    exp_t                    h_exp_out;
   } group_cfg_t;
+
+  // Thresholds of the automatic set choice
+  typedef struct packed {
+    logic [1:0][15:0] ds_thr;
+    logic [2:0][7:0]  snr_thr;
+  } sel_cfg_t;
+
+  // Figures of one automatic set choice
+  typedef struct packed {
+    logic [2:0]          set;
+    logic                narrow;
+    logic signed [7:0]   snr;
+    abs_slot_t           abs_slot;
+    logic [SEL_P_W-1:0]  power;
+    logic [SEL_SH_W-1:0] shift;
+    logic signed [15:0]  corr_re;
+    logic signed [15:0]  corr_im;
+  } sel_status_t;
+
+  // Reciprocals of the distances in half symbols, 2^16 / d rounded, for d from 2 on
+  function automatic logic [31:0][15:0] half_symbol_recips();
+    logic [31:0][15:0] recips;
+    recips = '0;
+    for (int unsigned d = 2; d < 32; d++) begin
+      recips[d] = 16'((131072 + d) / (2 * d));
+    end
+    return recips;
+  endfunction
+
+  localparam logic [31:0][15:0] HALF_SYMBOL_RECIP = half_symbol_recips();
 
   // Window of one combo for one output subcarrier
   typedef struct packed {

@@ -1,4 +1,4 @@
-// LS store, two halves of sixteen banks
+// LS store, four pages of sixteen banks
 
 module pxo_chest_store
   import pxo_pkg::*;
@@ -8,13 +8,13 @@ module pxo_chest_store
 
     // Write one RE
     input logic                       wr_valid,
-    input logic                       wr_half,
+    input logic    [      PAGE_W-1:0] wr_page,
     input logic    [STORE_ADDR_W-1:0] wr_addr,
     input ls_vec_t                    wr_data,
 
     // Read sixteen consecutive REs from base, in bank order one cycle later
     input  logic                       rd_valid,
-    input  logic                       rd_half,
+    input  logic    [      PAGE_W-1:0] rd_page,
     input  logic    [STORE_ADDR_W-1:0] rd_base,
     output ls_vec_t [      N_BANK-1:0] rd_data
 );
@@ -30,8 +30,8 @@ module pxo_chest_store
   logic [BANK_ROW_W-1:0] rd_row;
   logic [N_BANK-1:0] row_bump;
   logic [WORD_W-1:0] wr_word;
-  logic rd_half_q;
-  logic [N_HALF-1:0][N_BANK-1:0][WORD_W-1:0] bank_rdata;
+  logic [PAGE_W-1:0] rd_page_q;
+  logic [N_PAGE-1:0][N_BANK-1:0][WORD_W-1:0] bank_rdata;
 
   assign wr_bank  = wr_addr[BANK_W-1:0];
   assign wr_row   = BANK_ROW_W'(wr_addr >> BANK_W);
@@ -40,9 +40,9 @@ module pxo_chest_store
   assign row_bump = ~({N_BANK{1'b1}} << rd_low);
   assign wr_word  = word_t'(wr_data);
 
-  for (genvar half = 0; half < N_HALF; half++) begin : g_half
+  for (genvar page = 0; page < N_PAGE; page++) begin : g_page
     for (genvar bank = 0; bank < N_BANK; bank++) begin : g_bank
-      localparam logic HALF_ID = half[0];
+      localparam logic [PAGE_W-1:0] PAGE_ID = page[PAGE_W-1:0];
       localparam logic [BANK_W-1:0] BANK_ID = bank[BANK_W-1:0];
       logic write;
       logic read;
@@ -51,8 +51,8 @@ module pxo_chest_store
 
       // Banks below the base's bank hold the window's REs one row further on
       assign read_row = rd_row + BANK_ROW_W'(row_bump[bank]);
-      assign write = wr_valid && (wr_half == HALF_ID) && (wr_bank == BANK_ID);
-      assign read = rd_valid && (rd_half == HALF_ID);
+      assign write = wr_valid && (wr_page == PAGE_ID) && (wr_bank == BANK_ID);
+      assign read = rd_valid && (rd_page == PAGE_ID);
       assign row = write ? wr_row : ((read_row > LAST_ROW) ? LAST_ROW : read_row);
 
       pxo_ram_sp #(
@@ -64,18 +64,20 @@ module pxo_chest_store
           .we   (write),
           .addr (row),
           .wdata(wr_word),
-          .rdata(bank_rdata[half][bank])
+          .rdata(bank_rdata[page][bank])
       );
     end
   end
 
   always_ff @(posedge clk) begin
-    rd_half_q <= rd_half;
+    if (rd_valid) begin
+      rd_page_q <= rd_page;
+    end
   end
 
-  // Select the half that was read
+  // Select the page that was read
   for (genvar bank = 0; bank < N_BANK; bank++) begin : g_out
-    assign rd_data[bank] = ls_vec_t'(rd_half_q ? bank_rdata[1][bank] : bank_rdata[0][bank]);
+    assign rd_data[bank] = ls_vec_t'(bank_rdata[rd_page_q][bank]);
   end
 
 endmodule

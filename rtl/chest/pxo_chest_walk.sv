@@ -26,98 +26,132 @@ module pxo_chest_walk
     output logic       noise_end,
     input  logic       noise_done,
 
+    // Correlation walk handshake
+    output logic corr_start,
+    input  logic corr_done,
+
     // Output credit, one set per frame
     input  logic set_credit,
     output logic set_issue,
 
-    output logic [N_HALF-1:0] half_release
+    output logic [N_PAGE-1:0] page_release
 );
 
-  localparam int unsigned FRAME_SLOTS = 4;
-  localparam int unsigned DRAIN_CYCLES = 24;
+  localparam int unsigned COMBOS = 4;
+  localparam int unsigned DRAIN_CYCLES = 40;
+  localparam int unsigned CORR_PERIOD = 10;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WK_IDLE,
+    WK_NEXT,
     WK_SETUP,
     WK_NOISE,
     WK_NOISE_WAIT,
+    WK_CORR,
+    WK_CORR_WAIT,
     WK_STREAM,
     WK_DRAIN
   } walk_state_e;
 
-  walk_state_e                                     state_q;
-  occ_rec_t                                        rec_q;
-  group_cfg_t                                      cfg_q;
+  walk_state_e                                   state_q;
+  occ_rec_t                                      rec_q;
+  logic        [   PAGE_W-1:0]                   next_page_q;
+  logic                                          next_double_q;
+  exp_t                                          next_exp_q;
+  logic        [          4:0]                   next_peak_q;
+  logic        [   PAGE_W-1:0]                   prev_page_q;
+  logic                                          prev_double_q;
+  logic                                          interp_q;
+  logic                                          last_occ_q;
+  logic                                          c0_td_q;
+  group_cfg_t                                    cfg_q;
   // Only the allocation, DMRS and PRG fields of the descriptor are read
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_desc_t                                      desc;
+  slot_desc_t                                    desc;
+  slot_desc_t                                    group_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot geometry
-  logic                                            type2_q;
-  logic        [       RB_W-1:0]                   rb_count_q;
-  logic        [            1:0]                   prg_q;
-  logic        [            1:0]                   prg_phase_q;
-  logic        [            3:0]                   per_rb_q;
-  logic        [            3:0]                   pair_span_q;
-  logic        [            2:0]                   pairs_per_rb_q;
-  logic        [            5:0]                   noise_len_q;
-  logic        [FRAME_SLOTS-1:0]                   combo_valid_q;
-  logic        [FRAME_SLOTS-1:0][             1:0] combo_offset_q;
-  logic        [FRAME_SLOTS-1:0][STORE_ADDR_W-1:0] combo_region_q;
-  logic        [FRAME_SLOTS-1:0]                   combo_half_q;
-  logic        [            1:0]                   last_slot_q;
+  logic                                          type2_q;
+  logic        [     RB_W-1:0]                   rb_count_q;
+  logic        [          1:0]                   prg_q;
+  logic        [          1:0]                   prg_phase_q;
+  logic        [          3:0]                   per_rb_q;
+  logic        [          3:0]                   pair_span_q;
+  logic        [          2:0]                   pairs_per_rb_q;
+  logic        [          5:0]                   noise_len_q;
+  logic        [   COMBOS-1:0]                   combo_valid_q;
+  logic        [   COMBOS-1:0][             1:0] combo_offset_q;
+  logic        [   COMBOS-1:0][STORE_ADDR_W-1:0] combo_region_q;
+  logic        [   COMBOS-1:0]                   combo_td_q;
+  logic        [          1:0]                   last_combo_q;
+  logic        [DMRS_RE_W-1:0]                   group_res_q;
 
   // Segment of PRG boundaries
-  logic        [       RB_W-1:0]                   seg_start_q;
-  logic        [       RB_W-1:0]                   seg_end_q;
-  logic        [       RB_W-1:0]                   seg_next;
+  logic        [     RB_W-1:0]                   seg_start_q;
+  logic        [     RB_W-1:0]                   seg_end_q;
+  logic        [     RB_W-1:0]                   seg_next;
 
   // Noise walk
-  logic        [  DMRS_RE_W-1:0]                   win_q;
-  logic                                            self_q;
-  logic                                            part_q;
-  logic        [            9:0]                   windows_q;
-  logic                                            win_fits;
+  logic        [DMRS_RE_W-1:0]                   win_q;
+  logic                                          self_q;
+  logic                                          part_q;
+  logic        [          9:0]                   windows_q;
+  logic                                          win_fits;
 
   // Stream walk
-  logic        [       SC_W-1:0]                   sc_q;
-  logic        [            3:0]                   sc_in_rb_q;
-  logic        [       RB_W-1:0]                   rb_q;
-  logic        [            2:0]                   in_block_q;
-  logic        [           10:0]                   block_q;
-  logic        [            1:0]                   slot_q;
-  logic        [            4:0]                   drain_q;
-  logic                                            frame_go;
-  logic signed [           12:0]                   p1_first_q;
-  logic signed [           12:0]                   p1_last_q;
-  logic signed [           12:0]                   p1_want_q;
-  logic        [           10:0]                   p1_block_q;
-  logic        [            2:0]                   p1_in_block_q;
-  logic        [       SC_W-1:0]                   p1_sc_q;
-  logic signed [           12:0]                   p2_pairs_q;
-  logic signed [           12:0]                   p2_first_q;
-  logic signed [           12:0]                   p2_last_q;
-  logic signed [           12:0]                   p2_want_q;
-  logic        [           10:0]                   p2_block_q;
-  logic        [            2:0]                   p2_in_block_q;
-  logic        [       SC_W-1:0]                   p2_sc_q;
-  logic signed [           12:0]                   p3_start_q;
-  logic signed [           12:0]                   p3_pairs_q;
-  logic        [           10:0]                   p3_block_q;
-  logic        [            2:0]                   p3_in_block_q;
-  logic        [       SC_W-1:0]                   p3_sc_q;
-  logic                                            frame_load;
-  logic        [       SC_W-1:0]                   out_sc_q;
-  logic signed [           12:0]                   win_pairs;
-  logic signed [           12:0]                   win_start;
+  logic        [     SC_W-1:0]                   sc_q;
+  logic        [          3:0]                   sc_in_rb_q;
+  logic        [     RB_W-1:0]                   rb_q;
+  logic        [          2:0]                   in_block_q;
+  logic        [         10:0]                   block_q;
+  logic        [   SLOT_W-1:0]                   slot_q;
+  logic        [   SLOT_W-1:0]                   frame_last;
+  logic        [          5:0]                   drain_q;
+
+  // Correlation walk
+  logic        [DMRS_RE_W-1:0]                   corr_re_q;
+  logic        [          3:0]                   corr_step_q;
+  logic                                          corr_last_row;
+
+  // Interpolation weight
+  logic        [    N_SYM-1:0]                   w_starts_q;
+  logic        [    SYM_W-1:0]                   w_start_q;
+  logic        [    SYM_W-1:0]                   w_next_q;
+  logic signed [          6:0]                   w_num_q;
+  logic        [          4:0]                   w_dist_q;
+  logic signed [         23:0]                   w_prod_q;
+  logic        [  ALPHA_W-1:0]                   alpha_q;
+  logic                                          frame_go;
+  logic signed [         12:0]                   p1_first_q;
+  logic signed [         12:0]                   p1_last_q;
+  logic signed [         12:0]                   p1_want_q;
+  logic        [         10:0]                   p1_block_q;
+  logic        [          2:0]                   p1_in_block_q;
+  logic        [     SC_W-1:0]                   p1_sc_q;
+  logic signed [         12:0]                   p2_pairs_q;
+  logic signed [         12:0]                   p2_first_q;
+  logic signed [         12:0]                   p2_last_q;
+  logic signed [         12:0]                   p2_want_q;
+  logic        [         10:0]                   p2_block_q;
+  logic        [          2:0]                   p2_in_block_q;
+  logic        [     SC_W-1:0]                   p2_sc_q;
+  logic signed [         12:0]                   p3_start_q;
+  logic signed [         12:0]                   p3_pairs_q;
+  logic        [         10:0]                   p3_block_q;
+  logic        [          2:0]                   p3_in_block_q;
+  logic        [     SC_W-1:0]                   p3_sc_q;
+  logic                                          frame_load;
+  logic        [     SC_W-1:0]                   out_sc_q;
+  logic signed [         12:0]                   win_pairs;
+  logic signed [         12:0]                   win_start;
   // The offset fits eight bits inside a window
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [           12:0]                   out_offset;
+  logic signed [         12:0]                   out_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mac_op_t                                         op_d;
-  logic                                            op_valid_d;
+  mac_op_t                                       op_d;
+  logic                                          op_valid_d;
 
   assign desc = ctl_be_table[rec.idx].desc;
 
@@ -163,8 +197,9 @@ module pxo_chest_walk
   end
 
   // Take the window of the next frame
+  assign frame_last = interp_q ? SLOT_W'(FRAME_SLOTS - 1) : SLOT_W'(COMBOS - 1);
   assign frame_load = ((state_q == WK_NOISE_WAIT) && noise_done) ||
-      ((state_q == WK_STREAM) && frame_go && (slot_q == 2'(FRAME_SLOTS - 1)));
+      ((state_q == WK_STREAM) && frame_go && (slot_q == frame_last));
 
   always_ff @(posedge clk) begin
     if (frame_load) begin
@@ -178,23 +213,32 @@ module pxo_chest_walk
 
   assign win_fits = (32'(win_q) + 32'(noise_len_q) <= 32'(seg_end_q) * 32'(per_rb_q)) &&
       (windows_q < 10'(NOISE_WINDOWS_MAX));
-  assign frame_go = (slot_q != 2'd0) || set_credit;
+  assign frame_go = (slot_q != '0) || set_credit;
+  assign corr_last_row = (32'(corr_re_q) + N_BANK >= 32'(group_res_q));
 
   // Build the next operation
   always_comb begin
     logic [4:0] self_tap;
     logic signed [7:0] x;
     row_sel_t sel;
+    logic [1:0] combo;
+    logic second;
+    logic [PAGE_W-1:0] source_page;
+    logic source_double;
     op_d = '0;
     op_valid_d = 1'b0;
     self_tap = '0;
     x = '0;
     sel = '0;
+    combo = slot_q[1:0];
+    second = slot_q[2];
+    source_page = second ? next_page_q : rec_q.page;
+    source_double = second ? next_double_q : rec_q.double_symbol;
     if ((state_q == WK_NOISE) && win_fits) begin
       self_tap = 5'(noise_len_q >> 1) - 5'd1 + 5'(self_q);
       op_valid_d = 1'b1;
       op_d.noise = 1'b1;
-      op_d.half = combo_half_q[0];
+      op_d.page = rec_q.page + PAGE_W'(rec_q.double_symbol && c0_td_q);
       op_d.base = combo_region_q[0] + STORE_ADDR_W'(win_q) + (part_q ? STORE_ADDR_W'(16) : '0);
       op_d.row = ROM_ADDR_W'({rec_q.wiener_set[2], noise_row_index(type2_q, noise_len_q)});
       op_d.reverse = self_q;
@@ -203,17 +247,28 @@ module pxo_chest_walk
       op_d.last_part = (noise_len_q <= 6'd16) || part_q;
       op_d.self_tap = self_tap;
       op_d.window_end = self_q && op_d.last_part;
-    end else if ((state_q == WK_STREAM) && frame_go && combo_valid_q[slot_q]) begin
-      x = 8'(out_offset) - signed'({6'b0, combo_offset_q[slot_q]}) * (type2_q ? 8'sd2 : 8'sd1);
+    end else if ((state_q == WK_CORR) && (corr_step_q < 4'd2)) begin
+      op_valid_d = 1'b1;
+      op_d.corr = 1'b1;
+      op_d.corr_prev = corr_step_q[0];
+      op_d.corr_count = corr_last_row ? (BANK_W + 1)'(group_res_q - corr_re_q) :
+          (BANK_W + 1)'(N_BANK);
+      op_d.corr_end = corr_last_row && corr_step_q[0];
+      op_d.page = corr_step_q[0] ?
+          (prev_page_q + PAGE_W'(prev_double_q && c0_td_q)) :
+          (rec_q.page + PAGE_W'(rec_q.double_symbol && c0_td_q));
+      op_d.base = combo_region_q[0] + STORE_ADDR_W'(corr_re_q);
+    end else if ((state_q == WK_STREAM) && frame_go && combo_valid_q[combo]) begin
+      x = 8'(out_offset) - signed'({6'b0, combo_offset_q[combo]}) * (type2_q ? 8'sd2 : 8'sd1);
       sel = interp_row_sel(type2_q, 4'(unsigned'(win_pairs)), x);
       op_valid_d = 1'b1;
-      op_d.half = combo_half_q[slot_q];
-      op_d.base = combo_region_q[slot_q] + STORE_ADDR_W'(unsigned'(win_start) << 1);
+      op_d.page = source_page + PAGE_W'(source_double && combo_td_q[combo]);
+      op_d.base = combo_region_q[combo] + STORE_ADDR_W'(unsigned'(win_start) << 1);
       op_d.row = {rec_q.wiener_set, sel.row[6:0]};
       op_d.reverse = sel.reverse;
       op_d.length = 6'(unsigned'(win_pairs) << 1);
       op_d.slot = slot_q;
-      op_d.set_end = (slot_q == last_slot_q);
+      op_d.set_end = (combo == last_combo_q) && (second == interp_q);
       op_d.sc = out_sc_q;
     end
   end
@@ -232,6 +287,11 @@ module pxo_chest_walk
       case (state_q)
         WK_IDLE: begin
           if (rec_valid) begin
+            state_q <= WK_NEXT;
+          end
+        end
+        WK_NEXT: begin
+          if (!interp_q || rec_valid) begin
             state_q <= WK_SETUP;
           end
         end
@@ -245,14 +305,24 @@ module pxo_chest_walk
         end
         WK_NOISE_WAIT: begin
           if (noise_done) begin
-            state_q <= WK_STREAM;
+            state_q <= (rec_q.occ != '0) ? WK_CORR : WK_STREAM;
             slot_q  <= '0;
+          end
+        end
+        WK_CORR: begin
+          if ((corr_step_q == 4'(CORR_PERIOD - 1)) && corr_last_row) begin
+            state_q <= WK_CORR_WAIT;
+          end
+        end
+        WK_CORR_WAIT: begin
+          if (corr_done) begin
+            state_q <= WK_STREAM;
           end
         end
         WK_STREAM: begin
           if (frame_go) begin
-            slot_q <= slot_q + 1'b1;
-            if ((slot_q == 2'(FRAME_SLOTS - 1)) && (out_sc_q == cfg_q.last_sc)) begin
+            slot_q <= (slot_q == frame_last) ? '0 : slot_q + 1'b1;
+            if ((slot_q == frame_last) && (out_sc_q == cfg_q.last_sc)) begin
               state_q <= WK_DRAIN;
               drain_q <= '0;
             end
@@ -260,7 +330,7 @@ module pxo_chest_walk
         end
         WK_DRAIN: begin
           drain_q <= drain_q + 1'b1;
-          if (drain_q == 5'(DRAIN_CYCLES)) begin
+          if (drain_q == 6'(DRAIN_CYCLES)) begin
             state_q <= WK_IDLE;
           end
         end
@@ -273,16 +343,49 @@ module pxo_chest_walk
   assign noise_start = (state_q == WK_SETUP);
   assign noise_end = (state_q == WK_NOISE) &&
       !win_fits && ((seg_end_q == rb_count_q) || (windows_q == 10'(NOISE_WINDOWS_MAX)));
-  assign set_issue = (state_q == WK_STREAM) && (slot_q == 2'd0) && set_credit;
+  assign corr_start = (state_q == WK_NOISE_WAIT) && noise_done && (rec_q.occ != '0);
+  assign set_issue = (state_q == WK_STREAM) && (slot_q == '0) && set_credit;
 
+  // Pages of an occasion
+  function automatic logic [N_PAGE-1:0] record_pages(input logic [PAGE_W-1:0] page,
+                                                     input logic double_symbol);
+    logic [N_PAGE-1:0] pages;
+    pages = '0;
+    pages[page] = 1'b1;
+    if (double_symbol) begin
+      pages[page+1'b1] = 1'b1;
+    end
+    return pages;
+  endfunction
+
+  // Free the previous occasion after its successor's stream, and the last one with its own
   always_comb begin
-    half_release = '0;
-    if ((state_q == WK_DRAIN) && (drain_q == 5'(DRAIN_CYCLES))) begin
-      if (rec_q.double_symbol) begin
-        half_release = '1;
-      end else begin
-        half_release[rec_q.half] = 1'b1;
+    page_release = '0;
+    if ((state_q == WK_DRAIN) && (drain_q == 6'(DRAIN_CYCLES))) begin
+      if (rec_q.occ != '0) begin
+        page_release = page_release | record_pages(prev_page_q, prev_double_q);
       end
+      if (last_occ_q) begin
+        page_release = page_release | record_pages(rec_q.page, rec_q.double_symbol);
+      end
+    end
+  end
+
+  // Keep the finished group's occasion for the next group's correlation
+  always_ff @(posedge clk) begin
+    if ((state_q == WK_DRAIN) && (drain_q == 6'(DRAIN_CYCLES))) begin
+      prev_page_q   <= rec_q.page;
+      prev_double_q <= rec_q.double_symbol;
+    end
+  end
+
+  // Take the later occasion of an interpolating group without removing it
+  always_ff @(posedge clk) begin
+    if ((state_q == WK_NEXT) && interp_q && rec_valid) begin
+      next_page_q   <= rec.page;
+      next_double_q <= rec.double_symbol;
+      next_exp_q    <= rec.exponent;
+      next_peak_q   <= rec.peak_bits;
     end
   end
 
@@ -292,8 +395,8 @@ module pxo_chest_walk
       logic type2;
       logic [2:0] layers;
       logic [1:0] count;
-      logic [FRAME_SLOTS-1:0][1:0] groups;
-      logic [FRAME_SLOTS-1:0] tds;
+      logic [COMBOS-1:0][1:0] groups;
+      logic [COMBOS-1:0] tds;
       logic [1:0] start_phase;
       logic [DMRS_RE_W-1:0] res;
       logic [5:0] full;
@@ -333,7 +436,7 @@ module pxo_chest_walk
         end
         found = 1'b0;
         slot  = count;
-        for (int unsigned c = 0; c < FRAME_SLOTS; c++) begin
+        for (int unsigned c = 0; c < COMBOS; c++) begin
           if ((2'(c) < count) && (groups[c] == group) && (tds[c] == td) && !found) begin
             found = 1'b1;
             slot  = 2'(c);
@@ -348,8 +451,11 @@ module pxo_chest_walk
             combo_valid_q[count] <= 1'b1;
             combo_offset_q[count] <= group;
             combo_region_q[count] <= (type2 ? REGION_TYPE2 : REGION_TYPE1) * STORE_ADDR_W'(group);
-            combo_half_q[count] <= rec.double_symbol ? td : rec.half;
-            last_slot_q <= count;
+            combo_td_q[count] <= td;
+            if (v == 0) begin
+              c0_td_q <= td;
+            end
+            last_combo_q <= count;
             count = count + 1'b1;
           end
         end else begin
@@ -371,6 +477,14 @@ module pxo_chest_walk
         full = prg_res;
       end
       noise_len_q <= (res < DMRS_RE_W'(full)) ? 6'(res) : full;
+      group_res_q <= res;
+
+      // Interpolate unless the mode holds or this is the slot's last occasion
+      last_occ_q <= ((OCC_W + 1)'(rec.occ) + 1'b1 >= pxo_occ_count(desc));
+      interp_q <= (desc.slot.time_mode == TIME_INTERP) &&
+          ((OCC_W + 1)'(rec.occ) + 1'b1 < pxo_occ_count(
+          desc
+      ));
 
       cfg_q.idx <= rec.idx;
       cfg_q.group <= rec.occ;
@@ -387,6 +501,91 @@ module pxo_chest_walk
       cfg_q.h_exp <= rec.exponent + exp_t'(rec.peak_bits) - 8'sd14 -
           (rec.double_symbol ? 8'sd1 : 8'sd0);
       cfg_q.store_exp <= rec.exponent;
+    end
+    if (state_q == WK_SETUP) begin
+      exp_t exp_next;
+      exp_t exp_out;
+      exp_next = next_exp_q + exp_t'(next_peak_q) - 8'sd14 - (next_double_q ? 8'sd1 : 8'sd0);
+      exp_out  = (interp_q && (exp_next > cfg_q.h_exp)) ? exp_next : cfg_q.h_exp;
+      cfg_q.interp <= interp_q;
+      cfg_q.h_shift_next <= next_peak_q + 5'd2;
+      cfg_q.h_exp_out <= exp_out;
+      cfg_q.align <= align_shift(exp_out - cfg_q.h_exp);
+      cfg_q.align_next <= align_shift(exp_out - exp_next);
+    end
+    if (frame_load && (state_q == WK_NOISE_WAIT)) begin
+      cfg_q.alpha <= interp_q ? alpha_q : '0;
+    end
+  end
+
+  // Alignment shift of an occasion's exponent to the set's, limited where all values vanish
+  function automatic logic [4:0] align_shift(input exp_t difference);
+    if (difference > exp_t'(ALIGN_MAX)) begin
+      return 5'(ALIGN_MAX);
+    end
+    return 5'(unsigned'(difference));
+  endfunction
+
+  // Symbol of the n-th occasion start
+  function automatic logic [SYM_W-1:0] nth_start(input logic [N_SYM-1:0] starts,
+                                                 input logic [OCC_W:0] n);
+    logic [  OCC_W:0] seen;
+    logic [SYM_W-1:0] symbol;
+    seen   = '0;
+    symbol = '0;
+    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
+      if (starts[sym]) begin
+        if (seen == n) begin
+          symbol = SYM_W'(sym);
+        end
+        seen = seen + 1'b1;
+      end
+    end
+    return symbol;
+  endfunction
+
+  // Weight of the later occasion, over four stages while the noise walk runs
+  assign group_desc = ctl_be_table[rec_q.idx].desc;
+
+  always_ff @(posedge clk) begin
+    logic [SYM_W-1:0] double_step;
+    logic [SYM_W:0] first;
+    logic [SYM_W:0] last;
+    logic [SYM_W:0] pdsch_end;
+    logic [5:0] t_start;
+    logic [5:0] t_next;
+    logic signed [23:0] rounded;
+    double_step = SYM_W'(group_desc.mode.dmrs_double);
+
+    w_starts_q <= pxo_occ_starts(group_desc);
+
+    w_start_q  <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ));
+    w_next_q   <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ) + 1'b1);
+
+    pdsch_end = (SYM_W + 1)'(group_desc.mode.sym_start) + (SYM_W + 1)'(group_desc.mode.sym_count) -
+        1'b1;
+    first = (rec_q.occ == '0) ? '0 : ((SYM_W + 1)'(w_start_q) + (SYM_W + 1)'(double_step) + 1'b1);
+    last = (SYM_W + 1)'(w_next_q) + (SYM_W + 1)'(double_step);
+    if (first < (SYM_W + 1)'(group_desc.mode.sym_start)) begin
+      first = (SYM_W + 1)'(group_desc.mode.sym_start);
+    end
+    if (last > pdsch_end) begin
+      last = pdsch_end;
+    end
+    t_start = 6'({w_start_q, 1'b0}) + 6'(double_step);
+    t_next  = 6'({w_next_q, 1'b0}) + 6'(double_step);
+    w_num_q <= (first <= last) ? (signed'(7'(first) + 7'(last)) - signed'({1'b0, t_start})) : 7'sd0;
+    w_dist_q <= 5'(t_next - t_start);
+
+    w_prod_q <= 24'(w_num_q) * signed'({8'b0, HALF_SYMBOL_RECIP[w_dist_q]});
+
+    rounded = (w_prod_q + 24'sd128) >>> 8;
+    if (rounded < 0) begin
+      alpha_q <= '0;
+    end else if (rounded > 24'sd256) begin
+      alpha_q <= ALPHA_W'(ALPHA_ONE);
+    end else begin
+      alpha_q <= ALPHA_W'(unsigned'(rounded));
     end
   end
 
@@ -456,6 +655,25 @@ module pxo_chest_walk
       end else begin
         sc_in_rb_q <= sc_in_rb_q + 1'b1;
       end
+    end
+  end
+
+  // Step the correlation walk, two reads every ten cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_step_q <= '0;
+    end else if (clear || corr_start) begin
+      corr_step_q <= '0;
+    end else if (state_q == WK_CORR) begin
+      corr_step_q <= (corr_step_q == 4'(CORR_PERIOD - 1)) ? '0 : corr_step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (corr_start) begin
+      corr_re_q <= '0;
+    end else if ((state_q == WK_CORR) && (corr_step_q == 4'(CORR_PERIOD - 1))) begin
+      corr_re_q <= corr_re_q + DMRS_RE_W'(N_BANK);
     end
   end
 

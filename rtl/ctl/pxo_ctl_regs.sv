@@ -550,10 +550,12 @@ module pxo_ctl_regs
     end
   end
 
-  // The caller resolves the in-flight index to the slot number
+  // The caller resolves the in-flight index to the slot number, and the correlation with the
+  // previous occasion is meant for tracking
   logic unused_meas_idx;
 
-  assign unused_meas_idx = ^chest_ctl_meas.idx;
+  assign unused_meas_idx = ^{chest_ctl_meas.idx, chest_ctl_meas.occ_corr_valid,
+                             chest_ctl_meas.occ_corr_re, chest_ctl_meas.occ_corr_im};
 
   // Keep the latest channel measurements
   always_ff @(posedge clk or negedge rst_n) begin

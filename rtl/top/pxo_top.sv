@@ -122,6 +122,8 @@ module pxo_top
   chest_set_t                 chest_mmse_set;
   logic                       chest_ctl_meas_valid;
   chest_meas_t                chest_ctl_meas;
+  logic                       chest_trk_meas_valid;
+  chest_meas_t                chest_trk_meas;
 
   wbuf_stamp_t    [      1:0] mmse_eq_stamp;
   logic                       eq_mmse_release;
@@ -219,13 +221,33 @@ module pxo_top
       .win_ctl_rsp           (win_ctl_rsp)
   );
 
+  // Channel-estimation register window
+  pxo_chest_pkg::sel_cfg_t    regs_chest_sel;
+  logic                       chest_regs_sel_valid;
+  pxo_chest_pkg::sel_status_t chest_regs_sel;
+
+  pxo_chest_regs u_chest_regs (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_win_req         (ctl_win_req[WIN_CHEST]),
+      .win_ctl_rsp         (win_ctl_rsp[WIN_CHEST]),
+      .regs_chest_sel      (regs_chest_sel),
+      .chest_regs_sel_valid(chest_regs_sel_valid),
+      .chest_regs_sel      (chest_regs_sel)
+  );
+
   // Windows without a register block answer with pslverr
   logic unused_win_req;
 
-  assign win_ctl_rsp[WIN_CHEST] = '0;
   assign win_ctl_rsp[WIN_SRCH] = '0;
   assign win_ctl_rsp[WIN_TRK] = '0;
-  assign unused_win_req = ^ctl_win_req;
+  assign unused_win_req = ^{ctl_win_req[WIN_SRCH], ctl_win_req[WIN_TRK]};
+
+  // The tracking unit is not built, so the occasion measurements for it are dropped
+  logic unused_chest_trk_meas;
+
+  assign unused_chest_trk_meas = ^{chest_trk_meas_valid, chest_trk_meas};
 
   // Sample ports, DC, gain and NCO
   pxo_ingress u_ingress (
@@ -346,8 +368,13 @@ module pxo_top
       .chest_mmse_valid(chest_mmse_valid),
       .chest_mmse_ready(chest_mmse_ready),
       .chest_mmse_set  (chest_mmse_set),
+      .regs_chest_sel      (regs_chest_sel),
+      .chest_regs_sel_valid(chest_regs_sel_valid),
+      .chest_regs_sel      (chest_regs_sel),
       .chest_ctl_meas_valid(chest_ctl_meas_valid),
-      .chest_ctl_meas      (chest_ctl_meas)
+      .chest_ctl_meas      (chest_ctl_meas),
+      .chest_trk_meas_valid(chest_trk_meas_valid),
+      .chest_trk_meas      (chest_trk_meas)
   );
 
   // MMSE solver and weight buffer
