@@ -13,10 +13,9 @@ Features not built
   comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and the completion
   record reports zero residual CFO and timing error. The search and tracking targets (PCI in
   99% of 200 searches, 150 Hz rms residual CFO) are therefore not measured.
-- INTERP time mode is not built. A descriptor that asks for it is processed in HOLD mode.
-- The delay-spread and SNR based choice of the Wiener coefficient set is not built in
-  hardware. The set comes from ``CHEST.WIENER_SET``, and firmware can read the measurements
-  from the ``MEAS_*`` registers.
+- ``pxo_chest`` reports the correlation of each DMRS occasion with the previous one on
+  ``chest_trk_meas`` for the DMRS frequency estimate, but the top level drops it until
+  ``pxo_trk`` is built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
   progress, and not the stored buffer contents. Several of the proved properties (the record
@@ -43,7 +42,8 @@ Missed targets and unmeasured figures
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
-  LLR port. The 60 us target applies to HOLD.
+  LLR port. With the INTERP set rate of one per eight cycles about 256 us is expected, which no
+  test measures yet. The 60 us target applies to HOLD.
 - Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
   44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
   estimates of single units show paths that fail only on unbuffered enables with several
@@ -54,11 +54,6 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Two identical antennas with the noise near zero do not always give a clamped, flagged solve
-  at four layers. When the leading 3 x 3 block of the Gram matrix is itself badly conditioned,
-  rounding can leave the last pivot above the clamp floor, and the set is written unflagged
-  with large weights that saturation keeps in range. A sweep of 3,000 random such channels
-  missed the flag on 6. ``test-mmse_unit`` reports the count without failing on it.
 - A second PDSCH in a slot is read only after the first one has finished, and the first one's
   last group waits for its last occasion, so the second one's first symbols are read late in
   the next slot. On a 512-point carrier at full rate, a second PDSCH behind a 24-RB two-layer
@@ -71,10 +66,16 @@ Weaknesses
   bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
   REB error rises from -55 dB to -40 dB below the signal. ``make test-model_front`` prints
   both figures.
-- The noise estimate of ``pxo_chest`` is overstated at high SNR for windows shorter than 16
-  REs (type 1) or 32 REs (type 2), that is for small allocations and PRG sizes of 2 or 4 RBs.
-- Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
-  -19.6 dB from the channel.
+- The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
+  four REs of each FD cover: allocations of 1 RB, type 2 allocations of 2 RBs and type 2 with PRG
+  size 2. For a 300 ns channel at 30 dB SNR it is high by about 12 dB (type 1, 6 REs), 14 dB
+  (type 2, 8 REs) and 29 dB (type 2, 4 REs). Such a window has too few REs of one cover to
+  separate the channel from the noise, so a fix needs REs from elsewhere (another occasion or
+  the other TD component), which is not built.
+- Type 2 extrapolation at the allocation edges is the weakest output. The worst single output
+  of set 0 at 300 ns rms is -25.4 dB from the channel.
+- The automatic coefficient set of a slot comes from the previous processed slot, so the first
+  slot after a reset or clear uses set 0 and a change of channel is followed one slot late.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 - The drift rotation of ``pxo_eq`` counts symbols and ignores the longer cyclic prefix of
   symbol 0.

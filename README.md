@@ -29,8 +29,9 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   reporting.
 - PDSCH DMRS types 1 and 2, single and double symbol, up to four occasions, with the DMRS
   reference point given per descriptor (common RB 0 or CORESET 0).
-- Per-port Wiener interpolation in frequency from coefficient ROMs, noise variance per antenna,
-  and channel measurements readable by firmware.
+- Per-port Wiener interpolation in frequency from coefficient ROMs, with the coefficient set
+  chosen from the measured delay spread and SNR or forced by firmware, HOLD and INTERP time
+  modes, noise variance per antenna, and channel measurements readable by firmware.
 - A two-lane LDL MMSE solver for 1 to 4 layers with unbiased weights, post-equalization SINR and
   pivot clamping, and a stamped ping-pong weight buffer.
 - Drift phase ramp, max-log demapping of QPSK to 256QAM, rate-matching patterns and SSB
@@ -38,7 +39,7 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
 - Absolute slot numbers with a half-range compare, same-slot descriptors up to the first DMRS
   symbol, LATE retirement, records in push order, and a soft reset that drains before it clears.
 
-Cell search, tracking, INTERP time mode and automatic Wiener set selection are not built. The
+Cell search and tracking are not built. The
 [known issues](doc/known_issues.rst) list them with every failing test and missed target.
 
 ## Layout
