@@ -95,6 +95,18 @@ Failing tests
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
 - ``model_back_evm`` fails on the missed EVM target above.
+- ``mmse_unit`` and ``mmse_unit_full`` fail only on the bit-exact comparison with the model,
+  which still clamps pivots at the absolute floor of 256 instead of the floor relative to each
+  diagonal element. With a copy of the model changed to the page's rule both pass with no
+  mismatch, every double-precision check passes, and all 99 four-layer sets with two identical
+  antennas clamp.
+- Every end-to-end case (``top_e2e_*``) waits for three model changes: the regenerated
+  interpolator and noise ROMs, the automatic set choice (cases that do not write ``CHEST`` use
+  it from their second slot on) and the relative pivot floor. Before the ROMs were regenerated,
+  ``top_e2e_qpsk`` and ``top_e2e_16qam`` matched the model on every line, and the first slot of
+  ``top_e2e_type2_double`` and ``top_e2e_bwp`` matched on every channel set.
+- ``top_regs`` expects the old ``CHEST`` register (reset 0, three bits) and does not know the
+  ``WIN_CHEST`` registers.
 - The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
   layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
   stalls, 10 ppm sampling offset, SIB1 with ``ref_rb``, a full 4,096-point carrier) run outside
