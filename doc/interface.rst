@@ -447,7 +447,7 @@ so does a write to a read-only register.
    * - 0x144
      - ``SEL_SNR_THR``
      - RW, locked
-     - 0x00101721
+     - 0x000E141D
      - 7:0 T0, 15:8 T1, 23:16 T2, each signed
    * - 0x148
      - ``SEL_STATUS``

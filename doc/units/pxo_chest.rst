@@ -240,13 +240,17 @@ that occasion:
 - i = 0 if m >= T0, else 1 if m >= T1, else 2 if m >= T2, else 3, with T0, T1 and T2 the signed
   thresholds of ``SEL_SNR_THR``.
 
-m is twice log2 of the LS power per RE over the noise variance per RE. With both ports of a
-CDM group present and a DMRS boost of 3 dB it is about 6 + SNR / 1.505 for the per-port SNR in
-dB, and the reset thresholds place the changes of set at 40, 25 and 15 dB. c^2 / p^2 is the
-squared lag correlation, which for an exponential delay profile of rms spread tau is
-1 / (1 + (2 pi f_lag tau)^2) with f_lag = 120 kHz (type 1) or 180 kHz (type 2). The reset
-thresholds choose the narrow window below about 150 ns. Noise lowers c^2 / p^2, so at low SNR
-the wide window is kept.
+m is twice log2 of the LS power per RE over the noise variance per RE. The reset thresholds
+(29, 20 and 14) come from the bit-true model's figures for DMRS type 1 with a 300 ns channel,
+where m was 11 at 10 dB, 17 to 18 at 20 dB and 24 to 25 at 35 dB per-antenna SNR, so the set
+changes near 40, 25 and 15 dB. Type 2 gives lower figures (14 at 35 dB with double-symbol
+DMRS), because its noise estimate is higher, so it tends to a set of lower design SNR.
+c^2 / p^2 is the squared lag correlation, which for an exponential delay profile of rms spread
+tau is 1 / (1 + (2 pi f_lag tau)^2) with f_lag = 120 kHz (type 1) or 180 kHz (type 2). The
+reset thresholds are that value at 150 ns. The bit-true model gave lower figures than this
+formula (0.91 for type 2 at 100 ns and 35 dB), so with the reset thresholds the narrow window is
+chosen only for much shorter delay spreads. Noise lowers c^2 / p^2 too, so at low SNR the wide
+window is kept.
 
 Groups
 ------
