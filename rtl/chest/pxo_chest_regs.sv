@@ -26,7 +26,7 @@ module pxo_chest_regs
   localparam logic [WIN_ADDR_W-1:0] OFF_DS_CORR = 6'h10;
 
   localparam logic [31:0] DS_THR_RESET = 32'hF8D6_FCC5;
-  localparam logic [23:0] SNR_THR_RESET = 24'h10_1721;
+  localparam logic [23:0] SNR_THR_RESET = 24'h0E_141D;
 
   logic [31:0] ds_thr_q;
   logic [23:0] snr_thr_q;
