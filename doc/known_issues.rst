@@ -18,9 +18,11 @@ Features not built
   ``pxo_trk`` is built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
-  progress, and not the stored buffer contents. Several of the proved properties (the record
-  sequence, tag and LATE checks of ``pxo_ctl`` and the write-once and read-once checks of the
-  framer) have no concurrent twin in a bound checker yet, so simulation does not run them.
+  progress, and not the stored buffer contents. The write-once and read-once checks of the
+  framer have no concurrent twin in a bound checker yet, so simulation does not run them.
+- ``make formal-ctl-prove`` can exceed its 300 s time-out on a loaded machine and then
+  fails. On the last run it needed 586 s (150 s of process time) and passed only with a longer
+  time-out.
 - Of the 30 mutants, the shares of ``pxo_fft`` and ``pxo_mmse`` (6 rows) are drawn and run in
   CI. The shares of the other built units were not drawn, because their top-level tests did
   not pass when the draw was made. The shares of the three units not built wait for them.
@@ -32,13 +34,24 @@ Missed targets and unmeasured figures
   -31.4 dB for DMRS type 1 and -33.8 dB for type 2 on the bit-true model
   (``make test-model_back_evm``), against -38 dB. The double-precision twin reaches -50.0 dB
   and -41.7 dB on the same samples. The worst 1% of REs, on badly conditioned subcarriers,
-  carry 79% (type 1) and 58% (type 2) of the error. The REB holds 16-bit values at -45 to -39
-  dBFS RMS, which the one-RB case needs, so the REB alone limits the estimate to about -54 dB
-  and the ill-conditioned subcarriers amplify it. Two attempts were made: the LS values and the
-  LS store now keep the REB's resolution, which moved the figures from -26.6 dB and -27.0 dB.
-  The next step is a 19-bit REB word, which still fits the 39-bit macro.
+  carry 79% (type 1) and 58% (type 2) of the error. The budget by stage
+  (``make model-evm-budget``, table in :doc:`verification`) shows that type 1 is limited by the
+  pivot floor of ``pxo_mmse`` (-31.9 dB added on its own, all of it on the clamped sets) and
+  type 2 by the 16-bit REB word (-36.0 dB added on its own). The REB word also adds -34.6 dB
+  to type 1, about equally through the channel estimate and the data REs, so both changes are
+  needed for type 1. The LS store adds -41.6 dB (type 1) and -42.5 dB (type 2), and every other
+  stage less than -48 dB. Because the type 2 twin reaches only -41.7 dB, type 2 also needs the
+  fixed-point stages together below about -44 dB. Two attempts were made earlier: the LS values
+  and the LS store now keep the REB's resolution, which moved the figures from -26.6 dB and
+  -27.0 dB.
 - The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
   (target 60 us) has no test yet and is not measured.
+- The lifetime budget of the resource-element ring (see :doc:`units/pxo_reb`) is worked out by
+  hand. No test yet runs two or three PDSCHs per slot at full combined load with a 30%
+  stalling sink, forces an overrun by holding the sink, or runs 40 slots at full load. The
+  bit-true model still refuses cases in which two consecutive slots dispatch more than four
+  descriptors, so three PDSCHs per slot cannot be modelled until it has the eight-entry
+  in-flight table.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
@@ -54,13 +67,6 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- A second PDSCH in a slot is read only after the first one has finished, and the first one's
-  last group waits for its last occasion, so the second one's first symbols are read late in
-  the next slot. On a 512-point carrier at full rate, a second PDSCH behind a 24-RB two-layer
-  PDSCH with DMRS at symbols 2 and 11 differed from the model from LLR 128 of its symbol 0 on,
-  while its weight sets and the REB contents matched, which points to symbol 0 being
-  overwritten by the next slot before it was read. The end-to-end cases keep the first PDSCH
-  of such a slot small.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
   ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
   bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
@@ -77,20 +83,18 @@ Weaknesses
 - The automatic coefficient set of a slot comes from the previous processed slot, so the first
   slot after a reset or clear uses set 0 and a change of channel is followed one slot late.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
-- The drift rotation of ``pxo_eq`` counts symbols and ignores the longer cyclic prefix of
-  symbol 0.
-- The framer does not clear its last input tag while the datapath is disabled. A disable of a
-  single cycle, which ``pxo_ctl`` never produces, writes the vector taken just before it into
-  the symbol buffer again after the re-enable. The framer proof assumes disables of at least
-  two cycles.
-- ``ABS_SLOT`` and descriptor slot numbers above 20,479 are accepted, because no rule refuses
-  them.
-- The descriptor queue and the completion FIFO of ``pxo_ctl`` are about 17,000 flops, which
-  could move to register-file macros.
 
 Failing tests
 -------------
 
+- ``top_inflight`` expects the four-entry in-flight table: it holds the sink, pushes four slots
+  and two more descriptors for a fifth and expects the last two to be ``LATE``. With the
+  eight-entry table all six are dispatched, and ``STATUS.INFLIGHT_COUNT`` reads 6. The test
+  needs eight held slots and then two more.
+- ``top_e2e_bwp`` dispatches five descriptors, and the bit-true model numbers in-flight entries
+  modulo four, so the fifth descriptor's channel sets carry index 0 in the expected
+  ``chest_mmse`` and ``wset`` dumps where the design gives 4. With that index column renumbered modulo
+  eight, the case matches on every LLR, record and dump line.
 - ``top_irq`` fails on the discard count of a skew-buffer overflow. With the other ports 40
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).

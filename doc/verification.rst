@@ -230,13 +230,15 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - Reset value of every register. Read and write of every field with reserved bits reading
        zero. ``pslverr`` and no side effect for 40 unmapped addresses, every unaligned address,
        writes to read-only registers and partial strobes on every register. Locked registers
-       refused while enabled and writable again after. ``RING_SIZE`` below 2 refused, ring
+       refused while enabled and writable again after. ``ABS_SLOT`` writes above 20,479
+       refused. ``RING_SIZE`` below 2 refused, ring
        writes clearing both pointers. Slip requests with both bits or while pending refused. A
        read of ``DESC_PUSH``. A soft reset while idle keeping the configuration, and W1C and
        ``irq`` for ``SOFT_RESET_DONE``
    * - ``top_desc_checks``
      - 202
-     - Every rule of the descriptor checks refused on its own (34 cases) with no change to
+     - Every rule of the descriptor checks refused on its own (36 cases, slots 20,480 and
+       32,767 among them) with no change to
        the queue or the sequence number, and 17 boundary cases accepted, among them unused
        ports that repeat, reserved bits set, INTERP and slot 20,479
    * - ``top_queue``
@@ -474,6 +476,86 @@ up to 0.05 dB less, because its noise estimate includes the REB's rounding.
    * - SINR, full sweep
      - ``model-sinr``
      - Largest difference 0.025 dB over 33 points (10 minutes). Target met
+
+EVM budget
+~~~~~~~~~~
+
+``make model-evm-budget`` splits the EVM of the ``model_back_evm`` slots by fixed-point stage.
+It runs the twin on the same samples with the rounding of exactly one stage of the bit-true
+model applied and every other stage in double precision, and it prints each stage's EVM and
+the error power that the stage adds to the twin's. The stage rows follow the unit pages: the
+REB word is the exact DFT rounded to 16 bits at the symbol's FFT exponent, the LS store and the
+Wiener output are the 16-bit values of ``pxo_chest`` at its store and channel exponents, and the
+Gram, floor, LDL, solve and weight stages are the roundings of the ``pxo_mmse`` page, emulated
+in floating point. With every MMSE stage applied, the emulation reproduces the bit-true weights
+of the slot exactly, which the target checks. The target is not part of ``make test``, and it
+takes about a minute.
+
+.. list-table:: Error added by each stage, in dB below the signal (``make model-evm-budget``)
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Stage
+     - Type 1
+     - Type 2
+   * - REB word, both uses
+     - -34.6
+     - -36.0
+   * - REB word at the estimator input only
+     - -37.9
+     - -39.5
+   * - REB word at the equalizer input only
+     - -36.7
+     - -39.0
+   * - REB as built, with the FFT's internal rounding
+     - -34.6
+     - -36.4
+   * - LS store
+     - -41.6
+     - -42.5
+   * - Wiener coefficients (Q3.13)
+     - -58.8
+     - -63.4
+   * - Wiener output (16-bit channel sets)
+     - -55.7
+     - -59.5
+   * - Gram matrix and block scaling
+     - -55.6
+     - -88.8
+   * - Pivot floor (``D_FLOOR``)
+     - -31.9
+     - -43.0
+   * - LDL rounding
+     - -48.5
+     - -59.1
+   * - Solve
+     - -50.3
+     - -60.5
+   * - Weights (bias, unbiasing, 16-bit output)
+     - -55.7
+     - -67.7
+   * - Equalizer output
+     - -80.9
+     - -78.3
+   * - Twin alone (EVM)
+     - -50.0
+     - -41.7
+   * - Every stage together (EVM)
+     - -31.9
+     - -33.9
+   * - Bit-true model (EVM)
+     - -31.4
+     - -33.8
+
+Against the -38 dB target, DMRS type 1 is limited by the pivot floor and type 2 by the REB word.
+Two stages each add more error than the target on their own: the REB word (type 1 and 2) and
+the pivot floor (type 1). The REB word hurts the channel estimate and the data REs about
+equally, so a wider word only in the LS path would not be enough. The pivot floor error sits
+entirely on the sets that it clamps (11 in the bit-true type 1 slot), because raising a pivot of a badly
+conditioned subcarrier to 256 biases the weakest layer of that subcarrier. Note that the type 2
+twin leaves only 3.7 dB to the target, so the sum of all fixed-point stages must stay below
+about -44 dB for type 2. The worst 1% of REs carry 56% to 100% of the added error in every row,
+which shows that badly conditioned subcarriers amplify each stage.
 
 End-to-end cases
 ~~~~~~~~~~~~~~~~
@@ -898,30 +980,34 @@ proved like the properties.
      - smtbmc with Bitwuzla
      - k-induction over 14 cycles
      - proved
-     - 22 s
+     - 148 s
    * - ``fram-cover``
      - ``pxo_fram_fv``
      - smtbmc with Yices
      - bounded, 40 cycles
-     - 4 of 4 reached
-     - 5 s
+     - 6 of 6 reached
+     - 69 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
      - k-induction over 3 cycles
-     - proved
-     - 146 s
+     - proved, past the time-out
+     - 586 s
    * - ``ctl-cover``
      - ``pxo_ctl_fv``
      - smtbmc with Yices
      - bounded, 24 cycles
      - 3 of 3 reached
-     - 91 s
+     - 206 s
 
 The two proofs hold for every reachable state, not only up to a depth. The times were
-measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load.
+measured by ``make formal`` on a shared machine with 8 cores, and they vary with its load. On
+the last run, with a load of about 25, ``ctl-prove`` took 586 s (150 s of process time), so
+``make formal-ctl-prove`` failed on its 300 s time-out, and the proof completed only in a copy
+of ``ctl.sby`` with a longer time-out.
 The cover runs show that the assumptions leave the harness room to act: they reach window
-starts, slot starts and slips of both directions in the framer, and a LATE record, a
+starts, slot starts, slips of both directions, a slip requested by tracking and a span report
+of a slip in the framer, and a LATE record, a
 dispatched slot's record and a record after a soft reset in the control unit.
 
 Framer sample accounting
@@ -962,16 +1048,20 @@ the stored values.
    * - ``f_write_tag``, ``f_write_index``
      - Every window vector is written to the buffer exactly once, four cycles after its tag,
        at its index and in its symbol's half
-     - none yet
+     - ``a_write_tag``, ``a_write_only``
    * - ``f_read_once``
      - Each stream reads every address of an antenna's banks exactly once
-     - none yet
+     - ``a_read_once``, ``a_read_all`` (every address, not one chosen address)
    * - ``f_stream_first``, ``f_stream_antenna``, ``f_stream_last``
      - Each antenna's stream has N/2 beats with ``first`` and ``last`` at its ends
      - ``a_stream_shape``, ``a_stream_gapless`` (``last`` has no concurrent form yet)
    * - ``f_bank_apart``, ``f_stream_apart``
      - A bank never sees a read and a write in one cycle, and streams do not overlap
      - ``a_bank_apart``, ``a_stream_apart``
+   * - ``f_span_report``, ``f_span_report_start``
+     - Every span start is reported on ``fram_trk_sym`` three cycles after its take, with its
+       vector index, symbol and slip
+     - ``a_span_report``, ``a_span_report_only``, ``a_span_report_fields``
 
 .. list-table:: Framer environment
    :header-rows: 1
@@ -984,21 +1074,26 @@ the stored values.
    * - ``ctl_carrier_cfg``
      - ``fft_size`` is N = 512. The other fields are free
    * - ``ctl_dp_enable``, ``ctl_dp_clear``
-     - The datapath is disabled for the first two cycles after reset and for at least two
-       cycles whenever it is disabled, as the control unit's register timing gives
+     - The datapath is disabled for the first two cycles after reset. Later disables may last
+       a single cycle
    * - ``ctl_fram_cfg``
      - Stable while enabled and in the two cycles before, as the register lock gives
    * - ``ingress_fram_valid``, ``ingress_fram_vec``
      - At most one vector every three cycles, any data
-   * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``
-     - Never both. A request is held until ``fram_ctl_slip_done`` and is low in the cycle
-       after it. It may drop while the datapath is disabled
+   * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``, ``trk_fram_slip_advance``,
+       ``trk_fram_slip_retard``
+     - The two pairs are free, and their combined requests (advance of either, retard of
+       either) obey the rules of one pair: never both directions, a request held until
+       ``fram_ctl_slip_done`` and low in the cycle after it. A request may drop while the
+       datapath is disabled
+   * - ``trk_fram_grid_valid``, ``trk_fram_grid``
+     - No restart is presented, so the proof leaves grid restarts to simulation
    * - ``ctl_fram_abs_slot``
      - Free
 
-The two-cycle disable is needed. In a run without it, the rotation stage kept the tag of the
-vector taken just before a one-cycle disable and wrote that vector to the buffer again after
-the enable. The control unit never disables the datapath for one cycle only.
+A disable of a single cycle is allowed. ``lemma_timing`` then ties the held back-off and grid
+offset to the registers, which are stable around the enable, so the one disabled cycle reloads
+the same values.
 
 The framer has no size parameter, because the buffer and the grid are sized by the package's
 ``FFT_MAX``, so N = 512 is the carrier configuration, not a smaller build. Larger carriers use
@@ -1009,7 +1104,10 @@ Control unit retirement order
 
 ``pxo_ctl_fv`` holds the whole of ``pxo_ctl`` and observes it at its ports: a push is an
 accepted APB write to ``DESC_PUSH``, and a record is written when its AXI4 write response is
-accepted. The harness counts pushes and keeps the sequence number of the oldest descriptor
+accepted. The proof reads a flop reference FIFO (``dv/formal/pxo_fifo_ref.sv``) in place of
+``pxo_fifo``. The queue and the completion FIFO use the register-file form with forwarding,
+which keeps the reference's port timing. That is asserted by the FIFO checker in every
+simulation and run by ``common_fifo`` at 16 x 40 and 200 x 48, but it is not proved. The harness counts pushes and keeps the sequence number of the oldest descriptor
 that has been neither written nor discarded. A soft reset discards every descriptor not yet
 written when its clear cycles come.
 
@@ -1023,15 +1121,16 @@ written when its clear cycles come.
    * - ``f_record_order``
      - The sequence number in beat 2 of every record is the next one in push order, so records
        leave in push order, LATE ones included, with none skipped or repeated
-     - ``a_record_order`` checks consecutive numbers at the completion FIFO only
+     - ``a_record_seq``, and ``a_record_order`` for consecutive numbers at the completion
+       FIFO
    * - ``f_held_count``
      - Every descriptor pushed and not yet written or discarded is held exactly once in the
        queue, the retire-order FIFO or the completion FIFO
-     - none yet
+     - ``a_held_count``
    * - ``f_record_late``, ``f_record_tag``
      - The record of any one descriptor, picked freely at its push, carries its tag and has
        status LATE exactly when the dispatch decision retired it LATE
-     - none yet
+     - ``a_record_late``, ``a_record_tag``, which follow every descriptor
 
 .. list-table:: Control unit environment
    :header-rows: 1
@@ -1051,7 +1150,8 @@ written when its clear cycles come.
        including the in-flight index and the timing, is free
    * - AXI4 write channels
      - Free: any ready and response timing, and any response code
-   * - Slot starts, slips, REB table, drops, overruns, clamps, channel measurements
+   * - Slot starts, slips, REB table, drops, overruns, clamps, channel measurements, unit
+       register window responses
      - Free
 
 The assumption on aborted statistics is needed, because statistics with ``aborted`` set
@@ -1071,5 +1171,7 @@ What the proofs leave out
   stream and the FFT and REB sides are left to the unit and top-level tests.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
+- The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the
+  flop reference FIFO in its place.
 - Properties marked "none yet" above have no concurrent form in a bound checker, so
   simulation does not check them.

@@ -118,19 +118,19 @@ Ports
    * - ``reb_sym_table``
      - in
      - ``reb_sym_table_t``
-     - Per-symbol state of the resource-element buffer
-   * - ``eq_reb_rd_valid``, ``eq_reb_rd_sym``, ``eq_reb_rd_sc``, ``reb_eq_rd_ready``
+     - Per ring position state of the resource-element buffer
+   * - ``eq_reb_rd_valid``, ``eq_reb_rd_pos``, ``eq_reb_rd_sc``, ``reb_eq_rd_ready``
      - out, out, out, in
-     - 1, 4, 12, 1
-     - REB read request, symbol and carrier subcarrier
+     - 1, ``reb_pos_t``, 12, 1
+     - REB read request, ring position of the symbol and carrier subcarrier
    * - ``reb_eq_rd_valid``, ``reb_eq_rd_data``
      - in
      - 1, ``ant_vec_t``
      - REB read data, ``REB_RD_LAT`` (2) cycles after the accept
-   * - ``eq_reb_release``, ``eq_reb_release_sym``
+   * - ``eq_reb_release``, ``eq_reb_release_pos``
      - out
-     - 1, 4
-     - Pulse, the unit has finished with that symbol
+     - 1, ``reb_pos_t``
+     - Pulse, the unit has finished with the symbol at that ring position
    * - ``mmse_eq_stamp``
      - in
      - ``wbuf_stamp_t [1:0]``
@@ -163,7 +163,7 @@ Slot walk
 ---------
 
 The unit keeps its own pointer into the in-flight ring. The pointer is 0 after reset and after
-a clear, and steps by one, modulo 4, when a slot is done. A slot starts when the entry at the
+a clear, and steps by one, modulo 8, when a slot is done. A slot starts when the entry at the
 pointer is valid, no soft reset runs, the previous slot has been walked to its end, and at most
 one earlier slot of the unit still waits for its statistics to be accepted. When the slot
 starts, the unit copies the entry's descriptor and samples ``ctl_be_cfg.drift`` and
@@ -171,7 +171,7 @@ starts, the unit copies the entry's descriptor and samples ``ctl_be_cfg.drift`` 
 ``port``, ``n_id``, ``n_scid``, ``prg_size`` and ``ref_rb`` are not used.
 
 The PDSCH symbols l = ``sym_start`` to ``sym_start + sym_count - 1`` are visited in order.
-Symbol l is used once ``reb_sym_table[l]`` is written and carries the slot's ``abs_slot``. If
+Symbol l is used once ``reb_sym_table[pxo_reb_pos(abs_slot, l)]`` is written and carries the slot's ``abs_slot``. If
 the written entry instead carries a later slot under the half-range rule, the symbol has been
 overwritten by the front end. An entry that is not written is never used, so the zero slot
 number of an entry after reset cannot pass for a later slot. The unit then reads it anyway, so the slot keeps
@@ -216,7 +216,8 @@ never used.
 Releases
 ~~~~~~~~
 
-``eq_reb_release`` is pulsed once for every PDSCH symbol, in symbol order. The pulse comes
+``eq_reb_release`` is pulsed once for every PDSCH symbol, in symbol order, with the symbol's
+ring position. The pulse comes
 after the symbol has passed its check and ``REB_RD_LAT`` cycles after the last REB read of the
 symbol was accepted, so the read data have returned. A symbol without data REs is released
 soon after its check.
@@ -257,11 +258,20 @@ more.
 Drift rotation
 ~~~~~~~~~~~~~~
 
-A positive ``DRIFT`` d means that each symbol's FFT window lies d x 2^-16 samples later in the
-signal than the window of the symbol before, relative to the nominal grid. A symbol then carries
-an extra phase of 2 pi k tau / N on subcarrier k relative to DC, and the unit removes the part
-that has built up since the occasion that the symbol's weights come from. The distance counts
-symbols, whatever their CP lengths.
+A positive ``DRIFT`` d means that the FFT window drifts d x 2^-16 samples later in the signal,
+relative to the nominal grid, over every 137N/128 samples, the length of a symbol with the
+normal cyclic prefix. A symbol whose window lies tau samples later carries an extra phase of
+2 pi k tau / N on subcarrier k relative to DC, and the unit removes the part that has built up
+since the occasion that the symbol's weights come from.
+
+The distance is taken between window starts in samples. Window l of a slot starts
+(137 l + 11) N/128 - B samples after the slot's first sample (see :doc:`pxo_fram`), because the
+long cyclic prefix belongs to symbol 0 and lies before its window. Every cyclic prefix between
+two windows of one slot is therefore a normal one, and the windows are exactly 137N/128
+samples apart. A group and its occasions always lie in the same slot, so the distance in
+samples between symbol l and occasion symbol s is (l - s) x 137N/128, and counting half
+symbols as below gives the sample distance exactly. Only the step from symbol 13 to symbol 0
+of the next slot is longer (139N/128), and no rotation spans it.
 
 For symbol l in group g, let s_g and e_g be the first and last symbol of occasion g (equal for
 single-symbol DMRS). With the FFT size code f (``ctl_carrier_cfg.fft_size``, N = 512 x 2^f) and
@@ -279,6 +289,7 @@ the carrier's ``N_RB``:
     z'.im = sat(rnd(z.re * S + z.im * C, 14), 16)
 
 phi / 2^32 is the angle in turns, -kc (dh / 2) (d / 2^16) / N, rounded to 1,024 steps per turn.
+For double-symbol DMRS the reference is the midpoint of the two windows of the occasion.
 The tables are SIN[i] = round(16384 sin(2 pi i / 1024)) and COS[i] = round(16384 cos(2 pi i /
 1024)), which have no ties. With d = 0 the rotation leaves z unchanged. The hardware holds the
 257 values of one quarter wave and derives the four quadrants by symmetry, which gives exactly

@@ -82,6 +82,7 @@ module pxo_ctl_regs
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned DESC_IDX_W = 4;
   localparam int unsigned RING_BASE_LSB = 6;
+  localparam abs_slot_t SLOT_LAST = abs_slot_t'(ABS_SLOT_MOD - 1);
 
   // Latest channel measurements as firmware reads them
   typedef struct packed {
@@ -201,6 +202,9 @@ module pxo_ctl_regs
     end
     if (paddr == REG_RING_SIZE) begin
       write_refused = write_refused || (pwdata[15:0] < 16'd2);
+    end
+    if (paddr == REG_ABS_SLOT) begin
+      write_refused = write_refused || (pwdata[ABS_SLOT_W-1:0] > SLOT_LAST);
     end
   end
 
@@ -596,7 +600,7 @@ module pxo_ctl_regs
           read_data[1] = enable_q;
           read_data[2] = slot_valid_q;
           read_data[8:4] = queue_regs_count;
-          read_data[18:16] = inflight_regs_count;
+          read_data[19:16] = inflight_regs_count;
           read_data[28:24] = retire_regs_comp_count;
         end
         REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;

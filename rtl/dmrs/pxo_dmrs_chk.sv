@@ -8,20 +8,21 @@ module pxo_dmrs_chk
 
     input logic ctl_dp_clear,
 
-    input logic             dmrs_reb_rd_valid,
-    input logic [SYM_W-1:0] dmrs_reb_rd_sym,
-    input logic [ SC_W-1:0] dmrs_reb_rd_sc,
-    input logic             reb_dmrs_rd_ready,
-    input logic             reb_dmrs_rd_valid,
-    input logic             dmrs_reb_release,
+    input logic                dmrs_reb_rd_valid,
+    input reb_pos_t            dmrs_reb_rd_pos,
+    input logic     [SC_W-1:0] dmrs_reb_rd_sc,
+    input logic                reb_dmrs_rd_ready,
+    input logic                reb_dmrs_rd_valid,
+    input logic                dmrs_reb_release,
 
     input logic             dmrs_chest_valid,
     input logic             dmrs_chest_ready,
     input dmrs_chest_beat_t dmrs_chest_beat,
 
     // Internal state
-    input logic [           3:0] fifo_count_q,
+    input logic [           3:0] fifo_count,
     input logic                  fifo_push,
+    input logic                  fifo_in_ready,
     input logic                  fifo_pop,
     input logic                  td1_pending_q,
     input logic                  s3_emit,
@@ -37,7 +38,7 @@ module pxo_dmrs_chk
     @(posedge clk) disable iff (!rst_n || ctl_dp_clear)
       dmrs_reb_rd_valid && !reb_dmrs_rd_ready |=>
         dmrs_reb_rd_valid && $stable(
-        dmrs_reb_rd_sym
+        dmrs_reb_rd_pos
     ) && $stable(
         dmrs_reb_rd_sc
     );
@@ -68,12 +69,12 @@ module pxo_dmrs_chk
   // Never push into a full FIFO
   a_fifo_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    fifo_push |-> (fifo_count_q < 4'(FIFO_DEPTH)));
+    fifo_push |-> fifo_in_ready && (fifo_count < 4'(FIFO_DEPTH)));
 
   // Reserved beats cover the FIFO contents
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    (fifo_count_q <= credit_used_q) && (credit_used_q <= 4'(FIFO_DEPTH)));
+    (fifo_count <= credit_used_q) && (credit_used_q <= 4'(FIFO_DEPTH)));
 
   // The held difference beat never meets a new beat
   a_td1_alone :
@@ -87,6 +88,6 @@ module pxo_dmrs_chk
   // Pop only a valid beat
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    fifo_pop |-> (fifo_count_q != '0));
+    fifo_pop |-> (fifo_count != '0));
 
 endmodule

@@ -3,8 +3,9 @@
 module pxo_ingress
   import pxo_pkg::*;
 #(
-    parameter int unsigned SKEW_DEPTH = 16,
-    parameter int unsigned BLOCK_LOG2 = 10
+    parameter int unsigned SKEW_DEPTH   = 16,
+    parameter int unsigned BUFFER_DEPTH = 20,
+    parameter int unsigned BLOCK_LOG2   = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +13,10 @@ module pxo_ingress
     input logic         ctl_dp_enable,
     input logic         ctl_dp_clear,
     input ingress_cfg_t ctl_ingress_cfg,
+
+    input logic      trk_ingress_nco_valid,
+    input nco_load_t trk_ingress_nco,
+    input logic      trk_ingress_nco_own,
 
     input  logic [N_ANT-1:0]                 s_axis_ant_tvalid,
     output logic [N_ANT-1:0]                 s_axis_ant_tready,
@@ -28,10 +33,12 @@ module pxo_ingress
   logic     take_valid;
   ant_vec_t take_vec;
   logic     align_active;
+  logic     align_active_q;
 
   // Skew buffers and alignment
   pxo_ingress_align #(
-      .SKEW_DEPTH(SKEW_DEPTH)
+      .SKEW_DEPTH  (SKEW_DEPTH),
+      .BUFFER_DEPTH(BUFFER_DEPTH)
   ) u_align (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -44,6 +51,7 @@ module pxo_ingress
       .take_valid            (take_valid),
       .take_vec              (take_vec),
       .align_active          (align_active),
+      .align_active_q        (align_active_q),
       .ingress_ctl_drop      (ingress_ctl_drop),
       .ingress_ctl_align_lost(ingress_ctl_align_lost)
   );
@@ -52,15 +60,19 @@ module pxo_ingress
   pxo_ingress_dsp #(
       .BLOCK_LOG2(BLOCK_LOG2)
   ) u_dsp (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .active            (align_active),
-      .ctl_ingress_cfg   (ctl_ingress_cfg),
-      .take_slot         (take_slot),
-      .take_valid        (take_valid),
-      .take_vec          (take_vec),
-      .ingress_fram_valid(ingress_fram_valid),
-      .ingress_fram_vec  (ingress_fram_vec)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .active               (align_active_q),
+      .dp_active            (align_active),
+      .ctl_ingress_cfg      (ctl_ingress_cfg),
+      .trk_ingress_nco_valid(trk_ingress_nco_valid),
+      .trk_ingress_nco      (trk_ingress_nco),
+      .trk_ingress_nco_own  (trk_ingress_nco_own),
+      .take_slot            (take_slot),
+      .take_valid           (take_valid),
+      .take_vec             (take_vec),
+      .ingress_fram_valid   (ingress_fram_valid),
+      .ingress_fram_vec     (ingress_fram_vec)
   );
 
 endmodule

@@ -80,6 +80,18 @@ module pxo_top
 
   logic                 fram_ctl_slot_start;
   logic                 fram_ctl_slip_done;
+  logic                 fram_trk_sym_valid;
+  fram_sym_start_t      fram_trk_sym;
+
+  // Search and tracking
+  logic                 trk_ingress_nco_valid;
+  nco_load_t            trk_ingress_nco;
+  logic                 trk_ingress_nco_own;
+  logic                 trk_fram_grid_valid;
+  grid_load_t           trk_fram_grid;
+  logic                 trk_fram_slip_advance;
+  logic                 trk_fram_slip_retard;
+  logic                 unused_trk_sym;
   logic                 fram_fft_valid;
   fram_fft_beat_t       fram_fft_beat;
   fram_sym_meta_t       fram_fft_meta;
@@ -95,22 +107,22 @@ module pxo_top
   abs_slot_t                  reb_ctl_overrun_slot;
 
   logic                       dmrs_reb_rd_valid;
-  logic           [SYM_W-1:0] dmrs_reb_rd_sym;
+  reb_pos_t                   dmrs_reb_rd_pos;
   logic           [ SC_W-1:0] dmrs_reb_rd_sc;
   logic                       reb_dmrs_rd_ready;
   logic                       reb_dmrs_rd_valid;
   ant_vec_t                   reb_dmrs_rd_data;
   logic                       dmrs_reb_release;
-  logic           [SYM_W-1:0] dmrs_reb_release_sym;
+  reb_pos_t                   dmrs_reb_release_pos;
 
   logic                       eq_reb_rd_valid;
-  logic           [SYM_W-1:0] eq_reb_rd_sym;
+  reb_pos_t                   eq_reb_rd_pos;
   logic           [ SC_W-1:0] eq_reb_rd_sc;
   logic                       reb_eq_rd_ready;
   logic                       reb_eq_rd_valid;
   ant_vec_t                   reb_eq_rd_data;
   logic                       eq_reb_release;
-  logic           [SYM_W-1:0] eq_reb_release_sym;
+  reb_pos_t                   eq_reb_release_pos;
 
   // Back end
   logic                       dmrs_chest_valid;
@@ -249,6 +261,16 @@ module pxo_top
 
   assign unused_chest_trk_meas = ^{chest_trk_meas_valid, chest_trk_meas};
 
+  // Tracking inputs idle and the span reports unread until pxo_trk drives them
+  assign trk_ingress_nco_valid = 1'b0;
+  assign trk_ingress_nco = '0;
+  assign trk_ingress_nco_own = 1'b0;
+  assign trk_fram_grid_valid = 1'b0;
+  assign trk_fram_grid = '0;
+  assign trk_fram_slip_advance = 1'b0;
+  assign trk_fram_slip_retard = 1'b0;
+  assign unused_trk_sym = fram_trk_sym_valid ^ (^fram_trk_sym);
+
   // Sample ports, DC, gain and NCO
   pxo_ingress u_ingress (
       .clk                   (clk),
@@ -256,6 +278,9 @@ module pxo_top
       .ctl_dp_enable         (ctl_dp_enable),
       .ctl_dp_clear          (ctl_dp_clear),
       .ctl_ingress_cfg       (ctl_ingress_cfg),
+      .trk_ingress_nco_valid (trk_ingress_nco_valid),
+      .trk_ingress_nco       (trk_ingress_nco),
+      .trk_ingress_nco_own   (trk_ingress_nco_own),
       .s_axis_ant_tvalid     (s_axis_ant_tvalid),
       .s_axis_ant_tready     (s_axis_ant_tready),
       .s_axis_ant_tdata      (s_axis_ant_tdata),
@@ -276,10 +301,16 @@ module pxo_top
       .ctl_fram_slip_advance(ctl_fram_slip_advance),
       .ctl_fram_slip_retard (ctl_fram_slip_retard),
       .ctl_fram_abs_slot    (ctl_fram_abs_slot),
+      .trk_fram_grid_valid  (trk_fram_grid_valid),
+      .trk_fram_grid        (trk_fram_grid),
+      .trk_fram_slip_advance(trk_fram_slip_advance),
+      .trk_fram_slip_retard (trk_fram_slip_retard),
       .ingress_fram_valid   (ingress_fram_valid),
       .ingress_fram_vec     (ingress_fram_vec),
       .fram_ctl_slot_start  (fram_ctl_slot_start),
       .fram_ctl_slip_done   (fram_ctl_slip_done),
+      .fram_trk_sym_valid   (fram_trk_sym_valid),
+      .fram_trk_sym         (fram_trk_sym),
       .fram_fft_valid       (fram_fft_valid),
       .fram_fft_beat        (fram_fft_beat),
       .fram_fft_meta        (fram_fft_meta)
@@ -313,21 +344,21 @@ module pxo_top
       .ctl_reb_claim_valid (ctl_reb_claim_valid),
       .ctl_reb_claim       (ctl_reb_claim),
       .dmrs_reb_rd_valid   (dmrs_reb_rd_valid),
-      .dmrs_reb_rd_sym     (dmrs_reb_rd_sym),
+      .dmrs_reb_rd_pos     (dmrs_reb_rd_pos),
       .dmrs_reb_rd_sc      (dmrs_reb_rd_sc),
       .reb_dmrs_rd_ready   (reb_dmrs_rd_ready),
       .reb_dmrs_rd_valid   (reb_dmrs_rd_valid),
       .reb_dmrs_rd_data    (reb_dmrs_rd_data),
       .dmrs_reb_release    (dmrs_reb_release),
-      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .dmrs_reb_release_pos(dmrs_reb_release_pos),
       .eq_reb_rd_valid     (eq_reb_rd_valid),
-      .eq_reb_rd_sym       (eq_reb_rd_sym),
+      .eq_reb_rd_pos       (eq_reb_rd_pos),
       .eq_reb_rd_sc        (eq_reb_rd_sc),
       .reb_eq_rd_ready     (reb_eq_rd_ready),
       .reb_eq_rd_valid     (reb_eq_rd_valid),
       .reb_eq_rd_data      (reb_eq_rd_data),
       .eq_reb_release      (eq_reb_release),
-      .eq_reb_release_sym  (eq_reb_release_sym),
+      .eq_reb_release_pos  (eq_reb_release_pos),
       .reb_sym_table       (reb_sym_table),
       .reb_ctl_overrun     (reb_ctl_overrun),
       .reb_ctl_overrun_slot(reb_ctl_overrun_slot)
@@ -341,13 +372,13 @@ module pxo_top
       .ctl_be_table        (ctl_be_table),
       .reb_sym_table       (reb_sym_table),
       .dmrs_reb_rd_valid   (dmrs_reb_rd_valid),
-      .dmrs_reb_rd_sym     (dmrs_reb_rd_sym),
+      .dmrs_reb_rd_pos     (dmrs_reb_rd_pos),
       .dmrs_reb_rd_sc      (dmrs_reb_rd_sc),
       .reb_dmrs_rd_ready   (reb_dmrs_rd_ready),
       .reb_dmrs_rd_valid   (reb_dmrs_rd_valid),
       .reb_dmrs_rd_data    (reb_dmrs_rd_data),
       .dmrs_reb_release    (dmrs_reb_release),
-      .dmrs_reb_release_sym(dmrs_reb_release_sym),
+      .dmrs_reb_release_pos(dmrs_reb_release_pos),
       .dmrs_chest_valid    (dmrs_chest_valid),
       .dmrs_chest_ready    (dmrs_chest_ready),
       .dmrs_chest_beat     (dmrs_chest_beat)
@@ -415,13 +446,13 @@ module pxo_top
       .eq_ctl_stats        (eq_ctl_stats),
       .reb_sym_table       (reb_sym_table),
       .eq_reb_rd_valid     (eq_reb_rd_valid),
-      .eq_reb_rd_sym       (eq_reb_rd_sym),
+      .eq_reb_rd_pos       (eq_reb_rd_pos),
       .eq_reb_rd_sc        (eq_reb_rd_sc),
       .reb_eq_rd_ready     (reb_eq_rd_ready),
       .reb_eq_rd_valid     (reb_eq_rd_valid),
       .reb_eq_rd_data      (reb_eq_rd_data),
       .eq_reb_release      (eq_reb_release),
-      .eq_reb_release_sym  (eq_reb_release_sym),
+      .eq_reb_release_pos  (eq_reb_release_pos),
       .mmse_eq_stamp       (mmse_eq_stamp),
       .eq_mmse_release     (eq_mmse_release),
       .eq_mmse_release_half(eq_mmse_release_half),
