@@ -25,6 +25,13 @@ Features not built
 - The delay-spread and SNR based choice of the Wiener coefficient set is not built in
   hardware. The set comes from ``CHEST.WIENER_SET``, and firmware can read the measurements
   from the ``MEAS_*`` registers.
+- ``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` (cell search and tracking) are not built. The grid
+  comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and the completion
+  record reports zero residual CFO and timing error. The search and tracking targets (PCI in
+  99% of 200 searches, 150 Hz rms residual CFO) are therefore not measured.
+- ``pxo_chest`` reports the correlation of each DMRS occasion with the previous one on
+  ``chest_trk_meas`` for the DMRS frequency estimate, but the top level drops it until
+  ``pxo_trk`` is built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
   progress, and not the stored buffer contents.
@@ -63,7 +70,8 @@ Missed targets and unmeasured figures
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
-  LLR port. The 60 us target applies to HOLD.
+  LLR port. With the INTERP set rate of one per eight cycles about 256 us is expected, which no
+  test measures yet. The 60 us target applies to HOLD.
 - Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
   44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
   estimates of single units show paths that fail only on unbuffered enables with several
@@ -136,6 +144,21 @@ Weaknesses
   REs (type 1) or 32 REs (type 2), that is for small allocations and PRG sizes of 2 or 4 RBs.
 - Type 2 extrapolation at the allocation edges is weak. The worst single output of set 0 is
   -19.6 dB from the channel.
+- With DC removal enabled, data on the carrier's DC subcarrier enter the block DC estimate of
+  ``pxo_ingress``, and the step of the estimate at every block boundary spreads over all
+  bins. On a noiseless full 1,024-point carrier of four layers of 256QAM the worst symbol's
+  REB error rises from -55 dB to -40 dB below the signal. ``make test-model_front`` prints
+  both figures.
+- The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
+  four REs of each FD cover: allocations of 1 RB, type 2 allocations of 2 RBs and type 2 with PRG
+  size 2. For a 300 ns channel at 30 dB SNR it is high by about 12 dB (type 1, 6 REs), 14 dB
+  (type 2, 8 REs) and 29 dB (type 2, 4 REs). Such a window has too few REs of one cover to
+  separate the channel from the noise, so a fix needs REs from elsewhere (another occasion or
+  the other TD component), which is not built.
+- Type 2 extrapolation at the allocation edges is the weakest output. The worst single output
+  of set 0 at 300 ns rms is -25.4 dB from the channel.
+- The automatic coefficient set of a slot comes from the previous processed slot, so the first
+  slot after a reset or clear uses set 0 and a change of channel is followed one slot late.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 
 Failing tests
@@ -173,3 +196,21 @@ Failing tests
   descriptor (slot 8, tag 0x14): the index is 0 instead of 4 and the channel values differ,
   because with four entries the RTL finds none free at the start of slot 8 and retires that
   descriptor LATE, where the interface page's eight entries dispatch it.
+- ``mmse_unit`` and ``mmse_unit_full`` fail only on the bit-exact comparison with the model,
+  which still clamps pivots at the absolute floor of 256 instead of the floor relative to each
+  diagonal element. With a copy of the model changed to the page's rule both pass with no
+  mismatch, every double-precision check passes, and all 99 four-layer sets with two identical
+  antennas clamp.
+- Every end-to-end case (``top_e2e_*``) waits for three model changes: the regenerated
+  interpolator and noise ROMs, the automatic set choice (cases that do not write ``CHEST`` use
+  it from their second slot on) and the relative pivot floor. Before the ROMs were regenerated,
+  ``top_e2e_qpsk`` and ``top_e2e_16qam`` matched the model on every line, and the first slot of
+  ``top_e2e_type2_double`` and ``top_e2e_bwp`` matched on every channel set.
+- ``top_regs`` expects the old ``CHEST`` register (reset 0, three bits) and does not know the
+  ``WIN_CHEST`` registers.
+- The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
+  layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
+  stalls, 10 ppm sampling offset, SIB1 with ``ref_rb``, a full 4,096-point carrier) run outside
+  ``make test``. They matched the model on every LLR, record and interface line when last run,
+  which was with an idle cycle between APB4 accesses and without random initial state, before
+  the testbench fixes that ``make test`` now relies on. They have not been run since.

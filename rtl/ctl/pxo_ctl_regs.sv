@@ -122,6 +122,7 @@ module pxo_ctl_regs
   logic                                                slot_valid_q;
   logic      [                      15:0]              drift_q;
   logic      [                       2:0]              wiener_set_q;
+  logic                                                wiener_auto_q;
   logic      [                      15:0]              noise_floor_q;
   logic      [                      15:0]              llr_scale_q;
   logic      [                 N_ANT-1:0][COUNT_W-1:0] drop_count_q;
@@ -399,9 +400,11 @@ module pxo_ctl_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wiener_set_q <= '0;
+      wiener_set_q  <= '0;
+      wiener_auto_q <= 1'b1;
     end else if (wr_chest) begin
-      wiener_set_q <= pwdata[2:0];
+      wiener_set_q  <= pwdata[2:0];
+      wiener_auto_q <= pwdata[3];
     end
   end
 
@@ -560,10 +563,12 @@ module pxo_ctl_regs
     end
   end
 
-  // The caller resolves the in-flight index to the slot number
+  // The caller resolves the in-flight index to the slot number, and the correlation with the
+  // previous occasion is meant for tracking
   logic unused_meas_idx;
 
-  assign unused_meas_idx = ^chest_ctl_meas.idx;
+  assign unused_meas_idx = ^{chest_ctl_meas.idx, chest_ctl_meas.occ_corr_valid,
+                             chest_ctl_meas.occ_corr_re, chest_ctl_meas.occ_corr_im};
 
   // Keep the latest channel measurements
   always_ff @(posedge clk or negedge rst_n) begin
@@ -627,7 +632,7 @@ module pxo_ctl_regs
         REG_SLIP: read_data[1:0] = {slip_retard_q, slip_advance_q};
         REG_ABS_SLOT: read_data[ABS_SLOT_W-1:0] = cur_slot_q;
         REG_DRIFT: read_data[15:0] = drift_q;
-        REG_CHEST: read_data[2:0] = wiener_set_q;
+        REG_CHEST: read_data[3:0] = {wiener_auto_q, wiener_set_q};
         REG_NOISE_FLOOR: read_data[15:0] = noise_floor_q;
         REG_LLR_SCALE: read_data[15:0] = llr_scale_q;
         REG_QUEUE_STATUS: begin
@@ -676,6 +681,7 @@ module pxo_ctl_regs
   assign regs_ingress_cfg = '{dc_enable: dc_enable_q, gain: gain_q, nco_freq: nco_freq_q};
   assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_q};
   assign regs_be_cfg = '{
+          wiener_auto: wiener_auto_q,
           wiener_set: wiener_set_q,
           noise_floor: noise_floor_q,
           drift: $signed(drift_q),

@@ -158,6 +158,8 @@ module pxo_top
   chest_set_t                        chest_mmse_set;
   logic                              chest_ctl_meas_valid;
   chest_meas_t                       chest_ctl_meas;
+  logic                              chest_trk_meas_valid;
+  chest_meas_t                       chest_trk_meas;
 
   wbuf_stamp_t      [           1:0] mmse_eq_stamp;
   logic                              eq_mmse_release;
@@ -260,11 +262,26 @@ module pxo_top
       .srch_ctl_slot         (srch_ctl_slot)
   );
 
-  // Windows without a register block answer with pslverr
-  logic unused_win_req;
+  // Channel-estimation register window
+  pxo_chest_pkg::sel_cfg_t    regs_chest_sel;
+  logic                       chest_regs_sel_valid;
+  pxo_chest_pkg::sel_status_t chest_regs_sel;
 
-  assign win_ctl_rsp[WIN_CHEST] = '0;
-  assign unused_win_req = ^ctl_win_req[WIN_CHEST];
+  pxo_chest_regs u_chest_regs (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_win_req         (ctl_win_req[WIN_CHEST]),
+      .win_ctl_rsp         (win_ctl_rsp[WIN_CHEST]),
+      .regs_chest_sel      (regs_chest_sel),
+      .chest_regs_sel_valid(chest_regs_sel_valid),
+      .chest_regs_sel      (chest_regs_sel)
+  );
+
+  // The tracking loops are not built, so the occasion measurements for them are dropped
+  logic unused_chest_trk_meas;
+
+  assign unused_chest_trk_meas = ^{chest_trk_meas_valid, chest_trk_meas};
 
   // Cell search
   pxo_pss u_pss (
@@ -515,8 +532,13 @@ module pxo_top
       .chest_mmse_valid    (chest_mmse_valid),
       .chest_mmse_ready    (chest_mmse_ready),
       .chest_mmse_set      (chest_mmse_set),
+      .regs_chest_sel      (regs_chest_sel),
+      .chest_regs_sel_valid(chest_regs_sel_valid),
+      .chest_regs_sel      (chest_regs_sel),
       .chest_ctl_meas_valid(chest_ctl_meas_valid),
-      .chest_ctl_meas      (chest_ctl_meas)
+      .chest_ctl_meas      (chest_ctl_meas),
+      .chest_trk_meas_valid(chest_trk_meas_valid),
+      .chest_trk_meas      (chest_trk_meas)
   );
 
   // MMSE solver and weight buffer
