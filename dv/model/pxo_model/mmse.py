@@ -153,10 +153,12 @@ def mmse_sets(h_re, h_im, h_exp, nv, nv_exp, noise_floor, layers):
     k = np.zeros((n, N_LAYER), dtype=np.int64)
     clamp = np.zeros(n, dtype=bool)
     for j in range(N_LAYER):
+        # Floor each pivot against its own scaled diagonal element, noise load included
+        floor = np.maximum(D_FLOOR, a_re[:, j, j] >> 8)
         d = s_re[:, j, j]
-        low = active[:, j] & (d < D_FLOOR)
+        low = active[:, j] & (d < floor)
         clamp |= low
-        d = np.where(low, D_FLOOR, d)
+        d = np.where(low, floor, d)
         r[:, j], k[:, j] = recip(d)
         for i in range(j + 1, N_LAYER):
             l_re[:, i, j] = sat_v(rnd_v(s_re[:, i, j] * r[:, j], 5 + k[:, j]), 26)

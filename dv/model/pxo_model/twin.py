@@ -119,7 +119,7 @@ def mmse_staged(h, h_exp, sigma2, layers, stages=()):
 
     h: complex (n, 4, 4) [set, layer, antenna] in absolute units, h_exp: the group's channel
     exponent, which fixes the integer units, sigma2: noise load (scalar or (n,)). Stages are
-    "gram" (block scaling of A and B), "floor" (the pivot floor D_FLOOR), "ldl"
+    "gram" (block scaling of A and B), "floor" (the pivot floor), "ldl"
     (reciprocal, multipliers, Schur update), "solve" (substitutions and diagonal scaling) and "weights" (bias, unbiasing and
     the 16-bit output). Returns w_u (n, layers, 4) in absolute units.
     """
@@ -147,6 +147,7 @@ def mmse_staged(h, h_exp, sigma2, layers, stages=()):
     b = _round_parts(np.conj(hu) * 2.0 ** (-e_b)[:, None, None], gram_q)
 
     # LDL factorization
+    diagonal = np.real(np.einsum("nii->ni", a))
     big_s = np.tril(a)
     l_mat = np.zeros_like(a)
     inv_d = np.zeros((n, layers))
@@ -154,7 +155,8 @@ def mmse_staged(h, h_exp, sigma2, layers, stages=()):
     for j in range(layers):
         d = np.real(big_s[:, j, j])
         if "floor" in stages:
-            d = np.where(d < 256, 256.0, d)
+            floor = np.maximum(256.0, np.floor(diagonal[:, j] / 256))
+            d = np.where(d < floor, floor, d)
         inv_d[:, j], k[:, j] = _recip_float(np.maximum(d, 2.0 ** -60), ldl_q)
         for i in range(j + 1, layers):
             l_mat[:, i, j] = _clip_parts(_round_parts(big_s[:, i, j] * inv_d[:, j] * 2.0 ** 18,

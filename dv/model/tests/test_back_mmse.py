@@ -105,6 +105,35 @@ def check_clamp(t, rng):
     t.check(not one["clamp"].any(), "one layer of a repeated channel clamped")
     print("clamp: 500 identical-layer sets clamped, single layers did not")
 
+    # Two identical antennas at four layers without noise: singular, always flagged
+    h_re, h_im, h_exp, nv, nv_exp, floor, layers = random_sets(rng, 3000, "random")
+    h_re[:, :, 1] = h_re[:, :, 0]
+    h_im[:, :, 1] = h_im[:, :, 0]
+    nv[:] = 0
+    floor[:] = 0
+    four = mmse_sets(h_re, h_im, h_exp, nv, nv_exp, floor, 4)
+    missed = int((~four["clamp"]).sum())
+    print("clamp: %d of 3000 four-layer sets with two identical antennas and no noise flagged"
+          % (3000 - missed))
+    t.check(missed == 0, "%d four-layer sets with two identical antennas were not flagged"
+            % missed)
+    three = mmse_sets(h_re, h_im, h_exp, nv, nv_exp, floor, 3)
+    print("clamp: %d of 3000 three-layer sets with two identical antennas flagged (not required)"
+          % int(three["clamp"].sum()))
+
+    # A floor below the diagonal over 256: no flag while kappa stays under 256
+    h_re, h_im, h_exp, nv, nv_exp, floor, layers = random_sets(rng, 3000, "random")
+    out = mmse_sets(h_re, h_im, h_exp, nv, nv_exp, floor, layers)
+    low = 0
+    for n in range(h_re.shape[0]):
+        big_l = int(layers[n])
+        hm = (h_re[n, :big_l] + 1j * h_im[n, :big_l]).T * 2.0 ** h_exp[n]
+        sigma2 = max(int(nv[n].sum()), 4 * int(floor[n])) * 2.0 ** (nv_exp[n] - 2)
+        if np.linalg.cond(hm.conj().T @ hm + sigma2 * np.eye(big_l)) < 256:
+            low += 1
+            t.check(not out["clamp"][n], "set %d with kappa below 256 flagged" % n)
+    print("clamp: none of %d sets with kappa below 256 flagged" % low)
+
     # Zero channel and no noise give zero weights
     zero = mmse_sets(np.zeros((1, 4, 4)), np.zeros((1, 4, 4)), 0, np.zeros((1, 4)), 0, 0, 4)
     t.check(zero["w_exp"][0] == 0 and not zero["w_re"].any() and not zero["w_im"].any(),
