@@ -11,6 +11,10 @@ $(eval $(call pxo_py_test,model_back_records,dv/model/tests/test_back_records.py
 $(eval $(call pxo_py_test,model_back_chest,dv/model/tests/test_back_chest.py,))
 $(eval $(call pxo_py_test,model_back_drift,dv/model/tests/test_back_drift.py,))
 
+# Two identical antennas without noise: flags, SINR, LLR size and the record count
+TESTS += model_back_same_antennas
+$(eval $(call pxo_py_test,model_back_same_antennas,dv/model/tests/test_back_same_antennas.py,))
+
 # Accuracy targets of the bit-true model against its double-precision twin: EVM of a
 # noiseless full carrier, and SINR over a reduced sweep that fits the CI budget
 TESTS += model_back_evm model_back_sinr

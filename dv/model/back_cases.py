@@ -23,9 +23,6 @@ CARRIER_RBS = {512: 24, 1024: 51, 2048: 106, 4096: 273}
 RING_BASE = 0x10000
 RING_SIZE = 256
 
-# A set flagged for a lost rank must report its weakest layer at or below this SINR
-SAME_ANTENNAS_SINR_DB = 10.0
-
 
 @dataclass
 class TimedPush:
@@ -73,7 +70,7 @@ class BackCase:
     wiener_set: int = None
     notes: list = field(default_factory=list)
     same_antennas: list = field(default_factory=list)
-    verify: object = None
+    report: object = None
 
 
 def pdsch(rb_start, rb_count, layers=1, qam=3, dmrs_type=0, dmrs_double=0,
@@ -195,8 +192,13 @@ def build(params, seed, progress=print, chest_dump=None):
         back = run_back(scenario, front, progress=progress)
     else:
         back = run_back(scenario, front, chest=chest, progress=progress)
-    if params.verify is not None:
-        params.verify(back, progress)
+    if params.report is not None:
+        params.report(back, wave, progress)
+    for choice in back.chest.choices if hasattr(back.chest, "choices") else []:
+        progress("chest: slot %d tag %02x used Wiener set %d, chose set %d for the next slot "
+                 "(m %d, %s window)" % (choice["abs_slot"], choice["tag"], choice["used"],
+                                        choice["chosen"], choice["m"],
+                                        "narrow" if choice["narrow"] else "wide"))
     case = Case(scenario=scenario, re=wave.re, im=wave.im, expect_llr=back.llr_lines,
                 expect_records=back.record_lines, expect_fft_reb=front.fft_reb_lines(),
                 expect_chest_mmse=None if chest else back.chest_lines,
@@ -331,35 +333,56 @@ def _clamp():
                            "conditioned subcarriers clamp pivots and the records count them"])
 
 
-def _verify_same_antennas(back, progress):
-    """Check that the slot with two identical antennas is flagged, weak and counted."""
-    normal, same = back.slots[0], back.slots[1]
-    flags = np.concatenate([w.clamp for w in same.weights])
-    sinr = np.concatenate([w.sinr for w in same.weights]) / 16.0
-    llr_normal = np.abs(normal.eq.llrs).mean()
-    llr_same = np.abs(same.eq.llrs).mean()
-    worst = 10 * np.log10(np.maximum(sinr[flags].min(axis=1), 1e-3)) if flags.any() else []
-    progress("same antennas: %d of %d sets flagged, clamp count %d, lowest layer SINR of the "
-             "flagged sets up to %.1f dB, mean |LLR| %.1f against %.1f with four antennas"
-             % (flags.sum(), flags.size, same.clamp_count, max(worst, default=float("nan")),
-                llr_same, llr_normal))
-    if not flags.any():
-        raise ValueError("no set of the slot with identical antennas is flagged")
-    if same.clamp_count != min(int(flags.sum()), 0xFFFF):
-        raise ValueError("the record counts %d clamped sets of %d flagged"
-                         % (same.clamp_count, flags.sum()))
-    if max(worst) > SAME_ANTENNAS_SINR_DB:
-        raise ValueError("a flagged set reports %.1f dB on its weakest layer" % max(worst))
-    if llr_same > llr_normal / 4:
-        raise ValueError("LLRs with identical antennas are not small: mean |LLR| %.1f against "
-                         "%.1f" % (llr_same, llr_normal))
+def same_antennas_figures(back, wave):
+    """Per slot of the identical-antennas case: flags, reported and measured SINR per layer
+    over the REs with flagged and with unflagged sets, and the mean |LLR| of each."""
+    from pxo_model.eq import hold_group
+
+    out = []
+    for k, slot in enumerate(back.slots):
+        eq = slot.eq
+        x = wave.slots[k]["txs"][0].symbols
+        z = (eq.z_re + 1j * eq.z_im) / 4096.0
+        group = np.array([hold_group(slot.desc, l) for l in eq.sym])
+        offset = eq.sc - 12 * slot.desc.rb_start
+        flag = np.array([slot.weights[g].clamp[o] for g, o in zip(group, offset)], dtype=bool)
+        qm = eq.llr_count // max(eq.re_count * slot.desc.layers, 1)
+        llr = np.abs(eq.llrs.reshape(eq.re_count, -1)).astype(float)
+        figures = dict(sets=sum(w.clamp.size for w in slot.weights),
+                       flagged_sets=int(sum(w.clamp.sum() for w in slot.weights)),
+                       clamp_count=slot.clamp_count, qm=qm)
+        for name, pick in (("flagged", flag), ("unflagged", ~flag)):
+            if not pick.any():
+                figures[name] = None
+                continue
+            err = np.mean(np.abs(z[pick] - x[pick]) ** 2, axis=0)
+            figures[name] = dict(res=int(pick.sum()),
+                                 measured_db=10 * np.log10(1 / err),
+                                 reported_db=10 * np.log10(np.mean(eq.sinr[pick] / 16.0, axis=0)),
+                                 mean_llr=float(llr[pick].mean()))
+        out.append(figures)
+    return out
+
+
+def _report_same_antennas(back, wave, progress):
+    for k, figures in enumerate(same_antennas_figures(back, wave)):
+        progress("same antennas: slot %d: %d of %d sets flagged, clamp count %d"
+                 % (k, figures["flagged_sets"], figures["sets"], figures["clamp_count"]))
+        for name in ("flagged", "unflagged"):
+            f = figures[name]
+            if f is None:
+                continue
+            progress("same antennas: slot %d: %s REs %d, SINR per layer measured %s dB, "
+                     "reported %s dB, mean |LLR| %.1f"
+                     % (k, name, f["res"], np.round(f["measured_db"], 1),
+                        np.round(f["reported_db"], 1), f["mean_llr"]))
 
 
 def _same_antennas():
     return BackCase(name="e2e_same_antennas", n_fft=512,
                     slots=[[pdsch(0, 24, layers=4, qam=3)]] * 2,
                     channel=Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None),
-                    noise_floor=0, same_antennas=[1], verify=_verify_same_antennas,
+                    noise_floor=0, same_antennas=[1], report=_report_same_antennas,
                     notes=["four layers without noise and NOISE_FLOOR 0, antenna 1 a copy of "
                            "antenna 0 in the second slot"])
 

@@ -331,24 +331,168 @@ def group_sets(desc, store, theta, wiener_set, order, per_layer):
     return h_exp, h_re, h_im
 
 
-def channel_sets(desc, idx, context):
-    """Channel sets of every group of a descriptor (list of top.ChannelSets)."""
+# Automatic set choice
+
+SEL_DS_THR_RESET = 0xF8D6FCC5
+SEL_SNR_THR_RESET = 0x00101721
+CHEST_AUTO = 1 << 3
+
+
+def occasion_measurements(occasion, order):
+    """(N0, power (4,), corr_re, corr_im) of combo 0 of an occasion from its beats."""
+    g, t = order[0]
+    pick = (occasion.group == g) & (occasion.td == t)
+    z_re = occasion.ls_re[pick]
+    z_im = occasion.ls_im[pick]
+    power = rnd_v(z_re * z_re + z_im * z_im, 10).sum(axis=0)
+    corr_re = int(rnd_v(z_re[2:] * z_re[:-2] + z_im[2:] * z_im[:-2], 10).sum())
+    corr_im = int(rnd_v(z_im[2:] * z_re[:-2] - z_re[2:] * z_im[:-2], 10).sum())
+    return int(pick.sum()), power, corr_re, corr_im
+
+
+def half_log(x):
+    """L(x): twice log2(x) rounded down to a half, for x >= 1."""
+    x = int(x)
+    bits = x.bit_length()
+    below = (x >> (bits - 2)) & 1 if bits >= 2 else 0
+    return 2 * (bits - 1) + below
+
+
+def signed8(value):
+    value &= 0xFF
+    return value - 256 if value & 0x80 else value
+
+
+def choose_set(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
+               ds_thr=SEL_DS_THR_RESET, snr_thr=SEL_SNR_THR_RESET):
+    """(set, narrow, m) of the automatic choice from one occasion's figures."""
+    total = int(np.sum(power))
+    sh = max(0, total.bit_length() - 15)
+    p = total >> sh
+    c_re = max(-32767, min(32767, corr_re >> sh))
+    c_im = max(-32767, min(32767, corr_im >> sh))
+    t_ds = (ds_thr >> (16 * dmrs_type)) & 0xFFFF
+    narrow = p > 0 and (c_re * c_re + c_im * c_im) * (1 << 16) >= t_ds * p * p
+    noise_sum = int(np.sum(nv))
+    if total == 0 or count == 0:
+        m = -128
+    elif noise_sum == 0:
+        m = 127
+    else:
+        m = (half_log(total) - half_log(count) + 20 + 4 * exponent - half_log(noise_sum)
+             - 2 * nv_exp)
+        m = min(max(m, -128), 127)
+    t0, t1, t2 = (signed8(snr_thr >> shift) for shift in (0, 8, 16))
+    index = 0 if m >= t0 else 1 if m >= t1 else 2 if m >= t2 else 3
+    return (4 + index if narrow else index), bool(narrow), m
+
+
+# Time modes
+
+def interp_alpha(desc, group):
+    """Weight of occasion group + 1 in 1/256, or None when the group holds."""
+    starts = occ_starts(desc)
+    count = len(starts)
+    if not desc.time_mode or group >= count - 1:
+        return None
+    d = int(desc.dmrs_double)
+    ends = [start + d for start in starts]
+    t_g = 2 * starts[group] + d
+    t_next = 2 * starts[group + 1] + d
+    low = 0 if group == 0 else ends[group] + 1
+    high = ends[group + 1]
+    first = max(low, desc.sym_start)
+    last = min(high, desc.sym_start + desc.sym_count - 1)
+    span = t_next - t_g
+    n = first + last - t_g if first <= last else 0
+    recip = (65536 + span // 2) // span if span else 0
+    return min(max((n * recip + 128) >> 8, 0), 256)
+
+
+def interp_exact(desc, group):
+    """The exact weight (first + last - T(g)) / D of the twin, or None when the group holds."""
+    starts = occ_starts(desc)
+    if not desc.time_mode or group >= len(starts) - 1:
+        return None
+    d = int(desc.dmrs_double)
+    t_g = 2 * starts[group] + d
+    low = 0 if group == 0 else starts[group] + d + 1
+    first = max(low, desc.sym_start)
+    last = min(starts[group + 1] + d, desc.sym_start + desc.sym_count - 1)
+    if first > last:
+        return 0.0
+    return min(max((first + last - t_g) / (2 * (starts[group + 1] - starts[group])), 0.0), 1.0)
+
+
+def blend(alpha, h_exp_a, h_re_a, h_im_a, h_exp_b, h_re_b, h_im_b):
+    """Channel of a group between two occasions, as (h_exp, h_re, h_im)."""
+    h_exp = max(h_exp_a, h_exp_b)
+    s_a = min(h_exp - h_exp_a, 17)
+    s_b = min(h_exp - h_exp_b, 17)
+    h_re = rnd_v((256 - alpha) * rnd_v(h_re_a, s_a) + alpha * rnd_v(h_re_b, s_b), 8)
+    h_im = rnd_v((256 - alpha) * rnd_v(h_im_a, s_a) + alpha * rnd_v(h_im_b, s_b), 8)
+    return h_exp, h_re, h_im
+
+
+class ModelChest:
+    """Bit-true pxo_chest over the descriptors of a run, in processing order.
+
+    The automatic set choice carries from one processed slot to the next, so one instance
+    serves one run from reset. ``choices`` records per descriptor the set used, the choice
+    made from it and the figures of that choice.
+    """
+
+    def __init__(self):
+        self.next_set = 0
+        self.choices = []
+
+    def __call__(self, desc, idx, context):
+        regs = context.regs
+        chest_reg = int(regs["chest"])
+        wiener_set = self.next_set if chest_reg & CHEST_AUTO else chest_reg & 7
+        sets, figures = channel_sets(desc, idx, context, wiener_set)
+        chosen, narrow, m = choose_set(desc.dmrs_type, *figures,
+                                       ds_thr=regs.get("sel_ds_thr", SEL_DS_THR_RESET),
+                                       snr_thr=regs.get("sel_snr_thr", SEL_SNR_THR_RESET))
+        self.choices.append(dict(abs_slot=desc.abs_slot, tag=desc.tag, used=wiener_set,
+                                 chosen=chosen, narrow=narrow, m=m))
+        self.next_set = chosen
+        return sets
+
+
+def channel_sets(desc, idx, context, wiener_set):
+    """Channel sets of every group of a descriptor (list of top.ChannelSets) with one set,
+    and the figures of occasion 0 for the set choice (N0, power, corr_re, corr_im, E, nv,
+    nv_exp)."""
     from .top import ChannelSets
 
     fft_code = {512: 0, 1024: 1, 2048: 2, 4096: 3}[context.n_fft]
-    wiener_set = int(context.regs["chest"]) & 7
     theta = theta_word(context.backoff, fft_code, wiener_set)
     order, per_layer = combos(desc)
     n = SC_PER_RB * desc.rb_count
-    out = []
-    for occasion in occasions(desc, context.reb_re, context.reb_im, context.exponent):
+
+    # Intake, noise and the channel of every occasion
+    per_occasion = []
+    figures = None
+    for number, occasion in enumerate(occasions(desc, context.reb_re, context.reb_im,
+                                                context.exponent)):
         store = intake(desc, occasion, theta, order)
         nv, nv_exp = noise(desc, store, wiener_set)
-        h_exp, h_re, h_im = group_sets(desc, store, theta, wiener_set, order, per_layer)
+        h = group_sets(desc, store, theta, wiener_set, order, per_layer)
+        per_occasion.append((nv, nv_exp, h))
+        if number == 0:
+            figures = occasion_measurements(occasion, order) + (occasion.exponent, nv, nv_exp)
+
+    # One group per occasion, holding or interpolating
+    out = []
+    for g, (nv, nv_exp, (h_exp, h_re, h_im)) in enumerate(per_occasion):
+        alpha = interp_alpha(desc, g)
+        if alpha is not None:
+            h_exp, h_re, h_im = blend(alpha, h_exp, h_re, h_im, *per_occasion[g + 1][2])
         out.append(ChannelSets(h_exp=np.full(n, h_exp, dtype=np.int64), h_re=h_re, h_im=h_im,
                                nv_exp=np.full(n, nv_exp, dtype=np.int64),
                                nv=np.repeat(nv[None, :], n, axis=0)))
-    return out
+    return out, figures
 
 
 # Double-precision twin
@@ -384,7 +528,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
     window = WINDOWS[wiener_set // 4]
     turns_per_sc = backoff / n_fft + SCS_HZ * (window[0] + window[1]) / 2
     beta = math.sqrt(desc.cdm_no_data)
-    out = []
+    per_occasion = []
     for number, sym in enumerate(occ_starts(desc)):
         # LS values in absolute units, one array per combo
         stores = []
@@ -435,7 +579,15 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
             cover = np.where(np.arange(16) % 2 == 0, 1.0, -1.0 if f else 1.0)
             values = gather(stores[combo], w)
             h[:, v, :] = np.einsum("ni,nia->na", coeff * cover, values) * back[:, None]
+        per_occasion.append((h, nv))
+
+    # Hold, or interpolate with the exact weight
+    out = []
+    for g, (h, nv) in enumerate(per_occasion):
+        alpha = interp_exact(desc, g)
+        if alpha is not None:
+            h = (1 - alpha) * h + alpha * per_occasion[g + 1][0]
         if "wiener" in stages:
-            h = _quantize(h, 2.0 ** exponents[number][1])
+            h = _quantize(h, 2.0 ** exponents[g][1])
         out.append((h, nv))
     return out

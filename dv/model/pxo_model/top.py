@@ -13,7 +13,7 @@ from .records import (STATUS_OK, Push, dispatch, grid_from_front, late_record_wo
 INFLIGHT_DEPTH = 4
 
 # Register reset values of the back end
-RESET_REGS = dict(drift=0, chest=0, noise_floor=0x0010, llr_scale=0x0100)
+RESET_REGS = dict(drift=0, chest=0x8, noise_floor=0x0010, llr_scale=0x0100)
 
 
 @dataclass
@@ -54,6 +54,7 @@ class BackResult:
     record_lines: list = field(default_factory=list)
     chest_lines: list = field(default_factory=list)
     wset_lines: list = field(default_factory=list)
+    chest: object = None
 
 
 def back_registers(scenario):
@@ -154,12 +155,6 @@ class ReplayChest:
         return out
 
 
-def model_chest(desc, idx, context):
-    """Channel sets of one descriptor from the bit-true DMRS and channel-estimation models."""
-    from .chest import channel_sets
-    return channel_sets(desc, idx, context)
-
-
 @dataclass
 class SlotContext:
     """What the back-end units read for one slot besides its descriptor."""
@@ -175,8 +170,15 @@ class SlotContext:
     regs: dict
 
 
-def run_back(scenario, front, chest=model_chest, progress=None):
-    """Back end of a case. ``front`` is the FrontResult of the same scenario and waveform."""
+def run_back(scenario, front, chest=None, progress=None):
+    """Back end of a case. ``front`` is the FrontResult of the same scenario and waveform.
+
+    ``chest`` gives the channel sets of a descriptor, by default a fresh bit-true
+    ``chest.ModelChest``, which the result keeps.
+    """
+    if chest is None:
+        from .chest import ModelChest
+        chest = ModelChest()
     if len(front.setups) != 1:
         raise ValueError("the back-end model takes one enable segment")
     regs = back_registers(scenario)
@@ -187,7 +189,7 @@ def run_back(scenario, front, chest=model_chest, progress=None):
     pushes = pushes_of(scenario)
     grid = grid_from_front([s.fram for s in front.symbols if s.segment == 0])
     outcomes = dispatch(pushes, grid, n_fft + cp_length(n_fft, 1))
-    result = BackResult(outcomes=outcomes)
+    result = BackResult(outcomes=outcomes, chest=chest)
 
     records = {}
     dispatched = 0

@@ -139,6 +139,99 @@ def check_estimates(t, rng):
               % (desc.dmrs_type + 1, "double" if desc.dmrs_double else "single", desc.cdm_no_data))
 
 
+def check_time_modes(t, rng):
+    from types import SimpleNamespace
+
+    from pxo_model.chest import blend, channel_sets, interp_alpha
+
+    # The page's example: DMRS at 2 and 11, PDSCH 2 to 13, alpha 128, the last group holds
+    desc = Descriptor(abs_slot=5, rb_start=2, rb_count=16, layers=4, dmrs_type=0,
+                      dmrs_sym_mask=(1 << 2) | (1 << 11), ports=[0, 1, 2, 3], n_id=123,
+                      prg_size=2, sym_start=2, sym_count=12, time_mode=1)
+    t.check(interp_alpha(desc, 0) == 128 and interp_alpha(desc, 1) is None,
+            "alpha of the page's example")
+    desc.time_mode = 0
+    t.check(interp_alpha(desc, 0) is None, "HOLD interpolates")
+
+    # Four occasions and double symbols against the exact centre position
+    for mask, double, start, count in (((1 << 2) | (1 << 5) | (1 << 8) | (1 << 11), 0, 0, 14),
+                                       ((3 << 2) | (3 << 10), 1, 2, 12),
+                                       ((1 << 3) | (1 << 7) | (1 << 11), 0, 1, 13)):
+        desc = Descriptor(rb_count=4, dmrs_sym_mask=mask, dmrs_double=double, sym_start=start,
+                          sym_count=count, time_mode=1)
+        starts = [s for s in range(14) if mask >> s & 1][::2 if double else 1]
+        for g in range(len(starts) - 1):
+            low = 0 if g == 0 else starts[g] + double + 1
+            first = max(low, start)
+            last = min(starts[g + 1] + double, start + count - 1)
+            exact = (first + last - 2 * starts[g] - double) / (2 * (starts[g + 1] - starts[g]))
+            alpha = interp_alpha(desc, g)
+            t.check(abs(alpha / 256 - min(max(exact, 0), 1)) <= 1 / 256,
+                    "alpha %d of group %d against %.4f" % (alpha, g, exact))
+
+    # Blend end points and exponent alignment
+    a = rng.integers(-32767, 32768, (50, 4, 4))
+    b = rng.integers(-32767, 32768, (50, 4, 4))
+    h_exp, h_re, _ = blend(0, -3, a, a, -3, b, b)
+    t.check(h_exp == -3 and np.array_equal(h_re, a), "alpha 0 is not occasion g")
+    h_exp, h_re, _ = blend(256, -5, a, a, -3, b, b)
+    t.check(h_exp == -3 and np.array_equal(h_re, b), "alpha 256 is not occasion g + 1")
+    t.check(np.abs(blend(128, -3, a, a, -3, b, b)[1]).max() <= 32767, "blend range")
+
+    # Interpolation of a channel that changes between two occasions
+    desc = Descriptor(abs_slot=5, rb_start=2, rb_count=16, layers=4, dmrs_type=0,
+                      dmrs_sym_mask=(1 << 2) | (1 << 11), ports=[0, 1, 2, 3], n_id=123,
+                      prg_size=2, sym_start=2, sym_count=12, time_mode=1)
+    first = (rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))) * 1000
+    second = (rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))) * 1000
+    re_a, im_a, exponent = flat_reb(desc, 20, first)
+    re_b, im_b, _ = flat_reb(desc, 20, second)
+    re_a[11], im_a[11] = re_b[11], im_b[11]
+    context = SimpleNamespace(reb_re=re_a, reb_im=im_a, exponent=exponent, n_fft=512, backoff=0,
+                              regs={})
+    sets, _ = channel_sets(desc, 0, context, 0)
+    expect = [(first + second) / 2, second]
+    for g, group in enumerate(sets):
+        h = (group.h_re + 1j * group.h_im) * 2.0 ** group.h_exp[:, None, None]
+        err = np.median(np.abs(h - expect[g].T[None]) / np.abs(expect[g]).max())
+        t.check(err < 2e-3, "INTERP group %d: median channel error %.2e" % (g, err))
+    print("time modes: alpha of the page's example and of 7 groups, blend end points, and an "
+          "interpolated flat channel within 2e-3")
+
+
+def check_set_choice(t):
+    from pxo_model.chest import choose_set, half_log
+
+    for x in list(range(1, 600)) + [2 ** 40 + 5, 3 * 2 ** 39]:
+        k = x.bit_length() - 1
+        t.check(half_log(x) == 2 * k + (x >= 1.5 * 2 ** k), "L(%d)" % x)
+
+    # Reset thresholds: T0 33, T1 23, T2 16, T_DS 0xFCC5 (type 1) and 0xF8D6 (type 2)
+    power = [1 << 20] * 4
+    for m_target, index in ((33, 0), (32, 1), (23, 1), (22, 2), (16, 2), (15, 3)):
+        # m = L(P) - L(N0) + 20 + 4 E - L(NV) - 2 nv_exp with P = 2^22, N0 = 1, L(NV) 4 or 5
+        nv = [1, 1, 1, 1] if m_target % 2 == 0 else [2, 2, 1, 1]
+        nv_exp = (64 - half_log(sum(nv)) - m_target) // 2
+        chosen, narrow, m = choose_set(0, 1, power, 0, 0, 0, nv, nv_exp)
+        t.check(m == m_target and chosen == index and not narrow,
+                "m %d chose %d (m %d)" % (m_target, chosen, m))
+    t.check(choose_set(0, 0, power, 0, 0, 0, [1] * 4, 0)[2] == -128, "no count gives m -128")
+    t.check(choose_set(0, 4, [0] * 4, 0, 0, 0, [1] * 4, 0)[0] == 3, "no power gives set 3")
+    t.check(choose_set(0, 4, power, 0, 0, 0, [0] * 4, 0)[:2] == (0, False), "no noise gives set 0")
+
+    # Narrow window at the threshold: p = 2^14 needs no shift, |c|^2 2^16 against T_DS p^2
+    total = 1 << 14
+    for dmrs_type, t_ds in ((0, 0xFCC5), (1, 0xF8D6)):
+        c = int(np.ceil(np.sqrt(t_ds * total * total / 65536.0)))
+        while c * c * 65536 >= t_ds * total * total:
+            c -= 1
+        below = choose_set(dmrs_type, 4, [total // 4] * 4, c, 0, 0, [0] * 4, 0)
+        above = choose_set(dmrs_type, 4, [total // 4] * 4, c + 1, 0, 0, [0] * 4, 0)
+        t.check(not below[1] and below[0] == 0 and above[1] and above[0] == 4,
+                "type %d narrow-window threshold" % (dmrs_type + 1))
+    print("set choice: L(x), the SNR thresholds, the empty cases and the narrow-window threshold")
+
+
 def main():
     t = Checks("model_back_chest")
     rng = np.random.default_rng(51)
@@ -146,6 +239,8 @@ def main():
     check_ports(t)
     check_tables(t)
     check_estimates(t, rng)
+    check_time_modes(t, rng)
+    check_set_choice(t)
     t.done()
 
 
