@@ -10,6 +10,15 @@ $(eval $(call pxo_back_case,top_e2e_dispatch,e2e_dispatch,417))
 $(eval $(call pxo_back_case,top_e2e_first_slot_high,e2e_first_slot_high,418))
 $(eval $(call pxo_back_case,top_e2e_clamp,e2e_clamp,420))
 $(eval $(call pxo_back_case,top_e2e_same_antennas,e2e_same_antennas,421))
+$(eval $(call pxo_back_case,top_e2e_interp_2occ,e2e_interp_2occ,422))
+$(eval $(call pxo_back_case,top_e2e_interp_3occ,e2e_interp_3occ,423))
+$(eval $(call pxo_back_case,top_e2e_interp_4occ,e2e_interp_4occ,424))
+$(eval $(call pxo_back_case,top_e2e_interp_double,e2e_interp_double,425))
+$(eval $(call pxo_back_case,top_e2e_interp_switch,e2e_interp_switch,426))
+$(eval $(call pxo_back_case,top_e2e_auto_30ns,e2e_auto_30ns,427))
+$(eval $(call pxo_back_case,top_e2e_auto_100ns,e2e_auto_100ns,428))
+$(eval $(call pxo_back_case,top_e2e_auto_300ns,e2e_auto_300ns,429))
+$(eval $(call pxo_back_case,top_e2e_auto_300ns_high,e2e_auto_300ns_high,430))
 
 # Longer cases, run with make model-back-cases
 TOP_BACK_LONG := top_e2e_64qam top_e2e_256qam top_e2e_2l top_e2e_3l top_e2e_type1_double \

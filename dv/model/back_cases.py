@@ -387,6 +387,54 @@ def _same_antennas():
                            "antenna 0 in the second slot"])
 
 
+def _interp(name, layers, qam, dmrs_type, mask, double=0, ports=None, cdm_no_data=2,
+            delay=300.0, snr_db=30.0, slots=2, note=""):
+    def make():
+        desc = pdsch(0, 24, layers=layers, qam=qam, dmrs_type=dmrs_type, dmrs_double=double,
+                     dmrs_sym_mask=mask, cdm_no_data=cdm_no_data, ports=ports, time_mode=1)
+        return BackCase(name=name, n_fft=512, slots=[[desc]] * slots,
+                        channel=Channel(delay_spread_ns=delay, doppler_hz=300.0, snr_db=snr_db),
+                        notes=["INTERP, %d layers, DMRS type %d, %s" % (layers, dmrs_type + 1,
+                                                                        note)])
+    return make
+
+
+def _interp_double():
+    type1 = pdsch(0, 24, layers=4, qam=2, dmrs_type=0, dmrs_double=1,
+                  dmrs_sym_mask=(3 << 2) | (3 << 10), cdm_no_data=2, ports=[0, 1, 4, 5],
+                  time_mode=1)
+    type2 = pdsch(2, 20, layers=4, qam=2, dmrs_type=1, dmrs_double=1,
+                  dmrs_sym_mask=(3 << 2) | (3 << 10), cdm_no_data=3, ports=[0, 1, 6, 7],
+                  sym_start=2, sym_count=12, time_mode=1)
+    return BackCase(name="e2e_interp_double", n_fft=512, slots=[[type1], [type2]],
+                    channel=Channel(delay_spread_ns=100.0, doppler_hz=300.0, snr_db=30.0),
+                    notes=["INTERP with double-symbol DMRS at 2-3 and 10-11, type 1 with "
+                           "time-domain covers, then type 2 with three CDM groups"])
+
+
+def _interp_switch():
+    hold_one = pdsch(0, 24, layers=1, qam=2)
+    interp_four = pdsch(0, 24, layers=4, qam=3, time_mode=1,
+                        dmrs_sym_mask=(1 << 2) | (1 << 7) | (1 << 11))
+    hold_four = pdsch(0, 24, layers=4, qam=2, dmrs_type=1, ports=[0, 1, 2, 3])
+    interp_one = pdsch(0, 24, layers=1, qam=1, time_mode=1)
+    return BackCase(name="e2e_interp_switch", n_fft=512,
+                    slots=[[hold_one], [interp_four], [hold_four], [interp_one]],
+                    channel=Channel(delay_spread_ns=100.0, doppler_hz=300.0, snr_db=30.0),
+                    notes=["slots alternating HOLD and INTERP and one and four layers"])
+
+
+def _auto(name, delay, snr_db, layers=2, qam=2, n_fft=512, dmrs_type=0):
+    def make():
+        n_rb = CARRIER_RBS[n_fft]
+        desc = pdsch(0, n_rb, layers=layers, qam=qam, dmrs_type=dmrs_type, time_mode=1)
+        return BackCase(name=name, n_fft=n_fft, slots=[[desc]] * 2,
+                        channel=Channel(delay_spread_ns=delay, doppler_hz=100.0, snr_db=snr_db),
+                        notes=["automatic Wiener set at %g ns rms and %g dB, INTERP, the second "
+                               "slot uses the first slot's choice" % (delay, snr_db)])
+    return make
+
+
 def _full():
     return BackCase(name="e2e_full", n_fft=4096, slots=[[pdsch(0, 273, layers=4, qam=3, prg_size=2)]],
                     grid_offset=1500, backoff=100,
@@ -441,6 +489,20 @@ CASE_TYPES = {
     "e2e_clamp": _clamp,
     "e2e_full": _full,
     "e2e_same_antennas": _same_antennas,
+    "e2e_interp_2occ": _interp("e2e_interp_2occ", 2, 2, 0, (1 << 2) | (1 << 11),
+                               note="occasions at 2 and 11"),
+    "e2e_interp_3occ": _interp("e2e_interp_3occ", 3, 2, 1, (1 << 2) | (1 << 7) | (1 << 11),
+                               ports=[0, 1, 2, 0], note="occasions at 2, 7 and 11"),
+    "e2e_interp_4occ": _interp("e2e_interp_4occ", 4, 1, 0,
+                               (1 << 2) | (1 << 5) | (1 << 8) | (1 << 11),
+                               note="occasions at 2, 5, 8 and 11"),
+    "e2e_interp_double": _interp_double,
+    "e2e_interp_switch": _interp_switch,
+    "e2e_auto_30ns": _auto("e2e_auto_30ns", 30.0, 35.0, layers=1, qam=0, n_fft=1024,
+                           dmrs_type=1),
+    "e2e_auto_100ns": _auto("e2e_auto_100ns", 100.0, 20.0),
+    "e2e_auto_300ns": _auto("e2e_auto_300ns", 300.0, 5.0, qam=0),
+    "e2e_auto_300ns_high": _auto("e2e_auto_300ns_high", 300.0, 35.0, layers=4, qam=3),
     "e2e_dispatch": _dispatch,
     "e2e_first_slot_high": _first_slot_high,
 }

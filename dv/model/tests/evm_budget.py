@@ -142,11 +142,11 @@ def budget(t, dmrs_type, label):
 
     desc = full_band(273, 4, 3, dmrs_type)
     channel = Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None)
-    print("budget: DMRS %s, FFT 4096, 273 RB, 4 layers of 256QAM, 300 ns, no noise, Wiener set 0"
+    print("budget: DMRS %s, FFT 4096, 273 RB, 4 layers of 256QAM, 300 ns, no noise, automatic Wiener set"
           % label)
     out = run_slot(4096, desc, channel, seed=61 + dmrs_type, progress=print)
     x = out["x"]
-    chain = Chain(out, 4096, BACKOFF, 0)
+    chain = Chain(out, 4096, BACKOFF, out["wiener_set"])
     check_mmse_emulation(t, out, label)
 
     # Twin alone, then one stage at a time

@@ -16,11 +16,6 @@ SWEEPS = {
 }
 
 
-def wiener_set(snr_db):
-    """Coefficient set whose design SNR (50, 30, 20 or 10 dB) is nearest the channel's."""
-    return min(range(4), key=lambda k: abs((50, 30, 20, 10)[k] - snr_db))
-
-
 def mean_db(values):
     return 10 * np.log10(np.mean(values))
 
@@ -39,40 +34,46 @@ def main():
     sweep = SWEEPS[args.sweep]
     n_fft = sweep["n_fft"]
     print("sinr: %s sweep, FFT %d, SNR %s dB, rms delay %s ns, 100 Hz Doppler, 4 layers, "
-          "Wiener set of the nearest design SNR" % (args.sweep, n_fft, sweep["snr"], sweep["delays"]))
+          "automatic Wiener set, HOLD and INTERP" % (args.sweep, n_fft, sweep["snr"],
+                                                     sweep["delays"]))
     worst = 0.0
     points = []
-    for delay in sweep["delays"]:
-        for snr in sweep["snr"]:
-            measured = {"bit": [], "twin": []}
-            reported = {"bit": [], "twin": []}
-            for k in range(sweep["slots"]):
-                desc = full_band(CARRIER_RBS[n_fft], 4, 1, 0)
-                channel = Channel(delay_spread_ns=float(delay), doppler_hz=100.0, snr_db=float(snr))
-                out = run_slot(n_fft, desc, channel, seed=1000 * delay + 10 * snr + k,
-                               wiener_set=wiener_set(snr))
-                x = out["x"]
-                measured["bit"].append(1.0 / np.mean(np.abs(out["z_bit"] - x) ** 2, axis=0))
-                measured["twin"].append(1.0 / np.mean(np.abs(out["z_twin"] - x) ** 2, axis=0))
-                reported["bit"].append(np.mean(out["sinr_bit"], axis=0))
-                reported["twin"].append(np.mean(out["sinr_twin"], axis=0))
-            m_bit = mean_db(measured["bit"])
-            m_twin = mean_db(measured["twin"])
-            r_bit = mean_db(reported["bit"])
-            r_twin = mean_db(reported["twin"])
-            print("sinr: %4d ns %3d dB: measured bit-true %.2f dB, twin %.2f dB (%+.3f); "
-                  "reported bit-true %.2f dB, twin %.2f dB (%+.3f)"
-                  % (delay, snr, m_bit, m_twin, m_bit - m_twin, r_bit, r_twin, r_bit - r_twin))
-            worst = max(worst, abs(m_bit - m_twin), abs(r_bit - r_twin))
-            points.append((delay, snr, m_bit - m_twin, r_bit - r_twin))
+    for time_mode, mode in ((0, "HOLD"), (1, "INTERP")):
+        for delay in sweep["delays"]:
+            for snr in sweep["snr"]:
+                measured = {"bit": [], "twin": []}
+                reported = {"bit": [], "twin": []}
+                sets = []
+                for k in range(sweep["slots"]):
+                    desc = full_band(CARRIER_RBS[n_fft], 4, 1, 0, time_mode=time_mode)
+                    channel = Channel(delay_spread_ns=float(delay), doppler_hz=100.0,
+                                      snr_db=float(snr))
+                    out = run_slot(n_fft, desc, channel, seed=1000 * delay + 10 * snr + k)
+                    x = out["x"]
+                    sets.append(out["wiener_set"])
+                    measured["bit"].append(1.0 / np.mean(np.abs(out["z_bit"] - x) ** 2, axis=0))
+                    measured["twin"].append(1.0 / np.mean(np.abs(out["z_twin"] - x) ** 2, axis=0))
+                    reported["bit"].append(np.mean(out["sinr_bit"], axis=0))
+                    reported["twin"].append(np.mean(out["sinr_twin"], axis=0))
+                m_bit = mean_db(measured["bit"])
+                m_twin = mean_db(measured["twin"])
+                r_bit = mean_db(reported["bit"])
+                r_twin = mean_db(reported["twin"])
+                print("sinr: %-6s %4d ns %3d dB, set %s: measured bit-true %.2f dB, twin %.2f dB "
+                      "(%+.3f); reported bit-true %.2f dB, twin %.2f dB (%+.3f)"
+                      % (mode, delay, snr, "/".join(str(x) for x in sets), m_bit, m_twin,
+                         m_bit - m_twin, r_bit, r_twin, r_bit - r_twin))
+                worst = max(worst, abs(m_bit - m_twin), abs(r_bit - r_twin))
+                points.append(("%s %d ns %d dB" % (mode, delay, snr), m_bit - m_twin,
+                               r_bit - r_twin))
     print("sinr: largest difference %.3f dB, limit %.1f dB" % (worst, LIMIT_DB))
 
     # Check only after every point is printed
-    for delay, snr, measured_diff, reported_diff in points:
+    for point, measured_diff, reported_diff in points:
         t.check(abs(measured_diff) <= LIMIT_DB,
-                "%d ns %d dB: measured SINR %+.3f dB from the twin" % (delay, snr, measured_diff))
+                "%s: measured SINR %+.3f dB from the twin" % (point, measured_diff))
         t.check(abs(reported_diff) <= LIMIT_DB,
-                "%d ns %d dB: reported SINR %+.3f dB from the twin" % (delay, snr, reported_diff))
+                "%s: reported SINR %+.3f dB from the twin" % (point, reported_diff))
     t.done()
 
 
