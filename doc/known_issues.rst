@@ -29,20 +29,19 @@ Features not built
 Missed targets and unmeasured figures
 -------------------------------------
 
-- Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, is
-  -31.4 dB for DMRS type 1 and -33.8 dB for type 2 on the bit-true model
-  (``make test-model_back_evm``), against -38 dB. The double-precision twin reaches -50.0 dB
-  and -41.7 dB on the same samples. The worst 1% of REs, on badly conditioned subcarriers,
-  carry 79% (type 1) and 58% (type 2) of the error. The budget by stage
-  (``make model-evm-budget``, table in :doc:`verification`) shows that type 1 is limited by the
-  pivot floor of ``pxo_mmse`` (-31.9 dB added on its own, all of it on the clamped sets) and
-  type 2 by the 16-bit REB word (-36.0 dB added on its own). The REB word also adds -34.6 dB
-  to type 1, about equally through the channel estimate and the data REs, so both changes are
-  needed for type 1. The LS store adds -41.6 dB (type 1) and -42.5 dB (type 2), and every other
-  stage less than -48 dB. Because the type 2 twin reaches only -41.7 dB, type 2 also needs the
-  fixed-point stages together below about -44 dB. Two attempts were made earlier: the LS values
-  and the LS store now keep the REB's resolution, which moved the figures from -26.6 dB and
-  -27.0 dB.
+- Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, with the
+  automatic set choice is -22.8 dB for DMRS type 1 and -24.7 dB for type 2 on the bit-true
+  model, in HOLD and in INTERP alike (``make test-model_back_evm``), against -38 dB. The twin
+  reaches -51.3 dB and -43.1 dB on the same samples. The pivot floor of ``pxo_mmse`` is the
+  limit: relative to each layer's own diagonal element it clamps 79 (type 1) and 53 (type 2)
+  sets of this slot, and on its own it adds -22.5 dB and -25.0 dB of error, all of it on the
+  clamped sets (``make model-evm-budget``, table in :doc:`verification`). On the same slot the
+  earlier floor of 256 gives -35.3 dB and -34.2 dB, so the relative floor costs about 12 dB
+  (type 1) and 10 dB (type 2) here. The 16-bit REB word is the next limit, with -36.8 dB
+  (type 1) and -37.0 dB (type 2) added on its own, about equally through the channel estimate
+  and the data REs. Every other stage adds less than -43 dB. Because the type 2 twin reaches
+  only -43.1 dB, type 2 also needs the fixed-point stages together below about -40 dB. Earlier
+  attempts made the LS values and the LS store keep the REB's resolution.
 - The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
   (target 60 us) has no test yet and is not measured.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
@@ -59,11 +58,26 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Two identical antennas with the noise near zero do not always give a clamped, flagged solve
-  at four layers. When the leading 3 x 3 block of the Gram matrix is itself badly conditioned,
-  rounding can leave the last pivot above the clamp floor, and the set is written unflagged
-  with large weights that saturation keeps in range. A sweep of 3,000 random such channels
-  missed the flag on 6. ``test-mmse_unit`` reports the count without failing on it.
+- Sets flagged for a lost rank report a high SINR. In ``e2e_same_antennas`` (four layers, no
+  noise, antenna 1 a copy of antenna 0) 557 of 576 sets are flagged, and their REs report 15
+  to 21 dB per layer while their errors against the transmitted symbols give -3.8 to 2.1 dB.
+  The LLRs of those REs are small (mean magnitude 12.6 against 84.4 with four antennas) but
+  overconfident for their error. The MMSE page does not say what SINR a flagged set reports,
+  and the clamped solve reports the SINR of the raised pivot. ``model_back_same_antennas``
+  fails on this. The 19 unflagged sets carry the REB's rounding
+  noise, which keeps the estimated noise above zero.
+- The automatic set choice rarely picks the narrow window for small allocations. The lag
+  correlation sums N0 - 2 products against N0 powers, so c^2 / p^2 is about (1 - 2 / N0)^2 lower
+  than the channel's own value. On 24 RB of type 1 a noiseless 30 ns channel measures 0.973
+  against the threshold 0.987, so type 1 needs about 53 RB and type 2 about 36 RB before the
+  narrow window can be chosen at any delay spread.
+- In INTERP the drift rotation of ``pxo_eq`` is still taken relative to occasion g of each
+  group, while the channel of the group is interpolated towards occasion g + 1. With a
+  non-zero ``DRIFT`` the two disagree by the drift between the group's centre and occasion g.
+  No case combines INTERP with ``DRIFT``.
+- The measured post-equalization SINR falls well below the reported one at high SNR, in the
+  twin as in the bit-true model. At 30 dB per-antenna SNR with four layers and 100 Hz Doppler
+  the layers report 23 to 25 dB and measure 10 to 17 dB (``make test-model_back_sinr``).
 - A second PDSCH in a slot is read only after the first one has finished, and the first one's
   last group waits for its last occasion, so the second one's first symbols are read late in
   the next slot. On a 512-point carrier at full rate, a second PDSCH behind a 24-RB two-layer

@@ -400,8 +400,9 @@ with the same noise floor rule, and the exact drift rotation.
    * - ``model_back_mmse``
      - ``bitlen`` and ``sh`` against their definitions, the reciprocal table and its error
        below 2^-19 over 205,000 operands, the residual bound and the SINR tolerance of the MMSE
-       page on 6,000 random and correlated sets, clamps of identical layers, zero sets, and the
-       one-set form against the batch form
+       page on 6,000 random and correlated sets, clamps of identical layers, the clamp of every
+       one of 3,000 four-layer sets with two identical antennas and no noise, no clamp on any set
+       with kappa below 256, zero sets, and the one-set form against the batch form
    * - ``model_back_eq``
      - The RE map against the waveform generator's on 300 random descriptors, the HOLD groups,
        layer estimates against Python integers, the drift phase against its exact angle, exact
@@ -410,12 +411,22 @@ with the same noise floor rule, and the exact drift rotation.
    * - ``model_back_chest``
      - The Gold sequence against py3gpp, port fields and combo order, the sixteen expected
        interpolation errors of the channel-estimation page to 0.1 dB (which ties the
-       generated coefficient rows to the page), the noise rows and weights, and the estimates
-       of noiseless flat channels for three DMRS configurations
+       generated coefficient rows to the page), the noise rows and weights, the estimates
+       of noiseless flat channels for three DMRS configurations, the INTERP weight alpha of the
+       page's example and of seven other groups against the exact centre position, the blend at
+       alpha 0 and 256, an INTERP estimate of a channel that changes between two occasions, and
+       the automatic set choice (L(x), the SNR thresholds, the empty cases and the narrow-window
+       threshold of each DMRS type)
    * - ``model_back_records``
      - The half-range slot rule, dispatch at a slot start, waiting, LATE before and after the
        cut-off, head-of-line blocking, the refused timing-dependent pushes, and the record
        words
+   * - ``model_back_same_antennas``
+     - The case ``e2e_same_antennas`` on the model: two slots of four layers without noise and
+       ``NOISE_FLOOR`` 0, antenna 1 a copy of antenna 0 in the second. The record must count
+       every flagged set, the flagged REs' mean LLR magnitude must be at most a quarter of the
+       four-antenna slot's, and the SINR that flagged sets report must exceed the SINR measured
+       from their errors against the transmitted symbols by at most 3 dB
    * - ``model_back_drift``
      - Two slots with a 40 ppm sampling offset: ``DRIFT`` of the offset's size must improve the
        EVM by more than 10 dB over ``DRIFT`` 0 (-42.0 against -20.6 dB), and the opposite sign
@@ -563,7 +574,9 @@ expected files, so every LLR and record is compared exactly and a mismatch in ``
 ``chest_mmse`` or ``wset`` names the unit before it. ``dv/mk/model_back.mk`` defines
 ``pxo_back_case``, and ``dv/mk/top_back.mk`` registers the cases. Every case runs at one vector
 per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The cases in
-``make test`` are the first eight below. ``make model-back-cases`` runs the others.
+``make test`` are the first eighteen below. ``make model-back-cases`` runs the others. Cases that
+do not write ``CHEST`` use the automatic set choice, so their first slot uses set 0, and the
+case generator prints the set each slot used and chose.
 
 .. list-table:: End-to-end cases
    :header-rows: 1
@@ -598,8 +611,43 @@ per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The 
      - The first slot after reset is 20,479 (see `Open questions`_)
    * - ``top_e2e_clamp``
      - 420
-     - Four layers without noise and ``NOISE_FLOOR`` 0 over three slots, with 4, 1 and 3 weight
-       sets that clamp a pivot
+     - Four layers without noise and ``NOISE_FLOOR`` 0 over three slots, with weight sets that
+       clamp a pivot
+   * - ``top_e2e_same_antennas``
+     - 421
+     - Four layers of 256QAM without noise and ``NOISE_FLOOR`` 0, antenna 1 a copy of antenna 0
+       in the second slot, so that nearly every set of that slot is flagged (557 of 576) and the
+       record counts them
+   * - ``top_e2e_interp_2occ``
+     - 422
+     - INTERP, two layers of 64QAM, DMRS type 1 at 2 and 11, 300 Hz Doppler
+   * - ``top_e2e_interp_3occ``
+     - 423
+     - INTERP, three layers of 64QAM, DMRS type 2 at 2, 7 and 11
+   * - ``top_e2e_interp_4occ``
+     - 424
+     - INTERP, four layers of 16QAM, DMRS type 1 at 2, 5, 8 and 11
+   * - ``top_e2e_interp_double``
+     - 425
+     - INTERP with double-symbol DMRS at 2-3 and 10-11, type 1 with time-domain covers, then
+       type 2 with three CDM groups without data
+   * - ``top_e2e_interp_switch``
+     - 426
+     - Four slots: HOLD with one layer, INTERP with four layers and three occasions, HOLD with
+       four layers of type 2, INTERP with one layer
+   * - ``top_e2e_auto_30ns``
+     - 427
+     - Automatic set at 30 ns rms and 35 dB, 1,024-point carrier of 51 RB, one layer, DMRS
+       type 2: the first slot chooses set 7 and the second set 5 (narrow window)
+   * - ``top_e2e_auto_100ns``
+     - 428
+     - Automatic set at 100 ns rms and 20 dB, two layers, INTERP: set 2 (wide window)
+   * - ``top_e2e_auto_300ns``
+     - 429
+     - Automatic set at 300 ns rms and 5 dB, two layers of QPSK, INTERP: set 3
+   * - ``top_e2e_auto_300ns_high``
+     - 430
+     - Automatic set at 300 ns rms and 35 dB, four layers of 256QAM, INTERP: set 1
    * - ``top_e2e_64qam``
      - 403
      - One layer of 64QAM at 28 dB, 51 RB, PRG of 4 RBs, Wiener set 5

@@ -112,6 +112,11 @@ def db(power):
     return 10 * np.log10(power) if power > 0 else -np.inf
 
 
+def added_text(power):
+    """Added error in dB, or "none" when the stage leaves the twin's error unchanged or lower."""
+    return "%13.2f" % db(power) if power > 0 else "%13s" % "none"
+
+
 def check_mmse_emulation(t, out, label):
     """Compare the staged MMSE with every stage on against the bit-true weights."""
     from pxo_model.mmse import mmse_sets
@@ -164,19 +169,19 @@ def budget(t, dmrs_type, label):
         power = error_power(z, x)
         added = power - base
         rows.append((name, text, db(power), db(added), worst_share(z, x), counted))
-        print("budget: %s: %-34s %9.2f %13.2f %9.0f%%" % (label, text, db(power), db(added),
-                                                         100 * worst_share(z, x)))
+        print("budget: %s: %-34s %9.2f %s %9.0f%%" % (label, text, db(power), added_text(added),
+                                                     100 * worst_share(z, x)))
 
     # Every stage together against the bit-true model
     z_all = chain.run(ALL_STAGES)
     all_db = db(error_power(z_all, x))
     bit_db = evm_db(out["z_bit"], x)
-    print("budget: %s: %-34s %9.2f %13.2f %9.0f%%" % (label, "every stage above together", all_db,
-                                                     db(error_power(z_all, x) - base),
-                                                     100 * worst_share(z_all, x)))
-    print("budget: %s: %-34s %9.2f %13.2f %9.0f%%" % (label, "bit-true model", bit_db,
-                                                     db(error_power(out["z_bit"], x) - base),
-                                                     100 * worst_share(out["z_bit"], x)))
+    print("budget: %s: %-34s %9.2f %s %9.0f%%" % (label, "every stage above together", all_db,
+                                                 added_text(error_power(z_all, x) - base),
+                                                 100 * worst_share(z_all, x)))
+    print("budget: %s: %-34s %9.2f %s %9.0f%%" % (label, "bit-true model", bit_db,
+                                                 added_text(error_power(out["z_bit"], x) - base),
+                                                 100 * worst_share(out["z_bit"], x)))
     t.check(abs(all_db - bit_db) <= ALL_AGREE_DB,
             "%s: every stage together gives %.2f dB, the bit-true model %.2f dB" % (label, all_db,
                                                                                    bit_db))

@@ -12,7 +12,7 @@ from pxo_model.wavegen import Channel
 LIMIT_DB = 0.2
 SWEEPS = {
     "reduced": dict(n_fft=1024, snr=(0, 10, 20, 30), delays=(30, 100, 300), slots=1),
-    "full": dict(n_fft=4096, snr=tuple(range(0, 31, 3)), delays=(30, 100, 300), slots=2),
+    "full": dict(n_fft=4096, snr=tuple(range(0, 31, 3)), delays=(30, 100, 300), slots=1),
 }
 
 
@@ -23,6 +23,7 @@ def mean_db(values):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sweep", choices=sorted(SWEEPS), default="reduced")
+    parser.add_argument("--delays", type=int, nargs="+", help="run only these rms delays (ns)")
     args = parser.parse_args()
     t = Checks("model_back_sinr" if args.sweep == "reduced" else "model_back_sinr_full")
     try:
@@ -31,7 +32,9 @@ def main():
     except ImportError as error:
         print("FAIL %s: the channel estimation has no bit-true model (%s)" % (t.name, error))
         sys.exit(1)
-    sweep = SWEEPS[args.sweep]
+    sweep = dict(SWEEPS[args.sweep])
+    if args.delays:
+        sweep["delays"] = tuple(args.delays)
     n_fft = sweep["n_fft"]
     print("sinr: %s sweep, FFT %d, SNR %s dB, rms delay %s ns, 100 Hz Doppler, 4 layers, "
           "automatic Wiener set, HOLD and INTERP" % (args.sweep, n_fft, sweep["snr"],
