@@ -448,23 +448,28 @@ figure before they check it. ``make test`` runs the reduced SINR sweep. The full
      - Target
    * - ``model_back_evm``
      - FFT 4,096, 273 RB, four layers of 256QAM, DMRS type 1 and type 2 at symbols 2 and 11,
-       two CDM groups without data, wideband PRG, Wiener set 0, 300 ns rms exponential delay
-       profile, no Doppler, no noise
-     - Post-equalization EVM of the bit-true model -38 dB or better for each DMRS type
+       two CDM groups without data, wideband PRG, HOLD and INTERP, the automatic set, 300 ns
+       rms exponential delay profile, no Doppler, no noise. A first slot makes the set choice
+       and the second is measured
+     - Post-equalization EVM of the bit-true model -38 dB or better for each DMRS type and
+       time mode
    * - ``model_back_sinr``
-     - FFT 1,024, 51 RB, four layers of 16QAM, one slot per point, SNR 0, 10, 20 and 30 dB,
-       rms delay 30, 100 and 300 ns, 100 Hz Doppler, the Wiener set whose design SNR is
-       nearest
+     - FFT 1,024, 51 RB, four layers of 16QAM, SNR 0, 10, 20 and 30 dB, rms delay 30, 100 and
+       300 ns, 100 Hz Doppler, HOLD and INTERP, the automatic set, one measured slot per
+       point after the slot that makes the choice
      - Mean SINR of the bit-true model within 0.2 dB of the twin at every point, both measured
        from the error of the layer estimates and as reported in the weight sets
    * - ``model_back_sinr_full`` (``make model-sinr``)
-     - FFT 4,096, 273 RB, SNR 0 to 30 dB in steps of 3 dB, the same delays, two slots per point
+     - FFT 4,096, 273 RB, SNR 0 to 30 dB in steps of 3 dB, the same delays and modes, one
+       measured slot per point. ``--delays`` runs part of the delays, so you can spread the
+       sweep over several processes, and a run of the whole sweep needs ``TEST_TIMEOUT`` of
+       about 5,400 s
      - The same
 
-Both sweeps and the EVM measurement have been run on the model as it stands, with these
-results. The measured SINRs of the two models agree within 0.02 dB at every point. The
-reported SINRs agree within 0.01 dB up to 20 dB SNR, and above that the bit-true model reports
-up to 0.05 dB less, because its noise estimate includes the REB's rounding.
+The measurements were run on the model with the automatic set choice, the INTERP mode and
+the relative pivot floor, with these results. In the reduced sweep the measured SINRs of the
+two models agree within 0.09 dB and the reported ones within 0.05 dB, and the bit-true model
+reports slightly less at 30 dB, because its noise estimate includes the REB's rounding.
 
 .. list-table:: Accuracy results
    :header-rows: 1
@@ -473,32 +478,36 @@ up to 0.05 dB less, because its noise estimate includes the REB's rounding.
    * - Measurement
      - Make target
      - Result
-   * - EVM, DMRS type 1
+   * - EVM, DMRS type 1, HOLD and INTERP
      - ``test-model_back_evm``
-     - Bit-true -31.4 dB, twin -50.0 dB. Target missed (see :doc:`known_issues`)
-   * - EVM, DMRS type 2
+     - Bit-true -22.8 dB in both modes, twin -51.3 dB. Target missed (see :doc:`known_issues`)
+   * - EVM, DMRS type 2, HOLD and INTERP
      - ``test-model_back_evm``
-     - Bit-true -33.8 dB, twin -41.7 dB. Target missed
-   * - SINR, reduced sweep
+     - Bit-true -24.7 dB in both modes, twin -43.1 dB. Target missed
+   * - SINR, reduced sweep, HOLD and INTERP
      - ``test-model_back_sinr``
-     - Largest difference 0.05 dB over 12 points. Target met
+     - Largest difference 0.086 dB over 24 points (HOLD, 300 ns, 30 dB). Target met
    * - SINR, full sweep
      - ``model-sinr``
-     - Largest difference 0.025 dB over 33 points (10 minutes). Target met
+     - FULL_SWEEP_RESULT
+
+The EVM slot has no Doppler, so its two occasions carry the same channel and INTERP gives the
+HOLD figure.
 
 EVM budget
 ~~~~~~~~~~
 
-``make model-evm-budget`` splits the EVM of the ``model_back_evm`` slots by fixed-point stage.
-It runs the twin on the same samples with the rounding of exactly one stage of the bit-true
-model applied and every other stage in double precision, and it prints each stage's EVM and
-the error power that the stage adds to the twin's. The stage rows follow the unit pages: the
-REB word is the exact DFT rounded to 16 bits at the symbol's FFT exponent, the LS store and the
-Wiener output are the 16-bit values of ``pxo_chest`` at its store and channel exponents, and the
-Gram, floor, LDL, solve and weight stages are the roundings of the ``pxo_mmse`` page, emulated
-in floating point. With every MMSE stage applied, the emulation reproduces the bit-true weights
-of the slot exactly, which the target checks. The target is not part of ``make test``, and it
-takes about a minute.
+``make model-evm-budget`` splits the EVM of the ``model_back_evm`` slots (HOLD) by fixed-point
+stage. It runs the twin on the same samples with the rounding of exactly one stage of the
+bit-true model applied and every other stage in double precision, and it prints each stage's
+EVM and the error power that the stage adds to the twin's. The stage rows follow the unit
+pages: the REB word is the exact DFT rounded to 16 bits at the symbol's FFT exponent, the LS
+store and the Wiener output are the 16-bit values of ``pxo_chest`` at its store and channel
+exponents, and the Gram, floor, LDL, solve and weight stages are the roundings and the pivot
+floor of the ``pxo_mmse`` page, emulated in floating point. With every MMSE stage applied, the
+emulation reproduces the bit-true weights of the slot exactly, and the target checks this and
+that all stages together come within 1 dB of the bit-true model. The target is not part of
+``make test``, and it takes about three minutes.
 
 .. list-table:: Error added by each stage, in dB below the signal (``make model-evm-budget``)
    :header-rows: 1
@@ -508,63 +517,61 @@ takes about a minute.
      - Type 1
      - Type 2
    * - REB word, both uses
-     - -34.6
-     - -36.0
+     - -36.8
+     - -37.0
    * - REB word at the estimator input only
-     - -37.9
-     - -39.5
+     - -39.9
+     - -39.8
    * - REB word at the equalizer input only
-     - -36.7
-     - -39.0
+     - -39.4
+     - -40.2
    * - REB as built, with the FFT's internal rounding
-     - -34.6
-     - -36.4
+     - -36.7
+     - -37.0
    * - LS store
-     - -41.6
-     - -42.5
+     - -43.5
+     - -43.9
    * - Wiener coefficients (Q3.13)
-     - -58.8
-     - -63.4
+     - -62.3
+     - -61.1
    * - Wiener output (16-bit channel sets)
-     - -55.7
-     - -59.5
+     - -56.1
+     - -58.3
    * - Gram matrix and block scaling
-     - -55.6
-     - -88.8
-   * - Pivot floor (``D_FLOOR``)
-     - -31.9
-     - -43.0
+     - -62.9
+     - none
+   * - Pivot floor
+     - -22.5
+     - -25.0
    * - LDL rounding
-     - -48.5
-     - -59.1
+     - -55.5
+     - -66.9
    * - Solve
-     - -50.3
-     - -60.5
+     - -63.5
+     - -59.7
    * - Weights (bias, unbiasing, 16-bit output)
-     - -55.7
-     - -67.7
+     - none
+     - -69.1
    * - Equalizer output
-     - -80.9
-     - -78.3
+     - -80.0
+     - -80.0
    * - Twin alone (EVM)
-     - -50.0
-     - -41.7
+     - -51.3
+     - -43.1
    * - Every stage together (EVM)
-     - -31.9
-     - -33.9
+     - -22.4
+     - -24.7
    * - Bit-true model (EVM)
-     - -31.4
-     - -33.8
+     - -22.8
+     - -24.7
 
-Against the -38 dB target, DMRS type 1 is limited by the pivot floor and type 2 by the REB word.
-Two stages each add more error than the target on their own: the REB word (type 1 and 2) and
-the pivot floor (type 1). The REB word hurts the channel estimate and the data REs about
-equally, so a wider word only in the LS path would not be enough. The pivot floor error sits
-entirely on the sets that it clamps (11 in the bit-true type 1 slot), because raising a pivot of a badly
-conditioned subcarrier to 256 biases the weakest layer of that subcarrier. Note that the type 2
-twin leaves only 3.7 dB to the target, so the sum of all fixed-point stages must stay below
-about -44 dB for type 2. The worst 1% of REs carry 56% to 100% of the added error in every row,
-which shows that badly conditioned subcarriers amplify each stage.
+"none" means that the stage alone leaves the error at or below the twin's. Against the -38 dB
+target both DMRS types are limited by the pivot floor, which clamps 79 (type 1) and 53 (type 2)
+sets of the slot and puts all of its error on them. The REB word is the only other stage that
+adds more error than the target on its own, and it hurts the channel estimate and the data REs
+about equally, so a wider word only in the LS path would not be enough. Note that the type 2
+twin leaves only 5 dB to the target. In every row the worst 1% of REs carry about half or more
+of the added error, which shows that badly conditioned subcarriers amplify each stage.
 
 End-to-end cases
 ~~~~~~~~~~~~~~~~
