@@ -707,6 +707,13 @@ These points of the specification are not settled, and the tests avoid depending
   written them. ``top_e2e_first_slot_high`` shows it and fails until this is settled.
 - ``prg_size`` 3 is not refused by the descriptor checks, and the channel-estimation page does
   not say how it segments the allocation. The model refuses it.
+- The automatic set choice is made "once per processed slot" from "the previous slot that the
+  unit processed". When two descriptors share a slot, the page does not say whether the second
+  one is a slot of its own. The model treats every dispatched descriptor as a processed slot,
+  so the second descriptor uses the choice of the first. ``top_e2e_bwp`` has two descriptors in
+  one slot and depends on this.
+- The ``chest_trk_meas`` output and the ``SEL_*`` status registers are not modelled, because no
+  case reads them.
 
 Mutants
 -------
