@@ -489,7 +489,8 @@ reports slightly less at 30 dB, because its noise estimate includes the REB's ro
      - Largest difference 0.086 dB over 24 points (HOLD, 300 ns, 30 dB). Target met
    * - SINR, full sweep
      - ``model-sinr``
-     - FULL_SWEEP_RESULT
+     - Largest difference 0.032 dB over 66 points (HOLD, 100 ns, 30 dB, reported SINR), 0.018 dB
+       for the measured SINR. Target met. Run as three processes, one per delay, in 30 minutes
 
 The EVM slot has no Doppler, so its two occasions carry the same channel and INTERP gives the
 HOLD figure.

@@ -80,10 +80,10 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, 256QAM, DMRS type 1 (bit-true model) | -38 dB or better | -31.4 dB (missed) | `make test-model_back_evm` |
-| Same, DMRS type 2 (bit-true model) | -38 dB or better | -33.8 dB (missed) | `make test-model_back_evm` |
-| Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz | within 0.2 dB | 0.050 dB worst (reduced sweep) | `make test-model_back_sinr` |
-| Same, full sweep of 33 points | within 0.2 dB | 0.025 dB worst | `make model-sinr` |
+| Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, 256QAM, DMRS type 1, automatic set, HOLD and INTERP (bit-true model) | -38 dB or better | -22.8 dB (missed) | `make test-model_back_evm` |
+| Same, DMRS type 2 (bit-true model) | -38 dB or better | -24.7 dB (missed) | `make test-model_back_evm` |
+| Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz, automatic set, HOLD and INTERP | within 0.2 dB | 0.086 dB worst (reduced sweep of 24 points) | `make test-model_back_sinr` |
+| Same, full sweep of 66 points | within 0.2 dB | 0.032 dB worst | `make model-sinr` |
 | FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 
