@@ -111,6 +111,22 @@ Failing tests
   samples ahead of a held port, 25 vectors are discarded on each of them where the test expects
   24 (40 less the 16 samples of skew the ports may have without loss).
 - ``model_back_evm`` fails on the missed EVM target above.
+- ``model_back_same_antennas`` fails because flagged sets overstate their SINR (see
+  Weaknesses).
+- Fifteen end-to-end cases differ from the model, each at its first set, because the RTL does
+  not yet follow the current channel-estimation and MMSE pages. Each difference was reproduced
+  exactly by the model with the earlier rule:
+
+  - INTERP: the RTL sends the HOLD channel set of an INTERP group (``top_e2e_interp_2occ``,
+    ``_3occ``, ``_4occ``, ``_double``, ``_switch`` and the four ``top_e2e_auto_*`` cases, which
+    use INTERP).
+  - Automatic set choice: the RTL keeps set 0 in later slots when ``CHEST`` is not written
+    (``top_e2e_type2_double``, ``top_e2e_bwp``, ``top_e2e_dispatch``).
+  - Pivot floor: the RTL floors pivots at 256 rather than at 1/256 of their own diagonal
+    element (``top_e2e_4l``, ``top_e2e_clamp``, ``top_e2e_same_antennas``).
+
+  These runs used a testbench build at ``-O0`` because the default build did not finish on the
+  loaded machine. The longer cases of ``make model-back-cases`` were not run.
 - The twelve longer end-to-end cases of ``make model-back-cases`` (64QAM, 256QAM, two and three
   layers, double-symbol type 1, four occasions, SSB and rate matching, random and long sink
   stalls, 10 ppm sampling offset, SIB1 with ``ref_rb``, a full 4,096-point carrier) run outside
