@@ -113,7 +113,7 @@ Failing tests
 - ``model_back_evm`` fails on the missed EVM target above.
 - ``model_back_same_antennas`` fails because flagged sets overstate their SINR (see
   Weaknesses).
-- Fifteen end-to-end cases differ from the model, each at its first set, because the RTL does
+- Fifteen end-to-end cases differ from the model, each at its first differing set, because the RTL does
   not yet follow the current channel-estimation and MMSE pages. Each difference was reproduced
   exactly by the model with the earlier rule:
 
@@ -123,7 +123,10 @@ Failing tests
   - Automatic set choice: the RTL keeps set 0 in later slots when ``CHEST`` is not written
     (``top_e2e_type2_double``, ``top_e2e_bwp``, ``top_e2e_dispatch``).
   - Pivot floor: the RTL floors pivots at 256 rather than at 1/256 of their own diagonal
-    element (``top_e2e_4l``, ``top_e2e_clamp``, ``top_e2e_same_antennas``).
+    element (``top_e2e_4l``, ``top_e2e_clamp``, ``top_e2e_same_antennas``). The unit tests
+    ``mmse_unit`` and ``mmse_unit_full`` fail their bit-exact comparison with the model for
+    the same reason (267 and 74 sets, every shown one a set that the model clamps), while
+    their residual, SINR and clamp checks pass.
 
   These runs used a testbench build at ``-O0`` because the default build did not finish on the
   loaded machine. The longer cases of ``make model-back-cases`` were not run.
