@@ -13,7 +13,7 @@ from .records import (STATUS_OK, Push, dispatch, grid_from_front, late_record_wo
 INFLIGHT_DEPTH = 8
 
 # Register reset values of the back end
-RESET_REGS = dict(drift=0, chest=0, noise_floor=0x0010, llr_scale=0x0100)
+RESET_REGS = dict(drift=0, chest=0x8, noise_floor=0x0010, llr_scale=0x0100)
 
 
 @dataclass
@@ -54,6 +54,7 @@ class BackResult:
     record_lines: list = field(default_factory=list)
     chest_lines: list = field(default_factory=list)
     wset_lines: list = field(default_factory=list)
+    chest: object = None
 
 
 def back_registers(scenario):
@@ -154,12 +155,6 @@ class ReplayChest:
         return out
 
 
-def model_chest(desc, idx, context):
-    """Channel sets of one descriptor from the bit-true DMRS and channel-estimation models."""
-    from .chest import channel_sets
-    return channel_sets(desc, idx, context)
-
-
 @dataclass
 class SlotContext:
     """What the back-end units read for one slot besides its descriptor."""
@@ -189,15 +184,19 @@ def desc_key(desc):
     return tuple(words)
 
 
-def run_back(scenario, front, chest=model_chest, progress=None, sums=False, reuse=False,
-             dumps=True):
+def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False, dumps=True):
     """Back end of a case. ``front`` is the FrontResult of the same scenario and waveform.
 
-    sums: expect_llr.txt carries one checksum line per slot instead of its beats. reuse: a
-    slot whose descriptor (tag and frame number aside) and REB contents equal those of an
-    earlier slot takes that slot's channel sets, weights and LLRs instead of computing them
-    again, which is exact because the back end keeps no state from slot to slot. dumps: keep
-    the channel and weight dumps."""
+    ``chest`` gives the channel sets of a descriptor, by default a fresh bit-true
+    ``chest.ModelChest``, which the result keeps. sums: expect_llr.txt carries one checksum
+    line per slot instead of its beats. reuse: a slot whose descriptor (tag and frame number
+    aside), REB contents and channel-estimator state (the set that the automatic choice
+    carries) equal those of an earlier slot takes that slot's channel sets, weights, LLRs and
+    estimator state instead of computing them again, which is exact because the results
+    depend on nothing else. dumps: keep the channel and weight dumps."""
+    if chest is None:
+        from .chest import ModelChest
+        chest = ModelChest()
     if len(front.setups) != 1:
         raise ValueError("the back-end model takes one enable segment")
     regs = back_registers(scenario)
@@ -208,7 +207,7 @@ def run_back(scenario, front, chest=model_chest, progress=None, sums=False, reus
     pushes = pushes_of(scenario)
     grid = grid_from_front([s.fram for s in front.symbols if s.segment == 0])
     outcomes = dispatch(pushes, grid, n_fft + cp_length(n_fft, 1))
-    result = BackResult(outcomes=outcomes)
+    result = BackResult(outcomes=outcomes, chest=chest)
 
     records = {}
     dispatched = 0
@@ -235,10 +234,15 @@ def run_back(scenario, front, chest=model_chest, progress=None, sums=False, reus
         # Channel sets, weights and LLRs of the slot
         arrays = (re, im, exponent, sat_count, written)
         earlier = None
+        state = getattr(chest, "next_set", None)
         if reuse:
-            earlier = next((entry for entry in computed if _same_input(entry, desc, arrays)), None)
+            earlier = next((entry for entry in computed
+                            if entry["state"] == state and _same_input(entry, desc, arrays)), None)
         if earlier is not None:
             channel, weights, eq = earlier["channel"], earlier["weights"], earlier["eq"]
+            if earlier["choice"] is not None:
+                chest.next_set = earlier["state_after"]
+                chest.choices.append(dict(earlier["choice"], abs_slot=desc.abs_slot, tag=desc.tag))
             if progress:
                 progress("back: seq %d slot %d has the input of slot %d, results reused"
                          % (push.seq, desc.abs_slot, earlier["abs_slot"]))
@@ -249,8 +253,11 @@ def run_back(scenario, front, chest=model_chest, progress=None, sums=False, reus
             eq = equalize_slot(desc, re, im, exponent, sat_count, weights, fft_code, front.n_rb,
                                regs["drift"], regs["llr_scale"])
             if reuse:
+                choices = getattr(chest, "choices", None)
                 computed.append(dict(words=desc_key(desc), arrays=arrays, channel=channel,
-                                     weights=weights, eq=eq, abs_slot=desc.abs_slot))
+                                     weights=weights, eq=eq, abs_slot=desc.abs_slot, state=state,
+                                     state_after=getattr(chest, "next_set", None),
+                                     choice=choices[-1] if choices else None))
         clamp_count = min(int(sum(int(w.clamp.sum()) for w in weights)), 0xFFFF)
         slot = BackSlot(desc=desc, seq=push.seq, idx=idx, channel=channel, weights=weights,
                         eq=eq, clamp_count=clamp_count)
