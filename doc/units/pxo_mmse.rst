@@ -226,7 +226,7 @@ LDL factorization
 S starts as the lower triangle of A. The columns j = 0, 1, 2, 3 are processed in this order, and
 within a column the steps run in this order:
 
-1. Pivot. d_j = Re S[j][j]. The floor of the column is F_j = max(256, floor(A[j][j] / 256)),
+1. Pivot. d_j = Re S[j][j]. The floor of the column is F_j = max(256, floor(A[j][j] / 4,096)),
    with A[j][j] the scaled diagonal element before the factorization (noise load included). If
    j < L and d_j < F_j, d_j = F_j and the set is flagged as clamped.
 2. (r_j, k_j) = recip(d_j).
@@ -296,16 +296,19 @@ Clamp
 A set whose factorization clamped at least one pivot of an active layer is written like any
 other, and ``mmse_ctl_clamp`` pulses with ``mmse_ctl_clamp_idx`` = ``idx`` in the cycle the set
 is written. Clamping replaces the pivot, so the weights solve a matrix whose pivots are at
-least 2^-8 of their own diagonal element and at least 2^-14 of the largest one. No value in the
+least 2^-12 of their own diagonal element and at least 2^-14 of the largest one. No value in the
 pipeline overflows, because every stage saturates.
 
 The floor follows each layer's own diagonal element, because a pivot is the part of that
 element that the earlier layers do not explain, and a loss of rank shows as a pivot that is
 small against it. Exact arithmetic gives d_j / A[j][j] >= 1 / kappa, so a set with kappa
-below 256 is never flagged. A singular Gram matrix (two identical layers, or two identical
+below 4,096 is never flagged. A singular Gram matrix (two identical layers, or two identical
 antennas at four layers, with no noise) leaves in its last pivot only the rounding error of
-the earlier columns, which stays below 2^-9 of the diagonal for the channels of
-``make test-mmse_unit``, so such a set is always flagged. Two identical antennas with fewer
+the earlier columns, which is usually but not always below 2^-12 of the diagonal, so a few
+such sets are solved unflagged (9 of 3,000 random channels in ``make test-model_back_mmse``).
+The floor is not raised to catch them, because a floor of 2^-8 of the diagonal clamps the
+badly conditioned subcarriers of ordinary 4 x 4 channels and costs about 12 dB of EVM on the
+300 ns noiseless slot (``make model-evm-budget``). Two identical antennas with fewer
 than four layers leave the Gram matrix regular, because the layers' columns are still
 independent, and the set is solved and checked like any other.
 

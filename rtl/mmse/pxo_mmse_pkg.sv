@@ -19,7 +19,7 @@ package pxo_mmse_pkg;
   localparam int unsigned TABLE_BITS = 9;
   localparam int unsigned TABLE_W = 19;
   localparam int unsigned D_FLOOR = 256;
-  localparam int unsigned FLOOR_SHIFT = 8;
+  localparam int unsigned FLOOR_SHIFT = 12;
   localparam int unsigned FLOOR_W = A_W - FLOOR_SHIFT;
   localparam int unsigned UNIT = 1 << 21;
   localparam int unsigned BETA_MIN = 1 << 11;

@@ -154,7 +154,7 @@ def mmse_sets(h_re, h_im, h_exp, nv, nv_exp, noise_floor, layers):
     clamp = np.zeros(n, dtype=bool)
     for j in range(N_LAYER):
         # Floor each pivot against its own scaled diagonal element, noise load included
-        floor = np.maximum(D_FLOOR, a_re[:, j, j] >> 8)
+        floor = np.maximum(D_FLOOR, a_re[:, j, j] >> 12)
         d = s_re[:, j, j]
         low = active[:, j] & (d < floor)
         clamp |= low

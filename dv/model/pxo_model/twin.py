@@ -155,7 +155,7 @@ def mmse_staged(h, h_exp, sigma2, layers, stages=()):
     for j in range(layers):
         d = np.real(big_s[:, j, j])
         if "floor" in stages:
-            floor = np.maximum(256.0, np.floor(diagonal[:, j] / 256))
+            floor = np.maximum(256.0, np.floor(diagonal[:, j] / 4096))
             d = np.where(d < floor, floor, d)
         inv_d[:, j], k[:, j] = _recip_float(np.maximum(d, 2.0 ** -60), ldl_q)
         for i in range(j + 1, layers):
