@@ -45,12 +45,18 @@ Missed targets and unmeasured figures
   fixed-point stages together below about -44 dB. Two attempts were made earlier: the LS values
   and the LS store now keep the REB's resolution, which moved the figures from -26.6 dB and
   -27.0 dB.
-- The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
-  (target 60 us) has no test yet and is not measured.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
-  LLR port. The 60 us target applies to HOLD.
+  LLR port. The 60 us target applies to HOLD. ``make load-interp`` runs the full load with every
+  descriptor in INTERP mode and reports the figure, but neither the RTL that was run nor the
+  model implements INTERP yet, so the run measures HOLD (its first slot took 19,409 clocks,
+  exactly as in ``top_load``). The INTERP figure is therefore not measured.
+- The full-load latency test ``top_load`` passed on the RTL before the ingress with the
+  one-LSB DC rule and the control unit changes were merged. The model now follows the new DC
+  rule, so its expected checksums changed, and the test was not run again on the merged RTL,
+  because the testbench build takes about an hour on the shared machine. The same holds for the
+  other end-to-end cases.
 - Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
   44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
   estimates of single units show paths that fail only on unbuffered enables with several

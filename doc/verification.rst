@@ -697,6 +697,33 @@ to the cycle its last LLR is accepted, with a resolution of one clock, and fails
 takes more than 22,118 clocks (60 us). ``make load-interp`` runs the same load with every
 descriptor in INTERP mode and reports the figure without a limit.
 
+.. list-table:: Full-load latency results
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - RE map
+     - Best
+     - Worst
+     - Limit
+   * - Type 1 at 2 and 11 (example slot)
+     - 19,308 clocks
+     - 19,541 clocks
+     - 22,118 clocks
+   * - Type 2, data on the third CDM group
+     - 19,301 clocks
+     - 19,551 clocks (53.04 us)
+     - 22,118 clocks
+   * - Double symbol at 2-3 and 10-11
+     - 19,264 clocks
+     - 19,482 clocks
+     - 22,118 clocks
+
+These figures come from ``make test-top_load`` on the RTL before the ingress's one-LSB DC rule
+was merged. On a shared machine with a load of about 30 on 8 cores, the case took 5 to 8
+minutes to generate (1.5 minutes of processor time, 1.4 GB), and the simulation of its
+7.4 million clocks took 15 minutes. The build of the testbench took 60 minutes there (30
+minutes of processor time). The test adds about 20 minutes of one core to ``make test``.
+
 Open questions
 --------------
 

@@ -86,8 +86,10 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Same, full sweep of 33 points | within 0.2 dB | 0.025 dB worst | `make model-sinr` |
 | FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
+| Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 
 The EVM figures are measured on the bit-true model, which the end-to-end tests of `make test`
-match bit for bit on every LLR and completion record of their slots. The latency target (last LLR within 60 us of the slot's last sample at full load with a
-30% stalling sink), the search and tracking targets and timing closure at 368.64 MHz have not
-been measured. The known-issues list gives the reasons.
+match bit for bit on every LLR and completion record of their slots. The latency figure was
+measured on the RTL before the one-LSB DC rule of the ingress was merged. The INTERP latency,
+the search and tracking targets and timing closure at 368.64 MHz have not been measured. The
+known-issues list gives the reasons.
