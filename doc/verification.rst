@@ -395,6 +395,41 @@ Not covered yet
 - A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
   because a case file does not carry the layer count and modulation of its slots.
 
+Front-end model self-test
+-------------------------
+
+``make test-model_front`` checks the front-end model against its unit pages without the RTL.
+
+.. list-table:: Checks of ``model_front``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - What it shows
+   * - Accounting
+     - Spans, windows, slips and slot numbers of the grid at four FFT sizes, offsets and slip
+       patterns
+   * - Grid restart
+     - A restart into symbol 6 in the middle of a slot keeps the slot number, a restart into
+       symbol 0 starts the next slot, and a restart inside the grid offset ends the offset and
+       leaves the written number to the next symbol 0. Windows that end after the restart vector
+       are dropped, and the grid goes on from the restart with the rotation at zero
+   * - Slip compensation
+     - Six slips in one slot leave every FFT input equal to the unslipped one
+   * - Ingress
+     - The removed DC value steps one LSB per block and reaches a constant offset, the NCO
+       derotates a tone, tracking loads change the NCO word exactly from their vector with a
+       continuous phase, and the bit-true ingress agrees with its twin
+   * - DC removal floor
+     - On a noiseless full 1,024-point carrier of four layers of 256QAM, the worst symbol's REB
+       error with DC removal must stay within 0.5 dB of the no-DC figure plus one LSB step at
+       20 log10(r) dB below a signal of r LSB rms per part, the floor of the ingress page. The
+       test prints the figure with and without the DC subcarrier. It runs last, and it fails
+       today (see :doc:`known_issues`)
+   * - Case files
+     - Descriptor words, scenario text, ``antenna.hex`` and ``fft_reb`` lines read back as
+       written
+
 Back-end model and end-to-end cases
 -----------------------------------
 
