@@ -50,8 +50,8 @@ Missed targets and unmeasured figures
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. The 60 us target applies to HOLD. ``make load-interp`` runs the full load with every
   descriptor in INTERP mode and reports the figure, but neither the RTL that was run nor the
-  model implements INTERP yet, so the run measures HOLD (its first slot took 19,409 clocks,
-  exactly as in ``top_load``). The INTERP figure is therefore not measured.
+  model implements INTERP yet, so the run measures HOLD (worst 19,551 clocks at slot 107 and
+  every slot exactly as in ``top_load``). The INTERP figure is therefore not measured.
 - The full-load latency test ``top_load`` passed on the RTL before the ingress with the
   one-LSB DC rule and the control unit changes were merged. The model now follows the new DC
   rule, so its expected checksums changed, and the test was not run again on the merged RTL,
