@@ -52,11 +52,12 @@ Missed targets and unmeasured figures
   descriptor in INTERP mode and reports the figure, but neither the RTL that was run nor the
   model implements INTERP yet, so the run measures HOLD (worst 19,551 clocks at slot 107 and
   every slot exactly as in ``top_load``). The INTERP figure is therefore not measured.
-- The full-load latency test ``top_load`` passed on the RTL before the ingress with the
-  one-LSB DC rule and the control unit changes were merged. The model now follows the new DC
-  rule, so its expected checksums changed, and the test was not run again on the merged RTL,
-  because the testbench build takes about an hour on the shared machine. The same holds for the
-  other end-to-end cases.
+- The full-load latency test ``top_load`` and the twelve longer end-to-end cases passed on the
+  RTL before the ingress with the one-LSB DC rule and the control unit changes were merged.
+  The model now follows the new DC rule. On the merged RTL ``top_overrun``, ``top_e2e_4l``,
+  ``top_e2e_qpsk``, ``top_e2e_sco`` and ``top_e2e_full`` were run again and pass, which shows
+  the model's DC rule matching the RTL bit for bit. The other cases were not run again on the
+  merged RTL, because the testbench build took 35 to 60 minutes on the shared machine.
 - Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
   44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
   estimates of single units show paths that fail only on unbuffered enables with several
