@@ -54,10 +54,11 @@ Missed targets and unmeasured figures
   every slot exactly as in ``top_load``). The INTERP figure is therefore not measured.
 - The full-load latency test ``top_load`` and the twelve longer end-to-end cases passed on the
   RTL before the ingress with the one-LSB DC rule and the control unit changes were merged.
-  The model now follows the new DC rule. On the merged RTL ``top_overrun``, ``top_e2e_4l``,
-  ``top_e2e_qpsk``, ``top_e2e_sco`` and ``top_e2e_full`` were run again and pass, which shows
-  the model's DC rule matching the RTL bit for bit. The other cases were not run again on the
-  merged RTL, because the testbench build took 35 to 60 minutes on the shared machine.
+  The model now follows the new DC rule. On the merged RTL ``top_load`` (same worst figure,
+  19,551 clocks), ``top_overrun``, ``top_e2e_4l``, ``top_e2e_qpsk``, ``top_e2e_sco`` and
+  ``top_e2e_full`` were run again and pass, which shows the model's DC rule matching the RTL bit
+  for bit. The other cases were not run again on the merged RTL, because the testbench build
+  took 35 to 60 minutes on the shared machine.
 - Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
   44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
   estimates of single units show paths that fail only on unbuffered enables with several

@@ -753,8 +753,8 @@ descriptor in INTERP mode and reports the figure without a limit.
      - 19,482 clocks
      - 22,118 clocks
 
-These figures come from ``make test-top_load`` on the RTL before the ingress's one-LSB DC rule
-was merged. On a shared machine with a load of about 30 on 8 cores, the case took 5 to 8
+These figures come from ``make test-top_load``, before and after the ingress's one-LSB DC rule
+was merged, with the same result. On a shared machine with a load of about 30 on 8 cores, the case took 5 to 8
 minutes to generate (1.5 minutes of processor time, 1.4 GB), and the simulation of its
 7.4 million clocks took 15 minutes. The build of the testbench took 60 minutes there (30
 minutes of processor time). The test adds about 20 minutes of one core to ``make test``.

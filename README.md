@@ -89,7 +89,6 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 
 The EVM figures are measured on the bit-true model, which the end-to-end tests of `make test`
-match bit for bit on every LLR and completion record of their slots. The latency figure was
-measured on the RTL before the one-LSB DC rule of the ingress was merged. The INTERP latency,
+match bit for bit on every LLR and completion record of their slots. The INTERP latency,
 the search and tracking targets and timing closure at 368.64 MHz have not been measured. The
 known-issues list gives the reasons.
