@@ -71,6 +71,34 @@ Missed targets and unmeasured figures
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. With the INTERP set rate of one per eight cycles about 256 us is expected, which no
   test measures yet. The 60 us target applies to HOLD.
+- Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, is
+  -31.4 dB for DMRS type 1 and -33.8 dB for type 2 on the bit-true model
+  (``make test-model_back_evm``), against -38 dB. The double-precision twin reaches -50.0 dB
+  and -41.7 dB on the same samples. The worst 1% of REs, on badly conditioned subcarriers,
+  carry 79% (type 1) and 58% (type 2) of the error. The budget by stage
+  (``make model-evm-budget``, table in :doc:`verification`) shows that type 1 is limited by the
+  pivot floor of ``pxo_mmse`` (-31.9 dB added on its own, all of it on the clamped sets) and
+  type 2 by the 16-bit REB word (-36.0 dB added on its own). The REB word also adds -34.6 dB
+  to type 1, about equally through the channel estimate and the data REs, so both changes are
+  needed for type 1. The LS store adds -41.6 dB (type 1) and -42.5 dB (type 2), and every other
+  stage less than -48 dB. Because the type 2 twin reaches only -41.7 dB, type 2 also needs the
+  fixed-point stages together below about -44 dB. Two attempts were made earlier: the LS values
+  and the LS store now keep the REB's resolution, which moved the figures from -26.6 dB and
+  -27.0 dB.
+- INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
+  DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
+  puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
+  LLR port. The 60 us target applies to HOLD. ``make load-interp`` runs the full load with every
+  descriptor in INTERP mode and reports the figure, but neither the RTL that was run nor the
+  model implements INTERP yet, so the run measures HOLD (worst 19,551 clocks at slot 107 and
+  every slot exactly as in ``top_load``). The INTERP figure is therefore not measured.
+- The full-load latency test ``top_load`` and the twelve longer end-to-end cases passed on the
+  RTL before the ingress with the one-LSB DC rule and the control unit changes were merged.
+  The model now follows the new DC rule. On the merged RTL ``top_load`` (same worst figure,
+  19,551 clocks), ``top_overrun``, ``top_e2e_4l``, ``top_e2e_qpsk``, ``top_e2e_sco`` and
+  ``top_e2e_full`` were run again and pass, which shows the model's DC rule matching the RTL bit
+  for bit. The other cases were not run again on the merged RTL, because the testbench build
+  took 35 to 60 minutes on the shared machine.
 - Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
   44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
   estimates of single units show paths that fail only on unbuffered enables with several

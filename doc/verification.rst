@@ -408,6 +408,41 @@ index and symbol, exactly one restart and one advance, the NCO word after the lo
 vector is discarded. Values of the derotated samples are left to the model, which does not
 follow tracking loads yet.
 
+Front-end model self-test
+-------------------------
+
+``make test-model_front`` checks the front-end model against its unit pages without the RTL.
+
+.. list-table:: Checks of ``model_front``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - What it shows
+   * - Accounting
+     - Spans, windows, slips and slot numbers of the grid at four FFT sizes, offsets and slip
+       patterns
+   * - Grid restart
+     - A restart into symbol 6 in the middle of a slot keeps the slot number, a restart into
+       symbol 0 starts the next slot, and a restart inside the grid offset ends the offset and
+       leaves the written number to the next symbol 0. Windows that end after the restart vector
+       are dropped, and the grid goes on from the restart with the rotation at zero
+   * - Slip compensation
+     - Six slips in one slot leave every FFT input equal to the unslipped one
+   * - Ingress
+     - The removed DC value steps one LSB per block and reaches a constant offset, the NCO
+       derotates a tone, tracking loads change the NCO word exactly from their vector with a
+       continuous phase, and the bit-true ingress agrees with its twin
+   * - DC removal floor
+     - On a noiseless full 1,024-point carrier of four layers of 256QAM, the worst symbol's REB
+       error with DC removal must stay within 0.5 dB of the no-DC figure plus one LSB step at
+       20 log10(r) dB below a signal of r LSB rms per part, the floor of the ingress page. The
+       test prints the figure with and without the DC subcarrier. It runs last, and it fails
+       today (see :doc:`known_issues`)
+   * - Case files
+     - Descriptor words, scenario text, ``antenna.hex`` and ``fft_reb`` lines read back as
+       written
+
 Back-end model and end-to-end cases
 -----------------------------------
 
@@ -765,6 +800,33 @@ The ``latency`` command times every slot from the cycle its last vector is taken
 to the cycle its last LLR is accepted, with a resolution of one clock, and fails when one slot
 takes more than 22,118 clocks (60 us). ``make load-interp`` runs the same load with every
 descriptor in INTERP mode and reports the figure without a limit.
+
+.. list-table:: Full-load latency results
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - RE map
+     - Best
+     - Worst
+     - Limit
+   * - Type 1 at 2 and 11 (example slot)
+     - 19,308 clocks
+     - 19,541 clocks
+     - 22,118 clocks
+   * - Type 2, data on the third CDM group
+     - 19,301 clocks
+     - 19,551 clocks (53.04 us)
+     - 22,118 clocks
+   * - Double symbol at 2-3 and 10-11
+     - 19,264 clocks
+     - 19,482 clocks
+     - 22,118 clocks
+
+These figures come from ``make test-top_load``, before and after the ingress's one-LSB DC rule
+was merged, with the same result. On a shared machine with a load of about 30 on 8 cores, the case took 5 to 8
+minutes to generate (1.5 minutes of processor time, 1.4 GB), and the simulation of its
+7.4 million clocks took 15 minutes. The build of the testbench took 60 minutes there (30
+minutes of processor time). The test adds about 20 minutes of one core to ``make test``.
 
 Open questions
 --------------
