@@ -16,6 +16,13 @@ foreach netlist $::env(PXO_NETLISTS) {
 link_design $top
 read_sdc syn/constraint.sdc
 
+# Check that every register is clocked and every endpoint is constrained
+if {[check_setup -verbose -no_clock -unconstrained_endpoints -multiple_clock -loops -generated_clocks]} {
+  puts "check setup clean"
+} else {
+  puts "check setup failed"
+}
+
 # Write the worst paths in full and the failing endpoints as a list
 report_checks -path_delay max -group_path_count 5 -digits 1 > $out/timing.txt
 report_checks -path_delay min -group_path_count 1 -digits 1 >> $out/timing.txt

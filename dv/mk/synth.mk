@@ -34,7 +34,7 @@ $(SYNTH)/$(1)/sta.txt: $(3) syn/sta.tcl syn/constraint.sdc
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH)/$(1)/sta.log 2>&1 \
 	  || { grep -v "^Warning 1212" $(SYNTH)/$(1)/sta.log | tail -n 20; \
 	       echo "synth $(1): sta failed, see $(SYNTH)/$(1)/sta.log"; exit 1; }
-	@grep -E "^(wns|tns|worst slack) " $(SYNTH)/$(1)/sta.log > $$@
+	@grep -E "^(wns|tns|worst slack|check setup) " $(SYNTH)/$(1)/sta.log > $$@
 endef
 
 # Units alone, with every submodule flattened into them
@@ -54,6 +54,6 @@ $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_TOP)): synth-%: $(SYNTH)/%/sta.txt
 # Every unit in parallel, then the top level, then one table
 synth:
 	@echo "synth: units $(SYNTH_UNITS), $(SYNTH_JOBS) at a time"
-	@$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) \
+	@$(MAKE) --no-print-directory -s -k -j $(SYNTH_JOBS) \
 	  $(foreach unit,$(SYNTH_UNITS) $(SYNTH_TOP),$(SYNTH)/$(unit)/sta.txt) || true
 	@syn/summary $(SYNTH) $(SYNTH_UNITS) $(SYNTH_TOP)

@@ -18,7 +18,8 @@ netlists and times the whole design.
 cores. You can set `SYNTH_JOBS` to change that. A unit is rebuilt only when one of its sources or
 the scripts change. A new unit is picked up as soon as its folder and file list exist.
 
-Every target fails on negative setup slack, on a missing report and on a Yosys or OpenSTA error.
+Every target fails on negative setup slack, on a register without a clock, on an endpoint
+without a constraint, on a missing report and on a Yosys or OpenSTA error.
 The files of one run are placed in `build/synth/<unit>/`.
 
 | File | Contents |
@@ -28,7 +29,8 @@ The files of one run are placed in `build/synth/<unit>/`.
 | `<unit>.v` | Mapped netlist |
 | `timing.txt` | The five worst setup paths in full and the worst hold path |
 | `failing.txt` | Up to 200 endpoints with negative setup slack, with their start points |
-| `sta.txt` | WNS, TNS and the worst setup and hold slack |
+| `sta.txt` | WNS, TNS, the worst setup and hold slack and the result of the setup check |
+| `sta.log` | OpenSTA log, with the registers or endpoints that the setup check found |
 
 ## What is timed
 
