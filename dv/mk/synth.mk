@@ -37,7 +37,7 @@ $(SYNTH)/$(1)/sta.txt: $(3) syn/sta.tcl syn/constraint.sdc
 	@grep -E "^(wns|tns|worst slack|check setup) " $(SYNTH)/$(1)/sta.log > $$@
 endef
 
-# Units alone, with every submodule flattened into them
+# Units alone
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call pxo_synth,$(unit),$(unit),\
   rtl/common/common.f rtl/$(unit:pxo_%=%)/$(unit:pxo_%=%).f,)))
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call pxo_sta,$(unit),$(unit),$(SYNTH)/$(unit)/$(unit).v)))

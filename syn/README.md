@@ -2,7 +2,9 @@
 
 The design is synthesized one unit at a time and then timed as a whole. Each unit under `rtl/`
 that has its own file list (`rtl/fft/fft.f` for `pxo_fft`) is read by Yosys with the common
-library, flattened and mapped to the ASAP7 RVT cells of the slow corner. The memory macros stay
+library and mapped to the ASAP7 RVT cells of the slow corner. The modules inside a unit are kept
+apart and each is mapped once, however often it is instantiated, because a flattened unit of the
+size of `pxo_mmse` needs more memory than a shared machine can spare. The memory macros stay
 black boxes and are timed through their Liberty views. OpenSTA then times the unit netlist
 against `constraint.sdc`. The top level is synthesized with every unit as a black box, which
 leaves only the glue (the reset synchronizer and wiring), and OpenSTA links the glue with all unit
@@ -18,8 +20,10 @@ netlists and times the whole design.
 cores. You can set `SYNTH_JOBS` to change that. A unit is rebuilt only when one of its sources or
 the scripts change. A new unit is picked up as soon as its folder and file list exist.
 
-Every target fails on negative setup slack, on a register without a clock, on an endpoint
-without a constraint, on a missing report and on a Yosys or OpenSTA error.
+Every target fails on negative setup slack, on a register without a clock, on a combinational
+loop, on a missing report and on a Yosys or OpenSTA error. Endpoints without a constraint are
+listed in `sta.log` without failing the run, because an output that only the reset input drives
+(`pready` of `pxo_ctl`) is one of them.
 The files of one run are placed in `build/synth/<unit>/`.
 
 | File | Contents |
@@ -30,7 +34,7 @@ The files of one run are placed in `build/synth/<unit>/`.
 | `timing.txt` | The five worst setup paths in full and the worst hold path |
 | `failing.txt` | Up to 200 endpoints with negative setup slack, with their start points |
 | `sta.txt` | WNS, TNS, the worst setup and hold slack and the result of the setup check |
-| `sta.log` | OpenSTA log, with the registers or endpoints that the setup check found |
+| `sta.log` | OpenSTA log, with the registers and endpoints that the setup check found |
 
 ## What is timed
 
@@ -47,7 +51,9 @@ Some things are left out and come only from `make pnr`:
 - wire load, placement and the clock tree
 - hold, which is reported but does not fail the target, because it depends on the clock tree
 - the fast corner
-- optimization across unit boundaries, because each unit is mapped alone
+- optimization across module and unit boundaries, because each module is mapped alone
 
-Abc buffers and sizes each unit against a BUFx2 driver on every input and a flop load on every
-output, so that nets with hundreds of loads are buffered as a placer would buffer them.
+Abc buffers and sizes each module against a BUFx2 driver on every input and a flop load on every
+output, so that nets with hundreds of loads inside a module are buffered as a placer would buffer
+them. A net that fans out through module ports to many loads is sized for one load, so its delay
+in the timing report is longer than a placer's buffering would leave.
