@@ -42,10 +42,7 @@ foreach flist $::env(PXO_FLISTS) {
 }
 yosys read_slang {*}$slang_args
 yosys hierarchy -check -top $top
-
-# Keep the modules of the unit apart, so that a module used several times is
-# mapped once. A flattened unit of this size can take several GB in Yosys.
-yosys synth -top $top
+yosys synth -top $top -flatten
 
 # Map to cells, leaving out those the platform does not use
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}

@@ -2,9 +2,7 @@
 
 The design is synthesized one unit at a time and then timed as a whole. Each unit under `rtl/`
 that has its own file list (`rtl/fft/fft.f` for `pxo_fft`) is read by Yosys with the common
-library and mapped to the ASAP7 RVT cells of the slow corner. The modules inside a unit are kept
-apart and each is mapped once, however often it is instantiated, because a flattened unit of the
-size of `pxo_mmse` needs more memory than a shared machine can spare. The memory macros stay
+library, flattened and mapped to the ASAP7 RVT cells of the slow corner. The memory macros stay
 black boxes and are timed through their Liberty views. OpenSTA then times the unit netlist
 against `constraint.sdc`. The top level is synthesized with every unit as a black box, which
 leaves only the glue (the reset synchronizer and wiring), and OpenSTA links the glue with all unit
@@ -51,9 +49,13 @@ Some things are left out and come only from `make pnr`:
 - wire load, placement and the clock tree
 - hold, which is reported but does not fail the target, because it depends on the clock tree
 - the fast corner
-- optimization across module and unit boundaries, because each module is mapped alone
+- optimization across unit boundaries, because each unit is mapped alone
 
-Abc buffers and sizes each module against a BUFx2 driver on every input and a flop load on every
-output, so that nets with hundreds of loads inside a module are buffered as a placer would buffer
-them. A net that fans out through module ports to many loads is sized for one load, so its delay
-in the timing report is longer than a placer's buffering would leave.
+Abc buffers and sizes each unit against a BUFx2 driver on every input and a flop load on every
+output, so that nets with hundreds of loads are buffered as a placer would buffer them. An output
+of a unit that fans out to many loads in other units is sized for one load, so its delay in the
+whole-design run is longer than a placer's buffering would leave.
+
+A flattened unit needs memory. Yosys peaked near 4 GB on `pxo_mmse` and 2 GB on `pxo_chest`, so
+on a machine that other jobs have nearly filled the kernel can stop a run, which then fails with
+`yosys failed` and `Killed` in the output. Run that unit again alone.
