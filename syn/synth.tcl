@@ -42,7 +42,7 @@ foreach flist $::env(PXO_FLISTS) {
 }
 yosys read_slang {*}$slang_args
 yosys hierarchy -check -top $top
-yosys synth -top $top -flatten
+yosys synth -top $top -flatten -noabc
 
 # Map to cells, leaving out those the platform does not use
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
