@@ -44,10 +44,13 @@ Missed targets and unmeasured figures
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. The 60 us target applies to HOLD.
-- Timing at 368.64 MHz is not signed off. ``make synth`` of the whole design did not finish in
-  44 minutes on a loaded machine, and ``make pnr`` was run only on a small block. Unplaced
-  estimates of single units show paths that fail only on unbuffered enables with several
-  hundred loads in ``pxo_ingress``, ``pxo_fram``, ``pxo_fft`` and ``pxo_eq``.
+- Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` met setup before placement on
+  ``pxo_ctl``, ``pxo_dmrs``, ``pxo_eq``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and
+  ``pxo_reb``, with at least 357 ps of slack. The Yosys run of ``pxo_mmse`` was stopped by the
+  kernel for lack of memory three times on a loaded machine (near 4 GB), so its timing and the
+  whole-design run of ``make synth``, which times the paths between units, have no result yet,
+  and the hour that ``make synth`` must stay under has not been shown. These figures exclude
+  wires and the clock tree, and ``make pnr`` was run only on a small block.
 - CI takes longer than the ten minutes it aims at, mostly for the top-level testbench build
   and the end-to-end cases.
 
