@@ -46,7 +46,9 @@ Missed targets and unmeasured figures
   LLR port. The 60 us target applies to HOLD.
 - Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` met setup before placement on
   ``pxo_ctl``, ``pxo_dmrs``, ``pxo_eq``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and
-  ``pxo_reb``, with at least 357 ps of slack. The Yosys run of ``pxo_mmse`` was stopped by the
+  ``pxo_reb``, with at least 357 ps of slack. ``pxo_chest`` fails by 216 ps on 79 endpoints in
+  ``u_noise`` (a shift and a long adder into ``nv_q`` in one stage, and a ROM row into a
+  multiplier into ``product_q``). The Yosys run of ``pxo_mmse`` was stopped by the
   kernel for lack of memory three times on a loaded machine (near 4 GB), so its timing and the
   whole-design run of ``make synth``, which times the paths between units, have no result yet,
   and the hour that ``make synth`` must stay under has not been shown. These figures exclude
