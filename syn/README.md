@@ -18,7 +18,10 @@ netlists and times the whole design.
 cores. You can set `SYNTH_JOBS` to change that. A unit is rebuilt only when one of its sources or
 the scripts change. A new unit is picked up as soon as its folder and file list exist.
 
-Every target fails on negative setup slack, on a missing report and on a Yosys or OpenSTA error.
+Every target fails on negative setup slack, on a register without a clock, on a combinational
+loop, on a missing report and on a Yosys or OpenSTA error. Endpoints without a constraint are
+listed in `sta.log` without failing the run, because an output that only the reset input drives
+(`pready` of `pxo_ctl`) is one of them.
 The files of one run are placed in `build/synth/<unit>/`.
 
 | File | Contents |
@@ -28,7 +31,8 @@ The files of one run are placed in `build/synth/<unit>/`.
 | `<unit>.v` | Mapped netlist |
 | `timing.txt` | The five worst setup paths in full and the worst hold path |
 | `failing.txt` | Up to 200 endpoints with negative setup slack, with their start points |
-| `sta.txt` | WNS, TNS and the worst setup and hold slack |
+| `sta.txt` | WNS, TNS, the worst setup and hold slack and the result of the setup check |
+| `sta.log` | OpenSTA log, with the registers and endpoints that the setup check found |
 
 ## What is timed
 
@@ -48,4 +52,10 @@ Some things are left out and come only from `make pnr`:
 - optimization across unit boundaries, because each unit is mapped alone
 
 Abc buffers and sizes each unit against a BUFx2 driver on every input and a flop load on every
-output, so that nets with hundreds of loads are buffered as a placer would buffer them.
+output, so that nets with hundreds of loads are buffered as a placer would buffer them. An output
+of a unit that fans out to many loads in other units is sized for one load, so its delay in the
+whole-design run is longer than a placer's buffering would leave.
+
+A flattened unit needs memory. Yosys peaked near 4 GB on `pxo_mmse` and 2 GB on `pxo_chest`, so
+on a machine that other jobs have nearly filled the kernel can stop a run, which then fails with
+`yosys failed` and `Killed` in the output. Run that unit again alone.
