@@ -12,7 +12,7 @@ YOSYS ?= yosys
 PYTHON_HOST ?= python3
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
-JOBS ?= $(shell n=$$(( $$(nproc) / 2 )); echo $$(( n < 1 ? 1 : n )))
+JOBS ?= $(shell nproc)
 BUILD := build
 RESULTS := $(BUILD)/results
 VLT_WAIVERS := rtl/lint/pxo.vlt
