@@ -805,7 +805,8 @@ A push is refused with ``pslverr`` unless the staged descriptor meets every rule
   ``N_RB``.
 - ``sym_count`` is at least 1 and ``sym_start + sym_count`` is at most 14.
 - ``dmrs_sym_mask`` is not zero, lies inside the PDSCH symbols and forms at most four
-  occasions. With ``dmrs_double`` every occasion holds two adjacent symbols.
+  occasions. With ``dmrs_double`` every occasion holds two adjacent symbols, and there are at
+  most two occasions, as TS 38.211 section 7.4.1.1.2 allows.
 - ``cdm_no_data`` is 1 or 2 for type 1 and 1 to 3 for type 2.
 - Each used ``port[v]`` (v below ``layers``) is below 8 for type 1 and below 12 for type 2,
   its CDM group is below ``cdm_no_data``, ports with a time-domain cover (4 and up for type

@@ -219,7 +219,11 @@ module pxo_test_desc_checks
     d.mode.dmrs_double = 1'b1;
     d.masks.dmrs_sym_mask = 14'b01_1011_0110_1100;
     d.dmrs.port = {4'd0, 4'd0, 4'd5, 4'd4};
-    try_push(d, 1'b1, "four double-symbol occasions, ports 4 and 5");
+    try_push(d, 1'b0, "four double-symbol occasions, more than the two allowed");
+    d.masks.dmrs_sym_mask = 14'b00_0011_0110_1100;
+    try_push(d, 1'b0, "three double-symbol occasions, more than the two allowed");
+    d.masks.dmrs_sym_mask = 14'b00_0110_0000_1100;
+    try_push(d, 1'b1, "two double-symbol occasions, ports 4 and 5");
     d = base();
     d.mode.sym_start = 4'd0;
     d.mode.sym_count = 4'd14;

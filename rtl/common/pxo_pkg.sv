@@ -19,6 +19,7 @@ package pxo_pkg;
   localparam int unsigned N_SYM = 14;
   localparam int unsigned SYM_W = 4;
   localparam int unsigned N_OCC_MAX = 4;
+  localparam int unsigned N_OCC_DOUBLE_MAX = 2;
   localparam int unsigned OCC_W = 2;
   localparam int unsigned N_RM_PATTERN = 4;
 

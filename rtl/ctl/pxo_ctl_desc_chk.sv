@@ -88,8 +88,13 @@ module pxo_ctl_desc_chk
     end
   end
 
+  // NR allows one additional position with double-symbol DMRS, and the channel estimator's
+  // store holds two double occasions for INTERP
+  logic [OCC_CNT_W-1:0] occ_limit;
+
+  assign occ_limit = regs_dmrs_double ? OCC_CNT_W'(N_OCC_DOUBLE_MAX) : OCC_CNT_W'(N_OCC_MAX);
   assign dmrs_ok = (regs_dmrs_sym_mask != '0) && ((regs_dmrs_sym_mask & ~eq_mask) == '0) &&
-      pairs_ok && (occ_count <= OCC_CNT_W'(N_OCC_MAX));
+      pairs_ok && (occ_count <= occ_limit);
 
   // CDM groups without data
   logic cdm_ok;
