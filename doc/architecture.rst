@@ -4,14 +4,14 @@ Microarchitecture
 The block is a real-time front end followed by an elastic back end. The front end (ingress,
 framer, FFT and resource-element buffer) runs at the sample rate and never stalls. The back end
 (DMRS extraction, channel estimation, MMSE solve and equalization) works one slot at a time, in
-dispatch order, and follows the front end by at most the slot that the resource-element buffer
-holds. ``pxo_ctl`` holds the registers, the descriptor queue and the in-flight table that every
+dispatch order, and follows the front end by at most the two slots that the resource-element
+buffer holds. ``pxo_ctl`` holds the registers, the descriptor queue and the in-flight table that every
 back-end unit reads its slot configuration from.
 
 .. code-block:: text
 
     4x AXIS in --> pxo_ingress --> pxo_fram --> pxo_fft --> pxo_reb
-                    DC, gain, NCO   CP strip,    radix-2^2,   one slot,
+                    DC, gain, NCO   CP strip,    radix-2^2,   two slots,
                                     window,      512..4096,   4 antennas
                                     f0 phase     BFP             |
                                                                  +--> pxo_dmrs --> pxo_chest
@@ -41,7 +41,7 @@ Units
      - 2-parallel radix-2^2 FFT, 512 to 4,096, block floating point
      - 2 samples per clock, 8,192 clocks per 4,096-point symbol of 4 antennas
    * - ``pxo_reb``
-     - One slot of REs for 4 antennas in 112 one-port banks, per-symbol metadata, ownership
+     - Two slots of REs for 4 antennas in 224 one-port banks, per-position metadata, ownership
      - 2 writes and up to 2 reads of 4 antennas per clock
    * - ``pxo_dmrs``
      - Gold sequence, DMRS extraction, cover removal, TD-OCC despreading
@@ -311,7 +311,7 @@ Memories
      - About 4,096 complex words, the largest stages on macros
    * - Resource-element buffer
      - ``pxo_reb``
-     - 112 banks (symbol, antenna, half-band) of 1,638 used of 2,048 x 32 bits
+     - 224 banks (ring position, antenna, half-band) of 1,638 used of 2,048 x 32 bits
    * - LS store
      - ``pxo_chest``
      - One value per DMRS RE, CDM group and antenna for the occasions of a slot

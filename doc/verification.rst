@@ -271,8 +271,8 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        interrupt
    * - ``top_inflight``
      - 205
-     - With the sink held, four slots take the four in-flight entries and two more
-       descriptors for the fifth slot are retired LATE. No record leaves before the first slot
+     - With the sink held, eight slots take the eight in-flight entries and two more
+       descriptors for the ninth slot are retired LATE. No record leaves before the first slot
        finishes, then the held slots finish with their exact LLR counts (OK or OVERRUN), and
        ``OVERRUN_CNT`` and ``REB_OVERRUN`` agree with the records
    * - ``top_axi_err``

@@ -85,8 +85,8 @@ rules: once valid, the beat is held until ``dmrs_chest_ready`` is high.
      - Width
      - Meaning
    * - ``idx``
-     - 2
-     - In-flight entry of the slot
+     - 3
+     - In-flight entry of the slot (``inflight_idx_t``)
    * - ``occ``
      - 2
      - Occasion number in the slot, 0 for the first

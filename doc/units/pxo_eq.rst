@@ -9,8 +9,9 @@ max-log demapper and packs the LLRs onto the 128-bit AXI4-Stream. It also sums t
 that go into the completion record.
 
 The arithmetic and the ordering rules below are bit exact, so you can build a bit-true model of
-the unit from this page alone. The unit has one time mode. A descriptor that asks for INTERP is
-processed in HOLD mode, because INTERP is not built.
+the unit from this page alone. The unit walks the REs of both time modes in the same way,
+because the symbol groups are the same. In INTERP the weights of a group come from the
+interpolated channel, and the drift rotation is still measured from the group's own occasion.
 
 Design
 ------

@@ -177,7 +177,7 @@ module pxo_tb_fw
     logic [31:0] value;
     apb.read(REG_STATUS, value);
     queue = value[8:4];
-    inflight = value[18:16];
+    inflight = value[19:16];
     comp_fifo = value[28:24];
   endtask
 

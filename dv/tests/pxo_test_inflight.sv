@@ -16,43 +16,43 @@ module pxo_test_inflight
       logic [31:0] value;
       logic [IRQ_W-1:0] irq_status;
 
-      tb.dog.set_limit(64'd20 * 23040);
+      tb.dog.set_limit(64'(INFLIGHT_DEPTH + 16) * 23040);
       tb.setup_basic(0, 24, 100);
       tb.sink.mode = SINK_HOLD;
 
-      // Four slots take the four entries while the sink holds every beat
-      for (int i = 0; i < 4; i++) begin
+      // Every entry is taken by a slot while the sink holds every beat
+      for (int i = 0; i < INFLIGHT_DEPTH; i++) begin
         d = desc_default(100 + i, i + 1);
         d.alloc.rb_count = 9'd2;
         tb.fw.pxo_slot(d, seq);
         tb.expect_ok(d, seq, 1'b1);
       end
       for (int i = 0; i < 2; i++) begin
-        d = desc_default(104, 5 + i);
+        d = desc_default(100 + INFLIGHT_DEPTH, INFLIGHT_DEPTH + 1 + i);
         d.alloc.rb_count = 9'd2;
         tb.fw.pxo_slot(d, seq);
         tb.expect_late(d, seq);
       end
       tb.fw.pxo_enable();
 
-      tb.wait_slot_point(4, 7, 0);
+      tb.wait_slot_point(INFLIGHT_DEPTH, 7, 0);
       tb.fw.read_status(queue, inflight, comp);
-      tb.check_eq(inflight, 4, "STATUS.INFLIGHT_COUNT with the sink held");
-      tb.check_eq(queue, 0, "STATUS.QUEUE_COUNT after slot 104 started");
+      tb.check_eq(inflight, INFLIGHT_DEPTH, "STATUS.INFLIGHT_COUNT with the sink held");
+      tb.check_eq(queue, 0, "STATUS.QUEUE_COUNT after the last slot started");
       tb.check_eq(comp, 0, "STATUS.COMP_FIFO_COUNT before any slot finished");
       tb.apb.read_check(REG_LATE_CNT, 32'd2, '1, "LATE_CNT with no free entry");
       tb.fw.irq_status(irq_status);
       tb.check(irq_status[IRQ_LATE], "IRQ_STATUS.LATE not set");
       tb.check_eq(tb.mem.bursts.size(), 0, "records written before the first slot finished");
 
-      // Release the sink: four slots finish with their LLR counts, then the two LATE records
+      // Release the sink: the held slots finish with their LLR counts, then the LATE records
       tb.sink.mode = SINK_READY;
-      tb.wait_all(64'd3 * 23040, "the held slots and the LATE records");
+      tb.wait_all(64'(INFLIGHT_DEPTH) * 23040, "the held slots and the LATE records");
       overruns = 0;
       foreach (tb.mem.bursts[i]) begin
         comp_rec_t rec;
         rec = rec_from_words(tb.mem.bursts[i].words);
-        tb.check(rec.status == ST_OK || rec.status == ST_OVERRUN || i >= 4,
+        tb.check(rec.status == ST_OK || rec.status == ST_OVERRUN || i >= INFLIGHT_DEPTH,
                  $sformatf("record %0d status %s", i, status_name(rec.status)));
         if (rec.status == ST_OVERRUN) begin
           overruns++;
@@ -62,7 +62,7 @@ module pxo_test_inflight
       tb.check_eq(value, overruns, "OVERRUN_CNT against OVERRUN records");
       tb.fw.irq_status(irq_status);
       tb.check_eq(irq_status[IRQ_REB_OVERRUN], overruns != 0, "IRQ_STATUS.REB_OVERRUN");
-      $display("inflight: %0d of the four held slots completed with OVERRUN", overruns);
+      $display("inflight: %0d of the %0d held slots completed with OVERRUN", overruns, INFLIGHT_DEPTH);
       tb.pass();
     end
   end
