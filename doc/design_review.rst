@@ -4,8 +4,13 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and were given only
 the requirements and the plan. They worked concrete cases through it and reported the faults
 they could show. A second reading of the plan and the requirements added the cases in the
-second table. Every fix below is in the specification. The last column names the test or run
-that covers the case, or says that none exists yet.
+second table. Every fix in the first two tables is in the specification. The last column names
+the test or run that covers the case, or says that none exists yet.
+
+Two later changes of the architecture were reviewed the same way, from the requirements, the
+plan and the specification pages: the resource-element ring with the channel-estimation modes,
+and the cell search. Their findings are in the last two tables. Most of them are open, and the
+known-issues list carries each open one.
 
 First review
 ------------
@@ -153,3 +158,167 @@ Second review
      - The output level is set for the smallest allocation, -45.2 to -39.1 dBFS RMS over all
        bins, which leaves a one-RB 256QAM corner at -12.6 dBFS per component
      - ``top_fe_one_rb``, ``top_fe_one_rb_one_ant``, ``fft_unit``
+
+Review of the buffer ring and the channel-estimation modes
+----------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - An ``ABS_SLOT`` write or a search realignment while slots run moves the slot numbers, so
+       a descriptor reads another slot's REs with status OK and need counts go stale
+     - Serious
+     - Open. Proposed: key the ring and the "later" test on a private slot-start counter, or
+       refuse the writes while slots are queued or in flight
+     - None yet
+   * - B2
+     - A claim made in the cycle after a symbol's done record waits for a done that has passed,
+       so a need is never counted and overruns repeat every two slots
+     - Serious
+     - Open. Proposed: test the claim against the table's next state
+     - None yet
+   * - B3
+     - INTERP with three or four double-symbol occasions deadlocks the channel estimator's
+       store
+     - Serious
+     - Fixed. Descriptors with more than two double-symbol occasions are refused, as NR allows
+     - ``top_desc_checks``
+   * - B4
+     - A disable with slots in flight unlocks ``CARRIER`` and ``TIMING``, and the draining slots
+       are read with the new values
+     - Serious
+     - Open. Proposed: keep the registers locked until the table is empty, and specify what a
+       disable does to slots in flight
+     - None yet
+   * - B5
+     - With two or three PDSCHs per slot the later ones end about 168 us and 206 us after the
+       slot, because the LLR port serves descriptors one after the other
+     - Serious
+     - No fix with a 128-bit port that serves slots in order. Listed as a missed target
+     - Analysis only, not measured
+   * - B6
+     - The INTERP row of the ring budget uses the HOLD set rate, which leaves 1,256 clocks of
+       margin, not 14,908
+     - Minor
+     - Open. The page's INTERP row must use one set per 8 clocks
+     - None yet
+   * - B7
+     - A slot small enough for the equalizer's output FIFO completes OK under a held sink, where
+       the page says it overruns
+     - Minor
+     - Open. The page's rule must exclude slots of 32 beats or fewer
+     - None yet
+   * - B8
+     - The automatic set choice does not say whose DMRS type sets the threshold
+     - Minor
+     - Open
+     - None yet
+   * - B9
+     - The pivot-floor pages disagreed about the missed-flag rate and the unit test's rule
+     - Minor
+     - Fixed. One rule, a floor of 2^-12 of the diagonal, with the measured miss rate stated
+     - ``mmse_unit``, ``model_back_mmse``
+   * - B10
+     - Stale pages: a 2-bit in-flight index, INTERP called unbuilt, one slot of buffer
+     - Minor
+     - Fixed in the pages
+     - Reading
+
+Review of the cell search
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A confirmation one decimated sample early with ``BACKOFF`` 0 cuts SSB symbol 5 at the
+       grid restart, so the search fails, or never ends on its last burst
+     - Serious
+     - Open. Proposed: restart one symbol later, and a deadline for burst processing
+     - None yet
+   * - S2
+     - Steps of the input power (TDD, traffic in the SSB band) pass the block-average threshold
+       and give false acquisitions
+     - Serious
+     - Open. Proposed: normalize by the energy of the correlated samples, and check the SSS
+       metric before FOUND
+     - None yet
+   * - S3
+     - The SSS-to-PSS phase is unambiguous only to 7,007 Hz, so offsets from 7.0 to 7.5 kHz
+       around every hypothesis are reported 14 kHz off
+     - Serious
+     - Open. Proposed: pick the branch from a coarse estimate such as the PSS halves or the CP
+       correlation
+     - None yet
+   * - S4
+     - An SSB half a subcarrier off the carrier grid (odd k_SSB) cannot be described
+     - Serious
+     - Open. Proposed: an SSB position in 15 kHz units
+     - None yet
+   * - S5
+     - Slots started between FOUND and the final realignment carry provisional numbers, so a
+       descriptor pushed at SEARCH_DONE is retired LATE
+     - Serious
+     - Open. Proposed: keep the search busy until the alignment
+     - None yet
+   * - S6
+     - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
+     - Serious
+     - Open. Proposed: confirm with a lower threshold inside the window and skip a missed
+       burst
+     - None yet
+   * - S7
+     - A second search between FOUND and the final realignment loses its grid restart
+     - Minor
+     - Open
+     - None yet
+   * - S8
+     - A bursty feed at the average real rate overflows the correlator's one-entry buffer
+     - Minor
+     - Open. Proposed: state a burst bound, or deepen the buffer
+     - None yet
+   * - S9
+     - ``SLIP`` is not refused during a search
+     - Minor
+     - Open
+     - None yet
+   * - S10
+     - The stated search duration bound can be exceeded by about 0.35 ms
+     - Minor
+     - Open
+     - None yet
+   * - S11
+     - The window rule names only ``locked``, but the search block also uses the enable and
+       the search-idle state, and the control page is stale about the search ports
+     - Minor
+     - Open
+     - None yet
+   * - S12
+     - A ``START`` write in the cycle a search ends and a ``SRCH_FRAME`` write in the cycle of
+       the realignment are not in the table of requests that meet
+     - Minor
+     - Open
+     - None yet
+   * - S13
+     - With L_max = 4 the SSB index of the second half-frame reads 4 too high
+     - Minor
+     - Open
+     - None yet
+   * - S14
+     - Only the 15 kHz part of the frequency offset stays in the NCO after a search
+     - Minor
+     - Open, waits for the tracking loops
+     - None yet
