@@ -10,4 +10,5 @@ Modules:
   front     run_front: scenario plus antenna samples to REB contents and fft_reb lines
   case      scenario commands, descriptors, case directories
   cases     the front-end case types of make_case.py
+  search    pxo_pss, pxo_sss and the acquisition loads of pxo_trk, and their twin
 """

@@ -1,0 +1,593 @@
+"""Bit-true model of the cell search: pxo_pss, pxo_sss and the acquisition loads of pxo_trk.
+
+Every function takes ``exact=True`` for the bit-true numerics and ``exact=False`` for the
+double-precision twin, which keeps the structure and drops the rounding, saturation and
+quantized tables.
+"""
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy.signal import fftconvolve
+
+from .common import INGRESS_BLOCK, SC_PER_RB, phase_factor, rnd, sat, to_signed
+from .fft import fft_symbol
+from .fram import effective_backoff, phase_word
+
+# Search constants
+PSS_LEN = 127
+PSS_START = 56
+N_HYP = 5
+HYPS = (-2, -1, 0, 1, 2)
+SQRT_HALF_Q15 = 23170
+THR_RESET = 0x0B00
+PERIODS_MS = (5, 10, 20, 40, 80, 160)
+CORDIC_STEPS = 14
+FRAC_SCALE = 14015
+HALF_FRAME = 150
+MASK32 = 0xFFFFFFFF
+
+
+# Sequences of TS 38.211
+def m_sequence(taps, init):
+    x = list(init) + [0] * (PSS_LEN - 7)
+    for i in range(PSS_LEN - 7):
+        x[i + 7] = sum(x[i + t] for t in taps) % 2
+    return np.array(x, dtype=np.int64)
+
+
+_PSS_X = m_sequence((4, 0), (0, 1, 1, 0, 1, 1, 1))
+_SSS_X0 = m_sequence((4, 0), (1, 0, 0, 0, 0, 0, 0))
+_SSS_X1 = m_sequence((1, 0), (1, 0, 0, 0, 0, 0, 0))
+
+
+def pss_sequence(n_id2):
+    """d_PSS(n) of section 7.4.2.2.1, +/-1."""
+    m = (np.arange(PSS_LEN) + 43 * n_id2) % PSS_LEN
+    return 1 - 2 * _PSS_X[m]
+
+
+def sss_sequence(n_id1, n_id2):
+    """d_SSS(n) of section 7.4.2.3.1, +/-1."""
+    m0 = 15 * (n_id1 // 112) + 5 * n_id2
+    m1 = n_id1 % 112
+    n = np.arange(PSS_LEN)
+    return (1 - 2 * _SSS_X0[(n + m0) % PSS_LEN]) * (1 - 2 * _SSS_X1[(n + m1) % PSS_LEN])
+
+
+def gold(c_init, length):
+    """c(n) of section 5.2.1."""
+    nc = 1600
+    total = nc + length + 31
+    x1 = np.zeros(total, dtype=np.int64)
+    x2 = np.zeros(total, dtype=np.int64)
+    x1[0] = 1
+    for i in range(31):
+        x2[i] = (c_init >> i) & 1
+    for n in range(total - 31):
+        x1[n + 31] = (x1[n + 3] + x1[n]) % 2
+        x2[n + 31] = (x2[n + 3] + x2[n + 2] + x2[n + 1] + x2[n]) % 2
+    return (x1[nc:nc + length] + x2[nc:nc + length]) % 2
+
+
+def pbch_dmrs(n_id, ssb_index):
+    """rho_i(m) = (1 - 2c(2m)) + j (1 - 2c(2m + 1)), m = 0 to 143, unscaled."""
+    c_init = ((1 << 11) * (ssb_index + 1) * (n_id // 4 + 1) + (1 << 6) * (ssb_index + 1)
+              + n_id % 4)
+    c = gold(c_init, 288)
+    return (1 - 2 * c[0::2]) + 1j * (1 - 2 * c[1::2])
+
+
+def pbch_dmrs_positions(n_id):
+    """(SSB symbol, SSB subcarrier) of DMRS index m = 0 to 143."""
+    v = n_id % 4
+    out = [(1, v + 4 * i) for i in range(60)]
+    out += [(2, v + 4 * i) for i in range(12)]
+    out += [(2, 192 + v + 4 * i) for i in range(12)]
+    out += [(3, v + 4 * i) for i in range(60)]
+    return np.array(out, dtype=np.int64)
+
+
+# Tables of pxo_pss
+def fir_taps(n_fft, exact=True):
+    """Quantized coefficients h[i] (exact) or 2 g[i] / sum(g) (twin), and G."""
+    s = 4096 // n_fft
+    d = n_fft // 128
+    taps = 8 * d
+    i = np.arange(taps, dtype=np.float64)
+    w = 0.54 - 0.46 * np.cos(2 * np.pi * i / (taps - 1))
+    fc = 23.0 * s / 1024.0
+    g = w * np.sinc(2 * fc * (i - (taps - 1) / 2.0))
+    gain_bits = 19 - int(math.log2(s))
+    if not exact:
+        return 2.0 * g / g.sum(), gain_bits
+    return np.floor(2.0 ** gain_bits * g / g.sum() + 0.5).astype(np.int64), gain_bits
+
+
+def pss_waveform(n_id2, exact=True):
+    """c_u[n] at 3.84 Msps, quantized as floor(6 c + 0.5) per part (exact) or 6 c (twin)."""
+    d = pss_sequence(n_id2).astype(np.float64)
+    m = np.arange(PSS_LEN) - 63
+    n = np.arange(128)
+    c = (d[None, :] * np.exp(2j * np.pi * np.outer(n, m) / 128)).sum(axis=1)
+    if not exact:
+        return 6.0 * c
+    return np.floor(6 * c.real + 0.5) + 1j * np.floor(6 * c.imag + 0.5)
+
+
+@dataclass
+class SearchConfig:
+    """Carrier, ingress and search registers.
+
+    ``start_count`` is c, the vectors out of the ingress before the cycle the search runs.
+    ``bursts``, ``period`` and ``n_id2`` are the SRCH_CTRL fields (n_id2 3 allows any).
+    """
+
+    n_fft: int
+    n_rb: int
+    ssb_center: int
+    nco_freq: int = 0
+    dc_enable: int = 0
+    gain: int = 0x1000
+    start_count: int = 0
+    bursts: int = 4
+    period: int = 2
+    n_id2: int = 3
+    thr: int = THR_RESET
+    backoff: int = 0
+    f0_phase: int = 0
+
+
+@dataclass
+class SearchResult:
+    state: str
+    n0: int
+    detections: list = field(default_factory=list)
+    acq: dict = None
+    confirmed: list = field(default_factory=list)
+    bursts: list = field(default_factory=list)
+    pci: int = 0
+    ssb_index: int = 0
+    n_id2: int = 0
+    cfo_hyp: int = 0
+    cfo_frac: int = 0
+    cfo_hz: float = 0
+    t_off: int = 0
+    pss_at: int = 0
+    sss_metric: int = 0
+    pbch_metric: int = 0
+    acq_at: int = 0
+    acq_metric: int = 0
+    nco_loads: list = field(default_factory=list)
+    grid_loads: list = field(default_factory=list)
+
+    def registers(self):
+        """Fields of the search window that the model fixes."""
+        return dict(SRCH_START=self.n0 & MASK32,
+                    SRCH_PCI=(self.pci & 0x3FF) | (self.ssb_index & 7) << 16
+                    | (self.n_id2 & 3) << 20,
+                    SRCH_CFO=int(self.cfo_hz) & MASK32,
+                    SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (self.cfo_frac & 0xFFFF) << 16,
+                    SRCH_T_OFF=self.t_off & 0xFFFFF,
+                    SRCH_PSS_AT=self.pss_at & MASK32,
+                    SRCH_SSS_METRIC=(self.sss_metric >> 8) & MASK32,
+                    SRCH_PBCH_METRIC=self.pbch_metric & MASK32,
+                    SRCH_ACQ_AT=self.acq_at & MASK32,
+                    SRCH_ACQ_METRIC=(self.acq_metric >> 11) & MASK32)
+
+
+# Ingress with the NCO loads of pxo_trk
+def ingress_loaded(re, im, cfg, loads, exact=True):
+    """Ingress output with NCO_FREQ and loads [(at, freq)], the phase continuous.
+
+    The DC estimate and gain follow pxo_ingress; the word changes at the vector ``at``.
+    """
+    n = re.shape[1]
+    steps = np.full(n, cfg.nco_freq & MASK32, dtype=np.int64)
+    for at, freq in loads:
+        steps[at:] = freq & MASK32
+    phase = np.concatenate([[0], np.cumsum(steps[:-1])]) & MASK32
+    if not exact:
+        x = re.astype(np.float64) + 1j * im.astype(np.float64)
+        d = np.zeros(re.shape[0], dtype=np.complex128)
+        out = np.zeros_like(x)
+        for lo in range(0, n, INGRESS_BLOCK):
+            hi = min(n, lo + INGRESS_BLOCK)
+            block = x[:, lo:hi]
+            y = block - (d[:, None] / 1024.0 if cfg.dc_enable else 0.0)
+            out[:, lo:hi] = y * (cfg.gain / 4096.0) * np.exp(-2j * np.pi * phase[lo:hi] / 2 ** 32)
+            if hi - lo == INGRESS_BLOCK:
+                d = d + (block.sum(axis=1) - d) / 16.0
+        return out
+    out_re = np.zeros_like(re)
+    out_im = np.zeros_like(im)
+    d_re = np.zeros(re.shape[0], dtype=np.int64)
+    d_im = np.zeros(re.shape[0], dtype=np.int64)
+    for lo in range(0, n, INGRESS_BLOCK):
+        hi = min(n, lo + INGRESS_BLOCK)
+        x_re = re[:, lo:hi]
+        x_im = im[:, lo:hi]
+        if cfg.dc_enable:
+            y_re = sat(x_re - sat(rnd(d_re, 10), 16)[:, None], 16)
+            y_im = sat(x_im - sat(rnd(d_im, 10), 16)[:, None], 16)
+        else:
+            y_re = sat(x_re, 16)
+            y_im = sat(x_im, 16)
+        z_re = sat(rnd(y_re * cfg.gain, 12), 16)
+        z_im = sat(rnd(y_im * cfg.gain, 12), 16)
+        big_c, big_s = phase_factor(phase[lo:hi])
+        out_re[:, lo:hi] = sat(rnd(z_re * big_c + z_im * big_s, 15), 16)
+        out_im[:, lo:hi] = sat(rnd(z_im * big_c - z_re * big_s, 15), 16)
+        if hi - lo == INGRESS_BLOCK:
+            d_re = d_re + rnd(x_re.sum(axis=1) - d_re, 4)
+            d_im = d_im + rnd(x_im.sum(axis=1) - d_im, 4)
+    return out_re + 1j * out_im
+
+
+# pxo_pss
+def start_vector(n_fft, start_count):
+    return -(-(start_count + 32) // n_fft) * n_fft
+
+
+def ssb_shift(x, cfg, n0, exact=True):
+    """v_a[t]: vectors from n0 on, turned by -k(t) 2^-12 turn."""
+    s = 4096 // cfg.n_fft
+    d = cfg.ssb_center - 1 - 6 * cfg.n_rb
+    u = (d * s) % 4096
+    v = x[:, n0:]
+    t = np.arange(v.shape[1], dtype=np.int64)
+    k = (t * u) % 4096
+    if not exact:
+        return v * np.exp(-2j * np.pi * k / 4096)
+    big_c, big_s = phase_factor(k << 20)
+    re = v.real.astype(np.int64)
+    im = v.imag.astype(np.int64)
+    return (sat(rnd(re * big_c + im * big_s, 15), 16)
+            + 1j * sat(rnd(im * big_c - re * big_s, 15), 16))
+
+
+def decimate(v, n_fft, exact=True):
+    """y_a[j] for every j with jD inside the vectors."""
+    d = n_fft // 128
+    h, gain_bits = fir_taps(n_fft, exact)
+    taps = h.size
+    count = (v.shape[1] - 1) // d + 1
+    padded = np.concatenate([np.zeros((v.shape[0], taps - 1), dtype=v.dtype), v], axis=1)
+    windows = np.lib.stride_tricks.sliding_window_view(padded, taps, axis=1)[:, ::d][:, :count]
+    acc = windows @ h[::-1].astype(np.float64)
+    if not exact:
+        return acc
+    re = np.rint(acc.real).astype(np.int64)
+    im = np.rint(acc.imag).astype(np.int64)
+    return sat(rnd(re, gain_bits - 1), 16) + 1j * sat(rnd(im, gain_bits - 1), 16)
+
+
+def turn_eighths(z_re, z_im, r, exact=True):
+    """R(z, r): z turned by r eighths of a turn."""
+    if not exact:
+        w = np.exp(1j * np.pi * r / 4)
+        z = (z_re + 1j * z_im) * w
+        return z.real, z.imag
+    if r % 2:
+        z_re, z_im = rnd((z_re - z_im) * SQRT_HALF_Q15, 15), rnd((z_re + z_im) * SQRT_HALF_Q15, 15)
+        r -= 1
+    for _ in range(r // 2):
+        z_re, z_im = -z_im, z_re
+    return z_re, z_im
+
+
+def pss_metrics(y, exact=True):
+    """M[j, u, h] (h index 0 to 4 for -2 to 2) and E[j]."""
+    count = y.shape[1]
+    metric = np.zeros((count, 3, N_HYP), dtype=np.int64 if exact else np.float64)
+    q = np.stack([pss_waveform(u, exact) for u in range(3)], axis=1)
+    for a in range(y.shape[0]):
+        parts = []
+        for p in range(4):
+            # Correlate by FFT, then round. The sums are integers below 2^31, so the
+            # rounding restores them exactly while the FFT error stays far below 0.5.
+            taps = np.conj(q[32 * p:32 * p + 32, :])[::-1]
+            acc = np.stack([fftconvolve(y[a], taps[:, k])[:count] for k in range(3)], axis=1)
+            shift = 127 - 32 * p - 31
+            acc = np.concatenate([np.zeros((shift, 3), dtype=acc.dtype), acc[:count - shift]])
+            if exact:
+                whole = np.rint(acc)
+                if np.abs(acc - whole).max() > 0.05:
+                    raise ArithmeticError("correlation lost integer precision")
+                parts.append((whole.real.astype(np.int64), whole.imag.astype(np.int64)))
+            else:
+                parts.append((acc.real, acc.imag))
+        for hi, h in enumerate(HYPS):
+            c_re = 0
+            c_im = 0
+            for p in range(4):
+                r_re, r_im = turn_eighths(parts[p][0], parts[p][1], (-h * p) % 8, exact)
+                c_re = c_re + r_re
+                c_im = c_im + r_im
+            if exact:
+                z_re = sat(rnd(c_re, 8), 20)
+                z_im = sat(rnd(c_im, 8), 20)
+            else:
+                z_re = c_re / 256.0
+                z_im = c_im / 256.0
+            metric[:, :, hi] += z_re * z_re + z_im * z_im
+    if exact:
+        power = (y.real.astype(np.int64) ** 2 + y.imag.astype(np.int64) ** 2).sum(axis=0)
+    else:
+        power = (np.abs(y) ** 2).sum(axis=0)
+    return metric, power
+
+
+def pss_detect(metric, power, thr, n_id2_sel, exact=True):
+    """Detections of the peak detector: dicts with report, peak, u, h, metric, level."""
+    count = metric.shape[0]
+    allowed = [0, 1, 2] if n_id2_sel == 3 else [n_id2_sel]
+    flat = metric[:, allowed, :].reshape(count, -1)
+    pick = np.argmax(flat, axis=1)
+    best = flat[np.arange(count), pick]
+    best_u = np.array(allowed)[pick // N_HYP]
+    best_h = pick % N_HYP - 2
+
+    # Block averages A_b
+    blocks = count // 128
+    sums = power[:blocks * 128].reshape(blocks, 128).sum(axis=1)
+    average = []
+    for b in range(blocks):
+        if b == 0:
+            average.append(sums[0])
+        elif exact:
+            average.append(average[-1] + rnd(int(sums[b]) - int(average[-1]), 3))
+        else:
+            average.append(average[-1] + (sums[b] - average[-1]) / 8.0)
+
+    detections = []
+    j0 = None
+    for j in range(256, count):
+        b = j // 128
+        if j0 is None:
+            if b - 1 >= len(average):
+                break
+            level = average[b - 1]
+            if 4096 * best[j] > level * thr:
+                j0 = j
+                peak = j
+                open_level = level
+        elif best[j] > best[peak]:
+            peak = j
+        if j0 is not None and j == j0 + 127:
+            detections.append(dict(report=j, peak=peak, u=int(best_u[peak]),
+                                   h=int(best_h[peak]), metric=best[peak], level=open_level))
+            j0 = None
+    return detections, count
+
+
+def run_pss(x, cfg, n0, exact=True):
+    v = ssb_shift(x, cfg, n0, exact)
+    y = decimate(v, cfg.n_fft, exact)
+    metric, power = pss_metrics(y, exact)
+    detections, count = pss_detect(metric, power, cfg.thr, cfg.n_id2, exact)
+    d = cfg.n_fft // 128
+    for det in detections:
+        det["pss_at"] = (n0 + (det["peak"] - 131) * d) & MASK32
+        det["tick_at"] = n0 + det["report"] * d
+    return detections, n0 + (count - 1) * d
+
+
+# SSB resource elements of one burst
+def ssb_elements(x, cfg, sym_start, parity=0, exact=True):
+    """Y[a][l][k] of SSB symbols l = 0 to 3 whose first span starts at ``sym_start``."""
+    n_fft = cfg.n_fft
+    cp = 9 * n_fft // 128
+    backoff = effective_backoff(n_fft, cfg.backoff)
+    n_sc = SC_PER_RB * cfg.n_rb
+    sc = cfg.ssb_center - 120 + np.arange(240)
+    bins = (sc - n_sc // 2) % n_fft
+    out = np.zeros((x.shape[0], 4, 240), dtype=np.complex128)
+    for l in range(4):
+        lo = sym_start + l * (n_fft + cp) + cp - backoff
+        word = phase_word(cfg.f0_phase, n_fft, parity, 2 + l)
+        if not exact:
+            spectrum = np.fft.fft(x[:, lo:lo + n_fft] * np.exp(2j * np.pi * word / 2 ** 32), axis=1)
+            out[:, l, :] = spectrum[:, bins] / n_fft
+            continue
+        re = x[:, lo:lo + n_fft].real.astype(np.int64)
+        im = x[:, lo:lo + n_fft].imag.astype(np.int64)
+        big_c, big_s = phase_factor(word)
+        buf_re = sat(rnd(re * int(big_c) - im * int(big_s), 15), 16)
+        buf_im = sat(rnd(re * int(big_s) + im * int(big_c), 15), 16)
+        peak = int(max(np.abs(buf_re).max(), np.abs(buf_im).max()))
+        energy = int((buf_re * buf_re + buf_im * buf_im).sum())
+        sym = fft_symbol(buf_re, buf_im, peak, energy)
+        out[:, l, :] = sym.bins_re[:, bins] + 1j * sym.bins_im[:, bins]
+    return out
+
+
+# pxo_sss
+_SSS_TABLE = {u: np.stack([sss_sequence(n, u) for n in range(336)]) for u in range(3)}
+
+
+def sss_pass(y, u, exact=True):
+    """S_b(n) for n = 0 to 335 and X_b(n)."""
+    seg = y[:, :, PSS_START:PSS_START + PSS_LEN]
+    h = seg[:, 0, :] * pss_sequence(u)[None, :]
+    if exact:
+        y_re = seg[:, 2, :].real.astype(np.int64)
+        y_im = seg[:, 2, :].imag.astype(np.int64)
+        h_re = h.real.astype(np.int64)
+        h_im = h.imag.astype(np.int64)
+        g_re = sat(rnd((y_re * h_re + y_im * h_im).sum(axis=0), 15), 20)
+        g_im = sat(rnd((y_im * h_re - y_re * h_im).sum(axis=0), 15), 20)
+        x_re = _SSS_TABLE[u] @ g_re
+        x_im = _SSS_TABLE[u] @ g_im
+        return rnd(x_re * x_re + x_im * x_im, 16), x_re + 1j * x_im
+    g = (seg[:, 2, :] * np.conj(h)).sum(axis=0) / 2 ** 15
+    x = _SSS_TABLE[u] @ g
+    return np.abs(x) ** 2 / 2 ** 16, x
+
+
+def pbch_pass(y, n_id, exact=True):
+    """T_b(i) for SSB index i = 0 to 7."""
+    pos = pbch_dmrs_positions(n_id)
+    values = y[:, pos[:, 0], pos[:, 1]]
+    out = []
+    for i in range(8):
+        rho = pbch_dmrs(n_id, i)
+        if exact:
+            v_re = values.real.astype(np.int64)
+            v_im = values.imag.astype(np.int64)
+            r_re = rho.real.astype(np.int64)
+            r_im = rho.imag.astype(np.int64)
+            w_re = (v_re * r_re + v_im * r_im).reshape(-1, 24, 6).sum(axis=2)
+            w_im = (v_im * r_re - v_re * r_im).reshape(-1, 24, 6).sum(axis=2)
+            out.append(int(rnd(w_re * w_re + w_im * w_im, 16).sum()))
+        else:
+            w = (values * np.conj(rho)).reshape(-1, 24, 6).sum(axis=2)
+            out.append(float((np.abs(w) ** 2).sum() / 2 ** 16))
+    return out
+
+
+def cordic_angle(z_re, z_im):
+    """phi in 2^-16 turn, signed 16 bits, by the vectoring CORDIC of the page."""
+    x = to_signed(z_re, 34)
+    y = to_signed(z_im, 34)
+    theta = 0
+    if x < 0:
+        x, y = -x, -y
+        theta = 32768
+    for i in range(CORDIC_STEPS):
+        step = int(math.floor(65536 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5))
+        if y >= 0:
+            x, y = x + (y >> i), y - (x >> i)
+            theta += step
+        else:
+            x, y = x - (y >> i), y + (x >> i)
+            theta -= step
+    return to_signed(theta & 0xFFFF, 16)
+
+
+def delta_vectors(n_fft, ssb_index):
+    cp = 9 * n_fft // 128
+    symbol = 2 + 6 * (ssb_index % 2)
+    return (15 * n_fft * (ssb_index // 2) + n_fft + 11 * n_fft // 128
+            + (symbol - 1) * (n_fft + cp) + cp)
+
+
+# Search sequence
+def search(re, im, cfg, exact=True, parity=0):
+    """Run one search over antenna samples re, im (4, n) counted from enable."""
+    n_fft = cfg.n_fft
+    d = n_fft // 128
+    cp = 9 * n_fft // 128
+    period = 30 * n_fft * PERIODS_MS[cfg.period]
+    n0 = start_vector(n_fft, cfg.start_count)
+    result = SearchResult(state="NOT_FOUND", n0=n0)
+
+    # Acquisition
+    x = ingress_loaded(re, im, cfg, [], exact)
+    detections, last_tick = run_pss(x, cfg, n0, exact)
+    deadline = n0 + 2 * period
+    if not detections or detections[0]["tick_at"] > deadline:
+        if last_tick < deadline:
+            result.state = "INCOMPLETE"
+        return result
+    acq = detections[0]
+    result.acq = acq
+    u = acq["u"]
+    h = acq["h"]
+    at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
+    freq = (cfg.nco_freq + h * (1 << 31) // n_fft) & MASK32
+    result.nco_loads.append((at, freq))
+    result.grid_loads.append((at, 6))
+
+    # Detections on the corrected input
+    x = ingress_loaded(re, im, cfg, [(at, freq)], exact)
+    detections, last_tick = run_pss(x, cfg, n0, exact)
+    later = [det for det in detections if det["report"] > acq["report"]]
+
+    # Confirmation
+    confirmed = [acq["pss_at"]]
+    position = 0
+    for b in range(1, cfg.bursts):
+        predicted = confirmed[-1] + period
+        limit = predicted + 272 * d
+        found = None
+        while position < len(later):
+            det = later[position]
+            position += 1
+            if det["tick_at"] > limit:
+                break
+            offset = to_signed(det["pss_at"] - predicted, 32)
+            if det["u"] == u and -8 * d <= offset <= 8 * d:
+                found = det
+                break
+        if found is None:
+            if last_tick < limit:
+                result.state = "INCOMPLETE"
+            result.confirmed = confirmed
+            return result
+        confirmed.append(found["pss_at"])
+        grid_at = found["pss_at"] + 4 * n_fft + 27 * n_fft // 128
+        result.grid_loads.append((grid_at, 6))
+    result.confirmed = confirmed
+
+    # Burst processing and accumulation
+    total_s = None
+    total_t = None
+    z = 0
+    previous = None
+    for b in range(1, cfg.bursts):
+        sym_start = confirmed[b - 1] + period - cp
+        if sym_start + 4 * (n_fft + cp) > x.shape[1]:
+            result.state = "INCOMPLETE"
+            return result
+        y = ssb_elements(x, cfg, sym_start, parity, exact)
+        s_b, x_b = sss_pass(y, u, exact)
+        if total_s is None:
+            total_s = s_b
+        else:
+            total_s = total_s + s_b
+            if exact:
+                total_s = np.minimum(total_s, (1 << 40) - 1)
+        n_b = int(np.argmax(total_s))
+        n_id = 3 * n_b + u
+        t_b = pbch_pass(y, n_id, exact)
+        if previous is None or n_b != previous:
+            total_t = list(t_b)
+            z = x_b[n_b]
+        else:
+            total_t = [a + c for a, c in zip(total_t, t_b)]
+            z = z + x_b[n_b]
+            if exact:
+                total_t = [min(v, MASK32) for v in total_t]
+                z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
+        previous = n_b
+        result.bursts.append(dict(n_b=n_b, sss=s_b, pbch=t_b))
+
+    # Results
+    ssb_index = int(np.argmax(total_t))
+    if exact:
+        phi = cordic_angle(int(z.real), int(z.imag))
+        frac = int(rnd(phi * FRAC_SCALE, 16))
+        cfo = 15000 * h + frac
+    else:
+        t_2 = 2 * (n_fft + cp) / (30000.0 * n_fft)
+        frac = float(np.angle(z) / (2 * np.pi * t_2))
+        cfo = 15000 * h + frac
+    result.state = "FOUND"
+    result.pci = 3 * previous + u
+    result.ssb_index = ssb_index
+    result.n_id2 = u
+    result.cfo_hyp = h
+    result.cfo_frac = frac
+    result.cfo_hz = cfo
+    result.pss_at = confirmed[-1] & MASK32
+    result.t_off = (confirmed[-1] - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
+    result.sss_metric = total_s[previous]
+    result.pbch_metric = total_t[ssb_index]
+    result.acq_at = acq["pss_at"]
+    result.acq_metric = acq["metric"]
+    final_at = confirmed[-1] + period - cp
+    result.grid_loads.append((final_at, 2 + 6 * (ssb_index % 2)))
+    return result
+

@@ -1,0 +1,95 @@
+"""SSB bursts of one cell through the project's channel, for the search tests."""
+
+import math
+
+import numpy as np
+from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
+
+from pxo_model.common import SC_PER_RB, sample_rate, slot_vectors
+from pxo_model.search import PERIODS_MS, delta_vectors
+from pxo_model.wavegen import fading_gains, ofdm_modulate, qam_map
+
+
+def ssb_block(pci, ssb_index, rng):
+    """The 4 x 240 SSB of TS 38.211 section 7.4.3.1, sequences and DMRS from py3gpp."""
+    block = np.zeros((4, 240), dtype=np.complex128)
+    k = np.arange(56, 183)
+    block[0, k] = nrPSS(pci)
+    block[2, k] = nrSSS(pci)
+    pbch = np.zeros((4, 240), dtype=bool)
+    pbch[1, :] = True
+    pbch[3, :] = True
+    pbch[2, :48] = True
+    pbch[2, 192:] = True
+    bits = rng.integers(0, 2, (int(pbch.sum()), 2))
+    block[pbch] = qam_map(bits, 2)
+    index = np.asarray(nrPBCHDMRSIndices(pci), dtype=np.int64).ravel()
+    block[index // 240, index % 240] = nrPBCHDMRS(pci, ssb_index % 8)
+    return block
+
+
+def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_start, length,
+                    cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0):
+    """Antenna samples (re, im) of SSB bursts whose half-frames start at hf_start + kT.
+
+    Without a channel every antenna sees the bursts with unit gain (AWGN only). The
+    fading gains are held over each burst slot.
+    """
+    rng = np.random.default_rng(seed)
+    n_rx = channel.n_rx if channel is not None else 4
+    period = 30 * n_fft * PERIODS_MS[period_code]
+    per_slot = slot_vectors(n_fft)
+    n_sc = SC_PER_RB * n_rb
+    first_sym = 2 + 6 * (ssb_index % 2)
+    slot_in_hf = ssb_index // 2
+    fs = sample_rate(n_fft)
+
+    # Burst slots that touch the span
+    rx = np.zeros((n_rx, length), dtype=np.complex128)
+    starts = []
+    k = -((hf_start + per_slot * (slot_in_hf + 1)) // period) - 1
+    while True:
+        slot_start = hf_start + k * period + slot_in_hf * per_slot
+        if slot_start >= length:
+            break
+        if slot_start + per_slot > 0:
+            starts.append(slot_start)
+        k += 1
+    if channel is None:
+        delays = np.array([0])
+        gains = np.ones((n_rx, 1, 1, len(starts)), dtype=np.complex128)
+    else:
+        delays, gains = fading_gains(channel, n_fft, 1, [s / fs for s in starts], rng)
+    depth = int(delays.max())
+    for index, slot_start in enumerate(starts):
+        grid = np.zeros((1, 14, n_sc), dtype=np.complex128)
+        block = ssb_block(pci, ssb_index, rng)
+        grid[0, first_sym:first_sym + 4, ssb_center - 120:ssb_center + 120] = block
+        tx = ofdm_modulate(grid, n_fft, slot_in_hf, 0)[0]
+        for a in range(n_rx):
+            out = np.zeros(per_slot + depth, dtype=np.complex128)
+            for t, delay in enumerate(delays):
+                out[delay:delay + per_slot] += gains[a, 0, t, index] * tx
+            lo = max(slot_start, 0)
+            hi = min(slot_start + per_slot + depth, length)
+            rx[a, lo:hi] += out[lo - slot_start:hi - slot_start]
+
+    # Carrier offset, noise per RE and quantization
+    n = np.arange(length)
+    rx *= np.exp(2j * np.pi * cfo_hz * n / fs)[None, :]
+    if snr_db is not None:
+        sigma = math.sqrt(10 ** (-snr_db / 10) / n_fft / 2)
+        rx += sigma * (rng.standard_normal(rx.shape) + 1j * rng.standard_normal(rx.shape))
+    rms = math.sqrt(np.mean(np.abs(rx) ** 2))
+    scale = 2 ** 15 * 10 ** (-backoff_db / 20) / rms
+    re = np.clip(np.rint(rx.real * scale), -32767, 32767).astype(np.int64)
+    im = np.clip(np.rint(rx.imag * scale), -32767, 32767).astype(np.int64)
+    return re, im
+
+
+def true_pss_at(n_fft, ssb_index, hf_start, period_code, after):
+    """First useful sample of the first PSS at or after ``after``."""
+    period = 30 * n_fft * PERIODS_MS[period_code]
+    first = hf_start + delta_vectors(n_fft, ssb_index)
+    k = -(-(after - first) // period)
+    return first + k * period
