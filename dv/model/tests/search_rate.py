@@ -1,6 +1,12 @@
 #!/usr/bin/env python3
 """Correct PCI and SSB index over random searches, bit-true model beside its twin."""
 
+import os
+
+# Keep BLAS to one thread, the machine is shared
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
 import argparse
 import multiprocessing
 import sys

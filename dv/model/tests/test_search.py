@@ -1,6 +1,12 @@
 #!/usr/bin/env python3
 """Search model against py3gpp sequences and a waveform with a known cell."""
 
+import os
+
+# Keep BLAS to one thread, the machine is shared
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
 import math
 
 import numpy as np
