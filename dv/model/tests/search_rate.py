@@ -59,11 +59,14 @@ def main():
     parser.add_argument("--searches", type=int, default=200)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1000)
+    parser.add_argument("--first", type=int, default=0,
+                        help="index of the first search, to split a run in parts")
     args = parser.parse_args()
-    print("search rate: %d searches per channel, FFT %d, %d bursts of %d ms, SNR %.1f dB"
-          % (args.searches, N_FFT, BURSTS, PERIODS_MS[PERIOD], SNR_DB))
+    print("search rate: searches %d to %d per channel, FFT %d, %d bursts of %d ms, SNR %.1f dB"
+          % (args.first, args.first + args.searches - 1, N_FFT, BURSTS, PERIODS_MS[PERIOD],
+             SNR_DB))
     jobs = [(name, k, args.seed + 2 * k + (name == "fading"))
-            for k in range(args.searches) for name in CHANNELS]
+            for k in range(args.first, args.first + args.searches) for name in CHANNELS]
     correct = {name: [0, 0] for name in CHANNELS}
     done = {name: 0 for name in CHANNELS}
     with multiprocessing.Pool(args.jobs) as pool:
