@@ -9,10 +9,16 @@ also listed in ``dv/tests/known_failures.list``.
 Features not built
 ------------------
 
-- ``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` (cell search and tracking) are not built. The grid
-  comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and the completion
-  record reports zero residual CFO and timing error. The search and tracking targets (PCI in
-  99% of 200 searches, 150 Hz rms residual CFO) are therefore not measured.
+- ``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` (cell search and tracking) are not built on this
+  branch. The grid comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and
+  the completion record reports zero residual CFO and timing error. The tracking target
+  (150 Hz rms residual CFO) is not measured. The search target is measured on the bit-true
+  model only (see below), and no top-level search test compares the design with the model.
+- The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
+  ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
+  search. It reads the SSB symbols with the framer's carrier phase of a given slot parity,
+  because it does not follow the framer's slot numbers, so it is exact only for
+  ``F0_PHASE`` = 0 or a known parity.
 - INTERP time mode is not built. A descriptor that asks for it is processed in HOLD mode.
 - The delay-spread and SNR based choice of the Wiener coefficient set is not built in
   hardware. The set comes from ``CHEST.WIENER_SET``, and firmware can read the measurements
@@ -45,6 +51,11 @@ Missed targets and unmeasured figures
   fixed-point stages together below about -44 dB. Two attempts were made earlier: the LS values
   and the LS store now keep the REB's resolution, which moved the figures from -26.6 dB and
   -27.0 dB.
+- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
+  the 300 ns rms, 100 Hz Doppler channel: 169 of 200 searches on the bit-true model and 169 of
+  200 on its twin (``make model-search``). AWGN gives 200 of 200. Every failure is a
+  ``NOT_FOUND``. In the one examined in detail a later burst fell below the detector threshold
+  in a fade, and the sequence ends at the first burst it cannot confirm. ``model_search_rate`` fails on this.
 - The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
   (target 60 us) has no test yet and is not measured.
 - The lifetime budget of the resource-element ring (see :doc:`units/pxo_reb`) is worked out by

@@ -638,6 +638,87 @@ per three clocks on a 512- or 1,024-point carrier, except ``top_e2e_full``. The 
      - 419
      - A full 4,096-point carrier of 273 RB with four layers of 256QAM
 
+Cell-search model
+-----------------
+
+The bit-true model of the cell search is ``search`` in ``dv/model/pxo_model``, written from the
+``pxo_pss`` and ``pxo_sss`` pages and the acquisition section of the ``pxo_trk`` page. From the
+antenna samples and the carrier, ingress and search registers, ``search`` computes the start
+vector n0, runs the ingress with the NCO load of the acquisition, the SSB shift, the decimating
+filter, the correlator, the five frequency hypotheses and the peak detector, and then follows the
+search sequence: acquisition, prediction and confirmation of every later burst, and the
+``NOT_FOUND`` deadlines. For each confirmed burst it windows the four SSB symbols on the grid of
+the previous load, transforms them with the FFT model, and runs the SSS pass, the PBCH DMRS
+pass, the accumulation and the CORDIC of the fractional offset. ``SearchResult.registers``
+gives the values of the search registers that the model fixes. A search that runs out of
+samples ends ``INCOMPLETE``, which the tests count as a failure.
+
+The double-precision twin is the same function with ``exact=False``: the exact SSB shift and
+NCO phase, the unquantized filter and PSS waveforms, exact eighth turns, no rounding or
+saturation, the DFT by ``numpy.fft`` and the angle of Z by ``numpy.angle``.
+
+The test waveforms come from ``dv/model/tests/search_wave.py``. It places the SSB of
+TS 38.211 section 7.4.3.1 (PSS, SSS and PBCH DMRS from py3gpp, random QPSK for the PBCH) in its
+case C slot and symbol, modulates the slot with ``wavegen.ofdm_modulate``, applies the fading
+gains of ``wavegen.fading_gains`` (held over each burst slot) or unit gains on every antenna for
+AWGN, the carrier offset and the noise at the per-antenna SNR per RE, and quantizes at 15 dB
+back-off. Only the SSB is transmitted.
+
+.. list-table:: Search model tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``model_search``
+     - PSS of the three N_ID(2), SSS of all 1,008 PCIs, and PBCH DMRS values and positions of
+       seven PCIs over the eight SSB indices against py3gpp. Filter symmetry, gain and range,
+       the largest PSS component (111) and mean power (close to 4,572) of the page, and the
+       CORDIC within 8 x 2^-16 turn of the exact angle. Three searches of a known cell
+       (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
+       10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
+       ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
+       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND``
+   * - ``model_search_rate``
+     - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
+       Run by ``make model-search``, outside ``make test``
+
+Search target
+~~~~~~~~~~~~~
+
+The requirement is the correct PCI and SSB index in at least 99% of 200 searches per channel,
+with an initial CFO up to +/-35 kHz, random timing, PCI and SSB index, four bursts per search
+and -3 dB per-antenna SNR. Every search of ``make model-search`` draws the PCI, the SSB index,
+the CFO, the half-frame timing and the start count from its seed, at FFT 512 with a 5 ms SSB
+period. A search counts as correct when it ends ``FOUND`` with the right PCI and SSB index.
+
+.. list-table:: Search target, ``make model-search``, 200 searches per channel
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Channel
+     - Bit-true model
+     - Twin
+     - Target
+   * - AWGN
+     - 200 of 200 (100.0%)
+     - 200 of 200 (100.0%)
+     - 99%
+   * - 300 ns rms, 100 Hz Doppler
+     - 169 of 200 (84.5%)
+     - 169 of 200 (84.5%)
+     - 99%
+
+The figures were measured in two halves of the same seeds, ``python3
+dv/model/tests/search_rate.py --searches 100`` and the same with ``--first 100``, which run
+exactly the searches of ``make model-search``. On the fading channel the target is missed.
+Every failed search ended ``NOT_FOUND`` in the model and in the twin alike, and no search
+reported a wrong PCI or SSB index. In the one failure examined in detail (seed 1027), the
+fourth burst stayed below the detector threshold in a fade while the first three peaked at
+2.4 to 2.6 times the threshold, and the sequence ends ``NOT_FOUND`` on the first burst that
+is not confirmed. Model and twin gave the same outcome in every search, so the
+loss comes from the detector and the sequence, not from the fixed-point arithmetic.
+
 Open questions
 --------------
 
