@@ -21,6 +21,16 @@ Features not built
   checked by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit`` only. No top-level search test
   exists, and the search targets (PCI and SSB index in 99% of 200 searches at -3 dB and
   +/-35 kHz) are not measured, on the model or the RTL.
+- ``pxo_pss``, ``pxo_sss`` and ``pxo_trk`` (cell search and tracking) are not built on this
+  branch. The grid comes from the known-timing registers, the NCO word from ``NCO_FREQ``, and
+  the completion record reports zero residual CFO and timing error. The tracking target
+  (150 Hz rms residual CFO) is not measured. The search target is measured on the bit-true
+  model only (see below), and no top-level search test compares the design with the model.
+- The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
+  ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
+  search. It reads the SSB symbols with the framer's carrier phase of a given slot parity,
+  because it does not follow the framer's slot numbers, so it is exact only for
+  ``F0_PHASE`` = 0 or a known parity.
 - INTERP time mode is not built. A descriptor that asks for it is processed in HOLD mode.
 - The delay-spread and SNR based choice of the Wiener coefficient set is not built in
   hardware. The set comes from ``CHEST.WIENER_SET``, and firmware can read the measurements
@@ -85,6 +95,19 @@ Missed targets and unmeasured figures
   fixed-point stages together below about -44 dB. Two attempts were made earlier: the LS values
   and the LS store now keep the REB's resolution, which moved the figures from -26.6 dB and
   -27.0 dB.
+- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
+  the 300 ns rms, 100 Hz Doppler channel: 169 of 200 searches on the bit-true model and 169 of
+  200 on its twin (``make model-search``). AWGN gives 200 of 200. Every failure is a
+  ``NOT_FOUND``. In the one examined in detail a later burst fell below the detector threshold
+  in a fade, and the sequence ends at the first burst it cannot confirm. ``model_search_rate`` fails on this.
+- The latency from a slot's last sample to its last LLR at full load with a 30% stalling sink
+  (target 60 us) has no test yet and is not measured.
+- The lifetime budget of the resource-element ring (see :doc:`units/pxo_reb`) is worked out by
+  hand. No test yet runs two or three PDSCHs per slot at full combined load with a 30%
+  stalling sink, forces an overrun by holding the sink, or runs 40 slots at full load. The
+  bit-true model still refuses cases in which two consecutive slots dispatch more than four
+  descriptors, so three PDSCHs per slot cannot be modelled until it has the eight-entry
+  in-flight table.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
