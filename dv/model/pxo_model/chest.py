@@ -21,6 +21,11 @@ DESIGN_SNR_DB = (50.0, 30.0, 20.0, 10.0)
 NOISE_SNR_DB = 60.0
 SCS_HZ = 30e3
 
+# Design profile: tap spacing, exponential decay constants and floor
+PROFILE_STEP_S = 2e-9
+PROFILE_RMS_S = (100e-9, 300e-9, 1000e-9)
+PROFILE_FLOOR_DB = 20.0
+
 # Interpolator rows: x_min, x_half, X and the row base per Qw
 ROW_LAYOUT = {0: dict(x_min=-1, x_half=lambda q: 2 * q - 1, X=lambda q: 4 * q - 2,
                       base={3: 0, 6: 7, 8: 20}),
@@ -43,8 +48,25 @@ def re_positions(dmrs_type, count):
     return 6 * (i // 2) + (i % 2)
 
 
+def design_profile(window):
+    """Tap delays and normalized powers of the design profile of a delay window."""
+    low, high = window
+    count = int(round((high - low) / PROFILE_STEP_S))
+    tau = low + PROFILE_STEP_S * (np.arange(count) + 0.5)
+    q = np.zeros(count)
+    for rho in PROFILE_RMS_S:
+        e = np.where(tau >= 0, np.exp(-np.maximum(tau, 0.0) / rho), 0.0)
+        q += e / e.sum()
+    w = q / q.sum() + 10 ** (-PROFILE_FLOOR_DB / 10) / count
+    return tau, w / w.sum()
+
+
 def correlation(d, window):
-    return np.sinc(SCS_HZ * np.asarray(d, dtype=np.float64) * (window[1] - window[0]))
+    """Real part of the design profile's correlation at d subcarriers, centred on the window."""
+    tau, w = design_profile(window)
+    centre = (window[0] + window[1]) / 2
+    d = np.asarray(d, dtype=np.float64)[..., None]
+    return (w * np.cos(2 * np.pi * SCS_HZ * d * (tau - centre))).sum(axis=-1)
 
 
 def interpolator_row(dmrs_type, qw, x, window, snr_db):

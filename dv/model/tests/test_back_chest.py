@@ -14,9 +14,9 @@ from pxo_model.dmrs import c_init, combos, gold, occasions, port_fields
 from pxo_model.wavegen import dmrs_port_res
 
 # Expected interpolation error at 300 ns rms of the channel-estimation page (centre, worst)
-PAGE_ERROR_DB = {(0, 0): (-67.7, -36.5), (0, 1): (-60.8, -19.6), (1, 0): (-49.3, -25.9),
-                 (1, 1): (-47.9, -15.9), (2, 0): (-40.1, -20.6), (2, 1): (-40.6, -12.2),
-                 (3, 0): (-35.1, -14.6), (3, 1): (-31.2, -8.1)}
+PAGE_ERROR_DB = {(0, 0): (-71.3, -41.6), (0, 1): (-67.6, -25.4), (1, 0): (-50.9, -30.2),
+                 (1, 1): (-52.1, -20.3), (2, 0): (-40.8, -23.4), (2, 1): (-40.0, -15.9),
+                 (3, 0): (-29.9, -15.9), (3, 1): (-28.2, -11.1)}
 
 
 def check_gold(t, rng):
@@ -80,7 +80,7 @@ def expected_error(wiener_set, dmrs_type, rows):
 
 def check_tables(t):
     rom, _, noise_rows = tables()
-    t.check(np.abs(rom).max() == 24620, "largest coefficient %d, the page says 24,620"
+    t.check(np.abs(rom).max() == 28819, "largest coefficient %d, the page says 28,819"
             % np.abs(rom).max())
     for (wiener_set, dmrs_type), (centre, worst) in sorted(PAGE_ERROR_DB.items()):
         got = expected_error(wiener_set, dmrs_type, rom[wiener_set])
