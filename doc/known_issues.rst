@@ -288,26 +288,27 @@ Failing tests
   diagonal element. With a copy of the model changed to the page's rule both pass with no
   mismatch, every double-precision check passes, and all 99 four-layer sets with two identical
   antennas clamp.
-- Every end-to-end case (``top_e2e_*``) waits for three model changes: the regenerated
-  interpolator and noise ROMs, the automatic set choice (cases that do not write ``CHEST`` use
-  it from their second slot on) and the relative pivot floor. Before the ROMs were regenerated,
-  ``top_e2e_qpsk`` and ``top_e2e_16qam`` matched the model on every line, and the first slot of
-  ``top_e2e_type2_double`` and ``top_e2e_bwp`` matched on every channel set.
+- The model now designs the interpolator and noise rows for the three-exponential profile of
+  the channel-estimation page. With it ``top_e2e_qpsk``, ``top_e2e_4l``,
+  ``top_e2e_type2_double`` and ``top_e2e_interp_2occ`` match the model on every LLR, record,
+  ``chest_mmse`` and ``wset`` line (testbench built at ``-O0``). The other end-to-end cases
+  were not run again with the new model, so their entries below and in the failure list are
+  from the earlier model and may be stale.
 - ``top_regs`` expects the old ``CHEST`` register (reset 0, three bits) and does not know the
   ``WIN_CHEST`` registers.
 - ``model_back_same_antennas`` fails because flagged sets overstate their SINR (see
   Weaknesses).
-- Fifteen end-to-end cases differ from the model, each at its first differing set, because the RTL does
-  not yet follow the current channel-estimation and MMSE pages. Each difference was reproduced
-  exactly by the model with the earlier rule:
+- With the earlier model, eleven more end-to-end cases differed from it, each at its first
+  differing set, because the RTL did not yet follow the current channel-estimation and MMSE
+  pages. Each difference was reproduced exactly by the model with the earlier rule:
 
-  - INTERP: the RTL sends the HOLD channel set of an INTERP group (``top_e2e_interp_2occ``,
-    ``_3occ``, ``_4occ``, ``_double``, ``_switch`` and the four ``top_e2e_auto_*`` cases, which
-    use INTERP).
+  - INTERP: the RTL sends the HOLD channel set of an INTERP group (``top_e2e_interp_3occ``,
+    ``_4occ``, ``_double``, ``_switch`` and the four ``top_e2e_auto_*`` cases, which use
+    INTERP).
   - Automatic set choice: the RTL keeps set 0 in later slots when ``CHEST`` is not written
-    (``top_e2e_type2_double``, ``top_e2e_bwp``, ``top_e2e_dispatch``).
+    (``top_e2e_bwp``, ``top_e2e_dispatch``).
   - Pivot floor: the RTL floors pivots at 256 rather than at 1/256 of their own diagonal
-    element (``top_e2e_4l``, ``top_e2e_clamp``, ``top_e2e_same_antennas``). The unit tests
+    element (``top_e2e_clamp``, ``top_e2e_same_antennas``). The unit tests
     ``mmse_unit`` and ``mmse_unit_full`` fail their bit-exact comparison with the model for
     the same reason (267 and 74 sets, every shown one a set that the model clamps), while
     their residual, SINR and clamp checks pass.
