@@ -294,8 +294,6 @@ Failing tests
   ``chest_mmse`` and ``wset`` line (testbench built at ``-O0``). The other end-to-end cases
   were not run again with the new model, so their entries below and in the failure list are
   from the earlier model and may be stale.
-- ``top_regs`` expects the old ``CHEST`` register (reset 0, three bits) and does not know the
-  ``WIN_CHEST`` registers.
 - ``model_back_same_antennas`` fails because flagged sets overstate their SINR (see
   Weaknesses).
 - With the earlier model, twelve more end-to-end cases differed from it, each at its first

@@ -249,7 +249,10 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        refused. ``RING_SIZE`` below 2 refused, ring
        writes clearing both pointers. Slip requests with both bits or while pending refused. A
        read of ``DESC_PUSH``. A soft reset while idle keeping the configuration, and W1C and
-       ``irq`` for ``SOFT_RESET_DONE``
+       ``irq`` for ``SOFT_RESET_DONE``. The ``WIN_CHEST`` and search window registers, with
+       the unnamed addresses of all three windows refused, the thresholds locked while enabled,
+       and ``SRCH_CTRL`` refusing ``BURSTS`` below 2, ``PERIOD`` above 5 and ``START`` while
+       disabled
    * - ``top_desc_checks``
      - 202
      - Every rule of the descriptor checks refused on its own (36 cases, slots 20,480 and
