@@ -56,9 +56,13 @@ Missed targets and unmeasured figures
 -------------------------------------
 
 - Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, with the
-  automatic set choice is -22.8 dB for DMRS type 1 and -24.7 dB for type 2 on the bit-true
-  model, in HOLD and in INTERP alike (``make test-model_back_evm``), against -38 dB. The twin
-  reaches -51.3 dB and -43.1 dB on the same samples. The pivot floor of ``pxo_mmse`` is the
+  automatic set choice is -35.5 dB for DMRS type 1 and -34.8 dB for type 2 on the bit-true
+  model in HOLD, and -35.6 dB and -34.8 dB in INTERP (``make test-model_back_evm``), against
+  -38 dB. The twin reaches -53.6 dB and -47.6 dB, and the slot has 0 (type 1) and 8 (type 2)
+  clamped sets. These figures use the rows of the three-exponential design profile. The rest
+  of this item was measured with the earlier uniform profile, when the bit-true model gave
+  -22.8 dB and -24.7 dB and the twin -51.3 dB and -43.1 dB, and the budget was not drawn
+  again with the new rows. The pivot floor of ``pxo_mmse`` is the
   limit: relative to each layer's own diagonal element it clamps 79 (type 1) and 53 (type 2)
   sets of this slot, and on its own it adds -22.5 dB and -25.0 dB of error, all of it on the
   clamped sets (``make model-evm-budget``, table in :doc:`verification`). On the same slot the

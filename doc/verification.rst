@@ -556,10 +556,11 @@ reports slightly less at 30 dB, because its noise estimate includes the REB's ro
      - Result
    * - EVM, DMRS type 1, HOLD and INTERP
      - ``test-model_back_evm``
-     - Bit-true -22.8 dB in both modes, twin -51.3 dB. Target missed (see :doc:`known_issues`)
+     - Bit-true -35.5 dB (HOLD) and -35.6 dB (INTERP), twin -53.6 dB. Target missed (see
+       :doc:`known_issues`)
    * - EVM, DMRS type 2, HOLD and INTERP
      - ``test-model_back_evm``
-     - Bit-true -24.7 dB in both modes, twin -43.1 dB. Target missed
+     - Bit-true -34.8 dB in both modes, twin -47.6 dB. Target missed
    * - SINR, reduced sweep, HOLD and INTERP
      - ``test-model_back_sinr``
      - Largest difference 0.086 dB over 24 points (HOLD, 300 ns, 30 dB). Target met
