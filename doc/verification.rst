@@ -1294,7 +1294,8 @@ SymbiYosys proves two properties of the block at the smallest size the RTL offer
 framer's sample accounting and the control unit's retirement order. ``make formal`` runs a
 proof and a reachability check for each unit, and it fails if any run ends in anything but a
 pass, including a failed assertion, an error, a time-out or an undecided proof. Each run has a
-time-out of 300 s inside SymbiYosys and 600 s around it.
+time-out of 900 s inside SymbiYosys and 1,200 s around it, because the control unit's proof
+took up to 586 s on a loaded machine.
 
 Each unit is wrapped in a harness in ``dv/formal`` that drives every input of the unit under
 the assumptions listed below and reads its internal state by hierarchical names. Yosys reads
@@ -1341,7 +1342,8 @@ proved like the properties.
 The two proofs hold for every reachable state, not only up to a depth. The times were
 measured by ``make formal`` on a shared machine with 8 cores, the control unit rows by ``make
 formal-ctl-prove`` and ``make formal-ctl-cover``, and they vary with the load. With a load of
-about 30, ``ctl-prove`` took 586 s (150 s of process time) and failed on its 300 s time-out.
+about 30, ``ctl-prove`` took 586 s (150 s of process time), which failed the earlier 300 s
+time-out.
 The cover runs show that the assumptions leave the harness room to act: they reach window
 starts, slot starts, slips of both directions, a slip requested by tracking and a span report
 of a slip in the framer, and a LATE record, a

@@ -11,7 +11,7 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 24
-timeout 300
+timeout 900
 
 [engines]
 prove: smtbmc bitwuzla

@@ -9,7 +9,7 @@ prove: mode prove
 prove: depth 14
 cover: mode cover
 cover: depth 40
-timeout 300
+timeout 900
 
 [engines]
 prove: smtbmc bitwuzla

@@ -2,7 +2,7 @@
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # Each run is one task of one unit's sby file: the proof, then the reachability checks
 FORMAL_RUNS := fram-prove fram-cover ctl-prove ctl-cover
