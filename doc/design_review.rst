@@ -36,8 +36,7 @@ First review
        one-port macro
      - Serious
      - Halves banked by subcarrier parity. The write wins and the reader holds a cycle
-     - ``mmse_unit`` with the collision checker on every bank. The full-load latency test is
-       not written
+     - ``mmse_unit`` with the collision checker on every bank, and ``top_load`` at full load
    * - 3
      - Despreading FD-OCC over RE pairs leaks the partner port at about -25 dB against a -38 dB
        EVM target
@@ -56,7 +55,7 @@ First review
      - The first burst's SSB cannot be transformed
      - Serious
      - Burst 1 acquires, later bursts are predicted and transformed
-     - Not built (search)
+     - ``sss_unit``, ``test-model_search``. No top-level search test yet
    * - 6
      - A reset in mid-traffic leaves an AXI burst half sent, drops TVALID without a handshake
        and leaves a slot with no end marker. A level soft-reset bit with APB in reset could
@@ -78,36 +77,37 @@ First review
      - Serious
      - Descriptors are held by value, and an in-flight entry is taken at slot start and freed
        with the record. LATE if none is free
-     - ``top_inflight``, ``top_queue``
+     - ``top_inflight``, ``top_queue``, ``top_e2e_pdsch3``
    * - 9
      - HOLD misses 60 us when the last occasion's DMRS symbols carry data
      - Serious
      - In HOLD, data REs inside an occasion's DMRS symbols use the previous occasion
-     - ``top_e2e_type2_double`` checks the LLRs of such maps. The latency test is not written
+     - ``top_load`` runs the example slot and both worst HOLD maps at full load
    * - 10
      - INTERP with DMRS at 2 and 11 puts the last LLR at least 210 us after the slot
      - Serious
      - None possible with a 128-bit LLR port. 60 us is measured in HOLD and the INTERP figure
        is a known issue
-     - Not built (INTERP)
+     - ``top_e2e_interp_*`` check INTERP's LLRs. ``make load-interp`` reports the figure but
+       has not run with INTERP
    * - 11
      - The PSS correlator has 16 MACs per clock, so small carriers fed at the full rate make
        search results depend on the feed rate
      - Serious
      - Searches need the real sample rate. Rate independence holds outside a search
-     - ``top_fe_real_rate`` for the slot side. The search side is not built
+     - ``top_fe_real_rate`` for the slot side, ``pss_unit`` at the real rate at every size
    * - 12
      - The REB needs 8.95 Mbit of macros for 5.87 Mbit of data
      - Minor
      - Table corrected
-     - Not yet run (synthesis)
+     - ``make synth-pxo_reb`` (the ring now takes 224 macros, see known issues)
    * - 13
      - 200 searches are too slow for a per-sample model loop, and a design that misses exactly
        1% fails a third of the time
      - Minor
      - Recursions update at block boundaries, statistics run as their own targets, and the
        design aims at 0.4% misses
-     - Not built (search)
+     - ``make model-search``, which misses the target on the fading channel
    * - 14
      - CSI-RS or TRS REs inside the allocation would be demapped as PDSCH
      - Minor
@@ -144,7 +144,7 @@ Second review
      - A search that detects no PSS never finishes
      - Serious
      - A search stops after the requested bursts plus one SSB period with a not-found status
-     - Not built (search)
+     - ``sss_unit``, ``test-model_search``
    * - R4
      - After a skew-buffer overflow the antennas stay misaligned by the discarded count, and a
        new search does not repair it

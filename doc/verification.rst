@@ -1074,7 +1074,7 @@ seed plus one.
      - 1
      - 3001
      - ``top_fe_ingress``
-     - Waits for its tests
+     - Drawn, m011 and m012
    * - ``pxo_pss``
      - 2
      - 1
@@ -1102,7 +1102,7 @@ seed plus one.
      - 1
      - 4001
      - Front-end cases
-     - Waits for its tests
+     - Drawn, m013 and m014
    * - ``pxo_fft``
      - 3
      - 1
@@ -1116,21 +1116,21 @@ seed plus one.
      - 1
      - 5001
      - End-to-end cases
-     - Waits for its tests
+     - Drawn, m018 and m019
    * - ``pxo_dmrs``
      - 3
      - 1
      - 2
      - 6001
      - End-to-end cases
-     - Waits for its tests
+     - Drawn, m020 to m022
    * - ``pxo_chest``
      - 3
      - 1
      - 2
      - 7001
      - End-to-end cases
-     - Waits for its tests
+     - Drawn, m023 to m025
    * - ``pxo_mmse``
      - 3
      - 1
@@ -1144,19 +1144,19 @@ seed plus one.
      - 1
      - 8001
      - End-to-end cases, ``top_llr_count``
-     - Waits for its tests
+     - Drawn, m026 to m028
    * - ``pxo_ctl``
      - 3
      - 3
      - 0
      - 9001
      - Control tests
-     - Waits for its tests
+     - Drawn, m015 to m017
 
-The FFT and MMSE shares are checked by their unit testbenches. The other built units are
-checked only by top-level tests, which do not all pass yet, so their shares wait. A share that
-waits is drawn with its seeds, in one commit that adds the rows and names each row's test,
-before ``make mutants`` runs it.
+The FFT, MMSE and search shares are checked by their unit testbenches, the others by top-level
+tests. Each share was drawn with its seeds in one commit that adds the rows and names each
+row's test, before ``make mutants`` ran it. The share of ``pxo_trk`` waits for its loops, so 28
+of the 30 rows are drawn.
 
 Running
 ~~~~~~~
