@@ -36,6 +36,10 @@ module pxo_ctl_fv
     input logic                       chest_ctl_meas_valid,
     input chest_meas_t                chest_ctl_meas,
     input win_rsp_t       [N_WIN-1:0] win_ctl_rsp,
+    input logic                       srch_ctl_busy,
+    input logic                       srch_ctl_done,
+    input logic                       srch_ctl_slot_valid,
+    input abs_slot_t                  srch_ctl_slot,
 
     // Free choice of the descriptor to follow
     input logic watch_pick
@@ -83,6 +87,7 @@ module pxo_ctl_fv
   logic                             ctl_eq_abort;
   logic                             ctl_eq_stats_ready;
   win_req_t        [     N_WIN-1:0] ctl_win_req;
+  logic                             ctl_srch_idle;
 
   // Design under proof; every port has its namesake here
   pxo_ctl u_ctl (.*);
