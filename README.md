@@ -2,19 +2,20 @@
 
 Proximate-OFDM is the inner receiver of a 5G NR downlink modem in SystemVerilog. It takes four
 antennas of 16-bit I/Q samples, removes the cyclic prefix, transforms every symbol with a shared
-block-floating-point FFT, buffers one slot of resource elements, estimates the channel from the
-PDSCH DMRS, solves a 4x4 MMSE problem per subcarrier and streams 8-bit LLRs with the layers
+block-floating-point FFT, buffers two slots of resource elements, estimates the channel from
+the PDSCH DMRS, solves a 4x4 MMSE problem per subcarrier and streams 8-bit LLRs with the layers
 interleaved. Firmware drives it over APB4 and a slot-descriptor queue, and receives one
 completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, three times the
 122.88 Msps sample rate.
 
 ```
- 4x AXIS in --> pxo_ingress --> pxo_fram --> pxo_fft --> pxo_reb --+--> pxo_dmrs --> pxo_chest
-  16b I/Q       skew, DC,       CP strip,    radix-2^2,  one slot,  |                    |
-                gain, NCO       window,      512..4096,  4 antennas |                pxo_mmse
-                                f0 phase     BFP                    |                    | weights
-                                                                    +-----------------> pxo_eq --> 128-bit AXIS LLRs
- APB4 <--> pxo_ctl: registers, 16-entry queue, in-flight table, completion records --> AXI4, irq
+ 4x AXIS in --> pxo_ingress --+--> pxo_fram --> pxo_fft --> pxo_reb --+--> pxo_dmrs --> pxo_chest
+  16b I/Q       skew, DC,     |    CP strip,    radix-2^2,  ring of    |                    |
+                gain, NCO     |    window,      512..4096,  two slots  |                pxo_mmse
+                              |    f0 phase     BFP                    |                    | weights
+                              |                                        +-----------------> pxo_eq --> 128-bit AXIS LLRs
+                              +--> pxo_pss --> pxo_sss (SSB REs from pxo_reb) --> pxo_trk: NCO and grid loads
+ APB4 <--> pxo_ctl: registers, windows, 16-entry queue, in-flight table, records --> AXI4, irq
 ```
 
 ## Features
@@ -25,27 +26,31 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   every slot, window back-off, one-sample slips compensated within the slot, and the carrier
   phase of TS 38.211 section 5.4.
 - One 2-parallel radix-2^2 FFT for four antennas with one block exponent per symbol.
-- A resource-element buffer of one slot in 112 one-port banks with ownership and overrun
-  reporting.
-- PDSCH DMRS types 1 and 2, single and double symbol, up to four occasions, with the DMRS
-  reference point given per descriptor (common RB 0 or CORESET 0).
+- A resource-element buffer of two slots, a ring of 28 symbol positions in 224 one-port banks,
+  with ownership and overrun reporting, so that two or three PDSCHs per slot are read before
+  they are overwritten.
+- PDSCH DMRS types 1 and 2, single and double symbol, up to four occasions (two when double),
+  with the DMRS reference point given per descriptor (common RB 0 or CORESET 0).
 - Per-port Wiener interpolation in frequency from coefficient ROMs, with the coefficient set
   chosen from the measured delay spread and SNR or forced by firmware, HOLD and INTERP time
   modes, noise variance per antenna, and channel measurements readable by firmware.
 - A two-lane LDL MMSE solver for 1 to 4 layers with unbiased weights, post-equalization SINR and
-  pivot clamping, and a stamped ping-pong weight buffer.
+  a pivot floor relative to each layer's diagonal element, and a stamped ping-pong weight
+  buffer.
 - Drift phase ramp, max-log demapping of QPSK to 256QAM, rate-matching patterns and SSB
   exclusion, 16 LLRs per beat with backpressure.
 - Absolute slot numbers with a half-range compare, same-slot descriptors up to the first DMRS
-  symbol, LATE retirement, records in push order, and a soft reset that drains before it clears.
+  symbol, an eight-entry in-flight table, LATE retirement, records in push order, and a soft
+  reset that drains before it clears. The queue and the completion FIFO sit in register files.
 - Cell search units: a PSS detector with a polyphase decimator to 3.84 Msps, 16 complex MACs
   per clock over three sequences, four antennas and five frequency hypotheses, and an
   adaptive threshold. SSS detection over 336 hypotheses on the PSS channel, PBCH DMRS over 8
   SSB indices, accumulation over bursts, the search sequence and its registers, and the
   acquisition loads of the NCO and the grid.
 
-The tracking loops are not built. The [known issues](doc/known_issues.rst) list them with every
-failing test and missed target.
+The tracking loops are not built, and no top-level test runs a search yet. The
+[known issues](doc/known_issues.rst) list them with every failing test, missed target and open
+review finding.
 
 ## Layout
 
@@ -71,8 +76,8 @@ check the whole design for latches, loops and bad drivers, and `make mutants` ru
 rows of the mutant table (deliberate one-line faults, each applied to a copy) against their
 tests, and `make formal` runs the SymbiYosys proofs of the framer's sample accounting and of
 the in-order retirement of descriptors. `.ci/run` installs what these need
-and runs the command. The Python model runs in `build/venv`, which `make venv` creates with
-NumPy and py3gpp from PyPI.
+and runs the command, with `make test` in one stream and the other targets in another. The
+Python model runs in `build/venv`, which `make venv` creates with NumPy and py3gpp from PyPI.
 
 `make synth` synthesizes every unit alone with Yosys, at most four at a time, and times it with
 OpenSTA at 368.64 MHz at the slow corner, before placement. It then times the whole design,
