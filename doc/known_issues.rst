@@ -298,7 +298,7 @@ Failing tests
   ``WIN_CHEST`` registers.
 - ``model_back_same_antennas`` fails because flagged sets overstate their SINR (see
   Weaknesses).
-- With the earlier model, eleven more end-to-end cases differed from it, each at its first
+- With the earlier model, twelve more end-to-end cases differed from it, each at its first
   differing set, because the RTL did not yet follow the current channel-estimation and MMSE
   pages. Each difference was reproduced exactly by the model with the earlier rule:
 

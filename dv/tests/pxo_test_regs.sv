@@ -24,6 +24,31 @@ module pxo_test_regs
 
   reg_t regs[$];
 
+  // Window registers of the interface page
+  localparam logic [11:0] REG_SEL_DS_THR = REG_WIN_CHEST + 12'h000;
+  localparam logic [11:0] REG_SEL_SNR_THR = REG_WIN_CHEST + 12'h004;
+  localparam logic [11:0] REG_SEL_STATUS = REG_WIN_CHEST + 12'h008;
+  localparam logic [11:0] REG_SEL_DS_MEAS = REG_WIN_CHEST + 12'h00C;
+  localparam logic [11:0] REG_SEL_DS_CORR = REG_WIN_CHEST + 12'h010;
+  localparam logic [11:0] REG_SRCH_CTRL = REG_WIN_SRCH + 12'h000;
+  localparam logic [11:0] REG_SRCH_THR = REG_WIN_SRCH + 12'h004;
+  localparam logic [11:0] REG_SRCH_STATUS = REG_WIN_SRCH + 12'h008;
+  localparam logic [11:0] REG_SRCH_START = REG_WIN_SRCH + 12'h00C;
+  localparam logic [11:0] REG_SRCH_PCI = REG_WIN_SRCH + 12'h010;
+  localparam logic [11:0] REG_SRCH_CFO = REG_WIN_SRCH + 12'h014;
+  localparam logic [11:0] REG_SRCH_CFO_PARTS = REG_WIN_SRCH + 12'h018;
+  localparam logic [11:0] REG_SRCH_T_OFF = REG_WIN_SRCH + 12'h01C;
+  localparam logic [11:0] REG_SRCH_PSS_AT = REG_WIN_SRCH + 12'h020;
+  localparam logic [11:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
+  localparam logic [11:0] REG_SRCH_SSS_METRIC = REG_WIN_SRCH + 12'h028;
+  localparam logic [11:0] REG_SRCH_PBCH_METRIC = REG_WIN_SRCH + 12'h02C;
+  localparam logic [11:0] REG_SRCH_ACQ_AT = REG_WIN_SRCH + 12'h030;
+  localparam logic [11:0] REG_SRCH_ACQ_METRIC = REG_WIN_SRCH + 12'h034;
+
+  // SRCH_CTRL: N_ID2 3, BURSTS 4, PERIOD 2, and its writable fields without START
+  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_024C;
+  localparam logic [31:0] SRCH_CTRL_MASK = 32'h0000_07FC;
+
   function automatic void add(input logic [11:0] addr, input string name, input access_e access,
                               input logic [31:0] reset, input logic [31:0] mask);
     reg_t entry;
@@ -81,7 +106,7 @@ module pxo_test_regs
     add(REG_SLIP, "SLIP", ACC_SPECIAL, 32'h0, 32'h3);
     add(REG_ABS_SLOT, "ABS_SLOT", ACC_SPECIAL, 32'h0, 32'h7FFF);
     add(REG_DRIFT, "DRIFT", ACC_RW, 32'h0, 32'h0000_FFFF);
-    add(REG_CHEST, "CHEST", ACC_RW, 32'h0, 32'h0000_0007);
+    add(REG_CHEST, "CHEST", ACC_RW, 32'h8, 32'h0000_000F);
     add(REG_NOISE_FLOOR, "NOISE_FLOOR", ACC_RW, 32'h0010, 32'h0000_FFFF);
     add(REG_LLR_SCALE, "LLR_SCALE", ACC_RW, 32'h0100, 32'h0000_FFFF);
     for (int n = 0; n < N_ANT; n++) begin
@@ -111,6 +136,29 @@ module pxo_test_regs
     add(REG_MEAS_NV01, "MEAS_NV01", ACC_RO, 32'h0, '1);
     add(REG_MEAS_NV23, "MEAS_NV23", ACC_RO, 32'h0, '1);
     add(REG_MEAS_NV_EXP, "MEAS_NV_EXP", ACC_RO, 32'h0, '1);
+
+    // Channel-estimation window
+    add(REG_SEL_DS_THR, "SEL_DS_THR", ACC_LOCKED, 32'hF8D6_FCC5, '1);
+    add(REG_SEL_SNR_THR, "SEL_SNR_THR", ACC_LOCKED, 32'h000E_141D, 32'h00FF_FFFF);
+    add(REG_SEL_STATUS, "SEL_STATUS", ACC_RO, 32'h0, '1);
+    add(REG_SEL_DS_MEAS, "SEL_DS_MEAS", ACC_RO, 32'h0, '1);
+    add(REG_SEL_DS_CORR, "SEL_DS_CORR", ACC_RO, 32'h0, '1);
+
+    // Search window
+    add(REG_SRCH_CTRL, "SRCH_CTRL", ACC_SPECIAL, SRCH_CTRL_RESET, SRCH_CTRL_MASK);
+    add(REG_SRCH_THR, "SRCH_THR", ACC_RW, 32'h0000_0B00, 32'h0000_FFFF);
+    add(REG_SRCH_STATUS, "SRCH_STATUS", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_START, "SRCH_START", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_PCI, "SRCH_PCI", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_CFO, "SRCH_CFO", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_CFO_PARTS, "SRCH_CFO_PARTS", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_T_OFF, "SRCH_T_OFF", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_PSS_AT, "SRCH_PSS_AT", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_FRAME, "SRCH_FRAME", ACC_RW, 32'h0, 32'h0001_03FF);
+    add(REG_SRCH_SSS_METRIC, "SRCH_SSS_METRIC", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_PBCH_METRIC, "SRCH_PBCH_METRIC", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_ACQ_AT, "SRCH_ACQ_AT", ACC_RO, 32'h0, '1);
+    add(REG_SRCH_ACQ_METRIC, "SRCH_ACQ_METRIC", ACC_RO, 32'h0, '1);
   endfunction
 
   function automatic bit mapped(input logic [11:0] addr);
@@ -194,7 +242,8 @@ module pxo_test_regs
     int unsigned state;
     logic [31:0] saved[$];
     addrs = '{12'h018, 12'h01C, 12'h060, 12'h07C, 12'h0C8, 12'h0CC, 12'h0F0, 12'h0FC, 12'h12C,
-              12'h800, 12'hFFC};
+              12'h13C, 12'h154, 12'h158, 12'h160, 12'h17C, 12'h1B8, 12'h1BC, 12'h1C0, 12'h1C4,
+              12'h1E0, 12'h1FC, 12'h200, 12'h800, 12'hFFC};
     state = seed;
     while (addrs.size() < 40) begin
       logic [11:0] addr;
@@ -347,6 +396,59 @@ module pxo_test_regs
     tb.apb.read_check(REG_QUEUE_STATUS, 32'h0, '1, "QUEUE_STATUS after a refused push");
   endtask
 
+  // Wiener set thresholds: locked while enabled, status registers read-only
+  task automatic check_chest_window();
+    logic [31:0] value;
+    tb.apb.write(REG_SEL_DS_THR, 32'h1234_8765);
+    tb.apb.write(REG_SEL_SNR_THR, 32'hFF80_7F01);
+    tb.apb.read_check(REG_SEL_DS_THR, 32'h1234_8765, '1, "SEL_DS_THR written while disabled");
+    tb.apb.read_check(REG_SEL_SNR_THR, 32'h0080_7F01, '1, "SEL_SNR_THR written while disabled");
+    tb.apb.write(REG_CTRL, 32'h1);
+    tb.apb.write_err(REG_SEL_DS_THR, 32'h0);
+    tb.apb.write_err(REG_SEL_SNR_THR, 32'h0);
+    tb.apb.read_check(REG_SEL_DS_THR, 32'h1234_8765, '1, "SEL_DS_THR after a locked write");
+    tb.apb.read_check(REG_SEL_SNR_THR, 32'h0080_7F01, '1, "SEL_SNR_THR after a locked write");
+
+    // CHEST stays writable while enabled
+    tb.apb.write(REG_CHEST, 32'h5);
+    tb.apb.read_check(REG_CHEST, 32'h5, '1, "CHEST written while enabled");
+    tb.apb.write(REG_CHEST, 32'h8);
+    tb.apb.write(REG_CTRL, 32'h0);
+    tb.apb.read(REG_STATUS, value);
+    tb.check(value[1] == 1'b0, "STATUS.ENABLED high after disable");
+    tb.apb.write(REG_SEL_DS_THR, 32'hF8D6_FCC5);
+    tb.apb.write(REG_SEL_SNR_THR, 32'h000E_141D);
+    tb.apb.read_check(REG_SEL_DS_THR, 32'hF8D6_FCC5, '1, "SEL_DS_THR restored");
+    tb.apb.read_check(REG_SEL_SNR_THR, 32'h000E_141D, '1, "SEL_SNR_THR restored");
+
+    // No slot ran, so no choice is reported
+    tb.apb.read_check(REG_SEL_STATUS, 32'h0, '1, "SEL_STATUS without a slot");
+    $display("regs: WIN_CHEST thresholds lock while enabled, status stays zero without a slot");
+  endtask
+
+  // SRCH_CTRL fields, and the writes it refuses with no search running
+  task automatic check_search_window();
+    tb.apb.write(REG_SRCH_CTRL, 32'h0000_05F4);
+    tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_05F4, '1, "SRCH_CTRL N_ID2 1, BURSTS 15, PERIOD 5");
+    tb.apb.write(REG_SRCH_CTRL, 32'hFFFF_F82E);
+    tb.apb.read_check(REG_SRCH_CTRL, 32'hFFFF_F82E & SRCH_CTRL_MASK, '1,
+                      "SRCH_CTRL reserved bits");
+
+    // BURSTS below 2 and PERIOD above 5 are refused
+    tb.apb.write(REG_SRCH_CTRL, SRCH_CTRL_RESET);
+    tb.apb.write_err(REG_SRCH_CTRL, 32'h0000_020C);
+    tb.apb.write_err(REG_SRCH_CTRL, 32'h0000_021C);
+    tb.apb.write_err(REG_SRCH_CTRL, 32'h0000_064C);
+    tb.apb.write_err(REG_SRCH_CTRL, 32'h0000_074C);
+    tb.apb.read_check(REG_SRCH_CTRL, SRCH_CTRL_RESET, '1, "SRCH_CTRL after refused fields");
+
+    // START is refused while CTRL.ENABLE is low
+    tb.apb.write_err(REG_SRCH_CTRL, SRCH_CTRL_RESET | 32'h1);
+    tb.apb.read_check(REG_SRCH_CTRL, SRCH_CTRL_RESET, '1, "SRCH_CTRL after START while disabled");
+    tb.apb.read_check(REG_SRCH_STATUS, 32'h0, '1, "SRCH_STATUS after START while disabled");
+    $display("regs: SRCH_CTRL keeps its fields and refuses bad fields and START while disabled");
+  endtask
+
   // Soft reset while idle keeps the configuration and raises its interrupt
   task automatic check_soft_reset_idle();
     logic [31:0] saved[$];
@@ -393,6 +495,8 @@ module pxo_test_regs
       check_ring();
       check_slip();
       check_misc();
+      check_chest_window();
+      check_search_window();
       check_soft_reset_idle();
       tb.pass();
     end
