@@ -1078,7 +1078,7 @@ seed plus one.
      - 1
      - 3001
      - ``top_fe_ingress``
-     - Waits for its tests
+     - Drawn, m011 and m012
    * - ``pxo_pss``
      - 2
      - 1
@@ -1106,7 +1106,7 @@ seed plus one.
      - 1
      - 4001
      - Front-end cases
-     - Waits for its tests
+     - Drawn, m013 and m014
    * - ``pxo_fft``
      - 3
      - 1
@@ -1120,21 +1120,21 @@ seed plus one.
      - 1
      - 5001
      - End-to-end cases
-     - Waits for its tests
+     - Drawn, m018 and m019
    * - ``pxo_dmrs``
      - 3
      - 1
      - 2
      - 6001
      - End-to-end cases
-     - Waits for its tests
+     - Drawn, m020 to m022
    * - ``pxo_chest``
      - 3
      - 1
      - 2
      - 7001
      - End-to-end cases
-     - Waits for its tests
+     - Drawn, m023 to m025
    * - ``pxo_mmse``
      - 3
      - 1
@@ -1148,19 +1148,19 @@ seed plus one.
      - 1
      - 8001
      - End-to-end cases, ``top_llr_count``
-     - Waits for its tests
+     - Drawn, m026 to m028
    * - ``pxo_ctl``
      - 3
      - 3
      - 0
      - 9001
      - Control tests
-     - Waits for its tests
+     - Drawn, m015 to m017
 
-The FFT and MMSE shares are checked by their unit testbenches. The other built units are
-checked only by top-level tests, which do not all pass yet, so their shares wait. A share that
-waits is drawn with its seeds, in one commit that adds the rows and names each row's test,
-before ``make mutants`` runs it.
+The FFT, MMSE and search shares are checked by their unit testbenches, the others by top-level
+tests. Each share was drawn with its seeds in one commit that adds the rows and names each
+row's test, before ``make mutants`` ran it. The share of ``pxo_trk`` waits for its loops, so 28
+of the 30 rows are drawn.
 
 Running
 ~~~~~~~
@@ -1298,7 +1298,8 @@ SymbiYosys proves two properties of the block at the smallest size the RTL offer
 framer's sample accounting and the control unit's retirement order. ``make formal`` runs a
 proof and a reachability check for each unit, and it fails if any run ends in anything but a
 pass, including a failed assertion, an error, a time-out or an undecided proof. Each run has a
-time-out of 300 s inside SymbiYosys and 600 s around it.
+time-out of 900 s inside SymbiYosys and 1,200 s around it, because the control unit's proof
+took up to 586 s on a loaded machine.
 
 Each unit is wrapped in a harness in ``dv/formal`` that drives every input of the unit under
 the assumptions listed below and reads its internal state by hierarchical names. Yosys reads
@@ -1345,7 +1346,8 @@ proved like the properties.
 The two proofs hold for every reachable state, not only up to a depth. The times were
 measured by ``make formal`` on a shared machine with 8 cores, the control unit rows by ``make
 formal-ctl-prove`` and ``make formal-ctl-cover``, and they vary with the load. With a load of
-about 30, ``ctl-prove`` took 586 s (150 s of process time) and failed on its 300 s time-out.
+about 30, ``ctl-prove`` took 586 s (150 s of process time), which failed the earlier 300 s
+time-out.
 The cover runs show that the assumptions leave the harness room to act: they reach window
 starts, slot starts, slips of both directions, a slip requested by tracking and a span report
 of a slip in the framer, and a LATE record, a
