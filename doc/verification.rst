@@ -1168,8 +1168,10 @@ Running
 ``make mutants`` first runs every test that the table names once without a fault, in one copy
 of the repository. A mutant counts only against a test that passes there. It then copies the
 repository once per mutant, replaces the drawn line, which it finds by its old text nearest
-the recorded line number, and runs ``make test-<test>`` in the copy. One mutant per core
-(``nproc``) runs at once, each build with one job. The environment variables
+the recorded line number, and runs ``make test-<test>`` in the copy. Up to half of the cores
+(``nproc``/2) run mutants at once, each build with one job, because each builds the top-level
+testbench and CI runs the tests beside them. A build that runs out of memory is a build
+error, which fails the run. The environment variables
 ``MUTANT_WORKERS``, ``MUTANT_JOBS`` and ``MUTANT_TIMEOUT`` change these.
 
 Baseline and mutant builds are the same. They turn Verilator warnings into messages, because a
