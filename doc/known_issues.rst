@@ -133,7 +133,8 @@ Weaknesses
 Failing tests
 -------------
 
-- ``model_back_evm`` fails on the missed EVM target above.
+- ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
+  (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
 - ``model_back_mmse`` fails on the 9 of 3,000 unflagged singular sets above.
 - ``model_back_same_antennas`` fails on the SINR of flagged sets above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
@@ -145,3 +146,11 @@ Failing tests
   counts that sample as accepted, so the lead in accepted samples is 41 and 25 discards follow.
   A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
   which points at the test's measure of the lead. The testbench has not been changed yet.
+- ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
+  the first channel set of their second in-flight entry (``chest_mmse`` lines 577, 577 and
+  3,673), where the coefficient set of the automatic choice differs. Each has a slot with two
+  or three descriptors, or a change of time mode and layer count from slot to slot, and the
+  channel-estimation page does not say which descriptor's measurement a later descriptor takes
+  its set from (review finding B8). The model treats every descriptor as a processed slot. The
+  other end-to-end cases, ``top_e2e_pdsch2`` among them, match the model on every LLR, record
+  and interface line.
