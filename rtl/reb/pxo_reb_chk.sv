@@ -31,6 +31,9 @@ module pxo_reb_chk
     input logic     [          1:0]                 wr_half_en_q,
     input logic     [N_REB_POS-1:0][N_ANT-1:0][1:0] bank_we,
 
+    input logic     done_valid_q,
+    input reb_pos_t done_pos_q,
+
     input logic      reb_ctl_overrun,
     input abs_slot_t reb_ctl_overrun_slot
 );
@@ -149,5 +152,24 @@ module pxo_reb_chk
   assert property (@(posedge clk) disable iff (!checking) reb_ctl_overrun |-> !$isunknown(
       reb_ctl_overrun_slot
   ));
+
+  // A done record follows the beats of its own symbol, from the first edge after reset on
+  logic     beat_seen_q;
+  reb_pos_t beat_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_seen_q <= 1'b0;
+      beat_pos_q  <= '0;
+    end else if (ctl_dp_clear || done_valid_q) begin
+      beat_seen_q <= 1'b0;
+    end else if (wr_valid_q) begin
+      beat_seen_q <= 1'b1;
+      beat_pos_q  <= wr_pos_q;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+      done_valid_q |-> (beat_seen_q && (beat_pos_q == done_pos_q)));
 
 endmodule
