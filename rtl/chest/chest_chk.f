@@ -1,2 +1,3 @@
 rtl/chest/pxo_chest_chk.sv
+rtl/chest/pxo_chest_xcorr_chk.sv
 rtl/chest/pxo_chest_bind.sv
