@@ -17,8 +17,8 @@ Features not built
   level drops until the loops exist.
 - No top-level test runs a cell search. ``pxo_pss``, ``pxo_sss`` and the loader of ``pxo_trk``
   are in ``pxo_top`` and connected to the load ports of ``pxo_ingress`` and ``pxo_fram``, but
-  they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose expected
-  values the designer computed from the unit pages. The bit-true search model
+  they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
+  compute the expected values from the unit pages. The bit-true search model
   (``test-model_search``) was written from the pages without the RTL, and the RTL has not been
   compared with it.
 - The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
