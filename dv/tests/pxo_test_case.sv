@@ -7,6 +7,7 @@ module pxo_test_case
 
   string case_dir;
   string dump_dir;
+  logic  overrun_expected;
   int    line_number;
   string file_name;
 
@@ -172,6 +173,7 @@ module pxo_test_case
     file_name = path;
     line_number = 0;
     records = 0;
+    overrun_expected = 1'b0;
     while ($fgets(line, fd) != 0) begin
       line_number++;
       line = strip(line);
@@ -184,6 +186,9 @@ module pxo_test_case
         bad_line(line);
       end
       tb.sb.expect_record_words(w, flag == "opt");
+      if (w[0][11:8] == ST_OVERRUN) begin
+        overrun_expected = 1'b1;
+      end
       records++;
     end
     $fclose(fd);
@@ -370,6 +375,13 @@ module pxo_test_case
         tb.mon.stop();
       end
 `endif
+
+      // An overrun is raised only for a slot that completes OVERRUN
+      if (!overrun_expected) begin
+        logic [IRQ_W-1:0] irq_status;
+        tb.fw.irq_status(irq_status);
+        tb.check(!irq_status[IRQ_REB_OVERRUN], "IRQ_STATUS.REB_OVERRUN set with no OVERRUN record");
+      end
       tb.pass();
     end
   end
