@@ -1219,9 +1219,12 @@ result), m019's first test failed without the fault, and m018, m022, m027 and m0
 their first tests. For m018, m025 and m027 bound checks were added, each an invariant of its
 unit's page: every done record of the buffer follows the beats of its own symbol from the
 first edge after reset, the occasion correlation clears at its start and adds each step's
-sum, and the equalizer holds an abort until the clear. m019, m022, m027 and m028 moved to
-tests that existed when they were drawn and reach their lines. Two survivors are waived with
-the reasons in the table: m007 and m015.
+sum, and the equalizer holds an abort until the clear. Every case also checks at its end that
+``REB_OVERRUN`` is raised only where a record completes OVERRUN, because m019 raises it for
+slots that have already retired. m019, m022, m027 and m028 moved to tests that existed when
+they were drawn and reach their lines. Two survivors are waived with the reasons in the table:
+m007 and m015. The rows marked "not run" had not been run with their new checks when this table
+was written, so ``make mutants`` decides them.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1346,7 +1349,7 @@ the reasons in the table: m007 and m015.
      - datapath
      - A claim adds two to a need count (``pxo_reb_own``)
      - ``top_e2e_pdsch2``
-     - RESULT_M019
+     - survived before the end-of-case check of ``REB_OVERRUN``, not run since
    * - m020
      - ``pxo_dmrs``
      - control
@@ -1382,7 +1385,7 @@ the reasons in the table: m007 and m015.
      - datapath
      - Imaginary occasion correlation subtracted (``pxo_chest_xcorr``)
      - ``top_e2e_4l``
-     - RESULT_M025
+     - not run with the occasion-correlation check
    * - m026
      - ``pxo_eq``
      - control
@@ -1394,7 +1397,7 @@ the reasons in the table: m007 and m015.
      - control
      - Clear of the held abort inverted (``pxo_eq``)
      - ``top_soft_reset``
-     - RESULT_M027
+     - not run with the abort check
    * - m028
      - ``pxo_eq``
      - datapath
