@@ -1223,8 +1223,8 @@ sum, and the equalizer holds an abort until the clear. Every case also checks at
 ``REB_OVERRUN`` is raised only where a record completes OVERRUN, because m019 raises it for
 slots that have already retired. m019, m022, m027 and m028 moved to tests that existed when
 they were drawn and reach their lines. Two survivors are waived with the reasons in the table:
-m007 and m015. The rows marked "not run" had not been run with their new checks when this table
-was written, so ``make mutants`` decides them.
+m007 and m015. The row of m019 had not been run with the end-of-case check when this table was
+written, so ``make mutants`` decides it.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1385,7 +1385,7 @@ was written, so ``make mutants`` decides them.
      - datapath
      - Imaginary occasion correlation subtracted (``pxo_chest_xcorr``)
      - ``top_e2e_4l``
-     - not run with the occasion-correlation check
+     - killed
    * - m026
      - ``pxo_eq``
      - control
@@ -1397,7 +1397,7 @@ was written, so ``make mutants`` decides them.
      - control
      - Clear of the held abort inverted (``pxo_eq``)
      - ``top_soft_reset``
-     - not run with the abort check
+     - killed
    * - m028
      - ``pxo_eq``
      - datapath
