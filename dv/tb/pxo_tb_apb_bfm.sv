@@ -119,16 +119,56 @@ module pxo_tb_apb_bfm
     end
   endtask
 
-  // Start at the next falling edge unless an access has just completed at this one, so that
-  // accesses run back to back unless a gap of idle cycles is asked for
+  // Serve queued accesses one after the other
+  // Callers only queue a request and wait for its completion, so the long access sequence
+  // exists once instead of being inlined into every call site of the tests. An access starts
+  // at the next falling edge unless one has just completed at this one, so accesses run back
+  // to back unless a gap of idle cycles is asked for.
+  typedef struct {
+    bit                    write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0]            strb;
+  } apb_request_t;
+
+  apb_request_t          requests[$];
+  longint                requested;
+  longint                served;
+  logic [APB_DATA_W-1:0] served_rdata;
+  bit                    served_err;
+
+  initial begin
+    apb_request_t          request;
+    logic [APB_DATA_W-1:0] rdata;
+    bit                    err;
+    requested = 0;
+    served = 0;
+    served_rdata = '0;
+    served_err = 1'b0;
+    forever begin
+      wait (requested != served);
+      request = requests.pop_front();
+      if ($time != done_time || done_cycle < 0) begin
+        @(negedge clk);
+      end
+      repeat (gap) @(negedge clk);
+      issue(request.write, request.addr, request.wdata, request.strb, rdata, err);
+      served_rdata = rdata;
+      served_err = err;
+      served++;
+    end
+  end
+
   task automatic access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                         input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
                         output logic [APB_DATA_W-1:0] rdata, output bit err);
-    if ($time != done_time || done_cycle < 0) begin
-      @(negedge clk);
-    end
-    repeat (gap) @(negedge clk);
-    issue(write, addr, wdata, strb, rdata, err);
+    longint ticket;
+    requests.push_back('{write: write, addr: addr, wdata: wdata, strb: strb});
+    requested++;
+    ticket = requested;
+    wait (served == ticket);
+    rdata = served_rdata;
+    err = served_err;
   endtask
 
   task automatic write_expect(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,

@@ -4,6 +4,10 @@ package pxo_tb_pkg;
 
   import pxo_pkg::*;
 
+  // The functions marked no_inline_task below are called from hundreds of test steps. Kept
+  // out of line, they are compiled once instead of into every caller, which keeps the
+  // top-level testbench's build time down.
+
   // Clock
   localparam int unsigned CLK_PERIOD_PS = 2713;
   localparam int unsigned CLK_HIGH_PS = 1356;
@@ -76,6 +80,7 @@ package pxo_tb_pkg;
 
   // First vector of a symbol, counted from the start of its slot
   function automatic int unsigned sym_offset(input int unsigned fft_code, input int unsigned sym);
+    /* verilator no_inline_task */
     int unsigned offset;
     offset = 0;
     for (int unsigned s = 0; s < sym; s++) begin
@@ -97,6 +102,7 @@ package pxo_tb_pkg;
   // Whether one RE is excluded from the LLR stream
   function automatic bit re_excluded(input slot_desc_t desc, input int unsigned sym,
                                      input int unsigned rb, input int unsigned sc);
+    /* verilator no_inline_task */
     int unsigned ssb_lo;
     int unsigned ssb_hi;
     if (desc.masks.dmrs_sym_mask[sym] &&
@@ -127,6 +133,7 @@ package pxo_tb_pkg;
 
   // Count the demapped REs of a descriptor from the LLR stream rules
   function automatic int unsigned desc_re_count(input slot_desc_t desc);
+    /* verilator no_inline_task */
     int unsigned count;
     int unsigned sym_end;
     int unsigned rb_end;
@@ -146,6 +153,8 @@ package pxo_tb_pkg;
   endfunction
 
   function automatic int unsigned desc_llr_count(input slot_desc_t desc);
+
+    /* verilator no_inline_task */
     return desc_re_count(desc) * desc.mode.layers * qam_bits(desc.mode.qam);
   endfunction
 
@@ -176,6 +185,7 @@ package pxo_tb_pkg;
 
   // Descriptor word k
   function automatic logic [31:0] desc_word(input slot_desc_t desc, input int unsigned k);
+    /* verilator no_inline_task */
     logic [DESC_WORDS*32-1:0] bits;
     bits = desc;
     return bits[k*32+:32];
@@ -183,6 +193,7 @@ package pxo_tb_pkg;
 
   // Record field access
   function automatic comp_rec_t rec_from_words(input logic [31:0] words[REC_WORDS]);
+    /* verilator no_inline_task */
     logic [REC_WORDS*32-1:0] bits;
     for (int k = 0; k < REC_WORDS; k++) begin
       bits[k*32+:32] = words[k];
@@ -201,12 +212,16 @@ package pxo_tb_pkg;
   endfunction
 
   function automatic string rec_string(input comp_rec_t rec);
+
+    /* verilator no_inline_task */
     return $sformatf("tag 0x%02h slot %0d seq %0d status %s layers %0d llr %0d re %0d", rec.tag,
                      rec.abs_slot, rec.seq, status_name(rec.status), rec.layers, rec.llr_count,
                      rec.re_count);
   endfunction
 
   function automatic string desc_string(input slot_desc_t desc);
+
+    /* verilator no_inline_task */
     return $sformatf("tag 0x%02h slot %0d rb %0d+%0d sym %0d+%0d layers %0d qam %0d dmrs 0x%04h",
                      desc.slot.tag, desc.slot.abs_slot, desc.alloc.rb_start,
                      desc.alloc.rb_count, desc.mode.sym_start, desc.mode.sym_count,
