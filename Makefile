@@ -44,11 +44,22 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-init
 VERILATOR_USER_FLAGS ?=
 RUN_FLAGS := +verilator+rand+reset+2
 
+# Compiler cache for the Verilator builds. The mutant copies inherit the directory, so a
+# mutant rebuilds only the files that its change touches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE ?= 20G
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # Registries filled by the fragments
 LINT_BUILDS :=
 ELAB_BUILDS :=
 TESTS :=
 MUTANT_TESTS :=
+LONG_TESTS :=
 
 # List every source named by file lists, following nested -f lines
 pxo_flist = $(shell dv/scripts/flist $(1))
@@ -128,10 +139,12 @@ elab-%:
 	  || { echo "elab $*: FAIL, see $(BUILD)/elab/$*.log"; exit 1; }
 	@echo "elab $*: clean"
 
-# Run every registered test and summarize
+# Run every registered test and summarize. The longest tests go first, so that they start as
+# soon as their testbench is built and the short ones fill the other cores.
+TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 test:
 	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(TESTS)))
-	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true,true)
+	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TEST_ORDER)) || true,true)
 	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TESTS)
 
 # Python environment

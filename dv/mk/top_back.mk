@@ -51,6 +51,7 @@ model-back-cases:
 $(eval $(call pxo_load_case,top_load,e2e_load,501,3600))
 $(eval $(call pxo_load_case,top_load_interp,e2e_load_interp,501,3600))
 TESTS := $(filter-out top_load_interp,$(TESTS))
+LONG_TESTS += top_load
 
 .PHONY: load-interp
 load-interp: test-top_load_interp
