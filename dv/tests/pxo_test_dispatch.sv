@@ -15,6 +15,10 @@ module pxo_test_dispatch
     d = desc_default(slot, tag);
     d.alloc.rb_start = 9'(tag % 8);
     d.alloc.rb_count = 9'd3;
+    if (tag == 3) begin
+      d.mode.sym_start = 4'd0;
+      d.mode.sym_count = 4'd14;
+    end
     return d;
   endfunction
 
@@ -77,9 +81,12 @@ module pxo_test_dispatch
       expect_slot(103, "in slot 103");
       expect_queue(0, "after the early descriptor's slot started");
 
-      // Same slot, before and after the first DMRS symbol
-      at(4, 0, 200);
-      push(104, 3, 1'b0, "slot in progress, in symbol 0 before the DMRS at symbol 2");
+      // Same slot, before and after the first DMRS symbol. Tag 3 maps data from symbol 0,
+      // and it is pushed when symbols 0 and 1 are in the buffer but the DMRS at symbol 2 is
+      // not, so its claim finds written symbols. Their needs must fall back to zero when they
+      // are read, or the slot two later raises REB_OVERRUN (checked at the end).
+      at(4, 2, 350);
+      push(104, 3, 1'b0, "slot in progress, symbols 0 and 1 written, before the DMRS at symbol 2");
       at(5, 7, 0);
       push(105, 4, 1'b1, "slot in progress, five symbols after its DMRS symbol");
 
@@ -121,6 +128,8 @@ module pxo_test_dispatch
       tb.fw.irq_status(irq_status);
       tb.check(irq_status[IRQ_LATE] && irq_status[IRQ_COMPLETION],
                $sformatf("IRQ_STATUS %02h lacks LATE or COMPLETION", irq_status));
+      tb.check(!irq_status[IRQ_REB_OVERRUN] && !irq_status[IRQ_INPUT_OVERFLOW],
+               $sformatf("IRQ_STATUS %02h has REB_OVERRUN or INPUT_OVERFLOW", irq_status));
       tb.pass();
     end
   end
