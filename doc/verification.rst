@@ -1221,10 +1221,13 @@ unit's page: every done record of the buffer follows the beats of its own symbol
 first edge after reset, the occasion correlation clears at its start and adds each step's
 sum, and the equalizer holds an abort until the clear. Every case also checks at its end that
 ``REB_OVERRUN`` is raised only where a record completes OVERRUN, because m019 raises it for
-slots that have already retired. m019, m022, m027 and m028 moved to tests that existed when
-they were drawn and reach their lines. Two survivors are waived with the reasons in the table:
-m007 and m015. The row of m019 had not been run with the end-of-case check when this table was
-written, so ``make mutants`` decides it.
+slots that have already retired. m022, m027 and m028 moved to tests that existed when they
+were drawn and reach their lines. m019 survived ``top_e2e_pdsch2`` even with that check,
+because no claim of that case meets a symbol already written, which is the only place where
+its fault acts. ``top_dispatch`` now pushes one descriptor after its first two symbols are
+written and checks ``IRQ_STATUS`` at its end, and it kills m019 (run of
+``dv/scripts/mutants run`` on that row alone). Two survivors are waived with the reasons in
+the table: m007 and m015.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1348,8 +1351,8 @@ written, so ``make mutants`` decides it.
      - ``pxo_reb``
      - datapath
      - A claim adds two to a need count (``pxo_reb_own``)
-     - ``top_e2e_pdsch2``
-     - survived before the end-of-case check of ``REB_OVERRUN``, not run since
+     - ``top_dispatch``
+     - killed
    * - m020
      - ``pxo_dmrs``
      - control
