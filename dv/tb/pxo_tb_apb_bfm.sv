@@ -136,6 +136,8 @@ module pxo_tb_apb_bfm
   longint                served;
   logic [APB_DATA_W-1:0] served_rdata;
   bit                    served_err;
+  event                  request_event;
+  event                  served_event;
 
   initial begin
     apb_request_t          request;
@@ -145,8 +147,11 @@ module pxo_tb_apb_bfm
     served = 0;
     served_rdata = '0;
     served_err = 1'b0;
+    // Wait on events, not on expressions, which the simulator would evaluate at every step
     forever begin
-      wait (requested != served);
+      while (requests.size() == 0) begin
+        @(request_event);
+      end
       request = requests.pop_front();
       if ($time != done_time || done_cycle < 0) begin
         @(negedge clk);
@@ -156,6 +161,7 @@ module pxo_tb_apb_bfm
       served_rdata = rdata;
       served_err = err;
       served++;
+      ->served_event;
     end
   end
 
@@ -166,7 +172,10 @@ module pxo_tb_apb_bfm
     requests.push_back('{write: write, addr: addr, wdata: wdata, strb: strb});
     requested++;
     ticket = requested;
-    wait (served == ticket);
+    ->request_event;
+    while (served < ticket) begin
+      @(served_event);
+    end
     rdata = served_rdata;
     err = served_err;
   endtask
