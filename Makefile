@@ -44,16 +44,6 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-init
 VERILATOR_USER_FLAGS ?=
 RUN_FLAGS := +verilator+rand+reset+2
 
-# Compiler cache for the Verilator builds. The mutant copies inherit the directory, so a
-# mutant rebuilds only the files that its change touches.
-ifneq ($(shell command -v ccache),)
-export OBJCACHE ?= ccache
-export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-export CCACHE_NOHASHDIR := 1
-export CCACHE_MAXSIZE ?= 20G
-export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
-endif
-
 # Registries filled by the fragments
 LINT_BUILDS :=
 ELAB_BUILDS :=
