@@ -175,14 +175,16 @@ Review of the buffer ring and the channel-estimation modes
      - An ``ABS_SLOT`` write or a search realignment while slots run moves the slot numbers, so
        a descriptor reads another slot's REs with status OK and need counts go stale
      - Serious
-     - Open. Proposed: key the ring and the "later" test on a private slot-start counter, or
-       refuse the writes while slots are queued or in flight
+     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while descriptors are queued or in
+       flight. After a renumbering each ring half is stale until a whole slot of the new
+       numbering has run in it, and descriptors for a stale half are retired LATE
      - None yet
    * - B2
      - A claim made in the cycle after a symbol's done record waits for a done that has passed,
        so a need is never counted and overruns repeat every two slots
      - Serious
-     - Open. Proposed: test the claim against the table's next state
+     - The claim is tested against the table's next state, and the page gives the timing from
+       the port. The checker asserts that no pending claim waits for a symbol already written
      - None yet
    * - B3
      - INTERP with three or four double-symbol occasions deadlocks the channel estimator's
@@ -194,8 +196,9 @@ Review of the buffer ring and the channel-estimation modes
      - A disable with slots in flight unlocks ``CARRIER`` and ``TIMING``, and the draining slots
        are read with the new values
      - Serious
-     - Open. Proposed: keep the registers locked until the table is empty, and specify what a
-       disable does to slots in flight
+     - Locked registers stay locked while descriptors are queued or in flight. A disable
+       leaves slots in flight running, and one that waits for a symbol that never came
+       completes OVERRUN after a new enable or is discarded by a soft reset
      - None yet
    * - B5
      - With two or three PDSCHs per slot the later ones end about 168 us and 206 us after the

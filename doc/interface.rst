@@ -276,7 +276,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``ABS_SLOT``
      - RW
      - 0
-     - Write 14:0, the number of the next slot to start, 0 to 20,479. Read 14:0, the slot in
+     - Write 14:0, the number of the next slot to start, 0 to 20,479, refused while
+       descriptors are queued or in flight (see `Slot numbering`_). Read 14:0, the slot in
        progress, or 0 before the first slot since reset
    * - 0x040
      - ``DRIFT``
@@ -406,8 +407,12 @@ ignore writes. Addresses not listed return ``pslverr``.
      - 
      - Registers of the frequency and timing loops, see `Unit register windows`_
 
-"Locked" registers can be written only while ``CTRL.ENABLE`` is low and no soft reset is
-running. A write to a locked register at another time gets ``pslverr`` and changes nothing.
+"Locked" registers can be written only while ``CTRL.ENABLE`` is low, no soft reset is running,
+and no descriptor is queued or in flight (``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
+both zero). A write to a locked register at another time gets ``pslverr`` and changes nothing.
+The queue and the slots in flight keep the lock because their descriptors were checked against
+``CARRIER`` and their slots are read with the configuration they started with (see `Disabling
+the datapath`_).
 
 The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
 finished, as its page defines them.
@@ -571,7 +576,9 @@ no side effect, in exactly these cases:
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
 - a write to ``RING_SIZE`` of less than 2,
 - a write to ``DESC_PUSH`` while a search runs,
-- a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479,
+- a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479, or while a descriptor is queued or in
+  flight,
+- a write to ``SRCH_FRAME`` while a descriptor is queued or in flight,
 - a write to ``SRCH_CTRL`` or ``SRCH_THR`` while a search runs, a write to ``SRCH_CTRL`` with
   ``BURSTS`` below 2 or ``PERIOD`` above 5, and a write that sets ``START`` while
   ``CTRL.ENABLE`` is low, a soft reset runs, or the descriptor queue or the in-flight table is
@@ -595,6 +602,12 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
    * - ``ABS_SLOT`` write in the cycle a slot starts
      - The starting slot takes the old next number, and the written value is used for the slot
        after it
+   * - ``ABS_SLOT``, ``SRCH_FRAME`` or locked-register write in the cycle the last slot in
+       flight completes
+     - Refused. The queue and in-flight counts of the access cycle decide, as ``STATUS`` shows
+       them in that cycle
+   * - ``CTRL`` write that clears ``ENABLE`` while slots are in flight
+     - See `Disabling the datapath`_
    * - ``CTRL`` write while a soft reset runs
      - ``ENABLE`` keeps its value until the end of the soft reset clears it, and a second
        ``SOFT_RESET`` is ignored
@@ -633,7 +646,8 @@ The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The 
 starts after the search is the slot after the one holding the first SSB after the search, and
 it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
 ``SRCH_FRAME`` while the status is FOUND realigns the counter at once, counting the slots that
-have started since.
+have started since. Both loads renumber the slots, with the consequences given in `Slot
+numbering`_, and a ``SRCH_FRAME`` write is refused while a descriptor is queued or in flight.
 
 .. list-table:: Search requests that meet other events
    :header-rows: 1
@@ -655,6 +669,8 @@ have started since.
      - Every search register returns to its reset value, STATE IDLE
    * - Samples faster than the real rate
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
+   * - ``SRCH_FRAME`` write while descriptors are queued or slots are in flight
+     - ``pslverr``, the counter and ``SRCH_FRAME`` keep their values
    * - ``SRCH_FRAME`` write in the cycle a slot starts
      - The starting slot takes the old number, and the slot after it follows the new value
    * - ``NCO_FREQ`` write after a search
@@ -824,8 +840,9 @@ When a slot starts, the head of the queue is examined, one descriptor per cycle.
 - A descriptor for that slot is dispatched. It takes a free entry of the eight-entry
   in-flight table, and its slot is processed.
 - A descriptor for a later slot waits at the head.
-- A descriptor for an earlier slot, or one for this slot that finds no free in-flight entry, is
-  retired with status ``LATE``. The next descriptor is then examined.
+- A descriptor for an earlier slot, one for this slot that finds no free in-flight entry, or
+  one for a slot in a stale ring half after a renumbering (see `Slot numbering`_), is retired
+  with status ``LATE``. The next descriptor is then examined.
 
 A descriptor that reaches the head while its slot is in progress is dispatched if the first
 DMRS symbol of that slot, by its own ``dmrs_sym_mask``, has not yet been written to the
@@ -835,6 +852,33 @@ produces no LLRs.
 Every pushed descriptor produces exactly one completion record, in push order, unless a soft
 reset discards it. Every descriptor that is not ``LATE`` produces exactly its LLR count, even
 when its data is marked bad.
+
+Slot numbering
+~~~~~~~~~~~~~~
+
+The slot counter is renumbered when ``ABS_SLOT`` is written, or when the search loads it (at
+its final grid restart or at a ``SRCH_FRAME`` write), once a slot has started since the last
+hardware or soft reset. Both writes are refused with ``pslverr`` while a descriptor is queued
+or in flight, so a renumbering never meets a descriptor numbered the old way. The search's own
+load at its final grid restart cannot be refused; see the known issues for descriptors pushed
+between ``FOUND`` and that restart.
+
+The resource-element buffer still holds the last slots numbered the old way, and one of their
+numbers can equal, or count as later than, a new slot's number. A reader would then take those
+symbols for the new slot's. To avoid this, the two ring halves (even and odd slot numbers) are
+tracked separately:
+
+- The slot start that takes the renumbered value marks both halves stale.
+- Any other slot start marks the half of the slot that just ended clean again when that slot
+  ran whole. It did when ``STATUS.SLOT_VALID`` reads 1 in the cycle of this start, because the
+  ended slot then started while the datapath was enabled and it stayed enabled.
+- A hardware reset or a soft reset marks both halves clean, because the buffer is then empty.
+
+A descriptor whose slot number falls in a stale half is retired ``LATE`` when it reaches the
+head in its slot. After a renumbering to slot X, with the datapath enabled throughout, the
+descriptors of slots X and X + 1 are therefore retired ``LATE`` and slot X + 2 is the first
+that is processed. A write accepted before the cycle of the first slot start after a reset or a
+soft reset renumbers nothing and costs no slot.
 
 Buffer lifetime and overruns
 ----------------------------
@@ -993,6 +1037,29 @@ Errors
      - Records wait in a 16-entry FIFO, then the back end stalls
    * - FFT output saturation, clamped MMSE pivot
      - Counted in the completion record
+
+Disabling the datapath
+----------------------
+
+Clearing ``CTRL.ENABLE`` stops the sample intake at once. The framer drops the symbol it is
+writing, no slot starts and no descriptor is dispatched, and queued descriptors stay in the
+queue. Symbols already handed to the FFT are still written to the resource-element buffer.
+
+Slots in flight are not aborted. The back end goes on with them using the configuration they
+started with, because every locked register stays locked until the queue and the in-flight
+table are empty, whatever ``ENABLE`` reads:
+
+- A slot whose symbols had all reached the buffer completes as usual, with its LLRs and its
+  record.
+- A slot that still needs a symbol that never arrived stays in flight, and so does every slot
+  dispatched after it. If the datapath is enabled again, the symbol's ring position is later
+  written by the slot two later, the slot is reported as overrun and it completes with status
+  ``OVERRUN`` and its full LLR count. Slots behind it can overrun as well. A soft reset
+  discards it instead, and that is the only way to empty the table without enabling again.
+
+The completion records of the slots that complete are written while the datapath is disabled.
+To stop cleanly, stop pushing, wait until ``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
+read zero, and then clear ``ENABLE``. Otherwise soft-reset.
 
 Soft reset
 ----------

@@ -78,12 +78,21 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
-  are serious and open: a slot-number write while slots run, a claim in the cycle after a done
-  record, a disable with slots in flight, a confirmation that cuts SSB symbol 5, false
-  acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
-  carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
-  S7 to S14 are open too.
+- Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
+  confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
+  the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
+  The minor findings B6 to B8 and S7 to S14 are open too.
+- The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
+  test covers them yet.
+- The search's slot-counter load at its final grid restart cannot be refused, and pushes are
+  accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
+  a provisional slot number can be dispatched and still be in flight at the restart. Its ring
+  half is then written by a slot of the new numbering, which is reported as an overrun only
+  when the two slot numbers differ.
+- A disable stops the framer's feed of the FFT inside a symbol. Whether the FFT then delivers
+  the next symbols after a new enable intact has not been checked, so the outcome the
+  interface page gives for slots in flight at a disable holds only for symbols already
+  complete in the FFT.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved

@@ -145,6 +145,14 @@ is not counted.
 high, and it is clear while ``ENABLE`` is low and after a soft reset. The queue head is
 examined only while it is set.
 
+The locked registers (``CARRIER``, ``F0_PHASE``, ``SSB_CENTER``, ``TIMING``, ``RING_BASE``,
+``RING_SIZE`` and the window registers marked locked) are locked in a cycle in which
+``ENABLE`` is set, a soft reset runs, the queue count is not zero or the in-flight count is not
+zero. The window units receive the same lock as ``locked`` in their request. Clearing
+``ENABLE`` does nothing to the queue, the in-flight table, the retire FIFO, the completion FIFO
+or the AXI4 master, so slots in flight complete and their records are written as the
+interface page describes under disabling the datapath.
+
 ``DROP_COUNTn``, ``LATE_CNT``, ``OVERRUN_CNT`` and ``AXI_ERR_CNT`` are 32-bit counters that
 stop at 2^32 - 1. A hardware reset clears them. A soft reset does not.
 
@@ -154,7 +162,11 @@ Slot counter
 Two 15-bit registers hold the slot numbers. ``next_slot`` is the number the next slot will
 take, and ``ctl_fram_abs_slot`` is the slot in progress, which ``ABS_SLOT`` reads.
 
-- A write to ``ABS_SLOT`` sets ``next_slot``.
+- A write to ``ABS_SLOT`` sets ``next_slot``. It is refused with ``pslverr`` while the queue
+  count or the in-flight count of the access cycle is not zero.
+- The search loads ``next_slot`` through ``srch_ctl_slot_valid`` and ``srch_ctl_slot``. A
+  ``SRCH_FRAME`` write (window address 0x1A4) is refused by this unit with ``pslverr`` under
+  the same condition, so the search never sees it.
 - When ``fram_ctl_slot_start`` is high in cycle n, ``ctl_fram_abs_slot`` takes ``next_slot``
   and ``next_slot`` takes its successor modulo 20,480, both from cycle n + 1. If ``ABS_SLOT``
   is written in cycle n, the slot still takes the old ``next_slot`` and ``next_slot`` takes the
@@ -164,6 +176,25 @@ take, and ``ctl_fram_abs_slot`` is the slot in progress, which ``ABS_SLOT`` read
 
 A write of a value above 20,479 is refused with ``pslverr`` and changes neither register, so
 both always hold a slot number from 0 to 20,479.
+
+Ring halves
+~~~~~~~~~~~
+
+Four flags implement the renumbering rule of the interface: ``ring_used``, ``renumber`` and a
+clean flag per slot parity, ``clean[0]`` and ``clean[1]``. Hardware reset and the clear cycles
+of a soft reset set both clean flags and clear ``ring_used`` and ``renumber``.
+
+- ``ring_used`` is set by every ``fram_ctl_slot_start``.
+- A load of ``next_slot`` (an accepted ``ABS_SLOT`` write or ``srch_ctl_slot_valid``) in cycle
+  n sets ``renumber`` from cycle n + 1 when ``ring_used`` is set in cycle n or
+  a slot starts in cycle n.
+- A slot start in cycle n with ``renumber`` set clears both clean flags and ``renumber`` from
+  cycle n + 1. A load in the same cycle as the start sets ``renumber`` again, because the
+  written value is for the slot after.
+- A slot start in cycle n with ``renumber`` clear and ``STATUS.SLOT_VALID`` set in cycle n sets
+  ``clean[c mod 2]`` from cycle n + 1, with c the slot in progress in cycle n.
+
+The dispatch decision reads ``clean[h mod 2]`` for the head's slot h in its cycle.
 
 Channel measurements
 ~~~~~~~~~~~~~~~~~~~~
@@ -266,9 +297,10 @@ the head's slot h and the slot in progress c, the decision in cycle n is:
      - Waits. Nothing changes
    * - h earlier than c
      - Retired LATE
+   * - h equal to c, and ``clean[c mod 2]`` clear
+     - Retired LATE (stale ring half)
    * - h equal to c, and entry ``pxo_reb_pos(c, f)`` of ``reb_sym_table`` is written with slot
-       c, where f is the
-       head's first DMRS symbol
+       c, where f is the head's first DMRS symbol
      - Retired LATE (past the cut-off)
    * - h equal to c, before the cut-off, eight entries valid in cycle n
      - Retired LATE (no free entry)
@@ -397,7 +429,8 @@ So a new burst can start its address in cycle m + 2 at the earliest. ``m_axi_bid
 checked.
 
 A write to ``RING_BASE`` or ``RING_SIZE`` sets both pointers to zero. These registers are
-locked while the datapath is enabled, but a record can still be in flight while it is disabled.
+locked while the datapath is enabled or slots are queued or in flight, but a record can still
+be in flight once all of them are gone.
 The response of such a burst then advances ``RING_WPTR`` from zero, and a write in the same
 cycle as the response wins, leaving both pointers at zero.
 
@@ -463,6 +496,9 @@ Checker
   cycle.
 - The in-flight count equals the number of valid entries, a dispatch writes a free entry, and
   a claim names the slot of the entry just written, with ``dmrs_mask`` inside ``eq_mask``.
+- No dispatch takes a slot of a stale ring half, an accepted ``ABS_SLOT`` write finds the
+  queue and the table empty, and a locked register changes only while the queue and the table
+  are empty and ``ENABLE`` is low.
 - Statistics arrive for the oldest valid entry in ring order, are held until accepted, and
   carry ``aborted`` only during a soft reset.
 - Records enter the completion FIFO with consecutive sequence numbers, and neither FIFO

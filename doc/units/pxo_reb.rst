@@ -246,15 +246,26 @@ descriptor. A need count protects the data of the slot that the entry holds. Cou
 saturate.
 
 A claim names a slot, the DMRS symbols (``dmrs_mask``) and the PDSCH symbols (``eq_mask``).
-For each symbol l in a mask, with p = ``pxo_reb_pos(slot, l)``, the reader's need count of p
-goes up by one in the cycle after the claim when entry p is written with that slot number (or
-its done record for that slot arrives in the claim's cycle), and otherwise in the cycle after
-the done record of symbol l of that slot arrives. The unit keeps two pending claims, each with
-a count per reader and symbol, because the claims of slot n + 1 arrive while the last symbols
-of slot n are still in the FFT. A claim for a slot that already has a pending claim is added
-into it. A claim for a new slot takes a free place, or else replaces the pending claim of the
-older slot. A pending claim ends when all its counts have moved to the need counts or been
-dropped.
+For each symbol l in a mask, with p = ``pxo_reb_pos(slot, l)``, the claim is tested against
+the table as it will stand after the claim's cycle, that is after the write beats and the done
+record applied in that cycle:
+
+- If entry p will be written with the claimed slot, the reader's need count of p goes up by
+  one in the cycle after the claim.
+- Otherwise the symbol waits in a pending claim, and the need count goes up in the cycle after
+  the done record of symbol l of that slot is applied to the table.
+
+A done record on ``fft_reb_done`` in cycle n is applied in cycle n + 1 and shows in
+``reb_sym_table`` from cycle n + 2. A claim in cycle n or earlier waits for it, and a claim in
+cycle n + 1 or later counts at once, so no claim can wait for a done record that has already
+been applied. A claim in the cycle of a write beat of another slot at p waits, because the
+beat clears the entry. Its symbol is then lost and reported as described under `Overrun`_.
+
+The unit keeps two pending claims, each with a count per reader and symbol, because the claims
+of slot n + 1 arrive while the last symbols of slot n are still in the FFT. A claim for a slot
+that already has a pending claim is added into it. A claim for a new slot takes a free place,
+or else replaces the pending claim of the older slot. A pending claim ends when all its counts
+have moved to the need counts or been dropped.
 
 A release pulse names a ring position and lowers the reader's need count there by one in the
 next cycle. It carries no slot number, so the unit pairs releases by order, which holds
@@ -334,6 +345,7 @@ Checks
 ``pxo_reb_chk`` holds a collision check for each of the 224 banks (accepted reads against the
 write), the read handshakes, the two-cycle latency, the arbitration order and the rule that a
 beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a new slot
-over a needed symbol is reported, that every report has a victim, and that the report queue
-never overflows.
+over a needed symbol is reported, that every report has a victim, that the report queue
+never overflows, and that no pending claim waits for a symbol that the table already holds
+written with the claim's slot.
 
