@@ -94,6 +94,7 @@ module pxo_ctl
   logic                            regs_queue_push;
   abs_slot_t                       regs_cur_slot;
   logic                            regs_slot_valid;
+  logic          [            1:0] regs_ring_clean;
   logic          [ AXI_ADDR_W-1:0] regs_ring_base;
   ring_idx_t                       regs_ring_size;
   ring_idx_t                       regs_ring_wptr;
@@ -163,6 +164,7 @@ module pxo_ctl
       .fram_ctl_slip_done    (fram_ctl_slip_done),
       .regs_cur_slot         (regs_cur_slot),
       .regs_slot_valid       (regs_slot_valid),
+      .regs_ring_clean       (regs_ring_clean),
       .regs_slip_advance     (ctl_fram_slip_advance),
       .regs_slip_retard      (ctl_fram_slip_retard),
       .regs_ring_base        (regs_ring_base),
@@ -231,6 +233,7 @@ module pxo_ctl
       .chk_dmrs_first     (chk_dmrs_first),
       .regs_cur_slot      (regs_cur_slot),
       .regs_slot_valid    (regs_slot_valid),
+      .regs_ring_clean    (regs_ring_clean),
       .sr_queue_busy      (sr_busy),
       .retire_queue_full  (retire_queue_full),
       .inflight_queue_full(inflight_full),

@@ -50,5 +50,11 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .comp_count           (retire_comp_count),
     .comp_seq             (u_retire.comp_entry.seq),
     .sr_busy              (sr_busy),
-    .axi_idle             (axi_idle)
+    .axi_idle             (axi_idle),
+    .ctl_dp_enable        (ctl_dp_enable),
+    .ctl_carrier_cfg      (ctl_carrier_cfg),
+    .ctl_fram_cfg         (ctl_fram_cfg),
+    .fram_ctl_slot_start  (fram_ctl_slot_start),
+    .abs_slot_write       (u_regs.wr_abs_slot),
+    .srch_ctl_slot_valid  (srch_ctl_slot_valid)
 );

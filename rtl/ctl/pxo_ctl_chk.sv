@@ -61,7 +61,15 @@ module pxo_ctl_chk
     input logic          [ COMP_CNT_W-1:0] comp_count,
     input seq_t                            comp_seq,
     input logic                            sr_busy,
-    input logic                            axi_idle
+    input logic                            axi_idle,
+
+    // Slot numbering and the lock
+    input logic         ctl_dp_enable,
+    input carrier_cfg_t ctl_carrier_cfg,
+    input fram_cfg_t    ctl_fram_cfg,
+    input logic         fram_ctl_slot_start,
+    input logic         abs_slot_write,
+    input logic         srch_ctl_slot_valid
 );
 
   default clocking cb @(posedge clk);
@@ -135,6 +143,52 @@ module pxo_ctl_chk
   assert property (!(queue_dispatch && queue_late));
   a_leave_not_full :
   assert property (queue_dispatch || queue_late |-> !retire_full);
+
+  // Follow the ring halves that a renumbering left stale
+  logic       used_q;
+  logic       moved_q;
+  logic [1:0] whole_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q  <= 1'b0;
+      moved_q <= 1'b0;
+      whole_q <= 2'b11;
+    end else if (ctl_dp_clear) begin
+      used_q  <= 1'b0;
+      moved_q <= 1'b0;
+      whole_q <= 2'b11;
+    end else begin
+      used_q <= used_q || fram_ctl_slot_start;
+      if ((abs_slot_write || srch_ctl_slot_valid) && (used_q || fram_ctl_slot_start)) begin
+        moved_q <= 1'b1;
+      end else if (fram_ctl_slot_start) begin
+        moved_q <= 1'b0;
+      end
+      if (fram_ctl_slot_start && moved_q) begin
+        whole_q <= 2'b00;
+      end else if (fram_ctl_slot_start && slot_valid) begin
+        whole_q[cur_slot[0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Dispatch only into a ring half that a whole slot of this numbering has written
+  a_dispatch_clean_half :
+  assert property (queue_dispatch |-> whole_q[cur_slot[0]]);
+
+  // Renumber only with the queue and the table empty
+  a_abs_slot_when_empty :
+  assert property (abs_slot_write |-> queue_count == '0 && inflight_count == '0);
+
+  // Locked registers hold while enabled, in a soft reset, or with slots queued or in flight
+  a_locked_stable :
+  assert property (ctl_dp_enable || sr_busy || queue_count != '0 || inflight_count != '0 |=>
+                   $stable(
+      ctl_carrier_cfg
+  ) && $stable(
+      ctl_fram_cfg
+  ));
 
   // In-flight table: count matches valid entries, allocation into a free entry
   logic [INFLIGHT_W:0] valid_entries;
@@ -221,8 +275,8 @@ module pxo_ctl_chk
   seq_t                                held;
 
   assign record_done = m_axi_bvalid && m_axi_bready;
-  assign head_leave = queue_dispatch || queue_late;
-  assign beat_view = comp_rec_t'({REC_BEATS{m_axi_wdata}});
+  assign head_leave  = queue_dispatch || queue_late;
+  assign beat_view   = comp_rec_t'({REC_BEATS{m_axi_wdata}});
 
   // Only the tag, the status and the sequence number are followed
   logic unused_beat_view;

@@ -15,12 +15,13 @@ module pxo_ctl_queue
     input logic       [N_SYM-1:0] chk_dmrs_first,
 
     // Dispatch conditions
-    input abs_slot_t      regs_cur_slot,
-    input logic           regs_slot_valid,
-    input logic           sr_queue_busy,
-    input logic           retire_queue_full,
-    input logic           inflight_queue_full,
-    input reb_sym_table_t reb_sym_table,
+    input abs_slot_t            regs_cur_slot,
+    input logic                 regs_slot_valid,
+    input logic           [1:0] regs_ring_clean,
+    input logic                 sr_queue_busy,
+    input logic                 retire_queue_full,
+    input logic                 inflight_queue_full,
+    input reb_sym_table_t       reb_sym_table,
 
     // Head leaving the queue
     output logic                   queue_dispatch,
@@ -130,7 +131,8 @@ module pxo_ctl_queue
   logic examine;
 
   assign examine = head_valid && regs_slot_valid && !sr_queue_busy && !retire_queue_full;
-  assign queue_dispatch = examine && head_equal && !cutoff_passed && !inflight_queue_full;
+  assign queue_dispatch = examine && head_equal && regs_ring_clean[regs_cur_slot[0]] &&
+      !cutoff_passed && !inflight_queue_full;
   assign queue_late = examine && !head_later && !queue_dispatch;
 
   assign pop = queue_dispatch || queue_late;

@@ -33,12 +33,13 @@ module pxo_ctl_regs
     output logic                   regs_queue_push,
 
     // Slot counter and slip
-    input  logic      fram_ctl_slot_start,
-    input  logic      fram_ctl_slip_done,
-    output abs_slot_t regs_cur_slot,
-    output logic      regs_slot_valid,
-    output logic      regs_slip_advance,
-    output logic      regs_slip_retard,
+    input  logic            fram_ctl_slot_start,
+    input  logic            fram_ctl_slip_done,
+    output abs_slot_t       regs_cur_slot,
+    output logic            regs_slot_valid,
+    output logic      [1:0] regs_ring_clean,
+    output logic            regs_slip_advance,
+    output logic            regs_slip_retard,
 
     // Completion ring
     output logic      [AXI_ADDR_W-1:0] regs_ring_base,
@@ -89,6 +90,8 @@ module pxo_ctl_regs
   localparam int unsigned DESC_IDX_W = 4;
   localparam int unsigned RING_BASE_LSB = 6;
   localparam abs_slot_t SLOT_LAST = abs_slot_t'(ABS_SLOT_MOD - 1);
+  // The search window's SRCH_FRAME, refused here because it renumbers the slots
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
 
   // Latest channel measurements as firmware reads them
   typedef struct packed {
@@ -151,6 +154,7 @@ module pxo_ctl_regs
   logic                                                addr_read_only;
   logic                                                addr_locked;
   logic                                                locked;
+  logic                                                slots_held;
   logic                                                write_refused;
   logic                                                write_ok;
   logic      [            APB_DATA_W-1:0]              read_data;
@@ -162,7 +166,8 @@ module pxo_ctl_regs
   assign hit_win = (paddr[APB_ADDR_W-1:8] == 4'h1) && (paddr[7:6] != 2'b00);
   assign desc_idx = paddr[DESC_IDX_W+1:2];
   assign drop_idx = paddr[ANT_W+1:2];
-  assign locked = enable_q || sr_regs_busy;
+  assign slots_held = (queue_regs_count != '0) || (inflight_regs_count != '0);
+  assign locked = enable_q || sr_regs_busy || slots_held;
 
   always_comb begin
     addr_valid = paddr[1:0] == 2'b00;
@@ -210,7 +215,10 @@ module pxo_ctl_regs
       write_refused = write_refused || (pwdata[15:0] < 16'd2);
     end
     if (paddr == REG_ABS_SLOT) begin
-      write_refused = write_refused || (pwdata[ABS_SLOT_W-1:0] > SLOT_LAST);
+      write_refused = write_refused || (pwdata[ABS_SLOT_W-1:0] > SLOT_LAST) || slots_held;
+    end
+    if (paddr == REG_SRCH_FRAME) begin
+      write_refused = write_refused || slots_held;
     end
   end
 
@@ -459,6 +467,40 @@ module pxo_ctl_regs
     end
   end
 
+  // Ring halves that may hold symbols of an older numbering
+  logic       ring_used_q;
+  logic       renumber_q;
+  logic [1:0] ring_clean_q;
+  logic       slot_load;
+
+  assign slot_load = wr_abs_slot || srch_ctl_slot_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_used_q  <= 1'b0;
+      renumber_q   <= 1'b0;
+      ring_clean_q <= 2'b11;
+    end else if (sr_regs_clear) begin
+      ring_used_q  <= 1'b0;
+      renumber_q   <= 1'b0;
+      ring_clean_q <= 2'b11;
+    end else begin
+      if (fram_ctl_slot_start) begin
+        ring_used_q <= 1'b1;
+      end
+      if (slot_load && (ring_used_q || fram_ctl_slot_start)) begin
+        renumber_q <= 1'b1;
+      end else if (fram_ctl_slot_start) begin
+        renumber_q <= 1'b0;
+      end
+      if (fram_ctl_slot_start && renumber_q) begin
+        ring_clean_q <= 2'b00;
+      end else if (fram_ctl_slot_start && slot_valid_q) begin
+        ring_clean_q[cur_slot_q[0]] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
@@ -690,6 +732,7 @@ module pxo_ctl_regs
   assign regs_staged_desc = slot_desc_t'(desc_word_q);
   assign regs_cur_slot = cur_slot_q;
   assign regs_slot_valid = slot_valid_q;
+  assign regs_ring_clean = ring_clean_q;
   assign regs_slip_advance = slip_advance_q;
   assign regs_slip_retard = slip_retard_q;
   assign regs_ring_base = {ring_base_q, RING_BASE_LSB'(0)};

@@ -2,6 +2,7 @@
 
 module pxo_reb_own
   import pxo_pkg::*;
+  import pxo_reb_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -29,22 +30,7 @@ module pxo_reb_own
     output abs_slot_t      reb_ctl_overrun_slot
 );
 
-  localparam int unsigned N_CLAIM = 2;
-  localparam int unsigned N_READER = 2;
-  localparam int unsigned READER_DMRS = 0;
-  localparam int unsigned READER_EQ = 1;
-  // One count per in-flight entry at most, so counts never saturate in use
-  localparam int unsigned COUNT_W = INFLIGHT_W + 1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
-
-  typedef logic [N_READER-1:0][N_REB_POS-1:0][COUNT_W-1:0] reb_count_t;
-  typedef logic [N_READER-1:0][N_SYM-1:0][COUNT_W-1:0] reb_claim_count_t;
-
-  typedef struct packed {
-    logic             valid;
-    abs_slot_t        abs_slot;
-    reb_claim_count_t count;
-  } reb_pending_t;
 
   // Add two counts, saturating
   function automatic logic [COUNT_W-1:0] add_sat(input logic [COUNT_W-1:0] first,
@@ -55,6 +41,7 @@ module pxo_reb_own
   endfunction
 
   reb_sym_table_t                            table_q;
+  reb_sym_table_t                            table_next;
   reb_count_t                                need_q;
   reb_count_t                                need_next;
   reb_count_t                                skip_q;
@@ -93,13 +80,28 @@ module pxo_reb_own
   assign release_valid = {eq_reb_release, dmrs_reb_release};
   assign release_pos = {eq_reb_release_pos, dmrs_reb_release_pos};
 
-  // Symbols that hold, or finish with, the claimed slot in this cycle
+  // Update the table with this cycle's beat and done record
+  always_comb begin
+    table_next = table_q;
+    if (wr_valid) begin
+      table_next[wr_pos].written  = 1'b0;
+      table_next[wr_pos].abs_slot = wr_slot;
+    end
+    if (done_valid) begin
+      table_next[done_pos].written   = 1'b1;
+      table_next[done_pos].abs_slot  = done.abs_slot;
+      table_next[done_pos].exponent  = done.exponent;
+      table_next[done_pos].sat_count = done.sat_count;
+    end
+  end
+
+  // Test a claim against the table as it stands after this cycle, so that no claim waits for a
+  // done record already applied, and one that meets a beat of another slot waits and is dropped
   always_comb begin
     for (int unsigned sym = 0; sym < N_SYM; sym++) begin
       claim_pos[sym] = pxo_reb_pos(ctl_reb_claim.abs_slot, SYM_W'(sym));
-      written_now[sym] = (table_q[claim_pos[sym]].written &&
-                          (table_q[claim_pos[sym]].abs_slot == ctl_reb_claim.abs_slot)) ||
-          (done_valid && (done.sym == SYM_W'(sym)) && (done.abs_slot == ctl_reb_claim.abs_slot));
+      written_now[sym] = table_next[claim_pos[sym]].written &&
+          (table_next[claim_pos[sym]].abs_slot == ctl_reb_claim.abs_slot);
     end
     for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
       need_any[pos] = (need_q[READER_DMRS][pos] != '0) || (need_q[READER_EQ][pos] != '0);
@@ -258,16 +260,7 @@ module pxo_reb_own
     end else if (ctl_dp_clear) begin
       table_q <= '0;
     end else begin
-      if (wr_valid) begin
-        table_q[wr_pos].written  <= 1'b0;
-        table_q[wr_pos].abs_slot <= wr_slot;
-      end
-      if (done_valid) begin
-        table_q[done_pos].written   <= 1'b1;
-        table_q[done_pos].abs_slot  <= done.abs_slot;
-        table_q[done_pos].exponent  <= done.exponent;
-        table_q[done_pos].sat_count <= done.sat_count;
-      end
+      table_q <= table_next;
     end
   end
 

@@ -2,6 +2,7 @@
 
 module pxo_reb_own_chk
   import pxo_pkg::*;
+  import pxo_reb_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -15,8 +16,9 @@ module pxo_reb_own_chk
     input fft_reb_done_t done,
     input reb_pos_t      done_pos,
 
-    input reb_sym_table_t                                    table_q,
-    input logic           [1:0][N_REB_POS-1:0][INFLIGHT_W:0] need_q,
+    input reb_sym_table_t                                            table_q,
+    input logic           [        1:0][N_REB_POS-1:0][INFLIGHT_W:0] need_q,
+    input reb_pending_t   [N_CLAIM-1:0]                              pending_q,
 
     input logic victim_beat,
     input logic victim_drop,
@@ -61,6 +63,27 @@ module pxo_reb_own_chk
   a_report_room :
   assert property (@(posedge clk) disable iff (!checking)
       report_next_q |-> !victim_beat && !victim_drop);
+
+  // No pending claim waits for a symbol that the table holds written with the claim's slot
+  logic [N_CLAIM-1:0][N_SYM-1:0] pending_stale;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+      for (int unsigned sym = 0; sym < N_SYM; sym++) begin
+        reb_pos_t pos;
+        pos = pxo_reb_pos(pending_q[entry].abs_slot, SYM_W'(sym));
+        pending_stale[entry][sym] = pending_q[entry].valid &&
+            ((pending_q[entry].count[READER_DMRS][sym] != '0) ||
+             (pending_q[entry].count[READER_EQ][sym] != '0)) &&
+            table_q[pos].written && (table_q[pos].abs_slot == pending_q[entry].abs_slot);
+      end
+    end
+  end
+
+  f_pending_not_written :
+  assert property (@(posedge clk) !checking || (pending_stale == '0));
+  a_pending_not_written :
+  assert property (@(posedge clk) disable iff (!checking) pending_stale == '0);
 
   // Every symbol of a slot has its own ring position
   a_pos_of_symbol :
