@@ -210,13 +210,15 @@ Review of the buffer ring and the channel-estimation modes
      - The INTERP row of the ring budget uses the HOLD set rate, which leaves 1,256 clocks of
        margin, not 14,908
      - Minor
-     - Open. The page's INTERP row must use one set per 8 clocks
-     - None yet
+     - Fixed in the page. With one set per 8 clocks INTERP needs 28 positions and leaves 1,256
+       clocks, and in the worst INTERP case a third descriptor two slots later can be LATE
+     - Analysis only, not measured
    * - B7
      - A slot small enough for the equalizer's output FIFO completes OK under a held sink, where
        the page says it overruns
      - Minor
-     - Open. The page's rule must exclude slots of 32 beats or fewer
+     - Fixed in the pages. Descriptors whose beats fit in the 34 that the equalizer holds
+       under a stalled sink complete OK
      - None yet
    * - B8
      - The automatic set choice does not say whose DMRS type sets the threshold

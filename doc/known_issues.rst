@@ -81,9 +81,18 @@ Weaknesses
 - Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
   confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
   the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
-  The minor findings B6 to B8 and S7 to S14 are open too.
+  The minor findings S7 to S14 are open too.
 - The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
-  test covers them yet.
+  test covers them yet. A renumbering costs the two slots after it, whose descriptors are
+  retired ``LATE``.
+- The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
+  sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
+  slot's descriptors stay in flight past the dispatch of the slot two later, so the third
+  descriptor of that slot can be retired ``LATE`` and the backlog is not shown to stay bounded.
+  This is analysis from the unit pages, not measured.
+- The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
+  small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
+  been measured.
 - The search's slot-counter load at its final grid restart cannot be refused, and pushes are
   accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
   a provisional slot number can be dispatched and still be in flight at the restart. Its ring

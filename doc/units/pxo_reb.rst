@@ -165,10 +165,13 @@ symbol is ``pxo_eq``. The worst case is a slot with two or three PDSCHs at full 
 In HOLD mode the last read of the slot's symbol 0 therefore comes at most
 (E_13 - E_0) + S + M = 170,976 + 124,800 + 39,312 = 335,088 clocks (25.5 T) after that symbol
 was written. In INTERP mode every group of the first descriptor also waits for the weights of
-its later occasion, which with two occasions at symbols 2 and 11 starts the slot's output about
-16,300 clocks after E_13 + 10,300. Two occasions leave at most 12 2/3 symbols of data
-(S = 118,560), so the worst INTERP figure is 170,976 + 16,300 + 118,560 + 39,312 = 345,148
-clocks (26.2 T).
+its later occasion, and ``pxo_chest`` streams one set per 8 clocks instead of 4, so a group of
+the whole band takes 26,208 clocks. With two occasions at symbols 2 and 11 that starts the
+slot's output about 16,848 clocks after E_13 + 10,300 (26,208 clocks of sets against 9,360 of
+sink time for the first symbol), and the waits of the later descriptors add up to at most
+M = 2 x 26,208 = 52,416 clocks. Two occasions leave at most 12 2/3 symbols of data
+(S = 118,560), so the worst INTERP figure is 170,976 + 16,848 + 118,560 + 52,416 = 358,800
+clocks (27.3 T).
 
 .. list-table:: Ring size
    :header-rows: 1
@@ -180,25 +183,30 @@ clocks (26.2 T).
    * - 14 (one slot)
      - 175,928
      - -159,160
-     - -169,220
+     - -182,872
    * - 27
      - 346,904
      - 11,816
-     - 1,756
+     - -11,896
    * - 28 (this design)
      - 360,056
      - 24,968
-     - 14,908
+     - 1,256
 
-R must be at least 27. The ring uses 28, the smallest size at which the position needs no
-arithmetic, which leaves about 1.9 symbols (68 us) over HOLD and 1.1 symbols over INTERP. The
-slot's work ends within E_13 + 174,412, before the next slot's last symbol is written, so the
-backlog never grows from slot to slot.
+R must be at least 27 for HOLD and 28 for INTERP. The ring uses 28, which also needs no
+arithmetic for the position, and leaves about 1.9 symbols (68 us) over HOLD but only 0.1
+symbol (3.4 us) over INTERP. In HOLD the slot's work ends within E_13 + 174,412, before the
+next slot's last symbol is written (E_13 + 194,620), so the backlog never grows from slot to
+slot. In INTERP the same sum gives E_13 + 198,124, past the next slot's last symbol, so this
+estimate does not show that the backlog stays bounded over a run of such worst INTERP slots.
+The figures are an analysis from the unit pages and have not been measured.
 
-The same bound sets the in-flight table of ``pxo_ctl``. The descriptors of slot s stay in
-flight until E_13 + 174,412 at most, which is past the dispatch of slot s + 1 but before that
-of slot s + 2. With three descriptors per slot, six entries are in use at once, so the table
-has eight.
+The same bound sets the in-flight table of ``pxo_ctl``. In HOLD the descriptors of slot s
+stay in flight until E_13 + 174,412 at most, which is past the dispatch of slot s + 1 but
+before that of slot s + 2 (E_13 + 184,320). With three descriptors per slot, six entries are in
+use at once, so the table has eight. In the worst INTERP case they can stay until
+E_13 + 198,124, past the dispatch of slot s + 2, and nine entries would then be needed, so the
+third descriptor of slot s + 2 can be retired ``LATE``.
 
 Writes
 ------
@@ -313,11 +321,19 @@ Forcing an overrun
 
 Hold ``m_axis_llr_tready`` low from before the first LLR of slot s until after symbol 0 of slot
 s + 2 has started to arrive, that is for more than two slots (368,640 clocks at FFT 4,096,
-scaled with N). ``pxo_eq`` stops inside the first PDSCH symbol of slot s and keeps its need,
-so the first beat of slot s + 2 at that position reports slot s. Every descriptor of slot s
-then completes with status ``OVERRUN`` and its full LLR count, and ``IRQ_STATUS.REB_OVERRUN``
-is set. Whether the descriptors of slot s + 1 and later also overrun depends on when the sink
-resumes.
+scaled with N). ``pxo_eq`` stops once its output is full and keeps the need of the symbol it is
+in, so the first beat of slot s + 2 at that position reports slot s. Every descriptor of slot
+s that still had an RE to read then completes with status ``OVERRUN`` and its full LLR count,
+and ``IRQ_STATUS.REB_OVERRUN`` is set. Whether the descriptors of slot s + 1 and later also
+overrun depends on when the sink resumes.
+
+The output of ``pxo_eq`` holds 34 beats while the sink is stalled: 32 in its beat FIFO, one in
+the port register and one in the skid register. A descriptor reads all its REs, and completes
+``OK``, when the beats of the hold up to its last RE fit in these 34. Counting from the start
+of the hold, with L_i the LLR count of each earlier descriptor and L its own, that is when the
+sum of max(1, ceil(L_i / 16)) plus floor(L / 16) is at most 34. A slot of a single descriptor
+with fewer than 560 LLRs therefore completes ``OK`` under any hold. This count follows from
+the ``pxo_eq`` page and has not been measured.
 
 Reads
 -----
