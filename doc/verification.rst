@@ -411,6 +411,17 @@ index and symbol, exactly one restart and one advance, the NCO word after the lo
 vector is discarded. Values of the derotated samples are left to the model, which does not
 follow tracking loads yet.
 
+Buffer ownership unit test
+--------------------------
+
+``make test-reb_own_unit`` (seed 301) drives ``pxo_reb_own`` alone with its checker. It makes a
+claim at each offset from -4 to 4 cycles from a symbol's done record, as the unit sees the
+record, and checks that each claim is counted as exactly one need, that nothing stays pending
+and that one release clears the need. It then makes a claim in the cycle of the first beat of
+the slot two later over the claimed symbol and checks that no need is taken and that the later
+slot's done record reports the claimed slot once as an overrun. The expected values come from
+the ownership rules of :doc:`units/pxo_reb`.
+
 Front-end model self-test
 -------------------------
 
