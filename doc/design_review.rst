@@ -223,8 +223,11 @@ Review of the buffer ring and the channel-estimation modes
    * - B8
      - The automatic set choice does not say whose DMRS type sets the threshold
      - Minor
-     - Open
-     - None yet
+     - The measured descriptor's type sets it, and a later descriptor of a slot takes its set
+       from the descriptor before it. The unit now keeps only occasion 0's figures for the
+       choice
+     - The order by ``top_e2e_bwp`` and ``top_e2e_pdsch3``, which fail on the model's reset
+       thresholds. None yet for the type, because no case chooses the narrow window
    * - B9
      - The pivot-floor pages disagreed about the missed-flag rate and the unit test's rule
      - Minor

@@ -212,13 +212,16 @@ occasion 0.
 Set selection
 -------------
 
-Every slot uses one coefficient set, fixed at the first beat of its occasion 0. With
-``CHEST.AUTO`` set (the reset value) it is the automatic choice, and with ``CHEST.AUTO`` clear
-it is ``CHEST.WIENER_SET``.
+Every descriptor uses one coefficient set, fixed at the first beat of its occasion 0. In this
+section a slot means one descriptor, that is one in-flight entry. With ``CHEST.AUTO`` set (the
+reset value) it is the automatic choice, and with ``CHEST.AUTO`` clear it is
+``CHEST.WIENER_SET``.
 
-The automatic choice is made from the measurements of occasion 0 of the previous slot that the
-unit processed, once that slot's group 0 has finished its noise walk. The first slot after a
-reset or clear uses set 0. The current occasion cannot be used, because the set's window
+The automatic choice is made from the measurements of occasion 0 of the previous descriptor
+that the unit processed, in dispatch order, once that descriptor's group 0 has finished its
+noise walk. The previous descriptor can belong to the same slot or to an earlier one, so the
+second descriptor of a slot takes its set from the first. The first descriptor after a reset or
+clear uses set 0. The current occasion cannot be used, because the set's window
 centre sets the derotation of every stored value, which is applied while the occasion
 arrives. So the choice follows the channel one processed slot late. It adds no latency in
 normal operation, because the previous slot's group 0 ends long before the next slot's first
@@ -232,7 +235,9 @@ that occasion:
 - sh = max(0, bitlen(P) - 15), p = floor(P / 2^sh), c.re = sat(floor(C.re / 2^sh), 16) and
   the same for c.im.
 - The window is narrow when p > 0 and (c.re^2 + c.im^2) x 2^16 >= T_DS x p^2, with T_DS the
-  threshold of the slot's DMRS type (``SEL_DS_THR``). Then the set is 4 + i, otherwise i.
+  threshold (``SEL_DS_THR``) of the DMRS type of the measured descriptor, whose lag the
+  correlation has. The type of the descriptor that will use the set does not matter. Then the
+  set is 4 + i, otherwise i.
 - L(x) = 2 (bitlen(x) - 1) + b, with b the bit below the leading one of x (0 when x = 1), is
   twice log2(x), rounded down to a half.
 - The SNR figure m is -128 if P = 0 or N0 = 0, 127 if NV = 0, and otherwise

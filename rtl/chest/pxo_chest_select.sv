@@ -122,9 +122,10 @@ module pxo_chest_select
     end
   end
 
-  // Sum power and noise over the antennas
+  // Sum power and noise over the antennas. Only occasion 0 is taken, because the later stages
+  // read these registers up to four cycles on and another occasion's figures may follow closely.
   always_ff @(posedge clk) begin
-    if (meas_valid) begin
+    if (meas_valid && (meas_occ == '0)) begin
       s1_power_q <= SUM_P_W'(meas_power[0]) + SUM_P_W'(meas_power[1]) +
           SUM_P_W'(meas_power[2]) + SUM_P_W'(meas_power[3]);
       s1_nv_q <= SUM_NV_W'(meas_nv[0]) + SUM_NV_W'(meas_nv[1]) + SUM_NV_W'(meas_nv[2]) +
