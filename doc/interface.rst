@@ -1050,9 +1050,11 @@ Clearing ``CTRL.ENABLE`` stops the sample intake at once. The framer drops the s
 writing, no slot starts and no descriptor is dispatched, and queued descriptors stay in the
 queue. Symbols already handed to the FFT are still written to the resource-element buffer.
 
-Slots in flight are not aborted. The back end goes on with them using the configuration they
-started with, because every locked register stays locked until the queue and the in-flight
-table are empty, whatever ``ENABLE`` reads:
+Slots in flight are not aborted. The back end goes on with them, and they keep the values of
+the locked registers they started with, because every locked register stays locked until the
+queue and the in-flight table are empty, whatever ``ENABLE`` reads. The registers that are not
+locked (``CHEST``, ``NOISE_FLOOR``, ``LLR_SCALE``, ``DRIFT`` and the front-end settings) can
+change under them as at any other time.
 
 - A slot whose symbols had all reached the buffer completes as usual, with its LLRs and its
   record.
