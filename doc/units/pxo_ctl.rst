@@ -449,6 +449,7 @@ sequence.
    is idle. ``ctl_dp_clear`` is high in cycles x + 1 and x + 2. These two cycles empty the queue, the
    in-flight table with its flags and clamp counts, the retire FIFO and the completion FIFO,
    and clear the pending slip, ``STATUS.SLOT_VALID``, the REB claim and the allocation index.
+   They also mark both ring halves clean (see `Ring halves`_).
 5. From cycle x + 3 ``CTRL.ENABLE``, ``CTRL.SOFT_RESET`` and ``STATUS.SR_BUSY`` read 0, and
    ``IRQ_STATUS.SOFT_RESET_DONE`` is set.
 
