@@ -175,9 +175,9 @@ Review of the buffer ring and the channel-estimation modes
      - An ``ABS_SLOT`` write or a search realignment while slots run moves the slot numbers, so
        a descriptor reads another slot's REs with status OK and need counts go stale
      - Serious
-     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while descriptors are queued or in
-       flight. After a renumbering each ring half is stale until a whole slot of the new
-       numbering has run in it, and descriptors for a stale half are retired LATE
+     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while slots are in flight. After a
+       renumbering other than a short step forward, each ring half is stale until a whole slot
+       of the new numbering has run in it, and descriptors for a stale half are retired LATE
      - None yet
    * - B2
      - A claim made in the cycle after a symbol's done record waits for a done that has passed,

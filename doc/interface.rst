@@ -276,8 +276,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``ABS_SLOT``
      - RW
      - 0
-     - Write 14:0, the number of the next slot to start, 0 to 20,479, refused while
-       descriptors are queued or in flight (see `Slot numbering`_). Read 14:0, the slot in
+     - Write 14:0, the number of the next slot to start, 0 to 20,479, refused while slots
+       are in flight (see `Slot numbering`_). Read 14:0, the slot in
        progress, or 0 before the first slot since reset
    * - 0x040
      - ``DRIFT``
@@ -576,9 +576,9 @@ no side effect, in exactly these cases:
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
 - a write to ``RING_SIZE`` of less than 2,
 - a write to ``DESC_PUSH`` while a search runs,
-- a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479, or while a descriptor is queued or in
-  flight,
-- a write to ``SRCH_FRAME`` while a descriptor is queued or in flight,
+- a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479, or while a slot is in flight
+  (``STATUS.INFLIGHT_COUNT`` not zero),
+- a write to ``SRCH_FRAME`` while a slot is in flight,
 - a write to ``SRCH_CTRL`` or ``SRCH_THR`` while a search runs, a write to ``SRCH_CTRL`` with
   ``BURSTS`` below 2 or ``PERIOD`` above 5, and a write that sets ``START`` while
   ``CTRL.ENABLE`` is low, a soft reset runs, or the descriptor queue or the in-flight table is
@@ -604,8 +604,8 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
        after it
    * - ``ABS_SLOT``, ``SRCH_FRAME`` or locked-register write in the cycle the last slot in
        flight completes
-     - Refused. The queue and in-flight counts of the access cycle decide, as ``STATUS`` shows
-       them in that cycle
+     - Refused. The in-flight count (and for a locked register the queue count) of the access
+       cycle decides, as ``STATUS`` shows it in that cycle
    * - ``CTRL`` write that clears ``ENABLE`` while slots are in flight
      - See `Disabling the datapath`_
    * - ``CTRL`` write while a soft reset runs
@@ -647,7 +647,7 @@ starts after the search is the slot after the one holding the first SSB after th
 it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
 ``SRCH_FRAME`` while the status is FOUND realigns the counter at once, counting the slots that
 have started since. Both loads renumber the slots, with the consequences given in `Slot
-numbering`_, and a ``SRCH_FRAME`` write is refused while a descriptor is queued or in flight.
+numbering`_, and a ``SRCH_FRAME`` write is refused while a slot is in flight.
 
 .. list-table:: Search requests that meet other events
    :header-rows: 1
@@ -669,7 +669,7 @@ numbering`_, and a ``SRCH_FRAME`` write is refused while a descriptor is queued 
      - Every search register returns to its reset value, STATE IDLE
    * - Samples faster than the real rate
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
-   * - ``SRCH_FRAME`` write while descriptors are queued or slots are in flight
+   * - ``SRCH_FRAME`` write while slots are in flight
      - ``pslverr``, the counter and ``SRCH_FRAME`` keep their values
    * - ``SRCH_FRAME`` write in the cycle a slot starts
      - The starting slot takes the old number, and the slot after it follows the new value
@@ -858,26 +858,30 @@ Slot numbering
 
 The slot counter is renumbered when ``ABS_SLOT`` is written, or when the search loads it (at
 its final grid restart or at a ``SRCH_FRAME`` write), once a slot has started since the last
-hardware or soft reset. Both writes are refused with ``pslverr`` while a descriptor is queued
-or in flight, so a renumbering never meets a descriptor numbered the old way. The search's own
-load at its final grid restart cannot be refused; see the known issues for descriptors pushed
-between ``FOUND`` and that restart.
+hardware or soft reset. Both writes are refused with ``pslverr`` while a slot is in flight, so
+a renumbering never meets a slot that is being read. Queued descriptors stay queued and are
+compared with the new numbers. The search's own load at its final grid restart cannot be
+refused; see the known issues for descriptors pushed between ``FOUND`` and that restart.
 
 The resource-element buffer still holds the last slots numbered the old way, and one of their
 numbers can equal, or count as later than, a new slot's number. A reader would then take those
 symbols for the new slot's. To avoid this, the two ring halves (even and odd slot numbers) are
 tracked separately:
 
-- The slot start that takes the renumbered value marks both halves stale.
+- The slot start that takes the renumbered value X marks both halves stale, unless both
+  halves are clean and X is later than the slot in progress c by 1 to 8,191 slots
+  ((X - c) mod 20,480 from 1 to 8,191). Every symbol the buffer can then hold is earlier than
+  X and X + 1, so the halves stay clean.
 - Any other slot start marks the half of the slot that just ended clean again when that slot
   ran whole. It did when ``STATUS.SLOT_VALID`` reads 1 in the cycle of this start, because the
   ended slot then started while the datapath was enabled and it stayed enabled.
 - A hardware reset or a soft reset marks both halves clean, because the buffer is then empty.
 
 A descriptor whose slot number falls in a stale half is retired ``LATE`` when it reaches the
-head in its slot. After a renumbering to slot X, with the datapath enabled throughout, the
-descriptors of slots X and X + 1 are therefore retired ``LATE`` and slot X + 2 is the first
-that is processed. A write accepted before the cycle of the first slot start after a reset or a
+head in its slot. After a renumbering that marks the halves stale, with the datapath enabled
+throughout, the descriptors of slots X and X + 1 are therefore retired ``LATE`` and slot X + 2
+is the first that is processed. A renumbering forward by less than 8,192 slots costs no
+slot. A write accepted before the cycle of the first slot start after a reset or a
 soft reset renumbers nothing and costs no slot.
 
 Buffer lifetime and overruns

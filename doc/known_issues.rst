@@ -83,8 +83,8 @@ Weaknesses
   the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
   The minor findings S7 to S14 are open too.
 - The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
-  test covers them yet. A renumbering costs the two slots after it, whose descriptors are
-  retired ``LATE``.
+  test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
+  the two slots after it, whose descriptors are retired ``LATE``.
 - The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
   sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
   slot's descriptors stay in flight past the dispatch of the slot two later, so the third

@@ -162,8 +162,8 @@ Slot counter
 Two 15-bit registers hold the slot numbers. ``next_slot`` is the number the next slot will
 take, and ``ctl_fram_abs_slot`` is the slot in progress, which ``ABS_SLOT`` reads.
 
-- A write to ``ABS_SLOT`` sets ``next_slot``. It is refused with ``pslverr`` while the queue
-  count or the in-flight count of the access cycle is not zero.
+- A write to ``ABS_SLOT`` sets ``next_slot``. It is refused with ``pslverr`` while the
+  in-flight count of the access cycle is not zero.
 - The search loads ``next_slot`` through ``srch_ctl_slot_valid`` and ``srch_ctl_slot``. A
   ``SRCH_FRAME`` write (window address 0x1A4) is refused by this unit with ``pslverr`` under
   the same condition, so the search never sees it.
@@ -188,8 +188,9 @@ of a soft reset set both clean flags and clear ``ring_used`` and ``renumber``.
 - A load of ``next_slot`` (an accepted ``ABS_SLOT`` write or ``srch_ctl_slot_valid``) in cycle
   n sets ``renumber`` from cycle n + 1 when ``ring_used`` is set in cycle n or
   a slot starts in cycle n.
-- A slot start in cycle n with ``renumber`` set clears both clean flags and ``renumber`` from
-  cycle n + 1. A load in the same cycle as the start sets ``renumber`` again, because the
+- A slot start in cycle n with ``renumber`` set clears ``renumber`` from cycle n + 1. It also
+  clears both clean flags, unless both are set and (``next_slot`` - c) mod 20,480 is 1 to
+  8,191 in cycle n, with c the slot in progress in cycle n. A load in the same cycle as the start sets ``renumber`` again, because the
   written value is for the slot after.
 - A slot start in cycle n with ``renumber`` clear and ``STATUS.SLOT_VALID`` set in cycle n sets
   ``clean[c mod 2]`` from cycle n + 1, with c the slot in progress in cycle n.
@@ -498,8 +499,8 @@ Checker
 - The in-flight count equals the number of valid entries, a dispatch writes a free entry, and
   a claim names the slot of the entry just written, with ``dmrs_mask`` inside ``eq_mask``.
 - No dispatch takes a slot of a stale ring half, an accepted ``ABS_SLOT`` write finds the
-  queue and the table empty, and a locked register changes only while the queue and the table
-  are empty and ``ENABLE`` is low.
+  table empty, and a locked register changes only while the queue and the table are empty and
+  ``ENABLE`` is low.
 - Statistics arrive for the oldest valid entry in ring order, are held until accepted, and
   carry ``aborted`` only during a soft reset.
 - Records enter the completion FIFO with consecutive sequence numbers, and neither FIFO
