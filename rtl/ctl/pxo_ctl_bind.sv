@@ -56,5 +56,6 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .ctl_fram_cfg         (ctl_fram_cfg),
     .fram_ctl_slot_start  (fram_ctl_slot_start),
     .abs_slot_write       (u_regs.wr_abs_slot),
+    .next_slot            (u_regs.next_slot_q),
     .srch_ctl_slot_valid  (srch_ctl_slot_valid)
 );

@@ -69,6 +69,7 @@ module pxo_ctl_chk
     input fram_cfg_t    ctl_fram_cfg,
     input logic         fram_ctl_slot_start,
     input logic         abs_slot_write,
+    input abs_slot_t    next_slot,
     input logic         srch_ctl_slot_valid
 );
 
@@ -148,6 +149,11 @@ module pxo_ctl_chk
   logic       used_q;
   logic       moved_q;
   logic [1:0] whole_q;
+  logic       short_step;
+  int         step;
+
+  assign step = (int'(next_slot) - int'(cur_slot) + int'(ABS_SLOT_MOD)) % int'(ABS_SLOT_MOD);
+  assign short_step = (step >= 1) && (step <= 8191);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +172,9 @@ module pxo_ctl_chk
         moved_q <= 1'b0;
       end
       if (fram_ctl_slot_start && moved_q) begin
-        whole_q <= 2'b00;
+        if (!((whole_q == 2'b11) && short_step)) begin
+          whole_q <= 2'b00;
+        end
       end else if (fram_ctl_slot_start && slot_valid) begin
         whole_q[cur_slot[0]] <= 1'b1;
       end
@@ -177,9 +185,9 @@ module pxo_ctl_chk
   a_dispatch_clean_half :
   assert property (queue_dispatch |-> whole_q[cur_slot[0]]);
 
-  // Renumber only with the queue and the table empty
+  // Renumber only with no slot in flight
   a_abs_slot_when_empty :
-  assert property (abs_slot_write |-> queue_count == '0 && inflight_count == '0);
+  assert property (abs_slot_write |-> inflight_count == '0);
 
   // Locked registers hold while enabled, in a soft reset, or with slots queued or in flight
   a_locked_stable :

@@ -90,6 +90,7 @@ module pxo_ctl_regs
   localparam int unsigned DESC_IDX_W = 4;
   localparam int unsigned RING_BASE_LSB = 6;
   localparam abs_slot_t SLOT_LAST = abs_slot_t'(ABS_SLOT_MOD - 1);
+  localparam int unsigned ABS_SLOT_SHORT = 8192;
   // The search window's SRCH_FRAME, refused here because it renumbers the slots
   localparam logic [APB_ADDR_W-1:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
 
@@ -155,6 +156,7 @@ module pxo_ctl_regs
   logic                                                addr_locked;
   logic                                                locked;
   logic                                                slots_held;
+  logic                                                slots_in_flight;
   logic                                                write_refused;
   logic                                                write_ok;
   logic      [            APB_DATA_W-1:0]              read_data;
@@ -166,7 +168,8 @@ module pxo_ctl_regs
   assign hit_win = (paddr[APB_ADDR_W-1:8] == 4'h1) && (paddr[7:6] != 2'b00);
   assign desc_idx = paddr[DESC_IDX_W+1:2];
   assign drop_idx = paddr[ANT_W+1:2];
-  assign slots_held = (queue_regs_count != '0) || (inflight_regs_count != '0);
+  assign slots_in_flight = inflight_regs_count != '0;
+  assign slots_held = (queue_regs_count != '0) || slots_in_flight;
   assign locked = enable_q || sr_regs_busy || slots_held;
 
   always_comb begin
@@ -215,10 +218,10 @@ module pxo_ctl_regs
       write_refused = write_refused || (pwdata[15:0] < 16'd2);
     end
     if (paddr == REG_ABS_SLOT) begin
-      write_refused = write_refused || (pwdata[ABS_SLOT_W-1:0] > SLOT_LAST) || slots_held;
+      write_refused = write_refused || (pwdata[ABS_SLOT_W-1:0] > SLOT_LAST) || slots_in_flight;
     end
     if (paddr == REG_SRCH_FRAME) begin
-      write_refused = write_refused || slots_held;
+      write_refused = write_refused || slots_in_flight;
     end
   end
 
@@ -468,12 +471,19 @@ module pxo_ctl_regs
   end
 
   // Ring halves that may hold symbols of an older numbering
-  logic       ring_used_q;
-  logic       renumber_q;
-  logic [1:0] ring_clean_q;
-  logic       slot_load;
+  logic            ring_used_q;
+  logic            renumber_q;
+  logic      [1:0] ring_clean_q;
+  logic            slot_load;
+  abs_slot_t       slot_step;
+  logic            slot_step_short;
 
   assign slot_load = wr_abs_slot || srch_ctl_slot_valid;
+
+  // A short step forward leaves every symbol in the buffer earlier than the new slots
+  assign slot_step = (next_slot_q >= cur_slot_q) ? next_slot_q - cur_slot_q :
+      abs_slot_t'(ABS_SLOT_MOD) - cur_slot_q + next_slot_q;
+  assign slot_step_short = (slot_step != '0) && (slot_step < abs_slot_t'(ABS_SLOT_SHORT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,7 +504,9 @@ module pxo_ctl_regs
         renumber_q <= 1'b0;
       end
       if (fram_ctl_slot_start && renumber_q) begin
-        ring_clean_q <= 2'b00;
+        if (!((ring_clean_q == 2'b11) && slot_step_short)) begin
+          ring_clean_q <= 2'b00;
+        end
       end else if (fram_ctl_slot_start && slot_valid_q) begin
         ring_clean_q[cur_slot_q[0]] <= 1'b1;
       end
