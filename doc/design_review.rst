@@ -185,7 +185,7 @@ Review of the buffer ring and the channel-estimation modes
      - Serious
      - The claim is tested against the table's next state, and the page gives the timing from
        the port. The checker asserts that no pending claim waits for a symbol already written
-     - None yet
+     - ``reb_own_unit``. No top-level test
    * - B3
      - INTERP with three or four double-symbol occasions deadlocks the channel estimator's
        store
