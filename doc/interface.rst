@@ -880,9 +880,9 @@ tracked separately:
 A descriptor whose slot number falls in a stale half is retired ``LATE`` when it reaches the
 head in its slot. After a renumbering that marks the halves stale, with the datapath enabled
 throughout, the descriptors of slots X and X + 1 are therefore retired ``LATE`` and slot X + 2
-is the first that is processed. A renumbering forward by less than 8,192 slots costs no
-slot. A write accepted before the cycle of the first slot start after a reset or a
-soft reset renumbers nothing and costs no slot.
+is the first that is processed. A renumbering forward by less than 8,192 slots while both
+halves are clean costs no slot. A write accepted before the cycle of the first slot start after
+a reset or a soft reset renumbers nothing and costs no slot either.
 
 Buffer lifetime and overruns
 ----------------------------

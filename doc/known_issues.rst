@@ -165,10 +165,10 @@ Failing tests
   A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
   which points at the test's measure of the lead. The testbench has not been changed yet.
 - ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
-  the first channel set of their second in-flight entry (``chest_mmse`` lines 577, 577 and
-  3,673), where the coefficient set of the automatic choice differs. Each has a slot with two
-  or three descriptors, or a change of time mode and layer count from slot to slot, and the
-  channel-estimation page does not say which descriptor's measurement a later descriptor takes
-  its set from (review finding B8). The model treats every descriptor as a processed slot. The
-  other end-to-end cases, ``top_e2e_pdsch2`` among them, match the model on every LLR, record
-  and interface line.
+  a channel set of a later in-flight entry (``chest_mmse`` lines 577, 577 and 3,673), where the
+  coefficient set of the automatic choice differs. The model's reset value of ``SEL_SNR_THR``
+  is 0x00101721 (thresholds 33, 23 and 16), while the interface and the channel-estimation
+  page give 0x000E141D (29, 20 and 14), which the design uses. With m = 21, 22 and 29 the two
+  pick different sets. Cases made with the page's value pass on the design, so the model's
+  reset value must change. The other end-to-end cases, ``top_e2e_pdsch2`` among them, match
+  the model on every LLR, record and interface line.
