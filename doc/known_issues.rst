@@ -82,6 +82,10 @@ Weaknesses
   confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
   the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
   The minor findings S7 to S14 are open too.
+- ``top_dispatch`` fails because it writes ``ABS_SLOT`` while a slot is in flight, which the
+  interface now refuses with ``pslverr`` (slot numbering). Its later steps also jump the
+  numbering by more than 8,191 slots, after which the next two slots are retired ``LATE``. The
+  test has not been brought in line with these rules yet.
 - The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
   test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
   the two slots after it, whose descriptors are retired ``LATE``.

@@ -472,11 +472,11 @@ estimates before placement.
      - Macros
      - Area
      - Worst setup slack
-   * - 32,544
-     - 7,057
+   * - 38,047
+     - 8,520
      - 15 register files of 32 x 46
-     - 6,203 um2
-     - 577 ps
+     - 7,143 um2
+     - 519 ps
 
 The worst paths run from ``paddr`` through the read multiplexer to ``prdata``. Every path
 between flops has more slack.
