@@ -175,15 +175,17 @@ Review of the buffer ring and the channel-estimation modes
      - An ``ABS_SLOT`` write or a search realignment while slots run moves the slot numbers, so
        a descriptor reads another slot's REs with status OK and need counts go stale
      - Serious
-     - Open. Proposed: key the ring and the "later" test on a private slot-start counter, or
-       refuse the writes while slots are queued or in flight
+     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while slots are in flight. After a
+       renumbering other than a short step forward, each ring half is stale until a whole slot
+       of the new numbering has run in it, and descriptors for a stale half are retired LATE
      - None yet
    * - B2
      - A claim made in the cycle after a symbol's done record waits for a done that has passed,
        so a need is never counted and overruns repeat every two slots
      - Serious
-     - Open. Proposed: test the claim against the table's next state
-     - None yet
+     - The claim is tested against the table's next state, and the page gives the timing from
+       the port. The checker asserts that no pending claim waits for a symbol already written
+     - ``reb_own_unit``. No top-level test
    * - B3
      - INTERP with three or four double-symbol occasions deadlocks the channel estimator's
        store
@@ -194,8 +196,9 @@ Review of the buffer ring and the channel-estimation modes
      - A disable with slots in flight unlocks ``CARRIER`` and ``TIMING``, and the draining slots
        are read with the new values
      - Serious
-     - Open. Proposed: keep the registers locked until the table is empty, and specify what a
-       disable does to slots in flight
+     - Locked registers stay locked while descriptors are queued or in flight. A disable
+       leaves slots in flight running, and one that waits for a symbol that never came
+       completes OVERRUN after a new enable or is discarded by a soft reset
      - None yet
    * - B5
      - With two or three PDSCHs per slot the later ones end about 168 us and 206 us after the
@@ -207,19 +210,24 @@ Review of the buffer ring and the channel-estimation modes
      - The INTERP row of the ring budget uses the HOLD set rate, which leaves 1,256 clocks of
        margin, not 14,908
      - Minor
-     - Open. The page's INTERP row must use one set per 8 clocks
-     - None yet
+     - Fixed in the page. With one set per 8 clocks INTERP needs 28 positions and leaves 1,256
+       clocks, and in the worst INTERP case a third descriptor two slots later can be LATE
+     - Analysis only, not measured
    * - B7
      - A slot small enough for the equalizer's output FIFO completes OK under a held sink, where
        the page says it overruns
      - Minor
-     - Open. The page's rule must exclude slots of 32 beats or fewer
+     - Fixed in the pages. Descriptors whose beats fit in the 34 that the equalizer holds
+       under a stalled sink complete OK
      - None yet
    * - B8
      - The automatic set choice does not say whose DMRS type sets the threshold
      - Minor
-     - Open
-     - None yet
+     - The measured descriptor's type sets it, and a later descriptor of a slot takes its set
+       from the descriptor before it. The unit now keeps only occasion 0's figures for the
+       choice
+     - The order by ``top_e2e_bwp`` and ``top_e2e_pdsch3``, which fail on the model's reset
+       thresholds. None yet for the type, because no case chooses the narrow window
    * - B9
      - The pivot-floor pages disagreed about the missed-flag rate and the unit test's rule
      - Minor

@@ -276,7 +276,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``ABS_SLOT``
      - RW
      - 0
-     - Write 14:0, the number of the next slot to start, 0 to 20,479. Read 14:0, the slot in
+     - Write 14:0, the number of the next slot to start, 0 to 20,479, refused while slots
+       are in flight (see `Slot numbering`_). Read 14:0, the slot in
        progress, or 0 before the first slot since reset
    * - 0x040
      - ``DRIFT``
@@ -406,8 +407,12 @@ ignore writes. Addresses not listed return ``pslverr``.
      - 
      - Registers of the frequency and timing loops, see `Unit register windows`_
 
-"Locked" registers can be written only while ``CTRL.ENABLE`` is low and no soft reset is
-running. A write to a locked register at another time gets ``pslverr`` and changes nothing.
+"Locked" registers can be written only while ``CTRL.ENABLE`` is low, no soft reset is running,
+and no descriptor is queued or in flight (``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
+both zero). A write to a locked register at another time gets ``pslverr`` and changes nothing.
+The queue and the slots in flight keep the lock because their descriptors were checked against
+``CARRIER`` and their slots are read with the configuration they started with (see `Disabling
+the datapath`_).
 
 The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
 finished, as its page defines them.
@@ -571,7 +576,9 @@ no side effect, in exactly these cases:
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
 - a write to ``RING_SIZE`` of less than 2,
 - a write to ``DESC_PUSH`` while a search runs,
-- a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479,
+- a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479, or while a slot is in flight
+  (``STATUS.INFLIGHT_COUNT`` not zero),
+- a write to ``SRCH_FRAME`` while a slot is in flight,
 - a write to ``SRCH_CTRL`` or ``SRCH_THR`` while a search runs, a write to ``SRCH_CTRL`` with
   ``BURSTS`` below 2 or ``PERIOD`` above 5, and a write that sets ``START`` while
   ``CTRL.ENABLE`` is low, a soft reset runs, or the descriptor queue or the in-flight table is
@@ -595,6 +602,12 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
    * - ``ABS_SLOT`` write in the cycle a slot starts
      - The starting slot takes the old next number, and the written value is used for the slot
        after it
+   * - ``ABS_SLOT``, ``SRCH_FRAME`` or locked-register write in the cycle the last slot in
+       flight completes
+     - Refused. The in-flight count (and for a locked register the queue count) of the access
+       cycle decides, as ``STATUS`` shows it in that cycle
+   * - ``CTRL`` write that clears ``ENABLE`` while slots are in flight
+     - See `Disabling the datapath`_
    * - ``CTRL`` write while a soft reset runs
      - ``ENABLE`` keeps its value until the end of the soft reset clears it, and a second
        ``SOFT_RESET`` is ignored
@@ -633,7 +646,8 @@ The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The 
 starts after the search is the slot after the one holding the first SSB after the search, and
 it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
 ``SRCH_FRAME`` while the status is FOUND realigns the counter at once, counting the slots that
-have started since.
+have started since. Both loads renumber the slots, with the consequences given in `Slot
+numbering`_, and a ``SRCH_FRAME`` write is refused while a slot is in flight.
 
 .. list-table:: Search requests that meet other events
    :header-rows: 1
@@ -655,6 +669,8 @@ have started since.
      - Every search register returns to its reset value, STATE IDLE
    * - Samples faster than the real rate
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
+   * - ``SRCH_FRAME`` write while slots are in flight
+     - ``pslverr``, the counter and ``SRCH_FRAME`` keep their values
    * - ``SRCH_FRAME`` write in the cycle a slot starts
      - The starting slot takes the old number, and the slot after it follows the new value
    * - ``NCO_FREQ`` write after a search
@@ -824,8 +840,9 @@ When a slot starts, the head of the queue is examined, one descriptor per cycle.
 - A descriptor for that slot is dispatched. It takes a free entry of the eight-entry
   in-flight table, and its slot is processed.
 - A descriptor for a later slot waits at the head.
-- A descriptor for an earlier slot, or one for this slot that finds no free in-flight entry, is
-  retired with status ``LATE``. The next descriptor is then examined.
+- A descriptor for an earlier slot, one for this slot that finds no free in-flight entry, or
+  one for a slot in a stale ring half after a renumbering (see `Slot numbering`_), is retired
+  with status ``LATE``. The next descriptor is then examined.
 
 A descriptor that reaches the head while its slot is in progress is dispatched if the first
 DMRS symbol of that slot, by its own ``dmrs_sym_mask``, has not yet been written to the
@@ -836,6 +853,37 @@ Every pushed descriptor produces exactly one completion record, in push order, u
 reset discards it. Every descriptor that is not ``LATE`` produces exactly its LLR count, even
 when its data is marked bad.
 
+Slot numbering
+~~~~~~~~~~~~~~
+
+The slot counter is renumbered when ``ABS_SLOT`` is written, or when the search loads it (at
+its final grid restart or at a ``SRCH_FRAME`` write), once a slot has started since the last
+hardware or soft reset. Both writes are refused with ``pslverr`` while a slot is in flight, so
+a renumbering never meets a slot that is being read. Queued descriptors stay queued and are
+compared with the new numbers. The search's own load at its final grid restart cannot be
+refused; see the known issues for descriptors pushed between ``FOUND`` and that restart.
+
+The resource-element buffer still holds the last slots numbered the old way, and one of their
+numbers can equal, or count as later than, a new slot's number. A reader would then take those
+symbols for the new slot's. To avoid this, the two ring halves (even and odd slot numbers) are
+tracked separately:
+
+- The slot start that takes the renumbered value X marks both halves stale, unless both
+  halves are clean and X is later than the slot in progress c by 1 to 8,191 slots
+  ((X - c) mod 20,480 from 1 to 8,191). Every symbol the buffer can then hold is earlier than
+  X and X + 1, so the halves stay clean.
+- Any other slot start marks the half of the slot that just ended clean again when that slot
+  ran whole. It did when ``STATUS.SLOT_VALID`` reads 1 in the cycle of this start, because the
+  ended slot then started while the datapath was enabled and it stayed enabled.
+- A hardware reset or a soft reset marks both halves clean, because the buffer is then empty.
+
+A descriptor whose slot number falls in a stale half is retired ``LATE`` when it reaches the
+head in its slot. After a renumbering that marks the halves stale, with the datapath enabled
+throughout, the descriptors of slots X and X + 1 are therefore retired ``LATE`` and slot X + 2
+is the first that is processed. A renumbering forward by less than 8,192 slots while both
+halves are clean costs no slot. A write accepted before the cycle of the first slot start after
+a reset or a soft reset renumbers nothing and costs no slot either.
+
 Buffer lifetime and overruns
 ----------------------------
 
@@ -843,18 +891,23 @@ The resource-element buffer keeps the symbols of the last two slots. Symbol l of
 overwritten when symbol l of the slot two later arrives, so a descriptor's data stay readable
 for 28 symbols after they are written. The back end serves the descriptors of a slot one after
 the other. At full load, with two or three PDSCHs sharing the carrier and the LLR sink ready
-70% of cycles, the last descriptor of a slot reads its first symbol at most 25.5 symbols after
-that symbol was written, so every descriptor completes ``OK``.
+70% of cycles, the last descriptor of a slot reads its first symbol at most 25.5 symbols (HOLD)
+or 27.3 symbols (INTERP) after that symbol was written, so every descriptor completes ``OK``.
 
 When the sink holds ``tready`` low long enough, the front end goes on and overwrites symbols
 that a descriptor has not finished reading. The block never stalls the front end and never
 drops the descriptor. It completes with status ``OVERRUN``, streams its full LLR count, whose
 values are then not defined, and ``IRQ_STATUS.REB_OVERRUN`` is set. A sink held low from before
-a slot's first LLR for more than two slots always gives that slot ``OVERRUN``. Later slots
-overrun or not depending on when the sink resumes.
+a slot's first LLR for more than two slots gives that slot ``OVERRUN``, except for descriptors
+whose LLRs fit, with those streamed before them since the hold began, in the 34 beats that the
+block holds while the sink is stalled (see the forcing of an overrun in
+:doc:`units/pxo_reb`). A slot of a single descriptor with fewer than 560 LLRs always completes
+``OK``. Later slots overrun or not depending on when the sink resumes.
 
 The in-flight table has eight entries. Because a slot's descriptors stay in flight into the
-next slot, up to three descriptors per slot find a free entry at full load.
+next slot, up to three descriptors per slot find a free entry at full load in HOLD. In the
+worst INTERP case a slot's descriptors can stay in flight into the slot two later, and the third
+descriptor of that slot can then be retired ``LATE``.
 
 LLR stream
 ----------
@@ -993,6 +1046,31 @@ Errors
      - Records wait in a 16-entry FIFO, then the back end stalls
    * - FFT output saturation, clamped MMSE pivot
      - Counted in the completion record
+
+Disabling the datapath
+----------------------
+
+Clearing ``CTRL.ENABLE`` stops the sample intake at once. The framer drops the symbol it is
+writing, no slot starts and no descriptor is dispatched, and queued descriptors stay in the
+queue. Symbols already handed to the FFT are still written to the resource-element buffer.
+
+Slots in flight are not aborted. The back end goes on with them, and they keep the values of
+the locked registers they started with, because every locked register stays locked until the
+queue and the in-flight table are empty, whatever ``ENABLE`` reads. The registers that are not
+locked (``CHEST``, ``NOISE_FLOOR``, ``LLR_SCALE``, ``DRIFT`` and the front-end settings) can
+change under them as at any other time.
+
+- A slot whose symbols had all reached the buffer completes as usual, with its LLRs and its
+  record.
+- A slot that still needs a symbol that never arrived stays in flight, and so does every slot
+  dispatched after it. If the datapath is enabled again, the symbol's ring position is later
+  written by the slot two later, the slot is reported as overrun and it completes with status
+  ``OVERRUN`` and its full LLR count. Slots behind it can overrun as well. A soft reset
+  discards it instead, and that is the only way to empty the table without enabling again.
+
+The completion records of the slots that complete are written while the datapath is disabled.
+To stop cleanly, stop pushing, wait until ``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
+read zero, and then clear ``ENABLE``. Otherwise soft-reset.
 
 Soft reset
 ----------

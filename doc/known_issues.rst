@@ -78,12 +78,34 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
-  are serious and open: a slot-number write while slots run, a claim in the cycle after a done
-  record, a disable with slots in flight, a confirmation that cuts SSB symbol 5, false
-  acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
-  carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
-  S7 to S14 are open too.
+- Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
+  confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
+  the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
+  The minor findings S7 to S14 are open too.
+- ``top_dispatch`` fails because it writes ``ABS_SLOT`` while a slot is in flight, which the
+  interface now refuses with ``pslverr`` (slot numbering). Its later steps also jump the
+  numbering by more than 8,191 slots, after which the next two slots are retired ``LATE``. The
+  test has not been brought in line with these rules yet.
+- The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
+  test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
+  the two slots after it, whose descriptors are retired ``LATE``.
+- The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
+  sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
+  slot's descriptors stay in flight past the dispatch of the slot two later, so the third
+  descriptor of that slot can be retired ``LATE`` and the backlog is not shown to stay bounded.
+  This is analysis from the unit pages, not measured.
+- The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
+  small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
+  been measured.
+- The search's slot-counter load at its final grid restart cannot be refused, and pushes are
+  accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
+  a provisional slot number can be dispatched and still be in flight at the restart. Its ring
+  half is then written by a slot of the new numbering, which is reported as an overrun only
+  when the two slot numbers differ.
+- A disable stops the framer's feed of the FFT inside a symbol. Whether the FFT then delivers
+  the next symbols after a new enable intact has not been checked, so the outcome the
+  interface page gives for slots in flight at a disable holds only for symbols already
+  complete in the FFT.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
@@ -147,10 +169,10 @@ Failing tests
   A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
   which points at the test's measure of the lead. The testbench has not been changed yet.
 - ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
-  the first channel set of their second in-flight entry (``chest_mmse`` lines 577, 577 and
-  3,673), where the coefficient set of the automatic choice differs. Each has a slot with two
-  or three descriptors, or a change of time mode and layer count from slot to slot, and the
-  channel-estimation page does not say which descriptor's measurement a later descriptor takes
-  its set from (review finding B8). The model treats every descriptor as a processed slot. The
-  other end-to-end cases, ``top_e2e_pdsch2`` among them, match the model on every LLR, record
-  and interface line.
+  a channel set of a later in-flight entry (``chest_mmse`` lines 577, 577 and 3,673), where the
+  coefficient set of the automatic choice differs. The model's reset value of ``SEL_SNR_THR``
+  is 0x00101721 (thresholds 33, 23 and 16), while the interface and the channel-estimation
+  page give 0x000E141D (29, 20 and 14), which the design uses. With m = 21, 22 and 29 the two
+  pick different sets. Cases made with the page's value pass on the design, so the model's
+  reset value must change. The other end-to-end cases, ``top_e2e_pdsch2`` among them, match
+  the model on every LLR, record and interface line.
