@@ -413,10 +413,11 @@ The rules below hold for both units.
   carrier's real rate during it.
 - The first burst of a search acquires. On its PSS detection ``pxo_trk`` loads the NCO and the
   grid at vectors it names, and later bursts are predicted one SSB period ahead, confirmed by
-  their PSS and transformed on the corrected grid. A search of N bursts accumulates N - 1 SSBs.
-- A search ends after the requested number of bursts plus one SSB period. If no PSS was
-  detected by then, or a predicted burst was not confirmed by its PSS, the search stops with a
-  not-found status and ``IRQ_STATUS.SEARCH_DONE``.
+  their PSS and transformed on the corrected grid. A search of N bursts accumulates up to N - 1
+  SSBs. A burst that is not confirmed is skipped.
+- A search ends with the slot alignment one SSB period after its last burst. If no PSS was
+  detected within two periods, no burst could be processed, or the SSS check fails, the search
+  stops with a not-found status and ``IRQ_STATUS.SEARCH_DONE`` after its last burst.
 - ``pxo_sss`` reads SSB REs through the read port of ``pxo_dmrs``, which it owns while a
   search runs.
 - The frequency loop updates only on symbols that a firmware downlink mask allows and whose CP

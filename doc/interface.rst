@@ -497,8 +497,9 @@ thresholds.
      - ``SRCH_STATUS``
      - RO
      - 0
-     - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM, 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4
-       ``BURSTS_SEEN``, bursts detected so far. 8 ``RATE_ERROR``
+     - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM (bursts and the wait for the slot
+       alignment), 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4 ``BURSTS_SEEN``, bursts detected so
+       far. 8 ``RATE_ERROR``
    * - 0x18C
      - ``SRCH_START``
      - RO
@@ -528,7 +529,8 @@ thresholds.
      - ``SRCH_PSS_AT``
      - RO
      - 0
-     - Vector index of the first useful sample of the last confirmed PSS
+     - Vector index of the first useful sample of the PSS of the last burst, confirmed or
+       predicted
    * - 0x1A4
      - ``SRCH_FRAME``
      - RW
@@ -618,16 +620,20 @@ SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number 
 SSB period and the N_ID(2) selection. The samples must then arrive at the carrier's real rate,
 one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
 per sample. The first detected burst acquires timing and frequency, and each later burst is
-predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. So a
-search of B bursts accumulates B - 1 SSBs. A search lasts at most B + 1 periods.
+predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. A
+burst that is not confirmed is skipped, so a search of B bursts accumulates up to B - 1 SSBs.
+A search lasts at most B + 2 periods from ``SRCH_START``, the last one being the wait for the
+slot alignment of a found cell.
 
 At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
 FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
 and leaves the NCO corrected and the symbol grid on the cell's true symbol numbers. The result
 values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
 :doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when no PSS is detected
-within two periods of the start or a predicted burst is not confirmed, and its result registers
-read zero.
+within two periods of the start, when no later burst could be confirmed and processed, or when
+the SSS metric does not stand out from the other hypotheses, and its result registers read
+zero. A found cell ends the search only at the slot alignment, so ``SEARCH_DONE`` comes with
+the slot counter aligned and no slot has started on provisional numbers.
 
 The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
 starts after the search is the slot after the one holding the first SSB after the search, and
@@ -657,6 +663,10 @@ have started since.
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
    * - ``SRCH_FRAME`` write in the cycle a slot starts
      - The starting slot takes the old number, and the slot after it follows the new value
+   * - ``SRCH_FRAME`` write in the cycle of the slot alignment
+     - The alignment uses the written value
+   * - ``SRCH_CTRL`` write with ``START`` in the cycle the search ends
+     - ``pslverr``, because the search still runs in that cycle
    * - ``NCO_FREQ`` write after a search
      - Taken by the register, but the search's NCO word stays in force until the next search,
        a disable or a soft reset

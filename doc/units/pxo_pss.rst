@@ -7,7 +7,7 @@ size N), and correlates every decimated sample against the three PSS sequences o
 antennas with 16 complex multiply-accumulates per clock. Each 128-tap correlation is formed as
 four 32-tap partial sums, which are combined coherently under five frequency hypotheses and
 then non-coherently over the antennas. A detector compares the 15 metrics of every sample with
-a running average of the input power and reports the peak of each detection with its vector
+a threshold scaled by the energy of the correlated samples and reports the peak of each detection with its vector
 index, N_ID(2) and frequency hypothesis to the search sequencer in ``pxo_sss``.
 
 This page gives every rule that changes an output bit, so that you can write a bit-true model
@@ -37,7 +37,7 @@ Structure
    * - ``pxo_pss_comb``
      - Frequency hypotheses, squared magnitudes and the sum over antennas
    * - ``pxo_pss_det``
-     - Input power, block average, threshold level and peak detector
+     - Window energy, threshold level and peak detector
    * - ``pxo_pss_pkg``
      - Widths, schedule constants and the structs between the submodules
 
@@ -225,43 +225,50 @@ The metric is
 Detector
 --------
 
-Input power
-~~~~~~~~~~~
+Window energy
+~~~~~~~~~~~~~
 
-E[j] = sum over a of (y_a[j].re^2 + y_a[j].im^2). Block b holds decimated samples 128b to
-128b + 127, and B_b is the sum of E over it. The average A is updated at the end of each
-block:
+E[j] = sum over a of (y_a[j].re^2 + y_a[j].im^2) is the energy of decimated sample j. The
+threshold of sample j scales with the energy of the 128 samples that its correlation uses:
 
-- A_0 = B_0,
-- A_b = A_{b-1} + rnd(B_b - A_{b-1}, 3) for b >= 1.
+  W[j] = sum over i = 0 to 127 of E[j - i], with E[j] = 0 for j < 0.
 
-The threshold level of block b (b >= 2) is T_b = A_{b-1} x ``THR``, where ``THR`` is the
-16-bit factor of ``SRCH_THR``.
+W is exact (41 bits). Because the metric and its threshold see the same samples, a step of the
+input power (a TDD switch, traffic in the SSB band) scales both alike and does not raise the
+ratio between them.
 
 Candidate and peak
 ~~~~~~~~~~~~~~~~~~
 
 For each decimated sample j, the candidate is the largest M[u][h] over the allowed sequences
-(all three, or only the one that ``SRCH_CTRL.N_ID2`` fixes) and h = -2 to 2. The metrics are
-visited with u ascending and h ascending from -2, and a later one replaces the candidate only
-when it is strictly larger, so the earliest wins a tie.
+and h = -2 to 2. The metrics are visited with u ascending and h ascending from -2, and a later
+one replaces the candidate only when it is strictly larger, so the earliest wins a tie.
 
-The detector is armed from j = 256 on (block 2). While it is idle, a candidate at j opens a
-peak window when 2^12 M > T_b, with b = floor(j / 128), and becomes the window's best. In the
-window, a candidate that is strictly larger than the best replaces it. When 127 samples have
-followed the best without a larger one, that is after sample j_pk + 127, the detection of the
-best is reported in the cycle of the tick of j_pk + 127, and the detector is idle again, so a
-new window can open at the next sample.
+Until the first detection, the allowed sequences are all three, or only the one that
+``SRCH_CTRL.N_ID2`` fixes, and the factor is F = ``THR``, the 16-bit factor of ``SRCH_THR``.
+From sample j_1 + 128 on, where j_1 is the best sample of the first detection, the only allowed
+sequence is the N_ID(2) of that detection and F = floor(``THR`` / 2). The search confirms later
+bursts with these detections inside a narrow prediction window (see the ``pxo_sss`` page), where
+the lower factor keeps a faded burst and still gives few false confirmations.
+
+The detector is armed from j = 256 on. While it is idle, a candidate at j opens a peak window
+when 2^12 M > F W[j] and becomes the window's best. In the window, a candidate that is strictly
+larger than the best replaces it, whatever its level. When 127 samples have followed the best
+without a larger one, that is after sample j_pk + 127, the detection of the best is reported in
+the cycle of the tick of j_pk + 127, and the detector is idle again, so a new window can open at
+the next sample.
 
 The window follows the best rather than the opening sample, because a strong PSS crosses the
 threshold some samples before its correlation window holds it, when only its cyclic prefix and
 the filter's tail have entered. A window of fixed length from the crossing would then close
 before the true peak.
 
-With noise alone, the mean of 2^12 M / A is close to 4,569 / 16 = 286, and M over four
+With noise alone, the mean of 2^12 M / W is close to 4,569 / 16 = 286, and M over four
 antennas follows a chi-square law of eight degrees of freedom. The reset value of ``THR``,
-0x0B00 (2,816), is 9.85 times that mean, which keeps the false-alarm probability of one
-metric near 10^-13.
+0x0B00 (2,816), is 9.85 times that mean, which keeps the false-alarm probability of one metric
+near 10^-13. Half of it gives about 4 x 10^-6 per metric, or about 3 x 10^-4 over the 85
+metrics of a prediction window. A PSS alone reaches 2^12 M / W = 36,552 at most, and a PSS at
+an SNR of -3 dB in its band about a third of that.
 
 Detection report
 ~~~~~~~~~~~~~~~~
@@ -284,7 +291,7 @@ A detection of best sample j_pk, sequence u and hypothesis h reports:
    * - ``metric``
      - M[u][h] at j_pk, 43 bits
    * - ``level``
-     - A_{b-1} of the opening sample's block, 42 bits
+     - W[j_pk], 42 bits
 
 ``pss_tick_t`` carries ``at`` = n0 + jD modulo 2^32, the candidate's metric and its u and h.
 The sequencer uses ``at`` as the progress of the unit: a detection always comes with the tick
@@ -310,7 +317,7 @@ Pipeline
      - Five cycles per antenna and sequence, one hypothesis each: odd-turn products, rounding,
        quarter turns, sum, squares and the sum over antennas
    * - Detect
-     - Candidate, threshold compare, peak window, report
+     - Sample energy, window energy, candidate, threshold compare, peak window, report
 
 The correlator issues cycle s = 0 to 95 of a decimated sample as group g = s / 8 (u = g / 4,
 a = g mod 4) and chunk c = s mod 8: taps 16c to 16c + 15 of antenna a against q_u, so part

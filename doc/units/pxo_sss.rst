@@ -100,53 +100,88 @@ Search sequence
 ---------------
 
 A search is started by a write of ``SRCH_CTRL`` with ``START`` set, with the number of bursts B
-(2 to 15), the period P and the N_ID(2) selection. The sequence has three phases.
+(2 to 15), the period P and the N_ID(2) selection. The sequence has four phases. The search
+runs, and ``srch_ctl_busy`` is high, from the start until the slot alignment of a found cell or
+until the search ends without one.
 
 Acquisition
 ~~~~~~~~~~~
 
-``pxo_pss`` is started and reports the start vector n0. The first detection whose ``n_id2`` is
-allowed is the acquisition. Its values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go
-to ``pxo_trk``, which loads the NCO and the grid (see the acquisition section of the
-``pxo_trk`` page). If the tick with ``at`` at or after n0 + 2T arrives with no acquisition
-before it or in its cycle, the search ends ``NOT_FOUND``. With the unarmed first 256
-decimated samples, this lets every search see at least one full SSB period.
+``pxo_pss`` is started and reports the start vector n0. Its first detection is the acquisition.
+Its values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go to ``pxo_trk``, which loads
+the NCO and the grid (see the acquisition section of the ``pxo_trk`` page). If the tick with
+``at`` at or after n0 + 2T arrives with no acquisition before it or in its cycle, the search
+ends ``NOT_FOUND``. With the unarmed first 256 decimated samples, this lets every search see at
+least one full SSB period.
 
 Confirmation
 ~~~~~~~~~~~~
 
-Burst b = 1 to B - 1 is predicted at p_b = p'_(b-1) + T, where p'_(b-1) is the confirmed
-``pss_at`` of burst b - 1 (p'_0 = p_0). A detection confirms it when its ``n_id2`` is u and the
-signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D. The first such detection gives
-p'_b, and every other detection is ignored. If the tick with ``at`` at or after p_b + 272D
-arrives before a confirmation, the search ends ``NOT_FOUND``.
+Bursts b = 1 to B - 1 follow. Each burst has a reference r_b, the vector of its PSS, with
+r_0 = p_0. Burst b is predicted at p_b = r_(b-1) + T. A detection confirms it when its
+``n_id2`` is u and the signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D. The first
+such detection gives p'_b, and every other detection is ignored. After the acquisition,
+``pxo_pss`` detects only u and with half the threshold factor, so a faded burst is still
+confirmed inside this narrow window.
+
+If the tick with ``at`` at or after p_b + 272D arrives before a confirmation, burst b is
+missed, and r_b = p_b. A missed burst is skipped: the grid is not restarted, nothing is
+processed, and the search goes on with burst b + 1. A confirmed burst has r_b = p'_b.
 
 On each confirmation, ``pxo_sss`` asks ``pxo_trk`` for a grid restart at vector
-p'_b + 4N + 27N/128 as symbol 6, which is the cyclic prefix of the symbol four after the PSS.
+p'_b + 5N + 36N/128 as symbol 7, which is the cyclic prefix of the symbol five after the PSS.
 The NCO is not changed. The SSB of burst b itself was transformed on the grid of the previous
-load. If the framer has not reported the span of the predicted PSS symbol (see below) by the
-time of the confirmation, or the previous burst is still being processed, the search ends
-``NOT_FOUND``.
+load, and the restart lies more than one symbol after the end of its last symbol (symbol 5)
+for every p'_b in the window, so a confirmation up to 8D early cuts only symbol 6, which the
+search does not use.
+
+The confirmed burst is handed to the burst processor when the framer has reported the span of
+its predicted PSS symbol (see below) by the cycle of the confirmation and the processor is idle
+in that cycle. Otherwise the burst is dropped. A dropped burst keeps its grid restart and its
+reference but is not processed.
 
 Burst processing
 ~~~~~~~~~~~~~~~~
 
 The grid places the PSS of every burst on symbol 2 of a slot. The PSS symbol of burst b is the
-framer's symbol 2 whose span starts at vector p'_(b-1) + T - CP, and ``pxo_sss`` takes its slot
-number from ``fram_trk_sym``. After the confirmation, it reads symbols 2 to 5 of that slot from
-the REB as soon as the symbol table shows them written with that slot number, runs the SSS and
-PBCH DMRS passes below, and then updates the accumulated metrics. Bursts are processed in
-order. Burst 0 is never processed, so a search of B bursts accumulates B - 1 SSBs.
+framer's symbol 2 whose span starts at vector p_b - CP, and ``pxo_sss`` takes its slot number
+from ``fram_trk_sym``. After the confirmation, the processor waits until the symbol table shows
+symbols 2 to 5 of that slot written with that slot number. If they are not all written by the
+tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the burst
+is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS passes
+below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
+unchanged, because nothing is accumulated before all four symbols are there.
+
+Bursts are processed in order. Burst 0 is never processed, so a search of B bursts accumulates
+at most B - 1 SSBs. A processed burst is the first processed burst of the search when no
+earlier burst of the search has been processed.
 
 End
 ~~~
 
-After burst B - 1 has been processed, the search ends ``FOUND``. The results registers are
-written, ``pxo_sss`` asks for the final grid restart, which later aligns the slot counter (see
-`Slot alignment`_), and ``srch_ctl_done`` pulses in the same cycle as the status changes. The
-burst processor stops whenever the search does not run, so a search that ends ``NOT_FOUND``
-leaves no read behind. A search
-that ends ``NOT_FOUND`` also pulses ``srch_ctl_done``, and its result registers read zero.
+The bursts end when burst B - 1 has been missed, dropped or processed and no earlier burst is
+still being processed. The search then ends
+``NOT_FOUND`` unless at least one burst has been processed and the SSS check holds for the
+results of the last processed burst:
+
+  21 S(n) > sum over n' = 0 to 335 of S(n'),
+
+with n the final N_ID(1) and S the accumulated SSS metrics, both after the last processed burst,
+compared exactly. The winner must hold more than 1/21 of the total metric. With noise alone the
+largest of the 336 metrics of one burst exceeds that share with a probability of about
+4 x 10^-5, and an estimate from the processing gain of the SSS puts a cell at an SNR of -3 dB
+about 5 dB above it on one burst without fading.
+
+When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
+for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
+reports the span of that restart. In that cycle the status becomes ``FOUND``, the result
+registers are written, ``srch_ctl_done`` pulses and the slot counter is loaded. So no slot
+starts between the end of the search and the alignment, and the first descriptor that firmware
+pushes after ``SEARCH_DONE`` meets the aligned slot numbers.
+
+A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
+its result registers read zero. The burst processor stops whenever the search does not run, so
+such a search leaves no read behind.
 
 SSB resource elements
 ---------------------
@@ -236,6 +271,9 @@ The fractional offset is f_frac = rnd(phi x 14,015, 16) Hz, and the reported off
 Results
 -------
 
+The results are those of the last processed burst, with r = r_(B-1), the reference of the last
+burst, confirmed or not.
+
 .. list-table:: Result registers at ``FOUND``
    :header-rows: 1
 
@@ -248,9 +286,9 @@ Results
    * - ``SRCH_CFO_PARTS``
      - h and f_frac
    * - ``SRCH_PSS_AT``
-     - p' of the last burst
+     - r
    * - ``SRCH_T_OFF``
-     - (p' - n0 - Delta) mod 150N, the vector offset from n0 of the half-frame starts
+     - (r - n0 - Delta) mod 150N, the vector offset from n0 of the half-frame starts
    * - ``SRCH_SSS_METRIC``, ``SRCH_PBCH_METRIC``
      - Bits 39:8 of S(n) and bits 31:0 of T(i) of the winners
 
@@ -261,19 +299,20 @@ Delta = 15N floor(i / 2) + (N + 11N/128) + (l_p - 1)(N + CP) + CP.
 Slot alignment
 --------------
 
-The final grid restart is at vector a_f = p' + T - CP as symbol l_p, the cyclic prefix of the
+The final grid restart is at vector a_f = r + T - CP as symbol l_p, the cyclic prefix of the
 PSS of the next burst after the search, now with its true symbol number. The reference slot is
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
 
-When the framer reports the span that starts at a_f, ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as
-the number of the next slot to start, because the restart closes the slot in progress without a
-start and the next slot start is the slot after the reference slot. At every later write of
+When the framer reports the span that starts at a_f, the search ends ``FOUND`` and ``pxo_sss``
+loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because the restart closes
+the slot in progress without a start and the next slot start is the slot after the reference
+slot. A ``SRCH_FRAME`` write in that cycle is used for R. At every later write of
 ``SRCH_FRAME`` while the status is ``FOUND``, it loads (R + 1 + K) mod 20,480, where K is the
 number of slot starts since a_f, counting one in the cycle of the write. The load takes effect
 in the cycle of the write, with the rules of an ``ABS_SLOT`` write, so a slot that starts in
-that cycle takes the old number. A value written before the restart is used at the restart.
-Firmware that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
+that cycle takes the old number. Firmware that learns the SFN from the PBCH later writes
+``SRCH_FRAME`` then.
 
 Schedule
 --------
@@ -291,5 +330,6 @@ Special cases
 -------------
 
 The outcomes of a start while slots are in flight, a push during a search and the resets are
-given in the interface specification. A rate error from ``pxo_pss`` ends the search with status
+given in the interface specification. They apply until the slot alignment, because the search
+runs until then. Grid restarts already requested stay in force after an abort. A rate error from ``pxo_pss`` ends the search with status
 ``NOT_FOUND`` and ``SRCH_STATUS.RATE_ERROR``.
