@@ -26,7 +26,6 @@ module pxo_pss_det
 
   localparam int unsigned SQ_W = 2 * SAMPLE_W - 2;
   localparam int unsigned ANT_POW_W = SQ_W + 1;
-  localparam int unsigned AVG_W = PSS_BSUM_W + 1;
   localparam int unsigned SPLIT = 21;
 
   // Square the decimated samples
@@ -88,110 +87,177 @@ module pxo_pss_det
     end
   end
 
-  // Sum each block of 128 samples
-  logic [PSS_BLOCK_W-1:0] block_pos_q;
-  logic                   block_first_q;
-  logic [ PSS_BSUM_W-1:0] block_acc_q;
-  logic [ PSS_BSUM_W-1:0] block_sum;
-  logic                   block_end;
-
-  assign block_sum = ((block_pos_q == '0) ? '0 : block_acc_q) + PSS_BSUM_W'(p2_pow_q);
-  assign block_end = p2_valid_q && (block_pos_q == PSS_BLOCK_W'(PSS_BLOCK - 1));
+  // Window energy W, the sum of the last 128 sample energies. The energy of sample j - 128
+  // comes from a register file written with E[j] as it is read.
+  logic [PSS_BLOCK_W-1:0] e_index_q;
+  logic                   e_full_q;
+  logic [  PSS_POW_W-1:0] e_old;
+  logic                   p3_valid_q;
+  logic                   p3_full_q;
+  logic [  PSS_POW_W-1:0] p3_pow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_pos_q   <= '0;
-      block_first_q <= 1'b1;
-      block_acc_q   <= '0;
+      e_index_q <= '0;
+      e_full_q  <= 1'b0;
     end else if (pss_clear) begin
-      block_pos_q   <= '0;
-      block_first_q <= 1'b1;
-      block_acc_q   <= '0;
+      e_index_q <= '0;
+      e_full_q  <= 1'b0;
     end else if (p2_valid_q) begin
-      block_pos_q <= block_pos_q + 1'b1;
-      block_acc_q <= block_sum;
-      if (block_end) begin
-        block_first_q <= 1'b0;
+      e_index_q <= e_index_q + 1'b1;
+      if (e_index_q == PSS_BLOCK_W'(PSS_BLOCK - 1)) begin
+        e_full_q <= 1'b1;
       end
     end
   end
 
-  // Update the average, A + rnd(B - A, 3)
-  logic                         d0_valid_q;
-  logic                         d0_first_q;
-  logic        [PSS_BSUM_W-1:0] d0_sum_q;
-  logic signed [     AVG_W-1:0] d0_diff_q;
-  logic        [PSS_BSUM_W-1:0] avg_q;
+  pxo_rf_1r1w #(
+      .DEPTH(PSS_BLOCK),
+      .WIDTH(PSS_POW_W)
+  ) u_energy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (p2_valid_q),
+      .waddr(e_index_q),
+      .wdata(p2_pow_q),
+      .re   (p2_valid_q),
+      .raddr(e_index_q),
+      .rdata(e_old)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d0_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
     end else begin
-      d0_valid_q <= block_end && !pss_clear;
+      p3_valid_q <= p2_valid_q && !pss_clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (block_end) begin
-      d0_first_q <= block_first_q;
-      d0_sum_q <= block_sum;
-      d0_diff_q <= $signed(
-          {1'b0, block_sum}
-      ) - $signed(
-          {1'b0, avg_q}
-      ) + AVG_W'(1 << (PSS_AVG_SHIFT - 1));
+    if (p2_valid_q) begin
+      p3_full_q <= e_full_q;
+      p3_pow_q  <= p2_pow_q;
+    end
+  end
+
+  // Energy difference, then the running sum
+  logic                         p4_valid_q;
+  logic signed [   PSS_POW_W:0] p4_diff_q;
+  logic        [PSS_BSUM_W-1:0] energy_sum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_valid_q <= 1'b0;
+    end else begin
+      p4_valid_q <= p3_valid_q && !pss_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_valid_q) begin
+      p4_diff_q <= $signed({1'b0, p3_pow_q}) - $signed({1'b0, p3_full_q ? e_old : '0});
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      avg_q <= '0;
+      energy_sum_q <= '0;
     end else if (pss_clear) begin
-      avg_q <= '0;
-    end else if (d0_valid_q) begin
-      if (d0_first_q) begin
-        avg_q <= d0_sum_q;
-      end else begin
-        avg_q <= PSS_BSUM_W'($unsigned($signed({1'b0, avg_q}) + (d0_diff_q >>> PSS_AVG_SHIFT)));
+      energy_sum_q <= '0;
+    end else if (p4_valid_q) begin
+      energy_sum_q <= energy_sum_q + $unsigned(PSS_BSUM_W'(p4_diff_q));
+    end
+  end
+
+  logic p5_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_valid_q <= 1'b0;
+    end else begin
+      p5_valid_q <= p4_valid_q && !pss_clear;
+    end
+  end
+
+  // Hold W of each sample until its metrics arrive, at most three samples ahead of them
+  localparam int unsigned HOLD = 4;
+
+  logic [PSS_BSUM_W-1:0] hold_q    [HOLD];
+  logic [           1:0] hold_wr_q;
+  logic [           1:0] hold_rd_q;
+  logic                  hold_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_wr_q <= '0;
+      hold_rd_q <= '0;
+    end else if (pss_clear) begin
+      hold_wr_q <= '0;
+      hold_rd_q <= '0;
+    end else begin
+      if (p5_valid_q) begin
+        hold_wr_q <= hold_wr_q + 1'b1;
+      end
+      if (hold_pop) begin
+        hold_rd_q <= hold_rd_q + 1'b1;
       end
     end
   end
 
-  // Form the level A THR in two halves
+  always_ff @(posedge clk) begin
+    if (p5_valid_q) begin
+      hold_q[hold_wr_q] <= energy_sum_q;
+    end
+  end
+
+  // Factor of the sample, THR until the first detection and THR / 2 after it
+  logic                       restricted_q;
+  logic [                1:0] restricted_id_q;
+  logic [      PSS_THR_W-1:0] factor;
   logic                       l0_valid_q;
+  logic [      PSS_THR_W-1:0] l0_factor_q;
+  logic [     PSS_BSUM_W-1:0] l0_window_q;
   logic                       l1_valid_q;
   logic [SPLIT+PSS_THR_W-1:0] l1_low_q;
   logic [      PSS_CMP_W-1:0] l1_high_q;
+  logic [     PSS_BSUM_W-1:0] l1_window_q;
   logic [      PSS_CMP_W-1:0] level_next_q;
-  logic [    PSS_LEVEL_W-1:0] avg_next_q;
+  logic [    PSS_LEVEL_W-1:0] window_next_q;
+
+  assign factor = restricted_q ? (top_det_cfg.thr >> 1) : top_det_cfg.thr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l0_valid_q <= 1'b0;
       l1_valid_q <= 1'b0;
     end else begin
-      l0_valid_q <= d0_valid_q && !pss_clear;
+      l0_valid_q <= hold_pop && !pss_clear;
       l1_valid_q <= l0_valid_q && !pss_clear;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (hold_pop) begin
+      l0_factor_q <= factor;
+      l0_window_q <= hold_q[hold_rd_q];
+    end
     if (l0_valid_q) begin
-      l1_low_q  <= (SPLIT + PSS_THR_W)'(avg_q[SPLIT-1:0]) * (SPLIT + PSS_THR_W)'(top_det_cfg.thr);
-      l1_high_q <= PSS_CMP_W'(avg_q[PSS_BSUM_W-1:SPLIT]) * PSS_CMP_W'(top_det_cfg.thr);
+      l1_low_q <= (SPLIT + PSS_THR_W)'(l0_window_q[SPLIT-1:0]) * (SPLIT + PSS_THR_W)'(l0_factor_q);
+      l1_high_q <= PSS_CMP_W'(l0_window_q[PSS_BSUM_W-1:SPLIT]) * PSS_CMP_W'(l0_factor_q);
+      l1_window_q <= l0_window_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_next_q <= '0;
-      avg_next_q   <= '0;
+      level_next_q  <= '0;
+      window_next_q <= '0;
     end else if (pss_clear) begin
-      level_next_q <= '0;
-      avg_next_q   <= '0;
+      level_next_q  <= '0;
+      window_next_q <= '0;
     end else if (l1_valid_q) begin
-      level_next_q <= (l1_high_q << SPLIT) + PSS_CMP_W'(l1_low_q);
-      avg_next_q   <= avg_q;
+      level_next_q  <= (l1_high_q << SPLIT) + PSS_CMP_W'(l1_low_q);
+      window_next_q <= l1_window_q;
     end
   end
 
@@ -212,8 +278,9 @@ module pxo_pss_det
 
   assign metric_first = (comb_det_metric.n_id2 == 2'd0) && (comb_det_metric.cfo_hyp == -3'sd2);
   assign metric_last = (comb_det_metric.n_id2 == 2'd2) && (comb_det_metric.cfo_hyp == 3'sd2);
-  assign metric_allowed = (top_det_cfg.n_id2_sel == 2'd3)
-      || (top_det_cfg.n_id2_sel == comb_det_metric.n_id2);
+  assign metric_allowed = restricted_q ? (restricted_id_q == comb_det_metric.n_id2)
+      : ((top_det_cfg.n_id2_sel == 2'd3) || (top_det_cfg.n_id2_sel == comb_det_metric.n_id2));
+  assign hold_pop = comb_det_valid && metric_first;
   assign cand_base = metric_first ? '0 : cand_q;
 
   always_comb begin
@@ -255,66 +322,61 @@ module pxo_pss_det
     end
   end
 
-  // Compare with the block's level and follow the peak window
-  logic  [  PSS_CMP_W-1:0] level_cur_q;
-  logic  [PSS_LEVEL_W-1:0] avg_cur_q;
-  logic  [  PSS_CMP_W-1:0] level_use;
-  logic  [PSS_LEVEL_W-1:0] avg_use;
-  logic                    block_start;
+  // Compare with the sample's level and follow the peak window
   logic                    armed;
   logic                    passes;
   logic                    open_q;
-  logic  [PSS_BLOCK_W-1:0] window_q;
+  logic  [PSS_BLOCK_W-1:0] window_count_q;
   cand_t                   best_q;
   logic  [           31:0] best_j_q;
   logic  [PSS_LEVEL_W-1:0] best_level_q;
   logic                    better;
   logic                    window_close;
 
-  assign block_start = (e0_j_q[PSS_BLOCK_W-1:0] == '0);
-  assign level_use = block_start ? level_next_q : level_cur_q;
-  assign avg_use = block_start ? avg_next_q : avg_cur_q;
   assign armed = (e0_j_q >= PSS_ARM);
-  assign passes = e0_cand_q.set && ((PSS_CMP_W'(e0_cand_q.metric) << PSS_THR_SHIFT) > level_use);
+  assign passes = e0_cand_q.set && ((PSS_CMP_W'(e0_cand_q.metric) << PSS_THR_SHIFT) > level_next_q);
   assign better = e0_cand_q.set && (!best_q.set || (e0_cand_q.metric > best_q.metric));
-  assign window_close = open_q && !better && (window_q == PSS_BLOCK_W'(PSS_WINDOW - 2));
+  assign window_close = open_q && !better && (window_count_q == PSS_BLOCK_W'(PSS_WINDOW - 2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_cur_q  <= '0;
-      avg_cur_q    <= '0;
-      open_q       <= 1'b0;
-      window_q     <= '0;
-      best_q       <= '0;
-      best_j_q     <= '0;
-      best_level_q <= '0;
+      open_q          <= 1'b0;
+      window_count_q  <= '0;
+      best_q          <= '0;
+      best_j_q        <= '0;
+      best_level_q    <= '0;
+      restricted_q    <= 1'b0;
+      restricted_id_q <= '0;
     end else if (pss_clear) begin
-      level_cur_q  <= '0;
-      avg_cur_q    <= '0;
-      open_q       <= 1'b0;
-      window_q     <= '0;
-      best_q       <= '0;
-      best_j_q     <= '0;
-      best_level_q <= '0;
+      open_q          <= 1'b0;
+      window_count_q  <= '0;
+      best_q          <= '0;
+      best_j_q        <= '0;
+      best_level_q    <= '0;
+      restricted_q    <= 1'b0;
+      restricted_id_q <= '0;
     end else if (e0_valid_q) begin
-      level_cur_q <= level_use;
-      avg_cur_q   <= avg_use;
       if (!open_q) begin
         if (armed && passes) begin
-          open_q       <= 1'b1;
-          window_q     <= '0;
-          best_q       <= e0_cand_q;
-          best_j_q     <= e0_j_q;
-          best_level_q <= avg_use;
+          open_q         <= 1'b1;
+          window_count_q <= '0;
+          best_q         <= e0_cand_q;
+          best_j_q       <= e0_j_q;
+          best_level_q   <= window_next_q;
         end
       end else if (better) begin
-        best_q   <= e0_cand_q;
-        best_j_q <= e0_j_q;
-        window_q <= '0;
+        best_q         <= e0_cand_q;
+        best_j_q       <= e0_j_q;
+        best_level_q   <= window_next_q;
+        window_count_q <= '0;
       end else if (window_close) begin
         open_q <= 1'b0;
+        if (!restricted_q) begin
+          restricted_q    <= 1'b1;
+          restricted_id_q <= best_q.n_id2;
+        end
       end else begin
-        window_q <= window_q + 1'b1;
+        window_count_q <= window_count_q + 1'b1;
       end
     end
   end

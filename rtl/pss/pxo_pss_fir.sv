@@ -85,10 +85,11 @@ module pxo_pss_fir
     end
   end
 
+  // Zero the vector of an empty cycle, so that the accumulators need no enable
   always_ff @(posedge clk) begin
     s1_final_q <= (count_now == '0);
     s1_slot_q  <= slot_now;
-    s1_vec_q   <= mix_fir_vec;
+    s1_vec_q   <= (mix_fir_valid && !pss_clear) ? mix_fir_vec : ant_vec_t'('0);
   end
 
   // Multiply each accumulator's coefficient
@@ -124,6 +125,19 @@ module pxo_pss_fir
     end
   end
 
+  // Decode the restart of each accumulator one cycle ahead
+  logic [FIR_PHASES-1:0] restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q <= '1;
+    end else begin
+      for (int unsigned s = 0; s < FIR_PHASES; s++) begin
+        restart_q[s] <= pss_clear || (s1_valid_q && s1_final_q && (3'(s) == s1_slot_q));
+      end
+    end
+  end
+
   // Accumulate, and take out the finished output
   fir_acc_t acc_q  [N_ANT][FIR_PHASES];
   fir_acc_t acc_sum[N_ANT][FIR_PHASES];
@@ -137,6 +151,8 @@ module pxo_pss_fir
     end
   end
 
+  // An empty cycle adds zero products. A clear restarts every accumulator one cycle late,
+  // which drops the same products as an immediate clear because the valid chain is cut too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
@@ -144,20 +160,10 @@ module pxo_pss_fir
           acc_q[a][s] <= '0;
         end
       end
-    end else if (pss_clear) begin
+    end else begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         for (int unsigned s = 0; s < FIR_PHASES; s++) begin
-          acc_q[a][s] <= '0;
-        end
-      end
-    end else if (s2_valid_q) begin
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        for (int unsigned s = 0; s < FIR_PHASES; s++) begin
-          if (s2_final_q && (3'(s) == s2_slot_q)) begin
-            acc_q[a][s] <= '0;
-          end else begin
-            acc_q[a][s] <= acc_sum[a][s];
-          end
+          acc_q[a][s] <= restart_q[s] ? '0 : acc_sum[a][s];
         end
       end
     end

@@ -49,7 +49,6 @@ package pxo_pss_pkg;
   localparam int unsigned PSS_BLOCK_W = 7;
   localparam int unsigned PSS_POW_W = 34;
   localparam int unsigned PSS_BSUM_W = 42;
-  localparam int unsigned PSS_AVG_SHIFT = 3;
   localparam int unsigned PSS_ARM = 256;
   localparam int unsigned PSS_THR_SHIFT = 12;
   localparam int unsigned PSS_CMP_W = 58;

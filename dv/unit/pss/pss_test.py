@@ -140,19 +140,16 @@ def reference(case, vectors):
                 zq_i = sat(rnd(ci, 8), 20)
                 metric[:, u, hi] += zq_r * zq_r + zq_i * zq_i
 
-    # Block power average and levels
+    # Energy of the 128 correlated samples
     power = (yr * yr + yi * yi).sum(axis=1)
-    blocks = samples // 128
-    average = []
-    for b in range(blocks):
-        total = int(power[128 * b:128 * b + 128].sum())
-        average.append(total if b == 0 else average[-1] + int(rnd(total - average[-1], 3)))
+    window = np.convolve(power, np.ones(128, dtype=np.int64))[:samples]
 
-    # Candidates, ticks and peak windows
+    # Candidates, ticks and peak windows. After the first detection only its N_ID(2) is
+    # allowed and the factor is halved, from the sample after its tick on.
     allowed = [u for u in range(3) if case["sel"] == 3 or case["sel"] == u]
+    factor = case["thr"]
     ticks = []
     dets = []
-    open_at = None
     best = None
     for j in range(samples):
         cand = None
@@ -161,24 +158,23 @@ def reference(case, vectors):
                 if cand is None or metric[j, u, hi] > cand[0]:
                     cand = (int(metric[j, u, hi]), u, hi - 2)
         ticks.append(((n0 + j * decim) % (1 << 32), cand[0], cand[1], cand[2]))
-        b = j // 128
-        if open_at is None:
-            if j >= ARM and b - 1 < len(average):
-                level = average[b - 1] * case["thr"]
-                if (cand[0] << THR_SHIFT) > level:
-                    open_at = j
-                    best = (cand, j, average[b - 1])
+        if best is None:
+            if j >= ARM and (cand[0] << THR_SHIFT) > int(window[j]) * factor:
+                best = (cand, j, int(window[j]))
         elif cand[0] > best[0][0]:
-            best = (cand, j, best[2])
+            best = (cand, j, int(window[j]))
         elif j == best[1] + WINDOW - 1:
-            (m, u, h), jpk, avg = best
-            dets.append(((n0 + (jpk - PEAK_BACK) * decim) % (1 << 32), u, h, m, avg))
-            open_at = None
+            (m, u, h), jpk, level = best
+            dets.append(((n0 + (jpk - PEAK_BACK) * decim) % (1 << 32), u, h, m, level))
+            best = None
+            if len(dets) == 1:
+                allowed = [u]
+                factor = case["thr"] // 2
     return n0, ticks, dets
 
 
 # Build a stimulus of OFDM symbols with PSS symbols, CFO and noise
-def make_case(rng, fft, n_rb, ssb_center, pss_plan, cfo_hz, snr_db, level, symbols):
+def make_case(rng, fft, n_rb, ssb_center, pss_plan, cfo_hz, snr_db, level, symbols, quiet=0):
     n_sc = 12 * n_rb
     cp = 9 * fft // 128
     grid_bins = (np.arange(n_sc) - n_sc // 2) % fft
@@ -189,6 +185,8 @@ def make_case(rng, fft, n_rb, ssb_center, pss_plan, cfo_hz, snr_db, level, symbo
         data = (rng.choice([-1, 1], n_sc) + 1j * rng.choice([-1, 1], n_sc)) / math.sqrt(2)
         ssb = np.arange(ssb_low, ssb_low + 240)
         data[ssb] = 0
+        if sym < quiet:
+            data[:] = 0
         if sym in pss_plan:
             data[ssb_low + 56:ssb_low + 183] = pss_d(pss_plan[sym]) * 2.0
         spectrum = np.zeros(fft, dtype=complex)
@@ -213,24 +211,28 @@ def cases(seed):
     rng = np.random.default_rng(seed)
     plans = [
         dict(fft=512, n_rb=24, sel=3, thr=0x0B00, cfo=17e3, snr=10, level=2000,
-             pss={4: 0, 8: 2}, run_at=37),
+             pss={4: 0, 8: 0}, run_at=37),
         dict(fft=1024, n_rb=51, sel=1, thr=0x0B00, cfo=-31e3, snr=0, level=1500,
              pss={4: 1, 9: 0}, run_at=5),
         dict(fft=2048, n_rb=106, sel=3, thr=0x0B00, cfo=8e3, snr=-3, level=3000,
-             pss={3: 2, 7: 1}, run_at=100),
+             pss={3: 2, 7: 2}, run_at=100),
         dict(fft=4096, n_rb=273, sel=3, thr=0x0800, cfo=-14e3, snr=5, level=2500,
              pss={4: 1, 8: 2}, run_at=1),
         dict(fft=512, n_rb=24, sel=2, thr=0x0B00, cfo=34e3, snr=20, level=30000,
              pss={3: 2, 6: 0}, run_at=90),
+        # Noise alone, then traffic 20 dB stronger: only the PSS may be detected
+        dict(fft=1024, n_rb=51, sel=3, thr=0x0B00, cfo=3e3, snr=20, level=3000,
+             pss={8: 1}, run_at=12, quiet=5, only_pss=True),
     ]
     out = []
     for plan in plans:
         n_sc = 12 * plan["n_rb"]
         ssb_center = int(rng.integers(120, n_sc - 120 + 1))
         vectors = make_case(rng, plan["fft"], plan["n_rb"], ssb_center, plan["pss"], plan["cfo"],
-                            plan["snr"], plan["level"], 11)
+                            plan["snr"], plan["level"], 11, plan.get("quiet", 0))
         case = dict(fft=plan["fft"], n_rb=plan["n_rb"], ssb_center=ssb_center, sel=plan["sel"],
-                    thr=plan["thr"], run_at=plan["run_at"], pace=3 * (4096 // plan["fft"]))
+                    thr=plan["thr"], run_at=plan["run_at"], pace=3 * (4096 // plan["fft"]),
+                    pss=plan["pss"], only_pss=plan.get("only_pss", False))
         out.append((case, vectors))
     return out
 
@@ -293,6 +295,13 @@ def check(all_cases, runs):
             problems.append(f"detections {run['dets']}, expected {dets}")
         if not dets:
             problems.append("the reference found no PSS, so the case checks no detection")
+        if case["only_pss"]:
+            # Every detection must be a planned PSS, one symbol of N + CP apart
+            period = case["fft"] + 9 * case["fft"] // 128
+            starts = [sym * period + 9 * case["fft"] // 128 for sym in case["pss"]]
+            for det in run["dets"]:
+                if not any(abs(det[0] - want) <= case["fft"] // 16 for want in starts):
+                    problems.append(f"detection at vector {det[0]} is not at a PSS")
         if problems:
             failures += 1
             for problem in problems:
