@@ -174,10 +174,11 @@ about 5 dB above it on one burst without fading.
 
 When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
 for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
-reports the span of that restart. In that cycle the status becomes ``FOUND``, the result
-registers are written, ``srch_ctl_done`` pulses and the slot counter is loaded. So no slot
-starts between the end of the search and the alignment, and the first descriptor that firmware
-pushes after ``SEARCH_DONE`` meets the aligned slot numbers.
+reports the span of that restart. The slot counter is loaded in the cycle of that report, and
+from the next cycle on the status reads ``FOUND`` with the result registers written, as
+``srch_ctl_done`` pulses. So no slot starts between the end of the search and the alignment, and
+the first descriptor that firmware pushes after ``SEARCH_DONE`` meets the aligned slot
+numbers.
 
 A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
 its result registers read zero. The burst processor stops whenever the search does not run, so

@@ -41,12 +41,12 @@ module pxo_sss
 
     input reb_sym_table_t reb_sym_table,
 
-    output logic                 srch_dmrs_rd_valid,
-    output reb_pos_t             srch_dmrs_rd_pos,
-    output logic     [ SC_W-1:0] srch_dmrs_rd_sc,
-    input  logic                 dmrs_srch_rd_ready,
-    input  logic                 dmrs_srch_rd_valid,
-    input  ant_vec_t             dmrs_srch_rd_data
+    output logic                srch_dmrs_rd_valid,
+    output reb_pos_t            srch_dmrs_rd_pos,
+    output logic     [SC_W-1:0] srch_dmrs_rd_sc,
+    input  logic                dmrs_srch_rd_ready,
+    input  logic                dmrs_srch_rd_valid,
+    input  ant_vec_t            dmrs_srch_rd_data
 );
 
   logic                regs_seq_start;
@@ -70,15 +70,18 @@ module pxo_sss
   logic         [31:0] seq_regs_acq_metric;
   logic                seq_proc_clear;
   logic                seq_proc_start;
+  logic                seq_proc_drop;
   abs_slot_t           seq_proc_slot;
   logic                seq_proc_first;
   logic         [ 1:0] seq_proc_n_id2;
   logic                proc_seq_busy;
+  logic                proc_seq_waiting;
   logic                proc_seq_done;
   srch_result_t        proc_seq_result;
   logic                unused_carrier;
 
-  assign unused_carrier = ^{ctl_carrier_cfg.f0_phase, ctl_carrier_cfg.n_rb};
+  // The busy flag of the burst processor is for its testbench and checker
+  assign unused_carrier = ^{ctl_carrier_cfg.f0_phase, ctl_carrier_cfg.n_rb, proc_seq_busy};
 
   // Register window
   pxo_sss_regs u_regs (
@@ -139,10 +142,11 @@ module pxo_sss
       .fram_ctl_slot_start  (fram_ctl_slot_start),
       .seq_proc_clear       (seq_proc_clear),
       .seq_proc_start       (seq_proc_start),
+      .seq_proc_drop        (seq_proc_drop),
       .seq_proc_slot        (seq_proc_slot),
       .seq_proc_first       (seq_proc_first),
       .seq_proc_n_id2       (seq_proc_n_id2),
-      .proc_seq_busy        (proc_seq_busy),
+      .proc_seq_waiting     (proc_seq_waiting),
       .proc_seq_done        (proc_seq_done),
       .proc_seq_result      (proc_seq_result),
       .srch_ctl_busy        (srch_ctl_busy),
@@ -172,6 +176,7 @@ module pxo_sss
       .srch_clear        (seq_proc_clear),
       .ctl_ssb_center    (ctl_carrier_cfg.ssb_center),
       .seq_proc_start    (seq_proc_start),
+      .seq_proc_drop     (seq_proc_drop),
       .seq_proc_slot     (seq_proc_slot),
       .seq_proc_first    (seq_proc_first),
       .seq_proc_n_id2    (seq_proc_n_id2),
@@ -183,6 +188,7 @@ module pxo_sss
       .dmrs_srch_rd_valid(dmrs_srch_rd_valid),
       .dmrs_srch_rd_data (dmrs_srch_rd_data),
       .proc_seq_busy     (proc_seq_busy),
+      .proc_seq_waiting  (proc_seq_waiting),
       .proc_seq_done     (proc_seq_done),
       .proc_seq_result   (proc_seq_result)
   );

@@ -6,21 +6,21 @@ module pxo_sss_chk
     input logic clk,
     input logic rst_n,
 
-    input logic             srch_ctl_busy,
-    input logic             srch_ctl_done,
-    input logic             srch_ctl_slot_valid,
-    input logic             srch_pss_run,
-    input logic             srch_trk_acq_valid,
-    input logic             srch_trk_regrid_valid,
-    input logic             srch_dmrs_rd_valid,
-    input reb_pos_t         srch_dmrs_rd_pos,
-    input logic [ SC_W-1:0] srch_dmrs_rd_sc,
-    input logic             dmrs_srch_rd_ready
+    input logic                srch_ctl_busy,
+    input logic                srch_ctl_done,
+    input logic                srch_ctl_slot_valid,
+    input logic                srch_pss_run,
+    input logic                srch_trk_acq_valid,
+    input logic                srch_trk_regrid_valid,
+    input logic                srch_dmrs_rd_valid,
+    input reb_pos_t            srch_dmrs_rd_pos,
+    input logic     [SC_W-1:0] srch_dmrs_rd_sc,
+    input logic                dmrs_srch_rd_ready
 );
 
-  // The PSS detector runs exactly while the search does
+  // The PSS detector runs only while the search does
   run_with_search_a :
-  assert property (@(posedge clk) disable iff (!rst_n) srch_pss_run == srch_ctl_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) srch_pss_run |-> srch_ctl_busy);
 
   // The end of a search is one pulse after a running cycle
   done_after_run_a :
@@ -40,8 +40,10 @@ module pxo_sss_chk
       srch_ctl_busy
   ));
 
+  // The slot alignment is the last cycle of a found search
   slot_after_search_a :
-  assert property (@(posedge clk) disable iff (!rst_n) srch_ctl_slot_valid |-> !srch_ctl_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (srch_ctl_slot_valid && srch_ctl_busy) |=> srch_ctl_done && !srch_ctl_busy);
 
   // REB reads only while the search owns the port, held until accepted
   read_while_running_a :

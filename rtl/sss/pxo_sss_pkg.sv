@@ -24,6 +24,8 @@ package pxo_sss_pkg;
   localparam int unsigned X_W = 27;
   localparam int unsigned S_SHIFT = 16;
   localparam int unsigned S_W = 40;
+  localparam int unsigned S_SUM_W = 49;
+  localparam int unsigned S_SHARE = 21;
 
   // PBCH DMRS hypotheses
   localparam int unsigned SSB_HYPS = 8;
@@ -87,6 +89,7 @@ package pxo_sss_pkg;
     logic [S_W-1:0]       sss_metric;
     logic [T_W-1:0]       pbch_metric;
     logic signed [15:0]   cfo_frac;
+    logic                 sss_pass;
   } srch_result_t;
 
   // Bit i of an m-sequence of TS 38.211 section 7.4.2, from its first seven bits and taps

@@ -11,20 +11,22 @@ module pxo_sss_proc
     input logic [SC_W-1:0] ctl_ssb_center,
 
     input logic            seq_proc_start,
+    input logic            seq_proc_drop,
     input abs_slot_t       seq_proc_slot,
     input logic            seq_proc_first,
     input logic      [1:0] seq_proc_n_id2,
 
     input reb_sym_table_t reb_sym_table,
 
-    output logic                 srch_dmrs_rd_valid,
-    output reb_pos_t             srch_dmrs_rd_pos,
-    output logic     [ SC_W-1:0] srch_dmrs_rd_sc,
-    input  logic                 dmrs_srch_rd_ready,
-    input  logic                 dmrs_srch_rd_valid,
-    input  ant_vec_t             dmrs_srch_rd_data,
+    output logic                srch_dmrs_rd_valid,
+    output reb_pos_t            srch_dmrs_rd_pos,
+    output logic     [SC_W-1:0] srch_dmrs_rd_sc,
+    input  logic                dmrs_srch_rd_ready,
+    input  logic                dmrs_srch_rd_valid,
+    input  ant_vec_t            dmrs_srch_rd_data,
 
     output logic         proc_seq_busy,
+    output logic         proc_seq_waiting,
     output logic         proc_seq_done,
     output srch_result_t proc_seq_result
 );
@@ -82,8 +84,11 @@ module pxo_sss_proc
   always_comb begin
     ssb_written = 1'b1;
     for (int unsigned l = SSB_FIRST_SYM; l < SSB_FIRST_SYM + 4; l++) begin
-      if (!reb_sym_table[pxo_reb_pos(slot_q, SYM_W'(l))].written ||
-          (reb_sym_table[pxo_reb_pos(slot_q, SYM_W'(l))].abs_slot != slot_q)) begin
+      if (!reb_sym_table[pxo_reb_pos(
+              slot_q, SYM_W'(l)
+          )].written || (reb_sym_table[pxo_reb_pos(
+              slot_q, SYM_W'(l)
+          )].abs_slot != slot_q)) begin
         ssb_written = 1'b0;
       end
     end
@@ -337,6 +342,25 @@ module pxo_sss_proc
   assign z_im_sum = (Z_W + 1)'(z_im_q) + (Z_W + 1)'(best_x_q.im);
   assign cfo_product = (ANGLE_W + 15)'($signed(theta_q)) * $signed((ANGLE_W + 15)'(HZ_PER_TURN));
 
+  // Sum of the accumulated SSS metrics of the burst, and the share of the winner
+  logic [S_SUM_W-1:0] s_total_q;
+  logic [S_SUM_W-1:0] best_share_q;
+  logic               share_pass_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == P_WAIT) begin
+      s_total_q <= '0;
+    end else if (state_q == S_UPDATE) begin
+      s_total_q <= s_total_q + S_SUM_W'(s_new);
+    end
+    if (state_q == F_FREQ) begin
+      best_share_q <= S_SUM_W'(best_s_q) * S_SUM_W'(S_SHARE);
+    end
+    if (state_q == F_SCALE) begin
+      share_pass_q <= (best_share_q > s_total_q);
+    end
+  end
+
   // Step the controller
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,7 +389,9 @@ module pxo_sss_proc
         end
 
         P_WAIT: begin
-          if (ssb_written) begin
+          if (seq_proc_drop) begin
+            state_q <= P_IDLE;
+          end else if (ssb_written) begin
             state_q    <= S_READ_PSS;
             best_set_q <= 1'b0;
           end
@@ -512,6 +538,7 @@ module pxo_sss_proc
           proc_seq_result.sss_metric  <= best_s_q;
           proc_seq_result.pbch_metric <= best_t_q;
           proc_seq_result.cfo_frac    <= 16'((cfo_product + (ANGLE_W + 15)'(1 << 15)) >>> 16);
+          proc_seq_result.sss_pass    <= share_pass_q;
         end
 
         default: state_q <= P_IDLE;
@@ -519,7 +546,8 @@ module pxo_sss_proc
     end
   end
 
-  assign proc_seq_busy = (state_q != P_IDLE);
+  assign proc_seq_busy    = (state_q != P_IDLE);
+  assign proc_seq_waiting = (state_q == P_WAIT);
 
   // Take the burst
   always_ff @(posedge clk) begin

@@ -39,10 +39,11 @@ module pxo_sss_seq
 
     output logic               seq_proc_clear,
     output logic               seq_proc_start,
+    output logic               seq_proc_drop,
     output abs_slot_t          seq_proc_slot,
     output logic               seq_proc_first,
     output logic         [1:0] seq_proc_n_id2,
-    input  logic               proc_seq_busy,
+    input  logic               proc_seq_waiting,
     input  logic               proc_seq_done,
     input  srch_result_t       proc_seq_result,
 
@@ -71,7 +72,9 @@ module pxo_sss_seq
   localparam int unsigned OFFSET_W = 40;
   localparam int unsigned CONFIRM_SPAN = 8;
   localparam int unsigned CONFIRM_WAIT = 272;
-  localparam int unsigned LOAD_AHEAD = 539;
+  localparam int unsigned LOAD_AHEAD = 676;
+  localparam int unsigned LOAD_SYM = 7;
+  localparam int unsigned PROC_WAIT = 2048;
 
   // Vector counts of the carrier: D, CP, T and the half-frame
   logic [4:0] decim_log2;
@@ -123,6 +126,11 @@ module pxo_sss_seq
   logic        [3:0] burst_q;
   logic        [3:0] processed_q;
   logic              confirm_open_q;
+  logic              bursts_done_q;
+  logic              proc_active_q;
+  logic              proc_timed_q;
+  vec_idx_t          proc_deadline_q;
+  logic              align_wait_q;
   logic        [1:0] n_id2_q;
   logic signed [2:0] hyp_q;
   vec_idx_t          last_at_q;
@@ -133,23 +141,29 @@ module pxo_sss_seq
   // Deadlines and matches, as signed vector differences
   logic     acq_late;
   logic     confirm_late;
+  logic     proc_late;
   logic     det_match;
+  logic     last_burst;
   vec_idx_t det_offset;
   vec_idx_t acq_deadline;
   vec_idx_t confirm_deadline;
   logic     acq_before;
   logic     confirm_before;
+  logic     proc_before;
 
   assign acq_deadline = n0_q + (period << 1);
   assign confirm_deadline = predicted_q + (vec_idx_t'(CONFIRM_WAIT) << decim_log2);
   // A tick is before a deadline when their difference is negative as a 32-bit number
   assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
   assign confirm_before = (pss_srch_tick.at - confirm_deadline) >= 32'h8000_0000;
+  assign proc_before = (pss_srch_tick.at - proc_deadline_q) >= 32'h8000_0000;
   assign acq_late = pss_srch_tick_valid && start_seen_q && !acq_before;
   assign confirm_late = pss_srch_tick_valid && confirm_open_q && !confirm_before;
+  assign proc_late = pss_srch_tick_valid && proc_timed_q && !proc_before;
   assign det_offset = pss_srch_det.pss_at - predicted_q + (vec_idx_t'(CONFIRM_SPAN) << decim_log2);
   assign det_match = pss_srch_det_valid && confirm_open_q && (pss_srch_det.n_id2 == n_id2_q)
       && (det_offset <= (vec_idx_t'(2 * CONFIRM_SPAN) << decim_log2));
+  assign last_burst = (burst_q == regs_seq_cfg.bursts - 1'b1);
 
   // Final steps after the last burst
   typedef enum logic [1:0] {
@@ -185,7 +199,7 @@ module pxo_sss_seq
       + 32'(ssb_q[2:1]));
   assign next_sum = (ABS_SLOT_W + 1)'(reference) + (ABS_SLOT_W + 1)'(k_count_q)
       + (ABS_SLOT_W + 1)'(fram_ctl_slot_start) + 16'd1;
-  assign final_event = found_q && !final_seen_q && fram_trk_sym_valid
+  assign final_event = running && !abort && align_wait_q && fram_trk_sym_valid
       && (fram_trk_sym.start == final_at_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,6 +215,11 @@ module pxo_sss_seq
       burst_q               <= '0;
       processed_q           <= '0;
       confirm_open_q        <= 1'b0;
+      bursts_done_q         <= 1'b0;
+      proc_active_q         <= 1'b0;
+      proc_timed_q          <= 1'b0;
+      proc_deadline_q       <= '0;
+      align_wait_q          <= 1'b0;
       n_id2_q               <= '0;
       hyp_q                 <= '0;
       last_at_q             <= '0;
@@ -209,6 +228,7 @@ module pxo_sss_seq
       srch_trk_regrid_valid <= 1'b0;
       srch_trk_regrid       <= '0;
       seq_proc_start        <= 1'b0;
+      seq_proc_drop         <= 1'b0;
       seq_proc_slot         <= '0;
       seq_proc_first        <= 1'b0;
       srch_ctl_done         <= 1'b0;
@@ -227,6 +247,7 @@ module pxo_sss_seq
       srch_trk_acq_valid    <= 1'b0;
       srch_trk_regrid_valid <= 1'b0;
       seq_proc_start        <= 1'b0;
+      seq_proc_drop         <= 1'b0;
       srch_ctl_done         <= 1'b0;
 
       if (regs_seq_start) begin
@@ -234,6 +255,10 @@ module pxo_sss_seq
         srch_pss_run         <= 1'b1;
         start_seen_q         <= 1'b0;
         confirm_open_q       <= 1'b0;
+        bursts_done_q        <= 1'b0;
+        proc_active_q        <= 1'b0;
+        proc_timed_q         <= 1'b0;
+        align_wait_q         <= 1'b0;
         processed_q          <= '0;
         seq_regs_bursts_seen <= '0;
         seq_regs_rate_error  <= 1'b0;
@@ -246,6 +271,10 @@ module pxo_sss_seq
         state_q        <= SRCH_ABORTED;
         srch_pss_run   <= 1'b0;
         confirm_open_q <= 1'b0;
+        bursts_done_q  <= 1'b0;
+        proc_active_q  <= 1'b0;
+        proc_timed_q   <= 1'b0;
+        align_wait_q   <= 1'b0;
         fin_q          <= FIN_IDLE;
       end else if (running) begin
         if (pss_srch_start_valid) begin
@@ -288,51 +317,71 @@ module pxo_sss_seq
           slot_q      <= fram_trk_sym.abs_slot;
         end
 
-        // Confirm the predicted burst, restart the grid on it and process its SSB
-        if ((state_q == SRCH_CONFIRM) && det_match) begin
-          seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
-          last_at_q <= pss_srch_det.pss_at;
-          predicted_q <= pss_srch_det.pss_at + period;
-          span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
+        // Confirm the predicted burst, or skip it when its window has passed
+        if ((state_q == SRCH_CONFIRM) && (det_match || confirm_late)) begin
           slot_seen_q <= 1'b0;
-          burst_q <= burst_q + 1'b1;
-          if (burst_q == regs_seq_cfg.bursts - 1'b1) begin
+          burst_q     <= burst_q + 1'b1;
+          if (last_burst) begin
             confirm_open_q <= 1'b0;
+            bursts_done_q  <= 1'b1;
           end
-          if (!slot_seen_q || proc_seq_busy) begin
-            state_q        <= SRCH_NOT_FOUND;
-            srch_pss_run   <= 1'b0;
-            confirm_open_q <= 1'b0;
-            srch_ctl_done  <= 1'b1;
-          end else begin
-            seq_proc_start <= 1'b1;
-            seq_proc_slot <= slot_q;
-            seq_proc_first <= (burst_q == 4'd1);
+          if (det_match) begin
+            seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
+            last_at_q <= pss_srch_det.pss_at;
+            predicted_q <= pss_srch_det.pss_at + period;
+            span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
             srch_trk_regrid_valid <= 1'b1;
             srch_trk_regrid <= '{
                 at: pss_srch_det.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2),
-                sym: SYM_W'(6)
+                sym: SYM_W'(LOAD_SYM)
             };
+            if (slot_seen_q && !proc_active_q) begin
+              seq_proc_start  <= 1'b1;
+              seq_proc_slot   <= slot_q;
+              seq_proc_first  <= (processed_q == '0);
+              proc_active_q   <= 1'b1;
+              proc_timed_q    <= 1'b1;
+              proc_deadline_q <= pss_srch_det.pss_at + (vec_idx_t'(PROC_WAIT) << decim_log2);
+            end
+          end else begin
+            last_at_q   <= predicted_q;
+            predicted_q <= predicted_q + period;
+            span_q      <= predicted_q + period - cyclic_prefix;
           end
-        end else if ((state_q == SRCH_CONFIRM) && confirm_late) begin
-          state_q        <= SRCH_NOT_FOUND;
-          srch_pss_run   <= 1'b0;
-          confirm_open_q <= 1'b0;
-          srch_ctl_done  <= 1'b1;
+        end
+
+        // Drop a burst whose symbols were not written in time
+        if (proc_late) begin
+          proc_timed_q <= 1'b0;
+          if (proc_seq_waiting) begin
+            seq_proc_drop <= 1'b1;
+            proc_active_q <= 1'b0;
+          end
         end
 
         if (pss_srch_rate_error) begin
           state_q             <= SRCH_NOT_FOUND;
           srch_pss_run        <= 1'b0;
           confirm_open_q      <= 1'b0;
+          bursts_done_q       <= 1'b0;
           seq_regs_rate_error <= 1'b1;
           srch_ctl_done       <= 1'b1;
         end
 
-        // Finish after the last burst: reduce the timing offset, then report
         if (proc_seq_done) begin
-          processed_q <= processed_q + 1'b1;
-          if (processed_q + 1'b1 == regs_seq_cfg.bursts - 1'b1) begin
+          processed_q   <= processed_q + 1'b1;
+          proc_active_q <= 1'b0;
+          proc_timed_q  <= 1'b0;
+        end
+
+        // After the last burst, end without a cell or reduce the timing offset
+        if (bursts_done_q && !proc_active_q && !pss_srch_rate_error) begin
+          bursts_done_q <= 1'b0;
+          if ((processed_q == '0) || !proc_seq_result.sss_pass) begin
+            state_q       <= SRCH_NOT_FOUND;
+            srch_pss_run  <= 1'b0;
+            srch_ctl_done <= 1'b1;
+          end else begin
             fin_q         <= FIN_REDUCE;
             reduce_step_q <= '0;
             ssb_q         <= proc_seq_result.ssb_idx;
@@ -353,15 +402,21 @@ module pxo_sss_seq
             end
           end
         end
+
+        // Ask for the final restart and run until the framer reaches it
         if (fin_q == FIN_REPORT) begin
           fin_q                 <= FIN_IDLE;
-          state_q               <= SRCH_FOUND;
           srch_pss_run          <= 1'b0;
-          srch_ctl_done         <= 1'b1;
-          found_q               <= 1'b1;
+          align_wait_q          <= 1'b1;
           final_at_q            <= last_at_q + period - cyclic_prefix;
           srch_trk_regrid_valid <= 1'b1;
           srch_trk_regrid       <= '{at: last_at_q + period - cyclic_prefix, sym: final_sym};
+        end
+        if (final_event) begin
+          align_wait_q  <= 1'b0;
+          state_q       <= SRCH_FOUND;
+          srch_ctl_done <= 1'b1;
+          found_q       <= 1'b1;
         end
       end else if (!ctl_dp_enable || ctl_dp_clear) begin
         found_q <= 1'b0;
@@ -374,11 +429,12 @@ module pxo_sss_seq
     if (!rst_n) begin
       final_seen_q <= 1'b0;
       k_count_q    <= '0;
-    end else if (regs_seq_start || !found_q || ctl_dp_clear || !ctl_dp_enable) begin
+    end else if (regs_seq_start || ctl_dp_clear || !ctl_dp_enable) begin
       final_seen_q <= 1'b0;
       k_count_q    <= '0;
     end else if (final_event) begin
       final_seen_q <= 1'b1;
+      k_count_q    <= '0;
     end else if (final_seen_q && fram_ctl_slot_start) begin
       k_count_q <= (k_count_q == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : k_count_q + 1'b1;
     end
@@ -420,7 +476,7 @@ module pxo_sss_seq
       if (running && pss_srch_start_valid) begin
         seq_regs_start <= pss_srch_start;
       end
-      if (running && (fin_q == FIN_REPORT)) begin
+      if (final_event) begin
         seq_regs_pci <= {10'd0, n_id2_q, 1'b0, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))};
         seq_regs_cfo <= $unsigned(cfo_hz);
         seq_regs_cfo_parts <= {proc_seq_result.cfo_frac, 13'd0, hyp_q};

@@ -25,6 +25,8 @@ module pxo_sss_proc_tb;
   logic                       dmrs_srch_rd_valid;
   ant_vec_t                   dmrs_srch_rd_data;
   logic                       proc_seq_busy;
+  logic                       proc_seq_waiting;
+  logic                       seq_proc_drop;
   logic                       proc_seq_done;
   srch_result_t               proc_seq_result;
 
@@ -40,6 +42,7 @@ module pxo_sss_proc_tb;
       .srch_clear        (srch_clear),
       .ctl_ssb_center    (ctl_ssb_center),
       .seq_proc_start    (seq_proc_start),
+      .seq_proc_drop     (seq_proc_drop),
       .seq_proc_slot     (seq_proc_slot),
       .seq_proc_first    (seq_proc_first),
       .seq_proc_n_id2    (seq_proc_n_id2),
@@ -51,6 +54,7 @@ module pxo_sss_proc_tb;
       .dmrs_srch_rd_valid(dmrs_srch_rd_valid),
       .dmrs_srch_rd_data (dmrs_srch_rd_data),
       .proc_seq_busy     (proc_seq_busy),
+      .proc_seq_waiting  (proc_seq_waiting),
       .proc_seq_done     (proc_seq_done),
       .proc_seq_result   (proc_seq_result)
   );
@@ -126,6 +130,7 @@ module pxo_sss_proc_tb;
     srch_clear     = 1'b0;
     ctl_ssb_center = '0;
     seq_proc_start = 1'b0;
+    seq_proc_drop  = 1'b0;
     seq_proc_slot  = '0;
     seq_proc_first = 1'b0;
     seq_proc_n_id2 = '0;
@@ -146,6 +151,34 @@ module pxo_sss_proc_tb;
       items = $fscanf(stim_fd, "%s", command);
       if (items != 1) begin
         break;
+      end
+      // Start a burst whose symbols never come, and drop it while it waits
+      if (command == "drop") begin
+        items = $fscanf(stim_fd, "%d\n", slot);
+        seq_proc_slot  <= abs_slot_t'(slot);
+        seq_proc_first <= 1'b0;
+        seq_proc_start <= 1'b1;
+        for (int l = 0; l < N_REB_POS; l++) begin
+          reb_sym_table[l].written <= 1'b0;
+        end
+        @(posedge clk);
+        seq_proc_start <= 1'b0;
+        repeat (200) @(posedge clk);
+        if (!proc_seq_waiting || (reads != 0)) begin
+          $display("FAIL burst of slot %0d: waiting %0d with %0d reads before the drop", slot,
+                   proc_seq_waiting, reads);
+          $fatal(1);
+        end
+        seq_proc_drop <= 1'b1;
+        @(posedge clk);
+        seq_proc_drop <= 1'b0;
+        @(posedge clk);
+        if (proc_seq_busy || proc_seq_done) begin
+          $display("FAIL burst of slot %0d still busy after the drop", slot);
+          $fatal(1);
+        end
+        $fdisplay(out_fd, "dropped %0d", slot);
+        continue;
       end
       if (command != "burst") begin
         $display("FAIL stimulus: unknown command %s", command);
@@ -198,9 +231,9 @@ module pxo_sss_proc_tb;
         end
       end
       @(posedge clk);
-      $fdisplay(out_fd, "result %0d %0d %0d %0d %0d", proc_seq_result.n_id1,
+      $fdisplay(out_fd, "result %0d %0d %0d %0d %0d %0d", proc_seq_result.n_id1,
                 proc_seq_result.ssb_idx, proc_seq_result.sss_metric, proc_seq_result.pbch_metric,
-                int'(proc_seq_result.cfo_frac));
+                int'(proc_seq_result.cfo_frac), proc_seq_result.sss_pass);
       $display("burst of slot %0d done in %0d cycles with %0d reads: N_ID(1) %0d, SSB %0d", slot,
                waited, reads, proc_seq_result.n_id1, proc_seq_result.ssb_idx);
       reads = 0;

@@ -155,7 +155,8 @@ class Reference:
         ssb = max(range(8), key=lambda i: (self.t_acc[i], -i))
         phi = cordic(*self.z)
         frac = (phi * 14015 + (1 << 15)) >> 16
-        return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac)
+        sss_pass = int(21 * self.s_acc[n_b] > sum(self.s_acc))
+        return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac, sss_pass)
 
 
 # SSB grids from py3gpp with a flat channel per antenna, a timing slope, CFO phase and noise
@@ -207,6 +208,10 @@ def run(args):
     print("generating bursts and reference results")
     with open(stim, "w") as handle:
         for number, plan in enumerate(plans):
+            if number == 2:
+                # A burst dropped while it waits leaves the accumulated metrics alone
+                handle.write("drop 90\n")
+                expected.append(("dropped", 90))
             u = plan["pci"] % 3
             grid = make_grid(rng, plan["pci"], plan["ssb"], plan["snr"], plan["level"], plan["cfo"],
                              plan["delay"])
@@ -230,9 +235,12 @@ def run(args):
     with open(out) as handle:
         for line in handle:
             fields = line.split()
-            if fields[0] != "result":
+            if fields[0] == "dropped":
+                got.append(("dropped", int(fields[1])))
+            elif fields[0] == "result":
+                got.append(tuple(int(f) for f in fields[1:]))
+            else:
                 raise CheckError(f"unparsed output line: {line.strip()}")
-            got.append(tuple(int(f) for f in fields[1:]))
     failures = 0
     if len(got) != len(expected):
         raise CheckError(f"{len(got)} results for {len(expected)} bursts")

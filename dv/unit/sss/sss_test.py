@@ -59,64 +59,109 @@ def found_case(script, rng, fft_code):
     pci, ssb, hyp, u = 3 * 55 + 1, 3, 2, 1
     n0 = 2 * fft
     p0 = n0 + 9000
-    p1 = p0 + period + 3 * decim
-    p2 = p1 + period - 5 * decim
     script.note("found")
     script.write(THR, 0x0B00, False)
-    script.write(CTRL, ctrl(1, 3, 3, 0), False)
+    script.write(CTRL, ctrl(1, 3, 4, 0), False)
     script.read(STATUS, 1)
     script.write(THR, 0x0900, True)
-    script.write(CTRL, ctrl(1, 3, 3, 0), True)
+    script.write(CTRL, ctrl(1, 3, 4, 0), True)
     script.cmd(f"start {n0}")
     script.cmd(f"tick {n0 + decim}")
     script.cmd(f"det {p0} {u} {hyp} 4660")
     script.expect(f"acq {p0} {u} {hyp}")
     reference = Reference()
     results = None
-    for slot, p_prev, p_now in ((40, p0, p1), (80, p1, p2)):
-        script.cmd(f"span 2 {p_prev + period - cp} {slot}")
+    # Burst 1 confirmed 3D late, burst 2 missed, burst 3 confirmed 5D early
+    reference_at = p0
+    first = True
+    for slot, shift in ((40, 3), (None, None), (80, -5)):
+        predicted = reference_at + period
+        if slot is None:
+            script.cmd(f"tick {predicted + 271 * decim}")
+            script.cmd(f"tick {predicted + 272 * decim}")
+            reference_at = predicted
+            continue
+        confirmed = predicted + shift * decim
+        script.cmd(f"span 2 {predicted - cp} {slot}")
         grid = make_grid(rng, pci, ssb, 5, 4000, 1500, 3)
         script.cmd(f"burst {slot}")
         for l in range(4):
             for k in range(240):
                 script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
         results = reference.burst(grid, u)
-        script.cmd(f"det {p_now} {u} {hyp} 1")
-        script.expect(f"regrid {p_now + 539 * decim} 6")
-        script.expect(f"proc {slot} {int(slot == 40)}")
+        script.cmd(f"det {confirmed} {u} {hyp} 1")
+        script.expect(f"regrid {confirmed + 676 * decim} 7")
+        script.expect(f"proc {slot} {int(first)}")
         script.cmd("waitproc")
-    n1, ssb_found, s_metric, t_metric, frac = results
-    if (3 * n1 + u, ssb_found) != (pci, ssb):
-        raise CheckError(f"reference found PCI {3 * n1 + u} SSB {ssb_found}, sent {pci} {ssb}")
+        first = False
+        reference_at = confirmed
+    n1, ssb_found, s_metric, t_metric, frac, sss_pass = results
+    if (3 * n1 + u, ssb_found, sss_pass) != (pci, ssb, 1):
+        raise CheckError(f"reference found PCI {3 * n1 + u} SSB {ssb_found} check {sss_pass}, "
+                         f"sent {pci} {ssb}")
     sym = 8 if ssb_found % 2 else 2
-    final_at = p2 + period - cp
+    last_at = reference_at
+    final_at = last_at + period - cp
     script.expect(f"regrid {final_at} {sym}")
+
+    # The search runs until the framer reaches the final restart
+    script.read(STATUS, 2 | (3 << 4))
+    script.read(CTRL, ctrl(1, 3, 4, 0))
+    script.read(PCI, 0)
+    script.write(FRAME, 100 | (1 << 16), False)
+    script.cmd(f"span {sym} {final_at} 9")
+    script.expect(f"slot {20 * 100 + 10 + ssb_found // 2 + 1}")
     script.expect("done")
     delta = (1920 * (ssb_found // 2) + (1107 if ssb_found % 2 else 285)) * decim
-    t_off = (p2 - n0 - delta) % (150 * fft)
+    t_off = (last_at - n0 - delta) % (150 * fft)
     script.read(STATUS, 3 | (3 << 4))
     script.read(START, n0)
     script.read(PCI, (3 * n1 + u) | (ssb_found << 16) | (u << 20))
     script.read(CFO, 15000 * hyp + frac)
     script.read(PARTS, ((frac & 0xFFFF) << 16) | (hyp & 7))
     script.read(T_OFF, t_off)
-    script.read(PSS_AT, p2)
+    script.read(PSS_AT, last_at)
     script.read(SSS_METRIC, s_metric >> 8)
     script.read(PBCH_METRIC, t_metric)
     script.read(ACQ_AT, p0)
     script.read(ACQ_METRIC, 4660)
-    script.read(CTRL, ctrl(0, 3, 3, 0))
+    script.read(CTRL, ctrl(0, 3, 4, 0))
 
-    # Slot counter: loaded at the final restart, then realigned by SRCH_FRAME
-    script.write(FRAME, 100 | (1 << 16), False)
-    script.cmd(f"span {sym} {final_at} 9")
-    script.expect(f"slot {20 * 100 + 10 + ssb_found // 2 + 1}")
+    # Slot counter realigned by SRCH_FRAME, counting the slots since the restart
     script.cmd("slotstart")
     script.cmd("slotstart")
     script.expect(f"slot {(20 * 1023 + ssb_found // 2 + 1 + 2) % 20480}")
     script.write(FRAME, 1023, False)
     script.read(FRAME, 1023)
     return dict(pci=pci, ssb=ssb, cfo=15000 * hyp + frac)
+
+
+def weak_case(script, rng, fft_code):
+    fft = 512 << fft_code
+    decim = fft // 128
+    period = 150 * fft
+    p0 = 5000
+    script.note("sss_check")
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"det {p0} 2 0 9")
+    script.expect(f"acq {p0} 2 0")
+    script.cmd(f"span 2 {p0 + period - 9 * decim} 50")
+    grid = make_grid(rng, 3 * 20 + 2, 1, -30, 2000, 0, 0)
+    script.cmd("burst 50")
+    for l in range(4):
+        for k in range(240):
+            script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
+    results = Reference().burst(grid, 2)
+    if results[5] != 0:
+        raise CheckError("the noise burst passes the SSS check in the reference")
+    script.cmd(f"det {p0 + period} 2 0 9")
+    script.expect(f"regrid {p0 + period + 676 * decim} 7")
+    script.expect("proc 50 1")
+    script.cmd("waitproc")
+    script.expect("done")
+    script.read(STATUS, 4 | (2 << 4))
+    script.read(PCI, 0)
 
 
 def miss_cases(script, fft_code):
@@ -156,6 +201,22 @@ def miss_cases(script, fft_code):
     script.expect(f"acq {p0} 1 0")
     script.cmd(f"span 2 {p0 + period - 9 * decim + 1} 12")
     script.cmd(f"det {p0 + period - 8 * decim} 1 0 9")
+    script.expect(f"regrid {p0 + period - 8 * decim + 676 * decim} 7")
+    script.expect("done")
+    script.read(STATUS, 4 | (2 << 4))
+
+    script.note("symbols_late")
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"det {p0} 0 1 9")
+    script.expect(f"acq {p0} 0 1")
+    script.cmd(f"span 2 {p0 + period - 9 * decim} 44")
+    script.cmd(f"det {p0 + period} 0 0 9")
+    script.expect(f"regrid {p0 + period + 676 * decim} 7")
+    script.expect("proc 44 1")
+    script.cmd(f"tick {p0 + period + 2047 * decim}")
+    script.read(STATUS, 2 | (2 << 4))
+    script.cmd(f"tick {p0 + period + 2048 * decim}")
     script.expect("done")
     script.read(STATUS, 4 | (2 << 4))
 
@@ -198,6 +259,7 @@ def run(args):
     script.cmd("carrier 0 24 300")
     print("building the script")
     truth = found_case(script, rng, 0)
+    weak_case(script, rng, 0)
     miss_cases(script, 0)
     with open(stim, "w") as handle:
         handle.write("\n".join(script.commands) + "\n")
