@@ -251,23 +251,50 @@ Fractional frequency offset
 ---------------------------
 
 The SSS lies two symbols after the PSS, so the angle of Z is 2 pi f t_2, where f is the
-frequency offset left after the NCO load and t_2 = 2 (N + CP) / (30 N kHz) = 71.35 us. The
-estimate is unambiguous for |f| below 7 kHz, which covers the 7.5 kHz that the 15 kHz
-hypotheses leave. CP correlation in ``pxo_trk`` is not used during the search, because the
-tracking loops are not built.
+frequency offset left after the NCO load and t_2 = 2 (N + CP) / (30 N kHz) = 71.35 us. That
+angle alone is unambiguous only for |f| below 7,007 Hz, less than the 7.5 kHz that the 15 kHz
+hypotheses leave. A coarse phase over one symbol, between the PSS and the PBCH DMRS of symbol 1,
+picks the branch. It is unambiguous up to 14,015 Hz. CP correlation in ``pxo_trk`` is not used
+during the search, because the tracking loops are not built.
 
-The angle is found by a vectoring CORDIC in units of 2^-16 turn:
+Coarse phase
+~~~~~~~~~~~~
 
-- (x, y) = (Z.re, Z.im) as 34-bit signed values. If x < 0, (x, y) = (-x, -y) and theta = 32,768,
+After the PBCH DMRS hypotheses, the processor walks the DMRS REs of symbol 1 once more with the
+chosen SSB index i. For every m from 0 to 59 whose subcarrier k_m lies in 56 to 182, with H_a
+of the SSS detection:
+
+- P = sat(rnd(sum over a of Y_a[1][k_m] conj(H_a[k_m - 56]), 15), 20) for the real and the
+  imaginary part, formed exactly as G,
+- V_b = sum over these m of P conj(rho_i(m)), exact.
+
+V accumulates like Z, and it also restarts when the SSB index changes:
+
+- For the first processed burst, and whenever n_b differs from n_(b-1) or i_b from i_(b-1),
+  V = V_b.
+- Otherwise V = V + V_b, saturating to 32 bits per part.
+
+Angles
+~~~~~~
+
+Both angles are found by a vectoring CORDIC in units of 2^-16 turn, phi from Z and psi from V:
+
+- (x, y) = (re, im) as 34-bit signed values. If x < 0, (x, y) = (-x, -y) and theta = 32,768,
   otherwise theta = 0.
 - For i = 0 to 13: if y >= 0, (x, y) = (x + (y >>> i), y - (x >>> i)) and theta = theta +
   A[i], otherwise (x, y) = (x - (y >>> i), y + (x >>> i)) and theta = theta - A[i]. Both new
   values are computed from the old ones.
 - A[i] = floor(65,536 atan(2^-i) / (2 pi) + 0.5), so A[0] = 8,192.
-- phi = theta mod 2^16, taken as a signed 16-bit value.
+- The angle is theta mod 2^16, taken as a signed 16-bit value.
 
-The fractional offset is f_frac = rnd(phi x 14,015, 16) Hz, and the reported offset is
-``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency that ``NCO_FREQ`` already removes.
+psi estimates 2 pi f over one symbol, and phi twice that, modulo a turn. The difference
+e = (psi - (phi >>> 1)) mod 2^16, taken as a signed 16-bit value, is near 0 on the right branch
+and near half a turn on the other. The branch offset is q = 0 when |e| < 16,384, otherwise
+q = +1 when phi < 0 and q = -1 when phi >= 0.
+
+The fractional offset is f_frac = rnd(phi x 14,015, 16) + 14,015 q Hz, within about
++/-21 kHz, and the reported offset is ``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency
+that ``NCO_FREQ`` already removes.
 
 Results
 -------
