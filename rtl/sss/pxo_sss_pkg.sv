@@ -45,6 +45,7 @@ package pxo_sss_pkg;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned HZ_PER_TURN = 14015;
   localparam int unsigned CFO_STEP_HZ = 15000;
+  localparam int unsigned COARSE_RES = 60;
 
   // Search registers, offsets inside the window
   localparam logic [WIN_ADDR_W-1:0] SRCH_CTRL = 6'h00;
@@ -81,6 +82,17 @@ package pxo_sss_pkg;
     logic [1:0]           n_id2_sel;
     logic [PSS_THR_W-1:0] thr;
   } srch_cfg_t;
+
+  // SSS correlation of one hypothesis, and a phase sum over bursts
+  typedef struct packed {
+    logic signed [X_W-1:0] im;
+    logic signed [X_W-1:0] re;
+  } sss_x_t;
+
+  typedef struct packed {
+    logic signed [Z_W-1:0] im;
+    logic signed [Z_W-1:0] re;
+  } sss_z_t;
 
   // Results of the burst processor after each burst
   typedef struct packed {

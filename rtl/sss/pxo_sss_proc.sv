@@ -31,7 +31,7 @@ module pxo_sss_proc
     output srch_result_t proc_seq_result
 );
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     P_IDLE,
     P_WAIT,
     S_READ_PSS,
@@ -52,29 +52,36 @@ module pxo_sss_proc
     B_ACCUMULATE,
     B_BLOCK,
     B_HYP_END,
+    C_START,
+    C_SKIP,
+    C_NEXT,
+    C_READ_PSS,
+    C_WAIT_PSS,
+    C_READ_DMRS,
+    C_WAIT_DMRS,
+    C_PRODUCT,
+    C_SUM,
+    C_ROUND,
+    C_ACCUMULATE,
     F_FREQ,
-    F_CORDIC,
-    F_SCALE,
+    F_WAIT,
     F_DONE
   } proc_state_e;
-
-  typedef struct packed {
-    logic signed [X_W-1:0] im;
-    logic signed [X_W-1:0] re;
-  } x_t;
 
   typedef struct packed {
     logic signed [W_W-1:0] im;
     logic signed [W_W-1:0] re;
   } w_t;
 
-  proc_state_e            state_q;
+  proc_state_e                 state_q;
+  logic        [SSB_HYP_W-1:0] best_i_q;
+  logic                        coarse_in_range;
 
   // Burst parameters
-  abs_slot_t              slot_q;
-  logic                   first_q;
-  logic        [     1:0] n_id2_q;
-  logic        [SC_W-1:0] base_sc;
+  abs_slot_t                   slot_q;
+  logic                        first_q;
+  logic        [          1:0] n_id2_q;
+  logic        [     SC_W-1:0] base_sc;
 
   assign base_sc = ctl_ssb_center - SC_W'(SSB_REF_SC);
 
@@ -186,8 +193,8 @@ module pxo_sss_proc
   endfunction
 
   // Correlation of the 16 lanes
-  x_t   lane_x_q [SSS_LANES];
-  logic lane_sign[SSS_LANES];
+  sss_x_t lane_x_q [SSS_LANES];
+  logic   lane_sign[SSS_LANES];
 
   always_comb begin
     for (int unsigned lane = 0; lane < SSS_LANES; lane++) begin
@@ -196,22 +203,22 @@ module pxo_sss_proc
   end
 
   // Accumulated SSS metrics
-  logic               s_we;
-  logic [N_ID1_W-1:0] s_waddr;
-  logic [    S_W-1:0] s_wdata;
-  logic               s_re;
-  logic [N_ID1_W-1:0] s_raddr;
-  logic [    S_W-1:0] s_rdata;
-  logic [  2*X_W-1:0] sq_re_q;
-  logic [  2*X_W-1:0] sq_im_q;
-  logic [    S_W-1:0] s_burst_q;
-  logic [    S_W-1:0] s_new;
-  logic [      S_W:0] s_sum;
-  logic [N_ID1_W-1:0] lane_id;
-  logic [    S_W-1:0] best_s_q;
-  logic [N_ID1_W-1:0] best_n_q;
-  x_t                 best_x_q;
-  logic               best_set_q;
+  logic                 s_we;
+  logic   [N_ID1_W-1:0] s_waddr;
+  logic   [    S_W-1:0] s_wdata;
+  logic                 s_re;
+  logic   [N_ID1_W-1:0] s_raddr;
+  logic   [    S_W-1:0] s_rdata;
+  logic   [  2*X_W-1:0] sq_re_q;
+  logic   [  2*X_W-1:0] sq_im_q;
+  logic   [    S_W-1:0] s_burst_q;
+  logic   [    S_W-1:0] s_new;
+  logic   [      S_W:0] s_sum;
+  logic   [N_ID1_W-1:0] lane_id;
+  logic   [    S_W-1:0] best_s_q;
+  logic   [N_ID1_W-1:0] best_n_q;
+  sss_x_t               best_x_q;
+  logic                 best_set_q;
 
   assign lane_id = N_ID1_W'(32'(pass_q) * SSS_LANES + 32'(lane_q));
   assign s_sum   = (S_W + 1)'(s_rdata) + (S_W + 1)'(s_burst_q);
@@ -245,6 +252,7 @@ module pxo_sss_proc
   logic [          9:0] skip_q;
   logic [SSB_HYP_W-1:0] hyp_q;
   logic [         30:0] cinit;
+  logic [SSB_HYP_W-1:0] cinit_hyp;
   logic                 gold_step;
 
   always_comb begin
@@ -260,12 +268,14 @@ module pxo_sss_proc
     end
   end
 
-  assign cinit = 31'((32'(hyp_q) + 1) * (32'(n_id_q >> 2) + 1) * 2048 + (32'(hyp_q) + 1) * 64
-      + 32'(n_id_q[1:0]));
-  assign gold_step = (state_q == B_SKIP) || (state_q == B_ACCUMULATE);
+  assign cinit_hyp = (state_q == C_START) ? best_i_q : hyp_q;
+  assign cinit = 31'((32'(cinit_hyp) + 1) * (32'(n_id_q >> 2) + 1) * 2048
+      + (32'(cinit_hyp) + 1) * 64 + 32'(n_id_q[1:0]));
+  assign gold_step = (state_q == B_SKIP) || (state_q == B_ACCUMULATE) || (state_q == C_SKIP)
+      || (state_q == C_ACCUMULATE) || ((state_q == C_NEXT) && !coarse_in_range);
 
   always_ff @(posedge clk) begin
-    if (state_q == B_START) begin
+    if ((state_q == B_START) || (state_q == C_START)) begin
       gold_x1_q <= GOLD_W'(1);
       gold_x2_q <= cinit;
     end else if (gold_step) begin
@@ -275,72 +285,54 @@ module pxo_sss_proc
   end
 
   // Block sums and squares of the DMRS correlation
-  w_t                   w_q           [   N_ANT];
-  logic [    2*W_W-1:0] w_sq_re_q;
-  logic [    2*W_W-1:0] w_sq_im_q;
-  logic [          2:0] block_step_q;
-  logic [          2:0] block_count_q;
-  logic [      T_W-1:0] t_burst_q;
-  logic [      T_W-1:0] t_acc_q       [SSB_HYPS];
-  logic [        T_W:0] t_sum;
-  logic [      T_W-1:0] t_new;
-  logic [      T_W-1:0] best_t_q;
-  logic [SSB_HYP_W-1:0] best_i_q;
-  logic                 restart_q;
-  logic [  N_ID1_W-1:0] n_prev_q;
-  logic [      2*W_W:0] w_mag;
+  w_t                 w_q           [   N_ANT];
+  logic [  2*W_W-1:0] w_sq_re_q;
+  logic [  2*W_W-1:0] w_sq_im_q;
+  logic [        2:0] block_step_q;
+  logic [        2:0] block_count_q;
+  logic [    T_W-1:0] t_burst_q;
+  logic [    T_W-1:0] t_acc_q       [SSB_HYPS];
+  logic [      T_W:0] t_sum;
+  logic [    T_W-1:0] t_new;
+  logic [    T_W-1:0] best_t_q;
+  logic               restart_q;
+  logic [N_ID1_W-1:0] n_prev_q;
+  logic [    2*W_W:0] w_mag;
 
   assign w_mag = (2 * W_W + 1)'(w_sq_re_q) + (2 * W_W + 1)'(w_sq_im_q);
   assign t_sum = (T_W + 1)'(t_acc_q[hyp_q]) + (T_W + 1)'(t_burst_q);
   assign t_new = restart_q ? t_burst_q : (t_sum[T_W] ? '1 : t_sum[T_W-1:0]);
 
-  // Frequency estimate of the SSS against the PSS
-  logic signed [     Z_W-1:0] z_re_q;
-  logic signed [     Z_W-1:0] z_im_q;
-  logic signed [CORDIC_W-1:0] cx_q;
-  logic signed [CORDIC_W-1:0] cy_q;
-  logic        [ ANGLE_W-1:0] theta_q;
-  logic        [         3:0] step_q;
-  logic        [ ANGLE_W-1:0] atan_step;
-  logic signed [       Z_W:0] z_re_sum;
-  logic signed [       Z_W:0] z_im_sum;
-  logic signed [ANGLE_W+14:0] cfo_product;
+  // Coarse phase between the PSS and the DMRS of symbol 1
+  logic        [    SEQ_W-1:0] coarse_offset;
+  logic        [      SEQ_W:0] coarse_index;
+  logic        [    SEQ_W-1:0] coarse_pss_idx;
+  sss_z_t                      v_burst_q;
+  logic        [SSB_HYP_W-1:0] i_prev_q;
+  logic                        restart_v;
+  logic                        freq_proc_done;
+  logic signed [         15:0] freq_proc_frac;
 
-  localparam logic signed [Z_W:0] Z_MAX = $signed((Z_W + 1)'((64'd1 << (Z_W - 1)) - 1));
+  assign coarse_in_range = (dmrs_k >= SC_W'(SEQ_FIRST_SC))
+      && (dmrs_k < SC_W'(SEQ_FIRST_SC + SEQ_LEN));
+  assign coarse_offset = SEQ_W'(dmrs_k - SC_W'(SEQ_FIRST_SC));
+  assign coarse_index = (SEQ_W + 1)'(coarse_offset) + (SEQ_W + 1)'(43 * 32'(n_id2_q));
+  assign coarse_pss_idx = (coarse_index >= (SEQ_W + 1)'(SEQ_LEN))
+      ? SEQ_W'(coarse_index - (SEQ_W + 1)'(SEQ_LEN)) : SEQ_W'(coarse_index);
+  assign restart_v = restart_q || (best_i_q != i_prev_q);
 
-  function automatic logic signed [Z_W-1:0] z_sat(input logic signed [Z_W:0] value);
-    if (value > Z_MAX) begin
-      return Z_W'(Z_MAX);
-    end
-    if (value < -Z_MAX) begin
-      return Z_W'(-Z_MAX);
-    end
-    return Z_W'(value);
-  endfunction
-
-  // Angles of atan(2^-i) in 2^-16 turn
-  always_comb begin
-    case (step_q)
-      4'd0: atan_step = 16'd8192;
-      4'd1: atan_step = 16'd4836;
-      4'd2: atan_step = 16'd2555;
-      4'd3: atan_step = 16'd1297;
-      4'd4: atan_step = 16'd651;
-      4'd5: atan_step = 16'd326;
-      4'd6: atan_step = 16'd163;
-      4'd7: atan_step = 16'd81;
-      4'd8: atan_step = 16'd41;
-      4'd9: atan_step = 16'd20;
-      4'd10: atan_step = 16'd10;
-      4'd11: atan_step = 16'd5;
-      4'd12: atan_step = 16'd3;
-      default: atan_step = 16'd1;
-    endcase
-  end
-
-  assign z_re_sum = (Z_W + 1)'(z_re_q) + (Z_W + 1)'(best_x_q.re);
-  assign z_im_sum = (Z_W + 1)'(z_im_q) + (Z_W + 1)'(best_x_q.im);
-  assign cfo_product = (ANGLE_W + 15)'($signed(theta_q)) * $signed((ANGLE_W + 15)'(HZ_PER_TURN));
+  pxo_sss_freq u_freq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .srch_clear         (srch_clear),
+      .proc_freq_start    (state_q == F_FREQ),
+      .proc_freq_restart_z(restart_q),
+      .proc_freq_restart_v(restart_v),
+      .proc_freq_x        (best_x_q),
+      .proc_freq_v        (v_burst_q),
+      .freq_proc_done     (freq_proc_done),
+      .freq_proc_frac     (freq_proc_frac)
+  );
 
   // Sum of the accumulated SSS metrics of the burst, and the share of the winner
   logic [S_SUM_W-1:0] s_total_q;
@@ -356,7 +348,7 @@ module pxo_sss_proc
     if (state_q == F_FREQ) begin
       best_share_q <= S_SUM_W'(best_s_q) * S_SUM_W'(S_SHARE);
     end
-    if (state_q == F_SCALE) begin
+    if (state_q == F_WAIT) begin
       share_pass_q <= (best_share_q > s_total_q);
     end
   end
@@ -369,6 +361,7 @@ module pxo_sss_proc
       proc_seq_done   <= 1'b0;
       restart_q       <= 1'b1;
       n_prev_q        <= '0;
+      i_prev_q        <= '0;
       best_set_q      <= 1'b0;
       proc_seq_result <= '0;
     end else if (srch_clear) begin
@@ -377,6 +370,7 @@ module pxo_sss_proc
       proc_seq_done   <= 1'b0;
       restart_q       <= 1'b1;
       n_prev_q        <= '0;
+      i_prev_q        <= '0;
       best_set_q      <= 1'b0;
       proc_seq_result <= '0;
     end else begin
@@ -511,33 +505,95 @@ module pxo_sss_proc
 
         B_HYP_END: begin
           if (hyp_q == SSB_HYP_W'(SSB_HYPS - 1)) begin
-            state_q <= F_FREQ;
+            state_q <= C_START;
           end else begin
             state_q <= B_START;
           end
         end
 
-        // Accumulate the SSS phase and find its angle
-        F_FREQ: state_q <= F_CORDIC;
+        // Walk the DMRS of symbol 1 with the chosen SSB index, reading the PSS and the DMRS RE
+        // where the PSS has the channel
+        C_START: state_q <= C_SKIP;
 
-        F_CORDIC: begin
-          if (step_q == 4'(CORDIC_STEPS - 1)) begin
-            state_q <= F_SCALE;
+        C_SKIP: begin
+          if (skip_q == 10'(GOLD_SKIP / 2 - 1)) begin
+            state_q <= C_NEXT;
           end
         end
 
-        F_SCALE: state_q <= F_DONE;
+        C_NEXT: begin
+          if (coarse_in_range) begin
+            state_q <= C_READ_PSS;
+          end else if (dmrs_m_q == PBCH_RE_W'(COARSE_RES - 1)) begin
+            state_q <= F_FREQ;
+          end
+        end
+
+        C_READ_PSS: begin
+          if (!read_valid_q) begin
+            read_valid_q <= 1'b1;
+            read_sym_q   <= SYM_W'(SSB_FIRST_SYM);
+            read_sc_q    <= base_sc + dmrs_k;
+          end else if (dmrs_srch_rd_ready) begin
+            read_valid_q <= 1'b0;
+            state_q      <= C_WAIT_PSS;
+          end
+        end
+
+        C_WAIT_PSS: begin
+          if (dmrs_srch_rd_valid) begin
+            state_q <= C_READ_DMRS;
+          end
+        end
+
+        C_READ_DMRS: begin
+          if (!read_valid_q) begin
+            read_valid_q <= 1'b1;
+            read_sym_q   <= SYM_W'(SSB_FIRST_SYM + 1);
+          end else if (dmrs_srch_rd_ready) begin
+            read_valid_q <= 1'b0;
+            state_q      <= C_WAIT_DMRS;
+          end
+        end
+
+        C_WAIT_DMRS: begin
+          if (dmrs_srch_rd_valid) begin
+            state_q <= C_PRODUCT;
+          end
+        end
+
+        C_PRODUCT: state_q <= C_SUM;
+        C_SUM: state_q <= C_ROUND;
+        C_ROUND: state_q <= C_ACCUMULATE;
+
+        C_ACCUMULATE: begin
+          if (dmrs_m_q == PBCH_RE_W'(COARSE_RES - 1)) begin
+            state_q <= F_FREQ;
+          end else begin
+            state_q <= C_NEXT;
+          end
+        end
+
+        // Accumulate the phases over the bursts and find the offset
+        F_FREQ: state_q <= F_WAIT;
+
+        F_WAIT: begin
+          if (freq_proc_done) begin
+            state_q <= F_DONE;
+          end
+        end
 
         F_DONE: begin
           state_q                     <= P_IDLE;
           proc_seq_done               <= 1'b1;
           restart_q                   <= 1'b0;
           n_prev_q                    <= best_n_q;
+          i_prev_q                    <= best_i_q;
           proc_seq_result.n_id1       <= best_n_q;
           proc_seq_result.ssb_idx     <= best_i_q;
           proc_seq_result.sss_metric  <= best_s_q;
           proc_seq_result.pbch_metric <= best_t_q;
-          proc_seq_result.cfo_frac    <= 16'((cfo_product + (ANGLE_W + 15)'(1 << 15)) >>> 16);
+          proc_seq_result.cfo_frac    <= freq_proc_frac;
           proc_seq_result.sss_pass    <= share_pass_q;
         end
 
@@ -586,7 +642,12 @@ module pxo_sss_proc
       pss_re_q   <= dmrs_srch_rd_data;
       pss_sign_q <= PSS_X[pss_idx_q];
     end
-    if (((state_q == S_WAIT_SSS) || (state_q == B_WAIT)) && dmrs_srch_rd_valid) begin
+    if ((state_q == C_WAIT_PSS) && dmrs_srch_rd_valid) begin
+      pss_re_q   <= dmrs_srch_rd_data;
+      pss_sign_q <= PSS_X[coarse_pss_idx];
+    end
+    if (((state_q == S_WAIT_SSS) || (state_q == B_WAIT) || (state_q == C_WAIT_DMRS))
+        && dmrs_srch_rd_valid) begin
       sss_re_q <= dmrs_srch_rd_data;
     end
     if (state_q == S_ACCUMULATE) begin
@@ -608,7 +669,7 @@ module pxo_sss_proc
 
   // Form G, the SSS RE times the conjugate PSS channel, summed over antennas
   always_ff @(posedge clk) begin
-    if (state_q == S_PRODUCT) begin
+    if ((state_q == S_PRODUCT) || (state_q == C_PRODUCT)) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         g_prod_q[a][0] <= (2 * SAMPLE_W + 1)'(sss_re_q[a].re) * (2 * SAMPLE_W + 1)'(pss_re_q[a].re);
         g_prod_q[a][1] <= (2 * SAMPLE_W + 1)'(sss_re_q[a].im) * (2 * SAMPLE_W + 1)'(pss_re_q[a].im);
@@ -616,7 +677,7 @@ module pxo_sss_proc
         g_prod_q[a][3] <= (2 * SAMPLE_W + 1)'(sss_re_q[a].re) * (2 * SAMPLE_W + 1)'(pss_re_q[a].im);
       end
     end
-    if (state_q == S_SUM) begin
+    if ((state_q == S_SUM) || (state_q == C_SUM)) begin
       g_sum_re_q <= G_SUM_W'(g_prod_q[0][0]) + G_SUM_W'(g_prod_q[0][1])
           + G_SUM_W'(g_prod_q[1][0]) + G_SUM_W'(g_prod_q[1][1])
           + G_SUM_W'(g_prod_q[2][0]) + G_SUM_W'(g_prod_q[2][1])
@@ -626,7 +687,7 @@ module pxo_sss_proc
           + G_SUM_W'(g_prod_q[2][2]) - G_SUM_W'(g_prod_q[2][3])
           + G_SUM_W'(g_prod_q[3][2]) - G_SUM_W'(g_prod_q[3][3]);
     end
-    if (state_q == S_ROUND) begin
+    if ((state_q == S_ROUND) || (state_q == C_ROUND)) begin
       // The channel is H = Y d with d = 1 - 2x, so x = 1 negates the sum before rounding.
       if (pss_sign_q) begin
         g_re_q <= g_round(-g_sum_re_q);
@@ -664,7 +725,7 @@ module pxo_sss_proc
         n_id_q <= 10'(3 * 32'(lane_id) + 32'(n_id2_q));
       end
     end
-    if (state_q == B_START) begin
+    if ((state_q == B_START) || (state_q == C_START)) begin
       skip_q        <= '0;
       dmrs_m_q      <= '0;
       block_count_q <= '0;
@@ -673,8 +734,11 @@ module pxo_sss_proc
         w_q[a] <= '0;
       end
     end
-    if (state_q == B_SKIP) begin
+    if ((state_q == B_SKIP) || (state_q == C_SKIP)) begin
       skip_q <= skip_q + 1'b1;
+    end
+    if ((state_q == C_ACCUMULATE) || ((state_q == C_NEXT) && !coarse_in_range)) begin
+      dmrs_m_q <= dmrs_m_q + 1'b1;
     end
     if (state_q == B_ACCUMULATE) begin
       dmrs_m_q      <= dmrs_m_q + 1'b1;
@@ -717,43 +781,16 @@ module pxo_sss_proc
     end
   end
 
-  // Accumulate Z and run the vectoring CORDIC
+  // Sum the coarse phase of the burst, P conj(rho)
   always_ff @(posedge clk) begin
-    if (state_q == F_FREQ) begin
-      z_re_q <= restart_q ? Z_W'(best_x_q.re) : z_sat(z_re_sum);
-      z_im_q <= restart_q ? Z_W'(best_x_q.im) : z_sat(z_im_sum);
-      step_q <= '0;
-      if (restart_q) begin
-        if (best_x_q.re < 0) begin
-          cx_q    <= -CORDIC_W'(best_x_q.re);
-          cy_q    <= -CORDIC_W'(best_x_q.im);
-          theta_q <= 16'h8000;
-        end else begin
-          cx_q    <= CORDIC_W'(best_x_q.re);
-          cy_q    <= CORDIC_W'(best_x_q.im);
-          theta_q <= '0;
-        end
-      end else if (z_sat(z_re_sum) < 0) begin
-        cx_q    <= -CORDIC_W'(z_sat(z_re_sum));
-        cy_q    <= -CORDIC_W'(z_sat(z_im_sum));
-        theta_q <= 16'h8000;
-      end else begin
-        cx_q    <= CORDIC_W'(z_sat(z_re_sum));
-        cy_q    <= CORDIC_W'(z_sat(z_im_sum));
-        theta_q <= '0;
-      end
+    if (state_q == C_START) begin
+      v_burst_q <= '0;
     end
-    if (state_q == F_CORDIC) begin
-      step_q <= step_q + 1'b1;
-      if (cy_q >= 0) begin
-        cx_q    <= cx_q + (cy_q >>> step_q);
-        cy_q    <= cy_q - (cx_q >>> step_q);
-        theta_q <= theta_q + atan_step;
-      end else begin
-        cx_q    <= cx_q - (cy_q >>> step_q);
-        cy_q    <= cy_q + (cx_q >>> step_q);
-        theta_q <= theta_q - atan_step;
-      end
+    if (state_q == C_ACCUMULATE) begin
+      v_burst_q.re <= v_burst_q.re + (gold_bits[0] ? -Z_W'(g_re_q) : Z_W'(g_re_q))
+          + (gold_bits[1] ? -Z_W'(g_im_q) : Z_W'(g_im_q));
+      v_burst_q.im <= v_burst_q.im + (gold_bits[0] ? -Z_W'(g_im_q) : Z_W'(g_im_q))
+          - (gold_bits[1] ? -Z_W'(g_re_q) : Z_W'(g_re_q));
     end
   end
 

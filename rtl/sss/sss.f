@@ -1,4 +1,5 @@
 rtl/sss/pxo_sss_pkg.sv
+rtl/sss/pxo_sss_freq.sv
 rtl/sss/pxo_sss_proc.sv
 rtl/sss/pxo_sss_regs.sv
 rtl/sss/pxo_sss_seq.sv

@@ -87,10 +87,12 @@ class Reference:
         self.s_acc = None
         self.t_acc = None
         self.z = None
+        self.v = None
         self.n_prev = None
+        self.i_prev = None
         self.sss_table = {}
 
-    def burst(self, grid, u):
+    def burst(self, grid, u, first=False):
         # SSS over the PSS channel
         d = pss(u)
         g = []
@@ -116,7 +118,7 @@ class Reference:
             xi = int((s * g_im).sum())
             x_all.append((xr, xi))
             s_burst.append(rnd(xr * xr + xi * xi, 16))
-        if self.s_acc is None:
+        if self.s_acc is None or first:
             self.s_acc = s_burst
         else:
             self.s_acc = [min(a + b, (1 << 40) - 1) for a, b in zip(self.s_acc, s_burst)]
@@ -151,10 +153,41 @@ class Reference:
         else:
             self.t_acc = [min(a + b, (1 << 32) - 1) for a, b in zip(self.t_acc, t_burst)]
             self.z = (sat(self.z[0] + xb[0], 32), sat(self.z[1] + xb[1], 32))
-        self.n_prev = n_b
         ssb = max(range(8), key=lambda i: (self.t_acc[i], -i))
+
+        # Coarse phase over one symbol, PSS channel against the DMRS of symbol 1
+        cinit = (1 << 11) * (ssb + 1) * (n_id // 4 + 1) + (1 << 6) * (ssb + 1) + n_id % 4
+        c = gold(cinit, 120)
+        vr = 0
+        vi = 0
+        for m in range(60):
+            _, k = positions[m]
+            if not 56 <= k <= 182:
+                continue
+            total_re = 0
+            total_im = 0
+            for a in range(4):
+                yp = grid[0][k][a] * d[k - 56]
+                yd = grid[1][k][a]
+                total_re += int(yd.real) * int(yp.real) + int(yd.imag) * int(yp.imag)
+                total_im += int(yd.imag) * int(yp.real) - int(yd.real) * int(yp.imag)
+            pr, pi = sat(rnd(total_re, 15), 20), sat(rnd(total_im, 15), 20)
+            s0 = 1 - 2 * c[2 * m]
+            s1 = 1 - 2 * c[2 * m + 1]
+            vr += pr * s0 + pi * s1
+            vi += pi * s0 - pr * s1
+        if restart or ssb != self.i_prev:
+            self.v = (vr, vi)
+        else:
+            self.v = (sat(self.v[0] + vr, 32), sat(self.v[1] + vi, 32))
+        self.n_prev = n_b
+        self.i_prev = ssb
         phi = cordic(*self.z)
-        frac = (phi * 14015 + (1 << 15)) >> 16
+        psi = cordic(*self.v)
+        error = (psi - (phi >> 1)) % 65536
+        error = error - 65536 if error >= 32768 else error
+        branch = 0 if abs(error) < 16384 else (1 if phi < 0 else -1)
+        frac = ((phi * 14015 + (1 << 15)) >> 16) + 14015 * branch
         sss_pass = int(21 * self.s_acc[n_b] > sum(self.s_acc))
         return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac, sss_pass)
 
@@ -199,6 +232,12 @@ def run(args):
         dict(pci=3 * 7 + 1, ssb=2, snr=25, level=20000, cfo=-4000, delay=-3, slot=120, center=400),
         dict(pci=3 * 7 + 1, ssb=2, snr=10, level=8000, cfo=-4000, delay=-3, slot=160, center=400),
         dict(pci=3 * 7 + 1, ssb=2, snr=-6, level=1000, cfo=-4000, delay=-3, slot=200, center=400),
+        # Beyond the 7,007 Hz of the two-symbol phase, on either side
+        dict(pci=3 * 40 + 2, ssb=6, snr=0, level=3000, cfo=7300, delay=2, slot=240, center=400,
+             first=True),
+        dict(pci=3 * 40 + 2, ssb=6, snr=0, level=3000, cfo=7300, delay=2, slot=280, center=400),
+        dict(pci=3 * 90, ssb=1, snr=5, level=3000, cfo=-7400, delay=0, slot=320, center=400,
+             first=True),
     ]
     os.makedirs(args.work, exist_ok=True)
     stim = os.path.join(args.work, "stim.txt")
@@ -216,11 +255,12 @@ def run(args):
             grid = make_grid(rng, plan["pci"], plan["ssb"], plan["snr"], plan["level"], plan["cfo"],
                              plan["delay"])
             delay = int(rng.integers(0, 50))
-            handle.write(f"burst {plan['slot']} {int(number == 0)} {u} {plan['center']} {delay}\n")
+            first = number == 0 or plan.get("first", False)
+            handle.write(f"burst {plan['slot']} {int(first)} {u} {plan['center']} {delay}\n")
             for l in range(4):
                 for k in range(240):
                     handle.write(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)) + "\n")
-            result = reference.burst(grid[:, :, :], u)
+            result = reference.burst(grid[:, :, :], u, first)
             expected.append(result)
             print(f"burst {number}: PCI {plan['pci']} SSB {plan['ssb']}, reference N_ID(1) "
                   f"{result[0]} SSB {result[1]} fractional CFO {result[4]} Hz")
@@ -250,15 +290,18 @@ def run(args):
             failures += 1
         else:
             print(f"burst {number}: result {g} matches")
-    # The last bursts carry the second cell strongly enough to win
-    last = expected[-1]
-    truth = plans[-1]
-    if (3 * last[0] + truth["pci"] % 3, last[1]) != (truth["pci"], truth["ssb"]):
-        print(f"FAIL the reference did not find PCI {truth['pci']} and SSB {truth['ssb']}")
-        failures += 1
-    if abs(last[4] - truth["cfo"]) > 300:
-        print(f"FAIL fractional CFO {last[4]} Hz, applied {truth['cfo']} Hz")
-        failures += 1
+    # The last burst of each cell carries it strongly enough to win
+    results = [e for e in expected if e[0] != "dropped"]
+    for index, plan in enumerate(plans):
+        if index + 1 < len(plans) and plans[index + 1]["pci"] == plan["pci"]:
+            continue
+        last = results[index]
+        if (3 * last[0] + plan["pci"] % 3, last[1]) != (plan["pci"], plan["ssb"]):
+            print(f"FAIL the reference did not find PCI {plan['pci']} and SSB {plan['ssb']}")
+            failures += 1
+        if abs(last[4] - plan["cfo"]) > 300:
+            print(f"FAIL fractional CFO {last[4]} Hz, applied {plan['cfo']} Hz")
+            failures += 1
     return failures
 
 
