@@ -347,9 +347,11 @@ and reached through a window of ``pxo_ctl``. Each window is 64 bytes (16 registe
 ``pxo_ctl`` drives ``ctl_win_req[w]`` (``win_req_t``) and reads ``win_ctl_rsp[w]``
 (``win_rsp_t``). In the access cycle of an APB4 access inside window w, ``sel`` is high and
 ``addr`` holds the byte offset inside the window. The block answers in the same cycle, from
-``addr``, ``wdata`` and ``locked`` alone: ``valid`` when the offset is one of its registers,
-``refused`` when a write to it must get ``pslverr`` (read-only, locked, a value out of range),
-and ``rdata``. ``commit`` is high in the cycle a write is taken, and the block updates its
+``addr``, ``wdata``, ``locked`` and its own unit's state: ``valid`` when the offset is one of
+its registers, ``refused`` when a write to it must get ``pslverr`` (read-only, locked, a value
+out of range, a request its unit cannot take now), and ``rdata``. The search block also uses
+the datapath enable and ``ctl_srch_idle`` (no descriptor queued or in flight, no soft reset)
+to refuse a start. ``commit`` is high in the cycle a write is taken, and the block updates its
 register at that edge. ``locked`` is high while ``CTRL.ENABLE`` is high or a soft reset runs.
 A window with no block answers ``valid`` low, so every access to it gets ``pslverr``.
 

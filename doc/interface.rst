@@ -619,7 +619,8 @@ Firmware sets ``CARRIER`` and ``SSB_CENTER`` (the carrier subcarrier of subcarri
 SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number of bursts, the
 SSB period and the N_ID(2) selection. The samples must then arrive at the carrier's real rate,
 one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
-per sample. The first detected burst acquires timing and frequency, and each later burst is
+per sample. Bursts in the feed are allowed only within the bound of the ``pxo_pss`` page. The
+first detected burst acquires timing and frequency, and each later burst is
 predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. A
 burst that is not confirmed is skipped, so a search of B bursts accumulates up to B - 1 SSBs.
 A search lasts at most B + 2 periods from ``SRCH_START``, the last one being the wait for the
@@ -659,7 +660,7 @@ have started since.
        its outcome
    * - Hardware reset while a search runs
      - Every search register returns to its reset value, STATE IDLE
-   * - Samples faster than the real rate
+   * - Samples faster than the real rate, or bunched beyond the bound of :doc:`units/pxo_pss`
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
    * - ``SRCH_FRAME`` write in the cycle a slot starts
      - The starting slot takes the old number, and the slot after it follows the new value

@@ -329,6 +329,12 @@ when a pass starts, so the pass always sees samples j - 127 to j.
 The filter takes one vector in one cycle and needs at least three cycles between vectors, which
 the sample rate of any FFT size gives.
 
+The feed may come in bursts as long as the correlator keeps up. For every k >= 1, any k + 1
+consecutive decimated samples must leave the filter at least 96 (k - 1) + 8 cycles apart, first
+to last. Then each sample finds the buffer free. The real rate on average is not enough: a feed
+that holds back vectors and then sends them three cycles apart fills the buffer within three
+decimated samples.
+
 Checks
 ------
 

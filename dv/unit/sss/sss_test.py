@@ -108,6 +108,7 @@ def found_case(script, rng, fft_code):
     script.read(STATUS, 2 | (3 << 4))
     script.read(CTRL, ctrl(1, 3, 4, 0))
     script.read(PCI, 0)
+    script.write(CTRL, ctrl(1, 3, 2, 0), True)
     script.write(FRAME, 100 | (1 << 16), False)
     script.cmd(f"span {sym} {final_at} 9")
     script.expect(f"slot {20 * 100 + 10 + ssb_found // 2 + 1}")
