@@ -247,75 +247,86 @@ Review of the cell search
      - A confirmation one decimated sample early with ``BACKOFF`` 0 cuts SSB symbol 5 at the
        grid restart, so the search fails, or never ends on its last burst
      - Serious
-     - Open. Proposed: restart one symbol later, and a deadline for burst processing
-     - None yet
+     - Fixed. The restart after a confirmation is at p' + 5N + 36N/128 as symbol 7, so an early
+       confirmation cuts only symbol 6. A burst whose four SSB symbols are not written by the
+       tick at p' + 16N is dropped, so the last burst always ends
+     - ``sss_unit`` (restart vector and symbol, case ``symbols_late``), ``sss_proc_unit`` (drop
+       while waiting). The cut itself is not reproduced at the top level
    * - S2
      - Steps of the input power (TDD, traffic in the SSB band) pass the block-average threshold
        and give false acquisitions
      - Serious
-     - Open. Proposed: normalize by the energy of the correlated samples, and check the SSS
-       metric before FOUND
-     - None yet
+     - Fixed. The threshold scales with W, the energy of the 128 correlated samples, and
+       ``FOUND`` needs the winning SSS metric to hold more than 1/21 of the sum over all 336
+     - ``pss_unit`` case 5 (noise, then traffic 20 dB stronger: only the PSS is detected),
+       ``sss_unit`` case ``sss_check``, ``sss_proc_unit`` (check bit against the reference)
    * - S3
      - The SSS-to-PSS phase is unambiguous only to 7,007 Hz, so offsets from 7.0 to 7.5 kHz
        around every hypothesis are reported 14 kHz off
      - Serious
-     - Open. Proposed: pick the branch from a coarse estimate such as the PSS halves or the CP
-       correlation
-     - None yet
+     - Fixed. A one-symbol phase between the PSS and the PBCH DMRS of symbol 1, unambiguous to
+       14,015 Hz, picks the branch
+     - ``sss_proc_unit`` bursts at +7.3 kHz and -7.4 kHz (7,228 Hz and -7,401 Hz)
    * - S4
      - An SSB half a subcarrier off the carrier grid (odd k_SSB) cannot be described
      - Serious
-     - Open. Proposed: an SSB position in 15 kHz units
+     - Open. Proposed: a half-subcarrier bit beside ``SSB_CENTER``, with ``pxo_trk`` shifting the
+       NCO by 15 kHz from the start vector and back at the slot alignment. It needs a field of
+       ``carrier_cfg_t`` and a register bit of ``pxo_ctl``
      - None yet
    * - S5
      - Slots started between FOUND and the final realignment carry provisional numbers, so a
        descriptor pushed at SEARCH_DONE is retired LATE
      - Serious
-     - Open. Proposed: keep the search busy until the alignment
-     - None yet
+     - Fixed. The search runs until the framer reaches the final restart. The slot counter is
+       loaded in that cycle, and ``FOUND`` and ``SEARCH_DONE`` follow
+     - ``sss_unit`` case ``found`` (status and ``START`` while waiting, slot load before the
+       done). No top-level test pushes a descriptor at ``SEARCH_DONE``
    * - S6
      - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
      - Serious
-     - Open. Proposed: confirm with a lower threshold inside the window and skip a missed
-       burst
-     - None yet
+     - Fixed in the design. After the first detection the PSS detector allows only its
+       N_ID(2) at half the threshold factor, and a burst that is not confirmed is skipped.
+       The 200-search statistic has not been measured again
+     - ``pss_unit`` (second PSS of the same N_ID(2) detected, others not), ``sss_unit`` case
+       ``found`` (a missed burst between two confirmed ones)
    * - S7
      - A second search between FOUND and the final realignment loses its grid restart
      - Minor
-     - Open
-     - None yet
+     - Fixed by S5. A start before the alignment gets ``pslverr``
+     - ``sss_unit`` case ``found``
    * - S8
      - A bursty feed at the average real rate overflows the correlator's one-entry buffer
      - Minor
-     - Open. Proposed: state a burst bound, or deepen the buffer
+     - Fixed in the pages. The ``pxo_pss`` page states the burst bound of the feed
      - None yet
    * - S9
      - ``SLIP`` is not refused during a search
      - Minor
-     - Open
+     - Open. The refusal belongs to the ``SLIP`` register of ``pxo_ctl``
      - None yet
    * - S10
      - The stated search duration bound can be exceeded by about 0.35 ms
      - Minor
-     - Open
+     - Fixed in the pages. The bound is B + 2 periods from ``SRCH_START``, including the wait
+       for the slot alignment
      - None yet
    * - S11
      - The window rule names only ``locked``, but the search block also uses the enable and
        the search-idle state, and the control page is stale about the search ports
      - Minor
-     - Open
+     - Window rule fixed in the architecture page. The ``pxo_ctl`` page is not changed
      - None yet
    * - S12
      - A ``START`` write in the cycle a search ends and a ``SRCH_FRAME`` write in the cycle of
        the realignment are not in the table of requests that meet
      - Minor
-     - Open
+     - Fixed in the pages. Both are in the interface table
      - None yet
    * - S13
      - With L_max = 4 the SSB index of the second half-frame reads 4 too high
      - Minor
-     - Open
+     - Open. The search needs L_max of the band to fold the index and the half-frame
      - None yet
    * - S14
      - Only the 15 kHz part of the frequency offset stays in the NCO after a search
