@@ -20,7 +20,10 @@ Features not built
   they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
   compute the expected values from the unit pages. The bit-true search model
   (``test-model_search``) was written from the pages without the RTL, and the RTL has not been
-  compared with it.
+  compared with it. The pages changed for the review findings S1 to S3, S5 and S6 (restart
+  symbol, skipped and dropped bursts, window-energy threshold, SSS check, one-symbol frequency
+  branch, the wait for the slot alignment), and the model follows them only once its owner
+  has updated it.
 - The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
   ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
   search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it
@@ -47,12 +50,14 @@ Missed targets and unmeasured figures
   2^-12 of the diagonal. The next step is a 19-bit REB word, which still fits the 39-bit macro.
   The budget table was drawn before the model took the three-exponential design profile of the
   channel-estimation page and has not been drawn again.
-- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
+- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) was missed on
   the 300 ns rms, 100 Hz Doppler channel: 169 of 200 on the bit-true model and on its twin
-  (``make model-search``, run as two halves of 100 with the same seeds). AWGN gives 200 of 200.
-  Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
-  keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
-  outside ``make test``.
+  (``make model-search``, run as two halves of 100 with the same seeds), with AWGN at 200 of
+  200. Every failure ended ``NOT_FOUND`` at the first burst that a fade kept below the
+  threshold (review finding S6). The pages now confirm at half the threshold factor and skip a
+  missed burst, and the detector, the SSS check and the frequency branch changed too, but the
+  statistic has not been measured on the new rules, neither on the model nor on the RTL.
+  ``model_search_rate`` is outside ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -78,12 +83,20 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
-  are serious and open: a slot-number write while slots run, a claim in the cycle after a done
-  record, a disable with slots in flight, a confirmation that cuts SSB symbol 5, false
-  acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
-  carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
-  S7 to S14 are open too.
+- Review findings B1, B2 and B4 (buffer ring) and S4 (search) of :doc:`design_review` are
+  serious and open: a slot-number write while slots run, a claim in the cycle after a done
+  record, a disable with slots in flight, and an SSB half a subcarrier off the carrier grid,
+  which ``SSB_CENTER`` cannot describe. The minor findings B6 to B8, S9 (``SLIP`` during a
+  search), S13 (the SSB index with L_max = 4) and S14 are open too. The search fixes S1 to S3
+  and S5 to S7 are shown by the unit tests only, and S8, S10 and S12 are page changes that no
+  test checks.
+- After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
+  the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
+  cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
+  so such a detection confirms a burst only when it lands there and is larger than the
+  burst's own PSS.
+- A search now runs for up to one more SSB period, until the slot alignment, and the REB read
+  port stays with the search for that time.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
