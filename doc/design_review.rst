@@ -326,8 +326,10 @@ Review of the cell search
    * - S13
      - With L_max = 4 the SSB index of the second half-frame reads 4 too high
      - Minor
-     - Open. The search needs L_max of the band to fold the index and the half-frame
-     - None yet
+     - Fixed. ``SRCH_CTRL.LMAX4`` folds the DMRS hypothesis into the SSB index and the
+       half-frame bit (``SRCH_PCI.HALF_FRAME``), and the timing and slot alignment use the
+       folded index
+     - ``sss_unit`` case ``found_lmax4`` (hypothesis 6 read as index 2 of the second half-frame)
    * - S14
      - Only the 15 kHz part of the frequency offset stays in the NCO after a search
      - Minor

@@ -487,7 +487,7 @@ thresholds.
      - 0x0000024C
      - 0 ``START``, write 1 to start a search, reads 1 while it runs. 3:2 ``N_ID2``, 0 to 2
        fixes N_ID(2), 3 allows any. 7:4 ``BURSTS``, 2 to 15. 10:8 ``PERIOD``, SSB period of 5,
-       10, 20, 40, 80 or 160 ms for 0 to 5
+       10, 20, 40, 80 or 160 ms for 0 to 5. 11 ``LMAX4``, the band has at most four SSBs
    * - 0x184
      - ``SRCH_THR``
      - RW
@@ -509,7 +509,8 @@ thresholds.
      - ``SRCH_PCI``
      - RO
      - 0
-     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 21:20 ``N_ID2``
+     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 19 ``HALF_FRAME``, with ``LMAX4`` the half-frame
+       that the PBCH DMRS names. 21:20 ``N_ID2``
    * - 0x194
      - ``SRCH_CFO``
      - RO

@@ -87,9 +87,8 @@ Weaknesses
   serious and open: a slot-number write while slots run, a claim in the cycle after a done
   record, a disable with slots in flight, and an SSB half a subcarrier off the carrier grid,
   which ``SSB_CENTER`` cannot describe. The minor findings B6 to B8, S9 (``SLIP`` during a
-  search), S13 (the SSB index with L_max = 4) and S14 are open too. The search fixes S1 to S3
-  and S5 to S7 are shown by the unit tests only, and S8, S10 and S12 are page changes that no
-  test checks.
+  search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13 are shown by the
+  unit tests only, and S8, S10 and S12 are page changes that no test checks.
 - After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
   the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
   cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,

@@ -245,7 +245,13 @@ it changes:
 - Otherwise T(i) = T(i) + T_b(i), saturating at 2^32 - 1, and Z = Z + X_b(n_b), saturating to
   32 bits per part.
 
-The SSB index is the i with the largest T(i), the lowest winning a tie.
+The hypothesis ī is the i with the largest T(i), the lowest winning a tie. It is the SSB index,
+except with ``SRCH_CTRL.LMAX4`` set: in a band with at most four SSBs the DMRS hypothesis is
+ī = i_SSB + 4 n_hf (TS 38.211 section 7.4.1.4.1), so the SSB index is i = ī mod 4 and the
+half-frame bit is n_hf = floor(ī / 4). Without ``LMAX4``, i = ī and n_hf is reported as 0.
+With ``LMAX4`` and a period of 5 ms the bursts alternate between the half-frames, so their
+metrics fall on ī and ī + 4 and the reported n_hf is the one of the larger sum. Below, the SSB
+index is i, while the coarse phase uses ī.
 
 Fractional frequency offset
 ---------------------------
@@ -261,16 +267,16 @@ Coarse phase
 ~~~~~~~~~~~~
 
 After the PBCH DMRS hypotheses, the processor walks the DMRS REs of symbol 1 once more with the
-chosen SSB index i. For every m from 0 to 59 whose subcarrier k_m lies in 56 to 182, with H_a
+chosen hypothesis ī. For every m from 0 to 59 whose subcarrier k_m lies in 56 to 182, with H_a
 of the SSS detection:
 
 - P = sat(rnd(sum over a of Y_a[1][k_m] conj(H_a[k_m - 56]), 15), 20) for the real and the
   imaginary part, formed exactly as G,
-- V_b = sum over these m of P conj(rho_i(m)), exact.
+- V_b = sum over these m of P conj(rho_ī(m)), exact.
 
-V accumulates like Z, and it also restarts when the SSB index changes:
+V accumulates like Z, and it also restarts when the hypothesis changes:
 
-- For the first processed burst, and whenever n_b differs from n_(b-1) or i_b from i_(b-1),
+- For the first processed burst, and whenever n_b differs from n_(b-1) or ī_b from ī_(b-1),
   V = V_b.
 - Otherwise V = V + V_b, saturating to 32 bits per part.
 
@@ -308,7 +314,7 @@ burst, confirmed or not.
    * - Register
      - Value
    * - ``SRCH_PCI``
-     - PCI = 3 n + u with n the final N_ID(1), the SSB index, u
+     - PCI = 3 n + u with n the final N_ID(1), the SSB index i, n_hf, u
    * - ``SRCH_CFO``
      - ``CFO_HZ``
    * - ``SRCH_CFO_PARTS``

@@ -80,6 +80,7 @@ package pxo_sss_pkg;
     logic [3:0]           bursts;
     logic [2:0]           period;
     logic [1:0]           n_id2_sel;
+    logic                 lmax4;
     logic [PSS_THR_W-1:0] thr;
   } srch_cfg_t;
 

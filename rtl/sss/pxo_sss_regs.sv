@@ -62,7 +62,8 @@ module pxo_sss_regs
         SRCH_CTRL: begin
           win_ctl_rsp.refused = ctl_win_req.write && ctrl_refused;
           win_ctl_rsp.rdata = {
-            21'd0,
+            20'd0,
+            regs_seq_cfg.lmax4,
             regs_seq_cfg.period,
             regs_seq_cfg.bursts,
             regs_seq_cfg.n_id2_sel,
@@ -147,6 +148,7 @@ module pxo_sss_regs
       regs_seq_cfg.bursts    <= SRCH_CTRL_RESET[7:4];
       regs_seq_cfg.period    <= SRCH_CTRL_RESET[10:8];
       regs_seq_cfg.n_id2_sel <= SRCH_CTRL_RESET[3:2];
+      regs_seq_cfg.lmax4     <= SRCH_CTRL_RESET[11];
       regs_seq_cfg.thr       <= SRCH_THR_RESET;
       sfn_q                  <= '0;
       half_q                 <= 1'b0;
@@ -155,6 +157,7 @@ module pxo_sss_regs
         regs_seq_cfg.bursts    <= bursts_field;
         regs_seq_cfg.period    <= period_field;
         regs_seq_cfg.n_id2_sel <= ctl_win_req.wdata[3:2];
+        regs_seq_cfg.lmax4     <= ctl_win_req.wdata[11];
       end
       if (take && (ctl_win_req.addr == SRCH_THR)) begin
         regs_seq_cfg.thr <= ctl_win_req.wdata[PSS_THR_W-1:0];

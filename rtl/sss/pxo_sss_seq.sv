@@ -181,10 +181,18 @@ module pxo_sss_seq
   vec_idx_t                   delta;
   logic        [ N_ID1_W-1:0] n_id1_q;
 
-  assign final_sym = ssb_q[0] ? 4'd8 : 4'd2;
+  assign final_sym   = ssb_q[0] ? 4'd8 : 4'd2;
   assign reduce_unit = $signed(OFFSET_W'(half_frame)) <<< (5'(REDUCE_STEPS - 1) - reduce_step_q);
-  assign delta = (vec_idx_t'(1920 * 32'(proc_seq_result.ssb_idx[2:1]))
-      + (proc_seq_result.ssb_idx[0] ? vec_idx_t'(1107) : vec_idx_t'(285))) << decim_log2;
+  // With at most four SSBs, bit 2 of the DMRS hypothesis is the half-frame
+  logic [2:0] ssb_index;
+  logic       half_frame_bit;
+  logic       half_frame_q;
+
+  assign ssb_index = regs_seq_cfg.lmax4 ? {1'b0, proc_seq_result.ssb_idx[1:0]}
+      : proc_seq_result.ssb_idx;
+  assign half_frame_bit = regs_seq_cfg.lmax4 && proc_seq_result.ssb_idx[2];
+  assign delta = (vec_idx_t'(1920 * 32'(ssb_index[2:1]))
+      + (ssb_index[0] ? vec_idx_t'(1107) : vec_idx_t'(285))) << decim_log2;
 
   // Slot alignment after the final restart
   vec_idx_t                 final_at_q;
@@ -240,6 +248,7 @@ module pxo_sss_seq
       reduce_step_q         <= '0;
       offset_q              <= '0;
       ssb_q                 <= '0;
+      half_frame_q          <= 1'b0;
       n_id1_q               <= '0;
       found_q               <= 1'b0;
       final_at_q            <= '0;
@@ -384,7 +393,8 @@ module pxo_sss_seq
           end else begin
             fin_q         <= FIN_REDUCE;
             reduce_step_q <= '0;
-            ssb_q         <= proc_seq_result.ssb_idx;
+            ssb_q         <= ssb_index;
+            half_frame_q  <= half_frame_bit;
             n_id1_q       <= proc_seq_result.n_id1;
             offset_q      <= $signed(OFFSET_W'(last_at_q - n0_q)) - $signed(OFFSET_W'(delta));
           end
@@ -477,7 +487,9 @@ module pxo_sss_seq
         seq_regs_start <= pss_srch_start;
       end
       if (final_event) begin
-        seq_regs_pci <= {10'd0, n_id2_q, 1'b0, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))};
+        seq_regs_pci <= {
+          10'd0, n_id2_q, half_frame_q, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))
+        };
         seq_regs_cfo <= $unsigned(cfo_hz);
         seq_regs_cfo_parts <= {proc_seq_result.cfo_frac, 13'd0, hyp_q};
         seq_regs_t_off <= $unsigned(32'(offset_q));

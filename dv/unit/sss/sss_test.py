@@ -21,8 +21,8 @@ class CheckError(Exception):
     pass
 
 
-def ctrl(start, n_id2, bursts, period):
-    return start | (n_id2 << 2) | (bursts << 4) | (period << 8)
+def ctrl(start, n_id2, bursts, period, lmax4=0):
+    return start | (n_id2 << 2) | (bursts << 4) | (period << 8) | (lmax4 << 11)
 
 
 class Script:
@@ -51,30 +51,32 @@ class Script:
         self.expect(f"read {addr:x} {value & 0xFFFFFFFF}")
 
 
-def found_case(script, rng, fft_code):
+def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4=0,
+               plan=((40, 3), (None, None), (80, -5))):
     fft = 512 << fft_code
     decim = fft // 128
     cp = 9 * decim
     period = 150 * fft
-    pci, ssb, hyp, u = 3 * 55 + 1, 3, 2, 1
+    hyp, u = 2, pci % 3
+    bursts = len(plan) + 1
     n0 = 2 * fft
     p0 = n0 + 9000
-    script.note("found")
+    script.note(name)
     script.write(THR, 0x0B00, False)
-    script.write(CTRL, ctrl(1, 3, 4, 0), False)
+    script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4), False)
     script.read(STATUS, 1)
     script.write(THR, 0x0900, True)
-    script.write(CTRL, ctrl(1, 3, 4, 0), True)
+    script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4), True)
     script.cmd(f"start {n0}")
     script.cmd(f"tick {n0 + decim}")
     script.cmd(f"det {p0} {u} {hyp} 4660")
     script.expect(f"acq {p0} {u} {hyp}")
     reference = Reference()
     results = None
-    # Burst 1 confirmed 3D late, burst 2 missed, burst 3 confirmed 5D early
     reference_at = p0
     first = True
-    for slot, shift in ((40, 3), (None, None), (80, -5)):
+    confirmed_count = 1
+    for slot, shift in plan:
         predicted = reference_at + period
         if slot is None:
             script.cmd(f"tick {predicted + 271 * decim}")
@@ -95,18 +97,21 @@ def found_case(script, rng, fft_code):
         script.cmd("waitproc")
         first = False
         reference_at = confirmed
-    n1, ssb_found, s_metric, t_metric, frac, sss_pass = results
-    if (3 * n1 + u, ssb_found, sss_pass) != (pci, ssb, 1):
-        raise CheckError(f"reference found PCI {3 * n1 + u} SSB {ssb_found} check {sss_pass}, "
+        confirmed_count += 1
+    n1, hypothesis, s_metric, t_metric, frac, sss_pass = results
+    if (3 * n1 + u, hypothesis, sss_pass) != (pci, ssb, 1):
+        raise CheckError(f"reference found PCI {3 * n1 + u} SSB {hypothesis} check {sss_pass}, "
                          f"sent {pci} {ssb}")
+    ssb_found = hypothesis % 4 if lmax4 else hypothesis
+    half = hypothesis // 4 if lmax4 else 0
     sym = 8 if ssb_found % 2 else 2
     last_at = reference_at
     final_at = last_at + period - cp
     script.expect(f"regrid {final_at} {sym}")
 
     # The search runs until the framer reaches the final restart
-    script.read(STATUS, 2 | (3 << 4))
-    script.read(CTRL, ctrl(1, 3, 4, 0))
+    script.read(STATUS, 2 | (confirmed_count << 4))
+    script.read(CTRL, ctrl(1, 3, bursts, 0, lmax4))
     script.read(PCI, 0)
     script.write(CTRL, ctrl(1, 3, 2, 0), True)
     script.write(FRAME, 100 | (1 << 16), False)
@@ -115,9 +120,9 @@ def found_case(script, rng, fft_code):
     script.expect("done")
     delta = (1920 * (ssb_found // 2) + (1107 if ssb_found % 2 else 285)) * decim
     t_off = (last_at - n0 - delta) % (150 * fft)
-    script.read(STATUS, 3 | (3 << 4))
+    script.read(STATUS, 3 | (confirmed_count << 4))
     script.read(START, n0)
-    script.read(PCI, (3 * n1 + u) | (ssb_found << 16) | (u << 20))
+    script.read(PCI, (3 * n1 + u) | (ssb_found << 16) | (half << 19) | (u << 20))
     script.read(CFO, 15000 * hyp + frac)
     script.read(PARTS, ((frac & 0xFFFF) << 16) | (hyp & 7))
     script.read(T_OFF, t_off)
@@ -126,7 +131,7 @@ def found_case(script, rng, fft_code):
     script.read(PBCH_METRIC, t_metric)
     script.read(ACQ_AT, p0)
     script.read(ACQ_METRIC, 4660)
-    script.read(CTRL, ctrl(0, 3, 4, 0))
+    script.read(CTRL, ctrl(0, 3, bursts, 0, lmax4))
 
     # Slot counter realigned by SRCH_FRAME, counting the slots since the restart
     script.cmd("slotstart")
@@ -260,6 +265,8 @@ def run(args):
     script.cmd("carrier 0 24 300")
     print("building the script")
     truth = found_case(script, rng, 0)
+    found_case(script, rng, 0, name="found_lmax4", pci=3 * 200 + 2, ssb=6, lmax4=1,
+               plan=((60, 1),))
     weak_case(script, rng, 0)
     miss_cases(script, 0)
     with open(stim, "w") as handle:
