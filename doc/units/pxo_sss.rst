@@ -146,9 +146,9 @@ Burst processing
 The grid places the PSS of every burst on symbol 2 of a slot. The PSS symbol of burst b is the
 framer's symbol 2 whose span starts at vector p_b - CP, and ``pxo_sss`` takes its slot number
 from ``fram_trk_sym``. After the confirmation, the processor waits until the symbol table shows
-symbols 2 to 5 of that slot written with that slot number. If they are not all written by the
-tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the burst
-is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS passes
+symbols 2 to 5 of that slot written with that slot number. If it still waits in the cycle of
+the tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the
+burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS passes
 below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
 unchanged, because nothing is accumulated before all four symbols are there.
 

@@ -236,7 +236,6 @@ module pxo_sss_seq
       srch_trk_regrid_valid <= 1'b0;
       srch_trk_regrid       <= '0;
       seq_proc_start        <= 1'b0;
-      seq_proc_drop         <= 1'b0;
       seq_proc_slot         <= '0;
       seq_proc_first        <= 1'b0;
       srch_ctl_done         <= 1'b0;
@@ -256,7 +255,6 @@ module pxo_sss_seq
       srch_trk_acq_valid    <= 1'b0;
       srch_trk_regrid_valid <= 1'b0;
       seq_proc_start        <= 1'b0;
-      seq_proc_drop         <= 1'b0;
       srch_ctl_done         <= 1'b0;
 
       if (regs_seq_start) begin
@@ -363,7 +361,6 @@ module pxo_sss_seq
         if (proc_late) begin
           proc_timed_q <= 1'b0;
           if (proc_seq_waiting) begin
-            seq_proc_drop <= 1'b1;
             proc_active_q <= 1'b0;
           end
         end
@@ -507,5 +504,8 @@ module pxo_sss_seq
   assign srch_ctl_busy    = running;
   assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running;
   assign seq_proc_n_id2   = n_id2_q;
+
+  // Drop in the cycle of the deadline tick, so that a burst cannot start while it is dropped
+  assign seq_proc_drop    = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
 
 endmodule
