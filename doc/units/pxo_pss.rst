@@ -340,8 +340,9 @@ Checks
 
 ``pxo_pss_chk`` checks that the start vector index is a multiple of N, that ticks come in order
 and one per decimated sample, that no tick or detection leaves while ``srch_pss_run`` is low,
-that a detection's ``pss_at`` follows from its tick, that the vectors come at least three
-cycles apart while the unit runs, and that the hypothesis is -2 to 2.
+that a detection's ``pss_at`` follows from its tick, that every detection after the first of a
+run has the first one's N_ID(2), that the vectors come at least three cycles apart while the
+unit runs, and that the hypothesis is -2 to 2.
 
 Special cases
 -------------

@@ -93,6 +93,27 @@ module pxo_pss_chk
       pss_srch_det.cfo_hyp
   ) <= 3'sd2));
 
+  // After the first detection of a run, every detection has its N_ID(2)
+  logic       det_seen_q;
+  logic [1:0] det_n_id2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_seen_q  <= 1'b0;
+      det_n_id2_q <= '0;
+    end else if (!running) begin
+      det_seen_q <= 1'b0;
+    end else if (pss_srch_det_valid && !det_seen_q) begin
+      det_seen_q  <= 1'b1;
+      det_n_id2_q <= pss_srch_det.n_id2;
+    end
+  end
+
+  det_same_n_id2_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (pss_srch_det_valid && det_seen_q && $past(
+      running
+  )) |-> (pss_srch_det.n_id2 == det_n_id2_q));
+
   // Vectors come at least three cycles apart while the unit runs
   vector_spacing_a :
   assert property (@(posedge clk) disable iff (!rst_n)
