@@ -640,7 +640,7 @@ the slot counter aligned and no slot has started on provisional numbers.
 The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
 starts after the search is the slot after the one holding the first SSB after the search, and
 it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
-``SRCH_FRAME`` while the status is FOUND realigns the counter at once, counting the slots that
+``SRCH_FRAME`` while the status is FOUND realigns the counter in the next cycle, counting the slots that
 have started since.
 
 .. list-table:: Search requests that meet other events
@@ -663,7 +663,7 @@ have started since.
      - Every search register returns to its reset value, STATE IDLE
    * - Samples faster than the real rate, or bunched beyond the bound of :doc:`units/pxo_pss`
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
-   * - ``SRCH_FRAME`` write in the cycle a slot starts
+   * - ``SRCH_FRAME`` write in the cycle a slot starts, or in the cycle before
      - The starting slot takes the old number, and the slot after it follows the new value
    * - ``SRCH_FRAME`` write in the cycle of the slot alignment
      - The alignment uses the written value

@@ -174,9 +174,8 @@ about 5 dB above it on one burst without fading.
 
 When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
 for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
-reports the span of that restart. The slot counter is loaded in the cycle of that report, and
-from the next cycle on the status reads ``FOUND`` with the result registers written, as
-``srch_ctl_done`` pulses. So no slot starts between the end of the search and the alignment, and
+reports the span of that restart. In the cycle after that report the slot counter is loaded,
+``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written. So no slot starts between the end of the search and the alignment, and
 the first descriptor that firmware pushes after ``SEARCH_DONE`` meets the aligned slot
 numbers.
 
@@ -338,15 +337,16 @@ PSS of the next burst after the search, now with its true symbol number. The ref
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
 
-When the framer reports the span that starts at a_f, the search ends ``FOUND`` and ``pxo_sss``
-loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because the restart closes
-the slot in progress without a start and the next slot start is the slot after the reference
-slot. A ``SRCH_FRAME`` write in that cycle is used for R. At every later write of
-``SRCH_FRAME`` while the status is ``FOUND``, it loads (R + 1 + K) mod 20,480, where K is the
-number of slot starts since a_f, counting one in the cycle of the write. The load takes effect
-in the cycle of the write, with the rules of an ``ABS_SLOT`` write, so a slot that starts in
-that cycle takes the old number. Firmware that learns the SFN from the PBCH later writes
-``SRCH_FRAME`` then.
+When the framer reports the span that starts at a_f, the search ends ``FOUND``, and in the next
+cycle ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because
+the restart closes the slot in progress without a start and the next slot start is the slot
+after the reference slot. A ``SRCH_FRAME`` write in the cycle of the report is used for R. At
+every later write of ``SRCH_FRAME`` while the status is ``FOUND``, it loads
+(R + 1 + K) mod 20,480 in the cycle after the write, where K is the number of slot starts since
+a_f up to and including the cycle of the load. Every load has the rules of an ``ABS_SLOT``
+write, so a slot that starts in the cycle of the load takes the old number. The load is
+registered so that the write data do not reach ``pxo_ctl`` in the cycle of the access. Firmware
+that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
 
 Schedule
 --------

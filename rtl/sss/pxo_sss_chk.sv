@@ -40,10 +40,8 @@ module pxo_sss_chk
       srch_ctl_busy
   ));
 
-  // The slot alignment is the last cycle of a found search
   slot_after_search_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (srch_ctl_slot_valid && srch_ctl_busy) |=> srch_ctl_done && !srch_ctl_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) srch_ctl_slot_valid |-> !srch_ctl_busy);
 
   // REB reads only while the search owns the port, held until accepted
   read_while_running_a :

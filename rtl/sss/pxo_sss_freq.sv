@@ -20,6 +20,7 @@ module pxo_sss_freq
 
   typedef enum logic [2:0] {
     F_IDLE,
+    F_LOAD,
     F_ROTATE,
     F_VECTOR,
     F_BRANCH,
@@ -113,10 +114,11 @@ module pxo_sss_freq
       case (state_q)
         F_IDLE: begin
           if (proc_freq_start) begin
-            state_q  <= F_ROTATE;
+            state_q  <= F_LOAD;
             second_q <= 1'b0;
           end
         end
+        F_LOAD:   state_q <= F_ROTATE;
         F_ROTATE: begin
           if (step_q == 4'(CORDIC_STEPS - 1)) begin
             state_q <= second_q ? F_BRANCH : F_VECTOR;
@@ -150,8 +152,10 @@ module pxo_sss_freq
     if ((state_q == F_IDLE) && proc_freq_start) begin
       z_q <= z_next;
       v_q <= v_next;
+    end
+    if (state_q == F_LOAD) begin
       step_q <= '0;
-      {cx_q, cy_q, theta_q} <= cordic_load(z_next);
+      {cx_q, cy_q, theta_q} <= cordic_load(z_q);
     end
     if (state_q == F_VECTOR) begin
       phi_q <= theta_q;

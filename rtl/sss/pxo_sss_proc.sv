@@ -42,6 +42,7 @@ module pxo_sss_proc
     S_SUM,
     S_ROUND,
     S_ACCUMULATE,
+    S_SELECT,
     S_SQUARE,
     S_FETCH,
     S_UPDATE,
@@ -209,6 +210,7 @@ module pxo_sss_proc
   logic                 s_re;
   logic   [N_ID1_W-1:0] s_raddr;
   logic   [    S_W-1:0] s_rdata;
+  sss_x_t               lane_sel_q;
   logic   [  2*X_W-1:0] sq_re_q;
   logic   [  2*X_W-1:0] sq_im_q;
   logic   [    S_W-1:0] s_burst_q;
@@ -339,11 +341,26 @@ module pxo_sss_proc
   logic [S_SUM_W-1:0] best_share_q;
   logic               share_pass_q;
 
+  // Add each written metric a cycle later, off the path from the register file
+  logic               s_added_q;
+  logic [    S_W-1:0] s_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_added_q <= 1'b0;
+    end else begin
+      s_added_q <= (state_q == S_UPDATE);
+    end
+  end
+
   always_ff @(posedge clk) begin
+    if (state_q == S_UPDATE) begin
+      s_written_q <= s_new;
+    end
     if (state_q == P_WAIT) begin
       s_total_q <= '0;
-    end else if (state_q == S_UPDATE) begin
-      s_total_q <= s_total_q + S_SUM_W'(s_new);
+    end else if (s_added_q) begin
+      s_total_q <= s_total_q + S_SUM_W'(s_written_q);
     end
     if (state_q == F_FREQ) begin
       best_share_q <= S_SUM_W'(best_s_q) * S_SUM_W'(S_SHARE);
@@ -431,13 +448,14 @@ module pxo_sss_proc
 
         S_ACCUMULATE: begin
           if (seq_m_q == SEQ_W'(SEQ_LEN - 1)) begin
-            state_q <= S_SQUARE;
+            state_q <= S_SELECT;
           end else begin
             state_q <= S_READ_PSS;
           end
         end
 
-        // Square, fetch and update one lane's metric
+        // Select, square, fetch and update one lane's metric
+        S_SELECT: state_q <= S_SQUARE;
         S_SQUARE: state_q <= S_FETCH;
         S_FETCH:  state_q <= S_UPDATE;
 
@@ -446,7 +464,7 @@ module pxo_sss_proc
             best_set_q <= 1'b1;
           end
           if (lane_q != SSS_LANE_W'(SSS_LANES - 1)) begin
-            state_q <= S_SQUARE;
+            state_q <= S_SELECT;
           end else if (pass_q != SSS_PASS_W'(SSS_PASSES - 1)) begin
             state_q <= S_READ_PSS;
           end else begin
@@ -701,9 +719,12 @@ module pxo_sss_proc
 
   // Square a lane, round, and keep the running best
   always_ff @(posedge clk) begin
+    if (state_q == S_SELECT) begin
+      lane_sel_q <= lane_x_q[lane_q];
+    end
     if (state_q == S_SQUARE) begin
-      sq_re_q <= $unsigned((2 * X_W)'(lane_x_q[lane_q].re) * (2 * X_W)'(lane_x_q[lane_q].re));
-      sq_im_q <= $unsigned((2 * X_W)'(lane_x_q[lane_q].im) * (2 * X_W)'(lane_x_q[lane_q].im));
+      sq_re_q <= $unsigned((2 * X_W)'(lane_sel_q.re) * (2 * X_W)'(lane_sel_q.re));
+      sq_im_q <= $unsigned((2 * X_W)'(lane_sel_q.im) * (2 * X_W)'(lane_sel_q.im));
     end
     if (state_q == S_FETCH) begin
       s_burst_q <= S_W'(((2 * X_W + 1)'(sq_re_q) + (2 * X_W + 1)'(sq_im_q)

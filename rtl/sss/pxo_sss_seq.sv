@@ -76,16 +76,17 @@ module pxo_sss_seq
   localparam int unsigned LOAD_SYM = 7;
   localparam int unsigned PROC_WAIT = 2048;
 
-  // Vector counts of the carrier: D, CP, T and the half-frame
-  logic [4:0] decim_log2;
-  vec_idx_t cyclic_prefix;
-  vec_idx_t period;
-  vec_idx_t half_frame;
+  // Vector counts of the carrier: D, CP, T and the half-frame. They are registered, because
+  // the carrier and the period are stable long before a search can start.
+  logic [ 4:0] decim_log2;
   logic [12:0] period_units;
-
-  assign decim_log2    = 5'd2 + 5'(ctl_fft_size);
-  assign cyclic_prefix = vec_idx_t'(9) << decim_log2;
-  assign half_frame    = vec_idx_t'(19200) << decim_log2;
+  vec_idx_t    period;
+  vec_idx_t    period_less_cp;
+  vec_idx_t    half_frame;
+  vec_idx_t    confirm_wait;
+  vec_idx_t    confirm_span;
+  vec_idx_t    load_ahead;
+  vec_idx_t    proc_wait;
 
   always_comb begin
     case (regs_seq_cfg.period)
@@ -98,7 +99,28 @@ module pxo_sss_seq
     endcase
   end
 
-  assign period = vec_idx_t'(period_units) << (decim_log2 + 5'd7);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decim_log2     <= '0;
+      period         <= '0;
+      period_less_cp <= '0;
+      half_frame     <= '0;
+      confirm_wait   <= '0;
+      confirm_span   <= '0;
+      load_ahead     <= '0;
+      proc_wait      <= '0;
+    end else begin
+      decim_log2 <= 5'd2 + 5'(ctl_fft_size);
+      period <= vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size));
+      period_less_cp <= (vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size)))
+          - (vec_idx_t'(9) << (5'd2 + 5'(ctl_fft_size)));
+      half_frame <= vec_idx_t'(19200) << (5'd2 + 5'(ctl_fft_size));
+      confirm_wait <= vec_idx_t'(CONFIRM_WAIT) << (5'd2 + 5'(ctl_fft_size));
+      confirm_span <= vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size));
+      load_ahead <= vec_idx_t'(LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
+      proc_wait <= vec_idx_t'(PROC_WAIT) << (5'd2 + 5'(ctl_fft_size));
+    end
+  end
 
   // The metrics and slips are for the registers and tracking, not for the sequence
   logic unused_fields;
@@ -152,7 +174,7 @@ module pxo_sss_seq
   logic     proc_before;
 
   assign acq_deadline = n0_q + (period << 1);
-  assign confirm_deadline = predicted_q + (vec_idx_t'(CONFIRM_WAIT) << decim_log2);
+  assign confirm_deadline = predicted_q + confirm_wait;
   // A tick is before a deadline when their difference is negative as a 32-bit number
   assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
   assign confirm_before = (pss_srch_tick.at - confirm_deadline) >= 32'h8000_0000;
@@ -160,9 +182,9 @@ module pxo_sss_seq
   assign acq_late = pss_srch_tick_valid && start_seen_q && !acq_before;
   assign confirm_late = pss_srch_tick_valid && confirm_open_q && !confirm_before;
   assign proc_late = pss_srch_tick_valid && proc_timed_q && !proc_before;
-  assign det_offset = pss_srch_det.pss_at - predicted_q + (vec_idx_t'(CONFIRM_SPAN) << decim_log2);
+  assign det_offset = pss_srch_det.pss_at - predicted_q + confirm_span;
   assign det_match = pss_srch_det_valid && confirm_open_q && (pss_srch_det.n_id2 == n_id2_q)
-      && (det_offset <= (vec_idx_t'(2 * CONFIRM_SPAN) << decim_log2));
+      && (det_offset <= (confirm_span << 1));
   assign last_burst = (burst_q == regs_seq_cfg.bursts - 1'b1);
 
   // Final steps after the last burst
@@ -186,7 +208,7 @@ module pxo_sss_seq
   // With at most four SSBs, bit 2 of the DMRS hypothesis is the half-frame
   logic [2:0] ssb_index;
   logic       half_frame_bit;
-  logic       half_frame_q;
+  logic       hf_bit_q;
 
   assign ssb_index = regs_seq_cfg.lmax4 ? {1'b0, proc_seq_result.ssb_idx[1:0]}
       : proc_seq_result.ssb_idx;
@@ -247,7 +269,7 @@ module pxo_sss_seq
       reduce_step_q         <= '0;
       offset_q              <= '0;
       ssb_q                 <= '0;
-      half_frame_q          <= 1'b0;
+      hf_bit_q              <= 1'b0;
       n_id1_q               <= '0;
       found_q               <= 1'b0;
       final_at_q            <= '0;
@@ -297,7 +319,7 @@ module pxo_sss_seq
             hyp_q <= pss_srch_det.cfo_hyp;
             last_at_q <= pss_srch_det.pss_at;
             predicted_q <= pss_srch_det.pss_at + period;
-            span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
+            span_q <= pss_srch_det.pss_at + period_less_cp;
             slot_seen_q <= 1'b0;
             burst_q <= 4'd1;
             confirm_open_q <= 1'b1;
@@ -336,24 +358,21 @@ module pxo_sss_seq
             seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
             last_at_q <= pss_srch_det.pss_at;
             predicted_q <= pss_srch_det.pss_at + period;
-            span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
+            span_q <= pss_srch_det.pss_at + period_less_cp;
             srch_trk_regrid_valid <= 1'b1;
-            srch_trk_regrid <= '{
-                at: pss_srch_det.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2),
-                sym: SYM_W'(LOAD_SYM)
-            };
+            srch_trk_regrid <= '{at: pss_srch_det.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
             if (slot_seen_q && !proc_active_q) begin
               seq_proc_start  <= 1'b1;
               seq_proc_slot   <= slot_q;
               seq_proc_first  <= (processed_q == '0);
               proc_active_q   <= 1'b1;
               proc_timed_q    <= 1'b1;
-              proc_deadline_q <= pss_srch_det.pss_at + (vec_idx_t'(PROC_WAIT) << decim_log2);
+              proc_deadline_q <= pss_srch_det.pss_at + proc_wait;
             end
           end else begin
             last_at_q   <= predicted_q;
             predicted_q <= predicted_q + period;
-            span_q      <= predicted_q + period - cyclic_prefix;
+            span_q      <= predicted_q + period_less_cp;
           end
         end
 
@@ -391,7 +410,7 @@ module pxo_sss_seq
             fin_q         <= FIN_REDUCE;
             reduce_step_q <= '0;
             ssb_q         <= ssb_index;
-            half_frame_q  <= half_frame_bit;
+            hf_bit_q      <= half_frame_bit;
             n_id1_q       <= proc_seq_result.n_id1;
             offset_q      <= $signed(OFFSET_W'(last_at_q - n0_q)) - $signed(OFFSET_W'(delta));
           end
@@ -415,9 +434,9 @@ module pxo_sss_seq
           fin_q                 <= FIN_IDLE;
           srch_pss_run          <= 1'b0;
           align_wait_q          <= 1'b1;
-          final_at_q            <= last_at_q + period - cyclic_prefix;
+          final_at_q            <= last_at_q + period_less_cp;
           srch_trk_regrid_valid <= 1'b1;
-          srch_trk_regrid       <= '{at: last_at_q + period - cyclic_prefix, sym: final_sym};
+          srch_trk_regrid       <= '{at: last_at_q + period_less_cp, sym: final_sym};
         end
         if (final_event) begin
           align_wait_q  <= 1'b0;
@@ -447,11 +466,36 @@ module pxo_sss_seq
     end
   end
 
-  // The load meets a slot start in the same cycle as an ABS_SLOT write would
-  assign srch_ctl_slot_valid = final_event || (found_q && final_seen_q && regs_seq_frame_write);
-  assign srch_ctl_slot = final_event ? reference + 1'b1
-      : (next_sum >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD))
-      ? abs_slot_t'(next_sum - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) : abs_slot_t'(next_sum);
+  // Register the slot load, so that a SRCH_FRAME write does not reach pxo_ctl in its own cycle.
+  // A slot start in the cycle of the load adds one, as it would to an ABS_SLOT write.
+  logic                     slot_load_q;
+  abs_slot_t                slot_value_q;
+  abs_slot_t                slot_value_next_q;
+  logic                     slot_load;
+  logic      [ABS_SLOT_W:0] load_sum;
+  abs_slot_t                load_value;
+
+  assign slot_load = final_event || (found_q && final_seen_q && regs_seq_frame_write);
+  assign load_sum = final_event ? (ABS_SLOT_W + 1)'(reference) + 16'd1 : next_sum;
+  assign load_value = (load_sum >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD))
+      ? abs_slot_t'(load_sum - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) : abs_slot_t'(load_sum);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_load_q       <= 1'b0;
+      slot_value_q      <= '0;
+      slot_value_next_q <= '0;
+    end else begin
+      slot_load_q <= slot_load && ctl_dp_enable && !ctl_dp_clear;
+      if (slot_load) begin
+        slot_value_q <= load_value;
+        slot_value_next_q <= (load_value == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : load_value + 1'b1;
+      end
+    end
+  end
+
+  assign srch_ctl_slot_valid = slot_load_q;
+  assign srch_ctl_slot       = fram_ctl_slot_start ? slot_value_next_q : slot_value_q;
 
   // Results
   logic signed [31:0] cfo_hz;
@@ -485,7 +529,7 @@ module pxo_sss_seq
       end
       if (final_event) begin
         seq_regs_pci <= {
-          10'd0, n_id2_q, half_frame_q, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))
+          10'd0, n_id2_q, hf_bit_q, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))
         };
         seq_regs_cfo <= $unsigned(cfo_hz);
         seq_regs_cfo_parts <= {proc_seq_result.cfo_frac, 13'd0, hyp_q};

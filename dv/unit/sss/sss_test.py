@@ -116,8 +116,8 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     script.write(CTRL, ctrl(1, 3, 2, 0), True)
     script.write(FRAME, 100 | (1 << 16), False)
     script.cmd(f"span {sym} {final_at} 9")
-    script.expect(f"slot {20 * 100 + 10 + ssb_found // 2 + 1}")
     script.expect("done")
+    script.expect(f"slot {20 * 100 + 10 + ssb_found // 2 + 1}")
     delta = (1920 * (ssb_found // 2) + (1107 if ssb_found % 2 else 285)) * decim
     t_off = (last_at - n0 - delta) % (150 * fft)
     script.read(STATUS, 3 | (confirmed_count << 4))
@@ -136,8 +136,8 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     # Slot counter realigned by SRCH_FRAME, counting the slots since the restart
     script.cmd("slotstart")
     script.cmd("slotstart")
-    script.expect(f"slot {(20 * 1023 + ssb_found // 2 + 1 + 2) % 20480}")
     script.write(FRAME, 1023, False)
+    script.expect(f"slot {(20 * 1023 + ssb_found // 2 + 1 + 2) % 20480}")
     script.read(FRAME, 1023)
     return dict(pci=pci, ssb=ssb, cfo=15000 * hyp + frac)
 
