@@ -640,8 +640,8 @@ the slot counter aligned and no slot has started on provisional numbers.
 The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
 starts after the search is the slot after the one holding the first SSB after the search, and
 it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
-``SRCH_FRAME`` while the status is FOUND realigns the counter in the next cycle, counting the slots that
-have started since.
+``SRCH_FRAME`` while the status is FOUND realigns the counter in the next cycle, counting the
+slots that have started since.
 
 .. list-table:: Search requests that meet other events
    :header-rows: 1
