@@ -70,10 +70,9 @@ Missed targets and unmeasured figures
   on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_eq``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and
   ``pxo_reb`` with at least 357 ps of slack. ``pxo_chest`` fails by 216 ps on 79 endpoints in
   ``u_noise`` (a shift and a long adder into ``nv_q`` in one stage, and a ROM row into a
-  multiplier into ``product_q``), in one attempt. ``pxo_pss`` failed by 155.8 ns on unbuffered
-  enables with thousands of loads before its pipeline enables were dropped; after that its
-  mixer, detector and combiner meet, ``pxo_pss_fir`` fails by 16.5 ns on the update enable of
-  its accumulators, and the whole unit was not synthesized again. ``pxo_mmse`` has no result:
+  multiplier into ``product_q``), in one attempt. ``pxo_pss`` meets setup with 271 ps of slack
+  (``make synth-pxo_pss``) since the accumulators of ``pxo_pss_fir`` lost their shared update
+  enable, which failed by 16.5 ns. ``pxo_mmse`` has no result:
   Yosys was stopped for lack of memory three times on the loaded machine. The whole-design run
   of ``make synth`` has not finished, so the paths between units are not timed and the hour
   that it must stay under is not shown. These figures exclude wires and the clock tree.
