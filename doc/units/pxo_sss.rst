@@ -148,8 +148,8 @@ framer's symbol 2 whose span starts at vector p_b - CP, and ``pxo_sss`` takes it
 from ``fram_trk_sym``. After the confirmation, the processor waits until the symbol table shows
 symbols 2 to 5 of that slot written with that slot number. If it still waits in the cycle of
 the tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the
-burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS passes
-below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
+burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS
+passes below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
 unchanged, because nothing is accumulated before all four symbols are there.
 
 Bursts are processed in order. Burst 0 is never processed, so a search of B bursts accumulates
@@ -160,9 +160,8 @@ End
 ~~~
 
 The bursts end when burst B - 1 has been missed, dropped or processed and no earlier burst is
-still being processed. The search then ends
-``NOT_FOUND`` unless at least one burst has been processed and the SSS check holds for the
-results of the last processed burst:
+still being processed. The search then ends ``NOT_FOUND`` unless at least one burst has been
+processed and the SSS check holds for the results of the last processed burst:
 
   21 S(n) > sum over n' = 0 to 335 of S(n'),
 
@@ -175,9 +174,10 @@ about 5 dB above it on one burst without fading.
 When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
 for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
 reports the span of that restart. In the cycle after that report the slot counter is loaded,
-``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written. So no slot starts between the end of the search and the alignment, and
-the first descriptor that firmware pushes after ``SEARCH_DONE`` meets the aligned slot
-numbers.
+``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written.
+Slots that start during the wait carry provisional numbers, but no descriptor can be pushed
+while the search runs, so the first descriptor that firmware pushes after ``SEARCH_DONE``
+meets the aligned slot numbers.
 
 A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
 its result registers read zero. The burst processor stops whenever the search does not run, so
@@ -190,7 +190,8 @@ Y_a[l][k] is the REB value (the 16-bit mantissas, exponents ignored) of antenna 
 l (framer symbol 2 + l) and SSB subcarrier k (0 to 239), which is carrier subcarrier
 ``SSB_CENTER`` - 120 + k. The FFT normalizes every symbol to the same output level, so the
 mantissas of different symbols and bursts carry comparable weight. The reads of one burst are
-the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2) and the 144 PBCH DMRS REs.
+the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2), the 144 PBCH DMRS REs, and the
+PSS and DMRS REs of the about 32 subcarriers of the coarse phase.
 
 SSS detection
 -------------
