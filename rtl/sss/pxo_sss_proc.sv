@@ -44,6 +44,7 @@ module pxo_sss_proc
     S_ACCUMULATE,
     S_SELECT,
     S_SQUARE,
+    S_SQUARE_SUM,
     S_FETCH,
     S_UPDATE,
     B_START,
@@ -204,23 +205,27 @@ module pxo_sss_proc
   end
 
   // Accumulated SSS metrics
-  logic                 s_we;
-  logic   [N_ID1_W-1:0] s_waddr;
-  logic   [    S_W-1:0] s_wdata;
-  logic                 s_re;
-  logic   [N_ID1_W-1:0] s_raddr;
-  logic   [    S_W-1:0] s_rdata;
-  sss_x_t               lane_sel_q;
-  logic   [  2*X_W-1:0] sq_re_q;
-  logic   [  2*X_W-1:0] sq_im_q;
-  logic   [    S_W-1:0] s_burst_q;
-  logic   [    S_W-1:0] s_new;
-  logic   [      S_W:0] s_sum;
-  logic   [N_ID1_W-1:0] lane_id;
-  logic   [    S_W-1:0] best_s_q;
-  logic   [N_ID1_W-1:0] best_n_q;
-  sss_x_t               best_x_q;
-  logic                 best_set_q;
+  logic                      s_we;
+  logic        [N_ID1_W-1:0] s_waddr;
+  logic        [    S_W-1:0] s_wdata;
+  logic                      s_re;
+  logic        [N_ID1_W-1:0] s_raddr;
+  logic        [    S_W-1:0] s_rdata;
+  sss_x_t                    lane_sel_q;
+  logic signed [      X_W:0] sq_high_re_q;
+  logic signed [      X_W:0] sq_high_im_q;
+  sss_x_t                    sq_cross_q;
+  sss_x_t                    sq_low_q;
+  logic        [  2*X_W-1:0] sq_re_q;
+  logic        [  2*X_W-1:0] sq_im_q;
+  logic        [    S_W-1:0] s_burst_q;
+  logic        [    S_W-1:0] s_new;
+  logic        [      S_W:0] s_sum;
+  logic        [N_ID1_W-1:0] lane_id;
+  logic        [    S_W-1:0] best_s_q;
+  logic        [N_ID1_W-1:0] best_n_q;
+  sss_x_t                    best_x_q;
+  logic                      best_set_q;
 
   assign lane_id = N_ID1_W'(32'(pass_q) * SSS_LANES + 32'(lane_q));
   assign s_sum   = (S_W + 1)'(s_rdata) + (S_W + 1)'(s_burst_q);
@@ -456,8 +461,9 @@ module pxo_sss_proc
 
         // Select, square, fetch and update one lane's metric
         S_SELECT: state_q <= S_SQUARE;
-        S_SQUARE: state_q <= S_FETCH;
-        S_FETCH:  state_q <= S_UPDATE;
+        S_SQUARE: state_q <= S_SQUARE_SUM;
+        S_SQUARE_SUM: state_q <= S_FETCH;
+        S_FETCH: state_q <= S_UPDATE;
 
         S_UPDATE: begin
           if (!best_set_q || (s_new > best_s_q)) begin
@@ -722,9 +728,41 @@ module pxo_sss_proc
     if (state_q == S_SELECT) begin
       lane_sel_q <= lane_x_q[lane_q];
     end
+    // Square in two stages: x = 2^13 h + l with l unsigned gives
+    // x^2 = 2^26 h^2 + 2^14 h l + l^2
     if (state_q == S_SQUARE) begin
-      sq_re_q <= $unsigned((2 * X_W)'(lane_sel_q.re) * (2 * X_W)'(lane_sel_q.re));
-      sq_im_q <= $unsigned((2 * X_W)'(lane_sel_q.im) * (2 * X_W)'(lane_sel_q.im));
+      sq_high_re_q <= (X_W + 1)'($signed(
+          lane_sel_q.re[X_W-1:13]
+      ) * $signed(
+          lane_sel_q.re[X_W-1:13]
+      ));
+      sq_high_im_q <= (X_W + 1)'($signed(
+          lane_sel_q.im[X_W-1:13]
+      ) * $signed(
+          lane_sel_q.im[X_W-1:13]
+      ));
+      sq_cross_q.re <= X_W'($signed(
+          lane_sel_q.re[X_W-1:13]
+      ) * $signed(
+          {1'b0, lane_sel_q.re[12:0]}
+      ));
+      sq_cross_q.im <= X_W'($signed(
+          lane_sel_q.im[X_W-1:13]
+      ) * $signed(
+          {1'b0, lane_sel_q.im[12:0]}
+      ));
+      sq_low_q.re <= $signed(X_W'(lane_sel_q.re[12:0] * lane_sel_q.re[12:0]));
+      sq_low_q.im <= $signed(X_W'(lane_sel_q.im[12:0] * lane_sel_q.im[12:0]));
+    end
+    if (state_q == S_SQUARE_SUM) begin
+      sq_re_q <= $unsigned(
+          ((2 * X_W)'(sq_high_re_q) <<< 26) + ((2 * X_W)'(sq_cross_q.re) <<< 14)
+          + (2 * X_W)'(sq_low_q.re)
+      );
+      sq_im_q <= $unsigned(
+          ((2 * X_W)'(sq_high_im_q) <<< 26) + ((2 * X_W)'(sq_cross_q.im) <<< 14)
+          + (2 * X_W)'(sq_low_q.im)
+      );
     end
     if (state_q == S_FETCH) begin
       s_burst_q <= S_W'(((2 * X_W + 1)'(sq_re_q) + (2 * X_W + 1)'(sq_im_q)
