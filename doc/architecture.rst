@@ -65,7 +65,7 @@ Units
      - 16 complex MACs per clock, one decimated sample per 96 clocks
    * - ``pxo_sss``
      - Search sequence and registers, SSS and PBCH DMRS detection, accumulation over bursts
-     - One burst in about 50,300 clocks
+     - One burst in about 50,900 clocks
    * - ``pxo_trk``
      - Acquisition loads of the NCO and the grid (the loops are not built)
      - 
