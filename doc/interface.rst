@@ -492,7 +492,7 @@ thresholds.
      - 0x0000024C
      - 0 ``START``, write 1 to start a search, reads 1 while it runs. 3:2 ``N_ID2``, 0 to 2
        fixes N_ID(2), 3 allows any. 7:4 ``BURSTS``, 2 to 15. 10:8 ``PERIOD``, SSB period of 5,
-       10, 20, 40, 80 or 160 ms for 0 to 5
+       10, 20, 40, 80 or 160 ms for 0 to 5. 11 ``LMAX4``, the band has at most four SSBs
    * - 0x184
      - ``SRCH_THR``
      - RW
@@ -502,8 +502,9 @@ thresholds.
      - ``SRCH_STATUS``
      - RO
      - 0
-     - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM, 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4
-       ``BURSTS_SEEN``, bursts detected so far. 8 ``RATE_ERROR``
+     - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM (bursts and the wait for the slot
+       alignment), 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4 ``BURSTS_SEEN``, bursts detected so
+       far. 8 ``RATE_ERROR``
    * - 0x18C
      - ``SRCH_START``
      - RO
@@ -513,7 +514,8 @@ thresholds.
      - ``SRCH_PCI``
      - RO
      - 0
-     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 21:20 ``N_ID2``
+     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 19 ``HALF_FRAME``, with ``LMAX4`` the half-frame
+       that the PBCH DMRS names. 21:20 ``N_ID2``
    * - 0x194
      - ``SRCH_CFO``
      - RO
@@ -533,7 +535,8 @@ thresholds.
      - ``SRCH_PSS_AT``
      - RO
      - 0
-     - Vector index of the first useful sample of the last confirmed PSS
+     - Vector index of the first useful sample of the PSS of the last burst, confirmed or
+       predicted
    * - 0x1A4
      - ``SRCH_FRAME``
      - RW
@@ -630,24 +633,29 @@ Firmware sets ``CARRIER`` and ``SSB_CENTER`` (the carrier subcarrier of subcarri
 SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number of bursts, the
 SSB period and the N_ID(2) selection. The samples must then arrive at the carrier's real rate,
 one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
-per sample. The first detected burst acquires timing and frequency, and each later burst is
-predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. So a
-search of B bursts accumulates B - 1 SSBs. A search lasts at most B + 1 periods.
+per sample. Bursts in the feed are allowed only within the bound of the ``pxo_pss`` page. The
+first detected burst acquires timing and frequency, and each later burst is
+predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. A
+burst that is not confirmed is skipped, so a search of B bursts accumulates up to B - 1 SSBs.
+A search lasts at most B + 2 periods from ``SRCH_START``, the last one being the wait for the
+slot alignment of a found cell.
 
 At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
 FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
 and leaves the NCO corrected and the symbol grid on the cell's true symbol numbers. The result
 values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
 :doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when no PSS is detected
-within two periods of the start or a predicted burst is not confirmed, and its result registers
-read zero.
+within two periods of the start, when no later burst could be confirmed and processed, or when
+the SSS metric does not stand out from the other hypotheses, and its result registers read
+zero. A found cell ends the search only at the slot alignment, so ``SEARCH_DONE`` comes with
+the slot counter aligned and no slot has started on provisional numbers.
 
 The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
 starts after the search is the slot after the one holding the first SSB after the search, and
 it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
-``SRCH_FRAME`` while the status is FOUND realigns the counter at once, counting the slots that
-have started since. Both loads renumber the slots, with the consequences given in `Slot
-numbering`_, and a ``SRCH_FRAME`` write is refused while a slot is in flight.
+``SRCH_FRAME`` while the status is FOUND realigns the counter in the next cycle, counting the
+slots that have started since. Both loads renumber the slots, with the consequences given in
+`Slot numbering`_, and a ``SRCH_FRAME`` write is refused while a slot is in flight.
 
 .. list-table:: Search requests that meet other events
    :header-rows: 1
@@ -667,12 +675,16 @@ numbering`_, and a ``SRCH_FRAME`` write is refused while a slot is in flight.
        its outcome
    * - Hardware reset while a search runs
      - Every search register returns to its reset value, STATE IDLE
-   * - Samples faster than the real rate
+   * - Samples faster than the real rate, or bunched beyond the bound of :doc:`units/pxo_pss`
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
    * - ``SRCH_FRAME`` write while slots are in flight
      - ``pslverr``, the counter and ``SRCH_FRAME`` keep their values
-   * - ``SRCH_FRAME`` write in the cycle a slot starts
+   * - ``SRCH_FRAME`` write in the cycle a slot starts, or in the cycle before
      - The starting slot takes the old number, and the slot after it follows the new value
+   * - ``SRCH_FRAME`` write in the cycle of the slot alignment
+     - The alignment uses the written value
+   * - ``SRCH_CTRL`` write with ``START`` in the cycle the search ends
+     - ``pslverr``, because the search still runs in that cycle
    * - ``NCO_FREQ`` write after a search
      - Taken by the register, but the search's NCO word stays in force until the next search,
        a disable or a soft reset

@@ -24,6 +24,8 @@ package pxo_sss_pkg;
   localparam int unsigned X_W = 27;
   localparam int unsigned S_SHIFT = 16;
   localparam int unsigned S_W = 40;
+  localparam int unsigned S_SUM_W = 49;
+  localparam int unsigned S_SHARE = 21;
 
   // PBCH DMRS hypotheses
   localparam int unsigned SSB_HYPS = 8;
@@ -43,6 +45,7 @@ package pxo_sss_pkg;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned HZ_PER_TURN = 14015;
   localparam int unsigned CFO_STEP_HZ = 15000;
+  localparam int unsigned COARSE_RES = 60;
 
   // Search registers, offsets inside the window
   localparam logic [WIN_ADDR_W-1:0] SRCH_CTRL = 6'h00;
@@ -77,8 +80,20 @@ package pxo_sss_pkg;
     logic [3:0]           bursts;
     logic [2:0]           period;
     logic [1:0]           n_id2_sel;
+    logic                 lmax4;
     logic [PSS_THR_W-1:0] thr;
   } srch_cfg_t;
+
+  // SSS correlation of one hypothesis, and a phase sum over bursts
+  typedef struct packed {
+    logic signed [X_W-1:0] im;
+    logic signed [X_W-1:0] re;
+  } sss_x_t;
+
+  typedef struct packed {
+    logic signed [Z_W-1:0] im;
+    logic signed [Z_W-1:0] re;
+  } sss_z_t;
 
   // Results of the burst processor after each burst
   typedef struct packed {
@@ -87,6 +102,7 @@ package pxo_sss_pkg;
     logic [S_W-1:0]       sss_metric;
     logic [T_W-1:0]       pbch_metric;
     logic signed [15:0]   cfo_frac;
+    logic                 sss_pass;
   } srch_result_t;
 
   // Bit i of an m-sequence of TS 38.211 section 7.4.2, from its first seven bits and taps
