@@ -97,6 +97,12 @@ def grid(config, n_vectors):
         restart_index = 1
 
     while True:
+        # A restart at the first vector of a span gives that span the restart's symbol
+        if restart_index < len(restarts) and restarts[restart_index][0] == pos:
+            sym = restarts[restart_index][1]
+            d = 0
+            restart_index += 1
+
         if sym == 0:
             # Number the slot from the last write before its start
             slot_start = pos

@@ -3,6 +3,44 @@
 Every function takes ``exact=True`` for the bit-true numerics and ``exact=False`` for the
 double-precision twin, which keeps the structure and drops the rounding, saturation and
 quantized tables.
+
+Top-level use
+-------------
+``search(re, im, cfg, exact=True)`` runs one search and returns a ``SearchResult``.
+
+- ``re``, ``im``: int arrays (4, n), sample n of every antenna port since enable, fed at the
+  carrier's real rate. ``cfg``: a ``SearchConfig`` with the register values of the search.
+- ``state``: FOUND, NOT_FOUND or ABORTED. INCOMPLETE means the samples end before the
+  search does, HUNG that the pages give no end (``reason`` says why). Neither is a design
+  outcome, so a test must not use such a case.
+- ``registers()``: every register of the search window once the search has ended, by name
+  (``SRCH_CTRL`` with ``START`` clear, ``SRCH_THR``, ``SRCH_STATUS``, ``SRCH_START``,
+  ``SRCH_PCI``, ``SRCH_CFO``, ``SRCH_CFO_PARTS``, ``SRCH_T_OFF``, ``SRCH_PSS_AT``,
+  ``SRCH_FRAME``, ``SRCH_SSS_METRIC``, ``SRCH_PBCH_METRIC``, ``SRCH_ACQ_AT``,
+  ``SRCH_ACQ_METRIC``). ``status()`` is ``SRCH_STATUS`` alone.
+- ``status_history``: (vector, ``SRCH_STATUS``) in order. Each value holds from shortly after
+  that vector has left ``pxo_ingress`` (``TICK_LATENCY`` clocks) until the next entry.
+- ``irq_window``: (first, last). ``IRQ_STATUS.SEARCH_DONE`` is set after vector ``first``
+  has left ``pxo_ingress`` and before vector ``last`` does. None when it is not set
+  (ABORTED).
+- ``nco_loads`` [(at, freq)] and ``grid_loads`` [(at, sym)]: the loads that ``pxo_trk``
+  issues, the first NCO load being ``NCO_FREQ`` at n0 and the last grid load the final
+  restart.
+- ``align_at``: the vector of the final restart, ``reference_slot`` R, and ``slots``: every
+  slot start from enable on the framer's grid as (vector, number that ``pxo_ctl`` gives the
+  slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
+  slots past ``align_at``. ``slot_number(start, srch_frame)`` gives the number after a later
+  ``SRCH_FRAME`` write for the slots that start after the write.
+- For debugging: ``acq``, ``detections`` (the detections of ``pxo_pss`` on the corrected
+  input), ``confirmed`` (p'_b), ``bursts`` (n_b, S_b, T_b, the slot number of the burst and
+  the vector after its last SSB window) and ``end_at``.
+
+Choices where the pages are silent: ``BURSTS_SEEN`` counts the acquisition and every
+confirmation. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` are not result registers,
+so they keep their values when the search ends NOT_FOUND or ABORTED (``SRCH_ACQ_*`` read zero
+without an acquisition). A stop (``abort_at``, ``rate_error_at``) must lie more than
+``TICK_LATENCY`` clocks of samples from every event of the search and outside the window of
+its end, else ``ValueError`` is raised, because the outcome then depends on cycle timing.
 """
 
 import math
@@ -11,9 +49,9 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy.signal import fftconvolve
 
-from .common import INGRESS_BLOCK, SC_PER_RB, phase_factor, rnd, sat, to_signed
+from .common import ABS_SLOT_MOD, INGRESS_BLOCK, SC_PER_RB, phase_factor, rnd, sat, to_signed
 from .fft import fft_symbol
-from .fram import effective_backoff, phase_word
+from .fram import FramConfig, grid, phase_word
 
 # Search constants
 PSS_LEN = 127
@@ -27,6 +65,8 @@ CORDIC_STEPS = 14
 FRAC_SCALE = 14015
 HALF_FRAME = 150
 MASK32 = 0xFFFFFFFF
+TICK_LATENCY = 1000
+BURST_BUDGET_SLOTS = 1
 
 
 # Sequences of TS 38.211
@@ -118,10 +158,15 @@ def pss_waveform(n_id2, exact=True):
 
 @dataclass
 class SearchConfig:
-    """Carrier, ingress and search registers.
+    """Carrier, ingress, framer and search registers of one search.
 
-    ``start_count`` is c, the vectors out of the ingress before the cycle the search runs.
-    ``bursts``, ``period`` and ``n_id2`` are the SRCH_CTRL fields (n_id2 3 allows any).
+    ``start_count`` is c, the vectors out of the ingress before the first cycle in which the
+    search runs. ``bursts``, ``period`` and ``n_id2`` are the ``SRCH_CTRL`` fields (``n_id2``
+    3 allows any), ``thr`` is ``SRCH_THR``. ``grid_offset`` is ``TIMING.GRID_OFFSET``,
+    ``abs_slot`` the ``ABS_SLOT`` value written before enable, and ``srch_frame`` the
+    ``SRCH_FRAME`` value in force at the final grid restart. ``abort_at`` is the vector index
+    at which a disable or the first clear cycle of a soft reset stops the search (None for
+    none), and ``rate_error_at`` the vector at which ``pxo_pss`` reports a rate error.
     """
 
     n_fft: int
@@ -137,16 +182,35 @@ class SearchConfig:
     thr: int = THR_RESET
     backoff: int = 0
     f0_phase: int = 0
+    grid_offset: int = 0
+    abs_slot: int = 0
+    srch_frame: int = 0
+    abort_at: int = None
+    rate_error_at: int = None
+
+    def ctrl(self):
+        """SRCH_CTRL as it reads once the search has ended."""
+        return (self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
+
+
+STATE_CODES = dict(IDLE=0, ACQUIRE=1, CONFIRM=2, FOUND=3, NOT_FOUND=4, ABORTED=5)
+RESULT_REGISTERS = ("SRCH_PCI", "SRCH_CFO", "SRCH_CFO_PARTS", "SRCH_T_OFF", "SRCH_PSS_AT",
+                    "SRCH_SSS_METRIC", "SRCH_PBCH_METRIC")
 
 
 @dataclass
 class SearchResult:
+    """Outcome of one search, see ``search``."""
+
     state: str
     n0: int
+    cfg: SearchConfig = None
     detections: list = field(default_factory=list)
     acq: dict = None
     confirmed: list = field(default_factory=list)
     bursts: list = field(default_factory=list)
+    bursts_seen: int = 0
+    rate_error: bool = False
     pci: int = 0
     ssb_index: int = 0
     n_id2: int = 0
@@ -161,20 +225,53 @@ class SearchResult:
     acq_metric: int = 0
     nco_loads: list = field(default_factory=list)
     grid_loads: list = field(default_factory=list)
+    status_history: list = field(default_factory=list)
+    irq_window: tuple = None
+    end_at: int = None
+    align_at: int = None
+    reference_slot: int = None
+    slots: list = field(default_factory=list)
+    reason: str = ""
+
+    def status(self):
+        """SRCH_STATUS after the end."""
+        return (STATE_CODES.get(self.state, 0) | min(self.bursts_seen, 15) << 4
+                | int(self.rate_error) << 8)
 
     def registers(self):
-        """Fields of the search window that the model fixes."""
-        return dict(SRCH_START=self.n0 & MASK32,
-                    SRCH_PCI=(self.pci & 0x3FF) | (self.ssb_index & 7) << 16
-                    | (self.n_id2 & 3) << 20,
-                    SRCH_CFO=int(self.cfo_hz) & MASK32,
-                    SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (self.cfo_frac & 0xFFFF) << 16,
-                    SRCH_T_OFF=self.t_off & 0xFFFFF,
-                    SRCH_PSS_AT=self.pss_at & MASK32,
-                    SRCH_SSS_METRIC=(self.sss_metric >> 8) & MASK32,
-                    SRCH_PBCH_METRIC=self.pbch_metric & MASK32,
-                    SRCH_ACQ_AT=self.acq_at & MASK32,
-                    SRCH_ACQ_METRIC=(self.acq_metric >> 11) & MASK32)
+        """Every register of the search window after the end, by name."""
+        found = self.state == "FOUND"
+        regs = dict(SRCH_CTRL=self.cfg.ctrl(),
+                    SRCH_THR=self.cfg.thr & 0xFFFF,
+                    SRCH_STATUS=self.status(),
+                    SRCH_START=self.n0 & MASK32,
+                    SRCH_FRAME=self.cfg.srch_frame & 0x103FF,
+                    SRCH_ACQ_AT=self.acq_at & MASK32 if self.acq else 0,
+                    SRCH_ACQ_METRIC=(int(self.acq_metric) >> 11) & MASK32 if self.acq else 0)
+        if found:
+            regs.update(SRCH_PCI=(self.pci & 0x3FF) | (self.ssb_index & 7) << 16
+                        | (self.n_id2 & 3) << 20,
+                        SRCH_CFO=int(self.cfo_hz) & MASK32,
+                        SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (int(self.cfo_frac) & 0xFFFF) << 16,
+                        SRCH_T_OFF=self.t_off & 0xFFFFF,
+                        SRCH_PSS_AT=self.pss_at & MASK32,
+                        SRCH_SSS_METRIC=(int(self.sss_metric) >> 8) & MASK32,
+                        SRCH_PBCH_METRIC=int(self.pbch_metric) & MASK32)
+        else:
+            regs.update({name: 0 for name in RESULT_REGISTERS})
+        return regs
+
+    def slot_number(self, start, srch_frame=None):
+        """Number of the slot that starts at vector ``start`` after the final restart.
+
+        With ``srch_frame`` the numbers follow a later write of ``SRCH_FRAME`` with that value,
+        for the slots that start after the write.
+        """
+        starts = [s for s, _ in self.slots if s > self.align_at]
+        k = starts.index(start)
+        if srch_frame is None:
+            return dict(self.slots)[start]
+        return (reference_slot(srch_frame, self.ssb_index) + 1 + k) % ABS_SLOT_MOD
 
 
 # Ingress with the NCO loads of pxo_trk
@@ -375,18 +472,16 @@ def run_pss(x, cfg, n0, exact=True):
 
 
 # SSB resource elements of one burst
-def ssb_elements(x, cfg, sym_start, parity=0, exact=True):
-    """Y[a][l][k] of SSB symbols l = 0 to 3 whose first span starts at ``sym_start``."""
+def ssb_elements(x, cfg, entries, exact=True):
+    """Y[a][l][k] of SSB symbols l = 0 to 3 from the framer spans of symbols 2 to 5."""
     n_fft = cfg.n_fft
-    cp = 9 * n_fft // 128
-    backoff = effective_backoff(n_fft, cfg.backoff)
     n_sc = SC_PER_RB * cfg.n_rb
     sc = cfg.ssb_center - 120 + np.arange(240)
     bins = (sc - n_sc // 2) % n_fft
     out = np.zeros((x.shape[0], 4, 240), dtype=np.complex128)
-    for l in range(4):
-        lo = sym_start + l * (n_fft + cp) + cp - backoff
-        word = phase_word(cfg.f0_phase, n_fft, parity, 2 + l)
+    for l, entry in enumerate(entries):
+        lo = entry["window"]
+        word = phase_word(cfg.f0_phase, n_fft, entry["abs_slot"] % 2, entry["sym"])
         if not exact:
             spectrum = np.fft.fft(x[:, lo:lo + n_fft] * np.exp(2j * np.pi * word / 2 ** 32), axis=1)
             out[:, l, :] = spectrum[:, bins] / n_fft
@@ -474,14 +569,97 @@ def delta_vectors(n_fft, ssb_index):
 
 
 # Search sequence
-def search(re, im, cfg, exact=True, parity=0):
-    """Run one search over antenna samples re, im (4, n) counted from enable."""
+def reference_slot(srch_frame, ssb_index):
+    """R = 20 SFN + 10 HALF + floor(i / 2)."""
+    sfn = srch_frame & 0x3FF
+    half = (srch_frame >> 16) & 1
+    return (20 * sfn + 10 * half + ssb_index // 2) % ABS_SLOT_MOD
+
+
+def search_grid(cfg, restarts, writes, n_vectors):
+    """Framer spans from enable with the search's grid restarts and slot loads."""
+    config = FramConfig(n_fft=cfg.n_fft, grid_offset=cfg.grid_offset, backoff=cfg.backoff,
+                        f0_phase=cfg.f0_phase, abs_slot_writes=[(-1, cfg.abs_slot)] + writes,
+                        restarts=sorted(restarts))
+    return grid(config, n_vectors)
+
+
+def burst_spans(spans, start):
+    """The spans of framer symbols 2 to 5 of the slot whose symbol 2 starts at ``start``."""
+    for k, entry in enumerate(spans):
+        if entry["sym"] == 2 and entry["start"] == start:
+            out = [e for e in spans[k:k + 4] if e["slot_index"] == entry["slot_index"]]
+            return out if [e["sym"] for e in out] == [2, 3, 4, 5] else None
+    return None
+
+
+def tick_vectors(n_fft, cycles):
+    """Vectors that arrive at the real rate in ``cycles`` clocks, rounded up."""
+    per_vector = 3 * 4096 // n_fft
+    return -(-cycles // per_vector)
+
+
+def search(re, im, cfg, exact=True):
+    """Run one search over antenna samples re, im of shape (4, n), vector 0 at enable.
+
+    Returns a SearchResult whose ``state`` is FOUND, NOT_FOUND or ABORTED, or INCOMPLETE when
+    the samples end before the search does. See the package docstring for the fields.
+    """
     n_fft = cfg.n_fft
     d = n_fft // 128
     cp = 9 * n_fft // 128
     period = 30 * n_fft * PERIODS_MS[cfg.period]
     n0 = start_vector(n_fft, cfg.start_count)
-    result = SearchResult(state="NOT_FOUND", n0=n0)
+    n_vectors = re.shape[1]
+    result = SearchResult(state="NOT_FOUND", n0=n0, cfg=cfg)
+    result.nco_loads.append((n0, cfg.nco_freq & MASK32))
+    result.status_history.append((cfg.start_count, STATE_CODES["ACQUIRE"]))
+    tick_slack = tick_vectors(n_fft, TICK_LATENCY)
+
+    # Stops that do not come from the samples
+    stop_at = None
+    for at in (cfg.abort_at, cfg.rate_error_at):
+        if at is not None:
+            if at <= n0:
+                raise ValueError("a stop at vector %d comes before the start vector %d" % (at, n0))
+            stop_at = at if stop_at is None else min(stop_at, at)
+
+    def end(state, at, window=None, reason=""):
+        """Close the result at vector ``at``, or at the stop when that comes first."""
+        last = at if window is None else window[1]
+        if stop_at is not None and stop_at <= last:
+            if window is not None and stop_at > window[0]:
+                raise ValueError("the stop at vector %d falls in the end window %s"
+                                 % (stop_at, window))
+            if stop_at + tick_slack > at and stop_at < at + tick_slack:
+                raise ValueError("the stop at vector %d is within %d vectors of the event at %d"
+                                 % (stop_at, tick_slack, at))
+            rate = cfg.rate_error_at is not None and stop_at == cfg.rate_error_at
+            if cfg.abort_at is not None and cfg.abort_at == stop_at:
+                rate = False
+            result.state = "NOT_FOUND" if rate else "ABORTED"
+            result.rate_error = rate
+            result.end_at = stop_at
+            result.irq_window = (stop_at, stop_at + tick_slack) if rate else None
+            result.reason = "rate error" if rate else "aborted"
+            result.status_history.append((stop_at, result.status()))
+            return True
+        result.state = state
+        result.end_at = at
+        result.reason = reason
+        if state != "INCOMPLETE":
+            result.irq_window = window if window is not None else (at, at + tick_slack)
+            result.status_history.append((at if window is None else window[0], result.status()))
+        return False
+
+    def event(at):
+        """True when an event of the samples at vector ``at`` comes after the stop."""
+        if stop_at is None:
+            return False
+        if abs(stop_at - at) < tick_slack:
+            raise ValueError("the stop at vector %d is within %d vectors of the event at %d"
+                             % (stop_at, tick_slack, at))
+        return stop_at < at
 
     # Acquisition
     x = ingress_loaded(re, im, cfg, [], exact)
@@ -489,10 +667,19 @@ def search(re, im, cfg, exact=True, parity=0):
     deadline = n0 + 2 * period
     if not detections or detections[0]["tick_at"] > deadline:
         if last_tick < deadline:
-            result.state = "INCOMPLETE"
+            end("INCOMPLETE", last_tick, reason="samples end before the acquisition deadline")
+        else:
+            end("NOT_FOUND", deadline, reason="no acquisition")
         return result
     acq = detections[0]
+    if event(acq["tick_at"]):
+        end("ABORTED", acq["tick_at"])
+        return result
     result.acq = acq
+    result.acq_at = acq["pss_at"]
+    result.acq_metric = acq["metric"]
+    result.bursts_seen = 1
+    result.status_history.append((acq["tick_at"], result.status() & ~7 | STATE_CODES["CONFIRM"]))
     u = acq["u"]
     h = acq["h"]
     at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
@@ -501,12 +688,14 @@ def search(re, im, cfg, exact=True, parity=0):
     result.grid_loads.append((at, 6))
 
     # Detections on the corrected input
-    x = ingress_loaded(re, im, cfg, [(at, freq)], exact)
+    x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
     detections, last_tick = run_pss(x, cfg, n0, exact)
     later = [det for det in detections if det["report"] > acq["report"]]
+    result.detections = [acq] + later
 
     # Confirmation
     confirmed = [acq["pss_at"]]
+    result.confirmed = confirmed
     position = 0
     for b in range(1, cfg.bursts):
         predicted = confirmed[-1] + period
@@ -523,25 +712,37 @@ def search(re, im, cfg, exact=True, parity=0):
                 break
         if found is None:
             if last_tick < limit:
-                result.state = "INCOMPLETE"
-            result.confirmed = confirmed
+                end("INCOMPLETE", last_tick, reason="samples end before burst %d" % b)
+            else:
+                end("NOT_FOUND", limit, reason="burst %d not confirmed" % b)
+            return result
+        if event(found["tick_at"]):
+            end("ABORTED", found["tick_at"])
             return result
         confirmed.append(found["pss_at"])
-        grid_at = found["pss_at"] + 4 * n_fft + 27 * n_fft // 128
-        result.grid_loads.append((grid_at, 6))
-    result.confirmed = confirmed
+        result.bursts_seen += 1
+        result.status_history.append((found["tick_at"], result.status() & ~7
+                                      | STATE_CODES["CONFIRM"]))
+        result.grid_loads.append((found["pss_at"] + 4 * n_fft + 27 * n_fft // 128, 6))
 
-    # Burst processing and accumulation
+    # Burst processing and accumulation on the framer's spans
+    spans = search_grid(cfg, result.grid_loads, [], n_vectors)
     total_s = None
     total_t = None
     z = 0
     previous = None
     for b in range(1, cfg.bursts):
         sym_start = confirmed[b - 1] + period - cp
-        if sym_start + 4 * (n_fft + cp) > x.shape[1]:
-            result.state = "INCOMPLETE"
+        if sym_start + 4 * (n_fft + cp) > n_vectors:
+            end("INCOMPLETE", n_vectors, reason="samples end inside burst %d" % b)
             return result
-        y = ssb_elements(x, cfg, sym_start, parity, exact)
+        entries = burst_spans(spans, sym_start)
+        if entries is None:
+            # The pages give no end for a burst whose SSB symbols are cut
+            end("HUNG", sym_start, reason="SSB symbols of burst %d cut by a grid restart" % b)
+            result.irq_window = None
+            return result
+        y = ssb_elements(x, cfg, entries, exact)
         s_b, x_b = sss_pass(y, u, exact)
         if total_s is None:
             total_s = s_b
@@ -562,7 +763,9 @@ def search(re, im, cfg, exact=True, parity=0):
                 total_t = [min(v, MASK32) for v in total_t]
                 z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
         previous = n_b
-        result.bursts.append(dict(n_b=n_b, sss=s_b, pbch=t_b))
+        written = entries[-1]["window"] + n_fft
+        result.bursts.append(dict(n_b=n_b, sss=s_b, pbch=t_b, slot=entries[0]["abs_slot"],
+                                  written=written))
 
     # Results
     ssb_index = int(np.argmax(total_t))
@@ -574,7 +777,9 @@ def search(re, im, cfg, exact=True, parity=0):
         t_2 = 2 * (n_fft + cp) / (30000.0 * n_fft)
         frac = float(np.angle(z) / (2 * np.pi * t_2))
         cfo = 15000 * h + frac
-    result.state = "FOUND"
+    written = result.bursts[-1]["written"]
+    if end("FOUND", written, window=(written, written + BURST_BUDGET_SLOTS * 15 * n_fft)):
+        return result
     result.pci = 3 * previous + u
     result.ssb_index = ssb_index
     result.n_id2 = u
@@ -585,9 +790,14 @@ def search(re, im, cfg, exact=True, parity=0):
     result.t_off = (confirmed[-1] - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
     result.sss_metric = total_s[previous]
     result.pbch_metric = total_t[ssb_index]
-    result.acq_at = acq["pss_at"]
-    result.acq_metric = acq["metric"]
-    final_at = confirmed[-1] + period - cp
-    result.grid_loads.append((final_at, 2 + 6 * (ssb_index % 2)))
-    return result
 
+    # Final restart and slot alignment
+    symbol = 2 + 6 * (ssb_index % 2)
+    result.align_at = confirmed[-1] + period - cp
+    result.grid_loads.append((result.align_at, symbol))
+    result.reference_slot = reference_slot(cfg.srch_frame, ssb_index)
+    horizon = max(n_vectors, result.align_at + 4 * 15 * n_fft)
+    spans = search_grid(cfg, result.grid_loads,
+                        [(result.align_at, (result.reference_slot + 1) % ABS_SLOT_MOD)], horizon)
+    result.slots = [(e["start"], e["abs_slot"]) for e in spans if e["sym"] == 0]
+    return result

@@ -29,11 +29,13 @@ def ssb_block(pci, ssb_index, rng):
 
 
 def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_start, length,
-                    cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0):
+                    cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0,
+                    f0_phase=0):
     """Antenna samples (re, im) of SSB bursts whose half-frames start at hf_start + kT.
 
     Without a channel every antenna sees the bursts with unit gain (AWGN only). The
-    fading gains are held over each burst slot.
+    fading gains are held over each burst slot. ``f0_phase`` is the ``F0_PHASE`` word of the
+    upconversion phase, whose slot parity is that of the burst's slot in its half-frame.
     """
     rng = np.random.default_rng(seed)
     n_rx = channel.n_rx if channel is not None else 4
@@ -65,7 +67,7 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
         grid = np.zeros((1, 14, n_sc), dtype=np.complex128)
         block = ssb_block(pci, ssb_index, rng)
         grid[0, first_sym:first_sym + 4, ssb_center - 120:ssb_center + 120] = block
-        tx = ofdm_modulate(grid, n_fft, slot_in_hf, 0)[0]
+        tx = ofdm_modulate(grid, n_fft, slot_in_hf, f0_phase)[0]
         for a in range(n_rx):
             out = np.zeros(per_slot + depth, dtype=np.complex128)
             for t, delay in enumerate(delays):

@@ -14,9 +14,10 @@ from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
 
 from checks import Checks
 from search_wave import search_waveform, true_pss_at
-from pxo_model.search import (SearchConfig, cordic_angle, fir_taps, pbch_dmrs,
-                              pbch_dmrs_positions, pss_sequence, pss_waveform, search,
-                              sss_sequence)
+from pxo_model.fram import FramConfig, grid
+from pxo_model.search import (STATE_CODES, SearchConfig, cordic_angle, delta_vectors, fir_taps,
+                              pbch_dmrs, pbch_dmrs_positions, pss_sequence, pss_waveform,
+                              search, sss_sequence)
 from pxo_model.wavegen import Channel
 
 
@@ -94,6 +95,139 @@ def check_found(t, seed, pci, ssb_index, cfo_hz, hf_start, snr_db, start_count):
             t.check(regs["SRCH_PCI"] & 0x3FF == pci, "register PCI")
 
 
+def check_boundary_restart(t):
+    # A restart at the first vector of a natural span renames that span
+    n_fft = 512
+    natural = grid(FramConfig(n_fft=n_fft, grid_offset=300), 3 * 15 * n_fft)
+    start = next(e["start"] for e in natural if e["sym"] == 0 and e["slot_index"] == 1)
+    entries = grid(FramConfig(n_fft=n_fft, grid_offset=300, restarts=[(start, 6)]),
+                   3 * 15 * n_fft)
+    first = next(e for e in entries if e["start"] == start)
+    t.check(first["sym"] == 6, "restart at a span start gives symbol %d" % first["sym"])
+    zeros = [e["start"] for e in entries if e["sym"] == 0]
+    t.check(start not in zeros, "restart into symbol 6 at a slot boundary starts a slot")
+    print("grid: restart into symbol 6 at the natural start of slot 1, symbol %d" % first["sym"])
+
+
+def alignment_case(seed=4):
+    n_fft, n_rb, center, period = 512, 40, 200, 0
+    pci, ssb_index, hf_start = 222, 5, 31_234
+    f0_phase = 0x2468ACE1
+    cfg = SearchConfig(n_fft=n_fft, n_rb=n_rb, ssb_center=center, period=period, bursts=3,
+                       start_count=5000, grid_offset=1777, abs_slot=20_470,
+                       srch_frame=(1 << 16) | 1000, f0_phase=f0_phase, backoff=4)
+    length = 5 * 30 * n_fft * 5 + 4 * n_fft
+    re, im = search_waveform(n_fft, n_rb, center, pci, ssb_index, period, hf_start, length,
+                             cfo_hz=-12_345.0, snr_db=0.0, seed=seed, f0_phase=f0_phase)
+    return cfg, re, im, pci, ssb_index, hf_start
+
+
+def check_alignment(t, case):
+    cfg, re, im, pci, ssb_index, hf_start = case
+    n_fft = cfg.n_fft
+    d = n_fft // 128
+    cp = 9 * n_fft // 128
+    period = 30 * n_fft * 5
+    for exact in (True, False):
+        name = "model" if exact else "twin"
+        r = search(re, im, cfg, exact=exact)
+        t.check(r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index,
+                "%s alignment case: %s PCI %d SSB %d" % (name, r.state, r.pci, r.ssb_index))
+        t.check(abs(r.cfo_hz + 12_345) < 300, "%s: CFO %.0f with F0_PHASE" % (name, r.cfo_hz))
+        if r.state != "FOUND":
+            continue
+
+        # The slot after the reference slot, from the waveform's own timing
+        truth = true_pss_at(n_fft, ssb_index, hf_start, 0, r.pss_at + period - 100)
+        next_slot = truth - delta_vectors(n_fft, ssb_index) + (ssb_index // 2 + 1) * 15 * n_fft
+        after = [(s, n) for s, n in r.slots if s > r.align_at]
+        t.check(len(after) >= 4, "%s: %d slots after the final restart" % (name, len(after)))
+        t.check(abs(after[0][0] - next_slot) <= 2 * d, "%s: first aligned slot at %d, true %d"
+                % (name, after[0][0], next_slot))
+        reference = 20 * 1000 + 10 + ssb_index // 2
+        numbers = [n for _, n in after]
+        t.check(numbers == [(reference + 1 + k) % 20480 for k in range(len(after))],
+                "%s: aligned slot numbers %s, reference %d" % (name, numbers[:4], reference))
+        t.check(r.slot_number(after[2][0], srch_frame=7) == 20 * 7 + ssb_index // 2 + 3,
+                "%s: slot number after a SRCH_FRAME write" % name)
+        t.check(r.align_at == r.confirmed[-1] + period - cp
+                and r.grid_loads[-1] == (r.align_at, 2 + 6 * (ssb_index % 2)),
+                "%s: final restart %s" % (name, r.grid_loads[-1]))
+
+        # Provisional numbers count on from ABS_SLOT and wrap
+        before = [n for s, n in r.slots if s <= r.align_at]
+        t.check(before[0] == 20_470 and all((b - a) % 20480 == 1
+                                            for a, b in zip(before, before[1:])),
+                "%s: provisional slot numbers %s" % (name, before[:3]))
+        t.check(all(b["slot"] in before for b in r.bursts), "%s: burst slots" % name)
+
+        # Registers and status
+        regs = r.registers()
+        t.check(regs["SRCH_STATUS"] == STATE_CODES["FOUND"] | 3 << 4,
+                "%s: SRCH_STATUS 0x%x" % (name, regs["SRCH_STATUS"]))
+        t.check(regs["SRCH_CTRL"] == 3 << 2 | 3 << 4, "%s: SRCH_CTRL 0x%x" % (name,
+                                                                        regs["SRCH_CTRL"]))
+        t.check(regs["SRCH_FRAME"] == (1 << 16) | 1000 and regs["SRCH_START"] == r.n0
+                and regs["SRCH_ACQ_AT"] == r.acq["pss_at"], "%s: window registers" % name)
+        states = [v & 7 for _, v in r.status_history]
+        t.check(states == [1, 2, 2, 2, 3] and [v for _, v in r.status_history][-1] == regs[
+            "SRCH_STATUS"], "%s: status history %s" % (name, r.status_history))
+        first, last = r.irq_window
+        t.check(first == r.bursts[-1]["written"] and last > first, "%s: IRQ window %s"
+                % (name, r.irq_window))
+        print("alignment %s: PCI %d SSB %d, restart at %d, first slot %d at %d (true %d), "
+              "IRQ after vector %d" % (name, r.pci, r.ssb_index, r.align_at, after[0][1],
+                                       after[0][0], next_slot, first))
+    return r
+
+
+def check_stops(t, case):
+    cfg, re, im, pci, ssb_index, hf_start = case
+    full = search(re, im, cfg)
+    acq_tick = full.acq["tick_at"]
+    second = full.detections[1]["tick_at"] if len(full.detections) > 1 else None
+
+    # Aborted between the acquisition and the first confirmation
+    cfg.abort_at = acq_tick + 5000
+    r = search(re, im, cfg)
+    regs = r.registers()
+    print("abort: state %s, bursts seen %d, loads %s" % (r.state, r.bursts_seen, r.grid_loads))
+    t.check(r.state == "ABORTED" and r.irq_window is None, "abort: %s" % r.state)
+    t.check(regs["SRCH_STATUS"] == STATE_CODES["ABORTED"] | 1 << 4,
+            "abort: SRCH_STATUS 0x%x" % regs["SRCH_STATUS"])
+    t.check(all(regs[k] == 0 for k in ("SRCH_PCI", "SRCH_CFO", "SRCH_T_OFF", "SRCH_PSS_AT")),
+            "abort: result registers %s" % regs)
+    t.check(r.grid_loads == full.grid_loads[:1] and r.nco_loads == full.nco_loads[:2],
+            "abort: loads %s" % r.grid_loads)
+
+    # Aborted before the acquisition
+    cfg.abort_at = acq_tick - 5000
+    r = search(re, im, cfg)
+    t.check(r.state == "ABORTED" and r.acq is None and r.registers()["SRCH_ACQ_AT"] == 0
+            and r.registers()["SRCH_STATUS"] == 5, "early abort: %s" % r.state)
+
+    # A stop too close to an event has no defined outcome
+    cfg.abort_at = acq_tick + 1
+    try:
+        search(re, im, cfg)
+        t.check(False, "an abort one vector after the acquisition gave an outcome")
+    except ValueError as error:
+        print("abort next to the acquisition refused: %s" % error)
+    cfg.abort_at = None
+
+    # A rate error ends NOT_FOUND with the flag and SEARCH_DONE
+    cfg.rate_error_at = acq_tick + 5000
+    r = search(re, im, cfg)
+    regs = r.registers()
+    print("rate error: state %s, status 0x%x, IRQ %s" % (r.state, regs["SRCH_STATUS"],
+                                                        r.irq_window))
+    t.check(r.state == "NOT_FOUND" and regs["SRCH_STATUS"] == 4 | 1 << 4 | 1 << 8
+            and r.irq_window[0] == cfg.rate_error_at and regs["SRCH_PCI"] == 0,
+            "rate error: %s 0x%x" % (r.state, regs["SRCH_STATUS"]))
+    cfg.rate_error_at = None
+    t.check(second is not None, "the alignment case has a second detection")
+
+
 def check_not_found(t):
     n_fft = 512
     cfg = SearchConfig(n_fft=n_fft, n_rb=40, ssb_center=200, period=0, bursts=4)
@@ -105,6 +239,9 @@ def check_not_found(t):
         r = search(re, im, cfg, exact=exact)
         print("noise %s: state %s" % ("model" if exact else "twin", r.state))
         t.check(r.state == "NOT_FOUND", "noise alone gives %s" % r.state)
+        t.check(r.irq_window[0] == r.n0 + 2 * 30 * n_fft * 5 and r.bursts_seen == 0
+                and r.registers()["SRCH_STATUS"] == 4, "noise alone: IRQ %s, status 0x%x"
+                % (r.irq_window, r.registers()["SRCH_STATUS"]))
 
 
 def main():
@@ -115,6 +252,10 @@ def main():
     check_found(t, 2, 17, 6, -34_000.0, 61_111, 0.0, 1000)
     check_found(t, 3, 1007, 0, 4_000.0, 3_000, -3.0, 77)
     check_not_found(t)
+    check_boundary_restart(t)
+    case = alignment_case()
+    check_alignment(t, case)
+    check_stops(t, case)
     t.done()
 
 
