@@ -208,7 +208,10 @@ class SearchResult:
     detections: list = field(default_factory=list)
     acq: dict = None
     confirmed: list = field(default_factory=list)
+    references: list = field(default_factory=list)
+    burst_log: list = field(default_factory=list)
     bursts: list = field(default_factory=list)
+    sss_share: float = 0.0
     bursts_seen: int = 0
     rate_error: bool = False
     pci: int = 0
@@ -417,45 +420,62 @@ def pss_metrics(y, exact=True):
 
 
 def pss_detect(metric, power, thr, n_id2_sel, exact=True):
-    """Detections of the peak detector: dicts with report, peak, u, h, metric, level."""
+    """Detections of the peak detector: dicts with report, peak, u, h, metric, level.
+
+    Until the first detection the candidate runs over the allowed sequences with the factor
+    THR. From its best sample j_1 + 128 on, only its N_ID(2) is allowed and the factor is
+    floor(THR / 2).
+    """
     count = metric.shape[0]
     allowed = [0, 1, 2] if n_id2_sel == 3 else [n_id2_sel]
     flat = metric[:, allowed, :].reshape(count, -1)
     pick = np.argmax(flat, axis=1)
-    best = flat[np.arange(count), pick]
-    best_u = np.array(allowed)[pick // N_HYP]
-    best_h = pick % N_HYP - 2
+    first_best = flat[np.arange(count), pick]
+    first_u = np.array(allowed)[pick // N_HYP]
+    first_h = pick % N_HYP - 2
+    per_u_best = metric.max(axis=2)
+    per_u_h = np.argmax(metric, axis=2) - 2
 
-    # Block averages A_b
-    blocks = count // 128
-    sums = power[:blocks * 128].reshape(blocks, 128).sum(axis=1)
-    average = []
-    for b in range(blocks):
-        if b == 0:
-            average.append(sums[0])
-        elif exact:
-            average.append(average[-1] + rnd(int(sums[b]) - int(average[-1]), 3))
-        else:
-            average.append(average[-1] + (sums[b] - average[-1]) / 8.0)
+    # Energy of the 128 correlated samples
+    if exact:
+        energy = np.concatenate([[0], np.cumsum(power.astype(np.int64))])
+    else:
+        energy = np.concatenate([[0.0], np.cumsum(power)])
+    index = np.arange(count)
+    window = energy[index + 1] - energy[np.maximum(index - 127, 0)]
 
     detections = []
-    j0 = None
+    second_from = None
+    factor = thr
+    peak = None
     for j in range(256, count):
-        b = j // 128
-        if j0 is None:
-            if b - 1 >= len(average):
-                break
-            level = average[b - 1]
-            if 4096 * best[j] > level * thr:
-                j0 = j
+        if second_from is not None and j >= second_from:
+            candidate = per_u_best[j, u_1]
+            cand_u = u_1
+            cand_h = per_u_h[j, u_1]
+        else:
+            candidate = first_best[j]
+            cand_u = first_u[j]
+            cand_h = first_h[j]
+        if peak is None:
+            if exact:
+                opens = 4096 * int(candidate) > factor * int(window[j])
+            else:
+                opens = 4096.0 * candidate > factor * window[j]
+            if opens:
                 peak = j
-                open_level = level
-        elif best[j] > best[peak]:
+                best = (candidate, int(cand_u), int(cand_h))
+        elif candidate > best[0]:
             peak = j
-        if j0 is not None and j == j0 + 127:
-            detections.append(dict(report=j, peak=peak, u=int(best_u[peak]),
-                                   h=int(best_h[peak]), metric=best[peak], level=open_level))
-            j0 = None
+            best = (candidate, int(cand_u), int(cand_h))
+        if peak is not None and j == peak + 127:
+            detections.append(dict(report=j, peak=peak, u=best[1], h=best[2], metric=best[0],
+                                   level=window[peak]))
+            if second_from is None:
+                second_from = peak + 128
+                u_1 = best[1]
+                factor = thr // 2
+            peak = None
     return detections, count
 
 
@@ -603,7 +623,7 @@ def search(re, im, cfg, exact=True):
     """Run one search over antenna samples re, im of shape (4, n), vector 0 at enable.
 
     Returns a SearchResult whose ``state`` is FOUND, NOT_FOUND or ABORTED, or INCOMPLETE when
-    the samples end before the search does. See the package docstring for the fields.
+    the samples end before the search does. See the module docstring for the fields.
     """
     n_fft = cfg.n_fft
     d = n_fft // 128
@@ -614,7 +634,8 @@ def search(re, im, cfg, exact=True):
     result = SearchResult(state="NOT_FOUND", n0=n0, cfg=cfg)
     result.nco_loads.append((n0, cfg.nco_freq & MASK32))
     result.status_history.append((cfg.start_count, STATE_CODES["ACQUIRE"]))
-    tick_slack = tick_vectors(n_fft, TICK_LATENCY)
+    slack = tick_vectors(n_fft, TICK_LATENCY)
+    budget = BURST_BUDGET_SLOTS * 15 * n_fft
 
     # Stops that do not come from the samples
     stop_at = None
@@ -624,42 +645,33 @@ def search(re, im, cfg, exact=True):
                 raise ValueError("a stop at vector %d comes before the start vector %d" % (at, n0))
             stop_at = at if stop_at is None else min(stop_at, at)
 
-    def end(state, at, window=None, reason=""):
-        """Close the result at vector ``at``, or at the stop when that comes first."""
-        last = at if window is None else window[1]
-        if stop_at is not None and stop_at <= last:
-            if window is not None and stop_at > window[0]:
-                raise ValueError("the stop at vector %d falls in the end window %s"
-                                 % (stop_at, window))
-            if stop_at + tick_slack > at and stop_at < at + tick_slack:
-                raise ValueError("the stop at vector %d is within %d vectors of the event at %d"
-                                 % (stop_at, tick_slack, at))
-            rate = cfg.rate_error_at is not None and stop_at == cfg.rate_error_at
-            if cfg.abort_at is not None and cfg.abort_at == stop_at:
-                rate = False
-            result.state = "NOT_FOUND" if rate else "ABORTED"
-            result.rate_error = rate
-            result.end_at = stop_at
-            result.irq_window = (stop_at, stop_at + tick_slack) if rate else None
-            result.reason = "rate error" if rate else "aborted"
-            result.status_history.append((stop_at, result.status()))
-            return True
-        result.state = state
-        result.end_at = at
-        result.reason = reason
-        if state != "INCOMPLETE":
-            result.irq_window = window if window is not None else (at, at + tick_slack)
-            result.status_history.append((at if window is None else window[0], result.status()))
-        return False
-
-    def event(at):
-        """True when an event of the samples at vector ``at`` comes after the stop."""
-        if stop_at is None:
+    def stopped(first, last=None):
+        """True when the stop comes before an event seen between vectors first and last."""
+        last = first if last is None else last
+        if stop_at is None or stop_at > last + slack:
             return False
-        if abs(stop_at - at) < tick_slack:
-            raise ValueError("the stop at vector %d is within %d vectors of the event at %d"
-                             % (stop_at, tick_slack, at))
-        return stop_at < at
+        if stop_at >= first - slack:
+            raise ValueError("the stop at vector %d falls within %d vectors of the event "
+                             "window %d to %d" % (stop_at, slack, first, last))
+        rate = stop_at == cfg.rate_error_at and stop_at != cfg.abort_at
+        result.state = "NOT_FOUND" if rate else "ABORTED"
+        result.rate_error = rate
+        result.end_at = stop_at
+        result.irq_window = (stop_at, stop_at + slack) if rate else None
+        result.reason = "rate error" if rate else "aborted"
+        result.status_history.append((stop_at, result.status()))
+        return True
+
+    def finish(state, window, reason=""):
+        result.state = state
+        result.end_at = window[0]
+        result.irq_window = window
+        result.reason = reason
+        result.status_history.append((window[0], result.status()))
+
+    def incomplete(reason):
+        result.state = "INCOMPLETE"
+        result.reason = reason
 
     # Acquisition
     x = ingress_loaded(re, im, cfg, [], exact)
@@ -667,13 +679,12 @@ def search(re, im, cfg, exact=True):
     deadline = n0 + 2 * period
     if not detections or detections[0]["tick_at"] > deadline:
         if last_tick < deadline:
-            end("INCOMPLETE", last_tick, reason="samples end before the acquisition deadline")
-        else:
-            end("NOT_FOUND", deadline, reason="no acquisition")
+            incomplete("samples end before the acquisition deadline")
+        elif not stopped(deadline):
+            finish("NOT_FOUND", (deadline, deadline + slack), "no acquisition")
         return result
     acq = detections[0]
-    if event(acq["tick_at"]):
-        end("ABORTED", acq["tick_at"])
+    if stopped(acq["tick_at"]):
         return result
     result.acq = acq
     result.acq_at = acq["pss_at"]
@@ -690,40 +701,45 @@ def search(re, im, cfg, exact=True):
     # Detections on the corrected input
     x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
     detections, last_tick = run_pss(x, cfg, n0, exact)
-    later = [det for det in detections if det["report"] > acq["report"]]
-    result.detections = [acq] + later
+    if detections[0]["peak"] != acq["peak"]:
+        raise ArithmeticError("the NCO load changed the acquisition")
+    later = detections[1:]
+    result.detections = detections
 
-    # Confirmation
-    confirmed = [acq["pss_at"]]
-    result.confirmed = confirmed
+    # Confirmation, a missed burst keeps its prediction as reference
+    references = [acq["pss_at"]]
+    result.references = references
     position = 0
     for b in range(1, cfg.bursts):
-        predicted = confirmed[-1] + period
+        predicted = references[-1] + period
         limit = predicted + 272 * d
         found = None
-        while position < len(later):
+        while position < len(later) and later[position]["tick_at"] <= limit:
             det = later[position]
             position += 1
-            if det["tick_at"] > limit:
-                break
             offset = to_signed(det["pss_at"] - predicted, 32)
             if det["u"] == u and -8 * d <= offset <= 8 * d:
                 found = det
                 break
         if found is None:
             if last_tick < limit:
-                end("INCOMPLETE", last_tick, reason="samples end before burst %d" % b)
-            else:
-                end("NOT_FOUND", limit, reason="burst %d not confirmed" % b)
+                incomplete("samples end before burst %d" % b)
+                return result
+            if stopped(limit):
+                return result
+            references.append(predicted)
+            result.burst_log.append(dict(b=b, outcome="missed", predicted=predicted, at=limit))
+            continue
+        if stopped(found["tick_at"]):
             return result
-        if event(found["tick_at"]):
-            end("ABORTED", found["tick_at"])
-            return result
-        confirmed.append(found["pss_at"])
+        references.append(found["pss_at"])
+        result.confirmed.append(found["pss_at"])
         result.bursts_seen += 1
         result.status_history.append((found["tick_at"], result.status() & ~7
                                       | STATE_CODES["CONFIRM"]))
-        result.grid_loads.append((found["pss_at"] + 4 * n_fft + 27 * n_fft // 128, 6))
+        result.grid_loads.append((found["pss_at"] + 5 * n_fft + 36 * n_fft // 128, 7))
+        result.burst_log.append(dict(b=b, outcome="confirmed", predicted=predicted,
+                                     pss_at=found["pss_at"], at=found["tick_at"]))
 
     # Burst processing and accumulation on the framer's spans
     spans = search_grid(cfg, result.grid_loads, [], n_vectors)
@@ -731,18 +747,24 @@ def search(re, im, cfg, exact=True):
     total_t = None
     z = 0
     previous = None
-    for b in range(1, cfg.bursts):
-        sym_start = confirmed[b - 1] + period - cp
+    end_window = None
+    for entry in result.burst_log:
+        if entry["outcome"] == "missed":
+            end_window = (entry["at"], entry["at"] + slack)
+            continue
+        sym_start = entry["predicted"] - cp
         if sym_start + 4 * (n_fft + cp) > n_vectors:
-            end("INCOMPLETE", n_vectors, reason="samples end inside burst %d" % b)
+            incomplete("samples end inside burst %d" % entry["b"])
             return result
-        entries = burst_spans(spans, sym_start)
-        if entries is None:
-            # The pages give no end for a burst whose SSB symbols are cut
-            end("HUNG", sym_start, reason="SSB symbols of burst %d cut by a grid restart" % b)
-            result.irq_window = None
-            return result
-        y = ssb_elements(x, cfg, entries, exact)
+        spans_b = burst_spans(spans, sym_start)
+        if spans_b is None:
+            entry["outcome"] = "dropped"
+            at = entry["pss_at"] + 2048 * d
+            end_window = (at, at + slack)
+            if stopped(*end_window):
+                return result
+            continue
+        y = ssb_elements(x, cfg, spans_b, exact)
         s_b, x_b = sss_pass(y, u, exact)
         if total_s is None:
             total_s = s_b
@@ -763,38 +785,56 @@ def search(re, im, cfg, exact=True):
                 total_t = [min(v, MASK32) for v in total_t]
                 z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
         previous = n_b
-        written = entries[-1]["window"] + n_fft
-        result.bursts.append(dict(n_b=n_b, sss=s_b, pbch=t_b, slot=entries[0]["abs_slot"],
-                                  written=written))
+        written = spans_b[-1]["window"] + n_fft
+        end_window = (written, written + budget)
+        if stopped(*end_window):
+            return result
+        entry["outcome"] = "processed"
+        result.bursts.append(dict(b=entry["b"], n_b=n_b, sss=s_b, pbch=t_b,
+                                  slot=spans_b[0]["abs_slot"], written=written))
 
-    # Results
+    # SSS check on the last processed burst
+    if total_s is None:
+        finish("NOT_FOUND", end_window, "no burst processed")
+        return result
+    if exact:
+        passed = 21 * int(total_s[previous]) > int(total_s.sum())
+    else:
+        passed = 21 * total_s[previous] > total_s.sum()
+    result.sss_share = float(total_s[previous]) / max(float(total_s.sum()), 1e-30)
+    if not passed:
+        finish("NOT_FOUND", end_window, "SSS check failed, share %.4f" % result.sss_share)
+        return result
+
+    # Results of the last processed burst
     ssb_index = int(np.argmax(total_t))
     if exact:
         phi = cordic_angle(int(z.real), int(z.imag))
         frac = int(rnd(phi * FRAC_SCALE, 16))
-        cfo = 15000 * h + frac
     else:
         t_2 = 2 * (n_fft + cp) / (30000.0 * n_fft)
         frac = float(np.angle(z) / (2 * np.pi * t_2))
-        cfo = 15000 * h + frac
-    written = result.bursts[-1]["written"]
-    if end("FOUND", written, window=(written, written + BURST_BUDGET_SLOTS * 15 * n_fft)):
+    reference = references[-1]
+
+    # Final restart, then FOUND when the framer reports its span
+    symbol = 2 + 6 * (ssb_index % 2)
+    result.align_at = reference + period - cp
+    result.grid_loads.append((result.align_at, symbol))
+    if stopped(result.align_at):
         return result
     result.pci = 3 * previous + u
     result.ssb_index = ssb_index
     result.n_id2 = u
     result.cfo_hyp = h
     result.cfo_frac = frac
-    result.cfo_hz = cfo
-    result.pss_at = confirmed[-1] & MASK32
-    result.t_off = (confirmed[-1] - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
+    result.cfo_hz = 15000 * h + frac
+    result.pss_at = reference & MASK32
+    result.t_off = (reference - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
     result.sss_metric = total_s[previous]
     result.pbch_metric = total_t[ssb_index]
+    finish("FOUND", (result.align_at, result.align_at + slack))
 
-    # Final restart and slot alignment
-    symbol = 2 + 6 * (ssb_index % 2)
-    result.align_at = confirmed[-1] + period - cp
-    result.grid_loads.append((result.align_at, symbol))
+    # Slot numbers on the aligned grid
     result.reference_slot = reference_slot(cfg.srch_frame, ssb_index)
     horizon = max(n_vectors, result.align_at + 4 * 15 * n_fft)
     spans = search_grid(cfg, result.grid_loads,

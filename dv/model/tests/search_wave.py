@@ -10,12 +10,13 @@ from pxo_model.search import PERIODS_MS, delta_vectors
 from pxo_model.wavegen import fading_gains, ofdm_modulate, qam_map
 
 
-def ssb_block(pci, ssb_index, rng):
+def ssb_block(pci, ssb_index, rng, sss=True):
     """The 4 x 240 SSB of TS 38.211 section 7.4.3.1, sequences and DMRS from py3gpp."""
     block = np.zeros((4, 240), dtype=np.complex128)
     k = np.arange(56, 183)
     block[0, k] = nrPSS(pci)
-    block[2, k] = nrSSS(pci)
+    if sss:
+        block[2, k] = nrSSS(pci)
     pbch = np.zeros((4, 240), dtype=bool)
     pbch[1, :] = True
     pbch[3, :] = True
@@ -30,12 +31,14 @@ def ssb_block(pci, ssb_index, rng):
 
 def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_start, length,
                     cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0,
-                    f0_phase=0):
+                    f0_phase=0, omit=(), sss=True):
     """Antenna samples (re, im) of SSB bursts whose half-frames start at hf_start + kT.
 
     Without a channel every antenna sees the bursts with unit gain (AWGN only). The
     fading gains are held over each burst slot. ``f0_phase`` is the ``F0_PHASE`` word of the
     upconversion phase, whose slot parity is that of the burst's slot in its half-frame.
+    ``omit`` lists bursts to leave out, counted from 0 for the first burst whose slot starts
+    at or after vector 0, and ``sss`` False leaves the SSS out of every burst.
     """
     rng = np.random.default_rng(seed)
     n_rx = channel.n_rx if channel is not None else 4
@@ -63,9 +66,12 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     else:
         delays, gains = fading_gains(channel, n_fft, 1, [s / fs for s in starts], rng)
     depth = int(delays.max())
+    first_whole = next(k for k, start in enumerate(starts) if start >= 0)
     for index, slot_start in enumerate(starts):
         grid = np.zeros((1, 14, n_sc), dtype=np.complex128)
-        block = ssb_block(pci, ssb_index, rng)
+        block = ssb_block(pci, ssb_index, rng, sss)
+        if index - first_whole in omit:
+            continue
         grid[0, first_sym:first_sym + 4, ssb_center - 120:ssb_center + 120] = block
         tx = ofdm_modulate(grid, n_fft, slot_in_hf, f0_phase)[0]
         for a in range(n_rx):

@@ -109,16 +109,17 @@ def check_boundary_restart(t):
     print("grid: restart into symbol 6 at the natural start of slot 1, symbol %d" % first["sym"])
 
 
-def alignment_case(seed=4):
+def alignment_case(seed=4, bursts=3, omit=(), sss=True):
     n_fft, n_rb, center, period = 512, 40, 200, 0
     pci, ssb_index, hf_start = 222, 5, 31_234
     f0_phase = 0x2468ACE1
-    cfg = SearchConfig(n_fft=n_fft, n_rb=n_rb, ssb_center=center, period=period, bursts=3,
+    cfg = SearchConfig(n_fft=n_fft, n_rb=n_rb, ssb_center=center, period=period, bursts=bursts,
                        start_count=5000, grid_offset=1777, abs_slot=20_470,
                        srch_frame=(1 << 16) | 1000, f0_phase=f0_phase, backoff=4)
     length = 5 * 30 * n_fft * 5 + 4 * n_fft
     re, im = search_waveform(n_fft, n_rb, center, pci, ssb_index, period, hf_start, length,
-                             cfo_hz=-12_345.0, snr_db=0.0, seed=seed, f0_phase=f0_phase)
+                             cfo_hz=-12_345.0, snr_db=0.0, seed=seed, f0_phase=f0_phase,
+                             omit=omit, sss=sss)
     return cfg, re, im, pci, ssb_index, hf_start
 
 
@@ -150,7 +151,7 @@ def check_alignment(t, case):
                 "%s: aligned slot numbers %s, reference %d" % (name, numbers[:4], reference))
         t.check(r.slot_number(after[2][0], srch_frame=7) == 20 * 7 + ssb_index // 2 + 3,
                 "%s: slot number after a SRCH_FRAME write" % name)
-        t.check(r.align_at == r.confirmed[-1] + period - cp
+        t.check(r.align_at == r.references[-1] + period - cp
                 and r.grid_loads[-1] == (r.align_at, 2 + 6 * (ssb_index % 2)),
                 "%s: final restart %s" % (name, r.grid_loads[-1]))
 
@@ -173,7 +174,7 @@ def check_alignment(t, case):
         t.check(states == [1, 2, 2, 2, 3] and [v for _, v in r.status_history][-1] == regs[
             "SRCH_STATUS"], "%s: status history %s" % (name, r.status_history))
         first, last = r.irq_window
-        t.check(first == r.bursts[-1]["written"] and last > first, "%s: IRQ window %s"
+        t.check(first == r.align_at and last > first, "%s: IRQ window %s"
                 % (name, r.irq_window))
         print("alignment %s: PCI %d SSB %d, restart at %d, first slot %d at %d (true %d), "
               "IRQ after vector %d" % (name, r.pci, r.ssb_index, r.align_at, after[0][1],
@@ -199,6 +200,15 @@ def check_stops(t, case):
             "abort: result registers %s" % regs)
     t.check(r.grid_loads == full.grid_loads[:1] and r.nco_loads == full.nco_loads[:2],
             "abort: loads %s" % r.grid_loads)
+
+    # Aborted while the search waits for the slot alignment
+    cfg.abort_at = full.align_at - 5000
+    r = search(re, im, cfg)
+    t.check(r.state == "ABORTED" and r.grid_loads == full.grid_loads and not r.slots
+            and r.registers()["SRCH_STATUS"] == 5 | 3 << 4 and r.registers()["SRCH_PCI"] == 0,
+            "abort before the alignment: %s, loads %s" % (r.state, r.grid_loads))
+    print("abort before the alignment: state %s, final restart %s kept"
+          % (r.state, r.grid_loads[-1]))
 
     # Aborted before the acquisition
     cfg.abort_at = acq_tick - 5000
@@ -226,6 +236,44 @@ def check_stops(t, case):
             "rate error: %s 0x%x" % (r.state, regs["SRCH_STATUS"]))
     cfg.rate_error_at = None
     t.check(second is not None, "the alignment case has a second detection")
+
+
+def check_skip(t):
+    # The burst after the first confirmation is left out and skipped
+    cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=4)
+    full = search(re, im, cfg)
+    period = 30 * cfg.n_fft * 5
+    first = true_pss_at(cfg.n_fft, ssb_index, hf_start, 0, 0)
+    while first - (9 + 2 * 137) * cfg.n_fft // 128 - delta_vectors(cfg.n_fft, ssb_index) \
+            + (ssb_index // 2) * 15 * cfg.n_fft < 0:
+        first += period
+    acquired = round((full.acq["pss_at"] - first) / period)
+    cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=4, omit=(acquired + 2,))
+    for exact in (True, False):
+        name = "model" if exact else "twin"
+        r = search(re, im, cfg, exact=exact)
+        outcomes = [e["outcome"] for e in r.burst_log]
+        print("skip %s: %s, bursts %s, PCI %d SSB %d" % (name, r.state, outcomes, r.pci,
+                                                         r.ssb_index))
+        t.check(outcomes == ["processed", "missed", "processed"], "%s: bursts %s"
+                % (name, outcomes))
+        t.check(r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index,
+                "%s: skip gives %s PCI %d SSB %d" % (name, r.state, r.pci, r.ssb_index))
+        t.check(r.references[2] == r.references[1] + period and r.bursts_seen == 3
+                and len(r.grid_loads) == 4, "%s: missed burst reference %s, loads %s"
+                % (name, r.references, r.grid_loads))
+        t.check(r.registers()["SRCH_STATUS"] == 3 | 3 << 4, "%s: status" % name)
+
+    # Without an SSS the check ends the search NOT_FOUND after the last burst
+    cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=3, sss=False)
+    for exact in (True, False):
+        name = "model" if exact else "twin"
+        r = search(re, im, cfg, exact=exact)
+        regs = r.registers()
+        print("no SSS %s: %s, %s, IRQ %s" % (name, r.state, r.reason, r.irq_window))
+        t.check(r.state == "NOT_FOUND" and "SSS check" in r.reason and regs["SRCH_PCI"] == 0
+                and regs["SRCH_STATUS"] == 4 | 3 << 4 and r.irq_window[0] == r.bursts[-1]["written"]
+                and r.align_at is None, "%s: no SSS gives %s %s" % (name, r.state, r.reason))
 
 
 def check_not_found(t):
@@ -256,6 +304,7 @@ def main():
     case = alignment_case()
     check_alignment(t, case)
     check_stops(t, case)
+    check_skip(t)
     t.done()
 
 
