@@ -3,7 +3,16 @@
 TESTS += model_search
 $(eval $(call pxo_py_test,model_search,dv/model/tests/test_search.py,))
 
-# Detection rate of 200 searches on AWGN and on the fading channel, outside make test
-$(eval $(call pxo_py_test,model_search_rate,dv/model/tests/search_rate.py,--searches 200))
-.PHONY: model-search
+# Detection rate of 200 searches on AWGN and on the fading channel, outside make test. The run
+# takes about half an hour on two processes, so it has its own time limit.
+SEARCH_RATE_TIMEOUT ?= 7200
+SEARCH_RATE_JOBS ?= 2
+
+.PHONY: test-model_search_rate model-search
+test-model_search_rate: $(VENV_STAMP) | $(RESULTS)
+	@echo "run model_search_rate: dv/model/tests/search_rate.py"
+	@mkdir -p $(BUILD)/model_search_rate
+	@dv/scripts/run_test model_search_rate $(SEARCH_RATE_TIMEOUT) $(RESULTS) -- \
+	  $(PYTHON) dv/model/tests/search_rate.py --searches 200 --jobs $(SEARCH_RATE_JOBS)
+
 model-search: test-model_search_rate

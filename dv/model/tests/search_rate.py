@@ -43,14 +43,16 @@ def one_search(job):
 
     # Enough vectors for an acquisition at the last chance and every confirmation
     n0 = start_vector(N_FFT, start_count)
-    length = n0 + (BURSTS + 1) * period + 5 * N_FFT
+    length = n0 + (BURSTS + 1) * period + 6 * N_FFT
     re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, pci, ssb_index, PERIOD, hf_start, length,
                              cfo_hz=cfo, channel=CHANNELS[channel_name], snr_db=SNR_DB,
                              seed=seed)
     out = []
     for exact in (True, False):
         r = search(re, im, cfg, exact=exact)
-        out.append((r.state, r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index))
+        state = r.state if not r.reason else "%s (%s)" % (r.state, r.reason)
+        state += " " + "".join(e["outcome"][0] for e in r.burst_log)
+        out.append((state, r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index))
     return channel_name, index, seed, pci, ssb_index, cfo, out
 
 
