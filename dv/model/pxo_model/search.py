@@ -22,25 +22,32 @@ Top-level use
   that vector has left ``pxo_ingress`` (``TICK_LATENCY`` clocks) until the next entry.
 - ``irq_window``: (first, last). ``IRQ_STATUS.SEARCH_DONE`` is set after vector ``first``
   has left ``pxo_ingress`` and before vector ``last`` does. None when it is not set
-  (ABORTED).
+  (ABORTED). A found cell ends at the slot alignment, so ``first`` is then ``align_at``.
 - ``nco_loads`` [(at, freq)] and ``grid_loads`` [(at, sym)]: the loads that ``pxo_trk``
   issues, the first NCO load being ``NCO_FREQ`` at n0 and the last grid load the final
-  restart.
+  restart. An aborted search lists the loads requested before the abort.
 - ``align_at``: the vector of the final restart, ``reference_slot`` R, and ``slots``: every
   slot start from enable on the framer's grid as (vector, number that ``pxo_ctl`` gives the
   slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
   slots past ``align_at``. ``slot_number(start, srch_frame)`` gives the number after a later
   ``SRCH_FRAME`` write for the slots that start after the write.
 - For debugging: ``acq``, ``detections`` (the detections of ``pxo_pss`` on the corrected
-  input), ``confirmed`` (p'_b), ``bursts`` (n_b, S_b, T_b, the slot number of the burst and
-  the vector after its last SSB window) and ``end_at``.
+  input), ``references`` (r_b), ``confirmed`` (the p'_b), ``burst_log`` (each burst after the
+  acquisition with its outcome: processed, missed or dropped), ``bursts`` (the processed
+  ones with n_b, S_b, T_b, the slot number and the vector after their last SSB window),
+  ``sss_share`` (S(n) over the sum of S) and ``end_at``.
 
 Choices where the pages are silent: ``BURSTS_SEEN`` counts the acquisition and every
-confirmation. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` are not result registers,
-so they keep their values when the search ends NOT_FOUND or ABORTED (``SRCH_ACQ_*`` read zero
-without an acquisition). A stop (``abort_at``, ``rate_error_at``) must lie more than
+confirmation, not the missed bursts. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC``
+are not result registers, so they keep their values when the search ends NOT_FOUND or ABORTED
+(``SRCH_ACQ_*`` read zero without an acquisition). The burst processor is taken to be idle at
+every confirmation and to find the four SSB symbols written before its deadline whenever the
+framer has their spans, because the symbols are written within about 5N vectors of the PSS and
+the deadline is 16N. A burst ends within one slot (15N vectors) of its last SSB window, the
+budget of the ``pxo_sss`` page. A stop (``abort_at``, ``rate_error_at``) must lie more than
 ``TICK_LATENCY`` clocks of samples from every event of the search and outside the window of
-its end, else ``ValueError`` is raised, because the outcome then depends on cycle timing.
+its end, else ``ValueError`` is raised, because the outcome then depends on cycle timing. A
+rate error after the bursts have ended is ignored, because ``pxo_pss`` is stopped then.
 """
 
 import math
@@ -820,6 +827,10 @@ def search(re, im, cfg, exact=True):
     symbol = 2 + 6 * (ssb_index % 2)
     result.align_at = reference + period - cp
     result.grid_loads.append((result.align_at, symbol))
+    if cfg.abort_at is None or cfg.abort_at > result.align_at + slack:
+        stop_at = None
+    else:
+        stop_at = cfg.abort_at
     if stopped(result.align_at):
         return result
     result.pci = 3 * previous + u
