@@ -487,7 +487,7 @@ thresholds.
      - 0x0000024C
      - 0 ``START``, write 1 to start a search, reads 1 while it runs. 3:2 ``N_ID2``, 0 to 2
        fixes N_ID(2), 3 allows any. 7:4 ``BURSTS``, 2 to 15. 10:8 ``PERIOD``, SSB period of 5,
-       10, 20, 40, 80 or 160 ms for 0 to 5
+       10, 20, 40, 80 or 160 ms for 0 to 5. 11 ``LMAX4``, the band has at most four SSBs
    * - 0x184
      - ``SRCH_THR``
      - RW
@@ -509,7 +509,8 @@ thresholds.
      - ``SRCH_PCI``
      - RO
      - 0
-     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 21:20 ``N_ID2``
+     - 9:0 ``PCI``. 18:16 ``SSB_INDEX``. 19 ``HALF_FRAME``, with ``LMAX4`` the half-frame
+       that the PBCH DMRS names. 21:20 ``N_ID2``
    * - 0x194
      - ``SRCH_CFO``
      - RO
@@ -619,7 +620,8 @@ Firmware sets ``CARRIER`` and ``SSB_CENTER`` (the carrier subcarrier of subcarri
 SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number of bursts, the
 SSB period and the N_ID(2) selection. The samples must then arrive at the carrier's real rate,
 one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
-per sample. The first detected burst acquires timing and frequency, and each later burst is
+per sample. Bursts in the feed are allowed only within the bound of the ``pxo_pss`` page. The
+first detected burst acquires timing and frequency, and each later burst is
 predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. A
 burst that is not confirmed is skipped, so a search of B bursts accumulates up to B - 1 SSBs.
 A search lasts at most B + 2 periods from ``SRCH_START``, the last one being the wait for the
@@ -659,7 +661,7 @@ have started since.
        its outcome
    * - Hardware reset while a search runs
      - Every search register returns to its reset value, STATE IDLE
-   * - Samples faster than the real rate
+   * - Samples faster than the real rate, or bunched beyond the bound of :doc:`units/pxo_pss`
      - ``SRCH_STATUS.RATE_ERROR``, the search ends NOT_FOUND with ``SEARCH_DONE``
    * - ``SRCH_FRAME`` write in the cycle a slot starts
      - The starting slot takes the old number, and the slot after it follows the new value
