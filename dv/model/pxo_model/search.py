@@ -194,10 +194,12 @@ class SearchConfig:
     srch_frame: int = 0
     abort_at: int = None
     rate_error_at: int = None
+    lmax4: int = 0
 
     def ctrl(self):
         """SRCH_CTRL as it reads once the search has ended."""
-        return (self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
+        return ((self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
+                | (self.lmax4 & 1) << 11)
 
 
 STATE_CODES = dict(IDLE=0, ACQUIRE=1, CONFIRM=2, FOUND=3, NOT_FOUND=4, ABORTED=5)
@@ -223,6 +225,8 @@ class SearchResult:
     rate_error: bool = False
     pci: int = 0
     ssb_index: int = 0
+    half_frame: int = 0
+    hypothesis: int = 0
     n_id2: int = 0
     cfo_hyp: int = 0
     cfo_frac: int = 0
@@ -260,7 +264,7 @@ class SearchResult:
                     SRCH_ACQ_METRIC=(int(self.acq_metric) >> 11) & MASK32 if self.acq else 0)
         if found:
             regs.update(SRCH_PCI=(self.pci & 0x3FF) | (self.ssb_index & 7) << 16
-                        | (self.n_id2 & 3) << 20,
+                        | (self.half_frame & 1) << 19 | (self.n_id2 & 3) << 20,
                         SRCH_CFO=int(self.cfo_hz) & MASK32,
                         SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (int(self.cfo_frac) & 0xFFFF) << 16,
                         SRCH_T_OFF=self.t_off & 0xFFFFF,
@@ -548,6 +552,37 @@ def sss_pass(y, u, exact=True):
     return np.abs(x) ** 2 / 2 ** 16, x
 
 
+def coarse_pass(y, u, n_id, hypothesis, exact=True):
+    """V_b: symbol 1 DMRS REs inside the PSS band against the channel of the PSS."""
+    m = np.arange(60)
+    k = n_id % 4 + 4 * m
+    inside = (k >= PSS_START) & (k < PSS_START + PSS_LEN)
+    m = m[inside]
+    k = k[inside]
+    h = y[:, 0, k] * pss_sequence(u)[k - PSS_START][None, :]
+    rho = pbch_dmrs(n_id, hypothesis)[m]
+    if not exact:
+        p = (y[:, 1, k] * np.conj(h)).sum(axis=0) / 2 ** 15
+        return complex((p * np.conj(rho)).sum())
+    y_re = y[:, 1, k].real.astype(np.int64)
+    y_im = y[:, 1, k].imag.astype(np.int64)
+    h_re = h.real.astype(np.int64)
+    h_im = h.imag.astype(np.int64)
+    p_re = sat(rnd((y_re * h_re + y_im * h_im).sum(axis=0), 15), 20)
+    p_im = sat(rnd((y_im * h_re - y_re * h_im).sum(axis=0), 15), 20)
+    r_re = rho.real.astype(np.int64)
+    r_im = rho.imag.astype(np.int64)
+    return complex(int((p_re * r_re + p_im * r_im).sum()), int((p_im * r_re - p_re * r_im).sum()))
+
+
+def frequency_branch(phi, psi):
+    """q from the two-symbol angle phi and the one-symbol angle psi, 2^-16 turn."""
+    e = to_signed((psi - (phi >> 1)) & 0xFFFF, 16)
+    if abs(e) < 16384:
+        return 0
+    return 1 if phi < 0 else -1
+
+
 def pbch_pass(y, n_id, exact=True):
     """T_b(i) for SSB index i = 0 to 7."""
     pos = pbch_dmrs_positions(n_id)
@@ -753,7 +788,9 @@ def search(re, im, cfg, exact=True):
     total_s = None
     total_t = None
     z = 0
+    v = 0
     previous = None
+    previous_hypothesis = None
     end_window = None
     for entry in result.burst_log:
         if entry["outcome"] == "missed":
@@ -791,7 +828,18 @@ def search(re, im, cfg, exact=True):
             if exact:
                 total_t = [min(v, MASK32) for v in total_t]
                 z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
+
+        # Coarse phase on the chosen hypothesis
+        hypothesis = int(np.argmax(total_t))
+        v_b = coarse_pass(y, u, n_id, hypothesis, exact)
+        if previous is None or n_b != previous or hypothesis != previous_hypothesis:
+            v = v_b
+        else:
+            v = v + v_b
+            if exact:
+                v = sat(int(v.real), 32) + 1j * sat(int(v.imag), 32)
         previous = n_b
+        previous_hypothesis = hypothesis
         written = spans_b[-1]["window"] + n_fft
         end_window = (written, written + budget)
         if stopped(*end_window):
@@ -814,13 +862,24 @@ def search(re, im, cfg, exact=True):
         return result
 
     # Results of the last processed burst
-    ssb_index = int(np.argmax(total_t))
+    hypothesis = int(np.argmax(total_t))
+    if cfg.lmax4:
+        ssb_index = hypothesis % 4
+        half_frame = hypothesis // 4
+    else:
+        ssb_index = hypothesis
+        half_frame = 0
     if exact:
         phi = cordic_angle(int(z.real), int(z.imag))
-        frac = int(rnd(phi * FRAC_SCALE, 16))
+        psi = cordic_angle(int(v.real), int(v.imag))
+        frac = int(rnd(phi * FRAC_SCALE, 16)) + FRAC_SCALE * frequency_branch(phi, psi)
     else:
         t_2 = 2 * (n_fft + cp) / (30000.0 * n_fft)
-        frac = float(np.angle(z) / (2 * np.pi * t_2))
+        phi = float(np.angle(z) / (2 * np.pi))
+        psi = float(np.angle(v) / (2 * np.pi))
+        e = (psi - phi / 2 + 0.5) % 1.0 - 0.5
+        q = 0 if abs(e) < 0.25 else (1 if phi < 0 else -1)
+        frac = (phi + q) / t_2
     reference = references[-1]
 
     # Final restart, then FOUND when the framer reports its span
@@ -835,6 +894,8 @@ def search(re, im, cfg, exact=True):
         return result
     result.pci = 3 * previous + u
     result.ssb_index = ssb_index
+    result.half_frame = half_frame
+    result.hypothesis = hypothesis
     result.n_id2 = u
     result.cfo_hyp = h
     result.cfo_frac = frac
@@ -842,7 +903,7 @@ def search(re, im, cfg, exact=True):
     result.pss_at = reference & MASK32
     result.t_off = (reference - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
     result.sss_metric = total_s[previous]
-    result.pbch_metric = total_t[ssb_index]
+    result.pbch_metric = total_t[hypothesis]
     finish("FOUND", (result.align_at, result.align_at + slack))
 
     # Slot numbers on the aligned grid

@@ -10,7 +10,7 @@ from pxo_model.search import PERIODS_MS, delta_vectors
 from pxo_model.wavegen import fading_gains, ofdm_modulate, qam_map
 
 
-def ssb_block(pci, ssb_index, rng, sss=True):
+def ssb_block(pci, ssb_index, rng, sss=True, dmrs_index=None):
     """The 4 x 240 SSB of TS 38.211 section 7.4.3.1, sequences and DMRS from py3gpp."""
     block = np.zeros((4, 240), dtype=np.complex128)
     k = np.arange(56, 183)
@@ -25,20 +25,22 @@ def ssb_block(pci, ssb_index, rng, sss=True):
     bits = rng.integers(0, 2, (int(pbch.sum()), 2))
     block[pbch] = qam_map(bits, 2)
     index = np.asarray(nrPBCHDMRSIndices(pci), dtype=np.int64).ravel()
-    block[index // 240, index % 240] = nrPBCHDMRS(pci, ssb_index % 8)
+    dmrs_index = ssb_index % 8 if dmrs_index is None else dmrs_index
+    block[index // 240, index % 240] = nrPBCHDMRS(pci, dmrs_index)
     return block
 
 
 def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_start, length,
                     cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0,
-                    f0_phase=0, omit=(), sss=True):
+                    f0_phase=0, omit=(), sss=True, dmrs_index=None):
     """Antenna samples (re, im) of SSB bursts whose half-frames start at hf_start + kT.
 
     Without a channel every antenna sees the bursts with unit gain (AWGN only). The
     fading gains are held over each burst slot. ``f0_phase`` is the ``F0_PHASE`` word of the
     upconversion phase, whose slot parity is that of the burst's slot in its half-frame.
     ``omit`` lists bursts to leave out, counted from 0 for the first burst whose slot starts
-    at or after vector 0, and ``sss`` False leaves the SSS out of every burst.
+    at or after vector 0, and ``sss`` False leaves the SSS out of every burst. ``dmrs_index``
+    replaces the SSB index in the PBCH DMRS, as i + 4 n_hf of a band with four SSBs.
     """
     rng = np.random.default_rng(seed)
     n_rx = channel.n_rx if channel is not None else 4
@@ -69,7 +71,7 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     first_whole = next(k for k, start in enumerate(starts) if start >= 0)
     for index, slot_start in enumerate(starts):
         grid = np.zeros((1, 14, n_sc), dtype=np.complex128)
-        block = ssb_block(pci, ssb_index, rng, sss)
+        block = ssb_block(pci, ssb_index, rng, sss, dmrs_index)
         if index - first_whole in omit:
             continue
         grid[0, first_sym:first_sym + 4, ssb_center - 120:ssb_center + 120] = block

@@ -276,6 +276,36 @@ def check_skip(t):
                 and r.align_at is None, "%s: no SSS gives %s %s" % (name, r.state, r.reason))
 
 
+def check_branch_lmax4(t):
+    # A residual of 7.3 kHz after the hypothesis, beyond the SSS-to-PSS phase alone, and a
+    # band of four SSBs whose PBCH DMRS names the second half-frame
+    n_fft, n_rb, center = 512, 40, 200
+    for cfo_hz, lmax4, period in ((7_300.0, 0, 0), (-22_200.0, 0, 0), (-3_000.0, 1, 1)):
+        cfg = SearchConfig(n_fft=n_fft, n_rb=n_rb, ssb_center=center, period=period, bursts=3,
+                           start_count=300, lmax4=lmax4)
+        ssb_index = 3 if lmax4 else 2
+        dmrs_index = ssb_index + 4 if lmax4 else None
+        t_period = 30 * n_fft * (5, 10)[period]
+        length = 5 * t_period + 6 * n_fft
+        re, im = search_waveform(n_fft, n_rb, center, 77, ssb_index, period, 9_876, length,
+                                 cfo_hz=cfo_hz, snr_db=10.0, seed=8, dmrs_index=dmrs_index)
+        for exact in (True, False):
+            name = "model" if exact else "twin"
+            r = search(re, im, cfg, exact=exact)
+            regs = r.registers()
+            print("branch %s: CFO %.0f reported %.0f (h %d, fractional %.0f), LMAX4 %d SSB %d "
+                  "half-frame %d" % (name, cfo_hz, r.cfo_hz, r.cfo_hyp, r.cfo_frac, lmax4,
+                                     r.ssb_index, r.half_frame))
+            t.check(r.state == "FOUND" and r.pci == 77 and r.ssb_index == ssb_index,
+                    "%s: %s PCI %d SSB %d" % (name, r.state, r.pci, r.ssb_index))
+            t.check(abs(r.cfo_hz - cfo_hz) < 300, "%s: CFO %.0f for %.0f" % (name, r.cfo_hz,
+                                                                          cfo_hz))
+            t.check(r.half_frame == lmax4 and (regs["SRCH_PCI"] >> 19) & 1 == lmax4
+                    and (regs["SRCH_CTRL"] >> 11) & 1 == lmax4 and r.hypothesis
+                    == (dmrs_index if lmax4 else ssb_index),
+                    "%s: half-frame %d, SRCH_PCI 0x%x" % (name, r.half_frame, regs["SRCH_PCI"]))
+
+
 def check_not_found(t):
     n_fft = 512
     cfg = SearchConfig(n_fft=n_fft, n_rb=40, ssb_center=200, period=0, bursts=4)
@@ -300,6 +330,7 @@ def main():
     check_found(t, 2, 17, 6, -34_000.0, 61_111, 0.0, 1000)
     check_found(t, 3, 1007, 0, 4_000.0, 3_000, -3.0, 77)
     check_not_found(t)
+    check_branch_lmax4(t)
     check_boundary_restart(t)
     case = alignment_case()
     check_alignment(t, case)
