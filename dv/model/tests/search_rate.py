@@ -8,6 +8,7 @@ os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 os.environ.setdefault("OMP_NUM_THREADS", "1")
 
 import argparse
+import math
 import multiprocessing
 import sys
 
@@ -52,7 +53,8 @@ def one_search(job):
         r = search(re, im, cfg, exact=exact)
         state = r.state if not r.reason else "%s (%s)" % (r.state, r.reason)
         state += " " + "".join(e["outcome"][0] for e in r.burst_log)
-        out.append((state, r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index))
+        ok = r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index
+        out.append((state, ok, r.cfo_hz - cfo if ok else None))
     return channel_name, index, seed, pci, ssb_index, cfo, out
 
 
@@ -70,15 +72,20 @@ def main():
     jobs = [(name, k, args.seed + 2 * k + (name == "fading"))
             for k in range(args.first, args.first + args.searches) for name in CHANNELS]
     correct = {name: [0, 0] for name in CHANNELS}
+    errors = {name: ([], []) for name in CHANNELS}
     done = {name: 0 for name in CHANNELS}
     with multiprocessing.Pool(args.jobs) as pool:
         for name, index, seed, pci, ssb, cfo, out in pool.imap_unordered(one_search, jobs):
             done[name] += 1
-            for k, (state, ok) in enumerate(out):
+            for k, (state, ok, error) in enumerate(out):
                 correct[name][k] += ok
-            print("search %s %d seed %d PCI %d SSB %d CFO %.0f: model %s %s, twin %s %s"
-                  % (name, index, seed, pci, ssb, cfo, out[0][0], "ok" if out[0][1] else "wrong",
-                     out[1][0], "ok" if out[1][1] else "wrong"), flush=True)
+                if ok:
+                    errors[name][k].append(error)
+            print("search %s %d seed %d PCI %d SSB %d CFO %.0f: model %s %s, twin %s %s, "
+                  "CFO error %s" % (name, index, seed, pci, ssb, cfo, out[0][0],
+                                    "ok" if out[0][1] else "wrong", out[1][0],
+                                    "ok" if out[1][1] else "wrong",
+                                    "%.0f Hz" % out[0][2] if out[0][1] else "none"), flush=True)
             if sum(done.values()) % 20 == 0:
                 print("so far: " + ", ".join("%s model %d/%d twin %d/%d"
                                              % (n, correct[n][0], done[n], correct[n][1], done[n])
@@ -91,6 +98,12 @@ def main():
               % (name, correct[name][0], done[name], 100 * model, correct[name][1], done[name],
                  100 * twin, 100 * TARGET))
         failed |= model < TARGET
+        for k, label in enumerate(("model", "twin")):
+            e = np.abs(np.array(errors[name][k]))
+            if e.size:
+                print("CFO error %s %s: rms %.0f Hz, largest %.0f Hz, %d above 1 kHz (no target)"
+                      % (name, label, math.sqrt(float(np.mean(e ** 2))), e.max(),
+                         int((e > 1000).sum())))
     if args.searches < 200:
         print("FAIL model_search_rate: %d searches per channel, the target needs 200"
               % args.searches)
