@@ -836,20 +836,33 @@ Cell-search model
 -----------------
 
 The bit-true model of the cell search is ``search`` in ``dv/model/pxo_model``, written from the
-``pxo_pss`` and ``pxo_sss`` pages and the acquisition section of the ``pxo_trk`` page. From the
-antenna samples and the carrier, ingress and search registers, ``search`` computes the start
-vector n0, runs the ingress with the NCO load of the acquisition, the SSB shift, the decimating
-filter, the correlator, the five frequency hypotheses and the peak detector, and then follows the
-search sequence: acquisition, prediction and confirmation of every later burst, and the
-``NOT_FOUND`` deadlines. For each confirmed burst it windows the four SSB symbols on the grid of
-the previous load, transforms them with the FFT model, and runs the SSS pass, the PBCH DMRS
-pass, the accumulation and the CORDIC of the fractional offset. ``SearchResult.registers``
-gives the values of the search registers that the model fixes. A search that runs out of
-samples ends ``INCOMPLETE``, which the tests count as a failure.
+``pxo_pss`` and ``pxo_sss`` pages, the acquisition section of the ``pxo_trk`` page and the
+search section of the interface specification. From the antenna samples since enable and the
+carrier, ingress, timing and search registers, ``search`` computes the start vector n0, runs the
+ingress with the NCO load of the acquisition, the SSB shift, the decimating filter, the
+correlator, the five frequency hypotheses and the peak detector with its window-energy
+threshold and its half factor after the first detection, and then follows the search sequence:
+acquisition, prediction and confirmation of every later burst, skipped bursts and the
+``NOT_FOUND`` deadlines. It walks the framer's grid from ``GRID_OFFSET`` with every grid restart
+of the search and the slot numbers that ``pxo_ctl`` gives from ``ABS_SLOT``, so each confirmed
+burst's four SSB symbols are windowed, turned by the carrier phase of their own slot parity and
+transformed as the framer and the FFT do. It then runs the SSS pass, the PBCH DMRS pass, the
+coarse phase, the accumulation, the SSS check and the two CORDIC angles, and places the final
+restart and the slot alignment.
+
+``SearchResult.registers`` gives every register of the search window once the search has ended,
+``status_history`` the values of ``SRCH_STATUS`` as the search runs, ``irq_window`` the vectors
+between which ``SEARCH_DONE`` must be set, ``nco_loads`` and ``grid_loads`` the loads of
+``pxo_trk``, and ``slots`` every slot start with its number, provisional before the alignment
+and aligned after it. A disable or soft reset (``abort_at``) and a rate error
+(``rate_error_at``) are given as the vector at which they reach the search. The module's
+docstring is the interface for top-level tests and lists the choices made where the pages are
+silent. A search that runs out of samples ends ``INCOMPLETE``, which the tests count as a
+failure.
 
 The double-precision twin is the same function with ``exact=False``: the exact SSB shift and
 NCO phase, the unquantized filter and PSS waveforms, exact eighth turns, no rounding or
-saturation, the DFT by ``numpy.fft`` and the angle of Z by ``numpy.angle``.
+saturation, the DFT by ``numpy.fft`` and the angles of Z and V by ``numpy.angle``.
 
 The test waveforms come from ``dv/model/tests/search_wave.py``. It places the SSB of
 TS 38.211 section 7.4.3.1 (PSS, SSS and PBCH DMRS from py3gpp, random QPSK for the PBCH) in its
@@ -872,7 +885,17 @@ back-off. Only the SSB is transmitted.
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
-       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND``
+       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + 2T.
+       Residuals of 7.3 and 7.2 kHz after the hypothesis must give the CFO within 300 Hz, and
+       ``LMAX4`` must report the SSB index and half-frame of a DMRS hypothesis i + 4. A search
+       with ``GRID_OFFSET``, ``ABS_SLOT`` near the wrap, ``SRCH_FRAME``, ``F0_PHASE`` and
+       ``BACKOFF`` set must place the first aligned slot within 2D of the waveform's own slot
+       boundary with number R + 1, count on from ``ABS_SLOT`` before it, and give
+       ``SRCH_STATUS``, its history and the ``SEARCH_DONE`` window. Aborts before the
+       acquisition, between the acquisition and the first confirmation and during the wait for
+       the alignment, a rate error, a missing burst that must be skipped and bursts without an
+       SSS that must fail the SSS check each give their state, status, loads and result
+       registers, and an abort next to an event must be refused as undecided
    * - ``model_search_rate``
      - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
        Run by ``make model-search``, outside ``make test``

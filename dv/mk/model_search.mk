@@ -3,6 +3,10 @@
 TESTS += model_search
 $(eval $(call pxo_py_test,model_search,dv/model/tests/test_search.py,))
 
+# SSB index with the window backed off by half the cyclic prefix
+TESTS += model_search_backoff
+$(eval $(call pxo_py_test,model_search_backoff,dv/model/tests/search_backoff.py,))
+
 # Detection rate of 200 searches on AWGN and on the fading channel, outside make test. The run
 # takes about half an hour on two processes, so it has its own time limit.
 SEARCH_RATE_TIMEOUT ?= 7200
