@@ -20,14 +20,18 @@ Features not built
   they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
   compute the expected values from the unit pages. The bit-true search model
   (``test-model_search``) was written from the pages without the RTL, and the RTL has not been
-  compared with it. The pages changed for the review findings S1 to S3, S5 and S6 (restart
-  symbol, skipped and dropped bursts, window-energy threshold, SSS check, one-symbol frequency
-  branch, the wait for the slot alignment), and the model follows them only once its owner
-  has updated it.
-- The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
-  ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
-  search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it
-  is exact only for ``F0_PHASE`` = 0 or a known parity.
+  compared with it. The model follows the pages with the review fixes S1 to S3, S5, S6 and
+  S13 (restart into symbol 7, skipped bursts, window-energy threshold and half factor, SSS
+  check, the wait for the slot alignment, the one-symbol frequency branch, ``LMAX4``).
+- The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
+  each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
+  processed burst within one slot of its last SSB window. It takes the burst processor to be
+  idle at every confirmation and the SSB symbols to be written before the processor's deadline,
+  so it never drops a burst whose spans the framer has. It does not model the samples after an
+  abort. Where the pages are silent it counts the acquisition and every confirmation in
+  ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
+  ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
+  model.
 - The 19-bit REB word that the EVM budget asks for (see below) is not built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
@@ -50,14 +54,16 @@ Missed targets and unmeasured figures
   2^-12 of the diagonal. The next step is a 19-bit REB word, which still fits the 39-bit macro.
   The budget table was drawn before the model took the three-exponential design profile of the
   channel-estimation page and has not been drawn again.
-- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) was missed on
-  the 300 ns rms, 100 Hz Doppler channel: 169 of 200 on the bit-true model and on its twin
-  (``make model-search``, run as two halves of 100 with the same seeds), with AWGN at 200 of
-  200. Every failure ended ``NOT_FOUND`` at the first burst that a fade kept below the
-  threshold (review finding S6). The pages now confirm at half the threshold factor and skip a
-  missed burst, and the detector, the SSS check and the frequency branch changed too, but the
-  statistic has not been measured on the new rules, neither on the model nor on the RTL.
-  ``model_search_rate`` is outside ``make test``.
+- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
+  the 300 ns rms, 100 Hz Doppler channel: 191 of 200 on the bit-true model and on its twin
+  (``make model-search``), with AWGN at 200 of 200. Every failure ends ``NOT_FOUND`` without an
+  acquisition: the threshold on the window energy at the reset value of ``SRCH_THR`` is above
+  the PSS peaks of the first two periods. Every search that acquired confirmed all later
+  bursts. The ``pxo_pss`` page expects a peak of about 12,000 in 2^12 M / W at -3 dB, while the
+  model shows about 7,000 to 8,500 on AWGN and 2,000 to 4,900 on the fading channel in the two
+  failures examined. The first six failures are found with ``SRCH_THR`` at 0x0900, whose
+  false-alarm rate is not measured. ``model_search_rate`` fails on this and is outside
+  ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -96,6 +102,13 @@ Weaknesses
   burst's own PSS.
 - A search now runs for up to one more SSB period, until the slot alignment, and the REB read
   port stays with the search for that time.
+- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
+  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
+  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
+  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
+  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
+  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
+  block back by the known back-off or correlate neighbouring DMRS differentially.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
@@ -135,8 +148,8 @@ Weaknesses
   three PDSCHs per slot needs 27 symbol positions.
 - Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
   pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
-  window open; the PBCH DMRS metric and the fractional CFO have no measured error rate at
-  -3 dB; the timing carries the 4D-sample quantization of the decimated correlator; acquisition
+  window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
+  error); the timing carries the 4D-sample quantization of the decimated correlator; acquisition
   takes the first beam of a burst, not the strongest.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 - ``make formal-ctl-prove`` needed up to 586 s on a loaded machine, close to the 900 s
@@ -149,6 +162,8 @@ Failing tests
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
 - ``model_back_mmse`` fails on the 9 of 3,000 unflagged singular sets above.
 - ``model_back_same_antennas`` fails on the SINR of flagged sets above.
+- ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
+  above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
   before that one and pass.
 - ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on

@@ -922,19 +922,27 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
      - 200 of 200 (100.0%)
      - 99%
    * - 300 ns rms, 100 Hz Doppler
-     - 169 of 200 (84.5%)
-     - 169 of 200 (84.5%)
+     - 191 of 200 (95.5%)
+     - 191 of 200 (95.5%)
      - 99%
 
-The figures were measured in two halves of the same seeds, ``python3
-dv/model/tests/search_rate.py --searches 100`` and the same with ``--first 100``, which run
-exactly the searches of ``make model-search``. On the fading channel the target is missed.
-Every failed search ended ``NOT_FOUND`` in the model and in the twin alike, and no search
-reported a wrong PCI or SSB index. In the one failure examined in detail (seed 1027), the
-fourth burst stayed below the detector threshold in a fade while the first three peaked at
-2.4 to 2.6 times the threshold, and the sequence ends ``NOT_FOUND`` on the first burst that
-is not confirmed. Model and twin gave the same outcome in every search, so the
-loss comes from the detector and the sequence, not from the fixed-point arithmetic.
+The figures were measured by ``make model-search`` on the search pages with the review fixes
+(window-energy threshold, half factor after the first detection, restart into symbol 7,
+skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch),
+with ``SRCH_THR`` at its reset value. On the fading channel the target is missed. Every failed
+search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
+search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
+three later bursts. In the two failures examined (seeds 1033 and 1037) the PSS of every burst
+peaked at 2,050 to 4,890 in 2^12 M / W, and each burst inside the acquisition window of two
+periods stayed below the factor of 2,816. On AWGN the bursts of seed 1033 peak at 6,997 to
+8,513, well below the third of 36,552 that the ``pxo_pss`` page expects at -3 dB, and the
+300 ns channel spreads the correlation peak over the taps. The first six failed searches are
+all found with ``SRCH_THR`` at 0x0900, whose false-alarm rate has not been measured. Model and
+twin gave the same outcome in every search, so the loss comes from the detector threshold, not
+from the fixed-point arithmetic.
+
+``model_search_rate`` also prints the CFO error of the correct searches, for which the
+requirements give no search target.
 
 Open questions
 --------------
