@@ -10,9 +10,10 @@ Top-level use
 
 - ``re``, ``im``: int arrays (4, n), sample n of every antenna port since enable, fed at the
   carrier's real rate. ``cfg``: a ``SearchConfig`` with the register values of the search.
-- ``state``: FOUND, NOT_FOUND or ABORTED. INCOMPLETE means the samples end before the
-  search does, HUNG that the pages give no end (``reason`` says why). Neither is a design
-  outcome, so a test must not use such a case.
+- ``state``: FOUND, NOT_FOUND or ABORTED, and ``reason`` for an end other than FOUND.
+  INCOMPLETE means that the samples end before the search does, which is no design outcome,
+  so a test must not use such a case. ``cfg.lmax4`` selects the ``LMAX4`` rule, and the SSB
+  index is then ``ssb_index`` with ``half_frame`` beside it.
 - ``registers()``: every register of the search window once the search has ended, by name
   (``SRCH_CTRL`` with ``START`` clear, ``SRCH_THR``, ``SRCH_STATUS``, ``SRCH_START``,
   ``SRCH_PCI``, ``SRCH_CFO``, ``SRCH_CFO_PARTS``, ``SRCH_T_OFF``, ``SRCH_PSS_AT``,
