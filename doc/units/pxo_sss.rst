@@ -148,8 +148,8 @@ framer's symbol 2 whose span starts at vector p_b - CP, and ``pxo_sss`` takes it
 from ``fram_trk_sym``. After the confirmation, the processor waits until the symbol table shows
 symbols 2 to 5 of that slot written with that slot number. If it still waits in the cycle of
 the tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the
-burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS passes
-below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
+burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS
+passes below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
 unchanged, because nothing is accumulated before all four symbols are there.
 
 Bursts are processed in order. Burst 0 is never processed, so a search of B bursts accumulates
@@ -160,9 +160,8 @@ End
 ~~~
 
 The bursts end when burst B - 1 has been missed, dropped or processed and no earlier burst is
-still being processed. The search then ends
-``NOT_FOUND`` unless at least one burst has been processed and the SSS check holds for the
-results of the last processed burst:
+still being processed. The search then ends ``NOT_FOUND`` unless at least one burst has been
+processed and the SSS check holds for the results of the last processed burst:
 
   21 S(n) > sum over n' = 0 to 335 of S(n'),
 
@@ -174,11 +173,11 @@ about 5 dB above it on one burst without fading.
 
 When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
 for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
-reports the span of that restart. The slot counter is loaded in the cycle of that report, and
-from the next cycle on the status reads ``FOUND`` with the result registers written, as
-``srch_ctl_done`` pulses. So no slot starts between the end of the search and the alignment, and
-the first descriptor that firmware pushes after ``SEARCH_DONE`` meets the aligned slot
-numbers.
+reports the span of that restart. In the cycle after that report the slot counter is loaded,
+``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written.
+Slots that start during the wait carry provisional numbers, but no descriptor can be pushed
+while the search runs, so the first descriptor that firmware pushes after ``SEARCH_DONE``
+meets the aligned slot numbers.
 
 A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
 its result registers read zero. The burst processor stops whenever the search does not run, so
@@ -191,7 +190,8 @@ Y_a[l][k] is the REB value (the 16-bit mantissas, exponents ignored) of antenna 
 l (framer symbol 2 + l) and SSB subcarrier k (0 to 239), which is carrier subcarrier
 ``SSB_CENTER`` - 120 + k. The FFT normalizes every symbol to the same output level, so the
 mantissas of different symbols and bursts carry comparable weight. The reads of one burst are
-the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2) and the 144 PBCH DMRS REs.
+the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2), the 144 PBCH DMRS REs, and the
+PSS and DMRS REs of the about 32 subcarriers of the coarse phase.
 
 SSS detection
 -------------
@@ -338,15 +338,16 @@ PSS of the next burst after the search, now with its true symbol number. The ref
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
 
-When the framer reports the span that starts at a_f, the search ends ``FOUND`` and ``pxo_sss``
-loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because the restart closes
-the slot in progress without a start and the next slot start is the slot after the reference
-slot. A ``SRCH_FRAME`` write in that cycle is used for R. At every later write of
-``SRCH_FRAME`` while the status is ``FOUND``, it loads (R + 1 + K) mod 20,480, where K is the
-number of slot starts since a_f, counting one in the cycle of the write. The load takes effect
-in the cycle of the write, with the rules of an ``ABS_SLOT`` write, so a slot that starts in
-that cycle takes the old number. Firmware that learns the SFN from the PBCH later writes
-``SRCH_FRAME`` then.
+When the framer reports the span that starts at a_f, the search ends ``FOUND``, and in the next
+cycle ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because
+the restart closes the slot in progress without a start and the next slot start is the slot
+after the reference slot. A ``SRCH_FRAME`` write in the cycle of the report is used for R. At
+every later write of ``SRCH_FRAME`` while the status is ``FOUND``, it loads
+(R + 1 + K) mod 20,480 in the cycle after the write, where K is the number of slot starts since
+a_f up to and including the cycle of the load. Every load has the rules of an ``ABS_SLOT``
+write, so a slot that starts in the cycle of the load takes the old number. The load is
+registered so that the write data do not reach ``pxo_ctl`` in the cycle of the access. Firmware
+that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
 
 Schedule
 --------
