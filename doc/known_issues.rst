@@ -61,7 +61,7 @@ Missed targets and unmeasured figures
   the PSS peaks of the first two periods. Every search that acquired confirmed all later
   bursts. The ``pxo_pss`` page expects a peak of about 12,000 in 2^12 M / W at -3 dB, while the
   model shows about 7,000 to 8,500 on AWGN and 2,000 to 4,900 on the fading channel in the two
-  failures examined. The first six failures are found with ``SRCH_THR`` at 0x0900, whose
+  failures examined. All nine failures are found with ``SRCH_THR`` at 0x0900, whose
   false-alarm rate is not measured. ``model_search_rate`` fails on this and is outside
   ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about

@@ -936,13 +936,14 @@ three later bursts. In the two failures examined (seeds 1033 and 1037) the PSS o
 peaked at 2,050 to 4,890 in 2^12 M / W, and each burst inside the acquisition window of two
 periods stayed below the factor of 2,816. On AWGN the bursts of seed 1033 peak at 6,997 to
 8,513, well below the third of 36,552 that the ``pxo_pss`` page expects at -3 dB, and the
-300 ns channel spreads the correlation peak over the taps. The first six failed searches are
-all found with ``SRCH_THR`` at 0x0900, whose false-alarm rate has not been measured. Model and
+300 ns channel spreads the correlation peak over the taps. The nine failed searches are all
+found with ``SRCH_THR`` at 0x0900, whose false-alarm rate has not been measured. Model and
 twin gave the same outcome in every search, so the loss comes from the detector threshold, not
 from the fixed-point arithmetic.
 
 ``model_search_rate`` also prints the CFO error of the correct searches, for which the
-requirements give no search target.
+requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 132 Hz rms and
+369 Hz at most on the fading channel, with the twin within 2 Hz of these.
 
 Open questions
 --------------
