@@ -150,6 +150,77 @@ module pxo_tb_fw
     apb.write(REG_SLIP, retard ? 32'h2 : 32'h1);
   endtask
 
+  // Read the search window into a result
+  task automatic pxo_search_read(output search_result_t result);
+    for (int k = 0; k < SRCH_WORDS; k++) begin
+      apb.read(REG_SRCH_CTRL + 12'(4 * k), result.window[k]);
+    end
+    result.state = result.window[2][2:0];
+    result.bursts_seen = result.window[2][7:4];
+    result.rate_error = result.window[2][8];
+    result.pci = result.window[4][9:0];
+    result.ssb_index = result.window[4][18:16];
+    result.n_id2 = result.window[4][21:20];
+    result.cfo_hz = int'(result.window[5]);
+    result.t_off = result.window[7][19:0];
+    result.done_vector = ant.accepted_min();
+  endtask
+
+  // Write SRCH_CTRL with START, N_ID2 (3 for any), the SSB period in ms and the bursts
+  task automatic pxo_search_start(input int unsigned n_id2, input int unsigned period_ms,
+                                  input int unsigned bursts, input bit expect_err);
+    logic [31:0] value;
+    value = 32'h1 | (32'(n_id2 & 3) << 2) | (32'(bursts & 15) << 4) |
+        (32'(srch_period_code(period_ms) & 7) << 8);
+    apb.write_expect(REG_SRCH_CTRL, value, expect_err);
+    $display("fw: search N_ID2 %s, %0d ms, %0d bursts %s",
+             n_id2 == SRCH_N_ID2_ANY ? "any" : $sformatf("%0d", n_id2), period_ms, bursts,
+             expect_err ? "refused as expected" : "started");
+  endtask
+
+  // Poll SRCH_STATUS until the search has ended, then read the window
+  task automatic pxo_search_wait(input int unsigned poll_cycles, output search_result_t result);
+    logic [31:0] status;
+    logic [31:0] ctrl;
+    bit          start_seen;
+    start_seen = 1'b0;
+    forever begin
+      apb.read(REG_SRCH_CTRL, ctrl);
+      apb.read(REG_SRCH_STATUS, status);
+      if (status[2:0] != 3'(SRCH_ACQUIRE) && status[2:0] != 3'(SRCH_CONFIRM)) begin
+        break;
+      end
+
+      // The search ran before and after the SRCH_CTRL read, so START must read 1
+      if (ctrl[0] != 1'b1) begin
+        $fatal(1, "FAIL fw: SRCH_CTRL.START reads 0 in state %s",
+               srch_state_name(int'(status[2:0])));
+      end
+      if (!start_seen) begin
+        start_seen = 1'b1;
+        $display("fw: search running, SRCH_CTRL %08h SRCH_STATUS %08h", ctrl, status);
+      end
+      repeat (poll_cycles) @(posedge apb.clk);
+    end
+    pxo_search_read(result);
+    ctrl = result.window[0];
+    if (ctrl[0] != 1'b0) begin
+      $fatal(1, "FAIL fw: SRCH_CTRL.START reads 1 with the search in state %s",
+             srch_state_name(result.state));
+    end
+    $display("fw: search %s after vector %0d: PCI %0d SSB %0d N_ID2 %0d CFO %0d Hz T_OFF %0d, %0d bursts seen%s",
+             srch_state_name(result.state), result.done_vector, result.pci, result.ssb_index,
+             result.n_id2, result.cfo_hz, result.t_off, result.bursts_seen,
+             result.rate_error ? ", rate error" : "");
+  endtask
+
+  // The firmware call: search and return {pci, ssb_idx, cfo_hz, t_off} with the status
+  task automatic pxo_search(input int unsigned n_id2, input int unsigned period_ms,
+                            input int unsigned bursts, output search_result_t result);
+    pxo_search_start(n_id2, period_ms, bursts, 1'b0);
+    pxo_search_wait(256, result);
+  endtask
+
   // Interrupt helpers
   task automatic irq_enable(input logic [IRQ_W-1:0] mask);
     apb.write(REG_IRQ_ENABLE, 32'(mask));

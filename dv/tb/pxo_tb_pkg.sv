@@ -40,6 +40,84 @@ package pxo_tb_pkg;
     longint      cycle;
   } rec_burst_t;
 
+  // Search window registers
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_CTRL         = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_THR          = 12'h184;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_STATUS       = 12'h188;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_START        = 12'h18C;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_PCI          = 12'h190;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_CFO          = 12'h194;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_CFO_PARTS    = 12'h198;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_T_OFF        = 12'h19C;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_PSS_AT       = 12'h1A0;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_FRAME        = 12'h1A4;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_SSS_METRIC   = 12'h1A8;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_PBCH_METRIC  = 12'h1AC;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_ACQ_AT       = 12'h1B0;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_ACQ_METRIC   = 12'h1B4;
+  localparam int unsigned SRCH_WORDS = 14;
+  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_024C;
+  localparam logic [31:0] SRCH_THR_RESET = 32'h0000_0B00;
+  localparam int unsigned SRCH_N_ID2_ANY = 3;
+
+  // SRCH_STATUS.STATE
+  localparam int unsigned SRCH_IDLE = 0;
+  localparam int unsigned SRCH_ACQUIRE = 1;
+  localparam int unsigned SRCH_CONFIRM = 2;
+  localparam int unsigned SRCH_FOUND = 3;
+  localparam int unsigned SRCH_NOT_FOUND = 4;
+  localparam int unsigned SRCH_ABORTED = 5;
+
+  // Outcome of a search as firmware reads it, with the whole window
+  typedef struct {
+    int unsigned state;
+    int unsigned bursts_seen;
+    bit          rate_error;
+    int unsigned pci;
+    int unsigned ssb_index;
+    int unsigned n_id2;
+    int          cfo_hz;
+    int unsigned t_off;
+    longint      done_vector;
+    logic [31:0] window[SRCH_WORDS];
+  } search_result_t;
+
+  function automatic string srch_state_name(input int unsigned state);
+    case (state)
+      SRCH_IDLE: return "IDLE";
+      SRCH_ACQUIRE: return "ACQUIRE";
+      SRCH_CONFIRM: return "CONFIRM";
+      SRCH_FOUND: return "FOUND";
+      SRCH_NOT_FOUND: return "NOT_FOUND";
+      SRCH_ABORTED: return "ABORTED";
+      default: return $sformatf("state%0d", state);
+    endcase
+  endfunction
+
+  // SRCH_CTRL.PERIOD code of an SSB period in ms, 7 for a period the register cannot hold
+  function automatic int unsigned srch_period_code(input int unsigned period_ms);
+    case (period_ms)
+      5: return 0;
+      10: return 1;
+      20: return 2;
+      40: return 3;
+      80: return 4;
+      160: return 5;
+      default: return 7;
+    endcase
+  endfunction
+
+  function automatic int unsigned srch_period_ms(input int unsigned code);
+    case (code)
+      0: return 5;
+      1: return 10;
+      2: return 20;
+      3: return 40;
+      4: return 80;
+      default: return 160;
+    endcase
+  endfunction
+
   // Advance a xorshift32 state and return it
   function automatic int unsigned rand_next(ref int unsigned state);
     int unsigned x;

@@ -30,23 +30,8 @@ module pxo_test_regs
   localparam logic [11:0] REG_SEL_STATUS = REG_WIN_CHEST + 12'h008;
   localparam logic [11:0] REG_SEL_DS_MEAS = REG_WIN_CHEST + 12'h00C;
   localparam logic [11:0] REG_SEL_DS_CORR = REG_WIN_CHEST + 12'h010;
-  localparam logic [11:0] REG_SRCH_CTRL = REG_WIN_SRCH + 12'h000;
-  localparam logic [11:0] REG_SRCH_THR = REG_WIN_SRCH + 12'h004;
-  localparam logic [11:0] REG_SRCH_STATUS = REG_WIN_SRCH + 12'h008;
-  localparam logic [11:0] REG_SRCH_START = REG_WIN_SRCH + 12'h00C;
-  localparam logic [11:0] REG_SRCH_PCI = REG_WIN_SRCH + 12'h010;
-  localparam logic [11:0] REG_SRCH_CFO = REG_WIN_SRCH + 12'h014;
-  localparam logic [11:0] REG_SRCH_CFO_PARTS = REG_WIN_SRCH + 12'h018;
-  localparam logic [11:0] REG_SRCH_T_OFF = REG_WIN_SRCH + 12'h01C;
-  localparam logic [11:0] REG_SRCH_PSS_AT = REG_WIN_SRCH + 12'h020;
-  localparam logic [11:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
-  localparam logic [11:0] REG_SRCH_SSS_METRIC = REG_WIN_SRCH + 12'h028;
-  localparam logic [11:0] REG_SRCH_PBCH_METRIC = REG_WIN_SRCH + 12'h02C;
-  localparam logic [11:0] REG_SRCH_ACQ_AT = REG_WIN_SRCH + 12'h030;
-  localparam logic [11:0] REG_SRCH_ACQ_METRIC = REG_WIN_SRCH + 12'h034;
 
-  // SRCH_CTRL: N_ID2 3, BURSTS 4, PERIOD 2, and its writable fields without START
-  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_024C;
+  // Writable fields of SRCH_CTRL without START
   localparam logic [31:0] SRCH_CTRL_MASK = 32'h0000_07FC;
 
   function automatic void add(input logic [11:0] addr, input string name, input access_e access,

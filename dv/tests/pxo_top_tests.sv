@@ -20,5 +20,7 @@ module pxo_top_tests;
   pxo_test_meet test_meet ();
   pxo_test_overrun test_overrun ();
   pxo_test_case test_case ();
+  pxo_test_search test_search ();
+  pxo_test_search_meet test_search_meet ();
 
 endmodule

@@ -13,4 +13,6 @@ dv/tests/pxo_test_llr_count.sv
 dv/tests/pxo_test_meet.sv
 dv/tests/pxo_test_overrun.sv
 dv/tests/pxo_test_case.sv
+dv/tests/pxo_test_search.sv
+dv/tests/pxo_test_search_meet.sv
 dv/tests/pxo_top_tests.sv

@@ -1,0 +1,40 @@
+# Cell searches on pxo_top, compared with the bit-true search model
+
+SEARCH_CASE_SRC := $(MODEL_SRC) $(MODEL_DIR)/search_case.py $(MODEL_DIR)/tests/search_wave.py
+SEARCH_TIMEOUT := 7200
+
+# Make a search case directory and replay it: test name, case type, seed, extra plusargs
+define pxo_search_case
+$(BUILD)/$(1)/case/.made: $(SEARCH_CASE_SRC) $(VENV_STAMP) | $(RESULTS)
+	@echo "case $(1): $(2) seed $(3)"
+	@rm -rf $(BUILD)/$(1)/case
+	@mkdir -p $(BUILD)/$(1)
+	@$(PYTHON) $(MODEL_DIR)/search_case.py $(2) --seed $(3) --out $(BUILD)/$(1)/case 2>&1 \
+	  | tee $(BUILD)/$(1)/search_case.log \
+	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
+	       cp $(BUILD)/$(1)/search_case.log $(RESULTS)/$(1).log; exit 1; }
+	@touch $$@
+$(call pxo_top_test,$(1),$(3),+test=top_search +case=$(BUILD)/$(1)/case $(4),$(SEARCH_TIMEOUT))
+test-$(1): $(BUILD)/$(1)/case/.made
+endef
+
+# Requests that meet a search, in make test
+$(eval $(call pxo_top_test,top_search_meet,620,+test=top_search_meet))
+
+# Whole searches at the real sample rate, each several milliseconds of simulated time, run
+# with make top-search
+TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \
+  top_search_false_first top_search_no_cell top_search_soft_reset top_search_hard_reset
+$(eval $(call pxo_search_case,top_search_any_plus35,any_plus35,601,))
+$(eval $(call pxo_search_case,top_search_fixed_minus35,fixed_minus35,602,))
+$(eval $(call pxo_search_case,top_search_cfo_15k,cfo_15k,603,))
+$(eval $(call pxo_search_case,top_search_false_first,false_first,604,))
+$(eval $(call pxo_search_case,top_search_no_cell,no_cell,605,))
+$(eval $(call pxo_search_case,top_search_soft_reset,any_plus35,601,+abort=soft))
+$(eval $(call pxo_search_case,top_search_hard_reset,any_plus35,601,+abort=hard))
+TESTS := $(filter-out $(TOP_SEARCH_LONG),$(TESTS))
+
+.PHONY: top-search
+top-search:
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TOP_SEARCH_LONG)) || true
+	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TOP_SEARCH_LONG)

@@ -1,0 +1,322 @@
+// Cell search on pxo_top
+
+module pxo_test_search
+  import pxo_pkg::*;
+  import pxo_tb_pkg::*;
+();
+
+  // Case settings
+  int unsigned fft_code;
+  int unsigned n_rb;
+  int unsigned ssb_center;
+  int unsigned grid_offset;
+  int unsigned backoff;
+  int unsigned pace;
+  longint      start_at;
+  int unsigned sfn;
+  int unsigned half;
+  int unsigned n_id2;
+  int unsigned period_code;
+  int unsigned bursts;
+  longint      vectors;
+
+  // Expected outcome from the model
+  int unsigned exp_state;
+  int unsigned exp_bursts_seen;
+  bit          exp_zero;
+  logic [31:0] exp_reg[SRCH_WORDS];
+  bit          exp_reg_valid[SRCH_WORDS];
+  longint      done_after;
+  longint      done_by;
+  longint      slot_vector[$];
+  int unsigned slot_number[$];
+
+  // Result registers of the FOUND table, which read zero after NOT_FOUND and ABORTED
+  localparam int unsigned RESULT_WORDS[7] = '{4, 5, 6, 7, 8, 10, 11};
+
+  function automatic string word_name(input int unsigned k);
+    case (k)
+      0: return "SRCH_CTRL";
+      1: return "SRCH_THR";
+      2: return "SRCH_STATUS";
+      3: return "SRCH_START";
+      4: return "SRCH_PCI";
+      5: return "SRCH_CFO";
+      6: return "SRCH_CFO_PARTS";
+      7: return "SRCH_T_OFF";
+      8: return "SRCH_PSS_AT";
+      9: return "SRCH_FRAME";
+      10: return "SRCH_SSS_METRIC";
+      11: return "SRCH_PBCH_METRIC";
+      12: return "SRCH_ACQ_AT";
+      13: return "SRCH_ACQ_METRIC";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic int word_index(input string name);
+    for (int k = 0; k < SRCH_WORDS; k++) begin
+      if (word_name(k) == name) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Read search.txt of a case directory
+  task automatic load_case(input string path);
+    int    fd;
+    string line;
+    string word;
+    string name;
+    int    fields;
+    int    line_number;
+    longint a;
+    longint b;
+    logic [31:0] h;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb.fail({"cannot open ", path});
+    end
+    exp_zero = 1'b0;
+    done_after = -1;
+    done_by = -1;
+    for (int k = 0; k < SRCH_WORDS; k++) begin
+      exp_reg_valid[k] = 1'b0;
+    end
+    line_number = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") begin
+        continue;
+      end
+      void'($sscanf(line, "%s", word));
+      case (word)
+        "carrier": fields = $sscanf(line, "%s %d %d %d", word, fft_code, n_rb, ssb_center) - 3;
+        "timing": fields = $sscanf(line, "%s %d %d", word, grid_offset, backoff) - 2;
+        "pace": fields = $sscanf(line, "%s %d", word, pace) - 1;
+        "start_at": fields = $sscanf(line, "%s %d", word, start_at) - 1;
+        "frame": fields = $sscanf(line, "%s %d %d", word, sfn, half) - 2;
+        "search": fields = $sscanf(line, "%s %d %d %d", word, n_id2, period_code, bursts) - 3;
+        "state": fields = $sscanf(line, "%s %d", word, exp_state) - 1;
+        "bursts_seen": fields = $sscanf(line, "%s %d", word, exp_bursts_seen) - 1;
+        "zero_results": begin
+          exp_zero = 1'b1;
+          fields = 1;
+        end
+        "done_after": fields = $sscanf(line, "%s %d", word, done_after) - 1;
+        "done_by": fields = $sscanf(line, "%s %d", word, done_by) - 1;
+        "vectors": fields = $sscanf(line, "%s %d", word, vectors) - 1;
+        "slot_at": begin
+          fields = $sscanf(line, "%s %d %d", word, a, b) - 2;
+          slot_vector.push_back(a);
+          slot_number.push_back(int'(b));
+        end
+        "reg": begin
+          fields = $sscanf(line, "%s %s %h", word, name, h) - 2;
+          if (word_index(name) < 0) begin
+            fields = 0;
+          end else begin
+            exp_reg[word_index(name)] = h;
+            exp_reg_valid[word_index(name)] = 1'b1;
+          end
+        end
+        default: fields = 0;
+      endcase
+      if (fields != 1) begin
+        tb.fail($sformatf("%s line %0d cannot be parsed: %s", path, line_number, line));
+      end
+    end
+    $fclose(fd);
+    $display("search: case expects %s with %0d bursts seen", srch_state_name(exp_state),
+             exp_bursts_seen);
+  endtask
+
+  // Carrier, ingress without DC removal or gain, timing, frame, then enable from line 0
+  task automatic configure_and_enable();
+    tb.fw.pxo_carrier(fft_code, n_rb, 32'h0, ssb_center);
+    tb.fw.pxo_ingress(1'b0, 16'h1000, 32'h0);
+    tb.fw.pxo_timing(grid_offset, backoff);
+    tb.apb.write(REG_SRCH_FRAME, 32'(sfn & 10'h3FF) | (32'(half & 1) << 16));
+    tb.fw.irq_enable(8'(1 << IRQ_SEARCH_DONE));
+    tb.ant.set_pace(pace);
+    tb.apb.write(REG_CTRL, 32'h1);
+    tb.ant.start_at(0);
+    $display("search: datapath enabled, samples from line 0 at one vector per %0d clocks", pace);
+  endtask
+
+  function automatic longint period_vectors();
+    return longint'(30) * fft_points(fft_code) * srch_period_ms(period_code);
+  endfunction
+
+  task automatic check_zero_results(input search_result_t r, input string when);
+    foreach (RESULT_WORDS[i]) begin
+      tb.check_eq(r.window[RESULT_WORDS[i]], 0, {word_name(RESULT_WORDS[i]), " ", when});
+    end
+    $display("search: SRCH_START %08h, SRCH_ACQ_AT %08h, SRCH_ACQ_METRIC %08h %s (not compared)",
+             r.window[3], r.window[12], r.window[13], when);
+  endtask
+
+  task automatic check_done_irq(input bit expected, input string when);
+    logic [IRQ_W-1:0] status;
+    tb.fw.irq_status(status);
+    tb.check_eq(status[IRQ_SEARCH_DONE], expected, {"IRQ_STATUS.SEARCH_DONE ", when});
+    if (expected) begin
+      tb.check(tb.irq === 1'b1, {"irq low with SEARCH_DONE enabled and set ", when});
+      tb.fw.irq_clear(8'(1 << IRQ_SEARCH_DONE));
+      tb.fw.irq_status(status);
+      tb.check_eq(status[IRQ_SEARCH_DONE], 0, "IRQ_STATUS.SEARCH_DONE after its W1C");
+    end
+  endtask
+
+  // Compare the window with the model, register by register
+  task automatic check_outcome(input search_result_t r);
+    tb.check_eq(r.state, exp_state, "SRCH_STATUS.STATE");
+    tb.check_eq(r.bursts_seen, exp_bursts_seen, "SRCH_STATUS.BURSTS_SEEN");
+    tb.check_eq(r.rate_error, 0, "SRCH_STATUS.RATE_ERROR");
+    for (int k = 0; k < SRCH_WORDS; k++) begin
+      if (exp_reg_valid[k]) begin
+        if (r.window[k] !== exp_reg[k]) begin
+          tb.fail($sformatf("%s reads %08h, the model gives %08h", word_name(k), r.window[k],
+                            exp_reg[k]));
+        end
+        tb.checks++;
+        $display("search: %-16s %08h matches the model", word_name(k), r.window[k]);
+      end
+    end
+    if (exp_zero) begin
+      check_zero_results(r, "after NOT_FOUND");
+    end
+    tb.check_eq(r.window[0], 32'(n_id2 << 2) | 32'(bursts << 4) | 32'(period_code << 8),
+                "SRCH_CTRL after the search");
+    tb.check_eq(r.window[1], SRCH_THR_RESET, "SRCH_THR after the search");
+    tb.check_eq(r.window[9], 32'(sfn) | 32'(half << 16), "SRCH_FRAME after the search");
+    if (done_after >= 0) begin
+      tb.check(r.done_vector >= done_after,
+               $sformatf("search ended by vector %0d, before its deadline tick at %0d",
+                         r.done_vector, done_after));
+    end
+    tb.check(r.done_vector <= done_by,
+             $sformatf("search ended after vector %0d, bound %0d", r.done_vector, done_by));
+    check_done_irq(1'b1, $sformatf("after %s", srch_state_name(exp_state)));
+  endtask
+
+  // The slot counter after the final grid restart
+  task automatic check_alignment();
+    logic [31:0] value;
+    foreach (slot_vector[i]) begin
+      tb.dog.arm(64'd2 * period_vectors() * pace, "the aligned slot");
+      tb.ant.wait_vectors(slot_vector[i]);
+      tb.dog.disarm();
+      tb.apb.read(REG_ABS_SLOT, value);
+      tb.check_eq(value[14:0], slot_number[i],
+                  $sformatf("ABS_SLOT at vector %0d after the search", slot_vector[i]));
+      $display("search: ABS_SLOT %0d at vector %0d as aligned", value[14:0], slot_vector[i]);
+    end
+  endtask
+
+  // Start and wait for the state that ends a confirmation-free run to CONFIRM
+  task automatic wait_state(input int unsigned state, input longint bound);
+    logic [31:0] status;
+    longint      polls;
+    polls = 0;
+    forever begin
+      tb.apb.read(REG_SRCH_STATUS, status);
+      if (status[2:0] == 3'(state)) begin
+        break;
+      end
+      if (status[2:0] != 3'(SRCH_ACQUIRE) && status[2:0] != 3'(SRCH_CONFIRM)) begin
+        tb.fail($sformatf("search left for %s while waiting for %s",
+                          srch_state_name(int'(status[2:0])), srch_state_name(state)));
+      end
+      polls++;
+      if (polls * 256 > bound) begin
+        tb.fail($sformatf("search not in %s after %0d cycles", srch_state_name(state), bound));
+      end
+      repeat (256) @(posedge tb.clk);
+    end
+    $display("search: state %s at vector %0d", srch_state_name(state), tb.ant.accepted_min());
+  endtask
+
+  task automatic run_search(output search_result_t r);
+    tb.dog.arm(longint'(bursts + 2) * period_vectors() * pace, "the search to end");
+    tb.ant.wait_vectors(start_at);
+    tb.fw.pxo_search(n_id2, srch_period_ms(period_code), bursts, r);
+    tb.dog.disarm();
+  endtask
+
+  // Soft reset with the search in CONFIRM: ABORTED, no SEARCH_DONE, zero results
+  task automatic abort_soft();
+    search_result_t r;
+    tb.ant.wait_vectors(start_at);
+    tb.fw.pxo_search_start(n_id2, srch_period_ms(period_code), bursts, 1'b0);
+    wait_state(SRCH_CONFIRM, 2 * period_vectors() * pace);
+    tb.fw.pxo_soft_reset();
+    tb.fw.pxo_search_read(r);
+    tb.check_eq(r.state, SRCH_ABORTED, "SRCH_STATUS.STATE after a soft reset in mid-search");
+    check_zero_results(r, "after the soft reset");
+    tb.check_eq(r.window[0], 32'(n_id2 << 2) | 32'(bursts << 4) | 32'(period_code << 8),
+                "SRCH_CTRL kept by the soft reset");
+    tb.check_eq(r.window[1], SRCH_THR_RESET, "SRCH_THR kept by the soft reset");
+    tb.check_eq(r.window[9], 32'(sfn) | 32'(half << 16), "SRCH_FRAME kept by the soft reset");
+    check_done_irq(1'b0, "after a soft reset in mid-search");
+    tb.fw.irq_clear(8'(1 << IRQ_SOFT_RESET_DONE));
+    $display("search: aborted by the soft reset, search window as specified");
+  endtask
+
+  // Hardware reset with the search in CONFIRM: every search register at its reset value
+  task automatic abort_hard();
+    search_result_t r;
+    tb.ant.wait_vectors(start_at);
+    tb.fw.pxo_search_start(n_id2, srch_period_ms(period_code), bursts, 1'b0);
+    wait_state(SRCH_CONFIRM, 2 * period_vectors() * pace);
+    tb.clk_rst.pulse(CLK_PERIOD_PS / 3, 6);
+    tb.ant.stop();
+    tb.wait_reset_done();
+    tb.fw.pxo_search_read(r);
+    for (int k = 0; k < SRCH_WORDS; k++) begin
+      tb.check_eq(r.window[k], k == 0 ? SRCH_CTRL_RESET : k == 1 ? SRCH_THR_RESET : 32'h0,
+                  {word_name(k), " after a hardware reset in mid-search"});
+    end
+    tb.apb.read_check(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after the hardware reset");
+    $display("search: hardware reset in mid-search, every search register at its reset value");
+  endtask
+
+  initial begin
+    if (tb.test_is("top_search")) begin
+      string          case_dir;
+      string          abort;
+      search_result_t r;
+      if (!$value$plusargs("case=%s", case_dir)) begin
+        tb.fail("no +case= directory given");
+      end
+      if (!$value$plusargs("abort=%s", abort)) begin
+        abort = "";
+      end
+      tb.wait_reset_done();
+      load_case({case_dir, "/search.txt"});
+      tb.ant.load_file({case_dir, "/antenna.hex"});
+      tb.check_eq(tb.ant.file_vectors, vectors, "waveform vectors");
+      tb.dog.set_limit(64'd2 * vectors * pace + 64'd3 * period_vectors() * pace);
+      configure_and_enable();
+
+      // Abort a first search, then run the one that is compared
+      if (abort == "soft") begin
+        abort_soft();
+        tb.apb.write(REG_CTRL, 32'h1);
+        tb.ant.start_at(0);
+      end else if (abort == "hard") begin
+        abort_hard();
+        configure_and_enable();
+      end else if (abort != "") begin
+        tb.fail({"unknown +abort=", abort});
+      end
+
+      run_search(r);
+      check_outcome(r);
+      check_alignment();
+      tb.pass();
+    end
+  end
+
+endmodule
