@@ -394,7 +394,8 @@ Not covered yet
 - ``ALIGN_LOST`` needs more than 65,535 pending discards, about ten slots of a held port, and
   has no test.
 - A full completion FIFO that stalls the back end at the end of a slot has no test.
-- Slips, tracking, search and the LLR values need the model's cases.
+- Slips, tracking and the LLR values need the model's cases. The search has its own tests,
+  see `Top-level search tests`_.
 - A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
   because a case file does not carry the layer count and modulation of its slots.
 
@@ -967,6 +968,138 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        search of three bursts with every result register and the slot counter loads, the
        acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
        clear and the refusals of ``SRCH_CTRL``
+
+Top-level search tests
+----------------------
+
+The search tests run a whole cell search on ``pxo_top`` and compare the search window with the
+bit-true search model. ``dv/model/search_case.py`` builds each case: it places SSBs of case C
+(normal cyclic prefix, PSS, SSS and PBCH DMRS from py3gpp, QPSK on the other PBCH REs) with
+``search_wave.py`` on a 512-point carrier of 24 RBs with ``SSB_CENTER`` 150, applies the
+frequency offset and AWGN on four antennas, runs ``search`` of the model on the same vectors
+and writes ``antenna.hex`` and ``search.txt``. The generator stops when the model does not
+reach the outcome that the case is made for, so a case never expects a wrong cell. The SSB
+period is 5 ms to keep the runs short, and the first PSS lies 2,500 vectors after the start
+vector.
+
+The testbench feeds the waveform at the real rate (24 clocks per vector), enables the datapath
+with ``DC_ENABLE`` clear and unit gain, and writes ``SRCH_CTRL`` once 800 vectors have been
+accepted. The start vector is then 1,024 whatever the latency from the ports to the ingress
+output, because it is rounded up to a multiple of N. The firmware call ``pxo_search`` of
+``pxo_tb_fw`` writes ``START``, polls ``SRCH_CTRL`` and ``SRCH_STATUS`` every 256 clocks,
+checks that ``START`` reads 1 while the state is ACQUIRE or CONFIRM, and reads the whole window
+when the search has ended. It returns the PCI, the SSB index, the CFO in Hz and ``T_OFF`` with
+the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
+
+``search.txt`` holds one item per line.
+
+.. list-table:: Lines of ``search.txt``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line
+     - Meaning
+   * - ``carrier d:fft_code d:n_rb d:ssb_center``
+     - ``CARRIER`` and ``SSB_CENTER``
+   * - ``timing d:grid_offset d:backoff``
+     - ``TIMING``
+   * - ``pace d:clocks``
+     - Clocks per vector of the antenna model
+   * - ``start_at d:vectors``
+     - Vectors accepted before ``START`` is written
+   * - ``frame d:sfn d:half``
+     - ``SRCH_FRAME``, written before the search
+   * - ``search d:n_id2 d:period d:bursts``
+     - The ``SRCH_CTRL`` fields
+   * - ``state d``, ``bursts_seen d``
+     - Expected ``STATE`` and ``BURSTS_SEEN``
+   * - ``reg NAME h:value``
+     - Expected value of a window register, compared exactly
+   * - ``zero_results``
+     - The result registers of the ``FOUND`` table must read zero
+   * - ``done_after d``, ``done_by d``
+     - Vector bounds on the end of the search, seen by the poll
+   * - ``slot_at d:vector d:slot``
+     - ``ABS_SLOT`` read once the vector has been accepted
+   * - ``vectors d``
+     - Lines of ``antenna.hex``
+
+With ``FOUND`` every window register from ``SRCH_START`` to ``SRCH_ACQ_METRIC`` is compared
+with ``SearchResult.registers``, ``STATE`` must be FOUND, ``BURSTS_SEEN`` must equal the
+acquired and confirmed bursts, and the search must end within B + 1 periods of the start
+vector. With ``NOT_FOUND`` the seven registers of the page's table of results at ``FOUND``
+must read zero, and the search must end between the deadline tick of the page and 512 vectors
+after it. Every search checks ``SEARCH_DONE`` in ``IRQ_STATUS`` and on ``irq``, its W1C, and
+that ``SRCH_CTRL``, ``SRCH_THR`` and ``SRCH_FRAME`` keep their written values.
+
+.. list-table:: Top-level search tests
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - Case and checks
+   * - ``top_search_meet``
+     - 620
+     - No waveform, noise on the antennas. ``START`` refused while disabled, with two
+       descriptors queued and with a slot in flight and the queue empty, and ``SRCH_CTRL``
+       writes with ``BURSTS`` 1 or ``PERIOD`` 6 refused, each leaving the window idle. Samples
+       at three clocks a vector end a search ``NOT_FOUND`` with ``RATE_ERROR``, zero results
+       and ``SEARCH_DONE``. During a search at the real rate a push is refused with the queue
+       and sequence number unchanged, and writes of ``SRCH_CTRL`` and ``SRCH_THR`` are
+       refused. A clear of ``CTRL.ENABLE`` gives ABORTED in the next access, zero results and
+       no ``SEARCH_DONE``
+   * - ``top_search_any_plus35``
+     - 601
+     - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
+   * - ``top_search_fixed_minus35``
+     - 602
+     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts. Then the slot
+       alignment: ``ABS_SLOT`` reads R + 1 and R + 2 after the slot starts that follow the
+       final grid restart, with R from ``SRCH_FRAME`` (SFN 1,000) and the SSB index
+   * - ``top_search_cfo_15k``
+     - 603
+     - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
+   * - ``top_search_false_first``
+     - 604
+     - A cell whose SSB comes every 20 ms, searched with a period of 5 ms. The first burst
+       acquires, the predicted one is missing, and the search ends ``NOT_FOUND`` with one
+       burst seen after the confirmation deadline
+   * - ``top_search_no_cell``
+     - 605
+     - Noise alone. ``NOT_FOUND`` with no burst seen after the tick at n0 + 2T
+   * - ``top_search_soft_reset``
+     - 601
+     - The case of ``top_search_any_plus35``. A soft reset once the state reads CONFIRM: ABORTED,
+       zero results, no ``SEARCH_DONE``, ``SRCH_CTRL``, ``SRCH_THR`` and ``SRCH_FRAME`` kept.
+       Then the datapath is enabled again from line 0 and the search must find the model's
+       result
+   * - ``top_search_hard_reset``
+     - 601
+     - The same case with ``rst_n`` pulsed once the state reads CONFIRM: every window register
+       at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the others zero) and
+       ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
+       find the model's result
+
+``top_search_meet`` runs in ``make test``. The others each simulate 5 to 12 ms of real time,
+which takes far longer than three minutes, so they run with ``make top-search`` and not in
+``make test``.
+
+These outcomes of the interface page are not checked, or only in part:
+
+- The page says that result registers read zero after ``NOT_FOUND`` and ``ABORTED`` but does
+  not list them. The tests check the seven registers of the results table and print
+  ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` without comparing them.
+- ``BURSTS_SEEN`` is given as the bursts detected so far. The tests take this to be the
+  acquisition and every confirmation, and it is not compared during the search.
+- The page gives no latency from the deadline tick to ``SEARCH_DONE``. The 512 vectors that the
+  tests allow are their own figure.
+- After a soft reset the NCO returns to ``NCO_FREQ``. Only the second search shows this, and
+  it reloads ``NCO_FREQ`` at its start vector anyway.
+- A search that ends during the drain of a soft reset, a ``SRCH_FRAME`` write while the status
+  is ``FOUND``, a write of ``SRCH_FRAME`` in the cycle a slot starts and an ``NCO_FREQ`` write
+  after a search have no test.
+- Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms.
 
 Mutants
 -------

@@ -88,8 +88,7 @@ module pxo_test_search_meet
       tb.ant.set_pace(REAL_PACE);
       tb.ant.wait_vectors(tb.ant.accepted_min() + 600);
       tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b0);
-      tb.apb.read(REG_SRCH_STATUS, value);
-      tb.check_eq(value[2:0], SRCH_ACQUIRE, "SRCH_STATUS.STATE after the start on noise");
+      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_002D, '1, "SRCH_CTRL after the start on noise");
       d = desc_default(2000, 3);
       tb.fw.pxo_slot_refused(d, "a search runs");
       tb.fw.queue_count(queue);
