@@ -34,20 +34,19 @@ D = N_FFT // 128
 START_ACCEPTED = 800
 FIRST_PSS = 2500
 
-# Vectors that the testbench allows from a deadline tick to SEARCH_DONE
-DONE_SLACK = 512
+PACE = 3 * 4096 // N_FFT
 
-SEARCH_REGS = ("SRCH_START", "SRCH_PCI", "SRCH_CFO", "SRCH_CFO_PARTS", "SRCH_T_OFF",
-               "SRCH_PSS_AT", "SRCH_SSS_METRIC", "SRCH_PBCH_METRIC", "SRCH_ACQ_AT",
-               "SRCH_ACQ_METRIC")
-STATES = dict(IDLE=0, ACQUIRE=1, CONFIRM=2, FOUND=3, NOT_FOUND=4, ABORTED=5)
+# ABS_SLOT is read this many vectors after a slot start, and the soft reset comes this many
+# vectors after the acquisition tick, far from any event of the search
+SLOT_READ_DELAY = 256
+ABORT_DELAY = 1000
 
 # Case types: cell, search registers and channel
 CASES = {
     "any_plus35": dict(pci=501, ssb_index=0, cfo_hz=34_800.0, snr_db=6.0, n_id2=3, bursts=2,
                        backoff=4, frame=(205, 1)),
     "fixed_minus35": dict(pci=17, ssb_index=5, cfo_hz=-34_600.0, snr_db=6.0, n_id2=2, bursts=2,
-                          backoff=0, frame=(1000, 0), align=True),
+                          backoff=0, frame=(1000, 0)),
     "cfo_15k": dict(pci=1007, ssb_index=2, cfo_hz=15_000.0, snr_db=3.0, n_id2=3, bursts=3,
                     backoff=4, frame=(7, 1)),
     "false_first": dict(pci=333, ssb_index=1, cfo_hz=-9_000.0, snr_db=6.0, n_id2=3, bursts=2,
@@ -73,34 +72,34 @@ def make(name, seed, out):
         raise SystemExit("search_case: the start vector depends on the ingress latency")
     bursts = spec["bursts"]
 
-    # Waveform long enough for the search and, where asked, the slot alignment
+    # Waveform long enough for the search and the slots after its alignment
     if spec["pci"] is None:
-        length = n0 + 2 * period + 4 * DONE_SLACK
+        length = n0 + 2 * period + 2048
         rng = np.random.default_rng(seed)
         re = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
         im = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
     else:
         first = n0 + FIRST_PSS
         hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
-        length = first + (bursts - 1) * period + 6 * N_FFT * 15
-        if spec.get("align"):
-            length += period + 3 * 15 * N_FFT
+        length = first + bursts * period + 4 * 15 * N_FFT
         cell_period = spec.get("cell_period", period_code)
         re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, spec["pci"], spec["ssb_index"],
                                  cell_period, hf_start, length, cfo_hz=spec["cfo_hz"],
                                  snr_db=spec["snr_db"], seed=seed)
 
     # Bit-true search on the same vectors
+    frame = spec["frame"][0] | spec["frame"][1] << 16
     cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, start_count=START_ACCEPTED,
                        bursts=bursts, period=period_code, n_id2=spec["n_id2"],
-                       backoff=spec["backoff"])
+                       backoff=spec["backoff"], srch_frame=frame)
     result = search(re, im, cfg, exact=True)
-    print("search_case %s: state %s, n0 %d, acquisition %s, confirmed %s"
-          % (name, result.state, result.n0, None if result.acq is None else result.acq["pss_at"],
-             result.confirmed))
+    print("search_case %s: state %s (%s), n0 %d, acquisition %s, confirmed %s, SEARCH_DONE in %s"
+          % (name, result.state, result.reason, result.n0,
+             None if result.acq is None else result.acq["pss_at"], result.confirmed,
+             result.irq_window))
     if result.state not in ("FOUND", "NOT_FOUND"):
-        raise SystemExit("search_case: the waveform ends before the search does (%s)"
-                         % result.state)
+        raise SystemExit("search_case: the model ends the search %s (%s)"
+                         % (result.state, result.reason))
     if spec["pci"] is not None and name != "false_first":
         if result.state != "FOUND" or result.pci != spec["pci"] \
                 or result.ssb_index != spec["ssb_index"]:
@@ -114,43 +113,39 @@ def make(name, seed, out):
         raise SystemExit("search_case: %s expected NOT_FOUND from the model, got %s"
                          % (name, result.state))
 
-    # Bursts seen: the acquisition and every confirmation
-    seen = 0 if result.acq is None else len(result.confirmed)
-
-    os.makedirs(out, exist_ok=True)
-    write_hex(os.path.join(out, "antenna.hex"), re, im)
     lines = ["# cell search case %s, seed %d" % (name, seed),
              "carrier %d %d %d" % (FFT_CODE, N_RB, SSB_CENTER),
              "timing 0 %d" % spec["backoff"],
-             "pace %d" % (3 * 4096 // N_FFT),
+             "pace %d" % PACE,
              "start_at %d" % START_ACCEPTED,
              "frame %d %d" % spec["frame"],
-             "search %d %d %d" % (spec["n_id2"], period_code, bursts),
-             "state %d" % STATES[result.state],
-             "bursts_seen %d" % seen]
-    regs = result.registers()
-    if result.state == "FOUND":
-        for reg in SEARCH_REGS:
-            lines.append("reg %s %08x" % (reg, regs[reg] & MASK32))
-        lines.append("done_by %d" % (n0 + (bursts + 1) * period))
-    else:
-        lines.append("zero_results")
-        if result.acq is None:
-            deadline = n0 + 2 * period
-        else:
-            deadline = (result.confirmed[-1] + period + 272 * D)
-        lines.append("done_after %d" % deadline)
-        lines.append("done_by %d" % (deadline + DONE_SLACK))
+             "search %d %d %d" % (spec["n_id2"], period_code, bursts)]
+    for reg, value in sorted(result.registers().items()):
+        lines.append("reg %s %08x" % (reg, value & MASK32))
+    lines.append("done_window %d %d" % result.irq_window)
 
-    # Slot alignment: restart at a_f as symbol l_p of slot R, then slots R + 1 and R + 2
-    if spec.get("align"):
-        final_at, symbol = result.grid_loads[-1]
-        sfn, half = spec["frame"]
-        reference = 20 * sfn + 10 * half + result.ssb_index // 2
-        slot_start = final_at + 15 * N_FFT - (symbol * (N_FFT + CP) + N_FFT // 64)
-        lines.append("slot_at %d %d" % (slot_start + DONE_SLACK, (reference + 1) % 20480))
-        lines.append("slot_at %d %d" % (slot_start + 15 * N_FFT + DONE_SLACK,
-                                        (reference + 2) % 20480))
+    # Slot numbers of the first slots after the final grid restart
+    if result.state == "FOUND":
+        after = [(start, number) for start, number in result.slots if start > result.align_at]
+        for start, number in after[:2]:
+            lines.append("slot_at %d %d" % (start + SLOT_READ_DELAY, number))
+        if after[1][0] + SLOT_READ_DELAY > length:
+            raise SystemExit("search_case: the waveform ends before the aligned slots")
+
+    # The same search stopped once it has acquired, for the soft-reset abort
+    if result.acq is not None:
+        abort_at = result.acq["tick_at"] + ABORT_DELAY
+        cfg.abort_at = abort_at
+        stopped = search(re, im, cfg, exact=True)
+        if stopped.state != "ABORTED":
+            raise SystemExit("search_case: a stop at vector %d gives %s" % (abort_at,
+                                                                            stopped.state))
+        lines.append("abort_at %d" % abort_at)
+        for reg, value in sorted(stopped.registers().items()):
+            lines.append("abort_reg %s %08x" % (reg, value & MASK32))
+
+    os.makedirs(out, exist_ok=True)
+    write_hex(os.path.join(out, "antenna.hex"), re, im)
     lines.append("vectors %d" % length)
     with open(os.path.join(out, "search.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -21,18 +21,15 @@ module pxo_test_search
   longint      vectors;
 
   // Expected outcome from the model
-  int unsigned exp_state;
-  int unsigned exp_bursts_seen;
-  bit          exp_zero;
   logic [31:0] exp_reg[SRCH_WORDS];
   bit          exp_reg_valid[SRCH_WORDS];
-  longint      done_after;
-  longint      done_by;
+  logic [31:0] abort_reg[SRCH_WORDS];
+  bit          abort_reg_valid[SRCH_WORDS];
+  longint      done_first;
+  longint      done_last;
+  longint      abort_at;
   longint      slot_vector[$];
   int unsigned slot_number[$];
-
-  // Result registers of the FOUND table, which read zero after NOT_FOUND and ABORTED
-  localparam int unsigned RESULT_WORDS[7] = '{4, 5, 6, 7, 8, 10, 11};
 
   function automatic string word_name(input int unsigned k);
     case (k)
@@ -78,11 +75,12 @@ module pxo_test_search
     if (fd == 0) begin
       tb.fail({"cannot open ", path});
     end
-    exp_zero = 1'b0;
-    done_after = -1;
-    done_by = -1;
+    done_first = -1;
+    done_last = -1;
+    abort_at = -1;
     for (int k = 0; k < SRCH_WORDS; k++) begin
       exp_reg_valid[k] = 1'b0;
+      abort_reg_valid[k] = 1'b0;
     end
     line_number = 0;
     while ($fgets(line, fd) != 0) begin
@@ -98,27 +96,24 @@ module pxo_test_search
         "start_at": fields = $sscanf(line, "%s %d", word, start_at) - 1;
         "frame": fields = $sscanf(line, "%s %d %d", word, sfn, half) - 2;
         "search": fields = $sscanf(line, "%s %d %d %d", word, n_id2, period_code, bursts) - 3;
-        "state": fields = $sscanf(line, "%s %d", word, exp_state) - 1;
-        "bursts_seen": fields = $sscanf(line, "%s %d", word, exp_bursts_seen) - 1;
-        "zero_results": begin
-          exp_zero = 1'b1;
-          fields = 1;
-        end
-        "done_after": fields = $sscanf(line, "%s %d", word, done_after) - 1;
-        "done_by": fields = $sscanf(line, "%s %d", word, done_by) - 1;
+        "done_window": fields = $sscanf(line, "%s %d %d", word, done_first, done_last) - 2;
+        "abort_at": fields = $sscanf(line, "%s %d", word, abort_at) - 1;
         "vectors": fields = $sscanf(line, "%s %d", word, vectors) - 1;
         "slot_at": begin
           fields = $sscanf(line, "%s %d %d", word, a, b) - 2;
           slot_vector.push_back(a);
           slot_number.push_back(int'(b));
         end
-        "reg": begin
+        "reg", "abort_reg": begin
           fields = $sscanf(line, "%s %s %h", word, name, h) - 2;
           if (word_index(name) < 0) begin
             fields = 0;
-          end else begin
+          end else if (word == "reg") begin
             exp_reg[word_index(name)] = h;
             exp_reg_valid[word_index(name)] = 1'b1;
+          end else begin
+            abort_reg[word_index(name)] = h;
+            abort_reg_valid[word_index(name)] = 1'b1;
           end
         end
         default: fields = 0;
@@ -128,8 +123,16 @@ module pxo_test_search
       end
     end
     $fclose(fd);
-    $display("search: case expects %s with %0d bursts seen", srch_state_name(exp_state),
-             exp_bursts_seen);
+    for (int k = 0; k < SRCH_WORDS; k++) begin
+      if (!exp_reg_valid[k]) begin
+        tb.fail({path, " gives no value for ", word_name(k)});
+      end
+    end
+    if (done_first < 0) begin
+      tb.fail({path, " has no done_window line"});
+    end
+    $display("search: case expects %s with %0d bursts seen, SEARCH_DONE from vector %0d to %0d",
+             srch_state_name(int'(exp_reg[2][2:0])), exp_reg[2][7:4], done_first, done_last);
   endtask
 
   // Carrier, ingress without DC removal or gain, timing, frame, then enable from line 0
@@ -149,14 +152,6 @@ module pxo_test_search
     return longint'(30) * fft_points(fft_code) * srch_period_ms(period_code);
   endfunction
 
-  task automatic check_zero_results(input search_result_t r, input string when);
-    foreach (RESULT_WORDS[i]) begin
-      tb.check_eq(r.window[RESULT_WORDS[i]], 0, {word_name(RESULT_WORDS[i]), " ", when});
-    end
-    $display("search: SRCH_START %08h, SRCH_ACQ_AT %08h, SRCH_ACQ_METRIC %08h %s (not compared)",
-             r.window[3], r.window[12], r.window[13], when);
-  endtask
-
   task automatic check_done_irq(input bit expected, input string when);
     logic [IRQ_W-1:0] status;
     tb.fw.irq_status(status);
@@ -170,35 +165,27 @@ module pxo_test_search
   endtask
 
   // Compare the window with the model, register by register
-  task automatic check_outcome(input search_result_t r);
-    tb.check_eq(r.state, exp_state, "SRCH_STATUS.STATE");
-    tb.check_eq(r.bursts_seen, exp_bursts_seen, "SRCH_STATUS.BURSTS_SEEN");
-    tb.check_eq(r.rate_error, 0, "SRCH_STATUS.RATE_ERROR");
+  task automatic compare_window(input search_result_t r, input logic [31:0] expected[SRCH_WORDS],
+                                input string when);
     for (int k = 0; k < SRCH_WORDS; k++) begin
-      if (exp_reg_valid[k]) begin
-        if (r.window[k] !== exp_reg[k]) begin
-          tb.fail($sformatf("%s reads %08h, the model gives %08h", word_name(k), r.window[k],
-                            exp_reg[k]));
-        end
-        tb.checks++;
-        $display("search: %-16s %08h matches the model", word_name(k), r.window[k]);
+      if (r.window[k] !== expected[k]) begin
+        tb.fail($sformatf("%s reads %08h %s, the model gives %08h", word_name(k), r.window[k],
+                          when, expected[k]));
       end
+      tb.checks++;
+      $display("search: %-16s %08h %s as the model gives", word_name(k), r.window[k], when);
     end
-    if (exp_zero) begin
-      check_zero_results(r, "after NOT_FOUND");
-    end
-    tb.check_eq(r.window[0], 32'(n_id2 << 2) | 32'(bursts << 4) | 32'(period_code << 8),
-                "SRCH_CTRL after the search");
-    tb.check_eq(r.window[1], SRCH_THR_RESET, "SRCH_THR after the search");
-    tb.check_eq(r.window[9], 32'(sfn) | 32'(half << 16), "SRCH_FRAME after the search");
-    if (done_after >= 0) begin
-      tb.check(r.done_vector >= done_after,
-               $sformatf("search ended by vector %0d, before its deadline tick at %0d",
-                         r.done_vector, done_after));
-    end
-    tb.check(r.done_vector <= done_by,
-             $sformatf("search ended after vector %0d, bound %0d", r.done_vector, done_by));
-    check_done_irq(1'b1, $sformatf("after %s", srch_state_name(exp_state)));
+  endtask
+
+  // The poll sees the end up to 256 clocks and two reads late
+  task automatic check_outcome(input search_result_t r);
+    longint slack;
+    slack = (256 + 64 + pace - 1) / pace;
+    compare_window(r, exp_reg, "at the end");
+    tb.check(r.done_vector > done_first && r.done_vector <= done_last + slack,
+             $sformatf("search seen ended at vector %0d, the model ends it from %0d to %0d",
+                       r.done_vector, done_first, done_last));
+    check_done_irq(1'b1, $sformatf("after %s", srch_state_name(r.state)));
   endtask
 
   // The slot counter after the final grid restart
@@ -245,23 +232,26 @@ module pxo_test_search
     tb.dog.disarm();
   endtask
 
-  // Soft reset with the search in CONFIRM: ABORTED, no SEARCH_DONE, zero results
+  // Soft reset once the search has acquired: the window the model gives, no SEARCH_DONE
   task automatic abort_soft();
     search_result_t r;
+    logic [31:0]    status;
+    if (abort_at < 0) begin
+      tb.fail("the case has no abort_at line for the soft reset");
+    end
     tb.ant.wait_vectors(start_at);
     tb.fw.pxo_search_start(n_id2, srch_period_ms(period_code), bursts, 1'b0);
-    wait_state(SRCH_CONFIRM, 2 * period_vectors() * pace);
+    tb.dog.arm(longint'(abort_at) * pace + 4096, "the vector of the soft reset");
+    tb.ant.wait_vectors(abort_at);
+    tb.dog.disarm();
+    tb.apb.read(REG_SRCH_STATUS, status);
+    tb.check_eq(status[2:0], SRCH_CONFIRM, "SRCH_STATUS.STATE before the soft reset");
     tb.fw.pxo_soft_reset();
     tb.fw.pxo_search_read(r);
-    tb.check_eq(r.state, SRCH_ABORTED, "SRCH_STATUS.STATE after a soft reset in mid-search");
-    check_zero_results(r, "after the soft reset");
-    tb.check_eq(r.window[0], 32'(n_id2 << 2) | 32'(bursts << 4) | 32'(period_code << 8),
-                "SRCH_CTRL kept by the soft reset");
-    tb.check_eq(r.window[1], SRCH_THR_RESET, "SRCH_THR kept by the soft reset");
-    tb.check_eq(r.window[9], 32'(sfn) | 32'(half << 16), "SRCH_FRAME kept by the soft reset");
+    compare_window(r, abort_reg, "after the soft reset");
     check_done_irq(1'b0, "after a soft reset in mid-search");
     tb.fw.irq_clear(8'(1 << IRQ_SOFT_RESET_DONE));
-    $display("search: aborted by the soft reset, search window as specified");
+    $display("search: aborted by the soft reset, search window as the model gives");
   endtask
 
   // Hardware reset with the search in CONFIRM: every search register at its reset value
@@ -270,6 +260,7 @@ module pxo_test_search
     tb.ant.wait_vectors(start_at);
     tb.fw.pxo_search_start(n_id2, srch_period_ms(period_code), bursts, 1'b0);
     wait_state(SRCH_CONFIRM, 2 * period_vectors() * pace);
+    tb.ant.wait_vectors(abort_at);
     tb.clk_rst.pulse(CLK_PERIOD_PS / 3, 6);
     tb.ant.stop();
     tb.wait_reset_done();
