@@ -1011,26 +1011,27 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
      - ``SRCH_FRAME``, written before the search
    * - ``search d:n_id2 d:period d:bursts``
      - The ``SRCH_CTRL`` fields
-   * - ``state d``, ``bursts_seen d``
-     - Expected ``STATE`` and ``BURSTS_SEEN``
    * - ``reg NAME h:value``
-     - Expected value of a window register, compared exactly
-   * - ``zero_results``
-     - The result registers of the ``FOUND`` table must read zero
-   * - ``done_after d``, ``done_by d``
-     - Vector bounds on the end of the search, seen by the poll
+     - Every window register once the search has ended, from ``SearchResult.registers``
+   * - ``done_window d:first d:last``
+     - ``SEARCH_DONE`` is set after vector ``first`` and before vector ``last`` leaves
+       ``pxo_ingress``, from ``SearchResult.irq_window``
    * - ``slot_at d:vector d:slot``
-     - ``ABS_SLOT`` read once the vector has been accepted
+     - ``ABS_SLOT`` read once the vector has been accepted, 256 vectors after each of the first
+       two slot starts after the final grid restart, from ``SearchResult.slots``
+   * - ``abort_at d:vector``
+     - The vector at which the soft reset of ``top_search_soft_reset`` is written, 1,000
+       vectors after the acquisition tick
+   * - ``abort_reg NAME h:value``
+     - Every window register after that soft reset, from the model run with ``abort_at``
    * - ``vectors d``
      - Lines of ``antenna.hex``
 
-With ``FOUND`` every window register from ``SRCH_START`` to ``SRCH_ACQ_METRIC`` is compared
-with ``SearchResult.registers``, ``STATE`` must be FOUND, ``BURSTS_SEEN`` must equal the
-acquired and confirmed bursts, and the search must end within B + 1 periods of the start
-vector. With ``NOT_FOUND`` the seven registers of the page's table of results at ``FOUND``
-must read zero, and the search must end between the deadline tick of the page and 512 vectors
-after it. Every search checks ``SEARCH_DONE`` in ``IRQ_STATUS`` and on ``irq``, its W1C, and
-that ``SRCH_CTRL``, ``SRCH_THR`` and ``SRCH_FRAME`` keep their written values.
+At the end of every search the fourteen window registers are compared exactly with the model,
+which includes ``STATE``, ``BURSTS_SEEN`` and ``RATE_ERROR`` of ``SRCH_STATUS``. The end must be
+seen by the poll inside the model's ``SEARCH_DONE`` window, with the poll's own delay of 256
+clocks and two reads added. ``SEARCH_DONE`` must be set in ``IRQ_STATUS`` and on ``irq``, and
+its W1C must clear it.
 
 .. list-table:: Top-level search tests
    :header-rows: 1
@@ -1054,9 +1055,7 @@ that ``SRCH_CTRL``, ``SRCH_THR`` and ``SRCH_FRAME`` keep their written values.
      - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
    * - ``top_search_fixed_minus35``
      - 602
-     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts. Then the slot
-       alignment: ``ABS_SLOT`` reads R + 1 and R + 2 after the slot starts that follow the
-       final grid restart, with R from ``SRCH_FRAME`` (SFN 1,000) and the SSB index
+     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts
    * - ``top_search_cfo_15k``
      - 603
      - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
@@ -1064,42 +1063,41 @@ that ``SRCH_CTRL``, ``SRCH_THR`` and ``SRCH_FRAME`` keep their written values.
      - 604
      - A cell whose SSB comes every 20 ms, searched with a period of 5 ms. The first burst
        acquires, the predicted one is missing, and the search ends ``NOT_FOUND`` with one
-       burst seen after the confirmation deadline
+       burst seen
    * - ``top_search_no_cell``
      - 605
-     - Noise alone. ``NOT_FOUND`` with no burst seen after the tick at n0 + 2T
+     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + 2T
    * - ``top_search_soft_reset``
      - 601
-     - The case of ``top_search_any_plus35``. A soft reset once the state reads CONFIRM: ABORTED,
-       zero results, no ``SEARCH_DONE``, ``SRCH_CTRL``, ``SRCH_THR`` and ``SRCH_FRAME`` kept.
-       Then the datapath is enabled again from line 0 and the search must find the model's
-       result
+     - The case of ``top_search_any_plus35``. A soft reset at ``abort_at`` with the state
+       reading CONFIRM: the window as the model gives it after the abort (ABORTED, zero
+       results, the configuration kept) and no ``SEARCH_DONE``. Then the datapath is enabled
+       again from line 0 and the search must end as the model gives
    * - ``top_search_hard_reset``
      - 601
-     - The same case with ``rst_n`` pulsed once the state reads CONFIRM: every window register
-       at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the others zero) and
-       ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
+     - The same case with ``rst_n`` pulsed at ``abort_at`` with the state reading CONFIRM:
+       every window register at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the
+       others zero) and ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
        find the model's result
 
-``top_search_meet`` runs in ``make test``. The others each simulate 5 to 12 ms of real time,
+Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
+alignment. ``top_search_meet`` runs in ``make test``. The others each simulate 5 to 13 ms,
 which takes far longer than three minutes, so they run with ``make top-search`` and not in
 ``make test``.
 
 These outcomes of the interface page are not checked, or only in part:
 
-- The page says that result registers read zero after ``NOT_FOUND`` and ``ABORTED`` but does
-  not list them. The tests check the seven registers of the results table and print
-  ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` without comparing them.
-- ``BURSTS_SEEN`` is given as the bursts detected so far. The tests take this to be the
-  acquisition and every confirmation, and it is not compared during the search.
-- The page gives no latency from the deadline tick to ``SEARCH_DONE``. The 512 vectors that the
-  tests allow are their own figure.
+- The model decides the values that the pages leave open: ``BURSTS_SEEN`` counts the
+  acquisition and every confirmation, and ``SRCH_START``, ``SRCH_ACQ_AT`` and
+  ``SRCH_ACQ_METRIC`` keep their values after ``NOT_FOUND`` and ``ABORTED``.
 - After a soft reset the NCO returns to ``NCO_FREQ``. Only the second search shows this, and
   it reloads ``NCO_FREQ`` at its start vector anyway.
 - A search that ends during the drain of a soft reset, a ``SRCH_FRAME`` write while the status
-  is ``FOUND``, a write of ``SRCH_FRAME`` in the cycle a slot starts and an ``NCO_FREQ`` write
-  after a search have no test.
-- Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms.
+  is ``FOUND`` or in the cycle of the alignment, a write of ``SRCH_FRAME`` in the cycle a slot
+  starts, a ``START`` in the cycle a search ends and an ``NCO_FREQ`` write after a search have
+  no test.
+- Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms, and none has
+  a missed burst in the middle of a search.
 
 Mutants
 -------
