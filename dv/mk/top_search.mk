@@ -24,11 +24,13 @@ $(eval $(call pxo_top_test,top_search_meet,620,+test=top_search_meet))
 # Whole searches at the real sample rate, each several milliseconds of simulated time, run
 # with make top-search
 TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \
-  top_search_false_first top_search_no_cell top_search_soft_reset top_search_hard_reset
+  top_search_false_first top_search_skip_middle top_search_no_cell top_search_soft_reset \
+  top_search_hard_reset
 $(eval $(call pxo_search_case,top_search_any_plus35,any_plus35,601,))
 $(eval $(call pxo_search_case,top_search_fixed_minus35,fixed_minus35,602,))
 $(eval $(call pxo_search_case,top_search_cfo_15k,cfo_15k,603,))
 $(eval $(call pxo_search_case,top_search_false_first,false_first,604,))
+$(eval $(call pxo_search_case,top_search_skip_middle,skip_middle,606,))
 $(eval $(call pxo_search_case,top_search_no_cell,no_cell,605,))
 $(eval $(call pxo_search_case,top_search_soft_reset,any_plus35,601,+abort=soft))
 $(eval $(call pxo_search_case,top_search_hard_reset,any_plus35,601,+abort=hard))

@@ -50,7 +50,9 @@ CASES = {
     "cfo_15k": dict(pci=1007, ssb_index=2, cfo_hz=15_000.0, snr_db=3.0, n_id2=3, bursts=3,
                     backoff=4, frame=(7, 1)),
     "false_first": dict(pci=333, ssb_index=1, cfo_hz=-9_000.0, snr_db=6.0, n_id2=3, bursts=2,
-                        backoff=0, frame=(0, 0), cell_period=2),
+                        backoff=0, frame=(0, 0), omit=[1]),
+    "skip_middle": dict(pci=250, ssb_index=7, cfo_hz=21_300.0, snr_db=6.0, n_id2=3, bursts=3,
+                        backoff=4, frame=(512, 0), omit=[1]),
     "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
 }
 
@@ -82,10 +84,12 @@ def make(name, seed, out):
         first = n0 + FIRST_PSS
         hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
         length = first + bursts * period + 4 * 15 * N_FFT
-        cell_period = spec.get("cell_period", period_code)
+        # Bursts to leave out, counted from the first whose slot starts at vector 0 or later
+        whole = 0 if first - delta_vectors(N_FFT, spec["ssb_index"] % 2) >= 0 else 1
+        omit = [b - whole for b in spec.get("omit", [])]
         re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, spec["pci"], spec["ssb_index"],
-                                 cell_period, hf_start, length, cfo_hz=spec["cfo_hz"],
-                                 snr_db=spec["snr_db"], seed=seed)
+                                 period_code, hf_start, length, cfo_hz=spec["cfo_hz"],
+                                 snr_db=spec["snr_db"], seed=seed, omit=omit)
 
     # Bit-true search on the same vectors
     frame = spec["frame"][0] | spec["frame"][1] << 16
