@@ -1061,9 +1061,14 @@ its W1C must clear it.
      - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
    * - ``top_search_false_first``
      - 604
-     - A cell whose SSB comes every 20 ms, searched with a period of 5 ms. The first burst
-       acquires, the predicted one is missing, and the search ends ``NOT_FOUND`` with one
-       burst seen
+     - PCI 333, SSB index 1, -9 kHz, two bursts, with the second burst left out of the
+       waveform. The first burst acquires, the predicted one is missing, and the search ends
+       ``NOT_FOUND`` with one burst seen
+   * - ``top_search_skip_middle``
+     - 606
+     - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the second left out. It is
+       skipped, and the third, predicted from the second's prediction, is confirmed and
+       processed
    * - ``top_search_no_cell``
      - 605
      - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + 2T
@@ -1096,8 +1101,8 @@ These outcomes of the interface page are not checked, or only in part:
   is ``FOUND`` or in the cycle of the alignment, a write of ``SRCH_FRAME`` in the cycle a slot
   starts, a ``START`` in the cycle a search ends and an ``NCO_FREQ`` write after a search have
   no test.
-- Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms, and none has
-  a missed burst in the middle of a search.
+- Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms, and only one
+  has a burst left out in the middle of a search.
 
 Mutants
 -------
