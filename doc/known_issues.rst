@@ -15,12 +15,11 @@ Features not built
   (150 Hz rms residual CFO at 10 dB) is not measured. ``pxo_chest`` already reports the
   correlation of each DMRS occasion with the previous one on ``chest_trk_meas``, which the top
   level drops until the loops exist.
-- No top-level test runs a cell search. ``pxo_pss``, ``pxo_sss`` and the loader of ``pxo_trk``
-  are in ``pxo_top`` and connected to the load ports of ``pxo_ingress`` and ``pxo_fram``, but
-  they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
-  compute the expected values from the unit pages. The bit-true search model
-  (``test-model_search``) was written from the pages without the RTL, and the RTL has not been
-  compared with it.
+- The whole-search tests on ``pxo_top`` (``make top-search``, see the verification page) each
+  simulate 5 to 13 ms at the real sample rate, which takes about an hour of processor time per
+  test in the unoptimized testbench build, so they are outside ``make test``. Only
+  ``top_search_meet`` runs in ``make test``. Results of the runs so far are under failing tests
+  below, and a test that has not been run is listed there as not run.
 - The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
   ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
   search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it

@@ -14,7 +14,7 @@ $(BUILD)/$(1)/case/.made: $(SEARCH_CASE_SRC) $(VENV_STAMP) | $(RESULTS)
 	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
 	       cp $(BUILD)/$(1)/search_case.log $(RESULTS)/$(1).log; exit 1; }
 	@touch $$@
-$(call pxo_top_test,$(1),$(3),+test=top_search +case=$(BUILD)/$(1)/case $(4),$(SEARCH_TIMEOUT))
+$(call pxo_top_test,$(1),$(3),+test=top_search +name=$(1) +case=$(BUILD)/$(1)/case $(4),$(SEARCH_TIMEOUT))
 test-$(1): $(BUILD)/$(1)/case/.made
 endef
 
