@@ -16,10 +16,14 @@ Features not built
   correlation of each DMRS occasion with the previous one on ``chest_trk_meas``, which the top
   level drops until the loops exist.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see the verification page) each
-  simulate 5 to 13 ms at the real sample rate, which takes about an hour of processor time per
-  test in the unoptimized testbench build, so they are outside ``make test``. Only
-  ``top_search_meet`` runs in ``make test``. Results of the runs so far are under failing tests
-  below, and a test that has not been run is listed there as not run.
+  simulate 5 to 13 ms at the real sample rate, about 25 to 65 minutes of processor time per
+  test in the unoptimized testbench build, so they are outside ``make test``. Of them only
+  ``top_search_false_first`` and ``top_search_any_plus35`` have been run. The others
+  (``top_search_fixed_minus35``, ``top_search_cfo_15k``, ``top_search_skip_middle``,
+  ``top_search_no_cell``, ``top_search_soft_reset`` and ``top_search_hard_reset``) have not
+  been run, so the CFO near -35 kHz and at exactly 15 kHz, a fixed N_ID(2), an odd SSB index,
+  a skipped burst, the acquisition deadline without a cell, the slot alignment with a non-zero
+  SSB index and the resets in mid-search are not yet compared with the model on the RTL.
 - The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
   ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
   search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it
