@@ -1086,9 +1086,10 @@ its W1C must clear it.
        find the model's result
 
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
-alignment. ``top_search_meet`` runs in ``make test``. The others each simulate 5 to 13 ms,
-which takes far longer than three minutes, so they run with ``make top-search`` and not in
-``make test``.
+alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
+time in the unoptimized build). The others each simulate 5 to 13 ms, about 25 to 65 minutes of
+processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
+5 ms), so they run with ``make top-search`` and not in ``make test``.
 
 These outcomes of the interface page are not checked, or only in part:
 
