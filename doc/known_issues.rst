@@ -17,13 +17,17 @@ Features not built
   level drops until the loops exist.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see the verification page) each
   simulate 5 to 13 ms at the real sample rate, about 25 to 65 minutes of processor time per
-  test in the unoptimized testbench build, so they are outside ``make test``. Of them only
-  ``top_search_false_first`` and ``top_search_any_plus35`` have been run. The others
+  test in the unoptimized testbench build, so they are outside ``make test``. Two have been
+  run. ``top_search_false_first`` passes. ``top_search_any_plus35`` was run once before its
+  registration passed the test name, so its last line read ``PASS top_search`` and the run was
+  recorded as failed, although every check passed: all fourteen window registers as the model
+  gives, ``SEARCH_DONE`` inside the model's window and ``ABS_SLOT`` in the two slots after the
+  alignment. It has not been run again with the corrected registration. The others
   (``top_search_fixed_minus35``, ``top_search_cfo_15k``, ``top_search_skip_middle``,
   ``top_search_no_cell``, ``top_search_soft_reset`` and ``top_search_hard_reset``) have not
   been run, so the CFO near -35 kHz and at exactly 15 kHz, a fixed N_ID(2), an odd SSB index,
-  a skipped burst, the acquisition deadline without a cell, the slot alignment with a non-zero
-  SSB index and the resets in mid-search are not yet compared with the model on the RTL.
+  a skipped burst, the acquisition deadline without a cell and the resets in mid-search are
+  not yet compared with the model on the RTL.
 - The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
   ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
   search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it
