@@ -27,11 +27,20 @@ Features not built
   ``top_search_no_cell``, ``top_search_soft_reset`` and ``top_search_hard_reset``) have not
   been run, so the CFO near -35 kHz and at exactly 15 kHz, a fixed N_ID(2), an odd SSB index,
   a skipped burst, the acquisition deadline without a cell and the resets in mid-search are
-  not yet compared with the model on the RTL.
-- The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
-  ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
-  search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it
-  is exact only for ``F0_PHASE`` = 0 or a known parity.
+  not yet compared with the model on the RTL. Both runs used the RTL and the model from before
+  the one-symbol frequency branch and ``LMAX4`` were added to them.
+- The bit-true search model follows the pages with the review fixes S1 to S3, S5, S6 and S13
+  (restart into symbol 7, skipped bursts, window-energy threshold and half factor, SSS check,
+  the wait for the slot alignment, the one-symbol frequency branch, ``LMAX4``).
+- The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
+  each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
+  processed burst within one slot of its last SSB window. It takes the burst processor to be
+  idle at every confirmation and the SSB symbols to be written before the processor's deadline,
+  so it never drops a burst whose spans the framer has. It does not model the samples after an
+  abort. Where the pages are silent it counts the acquisition and every confirmation in
+  ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
+  ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
+  model.
 - The 19-bit REB word that the EVM budget asks for (see below) is not built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
@@ -55,11 +64,15 @@ Missed targets and unmeasured figures
   The budget table was drawn before the model took the three-exponential design profile of the
   channel-estimation page and has not been drawn again.
 - The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
-  the 300 ns rms, 100 Hz Doppler channel: 169 of 200 on the bit-true model and on its twin
-  (``make model-search``, run as two halves of 100 with the same seeds). AWGN gives 200 of 200.
-  Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
-  keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
-  outside ``make test``.
+  the 300 ns rms, 100 Hz Doppler channel: 191 of 200 on the bit-true model and on its twin
+  (``make model-search``), with AWGN at 200 of 200. Every failure ends ``NOT_FOUND`` without an
+  acquisition: the threshold on the window energy at the reset value of ``SRCH_THR`` is above
+  the PSS peaks of the first two periods. Every search that acquired confirmed all later
+  bursts. The ``pxo_pss`` page expects a peak of about 12,000 in 2^12 M / W at -3 dB, while the
+  model shows about 7,000 to 8,500 on AWGN and 2,000 to 4,900 on the fading channel in the two
+  failures examined. All nine failures are found with ``SRCH_THR`` at 0x0900, whose
+  false-alarm rate is not measured. ``model_search_rate`` fails on this and is outside
+  ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -72,10 +85,9 @@ Missed targets and unmeasured figures
   on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_eq``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and
   ``pxo_reb`` with at least 357 ps of slack. ``pxo_chest`` fails by 216 ps on 79 endpoints in
   ``u_noise`` (a shift and a long adder into ``nv_q`` in one stage, and a ROM row into a
-  multiplier into ``product_q``), in one attempt. ``pxo_pss`` failed by 155.8 ns on unbuffered
-  enables with thousands of loads before its pipeline enables were dropped; after that its
-  mixer, detector and combiner meet, ``pxo_pss_fir`` fails by 16.5 ns on the update enable of
-  its accumulators, and the whole unit was not synthesized again. ``pxo_mmse`` has no result:
+  multiplier into ``product_q``), in one attempt. ``pxo_pss`` meets setup with 271 ps of slack
+  (``make synth-pxo_pss``) since the accumulators of ``pxo_pss_fir`` lost their shared update
+  enable, which failed by 16.5 ns. ``pxo_mmse`` has no result:
   Yosys was stopped for lack of memory three times on the loaded machine. The whole-design run
   of ``make synth`` has not finished, so the paths between units are not timed and the hour
   that it must stay under is not shown. These figures exclude wires and the clock tree.
@@ -85,12 +97,26 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
-  are serious and open: a slot-number write while slots run, a claim in the cycle after a done
-  record, a disable with slots in flight, a confirmation that cuts SSB symbol 5, false
-  acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
-  carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
-  S7 to S14 are open too.
+- Review findings B1, B2 and B4 (buffer ring) and S4 (search) of :doc:`design_review` are
+  serious and open: a slot-number write while slots run, a claim in the cycle after a done
+  record, a disable with slots in flight, and an SSB half a subcarrier off the carrier grid,
+  which ``SSB_CENTER`` cannot describe. The minor findings B6 to B8, S9 (``SLIP`` during a
+  search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13 are shown by the
+  unit tests only, and S8, S10 and S12 are page changes that no test checks.
+- After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
+  the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
+  cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
+  so such a detection confirms a burst only when it lands there and is larger than the
+  burst's own PSS.
+- A search now runs for up to one more SSB period, until the slot alignment, and the REB read
+  port stays with the search for that time.
+- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
+  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
+  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
+  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
+  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
+  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
+  block back by the known back-off or correlate neighbouring DMRS differentially.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
@@ -130,8 +156,8 @@ Weaknesses
   three PDSCHs per slot needs 27 symbol positions.
 - Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
   pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
-  window open; the PBCH DMRS metric and the fractional CFO have no measured error rate at
-  -3 dB; the timing carries the 4D-sample quantization of the decimated correlator; acquisition
+  window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
+  error); the timing carries the 4D-sample quantization of the decimated correlator; acquisition
   takes the first beam of a burst, not the strongest.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 - ``make formal-ctl-prove`` needed up to 586 s on a loaded machine, close to the 900 s
@@ -144,6 +170,8 @@ Failing tests
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
 - ``model_back_mmse`` fails on the 9 of 3,000 unflagged singular sets above.
 - ``model_back_same_antennas`` fails on the SINR of flagged sets above.
+- ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
+  above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
   before that one and pass.
 - ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on

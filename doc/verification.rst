@@ -837,20 +837,33 @@ Cell-search model
 -----------------
 
 The bit-true model of the cell search is ``search`` in ``dv/model/pxo_model``, written from the
-``pxo_pss`` and ``pxo_sss`` pages and the acquisition section of the ``pxo_trk`` page. From the
-antenna samples and the carrier, ingress and search registers, ``search`` computes the start
-vector n0, runs the ingress with the NCO load of the acquisition, the SSB shift, the decimating
-filter, the correlator, the five frequency hypotheses and the peak detector, and then follows the
-search sequence: acquisition, prediction and confirmation of every later burst, and the
-``NOT_FOUND`` deadlines. For each confirmed burst it windows the four SSB symbols on the grid of
-the previous load, transforms them with the FFT model, and runs the SSS pass, the PBCH DMRS
-pass, the accumulation and the CORDIC of the fractional offset. ``SearchResult.registers``
-gives the values of the search registers that the model fixes. A search that runs out of
-samples ends ``INCOMPLETE``, which the tests count as a failure.
+``pxo_pss`` and ``pxo_sss`` pages, the acquisition section of the ``pxo_trk`` page and the
+search section of the interface specification. From the antenna samples since enable and the
+carrier, ingress, timing and search registers, ``search`` computes the start vector n0, runs the
+ingress with the NCO load of the acquisition, the SSB shift, the decimating filter, the
+correlator, the five frequency hypotheses and the peak detector with its window-energy
+threshold and its half factor after the first detection, and then follows the search sequence:
+acquisition, prediction and confirmation of every later burst, skipped bursts and the
+``NOT_FOUND`` deadlines. It walks the framer's grid from ``GRID_OFFSET`` with every grid restart
+of the search and the slot numbers that ``pxo_ctl`` gives from ``ABS_SLOT``, so each confirmed
+burst's four SSB symbols are windowed, turned by the carrier phase of their own slot parity and
+transformed as the framer and the FFT do. It then runs the SSS pass, the PBCH DMRS pass, the
+coarse phase, the accumulation, the SSS check and the two CORDIC angles, and places the final
+restart and the slot alignment.
+
+``SearchResult.registers`` gives every register of the search window once the search has ended,
+``status_history`` the values of ``SRCH_STATUS`` as the search runs, ``irq_window`` the vectors
+between which ``SEARCH_DONE`` must be set, ``nco_loads`` and ``grid_loads`` the loads of
+``pxo_trk``, and ``slots`` every slot start with its number, provisional before the alignment
+and aligned after it. A disable or soft reset (``abort_at``) and a rate error
+(``rate_error_at``) are given as the vector at which they reach the search. The module's
+docstring is the interface for top-level tests and lists the choices made where the pages are
+silent. A search that runs out of samples ends ``INCOMPLETE``, which the tests count as a
+failure.
 
 The double-precision twin is the same function with ``exact=False``: the exact SSB shift and
 NCO phase, the unquantized filter and PSS waveforms, exact eighth turns, no rounding or
-saturation, the DFT by ``numpy.fft`` and the angle of Z by ``numpy.angle``.
+saturation, the DFT by ``numpy.fft`` and the angles of Z and V by ``numpy.angle``.
 
 The test waveforms come from ``dv/model/tests/search_wave.py``. It places the SSB of
 TS 38.211 section 7.4.3.1 (PSS, SSS and PBCH DMRS from py3gpp, random QPSK for the PBCH) in its
@@ -873,7 +886,17 @@ back-off. Only the SSB is transmitted.
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
-       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND``
+       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + 2T.
+       Residuals of 7.3 and 7.2 kHz after the hypothesis must give the CFO within 300 Hz, and
+       ``LMAX4`` must report the SSB index and half-frame of a DMRS hypothesis i + 4. A search
+       with ``GRID_OFFSET``, ``ABS_SLOT`` near the wrap, ``SRCH_FRAME``, ``F0_PHASE`` and
+       ``BACKOFF`` set must place the first aligned slot within 2D of the waveform's own slot
+       boundary with number R + 1, count on from ``ABS_SLOT`` before it, and give
+       ``SRCH_STATUS``, its history and the ``SEARCH_DONE`` window. Aborts before the
+       acquisition, between the acquisition and the first confirmation and during the wait for
+       the alignment, a rate error, a missing burst that must be skipped and bursts without an
+       SSS that must fail the SSS check each give their state, status, loads and result
+       registers, and an abort next to an event must be refused as undecided
    * - ``model_search_rate``
      - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
        Run by ``make model-search``, outside ``make test``
@@ -900,19 +923,28 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
      - 200 of 200 (100.0%)
      - 99%
    * - 300 ns rms, 100 Hz Doppler
-     - 169 of 200 (84.5%)
-     - 169 of 200 (84.5%)
+     - 191 of 200 (95.5%)
+     - 191 of 200 (95.5%)
      - 99%
 
-The figures were measured in two halves of the same seeds, ``python3
-dv/model/tests/search_rate.py --searches 100`` and the same with ``--first 100``, which run
-exactly the searches of ``make model-search``. On the fading channel the target is missed.
-Every failed search ended ``NOT_FOUND`` in the model and in the twin alike, and no search
-reported a wrong PCI or SSB index. In the one failure examined in detail (seed 1027), the
-fourth burst stayed below the detector threshold in a fade while the first three peaked at
-2.4 to 2.6 times the threshold, and the sequence ends ``NOT_FOUND`` on the first burst that
-is not confirmed. Model and twin gave the same outcome in every search, so the
-loss comes from the detector and the sequence, not from the fixed-point arithmetic.
+The figures were measured by ``make model-search`` on the search pages with the review fixes
+(window-energy threshold, half factor after the first detection, restart into symbol 7,
+skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch),
+with ``SRCH_THR`` at its reset value. On the fading channel the target is missed. Every failed
+search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
+search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
+three later bursts. In the two failures examined (seeds 1033 and 1037) the PSS of every burst
+peaked at 2,050 to 4,890 in 2^12 M / W, and each burst inside the acquisition window of two
+periods stayed below the factor of 2,816. On AWGN the bursts of seed 1033 peak at 6,997 to
+8,513, well below the third of 36,552 that the ``pxo_pss`` page expects at -3 dB, and the
+300 ns channel spreads the correlation peak over the taps. The nine failed searches are all
+found with ``SRCH_THR`` at 0x0900, whose false-alarm rate has not been measured. Model and
+twin gave the same outcome in every search, so the loss comes from the detector threshold, not
+from the fixed-point arithmetic.
+
+``model_search_rate`` also prints the CFO error of the correct searches, for which the
+requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 132 Hz rms and
+369 Hz at most on the fading channel, with the twin within 2 Hz of these.
 
 Open questions
 --------------

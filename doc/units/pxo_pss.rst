@@ -329,13 +329,20 @@ when a pass starts, so the pass always sees samples j - 127 to j.
 The filter takes one vector in one cycle and needs at least three cycles between vectors, which
 the sample rate of any FFT size gives.
 
+The feed may come in bursts as long as the correlator keeps up. For every k >= 1, any k + 1
+consecutive decimated samples must leave the filter at least 96 (k - 1) + 8 cycles apart, first
+to last. Then each sample finds the buffer free. The real rate on average is not enough: a feed
+that holds back vectors and then sends them three cycles apart fills the buffer within three
+decimated samples.
+
 Checks
 ------
 
 ``pxo_pss_chk`` checks that the start vector index is a multiple of N, that ticks come in order
 and one per decimated sample, that no tick or detection leaves while ``srch_pss_run`` is low,
-that a detection's ``pss_at`` follows from its tick, that the vectors come at least three
-cycles apart while the unit runs, and that the hypothesis is -2 to 2.
+that a detection's ``pss_at`` follows from its tick, that every detection after the first of a
+run has the first one's N_ID(2), that the vectors come at least three cycles apart while the
+unit runs, and that the hypothesis is -2 to 2.
 
 Special cases
 -------------

@@ -146,10 +146,10 @@ Burst processing
 The grid places the PSS of every burst on symbol 2 of a slot. The PSS symbol of burst b is the
 framer's symbol 2 whose span starts at vector p_b - CP, and ``pxo_sss`` takes its slot number
 from ``fram_trk_sym``. After the confirmation, the processor waits until the symbol table shows
-symbols 2 to 5 of that slot written with that slot number. If they are not all written by the
-tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the burst
-is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS passes
-below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
+symbols 2 to 5 of that slot written with that slot number. If it still waits in the cycle of
+the tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the
+burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS
+passes below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
 unchanged, because nothing is accumulated before all four symbols are there.
 
 Bursts are processed in order. Burst 0 is never processed, so a search of B bursts accumulates
@@ -160,9 +160,8 @@ End
 ~~~
 
 The bursts end when burst B - 1 has been missed, dropped or processed and no earlier burst is
-still being processed. The search then ends
-``NOT_FOUND`` unless at least one burst has been processed and the SSS check holds for the
-results of the last processed burst:
+still being processed. The search then ends ``NOT_FOUND`` unless at least one burst has been
+processed and the SSS check holds for the results of the last processed burst:
 
   21 S(n) > sum over n' = 0 to 335 of S(n'),
 
@@ -174,11 +173,11 @@ about 5 dB above it on one burst without fading.
 
 When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
 for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
-reports the span of that restart. The slot counter is loaded in the cycle of that report, and
-from the next cycle on the status reads ``FOUND`` with the result registers written, as
-``srch_ctl_done`` pulses. So no slot starts between the end of the search and the alignment, and
-the first descriptor that firmware pushes after ``SEARCH_DONE`` meets the aligned slot
-numbers.
+reports the span of that restart. In the cycle after that report the slot counter is loaded,
+``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written.
+Slots that start during the wait carry provisional numbers, but no descriptor can be pushed
+while the search runs, so the first descriptor that firmware pushes after ``SEARCH_DONE``
+meets the aligned slot numbers.
 
 A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
 its result registers read zero. The burst processor stops whenever the search does not run, so
@@ -191,7 +190,8 @@ Y_a[l][k] is the REB value (the 16-bit mantissas, exponents ignored) of antenna 
 l (framer symbol 2 + l) and SSB subcarrier k (0 to 239), which is carrier subcarrier
 ``SSB_CENTER`` - 120 + k. The FFT normalizes every symbol to the same output level, so the
 mantissas of different symbols and bursts carry comparable weight. The reads of one burst are
-the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2) and the 144 PBCH DMRS REs.
+the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2), the 144 PBCH DMRS REs, and the
+PSS and DMRS REs of the about 32 subcarriers of the coarse phase.
 
 SSS detection
 -------------
@@ -245,29 +245,62 @@ it changes:
 - Otherwise T(i) = T(i) + T_b(i), saturating at 2^32 - 1, and Z = Z + X_b(n_b), saturating to
   32 bits per part.
 
-The SSB index is the i with the largest T(i), the lowest winning a tie.
+The hypothesis ī is the i with the largest T(i), the lowest winning a tie. It is the SSB index,
+except with ``SRCH_CTRL.LMAX4`` set: in a band with at most four SSBs the DMRS hypothesis is
+ī = i_SSB + 4 n_hf (TS 38.211 section 7.4.1.4.1), so the SSB index is i = ī mod 4 and the
+half-frame bit is n_hf = floor(ī / 4). Without ``LMAX4``, i = ī and n_hf is reported as 0.
+With ``LMAX4`` and a period of 5 ms the bursts alternate between the half-frames, so their
+metrics fall on ī and ī + 4 and the reported n_hf is the one of the larger sum. Below, the SSB
+index is i, while the coarse phase uses ī.
 
 Fractional frequency offset
 ---------------------------
 
 The SSS lies two symbols after the PSS, so the angle of Z is 2 pi f t_2, where f is the
-frequency offset left after the NCO load and t_2 = 2 (N + CP) / (30 N kHz) = 71.35 us. The
-estimate is unambiguous for |f| below 7 kHz, which covers the 7.5 kHz that the 15 kHz
-hypotheses leave. CP correlation in ``pxo_trk`` is not used during the search, because the
-tracking loops are not built.
+frequency offset left after the NCO load and t_2 = 2 (N + CP) / (30 N kHz) = 71.35 us. That
+angle alone is unambiguous only for |f| below 7,007 Hz, less than the 7.5 kHz that the 15 kHz
+hypotheses leave. A coarse phase over one symbol, between the PSS and the PBCH DMRS of symbol 1,
+picks the branch. It is unambiguous up to 14,015 Hz. CP correlation in ``pxo_trk`` is not used
+during the search, because the tracking loops are not built.
 
-The angle is found by a vectoring CORDIC in units of 2^-16 turn:
+Coarse phase
+~~~~~~~~~~~~
 
-- (x, y) = (Z.re, Z.im) as 34-bit signed values. If x < 0, (x, y) = (-x, -y) and theta = 32,768,
+After the PBCH DMRS hypotheses, the processor walks the DMRS REs of symbol 1 once more with the
+chosen hypothesis ī. For every m from 0 to 59 whose subcarrier k_m lies in 56 to 182, with H_a
+of the SSS detection:
+
+- P = sat(rnd(sum over a of Y_a[1][k_m] conj(H_a[k_m - 56]), 15), 20) for the real and the
+  imaginary part, formed exactly as G,
+- V_b = sum over these m of P conj(rho_ī(m)), exact.
+
+V accumulates like Z, and it also restarts when the hypothesis changes:
+
+- For the first processed burst, and whenever n_b differs from n_(b-1) or ī_b from ī_(b-1),
+  V = V_b.
+- Otherwise V = V + V_b, saturating to 32 bits per part.
+
+Angles
+~~~~~~
+
+Both angles are found by a vectoring CORDIC in units of 2^-16 turn, phi from Z and psi from V:
+
+- (x, y) = (re, im) as 34-bit signed values. If x < 0, (x, y) = (-x, -y) and theta = 32,768,
   otherwise theta = 0.
 - For i = 0 to 13: if y >= 0, (x, y) = (x + (y >>> i), y - (x >>> i)) and theta = theta +
   A[i], otherwise (x, y) = (x - (y >>> i), y + (x >>> i)) and theta = theta - A[i]. Both new
   values are computed from the old ones.
 - A[i] = floor(65,536 atan(2^-i) / (2 pi) + 0.5), so A[0] = 8,192.
-- phi = theta mod 2^16, taken as a signed 16-bit value.
+- The angle is theta mod 2^16, taken as a signed 16-bit value.
 
-The fractional offset is f_frac = rnd(phi x 14,015, 16) Hz, and the reported offset is
-``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency that ``NCO_FREQ`` already removes.
+psi estimates 2 pi f over one symbol, and phi twice that, modulo a turn. The difference
+e = (psi - (phi >>> 1)) mod 2^16, taken as a signed 16-bit value, is near 0 on the right branch
+and near half a turn on the other. The branch offset is q = 0 when |e| < 16,384, otherwise
+q = +1 when phi < 0 and q = -1 when phi >= 0.
+
+The fractional offset is f_frac = rnd(phi x 14,015, 16) + 14,015 q Hz, within about
++/-21 kHz, and the reported offset is ``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency
+that ``NCO_FREQ`` already removes.
 
 Results
 -------
@@ -281,7 +314,7 @@ burst, confirmed or not.
    * - Register
      - Value
    * - ``SRCH_PCI``
-     - PCI = 3 n + u with n the final N_ID(1), the SSB index, u
+     - PCI = 3 n + u with n the final N_ID(1), the SSB index i, n_hf, u
    * - ``SRCH_CFO``
      - ``CFO_HZ``
    * - ``SRCH_CFO_PARTS``
@@ -305,15 +338,16 @@ PSS of the next burst after the search, now with its true symbol number. The ref
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
 
-When the framer reports the span that starts at a_f, the search ends ``FOUND`` and ``pxo_sss``
-loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because the restart closes
-the slot in progress without a start and the next slot start is the slot after the reference
-slot. A ``SRCH_FRAME`` write in that cycle is used for R. At every later write of
-``SRCH_FRAME`` while the status is ``FOUND``, it loads (R + 1 + K) mod 20,480, where K is the
-number of slot starts since a_f, counting one in the cycle of the write. The load takes effect
-in the cycle of the write, with the rules of an ``ABS_SLOT`` write, so a slot that starts in
-that cycle takes the old number. Firmware that learns the SFN from the PBCH later writes
-``SRCH_FRAME`` then.
+When the framer reports the span that starts at a_f, the search ends ``FOUND``, and in the next
+cycle ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because
+the restart closes the slot in progress without a start and the next slot start is the slot
+after the reference slot. A ``SRCH_FRAME`` write in the cycle of the report is used for R. At
+every later write of ``SRCH_FRAME`` while the status is ``FOUND``, it loads
+(R + 1 + K) mod 20,480 in the cycle after the write, where K is the number of slot starts since
+a_f up to and including the cycle of the load. Every load has the rules of an ``ABS_SLOT``
+write, so a slot that starts in the cycle of the load takes the old number. The load is
+registered so that the write data do not reach ``pxo_ctl`` in the cycle of the access. Firmware
+that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
 
 Schedule
 --------
@@ -322,7 +356,7 @@ The burst processor reads one RE at a time and waits for its data, because its b
 life of the SSB symbols in the REB (one slot, 184,320 cycles at FFT size 4,096) rather than a
 rate. Each SSS pass of 16 hypotheses reads the 127 PSS and SSS RE pairs again instead of
 storing the channel, and the accumulated SSS metrics sit in a 336-word register file. A burst
-takes about 49,000 cycles with the REB ready 70% of the time (``make test-sss_proc_unit``). The
+takes about 50,900 cycles with the REB ready 70% of the time (``make test-sss_proc_unit``). The
 PBCH DMRS Gold sequence is advanced two bits per cycle, 800 cycles per hypothesis for the first
 1,600 bits. The timing offset is reduced modulo 150N by conditional subtraction of 150N 2^k for
 k = 17 down to 0.

@@ -10,9 +10,10 @@ Top-level use
 
 - ``re``, ``im``: int arrays (4, n), sample n of every antenna port since enable, fed at the
   carrier's real rate. ``cfg``: a ``SearchConfig`` with the register values of the search.
-- ``state``: FOUND, NOT_FOUND or ABORTED. INCOMPLETE means the samples end before the
-  search does, HUNG that the pages give no end (``reason`` says why). Neither is a design
-  outcome, so a test must not use such a case.
+- ``state``: FOUND, NOT_FOUND or ABORTED, and ``reason`` for an end other than FOUND.
+  INCOMPLETE means that the samples end before the search does, which is no design outcome,
+  so a test must not use such a case. ``cfg.lmax4`` selects the ``LMAX4`` rule, and the SSB
+  index is then ``ssb_index`` with ``half_frame`` beside it.
 - ``registers()``: every register of the search window once the search has ended, by name
   (``SRCH_CTRL`` with ``START`` clear, ``SRCH_THR``, ``SRCH_STATUS``, ``SRCH_START``,
   ``SRCH_PCI``, ``SRCH_CFO``, ``SRCH_CFO_PARTS``, ``SRCH_T_OFF``, ``SRCH_PSS_AT``,
@@ -22,25 +23,32 @@ Top-level use
   that vector has left ``pxo_ingress`` (``TICK_LATENCY`` clocks) until the next entry.
 - ``irq_window``: (first, last). ``IRQ_STATUS.SEARCH_DONE`` is set after vector ``first``
   has left ``pxo_ingress`` and before vector ``last`` does. None when it is not set
-  (ABORTED).
+  (ABORTED). A found cell ends at the slot alignment, so ``first`` is then ``align_at``.
 - ``nco_loads`` [(at, freq)] and ``grid_loads`` [(at, sym)]: the loads that ``pxo_trk``
   issues, the first NCO load being ``NCO_FREQ`` at n0 and the last grid load the final
-  restart.
+  restart. An aborted search lists the loads requested before the abort.
 - ``align_at``: the vector of the final restart, ``reference_slot`` R, and ``slots``: every
   slot start from enable on the framer's grid as (vector, number that ``pxo_ctl`` gives the
   slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
   slots past ``align_at``. ``slot_number(start, srch_frame)`` gives the number after a later
   ``SRCH_FRAME`` write for the slots that start after the write.
 - For debugging: ``acq``, ``detections`` (the detections of ``pxo_pss`` on the corrected
-  input), ``confirmed`` (p'_b), ``bursts`` (n_b, S_b, T_b, the slot number of the burst and
-  the vector after its last SSB window) and ``end_at``.
+  input), ``references`` (r_b), ``confirmed`` (the p'_b), ``burst_log`` (each burst after the
+  acquisition with its outcome: processed, missed or dropped), ``bursts`` (the processed
+  ones with n_b, S_b, T_b, the slot number and the vector after their last SSB window),
+  ``sss_share`` (S(n) over the sum of S) and ``end_at``.
 
 Choices where the pages are silent: ``BURSTS_SEEN`` counts the acquisition and every
-confirmation. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` are not result registers,
-so they keep their values when the search ends NOT_FOUND or ABORTED (``SRCH_ACQ_*`` read zero
-without an acquisition). A stop (``abort_at``, ``rate_error_at``) must lie more than
+confirmation, not the missed bursts. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC``
+are not result registers, so they keep their values when the search ends NOT_FOUND or ABORTED
+(``SRCH_ACQ_*`` read zero without an acquisition). The burst processor is taken to be idle at
+every confirmation and to find the four SSB symbols written before its deadline whenever the
+framer has their spans, because the symbols are written within about 5N vectors of the PSS and
+the deadline is 16N. A burst ends within one slot (15N vectors) of its last SSB window, the
+budget of the ``pxo_sss`` page. A stop (``abort_at``, ``rate_error_at``) must lie more than
 ``TICK_LATENCY`` clocks of samples from every event of the search and outside the window of
-its end, else ``ValueError`` is raised, because the outcome then depends on cycle timing.
+its end, else ``ValueError`` is raised, because the outcome then depends on cycle timing. A
+rate error after the bursts have ended is ignored, because ``pxo_pss`` is stopped then.
 """
 
 import math
@@ -187,10 +195,12 @@ class SearchConfig:
     srch_frame: int = 0
     abort_at: int = None
     rate_error_at: int = None
+    lmax4: int = 0
 
     def ctrl(self):
         """SRCH_CTRL as it reads once the search has ended."""
-        return (self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
+        return ((self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
+                | (self.lmax4 & 1) << 11)
 
 
 STATE_CODES = dict(IDLE=0, ACQUIRE=1, CONFIRM=2, FOUND=3, NOT_FOUND=4, ABORTED=5)
@@ -216,6 +226,8 @@ class SearchResult:
     rate_error: bool = False
     pci: int = 0
     ssb_index: int = 0
+    half_frame: int = 0
+    hypothesis: int = 0
     n_id2: int = 0
     cfo_hyp: int = 0
     cfo_frac: int = 0
@@ -253,7 +265,7 @@ class SearchResult:
                     SRCH_ACQ_METRIC=(int(self.acq_metric) >> 11) & MASK32 if self.acq else 0)
         if found:
             regs.update(SRCH_PCI=(self.pci & 0x3FF) | (self.ssb_index & 7) << 16
-                        | (self.n_id2 & 3) << 20,
+                        | (self.half_frame & 1) << 19 | (self.n_id2 & 3) << 20,
                         SRCH_CFO=int(self.cfo_hz) & MASK32,
                         SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (int(self.cfo_frac) & 0xFFFF) << 16,
                         SRCH_T_OFF=self.t_off & 0xFFFFF,
@@ -541,6 +553,37 @@ def sss_pass(y, u, exact=True):
     return np.abs(x) ** 2 / 2 ** 16, x
 
 
+def coarse_pass(y, u, n_id, hypothesis, exact=True):
+    """V_b: symbol 1 DMRS REs inside the PSS band against the channel of the PSS."""
+    m = np.arange(60)
+    k = n_id % 4 + 4 * m
+    inside = (k >= PSS_START) & (k < PSS_START + PSS_LEN)
+    m = m[inside]
+    k = k[inside]
+    h = y[:, 0, k] * pss_sequence(u)[k - PSS_START][None, :]
+    rho = pbch_dmrs(n_id, hypothesis)[m]
+    if not exact:
+        p = (y[:, 1, k] * np.conj(h)).sum(axis=0) / 2 ** 15
+        return complex((p * np.conj(rho)).sum())
+    y_re = y[:, 1, k].real.astype(np.int64)
+    y_im = y[:, 1, k].imag.astype(np.int64)
+    h_re = h.real.astype(np.int64)
+    h_im = h.imag.astype(np.int64)
+    p_re = sat(rnd((y_re * h_re + y_im * h_im).sum(axis=0), 15), 20)
+    p_im = sat(rnd((y_im * h_re - y_re * h_im).sum(axis=0), 15), 20)
+    r_re = rho.real.astype(np.int64)
+    r_im = rho.imag.astype(np.int64)
+    return complex(int((p_re * r_re + p_im * r_im).sum()), int((p_im * r_re - p_re * r_im).sum()))
+
+
+def frequency_branch(phi, psi):
+    """q from the two-symbol angle phi and the one-symbol angle psi, 2^-16 turn."""
+    e = to_signed((psi - (phi >> 1)) & 0xFFFF, 16)
+    if abs(e) < 16384:
+        return 0
+    return 1 if phi < 0 else -1
+
+
 def pbch_pass(y, n_id, exact=True):
     """T_b(i) for SSB index i = 0 to 7."""
     pos = pbch_dmrs_positions(n_id)
@@ -746,7 +789,9 @@ def search(re, im, cfg, exact=True):
     total_s = None
     total_t = None
     z = 0
+    v = 0
     previous = None
+    previous_hypothesis = None
     end_window = None
     for entry in result.burst_log:
         if entry["outcome"] == "missed":
@@ -784,7 +829,18 @@ def search(re, im, cfg, exact=True):
             if exact:
                 total_t = [min(v, MASK32) for v in total_t]
                 z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
+
+        # Coarse phase on the chosen hypothesis
+        hypothesis = int(np.argmax(total_t))
+        v_b = coarse_pass(y, u, n_id, hypothesis, exact)
+        if previous is None or n_b != previous or hypothesis != previous_hypothesis:
+            v = v_b
+        else:
+            v = v + v_b
+            if exact:
+                v = sat(int(v.real), 32) + 1j * sat(int(v.imag), 32)
         previous = n_b
+        previous_hypothesis = hypothesis
         written = spans_b[-1]["window"] + n_fft
         end_window = (written, written + budget)
         if stopped(*end_window):
@@ -807,23 +863,40 @@ def search(re, im, cfg, exact=True):
         return result
 
     # Results of the last processed burst
-    ssb_index = int(np.argmax(total_t))
+    hypothesis = int(np.argmax(total_t))
+    if cfg.lmax4:
+        ssb_index = hypothesis % 4
+        half_frame = hypothesis // 4
+    else:
+        ssb_index = hypothesis
+        half_frame = 0
     if exact:
         phi = cordic_angle(int(z.real), int(z.imag))
-        frac = int(rnd(phi * FRAC_SCALE, 16))
+        psi = cordic_angle(int(v.real), int(v.imag))
+        frac = int(rnd(phi * FRAC_SCALE, 16)) + FRAC_SCALE * frequency_branch(phi, psi)
     else:
         t_2 = 2 * (n_fft + cp) / (30000.0 * n_fft)
-        frac = float(np.angle(z) / (2 * np.pi * t_2))
+        phi = float(np.angle(z) / (2 * np.pi))
+        psi = float(np.angle(v) / (2 * np.pi))
+        e = (psi - phi / 2 + 0.5) % 1.0 - 0.5
+        q = 0 if abs(e) < 0.25 else (1 if phi < 0 else -1)
+        frac = (phi + q) / t_2
     reference = references[-1]
 
     # Final restart, then FOUND when the framer reports its span
     symbol = 2 + 6 * (ssb_index % 2)
     result.align_at = reference + period - cp
     result.grid_loads.append((result.align_at, symbol))
+    if cfg.abort_at is None or cfg.abort_at > result.align_at + slack:
+        stop_at = None
+    else:
+        stop_at = cfg.abort_at
     if stopped(result.align_at):
         return result
     result.pci = 3 * previous + u
     result.ssb_index = ssb_index
+    result.half_frame = half_frame
+    result.hypothesis = hypothesis
     result.n_id2 = u
     result.cfo_hyp = h
     result.cfo_frac = frac
@@ -831,7 +904,7 @@ def search(re, im, cfg, exact=True):
     result.pss_at = reference & MASK32
     result.t_off = (reference - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
     result.sss_metric = total_s[previous]
-    result.pbch_metric = total_t[ssb_index]
+    result.pbch_metric = total_t[hypothesis]
     finish("FOUND", (result.align_at, result.align_at + slack))
 
     # Slot numbers on the aligned grid
