@@ -15,14 +15,23 @@ Features not built
   (150 Hz rms residual CFO at 10 dB) is not measured. ``pxo_chest`` already reports the
   correlation of each DMRS occasion with the previous one on ``chest_trk_meas``, which the top
   level drops until the loops exist.
-- No top-level test runs a cell search. ``pxo_pss``, ``pxo_sss`` and the loader of ``pxo_trk``
-  are in ``pxo_top`` and connected to the load ports of ``pxo_ingress`` and ``pxo_fram``, but
-  they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
-  compute the expected values from the unit pages. The bit-true search model
-  (``test-model_search``) was written from the pages without the RTL, and the RTL has not been
-  compared with it. The model follows the pages with the review fixes S1 to S3, S5, S6 and
-  S13 (restart into symbol 7, skipped bursts, window-energy threshold and half factor, SSS
-  check, the wait for the slot alignment, the one-symbol frequency branch, ``LMAX4``).
+- The whole-search tests on ``pxo_top`` (``make top-search``, see the verification page) each
+  simulate 5 to 13 ms at the real sample rate, about 25 to 65 minutes of processor time per
+  test in the unoptimized testbench build, so they are outside ``make test``. Two have been
+  run. ``top_search_false_first`` passes. ``top_search_any_plus35`` was run once before its
+  registration passed the test name, so its last line read ``PASS top_search`` and the run was
+  recorded as failed, although every check passed: all fourteen window registers as the model
+  gives, ``SEARCH_DONE`` inside the model's window and ``ABS_SLOT`` in the two slots after the
+  alignment. It has not been run again with the corrected registration. The others
+  (``top_search_fixed_minus35``, ``top_search_cfo_15k``, ``top_search_skip_middle``,
+  ``top_search_no_cell``, ``top_search_soft_reset`` and ``top_search_hard_reset``) have not
+  been run, so the CFO near -35 kHz and at exactly 15 kHz, a fixed N_ID(2), an odd SSB index,
+  a skipped burst, the acquisition deadline without a cell and the resets in mid-search are
+  not yet compared with the model on the RTL. Both runs used the RTL and the model from before
+  the one-symbol frequency branch and ``LMAX4`` were added to them.
+- The bit-true search model follows the pages with the review fixes S1 to S3, S5, S6 and S13
+  (restart into symbol 7, skipped bursts, window-energy threshold and half factor, SSS check,
+  the wait for the slot alignment, the one-symbol frequency branch, ``LMAX4``).
 - The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
   each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
   processed burst within one slot of its last SSB window. It takes the burst processor to be

@@ -394,7 +394,8 @@ Not covered yet
 - ``ALIGN_LOST`` needs more than 65,535 pending discards, about ten slots of a held port, and
   has no test.
 - A full completion FIFO that stalls the back end at the end of a slot has no test.
-- Slips, tracking, search and the LLR values need the model's cases.
+- Slips, tracking and the LLR values need the model's cases. The search has its own tests,
+  see `Top-level search tests`_.
 - A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
   because a case file does not carry the layer count and modulation of its slots.
 
@@ -1010,6 +1011,142 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        search of three bursts with every result register and the slot counter loads, the
        acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
        clear and the refusals of ``SRCH_CTRL``
+
+Top-level search tests
+----------------------
+
+The search tests run a whole cell search on ``pxo_top`` and compare the search window with the
+bit-true search model. ``dv/model/search_case.py`` builds each case: it places SSBs of case C
+(normal cyclic prefix, PSS, SSS and PBCH DMRS from py3gpp, QPSK on the other PBCH REs) with
+``search_wave.py`` on a 512-point carrier of 24 RBs with ``SSB_CENTER`` 150, applies the
+frequency offset and AWGN on four antennas, runs ``search`` of the model on the same vectors
+and writes ``antenna.hex`` and ``search.txt``. The generator stops when the model does not
+reach the outcome that the case is made for, so a case never expects a wrong cell. The SSB
+period is 5 ms to keep the runs short, and the first PSS lies 2,500 vectors after the start
+vector.
+
+The testbench feeds the waveform at the real rate (24 clocks per vector), enables the datapath
+with ``DC_ENABLE`` clear and unit gain, and writes ``SRCH_CTRL`` once 800 vectors have been
+accepted. The start vector is then 1,024 whatever the latency from the ports to the ingress
+output, because it is rounded up to a multiple of N. The firmware call ``pxo_search`` of
+``pxo_tb_fw`` writes ``START``, polls ``SRCH_CTRL`` and ``SRCH_STATUS`` every 256 clocks,
+checks that ``START`` reads 1 while the state is ACQUIRE or CONFIRM, and reads the whole window
+when the search has ended. It returns the PCI, the SSB index, the CFO in Hz and ``T_OFF`` with
+the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
+
+``search.txt`` holds one item per line.
+
+.. list-table:: Lines of ``search.txt``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line
+     - Meaning
+   * - ``carrier d:fft_code d:n_rb d:ssb_center``
+     - ``CARRIER`` and ``SSB_CENTER``
+   * - ``timing d:grid_offset d:backoff``
+     - ``TIMING``
+   * - ``pace d:clocks``
+     - Clocks per vector of the antenna model
+   * - ``start_at d:vectors``
+     - Vectors accepted before ``START`` is written
+   * - ``frame d:sfn d:half``
+     - ``SRCH_FRAME``, written before the search
+   * - ``search d:n_id2 d:period d:bursts``
+     - The ``SRCH_CTRL`` fields
+   * - ``reg NAME h:value``
+     - Every window register once the search has ended, from ``SearchResult.registers``
+   * - ``done_window d:first d:last``
+     - ``SEARCH_DONE`` is set after vector ``first`` and before vector ``last`` leaves
+       ``pxo_ingress``, from ``SearchResult.irq_window``
+   * - ``slot_at d:vector d:slot``
+     - ``ABS_SLOT`` read once the vector has been accepted, 256 vectors after each of the first
+       two slot starts after the final grid restart, from ``SearchResult.slots``
+   * - ``abort_at d:vector``
+     - The vector at which the soft reset of ``top_search_soft_reset`` is written, 1,000
+       vectors after the acquisition tick
+   * - ``abort_reg NAME h:value``
+     - Every window register after that soft reset, from the model run with ``abort_at``
+   * - ``vectors d``
+     - Lines of ``antenna.hex``
+
+At the end of every search the fourteen window registers are compared exactly with the model,
+which includes ``STATE``, ``BURSTS_SEEN`` and ``RATE_ERROR`` of ``SRCH_STATUS``. The end must be
+seen by the poll inside the model's ``SEARCH_DONE`` window, with the poll's own delay of 256
+clocks and two reads added. ``SEARCH_DONE`` must be set in ``IRQ_STATUS`` and on ``irq``, and
+its W1C must clear it.
+
+.. list-table:: Top-level search tests
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - Case and checks
+   * - ``top_search_meet``
+     - 620
+     - No waveform, noise on the antennas. ``START`` refused while disabled, with two
+       descriptors queued and with a slot in flight and the queue empty, and ``SRCH_CTRL``
+       writes with ``BURSTS`` 1 or ``PERIOD`` 6 refused, each leaving the window idle. Samples
+       at three clocks a vector end a search ``NOT_FOUND`` with ``RATE_ERROR``, zero results
+       and ``SEARCH_DONE``. During a search at the real rate a push is refused with the queue
+       and sequence number unchanged, and writes of ``SRCH_CTRL`` and ``SRCH_THR`` are
+       refused. A clear of ``CTRL.ENABLE`` gives ABORTED in the next access, zero results and
+       no ``SEARCH_DONE``
+   * - ``top_search_any_plus35``
+     - 601
+     - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
+   * - ``top_search_fixed_minus35``
+     - 602
+     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts
+   * - ``top_search_cfo_15k``
+     - 603
+     - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
+   * - ``top_search_false_first``
+     - 604
+     - PCI 333, SSB index 1, -9 kHz, two bursts, with the second burst left out of the
+       waveform. The first burst acquires, the predicted one is missing, and the search ends
+       ``NOT_FOUND`` with one burst seen
+   * - ``top_search_skip_middle``
+     - 606
+     - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the second left out. It is
+       skipped, and the third, predicted from the second's prediction, is confirmed and
+       processed
+   * - ``top_search_no_cell``
+     - 605
+     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + 2T
+   * - ``top_search_soft_reset``
+     - 601
+     - The case of ``top_search_any_plus35``. A soft reset at ``abort_at`` with the state
+       reading CONFIRM: the window as the model gives it after the abort (ABORTED, zero
+       results, the configuration kept) and no ``SEARCH_DONE``. Then the datapath is enabled
+       again from line 0 and the search must end as the model gives
+   * - ``top_search_hard_reset``
+     - 601
+     - The same case with ``rst_n`` pulsed at ``abort_at`` with the state reading CONFIRM:
+       every window register at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the
+       others zero) and ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
+       find the model's result
+
+Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
+alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
+time in the unoptimized build). The others each simulate 5 to 13 ms, about 25 to 65 minutes of
+processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
+5 ms), so they run with ``make top-search`` and not in ``make test``.
+
+These outcomes of the interface page are not checked, or only in part:
+
+- The model decides the values that the pages leave open: ``BURSTS_SEEN`` counts the
+  acquisition and every confirmation, and ``SRCH_START``, ``SRCH_ACQ_AT`` and
+  ``SRCH_ACQ_METRIC`` keep their values after ``NOT_FOUND`` and ``ABORTED``.
+- After a soft reset the NCO returns to ``NCO_FREQ``. Only the second search shows this, and
+  it reloads ``NCO_FREQ`` at its start vector anyway.
+- A search that ends during the drain of a soft reset, a ``SRCH_FRAME`` write while the status
+  is ``FOUND`` or in the cycle of the alignment, a write of ``SRCH_FRAME`` in the cycle a slot
+  starts, a ``START`` in the cycle a search ends and an ``NCO_FREQ`` write after a search have
+  no test.
+- Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms, and only one
+  has a burst left out in the middle of a search.
 
 Mutants
 -------
