@@ -555,7 +555,90 @@ thresholds.
      - 0
      - Bits 42:11 of the acquired PSS metric
 
-The registers of the tracking window are listed with ``pxo_trk`` when its loops are built.
+The tracking window (0x1C0 to 0x1FC) holds the switches, gains and masks of the frequency
+and timing loops and their state. ``pxo_track(enable, fll_bw_hz, dll_bw_hz)`` writes the gains
+from ``PXO_TRK_FLL_KP`` and the other conversions of ``include/pxo_regs.h`` and then
+``TRK_CTRL``. The loop rules and numerics are those of :doc:`units/pxo_trk`. The window is not
+locked while ``CTRL.ENABLE`` is high, so tracking can be switched on and retuned while slots
+run. While ``FLL_EN`` is set a write to ``NCO_FREQ`` gets ``pslverr``, and while ``DLL_EN`` is
+set a write to ``SLIP`` gets ``pslverr`` and ``DRIFT`` is replaced by the drift of the loop.
+Reserved bits read zero and are ignored on write.
+
+.. list-table:: Tracking window
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x1C0
+     - ``TRK_CTRL``
+     - RW
+     - 0
+     - 0 ``FLL_EN``, the CP-correlation FLL steers the NCO. 1 ``DLL_EN``, the DMRS DLL
+       requests the window slips and supplies the drift
+   * - 0x1C4
+     - ``TRK_FLL_GAIN``
+     - RW
+     - 0
+     - 15:0 ``KP`` in 2^-16, 31:16 ``KI`` in 2^-28
+   * - 0x1C8
+     - ``TRK_DLL_GAIN``
+     - RW
+     - 0
+     - 15:0 ``KP`` in 2^-16, 31:16 ``KI`` in 2^-28 per symbol
+   * - 0x1CC
+     - ``TRK_CP_THR``
+     - RW
+     - 0x00000040
+     - 7:0 ``THR``, threshold of the normalized CP correlation in 2^-8
+   * - 0x1D0
+     - ``TRK_DL_SLOTS``
+     - RW
+     - 0x000FFFFF
+     - 19:0, bit j set marks every symbol of the slots with number mod 20 = j as downlink
+   * - 0x1D4
+     - ``TRK_DL_SPECIAL``
+     - RW
+     - 0
+     - 19:0, bit j set marks the slots with number mod 20 = j as special slots
+   * - 0x1D8
+     - ``TRK_DL_SYMS``
+     - RW
+     - 0
+     - 13:0, bit l set marks symbol l of a special slot as downlink
+   * - 0x1DC
+     - ``TRK_DLL_TARGET``
+     - RW
+     - 0
+     - 15:0 signed delay of the channel's centre of gravity after the end of the cyclic prefix
+       that the DLL aims at, in 1/256 sample
+   * - 0x1E0
+     - ``TRK_STATUS``
+     - RO
+     - 0
+     - 15:0 ``LATE``, DMRS measurements that came too late, saturating. 31:16
+       ``FLL_UPDATES``, FLL updates modulo 2^16
+   * - 0x1E4
+     - ``TRK_NCO``
+     - RO
+     - 0
+     - The NCO word of the last load of ``pxo_trk``
+   * - 0x1E8
+     - ``TRK_TAU``
+     - RO
+     - 0
+     - Signed fractional timing tau of the DLL, in 2^-24 sample
+   * - 0x1EC
+     - ``TRK_RATE``
+     - RO
+     - 0
+     - Signed rate R_T of the DLL, in 2^-24 sample per symbol
+
+``TRK_STATUS``, ``TRK_NCO``, ``TRK_TAU`` and ``TRK_RATE`` are zeroed by a disable or a
+soft-reset clear, together with the loop state. The other registers keep their values.
 
 Register access rules
 ---------------------
@@ -569,6 +652,8 @@ no side effect, in exactly these cases:
 - a write to ``DESC_PUSH`` while the queue holds 16 descriptors, while a soft reset runs, or
   when the staged descriptor breaks a rule of `Descriptor checks`_,
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
+- a write to ``NCO_FREQ`` while ``TRK_CTRL.FLL_EN`` is set, and a write to ``SLIP`` while
+  ``TRK_CTRL.DLL_EN`` is set,
 - a write to ``RING_SIZE`` of less than 2,
 - a write to ``DESC_PUSH`` while a search runs,
 - a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479,
@@ -939,11 +1024,13 @@ and is stored little-endian at byte offset 4k. Records are written in push order
    * - 4
      - 15:0
      - ``residual_cfo``
-     - Signed residual CFO in Hz, zero while tracking is disabled
+     - Signed residual CFO in Hz from the DMRS of slot ``abs_slot`` - 2 (see
+       :doc:`units/pxo_trk`), zero while tracking is disabled
    * - 4
      - 31:16
      - ``timing_error``
-     - Signed timing error in 1/256 sample, zero while tracking is disabled
+     - Signed timing error in 1/256 sample from the DMRS of slot ``abs_slot`` - 2, zero while
+       tracking is disabled
    * - 5 to 8
      - 31:0
      - ``sinr_sum[v]``

@@ -65,6 +65,20 @@
 #define PXO_REG_SRCH_ACQ_AT 0x1B0u
 #define PXO_REG_SRCH_ACQ_METRIC 0x1B4u
 
+/* Tracking window */
+#define PXO_REG_TRK_CTRL 0x1C0u
+#define PXO_REG_TRK_FLL_GAIN 0x1C4u
+#define PXO_REG_TRK_DLL_GAIN 0x1C8u
+#define PXO_REG_TRK_CP_THR 0x1CCu
+#define PXO_REG_TRK_DL_SLOTS 0x1D0u
+#define PXO_REG_TRK_DL_SPECIAL 0x1D4u
+#define PXO_REG_TRK_DL_SYMS 0x1D8u
+#define PXO_REG_TRK_DLL_TARGET 0x1DCu
+#define PXO_REG_TRK_STATUS 0x1E0u
+#define PXO_REG_TRK_NCO 0x1E4u
+#define PXO_REG_TRK_TAU 0x1E8u
+#define PXO_REG_TRK_RATE 0x1ECu
+
 /* Field helpers */
 #define PXO_FIELD_GET(value, name) (((uint32_t)(value) & name##_MASK) >> name##_SHIFT)
 #define PXO_FIELD_PUT(field, name) (((uint32_t)(field) << name##_SHIFT) & name##_MASK)
@@ -212,6 +226,73 @@
 #define PXO_SRCH_FRAME_SFN_MASK 0x000003FFu
 #define PXO_SRCH_FRAME_HALF_SHIFT 16u
 #define PXO_SRCH_FRAME_HALF_MASK 0x00010000u
+
+/* TRK_CTRL */
+#define PXO_TRK_CTRL_FLL_EN_SHIFT 0u
+#define PXO_TRK_CTRL_FLL_EN_MASK 0x00000001u
+#define PXO_TRK_CTRL_DLL_EN_SHIFT 1u
+#define PXO_TRK_CTRL_DLL_EN_MASK 0x00000002u
+
+/* TRK_FLL_GAIN and TRK_DLL_GAIN, KP in 2^-16, KI in 2^-28 */
+#define PXO_TRK_GAIN_KP_SHIFT 0u
+#define PXO_TRK_GAIN_KP_MASK 0x0000FFFFu
+#define PXO_TRK_GAIN_KI_SHIFT 16u
+#define PXO_TRK_GAIN_KI_MASK 0xFFFF0000u
+
+/* TRK_CP_THR, normalized CP correlation threshold in 2^-8 */
+#define PXO_TRK_CP_THR_SHIFT 0u
+#define PXO_TRK_CP_THR_MASK 0x000000FFu
+#define PXO_TRK_CP_THR_RESET 0x00000040u
+
+/* TRK_DL_SLOTS and TRK_DL_SPECIAL, bit j for slot number mod 20 = j; TRK_DL_SYMS, bit l */
+#define PXO_TRK_DL_SLOTS_MASK 0x000FFFFFu
+#define PXO_TRK_DL_SYMS_MASK 0x00003FFFu
+
+/* TRK_DLL_TARGET, signed, 1/256 sample */
+#define PXO_TRK_DLL_TARGET_MASK 0x0000FFFFu
+
+/* TRK_STATUS */
+#define PXO_TRK_STATUS_LATE_SHIFT 0u
+#define PXO_TRK_STATUS_LATE_MASK 0x0000FFFFu
+#define PXO_TRK_STATUS_FLL_UPDATES_SHIFT 16u
+#define PXO_TRK_STATUS_FLL_UPDATES_MASK 0xFFFF0000u
+
+/*
+ * Loop gains from the loop noise bandwidth B in Hz, second order with zeta = 1/sqrt(2).
+ * w = 8 zeta B / (4 zeta^2 + 1), T_F = 137 / (128 x 30 kHz) is the symbol period and
+ * T_S = 0.5 ms the slot period. KP = 2 zeta w T 2^16, KI_F = (w T_F)^2 2^28 and
+ * KI_T = (w T_S)^2 2^28 / 14, because the DLL rate is kept per symbol and updated per slot.
+ * Each gain saturates at 65,535.
+ */
+#define PXO_TRK_FLL_KP_PER_HZ 6.2350222
+#define PXO_TRK_FLL_KI_PER_HZ2 1.2148594
+#define PXO_TRK_DLL_KP_PER_HZ 87.381333
+#define PXO_TRK_DLL_KI_PER_HZ2 17.043521
+
+static inline uint32_t pxo_trk_gain_round(double value)
+{
+    if (value <= 0.0) {
+        return 0u;
+    }
+    if (value >= 65535.0) {
+        return 65535u;
+    }
+    return (uint32_t)(value + 0.5);
+}
+
+static inline uint32_t pxo_trk_fll_gain(double fll_bw_hz)
+{
+    uint32_t kp = pxo_trk_gain_round(PXO_TRK_FLL_KP_PER_HZ * fll_bw_hz);
+    uint32_t ki = pxo_trk_gain_round(PXO_TRK_FLL_KI_PER_HZ2 * fll_bw_hz * fll_bw_hz);
+    return (kp << PXO_TRK_GAIN_KP_SHIFT) | (ki << PXO_TRK_GAIN_KI_SHIFT);
+}
+
+static inline uint32_t pxo_trk_dll_gain(double dll_bw_hz)
+{
+    uint32_t kp = pxo_trk_gain_round(PXO_TRK_DLL_KP_PER_HZ * dll_bw_hz);
+    uint32_t ki = pxo_trk_gain_round(PXO_TRK_DLL_KI_PER_HZ2 * dll_bw_hz * dll_bw_hz);
+    return (kp << PXO_TRK_GAIN_KP_SHIFT) | (ki << PXO_TRK_GAIN_KI_SHIFT);
+}
 
 /* CHEST */
 #define PXO_CHEST_WIENER_SET_SHIFT 0u

@@ -461,8 +461,9 @@ Measurement reports
 correlation walk ends (g > 0) or with ``chest_ctl_meas`` (g = 0). Both carry the occasion's
 ``idx``, ``occ``, ``count`` (N0), ``exponent`` (E), ``power``, ``corr_re`` and ``corr_im``, and
 the group's ``nv`` and ``nv_exp``. ``chest_trk_meas`` also carries ``occ_corr_valid`` (g > 0),
-``occ_corr_re`` and ``occ_corr_im`` (X below, zero for g = 0). In ``chest_ctl_meas`` these three
-fields are zero.
+``occ_corr_re`` and ``occ_corr_im`` (X below, zero for g = 0), and ``wiener_set``, the set of
+the slot (see `Set selection`_), from which ``pxo_trk`` knows the centre word C of the
+derotation. In ``chest_ctl_meas`` these four fields are zero.
 
 Occasion correlation
 ~~~~~~~~~~~~~~~~~~~~

@@ -365,7 +365,7 @@ Record fields
      - The entry's clamp count
      - 0
    * - ``residual_cfo``, ``timing_error``
-     - 0
+     - ``trk_ctl_stats`` in the cycle of the dispatch
      - 0
    * - ``seq``
      - Push sequence number

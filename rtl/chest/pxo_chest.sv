@@ -323,6 +323,7 @@ module pxo_chest
       chest_ctl_meas.occ_corr_valid <= 1'b0;
       chest_ctl_meas.occ_corr_re <= '0;
       chest_ctl_meas.occ_corr_im <= '0;
+      chest_ctl_meas.wiener_set <= '0;
     end
   end
 
@@ -351,6 +352,7 @@ module pxo_chest
       chest_trk_meas.occ_corr_valid <= 1'b0;
       chest_trk_meas.occ_corr_re <= '0;
       chest_trk_meas.occ_corr_im <= '0;
+      chest_trk_meas.wiener_set <= cfg_rec.wiener_set;
     end else if (corr_done) begin
       chest_trk_meas.occ_corr_valid <= 1'b1;
       chest_trk_meas.occ_corr_re <= occ_corr_re;

@@ -392,6 +392,7 @@ package pxo_pkg;
     logic                               occ_corr_valid;
     logic signed [35:0]                 occ_corr_re;
     logic signed [35:0]                 occ_corr_im;
+    logic [2:0]                         wiener_set;
   } chest_meas_t;
 
   // Weight set held in the weight buffer and read by pxo_eq
