@@ -1,24 +1,35 @@
-// Tracking: acquisition loads of the search
+// Tracking: acquisition loads, frequency and timing loops
 
 module pxo_trk
   import pxo_pkg::*;
+  import pxo_trk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic         ctl_dp_enable,
-    input logic         ctl_dp_clear,
-    input carrier_cfg_t ctl_carrier_cfg,
-    input ingress_cfg_t ctl_ingress_cfg,
-    input win_req_t     ctl_win_req,
+    input logic            ctl_dp_enable,
+    input logic            ctl_dp_clear,
+    input carrier_cfg_t    ctl_carrier_cfg,
+    input ingress_cfg_t    ctl_ingress_cfg,
+    input inflight_table_t ctl_be_table,
+    input win_req_t        ctl_win_req,
 
-    input logic ingress_fram_valid,
+    input logic     ingress_fram_valid,
+    input ant_vec_t ingress_fram_vec,
+
+    input logic            fram_trk_sym_valid,
+    input fram_sym_start_t fram_trk_sym,
+    input logic            fram_ctl_slip_done,
+
     input logic srch_pss_run,
 
     input logic       srch_trk_acq_valid,
     input srch_acq_t  srch_trk_acq,
     input logic       srch_trk_regrid_valid,
     input grid_load_t srch_trk_regrid,
+
+    input logic        chest_trk_meas_valid,
+    input chest_meas_t chest_trk_meas,
 
     output win_rsp_t          win_ctl_rsp,
     output logic              trk_ingress_nco_valid,
@@ -29,11 +40,17 @@ module pxo_trk
     output logic              trk_fram_slip_advance,
     output logic              trk_fram_slip_retard,
     output trk_stats_t        trk_ctl_stats,
-    output logic       [15:0] trk_ctl_drift
+    output logic       [15:0] trk_ctl_drift,
+    output logic              trk_ctl_fll_on,
+    output logic              trk_ctl_dll_on
 );
 
   localparam vec_idx_t START_LEAD = 32;
   localparam int unsigned LOAD_AHEAD = 539;
+
+  logic clear;
+
+  assign clear = !ctl_dp_enable || ctl_dp_clear;
 
   // Count the vectors since enable, as pxo_pss does
   vec_idx_t vec_count_q;
@@ -41,16 +58,34 @@ module pxo_trk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vec_count_q <= '0;
-    end else if (!ctl_dp_enable || ctl_dp_clear) begin
+    end else if (clear) begin
       vec_count_q <= '0;
     end else if (ingress_fram_valid) begin
       vec_count_q <= vec_count_q + 1'b1;
     end
   end
 
+  // Registers
+  trk_cfg_t   cfg;
+  trk_state_t state;
+  logic       fll_restart;
+  logic       dll_restart;
+
+  pxo_trk_regs u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_win_req     (ctl_win_req),
+      .win_ctl_rsp     (win_ctl_rsp),
+      .regs_state      (state),
+      .regs_cfg        (cfg),
+      .regs_fll_restart(fll_restart),
+      .regs_dll_restart(dll_restart)
+  );
+
   // Vector counts of the carrier
   logic     [ 3:0] fft_log2;
   logic     [ 4:0] decim_log2;
+  vec_idx_t        fft_len;
   vec_idx_t        start_vec;
   vec_idx_t        acq_at;
   logic     [31:0] hyp_step;
@@ -58,14 +93,227 @@ module pxo_trk
   logic            run_rise;
 
   assign fft_log2 = 4'd9 + 4'(ctl_carrier_cfg.fft_size);
+  assign fft_len = vec_idx_t'(1) << fft_log2;
   assign decim_log2 = 5'd2 + 5'(ctl_carrier_cfg.fft_size);
-  assign start_vec  = ((vec_count_q + START_LEAD + (vec_idx_t'(1) << fft_log2) - 1'b1) >> fft_log2)
-      << fft_log2;
+  assign start_vec  = ((vec_count_q + START_LEAD + fft_len - 1'b1) >> fft_log2) << fft_log2;
   assign acq_at = srch_trk_acq.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2);
   assign hyp_step = $unsigned(32'(srch_trk_acq.cfo_hyp) <<< (5'd31 - 5'(fft_log2)));
   assign run_rise = srch_pss_run && !run_q;
 
+  // Span reports: the last two, with the downlink mask of each
+  typedef struct packed {
+    logic             valid;
+    vec_idx_t         start;
+    logic [SYM_W-1:0] sym;
+    logic             advance;
+    logic             retard;
+    logic             search;
+    logic             downlink;
+  } span_info_t;
+
+  span_info_t span_cur_q;
+  span_info_t span_prev_q;
+  logic [ABS_SLOT_W-5:0] slot_div_q;
+  logic [ABS_SLOT_W-1:0] slot_num_q;
+  logic [4:0] slot_mod20;
+  logic mask_stage_q;
+  logic mask_done_q;
+  logic downlink;
+
+  logic [ABS_SLOT_W+15:0] slot_div;
+
+  // Slot number mod 20, with floor(k / 20) = floor(k x 52,429 / 2^20) for every slot number
+  assign slot_div = (ABS_SLOT_W + 16)'(slot_num_q) * (ABS_SLOT_W + 16)'(52429);
+  assign slot_mod20 = 5'(slot_num_q - ABS_SLOT_W'(slot_div_q * 5'd20));
+  assign downlink = cfg.dl_slots[slot_mod20] ||
+      (cfg.dl_special[slot_mod20] && cfg.dl_syms[span_cur_q.sym]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_cur_q   <= '0;
+      span_prev_q  <= '0;
+      slot_div_q   <= '0;
+      slot_num_q   <= '0;
+      mask_stage_q <= 1'b0;
+      mask_done_q  <= 1'b0;
+    end else if (clear) begin
+      span_cur_q   <= '0;
+      span_prev_q  <= '0;
+      mask_stage_q <= 1'b0;
+      mask_done_q  <= 1'b0;
+    end else begin
+      mask_stage_q <= fram_trk_sym_valid;
+      mask_done_q  <= mask_stage_q;
+      if (fram_trk_sym_valid) begin
+        span_prev_q <= span_cur_q;
+        span_cur_q <= '{
+            valid: 1'b1,
+            start: fram_trk_sym.start,
+            sym: fram_trk_sym.sym,
+            advance: fram_trk_sym.slip_advance,
+            retard: fram_trk_sym.slip_retard,
+            search: srch_pss_run,
+            downlink: 1'b0
+        };
+        slot_num_q <= fram_trk_sym.abs_slot;
+      end
+      if (mask_stage_q) begin
+        slot_div_q <= slot_div[ABS_SLOT_W+15:20];
+      end
+      if (mask_done_q) begin
+        span_cur_q.downlink <= downlink;
+      end
+    end
+  end
+
+  // CP correlation
+  logic                          cp_valid;
+  vec_idx_t                      cp_start;
+  logic signed [   CP_SUM_W-1:0] cp_re;
+  logic signed [   CP_SUM_W-1:0] cp_im;
+  logic        [CP_ENERGY_W-1:0] cp_energy;
+
+  pxo_trk_cp u_cp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .fft_size      (ctl_carrier_cfg.fft_size),
+      .vec_valid     (ingress_fram_valid),
+      .vec           (ingress_fram_vec),
+      .vec_idx       (vec_count_q),
+      .span_valid    (fram_trk_sym_valid),
+      .span          (fram_trk_sym),
+      .cp_meas_valid (cp_valid),
+      .cp_meas_start (cp_start),
+      .cp_meas_re    (cp_re),
+      .cp_meas_im    (cp_im),
+      .cp_meas_energy(cp_energy)
+  );
+
+  // The measured span and whether its successor has been reported
+  logic meas_cur;
+  logic meas_use;
+  logic meas_use_q;
+  logic meas_next_q;
+
+  assign meas_cur = (span_cur_q.start == cp_start);
+  assign meas_use = meas_cur ? (span_cur_q.valid && !span_cur_q.search && span_cur_q.downlink) :
+      (span_prev_q.valid && !span_prev_q.search && span_prev_q.downlink);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_use_q  <= 1'b0;
+      meas_next_q <= 1'b0;
+    end else if (clear) begin
+      meas_use_q  <= 1'b0;
+      meas_next_q <= 1'b0;
+    end else if (cp_valid) begin
+      meas_use_q  <= meas_use;
+      meas_next_q <= !meas_cur;
+    end else if (fram_trk_sym_valid) begin
+      meas_next_q <= 1'b1;
+    end
+  end
+
+  // Normalize, compare and take the angle
+  logic                     norm_valid;
+  logic signed [NORM_W-1:0] norm_re;
+  logic signed [NORM_W-1:0] norm_im;
+  logic                     norm_pass;
+  logic                     cp_use;
+  logic                     cp_angle_busy;
+  logic                     cp_angle_done;
+  logic signed [ANGLE_W-1:0] cp_angle;
+
+  pxo_trk_norm u_norm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (cp_valid),
+      .in_re    (cp_re),
+      .in_im    (cp_im),
+      .in_energy(cp_energy),
+      .thr      (cfg.cp_thr),
+      .out_valid(norm_valid),
+      .out_re   (norm_re),
+      .out_im   (norm_im),
+      .out_pass (norm_pass)
+  );
+
+  assign cp_use = norm_valid && norm_pass && cfg.fll_en && !srch_pss_run && meas_use_q;
+
+  pxo_trk_angle u_cp_angle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .start(cp_use),
+      .in_re(norm_re),
+      .in_im(norm_im),
+      .busy (cp_angle_busy),
+      .done (cp_angle_done),
+      .angle(cp_angle)
+  );
+
+  // Frequency loop, which starts from NCO_FREQ while the word is not owned
+  logic        fll_valid;
+  logic        fll_busy;
+  logic        fll_follow;
+
+  assign fll_follow = !trk_ingress_nco_own && !cp_use && !cp_angle_busy && !cp_angle_done &&
+      !fll_busy && !fll_valid && !load_wait_q;
+
+  logic [31:0] fll_word;
+  logic        loader_load;
+  logic [31:0] loader_word;
+
+  pxo_trk_fll u_fll (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .fft_size   (ctl_carrier_cfg.fft_size),
+      .kp         (cfg.fll_kp),
+      .ki         (cfg.fll_ki),
+      .follow     (fll_follow),
+      .follow_word(ctl_ingress_cfg.nco_freq),
+      .load_valid (loader_load),
+      .load_word  (loader_word),
+      .restart    (fll_restart),
+      .upd_valid  (cp_angle_done),
+      .upd_angle  (cp_angle),
+      .busy       (fll_busy),
+      .out_valid  (fll_valid),
+      .out_word   (fll_word)
+  );
+
+  // Name the first vector of the span after the next
+  logic     load_wait_q;
+  logic     fll_issue;
+  vec_idx_t next_at;
+  logic     next_seen;
+
+  assign next_seen = meas_next_q || fram_trk_sym_valid;
+  assign next_at = span_cur_q.start + fft_len + (((span_cur_q.sym == '0) ? vec_idx_t'(11) :
+      vec_idx_t'(9)) << (fft_log2 - 4'd7)) + vec_idx_t'(span_cur_q.retard) -
+      vec_idx_t'(span_cur_q.advance);
+  assign fll_issue = (fll_valid || load_wait_q) && meas_next_q && !srch_pss_run && !run_rise &&
+      !srch_trk_acq_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_wait_q <= 1'b0;
+    end else if (clear || srch_pss_run) begin
+      load_wait_q <= 1'b0;
+    end else if (fll_issue) begin
+      load_wait_q <= 1'b0;
+    end else if (fll_valid) begin
+      load_wait_q <= 1'b1;
+    end
+  end
+
   // Issue the loads
+  assign loader_load = run_rise || srch_trk_acq_valid;
+  assign loader_word = run_rise ? ctl_ingress_cfg.nco_freq : ctl_ingress_cfg.nco_freq + hyp_step;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q                 <= 1'b0;
@@ -74,9 +322,10 @@ module pxo_trk
       trk_ingress_nco_own   <= 1'b0;
       trk_fram_grid_valid   <= 1'b0;
       trk_fram_grid         <= '0;
-    end else if (!ctl_dp_enable || ctl_dp_clear) begin
+    end else if (clear) begin
       run_q                 <= 1'b0;
       trk_ingress_nco_valid <= 1'b0;
+      trk_ingress_nco       <= '0;
       trk_ingress_nco_own   <= 1'b0;
       trk_fram_grid_valid   <= 1'b0;
     end else begin
@@ -85,37 +334,144 @@ module pxo_trk
       trk_fram_grid_valid   <= 1'b0;
       if (run_rise) begin
         trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: start_vec, freq: ctl_ingress_cfg.nco_freq};
+        trk_ingress_nco       <= '{at: start_vec, freq: loader_word};
         trk_ingress_nco_own   <= 1'b1;
       end else if (srch_trk_acq_valid) begin
         trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: acq_at, freq: ctl_ingress_cfg.nco_freq + hyp_step};
+        trk_ingress_nco       <= '{at: acq_at, freq: loader_word};
         trk_fram_grid_valid   <= 1'b1;
         trk_fram_grid         <= '{at: acq_at, sym: SYM_W'(6)};
       end else if (srch_trk_regrid_valid) begin
         trk_fram_grid_valid <= 1'b1;
         trk_fram_grid       <= srch_trk_regrid;
+      end else if (fll_issue) begin
+        trk_ingress_nco_valid <= 1'b1;
+        trk_ingress_nco       <= '{at: next_at, freq: fll_word};
+        trk_ingress_nco_own   <= 1'b1;
       end
     end
   end
 
-  // The loops are not built: no slips, no drift, zero figures and no registers
-  assign trk_fram_slip_advance = 1'b0;
-  assign trk_fram_slip_retard  = 1'b0;
-  assign trk_ctl_stats         = '0;
-  assign trk_ctl_drift         = '0;
-  assign win_ctl_rsp           = '0;
+  // DMRS estimates
+  logic                        apply_valid;
+  logic                        apply_timing_valid;
+  logic signed [DLL_ERR_W-1:0] apply_timing;
+  logic                        apply_cfo_valid;
+  logic signed [         15:0] apply_cfo;
+  logic                        dmrs_late;
+
+  pxo_trk_dmrs u_dmrs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .fft_size          (ctl_carrier_cfg.fft_size),
+      .ctl_be_table      (ctl_be_table),
+      .dll_target        (cfg.dll_target),
+      .meas_valid        (chest_trk_meas_valid),
+      .meas              (chest_trk_meas),
+      .span_valid        (fram_trk_sym_valid),
+      .span              (fram_trk_sym),
+      .apply_valid       (apply_valid),
+      .apply_timing_valid(apply_timing_valid),
+      .apply_timing      (apply_timing),
+      .apply_cfo_valid   (apply_cfo_valid),
+      .apply_cfo         (apply_cfo),
+      .late              (dmrs_late)
+  );
+
+  // Timing loop
+  logic signed [DLL_W-1:0] dll_tau;
+  logic signed [DLL_W-1:0] dll_rate;
+  logic signed [     15:0] dll_drift;
+
+  pxo_trk_dll u_dll (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .enable            (cfg.dll_en),
+      .restart           (dll_restart),
+      .kp                (cfg.dll_kp),
+      .ki                (cfg.dll_ki),
+      .span_valid        (fram_trk_sym_valid && !srch_pss_run),
+      .apply_valid       (apply_valid),
+      .apply_timing_valid(apply_timing_valid),
+      .apply_timing      (apply_timing),
+      .fram_ctl_slip_done(fram_ctl_slip_done),
+      .slip_advance      (trk_fram_slip_advance),
+      .slip_retard       (trk_fram_slip_retard),
+      .tau               (dll_tau),
+      .rate              (dll_rate),
+      .drift             (dll_drift)
+  );
+
+  // Slot figures
+  trk_stats_t stats_q;
+  logic signed [DLL_ERR_W-8:0] timing_round;
+
+  assign timing_round = (DLL_ERR_W - 7)'((apply_timing + DLL_ERR_W'(128)) >>> 8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_q <= '0;
+    end else if (clear) begin
+      stats_q <= '0;
+    end else if (apply_valid) begin
+      if (apply_timing_valid) begin
+        stats_q.timing_error <= (timing_round > 32767) ? 16'sd32767 :
+            (timing_round < -32767) ? -16'sd32767 : 16'(timing_round);
+      end
+      if (apply_cfo_valid) begin
+        stats_q.residual_cfo <= apply_cfo;
+      end
+    end
+  end
+
+  // Counters and the word in force
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state.late        <= '0;
+      state.fll_updates <= '0;
+      state.nco         <= '0;
+    end else if (clear) begin
+      state.late        <= '0;
+      state.fll_updates <= '0;
+      state.nco         <= '0;
+    end else begin
+      if (dmrs_late && (state.late != '1)) begin
+        state.late <= state.late + 1'b1;
+      end
+      if (cp_angle_done) begin
+        state.fll_updates <= state.fll_updates + 1'b1;
+      end
+      if (trk_ingress_nco_valid) begin
+        state.nco <= trk_ingress_nco.freq;
+      end
+    end
+  end
+
+  assign state.tau  = dll_tau;
+  assign state.rate = dll_rate;
+
+  assign trk_ctl_stats  = (cfg.fll_en || cfg.dll_en) ? stats_q : '0;
+  assign trk_ctl_drift  = dll_drift;
+  assign trk_ctl_fll_on = cfg.fll_en;
+  assign trk_ctl_dll_on = cfg.dll_en || trk_fram_slip_advance || trk_fram_slip_retard;
 
   logic unused_inputs;
 
   assign unused_inputs = ^{
-    ctl_win_req,
     ctl_carrier_cfg.n_rb,
     ctl_carrier_cfg.f0_phase,
     ctl_carrier_cfg.ssb_center,
     ctl_ingress_cfg.dc_enable,
     ctl_ingress_cfg.gain,
-    srch_trk_acq.n_id2
+    srch_trk_acq.n_id2,
+    span_prev_q.sym,
+    span_prev_q.start,
+    slot_div[19:0],
+    span_prev_q.advance,
+    span_prev_q.retard,
+    next_seen
   };
 
 endmodule
