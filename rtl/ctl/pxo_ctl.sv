@@ -73,6 +73,10 @@ module pxo_ctl
     input logic                       eq_ctl_abort_done,
     input logic                       chest_ctl_meas_valid,
     input chest_meas_t                chest_ctl_meas,
+    input trk_stats_t                 trk_ctl_stats,
+    input logic           [     15:0] trk_ctl_drift,
+    input logic                       trk_ctl_fll_on,
+    input logic                       trk_ctl_dll_on,
 
     // Unit register windows
     output win_req_t [N_WIN-1:0] ctl_win_req,
@@ -112,6 +116,7 @@ module pxo_ctl
   logic                            inflight_free_overrun;
   logic                            inflight_free_input_error;
   logic          [    CLAMP_W-1:0] inflight_free_clamp_count;
+  trk_stats_t                      inflight_free_trk_stats;
   inflight_idx_t                   retire_inflight_idx;
   logic          [   INFLIGHT_W:0] inflight_count;
   logic                            inflight_full;
@@ -188,6 +193,9 @@ module pxo_ctl
       .chest_ctl_meas_slot   (ctl_be_table[chest_ctl_meas.idx].desc.slot.abs_slot),
       .regs_win_req          (ctl_win_req),
       .win_regs_rsp          (win_ctl_rsp),
+      .trk_ctl_fll_on        (trk_ctl_fll_on),
+      .trk_ctl_dll_on        (trk_ctl_dll_on),
+      .trk_ctl_drift         (trk_ctl_drift),
       .srch_ctl_busy         (srch_ctl_busy),
       .srch_ctl_done         (srch_ctl_done),
       .srch_ctl_slot_valid   (srch_ctl_slot_valid),
@@ -252,6 +260,7 @@ module pxo_ctl
       .queue_dispatch           (queue_dispatch),
       .queue_head_desc          (queue_head_desc),
       .queue_head_eq_mask       (queue_head_eq_mask),
+      .trk_ctl_stats            (trk_ctl_stats),
       .retire_inflight_free     (retire_inflight_free),
       .retire_inflight_idx      (retire_inflight_idx),
       .ingress_ctl_drop         (ingress_ctl_drop),
@@ -265,6 +274,7 @@ module pxo_ctl
       .inflight_free_overrun    (inflight_free_overrun),
       .inflight_free_input_error(inflight_free_input_error),
       .inflight_free_clamp_count(inflight_free_clamp_count),
+      .inflight_free_trk_stats  (inflight_free_trk_stats),
       .inflight_count           (inflight_count),
       .inflight_full            (inflight_full)
   );
@@ -287,6 +297,7 @@ module pxo_ctl
       .inflight_free_overrun    (inflight_free_overrun),
       .inflight_free_input_error(inflight_free_input_error),
       .inflight_free_clamp_count(inflight_free_clamp_count),
+      .inflight_free_trk_stats  (inflight_free_trk_stats),
       .retire_inflight_free     (retire_inflight_free),
       .retire_inflight_idx      (retire_inflight_idx),
       .axi_retire_done          (axi_retire_done),

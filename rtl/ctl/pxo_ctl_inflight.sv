@@ -12,6 +12,7 @@ module pxo_ctl_inflight
     input logic                   queue_dispatch,
     input slot_desc_t             queue_head_desc,
     input logic       [N_SYM-1:0] queue_head_eq_mask,
+    input trk_stats_t             trk_ctl_stats,
 
     // Release when the slot's statistics are accepted
     input logic          retire_inflight_free,
@@ -33,6 +34,7 @@ module pxo_ctl_inflight
     output logic                inflight_free_overrun,
     output logic                inflight_free_input_error,
     output logic [ CLAMP_W-1:0] inflight_free_clamp_count,
+    output trk_stats_t          inflight_free_trk_stats,
     output logic [INFLIGHT_W:0] inflight_count,
     output logic                inflight_full
 );
@@ -40,6 +42,7 @@ module pxo_ctl_inflight
   localparam logic [CLAMP_W-1:0] CLAMP_MAX = '1;
   inflight_table_t                                   table_q;
   logic            [INFLIGHT_DEPTH-1:0][CLAMP_W-1:0] clamp_count_q;
+  trk_stats_t      [INFLIGHT_DEPTH-1:0]              trk_stats_q;
   inflight_idx_t                                     alloc_q;
   logic            [      INFLIGHT_W:0]              count_q;
 
@@ -94,6 +97,21 @@ module pxo_ctl_inflight
     end
   end
 
+  // Tracking figures in force when the slot is dispatched
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_stats_q <= '0;
+    end else if (sr_inflight_clear) begin
+      trk_stats_q <= '0;
+    end else begin
+      for (int unsigned idx = 0; idx < INFLIGHT_DEPTH; idx++) begin
+        if (queue_dispatch && alloc_q == INFLIGHT_W'(idx)) begin
+          trk_stats_q[idx] <= trk_ctl_stats;
+        end
+      end
+    end
+  end
+
   // Allocation pointer and occupancy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +156,7 @@ module pxo_ctl_inflight
   assign inflight_free_overrun = table_q[retire_inflight_idx].overrun ||
       overrun_hit[retire_inflight_idx];
   assign inflight_free_input_error = table_q[retire_inflight_idx].input_error || drop_hit;
+  assign inflight_free_trk_stats = trk_stats_q[retire_inflight_idx];
   assign inflight_free_clamp_count = clamp_count_q[retire_inflight_idx] +
       CLAMP_W'(clamp_hit[retire_inflight_idx]);
   assign inflight_count = count_q;

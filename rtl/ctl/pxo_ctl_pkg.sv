@@ -122,6 +122,8 @@ package pxo_ctl_pkg;
     logic [15:0]              fft_sat_count;
     logic [CLAMP_W-1:0]       clamp_count;
     logic [N_LAYER-1:0][31:0] sinr_sum;
+    logic signed [15:0]       residual_cfo;
+    logic signed [15:0]       timing_error;
     seq_t                     seq;
   } comp_entry_t;
 
@@ -138,6 +140,8 @@ package pxo_ctl_pkg;
     rec.fft_sat_count = entry.fft_sat_count;
     rec.clamp_count = entry.clamp_count;
     rec.sinr_sum = entry.sinr_sum;
+    rec.residual_cfo = entry.residual_cfo;
+    rec.timing_error = entry.timing_error;
     rec.seq = entry.seq;
     return rec;
   endfunction

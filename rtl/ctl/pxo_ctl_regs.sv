@@ -67,6 +67,11 @@ module pxo_ctl_regs
     output win_req_t [N_WIN-1:0] regs_win_req,
     input  win_rsp_t [N_WIN-1:0] win_regs_rsp,
 
+    // Tracking loops
+    input logic        trk_ctl_fll_on,
+    input logic        trk_ctl_dll_on,
+    input logic [15:0] trk_ctl_drift,
+
     // Cell search
     input logic      srch_ctl_busy,
     input logic      srch_ctl_done,
@@ -204,7 +209,11 @@ module pxo_ctl_regs
           sr_regs_busy || !chk_regs_desc_ok || srch_ctl_busy;
     end
     if (paddr == REG_SLIP) begin
-      write_refused = write_refused || (pwdata[1:0] == 2'b11) || slip_advance_q || slip_retard_q;
+      write_refused = write_refused || (pwdata[1:0] == 2'b11) || slip_advance_q || slip_retard_q ||
+          trk_ctl_dll_on;
+    end
+    if (paddr == REG_NCO_FREQ) begin
+      write_refused = write_refused || trk_ctl_fll_on;
     end
     if (paddr == REG_RING_SIZE) begin
       write_refused = write_refused || (pwdata[15:0] < 16'd2);
@@ -567,7 +576,7 @@ module pxo_ctl_regs
   // previous occasion is meant for tracking
   logic unused_meas_idx;
 
-  assign unused_meas_idx = ^{chest_ctl_meas.idx, chest_ctl_meas.occ_corr_valid,
+  assign unused_meas_idx = ^{chest_ctl_meas.idx, chest_ctl_meas.occ_corr_valid, chest_ctl_meas.wiener_set,
                              chest_ctl_meas.occ_corr_re, chest_ctl_meas.occ_corr_im};
 
   // Keep the latest channel measurements
@@ -684,7 +693,7 @@ module pxo_ctl_regs
           wiener_auto: wiener_auto_q,
           wiener_set: wiener_set_q,
           noise_floor: noise_floor_q,
-          drift: $signed(drift_q),
+          drift: $signed(trk_ctl_dll_on ? trk_ctl_drift : drift_q),
           llr_scale: llr_scale_q
       };
   assign regs_staged_desc = slot_desc_t'(desc_word_q);

@@ -26,6 +26,7 @@ module pxo_ctl_retire
     input  logic                        inflight_free_overrun,
     input  logic                        inflight_free_input_error,
     input  logic          [CLAMP_W-1:0] inflight_free_clamp_count,
+    input  trk_stats_t                  inflight_free_trk_stats,
     output logic                        retire_inflight_free,
     output inflight_idx_t               retire_inflight_idx,
 
@@ -151,6 +152,8 @@ module pxo_ctl_retire
       comp_entry.re_count = eq_ctl_stats.re_count;
       comp_entry.fft_sat_count = eq_ctl_stats.fft_sat_count;
       comp_entry.clamp_count = inflight_free_clamp_count;
+      comp_entry.residual_cfo = inflight_free_trk_stats.residual_cfo;
+      comp_entry.timing_error = inflight_free_trk_stats.timing_error;
       comp_entry.sinr_sum = eq_ctl_stats.sinr_sum;
     end
   end

@@ -160,6 +160,18 @@ module pxo_top
   chest_meas_t                       chest_ctl_meas;
   logic                              chest_trk_meas_valid;
   chest_meas_t                       chest_trk_meas;
+  win_rsp_t                          trk_win_rsp;
+  logic                              trk_ingress_nco_valid;
+  nco_load_t                         trk_ingress_nco;
+  logic                              trk_ingress_nco_own;
+  logic                              trk_fram_grid_valid;
+  grid_load_t                        trk_fram_grid;
+  logic                              trk_fram_slip_advance;
+  logic                              trk_fram_slip_retard;
+  trk_stats_t                        trk_ctl_stats;
+  logic                       [15:0] trk_ctl_drift;
+  logic                              trk_ctl_fll_on;
+  logic                              trk_ctl_dll_on;
 
   wbuf_stamp_t      [           1:0] mmse_eq_stamp;
   logic                              eq_mmse_release;
@@ -253,6 +265,10 @@ module pxo_top
       .eq_ctl_abort_done     (eq_ctl_abort_done),
       .chest_ctl_meas_valid  (chest_ctl_meas_valid),
       .chest_ctl_meas        (chest_ctl_meas),
+      .trk_ctl_stats         (trk_ctl_stats),
+      .trk_ctl_drift         (trk_ctl_drift),
+      .trk_ctl_fll_on        (trk_ctl_fll_on),
+      .trk_ctl_dll_on        (trk_ctl_dll_on),
       .ctl_win_req           (ctl_win_req),
       .win_ctl_rsp           (win_ctl_rsp),
       .ctl_srch_idle         (ctl_srch_idle),
@@ -277,11 +293,6 @@ module pxo_top
       .chest_regs_sel_valid(chest_regs_sel_valid),
       .chest_regs_sel      (chest_regs_sel)
   );
-
-  // The tracking loops are not built, so the occasion measurements for them are dropped
-  logic unused_chest_trk_meas;
-
-  assign unused_chest_trk_meas = ^{chest_trk_meas_valid, chest_trk_meas};
 
   // Cell search
   pxo_pss u_pss (
@@ -359,18 +370,7 @@ module pxo_top
   assign dmrs_srch_rd_valid      = srch_rd_own_q[REB_RD_LAT-1] && reb_dmrs_rd_valid;
   assign dmrs_port_rd_data_valid = !srch_rd_own_q[REB_RD_LAT-1] && reb_dmrs_rd_valid;
 
-  // Tracking: acquisition loads of the search
-  win_rsp_t          trk_win_rsp;
-  logic              trk_ingress_nco_valid;
-  nco_load_t         trk_ingress_nco;
-  logic              trk_ingress_nco_own;
-  logic              trk_fram_grid_valid;
-  grid_load_t        trk_fram_grid;
-  logic              trk_fram_slip_advance;
-  logic              trk_fram_slip_retard;
-  trk_stats_t        trk_ctl_stats;
-  logic       [15:0] trk_ctl_drift;
-  logic              unused_trk;
+  // Tracking: acquisition loads and loops
 
   pxo_trk u_trk (
       .clk                  (clk),
@@ -379,13 +379,20 @@ module pxo_top
       .ctl_dp_clear         (ctl_dp_clear),
       .ctl_carrier_cfg      (ctl_carrier_cfg),
       .ctl_ingress_cfg      (ctl_ingress_cfg),
+      .ctl_be_table         (ctl_be_table),
       .ctl_win_req          (ctl_win_req[WIN_TRK]),
       .ingress_fram_valid   (ingress_fram_valid),
+      .ingress_fram_vec     (ingress_fram_vec),
+      .fram_trk_sym_valid   (fram_trk_sym_valid),
+      .fram_trk_sym         (fram_trk_sym),
+      .fram_ctl_slip_done   (fram_ctl_slip_done),
       .srch_pss_run         (srch_pss_run),
       .srch_trk_acq_valid   (srch_trk_acq_valid),
       .srch_trk_acq         (srch_trk_acq),
       .srch_trk_regrid_valid(srch_trk_regrid_valid),
       .srch_trk_regrid      (srch_trk_regrid),
+      .chest_trk_meas_valid (chest_trk_meas_valid),
+      .chest_trk_meas       (chest_trk_meas),
       .win_ctl_rsp          (trk_win_rsp),
       .trk_ingress_nco_valid(trk_ingress_nco_valid),
       .trk_ingress_nco      (trk_ingress_nco),
@@ -395,14 +402,14 @@ module pxo_top
       .trk_fram_slip_advance(trk_fram_slip_advance),
       .trk_fram_slip_retard (trk_fram_slip_retard),
       .trk_ctl_stats        (trk_ctl_stats),
-      .trk_ctl_drift        (trk_ctl_drift)
+      .trk_ctl_drift        (trk_ctl_drift),
+      .trk_ctl_fll_on       (trk_ctl_fll_on),
+      .trk_ctl_dll_on       (trk_ctl_dll_on)
   );
 
-  // The loops are not built, so the record figures and the drift stay unread
   assign win_ctl_rsp[WIN_TRK] = trk_win_rsp;
   assign srch_fram_sym_valid = fram_trk_sym_valid;
   assign srch_fram_sym = fram_trk_sym;
-  assign unused_trk = ^{trk_ctl_stats, trk_ctl_drift};
 
   // Sample ports, DC, gain and NCO
   pxo_ingress u_ingress (

@@ -47,6 +47,7 @@ module pxo_trk
 
   localparam vec_idx_t START_LEAD = 32;
   localparam int unsigned LOAD_AHEAD = 539;
+  localparam logic [15:0] DIV20 = 16'd52429;
 
   logic clear;
 
@@ -123,7 +124,7 @@ module pxo_trk
   logic [ABS_SLOT_W+15:0] slot_div;
 
   // Slot number mod 20, with floor(k / 20) = floor(k x 52,429 / 2^20) for every slot number
-  assign slot_div = (ABS_SLOT_W + 16)'(slot_num_q) * (ABS_SLOT_W + 16)'(52429);
+  assign slot_div = (ABS_SLOT_W + 16)'(slot_num_q) * (ABS_SLOT_W + 16)'(DIV20);
   assign slot_mod20 = 5'(slot_num_q - ABS_SLOT_W'(slot_div_q * 5'd20));
   assign downlink = cfg.dl_slots[slot_mod20] ||
       (cfg.dl_special[slot_mod20] && cfg.dl_syms[span_cur_q.sym]);
@@ -257,6 +258,7 @@ module pxo_trk
   // Frequency loop, which starts from NCO_FREQ while the word is not owned
   logic        fll_valid;
   logic        fll_busy;
+  logic        load_wait_q;
   logic        fll_follow;
 
   assign fll_follow = !trk_ingress_nco_own && !cp_use && !cp_angle_busy && !cp_angle_done &&
@@ -286,7 +288,6 @@ module pxo_trk
   );
 
   // Name the first vector of the span after the next
-  logic     load_wait_q;
   logic     fll_issue;
   vec_idx_t next_at;
   logic     next_seen;
@@ -417,8 +418,7 @@ module pxo_trk
       stats_q <= '0;
     end else if (apply_valid) begin
       if (apply_timing_valid) begin
-        stats_q.timing_error <= (timing_round > 32767) ? 16'sd32767 :
-            (timing_round < -32767) ? -16'sd32767 : 16'(timing_round);
+        stats_q.timing_error <= trk_sat16(48'(timing_round));
       end
       if (apply_cfo_valid) begin
         stats_q.residual_cfo <= apply_cfo;
@@ -453,7 +453,7 @@ module pxo_trk
   assign state.rate = dll_rate;
 
   assign trk_ctl_stats  = (cfg.fll_en || cfg.dll_en) ? stats_q : '0;
-  assign trk_ctl_drift  = dll_drift;
+  assign trk_ctl_drift  = $unsigned(dll_drift);
   assign trk_ctl_fll_on = cfg.fll_en;
   assign trk_ctl_dll_on = cfg.dll_en || trk_fram_slip_advance || trk_fram_slip_retard;
 

@@ -41,6 +41,11 @@ module pxo_trk_cp
   logic     armed_q;
   vec_idx_t head_q;
   vec_idx_t start_q;
+  vec_idx_t head_offset;
+  vec_idx_t tail_offset;
+  logic     is_head;
+  logic     is_tail;
+  logic     tail_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,11 +64,6 @@ module pxo_trk_cp
   end
 
   // Classify the arriving vector
-  vec_idx_t head_offset;
-  vec_idx_t tail_offset;
-  logic     is_head;
-  logic     is_tail;
-  logic     tail_last;
 
   assign head_offset = vec_idx - head_q;
   assign tail_offset = head_offset - fft_len;
@@ -82,7 +82,7 @@ module pxo_trk_cp
       .en   (is_head || is_tail),
       .we   (is_head),
       .addr (is_head ? head_offset[CP_PAIR_W-1:0] : tail_offset[CP_PAIR_W-1:0]),
-      .wdata(vec),
+      .wdata({vec}),
       .rdata(ram_rdata)
   );
 
@@ -143,7 +143,7 @@ module pxo_trk_cp
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
       pair_x_q     <= read_x_q;
-      pair_y_q     <= ram_rdata;
+      pair_y_q     <= ant_vec_t'(ram_rdata);
       pair_start_q <= read_start_q;
     end
   end
@@ -194,14 +194,14 @@ module pxo_trk_cp
   logic                                  prod_first_q;
   logic                                  prod_last_q;
   vec_idx_t                              prod_start_q;
-  logic signed [HALF_ANT-1:0][PROD_W-1:0] prod_rr_q;
-  logic signed [HALF_ANT-1:0][PROD_W-1:0] prod_ii_q;
-  logic signed [HALF_ANT-1:0][PROD_W-1:0] prod_ir_q;
-  logic signed [HALF_ANT-1:0][PROD_W-1:0] prod_ri_q;
-  logic        [HALF_ANT-1:0][PROD_W-1:0] prod_xx_q;
-  logic        [HALF_ANT-1:0][PROD_W-1:0] prod_yy_q;
-  logic        [HALF_ANT-1:0][PROD_W-1:0] prod_xq_q;
-  logic        [HALF_ANT-1:0][PROD_W-1:0] prod_yq_q;
+  logic signed [PROD_W-1:0] prod_rr_q[HALF_ANT];
+  logic signed [PROD_W-1:0] prod_ii_q[HALF_ANT];
+  logic signed [PROD_W-1:0] prod_ir_q[HALF_ANT];
+  logic signed [PROD_W-1:0] prod_ri_q[HALF_ANT];
+  logic        [PROD_W-1:0] prod_xx_q[HALF_ANT];
+  logic        [PROD_W-1:0] prod_yy_q[HALF_ANT];
+  logic        [PROD_W-1:0] prod_xq_q[HALF_ANT];
+  logic        [PROD_W-1:0] prod_yq_q[HALF_ANT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,10 +227,10 @@ module pxo_trk_cp
         prod_ii_q[k] <= op_x_q[k].im * op_y_q[k].im;
         prod_ir_q[k] <= op_x_q[k].im * op_y_q[k].re;
         prod_ri_q[k] <= op_x_q[k].re * op_y_q[k].im;
-        prod_xx_q[k] <= PROD_W'(op_x_q[k].re * op_x_q[k].re);
-        prod_xq_q[k] <= PROD_W'(op_x_q[k].im * op_x_q[k].im);
-        prod_yy_q[k] <= PROD_W'(op_y_q[k].re * op_y_q[k].re);
-        prod_yq_q[k] <= PROD_W'(op_y_q[k].im * op_y_q[k].im);
+        prod_xx_q[k] <= $unsigned(PROD_W'(op_x_q[k].re) * PROD_W'(op_x_q[k].re));
+        prod_xq_q[k] <= $unsigned(PROD_W'(op_x_q[k].im) * PROD_W'(op_x_q[k].im));
+        prod_yy_q[k] <= $unsigned(PROD_W'(op_y_q[k].re) * PROD_W'(op_y_q[k].re));
+        prod_yq_q[k] <= $unsigned(PROD_W'(op_y_q[k].im) * PROD_W'(op_y_q[k].im));
       end
     end
   end
@@ -242,10 +242,10 @@ module pxo_trk_cp
   logic                                   part_first_q;
   logic                                   part_last_q;
   vec_idx_t                               part_start_q;
-  logic signed [HALF_ANT-1:0][PART_W-1:0] part_re_q;
-  logic signed [HALF_ANT-1:0][PART_W-1:0] part_im_q;
-  logic        [HALF_ANT-1:0][PART_W-1:0] part_ex_q;
-  logic        [HALF_ANT-1:0][PART_W-1:0] part_ey_q;
+  logic signed [PART_W-1:0] part_re_q[HALF_ANT];
+  logic signed [PART_W-1:0] part_im_q[HALF_ANT];
+  logic        [PART_W-1:0] part_ex_q[HALF_ANT];
+  logic        [PART_W-1:0] part_ey_q[HALF_ANT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,9 +319,9 @@ module pxo_trk_cp
 
   always_ff @(posedge clk) begin
     if (step_valid_q) begin
-      acc_re_q <= (step_first_q ? '0 : acc_re_q) + CP_SUM_W'(step_re_q);
-      acc_im_q <= (step_first_q ? '0 : acc_im_q) + CP_SUM_W'(step_im_q);
-      acc_en_q <= (step_first_q ? '0 : acc_en_q) + CP_ENERGY_W'(step_en_q);
+      acc_re_q <= step_first_q ? CP_SUM_W'(step_re_q) : acc_re_q + CP_SUM_W'(step_re_q);
+      acc_im_q <= step_first_q ? CP_SUM_W'(step_im_q) : acc_im_q + CP_SUM_W'(step_im_q);
+      acc_en_q <= step_first_q ? CP_ENERGY_W'(step_en_q) : acc_en_q + CP_ENERGY_W'(step_en_q);
     end
   end
 

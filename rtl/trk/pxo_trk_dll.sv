@@ -32,8 +32,8 @@ module pxo_trk_dll
   localparam int unsigned SUM_W = DLL_W + 4;
   localparam logic signed [SUM_W-1:0] STATE_MAX = {5'b00000, {(DLL_W - 1) {1'b1}}};
   localparam logic signed [SUM_W-1:0] STATE_MIN = -STATE_MAX;
-  localparam logic signed [DLL_W-1:0] SLIP_HALF = DLL_W'(1 << 23);
-  localparam logic signed [DLL_W-1:0] SLIP_ONE = DLL_W'(1 << 24);
+  localparam logic signed [DLL_W-1:0] SLIP_HALF = 1 << 23;
+  localparam logic signed [DLL_W-1:0] SLIP_ONE = 1 << 24;
 
   function automatic logic signed [DLL_W-1:0] sat_state(input logic signed [SUM_W-1:0] value);
     if (value > STATE_MAX) begin
@@ -62,8 +62,8 @@ module pxo_trk_dll
     end else begin
       prod_apply_q <= apply_valid && apply_timing_valid;
       if (apply_valid) begin
-        prod_kp_q <= $signed({1'b0, kp}) * apply_timing;
-        prod_ki_q <= $signed({1'b0, ki}) * apply_timing;
+        prod_kp_q <= PROD_W'($signed({1'b0, kp})) * PROD_W'(apply_timing);
+        prod_ki_q <= PROD_W'($signed({1'b0, ki})) * PROD_W'(apply_timing);
       end
     end
   end
@@ -168,8 +168,7 @@ module pxo_trk_dll
     end else if (clear) begin
       drift <= '0;
     end else begin
-      drift <= !enable ? '0 : (drift_round > 32767) ? 16'sd32767 :
-          (drift_round < -32767) ? -16'sd32767 : 16'(drift_round);
+      drift <= enable ? trk_sat16(48'(drift_round)) : 16'sd0;
     end
   end
 

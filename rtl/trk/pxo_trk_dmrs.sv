@@ -91,7 +91,7 @@ module pxo_trk_dmrs
   assign meas_late = due_valid_q && !pxo_slot_after(meas_slot, due_slot_q);
   assign take_timing = meas_valid && !meas_late && (meas.occ == '0) &&
       ((meas.corr_re != '0) || (meas.corr_im != '0));
-  assign take_cfo = meas_valid && !meas_late && (meas.occ == OCC_W'(1)) && meas.occ_corr_valid &&
+  assign take_cfo = meas_valid && !meas_late && (meas.occ == OCC_W'(1'b1)) && meas.occ_corr_valid &&
       ((meas.occ_corr_re != '0) || (meas.occ_corr_im != '0));
 
   // Pending measurements, one of each kind
@@ -208,10 +208,9 @@ module pxo_trk_dmrs
 
   assign fft_log2 = 4'd9 + 4'(fft_size);
   assign timing_type1 = -(TIME_W'(angle_q) <<< (fft_log2 - 4'd2));
-  assign timing_type2 = -((TIME_W'(type2_prod_q) <<< (fft_log2 - 4'd1)) +
-      TIME_W'(32768) >>> 16);
-  assign timing_centre = TIME_W'({1'b0, work_q.narrow ? CENTRE_NARROW : CENTRE_WIDE})
-      <<< (fft_log2 - 4'd4);
+  assign timing_type2 = -(((TIME_W'(type2_prod_q) <<< (fft_log2 - 4'd1)) + TIME_W'(32768)) >>> 16);
+  assign timing_centre = $signed(TIME_W'(work_q.narrow ? CENTRE_NARROW : CENTRE_WIDE) <<
+                                 (fft_log2 - 4'd4));
   assign timing_target = TIME_W'(dll_target) <<< 8;
   assign cfo_round = (CFO_PROD_W - 14)'((cfo_prod_q + CFO_PROD_W'(32768)) >>> 16);
 
@@ -242,8 +241,8 @@ module pxo_trk_dmrs
           end
         end
         ST_ABS: begin
-          abs_re_q <= (work_q.re < 0) ? CORR_W'(-work_q.re) : CORR_W'(work_q.re);
-          abs_im_q <= (work_q.im < 0) ? CORR_W'(-work_q.im) : CORR_W'(work_q.im);
+          abs_re_q <= $unsigned((work_q.re < 0) ? -work_q.re : work_q.re);
+          abs_im_q <= $unsigned((work_q.im < 0) ? -work_q.im : work_q.im);
           state_q  <= ST_SHIFT;
         end
         ST_SHIFT: begin
@@ -274,9 +273,11 @@ module pxo_trk_dmrs
         ST_SUM: begin
           timing_q <= DLL_ERR_W'((work_q.type2 ? timing_type2 : timing_type1) + timing_centre -
                                  timing_target);
-          cfo_q <= (cfo_round > 32767) ? 16'sd32767 : (cfo_round < -32767) ? -16'sd32767 :
-              16'(cfo_round);
+          cfo_q <= trk_sat16(48'(cfo_round));
           state_q <= ST_WRITE;
+        end
+        ST_WRITE: begin
+          state_q <= ST_IDLE;
         end
         default: begin
           state_q <= ST_IDLE;

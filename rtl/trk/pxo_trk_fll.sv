@@ -72,8 +72,8 @@ module pxo_trk_fll
     end else begin
       prod_valid_q <= err_valid_q;
       if (err_valid_q) begin
-        prod_kp_q <= $signed({1'b0, kp}) * err_q;
-        prod_ki_q <= $signed({1'b0, ki}) * err_q;
+        prod_kp_q <= PROD_W'($signed({1'b0, kp})) * PROD_W'(err_q);
+        prod_ki_q <= PROD_W'($signed({1'b0, ki})) * PROD_W'(err_q);
       end
     end
   end
@@ -143,7 +143,7 @@ module pxo_trk_fll
         rate_q <= FLL_RATE_W'(rate_sat);
       end
       if (step_valid_q) begin
-        word_q <= word_q + step_q;
+        word_q <= word_q + $unsigned(step_q);
       end
     end
   end

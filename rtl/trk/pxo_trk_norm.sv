@@ -110,8 +110,8 @@ module pxo_trk_norm
 
   always_ff @(posedge clk) begin
     if (scaled_valid_q) begin
-      square_re_q   <= SQ_W'(scaled_re_q * scaled_re_q);
-      square_im_q   <= SQ_W'(scaled_im_q * scaled_im_q);
+      square_re_q   <= $unsigned(SQ_W'(scaled_re_q) * SQ_W'(scaled_re_q));
+      square_im_q   <= $unsigned(SQ_W'(scaled_im_q) * SQ_W'(scaled_im_q));
       square_te_q   <= TE_W'(scaled_thr_q) * TE_W'(scaled_energy_q);
       square_zero_q <= (scaled_energy_q == '0);
       square_c_re_q <= scaled_re_q;

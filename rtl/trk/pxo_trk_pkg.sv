@@ -64,4 +64,14 @@ package pxo_trk_pkg;
     logic signed [31:0] rate;
   } trk_state_t;
 
+  // Symmetric 16-bit saturation
+  function automatic logic signed [15:0] trk_sat16(input logic signed [47:0] value);
+    if (value > 48'sd32767) begin
+      return 16'sd32767;
+    end else if (value < -48'sd32767) begin
+      return -16'sd32767;
+    end
+    return $signed(value[15:0]);
+  endfunction
+
 endpackage

@@ -44,11 +44,11 @@ module pxo_trk_regs
           read_only = 1'b1;
         end
         TRK_TAU: begin
-          win_ctl_rsp.rdata = regs_state.tau;
+          win_ctl_rsp.rdata = $unsigned(regs_state.tau);
           read_only = 1'b1;
         end
         TRK_RATE: begin
-          win_ctl_rsp.rdata = regs_state.rate;
+          win_ctl_rsp.rdata = $unsigned(regs_state.rate);
           read_only = 1'b1;
         end
         default: win_ctl_rsp.valid = 1'b0;
@@ -84,7 +84,7 @@ module pxo_trk_regs
         TRK_DL_SLOTS: cfg_q.dl_slots <= ctl_win_req.wdata[19:0];
         TRK_DL_SPECIAL: cfg_q.dl_special <= ctl_win_req.wdata[19:0];
         TRK_DL_SYMS: cfg_q.dl_syms <= ctl_win_req.wdata[13:0];
-        TRK_DLL_TARGET: cfg_q.dll_target <= ctl_win_req.wdata[15:0];
+        TRK_DLL_TARGET: cfg_q.dll_target <= $signed(ctl_win_req.wdata[15:0]);
         default: ;
       endcase
     end
