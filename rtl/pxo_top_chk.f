@@ -10,3 +10,4 @@
 -f rtl/eq/eq_chk.f
 -f rtl/pss/pss_chk.f
 -f rtl/sss/sss_chk.f
+-f rtl/trk/trk_chk.f
