@@ -1,0 +1,1 @@
+dv/unit/trk/pxo_trk_tb.sv
