@@ -456,15 +456,19 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--name", default=os.environ.get("PXO_TEST", "trk_unit"))
     parser.add_argument("plusargs", nargs="*", help="extra simulator arguments")
     args = parser.parse_args()
     try:
         failures = run(args)
     except (CheckError, subprocess.TimeoutExpired, OSError) as error:
-        print(f"trk_unit: error: {error}")
+        print(f"FAIL {error}")
         return 1
-    print("trk_unit: " + ("pass" if failures == 0 else f"FAIL ({failures} mismatches)"))
-    return 0 if failures == 0 else 1
+    if failures:
+        print(f"FAIL {args.name}: {failures} mismatches")
+        return 1
+    print(f"PASS {args.name}")
+    return 0
 
 
 if __name__ == "__main__":
