@@ -9,12 +9,19 @@ also listed in ``dv/tests/known_failures.list``.
 Features not built
 ------------------
 
-- The tracking loops of ``pxo_trk`` (CP correlation, DMRS phase, FLL, DLL, drift, the tracking
-  register window) are not built. Only its acquisition loader is. The completion record reports
-  zero residual CFO and timing error, ``DRIFT`` comes from firmware, and the tracking target
-  (150 Hz rms residual CFO at 10 dB) is not measured. ``pxo_chest`` already reports the
-  correlation of each DMRS occasion with the previous one on ``chest_trk_meas``, which the top
-  level drops until the loops exist.
+- No top-level test runs the tracking loops. The loops of ``pxo_trk`` are built and checked by
+  ``trk_unit`` against a script written from the unit page, but the bit-true model has no
+  tracking yet, and every top-level test runs with ``TRK_CTRL`` clear. The tracking target
+  (150 Hz rms residual CFO at 10 dB) is not measured.
+- The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
+  with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
+  refine the frequency between bursts.
+- The DMRS estimates of slot m take effect at symbol 13 of slot m + 1, not two symbols after
+  their DMRS, because the back end runs behind the front end. A completion record therefore
+  carries the residual CFO and timing error of slot ``abs_slot`` - 2, the value in force when
+  its descriptor is dispatched.
+- The DMRS frequency estimate uses occasions 0 and 1 only and is reported in the record. It does
+  not steer the NCO, which only the CP-correlation FLL does.
 - No top-level test runs a cell search. ``pxo_pss``, ``pxo_sss`` and the loader of ``pxo_trk``
   are in ``pxo_top`` and connected to the load ports of ``pxo_ingress`` and ``pxo_fram``, but
   they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
@@ -77,6 +84,15 @@ Missed targets and unmeasured figures
 
 Weaknesses
 ----------
+
+- While ``TRK_CTRL.DLL_EN`` is set, ``pxo_eq`` samples ``ctl_be_cfg.drift`` when it starts a
+  slot, a cycle that depends on the back-end latency. ``trk_ctl_drift`` changes once per slot,
+  after symbol 13, so which drift a slot gets is not fixed in sample time and a model cannot
+  reproduce it. The drift should be captured into the in-flight entry at dispatch, as the
+  tracking figures are.
+- The CP-correlation threshold compares the correlation with the energy of the correlated
+  samples (the last N/16 samples of the cyclic prefix and their partners), not with the energy
+  of the whole symbol.
 
 - Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
   are serious and open: a slot-number write while slots run, a claim in the cycle after a done

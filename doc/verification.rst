@@ -968,6 +968,20 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
        clear and the refusals of ``SRCH_CTRL``
 
+Tracking unit test
+------------------
+
+``make test-trk_unit`` (seed 23) runs ``pxo_trk`` with its bound checker on two 512-point cases
+of nine slots each. The testbench plays the ingress (one vector every three cycles) and the
+framer (spans, slips applied by the rule of the ``pxo_fram`` page, reports three cycles after a
+span's first vector), writes the tracking window and injects DMRS occasion measurements of
+synthetic descriptors, one slot's measurements after they were due. The stream is an OFDM
+signal with a constant CFO, one empty slot and one special slot, so updates and holds both
+occur. ``dv/unit/trk/trk_test.py`` evaluates the loop rules of the unit page on the same
+stream and compares every span report (start, symbol, slot, slip, residual CFO, timing error
+and drift), every NCO load, the read-only registers, a refused write and an unmapped offset.
+The test fails if a case has no slip, no FLL update, no hold or no late measurement.
+
 Mutants
 -------
 

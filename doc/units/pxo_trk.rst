@@ -390,7 +390,8 @@ Drift
 
 ``trk_ctl_drift`` is sat(rnd(-R_T, 8), 16) while ``DLL_EN`` is set and 0 otherwise. A positive
 R_T means the signal drifts later every symbol, which is a window drifting earlier in the
-signal, hence the sign. It changes only in the cycle after a report of symbol 13.
+signal, hence the sign. It changes within 8 cycles after a report of symbol 13 and holds
+otherwise.
 
 ``pxo_eq`` samples ``ctl_be_cfg.drift`` when it starts a slot, and that cycle depends on the
 back-end latency, not on the sample stream. Which drift value a slot gets while the DLL runs is
@@ -403,7 +404,7 @@ Statistics
 ``timing_error`` = sat(rnd(e_T, 8), 16) in 1/256 sample and ``residual_cfo`` = f in Hz. A field
 keeps its value when the slot had no such estimate. Both read zero while ``FLL_EN`` and
 ``DLL_EN`` are clear, and they are zeroed by a disable or a soft-reset clear. They change only
-in the cycle after a report of symbol 13, so the value that ``pxo_ctl`` samples when slot k
+within 8 cycles after a report of symbol 13, so the value that ``pxo_ctl`` samples when slot k
 starts holds the estimates of slot k - 2.
 
 Downlink mask
@@ -420,7 +421,8 @@ Enable, disable and clear
 -------------------------
 
 ``trk_ctl_fll_on`` is ``FLL_EN``. ``trk_ctl_dll_on`` is high while ``DLL_EN`` is set or a slip
-request of the DLL is held, so a firmware slip can never meet one of the DLL. A disable of the
+request of the DLL is held, so a firmware slip can never meet one of the DLL. While it is high,
+``pxo_ctl`` refuses a write to ``SLIP`` and replaces ``DRIFT`` by ``trk_ctl_drift``. A disable of the
 datapath or a soft-reset clear zeroes F, R, tau, R_T, the waiting decision, the slip request,
 both DMRS entries, the last due slot, the statistics and the read-only registers, and drops
 ``trk_ingress_nco_own``. The other registers of the window keep their values, so the loops
@@ -457,14 +459,16 @@ Each field saturates at 65,535, so KI_F limits the FLL to about 230 Hz and KI_T 
 Pipeline
 --------
 
-The pair products take three stages (register, four products, two sums) and are added into the
-sums in the fourth. The last pair of span j is summed at most 8 cycles after its vector is
-taken. The normalization takes 4 cycles (leading one, shift, squares, compare), the angle 15
-and the loop 3 (two products, two sums, result), so the NCO load of span j is issued at most
-40 cycles after its last pair, and at least N - 40 x 3 vectors before its ``at`` at the full
-rate. ``pxo_trk_chk`` flags a load issued fewer than 22 vectors (66 cycles) ahead.
+The pair products take two stages after the partner's RAM read (operands, four products per
+antenna for two antennas per cycle), and two adder stages and the accumulator follow, so the
+sums of span j are complete about 10 cycles after its last pair arrives. The normalization takes
+5 cycles (leading one, shift, squares, magnitude and squared threshold, compare), the angle 15
+and the loop 5. The load of span j is issued when both the loop result and the report of span
+j + 1 are there, at most about 40 cycles after that report, and it names a vector at least
+CP + N - 14 vectors after the last one taken, so it is always early enough.
 
-The DMRS path takes about 25 cycles from ``chest_trk_meas_valid`` to its entry.
+The DMRS path takes about 25 cycles from ``chest_trk_meas_valid`` to its entry. The DLL takes 4
+cycles after a report (products, estimate, ramp, decision).
 
 Checks
 ------
@@ -473,10 +477,13 @@ Checks
 
 - a slip request is never raised in both directions, rises only in the cycle after a span
   report, at most once between two span reports, and is held until ``fram_ctl_slip_done``,
-- no slip request is raised while ``DLL_EN`` has been clear since the last report,
-- every NCO load is issued while ``trk_ingress_nco_own`` is high, names a vector at least 22
-  vectors after the last one emitted, and is issued only after the previous load's vector has
-  been emitted,
-- ``trk_ingress_nco_own`` does not fall while a load is pending,
-- an FLL load names the first vector of the span after the next one.
+- a slip request is high only while ``trk_ctl_dll_on`` is high,
+- every NCO load is issued while ``trk_ingress_nco_own`` is high, names a vector between 22 and
+  2^31 - 1 vectors after the vectors emitted so far, and is issued only after the previous
+  load's vector has been emitted,
+- ``trk_ingress_nco_own`` falls only in a disable or a soft-reset clear,
+- a load issued outside a search names the first vector of the span after the last reported
+  one.
+
+The properties are concurrent assertions for Verilator. No SymbiYosys proof covers the unit.
 
