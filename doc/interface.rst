@@ -560,8 +560,9 @@ and timing loops and their state. ``pxo_track(enable, fll_bw_hz, dll_bw_hz)`` wr
 from ``PXO_TRK_FLL_KP`` and the other conversions of ``include/pxo_regs.h`` and then
 ``TRK_CTRL``. The loop rules and numerics are those of :doc:`units/pxo_trk`. The window is not
 locked while ``CTRL.ENABLE`` is high, so tracking can be switched on and retuned while slots
-run. While ``FLL_EN`` is set a write to ``NCO_FREQ`` gets ``pslverr``, and while ``DLL_EN`` is
-set a write to ``SLIP`` gets ``pslverr`` and ``DRIFT`` is replaced by the drift of the loop.
+run. While ``FLL_EN`` is set a write to ``NCO_FREQ`` gets ``pslverr``. While ``DLL_EN`` is set,
+or a slip that the loop requested is still pending, a write to ``SLIP`` gets ``pslverr`` and
+``DRIFT`` is replaced by the drift of the loop, which is zero once ``DLL_EN`` is clear.
 Reserved bits read zero and are ignored on write.
 
 .. list-table:: Tracking window
@@ -653,7 +654,7 @@ no side effect, in exactly these cases:
   when the staged descriptor breaks a rule of `Descriptor checks`_,
 - a write to ``SLIP`` with both bits set, or while a slip is pending,
 - a write to ``NCO_FREQ`` while ``TRK_CTRL.FLL_EN`` is set, and a write to ``SLIP`` while
-  ``TRK_CTRL.DLL_EN`` is set,
+  ``TRK_CTRL.DLL_EN`` is set or a slip of the timing loop is pending,
 - a write to ``RING_SIZE`` of less than 2,
 - a write to ``DESC_PUSH`` while a search runs,
 - a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479,

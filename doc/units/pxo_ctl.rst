@@ -113,6 +113,16 @@ Ports
      - in
      - 1, ``chest_meas_t``
      - Channel measurements of one occasion, from :doc:`pxo_chest`
+   * - ``trk_ctl_stats``, ``trk_ctl_drift``
+     - in
+     - ``trk_stats_t``, 16
+     - Tracking figures, copied into an in-flight entry at its dispatch, and the loop's drift,
+       which replaces ``DRIFT`` in ``ctl_be_cfg`` while ``trk_ctl_dll_on`` is high
+   * - ``trk_ctl_fll_on``, ``trk_ctl_dll_on``
+     - in
+     - 1 each
+     - A write to ``NCO_FREQ`` gets ``pslverr`` while ``trk_ctl_fll_on`` is high, and a write to
+       ``SLIP`` while ``trk_ctl_dll_on`` is high (see :doc:`pxo_trk`)
 
 There are no other ports. ``IRQ_STATUS.SEARCH_DONE`` has no source while the search is not
 built, so it stays low.
