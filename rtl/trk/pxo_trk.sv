@@ -287,17 +287,22 @@ module pxo_trk
       .out_word   (fll_word)
   );
 
-  // Name the first vector of the span after the next
+  // Name the first vector of the span after the next, one cycle after its report
   logic     fll_issue;
-  vec_idx_t next_at;
-  logic     next_seen;
+  vec_idx_t next_at_q;
 
-  assign next_seen = meas_next_q || fram_trk_sym_valid;
-  assign next_at = span_cur_q.start + fft_len + (((span_cur_q.sym == '0) ? vec_idx_t'(11) :
-      vec_idx_t'(9)) << (fft_log2 - 4'd7)) + vec_idx_t'(span_cur_q.retard) -
-      vec_idx_t'(span_cur_q.advance);
-  assign fll_issue = (fll_valid || load_wait_q) && meas_next_q && !srch_pss_run && !run_rise &&
-      !srch_trk_acq_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_at_q <= '0;
+    end else if (mask_stage_q) begin
+      next_at_q <= span_cur_q.start + fft_len + (((span_cur_q.sym == '0) ? vec_idx_t'(11) :
+          vec_idx_t'(9)) << (fft_log2 - 4'd7)) + vec_idx_t'(span_cur_q.retard) -
+          vec_idx_t'(span_cur_q.advance);
+    end
+  end
+
+  assign fll_issue = (fll_valid || load_wait_q) && meas_next_q && !mask_stage_q && !srch_pss_run &&
+      !run_rise && !srch_trk_acq_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,7 +352,7 @@ module pxo_trk
         trk_fram_grid       <= srch_trk_regrid;
       end else if (fll_issue) begin
         trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: next_at, freq: fll_word};
+        trk_ingress_nco       <= '{at: next_at_q, freq: fll_word};
         trk_ingress_nco_own   <= 1'b1;
       end
     end
@@ -470,8 +475,7 @@ module pxo_trk
     span_prev_q.start,
     slot_div[19:0],
     span_prev_q.advance,
-    span_prev_q.retard,
-    next_seen
+    span_prev_q.retard
   };
 
 endmodule

@@ -159,6 +159,7 @@ module pxo_trk_dmrs
     ST_START,
     ST_WAIT,
     ST_PROD,
+    ST_DELAY,
     ST_SUM,
     ST_WRITE
   } state_e;
@@ -200,6 +201,7 @@ module pxo_trk_dmrs
 
   // Timing and frequency from the angle
   logic        [3:0] fft_log2;
+  logic signed [TIME_W-1:0] delay_q;
   logic signed [TIME_W-1:0] timing_type1;
   logic signed [TIME_W-1:0] timing_type2;
   logic signed [TIME_W-1:0] timing_centre;
@@ -229,6 +231,7 @@ module pxo_trk_dmrs
       cfo_prod_q   <= '0;
       timing_q     <= '0;
       cfo_q        <= '0;
+      delay_q      <= '0;
     end else if (clear) begin
       state_q <= ST_IDLE;
     end else begin
@@ -268,11 +271,14 @@ module pxo_trk_dmrs
         ST_PROD: begin
           type2_prod_q <= TYPE2_W'(angle_q) * TYPE2_W'(signed'({1'b0, 15'd21845}));
           cfo_prod_q   <= CFO_PROD_W'(angle_q) * CFO_PROD_W'(signed'({1'b0, cfo_scale(work_q.distance)}));
-          state_q      <= ST_SUM;
+          state_q      <= ST_DELAY;
+        end
+        ST_DELAY: begin
+          delay_q <= work_q.type2 ? timing_type2 : timing_type1;
+          state_q <= ST_SUM;
         end
         ST_SUM: begin
-          timing_q <= DLL_ERR_W'((work_q.type2 ? timing_type2 : timing_type1) + timing_centre -
-                                 timing_target);
+          timing_q <= DLL_ERR_W'(delay_q + timing_centre - timing_target);
           cfo_q <= trk_sat16(48'(cfo_round));
           state_q <= ST_WRITE;
         end
