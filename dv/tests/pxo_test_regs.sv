@@ -45,6 +45,19 @@ module pxo_test_regs
   localparam logic [11:0] REG_SRCH_ACQ_AT = REG_WIN_SRCH + 12'h030;
   localparam logic [11:0] REG_SRCH_ACQ_METRIC = REG_WIN_SRCH + 12'h034;
 
+  localparam logic [11:0] REG_TRK_CTRL = REG_WIN_TRK + 12'h000;
+  localparam logic [11:0] REG_TRK_FLL_GAIN = REG_WIN_TRK + 12'h004;
+  localparam logic [11:0] REG_TRK_DLL_GAIN = REG_WIN_TRK + 12'h008;
+  localparam logic [11:0] REG_TRK_CP_THR = REG_WIN_TRK + 12'h00C;
+  localparam logic [11:0] REG_TRK_DL_SLOTS = REG_WIN_TRK + 12'h010;
+  localparam logic [11:0] REG_TRK_DL_SPECIAL = REG_WIN_TRK + 12'h014;
+  localparam logic [11:0] REG_TRK_DL_SYMS = REG_WIN_TRK + 12'h018;
+  localparam logic [11:0] REG_TRK_DLL_TARGET = REG_WIN_TRK + 12'h01C;
+  localparam logic [11:0] REG_TRK_STATUS = REG_WIN_TRK + 12'h020;
+  localparam logic [11:0] REG_TRK_NCO = REG_WIN_TRK + 12'h024;
+  localparam logic [11:0] REG_TRK_TAU = REG_WIN_TRK + 12'h028;
+  localparam logic [11:0] REG_TRK_RATE = REG_WIN_TRK + 12'h02C;
+
   // SRCH_CTRL: N_ID2 3, BURSTS 4, PERIOD 2, and its writable fields without START
   localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_024C;
   localparam logic [31:0] SRCH_CTRL_MASK = 32'h0000_07FC;
@@ -159,6 +172,20 @@ module pxo_test_regs
     add(REG_SRCH_PBCH_METRIC, "SRCH_PBCH_METRIC", ACC_RO, 32'h0, '1);
     add(REG_SRCH_ACQ_AT, "SRCH_ACQ_AT", ACC_RO, 32'h0, '1);
     add(REG_SRCH_ACQ_METRIC, "SRCH_ACQ_METRIC", ACC_RO, 32'h0, '1);
+
+    // Tracking window
+    add(REG_TRK_CTRL, "TRK_CTRL", ACC_RW, 32'h0, 32'h0000_0003);
+    add(REG_TRK_FLL_GAIN, "TRK_FLL_GAIN", ACC_RW, 32'h0, '1);
+    add(REG_TRK_DLL_GAIN, "TRK_DLL_GAIN", ACC_RW, 32'h0, '1);
+    add(REG_TRK_CP_THR, "TRK_CP_THR", ACC_RW, 32'h0000_0040, 32'h0000_00FF);
+    add(REG_TRK_DL_SLOTS, "TRK_DL_SLOTS", ACC_RW, 32'h000F_FFFF, 32'h000F_FFFF);
+    add(REG_TRK_DL_SPECIAL, "TRK_DL_SPECIAL", ACC_RW, 32'h0, 32'h000F_FFFF);
+    add(REG_TRK_DL_SYMS, "TRK_DL_SYMS", ACC_RW, 32'h0, 32'h0000_3FFF);
+    add(REG_TRK_DLL_TARGET, "TRK_DLL_TARGET", ACC_RW, 32'h0, 32'h0000_FFFF);
+    add(REG_TRK_STATUS, "TRK_STATUS", ACC_RO, 32'h0, '1);
+    add(REG_TRK_NCO, "TRK_NCO", ACC_RO, 32'h0, '1);
+    add(REG_TRK_TAU, "TRK_TAU", ACC_RO, 32'h0, '1);
+    add(REG_TRK_RATE, "TRK_RATE", ACC_RO, 32'h0, '1);
   endfunction
 
   function automatic bit mapped(input logic [11:0] addr);
@@ -242,8 +269,8 @@ module pxo_test_regs
     int unsigned state;
     logic [31:0] saved[$];
     addrs = '{12'h018, 12'h01C, 12'h060, 12'h07C, 12'h0C8, 12'h0CC, 12'h0F0, 12'h0FC, 12'h12C,
-              12'h13C, 12'h154, 12'h158, 12'h160, 12'h17C, 12'h1B8, 12'h1BC, 12'h1C0, 12'h1C4,
-              12'h1E0, 12'h1FC, 12'h200, 12'h800, 12'hFFC};
+              12'h13C, 12'h154, 12'h158, 12'h160, 12'h17C, 12'h1B8, 12'h1BC, 12'h1F0, 12'h1F4,
+              12'h1F8, 12'h1FC, 12'h200, 12'h800, 12'hFFC};
     state = seed;
     while (addrs.size() < 40) begin
       logic [11:0] addr;
