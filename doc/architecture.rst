@@ -124,7 +124,8 @@ Control and configuration
    * - ``ctl_be_cfg``
      - ``be_cfg_t``
      - Wiener set, noise floor, drift, LLR scale. Sampled by each back-end unit at the start of
-       a slot
+       a slot, except the drift, which ``pxo_ctl`` copies into the in-flight entry (``drift``)
+       when it dispatches the slot
    * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``
      - 1 each
      - A pending slip, held until ``fram_ctl_slip_done``
@@ -404,8 +405,8 @@ ignored and counted as a fault by the bound checker of the receiving unit.
        slot's start
    * - ``trk_ctl_drift``
      - 16 bits
-     - Drift per symbol in 2^-16 samples. Replaces ``DRIFT`` in ``ctl_be_cfg`` while tracking
-       is enabled
+     - Drift per symbol in 2^-16 samples. Replaces ``DRIFT`` in ``ctl_be_cfg`` while the timing
+       loop is enabled
 
 The rules below hold for both units.
 

@@ -283,7 +283,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - RW
      - 0
      - 15:0 signed sampling drift per symbol of normal cyclic prefix (137N/128 samples), in units
-       of 2^-16 sample
+       of 2^-16 sample. A slot uses the value in force when its descriptor is dispatched
    * - 0x044
      - ``CHEST``
      - RW

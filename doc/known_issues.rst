@@ -85,11 +85,6 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- While ``TRK_CTRL.DLL_EN`` is set, ``pxo_eq`` samples ``ctl_be_cfg.drift`` when it starts a
-  slot, a cycle that depends on the back-end latency. ``trk_ctl_drift`` changes once per slot,
-  after symbol 13, so which drift a slot gets is not fixed in sample time and a model cannot
-  reproduce it. The drift should be captured into the in-flight entry at dispatch, as the
-  tracking figures are.
 - The CP-correlation threshold compares the correlation with the energy of the correlated
   samples (the last N/16 samples of the cyclic prefix and their partners), not with the energy
   of the whole symbol.

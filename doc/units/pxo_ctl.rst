@@ -292,7 +292,9 @@ slot starts with ``fram_ctl_slot_start`` in cycle t, its first descriptor is exa
 t + 1, and if it is dispatched its in-flight entry and its REB claim appear in cycle t + 2.
 
 A dispatch in cycle n writes the head into entry ``alloc`` of the in-flight table, with
-``overrun`` and ``input_error`` clear and its clamp count zero. The entry is valid from cycle
+``overrun`` and ``input_error`` clear, ``drift`` = ``ctl_be_cfg.drift`` of cycle n and its clamp
+count zero. The tracking figures ``trk_ctl_stats`` of cycle n are kept with the entry for its
+record. The entry is valid from cycle
 n + 1, and ``ctl_reb_claim_valid`` is high for exactly cycle n + 1 with the slot number, the
 PDSCH symbol mask as ``eq_mask`` and ``dmrs_sym_mask`` as ``dmrs_mask``. ``alloc`` starts at 0
 after a reset or a soft reset and steps by one modulo 8 on every dispatch. A LATE retirement in

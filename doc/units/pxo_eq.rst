@@ -103,7 +103,7 @@ Ports
    * - ``ctl_be_cfg``
      - in
      - ``be_cfg_t``
-     - ``drift`` and ``llr_scale`` are used, sampled when a slot starts
+     - ``llr_scale`` is used, sampled when a slot starts
    * - ``ctl_be_table``
      - in
      - ``inflight_table_t``
@@ -167,8 +167,9 @@ The unit keeps its own pointer into the in-flight ring. The pointer is 0 after r
 a clear, and steps by one, modulo 8, when a slot is done. A slot starts when the entry at the
 pointer is valid, no soft reset runs, the previous slot has been walked to its end, and at most
 one earlier slot of the unit still waits for its statistics to be accepted. When the slot
-starts, the unit copies the entry's descriptor and samples ``ctl_be_cfg.drift`` and
-``ctl_be_cfg.llr_scale``, which hold for the whole slot. The descriptor fields ``time_mode``,
+starts, the unit copies the entry's descriptor and ``drift`` (the drift in force when
+``pxo_ctl`` dispatched the slot) and samples ``ctl_be_cfg.llr_scale``, which hold for the whole
+slot. The descriptor fields ``time_mode``,
 ``port``, ``n_id``, ``n_scid``, ``prg_size`` and ``ref_rb`` are not used.
 
 The PDSCH symbols l = ``sym_start`` to ``sym_start + sym_count - 1`` are visited in order.

@@ -393,9 +393,9 @@ R_T means the signal drifts later every symbol, which is a window drifting earli
 signal, hence the sign. It changes within 8 cycles after a report of symbol 13 and holds
 otherwise.
 
-``pxo_eq`` samples ``ctl_be_cfg.drift`` when it starts a slot, and that cycle depends on the
-back-end latency, not on the sample stream. Which drift value a slot gets while the DLL runs is
-therefore not fixed by this page (see :doc:`../known_issues`).
+``pxo_ctl`` copies the drift into the in-flight entry when it dispatches a slot, one cycle
+after the slot starts, and ``pxo_eq`` uses the entry's value. So slot k is rotated with the
+drift set at symbol 13 of slot k - 1, from the estimates of slot k - 2.
 
 Statistics
 ----------

@@ -258,6 +258,7 @@ package pxo_pkg;
     logic                               valid;
     logic                               overrun;
     logic                               input_error;
+    logic signed [15:0]                 drift;
     slot_desc_t                         desc;
   } inflight_t;
 

@@ -261,6 +261,7 @@ module pxo_ctl
       .queue_head_desc          (queue_head_desc),
       .queue_head_eq_mask       (queue_head_eq_mask),
       .trk_ctl_stats            (trk_ctl_stats),
+      .be_drift                 (ctl_be_cfg.drift),
       .retire_inflight_free     (retire_inflight_free),
       .retire_inflight_idx      (retire_inflight_idx),
       .ingress_ctl_drop         (ingress_ctl_drop),

@@ -13,6 +13,7 @@ module pxo_ctl_inflight
     input slot_desc_t             queue_head_desc,
     input logic       [N_SYM-1:0] queue_head_eq_mask,
     input trk_stats_t             trk_ctl_stats,
+    input logic signed     [15:0] be_drift,
 
     // Release when the slot's statistics are accepted
     input logic          retire_inflight_free,
@@ -77,6 +78,7 @@ module pxo_ctl_inflight
               valid: 1'b1,
               overrun: 1'b0,
               input_error: 1'b0,
+              drift: be_drift,
               desc: queue_head_desc
           };
           clamp_count_q[idx] <= '0;

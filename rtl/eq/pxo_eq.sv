@@ -9,7 +9,7 @@ module pxo_eq
 
     // Configuration and control
     input  logic            ctl_dp_clear,
-    // The unit reads only the FFT size, N_RB, drift and LLR scale of these two
+    // The unit reads only the FFT size, N_RB and LLR scale of these two
     /* verilator lint_off UNUSEDSIGNAL */
     input  carrier_cfg_t    ctl_carrier_cfg,
     input  be_cfg_t         ctl_be_cfg,
@@ -123,7 +123,6 @@ module pxo_eq
       .ctl_dp_clear        (ctl_dp_clear),
       .eq_abort            (eq_abort),
       .ctl_fft_size        (ctl_carrier_cfg.fft_size),
-      .ctl_drift           (ctl_be_cfg.drift),
       .ctl_llr_scale       (ctl_be_cfg.llr_scale),
       .ctl_be_table        (ctl_be_table),
       .reb_sym_table       (reb_sym_table),

@@ -11,7 +11,6 @@ module pxo_eq_walk
     input logic                   ctl_dp_clear,
     input logic                   eq_abort,
     input fft_size_e              ctl_fft_size,
-    input logic signed     [15:0] ctl_drift,
     input logic            [15:0] ctl_llr_scale,
     input inflight_table_t        ctl_be_table,
     input reb_sym_table_t         reb_sym_table,
@@ -311,7 +310,7 @@ module pxo_eq_walk
   always_ff @(posedge clk) begin
     if (slot_start) begin
       desc_q <= table_desc;
-      drift_q <= ctl_drift;
+      drift_q <= ctl_be_table[ptr_q].drift;
       llr_scale_q <= ctl_llr_scale;
     end
   end
