@@ -14,7 +14,7 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
                 gain, NCO     |    window,      512..4096,  two slots  |                pxo_mmse
                               |    f0 phase     BFP                    |                    | weights
                               |                                        +-----------------> pxo_eq --> 128-bit AXIS LLRs
-                              +--> pxo_pss --> pxo_sss (SSB REs from pxo_reb) --> pxo_trk: NCO and grid loads
+                              +--> pxo_pss --> pxo_sss (SSB REs from pxo_reb) --> pxo_trk: NCO, grid, slips
  APB4 <--> pxo_ctl: registers, windows, 16-entry queue, in-flight table, records --> AXI4, irq
 ```
 
@@ -47,8 +47,13 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   adaptive threshold. SSS detection over 336 hypotheses on the PSS channel, PBCH DMRS over 8
   SSB indices, accumulation over bursts, the search sequence and its registers, and the
   acquisition loads of the NCO and the grid.
+- Tracking loops: CP correlation on every symbol gated by a downlink mask and a normalized
+  threshold, a second-order FLL that owns the NCO word, DMRS timing and frequency estimates per
+  slot, and a second-order DLL that requests one-sample slips and supplies the drift. Every
+  update names the vector it applies from, and the record carries the residual CFO and timing
+  error.
 
-The tracking loops are not built, and no top-level test runs a search yet. The
+No top-level test runs a search or the tracking loops yet. The
 [known issues](doc/known_issues.rst) list them with every failing test, missed target and open
 review finding.
 
