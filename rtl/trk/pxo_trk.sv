@@ -241,7 +241,8 @@ module pxo_trk
       .out_pass (norm_pass)
   );
 
-  assign cp_use = norm_valid && norm_pass && cfg.fll_en && !srch_pss_run && meas_use_q;
+  assign cp_use = norm_valid && norm_pass && ((norm_re != '0) || (norm_im != '0)) && cfg.fll_en &&
+      !srch_pss_run && meas_use_q;
 
   pxo_trk_angle u_cp_angle (
       .clk  (clk),
