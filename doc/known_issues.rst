@@ -85,6 +85,9 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- A search started while ``TRK_CTRL.FLL_EN`` is set can meet a pending FLL load, and the
+  ingress then ignores the search-start load. Firmware must clear ``FLL_EN`` two symbols before
+  a search. Nothing enforces it.
 - The CP-correlation threshold compares the correlation with the energy of the correlated
   samples (the last N/16 samples of the cyclic prefix and their partners), not with the energy
   of the whole symbol.

@@ -292,6 +292,10 @@ search.
 
 The update counter ``TRK_STATUS.FLL_UPDATES`` counts the updates modulo 2^16.
 
+Clear ``FLL_EN`` at least two symbols before you start a search. An FLL load names a vector up
+to two spans ahead, and ``pxo_ingress`` ignores the search-start load while that load is
+pending.
+
 DMRS measurements
 -----------------
 
