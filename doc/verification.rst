@@ -972,7 +972,7 @@ Tracking unit test
 ------------------
 
 ``make test-trk_unit`` (seed 23) runs ``pxo_trk`` with its bound checker on two 512-point cases
-of nine slots each. The testbench plays the ingress (one vector every three cycles) and the
+of nine slots and one 2,048-point case of six slots. The testbench plays the ingress (one vector every three cycles) and the
 framer (spans, slips applied by the rule of the ``pxo_fram`` page, reports three cycles after a
 span's first vector), writes the tracking window and injects DMRS occasion measurements of
 synthetic descriptors, one slot's measurements after they were due. The stream is an OFDM

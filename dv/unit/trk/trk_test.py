@@ -283,9 +283,7 @@ def make_case(rng, fft, slots):
 def cases(seed):
     rng = np.random.default_rng(seed)
     out = []
-    for number in range(2):
-        fft = 512
-        slots = 9
+    for number, (fft, slots) in enumerate(((512, 9), (512, 9), (2048, 6))):
         vec, eps = make_case(rng, fft, slots)
         slot0 = int(rng.integers(0, SLOT_MOD)) if number else 20470
         regs = {
@@ -389,7 +387,7 @@ def read_output(path):
 def check(case, model, lines, spans, loads, reads, errors):
     failures = 0
     count = min(len(lines), len(spans))
-    if count < 100:
+    if count < 14 * (len(case["vectors"]) // (15 * case["fft"])):
         raise CheckError(f"only {count} span reports")
     for j in range(count):
         if lines[j] != spans[j]:
