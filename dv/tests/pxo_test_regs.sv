@@ -339,6 +339,9 @@ module pxo_test_regs
     logic [31:0] status;
     fill_pattern(7);
     tb.apb.write(REG_RING_SIZE, 32'd8);
+
+    // Keep the tracking loops off, so that NCO_FREQ takes writes
+    tb.apb.write(REG_TRK_CTRL, 32'h0);
     snapshot(saved);
     tb.apb.write(REG_CTRL, 32'h1);
     tb.apb.read_check(REG_CTRL, 32'h1, '1, "CTRL after enable");
