@@ -41,6 +41,29 @@ Features not built
   ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
   ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
   model.
+- No top-level test runs the tracking loops. The loops of ``pxo_trk`` are built and checked by
+  ``trk_unit`` against a script written from the unit page, but the bit-true model has no
+  tracking yet, and every top-level test runs with ``TRK_CTRL`` clear. The tracking target
+  (150 Hz rms residual CFO at 10 dB) is not measured.
+- The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
+  with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
+  refine the frequency between bursts.
+- The DMRS estimates of slot m take effect at symbol 13 of slot m + 1, not two symbols after
+  their DMRS, because the back end runs behind the front end. A completion record therefore
+  carries the residual CFO and timing error of slot ``abs_slot`` - 2, the value in force when
+  its descriptor is dispatched.
+- The DMRS frequency estimate uses occasions 0 and 1 only and is reported in the record. It does
+  not steer the NCO, which only the CP-correlation FLL does.
+- No top-level test runs a cell search. ``pxo_pss``, ``pxo_sss`` and the loader of ``pxo_trk``
+  are in ``pxo_top`` and connected to the load ports of ``pxo_ingress`` and ``pxo_fram``, but
+  they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
+  compute the expected values from the unit pages. The bit-true search model
+  (``test-model_search``) was written from the pages without the RTL, and the RTL has not been
+  compared with it.
+- The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
+  ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
+  search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it
+  is exact only for ``F0_PHASE`` = 0 or a known parity.
 - The 19-bit REB word that the EVM budget asks for (see below) is not built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
@@ -139,6 +162,19 @@ Weaknesses
   while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
   up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
   block back by the known back-off or correlate neighbouring DMRS differentially.
+- A search started while ``TRK_CTRL.FLL_EN`` is set can meet a pending FLL load, and the
+  ingress then ignores the search-start load. Firmware must clear ``FLL_EN`` two symbols before
+  a search. Nothing enforces it.
+- The CP-correlation threshold compares the correlation with the energy of the correlated
+  samples (the last N/16 samples of the cyclic prefix and their partners), not with the energy
+  of the whole symbol.
+
+- Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
+  are serious and open: a slot-number write while slots run, a claim in the cycle after a done
+  record, a disable with slots in flight, a confirmation that cuts SSB symbol 5, false
+  acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
+  carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
+  S7 to S14 are open too.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved

@@ -258,6 +258,7 @@ package pxo_pkg;
     logic                               valid;
     logic                               overrun;
     logic                               input_error;
+    logic signed [15:0]                 drift;
     slot_desc_t                         desc;
   } inflight_t;
 
@@ -392,6 +393,7 @@ package pxo_pkg;
     logic                               occ_corr_valid;
     logic signed [35:0]                 occ_corr_re;
     logic signed [35:0]                 occ_corr_im;
+    logic [2:0]                         wiener_set;
   } chest_meas_t;
 
   // Weight set held in the weight buffer and read by pxo_eq

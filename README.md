@@ -14,7 +14,7 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
                 gain, NCO     |    window,      512..4096,  two slots  |                pxo_mmse
                               |    f0 phase     BFP                    |                    | weights
                               |                                        +-----------------> pxo_eq --> 128-bit AXIS LLRs
-                              +--> pxo_pss --> pxo_sss (SSB REs from pxo_reb) --> pxo_trk: NCO and grid loads
+                              +--> pxo_pss --> pxo_sss (SSB REs from pxo_reb) --> pxo_trk: NCO, grid, slips
  APB4 <--> pxo_ctl: registers, windows, 16-entry queue, in-flight table, records --> AXI4, irq
 ```
 
@@ -47,8 +47,13 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   adaptive threshold. SSS detection over 336 hypotheses on the PSS channel, PBCH DMRS over 8
   SSB indices, accumulation over bursts, the search sequence and its registers, and the
   acquisition loads of the NCO and the grid.
+- Tracking loops: CP correlation on every symbol gated by a downlink mask and a normalized
+  threshold, a second-order FLL that owns the NCO word, DMRS timing and frequency estimates per
+  slot, and a second-order DLL that requests one-sample slips and supplies the drift. Every
+  update names the vector it applies from, and the record carries the residual CFO and timing
+  error.
 
-The tracking loops are not built, and no top-level test runs a search yet. The
+No top-level test runs a search or the tracking loops yet. The
 [known issues](doc/known_issues.rst) list them with every failing test, missed target and open
 review finding.
 
@@ -99,7 +104,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz (bit-true model) | 99% or more | 100% on AWGN, 95.5% on 300 ns rms with 100 Hz Doppler (missed, every miss a search without an acquisition), model and twin alike | `make model-search` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | at least +357 ps on seven units, +271 ps on `pxo_pss`, +141 ps on `pxo_sss`, -216 ps on `pxo_chest`, no result yet for `pxo_mmse`, `pxo_trk` and the whole design | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | at least +357 ps on seven units, +271 ps on `pxo_pss`, +141 ps on `pxo_sss`, +421 ps on `pxo_trk` with its loops (61,532 cells), -216 ps on `pxo_chest`, no result yet for `pxo_mmse` and the whole design | `make synth-<unit>`, `make synth` |
 
 The EVM, SINR and search figures are measured on the bit-true model. The end-to-end tests of
 `make test` match that model bit for bit on every LLR and completion record of their slots,
