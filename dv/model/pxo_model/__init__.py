@@ -2,7 +2,8 @@
 
 Modules:
   common    rnd, sat, tables, numerology and case-file formats
-  wavegen   NR slots with PDSCH and DMRS, OFDM, the project's channel, quantization
+  wavegen   NR slots with PDSCH and DMRS, OFDM, the project's channel, TDD, quantization,
+            and a slot-by-slot stream for long runs
   ingress   pxo_ingress (DC, gain, NCO) and its double-precision twin
   fram      pxo_fram (grid, window, slips, carrier phase, peak, energy) and its twin
   fft       pxo_fft (block exponent, radix-2^2 stages, rounding), twin and error bounds

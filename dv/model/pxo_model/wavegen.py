@@ -6,6 +6,7 @@ modulator refers the f0 phase to the slot rather than the subframe.
 """
 
 from dataclasses import dataclass, field
+import functools
 import math
 
 import numpy as np
@@ -34,10 +35,20 @@ def beta_dmrs(cdm_no_data):
     return math.sqrt(cdm_no_data)
 
 
-def gold(c_init, length):
-    """Pseudo-random sequence c(n) of TS 38.211 section 5.2.1, from py3gpp."""
+@functools.lru_cache(maxsize=512)
+def _gold_cached(c_init, length):
     from py3gpp import nrPRBS
-    return np.asarray(nrPRBS(int(c_init), int(length)), dtype=np.int64)
+    sequence = np.asarray(nrPRBS(c_init, length), dtype=np.int64)
+    sequence.flags.writeable = False
+    return sequence
+
+
+def gold(c_init, length):
+    """Pseudo-random sequence c(n) of TS 38.211 section 5.2.1, from py3gpp.
+
+    The sequences repeat every frame, so they are kept for long runs.
+    """
+    return _gold_cached(int(c_init), int(length))
 
 
 def dmrs_cinit(abs_slot, sym, n_id, n_scid):
@@ -221,6 +232,10 @@ class Channel:
     taken at transmit time n (1 + sco_ppm 10^-6). snr_db: per-antenna SNR, the mean
     noiseless received power per occupied RE over the antennas divided by the noise power
     per RE, None for no noise.
+
+    The carrier offset walks when ``cfo_rate_hz_s`` or ``cfo_wander_hz`` is set. At transmit
+    time t it is cfo_hz + cfo_rate_hz_s t + cfo_wander_hz sin(2 pi t / cfo_wander_s), and
+    its phase is the integral of that from t = 0, the first sample of the waveform.
     """
 
     n_rx: int = 4
@@ -231,6 +246,29 @@ class Channel:
     cfo_hz: float = 0.0
     sco_ppm: float = 0.0
     snr_db: float = None
+    cfo_rate_hz_s: float = 0.0
+    cfo_wander_hz: float = 0.0
+    cfo_wander_s: float = 0.1
+
+    def carrier_offset_hz(self, t):
+        """Carrier offset at transmit times t in seconds."""
+        t = np.asarray(t, dtype=np.float64)
+        offset = self.cfo_hz + self.cfo_rate_hz_s * t
+        if self.cfo_wander_hz:
+            offset = offset + self.cfo_wander_hz * np.sin(2 * np.pi * t / self.cfo_wander_s)
+        return offset
+
+    def carrier_turns(self, t):
+        """Phase of the carrier offset in turns at transmit times t, zero at t = 0."""
+        t = np.asarray(t, dtype=np.float64)
+        turns = self.cfo_hz * t + 0.5 * self.cfo_rate_hz_s * t * t
+        if self.cfo_wander_hz:
+            turns = turns + (self.cfo_wander_hz * self.cfo_wander_s / (2 * np.pi)
+                             * (1 - np.cos(2 * np.pi * t / self.cfo_wander_s)))
+        return turns
+
+    def walks(self):
+        return bool(self.cfo_rate_hz_s or self.cfo_wander_hz)
 
     def taps(self, n_fft):
         """(delays in samples, linear powers summing to 1)."""
@@ -266,29 +304,50 @@ def rms_delay_ns(delays, power, n_fft):
     return math.sqrt(max(((delays - mean) ** 2 * power).sum(), 0.0)) * ts_ns
 
 
+class Fading:
+    """Tap gains of the channel, drawn once and evaluated at any symbol time."""
+
+    def __init__(self, channel, n_fft, streams, rng):
+        self.channel = channel
+        self.delays, power = channel.taps(n_fft)
+        self.power = power
+        n_taps = self.delays.size
+        self.streams = streams
+        shape = (channel.n_rx, streams, n_taps)
+        self.static = None
+        if channel.profile == "identity":
+            return
+        if channel.doppler_hz == 0:
+            self.static = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / math.sqrt(2)
+        else:
+            sinusoids = 16
+            self.alpha = (2 * np.pi * (np.arange(sinusoids) + rng.uniform(size=shape + (sinusoids,)))
+                          / sinusoids)
+            self.phi = rng.uniform(0, 2 * np.pi, size=shape + (sinusoids,))
+
+    def gains(self, symbol_times):
+        """Gains (n_rx, streams, taps, n_symbols) at the given times in seconds."""
+        channel = self.channel
+        count = len(symbol_times)
+        if channel.profile == "identity":
+            gains = np.zeros((channel.n_rx, self.streams, 1, count), dtype=np.complex128)
+            for a in range(min(channel.n_rx, self.streams)):
+                gains[a, a, 0, :] = 1.0
+            return gains
+        if self.static is not None:
+            gains = np.repeat(self.static[..., None], count, axis=-1)
+        else:
+            sinusoids = self.alpha.shape[-1]
+            t = np.asarray(symbol_times)[None, None, None, None, :]
+            arg = 2 * np.pi * channel.doppler_hz * np.cos(self.alpha)[..., None] * t + self.phi[..., None]
+            gains = np.exp(1j * arg).sum(axis=-2) / math.sqrt(sinusoids)
+        return gains * np.sqrt(self.power)[None, None, :, None]
+
+
 def fading_gains(channel, n_fft, streams, symbol_times, rng):
     """Tap gains (n_rx, streams, taps, n_symbols) at the given symbol times in seconds."""
-    delays, power = channel.taps(n_fft)
-    n_taps = delays.size
-    if channel.profile == "identity":
-        gains = np.zeros((channel.n_rx, streams, 1, len(symbol_times)), dtype=np.complex128)
-        for a in range(min(channel.n_rx, streams)):
-            gains[a, a, 0, :] = 1.0
-        return delays, gains
-    shape = (channel.n_rx, streams, n_taps)
-    if channel.doppler_hz == 0:
-        g = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / math.sqrt(2)
-        gains = np.repeat(g[..., None], len(symbol_times), axis=-1)
-    else:
-        sinusoids = 16
-        alpha = (2 * np.pi * (np.arange(sinusoids) + rng.uniform(size=shape + (sinusoids,)))
-                 / sinusoids)
-        phi = rng.uniform(0, 2 * np.pi, size=shape + (sinusoids,))
-        t = np.asarray(symbol_times)[None, None, None, None, :]
-        arg = 2 * np.pi * channel.doppler_hz * np.cos(alpha)[..., None] * t + phi[..., None]
-        gains = np.exp(1j * arg).sum(axis=-2) / math.sqrt(sinusoids)
-    gains *= np.sqrt(power)[None, None, :, None]
-    return delays, gains
+    fading = Fading(channel, n_fft, streams, rng)
+    return fading.delays, fading.gains(symbol_times)
 
 
 def resample(x, ppm, taps=32):
@@ -310,6 +369,90 @@ def resample(x, ppm, taps=32):
 
 
 @dataclass
+class Tdd:
+    """TDD pattern of the carrier.
+
+    pattern: one letter per slot, D downlink, U uplink and S special, repeating with the
+    absolute slot number (slot s follows pattern[s mod len]). A special slot has
+    ``special_dl`` downlink symbols, then guard symbols, then ``special_ul`` uplink symbols.
+    Downlink descriptors put nothing on guard or uplink symbols. uplink: what the receiver
+    sees in uplink symbols besides its own noise, "noise" (white noise) or "self" (the
+    terminal's own OFDM transmission, QPSK on every subcarrier of the carrier).
+    uplink_db: its power per sample against the mean received downlink power per sample,
+    None for nothing. uplink_delay: vectors by which the uplink symbols lag the receive grid.
+    uplink_cfo_hz: frequency of the self-interference against the receiver's carrier.
+    """
+
+    pattern: str = "DDDSU"
+    special_dl: int = 10
+    special_ul: int = 2
+    uplink: str = "self"
+    uplink_db: float = 20.0
+    uplink_delay: int = 0
+    uplink_cfo_hz: float = 0.0
+
+    def directions(self, abs_slot):
+        """Letter per symbol of a slot: D downlink, G guard, U uplink."""
+        kind = self.pattern[abs_slot % len(self.pattern)]
+        if kind == "D":
+            return "D" * N_SYM
+        if kind == "U":
+            return "U" * N_SYM
+        guard = N_SYM - self.special_dl - self.special_ul
+        if guard < 0:
+            raise ValueError("special slot has more than 14 symbols")
+        return "D" * self.special_dl + "G" * guard + "U" * self.special_ul
+
+    def downlink_mask(self, abs_slot):
+        """14-bit mask of the downlink symbols of a slot."""
+        return sum(1 << l for l, d in enumerate(self.directions(abs_slot)) if d == "D")
+
+    def downlink_share(self, n_fft, abs_slot):
+        """Share of the slot's vectors that lie in downlink symbols."""
+        spans = [cp_length(n_fft, l) + n_fft for l in range(N_SYM)]
+        return sum(span for span, d in zip(spans, self.directions(abs_slot)) if d == "D") / sum(spans)
+
+    def apply(self, grid, abs_slot):
+        """Clear the guard and uplink symbols of a transmit grid (streams, 14, N_sc)."""
+        for l, d in enumerate(self.directions(abs_slot)):
+            if d != "D":
+                grid[:, l, :] = 0
+
+    def uplink_content(self, n_fft, n_rb, n_rx, abs_slot, reference_power, rng):
+        """Uplink content of one slot in receive time, (n_rx, 15N + uplink_delay), or None."""
+        directions = self.directions(abs_slot)
+        if self.uplink_db is None or "U" not in directions:
+            return None
+        per_slot = slot_vectors(n_fft)
+        out = np.zeros((n_rx, per_slot + self.uplink_delay), dtype=np.complex128)
+        power = reference_power * 10 ** (self.uplink_db / 10)
+        n_sc = SC_PER_RB * n_rb
+        bins = (np.arange(n_sc) - n_sc // 2) % n_fft
+        gain = (rng.standard_normal(n_rx) + 1j * rng.standard_normal(n_rx)) / math.sqrt(2)
+        fs = sample_rate(n_fft)
+        for l, d in enumerate(directions):
+            if d != "U":
+                continue
+            lo = self.uplink_delay + sum(cp_length(n_fft, s) + n_fft for s in range(l))
+            span = cp_length(n_fft, l) + n_fft
+            if self.uplink == "noise":
+                shape = (n_rx, span)
+                part = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) * math.sqrt(power / 2)
+            elif self.uplink == "self":
+                full = np.zeros(n_fft, dtype=np.complex128)
+                full[bins] = qam_map(rng.integers(0, 2, (n_sc, 2)), 2)
+                body = np.fft.ifft(full)
+                symbol = np.concatenate([body[n_fft - cp_length(n_fft, l):], body])
+                symbol *= math.sqrt(power / (n_sc / n_fft ** 2))
+                symbol *= np.exp(2j * np.pi * self.uplink_cfo_hz * np.arange(span) / fs)
+                part = gain[:, None] * symbol[None, :]
+            else:
+                raise ValueError("uplink content %r" % self.uplink)
+            out[:, lo:lo + span] += part
+        return out
+
+
+@dataclass
 class WaveConfig:
     """A sequence of slots and the channel.
 
@@ -319,7 +462,8 @@ class WaveConfig:
     neighbouring slots, generated with the same allocations. ssb: optional per-slot list
     of (rb_start, rb_count, sym_mask, amplitude) or None. backoff_db: RMS of the quantized
     waveform below full scale (2^15), over all antennas and samples. dc: optional
-    per-antenna complex DC offsets in LSB added after scaling.
+    per-antenna complex DC offsets in LSB added after scaling. tdd: optional Tdd pattern,
+    whose uplink content is added after the noise.
     """
 
     n_fft: int
@@ -334,6 +478,7 @@ class WaveConfig:
     backoff_db: float = 15.0
     dc: list = None
     seed: int = 1
+    tdd: Tdd = None
 
 
 @dataclass
@@ -390,6 +535,8 @@ def generate(config, progress=None):
         if config.ssb is not None:
             ssb = config.ssb[min(max(index - 1, 0), n_slots - 1)]
         grid, txs = slot_grid(config.n_rb, descriptors, rng, ssb=ssb, streams=streams)
+        if config.tdd is not None:
+            config.tdd.apply(grid, number)
         tx_parts.append(ofdm_modulate(grid, n_fft, number, config.f0_phase))
         slot_info.append(dict(abs_slot=number, grid=grid, txs=txs))
         if progress:
@@ -431,14 +578,21 @@ def generate(config, progress=None):
 
     # Carrier and clock offsets
     n = np.arange(total)
-    if config.channel.cfo_hz:
+    if config.channel.walks():
+        turns = config.channel.carrier_turns((n - (per_slot - config.lead)) / fs)
+        rx *= np.exp(2j * np.pi * (turns - np.floor(turns)))[None, :]
+    elif config.channel.cfo_hz:
         rx *= np.exp(2j * np.pi * config.channel.cfo_hz * n / fs)[None, :]
     rx = resample(rx, config.channel.sco_ppm)
 
     # Noise at the per-antenna SNR over the occupied REs of the real slots
     noise_var_re = 0.0
+    sigma_t = 0.0
     lo = per_slot
     hi = per_slot * (n_slots + 1)
+    if config.tdd is not None:
+        share = np.mean([config.tdd.downlink_share(n_fft, info["abs_slot"]) for info in slot_info[1:-1]])
+        downlink_power = float(np.mean(np.abs(rx[:, lo:hi]) ** 2)) / max(share, 1e-9)
     used_counts = []
     for info in slot_info[1:-1]:
         used_counts.extend((np.abs(info["grid"]).sum(axis=0) > 0).sum(axis=1))
@@ -450,6 +604,17 @@ def generate(config, progress=None):
         sigma_t = math.sqrt(noise_var_re / n_fft)
         noise = rng.standard_normal(rx.shape) + 1j * rng.standard_normal(rx.shape)
         rx = rx + sigma_t * noise / math.sqrt(2)
+
+    # Uplink symbols of the TDD pattern
+    if config.tdd is not None and config.tdd.uplink_db is not None:
+        reference = downlink_power
+        for k, info in enumerate(slot_info):
+            part = config.tdd.uplink_content(n_fft, config.n_rb, config.channel.n_rx,
+                                             info["abs_slot"], reference, rng)
+            if part is not None:
+                start = k * per_slot
+                stop = min(total, start + part.shape[1])
+                rx[:, start:stop] += part[:, :stop - start]
 
     # Cut the lead and tail
     first = per_slot - config.lead
@@ -478,3 +643,203 @@ def generate(config, progress=None):
                     slots=slot_info[1:-1], delays=delays,
                     noise_var_re=noise_var_re * scale ** 2,
                     rms_delay_ns=rms_delay_ns(delays, config.channel.taps(n_fft)[1], n_fft))
+
+
+def resample_at(x, x_start, positions, taps=32):
+    """x(p) at real positions p by the Kaiser-windowed sinc of ``resample``, with x
+    holding the samples from index x_start on."""
+    base = np.floor(positions).astype(np.int64)
+    frac = positions - base
+    out = np.zeros((x.shape[0], positions.size), dtype=np.complex128)
+    window = np.kaiser(2 * taps, 8.0)
+    for i, k in enumerate(range(-taps + 1, taps + 1)):
+        index = base + k - x_start
+        valid = (index >= 0) & (index < x.shape[1])
+        weight = np.sinc(frac - k) * window[i]
+        out[:, valid] += x[:, index[valid]] * weight[valid]
+    return out
+
+
+class WaveStream:
+    """A long waveform of a WaveConfig, made slot by slot so that runs of hundreds of slots
+    fit in memory.
+
+    The channel is that of ``generate``: the slots of ``config.slots`` repeat in turn,
+    every slot goes through its own tapped delay line with per-symbol fading gains, then
+    the walking carrier, the sampling offset, the noise and the uplink content of the TDD
+    pattern follow, and the samples are scaled and rounded. The noise power and the scale
+    are fixed from the first ``reference_slots`` slots, because the whole waveform is never
+    held. Vector 0 is ``config.lead`` vectors before the first sample of the first slot,
+    which has the absolute number ``config.first_slot``. SSB and DC options are not taken.
+    """
+
+    def __init__(self, config, reference_slots=None, progress=None):
+        if config.ssb is not None or config.dc is not None:
+            raise ValueError("the stream takes neither SSB nor DC offsets")
+        self.config = config
+        self.channel = config.channel
+        self.n_fft = config.n_fft
+        self.per_slot = slot_vectors(config.n_fft)
+        self.fs = sample_rate(config.n_fft)
+        self.progress = progress
+        self.rng = np.random.default_rng(config.seed)
+        self.streams = 4
+        self.fading = Fading(self.channel, self.n_fft, self.streams, self.rng)
+        self.delays = self.fading.delays
+        self.depth = int(self.delays.max())
+        self.ratio = 1 + self.channel.sco_ppm * 1e-6
+
+        # Transmit time of the first sample of slot k is lead + k x 15N
+        self.next_slot = -1
+        self.tx_tail = np.zeros((self.streams, self.depth), dtype=np.complex128)
+        self.pre = np.zeros((self.channel.n_rx, 0), dtype=np.complex128)
+        self.pre_start = config.lead - self.per_slot
+        self.slots = []
+        self.uplink = {}
+        self.position = 0
+        self.reference_slots = reference_slots or max(2, len(config.tdd.pattern) if config.tdd else 2)
+        self.sigma_t = 0.0
+        self.noise_var_re = 0.0
+        self.scale = None
+        self.downlink_power = 0.0
+        self.clipped = 0
+
+    def slot_number(self, k):
+        return (self.config.first_slot + k) % 20480
+
+    def slot_start(self, k):
+        """Vector of the first sample of slot k on the receive grid without sampling offset."""
+        return self.config.lead + k * self.per_slot
+
+    def true_offset_hz(self, vectors):
+        """Carrier offset of the channel at the transmit time of receive vectors."""
+        t = np.asarray(vectors, dtype=np.float64) * self.ratio / self.fs
+        return self.channel.carrier_offset_hz(t)
+
+    def directions(self, abs_slot):
+        if self.config.tdd is None:
+            return "D" * N_SYM
+        return self.config.tdd.directions(abs_slot)
+
+    def _make_slot(self):
+        """Modulate the next slot and append its faded, offset samples to the buffer."""
+        k = self.next_slot
+        self.next_slot += 1
+        number = self.slot_number(k)
+        template = self.config.slots[max(k, 0) % len(self.config.slots)]
+        descriptors = []
+        for desc in template:
+            copy = type(desc).from_words(desc.words())
+            copy.abs_slot = number
+            descriptors.append(copy)
+        grid, txs = slot_grid(self.config.n_rb, descriptors, self.rng, streams=self.streams)
+        if self.config.tdd is not None:
+            self.config.tdd.apply(grid, number)
+        tx = ofdm_modulate(grid, self.n_fft, number, self.config.f0_phase)
+        used = (np.abs(grid).sum(axis=0) > 0).sum(axis=1)
+        self.slots.append(dict(k=k, abs_slot=number, start=self.slot_start(k), txs=txs,
+                               used=used, directions=self.directions(number)))
+
+        # Tapped delay line with per-symbol gains
+        first = self.slot_start(k)
+        offsets = [sum(cp_length(self.n_fft, s) + self.n_fft for s in range(l)) for l in range(N_SYM)]
+        gains = self.fading.gains([(first + o) / self.fs for o in offsets])
+        padded = np.concatenate([self.tx_tail, tx], axis=-1)
+        self.tx_tail = padded[:, padded.shape[1] - self.depth:] if self.depth else self.tx_tail
+        bounds = offsets + [self.per_slot]
+        rx = np.zeros((self.channel.n_rx, self.per_slot), dtype=np.complex128)
+        for l in range(N_SYM):
+            lo, hi = bounds[l], bounds[l + 1]
+            size = 1 << int(np.ceil(np.log2(hi - lo + self.depth)))
+            impulse = np.zeros((self.channel.n_rx, self.streams, size), dtype=np.complex128)
+            impulse[:, :, self.delays] = gains[:, :, :, l]
+            spectrum = np.fft.fft(padded[:, lo:hi + self.depth], size, axis=-1)
+            response = np.fft.fft(impulse, axis=-1)
+            out = np.fft.ifft((response * spectrum[None, :, :]).sum(axis=1), axis=-1)
+            rx[:, lo:hi] = out[:, self.depth:self.depth + hi - lo]
+
+        # Walking carrier in transmit time
+        n = np.arange(first, first + self.per_slot, dtype=np.float64)
+        turns = self.channel.carrier_turns(n / self.fs)
+        rx *= np.exp(2j * np.pi * (turns - np.floor(turns)))[None, :]
+        self.pre = np.concatenate([self.pre, rx], axis=-1)
+        if self.progress:
+            self.progress("wavegen: slot %d modulated (%d descriptors)" % (number, len(descriptors)))
+
+    def _fix_levels(self):
+        """Noise power and scale from the first slots."""
+        while self.next_slot < self.reference_slots:
+            self._make_slot()
+        real = [s for s in self.slots if s["k"] >= 0]
+        lo = self.slot_start(0) - self.pre_start
+        x = self.pre[:, lo:lo + len(real) * self.per_slot]
+        power = float(np.mean(np.abs(x) ** 2))
+        mean_used = float(np.mean(np.concatenate([s["used"] for s in real])))
+        share = 1.0
+        if self.config.tdd is not None:
+            share = np.mean([self.config.tdd.downlink_share(self.n_fft, s["abs_slot"]) for s in real])
+        self.downlink_power = power / max(share, 1e-9)
+        if self.channel.snr_db is not None and mean_used > 0:
+            power_re = power * self.n_fft ** 2 / mean_used
+            self.noise_var_re = power_re / 10 ** (self.channel.snr_db / 10)
+            self.sigma_t = math.sqrt(self.noise_var_re / self.n_fft)
+        total = power + self.sigma_t ** 2
+        tdd = self.config.tdd
+        if tdd is not None and tdd.uplink_db is not None:
+            total += (1 - share) * self.downlink_power * 10 ** (tdd.uplink_db / 10)
+        self.scale = 2 ** 15 * 10 ** (-self.config.backoff_db / 20) / math.sqrt(total)
+        self.noise_var_re *= self.scale ** 2
+
+    def _uplink_of(self, k):
+        if k not in self.uplink:
+            tdd = self.config.tdd
+            self.uplink[k] = tdd.uplink_content(self.n_fft, self.config.n_rb, self.channel.n_rx,
+                                                self.slot_number(k), self.downlink_power, self.rng)
+        return self.uplink[k]
+
+    def take(self, count):
+        """The next ``count`` vectors as int64 (n_rx, count) re and im."""
+        if self.scale is None:
+            self._fix_levels()
+        n = np.arange(self.position, self.position + count, dtype=np.float64)
+        positions = n * self.ratio
+        need = int(np.floor(positions[-1])) + 33
+        while self.pre_start + self.pre.shape[1] < need:
+            self._make_slot()
+        x = resample_at(self.pre, self.pre_start, positions)
+
+        # Receiver noise and the uplink content of the TDD pattern
+        if self.sigma_t:
+            shape = x.shape
+            x += self.sigma_t * (self.rng.standard_normal(shape)
+                                 + 1j * self.rng.standard_normal(shape)) / math.sqrt(2)
+        tdd = self.config.tdd
+        if tdd is not None and tdd.uplink_db is not None:
+            k_lo = (self.position - self.config.lead - self.per_slot - tdd.uplink_delay) // self.per_slot
+            k_hi = (self.position + count - self.config.lead) // self.per_slot
+            for k in range(max(k_lo, -1), k_hi + 1):
+                part = self._uplink_of(k)
+                if part is None:
+                    continue
+                start = self.slot_start(k)
+                lo = max(start, self.position)
+                hi = min(start + part.shape[1], self.position + count)
+                if lo < hi:
+                    x[:, lo - self.position:hi - self.position] += part[:, lo - start:hi - start]
+            for k in [k for k in self.uplink if k < k_lo]:
+                del self.uplink[k]
+
+        # Drop what no later vector needs
+        keep = int(np.floor((self.position + count) * self.ratio)) - 40
+        if keep > self.pre_start:
+            self.pre = self.pre[:, keep - self.pre_start:]
+            self.pre_start = keep
+        self.position += count
+
+        scaled = x * self.scale
+        re = np.rint(scaled.real)
+        im = np.rint(scaled.imag)
+        self.clipped += int((np.abs(re) > 32767).sum() + (np.abs(im) > 32767).sum())
+        re = np.clip(re, -32767, 32767).astype(np.int64)
+        im = np.clip(im, -32767, 32767).astype(np.int64)
+        return re, im

@@ -7,10 +7,10 @@ from py3gpp import (nrCarrierConfig, nrOFDMModulate, nrPDSCHConfig, nrPDSCHDMRS,
 
 from checks import Checks
 from pxo_model.case import Descriptor, Scenario
-from pxo_model.common import f0_phase_word, sample_rate
+from pxo_model.common import cp_length, f0_phase_word, sample_rate
 from pxo_model.front import run_front, run_front_double
-from pxo_model.wavegen import (Channel, WaveConfig, data_mask, dmrs_port_res, generate,
-                               ofdm_modulate, qam_map, resample)
+from pxo_model.wavegen import (Channel, Tdd, WaveConfig, WaveStream, data_mask, dmrs_port_res,
+                               generate, ofdm_modulate, qam_map, resample)
 
 
 def check_qam(t, rng):
@@ -204,6 +204,105 @@ def check_channel(t):
     print("channel: resampling by 50 ppm within %.1e" % np.abs(shifted[0, inner] - want[inner]).max())
 
 
+def cp_turns(re, im, n_fft, starts):
+    """Phase in turns of the CP correlation of the symbols that start at ``starts``."""
+    x = re + 1j * im
+    out = []
+    for start in starts:
+        cp = cp_length(n_fft, 1)
+        head = x[:, start:start + cp]
+        tail = x[:, start + n_fft:start + n_fft + cp]
+        out.append(np.angle(np.sum(tail * np.conj(head))) / (2 * np.pi))
+    return np.array(out)
+
+
+def check_walk(t):
+    # The CP correlation of every symbol turns by the walking offset over N samples
+    n_fft, n_rb = 512, 24
+    desc = Descriptor(rb_count=n_rb, layers=1, qam=1, dmrs_sym_mask=1 << 2)
+    channel = Channel(profile="identity", cfo_hz=-1500.0, cfo_rate_hz_s=2.0e5, cfo_wander_hz=300.0,
+                      cfo_wander_s=2e-3)
+    config = WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=6, slots=[[desc]] * 6, lead=0,
+                        tail=0, channel=channel, seed=4)
+    fs = sample_rate(n_fft)
+    waves = {"generate": generate(config)}
+    stream = WaveStream(config)
+    whole = stream.take(6 * 15 * n_fft)
+    waves["stream"] = type("W", (), dict(re=whole[0], im=whole[1]))
+    starts = np.array([k * 15 * n_fft + cp_length(n_fft, 0) + n_fft + l * (cp_length(n_fft, 1) + n_fft)
+                       for k in range(6) for l in range(13)])
+    for name, wave in waves.items():
+        got = cp_turns(wave.re, wave.im, n_fft, starts)
+        middle = (starts + n_fft / 2 + cp_length(n_fft, 1) / 2) / fs
+        want = channel.carrier_offset_hz(middle) * n_fft / fs
+        error = np.abs(np.angle(np.exp(2j * np.pi * (got - want)))).max() / (2 * np.pi) * fs / n_fft
+        print("walk: %s, CP phase against the walking offset within %.1f Hz" % (name, error))
+        t.check(error < 5.0, "%s: walking offset off by %.1f Hz" % (name, error))
+
+    # The stream is the same in any cut
+    parts = WaveStream(config)
+    pieces = [parts.take(c) for c in (1000, 7, 20000, 6 * 15 * n_fft - 21007)]
+    re = np.concatenate([p[0] for p in pieces], axis=1)
+    im = np.concatenate([p[1] for p in pieces], axis=1)
+    t.check(np.array_equal(re, whole[0]) and np.array_equal(im, whole[1]), "stream depends on the cut")
+    print("stream: the same samples in four cuts")
+
+
+def check_stream_channel(t):
+    # Sampling offset, fading, SNR and the uplink symbols of a TDD pattern
+    n_fft, n_rb = 1024, 51
+    desc = Descriptor(rb_count=n_rb, layers=2, qam=1, cdm_no_data=2, dmrs_sym_mask=(1 << 2) | (1 << 11))
+    for uplink in ("self", "noise"):
+        tdd = Tdd(pattern="DDSU", special_dl=10, special_ul=2, uplink=uplink, uplink_db=20.0,
+                  uplink_delay=40)
+        channel = Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=10.0, sco_ppm=10.0)
+        config = WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=8, slots=[[desc]], lead=0, tail=0,
+                            channel=channel, tdd=tdd, seed=5)
+        stream = WaveStream(config)
+        re, im = stream.take(8 * 15 * n_fft)
+        x = (re + 1j * im).astype(np.complex128)
+        power = {"D": [], "G": [], "U": []}
+        for k in range(8):
+            directions = tdd.directions(8 + k)
+            for l, d in enumerate(directions):
+                lo = k * 15 * n_fft + sum(cp_length(n_fft, s) + n_fft for s in range(l))
+                lo += 40 if d == "U" else 0
+                hi = lo + n_fft
+                power[d].append(np.mean(np.abs(x[:, lo:hi]) ** 2))
+        noise = stream.noise_var_re / n_fft
+        dl = np.mean(power["D"]) - noise
+        snr = 10 * np.log10(dl * n_fft ** 2 / (12 * n_rb) / stream.noise_var_re)
+        ul = 10 * np.log10((np.mean(power["U"]) - noise) / dl)
+        guard = 10 * np.log10(np.mean(power["G"]) / noise)
+        print("stream: %s uplink %.1f dB over the downlink, guard %.2f dB over the noise, "
+              "downlink SNR %.1f dB, %d clipped" % (uplink, ul, guard, snr, stream.clipped))
+        t.check(abs(ul - 20.0) < 1.5, "uplink content at %.1f dB" % ul)
+        t.check(abs(guard) < 0.3, "guard symbols carry %.2f dB over the noise" % guard)
+        t.check(abs(snr - 10.0) < 1.0, "downlink SNR %.1f dB" % snr)
+
+    # A 10 ppm offset moves the symbols by 10^-5 of their distance
+    channel = Channel(profile="identity", sco_ppm=10.0)
+    config = WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=0, slots=[[desc]], lead=0, tail=0,
+                        channel=channel, seed=6)
+    stream = WaveStream(config)
+    stream.take(40 * 15 * n_fft)
+    re, im = stream.take(15 * n_fft)
+    reference = WaveStream(WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=0, slots=[[desc]], lead=0,
+                                      tail=0, channel=Channel(profile="identity"), seed=6))
+    reference.take(40 * 15 * n_fft)
+    ref_re, ref_im = reference.take(15 * n_fft)
+    lag = 40 * 15 * n_fft * 10e-6
+    spectrum = (np.fft.fft(re[0, :n_fft] + 1j * im[0, :n_fft])
+                * np.conj(np.fft.fft(ref_re[0, :n_fft] + 1j * ref_im[0, :n_fft])))
+    used = np.abs(spectrum) > 0.1 * np.abs(spectrum).max()
+    pairs = used[1:] & used[:-1]
+    step = np.sum((spectrum[1:] * np.conj(spectrum[:-1]))[pairs])
+    measured = np.angle(step) * n_fft / (2 * np.pi)
+    print("stream: 10 ppm after %d vectors moves the waveform by %.2f vectors (expected %.2f)"
+          % (40 * 15 * n_fft, measured, lag))
+    t.check(abs(measured - lag) < 0.1, "sampling offset moved %.2f vectors" % measured)
+
+
 def main():
     t = Checks("model_wavegen")
     rng = np.random.default_rng(11)
@@ -214,6 +313,8 @@ def main():
     check_ofdm(t, rng)
     check_round_trip(t)
     check_channel(t)
+    check_walk(t)
+    check_stream_channel(t)
     t.done()
 
 
