@@ -377,7 +377,8 @@ class Tdd:
     ``special_dl`` downlink symbols, then guard symbols, then ``special_ul`` uplink symbols.
     Downlink descriptors put nothing on guard or uplink symbols. uplink: what the receiver
     sees in uplink symbols besides its own noise, "noise" (white noise) or "self" (the
-    terminal's own OFDM transmission, QPSK on every subcarrier of the carrier).
+    terminal's own OFDM transmission, QPSK on every subcarrier of the carrier, coupled into
+    every antenna with the same power and a random phase per slot).
     uplink_db: its power per sample against the mean received downlink power per sample,
     None for nothing. uplink_delay: vectors by which the uplink symbols lag the receive grid.
     uplink_cfo_hz: frequency of the self-interference against the receiver's carrier.
@@ -428,7 +429,7 @@ class Tdd:
         power = reference_power * 10 ** (self.uplink_db / 10)
         n_sc = SC_PER_RB * n_rb
         bins = (np.arange(n_sc) - n_sc // 2) % n_fft
-        gain = (rng.standard_normal(n_rx) + 1j * rng.standard_normal(n_rx)) / math.sqrt(2)
+        gain = np.exp(2j * np.pi * rng.uniform(size=n_rx))
         fs = sample_rate(n_fft)
         for l, d in enumerate(directions):
             if d != "U":
@@ -682,7 +683,10 @@ class WaveStream:
         self.per_slot = slot_vectors(config.n_fft)
         self.fs = sample_rate(config.n_fft)
         self.progress = progress
-        self.rng = np.random.default_rng(config.seed)
+        # Separate generators keep the samples independent of how they are taken
+        self.rng = np.random.default_rng([config.seed, 0])
+        self.noise_rng = np.random.default_rng([config.seed, 1])
+        self.noise_blocks = {}
         self.streams = 4
         self.fading = Fading(self.channel, self.n_fft, self.streams, self.rng)
         self.delays = self.fading.delays
@@ -793,9 +797,29 @@ class WaveStream:
     def _uplink_of(self, k):
         if k not in self.uplink:
             tdd = self.config.tdd
+            rng = np.random.default_rng([self.config.seed, 2, k + 1])
             self.uplink[k] = tdd.uplink_content(self.n_fft, self.config.n_rb, self.channel.n_rx,
-                                                self.slot_number(k), self.downlink_power, self.rng)
+                                                self.slot_number(k), self.downlink_power, rng)
         return self.uplink[k]
+
+    def _noise(self, lo, hi):
+        """Receiver noise of vectors lo to hi, drawn in blocks of 15N vectors in order."""
+        size = self.per_slot
+        out = np.zeros((self.channel.n_rx, hi - lo), dtype=np.complex128)
+        for block in range(lo // size, (hi - 1) // size + 1):
+            while block not in self.noise_blocks:
+                index = max(self.noise_blocks) + 1 if self.noise_blocks else 0
+                shape = (self.channel.n_rx, size)
+                self.noise_blocks[index] = self.sigma_t * (
+                    self.noise_rng.standard_normal(shape)
+                    + 1j * self.noise_rng.standard_normal(shape)) / math.sqrt(2)
+            start = block * size
+            a = max(lo, start)
+            b = min(hi, start + size)
+            out[:, a - lo:b - lo] = self.noise_blocks[block][:, a - start:b - start]
+        for block in [b for b in self.noise_blocks if b < lo // size]:
+            del self.noise_blocks[block]
+        return out
 
     def take(self, count):
         """The next ``count`` vectors as int64 (n_rx, count) re and im."""
@@ -810,9 +834,7 @@ class WaveStream:
 
         # Receiver noise and the uplink content of the TDD pattern
         if self.sigma_t:
-            shape = x.shape
-            x += self.sigma_t * (self.rng.standard_normal(shape)
-                                 + 1j * self.rng.standard_normal(shape)) / math.sqrt(2)
+            x += self._noise(self.position, self.position + count)
         tdd = self.config.tdd
         if tdd is not None and tdd.uplink_db is not None:
             k_lo = (self.position - self.config.lead - self.per_slot - tdd.uplink_delay) // self.per_slot

@@ -239,7 +239,11 @@ def check_walk(t):
         print("walk: %s, CP phase against the walking offset within %.1f Hz" % (name, error))
         t.check(error < 5.0, "%s: walking offset off by %.1f Hz" % (name, error))
 
-    # The stream is the same in any cut
+    # The stream is the same in any cut, with noise and uplink content
+    config.channel = Channel(delay_spread_ns=100.0, doppler_hz=100.0, snr_db=5.0, sco_ppm=10.0,
+                             cfo_hz=700.0, cfo_rate_hz_s=1e4)
+    config.tdd = Tdd(pattern="DSU", special_dl=6, special_ul=4, uplink_delay=30)
+    whole = WaveStream(config).take(6 * 15 * n_fft)
     parts = WaveStream(config)
     pieces = [parts.take(c) for c in (1000, 7, 20000, 6 * 15 * n_fft - 21007)]
     re = np.concatenate([p[0] for p in pieces], axis=1)
