@@ -204,6 +204,7 @@ class TrkModel:
         self.late = 0
         self.fll_updates = 0
         self.log = []
+        self.loads = []
 
     # Framer side
     def slip_for(self, pos, sym):
@@ -226,6 +227,7 @@ class TrkModel:
                 self.f = (self.f + rnd(regs.kp_f * e_f, 4) + self.r) & MASK44
                 at = entry["start"] + entry["span"]
                 loads.append((at, self.f >> 12))
+                self.loads.append((at, self.f >> 12, len(self.log)))
                 self.own = True
                 self.fll_updates = (self.fll_updates + 1) & 0xFFFF
 
@@ -245,6 +247,7 @@ class TrkModel:
                         self.stats["timing_error"] = sat(rnd(applied["e_t"], 8), 16)
 
         # Timing loop
+        decided = 0
         if regs.dll_en:
             if self.decision and not self.request:
                 self.request, self.decision = self.decision, 0
@@ -255,10 +258,10 @@ class TrkModel:
             self.tau = sat(self.tau + self.r_t, 32)
             if not self.decision:
                 if self.tau >= 1 << 23:
-                    self.decision = 1
+                    self.decision = decided = 1
                     self.tau -= 1 << 24
                 elif self.tau < -(1 << 23):
-                    self.decision = -1
+                    self.decision = decided = -1
                     self.tau += 1 << 24
 
         # Measure this span for the next report
@@ -267,7 +270,8 @@ class TrkModel:
                                 norm=cp_normalize(*cp_sums(buffer, n_fft, entry)))
         self.log.append(dict(start=entry["start"], sym=entry["sym"], abs_slot=entry["abs_slot"],
                              tau=self.tau, rate=self.r_t, word=self.f >> 12, slip=entry["slip"],
-                             applied=applied))
+                             applied=applied, decided=decided, stats=dict(self.stats),
+                             drift=self.drift()))
         return loads
 
     def drift(self):
@@ -346,6 +350,7 @@ class TrkTwin(TrkModel):
                 self.r = self.r + regs.ki_f / 2 ** 28 * e_f
                 self.f = self.f + regs.kp_f / 2 ** 16 * e_f + self.r
                 loads.append((entry["start"] + entry["span"], self.f))
+                self.loads.append(loads[-1] + (len(self.log),))
                 self.own = True
 
         applied = None
@@ -361,6 +366,7 @@ class TrkTwin(TrkModel):
                 if applied.get("e_t") is not None:
                     self.stats["timing_error"] = applied["e_t"] * 256
 
+        decided = 0
         if regs.dll_en:
             if self.decision and not self.request:
                 self.request, self.decision = self.decision, 0
@@ -371,10 +377,10 @@ class TrkTwin(TrkModel):
             self.tau = self.tau + self.r_t
             if not self.decision:
                 if self.tau >= 0.5:
-                    self.decision = 1
+                    self.decision = decided = 1
                     self.tau -= 1.0
                 elif self.tau < -0.5:
-                    self.decision = -1
+                    self.decision = decided = -1
                     self.tau += 1.0
 
         if cp_complete(n_fft, entry):
@@ -386,7 +392,8 @@ class TrkTwin(TrkModel):
                                       float(np.sum(np.abs(x) ** 2 + np.abs(y) ** 2))))
         self.log.append(dict(start=entry["start"], sym=entry["sym"], abs_slot=entry["abs_slot"],
                              tau=self.tau, rate=self.r_t, word=self.f, slip=entry["slip"],
-                             applied=applied))
+                             applied=applied, decided=decided, stats=dict(self.stats),
+                             drift=self.drift()))
         return loads
 
     def drift(self):
