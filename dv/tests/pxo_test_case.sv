@@ -252,6 +252,18 @@ module pxo_test_case
           if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
           tb.apb.write(REG_CHEST, 32'(a));
         end
+        "track": begin
+          logic [31:0] trk[8];
+          if ($sscanf(line, "%s %h %h %h %h %h %h %h %h", word, trk[0], trk[1], trk[2], trk[3],
+                      trk[4], trk[5], trk[6], trk[7]) != 9) begin
+            bad_line(line);
+          end
+          // Write gains, threshold, masks and target, then TRK_CTRL
+          for (int i = 1; i < 8; i++) begin
+            tb.apb.write(REG_WIN_TRK + APB_ADDR_W'(4 * i), trk[i]);
+          end
+          tb.apb.write(REG_WIN_TRK, trk[0]);
+        end
         "ring": begin
           if ($sscanf(line, "%s %h %d", word, h, a) != 3) bad_line(line);
           tb.fw.pxo_ring(h, a);

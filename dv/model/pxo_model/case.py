@@ -128,6 +128,7 @@ COMMANDS = {
     "replay": "d",
     "latency": "d",
     "slip": "s",
+    "track": "hhhhhhhh",
     "soft_reset": "",
     "end": "",
 }
@@ -186,6 +187,13 @@ class Scenario:
     def slip(self, kind, comment=None):
         assert kind in ("advance", "retard")
         return self.add("slip", kind, comment=comment)
+
+    def track(self, regs):
+        """Write the tracking window: TRK_FLL_GAIN, TRK_DLL_GAIN, TRK_CP_THR, the three
+        downlink masks and TRK_DLL_TARGET, then TRK_CTRL."""
+        return self.add("track", regs.fll_en | regs.dll_en << 1, regs.kp_f | regs.ki_f << 16,
+                        regs.kp_t | regs.ki_t << 16, regs.cp_thr, regs.dl_slots, regs.dl_special,
+                        regs.dl_syms, regs.dll_target & 0xFFFF)
 
     def replay(self, vectors):
         """Send antenna.hex cyclically until ``vectors`` vectors have gone out."""

@@ -240,10 +240,10 @@ class Lane:
 
     ``trk`` is asked for the slip of every span before the span starts, is shown every span
     once its vectors are in, and every finished slot. It answers with NCO loads as
-    (vector, word) pairs.
+    (vector, word) pairs. Only the last slot's REB contents are held unless ``keep_slots``.
     """
 
-    def __init__(self, setup, trk, exact=True):
+    def __init__(self, setup, trk, exact=True, keep_slots=False):
         from .ingress import IngressConfig
         from .reb import RebStore
 
@@ -258,6 +258,7 @@ class Lane:
         self.twin_reb = {}
         self.pending = None
         self.spans = []
+        self.keep_slots = keep_slots
 
     def need(self):
         """Vectors the next span needs in the buffer."""
@@ -307,6 +308,8 @@ class Lane:
             arrays = self.twin_reb.get(abs_slot)
         for at, word in self.trk.on_slot(abs_slot, arrays, self.spans[-1]):
             self.ingress.load(at, word)
+        if self.keep_slots:
+            return
         if self.exact:
             for key in [k for k in self.store.symbols if k[0] != abs_slot]:
                 del self.store.symbols[key]

@@ -240,11 +240,10 @@ class TrkModel:
             if slot_entry is not None and slot_entry["slot"] == due:
                 applied = slot_entry
                 del self.entries[due % 2]
-                if regs.fll_en or regs.dll_en:
-                    if applied.get("f") is not None:
-                        self.stats["residual_cfo"] = applied["f"]
-                    if applied.get("e_t") is not None:
-                        self.stats["timing_error"] = sat(rnd(applied["e_t"], 8), 16)
+                if applied.get("f") is not None:
+                    self.stats["residual_cfo"] = applied["f"]
+                if applied.get("e_t") is not None:
+                    self.stats["timing_error"] = sat(rnd(applied["e_t"], 8), 16)
 
         # Timing loop
         decided = 0
@@ -270,12 +269,18 @@ class TrkModel:
                                 norm=cp_normalize(*cp_sums(buffer, n_fft, entry)))
         self.log.append(dict(start=entry["start"], sym=entry["sym"], abs_slot=entry["abs_slot"],
                              tau=self.tau, rate=self.r_t, word=self.f >> 12, slip=entry["slip"],
-                             applied=applied, decided=decided, stats=dict(self.stats),
+                             applied=applied, decided=decided, stats=self.reported(),
                              drift=self.drift()))
         return loads
 
     def drift(self):
         return sat(rnd(-self.r_t, 8), 16) if self.regs.dll_en else 0
+
+    def reported(self):
+        """``trk_ctl_stats``, zero while both loops are disabled."""
+        if not (self.regs.fll_en or self.regs.dll_en):
+            return dict(residual_cfo=0, timing_error=0)
+        return dict(self.stats)
 
     # Back-end side
     def on_slot(self, abs_slot, arrays, last_entry):
@@ -392,7 +397,7 @@ class TrkTwin(TrkModel):
                                       float(np.sum(np.abs(x) ** 2 + np.abs(y) ** 2))))
         self.log.append(dict(start=entry["start"], sym=entry["sym"], abs_slot=entry["abs_slot"],
                              tau=self.tau, rate=self.r_t, word=self.f, slip=entry["slip"],
-                             applied=applied, decided=decided, stats=dict(self.stats),
+                             applied=applied, decided=decided, stats=self.reported(),
                              drift=self.drift()))
         return loads
 

@@ -1,0 +1,27 @@
+# Tracked end-to-end case, waiting for the tracking loops of pxo_trk in the RTL
+
+TRACK_CASE_SRC := $(wildcard dv/model/pxo_model/*.py) dv/model/track_cases.py dv/model/back_cases.py
+
+# Make a tracked case directory and replay it on pxo_top: test name, case type, seed
+define pxo_track_case
+$(BUILD)/$(1)/case/.made: $(TRACK_CASE_SRC) $(VENV_STAMP) | $(RESULTS)
+	@echo "case $(1): $(2) seed $(3)"
+	@rm -rf $(BUILD)/$(1)/case
+	@mkdir -p $(BUILD)/$(1)
+	@$(PYTHON) dv/model/track_cases.py $(2) --seed $(3) --out $(BUILD)/$(1)/case 2>&1 \
+	  | tee $(BUILD)/$(1)/make_case.log \
+	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
+	       cp $(BUILD)/$(1)/make_case.log $(RESULTS)/$(1).log; exit 1; }
+	@touch $$@
+$(call pxo_top_case,$(1),$(3),$(BUILD)/$(1)/case)
+test-$(1): $(BUILD)/$(1)/case/.made
+endef
+
+# Six slots with a walking carrier and 10 ppm, FLL and DLL on. Not in make test until the
+# RTL has the loops: make case-track writes the case, make top-track replays it.
+$(eval $(call pxo_track_case,top_e2e_track,e2e_track,431))
+TESTS := $(filter-out top_e2e_track,$(TESTS))
+
+.PHONY: case-track top-track
+case-track: $(BUILD)/top_e2e_track/case/.made
+top-track: test-top_e2e_track
