@@ -10,11 +10,12 @@ Features not built
 ------------------
 
 - The tracking loops of ``pxo_trk`` (CP correlation, DMRS phase, FLL, DLL, drift, the tracking
-  register window) are not built. Only its acquisition loader is. The completion record reports
-  zero residual CFO and timing error, ``DRIFT`` comes from firmware, and the tracking target
-  (150 Hz rms residual CFO at 10 dB) is not measured. ``pxo_chest`` already reports the
-  correlation of each DMRS occasion with the previous one on ``chest_trk_meas``, which the top
-  level drops until the loops exist.
+  register window) are not built in the RTL. Only its acquisition loader is. The completion
+  record reports zero residual CFO and timing error, and ``DRIFT`` comes from firmware.
+  ``pxo_chest`` already reports the correlation of each DMRS occasion with the previous one on
+  ``chest_trk_meas``, which the top level drops until the loops exist. The loops have a bit-true
+  model, and the tracked case ``top_e2e_track`` (``make top-track``) waits for the RTL outside
+  ``make test``.
 - No top-level test runs a cell search. ``pxo_pss``, ``pxo_sss`` and the loader of ``pxo_trk``
   are in ``pxo_top`` and connected to the load ports of ``pxo_ingress`` and ``pxo_fram``, but
   they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
@@ -53,6 +54,13 @@ Missed targets and unmeasured figures
   Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
   keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
   outside ``make test``.
+- The tracking target (150 Hz rms residual CFO at 10 dB) is missed on the bit-true model with
+  the loops of ``pxo_track(enable=1, fll_bw_hz=100, dll_bw_hz=20)``: 194.5 Hz rms (twin
+  194.2 Hz) over 200 slots at FFT 4,096 with a walking carrier, 300 ns, 100 Hz Doppler, 10 ppm
+  and a TDD pattern (``make model-track``). The DLL runs away on the DMRS timing error below and
+  takes the windows out of the cyclic prefix, after which the FLL stops. With the DLL off the
+  FLL holds 14.9 Hz rms (``make model-track-fll``). ``model_track_cfo`` fails on this and is
+  outside ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -77,6 +85,17 @@ Missed targets and unmeasured figures
 
 Weaknesses
 ----------
+
+- The DMRS timing error of ``pxo_trk`` uses the lag correlation of ``pxo_chest``, which that
+  page takes before its derotation, while the tracking page assumes the derotated values. Taken
+  as written, e_T exceeds the channel's delay by ``BACKOFF`` plus the centre of the Wiener
+  window (36.7 samples at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), more than
+  ``TRK_DLL_TARGET`` can take back at FFT 4,096, so the DLL moves the window out of the cyclic
+  prefix. The statistics' ``timing_error`` carries the same offset. This is an open question
+  of the two pages (see :doc:`verification`).
+- The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
+  slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
+  14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
 
 - Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
   are serious and open: a slot-number write while slots run, a claim in the cycle after a done
@@ -132,6 +151,10 @@ Weaknesses
 
 Failing tests
 -------------
+
+- ``model_track_dmrs`` fails on the DMRS timing error above: 41.74 samples for a tap 5 samples
+  after the cyclic prefix at FFT 512 with ``BACKOFF`` 16, for both DMRS types, in the bit-true
+  model and the twin alike. Its frequency checks pass before it.
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.

@@ -147,6 +147,9 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
    * - ``replay d:vectors``
      - Send ``antenna.hex`` cyclically, line 0 again after its last line, until ``vectors``
        vectors have been sent since the enable
+   * - ``track h:ctrl h:fll_gain h:dll_gain h:cp_thr h:dl_slots h:dl_special h:dl_syms h:dll_target``
+     - Write ``TRK_FLL_GAIN``, ``TRK_DLL_GAIN``, ``TRK_CP_THR``, ``TRK_DL_SLOTS``,
+       ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``
    * - ``latency d:clocks``
      - Time every LLR slot from the cycle in which the last vector of its slot (by
        ``ABS_SLOT`` and the grid of ``TIMING``) is taken on every port to the cycle in which its
@@ -913,6 +916,150 @@ fourth burst stayed below the detector threshold in a fade while the first three
 is not confirmed. Model and twin gave the same outcome in every search, so the
 loss comes from the detector and the sequence, not from the fixed-point arithmetic.
 
+Tracking model
+--------------
+
+The bit-true model of the tracking loops is ``trk`` in ``dv/model/pxo_model``, written from
+:doc:`units/pxo_trk` without the RTL. ``TrkModel`` follows the span reports: it measures the CP
+correlation of every span on the ingress vectors, normalizes it, compares it with
+``TRK_CP_THR``, takes its angle with the CORDIC of the page and updates the FLL at the next
+report, with an NCO load for the first vector of the span after that. It takes the DMRS
+measurements of each demodulated slot from the channel-estimation model (the lag correlation
+and the noise of occasion 0, the occasion correlation of occasion 1 with occasion 0, and the
+slot's Wiener set from the automatic choice), forms e_T and f, holds them per slot parity and
+applies them at the report of symbol 13 of the next slot. The DLL, its slip decisions, the
+drift and the statistics follow the page step by step. ``TrkTwin`` keeps the update points,
+gains, masks and slip rules and replaces the fixed-point state, the CORDIC, the normalization
+and the shifts by double precision, with the NCO frequency in turns per vector.
+
+``track`` closes the loop. ``IngressRun`` runs the ingress numerics over consecutive vector
+ranges and applies each NCO load exactly from its vector, ``FramRun`` walks the grid one span
+at a time with the slip that the loop requests for it, and a ``Lane`` transforms each window
+with the FFT model (or ``numpy.fft`` in the twin), keeps the REB contents of the slot and hands
+spans and finished slots to its loop model. ``run_lanes`` feeds the bit-true lane and the twin
+lane from the same antenna samples, so each follows its own slips. With no loads and no slips
+a lane gives the REB of ``run_front`` bit for bit, which ``model_track`` checks. Searches,
+grid restarts, register writes while the loops run, disables and soft resets are not modelled
+in the loop. The estimates of a slot are assumed to reach ``pxo_trk`` in time, which the page
+guarantees when the last LLR of a slot leaves within 60 us.
+
+Long runs take their samples from ``wavegen.WaveStream``, which makes the waveform of
+``generate`` slot by slot: per-symbol fading, the walking carrier (an offset with a linear
+rate and a sinusoidal wander, whose phase is integrated exactly), the sampling offset by the
+same windowed-sinc resampler, noise at the per-antenna SNR, and the TDD pattern of
+``wavegen.Tdd``. A TDD pattern clears the guard and uplink symbols of the downlink grid and
+adds, in the uplink symbols, either white noise or the terminal's own OFDM transmission at a
+given power over the downlink, a given delay after the receive grid and its own frequency
+offset. The noise power and the scale are fixed from the first slots. ``model_wavegen`` checks
+the walking offset against the CP phase of every symbol, that the stream does not depend on
+how it is cut, the uplink and guard power, the downlink SNR and the 10 ppm sampling offset.
+
+.. list-table:: Tracking model tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``model_track``
+     - The CORDIC against the exact angle within the bounds of the page and the Q[D] table. A
+       lane without loads or slips against ``run_front`` and ``run_front_double`` over three
+       slots. A closed FLL at FFT 512 (flat channel, 20 dB, 1.5 kHz start error) that must end
+       within 60 Hz with bit-true and twin within 20 Hz, every load naming the first vector of
+       the span after the next report and taking effect exactly there. A DLL fed with a fixed
+       late timing estimate, whose decisions must become retards exactly two spans later, whose
+       estimates act at symbol 13 of the next slot, and whose statistics, rate and drift follow
+       the formulas of the page
+   * - ``model_track_dmrs``
+     - The DMRS estimates of both DMRS types on a noiseless one-tap channel 5 samples after the
+       cyclic prefix with the NCO 200 Hz below the carrier: f within 10 Hz, bit-true and twin
+       within 5 Hz and 0.1 sample, and e_T within 0.25 sample of the delay. It fails on the
+       last check (see `Open questions`_)
+   * - ``model_track_cfo``
+     - The tracking target below. Run by ``make model-track``, outside ``make test``
+
+Tracking target
+~~~~~~~~~~~~~~~
+
+The requirement is a tracked residual CFO of 150 Hz rms or less at 10 dB SNR.
+``make model-track`` runs the bit-true lane and the twin lane side by side on the same stream
+and fails when the bit-true figure exceeds 150 Hz. The residual of a span is the carrier offset
+of the channel at the centre of its window minus the frequency of the NCO word in force for
+the span. The figure is the rms over every downlink span (by the downlink mask) after the first
+60 slots, which leaves the pull-in out.
+
+.. list-table:: Conditions of ``make model-track``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Carrier
+     - FFT 4,096, 273 RB, one descriptor per downlink slot with four layers of 16QAM, DMRS
+       type 1 at symbols 2 and 11, automatic Wiener set
+   * - Channel
+     - 300 ns rms exponential profile, 100 Hz Doppler, 10 dB per-antenna SNR, 10 ppm sampling
+       offset
+   * - Carrier offset
+     - 2.5 kHz at the start, rising 1 kHz/s, plus a wander of 200 Hz amplitude and 0.5 s period
+   * - TDD
+     - DDDSU, special slot with 10 downlink, 2 guard and 2 uplink symbols. The uplink symbols
+       carry the terminal's own transmission 20 dB above the downlink, 64 vectors late and
+       1.2 kHz off, and the downlink mask registers mark the downlink symbols
+   * - Firmware
+     - ``NCO_FREQ`` 1 kHz above the starting offset, ``TIMING.BACKOFF`` 16,
+       ``pxo_track(enable=1, fll_bw_hz=100, dll_bw_hz=20)`` by the conversions of
+       ``include/pxo_regs.h`` (KP_F 624, KI_F 12,149, KP_T 1,748, KI_T 6,817),
+       ``TRK_CP_THR`` and ``TRK_DLL_TARGET`` at their reset values
+   * - Length
+     - 260 slots (130 ms), the first 60 left out
+
+.. list-table:: Tracked residual CFO, 200 slots after the pull-in
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Loops
+     - Bit-true model
+     - Twin
+     - Target
+   * - FLL 100 Hz and DLL 20 Hz, ``make model-track``
+     - 194.5 Hz rms (missed)
+     - 194.2 Hz rms
+     - 150 Hz rms
+   * - FLL 100 Hz, DLL off, ``make model-track-fll``
+     - 14.9 Hz rms
+     - 14.9 Hz rms
+     - 150 Hz rms
+
+With both loops the target is missed because of the DLL, not the FLL. The DMRS timing error
+that the model forms by the two unit pages keeps the back-off and the centre of the Wiener
+window (about 16 + 166 samples at FFT 4,096, see `Open questions`_), so the DLL retards the
+window at up to one sample per span. It made 287 retards and 195 advances in 260 slots, the
+windows left the cyclic prefix, the CP correlation fell below ``TRK_CP_THR`` and the FLL stopped
+updating about 180 Hz from the carrier. With the DLL off the FLL alone holds the walking carrier
+within 14.9 Hz rms and 56.6 Hz at worst. That run lets the 10 ppm offset move the symbols by
+about 160 samples in 130 ms, which the CP correlation tolerates but the back end does not, so
+it is no measure of the data path. The DMRS frequency estimate of the records (residual_cfo)
+scattered by 147.6 Hz rms around a residual of 14.9 Hz rms in that run, mostly from the
+Doppler between the two occasions.
+
+The bit-true model and the twin gave the same figures to 0.3 Hz, so the fixed-point arithmetic
+of the loops costs nothing measurable here.
+
+Tracked case
+~~~~~~~~~~~~
+
+``dv/model/track_cases.py`` makes case directories in the format above from a closed loop:
+the waveform of ``generate``, the ``track`` command before the pushes, the bit-true lane with
+every slot kept, the back-end model on its REB contents and slip grid, and completion records
+whose ``residual_cfo`` and ``timing_error`` are the statistics in force at the record's slot
+start. ``e2e_track`` has six slots of two layers of 64QAM at FFT 512 with 300 ns, 100 Hz
+Doppler, 25 dB, 10 ppm and a carrier of 1.5 kHz walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the
+FLL at 200 Hz and the DLL at 20 Hz without integral gain. KI_T is zero because the slot that
+samples a changing drift depends on the back-end latency (see :doc:`units/pxo_trk`), and with
+R_T at zero the drift stays zero. ``make case-track`` writes the case and ``make top-track``
+replays it on ``pxo_top``, comparing every LLR, record and interface dump. The RTL does not
+have the loops yet, so ``top_e2e_track`` is not in ``make test`` and has not been run.
+
 Open questions
 --------------
 
@@ -934,8 +1081,19 @@ These points of the specification are not settled, and the tests avoid depending
   one is a slot of its own. The model treats every dispatched descriptor as a processed slot,
   so the second descriptor uses the choice of the first. ``top_e2e_bwp`` has two descriptors in
   one slot and depends on this.
-- The ``chest_trk_meas`` output and the ``SEL_*`` status registers are not modelled, because no
-  case reads them.
+- The ``SEL_*`` status registers are not modelled, because no case reads them. Of
+  ``chest_trk_meas`` the tracking model forms only the fields that ``pxo_trk`` uses.
+- ``pxo_chest`` takes the lag correlation ``corr`` of an occasion from the beat values z,
+  before its derotation, while :doc:`units/pxo_trk` forms the DMRS timing error as if the
+  derotation by the back-off and the centre word had been applied (it adds back Z N / 2^20 and
+  says that the back-off drops out). Taken as written, e_T is the channel's delay plus
+  ``BACKOFF`` plus Z N / 2^20 samples, 36.7 samples too much at FFT 512 with ``BACKOFF`` 16
+  (``model_track_dmrs``) and about 182 at FFT 4,096, beyond the range of ``TRK_DLL_TARGET``.
+  The model follows both pages as written. ``model_track_dmrs`` fails and the tracking target
+  is missed with the DLL on until this is settled.
+- The tracking page does not say what a second measurement of the same slot does to its
+  entry (two descriptors in one slot). The tracking model measures one descriptor per slot,
+  and no tracked case has two.
 
 Search unit testbenches
 -----------------------

@@ -14,7 +14,14 @@ TRACK_TIMEOUT ?= 5400
 .PHONY: test-model_track_cfo model-track
 test-model_track_cfo: $(VENV_STAMP) | $(RESULTS)
 	@echo "run model_track_cfo: dv/model/tests/track_cfo.py"
-	@mkdir -p $(BUILD)/model_track_cfo
 	@dv/scripts/run_test model_track_cfo $(TRACK_TIMEOUT) $(RESULTS) -- \
 	  $(PYTHON) dv/model/tests/track_cfo.py
 model-track: test-model_track_cfo
+
+# The same run with the DLL off, to separate the FLL from the timing loop
+.PHONY: test-model_track_cfo_fll model-track-fll
+test-model_track_cfo_fll: $(VENV_STAMP) | $(RESULTS)
+	@echo "run model_track_cfo_fll: dv/model/tests/track_cfo.py --dll-bw 0"
+	@dv/scripts/run_test model_track_cfo_fll $(TRACK_TIMEOUT) $(RESULTS) -- \
+	  $(PYTHON) dv/model/tests/track_cfo.py --dll-bw 0 --name model_track_cfo_fll
+model-track-fll: test-model_track_cfo_fll

@@ -12,4 +12,6 @@ Modules:
   case      scenario commands, descriptors, case directories
   cases     the front-end case types of make_case.py
   search    pxo_pss, pxo_sss and the acquisition loads of pxo_trk, and their twin
+  trk       the tracking loops of pxo_trk and their twin
+  track     the closed loop: ingress and framer run span by span under a loop model
 """

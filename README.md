@@ -48,7 +48,8 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   SSB indices, accumulation over bursts, the search sequence and its registers, and the
   acquisition loads of the NCO and the grid.
 
-The tracking loops are not built, and no top-level test runs a search yet. The
+The tracking loops are not built in the RTL (their bit-true model is), and no top-level test
+runs a search yet. The
 [known issues](doc/known_issues.rst) list them with every failing test, missed target and open
 review finding.
 
@@ -99,10 +100,13 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz (bit-true model) | 99% or more | 100% on AWGN, 84.5% on 300 ns rms with 100 Hz Doppler (missed) | `make model-search` |
+| Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 194.5 Hz rms, twin 194.2 Hz (missed, the DLL leaves the cyclic prefix) | `make model-track` |
+| Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | at least +357 ps on seven units, -216 ps on `pxo_chest`, no result yet for `pxo_mmse`, the search units and the whole design | `make synth-<unit>`, `make synth` |
 
 The EVM, SINR and search figures are measured on the bit-true model. The end-to-end tests of
 `make test` match that model bit for bit on every LLR and completion record of their slots,
 except the three listed in the known issues. No top-level test compares a search with the model
-yet. The INTERP latency, the tracking target and the timing of the whole design have not been
-measured. The known-issues list gives the reasons.
+yet. The tracking figures are measured on the bit-true model only, because the RTL has no loops
+yet. The INTERP latency and the timing of the whole design have not been measured. The
+known-issues list gives the reasons.
