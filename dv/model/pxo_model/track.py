@@ -1,11 +1,6 @@
-"""Closed tracking loop over the bit-true front end and the DMRS measurements.
+"""Front end under a tracking loop, span by span."""
 
-The ingress and the framer run here vector range by vector range and symbol by symbol, so
-that the NCO loads and window slips of pxo_trk take effect at the vectors that the loop
-names, as the hardware applies them.
-"""
-
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 

@@ -1,11 +1,4 @@
-"""Bit-true model of the tracking loops of pxo_trk and their double-precision twin.
-
-``TrkModel`` follows the span reports of the framer: the CP correlation of every span, the
-frequency loop and its NCO loads two spans ahead, the DMRS estimates of each demodulated slot
-applied at symbol 13 of the next slot, the timing loop with its slips and drift, and the slot
-figures of the completion record. ``TrkTwin`` keeps the structure and drops the rounding,
-the saturation and the CORDIC.
-"""
+"""Bit-true model of the tracking loops of pxo_trk and their double-precision twin."""
 
 import math
 from dataclasses import dataclass

@@ -114,11 +114,7 @@ def closed_run(dll_bw, channel, slots, nco_error_hz, seed, estimates=None, fll_b
     nco = nco_word(channel.cfo_hz + nco_error_hz, N_FFT)
     regs = TrkRegs.from_bandwidths(fll_bw, dll_bw)
 
-    def desc_of(abs_slot):
-        copy = band(abs_slot)
-        return copy
-
-    models = [TrkModel(regs, N_FFT, 16, nco, desc_of), TrkTwin(regs, N_FFT, 16, nco, desc_of)]
+    models = [TrkModel(regs, N_FFT, 16, nco, band), TrkTwin(regs, N_FFT, 16, nco, band)]
     if estimates is not None:
         for model in models:
             model.estimates = estimates
