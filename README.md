@@ -14,7 +14,7 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
                 gain, NCO     |    window,      512..4096,  two slots  |                pxo_mmse
                               |    f0 phase     BFP                    |                    | weights
                               |                                        +-----------------> pxo_eq --> 128-bit AXIS LLRs
-                              +--> pxo_pss --> pxo_sss (SSB REs from pxo_reb) --> pxo_trk: NCO and grid loads
+                              +--> pxo_pss --> pxo_sss (SSB REs from pxo_reb) --> pxo_trk: NCO, grid, slips
  APB4 <--> pxo_ctl: registers, windows, 16-entry queue, in-flight table, records --> AXI4, irq
 ```
 
@@ -47,9 +47,13 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   adaptive threshold. SSS detection over 336 hypotheses on the PSS channel, PBCH DMRS over 8
   SSB indices, accumulation over bursts, the search sequence and its registers, and the
   acquisition loads of the NCO and the grid.
+- Tracking loops: CP correlation on every symbol gated by a downlink mask and a normalized
+  threshold, a second-order FLL that owns the NCO word, DMRS timing and frequency estimates per
+  slot, and a second-order DLL that requests one-sample slips and supplies the drift. Every
+  update names the vector it applies from, and the record carries the residual CFO and timing
+  error.
 
-The tracking loops are not built in the RTL (their bit-true model is), and no top-level test
-runs a search yet. The
+No top-level test runs a search or the tracking loops yet. The
 [known issues](doc/known_issues.rst) list them with every failing test, missed target and open
 review finding.
 
@@ -107,6 +111,6 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 The EVM, SINR and search figures are measured on the bit-true model. The end-to-end tests of
 `make test` match that model bit for bit on every LLR and completion record of their slots,
 except the three listed in the known issues. No top-level test compares a search with the model
-yet. The tracking figures are measured on the bit-true model only, because the RTL has no loops
-yet. The INTERP latency and the timing of the whole design have not been measured. The
+yet. The tracking figures are measured on the bit-true model only, and no top-level test
+compares the loops with it yet. The INTERP latency and the timing of the whole design have not been measured. The
 known-issues list gives the reasons.
