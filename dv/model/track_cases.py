@@ -27,8 +27,7 @@ class TrackCase:
     """Parameters of one tracked case.
 
     nco_error_hz: NCO_FREQ against the carrier offset at the first sample. regs: the
-    tracking window. The DLL must run without its integral gain, because the slot that
-    samples a changing drift depends on the back-end latency.
+    tracking window.
     """
 
     name: str
@@ -62,8 +61,6 @@ def build(params, seed, progress=print):
     n_fft = params.n_fft
     n_rb = CARRIER_RBS[n_fft]
     regs = params.regs
-    if regs.dll_en and regs.ki_t:
-        raise ValueError("a replayed case needs KI_T = 0 while the DLL runs")
     f0_phase = f0_phase_word(3.5e9, n_fft)
     descs = []
     tag = 0x40
@@ -124,19 +121,23 @@ def build(params, seed, progress=print):
                      for span in lane.spans]
     for entry in trk.log:
         if entry["sym"] == 13:
-            progress("track: slot %d, NCO %.1f Hz against %.1f Hz, tau %+.3f, statistics %s"
+            progress("track: slot %d, NCO %.1f Hz against %.1f Hz, tau %+.3f, drift %d, "
+                     "statistics %s"
                      % (entry["abs_slot"], trk.nco_hz(entry["word"], sample_rate(n_fft)),
                         float(channel.carrier_offset_hz(entry["start"] / sample_rate(n_fft))),
-                        entry["tau"] / 2 ** 24, entry["stats"]))
+                        entry["tau"] / 2 ** 24, entry["drift"], entry["stats"]))
     slips = [(s["abs_slot"], s["sym"], s["slip"]) for s in lane.spans if s["slip"]]
     progress("track: %d FLL loads, slips %s" % (len(trk.loads), slips))
-    back = run_back(scenario, front, progress=progress)
-
-    # Records carry the figures in force at their slot start, those of slot k - 2
+    # A slot's drift and record figures are those in force at its dispatch, set at symbol 13
+    # of the slot before
     stats_at = {}
+    drift_at = {}
     for entry in trk.log:
         if entry["sym"] == 13:
             stats_at[(entry["abs_slot"] + 1) % 20480] = entry["stats"]
+            drift_at[(entry["abs_slot"] + 1) % 20480] = entry["drift"]
+    back = run_back(scenario, front, progress=progress,
+                    drift_of=lambda desc: drift_at.get(desc.abs_slot, 0))
     lines = []
     for line in back.record_lines:
         fields = line.split()
@@ -160,10 +161,8 @@ def _tracked():
     channel = Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=25.0, sco_ppm=10.0,
                       cfo_hz=1500.0, cfo_rate_hz_s=2000.0)
     regs = TrkRegs.from_bandwidths(200.0, 20.0)
-    regs.ki_t = 0
     return TrackCase(name="e2e_track", slots=[pdsch(0, n_rb, layers=2, qam=2, prg_size=2)] * 6,
-                     channel=channel, regs=regs,
-                     notes=["two layers of 64QAM, FLL 200 Hz, DLL 20 Hz without integral gain"])
+                     channel=channel, regs=regs, notes=["two layers of 64QAM, FLL 200 Hz, DLL 20 Hz"])
 
 
 CASE_TYPES = {

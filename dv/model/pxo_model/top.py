@@ -184,7 +184,8 @@ def desc_key(desc):
     return tuple(words)
 
 
-def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False, dumps=True):
+def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False, dumps=True,
+             drift_of=None):
     """Back end of a case. ``front`` is the FrontResult of the same scenario and waveform.
 
     ``chest`` gives the channel sets of a descriptor, by default a fresh bit-true
@@ -193,7 +194,8 @@ def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False
     aside), REB contents and channel-estimator state (the set that the automatic choice
     carries) equal those of an earlier slot takes that slot's channel sets, weights, LLRs and
     estimator state instead of computing them again, which is exact because the results
-    depend on nothing else. dumps: keep the channel and weight dumps."""
+    depend on nothing else. dumps: keep the channel and weight dumps. drift_of: the drift of
+    a dispatched descriptor when the timing loop supplies it, in place of ``DRIFT``."""
     if chest is None:
         from .chest import ModelChest
         chest = ModelChest()
@@ -250,8 +252,9 @@ def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False
             channel = chest(desc, idx, context)
             layers = min(max(desc.layers, 1), 4)
             weights = [solve_group(sets, layers, regs["noise_floor"]) for sets in channel]
+            drift = regs["drift"] if drift_of is None else drift_of(desc)
             eq = equalize_slot(desc, re, im, exponent, sat_count, weights, fft_code, front.n_rb,
-                               regs["drift"], regs["llr_scale"])
+                               drift, regs["llr_scale"])
             if reuse:
                 choices = getattr(chest, "choices", None)
                 computed.append(dict(words=desc_key(desc), arrays=arrays, channel=channel,
