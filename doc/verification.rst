@@ -1050,15 +1050,16 @@ Tracked case
 
 ``dv/model/track_cases.py`` makes case directories in the format above from a closed loop:
 the waveform of ``generate``, the ``track`` command before the pushes, the bit-true lane with
-every slot kept, the back-end model on its REB contents and slip grid, and completion records
-whose ``residual_cfo`` and ``timing_error`` are the statistics in force at the record's slot
-start. ``e2e_track`` has six slots of two layers of 64QAM at FFT 512 with 300 ns, 100 Hz
-Doppler, 25 dB, 10 ppm and a carrier of 1.5 kHz walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the
-FLL at 200 Hz and the DLL at 20 Hz without integral gain. KI_T is zero because the slot that
-samples a changing drift depends on the back-end latency (see :doc:`units/pxo_trk`), and with
-R_T at zero the drift stays zero. ``make case-track`` writes the case and ``make top-track``
-replays it on ``pxo_top``, comparing every LLR, record and interface dump. The RTL does not
-have the loops yet, so ``top_e2e_track`` is not in ``make test`` and has not been run.
+every slot kept, the back-end model on its REB contents and slip grid, and for every slot the
+drift and the record figures (``residual_cfo``, ``timing_error``) in force at its dispatch, that
+is those set at the report of symbol 13 of the slot before. ``e2e_track`` has six slots of two
+layers of 64QAM at FFT 512 with 300 ns, 100 Hz Doppler, 25 dB, 10 ppm and a carrier of 1.5 kHz
+walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the FLL at 200 Hz and the DLL at 20 Hz. On seed 431
+the loop retards the window five times, at symbol 1 of slots 40 to 43 and at symbol 2 of slot
+43, a DMRS symbol.
+``make case-track`` writes the case and ``make top-track`` replays it on ``pxo_top``, comparing
+every LLR, record and interface dump. ``top_e2e_track`` is not in ``make test``, because main
+has no tracking loops yet.
 
 Open questions
 --------------
