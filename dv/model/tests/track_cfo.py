@@ -112,15 +112,15 @@ def main():
                   "%.1f Hz rms, over %d slots" % (name, np.mean(timing), np.sqrt(np.mean(np.square(timing))),
                                                   np.mean(cfo), np.sqrt(np.mean(np.square(cfo))), len(timing)))
 
-    # Residual per downlink span after the settling slots
+    # Residual per downlink span after the settling slots, at the centre of its window
     figures = {}
-    for name, model in models.items():
+    for (name, model), lane in zip(models.items(), lanes):
         residual = []
-        for entry in model.log:
-            if entry["abs_slot"] < args.settle or not regs.downlink(entry["abs_slot"], entry["sym"]):
+        for span in lane.spans:
+            if span["abs_slot"] < args.settle or not regs.downlink(span["abs_slot"], span["sym"]):
                 continue
-            middle = entry["start"] + n_fft // 2
-            residual.append(float(stream.true_offset_hz(middle)) - model.nco_hz(entry["word"], fs))
+            middle = span["window"] + n_fft // 2
+            residual.append(float(stream.true_offset_hz(middle)) - model.nco_hz(span["word"], fs))
         residual = np.array(residual)
         figures[name] = residual
         slips = [e["slip"] for e in model.log if e["slip"]]
