@@ -1036,7 +1036,7 @@ window (about 16 + 166 samples at FFT 4,096, see `Open questions`_), so the DLL 
 window at up to one sample per span. It made 287 retards and 195 advances in 260 slots, the
 windows left the cyclic prefix, the CP correlation fell below ``TRK_CP_THR`` and the FLL stopped
 updating about 180 Hz from the carrier. With the DLL off the FLL alone holds the walking carrier
-within 14.9 Hz rms and 56.6 Hz at worst. That run lets the 10 ppm offset move the symbols by
+within 14.9 Hz rms and 56.7 Hz at worst. That run lets the 10 ppm offset move the symbols by
 about 160 samples in 130 ms, which the CP correlation tolerates but the back end does not, so
 it is no measure of the data path. The DMRS frequency estimate of the records (residual_cfo)
 scattered by 147.6 Hz rms around a residual of 14.9 Hz rms in that run, mostly from the

@@ -9,7 +9,7 @@ TESTS += model_track_dmrs
 $(eval $(call pxo_py_test,model_track_dmrs,dv/model/tests/test_track_dmrs.py,))
 
 # Tracked residual CFO over 260 slots at FFT 4,096, bit-true and twin, outside make test.
-# The run takes about half an hour, so it has a limit of its own.
+# The run took 17 minutes on a loaded machine, so it has a limit of its own.
 TRACK_TIMEOUT ?= 5400
 .PHONY: test-model_track_cfo model-track
 test-model_track_cfo: $(VENV_STAMP) | $(RESULTS)
