@@ -9,10 +9,11 @@ also listed in ``dv/tests/known_failures.list``.
 Features not built
 ------------------
 
-- No top-level test runs the tracking loops. The loops of ``pxo_trk`` are built and checked by
-  ``trk_unit`` against a script written from the unit page, and every top-level test runs with
-  ``TRK_CTRL`` clear. The bit-true model of the loops and the tracked case ``top_e2e_track``
-  (``make top-track``, outside ``make test``) exist, but the case has not been run on the RTL.
+- No top-level test in ``make test`` runs the tracking loops, and every one runs with
+  ``TRK_CTRL`` clear. The loops of ``pxo_trk`` are checked by ``trk_unit`` against a script
+  written from the unit page, and the tracked case ``top_e2e_track`` (``make top-track``)
+  matches the bit-true model of the loops on six slots, but it stays outside ``make test`` until
+  main has the loops.
 - The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
   with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
   refine the frequency between bursts.
@@ -181,11 +182,3 @@ Failing tests
   counts that sample as accepted, so the lead in accepted samples is 41 and 25 discards follow.
   A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
   which points at the test's measure of the lead. The testbench has not been changed yet.
-- ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
-  the first channel set of their second in-flight entry (``chest_mmse`` lines 577, 577 and
-  3,673), where the coefficient set of the automatic choice differs. Each has a slot with two
-  or three descriptors, or a change of time mode and layer count from slot to slot, and the
-  channel-estimation page does not say which descriptor's measurement a later descriptor takes
-  its set from (review finding B8). The model treats every descriptor as a processed slot. The
-  other end-to-end cases, ``top_e2e_pdsch2`` among them, match the model on every LLR, record
-  and interface line.

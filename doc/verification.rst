@@ -1058,8 +1058,10 @@ walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the FLL at 200 Hz and the DLL at 20
 the loop retards the window five times, at symbol 1 of slots 40 to 43 and at symbol 2 of slot
 43, a DMRS symbol.
 ``make case-track`` writes the case and ``make top-track`` replays it on ``pxo_top``, comparing
-every LLR, record and interface dump. ``top_e2e_track`` is not in ``make test``, because main
-has no tracking loops yet.
+every LLR, record and interface dump. On the RTL of the tracking loops it passed: all six
+slots and records and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the RTL
+follows the model's NCO loads, slips, drift and record figures. ``top_e2e_track`` is not in
+``make test``, because main has no tracking loops yet.
 
 Open questions
 --------------
@@ -1081,7 +1083,8 @@ These points of the specification are not settled, and the tests avoid depending
   unit processed". When two descriptors share a slot, the page does not say whether the second
   one is a slot of its own. The model treats every dispatched descriptor as a processed slot,
   so the second descriptor uses the choice of the first. ``top_e2e_bwp`` has two descriptors in
-  one slot and depends on this.
+  one slot and depends on this. It matches the RTL since the model takes the reset value of
+  ``SEL_SNR_THR`` (0x000E141D) from the interface page.
 - The ``SEL_*`` status registers are not modelled, because no case reads them. Of
   ``chest_trk_meas`` the tracking model forms only the fields that ``pxo_trk`` uses.
 - ``pxo_chest`` takes the lag correlation ``corr`` of an occasion from the beat values z,

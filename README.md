@@ -108,9 +108,10 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | at least +357 ps on seven units, -216 ps on `pxo_chest`, no result yet for `pxo_mmse`, the search units and the whole design | `make synth-<unit>`, `make synth` |
 
-The EVM, SINR and search figures are measured on the bit-true model. The end-to-end tests of
-`make test` match that model bit for bit on every LLR and completion record of their slots,
-except the three listed in the known issues. No top-level test compares a search with the model
-yet. The tracking figures are measured on the bit-true model only, and no top-level test
-compares the loops with it yet. The INTERP latency and the timing of the whole design have not been measured. The
-known-issues list gives the reasons.
+The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
+tests of `make test` match that model bit for bit on every LLR and completion record of their
+slots. The tracked case `top_e2e_track` (`make top-track`, six slots with a walking carrier,
+10 ppm, FLL loads, DLL slips and the loop's drift) matches it too, but is not in `make test`
+until main has the tracking loops. No top-level test compares a search with the model yet. The
+INTERP latency and the timing of the whole design have not been measured. The known-issues list
+gives the reasons.
