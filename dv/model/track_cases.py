@@ -117,8 +117,8 @@ def build(params, seed, progress=print):
               progress=lambda done, entry: progress("track: slot %d of %d through the loop"
                                                     % (done, len(descs))))
     front = FrontResult(n_fft=n_fft, n_rb=n_rb, reb=[lane.store], setups=setups)
-    front.symbols = [FrontSymbol(segment=0, fram=SimpleNamespace(**span), fft=None)
-                     for span in lane.spans]
+    front.symbols = [FrontSymbol(segment=0, fram=SimpleNamespace(**span), fft=out)
+                     for span, out in zip(lane.spans, lane.ffts)]
     for entry in trk.log:
         if entry["sym"] == 13:
             progress("track: slot %d, NCO %.1f Hz against %.1f Hz, tau %+.3f, drift %d, "
@@ -149,8 +149,8 @@ def build(params, seed, progress=print):
             words[4] = (stats["residual_cfo"] & 0xFFFF) | (stats["timing_error"] & 0xFFFF) << 16
         lines.append(record_line(words, flag=fields[0]))
     case = Case(scenario=scenario, re=wave.re, im=wave.im, expect_llr=back.llr_lines,
-                expect_records=lines, expect_chest_mmse=back.chest_lines,
-                expect_wset=back.wset_lines)
+                expect_records=lines, expect_fft_reb=front.fft_reb_lines(),
+                expect_chest_mmse=back.chest_lines, expect_wset=back.wset_lines)
     return case, dict(wave=wave, back=back, trk=trk, lane=lane)
 
 

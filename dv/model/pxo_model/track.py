@@ -235,7 +235,8 @@ class Lane:
 
     ``trk`` is asked for the slip of every span before the span starts, is shown every span
     once its vectors are in, and every finished slot. It answers with NCO loads as
-    (vector, word) pairs. Only the last slot's REB contents are held unless ``keep_slots``.
+    (vector, word) pairs. Only the last slot's REB contents are held unless ``keep_slots``,
+    which also keeps every FFT result.
     """
 
     def __init__(self, setup, trk, exact=True, keep_slots=False):
@@ -254,6 +255,7 @@ class Lane:
         self.pending = None
         self.spans = []
         self.keep_slots = keep_slots
+        self.ffts = []
 
     def need(self):
         """Vectors the next span needs in the buffer."""
@@ -283,6 +285,8 @@ class Lane:
             out = fft_symbol(x_re, x_im, peak, energy)
             self.store.write(entry["abs_slot"], entry["sym"], out.exponent, out.sat_count,
                              out.bins_re, out.bins_im)
+            if self.keep_slots:
+                self.ffts.append(out)
         else:
             x = self.fram.window(entry, self.buffer)
             index = subcarrier_bins(setup.n_fft, setup.n_rb)
