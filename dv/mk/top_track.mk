@@ -17,11 +17,14 @@ $(call pxo_top_case,$(1),$(3),$(BUILD)/$(1)/case)
 test-$(1): $(BUILD)/$(1)/case/.made
 endef
 
-# Six slots with a walking carrier and 10 ppm, FLL and DLL on. Not in make test until the
-# RTL has the loops: make case-track writes the case, make top-track replays it.
+# Six slots with a walking carrier and 10 ppm, and eight slots of a TDD pattern with uplink
+# self-interference, FLL and DLL on. Not in make test until main has the loops: make
+# case-track writes the cases, make top-track replays them.
+TOP_TRACK := top_e2e_track top_e2e_track_tdd
 $(eval $(call pxo_track_case,top_e2e_track,e2e_track,431))
-TESTS := $(filter-out top_e2e_track,$(TESTS))
+$(eval $(call pxo_track_case,top_e2e_track_tdd,e2e_track_tdd,432))
+TESTS := $(filter-out $(TOP_TRACK),$(TESTS))
 
 .PHONY: case-track top-track
-case-track: $(BUILD)/top_e2e_track/case/.made
-top-track: test-top_e2e_track
+case-track: $(foreach t,$(TOP_TRACK),$(BUILD)/$(t)/case/.made)
+top-track: $(addprefix test-,$(TOP_TRACK))

@@ -19,15 +19,16 @@ from pxo_model.records import STATUS_LATE, descriptor_errors, record_line  # noq
 from pxo_model.top import run_back  # noqa: E402
 from pxo_model.track import Lane, TrackSetup, run_lanes  # noqa: E402
 from pxo_model.trk import TrkModel, TrkRegs  # noqa: E402
-from pxo_model.wavegen import Channel, WaveConfig, generate  # noqa: E402
+from pxo_model.wavegen import Channel, Tdd, WaveConfig, generate  # noqa: E402
 
 
 @dataclass
 class TrackCase:
     """Parameters of one tracked case.
 
-    nco_error_hz: NCO_FREQ against the carrier offset at the first sample. regs: the
-    tracking window.
+    slots: one descriptor template per slot, or None for a slot without one. nco_error_hz:
+    NCO_FREQ against the carrier offset at the first sample. regs: the tracking window.
+    tdd: optional TDD pattern of the waveform.
     """
 
     name: str
@@ -40,6 +41,7 @@ class TrackCase:
     channel: Channel = None
     nco_error_hz: float = 400.0
     regs: TrkRegs = None
+    tdd: Tdd = None
     notes: list = field(default_factory=list)
 
 
@@ -63,8 +65,12 @@ def build(params, seed, progress=print):
     regs = params.regs
     f0_phase = f0_phase_word(3.5e9, n_fft)
     descs = []
+    on_air = []
     tag = 0x40
     for k, template in enumerate(params.slots):
+        if template is None:
+            on_air.append([])
+            continue
         desc = copy.deepcopy(template)
         desc.abs_slot = (params.first_slot + k) % 20480
         desc.tag = tag
@@ -74,9 +80,10 @@ def build(params, seed, progress=print):
             raise ValueError("descriptor for slot %d breaks the checks: %s"
                              % (desc.abs_slot, ", ".join(errors)))
         descs.append(desc)
+        on_air.append([desc])
     wave = generate(WaveConfig(n_fft=n_fft, n_rb=n_rb, first_slot=params.first_slot,
-                               slots=[[d] for d in descs], f0_phase=f0_phase,
-                               lead=params.grid_offset, tail=2 * n_fft, channel=params.channel,
+                               slots=on_air, f0_phase=f0_phase, lead=params.grid_offset,
+                               tail=2 * n_fft, channel=params.channel, tdd=params.tdd,
                                seed=seed), progress=progress)
     nco = nco_word(params.channel.cfo_hz + params.nco_error_hz, n_fft)
 
@@ -84,8 +91,8 @@ def build(params, seed, progress=print):
     scenario = Scenario()
     scenario.note("Tracked case %s, seed %d" % (params.name, seed))
     channel = params.channel
-    scenario.note("FFT %d, %d RB, first slot %d, %d slots, back-off %d"
-                  % (n_fft, n_rb, params.first_slot, len(descs), params.backoff))
+    scenario.note("FFT %d, %d RB, first slot %d, %d slots, %d descriptors, back-off %d"
+                  % (n_fft, n_rb, params.first_slot, len(params.slots), len(descs), params.backoff))
     scenario.note("channel rms delay %.1f ns, Doppler %g Hz, SCO %g ppm, SNR %s dB, carrier %g Hz "
                   "walking %g Hz/s, NCO_FREQ %g Hz off"
                   % (wave.rms_delay_ns, channel.doppler_hz, channel.sco_ppm,
@@ -113,9 +120,9 @@ def build(params, seed, progress=print):
     lane = Lane(TrackSetup(n_fft=n_fft, n_rb=n_rb, grid_offset=params.grid_offset,
                            backoff=params.backoff, f0_phase=f0_phase, abs_slot=params.first_slot,
                            ingress=setup.ingress_initial), trk, keep_slots=True)
-    run_lanes(ArrayStream(wave.re, wave.im), [lane], len(descs),
+    run_lanes(ArrayStream(wave.re, wave.im), [lane], len(params.slots),
               progress=lambda done, entry: progress("track: slot %d of %d through the loop"
-                                                    % (done, len(descs))))
+                                                    % (done, len(params.slots))))
     front = FrontResult(n_fft=n_fft, n_rb=n_rb, reb=[lane.store], setups=setups)
     front.symbols = [FrontSymbol(segment=0, fram=SimpleNamespace(**span), fft=out)
                      for span, out in zip(lane.spans, lane.ffts)]
@@ -165,8 +172,28 @@ def _tracked():
                      channel=channel, regs=regs, notes=["two layers of 64QAM, FLL 200 Hz, DLL 20 Hz"])
 
 
+def _tracked_tdd():
+    n_rb = CARRIER_RBS[512]
+    channel = Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=20.0, sco_ppm=10.0,
+                      cfo_hz=-2500.0, cfo_rate_hz_s=-3000.0)
+    tdd = Tdd(pattern="DDSU", special_dl=10, special_ul=2, uplink="self", uplink_db=15.0,
+              uplink_delay=8, uplink_cfo_hz=900.0)
+    slots = 40
+    masks = dict(dl_slots=sum(1 << j for j in range(20) if j % 4 < 2),
+                 dl_special=sum(1 << j for j in range(20) if j % 4 == 2), dl_syms=(1 << 10) - 1)
+    regs = TrkRegs.from_bandwidths(200.0, 20.0, **masks)
+    templates = [pdsch(0, n_rb, layers=1, qam=1, prg_size=2) if (slots + k) % 4 < 2 else None
+                 for k in range(8)]
+    return TrackCase(name="e2e_track_tdd", first_slot=slots, slots=templates, channel=channel,
+                     regs=regs, tdd=tdd, nco_error_hz=-500.0,
+                     notes=["TDD DDSU, special slot 10 downlink and 2 uplink symbols, the "
+                            "terminal's own uplink 15 dB above the downlink",
+                            "one layer of 16QAM in the downlink slots, FLL 200 Hz, DLL 20 Hz"])
+
+
 CASE_TYPES = {
     "e2e_track": _tracked,
+    "e2e_track_tdd": _tracked_tdd,
 }
 
 
