@@ -1057,10 +1057,16 @@ layers of 64QAM at FFT 512 with 300 ns, 100 Hz Doppler, 25 dB, 10 ppm and a carr
 walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the FLL at 200 Hz and the DLL at 20 Hz. On seed 431
 the loop retards the window five times, at symbol 1 of slots 40 to 43 and at symbol 2 of slot
 43, a DMRS symbol.
-``make case-track`` writes the case and ``make top-track`` replays it on ``pxo_top``, comparing
-every LLR, record and interface dump. On the RTL of the tracking loops it passed: all six
-slots and records and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the RTL
-follows the model's NCO loads, slips, drift and record figures. ``top_e2e_track`` is not in
+``e2e_track_tdd`` has eight slots of the pattern DDSU from slot 40 (special slot with 10
+downlink and 2 uplink symbols), one layer of 16QAM in the downlink slots only, the terminal's
+own uplink 15 dB above the downlink, 8 vectors late and 900 Hz off, the downlink mask written
+to match, 20 dB, 10 ppm and a carrier of -2.5 kHz walking at -3 kHz/s, so the FLL holds on
+the guard and uplink symbols and the estimates skip the slots without a descriptor.
+
+``make case-track`` writes both cases and ``make top-track`` replays them on ``pxo_top``,
+comparing every LLR, record and interface dump. On the RTL of the tracking loops both passed:
+every slot and record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the
+RTL follows the model's NCO loads, slips, holds, drift and record figures. The cases are not in
 ``make test``, because main has no tracking loops yet.
 
 Open questions
