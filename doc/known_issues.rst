@@ -45,6 +45,11 @@ Features not built
   ``trk_unit`` against a script written from the unit page, but the bit-true model has no
   tracking yet, and every top-level test runs with ``TRK_CTRL`` clear. The tracking target
   (150 Hz rms residual CFO at 10 dB) is not measured.
+- No top-level test in ``make test`` runs the tracking loops, and every one runs with
+  ``TRK_CTRL`` clear. The loops of ``pxo_trk`` are checked by ``trk_unit`` against a script
+  written from the unit page, and the tracked cases ``top_e2e_track`` and ``top_e2e_track_tdd``
+  (``make top-track``) match the bit-true model of the loops, but they stay outside
+  ``make test`` until main has the loops.
 - The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
   with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
   refine the frequency between bursts.
@@ -96,6 +101,18 @@ Missed targets and unmeasured figures
   failures examined. All nine failures are found with ``SRCH_THR`` at 0x0900, whose
   false-alarm rate is not measured. ``model_search_rate`` fails on this and is outside
   ``make test``.
+  the 300 ns rms, 100 Hz Doppler channel: 169 of 200 on the bit-true model and on its twin
+  (``make model-search``, run as two halves of 100 with the same seeds). AWGN gives 200 of 200.
+  Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
+  keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
+  outside ``make test``.
+- The tracking target (150 Hz rms residual CFO at 10 dB) is missed on the bit-true model with
+  the loops of ``pxo_track(enable=1, fll_bw_hz=100, dll_bw_hz=20)``: 194.5 Hz rms (twin
+  194.2 Hz) over 200 slots at FFT 4,096 with a walking carrier, 300 ns, 100 Hz Doppler, 10 ppm
+  and a TDD pattern (``make model-track``). The DLL runs away on the DMRS timing error below and
+  takes the windows out of the cyclic prefix, after which the FLL stops. With the DLL off the
+  FLL holds 14.9 Hz rms (``make model-track-fll``). ``model_track_cfo`` fails on this and is
+  outside ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -162,6 +179,16 @@ Weaknesses
   while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
   up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
   block back by the known back-off or correlate neighbouring DMRS differentially.
+- The DMRS timing error of ``pxo_trk`` uses the lag correlation of ``pxo_chest``, which that
+  page takes before its derotation, while the tracking page assumes the derotated values. Taken
+  as written, e_T exceeds the channel's delay by ``BACKOFF`` plus the centre of the Wiener
+  window (36.7 samples at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), more than
+  ``TRK_DLL_TARGET`` can take back at FFT 4,096, so the DLL moves the window out of the cyclic
+  prefix. The statistics' ``timing_error`` carries the same offset. This is an open question
+  of the two pages (see :doc:`verification`).
+- The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
+  slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
+  14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
 - A search started while ``TRK_CTRL.FLL_EN`` is set can meet a pending FLL load, and the
   ingress then ignores the search-start load. Firmware must clear ``FLL_EN`` two symbols before
   a search. Nothing enforces it.
@@ -223,6 +250,10 @@ Weaknesses
 
 Failing tests
 -------------
+
+- ``model_track_dmrs`` fails on the DMRS timing error above: 41.74 samples for a tap 5 samples
+  after the cyclic prefix at FFT 512 with ``BACKOFF`` 16, for both DMRS types, in the bit-true
+  model and the twin alike. Its frequency checks pass before it.
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
