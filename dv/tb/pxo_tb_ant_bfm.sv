@@ -187,17 +187,21 @@ module pxo_tb_ant_bfm
     end
     tvalid <= pending;
 
-    // Record how far the other ports ran ahead of a held port, counting offered samples
+    // Track how far the other ports run ahead of a held port, in accepted samples
+    // An offered sample counts only once its handshake is seen, because sample n is the n-th
+    // accepted transfer, so the largest lead is taken on every edge of the hold and catch-up.
     for (int p = 0; p < N_ANT; p++) begin
-      if (catch_up[p] && hold_left[p] == 0 && !lag_taken[p]) begin
-        hold_lag[p] = 0;
+      if (hold_left[p] != 0 || catch_up[p]) begin
+        if (!lag_taken[p]) begin
+          hold_lag[p] = 0;
+        end
         for (int q = 0; q < N_ANT; q++) begin
-          if (sent[q] + pending[q] - sent[p] - pending[p] > hold_lag[p]) begin
-            hold_lag[p] = sent[q] + pending[q] - sent[p] - pending[p];
+          if (sent[q] - sent[p] > hold_lag[p]) begin
+            hold_lag[p] = sent[q] - sent[p];
           end
         end
       end
-      lag_taken[p] = catch_up[p];
+      lag_taken[p] = (hold_left[p] != 0 || catch_up[p]);
     end
   end
 
