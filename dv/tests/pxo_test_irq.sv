@@ -19,6 +19,34 @@ module pxo_test_irq
     first_drop = -1;
     last_drop = -1;
   end
+  // Note the held port's lead in accepted samples at the first discard, sampled between edges
+  longint lead_now;
+  longint lead_at_first_drop;
+  longint first_lead_16;
+  longint first_lead_17;
+  initial begin
+    lead_at_first_drop = -1;
+    first_lead_16 = -1;
+    first_lead_17 = -1;
+  end
+  always @(negedge tb.clk) begin
+    lead_now = 0;
+    for (int n = 0; n < N_ANT; n++) begin
+      if (tb.ant.sent[n] - tb.ant.sent[2] > lead_now) begin
+        lead_now = tb.ant.sent[n] - tb.ant.sent[2];
+      end
+    end
+    if (lead_now >= 16 && first_lead_16 < 0) begin
+      first_lead_16 = tb.apb.cycle;
+    end
+    if (lead_now >= 17 && first_lead_17 < 0) begin
+      first_lead_17 = tb.apb.cycle;
+    end
+    if (tb.dut.ingress_ctl_drop != '0 && lead_at_first_drop < 0) begin
+      lead_at_first_drop = lead_now;
+    end
+  end
+
   always @(posedge tb.clk) begin
     if (tb.dut.ingress_ctl_drop != '0) begin
       for (int n = 0; n < N_ANT; n++) begin
@@ -105,6 +133,8 @@ module pxo_test_irq
 `ifdef PXO_TB_UNIT_MON
       $display("irq: drop pulses per port %0d %0d %0d %0d, from cycle %0d to %0d", drop_pulses[0],
                drop_pulses[1], drop_pulses[2], drop_pulses[3], first_drop, last_drop);
+      $display("irq: lead of 16 from cycle %0d, of 17 from cycle %0d, %0d at the first discard",
+               first_lead_16, first_lead_17, lead_at_first_drop);
 `endif
       for (int n = 0; n < N_ANT; n++) begin
         tb.apb.read(REG_DROP_COUNT0 + 12'(4 * n), drops[n]);
