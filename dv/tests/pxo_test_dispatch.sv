@@ -35,6 +35,25 @@ module pxo_test_dispatch
              why);
   endtask
 
+  // Push a descriptor that a soft reset will discard, so it has no record
+  task automatic push_discarded(input int unsigned slot, input int unsigned tag,
+                                input string why);
+    slot_desc_t d;
+    int unsigned seq;
+    d = make(slot, tag);
+    tb.fw.pxo_slot(d, seq);
+    $display("dispatch: tag %0d for slot %0d (%s)", tag, slot, why);
+  endtask
+
+  // Drain the records, discard the waiting descriptor with a soft reset and set the next slot,
+  // which a write before the first slot start does without renumbering
+  task automatic restart(input int unsigned next);
+    tb.wait_all(64'd3 * 23040, "every record before the soft reset");
+    tb.fw.pxo_soft_reset();
+    expect_queue(0, "after the soft reset");
+    tb.fw.pxo_abs_slot(next);
+  endtask
+
   task automatic expect_queue(input int unsigned count, input string when);
     int unsigned queue;
     int unsigned inflight;
@@ -83,36 +102,42 @@ module pxo_test_dispatch
       at(5, 7, 0);
       push(105, 4, 1'b1, "slot in progress, five symbols after its DMRS symbol");
 
-      // Late by 1 and 11, early by 12
+      // Late by 1 and 11, early by 12. The early one keeps ABS_SLOT from being written, so a
+      // soft reset discards it once it has been seen waiting.
       at(6, 0, 200);
       push(105, 5, 1'b1, "late by one slot");
       push(95, 6, 1'b1, "late by eleven slots");
-      push(118, 7, 1'b0, "twelve slots early, waits");
+      push_discarded(118, 7, "twelve slots early, waits until a soft reset");
       at(7, 0, 300);
       expect_queue(1, "while a descriptor twelve slots early waits");
-      tb.fw.pxo_abs_slot(118);
+      tb.apb.write_err(REG_ABS_SLOT, 32'd118);
       at(8, 0, 300);
-      expect_slot(118, "after ABS_SLOT was written");
-      expect_queue(0, "after its slot started");
+      expect_slot(108, "after a refused ABS_SLOT write");
+      expect_queue(1, "while a descriptor twelve slots early waits");
+      restart(118);
+      push(118, 12, 1'b0, "first slot after the soft reset");
+      tb.fw.pxo_enable();
 
-      // Half-range edges
-      push(slot_add(118, 10239), 8, 1'b0, "10,239 slots later, waits");
-      at(9, 0, 300);
+      // Half-range edges, the one counted as earlier pushed first so that it reaches the head
+      at(1, 0, 200);
+      expect_slot(119, "in the second slot after the soft reset");
+      push(slot_add(119, 10239 + 10240), 9, 1'b1, "10,240 slots later counts as earlier");
+      push_discarded(slot_add(119, 10239), 8, "10,239 slots later, waits until a soft reset");
+      at(2, 0, 300);
       expect_queue(1, "while a descriptor 10,239 slots later waits");
-      tb.fw.pxo_abs_slot(slot_add(118, 10239));
-      at(10, 0, 200);
-      expect_queue(0, "after the 10,239-later slot started");
-      push(slot_add(118, 10239 + 10240), 9, 1'b1, "10,240 slots later counts as earlier");
+      at(3, 0, 300);
+      expect_queue(1, "while a descriptor 10,239 slots later waits");
 
       // Across the wrap of 20,480
-      tb.fw.pxo_abs_slot(ABS_SLOT_MOD - 1);
-      at(11, 0, 200);
+      restart(ABS_SLOT_MOD - 1);
+      tb.fw.pxo_enable();
+      at(0, 0, 200);
       expect_slot(ABS_SLOT_MOD - 1, "in slot 20,479");
       push(0, 10, 1'b0, "slot 0 from slot 20,479, waits");
-      at(12, 0, 300);
+      at(1, 0, 300);
       expect_slot(0, "after the wrap");
       expect_queue(0, "after slot 0 started");
-      at(13, 0, 200);
+      at(2, 0, 200);
       push(ABS_SLOT_MOD - 1, 11, 1'b1, "slot 20,479 from slot 1, late across the wrap");
 
       tb.wait_all(64'd3 * 23040, "every record and LLR slot");
