@@ -12,5 +12,8 @@ dv/tests/pxo_test_hard_reset.sv
 dv/tests/pxo_test_llr_count.sv
 dv/tests/pxo_test_meet.sv
 dv/tests/pxo_test_overrun.sv
+dv/tests/pxo_test_renumber.sv
+dv/tests/pxo_test_claim.sv
+dv/tests/pxo_test_disable.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_top_tests.sv

@@ -1,0 +1,173 @@
+// Slot renumbering against queued and in-flight descriptors
+
+module pxo_test_renumber
+  import pxo_pkg::*;
+  import pxo_tb_pkg::*;
+();
+
+  localparam int unsigned FFT = 0;
+  localparam int unsigned N_RB = 24;
+  localparam int unsigned FIRST_SLOT = 300;
+  localparam longint SLOT_CLOCKS = 23040;
+  localparam logic [11:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
+
+  int unsigned tag;
+  int unsigned late_expected;
+
+  function automatic slot_desc_t make(input int unsigned slot);
+    slot_desc_t d;
+    tag++;
+    d = desc_default(slot, tag);
+    d.alloc.rb_start = 9'(tag % 16);
+    d.alloc.rb_count = 9'd3;
+    d.mode.sym_start = 4'd0;
+    d.mode.sym_count = 4'd14;
+    d.masks.dmrs_sym_mask = 14'b00_0000_0000_1000;
+    return d;
+  endfunction
+
+  task automatic push(input int unsigned slot, input bit late, input string why);
+    slot_desc_t  d;
+    int unsigned seq;
+    d = make(slot);
+    tb.fw.pxo_slot(d, seq);
+    if (late) begin
+      tb.expect_late(d, seq);
+      late_expected++;
+    end else begin
+      tb.expect_ok(d, seq, 1'b0);
+    end
+    $display("renumber: tag %0d for slot %0d expects %s (%s)", d.slot.tag, slot,
+             late ? "LATE" : "OK", why);
+  endtask
+
+  task automatic expect_counts(input int unsigned queue, input int unsigned inflight,
+                               input string when);
+    int unsigned got_queue;
+    int unsigned got_inflight;
+    int unsigned comp;
+    tb.fw.read_status(got_queue, got_inflight, comp);
+    tb.check_eq(got_queue, queue, {"STATUS.QUEUE_COUNT ", when});
+    tb.check_eq(got_inflight, inflight, {"STATUS.INFLIGHT_COUNT ", when});
+  endtask
+
+  task automatic expect_slot(input int unsigned slot, input string when);
+    int unsigned current;
+    tb.fw.current_slot(current);
+    tb.check_eq(current, slot, {"ABS_SLOT ", when});
+  endtask
+
+  // Both renumbering writes are refused and change nothing
+  task automatic expect_refused(input string when);
+    tb.apb.write_err(REG_ABS_SLOT, 32'd900);
+    tb.apb.write_err(REG_SRCH_FRAME, 32'h0001_0005);
+    tb.apb.read_check(REG_SRCH_FRAME, 32'h0, '1, {"SRCH_FRAME after a refused write ", when});
+    $display("renumber: ABS_SLOT and SRCH_FRAME writes refused %s", when);
+  endtask
+
+  // Poll until the in-flight table is empty, within a bound of cycles, then check the queue
+  task automatic wait_drained(input int unsigned queue_expected, input longint bound,
+                              input string what);
+    int unsigned queue;
+    int unsigned inflight;
+    int unsigned comp;
+    longint      start;
+    start = tb.apb.cycle;
+    forever begin
+      tb.fw.read_status(queue, inflight, comp);
+      if (inflight == 0) begin
+        break;
+      end
+      if (tb.apb.cycle - start > bound) begin
+        tb.fail($sformatf("%0d slots still in flight after %0d cycles (%s)", inflight, bound,
+                          what));
+      end
+      tb.run_cycles(50);
+    end
+    tb.check_eq(queue, queue_expected, {"STATUS.QUEUE_COUNT after ", what});
+  endtask
+
+  initial begin
+    if (tb.test_is("top_slot_renumber")) begin
+      logic [31:0] value;
+      logic [IRQ_W-1:0] irq_status;
+      int unsigned renumbered;
+
+      tag = 0;
+      late_expected = 0;
+      tb.dog.set_limit(64'd30 * SLOT_CLOCKS);
+      tb.setup_basic(FFT, N_RB, FIRST_SLOT);
+
+      // The write of setup, before the first slot start, costs no slot. With descriptors queued
+      // a write is refused even before the first start.
+      push(FIRST_SLOT, 1'b0, "first slot after reset");
+      push(FIRST_SLOT + 2, 1'b0, "two slots early, waits");
+      tb.apb.write_err(REG_ABS_SLOT, 32'd900);
+      tb.apb.read_check(REG_ABS_SLOT, 32'd0, '1, "ABS_SLOT after a refused write");
+      tb.fw.pxo_enable();
+
+      // Refused with a slot in flight and a descriptor queued, then with only the queued one
+      tb.wait_slot_point(0, 1, 0);
+      expect_counts(1, 1, "in slot 300");
+      expect_refused("with one descriptor queued and one in flight");
+      tb.wait_slot_point(1, 0, 0);
+      wait_drained(1, SLOT_CLOCKS, "slot 300 draining");
+      expect_refused("with one descriptor queued");
+      expect_slot(FIRST_SLOT + 1, "after refused writes");
+
+      // Refused with only a slot in flight
+      tb.wait_slot_point(2, 1, 0);
+      expect_counts(0, 1, "in slot 302");
+      expect_refused("with one slot in flight");
+
+      // Accepted once both are empty. The new numbers lie behind those in the buffer, which
+      // count as later, so slots 300 and 301 are retired LATE and 302 is the first processed.
+      wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 302 draining");
+      expect_slot(FIRST_SLOT + 3, "before the renumbering");
+      tb.apb.write(REG_ABS_SLOT, 32'(FIRST_SLOT));
+      renumbered = FIRST_SLOT;
+      push(renumbered, 1'b1, "first slot of the new numbering, stale half");
+      push(renumbered + 1, 1'b1, "second slot of the new numbering, stale half");
+      push(renumbered + 2, 1'b0, "first slot whose half ran a whole new slot");
+      push(renumbered + 3, 1'b0, "second clean slot");
+      tb.wait_slot_point(4, 1, 0);
+      expect_slot(renumbered, "in the first slot after the write");
+      tb.wait_slot_point(7, 1, 0);
+      wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 303 of the new numbering draining");
+
+      // Renumber onto a slot number the buffer holds, with a disable and enable between
+      renumbered = FIRST_SLOT + 2;
+      tb.fw.pxo_disable();
+      tb.apb.write(REG_ABS_SLOT, 32'(renumbered));
+      push(renumbered, 1'b1, "same number as a slot in the buffer, stale half");
+      push(renumbered + 1, 1'b1, "stale half after the renumbering");
+      push(renumbered + 2, 1'b0, "first clean slot after the renumbering");
+      tb.fw.pxo_enable();
+      tb.wait_slot_point(0, 1, 0);
+      expect_slot(renumbered, "in the first slot after the new enable");
+      tb.wait_slot_point(3, 1, 0);
+      wait_drained(0, 64'd2 * SLOT_CLOCKS, "the clean slot draining");
+      tb.wait_all(64'd2 * SLOT_CLOCKS, "every record before the soft reset");
+
+      // After a soft reset the buffer is empty, so a write before the first start costs nothing
+      tb.fw.pxo_soft_reset();
+      tb.fw.pxo_abs_slot(FIRST_SLOT + 50);
+      push(FIRST_SLOT + 50, 1'b0, "first slot after a soft reset");
+      push(FIRST_SLOT + 51, 1'b0, "second slot after a soft reset");
+      tb.fw.pxo_enable();
+      tb.wait_slot_point(2, 1, 0);
+      tb.wait_all(64'd3 * SLOT_CLOCKS, "every record");
+
+      tb.apb.read(REG_LATE_CNT, value);
+      tb.check_eq(value, late_expected, "LATE_CNT");
+      tb.apb.read(REG_OVERRUN_CNT, value);
+      tb.check_eq(value, 0, "OVERRUN_CNT");
+      tb.fw.irq_status(irq_status);
+      tb.check(irq_status[IRQ_LATE], "IRQ_STATUS.LATE not set by the stale halves");
+      tb.check(!irq_status[IRQ_REB_OVERRUN], "IRQ_STATUS.REB_OVERRUN set");
+      $display("renumber: %0d LATE records as the slot numbering rule gives", late_expected);
+      tb.pass();
+    end
+  end
+
+endmodule
