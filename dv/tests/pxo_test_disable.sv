@@ -76,11 +76,14 @@ module pxo_test_disable
     $display("disable: locked registers, ABS_SLOT and SRCH_FRAME refused %s", when);
   endtask
 
-  // Every locked register takes a write again, rewritten with its own value
+  // Every locked register takes a write again, rewritten with its own value. The ring writes
+  // restart both ring pointers, and the scoreboard with them.
   task automatic expect_unlocked(input string when);
     foreach (locked[i]) begin
       tb.apb.write(locked[i].addr, locked[i].value);
     end
+    tb.sb.ring_restart();
+    tb.apb.read_check(REG_RING_WPTR, 32'h0, '1, {"RING_WPTR after the ring writes ", when});
     $display("disable: locked registers writable %s", when);
   endtask
 
