@@ -22,6 +22,7 @@ module pxo_top_tests;
   pxo_test_renumber test_renumber ();
   pxo_test_claim test_claim ();
   pxo_test_disable test_disable ();
+  pxo_test_lock_meet test_lock_meet ();
   pxo_test_case test_case ();
 
 endmodule

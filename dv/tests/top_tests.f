@@ -15,5 +15,6 @@ dv/tests/pxo_test_overrun.sv
 dv/tests/pxo_test_renumber.sv
 dv/tests/pxo_test_claim.sv
 dv/tests/pxo_test_disable.sv
+dv/tests/pxo_test_lock_meet.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_top_tests.sv
