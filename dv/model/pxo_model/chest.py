@@ -356,7 +356,7 @@ def group_sets(desc, store, theta, wiener_set, order, per_layer):
 # Automatic set choice
 
 SEL_DS_THR_RESET = 0xF8D6FCC5
-SEL_SNR_THR_RESET = 0x00101721
+SEL_SNR_THR_RESET = 0x000E141D
 CHEST_AUTO = 1 << 3
 
 

@@ -206,9 +206,9 @@ def check_set_choice(t):
         k = x.bit_length() - 1
         t.check(half_log(x) == 2 * k + (x >= 1.5 * 2 ** k), "L(%d)" % x)
 
-    # Reset thresholds: T0 33, T1 23, T2 16, T_DS 0xFCC5 (type 1) and 0xF8D6 (type 2)
+    # Reset thresholds: T0 29, T1 20, T2 14, T_DS 0xFCC5 (type 1) and 0xF8D6 (type 2)
     power = [1 << 20] * 4
-    for m_target, index in ((33, 0), (32, 1), (23, 1), (22, 2), (16, 2), (15, 3)):
+    for m_target, index in ((29, 0), (28, 1), (20, 1), (19, 2), (14, 2), (13, 3)):
         # m = L(P) - L(N0) + 20 + 4 E - L(NV) - 2 nv_exp with P = 2^22, N0 = 1, L(NV) 4 or 5
         nv = [1, 1, 1, 1] if m_target % 2 == 0 else [2, 2, 1, 1]
         nv_exp = (64 - half_log(sum(nv)) - m_target) // 2
