@@ -10,6 +10,8 @@ module pxo_tb_ant_bfm
     output logic [N_ANT-1:0][31:0]  tdata
 );
 
+  localparam longint SKEW_DEPTH = 16;
+
   // Settings written by the test
   int unsigned pace;
   int unsigned lag[N_ANT];
@@ -42,6 +44,7 @@ module pxo_tb_ant_bfm
   longint      base;
   longint      sent[N_ANT];
   longint      total[N_ANT];
+  longint      skew_drops[N_ANT];
   logic [N_ANT-1:0] pending;
 
   initial begin
@@ -75,6 +78,7 @@ module pxo_tb_ant_bfm
       space_left[p] = 0;
       sent[p] = 0;
       total[p] = 0;
+      skew_drops[p] = 0;
     end
   end
 
@@ -116,12 +120,28 @@ module pxo_tb_ant_bfm
 
   // Offer, account and pace on every rising edge
   always @(posedge clk) begin
-    bit waiting;
+    bit     waiting;
+    longint slowest;
     for (int p = 0; p < N_ANT; p++) begin
       if (tvalid[p] && tready[p]) begin
         sent[p] = sent[p] + 1;
         total[p] = total[p] + 1;
         pending[p] = 1'b0;
+      end
+    end
+
+    // Count the samples that the skew rule discards
+    // Sample n accepted in a cycle is discarded when n is at least the slowest port's count,
+    // the samples accepted in the same cycle included, plus the skew depth.
+    slowest = sent[0];
+    for (int p = 1; p < N_ANT; p++) begin
+      if (sent[p] < slowest) begin
+        slowest = sent[p];
+      end
+    end
+    for (int p = 0; p < N_ANT; p++) begin
+      if (running && tvalid[p] && tready[p] && sent[p] - 1 >= slowest + SKEW_DEPTH) begin
+        skew_drops[p] = skew_drops[p] + 1;
       end
     end
 
@@ -138,6 +158,7 @@ module pxo_tb_ant_bfm
           next_line = base + sent[p];
         end
         sent[p] = 0;
+        skew_drops[p] = 0;
       end
       base = (start_line >= 0) ? start_line : next_line;
       due = 0;

@@ -139,13 +139,17 @@ module pxo_test_irq
       for (int n = 0; n < N_ANT; n++) begin
         tb.apb.read(REG_DROP_COUNT0 + 12'(4 * n), drops[n]);
       end
+
+      // The page's rule decides each accepted sample, so the count depends on the cycles in
+      // which the ports' handshakes fall and not on the largest lead alone
       lead = tb.ant.hold_lag[2];
       tb.check(lead > SKEW_DEPTH, $sformatf("the other ports ran only %0d samples ahead", lead));
-      tb.check(drops[2] == 0, $sformatf("DROP_COUNT2 %0d for the held port", drops[2]));
-      tb.check(drops[0] == lead - SKEW_DEPTH && drops[1] == lead - SKEW_DEPTH &&
-               drops[3] == lead - SKEW_DEPTH,
-               $sformatf("DROP_COUNT %0d %0d %0d for ports %0d samples ahead, expected %0d each",
-                         drops[0], drops[1], drops[3], lead, lead - SKEW_DEPTH));
+      tb.check(tb.ant.skew_drops[0] > 0, "the hold discards no sample by the skew rule");
+      for (int n = 0; n < N_ANT; n++) begin
+        tb.check_eq(drops[n], tb.ant.skew_drops[n],
+                    $sformatf("DROP_COUNT%0d with the other ports at most %0d samples ahead", n,
+                              lead));
+      end
       $display("irq: %0d samples ahead of the held port, %0d discarded on each other port",
                lead, drops[0]);
       tb.wait_all(64'd3 * 23040, "the slot with discarded vectors");
