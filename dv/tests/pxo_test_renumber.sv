@@ -57,6 +57,26 @@ module pxo_test_renumber
     tb.check_eq(current, slot, {"ABS_SLOT ", when});
   endtask
 
+  // LATE_CNT and the in-flight count early in a slot tell which head was retired LATE
+  task automatic expect_progress(input int unsigned k, input int unsigned slot,
+                                 input int unsigned late_so_far, input int inflight,
+                                 input string why);
+    int unsigned queue;
+    int unsigned got_inflight;
+    int unsigned comp;
+    logic [31:0] late_count;
+    tb.wait_slot_point(k, 1, 0);
+    expect_slot(slot, why);
+    tb.apb.read(REG_LATE_CNT, late_count);
+    tb.fw.read_status(queue, got_inflight, comp);
+    $display("renumber: slot %0d started, LATE_CNT %0d, %0d in flight, %0d queued", slot,
+             late_count, got_inflight, queue);
+    tb.check_eq(late_count, late_so_far, {"LATE_CNT in slot ", why});
+    if (inflight >= 0) begin
+      tb.check_eq(got_inflight, inflight, {"STATUS.INFLIGHT_COUNT in slot ", why});
+    end
+  endtask
+
   // Both renumbering writes are refused and change nothing
   task automatic expect_refused(input string when);
     tb.apb.write_err(REG_ABS_SLOT, 32'd900);
@@ -130,9 +150,10 @@ module pxo_test_renumber
       push(renumbered + 1, 1'b1, "second slot of the new numbering, stale half");
       push(renumbered + 2, 1'b0, "first slot whose half ran a whole new slot");
       push(renumbered + 3, 1'b0, "second clean slot");
-      tb.wait_slot_point(4, 1, 0);
-      expect_slot(renumbered, "in the first slot after the write");
-      tb.wait_slot_point(7, 1, 0);
+      expect_progress(4, renumbered, 1, 0, "300 after the write");
+      expect_progress(5, renumbered + 1, 2, 0, "301 after the write");
+      expect_progress(6, renumbered + 2, 2, 1, "302 after the write");
+      expect_progress(7, renumbered + 3, 2, -1, "303 after the write");
       wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 303 of the new numbering draining");
 
       // Renumber onto a slot number the buffer holds, with a disable and enable between
@@ -143,8 +164,9 @@ module pxo_test_renumber
       push(renumbered + 1, 1'b1, "stale half after the renumbering");
       push(renumbered + 2, 1'b0, "first clean slot after the renumbering");
       tb.fw.pxo_enable();
-      tb.wait_slot_point(0, 1, 0);
-      expect_slot(renumbered, "in the first slot after the new enable");
+      expect_progress(0, renumbered, 3, 0, "302 after the disable and the write");
+      expect_progress(1, renumbered + 1, 4, 0, "303 after the disable and the write");
+      expect_progress(2, renumbered + 2, 4, 1, "304 after the disable and the write");
       tb.wait_slot_point(3, 1, 0);
       wait_drained(0, 64'd2 * SLOT_CLOCKS, "the clean slot draining");
       tb.wait_all(64'd2 * SLOT_CLOCKS, "every record before the soft reset");
