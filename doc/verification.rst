@@ -270,8 +270,10 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - An early descriptor waits, a descriptor for the slot in progress is dispatched before
        its first DMRS symbol and retired LATE five symbols after it, late by 1 and by 11
        slots, early by 12 slots, 10,239 slots later waits while 10,240 counts as earlier, and
-       the wrap from 20,479 to 0 both ways. ``ABS_SLOT`` reads, ``LATE_CNT`` and the
-       interrupt
+       the wrap from 20,479 to 0 both ways. An ``ABS_SLOT`` write refused while an early
+       descriptor waits, which a soft reset then discards without a record, and the slot
+       number written after the soft reset taken by the first slot. ``ABS_SLOT`` reads,
+       ``LATE_CNT`` and the interrupt
    * - ``top_inflight``
      - 205
      - With the sink held, eight slots take the eight in-flight entries and two more
@@ -292,8 +294,10 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - 208
      - ``irq`` low while every enable is clear, then each set bit of ``IRQ_STATUS`` drives
        ``irq`` alone, survives the W1C of other bits and clears with its own. A port held for
-       40 vectors overflows the other ports' skew buffers: ``DROP_COUNTn`` of each of the
-       other ports equal to their lead over the held port less 16, none on the held one,
+       40 vectors overflows the other ports' skew buffers: ``DROP_COUNTn`` of every port
+       equal to the samples that the skew rule of the ingress page discards, counted by the
+       antenna model from the handshakes of every cycle (25 on each other port, none on the
+       held one),
        ``INPUT_OVERFLOW``, the slot's INPUT_ERROR status and the exact LLR count, and the
        counters cleared by the next enable
    * - ``top_soft_reset``
@@ -335,6 +339,36 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        the release, slot 100's stream with its full LLR count and its record with status
        OVERRUN, its full LLR and RE counts and its sequence number, then a later slot with
        status OK, and ``OVERRUN_CNT`` of 1
+   * - ``top_slot_renumber``
+     - 214
+     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes refused with descriptors queued, with a slot in
+       flight and with both, the numbering going on. A write with both empty renumbers onto
+       numbers that the buffer holds as later slots: slots X and X + 1 retired LATE, X + 2
+       and X + 3 processed, checked by ``LATE_CNT`` and the in-flight count at each slot. The
+       same onto a number the buffer holds, written while disabled. A write after a soft
+       reset costs no slot
+   * - ``top_claim_after_done``
+     - 215
+     - The cut-off of a descriptor whose first DMRS symbol is 2, found by halving the push
+       time over one slot per probe, then pushes one to four cycles before it, so that the
+       buffer claim lands in each cycle around symbol 2's done record, once with symbol 2 as
+       the DMRS symbol and once as a data symbol. Every descriptor completes OK with its LLR
+       count, and no overrun follows in the two slots after
+   * - ``top_disable_inflight``
+     - 216
+     - A disable with a whole slot in flight under a held sink: every locked register,
+       ``ABS_SLOT`` and ``SRCH_FRAME`` refused, the slot completing OK and its record written
+       while disabled, the lock ending with it. The lock kept by queued descriptors. A
+       disable inside a slot: its two descriptors wait with no record, the queue kept, then
+       after a new enable the first completes OVERRUN with its full count and the others OK
+       or OVERRUN, with ``OVERRUN_CNT`` and ``REB_OVERRUN``. A waiting slot discarded by a
+       soft reset without a record
+   * - ``top_lock_meet``
+     - 217
+     - Placed from the statistics handshake of ``pxo_eq`` (``eq_ctl_stats_valid`` with
+       ``ctl_eq_stats_ready``), whose delay from the release of a held last beat is measured
+       first: ``ABS_SLOT`` and ``CARRIER`` writes in the cycle the last slot in flight
+       completes refused, and in the cycle after accepted
 
 The bus models check protocol in every test. The AXI4 slave checks the fixed address
 attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
@@ -383,6 +417,14 @@ without notice.
    * - ``ABS_SLOT`` write in and before the cycle of a slot start, W1C in the cycle of its
        event
      - ``top_meet``
+   * - Renumbering onto later and equal numbers, with and without a disable between
+     - ``top_slot_renumber``
+   * - Buffer claim in each cycle from two before to two after a done record
+     - ``top_claim_after_done``
+   * - Disable with a whole slot in flight, inside a slot, and then a soft reset
+     - ``top_disable_inflight``
+   * - ``ABS_SLOT`` and locked write in and after the cycle the last slot completes
+     - ``top_lock_meet``
 
 Not covered yet
 ~~~~~~~~~~~~~~~
