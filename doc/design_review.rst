@@ -178,14 +178,14 @@ Review of the buffer ring and the channel-estimation modes
      - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while descriptors are queued or in
        flight. After a renumbering each ring half is stale until a whole slot of the new
        numbering has run in it, and descriptors for a stale half are retired LATE
-     - None yet
+     - ``top_slot_renumber``, ``top_lock_meet``, ``top_dispatch``
    * - B2
      - A claim made in the cycle after a symbol's done record waits for a done that has passed,
        so a need is never counted and overruns repeat every two slots
      - Serious
      - The claim is tested against the table's next state, and the page gives the timing from
        the port. The checker asserts that no pending claim waits for a symbol already written
-     - None yet
+     - ``top_claim_after_done``
    * - B3
      - INTERP with three or four double-symbol occasions deadlocks the channel estimator's
        store
@@ -199,7 +199,7 @@ Review of the buffer ring and the channel-estimation modes
      - Locked registers stay locked while descriptors are queued or in flight. A disable
        leaves slots in flight running, and one that waits for a symbol that never came
        completes OVERRUN after a new enable or is discarded by a soft reset
-     - None yet
+     - ``top_disable_inflight``, ``top_lock_meet``
    * - B5
      - With two or three PDSCHs per slot the later ones end about 168 us and 206 us after the
        slot, because the LLR port serves descriptors one after the other

@@ -6,7 +6,11 @@ module pxo_test_soft_reset
 ();
 
   localparam int unsigned NEXT_TAG = 8'h12;
-  localparam int unsigned NEXT_SLOT = 300;
+
+  // The soft reset comes inside slot 100 and keeps the slot counter, so the next slot is 101.
+  // ABS_SLOT cannot set another number, because it is refused while the descriptor pushed in
+  // the first cycle after the clear is queued.
+  localparam int unsigned NEXT_SLOT = 101;
 
   // Watch the sample ports from the release of the last hold until the clear is over
   int unsigned low_cycles;
@@ -139,7 +143,7 @@ module pxo_test_soft_reset
 
       // Run the next slot from a clean start
       tb.ant.stop();
-      tb.fw.pxo_abs_slot(NEXT_SLOT);
+      tb.apb.write_err(REG_ABS_SLOT, 32'(NEXT_SLOT));
       tb.fw.pxo_enable();
       tb.wait_all(64'd3 * 23040, "the slot after the soft reset");
       tb.pass();
