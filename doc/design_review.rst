@@ -226,8 +226,8 @@ Review of the buffer ring and the channel-estimation modes
      - The measured descriptor's type sets it, and a later descriptor of a slot takes its set
        from the descriptor before it. The unit now keeps only occasion 0's figures for the
        choice
-     - The order by ``top_e2e_bwp`` and ``top_e2e_pdsch3``, which fail on the model's reset
-       thresholds. None yet for the type, because no case chooses the narrow window
+     - The order by ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3``. None
+       yet for the type, because no case chooses the narrow window
    * - B9
      - The pivot-floor pages disagreed about the missed-flag rate and the unit test's rule
      - Minor

@@ -126,8 +126,9 @@ Weaknesses
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
   for set 0 at 300 ns rms. A channel spread evenly over the whole window, beyond the cyclic
   prefix, is interpolated about 10 dB worse than with the earlier uniform design profile.
-- The automatic coefficient set of a slot comes from the previous processed slot, so the first
-  slot after a reset or clear uses set 0 and a change of channel is followed one slot late.
+- The automatic coefficient set of a descriptor comes from the previous processed descriptor,
+  so the first descriptor after a reset or clear uses set 0, a change of channel is followed
+  one descriptor late, and the second descriptor of a slot takes the set measured on the first.
   Small allocations rarely get the narrow window: type 1 needs about 53 RB and type 2 about
   36 RB before the lag correlation can pass its threshold. The reset thresholds were fitted to
   four model cases.
@@ -164,11 +165,3 @@ Failing tests
   counts that sample as accepted, so the lead in accepted samples is 41 and 25 discards follow.
   A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
   which points at the test's measure of the lead. The testbench has not been changed yet.
-- ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
-  the first channel set of their second in-flight entry (``chest_mmse`` lines 577, 577 and
-  3,673), where the coefficient set of the automatic choice differs. Each has a slot with two
-  or three descriptors, or a change of time mode and layer count from slot to slot, and the
-  channel-estimation page does not say which descriptor's measurement a later descriptor takes
-  its set from (review finding B8). The model treats every descriptor as a processed slot. The
-  other end-to-end cases, ``top_e2e_pdsch2`` among them, match the model on every LLR, record
-  and interface line.
