@@ -142,11 +142,15 @@ module pxo_test_renumber
 
       // Accepted once both are empty. The new numbers lie behind those in the buffer, which
       // count as later, so slots 300 and 301 are retired LATE and 302 is the first processed.
+      // The descriptors are pushed once slot 300 has started, because until then they would
+      // be judged against slot 303 and retired as earlier.
       wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 302 draining");
       expect_slot(FIRST_SLOT + 3, "before the renumbering");
       tb.apb.write(REG_ABS_SLOT, 32'(FIRST_SLOT));
       renumbered = FIRST_SLOT;
-      push(renumbered, 1'b1, "first slot of the new numbering, stale half");
+      tb.wait_slot_point(4, 0, 20);
+      expect_slot(renumbered, "in the first slot after the write");
+      push(renumbered, 1'b1, "slot in progress, first of the new numbering, stale half");
       push(renumbered + 1, 1'b1, "second slot of the new numbering, stale half");
       push(renumbered + 2, 1'b0, "first slot whose half ran a whole new slot");
       push(renumbered + 3, 1'b0, "second clean slot");
