@@ -82,9 +82,7 @@ Weaknesses
   confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
   the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
   The minor findings S7 to S14 are open too.
-- The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
-  test covers them yet. A renumbering costs the two slots after it, whose descriptors are
-  retired ``LATE``.
+- A renumbering costs the two slots after it, whose descriptors are retired ``LATE``.
 - The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
   sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
   slot's descriptors stay in flight past the dispatch of the slot two later, so the third
@@ -98,10 +96,12 @@ Weaknesses
   a provisional slot number can be dispatched and still be in flight at the restart. Its ring
   half is then written by a slot of the new numbering, which is reported as an overrun only
   when the two slot numbers differ.
-- A disable stops the framer's feed of the FFT inside a symbol. Whether the FFT then delivers
+- A disable stops the framer's feed of the FFT inside a symbol, which breaks the FFT's rule
+  of consecutive beats per antenna (``top_irq`` fails on it). Whether the FFT then delivers
   the next symbols after a new enable intact has not been checked, so the outcome the
   interface page gives for slots in flight at a disable holds only for symbols already
-  complete in the FFT.
+  complete in the FFT. ``top_disable_inflight`` disables at symbol starts, where its checker
+  reported nothing.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
@@ -158,10 +158,10 @@ Failing tests
 - ``model_back_same_antennas`` fails on the SINR of flagged sets above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
   before that one and pass.
-- ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on
-  each of the other ports where the test expects 24 for a lead of 40 samples. The design
-  discards from a lead of 17 accepted samples, as the interface page allows 16. The antenna
-  model measures the lead in the cycle in which the held port offers its next sample and
-  counts that sample as accepted, so the lead in accepted samples is 41 and 25 discards follow.
-  A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
-  which points at the test's measure of the lead. The testbench has not been changed yet.
+- ``top_irq`` fails after its skew-buffer checks, which pass: ``pxo_fft_chk`` reports a gap
+  inside an antenna's beats (``a_in_no_gap``, at 256,206,000 ps with seed 208) after the
+  test clears ``CTRL.ENABLE`` at an arbitrary point, because the framer's feed of the FFT
+  stops inside a symbol. The FFT page requires the N/2 beats of an antenna on consecutive
+  cycles, and the interface page says only that the framer drops the symbol it is writing.
+  The checks after the disable (``DROP_COUNTn`` cleared by the next enable and
+  ``SOFT_RESET_DONE``) do not run.
