@@ -178,14 +178,14 @@ Review of the buffer ring and the channel-estimation modes
      - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while slots are in flight. After a
        renumbering other than a short step forward, each ring half is stale until a whole slot
        of the new numbering has run in it, and descriptors for a stale half are retired LATE
-     - None yet
+     - ``top_slot_renumber``, ``top_lock_meet``, ``top_dispatch``
    * - B2
      - A claim made in the cycle after a symbol's done record waits for a done that has passed,
        so a need is never counted and overruns repeat every two slots
      - Serious
      - The claim is tested against the table's next state, and the page gives the timing from
        the port. The checker asserts that no pending claim waits for a symbol already written
-     - ``reb_own_unit``. No top-level test
+     - ``top_claim_after_done``
    * - B3
      - INTERP with three or four double-symbol occasions deadlocks the channel estimator's
        store
@@ -199,7 +199,7 @@ Review of the buffer ring and the channel-estimation modes
      - Locked registers stay locked while descriptors are queued or in flight. A disable
        leaves slots in flight running, and one that waits for a symbol that never came
        completes OVERRUN after a new enable or is discarded by a soft reset
-     - None yet
+     - ``top_disable_inflight``, ``top_lock_meet``
    * - B5
      - With two or three PDSCHs per slot the later ones end about 168 us and 206 us after the
        slot, because the LLR port serves descriptors one after the other
@@ -226,8 +226,8 @@ Review of the buffer ring and the channel-estimation modes
      - The measured descriptor's type sets it, and a later descriptor of a slot takes its set
        from the descriptor before it. The unit now keeps only occasion 0's figures for the
        choice
-     - The order by ``top_e2e_bwp`` and ``top_e2e_pdsch3``, which fail on the model's reset
-       thresholds. None yet for the type, because no case chooses the narrow window
+     - The order by ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3``. None
+       yet for the type, because no case chooses the narrow window
    * - B9
      - The pivot-floor pages disagreed about the missed-flag rate and the unit test's rule
      - Minor

@@ -155,6 +155,11 @@ Weaknesses
 - The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
   test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
   the two slots after it, whose descriptors are retired ``LATE``.
+- Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
+  confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
+  the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
+  The minor findings S7 to S14 are open too.
+- A renumbering costs the two slots after it, whose descriptors are retired ``LATE``.
 - The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
   sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
   slot's descriptors stay in flight past the dispatch of the slot two later, so the third
@@ -168,7 +173,8 @@ Weaknesses
   a provisional slot number can be dispatched and still be in flight at the restart. Its ring
   half is then written by a slot of the new numbering, which is reported as an overrun only
   when the two slot numbers differ.
-- A disable stops the framer's feed of the FFT inside a symbol. Whether the FFT then delivers
+- A disable stops the framer's feed of the FFT inside a symbol, which breaks the FFT's rule
+  of consecutive beats per antenna (``top_irq`` fails on it). Whether the FFT then delivers
   the next symbols after a new enable intact has not been checked, so the outcome the
   interface page gives for slots in flight at a disable holds only for symbols already
   complete in the FFT.
@@ -202,6 +208,8 @@ Weaknesses
   acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
   carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
   S7 to S14 are open too.
+  complete in the FFT. ``top_disable_inflight`` disables at symbol starts, where its checker
+  reported nothing.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
@@ -226,8 +234,9 @@ Weaknesses
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
   for set 0 at 300 ns rms. A channel spread evenly over the whole window, beyond the cyclic
   prefix, is interpolated about 10 dB worse than with the earlier uniform design profile.
-- The automatic coefficient set of a slot comes from the previous processed slot, so the first
-  slot after a reset or clear uses set 0 and a change of channel is followed one slot late.
+- The automatic coefficient set of a descriptor comes from the previous processed descriptor,
+  so the first descriptor after a reset or clear uses set 0, a change of channel is followed
+  one descriptor late, and the second descriptor of a slot takes the set measured on the first.
   Small allocations rarely get the narrow window: type 1 needs about 53 RB and type 2 about
   36 RB before the lag correlation can pass its threshold. The reset thresholds were fitted to
   four model cases.
@@ -278,3 +287,10 @@ Failing tests
   pick different sets. Cases made with the page's value pass on the design, so the model's
   reset value must change. The other end-to-end cases, ``top_e2e_pdsch2`` among them, match
   the model on every LLR, record and interface line.
+- ``top_irq`` fails after its skew-buffer checks, which pass: ``pxo_fft_chk`` reports a gap
+  inside an antenna's beats (``a_in_no_gap``, at 256,206,000 ps with seed 208) after the
+  test clears ``CTRL.ENABLE`` at an arbitrary point, because the framer's feed of the FFT
+  stops inside a symbol. The FFT page requires the N/2 beats of an antenna on consecutive
+  cycles, and the interface page says only that the framer drops the symbol it is writing.
+  The checks after the disable (``DROP_COUNTn`` cleared by the next enable and
+  ``SOFT_RESET_DONE``) do not run.
