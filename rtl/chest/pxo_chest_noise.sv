@@ -33,13 +33,18 @@ module pxo_chest_noise
     output exp_t                   nv_exp
 );
 
+  // The end delay must cover the store read, the filter and these stages. The last
+  // sum now lands six cycles before the shift is picked.
   localparam int unsigned END_DELAY = 20;
-  localparam int unsigned STAGES = 6;
+  localparam int unsigned STAGES = 7;
   localparam int unsigned R_W = 24;
   localparam int unsigned SQ_W = 2 * R_W;
   localparam int unsigned Q_W = 48;
   localparam int unsigned NV_W = 16;
   localparam int unsigned WEIGHT_W = SQ_W + NW_W + 1;
+  localparam int unsigned HALF_W = SQ_W / 2;
+  localparam int unsigned PART_W = HALF_W + NW_W;
+  localparam int unsigned UPPER_W = WEIGHT_W - HALF_W;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [R_W-1:0] res_t;
@@ -48,26 +53,27 @@ module pxo_chest_noise
   localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(2048);
   localparam acc_t RESID_HALF = acc_t'(1024);
 
-  acc_vec_t                                            part_sum_q;
-  ls_vec_t                                             part_self_q;
-  logic     [   STAGES-1:0]                            valid_q;
-  logic     [   STAGES-1:0]                            window_end_q;
-  acc_vec_t                                            pred_q;
-  acc_vec_t                                            self_q;
-  res_t     [    N_ANT-1:0][            1:0]           resid_q;
-  logic     [    N_ANT-1:0][            1:0][SQ_W-1:0] part_square_q;
-  logic     [    N_ANT-1:0][       SQ_W-1:0]           square_q;
-  logic     [    N_ANT-1:0][   WEIGHT_W-1:0]           product_q;
-  logic     [    N_ANT-1:0][        Q_W-1:0]           weighted_q;
-  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0]           sum_q;
-  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0]           latch_q;
-  logic     [          9:0]                            windows_q;
-  logic     [          9:0]                            latch_windows_q;
-  logic     [END_DELAY+1:0]                            end_q;
-  logic     [          5:0]                            shift_q;
-  logic     [          4:0]                            count_log_q;
-  logic     [    N_ANT-1:0][       NV_W-1:0]           nv_q;
-  exp_t                                                nv_exp_q;
+  acc_vec_t                                              part_sum_q;
+  ls_vec_t                                               part_self_q;
+  logic     [   STAGES-1:0]                              valid_q;
+  logic     [   STAGES-1:0]                              window_end_q;
+  acc_vec_t                                              pred_q;
+  acc_vec_t                                              self_q;
+  res_t     [    N_ANT-1:0][            1:0]             resid_q;
+  logic     [    N_ANT-1:0][            1:0][  SQ_W-1:0] part_square_q;
+  logic     [    N_ANT-1:0][       SQ_W-1:0]             square_q;
+  logic     [    N_ANT-1:0][            1:0][PART_W-1:0] part_product_q;
+  logic     [    N_ANT-1:0][   WEIGHT_W-1:0]             product_q;
+  logic     [    N_ANT-1:0][        Q_W-1:0]             weighted_q;
+  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0]             sum_q;
+  logic     [    N_ANT-1:0][NOISE_SUM_W-1:0]             latch_q;
+  logic     [          9:0]                              windows_q;
+  logic     [          9:0]                              latch_windows_q;
+  logic     [END_DELAY+1:0]                              end_q;
+  logic     [          5:0]                              shift_q;
+  logic     [          4:0]                              count_log_q;
+  logic     [    N_ANT-1:0][       NV_W-1:0]             nv_q;
+  exp_t                                                  nv_exp_q;
 
   // Bits needed to write a sum
   function automatic logic [5:0] bit_length(input logic [NOISE_SUM_W-1:0] value);
@@ -116,14 +122,20 @@ module pxo_chest_noise
     end
   end
 
-  // Square, add, weight and round
+  // Square, add, weight in two halves, join and round
   always_ff @(posedge clk) begin
     for (int unsigned a = 0; a < N_ANT; a++) begin
       for (int unsigned c = 0; c < 2; c++) begin
         part_square_q[a][c] <= unsigned'(sq_t'(resid_q[a][c]) * sq_t'(resid_q[a][c]));
       end
-      square_q[a]   <= part_square_q[a][0] + part_square_q[a][1];
-      product_q[a]  <= WEIGHT_W'(square_q[a]) * WEIGHT_W'(noise_weight);
+      square_q[a] <= part_square_q[a][0] + part_square_q[a][1];
+      for (int unsigned h = 0; h < 2; h++) begin
+        part_product_q[a][h] <= PART_W'(square_q[a][h*HALF_W+:HALF_W]) * PART_W'(noise_weight);
+      end
+      product_q[a] <= {
+        UPPER_W'(part_product_q[a][1]) + UPPER_W'(part_product_q[a][0][PART_W-1:HALF_W]),
+        part_product_q[a][0][HALF_W-1:0]
+      };
       weighted_q[a] <= Q_W'((product_q[a] + WEIGHT_HALF) >> 12);
     end
   end
@@ -192,15 +204,15 @@ module pxo_chest_noise
   always_ff @(posedge clk) begin
     if (end_q[END_DELAY]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        logic [NOISE_SUM_W:0] rounded;
-        rounded = {1'b0, latch_q[a]};
-        if (shift_q != '0) begin
-          logic [NOISE_SUM_W:0] bias;
-          bias = '0;
-          bias[shift_q-1'b1] = 1'b1;
-          rounded = (rounded + bias) >> shift_q;
+        logic [NOISE_SUM_W-1:0] kept;
+        if (shift_q == '0) begin
+          nv_q[a] <= (latch_q[a] > NOISE_SUM_W'(16'hFFFF)) ? 16'hFFFF : NV_W'(latch_q[a]);
+        end else begin
+          // Round half up as (x >> (s - 1) + 1) >> 1, which equals (x + 2^(s-1)) >> s and
+          // leaves only a 16-bit increment after the shift.
+          kept = latch_q[a] >> (shift_q - 6'd1);
+          nv_q[a] <= (kept >= NOISE_SUM_W'(17'h1FFFF)) ? 16'hFFFF : kept[NV_W:1] + NV_W'(kept[0]);
         end
-        nv_q[a] <= (rounded > (NOISE_SUM_W + 1)'(16'hFFFF)) ? 16'hFFFF : NV_W'(rounded);
       end
       if (latch_windows_q == '0) begin
         nv_exp_q <= '0;
