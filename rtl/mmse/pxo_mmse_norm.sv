@@ -41,7 +41,7 @@ module pxo_mmse_norm
   exp_t h_exp_q;
   exp_t nv_exp_q;
   logic [N_LAYER-1:0] active_q;
-  logic [G_W-1:0] diag_max_q;
+  logic [G_W-1:0] diag_mask_q;
 
   logic [6:0] gram_length_q;
   shift_t noise_length_q;
@@ -55,7 +55,7 @@ module pxo_mmse_norm
 
   ldl_state_t state_q;
 
-  logic [G_W-1:0] diag_max;
+  logic [G_W-1:0] diag_mask;
   logic [N_LAYER-1:0] active;
   shift_t noise_exp;
   shift_t top;
@@ -78,13 +78,14 @@ module pxo_mmse_norm
     end
   end
 
-  // Find the largest diagonal element of the active layers
+  // Gather the diagonal bits of the active layers. Their OR has the bit length of the
+  // largest diagonal element, which is all the block exponent needs.
   always_comb begin
-    diag_max = '0;
+    diag_mask = '0;
     for (int unsigned v = 0; v < N_LAYER; v++) begin
       active[v] = (v < 32'(in_meta.layers));
-      if (active[v] && ($unsigned(in_gram[tri_index(v, v)].re) > diag_max)) begin
-        diag_max = $unsigned(in_gram[tri_index(v, v)].re);
+      if (active[v]) begin
+        diag_mask = diag_mask | $unsigned(in_gram[tri_index(v, v)].re);
       end
     end
   end
@@ -99,7 +100,7 @@ module pxo_mmse_norm
       h_exp_q <= in_h_exp;
       nv_exp_q <= in_nv_exp;
       active_q <= active;
-      diag_max_q <= diag_max;
+      diag_mask_q <= diag_mask;
     end
   end
 
@@ -108,7 +109,7 @@ module pxo_mmse_norm
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      gram_length_q <= bit_length(64'(diag_max_q));
+      gram_length_q <= bit_length(64'(diag_mask_q));
       noise_length_q <= shift_t'(bit_length(64'(side_q.noise)));
       noise_exp_q <= noise_exp;
     end

@@ -121,8 +121,8 @@ module pxo_mmse_post
   out_set_t hold_q;
 
   logic [4:0] out_valid_q;
-  logic [N_LAYER-1:0][U_W-1:0] row_max_q;
-  logic [U_W-1:0] set_max_q;
+  logic [N_LAYER-1:0][U_W-1:0] row_mask_q;
+  logic [U_W-1:0] set_mask_q;
   logic [6:0] set_length_q;
   wide_exp_t shift_q;
   exp_t w_exp_q;
@@ -134,8 +134,8 @@ module pxo_mmse_post
   logic [MSE_W-1:0] mse_full;
   logic [R_W:0] sinr_full;
   logic [N_LAYER-1:0][2*N_ANT-1:0][U_W-1:0] magnitude;
-  logic [N_LAYER-1:0][U_W-1:0] row_max;
-  logic [U_W-1:0] set_max;
+  logic [N_LAYER-1:0][U_W-1:0] row_mask;
+  logic [U_W-1:0] set_mask;
   wide_exp_t scale_t;
   wide_exp_t raw_exp;
   wide_exp_t clipped_exp;
@@ -350,7 +350,8 @@ module pxo_mmse_post
     end
   end
 
-  // Find the largest magnitude of each row
+  // Gather the magnitude bits of each row. Their OR has the bit length of the largest
+  // magnitude, which is all the exponent needs, without a chain of compares.
   always_comb begin
     for (int unsigned v = 0; v < N_LAYER; v++) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
@@ -364,35 +365,31 @@ module pxo_mmse_post
 
   always_comb begin
     for (int unsigned v = 0; v < N_LAYER; v++) begin
-      row_max[v] = '0;
+      row_mask[v] = '0;
       for (int unsigned n = 0; n < 2 * N_ANT; n++) begin
-        if (magnitude[v][n] > row_max[v]) begin
-          row_max[v] = magnitude[v][n];
-        end
+        row_mask[v] = row_mask[v] | magnitude[v][n];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_valid_q[0]) begin
-      row_max_q <= row_max;
+      row_mask_q <= row_mask;
     end
   end
 
-  // Find the largest magnitude of the set
+  // Find the bit length of the largest magnitude of the set
   always_comb begin
-    set_max = '0;
+    set_mask = '0;
     for (int unsigned v = 0; v < N_LAYER; v++) begin
-      if (row_max_q[v] > set_max) begin
-        set_max = row_max_q[v];
-      end
+      set_mask = set_mask | row_mask_q[v];
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_valid_q[1]) begin
-      set_max_q <= set_max;
-      set_length_q <= bit_length(64'(set_max));
+      set_mask_q   <= set_mask;
+      set_length_q <= bit_length(64'(set_mask));
     end
   end
 
@@ -419,7 +416,7 @@ module pxo_mmse_post
     if (out_valid_q[2]) begin
       shift_q <= man_shift;
       w_exp_q <= EXP_W'(clipped_exp);
-      zero_q  <= (set_max_q == '0);
+      zero_q  <= (set_mask_q == '0);
     end
   end
 
