@@ -16,6 +16,18 @@ foreach netlist $::env(PXO_NETLISTS) {
 link_design $top
 read_sdc syn/constraint.sdc
 
+# Time data pins only. The reset nets are not buffered before placement, so recovery
+# and removal at the asynchronous set and clear pins are left to the layout.
+set sta_recovery_removal_checks_enabled 0
+
+# The synchronized reset of the top level has no buffer tree before placement either,
+# so its paths into the units are left to the layout, as the unit runs leave their
+# reset ports.
+set reset_drivers [get_pins -quiet -of_objects [get_nets -quiet rst_sync_n] -filter "direction == output"]
+if {[llength $reset_drivers] > 0} {
+  set_false_path -through $reset_drivers
+}
+
 # Check that every register is clocked
 if {[check_setup -verbose -no_clock -multiple_clock -loops -generated_clocks]} {
   puts "check setup clean"

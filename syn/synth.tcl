@@ -76,3 +76,18 @@ foreach lib $::env(PXO_MACRO_LIBS) {
 yosys tee -o $out/area.txt stat {*}$lib_args
 yosys tee -q -o $out/area.json stat -json {*}$lib_args
 yosys write_verilog -noattr -noexpr $out/$top.v
+
+# Drop the parameter lists that the front end records on black boxes, which OpenSTA
+# cannot read. The black boxes are instantiated without overrides, so the netlists
+# synthesized on their own hold the same values.
+if {[llength $black_boxes] > 0} {
+  set handle [open $out/$top.v r]
+  set netlist [read $handle]
+  close $handle
+  foreach module $black_boxes {
+    regsub -all "(\n\s*$module) #\(\n\[^;\]*?\n\s*\) " $netlist {\1 } netlist
+  }
+  set handle [open $out/$top.v w]
+  puts -nonewline $handle $netlist
+  close $handle
+}

@@ -8,6 +8,13 @@ against `constraint.sdc`. The top level is synthesized with every unit as a blac
 leaves only the glue (the reset synchronizer and wiring), and OpenSTA links the glue with all unit
 netlists and times the whole design.
 
+A unit whose flattened netlist would hold abc too long is split into parts. The parts of
+`pxo_mmse` are its lane (`pxo_mmse_lane`, used twice) and its post-processing
+(`pxo_mmse_post`). Each part is synthesized alone and flattened, and it stays a black box in the
+run of its unit, so a part used twice is mapped once. The unit's timing run and the top-level run
+link the part netlists into the unit, which times the paths across the part boundaries as well.
+The parts are listed in `dv/mk/synth.mk` (`SYNTH_PARTS_pxo_mmse`).
+
 | Command | Result |
 |---|---|
 | `make synth-pxo_fft` | Synthesizes and times one unit, prints its row and its worst failing paths |
@@ -15,8 +22,11 @@ netlists and times the whole design.
 | `make synth` | Runs every unit in parallel, then the top level, and writes `build/synth/summary.txt` |
 
 `make synth` runs at most four Yosys processes at once, and fewer on a machine with under eight
-cores. You can set `SYNTH_JOBS` to change that. A unit is rebuilt only when one of its sources or
-the scripts change. A new unit is picked up as soon as its folder and file list exist.
+cores. You can set `SYNTH_JOBS` to change that. The slowest units are started first, and
+`pxo_chest`, the one that needs gigabytes, never runs beside another copy of itself. Every Yosys
+run is limited to 10 GB of virtual memory (`SYNTH_MEM_KB`), so a run that grows past it fails
+alone instead of stopping other work on the machine. A unit is rebuilt only when one of its
+sources or the scripts change. A new unit is picked up as soon as its folder and file list exist.
 
 Every target fails on negative setup slack, on a register without a clock, on a combinational
 loop, on a missing report and on a Yosys or OpenSTA error. Endpoints without a constraint are
@@ -27,6 +37,7 @@ The files of one run are placed in `build/synth/<unit>/`.
 | File | Contents |
 |---|---|
 | `synth.log` | Yosys log |
+| `usage.txt` | Wall-clock time and peak memory of the Yosys run |
 | `area.txt`, `area.json` | Cells by type and area, macros included |
 | `<unit>.v` | Mapped netlist |
 | `timing.txt` | The five worst setup paths in full and the worst hold path |
@@ -49,13 +60,13 @@ Some things are left out and come only from `make pnr`:
 - wire load, placement and the clock tree
 - hold, which is reported but does not fail the target, because it depends on the clock tree
 - the fast corner
-- optimization across unit boundaries, because each unit is mapped alone
+- optimization across unit and part boundaries, because each is mapped alone
 
 Abc buffers and sizes each unit against a BUFx2 driver on every input and a flop load on every
 output, so that nets with hundreds of loads are buffered as a placer would buffer them. An output
 of a unit that fans out to many loads in other units is sized for one load, so its delay in the
 whole-design run is longer than a placer's buffering would leave.
 
-A flattened unit needs memory. Yosys peaked near 4 GB on `pxo_mmse` and 2 GB on `pxo_chest`, so
-on a machine that other jobs have nearly filled the kernel can stop a run, which then fails with
-`yosys failed` and `Killed` in the output. Run that unit again alone.
+Yosys needs up to a few GB for a large unit (`usage.txt` gives the peak of each run). On a
+machine that other jobs have nearly filled, the kernel can still stop a run, which then fails
+with `yosys failed` and `Killed` in the output. Run that unit again alone.
