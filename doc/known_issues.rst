@@ -62,16 +62,37 @@ Missed targets and unmeasured figures
   LLR port. About 256 us is expected, and ``make load-interp`` reports the figure, but it was
   not run on the RTL with INTERP, so the INTERP figure is not measured.
 - Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` meets setup before placement
-  on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_eq``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and
-  ``pxo_reb`` with at least 357 ps of slack. ``pxo_chest`` fails by 216 ps on 79 endpoints in
-  ``u_noise`` (a shift and a long adder into ``nv_q`` in one stage, and a ROM row into a
-  multiplier into ``product_q``), in one attempt. ``pxo_pss`` failed by 155.8 ns on unbuffered
-  enables with thousands of loads before its pipeline enables were dropped; after that its
-  mixer, detector and combiner meet, ``pxo_pss_fir`` fails by 16.5 ns on the update enable of
-  its accumulators, and the whole unit was not synthesized again. ``pxo_mmse`` has no result:
-  Yosys was stopped for lack of memory three times on the loaded machine. The whole-design run
-  of ``make synth`` has not finished, so the paths between units are not timed and the hour
-  that it must stay under is not shown. These figures exclude wires and the clock tree.
+  on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress``, ``pxo_pss``,
+  ``pxo_reb`` and ``pxo_trk``, with +64.8 ps on ``pxo_ingress`` the least. ``pxo_sss`` fails by
+  416.9 ps on 124 endpoints, all from its ports: ``pss_srch_det`` into ``srch_trk_regrid`` and
+  the register window path from ``ctl_win_req`` to ``srch_ctl_slot``.
+- ``pxo_chest`` failed by 216 ps in ``u_noise``. Both paths were split (the weight multiply now
+  takes two 24 x 16 halves and a join stage, and the noise variance is shifted before a 16-bit
+  rounding increment), bit-exact, with ``noise_done`` on its old cycle; ``top_e2e_qpsk`` and
+  ``top_e2e_4l`` pass with every channel set compared. ``pxo_chest_noise`` synthesized alone
+  has +343.7 ps between its own flops and +1,509.5 ps from ``shift_q`` to ``nv_q``, and fails by
+  347 ps only from its ``noise_weight`` port, which carries the 30% port budget where the unit
+  drives it from the ROM flop. The whole ``pxo_chest`` was not synthesized again, so its
+  figure is open.
+- ``pxo_mmse`` has no timing result. Flattened whole, Yosys was killed for memory three times and
+  then held abc for over half an hour. ``make synth`` now synthesizes its lane and
+  post-processing apart and links them into the unit, but on the loaded machine these runs
+  were still in abc after an hour and the rest of the unit did not start. The serial compares
+  that searched the largest magnitude in ``pxo_mmse_post`` and ``pxo_mmse_norm`` were replaced
+  by an OR of the magnitudes, which gives the same bit length (``mmse_unit`` and
+  ``mmse_unit_full`` pass bit-exact). The reciprocal and the wide multiplies (up to 58-bit
+  products in one stage in ``pxo_mmse_elim``, ``pxo_mmse_lane``, ``pxo_mmse_ldl_col`` and
+  ``pxo_mmse_post``) have not been timed.
+- ``pxo_eq`` was not synthesized again in this run, and the whole-design run of ``make synth``,
+  which needs every unit netlist, did not run, so the paths between units are not timed and
+  the hour that ``make synth`` must stay under is not shown. A trial with ``pxo_chest``,
+  ``pxo_mmse``, ``pxo_eq`` and ``pxo_pss`` as black boxes found -259.8 ps from ``paddr``
+  through the register window request of ``pxo_ctl``, the window responses of
+  ``u_chest_regs`` and ``pxo_sss`` and back into ``pxo_ctl``.
+- The whole-design run leaves the synchronized reset untimed (a false path through its driver)
+  and turns off recovery and removal checks, because neither reset net is buffered before
+  placement. The unit runs leave their reset ports untimed for the same reason. These
+  figures exclude wires and the clock tree.
 - CI takes longer than the thirty minutes it aims at, mostly for the top-level testbench build,
   the full-load test and the mutants, which each build the top-level testbench.
 

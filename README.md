@@ -99,7 +99,38 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz (bit-true model) | 99% or more | 100% on AWGN, 84.5% on 300 ns rms with 100 Hz Doppler (missed) | `make model-search` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | at least +357 ps on seven units, -216 ps on `pxo_chest`, no result yet for `pxo_mmse`, the search units and the whole design | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on eight units (`pxo_ingress` worst, +64.8 ps), -416.9 ps on `pxo_sss`; `pxo_chest`, `pxo_mmse`, `pxo_eq` and the whole design not finished in this run | `make synth-<unit>`, `make synth` |
+
+### Synthesis
+
+The table gives the unit runs of `make synth-<unit>` (the pieces of `make synth`) on the
+current sources. Cells include the macros, and the area includes the macro area. Slack is the
+worst setup slack at 368.64 MHz at the slow corner before placement, with 30% of the period
+budgeted outside the unit on every data port. The runs were made on a shared machine with a
+load of about 20 on 8 cores, so the Yosys times are several times those of an idle machine.
+
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst path | Yosys time (s) |
+|---|---|---|---|---|---|---|---|
+| `pxo_ctl` | 39,662 | 8,516 | 15 | 7,244 | +491.6 | `paddr` to `ctl_win_req` (port to port) | 259 |
+| `pxo_dmrs` | 23,269 | 2,401 | 0 | 3,027 | +741.6 | `ctl_be_table` to `slot_frames_q` | 71 |
+| `pxo_fft` | 152,425 | 19,132 | 16 | 31,511 | +609.5 | twiddle `tw_im` to `u_rotate.prod_ii_q`, stage 10 | 693 |
+| `pxo_fram` | 32,047 | 2,815 | 16 | 57,769 | +535.4 | `trk_fram_grid` to `fram_ctl_slot_start` | 75 |
+| `pxo_ingress` | 50,439 | 6,264 | 0 | 6,832 | +64.8 | `trk_ingress_nco_own` to `u_dsp.take_index_q` | 295 |
+| `pxo_pss` | 315,793 | 30,043 | 0 | 43,777 | +315.4 | `u_fir.s1_slot_q` to `u_fir.s2_prod_q` | 1,705 |
+| `pxo_reb` | 48,482 | 2,310 | 224 | 756,589 | +356.3 | `eq_reb_rd_sc` to `reb_eq_rd_ready` (port to port) | 250 |
+| `pxo_sss` | 69,290 | 3,967 | 3 | 9,518 | -416.9 (124 endpoints) | `pss_srch_det` to `srch_trk_regrid`, and `ctl_win_req` to `srch_ctl_slot` (port to port) | 1,468 |
+| `pxo_trk` | 889 | 136 | 0 | 122 | +918.1 | `ctl_carrier_cfg` to `trk_ingress_nco` | 10 |
+| `pxo_chest` | not run | | | | | | |
+| `pxo_mmse` | not run | | | | | | |
+| `pxo_eq` | not run | | | | | | |
+| Whole design | not run | | | | | | |
+
+`pxo_chest`, `pxo_mmse` (its lane and post-processing parts) and `pxo_eq` were still in Yosys
+when this table was written, so they have no figures, and the whole-design run, which needs
+every unit netlist, did not run. A trial of the whole-design timing with these three units and
+`pxo_pss` as black boxes found -259.8 ps from `paddr` through the register window request of `pxo_ctl`, the
+window responses of `u_chest_regs` and `pxo_sss` and back into `pxo_ctl`. It is not a result of
+`make synth`. The known issues list the open timing points.
 
 The EVM, SINR and search figures are measured on the bit-true model. The end-to-end tests of
 `make test` match that model bit for bit on every LLR and completion record of their slots,
