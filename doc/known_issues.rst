@@ -74,10 +74,13 @@ Missed targets and unmeasured figures
   347 ps only from its ``noise_weight`` port, which carries the 30% port budget where the unit
   drives it from the ROM flop. The whole ``pxo_chest`` was not synthesized again, so its
   figure is open.
-- ``pxo_mmse`` has no timing result. Flattened whole, Yosys was killed for memory three times and
-  then held abc for over half an hour. ``make synth`` now synthesizes its lane and
-  post-processing apart and links them into the unit, but on the loaded machine these runs
-  were still in abc after an hour and the rest of the unit did not start. The serial compares
+- ``pxo_mmse`` has no timing result. Flattened whole, Yosys was killed for memory three times,
+  and a fourth run was stopped after 26 minutes in abc. A run that kept every module apart
+  (2.9 GB at its peak) was stopped after 34 minutes with about ten modules still to map, among
+  them the lanes, the LDL columns and the top of the unit. ``make synth`` now synthesizes the
+  lane and the post-processing apart (1.2 GB and 0.6 GB) and links them into the unit, but on
+  the loaded machine both were still in abc after an hour, and the rest of the unit did not
+  start. The serial compares
   that searched the largest magnitude in ``pxo_mmse_post`` and ``pxo_mmse_norm`` were replaced
   by an OR of the magnitudes, which gives the same bit length (``mmse_unit`` and
   ``mmse_unit_full`` pass bit-exact). The reciprocal and the wide multiplies (up to 58-bit
