@@ -69,11 +69,9 @@ Missed targets and unmeasured figures
 - ``pxo_chest`` failed by 216 ps in ``u_noise``. Both paths were split (the weight multiply now
   takes two 24 x 16 halves and a join stage, and the noise variance is shifted before a 16-bit
   rounding increment), bit-exact, with ``noise_done`` on its old cycle; ``top_e2e_qpsk`` and
-  ``top_e2e_4l`` pass with every channel set compared. ``pxo_chest_noise`` synthesized alone
-  has +343.7 ps between its own flops and +1,509.5 ps from ``shift_q`` to ``nv_q``, and fails by
-  347 ps only from its ``noise_weight`` port, which carries the 30% port budget where the unit
-  drives it from the ROM flop. The whole ``pxo_chest`` was not synthesized again, so its
-  figure is open.
+  ``top_e2e_4l`` pass with every channel set compared. ``make synth-pxo_chest`` no longer
+  fails in ``u_noise``. It fails by 204.7 ps on 8 endpoints from the port ``regs_chest_sel``
+  (with its 30% budget) into ``u_select.s5_rhs_q``, a path that was not fixed in this round.
 - ``pxo_mmse`` has no timing result. Flattened whole, Yosys was killed for memory three times,
   and a fourth run was stopped after 26 minutes in abc. A run that kept every module apart
   (2.9 GB at its peak) was stopped after 34 minutes with about ten modules still to map, among

@@ -99,7 +99,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz (bit-true model) | 99% or more | 100% on AWGN, 84.5% on 300 ns rms with 100 Hz Doppler (missed) | `make model-search` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on eight units (`pxo_ingress` worst, +64.8 ps), -416.9 ps on `pxo_sss`; `pxo_chest`, `pxo_mmse`, `pxo_eq` and the whole design not finished in this run | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on eight units (`pxo_ingress` worst, +64.8 ps), -416.9 ps on `pxo_sss` and -204.7 ps on `pxo_chest`, both from ports; `pxo_mmse`, `pxo_eq` and the whole design not finished in this run | `make synth-<unit>`, `make synth` |
 
 ### Synthesis
 
@@ -120,14 +120,14 @@ load of about 20 on 8 cores, so the Yosys times are several times those of an id
 | `pxo_reb` | 48,482 | 2,310 | 224 | 756,589 | +356.3 | `eq_reb_rd_sc` to `reb_eq_rd_ready` (port to port) | 250 |
 | `pxo_sss` | 69,290 | 3,967 | 3 | 9,518 | -416.9 (124 endpoints) | `pss_srch_det` to `srch_trk_regrid`, and `ctl_win_req` to `srch_ctl_slot` (port to port) | 1,468 |
 | `pxo_trk` | 889 | 136 | 0 | 122 | +918.1 | `ctl_carrier_cfg` to `trk_ingress_nco` | 10 |
-| `pxo_chest` | not run | | | | | | |
+| `pxo_chest` | 618,325 | 44,106 | 64 | 168,795 | -204.7 (8 endpoints) | `regs_chest_sel` to `u_select.s5_rhs_q` | 1,102 |
 | `pxo_mmse` | not run | | | | | | |
 | `pxo_eq` | not run | | | | | | |
 | Whole design | not run | | | | | | |
 
-`pxo_chest`, `pxo_mmse` (its lane and post-processing parts) and `pxo_eq` were still in Yosys
-when this table was written, so they have no figures, and the whole-design run, which needs
-every unit netlist, did not run. A trial of the whole-design timing with these three units and
+`pxo_mmse` (its lane and post-processing parts and then the rest of the unit) and `pxo_eq` were
+stopped in abc after more than an hour, so they have no figures, and the whole-design run,
+which needs every unit netlist, did not run. A trial of the whole-design timing with these three units and
 `pxo_pss` as black boxes found -259.8 ps from `paddr` through the register window request of `pxo_ctl`, the
 window responses of `u_chest_regs` and `pxo_sss` and back into `pxo_ctl`. It is not a result of
 `make synth`. The known issues list the open timing points.
