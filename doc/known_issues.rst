@@ -122,15 +122,41 @@ Missed targets and unmeasured figures
   LLR port. About 256 us is expected, and ``make load-interp`` reports the figure, but it was
   not run on the RTL with INTERP, so the INTERP figure is not measured.
 - Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` meets setup before placement
-  on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_eq``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and
-  ``pxo_reb`` with at least 357 ps of slack. ``pxo_chest`` fails by 216 ps on 79 endpoints in
-  ``u_noise`` (a shift and a long adder into ``nv_q`` in one stage, and a ROM row into a
-  multiplier into ``product_q``), in one attempt. ``pxo_pss`` meets setup with 271 ps of slack
-  (``make synth-pxo_pss``) since the accumulators of ``pxo_pss_fir`` lost their shared update
-  enable, which failed by 16.5 ns, and ``pxo_sss`` with 141 ps (``make synth-pxo_sss``). ``pxo_mmse`` has no result:
-  Yosys was stopped for lack of memory three times on the loaded machine. The whole-design run
-  of ``make synth`` has not finished, so the paths between units are not timed and the hour
-  that it must stay under is not shown. These figures exclude wires and the clock tree.
+  on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress``, ``pxo_pss``,
+  ``pxo_reb`` and ``pxo_trk``, with +64.8 ps on ``pxo_ingress`` the least. On sources before
+  the last search fixes ``pxo_sss`` failed by 416.9 ps on 124 endpoints from its ports
+  (``pss_srch_det`` into ``srch_trk_regrid`` and ``ctl_win_req`` to ``srch_ctl_slot``). The
+  search fixes registered those paths, and ``make synth-pxo_sss`` on the current sources meets
+  setup with 141 ps, ``make synth-pxo_pss`` with 271 ps and ``make synth-pxo_trk`` with the
+  loops with 421.5 ps.
+- ``pxo_chest`` failed by 216 ps in ``u_noise``. Both paths were split (the weight multiply now
+  takes two 24 x 16 halves and a join stage, and the noise variance is shifted before a 16-bit
+  rounding increment), bit-exact, with ``noise_done`` on its old cycle; ``top_e2e_qpsk`` and
+  ``top_e2e_4l`` pass with every channel set compared. ``make synth-pxo_chest`` no longer
+  fails in ``u_noise``. It fails by 204.7 ps on 8 endpoints from the port ``regs_chest_sel``
+  (with its 30% budget) into ``u_select.s5_rhs_q``, a path that was not fixed in this round.
+- ``pxo_mmse`` has no timing result. Flattened whole, Yosys was killed for memory three times,
+  and a fourth run was stopped after 26 minutes in abc. A run that kept every module apart
+  (2.9 GB at its peak) was stopped after 34 minutes with about ten modules still to map, among
+  them the lanes, the LDL columns and the top of the unit. ``make synth`` now synthesizes the
+  lane and the post-processing apart (1.2 GB and 0.6 GB) and links them into the unit, but on
+  the loaded machine both were still in abc after an hour, and the rest of the unit did not
+  start. The serial compares
+  that searched the largest magnitude in ``pxo_mmse_post`` and ``pxo_mmse_norm`` were replaced
+  by an OR of the magnitudes, which gives the same bit length (``mmse_unit`` and
+  ``mmse_unit_full`` pass bit-exact). The reciprocal and the wide multiplies (up to 58-bit
+  products in one stage in ``pxo_mmse_elim``, ``pxo_mmse_lane``, ``pxo_mmse_ldl_col`` and
+  ``pxo_mmse_post``) have not been timed.
+- ``pxo_eq`` was not synthesized again in this run, and the whole-design run of ``make synth``,
+  which needs every unit netlist, did not run, so the paths between units are not timed and
+  the hour that ``make synth`` must stay under is not shown. A trial with ``pxo_chest``,
+  ``pxo_mmse``, ``pxo_eq`` and ``pxo_pss`` as black boxes found -259.8 ps from ``paddr``
+  through the register window request of ``pxo_ctl``, the window responses of
+  ``u_chest_regs`` and ``pxo_sss`` and back into ``pxo_ctl``.
+- The whole-design run leaves the synchronized reset untimed (a false path through its driver)
+  and turns off recovery and removal checks, because neither reset net is buffered before
+  placement. The unit runs leave their reset ports untimed for the same reason. These
+  figures exclude wires and the clock tree.
 - CI takes longer than the thirty minutes it aims at, mostly for the top-level testbench build,
   the full-load test and the mutants, which each build the top-level testbench.
 

@@ -105,6 +105,43 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 194.5 Hz rms, twin 194.2 Hz (missed, the DLL leaves the cyclic prefix) | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on `pxo_ctl`, `pxo_dmrs`, `pxo_fft`, `pxo_fram`, `pxo_ingress` (worst, +64.8 ps), `pxo_reb`, and on the current `pxo_pss` (+271 ps), `pxo_sss` (+141 ps) and `pxo_trk` (+421.5 ps); -204.7 ps on `pxo_chest` from a port; `pxo_mmse`, `pxo_eq` and the whole design not finished | `make synth-<unit>`, `make synth` |
+
+### Synthesis
+
+The table gives the unit runs of `make synth-<unit>` (the pieces of `make synth`) on the
+current sources. Cells include the macros, and the area includes the macro area. Slack is the
+worst setup slack at 368.64 MHz at the slow corner before placement, with 30% of the period
+budgeted outside the unit on every data port. The runs were made on a shared machine with a
+load of about 20 on 8 cores, so the Yosys times are several times those of an idle machine.
+
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst path | Yosys time (s) |
+|---|---|---|---|---|---|---|---|
+| `pxo_ctl` | 39,662 | 8,516 | 15 | 7,244 | +491.6 | `paddr` to `ctl_win_req` (port to port) | 259 |
+| `pxo_dmrs` | 23,269 | 2,401 | 0 | 3,027 | +741.6 | `ctl_be_table` to `slot_frames_q` | 71 |
+| `pxo_fft` | 152,425 | 19,132 | 16 | 31,511 | +609.5 | twiddle `tw_im` to `u_rotate.prod_ii_q`, stage 10 | 693 |
+| `pxo_fram` | 32,047 | 2,815 | 16 | 57,769 | +535.4 | `trk_fram_grid` to `fram_ctl_slot_start` | 75 |
+| `pxo_ingress` | 50,439 | 6,264 | 0 | 6,832 | +64.8 | `trk_ingress_nco_own` to `u_dsp.take_index_q` | 295 |
+| `pxo_pss` | 315,793 | 30,043 | 0 | 43,777 | +315.4 | `u_fir.s1_slot_q` to `u_fir.s2_prod_q` | 1,705 |
+| `pxo_reb` | 48,482 | 2,310 | 224 | 756,589 | +356.3 | `eq_reb_rd_sc` to `reb_eq_rd_ready` (port to port) | 250 |
+| `pxo_sss` | 69,290 | 3,967 | 3 | 9,518 | -416.9 (124 endpoints) | `pss_srch_det` to `srch_trk_regrid`, and `ctl_win_req` to `srch_ctl_slot` (port to port) | 1,468 |
+| `pxo_trk` | 889 | 136 | 0 | 122 | +918.1 | `ctl_carrier_cfg` to `trk_ingress_nco` | 10 |
+| `pxo_chest` | 618,325 | 44,106 | 64 | 168,795 | -204.7 (8 endpoints) | `regs_chest_sel` to `u_select.s5_rhs_q` | 1,102 |
+| `pxo_mmse` | not run | | | | | | |
+| `pxo_eq` | not run | | | | | | |
+| Whole design | not run | | | | | | |
+
+`pxo_mmse` (its lane and post-processing parts and then the rest of the unit) and `pxo_eq` were
+stopped in abc after more than an hour, so they have no figures, and the whole-design run,
+which needs every unit netlist, did not run. A trial of the whole-design timing with these three units and
+`pxo_pss` as black boxes found -259.8 ps from `paddr` through the register window request of `pxo_ctl`, the
+window responses of `u_chest_regs` and `pxo_sss` and back into `pxo_ctl`. It is not a result of
+`make synth`. The known issues list the open timing points.
+
+The rows of `pxo_pss`, `pxo_sss` and `pxo_trk` come from sources before the last search
+fixes and the tracking loops. On the current sources `make synth-pxo_pss` meets setup with
++271 ps, `make synth-pxo_sss` with +141 ps and `make synth-pxo_trk` with +421.5 ps (61,532
+cells), in runs of their designers without the table's other columns.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
