@@ -72,6 +72,10 @@ Ports
      - in
      - ``carrier_cfg_t``, ``ingress_cfg_t``
      - FFT size and ``NCO_FREQ``
+   * - ``ctl_fram_cfg``
+     - in
+     - ``fram_cfg_t``
+     - ``TIMING.BACKOFF``, for the derotation of the DMRS lag phase
    * - ``ctl_be_table``
      - in
      - ``inflight_table_t``
@@ -305,19 +309,28 @@ number m, the DMRS type and the occasion starts come from the descriptor of entr
 fixes the centre of the derotation that ``pxo_chest`` applied.
 
 Timing, from occasion 0. With Cc = (``corr_re``, ``corr_im``), the lag correlation of combo 0
-across frequency, the estimate exists when Cc is nonzero. Then
+across frequency, the estimate exists when Cc is nonzero. ``pxo_chest`` forms Cc from the beat
+values before its derotation, so the phase of Cc still holds the back-off. The unit adds the
+derotation's own phase over the lag back in, with b = ``TIMING.BACKOFF``, Z the centre word of
+the slot's set (42,467 for sets 0 to 3 and 15,729 for sets 4 to 7, as in :doc:`pxo_chest`) and
+L the lag in subcarriers (4 for DMRS type 1, 6 for type 2):
 
 - s = max(0, bitlen(max(abs(Cc.re), abs(Cc.im))) - 15), c = (floor(Cc.re / 2^s),
   floor(Cc.im / 2^s)), and theta_T = the angle of c,
-- d = -theta_T x 2^(n-2) for DMRS type 1 (lag of 4 subcarriers), and
-  d = -rnd(theta_T x 21,845 x 2^(n-1), 16) for type 2 (lag of 6 subcarriers),
-- Z = 42,467 for sets 0 to 3 and 15,729 for sets 4 to 7 (the centre word of :doc:`pxo_chest`),
+- w = (b x 2^(20-n) + Z) mod 2^20, the derotation slope of ``pxo_chest`` in 2^-20 turn per
+  subcarrier,
+- u = (16 theta_T + L w) mod 2^20, taken as signed (-2^19 to 2^19 - 1), the lag phase of the
+  derotated channel in 2^-20 turn,
+- d = -u x 2^(n-6) for type 1, and d = -rnd(u x 21,845 x 2^(n-5), 16) for type 2,
 - e_T = d + Z x 2^(n-4) - 256 ``TRK_DLL_TARGET``.
 
 e_T is the delay of the channel's centre of gravity after the end of the cyclic prefix, minus
-the target, in units of 2^-16 sample. The derotation of ``pxo_chest`` removes the back-off
-``BACKOFF`` and Z N / 2^20 samples, so the back-off drops out and d adds back the rest. A
-positive e_T means the signal arrives later than wanted.
+the target, in units of 2^-16 sample. d is that delay measured from the centre of the set's
+delay window, Z N / 2^20 samples, and the second term adds the centre back. A positive e_T
+means the signal arrives later than wanted. Because u wraps around the window centre, the
+estimate is unambiguous for a delay within N / 8 (type 1) or N / 12 (type 2) samples of that
+centre. ``TIMING.BACKOFF`` is locked while the datapath runs, so it is the value that
+``pxo_chest`` used.
 
 Frequency, from occasion 1. With X = (``occ_corr_re``, ``occ_corr_im``), the estimate exists
 when ``occ_corr_valid`` is set and X is nonzero. With the same normalization, theta_F the angle
@@ -471,7 +484,7 @@ and the loop 5. The load of span j is issued when both the loop result and the r
 j + 1 are there, at most about 40 cycles after that report, and it names a vector at least
 CP + N - 14 vectors after the last one taken, so it is always early enough.
 
-The DMRS path takes about 25 cycles from ``chest_trk_meas_valid`` to its entry. The DLL takes 4
+The DMRS path takes about 27 cycles from ``chest_trk_meas_valid`` to its entry. The DLL takes 4
 cycles after a report (products, estimate, ramp, decision).
 
 Checks
