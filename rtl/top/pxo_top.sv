@@ -379,6 +379,7 @@ module pxo_top
       .ctl_dp_clear         (ctl_dp_clear),
       .ctl_carrier_cfg      (ctl_carrier_cfg),
       .ctl_ingress_cfg      (ctl_ingress_cfg),
+      .ctl_fram_cfg         (ctl_fram_cfg),
       .ctl_be_table         (ctl_be_table),
       .ctl_win_req          (ctl_win_req[WIN_TRK]),
       .ingress_fram_valid   (ingress_fram_valid),

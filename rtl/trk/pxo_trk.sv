@@ -11,6 +11,7 @@ module pxo_trk
     input logic            ctl_dp_clear,
     input carrier_cfg_t    ctl_carrier_cfg,
     input ingress_cfg_t    ctl_ingress_cfg,
+    input fram_cfg_t       ctl_fram_cfg,
     input inflight_table_t ctl_be_table,
     input win_req_t        ctl_win_req,
 
@@ -372,6 +373,7 @@ module pxo_trk
       .rst_n             (rst_n),
       .clear             (clear),
       .fft_size          (ctl_carrier_cfg.fft_size),
+      .backoff           (ctl_fram_cfg.backoff),
       .ctl_be_table      (ctl_be_table),
       .dll_target        (cfg.dll_target),
       .meas_valid        (chest_trk_meas_valid),
@@ -471,6 +473,7 @@ module pxo_trk
     ctl_carrier_cfg.ssb_center,
     ctl_ingress_cfg.dc_enable,
     ctl_ingress_cfg.gain,
+    ctl_fram_cfg.grid_offset,
     srch_trk_acq.n_id2,
     span_prev_q.sym,
     span_prev_q.start,

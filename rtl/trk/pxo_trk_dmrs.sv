@@ -8,6 +8,7 @@ module pxo_trk_dmrs
     input logic            rst_n,
     input logic            clear,
     input fft_size_e       fft_size,
+    input logic [8:0]      backoff,
     input inflight_table_t ctl_be_table,
     input logic signed [15:0] dll_target,
 
@@ -29,7 +30,8 @@ module pxo_trk_dmrs
   localparam int unsigned TIME_W = 48;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned DIST_W = 4;
-  localparam int unsigned TYPE2_W = ANGLE_W + 15;
+  localparam int unsigned PHASE_W = 20;
+  localparam int unsigned TYPE2_W = PHASE_W + 15;
   localparam int unsigned CFO_PROD_W = ANGLE_W + 15;
   localparam logic [15:0] CENTRE_WIDE = 16'd42467;
   localparam logic [15:0] CENTRE_NARROW = 16'd15729;
@@ -158,6 +160,7 @@ module pxo_trk_dmrs
     ST_NORM,
     ST_START,
     ST_WAIT,
+    ST_PHASE,
     ST_PROD,
     ST_DELAY,
     ST_SUM,
@@ -176,6 +179,9 @@ module pxo_trk_dmrs
   logic                               angle_done;
   logic signed [       ANGLE_W-1:0]   angle;
   logic signed [       ANGLE_W-1:0]   angle_q;
+  logic        [       PHASE_W-1:0]   slope_q;
+  logic        [       PHASE_W-1:0]   lag_q;
+  logic signed [       PHASE_W-1:0]   phase_q;
   logic signed [       TYPE2_W-1:0]   type2_prod_q;
   logic signed [    CFO_PROD_W-1:0]   cfo_prod_q;
   logic signed [     DLL_ERR_W-1:0]   timing_q;
@@ -202,6 +208,9 @@ module pxo_trk_dmrs
   // Timing and frequency from the angle
   logic        [3:0] fft_log2;
   logic signed [TIME_W-1:0] delay_q;
+  logic        [15:0] centre;
+  logic        [PHASE_W-1:0] slope;
+  logic        [PHASE_W-1:0] lag;
   logic signed [TIME_W-1:0] timing_type1;
   logic signed [TIME_W-1:0] timing_type2;
   logic signed [TIME_W-1:0] timing_centre;
@@ -209,10 +218,15 @@ module pxo_trk_dmrs
   logic signed [CFO_PROD_W-15:0] cfo_round;
 
   assign fft_log2 = 4'd9 + 4'(fft_size);
-  assign timing_type1 = -(TIME_W'(angle_q) <<< (fft_log2 - 4'd2));
-  assign timing_type2 = -(((TIME_W'(type2_prod_q) <<< (fft_log2 - 4'd1)) + TIME_W'(32768)) >>> 16);
-  assign timing_centre = $signed(TIME_W'(work_q.narrow ? CENTRE_NARROW : CENTRE_WIDE) <<
-                                 (fft_log2 - 4'd4));
+  assign centre = work_q.narrow ? CENTRE_NARROW : CENTRE_WIDE;
+  assign timing_centre = $signed(TIME_W'(centre) << (fft_log2 - 4'd4));
+
+  // Derotation slope of pxo_chest, times the lag
+  assign slope = (PHASE_W'(backoff) << (5'd20 - 5'(fft_log2))) + PHASE_W'(centre);
+  assign lag = work_q.type2 ? (slope_q << 2) + (slope_q << 1) : slope_q << 2;
+
+  assign timing_type1 = -(TIME_W'(phase_q) <<< (fft_log2 - 4'd6));
+  assign timing_type2 = -(((TIME_W'(type2_prod_q) <<< (fft_log2 - 4'd5)) + TIME_W'(32768)) >>> 16);
   assign timing_target = TIME_W'(dll_target) <<< 8;
   assign cfo_round = (CFO_PROD_W - 14)'((cfo_prod_q + CFO_PROD_W'(32768)) >>> 16);
 
@@ -227,6 +241,9 @@ module pxo_trk_dmrs
       norm_re_q    <= '0;
       norm_im_q    <= '0;
       angle_q      <= '0;
+      slope_q      <= '0;
+      lag_q        <= '0;
+      phase_q      <= '0;
       type2_prod_q <= '0;
       cfo_prod_q   <= '0;
       timing_q     <= '0;
@@ -244,12 +261,14 @@ module pxo_trk_dmrs
           end
         end
         ST_ABS: begin
+          slope_q  <= slope;
           abs_re_q <= $unsigned((work_q.re < 0) ? -work_q.re : work_q.re);
           abs_im_q <= $unsigned((work_q.im < 0) ? -work_q.im : work_q.im);
           state_q  <= ST_SHIFT;
         end
         ST_SHIFT: begin
           shift_q <= shift;
+          lag_q   <= lag;
           state_q <= ST_NORM;
         end
         ST_NORM: begin
@@ -265,11 +284,16 @@ module pxo_trk_dmrs
         ST_WAIT: begin
           if (angle_done) begin
             angle_q <= angle;
-            state_q <= ST_PROD;
+            state_q <= ST_PHASE;
           end
         end
+        // Add back the derotation of pxo_chest over the lag
+        ST_PHASE: begin
+          phase_q <= $signed(PHASE_W'($unsigned(angle_q)) << 4) + $signed(lag_q);
+          state_q <= ST_PROD;
+        end
         ST_PROD: begin
-          type2_prod_q <= TYPE2_W'(angle_q) * TYPE2_W'(signed'({1'b0, 15'd21845}));
+          type2_prod_q <= TYPE2_W'(phase_q) * TYPE2_W'(signed'({1'b0, 15'd21845}));
           cfo_prod_q   <= CFO_PROD_W'(angle_q) * CFO_PROD_W'(signed'({1'b0, cfo_scale(work_q.distance)}));
           state_q      <= ST_DELAY;
         end

@@ -22,6 +22,7 @@ module pxo_trk_tb;
   logic            ctl_dp_clear;
   carrier_cfg_t    ctl_carrier_cfg;
   ingress_cfg_t    ctl_ingress_cfg;
+  fram_cfg_t       ctl_fram_cfg;
   inflight_table_t ctl_be_table;
   win_req_t        ctl_win_req;
   logic            ingress_fram_valid;
@@ -52,6 +53,7 @@ module pxo_trk_tb;
       .ctl_dp_clear         (ctl_dp_clear),
       .ctl_carrier_cfg      (ctl_carrier_cfg),
       .ctl_ingress_cfg      (ctl_ingress_cfg),
+      .ctl_fram_cfg         (ctl_fram_cfg),
       .ctl_be_table         (ctl_be_table),
       .ctl_win_req          (ctl_win_req),
       .ingress_fram_valid   (ingress_fram_valid),
@@ -193,6 +195,7 @@ module pxo_trk_tb;
     int unsigned code;
     int unsigned nco;
     int unsigned slot0;
+    int unsigned backoff;
     int unsigned idx;
     int unsigned occ;
     longint      corr_re;
@@ -222,6 +225,7 @@ module pxo_trk_tb;
     ctl_dp_clear = 1'b0;
     ctl_carrier_cfg = '0;
     ctl_ingress_cfg = '0;
+    ctl_fram_cfg = '0;
     ctl_be_table = '0;
     ctl_win_req = '0;
     ingress_fram_valid = 1'b0;
@@ -253,12 +257,13 @@ module pxo_trk_tb;
       end
       case (command)
         "cfg": begin
-          items = $fscanf(stim_fd, "%d %d %d\n", code, nco, slot0);
+          items = $fscanf(stim_fd, "%d %d %d %d\n", code, nco, slot0, backoff);
           ctl_carrier_cfg.fft_size = fft_size_e'(code);
           ctl_ingress_cfg.nco_freq = nco;
+          ctl_fram_cfg.backoff = 9'(backoff);
           fft_len = 512 << code;
           next_slot = abs_slot_t'(slot0);
-          $display("trk_tb: FFT %0d, slot %0d", fft_len, slot0);
+          $display("trk_tb: FFT %0d, slot %0d, back-off %0d", fft_len, slot0, backoff);
         end
         "wr": begin
           items = $fscanf(stim_fd, "%d %d\n", addr, data);

@@ -57,6 +57,48 @@ def angle(c_re, c_im):
     return z - 65536 if z >= 32768 else z
 
 
+def meas_angle(re, im):
+    s = max(0, bitlen(max(abs(re), abs(im))) - 15)
+    return angle(re >> s, im >> s)
+
+
+def timing_error(n, backoff, wset, type2, corr_re, corr_im, target):
+    theta = meas_angle(corr_re, corr_im)
+    centre = CENTRE_NARROW if wset >= 4 else CENTRE_WIDE
+    lag = 6 if type2 else 4
+    slope = (backoff * (1 << (20 - n)) + centre) % (1 << 20)
+    phase = (16 * theta + lag * slope) % (1 << 20)
+    phase = phase - (1 << 20) if phase >= 1 << 19 else phase
+    if type2:
+        d = -rnd(phase * 21845 * (1 << (n - 5)), 16)
+    else:
+        d = -phase * (1 << (n - 6))
+    return d + centre * (1 << (n - 4)) - 256 * target
+
+
+# Page formula against the delay of a synthetic lag correlation
+def check_page_delay():
+    failures = 0
+    for fft in (512, 1024, 2048, 4096):
+        n = fft.bit_length() - 1
+        cp = cp_len(fft, 1)
+        for wset in (0, 4):
+            for type2 in (0, 1):
+                lag = 6 if type2 else 4
+                for backoff in (0, cp // 2, cp - 1):
+                    for delay in (-cp / 8, 0.0, 1.5, cp / 4, cp / 2):
+                        turn = -lag * (delay + backoff) / fft
+                        value = (1 << 30) * np.exp(2j * np.pi * turn)
+                        got = timing_error(n, backoff, wset, type2, int(round(value.real)),
+                                           int(round(value.imag)), 0) / 65536
+                        if abs(got - delay) > 0.01 * fft / 512:
+                            print(f"  page delay: FFT {fft}, set {wset}, type {type2 + 1}, back-off {backoff}, "
+                                  f"delay {delay:.3f}: got {got:.3f}")
+                            failures += 1
+    print(f"page delay check: {'pass' if failures == 0 else 'FAIL'}")
+    return failures
+
+
 def cp_len(fft, sym):
     return (11 if sym == 0 else 9) * fft // 128
 
@@ -152,15 +194,10 @@ class Model:
             self.late += 1
             return
         if meas["occ"] == 0 and (meas["corr_re"] or meas["corr_im"]):
-            theta = self.meas_angle(meas["corr_re"], meas["corr_im"])
-            if desc["type2"]:
-                d = -rnd(theta * 21845 * (1 << (self.n - 1)), 16)
-            else:
-                d = -theta * (1 << (self.n - 2))
-            centre = CENTRE_NARROW if meas["set"] >= 4 else CENTRE_WIDE
             target = self.reg[REG_DLL_TARGET] & 0xFFFF
             target = target - 65536 if target >= 32768 else target
-            self.store(slot, "timing", d + centre * (1 << (self.n - 4)) - 256 * target)
+            self.store(slot, "timing", timing_error(self.n, self.case["backoff"], meas["set"], desc["type2"],
+                                                    meas["corr_re"], meas["corr_im"], target))
         if meas["occ"] == 1 and meas["occ_valid"] and (meas["occ_re"] or meas["occ_im"]):
             theta = self.meas_angle(meas["occ_re"], meas["occ_im"])
             starts = occ_starts(desc["mask"], desc["double"])
@@ -169,8 +206,7 @@ class Model:
 
     @staticmethod
     def meas_angle(re, im):
-        s = max(0, bitlen(max(abs(re), abs(im))) - 15)
-        return angle(re >> s, im >> s)
+        return meas_angle(re, im)
 
     def store(self, slot, kind, value):
         side = slot % 2
@@ -323,7 +359,8 @@ def cases(seed):
                                        "occ_im": int(rng.integers(-big, big)), "set": wset}))
         events.sort(key=lambda item: item[0])
         out.append({"fft": fft, "nco_freq": int(rng.integers(0, 1 << 32)), "slot0": slot0, "regs": regs,
-                    "vectors": vec, "descs": descs, "events": events, "eps": eps})
+                    "vectors": vec, "descs": descs, "events": events, "eps": eps,
+                    "backoff": int(rng.integers(0, 512))})
     return out
 
 
@@ -335,7 +372,7 @@ def write_stimulus(path, case):
     codes = {512: 0, 1024: 1, 2048: 2, 4096: 3}
     descs_by_slot = {}
     with open(path, "w") as handle:
-        handle.write(f"cfg {codes[case['fft']]} {case['nco_freq']} {case['slot0']}\n")
+        handle.write(f"cfg {codes[case['fft']]} {case['nco_freq']} {case['slot0']} {case['backoff']}\n")
         for addr, value in case["regs"].items():
             handle.write(f"wr {addr} {value}\n")
         handle.write(f"wr {REG_STATUS} 1\n")
@@ -428,11 +465,12 @@ def check(case, model, lines, spans, loads, reads, errors):
 
 def run(args):
     os.makedirs(args.work, exist_ok=True)
-    failures = 0
+    failures = check_page_delay()
     for number, case in enumerate(cases(args.seed)):
         stim = os.path.join(args.work, f"case{number}.stim")
         out = os.path.join(args.work, f"case{number}.out")
-        print(f"case {number}: FFT {case['fft']}, CFO {case['eps']:.3f} subcarrier, slot {case['slot0']}")
+        print(f"case {number}: FFT {case['fft']}, CFO {case['eps']:.3f} subcarrier, slot {case['slot0']}, "
+              f"back-off {case['backoff']}")
         write_stimulus(stim, case)
         command = [args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs
         result = subprocess.run(command, timeout=SIM_TIMEOUT, capture_output=True, text=True)
