@@ -49,6 +49,7 @@ LINT_BUILDS :=
 ELAB_BUILDS :=
 TESTS :=
 MUTANT_TESTS :=
+LONG_TESTS :=
 
 # List every source named by file lists, following nested -f lines
 pxo_flist = $(shell dv/scripts/flist $(1))
@@ -128,10 +129,12 @@ elab-%:
 	  || { echo "elab $*: FAIL, see $(BUILD)/elab/$*.log"; exit 1; }
 	@echo "elab $*: clean"
 
-# Run every registered test and summarize
+# Run every registered test and summarize. The longest tests go first, so that they start as
+# soon as their testbench is built and the short ones fill the other cores.
+TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 test:
 	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(TESTS)))
-	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TESTS)) || true,true)
+	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TEST_ORDER)) || true,true)
 	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TESTS)
 
 # Python environment

@@ -65,7 +65,7 @@ Units
      - 16 complex MACs per clock, one decimated sample per 96 clocks
    * - ``pxo_sss``
      - Search sequence and registers, SSS and PBCH DMRS detection, accumulation over bursts
-     - One burst in about 49,000 clocks
+     - One burst in about 50,900 clocks
    * - ``pxo_trk``
      - Acquisition loads of the NCO and the grid (the loops are not built)
      - 
@@ -348,9 +348,11 @@ and reached through a window of ``pxo_ctl``. Each window is 64 bytes (16 registe
 ``pxo_ctl`` drives ``ctl_win_req[w]`` (``win_req_t``) and reads ``win_ctl_rsp[w]``
 (``win_rsp_t``). In the access cycle of an APB4 access inside window w, ``sel`` is high and
 ``addr`` holds the byte offset inside the window. The block answers in the same cycle, from
-``addr``, ``wdata`` and ``locked`` alone: ``valid`` when the offset is one of its registers,
-``refused`` when a write to it must get ``pslverr`` (read-only, locked, a value out of range),
-and ``rdata``. ``commit`` is high in the cycle a write is taken, and the block updates its
+``addr``, ``wdata``, ``locked`` and its own unit's state: ``valid`` when the offset is one of
+its registers, ``refused`` when a write to it must get ``pslverr`` (read-only, locked, a value
+out of range, a request its unit cannot take now), and ``rdata``. The search block also uses
+the datapath enable and ``ctl_srch_idle`` (no descriptor queued or in flight, no soft reset)
+to refuse a start. ``commit`` is high in the cycle a write is taken, and the block updates its
 register at that edge. ``locked`` is high while ``CTRL.ENABLE`` is high or a soft reset runs.
 A window with no block answers ``valid`` low, so every access to it gets ``pslverr``.
 
@@ -414,10 +416,11 @@ The rules below hold for both units.
   carrier's real rate during it.
 - The first burst of a search acquires. On its PSS detection ``pxo_trk`` loads the NCO and the
   grid at vectors it names, and later bursts are predicted one SSB period ahead, confirmed by
-  their PSS and transformed on the corrected grid. A search of N bursts accumulates N - 1 SSBs.
-- A search ends after the requested number of bursts plus one SSB period. If no PSS was
-  detected by then, or a predicted burst was not confirmed by its PSS, the search stops with a
-  not-found status and ``IRQ_STATUS.SEARCH_DONE``.
+  their PSS and transformed on the corrected grid. A search of N bursts accumulates up to N - 1
+  SSBs. A burst that is not confirmed is skipped.
+- A search ends with the slot alignment one SSB period after its last burst. If no PSS was
+  detected within two periods, no burst could be processed, or the SSS check fails, the search
+  stops with a not-found status and ``IRQ_STATUS.SEARCH_DONE`` after its last burst.
 - ``pxo_sss`` reads SSB REs through the read port of ``pxo_dmrs``, which it owns while a
   search runs.
 - The frequency loop updates only on symbols that a firmware downlink mask allows and whose CP

@@ -175,15 +175,17 @@ Review of the buffer ring and the channel-estimation modes
      - An ``ABS_SLOT`` write or a search realignment while slots run moves the slot numbers, so
        a descriptor reads another slot's REs with status OK and need counts go stale
      - Serious
-     - Open. Proposed: key the ring and the "later" test on a private slot-start counter, or
-       refuse the writes while slots are queued or in flight
-     - None yet
+     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while slots are in flight. After a
+       renumbering other than a short step forward, each ring half is stale until a whole slot
+       of the new numbering has run in it, and descriptors for a stale half are retired LATE
+     - ``top_slot_renumber``, ``top_lock_meet``, ``top_dispatch``
    * - B2
      - A claim made in the cycle after a symbol's done record waits for a done that has passed,
        so a need is never counted and overruns repeat every two slots
      - Serious
-     - Open. Proposed: test the claim against the table's next state
-     - None yet
+     - The claim is tested against the table's next state, and the page gives the timing from
+       the port. The checker asserts that no pending claim waits for a symbol already written
+     - ``top_claim_after_done``
    * - B3
      - INTERP with three or four double-symbol occasions deadlocks the channel estimator's
        store
@@ -194,9 +196,10 @@ Review of the buffer ring and the channel-estimation modes
      - A disable with slots in flight unlocks ``CARRIER`` and ``TIMING``, and the draining slots
        are read with the new values
      - Serious
-     - Open. Proposed: keep the registers locked until the table is empty, and specify what a
-       disable does to slots in flight
-     - None yet
+     - Locked registers stay locked while descriptors are queued or in flight. A disable
+       leaves slots in flight running, and one that waits for a symbol that never came
+       completes OVERRUN after a new enable or is discarded by a soft reset
+     - ``top_disable_inflight``, ``top_lock_meet``
    * - B5
      - With two or three PDSCHs per slot the later ones end about 168 us and 206 us after the
        slot, because the LLR port serves descriptors one after the other
@@ -207,19 +210,24 @@ Review of the buffer ring and the channel-estimation modes
      - The INTERP row of the ring budget uses the HOLD set rate, which leaves 1,256 clocks of
        margin, not 14,908
      - Minor
-     - Open. The page's INTERP row must use one set per 8 clocks
-     - None yet
+     - Fixed in the page. With one set per 8 clocks INTERP needs 28 positions and leaves 1,256
+       clocks, and in the worst INTERP case a third descriptor two slots later can be LATE
+     - Analysis only, not measured
    * - B7
      - A slot small enough for the equalizer's output FIFO completes OK under a held sink, where
        the page says it overruns
      - Minor
-     - Open. The page's rule must exclude slots of 32 beats or fewer
+     - Fixed in the pages. Descriptors whose beats fit in the 34 that the equalizer holds
+       under a stalled sink complete OK
      - None yet
    * - B8
      - The automatic set choice does not say whose DMRS type sets the threshold
      - Minor
-     - Open
-     - None yet
+     - The measured descriptor's type sets it, and a later descriptor of a slot takes its set
+       from the descriptor before it. The unit now keeps only occasion 0's figures for the
+       choice
+     - The order by ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3``. None
+       yet for the type, because no case chooses the narrow window
    * - B9
      - The pivot-floor pages disagreed about the missed-flag rate and the unit test's rule
      - Minor
@@ -247,76 +255,89 @@ Review of the cell search
      - A confirmation one decimated sample early with ``BACKOFF`` 0 cuts SSB symbol 5 at the
        grid restart, so the search fails, or never ends on its last burst
      - Serious
-     - Open. Proposed: restart one symbol later, and a deadline for burst processing
-     - None yet
+     - Fixed. The restart after a confirmation is at p' + 5N + 36N/128 as symbol 7, so an early
+       confirmation cuts only symbol 6. A burst whose four SSB symbols are not written by the
+       tick at p' + 16N is dropped, so the last burst always ends
+     - ``sss_unit`` (restart vector and symbol, case ``symbols_late``), ``sss_proc_unit`` (drop
+       while waiting). The cut itself is not reproduced at the top level
    * - S2
      - Steps of the input power (TDD, traffic in the SSB band) pass the block-average threshold
        and give false acquisitions
      - Serious
-     - Open. Proposed: normalize by the energy of the correlated samples, and check the SSS
-       metric before FOUND
-     - None yet
+     - Fixed. The threshold scales with W, the energy of the 128 correlated samples, and
+       ``FOUND`` needs the winning SSS metric to hold more than 1/21 of the sum over all 336
+     - ``pss_unit`` case 5 (noise, then traffic 20 dB stronger: only the PSS is detected),
+       ``sss_unit`` case ``sss_check``, ``sss_proc_unit`` (check bit against the reference)
    * - S3
      - The SSS-to-PSS phase is unambiguous only to 7,007 Hz, so offsets from 7.0 to 7.5 kHz
        around every hypothesis are reported 14 kHz off
      - Serious
-     - Open. Proposed: pick the branch from a coarse estimate such as the PSS halves or the CP
-       correlation
-     - None yet
+     - Fixed. A one-symbol phase between the PSS and the PBCH DMRS of symbol 1, unambiguous to
+       14,015 Hz, picks the branch
+     - ``sss_proc_unit`` bursts at +7.3 kHz and -7.4 kHz (7,228 Hz and -7,401 Hz)
    * - S4
      - An SSB half a subcarrier off the carrier grid (odd k_SSB) cannot be described
      - Serious
-     - Open. Proposed: an SSB position in 15 kHz units
+     - Open. Proposed: a half-subcarrier bit beside ``SSB_CENTER``, with ``pxo_trk`` shifting the
+       NCO by 15 kHz from the start vector and back at the slot alignment. It needs a field of
+       ``carrier_cfg_t`` and a register bit of ``pxo_ctl``
      - None yet
    * - S5
      - Slots started between FOUND and the final realignment carry provisional numbers, so a
        descriptor pushed at SEARCH_DONE is retired LATE
      - Serious
-     - Open. Proposed: keep the search busy until the alignment
-     - None yet
+     - Fixed. The search runs until the framer reaches the final restart. The slot counter is
+       loaded in that cycle, and ``FOUND`` and ``SEARCH_DONE`` follow
+     - ``sss_unit`` case ``found`` (status and ``START`` while waiting, slot load before the
+       done). No top-level test pushes a descriptor at ``SEARCH_DONE``
    * - S6
      - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
      - Serious
-     - Open. Proposed: confirm with a lower threshold inside the window and skip a missed
-       burst
-     - None yet
+     - Fixed in the design. After the first detection the PSS detector allows only its
+       N_ID(2) at half the threshold factor, and a burst that is not confirmed is skipped.
+       The 200-search statistic has not been measured again
+     - ``pss_unit`` (second PSS of the same N_ID(2) detected, others not), ``sss_unit`` case
+       ``found`` (a missed burst between two confirmed ones)
    * - S7
      - A second search between FOUND and the final realignment loses its grid restart
      - Minor
-     - Open
-     - None yet
+     - Fixed by S5. A start before the alignment gets ``pslverr``
+     - ``sss_unit`` case ``found``
    * - S8
      - A bursty feed at the average real rate overflows the correlator's one-entry buffer
      - Minor
-     - Open. Proposed: state a burst bound, or deepen the buffer
+     - Fixed in the pages. The ``pxo_pss`` page states the burst bound of the feed
      - None yet
    * - S9
      - ``SLIP`` is not refused during a search
      - Minor
-     - Open
+     - Open. The refusal belongs to the ``SLIP`` register of ``pxo_ctl``
      - None yet
    * - S10
      - The stated search duration bound can be exceeded by about 0.35 ms
      - Minor
-     - Open
+     - Fixed in the pages. The bound is B + 2 periods from ``SRCH_START``, including the wait
+       for the slot alignment
      - None yet
    * - S11
      - The window rule names only ``locked``, but the search block also uses the enable and
        the search-idle state, and the control page is stale about the search ports
      - Minor
-     - Open
+     - Window rule fixed in the architecture page. The ``pxo_ctl`` page is not changed
      - None yet
    * - S12
      - A ``START`` write in the cycle a search ends and a ``SRCH_FRAME`` write in the cycle of
        the realignment are not in the table of requests that meet
      - Minor
-     - Open
+     - Fixed in the pages. Both are in the interface table
      - None yet
    * - S13
      - With L_max = 4 the SSB index of the second half-frame reads 4 too high
      - Minor
-     - Open
-     - None yet
+     - Fixed. ``SRCH_CTRL.LMAX4`` folds the DMRS hypothesis into the SSB index and the
+       half-frame bit (``SRCH_PCI.HALF_FRAME``), and the timing and slot alignment use the
+       folded index
+     - ``sss_unit`` case ``found_lmax4`` (hypothesis 6 read as index 2 of the second half-frame)
    * - S14
      - Only the 15 kHz part of the frequency offset stays in the NCO after a search
      - Minor

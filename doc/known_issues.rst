@@ -9,10 +9,47 @@ also listed in ``dv/tests/known_failures.list``.
 Features not built
 ------------------
 
+- The tracking loops of ``pxo_trk`` (CP correlation, DMRS phase, FLL, DLL, drift, the tracking
+  register window) are not built. Only its acquisition loader is. The completion record reports
+  zero residual CFO and timing error, ``DRIFT`` comes from firmware, and the tracking target
+  (150 Hz rms residual CFO at 10 dB) is not measured. ``pxo_chest`` already reports the
+  correlation of each DMRS occasion with the previous one on ``chest_trk_meas``, which the top
+  level drops until the loops exist.
+- The whole-search tests on ``pxo_top`` (``make top-search``, see the verification page) each
+  simulate 5 to 13 ms at the real sample rate, about 25 to 65 minutes of processor time per
+  test in the unoptimized testbench build, so they are outside ``make test``. Two have been
+  run. ``top_search_false_first`` passes. ``top_search_any_plus35`` was run once before its
+  registration passed the test name, so its last line read ``PASS top_search`` and the run was
+  recorded as failed, although every check passed: all fourteen window registers as the model
+  gives, ``SEARCH_DONE`` inside the model's window and ``ABS_SLOT`` in the two slots after the
+  alignment. It has not been run again with the corrected registration. The others
+  (``top_search_fixed_minus35``, ``top_search_cfo_15k``, ``top_search_skip_middle``,
+  ``top_search_no_cell``, ``top_search_soft_reset`` and ``top_search_hard_reset``) have not
+  been run, so the CFO near -35 kHz and at exactly 15 kHz, a fixed N_ID(2), an odd SSB index,
+  a skipped burst, the acquisition deadline without a cell and the resets in mid-search are
+  not yet compared with the model on the RTL. Both runs used the RTL and the model from before
+  the one-symbol frequency branch and ``LMAX4`` were added to them.
+- The bit-true search model follows the pages with the review fixes S1 to S3, S5, S6 and S13
+  (restart into symbol 7, skipped bursts, window-energy threshold and half factor, SSS check,
+  the wait for the slot alignment, the one-symbol frequency branch, ``LMAX4``).
+- The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
+  each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
+  processed burst within one slot of its last SSB window. It takes the burst processor to be
+  idle at every confirmation and the SSB symbols to be written before the processor's deadline,
+  so it never drops a burst whose spans the framer has. It does not model the samples after an
+  abort. Where the pages are silent it counts the acquisition and every confirmation in
+  ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
+  ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
+  model.
 - No top-level test runs the tracking loops. The loops of ``pxo_trk`` are built and checked by
   ``trk_unit`` against a script written from the unit page, but the bit-true model has no
   tracking yet, and every top-level test runs with ``TRK_CTRL`` clear. The tracking target
   (150 Hz rms residual CFO at 10 dB) is not measured.
+- No top-level test in ``make test`` runs the tracking loops, and every one runs with
+  ``TRK_CTRL`` clear. The loops of ``pxo_trk`` are checked by ``trk_unit`` against a script
+  written from the unit page, and the tracked cases ``top_e2e_track`` and ``top_e2e_track_tdd``
+  (``make top-track``) match the bit-true model of the loops, but they stay outside
+  ``make test`` until main has the loops.
 - The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
   with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
   refine the frequency between bursts.
@@ -55,10 +92,26 @@ Missed targets and unmeasured figures
   The budget table was drawn before the model took the three-exponential design profile of the
   channel-estimation page and has not been drawn again.
 - The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
+  the 300 ns rms, 100 Hz Doppler channel: 191 of 200 on the bit-true model and on its twin
+  (``make model-search``), with AWGN at 200 of 200. Every failure ends ``NOT_FOUND`` without an
+  acquisition: the threshold on the window energy at the reset value of ``SRCH_THR`` is above
+  the PSS peaks of the first two periods. Every search that acquired confirmed all later
+  bursts. The ``pxo_pss`` page expects a peak of about 12,000 in 2^12 M / W at -3 dB, while the
+  model shows about 7,000 to 8,500 on AWGN and 2,000 to 4,900 on the fading channel in the two
+  failures examined. All nine failures are found with ``SRCH_THR`` at 0x0900, whose
+  false-alarm rate is not measured. ``model_search_rate`` fails on this and is outside
+  ``make test``.
   the 300 ns rms, 100 Hz Doppler channel: 169 of 200 on the bit-true model and on its twin
   (``make model-search``, run as two halves of 100 with the same seeds). AWGN gives 200 of 200.
   Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
   keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
+  outside ``make test``.
+- The tracking target (150 Hz rms residual CFO at 10 dB) is missed on the bit-true model with
+  the loops of ``pxo_track(enable=1, fll_bw_hz=100, dll_bw_hz=20)``: 194.5 Hz rms (twin
+  194.2 Hz) over 200 slots at FFT 4,096 with a walking carrier, 300 ns, 100 Hz Doppler, 10 ppm
+  and a TDD pattern (``make model-track``). The DLL runs away on the DMRS timing error below and
+  takes the windows out of the cyclic prefix, after which the FLL stops. With the DLL off the
+  FLL holds 14.9 Hz rms (``make model-track-fll``). ``model_track_cfo`` fails on this and is
   outside ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
@@ -72,10 +125,9 @@ Missed targets and unmeasured figures
   on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_eq``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and
   ``pxo_reb`` with at least 357 ps of slack. ``pxo_chest`` fails by 216 ps on 79 endpoints in
   ``u_noise`` (a shift and a long adder into ``nv_q`` in one stage, and a ROM row into a
-  multiplier into ``product_q``), in one attempt. ``pxo_pss`` failed by 155.8 ns on unbuffered
-  enables with thousands of loads before its pipeline enables were dropped; after that its
-  mixer, detector and combiner meet, ``pxo_pss_fir`` fails by 16.5 ns on the update enable of
-  its accumulators, and the whole unit was not synthesized again. ``pxo_mmse`` has no result:
+  multiplier into ``product_q``), in one attempt. ``pxo_pss`` meets setup with 271 ps of slack
+  (``make synth-pxo_pss``) since the accumulators of ``pxo_pss_fir`` lost their shared update
+  enable, which failed by 16.5 ns, and ``pxo_sss`` with 141 ps (``make synth-pxo_sss``). ``pxo_mmse`` has no result:
   Yosys was stopped for lack of memory three times on the loaded machine. The whole-design run
   of ``make synth`` has not finished, so the paths between units are not timed and the hour
   that it must stay under is not shown. These figures exclude wires and the clock tree.
@@ -85,6 +137,64 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- Review finding S4 (search) of :doc:`design_review` is serious and open: an SSB half a
+  subcarrier off the carrier grid, which ``SSB_CENTER`` cannot describe. The minor findings S9
+  (``SLIP`` during a search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13 are shown by the
+  unit tests only, and S8, S10 and S12 are page changes that no test checks.
+- After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
+  the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
+  cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
+  so such a detection confirms a burst only when it lands there and is larger than the
+  burst's own PSS.
+- A search now runs for up to one more SSB period, until the slot alignment, and the REB read
+  port stays with the search for that time.
+- ``top_dispatch`` fails because it writes ``ABS_SLOT`` while a slot is in flight, which the
+  interface now refuses with ``pslverr`` (slot numbering). Its later steps also jump the
+  numbering by more than 8,191 slots, after which the next two slots are retired ``LATE``. The
+  test has not been brought in line with these rules yet.
+- The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
+  test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
+  the two slots after it, whose descriptors are retired ``LATE``.
+- Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
+  confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
+  the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
+  The minor findings S7 to S14 are open too.
+- A renumbering costs the two slots after it, whose descriptors are retired ``LATE``.
+- The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
+  sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
+  slot's descriptors stay in flight past the dispatch of the slot two later, so the third
+  descriptor of that slot can be retired ``LATE`` and the backlog is not shown to stay bounded.
+  This is analysis from the unit pages, not measured.
+- The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
+  small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
+  been measured.
+- The search's slot-counter load at its final grid restart cannot be refused, and pushes are
+  accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
+  a provisional slot number can be dispatched and still be in flight at the restart. Its ring
+  half is then written by a slot of the new numbering, which is reported as an overrun only
+  when the two slot numbers differ.
+- A disable stops the framer's feed of the FFT inside a symbol, which breaks the FFT's rule
+  of consecutive beats per antenna (``top_irq`` fails on it). Whether the FFT then delivers
+  the next symbols after a new enable intact has not been checked, so the outcome the
+  interface page gives for slots in flight at a disable holds only for symbols already
+  complete in the FFT.
+- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
+  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
+  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
+  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
+  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
+  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
+  block back by the known back-off or correlate neighbouring DMRS differentially.
+- The DMRS timing error of ``pxo_trk`` uses the lag correlation of ``pxo_chest``, which that
+  page takes before its derotation, while the tracking page assumes the derotated values. Taken
+  as written, e_T exceeds the channel's delay by ``BACKOFF`` plus the centre of the Wiener
+  window (36.7 samples at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), more than
+  ``TRK_DLL_TARGET`` can take back at FFT 4,096, so the DLL moves the window out of the cyclic
+  prefix. The statistics' ``timing_error`` carries the same offset. This is an open question
+  of the two pages (see :doc:`verification`).
+- The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
+  slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
+  14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
 - A search started while ``TRK_CTRL.FLL_EN`` is set can meet a pending FLL load, and the
   ingress then ignores the search-start load. Firmware must clear ``FLL_EN`` two symbols before
   a search. Nothing enforces it.
@@ -98,6 +208,8 @@ Weaknesses
   acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
   carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
   S7 to S14 are open too.
+  complete in the FFT. ``top_disable_inflight`` disables at symbol starts, where its checker
+  reported nothing.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
@@ -122,8 +234,9 @@ Weaknesses
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
   for set 0 at 300 ns rms. A channel spread evenly over the whole window, beyond the cyclic
   prefix, is interpolated about 10 dB worse than with the earlier uniform design profile.
-- The automatic coefficient set of a slot comes from the previous processed slot, so the first
-  slot after a reset or clear uses set 0 and a change of channel is followed one slot late.
+- The automatic coefficient set of a descriptor comes from the previous processed descriptor,
+  so the first descriptor after a reset or clear uses set 0, a change of channel is followed
+  one descriptor late, and the second descriptor of a slot takes the set measured on the first.
   Small allocations rarely get the narrow window: type 1 needs about 53 RB and type 2 about
   36 RB before the lag correlation can pass its threshold. The reset thresholds were fitted to
   four model cases.
@@ -137,8 +250,8 @@ Weaknesses
   three PDSCHs per slot needs 27 symbol positions.
 - Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
   pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
-  window open; the PBCH DMRS metric and the fractional CFO have no measured error rate at
-  -3 dB; the timing carries the 4D-sample quantization of the decimated correlator; acquisition
+  window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
+  error); the timing carries the 4D-sample quantization of the decimated correlator; acquisition
   takes the first beam of a burst, not the strongest.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 - ``make formal-ctl-prove`` needed up to 586 s on a loaded machine, close to the 900 s
@@ -147,10 +260,16 @@ Weaknesses
 Failing tests
 -------------
 
+- ``model_track_dmrs`` fails on the DMRS timing error above: 41.74 samples for a tap 5 samples
+  after the cyclic prefix at FFT 512 with ``BACKOFF`` 16, for both DMRS types, in the bit-true
+  model and the twin alike. Its frequency checks pass before it.
+
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
 - ``model_back_mmse`` fails on the 9 of 3,000 unflagged singular sets above.
 - ``model_back_same_antennas`` fails on the SINR of flagged sets above.
+- ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
+  above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
   before that one and pass.
 - ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on
@@ -161,10 +280,17 @@ Failing tests
   A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
   which points at the test's measure of the lead. The testbench has not been changed yet.
 - ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
-  the first channel set of their second in-flight entry (``chest_mmse`` lines 577, 577 and
-  3,673), where the coefficient set of the automatic choice differs. Each has a slot with two
-  or three descriptors, or a change of time mode and layer count from slot to slot, and the
-  channel-estimation page does not say which descriptor's measurement a later descriptor takes
-  its set from (review finding B8). The model treats every descriptor as a processed slot. The
-  other end-to-end cases, ``top_e2e_pdsch2`` among them, match the model on every LLR, record
-  and interface line.
+  a channel set of a later in-flight entry (``chest_mmse`` lines 577, 577 and 3,673), where the
+  coefficient set of the automatic choice differs. The model's reset value of ``SEL_SNR_THR``
+  is 0x00101721 (thresholds 33, 23 and 16), while the interface and the channel-estimation
+  page give 0x000E141D (29, 20 and 14), which the design uses. With m = 21, 22 and 29 the two
+  pick different sets. Cases made with the page's value pass on the design, so the model's
+  reset value must change. The other end-to-end cases, ``top_e2e_pdsch2`` among them, match
+  the model on every LLR, record and interface line.
+- ``top_irq`` fails after its skew-buffer checks, which pass: ``pxo_fft_chk`` reports a gap
+  inside an antenna's beats (``a_in_no_gap``, at 256,206,000 ps with seed 208) after the
+  test clears ``CTRL.ENABLE`` at an arbitrary point, because the framer's feed of the FFT
+  stops inside a symbol. The FFT page requires the N/2 beats of an antenna on consecutive
+  cycles, and the interface page says only that the framer drops the symbol it is writing.
+  The checks after the disable (``DROP_COUNTn`` cleared by the next enable and
+  ``SOFT_RESET_DONE``) do not run.

@@ -147,6 +147,9 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
    * - ``replay d:vectors``
      - Send ``antenna.hex`` cyclically, line 0 again after its last line, until ``vectors``
        vectors have been sent since the enable
+   * - ``track h:ctrl h:fll_gain h:dll_gain h:cp_thr h:dl_slots h:dl_special h:dl_syms h:dll_target``
+     - Write ``TRK_FLL_GAIN``, ``TRK_DLL_GAIN``, ``TRK_CP_THR``, ``TRK_DL_SLOTS``,
+       ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``
    * - ``latency d:clocks``
      - Time every LLR slot from the cycle in which the last vector of its slot (by
        ``ABS_SLOT`` and the grid of ``TIMING``) is taken on every port to the cycle in which its
@@ -270,8 +273,10 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - An early descriptor waits, a descriptor for the slot in progress is dispatched before
        its first DMRS symbol and retired LATE five symbols after it, late by 1 and by 11
        slots, early by 12 slots, 10,239 slots later waits while 10,240 counts as earlier, and
-       the wrap from 20,479 to 0 both ways. ``ABS_SLOT`` reads, ``LATE_CNT`` and the
-       interrupt
+       the wrap from 20,479 to 0 both ways. An ``ABS_SLOT`` write refused while an early
+       descriptor waits, which a soft reset then discards without a record, and the slot
+       number written after the soft reset taken by the first slot. ``ABS_SLOT`` reads,
+       ``LATE_CNT`` and the interrupt
    * - ``top_inflight``
      - 205
      - With the sink held, eight slots take the eight in-flight entries and two more
@@ -292,8 +297,10 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - 208
      - ``irq`` low while every enable is clear, then each set bit of ``IRQ_STATUS`` drives
        ``irq`` alone, survives the W1C of other bits and clears with its own. A port held for
-       40 vectors overflows the other ports' skew buffers: ``DROP_COUNTn`` of each of the
-       other ports equal to their lead over the held port less 16, none on the held one,
+       40 vectors overflows the other ports' skew buffers: ``DROP_COUNTn`` of every port
+       equal to the samples that the skew rule of the ingress page discards, counted by the
+       antenna model from the handshakes of every cycle (25 on each other port, none on the
+       held one),
        ``INPUT_OVERFLOW``, the slot's INPUT_ERROR status and the exact LLR count, and the
        counters cleared by the next enable
    * - ``top_soft_reset``
@@ -335,6 +342,36 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        the release, slot 100's stream with its full LLR count and its record with status
        OVERRUN, its full LLR and RE counts and its sequence number, then a later slot with
        status OK, and ``OVERRUN_CNT`` of 1
+   * - ``top_slot_renumber``
+     - 214
+     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes refused with descriptors queued, with a slot in
+       flight and with both, the numbering going on. A write with both empty renumbers onto
+       numbers that the buffer holds as later slots: slots X and X + 1 retired LATE, X + 2
+       and X + 3 processed, checked by ``LATE_CNT`` and the in-flight count at each slot. The
+       same onto a number the buffer holds, written while disabled. A write after a soft
+       reset costs no slot
+   * - ``top_claim_after_done``
+     - 215
+     - The cut-off of a descriptor whose first DMRS symbol is 2, found by halving the push
+       time over one slot per probe, then pushes one to four cycles before it, so that the
+       buffer claim lands in each cycle around symbol 2's done record, once with symbol 2 as
+       the DMRS symbol and once as a data symbol. Every descriptor completes OK with its LLR
+       count, and no overrun follows in the two slots after
+   * - ``top_disable_inflight``
+     - 216
+     - A disable with a whole slot in flight under a held sink: every locked register,
+       ``ABS_SLOT`` and ``SRCH_FRAME`` refused, the slot completing OK and its record written
+       while disabled, the lock ending with it. The lock kept by queued descriptors. A
+       disable inside a slot: its two descriptors wait with no record, the queue kept, then
+       after a new enable the first completes OVERRUN with its full count and the others OK
+       or OVERRUN, with ``OVERRUN_CNT`` and ``REB_OVERRUN``. A waiting slot discarded by a
+       soft reset without a record
+   * - ``top_lock_meet``
+     - 217
+     - Placed from the statistics handshake of ``pxo_eq`` (``eq_ctl_stats_valid`` with
+       ``ctl_eq_stats_ready``), whose delay from the release of a held last beat is measured
+       first: ``ABS_SLOT`` and ``CARRIER`` writes in the cycle the last slot in flight
+       completes refused, and in the cycle after accepted
 
 The bus models check protocol in every test. The AXI4 slave checks the fixed address
 attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
@@ -383,6 +420,14 @@ without notice.
    * - ``ABS_SLOT`` write in and before the cycle of a slot start, W1C in the cycle of its
        event
      - ``top_meet``
+   * - Renumbering onto later and equal numbers, with and without a disable between
+     - ``top_slot_renumber``
+   * - Buffer claim in each cycle from two before to two after a done record
+     - ``top_claim_after_done``
+   * - Disable with a whole slot in flight, inside a slot, and then a soft reset
+     - ``top_disable_inflight``
+   * - ``ABS_SLOT`` and locked write in and after the cycle the last slot completes
+     - ``top_lock_meet``
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -394,7 +439,8 @@ Not covered yet
 - ``ALIGN_LOST`` needs more than 65,535 pending discards, about ten slots of a held port, and
   has no test.
 - A full completion FIFO that stalls the back end at the end of a slot has no test.
-- Slips, tracking, search and the LLR values need the model's cases.
+- Slips, tracking and the LLR values need the model's cases. The search has its own tests,
+  see `Top-level search tests`_.
 - A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
   because a case file does not carry the layer count and modulation of its slots.
 
@@ -410,6 +456,17 @@ the grid offset, the restart and the reported slip, and it checks every span rep
 index and symbol, exactly one restart and one advance, the NCO word after the load and that no
 vector is discarded. Values of the derotated samples are left to the model, which does not
 follow tracking loads yet.
+
+Buffer ownership unit test
+--------------------------
+
+``make test-reb_own_unit`` (seed 301) drives ``pxo_reb_own`` alone with its checker. It makes a
+claim at each offset from -4 to 4 cycles from a symbol's done record, as the unit sees the
+record, and checks that each claim is counted as exactly one need, that nothing stays pending
+and that one release clears the need. It then makes a claim in the cycle of the first beat of
+the slot two later over the claimed symbol and checks that no need is taken and that the later
+slot's done record reports the claimed slot once as an overrun. The expected values come from
+the ownership rules of :doc:`units/pxo_reb`.
 
 Front-end model self-test
 -------------------------
@@ -836,20 +893,33 @@ Cell-search model
 -----------------
 
 The bit-true model of the cell search is ``search`` in ``dv/model/pxo_model``, written from the
-``pxo_pss`` and ``pxo_sss`` pages and the acquisition section of the ``pxo_trk`` page. From the
-antenna samples and the carrier, ingress and search registers, ``search`` computes the start
-vector n0, runs the ingress with the NCO load of the acquisition, the SSB shift, the decimating
-filter, the correlator, the five frequency hypotheses and the peak detector, and then follows the
-search sequence: acquisition, prediction and confirmation of every later burst, and the
-``NOT_FOUND`` deadlines. For each confirmed burst it windows the four SSB symbols on the grid of
-the previous load, transforms them with the FFT model, and runs the SSS pass, the PBCH DMRS
-pass, the accumulation and the CORDIC of the fractional offset. ``SearchResult.registers``
-gives the values of the search registers that the model fixes. A search that runs out of
-samples ends ``INCOMPLETE``, which the tests count as a failure.
+``pxo_pss`` and ``pxo_sss`` pages, the acquisition section of the ``pxo_trk`` page and the
+search section of the interface specification. From the antenna samples since enable and the
+carrier, ingress, timing and search registers, ``search`` computes the start vector n0, runs the
+ingress with the NCO load of the acquisition, the SSB shift, the decimating filter, the
+correlator, the five frequency hypotheses and the peak detector with its window-energy
+threshold and its half factor after the first detection, and then follows the search sequence:
+acquisition, prediction and confirmation of every later burst, skipped bursts and the
+``NOT_FOUND`` deadlines. It walks the framer's grid from ``GRID_OFFSET`` with every grid restart
+of the search and the slot numbers that ``pxo_ctl`` gives from ``ABS_SLOT``, so each confirmed
+burst's four SSB symbols are windowed, turned by the carrier phase of their own slot parity and
+transformed as the framer and the FFT do. It then runs the SSS pass, the PBCH DMRS pass, the
+coarse phase, the accumulation, the SSS check and the two CORDIC angles, and places the final
+restart and the slot alignment.
+
+``SearchResult.registers`` gives every register of the search window once the search has ended,
+``status_history`` the values of ``SRCH_STATUS`` as the search runs, ``irq_window`` the vectors
+between which ``SEARCH_DONE`` must be set, ``nco_loads`` and ``grid_loads`` the loads of
+``pxo_trk``, and ``slots`` every slot start with its number, provisional before the alignment
+and aligned after it. A disable or soft reset (``abort_at``) and a rate error
+(``rate_error_at``) are given as the vector at which they reach the search. The module's
+docstring is the interface for top-level tests and lists the choices made where the pages are
+silent. A search that runs out of samples ends ``INCOMPLETE``, which the tests count as a
+failure.
 
 The double-precision twin is the same function with ``exact=False``: the exact SSB shift and
 NCO phase, the unquantized filter and PSS waveforms, exact eighth turns, no rounding or
-saturation, the DFT by ``numpy.fft`` and the angle of Z by ``numpy.angle``.
+saturation, the DFT by ``numpy.fft`` and the angles of Z and V by ``numpy.angle``.
 
 The test waveforms come from ``dv/model/tests/search_wave.py``. It places the SSB of
 TS 38.211 section 7.4.3.1 (PSS, SSS and PBCH DMRS from py3gpp, random QPSK for the PBCH) in its
@@ -872,7 +942,17 @@ back-off. Only the SSB is transmitted.
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
-       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND``
+       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + 2T.
+       Residuals of 7.3 and 7.2 kHz after the hypothesis must give the CFO within 300 Hz, and
+       ``LMAX4`` must report the SSB index and half-frame of a DMRS hypothesis i + 4. A search
+       with ``GRID_OFFSET``, ``ABS_SLOT`` near the wrap, ``SRCH_FRAME``, ``F0_PHASE`` and
+       ``BACKOFF`` set must place the first aligned slot within 2D of the waveform's own slot
+       boundary with number R + 1, count on from ``ABS_SLOT`` before it, and give
+       ``SRCH_STATUS``, its history and the ``SEARCH_DONE`` window. Aborts before the
+       acquisition, between the acquisition and the first confirmation and during the wait for
+       the alignment, a rate error, a missing burst that must be skipped and bursts without an
+       SSS that must fail the SSS check each give their state, status, loads and result
+       registers, and an abort next to an event must be refused as undecided
    * - ``model_search_rate``
      - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
        Run by ``make model-search``, outside ``make test``
@@ -899,19 +979,181 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
      - 200 of 200 (100.0%)
      - 99%
    * - 300 ns rms, 100 Hz Doppler
-     - 169 of 200 (84.5%)
-     - 169 of 200 (84.5%)
+     - 191 of 200 (95.5%)
+     - 191 of 200 (95.5%)
      - 99%
 
-The figures were measured in two halves of the same seeds, ``python3
-dv/model/tests/search_rate.py --searches 100`` and the same with ``--first 100``, which run
-exactly the searches of ``make model-search``. On the fading channel the target is missed.
-Every failed search ended ``NOT_FOUND`` in the model and in the twin alike, and no search
-reported a wrong PCI or SSB index. In the one failure examined in detail (seed 1027), the
-fourth burst stayed below the detector threshold in a fade while the first three peaked at
-2.4 to 2.6 times the threshold, and the sequence ends ``NOT_FOUND`` on the first burst that
-is not confirmed. Model and twin gave the same outcome in every search, so the
-loss comes from the detector and the sequence, not from the fixed-point arithmetic.
+The figures were measured by ``make model-search`` on the search pages with the review fixes
+(window-energy threshold, half factor after the first detection, restart into symbol 7,
+skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch),
+with ``SRCH_THR`` at its reset value. On the fading channel the target is missed. Every failed
+search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
+search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
+three later bursts. In the two failures examined (seeds 1033 and 1037) the PSS of every burst
+peaked at 2,050 to 4,890 in 2^12 M / W, and each burst inside the acquisition window of two
+periods stayed below the factor of 2,816. On AWGN the bursts of seed 1033 peak at 6,997 to
+8,513, well below the third of 36,552 that the ``pxo_pss`` page expects at -3 dB, and the
+300 ns channel spreads the correlation peak over the taps. The nine failed searches are all
+found with ``SRCH_THR`` at 0x0900, whose false-alarm rate has not been measured. Model and
+twin gave the same outcome in every search, so the loss comes from the detector threshold, not
+from the fixed-point arithmetic.
+
+``model_search_rate`` also prints the CFO error of the correct searches, for which the
+requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 132 Hz rms and
+369 Hz at most on the fading channel, with the twin within 2 Hz of these.
+
+Tracking model
+--------------
+
+The bit-true model of the tracking loops is ``trk`` in ``dv/model/pxo_model``, written from
+:doc:`units/pxo_trk` without the RTL. ``TrkModel`` follows the span reports: it measures the CP
+correlation of every span on the ingress vectors, normalizes it, compares it with
+``TRK_CP_THR``, takes its angle with the CORDIC of the page and updates the FLL at the next
+report, with an NCO load for the first vector of the span after that. It takes the DMRS
+measurements of each demodulated slot from the channel-estimation model (the lag correlation
+and the noise of occasion 0, the occasion correlation of occasion 1 with occasion 0, and the
+slot's Wiener set from the automatic choice), forms e_T and f, holds them per slot parity and
+applies them at the report of symbol 13 of the next slot. The DLL, its slip decisions, the
+drift and the statistics follow the page step by step. ``TrkTwin`` keeps the update points,
+gains, masks and slip rules and replaces the fixed-point state, the CORDIC, the normalization
+and the shifts by double precision, with the NCO frequency in turns per vector.
+
+``track`` closes the loop. ``IngressRun`` runs the ingress numerics over consecutive vector
+ranges and applies each NCO load exactly from its vector, ``FramRun`` walks the grid one span
+at a time with the slip that the loop requests for it, and a ``Lane`` transforms each window
+with the FFT model (or ``numpy.fft`` in the twin), keeps the REB contents of the slot and hands
+spans and finished slots to its loop model. ``run_lanes`` feeds the bit-true lane and the twin
+lane from the same antenna samples, so each follows its own slips. With no loads and no slips
+a lane gives the REB of ``run_front`` bit for bit, which ``model_track`` checks. Searches,
+grid restarts, register writes while the loops run, disables and soft resets are not modelled
+in the loop. The estimates of a slot are assumed to reach ``pxo_trk`` in time, which the page
+guarantees when the last LLR of a slot leaves within 60 us.
+
+Long runs take their samples from ``wavegen.WaveStream``, which makes the waveform of
+``generate`` slot by slot: per-symbol fading, the walking carrier (an offset with a linear
+rate and a sinusoidal wander, whose phase is integrated exactly), the sampling offset by the
+same windowed-sinc resampler, noise at the per-antenna SNR, and the TDD pattern of
+``wavegen.Tdd``. A TDD pattern clears the guard and uplink symbols of the downlink grid and
+adds, in the uplink symbols, either white noise or the terminal's own OFDM transmission at a
+given power over the downlink, a given delay after the receive grid and its own frequency
+offset. The noise power and the scale are fixed from the first slots. ``model_wavegen`` checks
+the walking offset against the CP phase of every symbol, that the stream does not depend on
+how it is cut, the uplink and guard power, the downlink SNR and the 10 ppm sampling offset.
+
+.. list-table:: Tracking model tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``model_track``
+     - The CORDIC against the exact angle within the bounds of the page and the Q[D] table. A
+       lane without loads or slips against ``run_front`` and ``run_front_double`` over three
+       slots. A closed FLL at FFT 512 (flat channel, 20 dB, 1.5 kHz start error) that must end
+       within 60 Hz with bit-true and twin within 20 Hz, every load naming the first vector of
+       the span after the next report and taking effect exactly there. A DLL fed with a fixed
+       late timing estimate, whose decisions must become retards exactly two spans later, whose
+       estimates act at symbol 13 of the next slot, and whose statistics, rate and drift follow
+       the formulas of the page
+   * - ``model_track_dmrs``
+     - The DMRS estimates of both DMRS types on a noiseless one-tap channel 5 samples after the
+       cyclic prefix with the NCO 200 Hz below the carrier: f within 10 Hz, bit-true and twin
+       within 5 Hz and 0.1 sample, and e_T within 0.25 sample of the delay. It fails on the
+       last check (see `Open questions`_)
+   * - ``model_track_cfo``
+     - The tracking target below. Run by ``make model-track``, outside ``make test``
+
+Tracking target
+~~~~~~~~~~~~~~~
+
+The requirement is a tracked residual CFO of 150 Hz rms or less at 10 dB SNR.
+``make model-track`` runs the bit-true lane and the twin lane side by side on the same stream
+and fails when the bit-true figure exceeds 150 Hz. The residual of a span is the carrier offset
+of the channel at the centre of its window minus the frequency of the NCO word in force for
+the span. The figure is the rms over every downlink span (by the downlink mask) after the first
+60 slots, which leaves the pull-in out.
+
+.. list-table:: Conditions of ``make model-track``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Carrier
+     - FFT 4,096, 273 RB, one descriptor per downlink slot with four layers of 16QAM, DMRS
+       type 1 at symbols 2 and 11, automatic Wiener set
+   * - Channel
+     - 300 ns rms exponential profile, 100 Hz Doppler, 10 dB per-antenna SNR, 10 ppm sampling
+       offset
+   * - Carrier offset
+     - 2.5 kHz at the start, rising 1 kHz/s, plus a wander of 200 Hz amplitude and 0.5 s period
+   * - TDD
+     - DDDSU, special slot with 10 downlink, 2 guard and 2 uplink symbols. The uplink symbols
+       carry the terminal's own transmission 20 dB above the downlink, 64 vectors late and
+       1.2 kHz off, and the downlink mask registers mark the downlink symbols
+   * - Firmware
+     - ``NCO_FREQ`` 1 kHz above the starting offset, ``TIMING.BACKOFF`` 16,
+       ``pxo_track(enable=1, fll_bw_hz=100, dll_bw_hz=20)`` by the conversions of
+       ``include/pxo_regs.h`` (KP_F 624, KI_F 12,149, KP_T 1,748, KI_T 6,817),
+       ``TRK_CP_THR`` and ``TRK_DLL_TARGET`` at their reset values
+   * - Length
+     - 260 slots (130 ms), the first 60 left out
+
+.. list-table:: Tracked residual CFO, 200 slots after the pull-in
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Loops
+     - Bit-true model
+     - Twin
+     - Target
+   * - FLL 100 Hz and DLL 20 Hz, ``make model-track``
+     - 194.5 Hz rms (missed)
+     - 194.2 Hz rms
+     - 150 Hz rms
+   * - FLL 100 Hz, DLL off, ``make model-track-fll``
+     - 14.9 Hz rms
+     - 14.9 Hz rms
+     - 150 Hz rms
+
+With both loops the target is missed because of the DLL, not the FLL. The DMRS timing error
+that the model forms by the two unit pages keeps the back-off and the centre of the Wiener
+window (about 16 + 166 samples at FFT 4,096, see `Open questions`_), so the DLL retards the
+window at up to one sample per span. It made 287 retards and 195 advances in 260 slots, the
+windows left the cyclic prefix, the CP correlation fell below ``TRK_CP_THR`` and the FLL stopped
+updating about 180 Hz from the carrier. With the DLL off the FLL alone holds the walking carrier
+within 14.9 Hz rms and 56.7 Hz at worst. That run lets the 10 ppm offset move the symbols by
+about 160 samples in 130 ms, which the CP correlation tolerates but the back end does not, so
+it is no measure of the data path. The DMRS frequency estimate of the records (residual_cfo)
+scattered by 147.6 Hz rms around a residual of 14.9 Hz rms in that run, mostly from the
+Doppler between the two occasions.
+
+The bit-true model and the twin gave the same figures to 0.3 Hz, so the fixed-point arithmetic
+of the loops costs nothing measurable here.
+
+Tracked case
+~~~~~~~~~~~~
+
+``dv/model/track_cases.py`` makes case directories in the format above from a closed loop:
+the waveform of ``generate``, the ``track`` command before the pushes, the bit-true lane with
+every slot kept, the back-end model on its REB contents and slip grid, and for every slot the
+drift and the record figures (``residual_cfo``, ``timing_error``) in force at its dispatch, that
+is those set at the report of symbol 13 of the slot before. ``e2e_track`` has six slots of two
+layers of 64QAM at FFT 512 with 300 ns, 100 Hz Doppler, 25 dB, 10 ppm and a carrier of 1.5 kHz
+walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the FLL at 200 Hz and the DLL at 20 Hz. On seed 431
+the loop retards the window five times, at symbol 1 of slots 40 to 43 and at symbol 2 of slot
+43, a DMRS symbol.
+``e2e_track_tdd`` has eight slots of the pattern DDSU from slot 40 (special slot with 10
+downlink and 2 uplink symbols), one layer of 16QAM in the downlink slots only, the terminal's
+own uplink 15 dB above the downlink, 8 vectors late and 900 Hz off, the downlink mask written
+to match, 20 dB, 10 ppm and a carrier of -2.5 kHz walking at -3 kHz/s, so the FLL holds on
+the guard and uplink symbols and the estimates skip the slots without a descriptor.
+
+``make case-track`` writes both cases and ``make top-track`` replays them on ``pxo_top``,
+comparing every LLR, record and interface dump. On the RTL of the tracking loops both passed:
+every slot and record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the
+RTL follows the model's NCO loads, slips, holds, drift and record figures. The cases are not in
+``make test``, because main has no tracking loops yet.
 
 Open questions
 --------------
@@ -933,9 +1175,21 @@ These points of the specification are not settled, and the tests avoid depending
   unit processed". When two descriptors share a slot, the page does not say whether the second
   one is a slot of its own. The model treats every dispatched descriptor as a processed slot,
   so the second descriptor uses the choice of the first. ``top_e2e_bwp`` has two descriptors in
-  one slot and depends on this.
-- The ``chest_trk_meas`` output and the ``SEL_*`` status registers are not modelled, because no
-  case reads them.
+  one slot and depends on this. It matches the RTL since the model takes the reset value of
+  ``SEL_SNR_THR`` (0x000E141D) from the interface page.
+- The ``SEL_*`` status registers are not modelled, because no case reads them. Of
+  ``chest_trk_meas`` the tracking model forms only the fields that ``pxo_trk`` uses.
+- ``pxo_chest`` takes the lag correlation ``corr`` of an occasion from the beat values z,
+  before its derotation, while :doc:`units/pxo_trk` forms the DMRS timing error as if the
+  derotation by the back-off and the centre word had been applied (it adds back Z N / 2^20 and
+  says that the back-off drops out). Taken as written, e_T is the channel's delay plus
+  ``BACKOFF`` plus Z N / 2^20 samples, 36.7 samples too much at FFT 512 with ``BACKOFF`` 16
+  (``model_track_dmrs``) and about 182 at FFT 4,096, beyond the range of ``TRK_DLL_TARGET``.
+  The model follows both pages as written. ``model_track_dmrs`` fails and the tracking target
+  is missed with the DLL on until this is settled.
+- The tracking page does not say what a second measurement of the same slot does to its
+  entry (two descriptors in one slot). The tracking model measures one descriptor per slot,
+  and no tracked case has two.
 
 Search unit testbenches
 -----------------------
@@ -967,6 +1221,142 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        search of three bursts with every result register and the slot counter loads, the
        acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
        clear and the refusals of ``SRCH_CTRL``
+
+Top-level search tests
+----------------------
+
+The search tests run a whole cell search on ``pxo_top`` and compare the search window with the
+bit-true search model. ``dv/model/search_case.py`` builds each case: it places SSBs of case C
+(normal cyclic prefix, PSS, SSS and PBCH DMRS from py3gpp, QPSK on the other PBCH REs) with
+``search_wave.py`` on a 512-point carrier of 24 RBs with ``SSB_CENTER`` 150, applies the
+frequency offset and AWGN on four antennas, runs ``search`` of the model on the same vectors
+and writes ``antenna.hex`` and ``search.txt``. The generator stops when the model does not
+reach the outcome that the case is made for, so a case never expects a wrong cell. The SSB
+period is 5 ms to keep the runs short, and the first PSS lies 2,500 vectors after the start
+vector.
+
+The testbench feeds the waveform at the real rate (24 clocks per vector), enables the datapath
+with ``DC_ENABLE`` clear and unit gain, and writes ``SRCH_CTRL`` once 800 vectors have been
+accepted. The start vector is then 1,024 whatever the latency from the ports to the ingress
+output, because it is rounded up to a multiple of N. The firmware call ``pxo_search`` of
+``pxo_tb_fw`` writes ``START``, polls ``SRCH_CTRL`` and ``SRCH_STATUS`` every 256 clocks,
+checks that ``START`` reads 1 while the state is ACQUIRE or CONFIRM, and reads the whole window
+when the search has ended. It returns the PCI, the SSB index, the CFO in Hz and ``T_OFF`` with
+the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
+
+``search.txt`` holds one item per line.
+
+.. list-table:: Lines of ``search.txt``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line
+     - Meaning
+   * - ``carrier d:fft_code d:n_rb d:ssb_center``
+     - ``CARRIER`` and ``SSB_CENTER``
+   * - ``timing d:grid_offset d:backoff``
+     - ``TIMING``
+   * - ``pace d:clocks``
+     - Clocks per vector of the antenna model
+   * - ``start_at d:vectors``
+     - Vectors accepted before ``START`` is written
+   * - ``frame d:sfn d:half``
+     - ``SRCH_FRAME``, written before the search
+   * - ``search d:n_id2 d:period d:bursts``
+     - The ``SRCH_CTRL`` fields
+   * - ``reg NAME h:value``
+     - Every window register once the search has ended, from ``SearchResult.registers``
+   * - ``done_window d:first d:last``
+     - ``SEARCH_DONE`` is set after vector ``first`` and before vector ``last`` leaves
+       ``pxo_ingress``, from ``SearchResult.irq_window``
+   * - ``slot_at d:vector d:slot``
+     - ``ABS_SLOT`` read once the vector has been accepted, 256 vectors after each of the first
+       two slot starts after the final grid restart, from ``SearchResult.slots``
+   * - ``abort_at d:vector``
+     - The vector at which the soft reset of ``top_search_soft_reset`` is written, 1,000
+       vectors after the acquisition tick
+   * - ``abort_reg NAME h:value``
+     - Every window register after that soft reset, from the model run with ``abort_at``
+   * - ``vectors d``
+     - Lines of ``antenna.hex``
+
+At the end of every search the fourteen window registers are compared exactly with the model,
+which includes ``STATE``, ``BURSTS_SEEN`` and ``RATE_ERROR`` of ``SRCH_STATUS``. The end must be
+seen by the poll inside the model's ``SEARCH_DONE`` window, with the poll's own delay of 256
+clocks and two reads added. ``SEARCH_DONE`` must be set in ``IRQ_STATUS`` and on ``irq``, and
+its W1C must clear it.
+
+.. list-table:: Top-level search tests
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - Case and checks
+   * - ``top_search_meet``
+     - 620
+     - No waveform, noise on the antennas. ``START`` refused while disabled, with two
+       descriptors queued and with a slot in flight and the queue empty, and ``SRCH_CTRL``
+       writes with ``BURSTS`` 1 or ``PERIOD`` 6 refused, each leaving the window idle. Samples
+       at three clocks a vector end a search ``NOT_FOUND`` with ``RATE_ERROR``, zero results
+       and ``SEARCH_DONE``. During a search at the real rate a push is refused with the queue
+       and sequence number unchanged, and writes of ``SRCH_CTRL`` and ``SRCH_THR`` are
+       refused. A clear of ``CTRL.ENABLE`` gives ABORTED in the next access, zero results and
+       no ``SEARCH_DONE``
+   * - ``top_search_any_plus35``
+     - 601
+     - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
+   * - ``top_search_fixed_minus35``
+     - 602
+     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts
+   * - ``top_search_cfo_15k``
+     - 603
+     - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
+   * - ``top_search_false_first``
+     - 604
+     - PCI 333, SSB index 1, -9 kHz, two bursts, with the second burst left out of the
+       waveform. The first burst acquires, the predicted one is missing, and the search ends
+       ``NOT_FOUND`` with one burst seen
+   * - ``top_search_skip_middle``
+     - 606
+     - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the second left out. It is
+       skipped, and the third, predicted from the second's prediction, is confirmed and
+       processed
+   * - ``top_search_no_cell``
+     - 605
+     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + 2T
+   * - ``top_search_soft_reset``
+     - 601
+     - The case of ``top_search_any_plus35``. A soft reset at ``abort_at`` with the state
+       reading CONFIRM: the window as the model gives it after the abort (ABORTED, zero
+       results, the configuration kept) and no ``SEARCH_DONE``. Then the datapath is enabled
+       again from line 0 and the search must end as the model gives
+   * - ``top_search_hard_reset``
+     - 601
+     - The same case with ``rst_n`` pulsed at ``abort_at`` with the state reading CONFIRM:
+       every window register at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the
+       others zero) and ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
+       find the model's result
+
+Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
+alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
+time in the unoptimized build). The others each simulate 5 to 13 ms, about 25 to 65 minutes of
+processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
+5 ms), so they run with ``make top-search`` and not in ``make test``.
+
+These outcomes of the interface page are not checked, or only in part:
+
+- The model decides the values that the pages leave open: ``BURSTS_SEEN`` counts the
+  acquisition and every confirmation, and ``SRCH_START``, ``SRCH_ACQ_AT`` and
+  ``SRCH_ACQ_METRIC`` keep their values after ``NOT_FOUND`` and ``ABORTED``.
+- After a soft reset the NCO returns to ``NCO_FREQ``. Only the second search shows this, and
+  it reloads ``NCO_FREQ`` at its start vector anyway.
+- A search that ends during the drain of a soft reset, a ``SRCH_FRAME`` write while the status
+  is ``FOUND`` or in the cycle of the alignment, a write of ``SRCH_FRAME`` in the cycle a slot
+  starts, a ``START`` in the cycle a search ends and an ``NCO_FREQ`` write after a search have
+  no test.
+- Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms, and only one
+  has a burst left out in the middle of a search.
 
 Tracking unit test
 ------------------
@@ -1235,10 +1625,13 @@ unit's page: every done record of the buffer follows the beats of its own symbol
 first edge after reset, the occasion correlation clears at its start and adds each step's
 sum, and the equalizer holds an abort until the clear. Every case also checks at its end that
 ``REB_OVERRUN`` is raised only where a record completes OVERRUN, because m019 raises it for
-slots that have already retired. m019, m022, m027 and m028 moved to tests that existed when
-they were drawn and reach their lines. Two survivors are waived with the reasons in the table:
-m007 and m015. The row of m019 had not been run with the end-of-case check when this table was
-written, so ``make mutants`` decides it.
+slots that have already retired. m022, m027 and m028 moved to tests that existed when they
+were drawn and reach their lines. m019 survived ``top_e2e_pdsch2`` even with that check,
+because no claim of that case meets a symbol already written, which is the only place where
+its fault acts. ``top_dispatch`` now pushes one descriptor after its first two symbols are
+written and checks ``IRQ_STATUS`` at its end, and it kills m019 (run of
+``dv/scripts/mutants run`` on that row alone). Two survivors are waived with the reasons in
+the table: m007 and m015.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1362,8 +1755,8 @@ written, so ``make mutants`` decides it.
      - ``pxo_reb``
      - datapath
      - A claim adds two to a need count (``pxo_reb_own``)
-     - ``top_e2e_pdsch2``
-     - survived before the end-of-case check of ``REB_OVERRUN``, not run since
+     - ``top_dispatch``
+     - killed
    * - m020
      - ``pxo_dmrs``
      - control

@@ -100,53 +100,88 @@ Search sequence
 ---------------
 
 A search is started by a write of ``SRCH_CTRL`` with ``START`` set, with the number of bursts B
-(2 to 15), the period P and the N_ID(2) selection. The sequence has three phases.
+(2 to 15), the period P and the N_ID(2) selection. The sequence has four phases. The search
+runs, and ``srch_ctl_busy`` is high, from the start until the slot alignment of a found cell or
+until the search ends without one.
 
 Acquisition
 ~~~~~~~~~~~
 
-``pxo_pss`` is started and reports the start vector n0. The first detection whose ``n_id2`` is
-allowed is the acquisition. Its values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go
-to ``pxo_trk``, which loads the NCO and the grid (see the acquisition section of the
-``pxo_trk`` page). If the tick with ``at`` at or after n0 + 2T arrives with no acquisition
-before it or in its cycle, the search ends ``NOT_FOUND``. With the unarmed first 256
-decimated samples, this lets every search see at least one full SSB period.
+``pxo_pss`` is started and reports the start vector n0. Its first detection is the acquisition.
+Its values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go to ``pxo_trk``, which loads
+the NCO and the grid (see the acquisition section of the ``pxo_trk`` page). If the tick with
+``at`` at or after n0 + 2T arrives with no acquisition before it or in its cycle, the search
+ends ``NOT_FOUND``. With the unarmed first 256 decimated samples, this lets every search see at
+least one full SSB period.
 
 Confirmation
 ~~~~~~~~~~~~
 
-Burst b = 1 to B - 1 is predicted at p_b = p'_(b-1) + T, where p'_(b-1) is the confirmed
-``pss_at`` of burst b - 1 (p'_0 = p_0). A detection confirms it when its ``n_id2`` is u and the
-signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D. The first such detection gives
-p'_b, and every other detection is ignored. If the tick with ``at`` at or after p_b + 272D
-arrives before a confirmation, the search ends ``NOT_FOUND``.
+Bursts b = 1 to B - 1 follow. Each burst has a reference r_b, the vector of its PSS, with
+r_0 = p_0. Burst b is predicted at p_b = r_(b-1) + T. A detection confirms it when its
+``n_id2`` is u and the signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D. The first
+such detection gives p'_b, and every other detection is ignored. After the acquisition,
+``pxo_pss`` detects only u and with half the threshold factor, so a faded burst is still
+confirmed inside this narrow window.
+
+If the tick with ``at`` at or after p_b + 272D arrives before a confirmation, burst b is
+missed, and r_b = p_b. A missed burst is skipped: the grid is not restarted, nothing is
+processed, and the search goes on with burst b + 1. A confirmed burst has r_b = p'_b.
 
 On each confirmation, ``pxo_sss`` asks ``pxo_trk`` for a grid restart at vector
-p'_b + 4N + 27N/128 as symbol 6, which is the cyclic prefix of the symbol four after the PSS.
+p'_b + 5N + 36N/128 as symbol 7, which is the cyclic prefix of the symbol five after the PSS.
 The NCO is not changed. The SSB of burst b itself was transformed on the grid of the previous
-load. If the framer has not reported the span of the predicted PSS symbol (see below) by the
-time of the confirmation, or the previous burst is still being processed, the search ends
-``NOT_FOUND``.
+load, and the restart lies more than one symbol after the end of its last symbol (symbol 5)
+for every p'_b in the window, so a confirmation up to 8D early cuts only symbol 6, which the
+search does not use.
+
+The confirmed burst is handed to the burst processor when the framer has reported the span of
+its predicted PSS symbol (see below) by the cycle of the confirmation and the processor is idle
+in that cycle. Otherwise the burst is dropped. A dropped burst keeps its grid restart and its
+reference but is not processed.
 
 Burst processing
 ~~~~~~~~~~~~~~~~
 
 The grid places the PSS of every burst on symbol 2 of a slot. The PSS symbol of burst b is the
-framer's symbol 2 whose span starts at vector p'_(b-1) + T - CP, and ``pxo_sss`` takes its slot
-number from ``fram_trk_sym``. After the confirmation, it reads symbols 2 to 5 of that slot from
-the REB as soon as the symbol table shows them written with that slot number, runs the SSS and
-PBCH DMRS passes below, and then updates the accumulated metrics. Bursts are processed in
-order. Burst 0 is never processed, so a search of B bursts accumulates B - 1 SSBs.
+framer's symbol 2 whose span starts at vector p_b - CP, and ``pxo_sss`` takes its slot number
+from ``fram_trk_sym``. After the confirmation, the processor waits until the symbol table shows
+symbols 2 to 5 of that slot written with that slot number. If it still waits in the cycle of
+the tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the
+burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS
+passes below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
+unchanged, because nothing is accumulated before all four symbols are there.
+
+Bursts are processed in order. Burst 0 is never processed, so a search of B bursts accumulates
+at most B - 1 SSBs. A processed burst is the first processed burst of the search when no
+earlier burst of the search has been processed.
 
 End
 ~~~
 
-After burst B - 1 has been processed, the search ends ``FOUND``. The results registers are
-written, ``pxo_sss`` asks for the final grid restart, which later aligns the slot counter (see
-`Slot alignment`_), and ``srch_ctl_done`` pulses in the same cycle as the status changes. The
-burst processor stops whenever the search does not run, so a search that ends ``NOT_FOUND``
-leaves no read behind. A search
-that ends ``NOT_FOUND`` also pulses ``srch_ctl_done``, and its result registers read zero.
+The bursts end when burst B - 1 has been missed, dropped or processed and no earlier burst is
+still being processed. The search then ends ``NOT_FOUND`` unless at least one burst has been
+processed and the SSS check holds for the results of the last processed burst:
+
+  21 S(n) > sum over n' = 0 to 335 of S(n'),
+
+with n the final N_ID(1) and S the accumulated SSS metrics, both after the last processed burst,
+compared exactly. The winner must hold more than 1/21 of the total metric. With noise alone the
+largest of the 336 metrics of one burst exceeds that share with a probability of about
+4 x 10^-5, and an estimate from the processing gain of the SSS puts a cell at an SNR of -3 dB
+about 5 dB above it on one burst without fading.
+
+When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
+for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
+reports the span of that restart. In the cycle after that report the slot counter is loaded,
+``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written.
+Slots that start during the wait carry provisional numbers, but no descriptor can be pushed
+while the search runs, so the first descriptor that firmware pushes after ``SEARCH_DONE``
+meets the aligned slot numbers.
+
+A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
+its result registers read zero. The burst processor stops whenever the search does not run, so
+such a search leaves no read behind.
 
 SSB resource elements
 ---------------------
@@ -155,7 +190,8 @@ Y_a[l][k] is the REB value (the 16-bit mantissas, exponents ignored) of antenna 
 l (framer symbol 2 + l) and SSB subcarrier k (0 to 239), which is carrier subcarrier
 ``SSB_CENTER`` - 120 + k. The FFT normalizes every symbol to the same output level, so the
 mantissas of different symbols and bursts carry comparable weight. The reads of one burst are
-the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2) and the 144 PBCH DMRS REs.
+the 127 PSS and 127 SSS REs (k = 56 to 182 in symbols 0 and 2), the 144 PBCH DMRS REs, and the
+PSS and DMRS REs of the about 32 subcarriers of the coarse phase.
 
 SSS detection
 -------------
@@ -209,32 +245,68 @@ it changes:
 - Otherwise T(i) = T(i) + T_b(i), saturating at 2^32 - 1, and Z = Z + X_b(n_b), saturating to
   32 bits per part.
 
-The SSB index is the i with the largest T(i), the lowest winning a tie.
+The hypothesis ī is the i with the largest T(i), the lowest winning a tie. It is the SSB index,
+except with ``SRCH_CTRL.LMAX4`` set: in a band with at most four SSBs the DMRS hypothesis is
+ī = i_SSB + 4 n_hf (TS 38.211 section 7.4.1.4.1), so the SSB index is i = ī mod 4 and the
+half-frame bit is n_hf = floor(ī / 4). Without ``LMAX4``, i = ī and n_hf is reported as 0.
+With ``LMAX4`` and a period of 5 ms the bursts alternate between the half-frames, so their
+metrics fall on ī and ī + 4 and the reported n_hf is the one of the larger sum. Below, the SSB
+index is i, while the coarse phase uses ī.
 
 Fractional frequency offset
 ---------------------------
 
 The SSS lies two symbols after the PSS, so the angle of Z is 2 pi f t_2, where f is the
-frequency offset left after the NCO load and t_2 = 2 (N + CP) / (30 N kHz) = 71.35 us. The
-estimate is unambiguous for |f| below 7 kHz, which covers the 7.5 kHz that the 15 kHz
-hypotheses leave. CP correlation in ``pxo_trk`` is not used during the search, because the
-tracking loops are not built.
+frequency offset left after the NCO load and t_2 = 2 (N + CP) / (30 N kHz) = 71.35 us. That
+angle alone is unambiguous only for |f| below 7,007 Hz, less than the 7.5 kHz that the 15 kHz
+hypotheses leave. A coarse phase over one symbol, between the PSS and the PBCH DMRS of symbol 1,
+picks the branch. It is unambiguous up to 14,015 Hz. CP correlation in ``pxo_trk`` is not used
+during the search, because the tracking loops are not built.
 
-The angle is found by a vectoring CORDIC in units of 2^-16 turn:
+Coarse phase
+~~~~~~~~~~~~
 
-- (x, y) = (Z.re, Z.im) as 34-bit signed values. If x < 0, (x, y) = (-x, -y) and theta = 32,768,
+After the PBCH DMRS hypotheses, the processor walks the DMRS REs of symbol 1 once more with the
+chosen hypothesis ī. For every m from 0 to 59 whose subcarrier k_m lies in 56 to 182, with H_a
+of the SSS detection:
+
+- P = sat(rnd(sum over a of Y_a[1][k_m] conj(H_a[k_m - 56]), 15), 20) for the real and the
+  imaginary part, formed exactly as G,
+- V_b = sum over these m of P conj(rho_ī(m)), exact.
+
+V accumulates like Z, and it also restarts when the hypothesis changes:
+
+- For the first processed burst, and whenever n_b differs from n_(b-1) or ī_b from ī_(b-1),
+  V = V_b.
+- Otherwise V = V + V_b, saturating to 32 bits per part.
+
+Angles
+~~~~~~
+
+Both angles are found by a vectoring CORDIC in units of 2^-16 turn, phi from Z and psi from V:
+
+- (x, y) = (re, im) as 34-bit signed values. If x < 0, (x, y) = (-x, -y) and theta = 32,768,
   otherwise theta = 0.
 - For i = 0 to 13: if y >= 0, (x, y) = (x + (y >>> i), y - (x >>> i)) and theta = theta +
   A[i], otherwise (x, y) = (x - (y >>> i), y + (x >>> i)) and theta = theta - A[i]. Both new
   values are computed from the old ones.
 - A[i] = floor(65,536 atan(2^-i) / (2 pi) + 0.5), so A[0] = 8,192.
-- phi = theta mod 2^16, taken as a signed 16-bit value.
+- The angle is theta mod 2^16, taken as a signed 16-bit value.
 
-The fractional offset is f_frac = rnd(phi x 14,015, 16) Hz, and the reported offset is
-``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency that ``NCO_FREQ`` already removes.
+psi estimates 2 pi f over one symbol, and phi twice that, modulo a turn. The difference
+e = (psi - (phi >>> 1)) mod 2^16, taken as a signed 16-bit value, is near 0 on the right branch
+and near half a turn on the other. The branch offset is q = 0 when |e| < 16,384, otherwise
+q = +1 when phi < 0 and q = -1 when phi >= 0.
+
+The fractional offset is f_frac = rnd(phi x 14,015, 16) + 14,015 q Hz, within about
++/-21 kHz, and the reported offset is ``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency
+that ``NCO_FREQ`` already removes.
 
 Results
 -------
+
+The results are those of the last processed burst, with r = r_(B-1), the reference of the last
+burst, confirmed or not.
 
 .. list-table:: Result registers at ``FOUND``
    :header-rows: 1
@@ -242,15 +314,15 @@ Results
    * - Register
      - Value
    * - ``SRCH_PCI``
-     - PCI = 3 n + u with n the final N_ID(1), the SSB index, u
+     - PCI = 3 n + u with n the final N_ID(1), the SSB index i, n_hf, u
    * - ``SRCH_CFO``
      - ``CFO_HZ``
    * - ``SRCH_CFO_PARTS``
      - h and f_frac
    * - ``SRCH_PSS_AT``
-     - p' of the last burst
+     - r
    * - ``SRCH_T_OFF``
-     - (p' - n0 - Delta) mod 150N, the vector offset from n0 of the half-frame starts
+     - (r - n0 - Delta) mod 150N, the vector offset from n0 of the half-frame starts
    * - ``SRCH_SSS_METRIC``, ``SRCH_PBCH_METRIC``
      - Bits 39:8 of S(n) and bits 31:0 of T(i) of the winners
 
@@ -261,19 +333,21 @@ Delta = 15N floor(i / 2) + (N + 11N/128) + (l_p - 1)(N + CP) + CP.
 Slot alignment
 --------------
 
-The final grid restart is at vector a_f = p' + T - CP as symbol l_p, the cyclic prefix of the
+The final grid restart is at vector a_f = r + T - CP as symbol l_p, the cyclic prefix of the
 PSS of the next burst after the search, now with its true symbol number. The reference slot is
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
 
-When the framer reports the span that starts at a_f, ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as
-the number of the next slot to start, because the restart closes the slot in progress without a
-start and the next slot start is the slot after the reference slot. At every later write of
-``SRCH_FRAME`` while the status is ``FOUND``, it loads (R + 1 + K) mod 20,480, where K is the
-number of slot starts since a_f, counting one in the cycle of the write. The load takes effect
-in the cycle of the write, with the rules of an ``ABS_SLOT`` write, so a slot that starts in
-that cycle takes the old number. A value written before the restart is used at the restart.
-Firmware that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
+When the framer reports the span that starts at a_f, the search ends ``FOUND``, and in the next
+cycle ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because
+the restart closes the slot in progress without a start and the next slot start is the slot
+after the reference slot. A ``SRCH_FRAME`` write in the cycle of the report is used for R. At
+every later write of ``SRCH_FRAME`` while the status is ``FOUND``, it loads
+(R + 1 + K) mod 20,480 in the cycle after the write, where K is the number of slot starts since
+a_f up to and including the cycle of the load. Every load has the rules of an ``ABS_SLOT``
+write, so a slot that starts in the cycle of the load takes the old number. The load is
+registered so that the write data do not reach ``pxo_ctl`` in the cycle of the access. Firmware
+that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
 
 Schedule
 --------
@@ -282,7 +356,7 @@ The burst processor reads one RE at a time and waits for its data, because its b
 life of the SSB symbols in the REB (one slot, 184,320 cycles at FFT size 4,096) rather than a
 rate. Each SSS pass of 16 hypotheses reads the 127 PSS and SSS RE pairs again instead of
 storing the channel, and the accumulated SSS metrics sit in a 336-word register file. A burst
-takes about 49,000 cycles with the REB ready 70% of the time (``make test-sss_proc_unit``). The
+takes about 50,900 cycles with the REB ready 70% of the time (``make test-sss_proc_unit``). The
 PBCH DMRS Gold sequence is advanced two bits per cycle, 800 cycles per hypothesis for the first
 1,600 bits. The timing offset is reduced modulo 150N by conditional subtraction of 150N 2^k for
 k = 17 down to 0.
@@ -291,5 +365,6 @@ Special cases
 -------------
 
 The outcomes of a start while slots are in flight, a push during a search and the resets are
-given in the interface specification. A rate error from ``pxo_pss`` ends the search with status
+given in the interface specification. They apply until the slot alignment, because the search
+runs until then. Grid restarts already requested stay in force after an abort. A rate error from ``pxo_pss`` ends the search with status
 ``NOT_FOUND`` and ``SRCH_STATUS.RATE_ERROR``.

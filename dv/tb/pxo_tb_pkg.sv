@@ -4,6 +4,10 @@ package pxo_tb_pkg;
 
   import pxo_pkg::*;
 
+  // The functions marked no_inline_task below are called from hundreds of test steps. Kept
+  // out of line, they are compiled once instead of into every caller, which keeps the
+  // top-level testbench's build time down.
+
   // Clock
   localparam int unsigned CLK_PERIOD_PS = 2713;
   localparam int unsigned CLK_HIGH_PS = 1356;
@@ -39,6 +43,84 @@ package pxo_tb_pkg;
     logic [1:0]  resp;
     longint      cycle;
   } rec_burst_t;
+
+  // Search window registers
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_CTRL         = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_THR          = 12'h184;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_STATUS       = 12'h188;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_START        = 12'h18C;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_PCI          = 12'h190;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_CFO          = 12'h194;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_CFO_PARTS    = 12'h198;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_T_OFF        = 12'h19C;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_PSS_AT       = 12'h1A0;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_FRAME        = 12'h1A4;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_SSS_METRIC   = 12'h1A8;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_PBCH_METRIC  = 12'h1AC;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_ACQ_AT       = 12'h1B0;
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_ACQ_METRIC   = 12'h1B4;
+  localparam int unsigned SRCH_WORDS = 14;
+  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_024C;
+  localparam logic [31:0] SRCH_THR_RESET = 32'h0000_0B00;
+  localparam int unsigned SRCH_N_ID2_ANY = 3;
+
+  // SRCH_STATUS.STATE
+  localparam int unsigned SRCH_IDLE = 0;
+  localparam int unsigned SRCH_ACQUIRE = 1;
+  localparam int unsigned SRCH_CONFIRM = 2;
+  localparam int unsigned SRCH_FOUND = 3;
+  localparam int unsigned SRCH_NOT_FOUND = 4;
+  localparam int unsigned SRCH_ABORTED = 5;
+
+  // Outcome of a search as firmware reads it, with the whole window
+  typedef struct {
+    int unsigned state;
+    int unsigned bursts_seen;
+    bit          rate_error;
+    int unsigned pci;
+    int unsigned ssb_index;
+    int unsigned n_id2;
+    int          cfo_hz;
+    int unsigned t_off;
+    longint      done_vector;
+    logic [31:0] window[SRCH_WORDS];
+  } search_result_t;
+
+  function automatic string srch_state_name(input int unsigned state);
+    case (state)
+      SRCH_IDLE: return "IDLE";
+      SRCH_ACQUIRE: return "ACQUIRE";
+      SRCH_CONFIRM: return "CONFIRM";
+      SRCH_FOUND: return "FOUND";
+      SRCH_NOT_FOUND: return "NOT_FOUND";
+      SRCH_ABORTED: return "ABORTED";
+      default: return $sformatf("state%0d", state);
+    endcase
+  endfunction
+
+  // SRCH_CTRL.PERIOD code of an SSB period in ms, 7 for a period the register cannot hold
+  function automatic int unsigned srch_period_code(input int unsigned period_ms);
+    case (period_ms)
+      5: return 0;
+      10: return 1;
+      20: return 2;
+      40: return 3;
+      80: return 4;
+      160: return 5;
+      default: return 7;
+    endcase
+  endfunction
+
+  function automatic int unsigned srch_period_ms(input int unsigned code);
+    case (code)
+      0: return 5;
+      1: return 10;
+      2: return 20;
+      3: return 40;
+      4: return 80;
+      default: return 160;
+    endcase
+  endfunction
 
   // Advance a xorshift32 state and return it
   function automatic int unsigned rand_next(ref int unsigned state);
@@ -76,6 +158,7 @@ package pxo_tb_pkg;
 
   // First vector of a symbol, counted from the start of its slot
   function automatic int unsigned sym_offset(input int unsigned fft_code, input int unsigned sym);
+    /* verilator no_inline_task */
     int unsigned offset;
     offset = 0;
     for (int unsigned s = 0; s < sym; s++) begin
@@ -97,6 +180,7 @@ package pxo_tb_pkg;
   // Whether one RE is excluded from the LLR stream
   function automatic bit re_excluded(input slot_desc_t desc, input int unsigned sym,
                                      input int unsigned rb, input int unsigned sc);
+    /* verilator no_inline_task */
     int unsigned ssb_lo;
     int unsigned ssb_hi;
     if (desc.masks.dmrs_sym_mask[sym] &&
@@ -127,6 +211,7 @@ package pxo_tb_pkg;
 
   // Count the demapped REs of a descriptor from the LLR stream rules
   function automatic int unsigned desc_re_count(input slot_desc_t desc);
+    /* verilator no_inline_task */
     int unsigned count;
     int unsigned sym_end;
     int unsigned rb_end;
@@ -146,6 +231,8 @@ package pxo_tb_pkg;
   endfunction
 
   function automatic int unsigned desc_llr_count(input slot_desc_t desc);
+
+    /* verilator no_inline_task */
     return desc_re_count(desc) * desc.mode.layers * qam_bits(desc.mode.qam);
   endfunction
 
@@ -176,6 +263,7 @@ package pxo_tb_pkg;
 
   // Descriptor word k
   function automatic logic [31:0] desc_word(input slot_desc_t desc, input int unsigned k);
+    /* verilator no_inline_task */
     logic [DESC_WORDS*32-1:0] bits;
     bits = desc;
     return bits[k*32+:32];
@@ -183,6 +271,7 @@ package pxo_tb_pkg;
 
   // Record field access
   function automatic comp_rec_t rec_from_words(input logic [31:0] words[REC_WORDS]);
+    /* verilator no_inline_task */
     logic [REC_WORDS*32-1:0] bits;
     for (int k = 0; k < REC_WORDS; k++) begin
       bits[k*32+:32] = words[k];
@@ -201,12 +290,16 @@ package pxo_tb_pkg;
   endfunction
 
   function automatic string rec_string(input comp_rec_t rec);
+
+    /* verilator no_inline_task */
     return $sformatf("tag 0x%02h slot %0d seq %0d status %s layers %0d llr %0d re %0d", rec.tag,
                      rec.abs_slot, rec.seq, status_name(rec.status), rec.layers, rec.llr_count,
                      rec.re_count);
   endfunction
 
   function automatic string desc_string(input slot_desc_t desc);
+
+    /* verilator no_inline_task */
     return $sformatf("tag 0x%02h slot %0d rb %0d+%0d sym %0d+%0d layers %0d qam %0d dmrs 0x%04h",
                      desc.slot.tag, desc.slot.abs_slot, desc.alloc.rb_start,
                      desc.alloc.rb_count, desc.mode.sym_start, desc.mode.sym_count,

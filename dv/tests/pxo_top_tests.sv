@@ -19,6 +19,12 @@ module pxo_top_tests;
   pxo_test_llr_count test_llr_count ();
   pxo_test_meet test_meet ();
   pxo_test_overrun test_overrun ();
+  pxo_test_renumber test_renumber ();
+  pxo_test_claim test_claim ();
+  pxo_test_disable test_disable ();
+  pxo_test_lock_meet test_lock_meet ();
   pxo_test_case test_case ();
+  pxo_test_search test_search ();
+  pxo_test_search_meet test_search_meet ();
 
 endmodule

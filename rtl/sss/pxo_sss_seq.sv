@@ -39,10 +39,11 @@ module pxo_sss_seq
 
     output logic               seq_proc_clear,
     output logic               seq_proc_start,
+    output logic               seq_proc_drop,
     output abs_slot_t          seq_proc_slot,
     output logic               seq_proc_first,
     output logic         [1:0] seq_proc_n_id2,
-    input  logic               proc_seq_busy,
+    input  logic               proc_seq_waiting,
     input  logic               proc_seq_done,
     input  srch_result_t       proc_seq_result,
 
@@ -71,18 +72,21 @@ module pxo_sss_seq
   localparam int unsigned OFFSET_W = 40;
   localparam int unsigned CONFIRM_SPAN = 8;
   localparam int unsigned CONFIRM_WAIT = 272;
-  localparam int unsigned LOAD_AHEAD = 539;
+  localparam int unsigned LOAD_AHEAD = 676;
+  localparam int unsigned LOAD_SYM = 7;
+  localparam int unsigned PROC_WAIT = 2048;
 
-  // Vector counts of the carrier: D, CP, T and the half-frame
-  logic [4:0] decim_log2;
-  vec_idx_t cyclic_prefix;
-  vec_idx_t period;
-  vec_idx_t half_frame;
+  // Vector counts of the carrier: D, CP, T and the half-frame. They are registered, because
+  // the carrier and the period are stable long before a search can start.
+  logic [ 4:0] decim_log2;
   logic [12:0] period_units;
-
-  assign decim_log2    = 5'd2 + 5'(ctl_fft_size);
-  assign cyclic_prefix = vec_idx_t'(9) << decim_log2;
-  assign half_frame    = vec_idx_t'(19200) << decim_log2;
+  vec_idx_t    period;
+  vec_idx_t    period_less_cp;
+  vec_idx_t    half_frame;
+  vec_idx_t    confirm_wait;
+  vec_idx_t    confirm_span;
+  vec_idx_t    load_ahead;
+  vec_idx_t    proc_wait;
 
   always_comb begin
     case (regs_seq_cfg.period)
@@ -95,7 +99,28 @@ module pxo_sss_seq
     endcase
   end
 
-  assign period = vec_idx_t'(period_units) << (decim_log2 + 5'd7);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decim_log2     <= '0;
+      period         <= '0;
+      period_less_cp <= '0;
+      half_frame     <= '0;
+      confirm_wait   <= '0;
+      confirm_span   <= '0;
+      load_ahead     <= '0;
+      proc_wait      <= '0;
+    end else begin
+      decim_log2 <= 5'd2 + 5'(ctl_fft_size);
+      period <= vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size));
+      period_less_cp <= (vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size)))
+          - (vec_idx_t'(9) << (5'd2 + 5'(ctl_fft_size)));
+      half_frame <= vec_idx_t'(19200) << (5'd2 + 5'(ctl_fft_size));
+      confirm_wait <= vec_idx_t'(CONFIRM_WAIT) << (5'd2 + 5'(ctl_fft_size));
+      confirm_span <= vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size));
+      load_ahead <= vec_idx_t'(LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
+      proc_wait <= vec_idx_t'(PROC_WAIT) << (5'd2 + 5'(ctl_fft_size));
+    end
+  end
 
   // The metrics and slips are for the registers and tracking, not for the sequence
   logic unused_fields;
@@ -123,6 +148,11 @@ module pxo_sss_seq
   logic        [3:0] burst_q;
   logic        [3:0] processed_q;
   logic              confirm_open_q;
+  logic              bursts_done_q;
+  logic              proc_active_q;
+  logic              proc_timed_q;
+  vec_idx_t          proc_deadline_q;
+  logic              align_wait_q;
   logic        [1:0] n_id2_q;
   logic signed [2:0] hyp_q;
   vec_idx_t          last_at_q;
@@ -133,23 +163,29 @@ module pxo_sss_seq
   // Deadlines and matches, as signed vector differences
   logic     acq_late;
   logic     confirm_late;
+  logic     proc_late;
   logic     det_match;
+  logic     last_burst;
   vec_idx_t det_offset;
   vec_idx_t acq_deadline;
   vec_idx_t confirm_deadline;
   logic     acq_before;
   logic     confirm_before;
+  logic     proc_before;
 
   assign acq_deadline = n0_q + (period << 1);
-  assign confirm_deadline = predicted_q + (vec_idx_t'(CONFIRM_WAIT) << decim_log2);
+  assign confirm_deadline = predicted_q + confirm_wait;
   // A tick is before a deadline when their difference is negative as a 32-bit number
   assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
   assign confirm_before = (pss_srch_tick.at - confirm_deadline) >= 32'h8000_0000;
+  assign proc_before = (pss_srch_tick.at - proc_deadline_q) >= 32'h8000_0000;
   assign acq_late = pss_srch_tick_valid && start_seen_q && !acq_before;
   assign confirm_late = pss_srch_tick_valid && confirm_open_q && !confirm_before;
-  assign det_offset = pss_srch_det.pss_at - predicted_q + (vec_idx_t'(CONFIRM_SPAN) << decim_log2);
+  assign proc_late = pss_srch_tick_valid && proc_timed_q && !proc_before;
+  assign det_offset = pss_srch_det.pss_at - predicted_q + confirm_span;
   assign det_match = pss_srch_det_valid && confirm_open_q && (pss_srch_det.n_id2 == n_id2_q)
-      && (det_offset <= (vec_idx_t'(2 * CONFIRM_SPAN) << decim_log2));
+      && (det_offset <= (confirm_span << 1));
+  assign last_burst = (burst_q == regs_seq_cfg.bursts - 1'b1);
 
   // Final steps after the last burst
   typedef enum logic [1:0] {
@@ -167,10 +203,18 @@ module pxo_sss_seq
   vec_idx_t                   delta;
   logic        [ N_ID1_W-1:0] n_id1_q;
 
-  assign final_sym = ssb_q[0] ? 4'd8 : 4'd2;
+  assign final_sym   = ssb_q[0] ? 4'd8 : 4'd2;
   assign reduce_unit = $signed(OFFSET_W'(half_frame)) <<< (5'(REDUCE_STEPS - 1) - reduce_step_q);
-  assign delta = (vec_idx_t'(1920 * 32'(proc_seq_result.ssb_idx[2:1]))
-      + (proc_seq_result.ssb_idx[0] ? vec_idx_t'(1107) : vec_idx_t'(285))) << decim_log2;
+  // With at most four SSBs, bit 2 of the DMRS hypothesis is the half-frame
+  logic [2:0] ssb_index;
+  logic       half_frame_bit;
+  logic       hf_bit_q;
+
+  assign ssb_index = regs_seq_cfg.lmax4 ? {1'b0, proc_seq_result.ssb_idx[1:0]}
+      : proc_seq_result.ssb_idx;
+  assign half_frame_bit = regs_seq_cfg.lmax4 && proc_seq_result.ssb_idx[2];
+  assign delta = (vec_idx_t'(1920 * 32'(ssb_index[2:1]))
+      + (ssb_index[0] ? vec_idx_t'(1107) : vec_idx_t'(285))) << decim_log2;
 
   // Slot alignment after the final restart
   vec_idx_t                 final_at_q;
@@ -185,7 +229,7 @@ module pxo_sss_seq
       + 32'(ssb_q[2:1]));
   assign next_sum = (ABS_SLOT_W + 1)'(reference) + (ABS_SLOT_W + 1)'(k_count_q)
       + (ABS_SLOT_W + 1)'(fram_ctl_slot_start) + 16'd1;
-  assign final_event = found_q && !final_seen_q && fram_trk_sym_valid
+  assign final_event = running && !abort && align_wait_q && fram_trk_sym_valid
       && (fram_trk_sym.start == final_at_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,6 +245,11 @@ module pxo_sss_seq
       burst_q               <= '0;
       processed_q           <= '0;
       confirm_open_q        <= 1'b0;
+      bursts_done_q         <= 1'b0;
+      proc_active_q         <= 1'b0;
+      proc_timed_q          <= 1'b0;
+      proc_deadline_q       <= '0;
+      align_wait_q          <= 1'b0;
       n_id2_q               <= '0;
       hyp_q                 <= '0;
       last_at_q             <= '0;
@@ -220,6 +269,7 @@ module pxo_sss_seq
       reduce_step_q         <= '0;
       offset_q              <= '0;
       ssb_q                 <= '0;
+      hf_bit_q              <= 1'b0;
       n_id1_q               <= '0;
       found_q               <= 1'b0;
       final_at_q            <= '0;
@@ -234,6 +284,10 @@ module pxo_sss_seq
         srch_pss_run         <= 1'b1;
         start_seen_q         <= 1'b0;
         confirm_open_q       <= 1'b0;
+        bursts_done_q        <= 1'b0;
+        proc_active_q        <= 1'b0;
+        proc_timed_q         <= 1'b0;
+        align_wait_q         <= 1'b0;
         processed_q          <= '0;
         seq_regs_bursts_seen <= '0;
         seq_regs_rate_error  <= 1'b0;
@@ -246,6 +300,10 @@ module pxo_sss_seq
         state_q        <= SRCH_ABORTED;
         srch_pss_run   <= 1'b0;
         confirm_open_q <= 1'b0;
+        bursts_done_q  <= 1'b0;
+        proc_active_q  <= 1'b0;
+        proc_timed_q   <= 1'b0;
+        align_wait_q   <= 1'b0;
         fin_q          <= FIN_IDLE;
       end else if (running) begin
         if (pss_srch_start_valid) begin
@@ -261,7 +319,7 @@ module pxo_sss_seq
             hyp_q <= pss_srch_det.cfo_hyp;
             last_at_q <= pss_srch_det.pss_at;
             predicted_q <= pss_srch_det.pss_at + period;
-            span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
+            span_q <= pss_srch_det.pss_at + period_less_cp;
             slot_seen_q <= 1'b0;
             burst_q <= 4'd1;
             confirm_open_q <= 1'b1;
@@ -288,54 +346,71 @@ module pxo_sss_seq
           slot_q      <= fram_trk_sym.abs_slot;
         end
 
-        // Confirm the predicted burst, restart the grid on it and process its SSB
-        if ((state_q == SRCH_CONFIRM) && det_match) begin
-          seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
-          last_at_q <= pss_srch_det.pss_at;
-          predicted_q <= pss_srch_det.pss_at + period;
-          span_q <= pss_srch_det.pss_at + period - cyclic_prefix;
+        // Confirm the predicted burst, or skip it when its window has passed
+        if ((state_q == SRCH_CONFIRM) && (det_match || confirm_late)) begin
           slot_seen_q <= 1'b0;
-          burst_q <= burst_q + 1'b1;
-          if (burst_q == regs_seq_cfg.bursts - 1'b1) begin
+          burst_q     <= burst_q + 1'b1;
+          if (last_burst) begin
             confirm_open_q <= 1'b0;
+            bursts_done_q  <= 1'b1;
           end
-          if (!slot_seen_q || proc_seq_busy) begin
-            state_q        <= SRCH_NOT_FOUND;
-            srch_pss_run   <= 1'b0;
-            confirm_open_q <= 1'b0;
-            srch_ctl_done  <= 1'b1;
-          end else begin
-            seq_proc_start <= 1'b1;
-            seq_proc_slot <= slot_q;
-            seq_proc_first <= (burst_q == 4'd1);
+          if (det_match) begin
+            seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
+            last_at_q <= pss_srch_det.pss_at;
+            predicted_q <= pss_srch_det.pss_at + period;
+            span_q <= pss_srch_det.pss_at + period_less_cp;
             srch_trk_regrid_valid <= 1'b1;
-            srch_trk_regrid <= '{
-                at: pss_srch_det.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2),
-                sym: SYM_W'(6)
-            };
+            srch_trk_regrid <= '{at: pss_srch_det.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
+            if (slot_seen_q && !proc_active_q) begin
+              seq_proc_start  <= 1'b1;
+              seq_proc_slot   <= slot_q;
+              seq_proc_first  <= (processed_q == '0);
+              proc_active_q   <= 1'b1;
+              proc_timed_q    <= 1'b1;
+              proc_deadline_q <= pss_srch_det.pss_at + proc_wait;
+            end
+          end else begin
+            last_at_q   <= predicted_q;
+            predicted_q <= predicted_q + period;
+            span_q      <= predicted_q + period_less_cp;
           end
-        end else if ((state_q == SRCH_CONFIRM) && confirm_late) begin
-          state_q        <= SRCH_NOT_FOUND;
-          srch_pss_run   <= 1'b0;
-          confirm_open_q <= 1'b0;
-          srch_ctl_done  <= 1'b1;
+        end
+
+        // Drop a burst whose symbols were not written in time
+        if (proc_late) begin
+          proc_timed_q <= 1'b0;
+          if (proc_seq_waiting) begin
+            proc_active_q <= 1'b0;
+          end
         end
 
         if (pss_srch_rate_error) begin
           state_q             <= SRCH_NOT_FOUND;
           srch_pss_run        <= 1'b0;
           confirm_open_q      <= 1'b0;
+          bursts_done_q       <= 1'b0;
           seq_regs_rate_error <= 1'b1;
           srch_ctl_done       <= 1'b1;
         end
 
-        // Finish after the last burst: reduce the timing offset, then report
         if (proc_seq_done) begin
-          processed_q <= processed_q + 1'b1;
-          if (processed_q + 1'b1 == regs_seq_cfg.bursts - 1'b1) begin
+          processed_q   <= processed_q + 1'b1;
+          proc_active_q <= 1'b0;
+          proc_timed_q  <= 1'b0;
+        end
+
+        // After the last burst, end without a cell or reduce the timing offset
+        if (bursts_done_q && !proc_active_q && !pss_srch_rate_error) begin
+          bursts_done_q <= 1'b0;
+          if ((processed_q == '0) || !proc_seq_result.sss_pass) begin
+            state_q       <= SRCH_NOT_FOUND;
+            srch_pss_run  <= 1'b0;
+            srch_ctl_done <= 1'b1;
+          end else begin
             fin_q         <= FIN_REDUCE;
             reduce_step_q <= '0;
-            ssb_q         <= proc_seq_result.ssb_idx;
+            ssb_q         <= ssb_index;
+            hf_bit_q      <= half_frame_bit;
             n_id1_q       <= proc_seq_result.n_id1;
             offset_q      <= $signed(OFFSET_W'(last_at_q - n0_q)) - $signed(OFFSET_W'(delta));
           end
@@ -353,15 +428,21 @@ module pxo_sss_seq
             end
           end
         end
+
+        // Ask for the final restart and run until the framer reaches it
         if (fin_q == FIN_REPORT) begin
           fin_q                 <= FIN_IDLE;
-          state_q               <= SRCH_FOUND;
           srch_pss_run          <= 1'b0;
-          srch_ctl_done         <= 1'b1;
-          found_q               <= 1'b1;
-          final_at_q            <= last_at_q + period - cyclic_prefix;
+          align_wait_q          <= 1'b1;
+          final_at_q            <= last_at_q + period_less_cp;
           srch_trk_regrid_valid <= 1'b1;
-          srch_trk_regrid       <= '{at: last_at_q + period - cyclic_prefix, sym: final_sym};
+          srch_trk_regrid       <= '{at: last_at_q + period_less_cp, sym: final_sym};
+        end
+        if (final_event) begin
+          align_wait_q  <= 1'b0;
+          state_q       <= SRCH_FOUND;
+          srch_ctl_done <= 1'b1;
+          found_q       <= 1'b1;
         end
       end else if (!ctl_dp_enable || ctl_dp_clear) begin
         found_q <= 1'b0;
@@ -374,21 +455,47 @@ module pxo_sss_seq
     if (!rst_n) begin
       final_seen_q <= 1'b0;
       k_count_q    <= '0;
-    end else if (regs_seq_start || !found_q || ctl_dp_clear || !ctl_dp_enable) begin
+    end else if (regs_seq_start || ctl_dp_clear || !ctl_dp_enable) begin
       final_seen_q <= 1'b0;
       k_count_q    <= '0;
     end else if (final_event) begin
       final_seen_q <= 1'b1;
+      k_count_q    <= '0;
     end else if (final_seen_q && fram_ctl_slot_start) begin
       k_count_q <= (k_count_q == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : k_count_q + 1'b1;
     end
   end
 
-  // The load meets a slot start in the same cycle as an ABS_SLOT write would
-  assign srch_ctl_slot_valid = final_event || (found_q && final_seen_q && regs_seq_frame_write);
-  assign srch_ctl_slot = final_event ? reference + 1'b1
-      : (next_sum >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD))
-      ? abs_slot_t'(next_sum - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) : abs_slot_t'(next_sum);
+  // Register the slot load, so that a SRCH_FRAME write does not reach pxo_ctl in its own cycle.
+  // A slot start in the cycle of the load adds one, as it would to an ABS_SLOT write.
+  logic                     slot_load_q;
+  abs_slot_t                slot_value_q;
+  abs_slot_t                slot_value_next_q;
+  logic                     slot_load;
+  logic      [ABS_SLOT_W:0] load_sum;
+  abs_slot_t                load_value;
+
+  assign slot_load = final_event || (found_q && final_seen_q && regs_seq_frame_write);
+  assign load_sum = final_event ? (ABS_SLOT_W + 1)'(reference) + 16'd1 : next_sum;
+  assign load_value = (load_sum >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD))
+      ? abs_slot_t'(load_sum - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) : abs_slot_t'(load_sum);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_load_q       <= 1'b0;
+      slot_value_q      <= '0;
+      slot_value_next_q <= '0;
+    end else begin
+      slot_load_q <= slot_load && ctl_dp_enable && !ctl_dp_clear;
+      if (slot_load) begin
+        slot_value_q <= load_value;
+        slot_value_next_q <= (load_value == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : load_value + 1'b1;
+      end
+    end
+  end
+
+  assign srch_ctl_slot_valid = slot_load_q;
+  assign srch_ctl_slot       = fram_ctl_slot_start ? slot_value_next_q : slot_value_q;
 
   // Results
   logic signed [31:0] cfo_hz;
@@ -420,8 +527,10 @@ module pxo_sss_seq
       if (running && pss_srch_start_valid) begin
         seq_regs_start <= pss_srch_start;
       end
-      if (running && (fin_q == FIN_REPORT)) begin
-        seq_regs_pci <= {10'd0, n_id2_q, 1'b0, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))};
+      if (final_event) begin
+        seq_regs_pci <= {
+          10'd0, n_id2_q, hf_bit_q, ssb_q, 6'd0, 10'(3 * 32'(n_id1_q) + 32'(n_id2_q))
+        };
         seq_regs_cfo <= $unsigned(cfo_hz);
         seq_regs_cfo_parts <= {proc_seq_result.cfo_frac, 13'd0, hyp_q};
         seq_regs_t_off <= $unsigned(32'(offset_q));
@@ -439,5 +548,8 @@ module pxo_sss_seq
   assign srch_ctl_busy    = running;
   assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running;
   assign seq_proc_n_id2   = n_id2_q;
+
+  // Drop in the cycle of the deadline tick, so that a burst cannot start while it is dropped
+  assign seq_proc_drop    = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
 
 endmodule

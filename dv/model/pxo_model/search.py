@@ -3,6 +3,52 @@
 Every function takes ``exact=True`` for the bit-true numerics and ``exact=False`` for the
 double-precision twin, which keeps the structure and drops the rounding, saturation and
 quantized tables.
+
+Top-level use
+-------------
+``search(re, im, cfg, exact=True)`` runs one search and returns a ``SearchResult``.
+
+- ``re``, ``im``: int arrays (4, n), sample n of every antenna port since enable, fed at the
+  carrier's real rate. ``cfg``: a ``SearchConfig`` with the register values of the search.
+- ``state``: FOUND, NOT_FOUND or ABORTED, and ``reason`` for an end other than FOUND.
+  INCOMPLETE means that the samples end before the search does, which is no design outcome,
+  so a test must not use such a case. ``cfg.lmax4`` selects the ``LMAX4`` rule, and the SSB
+  index is then ``ssb_index`` with ``half_frame`` beside it.
+- ``registers()``: every register of the search window once the search has ended, by name
+  (``SRCH_CTRL`` with ``START`` clear, ``SRCH_THR``, ``SRCH_STATUS``, ``SRCH_START``,
+  ``SRCH_PCI``, ``SRCH_CFO``, ``SRCH_CFO_PARTS``, ``SRCH_T_OFF``, ``SRCH_PSS_AT``,
+  ``SRCH_FRAME``, ``SRCH_SSS_METRIC``, ``SRCH_PBCH_METRIC``, ``SRCH_ACQ_AT``,
+  ``SRCH_ACQ_METRIC``). ``status()`` is ``SRCH_STATUS`` alone.
+- ``status_history``: (vector, ``SRCH_STATUS``) in order. Each value holds from shortly after
+  that vector has left ``pxo_ingress`` (``TICK_LATENCY`` clocks) until the next entry.
+- ``irq_window``: (first, last). ``IRQ_STATUS.SEARCH_DONE`` is set after vector ``first``
+  has left ``pxo_ingress`` and before vector ``last`` does. None when it is not set
+  (ABORTED). A found cell ends at the slot alignment, so ``first`` is then ``align_at``.
+- ``nco_loads`` [(at, freq)] and ``grid_loads`` [(at, sym)]: the loads that ``pxo_trk``
+  issues, the first NCO load being ``NCO_FREQ`` at n0 and the last grid load the final
+  restart. An aborted search lists the loads requested before the abort.
+- ``align_at``: the vector of the final restart, ``reference_slot`` R, and ``slots``: every
+  slot start from enable on the framer's grid as (vector, number that ``pxo_ctl`` gives the
+  slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
+  slots past ``align_at``. ``slot_number(start, srch_frame)`` gives the number after a later
+  ``SRCH_FRAME`` write for the slots that start after the write.
+- For debugging: ``acq``, ``detections`` (the detections of ``pxo_pss`` on the corrected
+  input), ``references`` (r_b), ``confirmed`` (the p'_b), ``burst_log`` (each burst after the
+  acquisition with its outcome: processed, missed or dropped), ``bursts`` (the processed
+  ones with n_b, S_b, T_b, the slot number and the vector after their last SSB window),
+  ``sss_share`` (S(n) over the sum of S) and ``end_at``.
+
+Choices where the pages are silent: ``BURSTS_SEEN`` counts the acquisition and every
+confirmation, not the missed bursts. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC``
+are not result registers, so they keep their values when the search ends NOT_FOUND or ABORTED
+(``SRCH_ACQ_*`` read zero without an acquisition). The burst processor is taken to be idle at
+every confirmation and to find the four SSB symbols written before its deadline whenever the
+framer has their spans, because the symbols are written within about 5N vectors of the PSS and
+the deadline is 16N. A burst ends within one slot (15N vectors) of its last SSB window, the
+budget of the ``pxo_sss`` page. A stop (``abort_at``, ``rate_error_at``) must lie more than
+``TICK_LATENCY`` clocks of samples from every event of the search and outside the window of
+its end, else ``ValueError`` is raised, because the outcome then depends on cycle timing. A
+rate error after the bursts have ended is ignored, because ``pxo_pss`` is stopped then.
 """
 
 import math
@@ -11,9 +57,9 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy.signal import fftconvolve
 
-from .common import INGRESS_BLOCK, SC_PER_RB, phase_factor, rnd, sat, to_signed
+from .common import ABS_SLOT_MOD, INGRESS_BLOCK, SC_PER_RB, phase_factor, rnd, sat, to_signed
 from .fft import fft_symbol
-from .fram import effective_backoff, phase_word
+from .fram import FramConfig, grid, phase_word
 
 # Search constants
 PSS_LEN = 127
@@ -27,6 +73,8 @@ CORDIC_STEPS = 14
 FRAC_SCALE = 14015
 HALF_FRAME = 150
 MASK32 = 0xFFFFFFFF
+TICK_LATENCY = 1000
+BURST_BUDGET_SLOTS = 1
 
 
 # Sequences of TS 38.211
@@ -118,10 +166,15 @@ def pss_waveform(n_id2, exact=True):
 
 @dataclass
 class SearchConfig:
-    """Carrier, ingress and search registers.
+    """Carrier, ingress, framer and search registers of one search.
 
-    ``start_count`` is c, the vectors out of the ingress before the cycle the search runs.
-    ``bursts``, ``period`` and ``n_id2`` are the SRCH_CTRL fields (n_id2 3 allows any).
+    ``start_count`` is c, the vectors out of the ingress before the first cycle in which the
+    search runs. ``bursts``, ``period`` and ``n_id2`` are the ``SRCH_CTRL`` fields (``n_id2``
+    3 allows any), ``thr`` is ``SRCH_THR``. ``grid_offset`` is ``TIMING.GRID_OFFSET``,
+    ``abs_slot`` the ``ABS_SLOT`` value written before enable, and ``srch_frame`` the
+    ``SRCH_FRAME`` value in force at the final grid restart. ``abort_at`` is the vector index
+    at which a disable or the first clear cycle of a soft reset stops the search (None for
+    none), and ``rate_error_at`` the vector at which ``pxo_pss`` reports a rate error.
     """
 
     n_fft: int
@@ -137,18 +190,44 @@ class SearchConfig:
     thr: int = THR_RESET
     backoff: int = 0
     f0_phase: int = 0
+    grid_offset: int = 0
+    abs_slot: int = 0
+    srch_frame: int = 0
+    abort_at: int = None
+    rate_error_at: int = None
+    lmax4: int = 0
+
+    def ctrl(self):
+        """SRCH_CTRL as it reads once the search has ended."""
+        return ((self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
+                | (self.lmax4 & 1) << 11)
+
+
+STATE_CODES = dict(IDLE=0, ACQUIRE=1, CONFIRM=2, FOUND=3, NOT_FOUND=4, ABORTED=5)
+RESULT_REGISTERS = ("SRCH_PCI", "SRCH_CFO", "SRCH_CFO_PARTS", "SRCH_T_OFF", "SRCH_PSS_AT",
+                    "SRCH_SSS_METRIC", "SRCH_PBCH_METRIC")
 
 
 @dataclass
 class SearchResult:
+    """Outcome of one search, see ``search``."""
+
     state: str
     n0: int
+    cfg: SearchConfig = None
     detections: list = field(default_factory=list)
     acq: dict = None
     confirmed: list = field(default_factory=list)
+    references: list = field(default_factory=list)
+    burst_log: list = field(default_factory=list)
     bursts: list = field(default_factory=list)
+    sss_share: float = 0.0
+    bursts_seen: int = 0
+    rate_error: bool = False
     pci: int = 0
     ssb_index: int = 0
+    half_frame: int = 0
+    hypothesis: int = 0
     n_id2: int = 0
     cfo_hyp: int = 0
     cfo_frac: int = 0
@@ -161,20 +240,53 @@ class SearchResult:
     acq_metric: int = 0
     nco_loads: list = field(default_factory=list)
     grid_loads: list = field(default_factory=list)
+    status_history: list = field(default_factory=list)
+    irq_window: tuple = None
+    end_at: int = None
+    align_at: int = None
+    reference_slot: int = None
+    slots: list = field(default_factory=list)
+    reason: str = ""
+
+    def status(self):
+        """SRCH_STATUS after the end."""
+        return (STATE_CODES.get(self.state, 0) | min(self.bursts_seen, 15) << 4
+                | int(self.rate_error) << 8)
 
     def registers(self):
-        """Fields of the search window that the model fixes."""
-        return dict(SRCH_START=self.n0 & MASK32,
-                    SRCH_PCI=(self.pci & 0x3FF) | (self.ssb_index & 7) << 16
-                    | (self.n_id2 & 3) << 20,
-                    SRCH_CFO=int(self.cfo_hz) & MASK32,
-                    SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (self.cfo_frac & 0xFFFF) << 16,
-                    SRCH_T_OFF=self.t_off & 0xFFFFF,
-                    SRCH_PSS_AT=self.pss_at & MASK32,
-                    SRCH_SSS_METRIC=(self.sss_metric >> 8) & MASK32,
-                    SRCH_PBCH_METRIC=self.pbch_metric & MASK32,
-                    SRCH_ACQ_AT=self.acq_at & MASK32,
-                    SRCH_ACQ_METRIC=(self.acq_metric >> 11) & MASK32)
+        """Every register of the search window after the end, by name."""
+        found = self.state == "FOUND"
+        regs = dict(SRCH_CTRL=self.cfg.ctrl(),
+                    SRCH_THR=self.cfg.thr & 0xFFFF,
+                    SRCH_STATUS=self.status(),
+                    SRCH_START=self.n0 & MASK32,
+                    SRCH_FRAME=self.cfg.srch_frame & 0x103FF,
+                    SRCH_ACQ_AT=self.acq_at & MASK32 if self.acq else 0,
+                    SRCH_ACQ_METRIC=(int(self.acq_metric) >> 11) & MASK32 if self.acq else 0)
+        if found:
+            regs.update(SRCH_PCI=(self.pci & 0x3FF) | (self.ssb_index & 7) << 16
+                        | (self.half_frame & 1) << 19 | (self.n_id2 & 3) << 20,
+                        SRCH_CFO=int(self.cfo_hz) & MASK32,
+                        SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (int(self.cfo_frac) & 0xFFFF) << 16,
+                        SRCH_T_OFF=self.t_off & 0xFFFFF,
+                        SRCH_PSS_AT=self.pss_at & MASK32,
+                        SRCH_SSS_METRIC=(int(self.sss_metric) >> 8) & MASK32,
+                        SRCH_PBCH_METRIC=int(self.pbch_metric) & MASK32)
+        else:
+            regs.update({name: 0 for name in RESULT_REGISTERS})
+        return regs
+
+    def slot_number(self, start, srch_frame=None):
+        """Number of the slot that starts at vector ``start`` after the final restart.
+
+        With ``srch_frame`` the numbers follow a later write of ``SRCH_FRAME`` with that value,
+        for the slots that start after the write.
+        """
+        starts = [s for s, _ in self.slots if s > self.align_at]
+        k = starts.index(start)
+        if srch_frame is None:
+            return dict(self.slots)[start]
+        return (reference_slot(srch_frame, self.ssb_index) + 1 + k) % ABS_SLOT_MOD
 
 
 # Ingress with the NCO loads of pxo_trk
@@ -320,45 +432,62 @@ def pss_metrics(y, exact=True):
 
 
 def pss_detect(metric, power, thr, n_id2_sel, exact=True):
-    """Detections of the peak detector: dicts with report, peak, u, h, metric, level."""
+    """Detections of the peak detector: dicts with report, peak, u, h, metric, level.
+
+    Until the first detection the candidate runs over the allowed sequences with the factor
+    THR. From its best sample j_1 + 128 on, only its N_ID(2) is allowed and the factor is
+    floor(THR / 2).
+    """
     count = metric.shape[0]
     allowed = [0, 1, 2] if n_id2_sel == 3 else [n_id2_sel]
     flat = metric[:, allowed, :].reshape(count, -1)
     pick = np.argmax(flat, axis=1)
-    best = flat[np.arange(count), pick]
-    best_u = np.array(allowed)[pick // N_HYP]
-    best_h = pick % N_HYP - 2
+    first_best = flat[np.arange(count), pick]
+    first_u = np.array(allowed)[pick // N_HYP]
+    first_h = pick % N_HYP - 2
+    per_u_best = metric.max(axis=2)
+    per_u_h = np.argmax(metric, axis=2) - 2
 
-    # Block averages A_b
-    blocks = count // 128
-    sums = power[:blocks * 128].reshape(blocks, 128).sum(axis=1)
-    average = []
-    for b in range(blocks):
-        if b == 0:
-            average.append(sums[0])
-        elif exact:
-            average.append(average[-1] + rnd(int(sums[b]) - int(average[-1]), 3))
-        else:
-            average.append(average[-1] + (sums[b] - average[-1]) / 8.0)
+    # Energy of the 128 correlated samples
+    if exact:
+        energy = np.concatenate([[0], np.cumsum(power.astype(np.int64))])
+    else:
+        energy = np.concatenate([[0.0], np.cumsum(power)])
+    index = np.arange(count)
+    window = energy[index + 1] - energy[np.maximum(index - 127, 0)]
 
     detections = []
-    j0 = None
+    second_from = None
+    factor = thr
+    peak = None
     for j in range(256, count):
-        b = j // 128
-        if j0 is None:
-            if b - 1 >= len(average):
-                break
-            level = average[b - 1]
-            if 4096 * best[j] > level * thr:
-                j0 = j
+        if second_from is not None and j >= second_from:
+            candidate = per_u_best[j, u_1]
+            cand_u = u_1
+            cand_h = per_u_h[j, u_1]
+        else:
+            candidate = first_best[j]
+            cand_u = first_u[j]
+            cand_h = first_h[j]
+        if peak is None:
+            if exact:
+                opens = 4096 * int(candidate) > factor * int(window[j])
+            else:
+                opens = 4096.0 * candidate > factor * window[j]
+            if opens:
                 peak = j
-                open_level = level
-        elif best[j] > best[peak]:
+                best = (candidate, int(cand_u), int(cand_h))
+        elif candidate > best[0]:
             peak = j
-        if j0 is not None and j == j0 + 127:
-            detections.append(dict(report=j, peak=peak, u=int(best_u[peak]),
-                                   h=int(best_h[peak]), metric=best[peak], level=open_level))
-            j0 = None
+            best = (candidate, int(cand_u), int(cand_h))
+        if peak is not None and j == peak + 127:
+            detections.append(dict(report=j, peak=peak, u=best[1], h=best[2], metric=best[0],
+                                   level=window[peak]))
+            if second_from is None:
+                second_from = peak + 128
+                u_1 = best[1]
+                factor = thr // 2
+            peak = None
     return detections, count
 
 
@@ -375,18 +504,16 @@ def run_pss(x, cfg, n0, exact=True):
 
 
 # SSB resource elements of one burst
-def ssb_elements(x, cfg, sym_start, parity=0, exact=True):
-    """Y[a][l][k] of SSB symbols l = 0 to 3 whose first span starts at ``sym_start``."""
+def ssb_elements(x, cfg, entries, exact=True):
+    """Y[a][l][k] of SSB symbols l = 0 to 3 from the framer spans of symbols 2 to 5."""
     n_fft = cfg.n_fft
-    cp = 9 * n_fft // 128
-    backoff = effective_backoff(n_fft, cfg.backoff)
     n_sc = SC_PER_RB * cfg.n_rb
     sc = cfg.ssb_center - 120 + np.arange(240)
     bins = (sc - n_sc // 2) % n_fft
     out = np.zeros((x.shape[0], 4, 240), dtype=np.complex128)
-    for l in range(4):
-        lo = sym_start + l * (n_fft + cp) + cp - backoff
-        word = phase_word(cfg.f0_phase, n_fft, parity, 2 + l)
+    for l, entry in enumerate(entries):
+        lo = entry["window"]
+        word = phase_word(cfg.f0_phase, n_fft, entry["abs_slot"] % 2, entry["sym"])
         if not exact:
             spectrum = np.fft.fft(x[:, lo:lo + n_fft] * np.exp(2j * np.pi * word / 2 ** 32), axis=1)
             out[:, l, :] = spectrum[:, bins] / n_fft
@@ -424,6 +551,37 @@ def sss_pass(y, u, exact=True):
     g = (seg[:, 2, :] * np.conj(h)).sum(axis=0) / 2 ** 15
     x = _SSS_TABLE[u] @ g
     return np.abs(x) ** 2 / 2 ** 16, x
+
+
+def coarse_pass(y, u, n_id, hypothesis, exact=True):
+    """V_b: symbol 1 DMRS REs inside the PSS band against the channel of the PSS."""
+    m = np.arange(60)
+    k = n_id % 4 + 4 * m
+    inside = (k >= PSS_START) & (k < PSS_START + PSS_LEN)
+    m = m[inside]
+    k = k[inside]
+    h = y[:, 0, k] * pss_sequence(u)[k - PSS_START][None, :]
+    rho = pbch_dmrs(n_id, hypothesis)[m]
+    if not exact:
+        p = (y[:, 1, k] * np.conj(h)).sum(axis=0) / 2 ** 15
+        return complex((p * np.conj(rho)).sum())
+    y_re = y[:, 1, k].real.astype(np.int64)
+    y_im = y[:, 1, k].imag.astype(np.int64)
+    h_re = h.real.astype(np.int64)
+    h_im = h.imag.astype(np.int64)
+    p_re = sat(rnd((y_re * h_re + y_im * h_im).sum(axis=0), 15), 20)
+    p_im = sat(rnd((y_im * h_re - y_re * h_im).sum(axis=0), 15), 20)
+    r_re = rho.real.astype(np.int64)
+    r_im = rho.imag.astype(np.int64)
+    return complex(int((p_re * r_re + p_im * r_im).sum()), int((p_im * r_re - p_re * r_im).sum()))
+
+
+def frequency_branch(phi, psi):
+    """q from the two-symbol angle phi and the one-symbol angle psi, 2^-16 turn."""
+    e = to_signed((psi - (phi >> 1)) & 0xFFFF, 16)
+    if abs(e) < 16384:
+        return 0
+    return 1 if phi < 0 else -1
 
 
 def pbch_pass(y, n_id, exact=True):
@@ -474,14 +632,89 @@ def delta_vectors(n_fft, ssb_index):
 
 
 # Search sequence
-def search(re, im, cfg, exact=True, parity=0):
-    """Run one search over antenna samples re, im (4, n) counted from enable."""
+def reference_slot(srch_frame, ssb_index):
+    """R = 20 SFN + 10 HALF + floor(i / 2)."""
+    sfn = srch_frame & 0x3FF
+    half = (srch_frame >> 16) & 1
+    return (20 * sfn + 10 * half + ssb_index // 2) % ABS_SLOT_MOD
+
+
+def search_grid(cfg, restarts, writes, n_vectors):
+    """Framer spans from enable with the search's grid restarts and slot loads."""
+    config = FramConfig(n_fft=cfg.n_fft, grid_offset=cfg.grid_offset, backoff=cfg.backoff,
+                        f0_phase=cfg.f0_phase, abs_slot_writes=[(-1, cfg.abs_slot)] + writes,
+                        restarts=sorted(restarts))
+    return grid(config, n_vectors)
+
+
+def burst_spans(spans, start):
+    """The spans of framer symbols 2 to 5 of the slot whose symbol 2 starts at ``start``."""
+    for k, entry in enumerate(spans):
+        if entry["sym"] == 2 and entry["start"] == start:
+            out = [e for e in spans[k:k + 4] if e["slot_index"] == entry["slot_index"]]
+            return out if [e["sym"] for e in out] == [2, 3, 4, 5] else None
+    return None
+
+
+def tick_vectors(n_fft, cycles):
+    """Vectors that arrive at the real rate in ``cycles`` clocks, rounded up."""
+    per_vector = 3 * 4096 // n_fft
+    return -(-cycles // per_vector)
+
+
+def search(re, im, cfg, exact=True):
+    """Run one search over antenna samples re, im of shape (4, n), vector 0 at enable.
+
+    Returns a SearchResult whose ``state`` is FOUND, NOT_FOUND or ABORTED, or INCOMPLETE when
+    the samples end before the search does. See the module docstring for the fields.
+    """
     n_fft = cfg.n_fft
     d = n_fft // 128
     cp = 9 * n_fft // 128
     period = 30 * n_fft * PERIODS_MS[cfg.period]
     n0 = start_vector(n_fft, cfg.start_count)
-    result = SearchResult(state="NOT_FOUND", n0=n0)
+    n_vectors = re.shape[1]
+    result = SearchResult(state="NOT_FOUND", n0=n0, cfg=cfg)
+    result.nco_loads.append((n0, cfg.nco_freq & MASK32))
+    result.status_history.append((cfg.start_count, STATE_CODES["ACQUIRE"]))
+    slack = tick_vectors(n_fft, TICK_LATENCY)
+    budget = BURST_BUDGET_SLOTS * 15 * n_fft
+
+    # Stops that do not come from the samples
+    stop_at = None
+    for at in (cfg.abort_at, cfg.rate_error_at):
+        if at is not None:
+            if at <= n0:
+                raise ValueError("a stop at vector %d comes before the start vector %d" % (at, n0))
+            stop_at = at if stop_at is None else min(stop_at, at)
+
+    def stopped(first, last=None):
+        """True when the stop comes before an event seen between vectors first and last."""
+        last = first if last is None else last
+        if stop_at is None or stop_at > last + slack:
+            return False
+        if stop_at >= first - slack:
+            raise ValueError("the stop at vector %d falls within %d vectors of the event "
+                             "window %d to %d" % (stop_at, slack, first, last))
+        rate = stop_at == cfg.rate_error_at and stop_at != cfg.abort_at
+        result.state = "NOT_FOUND" if rate else "ABORTED"
+        result.rate_error = rate
+        result.end_at = stop_at
+        result.irq_window = (stop_at, stop_at + slack) if rate else None
+        result.reason = "rate error" if rate else "aborted"
+        result.status_history.append((stop_at, result.status()))
+        return True
+
+    def finish(state, window, reason=""):
+        result.state = state
+        result.end_at = window[0]
+        result.irq_window = window
+        result.reason = reason
+        result.status_history.append((window[0], result.status()))
+
+    def incomplete(reason):
+        result.state = "INCOMPLETE"
+        result.reason = reason
 
     # Acquisition
     x = ingress_loaded(re, im, cfg, [], exact)
@@ -489,10 +722,18 @@ def search(re, im, cfg, exact=True, parity=0):
     deadline = n0 + 2 * period
     if not detections or detections[0]["tick_at"] > deadline:
         if last_tick < deadline:
-            result.state = "INCOMPLETE"
+            incomplete("samples end before the acquisition deadline")
+        elif not stopped(deadline):
+            finish("NOT_FOUND", (deadline, deadline + slack), "no acquisition")
         return result
     acq = detections[0]
+    if stopped(acq["tick_at"]):
+        return result
     result.acq = acq
+    result.acq_at = acq["pss_at"]
+    result.acq_metric = acq["metric"]
+    result.bursts_seen = 1
+    result.status_history.append((acq["tick_at"], result.status() & ~7 | STATE_CODES["CONFIRM"]))
     u = acq["u"]
     h = acq["h"]
     at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
@@ -501,47 +742,74 @@ def search(re, im, cfg, exact=True, parity=0):
     result.grid_loads.append((at, 6))
 
     # Detections on the corrected input
-    x = ingress_loaded(re, im, cfg, [(at, freq)], exact)
+    x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
     detections, last_tick = run_pss(x, cfg, n0, exact)
-    later = [det for det in detections if det["report"] > acq["report"]]
+    if detections[0]["peak"] != acq["peak"]:
+        raise ArithmeticError("the NCO load changed the acquisition")
+    later = detections[1:]
+    result.detections = detections
 
-    # Confirmation
-    confirmed = [acq["pss_at"]]
+    # Confirmation, a missed burst keeps its prediction as reference
+    references = [acq["pss_at"]]
+    result.references = references
     position = 0
     for b in range(1, cfg.bursts):
-        predicted = confirmed[-1] + period
+        predicted = references[-1] + period
         limit = predicted + 272 * d
         found = None
-        while position < len(later):
+        while position < len(later) and later[position]["tick_at"] <= limit:
             det = later[position]
             position += 1
-            if det["tick_at"] > limit:
-                break
             offset = to_signed(det["pss_at"] - predicted, 32)
             if det["u"] == u and -8 * d <= offset <= 8 * d:
                 found = det
                 break
         if found is None:
             if last_tick < limit:
-                result.state = "INCOMPLETE"
-            result.confirmed = confirmed
+                incomplete("samples end before burst %d" % b)
+                return result
+            if stopped(limit):
+                return result
+            references.append(predicted)
+            result.burst_log.append(dict(b=b, outcome="missed", predicted=predicted, at=limit))
+            continue
+        if stopped(found["tick_at"]):
             return result
-        confirmed.append(found["pss_at"])
-        grid_at = found["pss_at"] + 4 * n_fft + 27 * n_fft // 128
-        result.grid_loads.append((grid_at, 6))
-    result.confirmed = confirmed
+        references.append(found["pss_at"])
+        result.confirmed.append(found["pss_at"])
+        result.bursts_seen += 1
+        result.status_history.append((found["tick_at"], result.status() & ~7
+                                      | STATE_CODES["CONFIRM"]))
+        result.grid_loads.append((found["pss_at"] + 5 * n_fft + 36 * n_fft // 128, 7))
+        result.burst_log.append(dict(b=b, outcome="confirmed", predicted=predicted,
+                                     pss_at=found["pss_at"], at=found["tick_at"]))
 
-    # Burst processing and accumulation
+    # Burst processing and accumulation on the framer's spans
+    spans = search_grid(cfg, result.grid_loads, [], n_vectors)
     total_s = None
     total_t = None
     z = 0
+    v = 0
     previous = None
-    for b in range(1, cfg.bursts):
-        sym_start = confirmed[b - 1] + period - cp
-        if sym_start + 4 * (n_fft + cp) > x.shape[1]:
-            result.state = "INCOMPLETE"
+    previous_hypothesis = None
+    end_window = None
+    for entry in result.burst_log:
+        if entry["outcome"] == "missed":
+            end_window = (entry["at"], entry["at"] + slack)
+            continue
+        sym_start = entry["predicted"] - cp
+        if sym_start + 4 * (n_fft + cp) > n_vectors:
+            incomplete("samples end inside burst %d" % entry["b"])
             return result
-        y = ssb_elements(x, cfg, sym_start, parity, exact)
+        spans_b = burst_spans(spans, sym_start)
+        if spans_b is None:
+            entry["outcome"] = "dropped"
+            at = entry["pss_at"] + 2048 * d
+            end_window = (at, at + slack)
+            if stopped(*end_window):
+                return result
+            continue
+        y = ssb_elements(x, cfg, spans_b, exact)
         s_b, x_b = sss_pass(y, u, exact)
         if total_s is None:
             total_s = s_b
@@ -561,33 +829,88 @@ def search(re, im, cfg, exact=True, parity=0):
             if exact:
                 total_t = [min(v, MASK32) for v in total_t]
                 z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
-        previous = n_b
-        result.bursts.append(dict(n_b=n_b, sss=s_b, pbch=t_b))
 
-    # Results
-    ssb_index = int(np.argmax(total_t))
+        # Coarse phase on the chosen hypothesis
+        hypothesis = int(np.argmax(total_t))
+        v_b = coarse_pass(y, u, n_id, hypothesis, exact)
+        if previous is None or n_b != previous or hypothesis != previous_hypothesis:
+            v = v_b
+        else:
+            v = v + v_b
+            if exact:
+                v = sat(int(v.real), 32) + 1j * sat(int(v.imag), 32)
+        previous = n_b
+        previous_hypothesis = hypothesis
+        written = spans_b[-1]["window"] + n_fft
+        end_window = (written, written + budget)
+        if stopped(*end_window):
+            return result
+        entry["outcome"] = "processed"
+        result.bursts.append(dict(b=entry["b"], n_b=n_b, sss=s_b, pbch=t_b,
+                                  slot=spans_b[0]["abs_slot"], written=written))
+
+    # SSS check on the last processed burst
+    if total_s is None:
+        finish("NOT_FOUND", end_window, "no burst processed")
+        return result
+    if exact:
+        passed = 21 * int(total_s[previous]) > int(total_s.sum())
+    else:
+        passed = 21 * total_s[previous] > total_s.sum()
+    result.sss_share = float(total_s[previous]) / max(float(total_s.sum()), 1e-30)
+    if not passed:
+        finish("NOT_FOUND", end_window, "SSS check failed, share %.4f" % result.sss_share)
+        return result
+
+    # Results of the last processed burst
+    hypothesis = int(np.argmax(total_t))
+    if cfg.lmax4:
+        ssb_index = hypothesis % 4
+        half_frame = hypothesis // 4
+    else:
+        ssb_index = hypothesis
+        half_frame = 0
     if exact:
         phi = cordic_angle(int(z.real), int(z.imag))
-        frac = int(rnd(phi * FRAC_SCALE, 16))
-        cfo = 15000 * h + frac
+        psi = cordic_angle(int(v.real), int(v.imag))
+        frac = int(rnd(phi * FRAC_SCALE, 16)) + FRAC_SCALE * frequency_branch(phi, psi)
     else:
         t_2 = 2 * (n_fft + cp) / (30000.0 * n_fft)
-        frac = float(np.angle(z) / (2 * np.pi * t_2))
-        cfo = 15000 * h + frac
-    result.state = "FOUND"
+        phi = float(np.angle(z) / (2 * np.pi))
+        psi = float(np.angle(v) / (2 * np.pi))
+        e = (psi - phi / 2 + 0.5) % 1.0 - 0.5
+        q = 0 if abs(e) < 0.25 else (1 if phi < 0 else -1)
+        frac = (phi + q) / t_2
+    reference = references[-1]
+
+    # Final restart, then FOUND when the framer reports its span
+    symbol = 2 + 6 * (ssb_index % 2)
+    result.align_at = reference + period - cp
+    result.grid_loads.append((result.align_at, symbol))
+    if cfg.abort_at is None or cfg.abort_at > result.align_at + slack:
+        stop_at = None
+    else:
+        stop_at = cfg.abort_at
+    if stopped(result.align_at):
+        return result
     result.pci = 3 * previous + u
     result.ssb_index = ssb_index
+    result.half_frame = half_frame
+    result.hypothesis = hypothesis
     result.n_id2 = u
     result.cfo_hyp = h
     result.cfo_frac = frac
-    result.cfo_hz = cfo
-    result.pss_at = confirmed[-1] & MASK32
-    result.t_off = (confirmed[-1] - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
+    result.cfo_hz = 15000 * h + frac
+    result.pss_at = reference & MASK32
+    result.t_off = (reference - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
     result.sss_metric = total_s[previous]
-    result.pbch_metric = total_t[ssb_index]
-    result.acq_at = acq["pss_at"]
-    result.acq_metric = acq["metric"]
-    final_at = confirmed[-1] + period - cp
-    result.grid_loads.append((final_at, 2 + 6 * (ssb_index % 2)))
-    return result
+    result.pbch_metric = total_t[hypothesis]
+    finish("FOUND", (result.align_at, result.align_at + slack))
 
+    # Slot numbers on the aligned grid
+    result.reference_slot = reference_slot(cfg.srch_frame, ssb_index)
+    horizon = max(n_vectors, result.align_at + 4 * 15 * n_fft)
+    spans = search_grid(cfg, result.grid_loads,
+                        [(result.align_at, (result.reference_slot + 1) % ABS_SLOT_MOD)], horizon)
+    result.slots = [(e["start"], e["abs_slot"]) for e in spans if e["sym"] == 0]
+    return result

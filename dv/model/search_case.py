@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Make a cell-search case directory for a replay on pxo_top."""
+
+import os
+import sys
+
+# Keep BLAS to one thread, the machine is shared
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "tests"))
+
+import argparse  # noqa: E402
+import time  # noqa: E402
+
+import numpy as np  # noqa: E402
+
+from pxo_model.search import (MASK32, PERIODS_MS, SearchConfig, delta_vectors,  # noqa: E402
+                              search, start_vector)
+from search_wave import search_waveform  # noqa: E402
+
+# Carrier of every search case: 512-point FFT, 24 RB, SSB off the carrier centre
+N_FFT = 512
+FFT_CODE = 0
+N_RB = 24
+SSB_CENTER = 150
+CP = 9 * N_FFT // 128
+D = N_FFT // 128
+
+# START is written when this many vectors have been accepted, so n0 is 1,024 whatever the
+# latency from the ports to the ingress output
+START_ACCEPTED = 800
+FIRST_PSS = 2500
+
+PACE = 3 * 4096 // N_FFT
+
+# ABS_SLOT is read this many vectors after a slot start, and the soft reset comes this many
+# vectors after the acquisition tick, far from any event of the search
+SLOT_READ_DELAY = 256
+ABORT_DELAY = 1000
+
+# Case types: cell, search registers and channel
+CASES = {
+    "any_plus35": dict(pci=501, ssb_index=0, cfo_hz=34_800.0, snr_db=6.0, n_id2=3, bursts=2,
+                       backoff=4, frame=(205, 1)),
+    "fixed_minus35": dict(pci=17, ssb_index=5, cfo_hz=-34_600.0, snr_db=6.0, n_id2=2, bursts=2,
+                          backoff=0, frame=(1000, 0)),
+    "cfo_15k": dict(pci=1007, ssb_index=2, cfo_hz=15_000.0, snr_db=3.0, n_id2=3, bursts=3,
+                    backoff=4, frame=(7, 1)),
+    "false_first": dict(pci=333, ssb_index=1, cfo_hz=-9_000.0, snr_db=6.0, n_id2=3, bursts=2,
+                        backoff=0, frame=(0, 0), omit=[1]),
+    "skip_middle": dict(pci=250, ssb_index=7, cfo_hz=21_300.0, snr_db=6.0, n_id2=3, bursts=3,
+                        backoff=4, frame=(512, 0), omit=[1]),
+    "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
+}
+
+
+def write_hex(path, re, im):
+    words = ((im.astype(np.int64) & 0xFFFF) << 16) | (re.astype(np.int64) & 0xFFFF)
+    with open(path, "w") as out:
+        out.write("# antenna samples, one vector a line, Q in 31:16 and I in 15:0\n")
+        for n in range(words.shape[1]):
+            out.write("%08x %08x %08x %08x\n" % tuple(int(w) for w in words[:, n]))
+
+
+def make(name, seed, out):
+    spec = CASES[name]
+    period_code = 0
+    period = 30 * N_FFT * PERIODS_MS[period_code]
+    n0 = start_vector(N_FFT, START_ACCEPTED)
+    if start_vector(N_FFT, START_ACCEPTED - 200) != n0:
+        raise SystemExit("search_case: the start vector depends on the ingress latency")
+    bursts = spec["bursts"]
+
+    # Waveform long enough for the search and the slots after its alignment
+    if spec["pci"] is None:
+        length = n0 + 2 * period + 2048
+        rng = np.random.default_rng(seed)
+        re = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
+        im = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
+    else:
+        first = n0 + FIRST_PSS
+        hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
+        length = first + bursts * period + 4 * 15 * N_FFT
+        # Bursts to leave out, counted from the first whose slot starts at vector 0 or later
+        whole = 0 if first - delta_vectors(N_FFT, spec["ssb_index"] % 2) >= 0 else 1
+        omit = [b - whole for b in spec.get("omit", [])]
+        re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, spec["pci"], spec["ssb_index"],
+                                 period_code, hf_start, length, cfo_hz=spec["cfo_hz"],
+                                 snr_db=spec["snr_db"], seed=seed, omit=omit)
+
+    # Bit-true search on the same vectors
+    frame = spec["frame"][0] | spec["frame"][1] << 16
+    cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, start_count=START_ACCEPTED,
+                       bursts=bursts, period=period_code, n_id2=spec["n_id2"],
+                       backoff=spec["backoff"], srch_frame=frame)
+    result = search(re, im, cfg, exact=True)
+    print("search_case %s: state %s (%s), n0 %d, acquisition %s, confirmed %s, SEARCH_DONE in %s"
+          % (name, result.state, result.reason, result.n0,
+             None if result.acq is None else result.acq["pss_at"], result.confirmed,
+             result.irq_window))
+    if result.state not in ("FOUND", "NOT_FOUND"):
+        raise SystemExit("search_case: the model ends the search %s (%s)"
+                         % (result.state, result.reason))
+    if spec["pci"] is not None and name != "false_first":
+        if result.state != "FOUND" or result.pci != spec["pci"] \
+                or result.ssb_index != spec["ssb_index"]:
+            raise SystemExit("search_case: the model does not find PCI %d SSB %d (%s, %d, %d)"
+                             % (spec["pci"], spec["ssb_index"], result.state, result.pci,
+                                result.ssb_index))
+        print("search_case %s: PCI %d SSB %d CFO %d Hz (h %d, frac %d), T_OFF %d, true CFO %.0f"
+              % (name, result.pci, result.ssb_index, result.cfo_hz, result.cfo_hyp,
+                 result.cfo_frac, result.t_off, spec["cfo_hz"]))
+    elif result.state != "NOT_FOUND":
+        raise SystemExit("search_case: %s expected NOT_FOUND from the model, got %s"
+                         % (name, result.state))
+
+    lines = ["# cell search case %s, seed %d" % (name, seed),
+             "carrier %d %d %d" % (FFT_CODE, N_RB, SSB_CENTER),
+             "timing 0 %d" % spec["backoff"],
+             "pace %d" % PACE,
+             "start_at %d" % START_ACCEPTED,
+             "frame %d %d" % spec["frame"],
+             "search %d %d %d" % (spec["n_id2"], period_code, bursts)]
+    for reg, value in sorted(result.registers().items()):
+        lines.append("reg %s %08x" % (reg, value & MASK32))
+    lines.append("done_window %d %d" % result.irq_window)
+
+    # Slot numbers of the first slots after the final grid restart
+    if result.state == "FOUND":
+        after = [(start, number) for start, number in result.slots if start > result.align_at]
+        for start, number in after[:2]:
+            lines.append("slot_at %d %d" % (start + SLOT_READ_DELAY, number))
+        if after[1][0] + SLOT_READ_DELAY > length:
+            raise SystemExit("search_case: the waveform ends before the aligned slots")
+
+    # The same search stopped once it has acquired, for the soft-reset abort
+    if result.acq is not None:
+        abort_at = result.acq["tick_at"] + ABORT_DELAY
+        cfg.abort_at = abort_at
+        stopped = search(re, im, cfg, exact=True)
+        if stopped.state != "ABORTED":
+            raise SystemExit("search_case: a stop at vector %d gives %s" % (abort_at,
+                                                                            stopped.state))
+        lines.append("abort_at %d" % abort_at)
+        for reg, value in sorted(stopped.registers().items()):
+            lines.append("abort_reg %s %08x" % (reg, value & MASK32))
+
+    os.makedirs(out, exist_ok=True)
+    write_hex(os.path.join(out, "antenna.hex"), re, im)
+    lines.append("vectors %d" % length)
+    with open(os.path.join(out, "search.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("search_case %s: %d vectors, %d expected lines" % (name, length, len(lines)))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case_type", choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    start = time.time()
+    make(args.case_type, args.seed, args.out)
+    print("search_case: done in %.1f s" % (time.time() - start))
+
+
+if __name__ == "__main__":
+    main()
