@@ -185,13 +185,20 @@ Weaknesses
   while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
   up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
   block back by the known back-off or correlate neighbouring DMRS differentially.
-- The DMRS timing error of ``pxo_trk`` uses the lag correlation of ``pxo_chest``, which that
-  page takes before its derotation, while the tracking page assumes the derotated values. Taken
-  as written, e_T exceeds the channel's delay by ``BACKOFF`` plus the centre of the Wiener
-  window (36.7 samples at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), more than
-  ``TRK_DLL_TARGET`` can take back at FFT 4,096, so the DLL moves the window out of the cyclic
-  prefix. The statistics' ``timing_error`` carries the same offset. This is an open question
-  of the two pages (see :doc:`verification`).
+- The DMRS timing error of ``pxo_trk`` once kept ``BACKOFF`` and the centre of the Wiener window
+  (36.7 samples too much at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), because
+  ``pxo_chest`` takes its lag correlation before the derotation while the tracking page assumed
+  the derotated values. The tracking page now adds the derotation's phase over the lag back to
+  the angle before it scales it to a delay, and ``pxo_chest`` is unchanged. The RTL follows the
+  new rule and ``trk_unit`` checks it, together with a check of the page formula against
+  synthetic lag correlations of known delay. The bit-true model has not been rerun with the new
+  rule here, so ``model_track_dmrs``, ``model_track_cfo`` and the tracking figure above are
+  still those of the old rule, and the DLL has not been measured on a channel with the fix.
+- The DMRS timing error is unambiguous only for a channel's centre of gravity within N / 8
+  samples (type 1) or N / 12 samples (type 2) of the centre of the slot's Wiener window, because
+  the lag phase wraps at half a turn. At FFT 512 with sets 0 to 3 and type 2 that is -22 to 63
+  samples after the end of the cyclic prefix. A later delay is read as an early one and the DLL
+  moves the window the wrong way.
 - The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
   slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
   14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
@@ -260,9 +267,9 @@ Weaknesses
 Failing tests
 -------------
 
-- ``model_track_dmrs`` fails on the DMRS timing error above: 41.74 samples for a tap 5 samples
-  after the cyclic prefix at FFT 512 with ``BACKOFF`` 16, for both DMRS types, in the bit-true
-  model and the twin alike. Its frequency checks pass before it.
+- ``model_track_dmrs`` fails on the old DMRS timing-error rule above: 41.74 samples for a tap
+  5 samples after the cyclic prefix at FFT 512 with ``BACKOFF`` 16, for both DMRS types, in the
+  bit-true model and the twin alike. Its frequency checks pass before it.
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
