@@ -127,7 +127,10 @@ Missed targets and unmeasured figures
   ``u_noise`` (a shift and a long adder into ``nv_q`` in one stage, and a ROM row into a
   multiplier into ``product_q``), in one attempt. ``pxo_pss`` meets setup with 271 ps of slack
   (``make synth-pxo_pss``) since the accumulators of ``pxo_pss_fir`` lost their shared update
-  enable, which failed by 16.5 ns, and ``pxo_sss`` with 141 ps (``make synth-pxo_sss``). ``pxo_mmse`` has no result:
+  enable, which failed by 16.5 ns, and ``pxo_sss`` with 141 ps (``make synth-pxo_sss``).
+  ``pxo_trk`` with its loops meets setup with 363 ps (62,073 cells, worst path in the CP
+  normalization) and shows 30 ps of negative hold slack from ``ingress_fram_vec`` into its RAM
+  macro (``make synth-pxo_trk``). ``pxo_mmse`` has no result:
   Yosys was stopped for lack of memory three times on the loaded machine. The whole-design run
   of ``make synth`` has not finished, so the paths between units are not timed and the hour
   that it must stay under is not shown. These figures exclude wires and the clock tree.
