@@ -105,7 +105,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 194.5 Hz rms, twin 194.2 Hz (missed, the DLL leaves the cyclic prefix) | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on `pxo_ctl`, `pxo_dmrs`, `pxo_fft`, `pxo_fram`, `pxo_ingress` (worst, +64.8 ps), `pxo_reb`, and on the current `pxo_pss` (+271 ps), `pxo_sss` (+141 ps) and `pxo_trk` (+421.5 ps); -204.7 ps on `pxo_chest` from a port; `pxo_mmse`, `pxo_eq` and the whole design not finished | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on `pxo_ctl`, `pxo_dmrs`, `pxo_fft`, `pxo_fram`, `pxo_ingress` (worst, +64.8 ps), `pxo_reb`, and on the current `pxo_pss` (+271 ps), `pxo_sss` (+141 ps) and `pxo_trk` (+363 ps); -204.7 ps on `pxo_chest` from a port; `pxo_mmse`, `pxo_eq` and the whole design not finished | `make synth-<unit>`, `make synth` |
 
 ### Synthesis
 
@@ -140,7 +140,7 @@ window responses of `u_chest_regs` and `pxo_sss` and back into `pxo_ctl`. It is 
 
 The rows of `pxo_pss`, `pxo_sss` and `pxo_trk` come from sources before the last search
 fixes and the tracking loops. On the current sources `make synth-pxo_pss` meets setup with
-+271 ps, `make synth-pxo_sss` with +141 ps and `make synth-pxo_trk` with +421.5 ps (61,532
++271 ps, `make synth-pxo_sss` with +141 ps and `make synth-pxo_trk` with +363 ps (62,073
 cells), in runs of their designers without the table's other columns.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
