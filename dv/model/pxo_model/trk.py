@@ -296,11 +296,17 @@ class TrkModel:
         if corr_re or corr_im:
             c_re, c_im = scale15(corr_re, corr_im)
             theta_t = cordic_angle(c_re, c_im)
-            if desc.dmrs_type == 0:
-                d = -(theta_t << (n - 2))
-            else:
-                d = -rnd(theta_t * 21845 * (1 << (n - 1)), 16)
+
+            # Put back the derotation that pxo_chest applies after the lag correlation
             z = CENTRE_WORD[meas["wiener_set"] // 4]
+            slope = (self.backoff * (1 << (20 - n)) + z) % (1 << 20)
+            lag = 4 if desc.dmrs_type == 0 else 6
+            u = (16 * theta_t + lag * slope) % (1 << 20)
+            u = u - (1 << 20) if u >= 1 << 19 else u
+            if desc.dmrs_type == 0:
+                d = -u * (1 << (n - 6))
+            else:
+                d = -rnd(u * 21845 * (1 << (n - 5)), 16)
             e_t = d + (z << (n - 4)) - 256 * self.regs.target()
         f = None
         if meas["x"] is not None and (meas["x"][0] or meas["x"][1]):
@@ -412,10 +418,13 @@ class TrkTwin(TrkModel):
         e_t = None
         if meas["corr"] != 0:
             lag = 4 if desc.dmrs_type == 0 else 6
-            d = -np.angle(meas["corr"]) / (2 * np.pi) * n_fft / lag
             window = WINDOWS[1 if meas["narrow"] else 0]
             centre = SCS_HZ * (window[0] + window[1]) / 2 * n_fft
-            e_t = d + centre - self.regs.target() / 256
+
+            # Lag phase of the channel seen from the window centre, wrapped to half a turn
+            phase = np.angle(meas["corr"]) / (2 * np.pi) + lag * (self.backoff + centre) / n_fft
+            phase -= np.floor(phase + 0.5)
+            e_t = -phase * n_fft / lag + centre - self.regs.target() / 256
         f = None
         if meas["x"] is not None and meas["x"] != 0:
             starts = occ_starts(desc)

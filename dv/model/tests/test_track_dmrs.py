@@ -61,9 +61,8 @@ def main():
 
     # The page defines e_T as the delay after the end of the cyclic prefix
     for dmrs_type, count, bit_t, twin_t, bit_f, twin_f in results:
-        t.check(abs(bit_t - DELAY) < 0.25, "type %d timing error %.2f samples for a delay of %d, "
-                "%.2f more (BACKOFF %d, centre word %.2f samples)"
-                % (dmrs_type + 1, bit_t, DELAY, bit_t - DELAY, BACKOFF, 42467 * N_FFT / 2 ** 20))
+        t.check(abs(bit_t - DELAY) < 0.25, "type %d timing error %.2f samples for a delay of %d "
+                "with BACKOFF %d" % (dmrs_type + 1, bit_t, DELAY, BACKOFF))
     t.done()
 
 
