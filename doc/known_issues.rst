@@ -11,9 +11,11 @@ Features not built
 
 - No top-level test in ``make test`` runs the tracking loops, and every one runs with
   ``TRK_CTRL`` clear. The loops of ``pxo_trk`` are checked by ``trk_unit`` against a script
-  written from the unit page, and the tracked cases ``top_e2e_track`` and ``top_e2e_track_tdd``
-  (``make top-track``) match the bit-true model of the loops, but they stay outside
-  ``make test`` until main has the loops.
+  written from the unit page. The tracked cases ``top_e2e_track`` and ``top_e2e_track_tdd``
+  (``make top-track``) matched the bit-true model of the loops before the DMRS timing error
+  took the derotation's lag phase into account. Their expected values changed with that rule
+  and have not been replayed on an RTL that follows it. They stay outside ``make test`` until
+  main has the loops.
 - The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
   with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
   refine the frequency between bursts.
@@ -93,13 +95,6 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- The DMRS timing error of ``pxo_trk`` uses the lag correlation of ``pxo_chest``, which that
-  page takes before its derotation, while the tracking page assumes the derotated values. Taken
-  as written, e_T exceeds the channel's delay by ``BACKOFF`` plus the centre of the Wiener
-  window (36.7 samples at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), more than
-  ``TRK_DLL_TARGET`` can take back at FFT 4,096, so the DLL moves the window out of the cyclic
-  prefix. The statistics' ``timing_error`` carries the same offset. This is an open question
-  of the two pages (see :doc:`verification`).
 - The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
   slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
   14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
@@ -164,10 +159,6 @@ Weaknesses
 
 Failing tests
 -------------
-
-- ``model_track_dmrs`` fails on the DMRS timing error above: 41.74 samples for a tap 5 samples
-  after the cyclic prefix at FFT 512 with ``BACKOFF`` 16, for both DMRS types, in the bit-true
-  model and the twin alike. Its frequency checks pass before it.
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.

@@ -971,9 +971,10 @@ how it is cut, the uplink and guard power, the downlink SNR and the 10 ppm sampl
        the formulas of the page
    * - ``model_track_dmrs``
      - The DMRS estimates of both DMRS types on a noiseless one-tap channel 5 samples after the
-       cyclic prefix with the NCO 200 Hz below the carrier: f within 10 Hz, bit-true and twin
-       within 5 Hz and 0.1 sample, and e_T within 0.25 sample of the delay. It fails on the
-       last check (see `Open questions`_)
+       cyclic prefix with the NCO 200 Hz below the carrier, once with ``BACKOFF`` 16 and the
+       automatic set and once with ``BACKOFF`` 30 and set 4 held by ``CHEST``: f within 10 Hz,
+       bit-true and twin within 5 Hz and 0.1 sample, and e_T within 0.25 sample of the delay.
+       e_T came out between 4.999 and 5.005 samples
    * - ``model_track_cfo``
      - The tracking target below. Run by ``make model-track``, outside ``make test``
 
@@ -1055,19 +1056,22 @@ drift and the record figures (``residual_cfo``, ``timing_error``) in force at it
 is those set at the report of symbol 13 of the slot before. ``e2e_track`` has six slots of two
 layers of 64QAM at FFT 512 with 300 ns, 100 Hz Doppler, 25 dB, 10 ppm and a carrier of 1.5 kHz
 walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the FLL at 200 Hz and the DLL at 20 Hz. On seed 431
-the loop retards the window five times, at symbol 1 of slots 40 to 43 and at symbol 2 of slot
-43, a DMRS symbol.
+the timing error of the records is 4.8 to 5.4 samples and the loop retards the window once, at
+symbol 1 of slot 43.
 ``e2e_track_tdd`` has eight slots of the pattern DDSU from slot 40 (special slot with 10
 downlink and 2 uplink symbols), one layer of 16QAM in the downlink slots only, the terminal's
 own uplink 15 dB above the downlink, 8 vectors late and 900 Hz off, the downlink mask written
 to match, 20 dB, 10 ppm and a carrier of -2.5 kHz walking at -3 kHz/s, so the FLL holds on
-the guard and uplink symbols and the estimates skip the slots without a descriptor.
+the guard and uplink symbols and the estimates skip the slots without a descriptor. On seed 432
+the loop retards the window once, at symbol 1 of slot 47.
 
 ``make case-track`` writes both cases and ``make top-track`` replays them on ``pxo_top``,
-comparing every LLR, record and interface dump. On the RTL of the tracking loops both passed:
-every slot and record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the
-RTL follows the model's NCO loads, slips, holds, drift and record figures. The cases are not in
-``make test``, because main has no tracking loops yet.
+comparing every LLR, record and interface dump. Both passed on the RTL of the tracking loops
+before the timing error took the derotation's lag phase into account. The model change moved
+the DLL's slips, drift and ``timing_error`` figures, so every expected LLR, record and
+interface dump of both cases changed, and the cases have not been replayed on an RTL that
+follows the new rule. The cases are not in ``make test``, because main has no tracking loops
+yet.
 
 Open questions
 --------------
@@ -1093,14 +1097,6 @@ These points of the specification are not settled, and the tests avoid depending
   ``SEL_SNR_THR`` (0x000E141D) from the interface page.
 - The ``SEL_*`` status registers are not modelled, because no case reads them. Of
   ``chest_trk_meas`` the tracking model forms only the fields that ``pxo_trk`` uses.
-- ``pxo_chest`` takes the lag correlation ``corr`` of an occasion from the beat values z,
-  before its derotation, while :doc:`units/pxo_trk` forms the DMRS timing error as if the
-  derotation by the back-off and the centre word had been applied (it adds back Z N / 2^20 and
-  says that the back-off drops out). Taken as written, e_T is the channel's delay plus
-  ``BACKOFF`` plus Z N / 2^20 samples, 36.7 samples too much at FFT 512 with ``BACKOFF`` 16
-  (``model_track_dmrs``) and about 182 at FFT 4,096, beyond the range of ``TRK_DLL_TARGET``.
-  The model follows both pages as written. ``model_track_dmrs`` fails and the tracking target
-  is missed with the DLL on until this is settled.
 - The tracking page does not say what a second measurement of the same slot does to its
   entry (two descriptors in one slot). The tracking model measures one descriptor per slot,
   and no tracked case has two.
