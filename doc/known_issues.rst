@@ -63,13 +63,6 @@ Missed targets and unmeasured figures
   Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
   keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
   outside ``make test``.
-- The tracking target (150 Hz rms residual CFO at 10 dB) is missed on the bit-true model with
-  the loops of ``pxo_track(enable=1, fll_bw_hz=100, dll_bw_hz=20)``: 194.5 Hz rms (twin
-  194.2 Hz) over 200 slots at FFT 4,096 with a walking carrier, 300 ns, 100 Hz Doppler, 10 ppm
-  and a TDD pattern (``make model-track``). The DLL runs away on the DMRS timing error below and
-  takes the windows out of the cyclic prefix, after which the FLL stops. With the DLL off the
-  FLL holds 14.9 Hz rms (``make model-track-fll``). ``model_track_cfo`` fails on this and is
-  outside ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.

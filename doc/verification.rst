@@ -1023,21 +1023,22 @@ the span. The figure is the rms over every downlink span (by the downlink mask) 
      - Twin
      - Target
    * - FLL 100 Hz and DLL 20 Hz, ``make model-track``
-     - 194.5 Hz rms (missed)
-     - 194.2 Hz rms
+     - 11.7 Hz rms
+     - 11.7 Hz rms
      - 150 Hz rms
    * - FLL 100 Hz, DLL off, ``make model-track-fll``
      - 14.9 Hz rms
      - 14.9 Hz rms
      - 150 Hz rms
 
-With both loops the target is missed because of the DLL, not the FLL. The DMRS timing error
-that the model forms by the two unit pages keeps the back-off and the centre of the Wiener
-window (about 16 + 166 samples at FFT 4,096, see `Open questions`_), so the DLL retards the
-window at up to one sample per span. It made 287 retards and 195 advances in 260 slots, the
-windows left the cyclic prefix, the CP correlation fell below ``TRK_CP_THR`` and the FLL stopped
-updating about 180 Hz from the carrier. With the DLL off the FLL alone holds the walking carrier
-within 14.9 Hz rms and 56.7 Hz at worst. That run lets the 10 ppm offset move the symbols by
+With both loops the residual stays within 11.7 Hz rms and 53.6 Hz at worst over 2,080
+downlink spans (the twin gives 11.7 Hz and 53.8 Hz). The DLL made 27 retards and 137
+advances in 260 slots, against the 10 ppm offset that moves the symbols by about 160 samples.
+The DMRS timing error of the applied slots averaged -12.7 samples with 21.8 samples rms over
+all 156 slots, the pull-in included, in the bit-true model and the twin alike. The
+``residual_cfo`` of the records scattered by 147.4 Hz rms. With the DLL off the FLL alone holds
+the walking carrier within 14.9 Hz rms and 56.7 Hz at worst (measured before the timing error
+changed, which that run does not use). That run lets the 10 ppm offset move the symbols by
 about 160 samples in 130 ms, which the CP correlation tolerates but the back end does not, so
 it is no measure of the data path. The DMRS frequency estimate of the records (residual_cfo)
 scattered by 147.6 Hz rms around a residual of 14.9 Hz rms in that run, mostly from the

@@ -104,7 +104,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz (bit-true model) | 99% or more | 100% on AWGN, 84.5% on 300 ns rms with 100 Hz Doppler (missed) | `make model-search` |
-| Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 194.5 Hz rms, twin 194.2 Hz (missed, the DLL leaves the cyclic prefix) | `make model-track` |
+| Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | at least +357 ps on seven units, +421 ps on `pxo_trk` with its loops (61,532 cells), -216 ps on `pxo_chest`, no result yet for `pxo_mmse`, the search units and the whole design | `make synth-<unit>`, `make synth` |
 
