@@ -95,11 +95,14 @@ def main():
     def progress(done, entry):
         if done % 10 == 0:
             bit = models["bit"].log[-1]
+            timing = [e["applied"]["e_t"] for e in models["bit"].log
+                      if e["applied"] is not None and e["applied"].get("e_t") is not None]
             print("track: %d slots in %.0f s, bit-true NCO %.1f Hz against %.1f Hz, tau %+.3f, "
-                  "%d slips" % (done, time.time() - began, models["bit"].nco_hz(bit["word"], fs),
-                                float(stream.true_offset_hz(entry["start"])),
-                                bit["tau"] / 2 ** 24,
-                                sum(1 for e in models["bit"].log if e["slip"])))
+                  "%d slips, last DMRS timing error %s samples"
+                  % (done, time.time() - began, models["bit"].nco_hz(bit["word"], fs),
+                     float(stream.true_offset_hz(entry["start"])), bit["tau"] / 2 ** 24,
+                     sum(1 for e in models["bit"].log if e["slip"]),
+                     "%+.2f" % (timing[-1] / 2 ** 16) if timing else "none"))
             sys.stdout.flush()
 
     run_lanes(stream, lanes, args.slots, progress=progress)
