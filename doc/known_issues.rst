@@ -11,11 +11,9 @@ Features not built
 
 - No top-level test in ``make test`` runs the tracking loops, and every one runs with
   ``TRK_CTRL`` clear. The loops of ``pxo_trk`` are checked by ``trk_unit`` against a script
-  written from the unit page. The tracked cases ``top_e2e_track`` and ``top_e2e_track_tdd``
-  (``make top-track``) matched the bit-true model of the loops before the DMRS timing error
-  took the derotation's lag phase into account. Their expected values changed with that rule
-  and have not been replayed on an RTL that follows it. They stay outside ``make test`` until
-  main has the loops.
+  written from the unit page, and the tracked cases ``top_e2e_track`` and ``top_e2e_track_tdd``
+  (``make top-track``) match the bit-true model of the loops, but they stay outside
+  ``make test`` until main has the loops.
 - The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
   with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
   refine the frequency between bursts.

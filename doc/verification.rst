@@ -1067,12 +1067,13 @@ the guard and uplink symbols and the estimates skip the slots without a descript
 the loop retards the window once, at symbol 1 of slot 47.
 
 ``make case-track`` writes both cases and ``make top-track`` replays them on ``pxo_top``,
-comparing every LLR, record and interface dump. Both passed on the RTL of the tracking loops
-before the timing error took the derotation's lag phase into account. The model change moved
-the DLL's slips, drift and ``timing_error`` figures, so every expected LLR, record and
-interface dump of both cases changed, and the cases have not been replayed on an RTL that
-follows the new rule. The cases are not in ``make test``, because main has no tracking loops
-yet.
+comparing every LLR, record and interface dump. The timing error that adds back the
+derotation's lag phase moved the DLL's slips, drift and ``timing_error`` figures, so every
+expected LLR, record and interface dump of both cases changed with it. On the RTL of the
+tracking loops that follows the same rule both passed (unoptimized testbench build): every
+slot and record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the RTL
+follows the model's NCO loads, slips, holds, drift and record figures. The cases are not in
+``make test``, because main has no tracking loops yet.
 
 Open questions
 --------------

@@ -111,8 +111,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
 slots. The tracked cases `top_e2e_track` and `top_e2e_track_tdd` (`make top-track`, a walking
-carrier, 10 ppm, FLL loads and holds, DLL slips, the loop's drift and a TDD pattern) matched it
-before the DMRS timing error took the derotation's lag phase into account, and have not been
-replayed since. They are not in `make test` until main has the tracking loops. No top-level test compares a search with the model yet. The
+carrier, 10 ppm, FLL loads and holds, DLL slips, the loop's drift and a TDD pattern) match it
+too, but are not in `make test` until main has the tracking loops. No top-level test compares a search with the model yet. The
 INTERP latency and the timing of the whole design have not been measured. The known-issues list
 gives the reasons.
