@@ -86,6 +86,11 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- The DLL at 20 Hz pulls in slowly and overshoots. In ``make model-track`` (DDDSU, so one
+  update in two of five slots is missing) its DMRS timing error went from +37.8 samples to zero
+  in about 40 slots, overshot to -31.8 samples at slot 130 and was still -7.2 samples at slot
+  260. The residual CFO met its target all the same, but no figure of the data path (EVM, SINR)
+  has been measured while the window moves this way.
 - The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
   slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
   14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.

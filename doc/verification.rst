@@ -1034,8 +1034,11 @@ the span. The figure is the rms over every downlink span (by the downlink mask) 
 With both loops the residual stays within 11.7 Hz rms and 53.6 Hz at worst over 2,080
 downlink spans (the twin gives 11.7 Hz and 53.8 Hz). The DLL made 27 retards and 137
 advances in 260 slots, against the 10 ppm offset that moves the symbols by about 160 samples.
-The DMRS timing error of the applied slots averaged -12.7 samples with 21.8 samples rms over
-all 156 slots, the pull-in included, in the bit-true model and the twin alike. The
+The DLL had not settled by the end of the run. Its DMRS timing error, printed with the
+progress, fell from +37.8 samples at slot 10 through zero near slot 40, overshot to -31.8
+samples at slot 130 and was back at -7.2 samples at slot 260. It averaged -12.7 samples with
+21.8 samples rms over all 156 applied slots, in the bit-true model and the twin alike. The
+loop updates on the three downlink slots of five only, which narrows it in proportion. The
 ``residual_cfo`` of the records scattered by 147.4 Hz rms. With the DLL off the FLL alone holds
 the walking carrier within 14.9 Hz rms and 56.7 Hz at worst (measured before the timing error
 changed, which that run does not use). That run lets the 10 ppm offset move the symbols by
