@@ -86,8 +86,8 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- The DLL at 20 Hz pulls in slowly and overshoots. In ``make model-track`` (DDDSU, so one
-  update in two of five slots is missing) its DMRS timing error went from +37.8 samples to zero
+- The DLL at 20 Hz pulls in slowly and overshoots. In ``make model-track`` (DDDSU, so the loop
+  updates on three slots of five) its DMRS timing error went from +37.8 samples to zero
   in about 40 slots, overshot to -31.8 samples at slot 130 and was still -7.2 samples at slot
   260. The residual CFO met its target all the same, but no figure of the data path (EVM, SINR)
   has been measured while the window moves this way.
