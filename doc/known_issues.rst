@@ -106,13 +106,6 @@ Missed targets and unmeasured figures
   Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
   keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
   outside ``make test``.
-- The tracking target (150 Hz rms residual CFO at 10 dB) is missed on the bit-true model with
-  the loops of ``pxo_track(enable=1, fll_bw_hz=100, dll_bw_hz=20)``: 194.5 Hz rms (twin
-  194.2 Hz) over 200 slots at FFT 4,096 with a walking carrier, 300 ns, 100 Hz Doppler, 10 ppm
-  and a TDD pattern (``make model-track``). The DLL runs away on the DMRS timing error below and
-  takes the windows out of the cyclic prefix, after which the FLL stops. With the DLL off the
-  FLL holds 14.9 Hz rms (``make model-track-fll``). ``model_track_cfo`` fails on this and is
-  outside ``make test``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -165,68 +158,11 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Review finding S4 (search) of :doc:`design_review` is serious and open: an SSB half a
-  subcarrier off the carrier grid, which ``SSB_CENTER`` cannot describe. The minor findings S9
-  (``SLIP`` during a search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13 are shown by the
-  unit tests only, and S8, S10 and S12 are page changes that no test checks.
-- After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
-  the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
-  cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
-  so such a detection confirms a burst only when it lands there and is larger than the
-  burst's own PSS.
-- A search now runs for up to one more SSB period, until the slot alignment, and the REB read
-  port stays with the search for that time.
-- ``top_dispatch`` fails because it writes ``ABS_SLOT`` while a slot is in flight, which the
-  interface now refuses with ``pslverr`` (slot numbering). Its later steps also jump the
-  numbering by more than 8,191 slots, after which the next two slots are retired ``LATE``. The
-  test has not been brought in line with these rules yet.
-- The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
-  test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
-  the two slots after it, whose descriptors are retired ``LATE``.
-- Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
-  confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
-  the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
-  The minor findings S7 to S14 are open too.
-- A renumbering costs the two slots after it, whose descriptors are retired ``LATE``.
-- The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
-  sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
-  slot's descriptors stay in flight past the dispatch of the slot two later, so the third
-  descriptor of that slot can be retired ``LATE`` and the backlog is not shown to stay bounded.
-  This is analysis from the unit pages, not measured.
-- The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
-  small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
-  been measured.
-- The search's slot-counter load at its final grid restart cannot be refused, and pushes are
-  accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
-  a provisional slot number can be dispatched and still be in flight at the restart. Its ring
-  half is then written by a slot of the new numbering, which is reported as an overrun only
-  when the two slot numbers differ.
-- A disable stops the framer's feed of the FFT inside a symbol, which breaks the FFT's rule
-  of consecutive beats per antenna (``top_irq`` fails on it). Whether the FFT then delivers
-  the next symbols after a new enable intact has not been checked, so the outcome the
-  interface page gives for slots in flight at a disable holds only for symbols already
-  complete in the FFT.
-- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
-  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
-  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
-  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
-  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
-  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
-  block back by the known back-off or correlate neighbouring DMRS differentially.
-- The DMRS timing error of ``pxo_trk`` once kept ``BACKOFF`` and the centre of the Wiener window
-  (36.7 samples too much at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), because
-  ``pxo_chest`` takes its lag correlation before the derotation while the tracking page assumed
-  the derotated values. The tracking page now adds the derotation's phase over the lag back to
-  the angle before it scales it to a delay, and ``pxo_chest`` is unchanged. The RTL follows the
-  new rule and ``trk_unit`` checks it, together with a check of the page formula against
-  synthetic lag correlations of known delay. The bit-true model has not been rerun with the new
-  rule here, so ``model_track_dmrs``, ``model_track_cfo`` and the tracking figure above are
-  still those of the old rule, and the DLL has not been measured on a channel with the fix.
-- The DMRS timing error is unambiguous only for a channel's centre of gravity within N / 8
-  samples (type 1) or N / 12 samples (type 2) of the centre of the slot's Wiener window, because
-  the lag phase wraps at half a turn. At FFT 512 with sets 0 to 3 and type 2 that is -22 to 63
-  samples after the end of the cyclic prefix. A later delay is read as an early one and the DLL
-  moves the window the wrong way.
+- The DLL at 20 Hz pulls in slowly and overshoots. In ``make model-track`` (DDDSU, so the loop
+  updates on three slots of five) its DMRS timing error went from +37.8 samples to zero
+  in about 40 slots, overshot to -31.8 samples at slot 130 and was still -7.2 samples at slot
+  260. The residual CFO met its target all the same, but no figure of the data path (EVM, SINR)
+  has been measured while the window moves this way.
 - The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
   slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
   14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
@@ -294,10 +230,6 @@ Weaknesses
 
 Failing tests
 -------------
-
-- ``model_track_dmrs`` fails on the old DMRS timing-error rule above: 41.74 samples for a tap
-  5 samples after the cyclic prefix at FFT 512 with ``BACKOFF`` 16, for both DMRS types, in the
-  bit-true model and the twin alike. Its frequency checks pass before it.
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.

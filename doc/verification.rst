@@ -1057,9 +1057,10 @@ how it is cut, the uplink and guard power, the downlink SNR and the 10 ppm sampl
        the formulas of the page
    * - ``model_track_dmrs``
      - The DMRS estimates of both DMRS types on a noiseless one-tap channel 5 samples after the
-       cyclic prefix with the NCO 200 Hz below the carrier: f within 10 Hz, bit-true and twin
-       within 5 Hz and 0.1 sample, and e_T within 0.25 sample of the delay. It fails on the
-       last check (see `Open questions`_)
+       cyclic prefix with the NCO 200 Hz below the carrier, once with ``BACKOFF`` 16 and the
+       automatic set and once with ``BACKOFF`` 30 and set 4 held by ``CHEST``: f within 10 Hz,
+       bit-true and twin within 5 Hz and 0.1 sample, and e_T within 0.25 sample of the delay.
+       e_T came out between 4.999 and 5.005 samples
    * - ``model_track_cfo``
      - The tracking target below. Run by ``make model-track``, outside ``make test``
 
@@ -1108,21 +1109,25 @@ the span. The figure is the rms over every downlink span (by the downlink mask) 
      - Twin
      - Target
    * - FLL 100 Hz and DLL 20 Hz, ``make model-track``
-     - 194.5 Hz rms (missed)
-     - 194.2 Hz rms
+     - 11.7 Hz rms
+     - 11.7 Hz rms
      - 150 Hz rms
    * - FLL 100 Hz, DLL off, ``make model-track-fll``
      - 14.9 Hz rms
      - 14.9 Hz rms
      - 150 Hz rms
 
-With both loops the target is missed because of the DLL, not the FLL. The DMRS timing error
-that the model forms by the two unit pages keeps the back-off and the centre of the Wiener
-window (about 16 + 166 samples at FFT 4,096, see `Open questions`_), so the DLL retards the
-window at up to one sample per span. It made 287 retards and 195 advances in 260 slots, the
-windows left the cyclic prefix, the CP correlation fell below ``TRK_CP_THR`` and the FLL stopped
-updating about 180 Hz from the carrier. With the DLL off the FLL alone holds the walking carrier
-within 14.9 Hz rms and 56.7 Hz at worst. That run lets the 10 ppm offset move the symbols by
+With both loops the residual stays within 11.7 Hz rms and 53.6 Hz at worst over 2,080
+downlink spans (the twin gives 11.7 Hz and 53.8 Hz). The DLL made 27 retards and 137
+advances in 260 slots, against the 10 ppm offset that moves the symbols by about 160 samples.
+The DLL had not settled by the end of the run. Its DMRS timing error, printed with the
+progress, fell from +37.8 samples at slot 10 through zero near slot 40, overshot to -31.8
+samples at slot 130 and was back at -7.2 samples at slot 260. It averaged -12.7 samples with
+21.8 samples rms over all 156 applied slots, in the bit-true model and the twin alike. The
+loop updates on the three downlink slots of five only, which narrows it in proportion. The
+``residual_cfo`` of the records scattered by 147.4 Hz rms. With the DLL off the FLL alone holds
+the walking carrier within 14.9 Hz rms and 56.7 Hz at worst (measured before the timing error
+changed, which that run does not use). That run lets the 10 ppm offset move the symbols by
 about 160 samples in 130 ms, which the CP correlation tolerates but the back end does not, so
 it is no measure of the data path. The DMRS frequency estimate of the records (residual_cfo)
 scattered by 147.6 Hz rms around a residual of 14.9 Hz rms in that run, mostly from the
@@ -1141,18 +1146,22 @@ drift and the record figures (``residual_cfo``, ``timing_error``) in force at it
 is those set at the report of symbol 13 of the slot before. ``e2e_track`` has six slots of two
 layers of 64QAM at FFT 512 with 300 ns, 100 Hz Doppler, 25 dB, 10 ppm and a carrier of 1.5 kHz
 walking at 2 kHz/s, ``NCO_FREQ`` 400 Hz off, the FLL at 200 Hz and the DLL at 20 Hz. On seed 431
-the loop retards the window five times, at symbol 1 of slots 40 to 43 and at symbol 2 of slot
-43, a DMRS symbol.
+the timing error of the records is 4.8 to 5.4 samples and the loop retards the window once, at
+symbol 1 of slot 43.
 ``e2e_track_tdd`` has eight slots of the pattern DDSU from slot 40 (special slot with 10
 downlink and 2 uplink symbols), one layer of 16QAM in the downlink slots only, the terminal's
 own uplink 15 dB above the downlink, 8 vectors late and 900 Hz off, the downlink mask written
 to match, 20 dB, 10 ppm and a carrier of -2.5 kHz walking at -3 kHz/s, so the FLL holds on
-the guard and uplink symbols and the estimates skip the slots without a descriptor.
+the guard and uplink symbols and the estimates skip the slots without a descriptor. On seed 432
+the loop retards the window once, at symbol 1 of slot 47.
 
 ``make case-track`` writes both cases and ``make top-track`` replays them on ``pxo_top``,
-comparing every LLR, record and interface dump. On the RTL of the tracking loops both passed:
-every slot and record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the
-RTL follows the model's NCO loads, slips, holds, drift and record figures. The cases are not in
+comparing every LLR, record and interface dump. The timing error that adds back the
+derotation's lag phase moved the DLL's slips, drift and ``timing_error`` figures, so every
+expected LLR, record and interface dump of both cases changed with it. On the RTL of the
+tracking loops that follows the same rule both passed (unoptimized testbench build): every
+slot and record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the RTL
+follows the model's NCO loads, slips, holds, drift and record figures. The cases are not in
 ``make test``, because main has no tracking loops yet.
 
 Open questions
@@ -1179,14 +1188,6 @@ These points of the specification are not settled, and the tests avoid depending
   ``SEL_SNR_THR`` (0x000E141D) from the interface page.
 - The ``SEL_*`` status registers are not modelled, because no case reads them. Of
   ``chest_trk_meas`` the tracking model forms only the fields that ``pxo_trk`` uses.
-- ``pxo_chest`` takes the lag correlation ``corr`` of an occasion from the beat values z,
-  before its derotation, while :doc:`units/pxo_trk` forms the DMRS timing error as if the
-  derotation by the back-off and the centre word had been applied (it adds back Z N / 2^20 and
-  says that the back-off drops out). Taken as written, e_T is the channel's delay plus
-  ``BACKOFF`` plus Z N / 2^20 samples, 36.7 samples too much at FFT 512 with ``BACKOFF`` 16
-  (``model_track_dmrs``) and about 182 at FFT 4,096, beyond the range of ``TRK_DLL_TARGET``.
-  The model follows both pages as written. ``model_track_dmrs`` fails and the tracking target
-  is missed with the DLL on until this is settled.
 - The tracking page does not say what a second measurement of the same slot does to its
   entry (two descriptors in one slot). The tracking model measures one descriptor per slot,
   and no tracked case has two.
