@@ -8,6 +8,7 @@ module pxo_fram_buf
     input logic rst_n,
 
     input logic             active,
+    input logic             clear,
     input logic [POS_W-1:0] length,
 
     input logic                   wr_en,
@@ -104,6 +105,8 @@ module pxo_fram_buf
   end
 
   // Step through the beats of four antennas
+  // A started stream runs to its end after a disable, because the FFT takes whole antennas and
+  // has no enable. Only the soft-reset clear cuts it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_active_q   <= 1'b0;
@@ -111,11 +114,11 @@ module pxo_fram_buf
       rd_rotation_q <= '0;
       rd_ant_q      <= '0;
       rd_beat_q     <= '0;
-    end else if (!active) begin
+    end else if (clear) begin
       rd_active_q <= 1'b0;
       rd_ant_q    <= '0;
       rd_beat_q   <= '0;
-    end else if (done_valid) begin
+    end else if (active && done_valid) begin
       rd_active_q   <= 1'b1;
       rd_parity_q   <= done_parity;
       rd_rotation_q <= done_rotation;
@@ -138,7 +141,7 @@ module pxo_fram_buf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_q <= '0;
-    end else if (done_valid) begin
+    end else if (active && done_valid) begin
       meta_q <= done_meta;
     end
   end
@@ -153,7 +156,7 @@ module pxo_fram_buf
       data_ant_q    <= '0;
       data_parity_q <= 1'b0;
     end else begin
-      data_v_q      <= active && rd_active_q;
+      data_v_q      <= !clear && rd_active_q;
       data_high_q   <= rd_high;
       data_first_q  <= (rd_beat_q == '0);
       data_last_q   <= rd_last_beat;
@@ -167,7 +170,7 @@ module pxo_fram_buf
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= active && data_v_q;
+      out_valid_q <= !clear && data_v_q;
     end
   end
 

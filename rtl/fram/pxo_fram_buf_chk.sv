@@ -7,6 +7,7 @@ module pxo_fram_buf_chk
     input logic rst_n,
 
     input logic active,
+    input logic clear,
     input logic wr_en,
     input logic wr_parity,
     input logic wr_half,
@@ -52,7 +53,7 @@ module pxo_fram_buf_chk
     if (!rst_n) begin
       read_seen_q  <= '0;
       read_count_q <= '0;
-    end else if (!active || !rd_active_q || rd_last_beat) begin
+    end else if (clear || !rd_active_q || rd_last_beat) begin
       read_seen_q  <= '0;
       read_count_q <= '0;
     end else begin
@@ -63,10 +64,10 @@ module pxo_fram_buf_chk
 
   // Each stream reads every address of an antenna's banks exactly once
   a_read_once :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q || !active)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || clear)
       rd_active_q |-> !read_seen_q[rd_addr]);
   a_read_all :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q || !active)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || clear)
       rd_active_q && rd_last_beat |-> (read_count_q == (BANK_ADDR_W + 1)'(half_mask)));
 
   a_bank_apart :

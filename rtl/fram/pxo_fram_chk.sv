@@ -8,6 +8,7 @@ module pxo_fram_chk
     input logic rst_n,
 
     input logic active,
+    input logic ctl_dp_clear,
     input logic ctl_fram_slip_advance,
     input logic ctl_fram_slip_retard,
     input abs_slot_t ctl_fram_abs_slot,
@@ -50,6 +51,8 @@ module pxo_fram_chk
 
   logic                             out_of_reset_q;
   logic                             checking;
+  logic                             streaming;
+  logic                             window_open_q;
 
   logic            [   COUNT_W-1:0] arrivals_q;
   logic            [   COUNT_W-1:0] takes_q;
@@ -105,6 +108,7 @@ module pxo_fram_chk
   end
 
   assign checking = out_of_reset_q && active;
+  assign streaming = out_of_reset_q && !ctl_dp_clear;
 
   // Count vectors in and vectors taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -243,16 +247,34 @@ module pxo_fram_chk
       last_rotation_q       <= '0;
       last_rotation_valid_q <= 1'b0;
       last_parity_q         <= 1'b1;
-    end else if (!active) begin
+    end else if (ctl_dp_clear) begin
       last_rotation_q       <= '0;
       last_rotation_valid_q <= 1'b0;
       last_parity_q         <= 1'b1;
+    end else if (!active) begin
+      // A window dropped before its last vector leaves the parity to the next one
+      last_rotation_q       <= '0;
+      last_rotation_valid_q <= 1'b0;
+      if (window_open_q && !(tagged_q && tag_q.last)) begin
+        last_parity_q <= !last_parity_q;
+      end
     end else if (tagged_q && tag_q.first) begin
       last_rotation_q       <= info_q.rotation;
       last_rotation_valid_q <= 1'b1;
       last_parity_q         <= info_q.parity;
     end else if (restart_tagged_q) begin
       last_rotation_valid_q <= 1'b0;
+    end
+  end
+
+  // Note a window begun and not yet ended
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open_q <= 1'b0;
+    end else if (!active) begin
+      window_open_q <= 1'b0;
+    end else if (tagged_q && tag_q.window) begin
+      window_open_q <= !tag_q.last;
     end
   end
 
@@ -276,7 +298,7 @@ module pxo_fram_chk
     if (!rst_n) begin
       beat_count_q <= '0;
       beat_ant_q   <= '0;
-    end else if (!active) begin
+    end else if (ctl_dp_clear) begin
       beat_count_q <= '0;
       beat_ant_q   <= '0;
     end else if (fram_fft_valid) begin
@@ -336,12 +358,12 @@ module pxo_fram_chk
   // Each antenna's stream has N/2 beats, first and last at its ends
   f_stream_first :
   assert property (@(posedge clk)
-      !checking || !fram_fft_valid || (fram_fft_beat.first == (beat_count_q == '0)));
+      !streaming || !fram_fft_valid || (fram_fft_beat.first == (beat_count_q == '0)));
   f_stream_antenna :
   assert property (@(posedge clk)
-      !checking || !fram_fft_valid || (fram_fft_beat.ant == beat_ant_q));
+      !streaming || !fram_fft_valid || (fram_fft_beat.ant == beat_ant_q));
   f_stream_last :
-  assert property (@(posedge clk) !checking || !fram_fft_valid ||
+  assert property (@(posedge clk) !streaming || !fram_fft_valid ||
       (fram_fft_beat.last == ((beat_count_q + 1'b1) ==
       (BANK_ADDR_W + 1)'(length_q >> 1))));
 
@@ -398,11 +420,11 @@ module pxo_fram_chk
   assert property (@(posedge clk) disable iff (!checking)
       tagged_q && tag_q.first |-> (info_q.rotation == rotation_now) && (info_q.sym == sym_now));
   a_stream_shape :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!streaming)
       fram_fft_valid && fram_fft_beat.first |-> (fram_fft_beat.ant == beat_ant_q) &&
       (beat_count_q == '0));
   a_stream_gapless :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!streaming)
       fram_fft_valid && !fram_fft_beat.last |=> fram_fft_valid);
 
   // Each window vector is written once, four cycles after its tag, at its index and half
@@ -467,7 +489,7 @@ module pxo_fram_chk
 
   // Stream and symbol values are known
   a_stream_known :
-  assert property (@(posedge clk) disable iff (!checking) fram_fft_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!streaming) fram_fft_valid |-> !$isunknown(
       fram_fft_beat
   ));
   a_slot_known :

@@ -8,6 +8,7 @@ module pxo_fram_grid
     input logic rst_n,
 
     input logic             active,
+    input logic             clear,
     input logic [POS_W-1:0] length,
     input logic [POS_W-1:0] cp_normal,
     input logic [POS_W-1:0] cp_long,
@@ -215,7 +216,10 @@ module pxo_fram_grid
       parity_q    <= 1'b0;
     end else if (!active) begin
       win_index_q <= '0;
-      parity_q    <= 1'b0;
+      // Keep the parity over a disable, so the next window avoids the half still being read
+      if (clear) begin
+        parity_q <= 1'b0;
+      end
     end else if (grid_take && in_window) begin
       win_index_q <= window_first ? INDEX_W'(1) : win_index_q + 1'b1;
       if (window_last) begin
