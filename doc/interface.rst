@@ -1150,9 +1150,11 @@ Errors
 Disabling the datapath
 ----------------------
 
-Clearing ``CTRL.ENABLE`` stops the sample intake at once. The framer drops the symbol it is
-writing, no slot starts and no descriptor is dispatched, and queued descriptors stay in the
-queue. Symbols already handed to the FFT are still written to the resource-element buffer.
+Clearing ``CTRL.ENABLE`` stops the sample intake at once. No slot starts, no descriptor is
+dispatched, and queued descriptors stay in the queue. The framer drops the symbol it is writing,
+which is then never written to the resource-element buffer and has no done record. A symbol
+whose transfer to the FFT has begun is sent in full, transformed and written to the buffer with
+its done record, exactly as if ``ENABLE`` had stayed high. Only a soft reset cuts that transfer.
 
 Slots in flight are not aborted. The back end goes on with them, and they keep the values of
 the locked registers they started with, because every locked register stays locked until the

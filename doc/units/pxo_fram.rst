@@ -259,7 +259,9 @@ Symbol buffer
 -------------
 
 The buffer has 16 banks of ``pxo_ram_sp`` with 2,048 words of 32 bits (bank = symbol parity,
-antenna, half). The symbol parity toggles for every window and restarts at 0 at enable. Window
+antenna, half). The symbol parity toggles after the last vector of every window and restarts
+at 0 with ``ctl_dp_clear``. A disable keeps it, so the first window after a new enable goes to
+the half that a stream still running from before the disable does not read. Window
 sample i of antenna a is written to half i >> (log2 N - 1) at address i mod N/2. The read of
 beat n uses address (n - d(l)) mod N/2 in both halves of the antenna, and takes x[n] from
 the half that holds (n - d(l)) mod N. Writes go to one parity and reads to the other, so a
@@ -282,9 +284,14 @@ The phase table is a register file of 28 entries of 32 bits. It is filled by one
 entry per cycle, so entries for symbol 0 are ready four cycles after enable and all 28 within
 32 cycles.
 
-Disabling the datapath stops the stream at once, clears the grid, the vector count and any
-pending restart, and drops the symbol being written. A new enable restarts from
-``GRID_OFFSET``.
+Disabling the datapath clears the grid, the vector count and any pending restart, and drops
+the symbol being written, which includes a symbol whose stream is not yet set up in cycle 12
+after its last vector. That symbol is never streamed, so it has no resource-element buffer
+write and no done record. A stream that has started is sent to
+its last beat whatever ``ctl_dp_enable`` does, because ``pxo_fft`` takes each antenna's N/2
+beats on consecutive cycles and has no enable, and that symbol is transformed and written to the
+resource-element buffer with its done record like any other. Only ``ctl_dp_clear`` cuts a
+stream. A new enable restarts from ``GRID_OFFSET``.
 
 Sample accounting
 -----------------
@@ -300,7 +307,8 @@ taken vectors, the grid offset and the slip pulses, and checks the framer agains
   skipped or repeated,
 - the window moves by at most one sample per symbol (d changes by at most one and restarts at
   0 in symbol 0),
-- each antenna's stream has N/2 beats without gaps, ``first`` and ``last`` at its ends,
+- each antenna's stream has N/2 beats without gaps, ``first`` and ``last`` at its ends, also
+  across a disable,
 - every window vector is written to the buffer once, four cycles after it is tagged, at its
   index and in its symbol's half, and nothing else is written,
 - every span start is reported on ``fram_trk_sym`` three cycles after its take, with its

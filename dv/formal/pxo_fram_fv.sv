@@ -261,11 +261,19 @@ module pxo_fram_fv
         ((u_fram.u_pxo_fram_chk.takes_q == 32'(u_fram.u_grid.offset_count_q)) &&
         (u_fram.u_grid.offset_count_q <= u_fram.grid_offset_q) && (grid_pos == '0) &&
         (grid_sym == '0) && (grid_rotation == '0) && (grid_adjust == '0) &&
-        (u_fram.u_grid.parity_q == 1'b0) && !u_fram.u_pxo_fram_chk.last_rotation_valid_q &&
-        (since_q == SINCE_MAX)));
+        (u_fram.u_grid.parity_q != u_fram.u_pxo_fram_chk.last_parity_q) &&
+        !u_fram.u_pxo_fram_chk.last_rotation_valid_q && (since_q == SINCE_MAX)));
     lemma_offset_done :
     assert (!rst_n || !checking || vector_tagged ||
         (u_fram.u_pxo_fram_chk.offset_done_q == u_fram.u_grid.run_now));
+  end
+
+  // The grid's parity equals the checker's last one exactly while a window is open, also over
+  // a disable
+  always_comb begin
+    lemma_parity :
+    assert (!rst_n || ((u_fram.u_grid.parity_q == u_fram.u_pxo_fram_chk.last_parity_q) ==
+        (u_fram.u_pxo_fram_chk.window_open_q && !(vector_tagged && u_fram.tag_q.last))));
   end
 
   // Checker and grid stand at the same place between vectors
@@ -274,7 +282,8 @@ module pxo_fram_fv
     assert (!rst_n || !checking || u_fram.u_pxo_fram_chk.offset_done_q ||
         ((u_fram.u_pxo_fram_chk.pos_q == '0) && (u_fram.u_pxo_fram_chk.sym_q == '0) &&
         (u_fram.u_pxo_fram_chk.rotation_q == '0) && (u_fram.u_pxo_fram_chk.adjust_q == '0) &&
-        !u_fram.u_pxo_fram_chk.last_rotation_valid_q && u_fram.u_pxo_fram_chk.last_parity_q));
+        !u_fram.u_pxo_fram_chk.last_rotation_valid_q &&
+        (u_fram.u_grid.parity_q != u_fram.u_pxo_fram_chk.last_parity_q)));
     lemma_sync :
     assert (!rst_n || !checking || vector_tagged || !u_fram.u_pxo_fram_chk.offset_done_q ||
         ((u_fram.u_pxo_fram_chk.pos_q == grid_pos) && (u_fram.u_pxo_fram_chk.sym_q == grid_sym) &&
@@ -315,7 +324,7 @@ module pxo_fram_fv
         ((grid_rotation - info.rotation <= ROT_W'(1)) &&
         (grid_rotation - info.rotation >= -ROT_W'(1))))))) :
         ((grid_sym == '0) && !grid_in_window && !grid_window_done &&
-        (u_fram.u_grid.parity_q == 1'b0) && u_fram.u_pxo_fram_chk.last_parity_q &&
+        (u_fram.u_grid.parity_q != u_fram.u_pxo_fram_chk.last_parity_q) &&
         (since_q == SINCE_MAX))));
   end
 
@@ -393,7 +402,7 @@ module pxo_fram_fv
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_hits_q <= '0;
-    end else if (!active || !u_fram.u_buf.rd_active_q || u_fram.u_buf.rd_last_beat) begin
+    end else if (ctl_dp_clear || !u_fram.u_buf.rd_active_q || u_fram.u_buf.rd_last_beat) begin
       read_hits_q <= '0;
     end else if (read_hit && (read_hits_q != 2'd3)) begin
       read_hits_q <= read_hits_q + 1'b1;
@@ -406,13 +415,51 @@ module pxo_fram_fv
 
   always_comb begin
     f_read_once :
-    assert (!rst_n || !active || !u_fram.u_buf.rd_active_q || !u_fram.u_buf.rd_last_beat ||
+    assert (!rst_n || ctl_dp_clear || !u_fram.u_buf.rd_active_q || !u_fram.u_buf.rd_last_beat ||
         ((read_hits_q + 2'(read_hit)) == 2'd1));
     lemma_read_hits :
-    assert (!rst_n || !active || !loaded_q[1] || (u_fram.u_buf.rd_active_q ?
+    assert (!rst_n || ctl_dp_clear || !loaded_q[1] || (u_fram.u_buf.rd_active_q ?
         ((u_fram.u_buf.rd_beat_q <= BANK_ADDR_W'(ADDR_LAST)) &&
         (read_hits_q == 2'(BANK_ADDR_W'(watch_beat) < u_fram.u_buf.rd_beat_q))) :
         ((read_hits_q == '0) && (u_fram.u_buf.rd_beat_q == '0) && (u_fram.u_buf.rd_ant_q == '0))));
+  end
+
+  logic [9:0] stream_read;
+
+  // Follow a stream carried over a disable. The grid restarts with it, and its first window
+  // needs more vectors than the rest of the stream leaves time for.
+  logic       carried_q;
+  logic [1:0] clear_q;
+  logic [9:0] takes_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carried_q      <= 1'b0;
+      clear_q        <= '0;
+      takes_enable_q <= '0;
+    end else begin
+      clear_q <= {clear_q[0], ctl_dp_clear};
+      if (!active) begin
+        carried_q      <= 1'b1;
+        takes_enable_q <= '0;
+      end else begin
+        if (!u_fram.u_buf.rd_active_q) begin
+          carried_q <= 1'b0;
+        end
+        if (u_fram.take && (takes_enable_q != '1)) begin
+          takes_enable_q <= takes_enable_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lemma_carried :
+    assert (!rst_n || ctl_dp_clear || !u_fram.u_buf.rd_active_q || !carried_q ||
+        ((u_fram.u_buf.rd_parity_q != u_fram.u_grid.parity_q) && (!active ||
+        ((since_q == SINCE_MAX) && (grid_sym == '0) && !grid_window_done &&
+        (grid_pos <= POS_W'(takes_enable_q)) &&
+        (13'(takes_enable_q) * 13'd3 <= 13'(stream_read) + 13'd3)))));
   end
 
   // Bound the grid's progress while a stream is read, so the next window's writes reach the
@@ -427,13 +474,12 @@ module pxo_fram_fv
         (tail_q == u_fram.u_grid.span_last_q - u_fram.u_grid.win_end_q)) :
         (POS_W'(takes_since_q) == tail_q + grid_pos)));
     lemma_budget_read :
-    assert (!rst_n || !active || !u_fram.u_buf.rd_active_q ||
+    assert (!rst_n || !active || !u_fram.u_buf.rd_active_q || carried_q ||
         ((since_q == STREAM_DELAY + 11'({u_fram.u_buf.rd_ant_q, 8'(u_fram.u_buf.rd_beat_q)})) &&
         (u_fram.u_buf.rd_parity_q != u_fram.u_grid.parity_q)));
   end
 
   // The checker has counted every beat read except the two in the read pipeline
-  logic [9:0] stream_read;
   logic [9:0] stream_sent;
 
   assign stream_read = u_fram.u_buf.rd_active_q ?
@@ -442,7 +488,7 @@ module pxo_fram_fv
 
   always_comb begin
     lemma_stream :
-    assert (!rst_n || !checking || (write_active_q[1:0] != 2'b11) ||
+    assert (!rst_n || !u_fram.u_pxo_fram_chk.streaming || (clear_q != '0) ||
         ((u_fram.u_pxo_fram_chk.beat_count_q <= 12'(ADDR_LAST)) && (stream_sent ==
         stream_read - 10'(u_fram.u_buf.data_v_q) - 10'(u_fram.u_buf.out_valid_q))));
   end
