@@ -173,11 +173,11 @@ Weaknesses
   a provisional slot number can be dispatched and still be in flight at the restart. Its ring
   half is then written by a slot of the new numbering, which is reported as an overrun only
   when the two slot numbers differ.
-- A disable stops the framer's feed of the FFT inside a symbol, which breaks the FFT's rule
-  of consecutive beats per antenna (``top_irq`` fails on it). Whether the FFT then delivers
-  the next symbols after a new enable intact has not been checked, so the outcome the
-  interface page gives for slots in flight at a disable holds only for symbols already
-  complete in the FFT.
+- A symbol whose stream to the FFT has begun is sent in full after a disable, so the FFT is
+  busy for up to 2N cycles plus its own latency after ``ENABLE`` falls. ``CARRIER`` is not
+  locked then when no descriptor is queued or in flight, but the FFT page requires its size
+  to stay stable while a beat is in flight, and the framer reloads its size while disabled.
+  A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
 - The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
   estimate, so the linear phase of a window that starts B samples early turns the REs apart by
   2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
@@ -272,13 +272,6 @@ Failing tests
   above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
   before that one and pass.
-- ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on
-  each of the other ports where the test expects 24 for a lead of 40 samples. The design
-  discards from a lead of 17 accepted samples, as the interface page allows 16. The antenna
-  model measures the lead in the cycle in which the held port offers its next sample and
-  counts that sample as accepted, so the lead in accepted samples is 41 and 25 discards follow.
-  A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
-  which points at the test's measure of the lead. The testbench has not been changed yet.
 - ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
   a channel set of a later in-flight entry (``chest_mmse`` lines 577, 577 and 3,673), where the
   coefficient set of the automatic choice differs. The model's reset value of ``SEL_SNR_THR``
@@ -287,10 +280,3 @@ Failing tests
   pick different sets. Cases made with the page's value pass on the design, so the model's
   reset value must change. The other end-to-end cases, ``top_e2e_pdsch2`` among them, match
   the model on every LLR, record and interface line.
-- ``top_irq`` fails after its skew-buffer checks, which pass: ``pxo_fft_chk`` reports a gap
-  inside an antenna's beats (``a_in_no_gap``, at 256,206,000 ps with seed 208) after the
-  test clears ``CTRL.ENABLE`` at an arbitrary point, because the framer's feed of the FFT
-  stops inside a symbol. The FFT page requires the N/2 beats of an antenna on consecutive
-  cycles, and the interface page says only that the framer drops the symbol it is writing.
-  The checks after the disable (``DROP_COUNTn`` cleared by the next enable and
-  ``SOFT_RESET_DONE``) do not run.
