@@ -107,7 +107,7 @@ module pxo_fram_chk
     end
   end
 
-  assign checking = out_of_reset_q && active;
+  assign checking  = out_of_reset_q && active;
   assign streaming = out_of_reset_q && !ctl_dp_clear;
 
   // Count vectors in and vectors taken
