@@ -163,6 +163,61 @@ Weaknesses
   in about 40 slots, overshot to -31.8 samples at slot 130 and was still -7.2 samples at slot
   260. The residual CFO met its target all the same, but no figure of the data path (EVM, SINR)
   has been measured while the window moves this way.
+- Review finding S4 (search) of :doc:`design_review` is serious and open: an SSB half a
+  subcarrier off the carrier grid, which ``SSB_CENTER`` cannot describe. The minor findings S9
+  (``SLIP`` during a search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13 are shown by the
+  unit tests only, and S8, S10 and S12 are page changes that no test checks.
+- After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
+  the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
+  cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
+  so such a detection confirms a burst only when it lands there and is larger than the
+  burst's own PSS.
+- A search now runs for up to one more SSB period, until the slot alignment, and the REB read
+  port stays with the search for that time.
+- ``top_dispatch`` fails because it writes ``ABS_SLOT`` while a slot is in flight, which the
+  interface now refuses with ``pslverr`` (slot numbering). Its later steps also jump the
+  numbering by more than 8,191 slots, after which the next two slots are retired ``LATE``. The
+  test has not been brought in line with these rules yet.
+- The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
+  test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
+  the two slots after it, whose descriptors are retired ``LATE``.
+- Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
+  confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
+  the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
+  The minor findings S7 to S14 are open too.
+- A renumbering costs the two slots after it, whose descriptors are retired ``LATE``.
+- The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
+  sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
+  slot's descriptors stay in flight past the dispatch of the slot two later, so the third
+  descriptor of that slot can be retired ``LATE`` and the backlog is not shown to stay bounded.
+  This is analysis from the unit pages, not measured.
+- The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
+  small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
+  been measured.
+- The search's slot-counter load at its final grid restart cannot be refused, and pushes are
+  accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
+  a provisional slot number can be dispatched and still be in flight at the restart. Its ring
+  half is then written by a slot of the new numbering, which is reported as an overrun only
+  when the two slot numbers differ.
+- A symbol whose stream to the FFT has begun is sent in full after a disable, so the FFT is
+  busy for up to 2N cycles plus its own latency after ``ENABLE`` falls. ``CARRIER`` is not
+  locked then when no descriptor is queued or in flight, but the FFT page requires its size
+  to stay stable while a beat is in flight, and the framer reloads its size while disabled.
+  A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
+- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
+  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
+  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
+  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
+  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
+  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
+  block back by the known back-off or correlate neighbouring DMRS differentially.
+- The DMRS timing error of ``pxo_trk`` uses the lag correlation of ``pxo_chest``, which that
+  page takes before its derotation, while the tracking page assumes the derotated values. Taken
+  as written, e_T exceeds the channel's delay by ``BACKOFF`` plus the centre of the Wiener
+  window (36.7 samples at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), more than
+  ``TRK_DLL_TARGET`` can take back at FFT 4,096, so the DLL moves the window out of the cyclic
+  prefix. The statistics' ``timing_error`` carries the same offset. This is an open question
+  of the two pages (see :doc:`verification`).
 - The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
   slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
   14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
@@ -239,13 +294,6 @@ Failing tests
   above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
   before that one and pass.
-- ``top_irq`` fails on the discard count of a skew-buffer overflow: 25 vectors are discarded on
-  each of the other ports where the test expects 24 for a lead of 40 samples. The design
-  discards from a lead of 17 accepted samples, as the interface page allows 16. The antenna
-  model measures the lead in the cycle in which the held port offers its next sample and
-  counts that sample as accepted, so the lead in accepted samples is 41 and 25 discards follow.
-  A run of ``pxo_ingress`` alone with the same model gave 24 discards where it reported 39,
-  which points at the test's measure of the lead. The testbench has not been changed yet.
 - ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
   a channel set of a later in-flight entry (``chest_mmse`` lines 577, 577 and 3,673), where the
   coefficient set of the automatic choice differs. The model's reset value of ``SEL_SNR_THR``
@@ -254,10 +302,3 @@ Failing tests
   pick different sets. Cases made with the page's value pass on the design, so the model's
   reset value must change. The other end-to-end cases, ``top_e2e_pdsch2`` among them, match
   the model on every LLR, record and interface line.
-- ``top_irq`` fails after its skew-buffer checks, which pass: ``pxo_fft_chk`` reports a gap
-  inside an antenna's beats (``a_in_no_gap``, at 256,206,000 ps with seed 208) after the
-  test clears ``CTRL.ENABLE`` at an arbitrary point, because the framer's feed of the FFT
-  stops inside a symbol. The FFT page requires the N/2 beats of an antenna on consecutive
-  cycles, and the interface page says only that the framer drops the symbol it is writing.
-  The checks after the disable (``DROP_COUNTn`` cleared by the next enable and
-  ``SOFT_RESET_DONE``) do not run.
