@@ -64,16 +64,22 @@ module pxo_test_disable
     return mask;
   endfunction
 
-  // Every locked register refuses a write and keeps its value
-  task automatic expect_locked(input string when);
+  // Every locked register refuses a write and keeps its value. ABS_SLOT and SRCH_FRAME are
+  // refused only with a slot in flight.
+  task automatic expect_locked(input bit inflight, input string when);
     foreach (locked[i]) begin
       tb.apb.write_err(locked[i].addr, ~locked[i].value);
       tb.apb.read_check(locked[i].addr, locked[i].value, '1,
                         $sformatf("%s after a refused write %s", locked[i].name, when));
     end
-    tb.apb.write_err(REG_ABS_SLOT, 32'd1000);
-    tb.apb.write_err(REG_SRCH_FRAME, 32'h0000_0003);
-    $display("disable: locked registers, ABS_SLOT and SRCH_FRAME refused %s", when);
+    if (inflight) begin
+      tb.apb.write_err(REG_ABS_SLOT, 32'd1000);
+      tb.apb.write_err(REG_SRCH_FRAME, 32'h0000_0003);
+      tb.apb.read_check(REG_SRCH_FRAME, 32'h0, '1, {"SRCH_FRAME after a refused write ", when});
+      $display("disable: locked registers, ABS_SLOT and SRCH_FRAME refused %s", when);
+    end else begin
+      $display("disable: locked registers refused %s", when);
+    end
   endtask
 
   // Every locked register takes a write again, rewritten with its own value. The ring writes
@@ -149,7 +155,7 @@ module pxo_test_disable
       tb.wait_slot_point(1, 4, 0);
       tb.fw.pxo_disable();
       expect_status(1'b0, 0, 1, "after a disable with the sink held");
-      expect_locked("with a whole slot in flight");
+      expect_locked(1'b1, "with a whole slot in flight");
 
       // It completes as usual while disabled, and the lock ends with it
       bursts = tb.mem.bursts.size();
@@ -171,7 +177,16 @@ module pxo_test_disable
       tb.fw.pxo_slot(queued, seq);
       tb.expect_ok(queued, seq, 1'b1);
       expect_status(1'b0, 3, 0, "with three descriptors queued while disabled");
-      expect_locked("with descriptors queued");
+      expect_locked(1'b0, "with descriptors queued");
+
+      // With nothing in flight ABS_SLOT and SRCH_FRAME take writes. The slot after the cut
+      // slot 401 is written as 402, a step forward by one over clean halves, so the queued
+      // descriptors keep their outcomes. SRCH_FRAME goes back to zero, which no search uses.
+      tb.fw.pxo_abs_slot(FIRST_SLOT + 2);
+      tb.apb.write(REG_SRCH_FRAME, 32'h0000_0003);
+      tb.apb.read_check(REG_SRCH_FRAME, 32'h3, '1, "SRCH_FRAME with descriptors queued");
+      tb.apb.write(REG_SRCH_FRAME, 32'h0);
+      $display("disable: ABS_SLOT and SRCH_FRAME accepted with descriptors queued");
 
       // Disable inside slot 402: its descriptors wait for symbols that never come
       tb.fw.pxo_enable();
@@ -184,7 +199,7 @@ module pxo_test_disable
       expect_status(1'b0, 1, 2, "two slots after the disable");
       tb.fw.current_slot(current);
       tb.check_eq(current, FIRST_SLOT + 2, "ABS_SLOT while disabled");
-      expect_locked("with slots waiting for missing symbols");
+      expect_locked(1'b1, "with slots waiting for missing symbols");
 
       // A new enable writes the ring half again, so slot 402 completes OVERRUN with its count
       tb.fw.pxo_enable();

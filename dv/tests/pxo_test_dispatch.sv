@@ -66,6 +66,14 @@ module pxo_test_dispatch
     tb.check_eq(queue, count, {"STATUS.QUEUE_COUNT ", when});
   endtask
 
+  task automatic expect_inflight(input int unsigned count, input string when);
+    int unsigned queue;
+    int unsigned inflight;
+    int unsigned comp;
+    tb.fw.read_status(queue, inflight, comp);
+    tb.check_eq(inflight, count, {"STATUS.INFLIGHT_COUNT ", when});
+  endtask
+
   task automatic expect_slot(input int unsigned slot, input string when);
     int unsigned current;
     tb.fw.current_slot(current);
@@ -109,27 +117,29 @@ module pxo_test_dispatch
       at(5, 7, 0);
       push(105, 4, 1'b1, "slot in progress, five symbols after its DMRS symbol");
 
-      // Late by 1 and 11, early by 12. The early one keeps ABS_SLOT from being written, so a
-      // soft reset discards it once it has been seen waiting.
+      // Late by 1 and 11, early by 12. With nothing in flight ABS_SLOT takes 118 while the
+      // early one waits. A step forward by 11 over clean halves costs no slot, so it is
+      // judged against the new number and processed in the next slot.
       at(6, 0, 200);
       push(105, 5, 1'b1, "late by one slot");
       push(95, 6, 1'b1, "late by eleven slots");
-      push_discarded(118, 7, "twelve slots early, waits until a soft reset");
+      push(118, 7, 1'b0, "twelve slots early, processed after ABS_SLOT is written");
       at(7, 0, 300);
       expect_queue(1, "while a descriptor twelve slots early waits");
-      tb.apb.write_err(REG_ABS_SLOT, 32'd118);
+      expect_inflight(0, "before the ABS_SLOT write");
+      tb.fw.pxo_abs_slot(118);
       at(8, 0, 300);
-      expect_slot(108, "after a refused ABS_SLOT write");
-      expect_queue(1, "while a descriptor twelve slots early waits");
-      restart(118);
-      push(118, 12, 1'b0, "first slot after the soft reset");
+      expect_slot(118, "after an ABS_SLOT write with a descriptor queued");
+      expect_queue(0, "after the renumbered slot started");
+      restart(130);
+      push(130, 12, 1'b0, "first slot after the soft reset");
       tb.fw.pxo_enable();
 
       // Half-range edges, the one counted as earlier pushed first so that it reaches the head
       at(1, 0, 200);
-      expect_slot(119, "in the second slot after the soft reset");
-      push(slot_add(119, 10239 + 10240), 9, 1'b1, "10,240 slots later counts as earlier");
-      push_discarded(slot_add(119, 10239), 8, "10,239 slots later, waits until a soft reset");
+      expect_slot(131, "in the second slot after the soft reset");
+      push(slot_add(131, 10239 + 10240), 9, 1'b1, "10,240 slots later counts as earlier");
+      push_discarded(slot_add(131, 10239), 8, "10,239 slots later, waits until a soft reset");
       at(2, 0, 300);
       expect_queue(1, "while a descriptor 10,239 slots later waits");
       at(3, 0, 300);

@@ -10,6 +10,7 @@ module pxo_test_renumber
   localparam int unsigned FIRST_SLOT = 300;
   localparam longint SLOT_CLOCKS = 23040;
   localparam logic [11:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
+  localparam int unsigned JUMP = 10000;
 
   int unsigned tag;
   int unsigned late_expected;
@@ -85,6 +86,16 @@ module pxo_test_renumber
     $display("renumber: ABS_SLOT and SRCH_FRAME writes refused %s", when);
   endtask
 
+  // Both renumbering writes are accepted with nothing in flight. SRCH_FRAME is written back to
+  // zero, which no search uses here.
+  task automatic expect_accepted(input int unsigned next, input string when);
+    tb.fw.pxo_abs_slot(next);
+    tb.apb.write(REG_SRCH_FRAME, 32'h0001_0005);
+    tb.apb.read_check(REG_SRCH_FRAME, 32'h0001_0005, '1, {"SRCH_FRAME after a write ", when});
+    tb.apb.write(REG_SRCH_FRAME, 32'h0);
+    $display("renumber: ABS_SLOT and SRCH_FRAME writes accepted %s", when);
+  endtask
+
   // Poll until the in-flight table is empty, within a bound of cycles, then check the queue
   task automatic wait_drained(input int unsigned queue_expected, input longint bound,
                               input string what);
@@ -118,59 +129,62 @@ module pxo_test_renumber
       tb.dog.set_limit(64'd30 * SLOT_CLOCKS);
       tb.setup_basic(FFT, N_RB, FIRST_SLOT);
 
-      // The write of setup, before the first slot start, costs no slot. With descriptors queued
-      // a write is refused even before the first start.
+      // Writes before the first slot start cost no slot, and the last one numbers that slot.
+      // Queued descriptors do not refuse them.
       push(FIRST_SLOT, 1'b0, "first slot after reset");
       push(FIRST_SLOT + 2, 1'b0, "two slots early, waits");
-      tb.apb.write_err(REG_ABS_SLOT, 32'd900);
-      tb.apb.read_check(REG_ABS_SLOT, 32'd0, '1, "ABS_SLOT after a refused write");
+      tb.apb.write(REG_ABS_SLOT, 32'd900);
+      tb.apb.read_check(REG_ABS_SLOT, 32'd0, '1, "ABS_SLOT before the first slot start");
+      tb.fw.pxo_abs_slot(FIRST_SLOT);
       tb.fw.pxo_enable();
 
-      // Refused with a slot in flight and a descriptor queued, then with only the queued one
+      // Refused with a slot in flight and a descriptor queued
       tb.wait_slot_point(0, 1, 0);
       expect_counts(1, 1, "in slot 300");
       expect_refused("with one descriptor queued and one in flight");
+
+      // Accepted with only the queued one. Writing the number the counter would take anyway
+      // is a step forward by one over clean halves, so slot 302 is still processed.
       tb.wait_slot_point(1, 0, 0);
       wait_drained(1, SLOT_CLOCKS, "slot 300 draining");
-      expect_refused("with one descriptor queued");
-      expect_slot(FIRST_SLOT + 1, "after refused writes");
+      expect_slot(FIRST_SLOT + 1, "after the refused writes");
+      expect_accepted(FIRST_SLOT + 2, "with one descriptor queued");
 
       // Refused with only a slot in flight
       tb.wait_slot_point(2, 1, 0);
       expect_counts(0, 1, "in slot 302");
       expect_refused("with one slot in flight");
 
-      // Accepted once both are empty. The new numbers lie behind those in the buffer, which
-      // count as later, so slots 300 and 301 are retired LATE and 302 is the first processed.
-      // The descriptors are pushed once slot 300 has started, because until then they would
-      // be judged against slot 303 and retired as earlier.
+      // Accepted with four descriptors queued for slots 10,000 on. Under the old numbers they
+      // are later than slot 303 and wait. The step of 10,000 marks both halves stale, so the
+      // first two are retired LATE and the third is the first processed.
       wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 302 draining");
       expect_slot(FIRST_SLOT + 3, "before the renumbering");
-      tb.apb.write(REG_ABS_SLOT, 32'(FIRST_SLOT));
-      renumbered = FIRST_SLOT;
-      tb.wait_slot_point(4, 0, 20);
-      expect_slot(renumbered, "in the first slot after the write");
-      push(renumbered, 1'b1, "slot in progress, first of the new numbering, stale half");
+      renumbered = FIRST_SLOT + 3 + JUMP;
+      push(renumbered, 1'b1, "first slot of the new numbering, stale half");
       push(renumbered + 1, 1'b1, "second slot of the new numbering, stale half");
       push(renumbered + 2, 1'b0, "first slot whose half ran a whole new slot");
       push(renumbered + 3, 1'b0, "second clean slot");
-      expect_progress(4, renumbered, 1, 0, "300 after the write");
-      expect_progress(5, renumbered + 1, 2, 0, "301 after the write");
-      expect_progress(6, renumbered + 2, 2, 1, "302 after the write");
-      expect_progress(7, renumbered + 3, 2, -1, "303 after the write");
-      wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 303 of the new numbering draining");
+      expect_counts(4, 0, "before the renumbering");
+      tb.fw.pxo_abs_slot(renumbered);
+      $display("renumber: ABS_SLOT %0d accepted with four descriptors queued", renumbered);
+      expect_progress(4, renumbered, 1, 0, "10,303 after the write");
+      expect_progress(5, renumbered + 1, 2, 0, "10,304 after the write");
+      expect_progress(6, renumbered + 2, 2, 1, "10,305 after the write");
+      expect_progress(7, renumbered + 3, 2, -1, "10,306 after the write");
+      wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 10,306 draining");
 
       // Renumber onto a slot number the buffer holds, with a disable and enable between
-      renumbered = FIRST_SLOT + 2;
+      renumbered = FIRST_SLOT + 5 + JUMP;
       tb.fw.pxo_disable();
       tb.apb.write(REG_ABS_SLOT, 32'(renumbered));
       push(renumbered, 1'b1, "same number as a slot in the buffer, stale half");
       push(renumbered + 1, 1'b1, "stale half after the renumbering");
       push(renumbered + 2, 1'b0, "first clean slot after the renumbering");
       tb.fw.pxo_enable();
-      expect_progress(0, renumbered, 3, 0, "302 after the disable and the write");
-      expect_progress(1, renumbered + 1, 4, 0, "303 after the disable and the write");
-      expect_progress(2, renumbered + 2, 4, 1, "304 after the disable and the write");
+      expect_progress(0, renumbered, 3, 0, "10,305 after the disable and the write");
+      expect_progress(1, renumbered + 1, 4, 0, "10,306 after the disable and the write");
+      expect_progress(2, renumbered + 2, 4, 1, "10,307 after the disable and the write");
       tb.wait_slot_point(3, 1, 0);
       wait_drained(0, 64'd2 * SLOT_CLOCKS, "the clean slot draining");
       tb.wait_all(64'd2 * SLOT_CLOCKS, "every record before the soft reset");

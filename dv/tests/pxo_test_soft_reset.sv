@@ -7,10 +7,11 @@ module pxo_test_soft_reset
 
   localparam int unsigned NEXT_TAG = 8'h12;
 
-  // The soft reset comes inside slot 100 and keeps the slot counter, so the next slot is 101.
-  // ABS_SLOT cannot set another number, because it is refused while the descriptor pushed in
-  // the first cycle after the clear is queued.
+  // The soft reset comes inside slot 100 and keeps the slot counter, so the next slot would be
+  // 101. ABS_SLOT is then written to 100 with the descriptor for 101 queued, so the first slot
+  // after the soft reset is 100 and the descriptor waits one slot.
   localparam int unsigned NEXT_SLOT = 101;
+  localparam int unsigned RESTART_SLOT = 100;
 
   // Watch the sample ports from the release of the last hold until the clear is over
   int unsigned low_cycles;
@@ -69,6 +70,7 @@ module pxo_test_soft_reset
       int unsigned queue;
       int unsigned inflight;
       int unsigned comp;
+      int unsigned current;
       bit          refused;
       logic [31:0] value;
       logic [IRQ_W-1:0] irq_status;
@@ -141,10 +143,17 @@ module pxo_test_soft_reset
       tb.apb.read_check(REG_RING_SIZE, 32'd64, '1, "RING_SIZE kept");
       tb.apb.read_check(REG_IRQ_ENABLE, 32'h7F, '1, "IRQ_ENABLE kept");
 
-      // Run the next slot from a clean start
+      // Renumber with the descriptor queued and run from a clean start. A write before the
+      // first slot start after a soft reset costs no slot.
       tb.ant.stop();
-      tb.apb.write_err(REG_ABS_SLOT, 32'(NEXT_SLOT));
+      tb.fw.pxo_abs_slot(RESTART_SLOT);
       tb.fw.pxo_enable();
+      tb.wait_slot_point(0, 1, 0);
+      tb.fw.current_slot(current);
+      tb.check_eq(current, RESTART_SLOT, "ABS_SLOT in the first slot after the soft reset");
+      tb.fw.read_status(queue, inflight, comp);
+      tb.check_eq(queue, 1, "queue count while the descriptor for the next slot waits");
+      tb.check_eq(inflight, 0, "in-flight count while the descriptor waits");
       tb.wait_all(64'd3 * 23040, "the slot after the soft reset");
       tb.pass();
     end
