@@ -11,7 +11,6 @@ module pxo_test_disable
   localparam longint SLOT_CLOCKS = 23040;
   localparam logic [11:0] REG_SEL_DS_THR = REG_WIN_CHEST + 12'h000;
   localparam logic [11:0] REG_SEL_SNR_THR = REG_WIN_CHEST + 12'h004;
-  localparam logic [11:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
 
   // Locked registers and the values that setup left in them
   typedef struct {

@@ -9,7 +9,6 @@ module pxo_test_renumber
   localparam int unsigned N_RB = 24;
   localparam int unsigned FIRST_SLOT = 300;
   localparam longint SLOT_CLOCKS = 23040;
-  localparam logic [11:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
   localparam int unsigned JUMP = 10000;
 
   int unsigned tag;
