@@ -148,10 +148,6 @@ Weaknesses
   burst's own PSS.
 - A search now runs for up to one more SSB period, until the slot alignment, and the REB read
   port stays with the search for that time.
-- ``top_dispatch`` fails because it writes ``ABS_SLOT`` while a slot is in flight, which the
-  interface now refuses with ``pslverr`` (slot numbering). Its later steps also jump the
-  numbering by more than 8,191 slots, after which the next two slots are retired ``LATE``. The
-  test has not been brought in line with these rules yet.
 - The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
   test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
   the two slots after it, whose descriptors are retired ``LATE``.

@@ -273,10 +273,11 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - An early descriptor waits, a descriptor for the slot in progress is dispatched before
        its first DMRS symbol and retired LATE five symbols after it, late by 1 and by 11
        slots, early by 12 slots, 10,239 slots later waits while 10,240 counts as earlier, and
-       the wrap from 20,479 to 0 both ways. An ``ABS_SLOT`` write refused while an early
-       descriptor waits, which a soft reset then discards without a record, and the slot
-       number written after the soft reset taken by the first slot. ``ABS_SLOT`` reads,
-       ``LATE_CNT`` and the interrupt
+       the wrap from 20,479 to 0 both ways. An ``ABS_SLOT`` write accepted with nothing in
+       flight while a descriptor 12 slots early waits, so that it is processed in the next
+       slot under the new number, a descriptor discarded by a soft reset without a record, and
+       the slot number written after the soft reset taken by the first slot. ``ABS_SLOT``
+       reads, ``LATE_CNT`` and the interrupt
    * - ``top_inflight``
      - 205
      - With the sink held, eight slots take the eight in-flight entries and two more
@@ -309,7 +310,9 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        beats: pushes and locked writes refused, other registers served, the held beat kept
        stable until taken, then exactly one abort beat, the burst finished and its response
        collected, no record for the cut slot, two cycles of sample ``tready`` low, a push
-       accepted in the first cycle after the clear, the kept registers, and a clean slot
+       accepted in the first cycle after the clear, the kept registers, an ``ABS_SLOT`` write
+       accepted with that descriptor queued and taken by the first slot, with the descriptor
+       waiting one slot, and a clean slot
        afterwards
    * - ``top_hard_reset``
      - 210
@@ -344,11 +347,13 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        status OK, and ``OVERRUN_CNT`` of 1
    * - ``top_slot_renumber``
      - 214
-     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes refused with descriptors queued, with a slot in
-       flight and with both, the numbering going on. A write with both empty renumbers onto
-       numbers that the buffer holds as later slots: slots X and X + 1 retired LATE, X + 2
-       and X + 3 processed, checked by ``LATE_CNT`` and the in-flight count at each slot. The
-       same onto a number the buffer holds, written while disabled. A write after a soft
+     - ``ABS_SLOT`` and ``SRCH_FRAME`` writes refused with a slot in flight, with and without a
+       descriptor queued, the numbering going on. Writes accepted with only descriptors
+       queued: before the first slot start, where the last one numbers the first slot, and
+       as a step forward by one, which costs no slot. A write of X, 10,000 slots ahead, with
+       the descriptors of X to X + 3 queued: X and X + 1 retired LATE, X + 2 and X + 3
+       processed, checked by ``LATE_CNT`` and the in-flight count at each slot. A write while
+       disabled onto a number the buffer holds, with the same outcome. A write after a soft
        reset costs no slot
    * - ``top_claim_after_done``
      - 215
@@ -361,7 +366,8 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - 216
      - A disable with a whole slot in flight under a held sink: every locked register,
        ``ABS_SLOT`` and ``SRCH_FRAME`` refused, the slot completing OK and its record written
-       while disabled, the lock ending with it. The lock kept by queued descriptors. A
+       while disabled, the lock ending with it. The lock kept by queued descriptors, while
+       ``ABS_SLOT`` and ``SRCH_FRAME`` take writes. A
        disable inside a slot: its two descriptors wait with no record, the queue kept, then
        after a new enable the first completes OVERRUN with its full count and the others OK
        or OVERRUN, with ``OVERRUN_CNT`` and ``REB_OVERRUN``. A waiting slot discarded by a
@@ -420,7 +426,8 @@ without notice.
    * - ``ABS_SLOT`` write in and before the cycle of a slot start, W1C in the cycle of its
        event
      - ``top_meet``
-   * - Renumbering onto later and equal numbers, with and without a disable between
+   * - Renumbering with only descriptors queued, onto later and equal numbers, with and
+       without a disable between
      - ``top_slot_renumber``
    * - Buffer claim in each cycle from two before to two after a done record
      - ``top_claim_after_done``
