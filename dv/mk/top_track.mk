@@ -1,4 +1,4 @@
-# Tracked end-to-end case, waiting for the tracking loops of pxo_trk in the RTL
+# Tracked end-to-end cases
 
 TRACK_CASE_SRC := $(wildcard dv/model/pxo_model/*.py) dv/model/track_cases.py dv/model/back_cases.py
 
@@ -18,12 +18,11 @@ test-$(1): $(BUILD)/$(1)/case/.made
 endef
 
 # Six slots with a walking carrier and 10 ppm, and eight slots of a TDD pattern with uplink
-# self-interference, FLL and DLL on. Not in make test until main has the loops: make
-# case-track writes the cases, make top-track replays them.
+# self-interference, FLL and DLL on, in make test. make case-track writes the cases, and
+# make top-track replays them alone.
 TOP_TRACK := top_e2e_track top_e2e_track_tdd
 $(eval $(call pxo_track_case,top_e2e_track,e2e_track,431))
 $(eval $(call pxo_track_case,top_e2e_track_tdd,e2e_track_tdd,432))
-TESTS := $(filter-out $(TOP_TRACK),$(TESTS))
 
 .PHONY: case-track top-track
 case-track: $(foreach t,$(TOP_TRACK),$(BUILD)/$(t)/case/.made)
