@@ -1,37 +1,19 @@
 Known issues
 ============
 
-This is the one list of failing tests, missed targets, features not yet built and known
-weaknesses. Each line gives the item and the reason. A test named under failing tests still
-runs in ``make test`` and is reported as a known failure without failing the run, and it is
-also listed in ``dv/tests/known_failures.list``.
+This is the one list of failing tests, missed targets, features not yet built or not yet
+covered, and known weaknesses. Each line gives the item and the reason. A test named under
+failing tests still runs in ``make test`` and is reported as a known failure without failing
+the run, and it is also listed in ``dv/tests/known_failures.list``.
 
-Features not built
-------------------
+Features not built or not covered
+---------------------------------
 
-- The tracking loops of ``pxo_trk`` (CP correlation, DMRS phase, FLL, DLL, drift, the tracking
-  register window) are not built. Only its acquisition loader is. The completion record reports
-  zero residual CFO and timing error, ``DRIFT`` comes from firmware, and the tracking target
-  (150 Hz rms residual CFO at 10 dB) is not measured. ``pxo_chest`` already reports the
-  correlation of each DMRS occasion with the previous one on ``chest_trk_meas``, which the top
-  level drops until the loops exist.
-- The whole-search tests on ``pxo_top`` (``make top-search``, see the verification page) each
-  simulate 5 to 13 ms at the real sample rate, about 25 to 65 minutes of processor time per
-  test in the unoptimized testbench build, so they are outside ``make test``. Two have been
-  run. ``top_search_false_first`` passes. ``top_search_any_plus35`` was run once before its
-  registration passed the test name, so its last line read ``PASS top_search`` and the run was
-  recorded as failed, although every check passed: all fourteen window registers as the model
-  gives, ``SEARCH_DONE`` inside the model's window and ``ABS_SLOT`` in the two slots after the
-  alignment. It has not been run again with the corrected registration. The others
-  (``top_search_fixed_minus35``, ``top_search_cfo_15k``, ``top_search_skip_middle``,
-  ``top_search_no_cell``, ``top_search_soft_reset`` and ``top_search_hard_reset``) have not
-  been run, so the CFO near -35 kHz and at exactly 15 kHz, a fixed N_ID(2), an odd SSB index,
-  a skipped burst, the acquisition deadline without a cell and the resets in mid-search are
-  not yet compared with the model on the RTL. Both runs used the RTL and the model from before
-  the one-symbol frequency branch and ``LMAX4`` were added to them.
-- The bit-true search model follows the pages with the review fixes S1 to S3, S5, S6 and S13
-  (restart into symbol 7, skipped bursts, window-energy threshold and half factor, SSS check,
-  the wait for the slot alignment, the one-symbol frequency branch, ``LMAX4``).
+- The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
+  simulate 5 to 13 ms at the real sample rate, several minutes per test in the default build,
+  so they are outside ``make test``. Only ``top_search_meet`` (refusals, a rate error, a push
+  and window writes during a search, an abort by a disable) is in ``make test``. The results of
+  the last run of ``make top-search`` are given in :doc:`verification`.
 - The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
   each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
   processed burst within one slot of its last SSB window. It takes the burst processor to be
@@ -41,40 +23,35 @@ Features not built
   ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
   ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
   model.
-- No top-level test runs the tracking loops. The loops of ``pxo_trk`` are built and checked by
-  ``trk_unit`` against a script written from the unit page, but the bit-true model has no
-  tracking yet, and every top-level test runs with ``TRK_CTRL`` clear. The tracking target
-  (150 Hz rms residual CFO at 10 dB) is not measured.
-- No top-level test in ``make test`` runs the tracking loops, and every one runs with
-  ``TRK_CTRL`` clear. The loops of ``pxo_trk`` are checked by ``trk_unit`` against a script
-  written from the unit page, and the tracked cases ``top_e2e_track`` and ``top_e2e_track_tdd``
-  (``make top-track``) match the bit-true model of the loops, but they stay outside
-  ``make test`` until main has the loops.
-- The FLL holds while a search runs, so the SSBs of the later bursts of a search are transformed
-  with the integer correction of the PSS hypothesis only. The plan has the CP-correlation FLL
-  refine the frequency between bursts.
+- ``SRCH_SSS_METRIC`` reads 0 in every top-level search case, because the accumulated metric is
+  below 256 at their signal level, so that register comparison catches little.
+- No top-level search test covers a search that ends during the soft-reset drain, a
+  ``SRCH_FRAME`` write while ``FOUND`` or in the cycle of the alignment, a ``START`` in the
+  cycle a search ends, or an ``NCO_FREQ`` write after a search.
+- The tracking corner cases are covered only in part. ``top_e2e_track`` (six slots, walking
+  carrier, 10 ppm, FLL and DLL on) and ``top_e2e_track_tdd`` (a TDD pattern with uplink
+  self-interference and the downlink mask) match the bit-true model on every LLR and record.
+  No top-level test runs a CFO of exactly half a subcarrier through acquisition into
+  tracking, a slip in a DMRS symbol, tracking enabled or disabled in mid-slot, a change of loop
+  bandwidth, or a reset in mid-tracking. The tracking model does not cover searches, grid
+  restarts, register writes while the loops run, disables or soft resets.
+- The FLL holds while a search runs, so the SSBs of the later bursts of a search are
+  transformed with the integer correction of the PSS hypothesis only. The plan has the
+  CP-correlation FLL refine the frequency between bursts.
 - The DMRS estimates of slot m take effect at symbol 13 of slot m + 1, not two symbols after
-  their DMRS, because the back end runs behind the front end. A completion record therefore
-  carries the residual CFO and timing error of slot ``abs_slot`` - 2, the value in force when
-  its descriptor is dispatched.
-- The DMRS frequency estimate uses occasions 0 and 1 only and is reported in the record. It does
-  not steer the NCO, which only the CP-correlation FLL does.
-- No top-level test runs a cell search. ``pxo_pss``, ``pxo_sss`` and the loader of ``pxo_trk``
-  are in ``pxo_top`` and connected to the load ports of ``pxo_ingress`` and ``pxo_fram``, but
-  they are checked only by ``pss_unit``, ``sss_proc_unit`` and ``sss_unit``, whose scripts
-  compute the expected values from the unit pages. The bit-true search model
-  (``test-model_search``) was written from the pages without the RTL, and the RTL has not been
-  compared with it.
-- The search model does not cover the slot alignment (``srch_ctl_slot``, ``SRCH_FRAME``),
-  ``SRCH_STATUS.BURSTS_SEEN``, the rate error, an aborted search or a soft reset during a
-  search. It reads the SSB symbols with the framer's carrier phase of a given slot parity, so it
-  is exact only for ``F0_PHASE`` = 0 or a known parity.
+  their DMRS, because the back end runs up to two slots behind the front end. A completion
+  record therefore carries the residual CFO and timing error of slot ``abs_slot`` - 2, the
+  value in force when its descriptor is dispatched.
+- The DMRS frequency estimate uses occasions 0 and 1 only and is reported in the record. It
+  does not steer the NCO, which only the CP-correlation FLL does.
 - The 19-bit REB word that the EVM budget asks for (see below) is not built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
   progress, and not the stored buffer contents. The framer proof assumes that no grid restart
   is presented, and the control proof uses a flop reference FIFO in place of the register-file
-  FIFO with forwarding, whose equal timing is shown in simulation only.
+  FIFO with forwarding, whose equal timing is shown in simulation only. The stream that the
+  framer finishes after a disable is allowed by the proof, but no cover reaches it, because
+  the first stream starts far beyond the cover depth.
 - ``make pnr`` was not run on this design.
 
 Missed targets and unmeasured figures
@@ -92,20 +69,16 @@ Missed targets and unmeasured figures
   The budget table was drawn before the model took the three-exponential design profile of the
   channel-estimation page and has not been drawn again.
 - The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
-  the 300 ns rms, 100 Hz Doppler channel: 191 of 200 on the bit-true model and on its twin
+  the 300 ns rms, 100 Hz Doppler channel after two attempts: 169 of 200 before the review fixes
+  and 191 of 200 (95.5%) after them, on the bit-true model and on its twin alike
   (``make model-search``), with AWGN at 200 of 200. Every failure ends ``NOT_FOUND`` without an
   acquisition: the threshold on the window energy at the reset value of ``SRCH_THR`` is above
   the PSS peaks of the first two periods. Every search that acquired confirmed all later
   bursts. The ``pxo_pss`` page expects a peak of about 12,000 in 2^12 M / W at -3 dB, while the
   model shows about 7,000 to 8,500 on AWGN and 2,000 to 4,900 on the fading channel in the two
   failures examined. All nine failures are found with ``SRCH_THR`` at 0x0900, whose
-  false-alarm rate is not measured. ``model_search_rate`` fails on this and is outside
-  ``make test``.
-  the 300 ns rms, 100 Hz Doppler channel: 169 of 200 on the bit-true model and on its twin
-  (``make model-search``, run as two halves of 100 with the same seeds). AWGN gives 200 of 200.
-  Every failure ends ``NOT_FOUND``, because the sequence ends at the first burst that a fade
-  keeps below the threshold (review finding S6). ``model_search_rate`` fails on this and is
-  outside ``make test``.
+  false-alarm rate is not measured, so the reset value was not changed. ``model_search_rate``
+  fails on this and is outside ``make test``. The runs use a 5 ms SSB period.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -114,74 +87,97 @@ Missed targets and unmeasured figures
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. About 256 us is expected, and ``make load-interp`` reports the figure, but it was
   not run on the RTL with INTERP, so the INTERP figure is not measured.
-- Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` meets setup before placement
-  on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress``, ``pxo_pss``,
-  ``pxo_reb`` and ``pxo_trk``, with +64.8 ps on ``pxo_ingress`` the least. On sources before
-  the last search fixes ``pxo_sss`` failed by 416.9 ps on 124 endpoints from its ports
-  (``pss_srch_det`` into ``srch_trk_regrid`` and ``ctl_win_req`` to ``srch_ctl_slot``). The
-  search fixes registered those paths, and ``make synth-pxo_sss`` on the current sources meets
-  setup with 141 ps and ``make synth-pxo_pss`` with 271 ps. ``pxo_trk`` with its loops and the
-  DMRS timing fix meets setup with 363 ps (62,073 cells, worst path in the CP normalization)
-  and shows 30 ps of negative hold slack from ``ingress_fram_vec`` into its RAM macro before
-  placement (``make synth-pxo_trk``).
+- Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` meets setup before placement on
+  ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and ``pxo_reb``, with
+  +64.8 ps on ``pxo_ingress`` the least. On the current sources ``make synth-pxo_pss`` meets
+  setup with 271 ps, ``make synth-pxo_sss`` with 141 ps, and ``make synth-pxo_trk`` with its
+  loops with 363 ps (62,073 cells, worst path in the CP normalization) and 30 ps of negative
+  hold slack from ``ingress_fram_vec`` into its RAM macro before placement. The figures
+  exclude wires and the clock tree.
 - ``pxo_chest`` failed by 216 ps in ``u_noise``. Both paths were split (the weight multiply now
   takes two 24 x 16 halves and a join stage, and the noise variance is shifted before a 16-bit
-  rounding increment), bit-exact, with ``noise_done`` on its old cycle; ``top_e2e_qpsk`` and
-  ``top_e2e_4l`` pass with every channel set compared. ``make synth-pxo_chest`` no longer
-  fails in ``u_noise``. It fails by 204.7 ps on 8 endpoints from the port ``regs_chest_sel``
-  (with its 30% budget) into ``u_select.s5_rhs_q``, a path that was not fixed in this round.
+  rounding increment), bit-exact, with ``noise_done`` on its old cycle. ``make synth-pxo_chest``
+  no longer fails in ``u_noise``. It fails by 204.7 ps on 8 endpoints from the port
+  ``regs_chest_sel`` (with its 30% budget) into ``u_select.s5_rhs_q``, which is not fixed.
 - ``pxo_mmse`` has no timing result. Flattened whole, Yosys was killed for memory three times,
   and a fourth run was stopped after 26 minutes in abc. A run that kept every module apart
-  (2.9 GB at its peak) was stopped after 34 minutes with about ten modules still to map, among
-  them the lanes, the LDL columns and the top of the unit. ``make synth`` now synthesizes the
-  lane and the post-processing apart (1.2 GB and 0.6 GB) and links them into the unit, but on
-  the loaded machine both were still in abc after an hour, and the rest of the unit did not
-  start. The serial compares
+  (2.9 GB at its peak) was stopped after 34 minutes with about ten modules still to map.
+  ``make synth`` now synthesizes the lane and the post-processing apart and links them into the
+  unit, but on the loaded machine both were still in abc after an hour. The serial compares
   that searched the largest magnitude in ``pxo_mmse_post`` and ``pxo_mmse_norm`` were replaced
   by an OR of the magnitudes, which gives the same bit length (``mmse_unit`` and
   ``mmse_unit_full`` pass bit-exact). The reciprocal and the wide multiplies (up to 58-bit
   products in one stage in ``pxo_mmse_elim``, ``pxo_mmse_lane``, ``pxo_mmse_ldl_col`` and
   ``pxo_mmse_post``) have not been timed.
-- ``pxo_eq`` was not synthesized again in this run, and the whole-design run of ``make synth``,
-  which needs every unit netlist, did not run, so the paths between units are not timed and
-  the hour that ``make synth`` must stay under is not shown. A trial with ``pxo_chest``,
-  ``pxo_mmse``, ``pxo_eq`` and ``pxo_pss`` as black boxes found -259.8 ps from ``paddr``
-  through the register window request of ``pxo_ctl``, the window responses of
-  ``u_chest_regs`` and ``pxo_sss`` and back into ``pxo_ctl``.
-- The whole-design run leaves the synchronized reset untimed (a false path through its driver)
-  and turns off recovery and removal checks, because neither reset net is buffered before
-  placement. The unit runs leave their reset ports untimed for the same reason. These
-  figures exclude wires and the clock tree.
-- CI takes longer than the thirty minutes it aims at, mostly for the top-level testbench build,
-  the full-load test and the mutants, which each build the top-level testbench.
+- ``pxo_eq`` was stopped in abc after an hour, and the whole-design run of ``make synth``, which
+  needs every unit netlist, did not run, so the paths between units are not timed and the hour
+  that ``make synth`` must stay under is not shown. A trial with ``pxo_chest``, ``pxo_mmse``,
+  ``pxo_eq`` and ``pxo_pss`` as black boxes found -259.8 ps from ``paddr`` through the register
+  window request of ``pxo_ctl``, the window responses of ``u_chest_regs`` and ``pxo_sss`` and
+  back into ``pxo_ctl``. It is not a result of ``make synth``.
+- The whole-design timing script leaves the synchronized reset untimed (a false path through
+  its driver) and turns off recovery and removal checks, because neither reset net is buffered
+  before placement. The unit runs leave their reset ports untimed for the same reason.
+- CI takes longer than the thirty minutes it aims at, after two attempts. The first full run of
+  ``.ci/run`` took 47 minutes. The top-level testbench build was halved by serving the APB
+  accesses from one process, and ``top_load`` now starts first, but the full-load test alone
+  runs about 18 minutes after a build of several minutes, and the mutants build their own
+  unoptimized top-level testbench in each copy. A compiler cache was tried for the mutants and
+  dropped, because a mutant changes the root header that every generated file includes.
 
 Weaknesses
 ----------
 
-- The DLL at 20 Hz pulls in slowly and overshoots. In ``make model-track`` (DDDSU, so the loop
-  updates on three slots of five) its DMRS timing error went from +37.8 samples to zero
-  in about 40 slots, overshot to -31.8 samples at slot 130 and was still -7.2 samples at slot
-  260. The residual CFO met its target all the same, but no figure of the data path (EVM, SINR)
-  has been measured while the window moves this way.
 - Review finding S4 (search) of :doc:`design_review` is serious and open: an SSB half a
   subcarrier off the carrier grid, which ``SSB_CENTER`` cannot describe. The minor findings S9
-  (``SLIP`` during a search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13 are shown by the
-  unit tests only, and S8, S10 and S12 are page changes that no test checks.
+  (``SLIP`` during a search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13
+  are shown by the unit tests and by the whole-search tests that ran, and S8, S10 and S12 are
+  page changes that no test checks.
 - After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
   the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
   cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
   so such a detection confirms a burst only when it lands there and is larger than the
   burst's own PSS.
-- A search now runs for up to one more SSB period, until the slot alignment, and the REB read
-  port stays with the search for that time.
-- The fixes of review findings B1, B2 and B4 (buffer ring) are specified, and no top-level
-  test covers them yet. A renumbering other than a step forward by less than 8,192 slots costs
+- A search runs for up to one more SSB period, until the slot alignment, and the REB read port
+  stays with the search for that time.
+- The search's slot-counter load at its final grid restart cannot be refused, and pushes are
+  accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
+  a provisional slot number can be dispatched and still be in flight at the restart. Its ring
+  half is then written by a slot of the new numbering, which is reported as an overrun only
+  when the two slot numbers differ.
+- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
+  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
+  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
+  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
+  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
+  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
+  block back by the known back-off or correlate neighbouring DMRS differentially.
+- Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
+  pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
+  window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
+  error, 132 Hz rms on the fading channel); the timing carries the 4D-sample quantization of
+  the decimated correlator; acquisition takes the first beam of a burst, not the strongest.
+- A search started while ``TRK_CTRL.FLL_EN`` is set can meet a pending FLL load, and the
+  ingress then ignores the search-start load. Firmware must clear ``FLL_EN`` two symbols before
+  a search. Nothing enforces it.
+- The DLL at 20 Hz pulls in slowly and overshoots. In ``make model-track`` (DDDSU, so the loop
+  updates on three slots of five) its DMRS timing error went from +37.8 samples to zero in
+  about 40 slots, overshot to -31.8 samples at slot 130 and was still -7.2 samples at slot
+  260. The residual CFO met its target all the same, but no figure of the data path (EVM,
+  SINR) has been measured while the window moves this way.
+- The DMRS timing error is unambiguous only for a channel's centre of gravity within N / 8
+  samples (type 1) or N / 12 samples (type 2) of the centre of the slot's Wiener window,
+  because the lag phase wraps at half a turn. At FFT 512 with sets 0 to 3 and type 2 that is
+  -22 to 63 samples after the end of the cyclic prefix. A later delay is read as an early one
+  and the DLL moves the window the wrong way.
+- The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
+  slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
+  14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
+- The CP-correlation threshold compares the correlation with the energy of the correlated
+  samples (the last N/16 samples of the cyclic prefix and their partners), not with the energy
+  of the whole symbol.
+- A renumbering other than a step forward by less than 8,192 slots over clean ring halves costs
   the two slots after it, whose descriptors are retired ``LATE``.
-- Review findings S1 to S5 (search) of :doc:`design_review` are serious and open: a
-  confirmation that cuts SSB symbol 5, false acquisitions on power steps, the 7 kHz ambiguity of
-  the fractional CFO, an SSB off the carrier grid, and provisional slot numbers after a search.
-  The minor findings S7 to S14 are open too.
-- A renumbering costs the two slots after it, whose descriptors are retired ``LATE``.
 - The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
   sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
   slot's descriptors stay in flight past the dispatch of the slot two later, so the third
@@ -190,48 +186,13 @@ Weaknesses
 - The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
   small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
   been measured.
-- The search's slot-counter load at its final grid restart cannot be refused, and pushes are
-  accepted between ``FOUND`` and that restart (review finding S5). A descriptor pushed then for
-  a provisional slot number can be dispatched and still be in flight at the restart. Its ring
-  half is then written by a slot of the new numbering, which is reported as an overrun only
-  when the two slot numbers differ.
 - A symbol whose stream to the FFT has begun is sent in full after a disable, so the FFT is
   busy for up to 2N cycles plus its own latency after ``ENABLE`` falls. ``CARRIER`` is not
   locked then when no descriptor is queued or in flight, but the FFT page requires its size
   to stay stable while a beat is in flight, and the framer reloads its size while disabled.
   A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
-- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
-  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
-  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
-  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
-  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
-  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
-  block back by the known back-off or correlate neighbouring DMRS differentially.
-- The DMRS timing error of ``pxo_trk`` uses the lag correlation of ``pxo_chest``, which that
-  page takes before its derotation, while the tracking page assumes the derotated values. Taken
-  as written, e_T exceeds the channel's delay by ``BACKOFF`` plus the centre of the Wiener
-  window (36.7 samples at FFT 512 with ``BACKOFF`` 16, about 182 at FFT 4,096), more than
-  ``TRK_DLL_TARGET`` can take back at FFT 4,096, so the DLL moves the window out of the cyclic
-  prefix. The statistics' ``timing_error`` carries the same offset. This is an open question
-  of the two pages (see :doc:`verification`).
-- The ``residual_cfo`` of the records comes from the phase between two DMRS occasions of one
-  slot. At 10 dB with 100 Hz Doppler it scattered by 147.6 Hz rms around a true residual of
-  14.9 Hz rms in the bit-true model, mostly from the fading between the occasions.
-- A search started while ``TRK_CTRL.FLL_EN`` is set can meet a pending FLL load, and the
-  ingress then ignores the search-start load. Firmware must clear ``FLL_EN`` two symbols before
-  a search. Nothing enforces it.
-- The CP-correlation threshold compares the correlation with the energy of the correlated
-  samples (the last N/16 samples of the cyclic prefix and their partners), not with the energy
-  of the whole symbol.
-
-- Review findings B1, B2 and B4 (buffer ring) and S1 to S5 (search) of :doc:`design_review`
-  are serious and open: a slot-number write while slots run, a claim in the cycle after a done
-  record, a disable with slots in flight, a confirmation that cuts SSB symbol 5, false
-  acquisitions on power steps, the 7 kHz ambiguity of the fractional CFO, an SSB off the
-  carrier grid, and provisional slot numbers after a search. The minor findings B6 to B8 and
-  S7 to S14 are open too.
-  complete in the FFT. ``top_disable_inflight`` disables at symbol starts, where its checker
-  reported nothing.
+  ``top_irq`` passes with a disable at an arbitrary cycle, but its waveform was not inspected
+  to confirm that a stream was carried over the disable.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
@@ -261,23 +222,21 @@ Weaknesses
   one descriptor late, and the second descriptor of a slot takes the set measured on the first.
   Small allocations rarely get the narrow window: type 1 needs about 53 RB and type 2 about
   36 RB before the lag correlation can pass its threshold. The reset thresholds were fitted to
-  four model cases.
+  four model cases. No case covers the narrow-window side of the rule for a later descriptor.
 - In INTERP the drift rotation of ``pxo_eq`` is taken relative to occasion g of each group,
   while the channel is interpolated towards occasion g + 1. No case combines INTERP with
-  ``DRIFT``.
+  drift.
 - The measured post-equalization SINR falls well below the reported one at high SNR, in the
   twin as in the bit-true model (``make test-model_back_sinr``).
 - The resource-element buffer holds two slots (224 macros of 2,048 x 39, 17.9 Mbit), twice the
   one slot that the requirements' size and the plan give, because the lifetime budget of two or
   three PDSCHs per slot needs 27 symbol positions.
-- Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
-  pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
-  window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
-  error); the timing carries the 4D-sample quantization of the decimated correlator; acquisition
-  takes the first beam of a burst, not the strongest.
 - PRG boundaries are aligned to ``ref_rb``, which is only approximate for a SIB1 allocation.
 - ``make formal-ctl-prove`` needed up to 586 s on a loaded machine, close to the 900 s
   time-out of its run.
+- ``top_claim_after_done`` places its claims around a done record by a sweep of the push time,
+  and it was not run against the design before the claim rule changed, so it is not shown to
+  catch the original fault. ``reb_own_unit`` fails on the old claim rule.
 
 Failing tests
 -------------
@@ -290,11 +249,3 @@ Failing tests
   above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
   before that one and pass.
-- ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3`` differ from the model at
-  a channel set of a later in-flight entry (``chest_mmse`` lines 577, 577 and 3,673), where the
-  coefficient set of the automatic choice differs. The model's reset value of ``SEL_SNR_THR``
-  is 0x00101721 (thresholds 33, 23 and 16), while the interface and the channel-estimation
-  page give 0x000E141D (29, 20 and 14), which the design uses. With m = 21, 22 and 29 the two
-  pick different sets. Cases made with the page's value pass on the design, so the model's
-  reset value must change. The other end-to-end cases, ``top_e2e_pdsch2`` among them, match
-  the model on every LLR, record and interface line.

@@ -1510,8 +1510,8 @@ seed plus one.
      - 1
      - 1
      - 12001
-     - Tracking tests
-     - Waits for the unit
+     - ``trk_unit``, ``top_regs``
+     - Drawn, m029 and m030
    * - ``pxo_fram``
      - 2
      - 1
@@ -1571,8 +1571,11 @@ seed plus one.
 
 The FFT, MMSE and search shares are checked by their unit testbenches, the others by top-level
 tests. Each share was drawn with its seeds in one commit that adds the rows and names each
-row's test, before ``make mutants`` ran it. The share of ``pxo_trk`` waits for its loops, so 28
-of the 30 rows are drawn.
+row's test, before ``make mutants`` ran it. All 30 rows are drawn. The share of ``pxo_trk``
+was drawn once its loops passed ``trk_unit``. m029 is killed by ``trk_unit``. m030 changes
+the upper half of the ``TRK_DLL_TARGET`` read data, which ``trk_unit`` does not read back, and
+survived it, so its row names ``top_regs``, which checks the reset value of every register of
+the window.
 
 Running
 ~~~~~~~
