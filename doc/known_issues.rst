@@ -12,8 +12,9 @@ Features not built or not covered
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 5 to 13 ms at the real sample rate, several minutes per test in the default build,
   so they are outside ``make test``. Only ``top_search_meet`` (refusals, a rate error, a push
-  and window writes during a search, an abort by a disable) is in ``make test``. The results of
-  the last run of ``make top-search`` are given in :doc:`verification`.
+  and window writes during a search, an abort by a disable) is in ``make test``. All eight
+  passed in the last run of ``make top-search``, made before the last changes of the framer
+  and of the tracking DMRS path, which a search does not use.
 - The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
   each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
   processed burst within one slot of its last SSB window. It takes the burst processor to be

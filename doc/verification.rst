@@ -1350,7 +1350,10 @@ Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots af
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build). The others each simulate 5 to 13 ms, about 25 to 65 minutes of
 processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
-5 ms), so they run with ``make top-search`` and not in ``make test``.
+5 ms), so they run with ``make top-search`` and not in ``make test``. In the default build, four
+at a time on a loaded machine, they took 7 to 19 minutes each. All eight passed in the last run
+of ``make top-search``, made on the sources before the framer's rule for a disable inside a
+symbol and the DMRS timing fix of ``pxo_trk``, neither of which a search uses.
 
 These outcomes of the interface page are not checked, or only in part:
 
