@@ -1644,8 +1644,11 @@ were drawn and reach their lines. m019 survived ``top_e2e_pdsch2`` even with tha
 because no claim of that case meets a symbol already written, which is the only place where
 its fault acts. ``top_dispatch`` now pushes one descriptor after its first two symbols are
 written and checks ``IRQ_STATUS`` at its end, and it kills m019 (run of
-``dv/scripts/mutants run`` on that row alone). Two survivors are waived with the reasons in
-the table: m007 and m015.
+``dv/scripts/mutants run`` on that row alone). m029 and m030 were run the same way. Two
+survivors are waived with the reasons in the table: m007 and m015. Since these runs the
+interface of several units changed (the ring halves, the framer's disable rule, the search
+fixes and the tracking loops), and rows whose line moved are found again by their text;
+``make mutants`` in CI runs the whole table on the current sources.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1825,6 +1828,18 @@ the table: m007 and m015.
      - Reset value of the open-stream flag set to 1 (``pxo_eq_out``)
      - ``top_regs``
      - killed
+   * - m029
+     - ``pxo_trk``
+     - control
+     - The CORDIC steps run while idle and stop while running (``pxo_trk_angle``)
+     - ``trk_unit``
+     - killed
+   * - m030
+     - ``pxo_trk``
+     - datapath
+     - Bit 16 of the ``TRK_DLL_TARGET`` read data set (``pxo_trk_regs``)
+     - ``top_regs``
+     - killed (survived ``trk_unit``)
 
 Formal
 ------
