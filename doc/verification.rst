@@ -1500,7 +1500,7 @@ seed plus one.
      - 1
      - 10001
      - ``pss_unit``
-     - Drawn, m007 and m008
+     - Drawn, m007 and m008; m008's line is gone, replaced by m031
    * - ``pxo_sss``
      - 2
      - 1
@@ -1574,7 +1574,8 @@ seed plus one.
 
 The FFT, MMSE and search shares are checked by their unit testbenches, the others by top-level
 tests. Each share was drawn with its seeds in one commit that adds the rows and names each
-row's test, before ``make mutants`` ran it. All 30 rows are drawn. The share of ``pxo_trk``
+row's test, before ``make mutants`` ran it. All 30 rows are drawn, m031 in place of m008,
+whose line a later change of the detector removed (seed 10003, drawn on the current sources). The share of ``pxo_trk``
 was drawn once its loops passed ``trk_unit``. m029 is killed by ``trk_unit``. m030 changes
 the upper half of the ``TRK_DLL_TARGET`` read data, which ``trk_unit`` does not read back, and
 survived it, so its row names ``top_regs``, which checks the reset value of every register of
@@ -1707,7 +1708,8 @@ fixes and the tracking loops), and rows whose line moved are found again by thei
      - datapath
      - Fixed N_ID(2) compare inverted (``pxo_pss_det``)
      - ``pss_unit``
-     - killed
+     - killed before the detector's N_ID(2) rule was rewritten, which removed its line; the row
+       was removed and m031 drawn in its place
    * - m009
      - ``pxo_sss``
      - control
@@ -1840,6 +1842,12 @@ fixes and the tracking loops), and rows whose line moved are found again by thei
      - Bit 16 of the ``TRK_DLL_TARGET`` read data set (``pxo_trk_regs``)
      - ``top_regs``
      - killed (survived ``trk_unit``)
+   * - m031
+     - ``pxo_pss``
+     - datapath
+     - Rounding bias of the mixer subtracted instead of added (``pxo_pss_mix``)
+     - ``pss_unit``
+     - killed
 
 Formal
 ------
