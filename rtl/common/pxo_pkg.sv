@@ -671,4 +671,25 @@ package pxo_pkg;
     return group[OCC_W-1:0];
   endfunction
 
+  // Arctangent of 2^-step in 2^-16 turn, for the CORDICs of the search and the loops
+  function automatic logic [15:0] pxo_atan_step(input logic [3:0] step);
+    case (step)
+      4'd0: return 16'd8192;
+      4'd1: return 16'd4836;
+      4'd2: return 16'd2555;
+      4'd3: return 16'd1297;
+      4'd4: return 16'd651;
+      4'd5: return 16'd326;
+      4'd6: return 16'd163;
+      4'd7: return 16'd81;
+      4'd8: return 16'd41;
+      4'd9: return 16'd20;
+      4'd10: return 16'd10;
+      4'd11: return 16'd5;
+      4'd12: return 16'd3;
+      4'd13: return 16'd1;
+      default: return 16'd0;
+    endcase
+  endfunction
+
 endpackage

@@ -1,6 +1,7 @@
 // Fractional frequency offset of the search
 
 module pxo_sss_freq
+  import pxo_pkg::*;
   import pxo_sss_pkg::*;
 (
     input logic clk,
@@ -67,24 +68,7 @@ module pxo_sss_freq
   logic [        3:0] step_q;
   logic [ANGLE_W-1:0] atan_step;
 
-  always_comb begin
-    case (step_q)
-      4'd0: atan_step = 16'd8192;
-      4'd1: atan_step = 16'd4836;
-      4'd2: atan_step = 16'd2555;
-      4'd3: atan_step = 16'd1297;
-      4'd4: atan_step = 16'd651;
-      4'd5: atan_step = 16'd326;
-      4'd6: atan_step = 16'd163;
-      4'd7: atan_step = 16'd81;
-      4'd8: atan_step = 16'd41;
-      4'd9: atan_step = 16'd20;
-      4'd10: atan_step = 16'd10;
-      4'd11: atan_step = 16'd5;
-      4'd12: atan_step = 16'd3;
-      default: atan_step = 16'd1;
-    endcase
-  end
+  assign atan_step = pxo_atan_step(step_q);
 
   // Vectoring CORDIC, first on Z, then on V
   logic signed [CORDIC_W-1:0] cx_q;

@@ -1,6 +1,7 @@
 // Angle of a complex value, CORDIC in vectoring mode
 
 module pxo_trk_angle
+  import pxo_pkg::*;
   import pxo_trk_pkg::*;
 (
     input logic clk,
@@ -18,27 +19,6 @@ module pxo_trk_angle
 
   localparam int unsigned STEP_W = 4;
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(32768);
-
-  // Arctangent of 2^-i in 2^-16 turn
-  function automatic logic [ANGLE_W-1:0] atan_step(input logic [STEP_W-1:0] step);
-    case (step)
-      4'd0: atan_step = 16'd8192;
-      4'd1: atan_step = 16'd4836;
-      4'd2: atan_step = 16'd2555;
-      4'd3: atan_step = 16'd1297;
-      4'd4: atan_step = 16'd651;
-      4'd5: atan_step = 16'd326;
-      4'd6: atan_step = 16'd163;
-      4'd7: atan_step = 16'd81;
-      4'd8: atan_step = 16'd41;
-      4'd9: atan_step = 16'd20;
-      4'd10: atan_step = 16'd10;
-      4'd11: atan_step = 16'd5;
-      4'd12: atan_step = 16'd3;
-      4'd13: atan_step = 16'd1;
-      default: atan_step = 16'd0;
-    endcase
-  endfunction
 
   logic                       run_q;
   logic        [  STEP_W-1:0] step_q;
@@ -87,16 +67,20 @@ module pxo_trk_angle
         if (y_q >= 0) begin
           x_q <= x_q + y_shift;
           y_q <= y_q - x_shift;
-          z_q <= z_q + atan_step(step_q);
+          z_q <= z_q + pxo_atan_step(step_q);
         end else begin
           x_q <= x_q - y_shift;
           y_q <= y_q + x_shift;
-          z_q <= z_q - atan_step(step_q);
+          z_q <= z_q - pxo_atan_step(step_q);
         end
         if (last_step) begin
           run_q <= 1'b0;
-          done  <= 1'b1;
-          angle <= (y_q >= 0) ? $signed(z_q + atan_step(step_q)) : $signed(z_q - atan_step(step_q));
+          done <= 1'b1;
+          angle <= (y_q >= 0) ? $signed(
+              z_q + pxo_atan_step(step_q)
+          ) : $signed(
+              z_q - pxo_atan_step(step_q)
+          );
         end
       end
     end
