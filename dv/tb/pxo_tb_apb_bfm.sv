@@ -180,6 +180,30 @@ module pxo_tb_apb_bfm
     err = served_err;
   endtask
 
+  // Falling edges since time zero, for writes placed at a given edge
+  longint falls;
+
+  initial falls = 0;
+
+  always @(negedge clk) begin
+    falls = falls + 1;
+  end
+
+  // Start a write whose access phase is the cycle of falling edge target. Its setup phase is
+  // driven from the edge before, which must not have passed yet.
+  task automatic write_at(input longint target, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [31:0] data, output bit err);
+    logic [31:0] rdata;
+    if (falls >= target - 1) begin
+      $fatal(1, "FAIL apb: access for falling edge %0d asked for at edge %0d", target, falls);
+    end
+    while (falls < target - 1) begin
+      @(negedge clk);
+      #1ps;
+    end
+    issue(1'b1, addr, data, 4'hF, rdata, err);
+  endtask
+
   task automatic write_expect(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
                               input bit expect_err);
     logic [31:0] rdata;

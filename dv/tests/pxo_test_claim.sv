@@ -26,20 +26,6 @@ module pxo_test_claim
   int unsigned late_expected;
   int unsigned ok_expected;
 
-  // Start an access whose access phase is the cycle of falling edge target
-  task automatic write_at(input longint target, input logic [11:0] addr,
-                          input logic [31:0] data, output bit err);
-    logic [31:0] rdata;
-    if (edges >= target - 1) begin
-      tb.fail($sformatf("access for falling edge %0d asked for at edge %0d", target, edges));
-    end
-    while (edges < target - 1) begin
-      @(negedge tb.clk);
-      #1ps;
-    end
-    tb.apb.issue(1'b1, addr, data, 4'hF, rdata, err);
-  endtask
-
   // Falling edge of the first cycle after the first vector of slot k was accepted
   task automatic slot_edge(input int unsigned k, output longint first_edge);
     tb.wait_slot_point(k, 0, 1);
@@ -79,7 +65,7 @@ module pxo_test_claim
     tb.check_eq(queue_status[4:0], 0, "queue count before a timed push");
     seq = queue_status[31:16];
     tb.apb.read(REG_LATE_CNT, late_before);
-    write_at(start + offset, REG_DESC_PUSH, 32'h1, err);
+    tb.apb.write_at(start + offset, REG_DESC_PUSH, 32'h1, err);
     tb.check(!err, $sformatf("push at offset %0d refused", offset));
     tb.fw.pushes++;
     tb.run_cycles(4);

@@ -28,20 +28,6 @@ module pxo_test_lock_meet
   int unsigned tag;
   longint      latency;
 
-  // Start an access whose access phase is the cycle of falling edge target
-  task automatic write_at(input longint target, input logic [11:0] addr,
-                          input logic [31:0] data, output bit err);
-    logic [31:0] rdata;
-    if (edges >= target - 1) begin
-      tb.fail($sformatf("access for falling edge %0d asked for at edge %0d", target, edges));
-    end
-    while (edges < target - 1) begin
-      @(negedge tb.clk);
-      #1ps;
-    end
-    tb.apb.issue(1'b1, addr, data, 4'hF, rdata, err);
-  endtask
-
   task automatic release_at(input longint target);
     while (edges < target) begin
       @(negedge tb.clk);
@@ -88,7 +74,7 @@ module pxo_test_lock_meet
     fork
       release_at(release_edge);
       if (do_write) begin
-        write_at(release_edge + offset, addr, data, err);
+        tb.apb.write_at(release_edge + offset, addr, data, err);
       end
     join
     tb.run_cycles(200);

@@ -23,21 +23,6 @@ module pxo_test_meet
 `endif
   end
 
-  // Start an access whose access phase is the cycle seen at falling edge target. The APB
-  // model drives its setup phase from the falling edge it is called at.
-  task automatic write_at(input longint target, input logic [11:0] addr,
-                          input logic [31:0] data, output bit err);
-    logic [31:0] rdata;
-    if (edges >= target - 1) begin
-      tb.fail($sformatf("access for falling edge %0d asked for at edge %0d", target, edges));
-    end
-    while (edges < target - 1) begin
-      @(negedge tb.clk);
-      #1ps;
-    end
-    tb.apb.issue(1'b1, addr, data, 4'hF, rdata, err);
-  endtask
-
   task automatic expect_slot(input int unsigned slot, input string when);
     int unsigned current;
     tb.fw.current_slot(current);
@@ -56,7 +41,7 @@ module pxo_test_meet
 
     // Same cycle: the slot takes the old number, the written one is for the slot after
     target = first + 2 * SLOT_CLOCKS;
-    write_at(target, REG_ABS_SLOT, 32'd500, err);
+    tb.apb.write_at(target, REG_ABS_SLOT, 32'd500, err);
     tb.check(!err, "ABS_SLOT write refused");
     tb.run_cycles(50);
     tb.check_eq(starts[2], target, "falling edge of the third slot start");
@@ -66,7 +51,7 @@ module pxo_test_meet
 
     // One cycle before: the starting slot takes the written number
     target = first + 4 * SLOT_CLOCKS;
-    write_at(target - 1, REG_ABS_SLOT, 32'd700, err);
+    tb.apb.write_at(target - 1, REG_ABS_SLOT, 32'd700, err);
     tb.run_cycles(50);
     tb.check_eq(starts[4], target, "falling edge of the fifth slot start");
     expect_slot(700, "for the slot that started the cycle after the write");
