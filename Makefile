@@ -85,6 +85,21 @@ test-$(1): $(VENV_STAMP) | $(RESULTS)
 	@dv/scripts/run_test $(1) $(TEST_TIMEOUT) $(RESULTS) -- $(PYTHON) $(2) $(3)
 endef
 
+# Make a case directory with a generator script, for a test that replays it: test name,
+# script, case type, seed, the sources the case depends on
+define pxo_case_dir
+$(BUILD)/$(1)/case/.made: $(5) $(VENV_STAMP) | $(RESULTS)
+	@echo "case $(1): $(3) seed $(4)"
+	@rm -rf $(BUILD)/$(1)/case
+	@mkdir -p $(BUILD)/$(1)
+	@$(PYTHON) $(2) $(3) --seed $(4) --out $(BUILD)/$(1)/case 2>&1 \
+	  | tee $(BUILD)/$(1)/make_case.log \
+	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
+	       cp $(BUILD)/$(1)/make_case.log $(RESULTS)/$(1).log; exit 1; }
+	@touch $$@
+test-$(1): $(BUILD)/$(1)/case/.made
+endef
+
 include $(sort $(wildcard dv/mk/*.mk))
 
 .PHONY: all lint test elab venv mutants pnr clean help

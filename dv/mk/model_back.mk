@@ -34,31 +34,13 @@ model-sinr: test-model_back_sinr_full
 # Make an end-to-end case directory from a seed, then replay it on pxo_top: test name,
 # case type, seed. Cases are registered in top_back.mk, read after top.mk.
 define pxo_back_case
-$(BUILD)/$(1)/case/.made: $(MODEL_BACK_SRC) $(VENV_STAMP) | $(RESULTS)
-	@echo "case $(1): $(2) seed $(3)"
-	@rm -rf $(BUILD)/$(1)/case
-	@mkdir -p $(BUILD)/$(1)
-	@$(PYTHON) dv/model/back_cases.py $(2) --seed $(3) --out $(BUILD)/$(1)/case 2>&1 \
-	  | tee $(BUILD)/$(1)/make_case.log \
-	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
-	       cp $(BUILD)/$(1)/make_case.log $(RESULTS)/$(1).log; exit 1; }
-	@touch $$@
+$(call pxo_case_dir,$(1),dv/model/back_cases.py,$(2),$(3),$(MODEL_BACK_SRC))
 $(call pxo_top_case,$(1),$(3),$(BUILD)/$(1)/case)
-test-$(1): $(BUILD)/$(1)/case/.made
 endef
 
 # Make a full-load case and replay it on pxo_top without the interface dumps, which would
 # cost more than the run: test name, case type, seed, wall-clock limit in seconds
 define pxo_load_case
-$(BUILD)/$(1)/case/.made: $(MODEL_BACK_SRC) $(VENV_STAMP) | $(RESULTS)
-	@echo "case $(1): $(2) seed $(3)"
-	@rm -rf $(BUILD)/$(1)/case
-	@mkdir -p $(BUILD)/$(1)
-	@$(PYTHON) dv/model/back_cases.py $(2) --seed $(3) --out $(BUILD)/$(1)/case 2>&1 \
-	  | tee $(BUILD)/$(1)/make_case.log \
-	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
-	       cp $(BUILD)/$(1)/make_case.log $(RESULTS)/$(1).log; exit 1; }
-	@touch $$@
+$(call pxo_case_dir,$(1),dv/model/back_cases.py,$(2),$(3),$(MODEL_BACK_SRC))
 $(call pxo_top_test,$(1),$(3),+test=top_case +name=$(1) +case=$(BUILD)/$(1)/case,$(4))
-test-$(1): $(BUILD)/$(1)/case/.made
 endef

@@ -5,17 +5,8 @@ SEARCH_TIMEOUT := 7200
 
 # Make a search case directory and replay it: test name, case type, seed, extra plusargs
 define pxo_search_case
-$(BUILD)/$(1)/case/.made: $(SEARCH_CASE_SRC) $(VENV_STAMP) | $(RESULTS)
-	@echo "case $(1): $(2) seed $(3)"
-	@rm -rf $(BUILD)/$(1)/case
-	@mkdir -p $(BUILD)/$(1)
-	@$(PYTHON) $(MODEL_DIR)/search_case.py $(2) --seed $(3) --out $(BUILD)/$(1)/case 2>&1 \
-	  | tee $(BUILD)/$(1)/search_case.log \
-	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
-	       cp $(BUILD)/$(1)/search_case.log $(RESULTS)/$(1).log; exit 1; }
-	@touch $$@
+$(call pxo_case_dir,$(1),$(MODEL_DIR)/search_case.py,$(2),$(3),$(SEARCH_CASE_SRC))
 $(call pxo_top_test,$(1),$(3),+test=top_search +name=$(1) +case=$(BUILD)/$(1)/case $(4),$(SEARCH_TIMEOUT))
-test-$(1): $(BUILD)/$(1)/case/.made
 endef
 
 # Requests that meet a search, in make test

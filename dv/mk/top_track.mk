@@ -4,17 +4,8 @@ TRACK_CASE_SRC := $(wildcard dv/model/pxo_model/*.py) dv/model/track_cases.py dv
 
 # Make a tracked case directory and replay it on pxo_top: test name, case type, seed
 define pxo_track_case
-$(BUILD)/$(1)/case/.made: $(TRACK_CASE_SRC) $(VENV_STAMP) | $(RESULTS)
-	@echo "case $(1): $(2) seed $(3)"
-	@rm -rf $(BUILD)/$(1)/case
-	@mkdir -p $(BUILD)/$(1)
-	@$(PYTHON) dv/model/track_cases.py $(2) --seed $(3) --out $(BUILD)/$(1)/case 2>&1 \
-	  | tee $(BUILD)/$(1)/make_case.log \
-	  || { echo FAIL > $(RESULTS)/$(1).status; echo "case generation failed" > $(RESULTS)/$(1).reason; \
-	       cp $(BUILD)/$(1)/make_case.log $(RESULTS)/$(1).log; exit 1; }
-	@touch $$@
+$(call pxo_case_dir,$(1),dv/model/track_cases.py,$(2),$(3),$(TRACK_CASE_SRC))
 $(call pxo_top_case,$(1),$(3),$(BUILD)/$(1)/case)
-test-$(1): $(BUILD)/$(1)/case/.made
 endef
 
 # Six slots with a walking carrier and 10 ppm, and eight slots of a TDD pattern with uplink
