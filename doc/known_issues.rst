@@ -86,8 +86,11 @@ Missed targets and unmeasured figures
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
   DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
-  LLR port. About 256 us is expected, and ``make load-interp`` reports the figure, but it was
-  not run on the RTL with INTERP, so the INTERP figure is not measured.
+  LLR port. ``make load-interp`` (40 slots of the full HOLD load of ``top_load`` with every
+  descriptor in INTERP, sink stalling 30%) measured 302.76 us (111,596 clocks) worst, at slot
+  107, with every slot between 267 and 303 us, no RE lost and every LLR checksum and record
+  matching the model. The interface page's estimate of about 256 us was not met, and the
+  difference has not been analysed.
 - Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` meets setup before placement on
   ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and ``pxo_reb``, with
   +64.8 ps on ``pxo_ingress`` the least. On the current sources ``make synth-pxo_pss`` meets

@@ -102,6 +102,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
+| Same load in INTERP, DMRS at 2 and 11 | no target (the 60 us target is for HOLD; the interface page gives a lower bound of 210 us) | 302.76 us (111,596 clocks) worst, no RE lost, every LLR checksum and record exact | `make load-interp` |
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN, 95.5% on 300 ns rms with 100 Hz Doppler (missed, every miss a search without an acquisition), model and twin alike | `make model-search` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
@@ -149,5 +150,4 @@ slots, and so do the tracked cases `top_e2e_track` and `top_e2e_track_tdd` (a wa
 10 ppm, FLL loads and holds, DLL slips, the loop's drift and a TDD pattern), which run in
 `make test` too. The whole-search tests of `make top-search` compare every search register, the
 time of `SEARCH_DONE` and the slot numbers after the alignment with the search model, and run
-outside `make test` for their length. The INTERP latency and the timing of the whole design
-have not been measured. The known-issues list gives the reasons.
+outside `make test` for their length. The timing of the whole design has not been measured. The known-issues list gives the reasons.
