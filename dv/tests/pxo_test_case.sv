@@ -341,6 +341,26 @@ module pxo_test_case
         "soft_reset": begin
           tb.fw.pxo_soft_reset();
         end
+        "write": begin
+          logic [31:0] addr;
+          if ($sscanf(line, "%s %h %h", word, addr, h) != 3) bad_line(line);
+          tb.apb.write(APB_ADDR_W'(addr), h);
+        end
+        "read": begin
+          logic [31:0] addr;
+          logic [31:0] mask;
+          if ($sscanf(line, "%s %h %h %h", word, addr, h, mask) != 4) bad_line(line);
+          tb.apb.read_check(APB_ADDR_W'(addr), h, mask, {"register read of ", line});
+        end
+        "hard_reset": begin
+          // Take the records written so far against the old ring index, then reset
+          tb.sb.check_records(tb.fw.ring_base, tb.fw.ring_size);
+          tb.ant.stop();
+          tb.clk_rst.pulse(CLK_PERIOD_PS / 3, 6);
+          tb.wait_reset_done();
+          tb.sb.ring_restart();
+          tb.fw.staged_valid = 1'b0;
+        end
         "end": begin
           tb.dog.arm(64'd4 * slot_samples(tb.fw.fft_code) * tb.ant.pace, "the waveform to end");
           while (!tb.ant.finished()) begin
