@@ -130,6 +130,9 @@ COMMANDS = {
     "slip": "s",
     "track": "hhhhhhhh",
     "soft_reset": "",
+    "hard_reset": "",
+    "write": "hh",
+    "read": "hhh",
     "end": "",
 }
 
@@ -364,7 +367,7 @@ def front_setup(scenario, margin=64):
                                                  abs_slot_writes=[(-1, abs_slot)], margin=margin),
                                  start_line=start)
             segments.append(current)
-        elif command == "soft_reset":
+        elif command in ("soft_reset", "hard_reset"):
             if current is not None:
                 current.end_vector = max(vector, 0)
                 next_line = current.start_line + current.end_vector

@@ -15,6 +15,24 @@ CORDIC_A = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 MASK44 = (1 << 44) - 1
 Q_HZ = 28029.197
 
+# Offsets of the tracking window
+REG_TRK_CTRL = 0x1C0
+REG_TRK_FLL_GAIN = 0x1C4
+REG_TRK_DLL_GAIN = 0x1C8
+REG_TRK_CP_THR = 0x1CC
+REG_TRK_DL_SLOTS = 0x1D0
+REG_TRK_DL_SPECIAL = 0x1D4
+REG_TRK_DL_SYMS = 0x1D8
+REG_TRK_DLL_TARGET = 0x1DC
+REG_TRK_STATUS = 0x1E0
+REG_TRK_NCO = 0x1E4
+REG_TRK_TAU = 0x1E8
+REG_TRK_RATE = 0x1EC
+
+# A register write must lie this many vectors from every span start, so that it falls
+# between two span reports and the loop updates that follow them, whatever the latency
+WRITE_MARGIN = 64
+
 
 def q_table(distance):
     """Q[D] = round(28,029.197 / D)."""
@@ -46,6 +64,26 @@ class TrkRegs:
                    kp_f=gain(6.2350222 * fll_bw_hz), ki_f=gain(1.2148594 * fll_bw_hz ** 2),
                    kp_t=gain(87.381333 * dll_bw_hz), ki_t=gain(17.043521 * dll_bw_hz ** 2),
                    **fields)
+
+    def write(self, addr, value):
+        """Take a write of the tracking window that is not TRK_CTRL."""
+        value &= 0xFFFFFFFF
+        if addr == REG_TRK_FLL_GAIN:
+            self.kp_f, self.ki_f = value & 0xFFFF, value >> 16
+        elif addr == REG_TRK_DLL_GAIN:
+            self.kp_t, self.ki_t = value & 0xFFFF, value >> 16
+        elif addr == REG_TRK_CP_THR:
+            self.cp_thr = value & 0xFF
+        elif addr == REG_TRK_DL_SLOTS:
+            self.dl_slots = value & 0xFFFFF
+        elif addr == REG_TRK_DL_SPECIAL:
+            self.dl_special = value & 0xFFFFF
+        elif addr == REG_TRK_DL_SYMS:
+            self.dl_syms = value & 0x3FFF
+        elif addr == REG_TRK_DLL_TARGET:
+            self.dll_target = value & 0xFFFF
+        else:
+            raise ValueError("no writable tracking register at 0x%03x" % addr)
 
     def downlink(self, abs_slot, sym):
         j = abs_slot % 20
@@ -173,8 +211,9 @@ class TrkModel:
     desc_of(abs_slot) gives the descriptor that is demodulated in a slot, or None.
     """
 
-    def __init__(self, regs, n_fft, backoff, nco_freq, desc_of, chest_reg=0x8):
+    def __init__(self, regs, n_fft, backoff, nco_freq, desc_of, chest_reg=0x8, writes=()):
         self.regs = regs
+        self.writes = sorted(writes, key=lambda item: item[0])
         self.n_fft = n_fft
         self.log2n = n_fft.bit_length() - 1
         self.backoff = backoff
@@ -196,8 +235,49 @@ class TrkModel:
         self.stats = dict(residual_cfo=0, timing_error=0)
         self.late = 0
         self.fll_updates = 0
+        self.nco = 0
         self.log = []
         self.loads = []
+
+    # Register writes, each (vector, offset, value)
+    def take_writes(self, start):
+        """Apply the writes made before the report of the span that starts at ``start``."""
+        while self.writes and self.writes[0][0] < start:
+            vector, addr, value = self.writes.pop(0)
+            if start - vector < WRITE_MARGIN:
+                raise ValueError("write of 0x%03x at vector %d is %d vectors before the span at %d"
+                                 % (addr, vector, start - vector, start))
+            self.write(addr, value)
+        if self.writes and self.writes[0][0] - start < WRITE_MARGIN:
+            raise ValueError("write of 0x%03x at vector %d is %d vectors after the span at %d"
+                             % (self.writes[0][1], self.writes[0][0], self.writes[0][0] - start,
+                                start))
+
+    def write(self, addr, value):
+        regs = self.regs
+        if addr != REG_TRK_CTRL:
+            regs.write(addr, value)
+            return
+        fll_en, dll_en = value & 1, value >> 1 & 1
+
+        # Setting an enable restarts its loop from the word in force and zero timing
+        if fll_en and not regs.fll_en:
+            self.start_fll()
+        if dll_en and not regs.dll_en:
+            self.tau = 0
+            self.r_t = 0
+            self.decision = 0
+        regs.fll_en, regs.dll_en = fll_en, dll_en
+
+    def start_fll(self):
+        self.r = 0
+        self.f &= ~0xFFF
+
+    def registers(self):
+        """TRK_STATUS, TRK_NCO, TRK_TAU and TRK_RATE as the loop state gives them."""
+        return {REG_TRK_STATUS: (self.late & 0xFFFF) | (self.fll_updates & 0xFFFF) << 16,
+                REG_TRK_NCO: self.nco & 0xFFFFFFFF, REG_TRK_TAU: int(self.tau) & 0xFFFFFFFF,
+                REG_TRK_RATE: int(self.r_t) & 0xFFFFFFFF}
 
     # Framer side
     def slip_for(self, pos, sym):
@@ -208,6 +288,10 @@ class TrkModel:
         loads = []
         regs = self.regs
         n_fft = self.n_fft
+        self.take_writes(entry["start"])
+
+        # State that pxo_ctl samples when a slot starts
+        dispatch = dict(stats=self.reported(), drift=self.drift()) if entry["sym"] == 0 else None
 
         # Frequency loop on the previous span's measurement
         previous, self.measure = self.measure, None
@@ -221,6 +305,7 @@ class TrkModel:
                 at = entry["start"] + entry["span"]
                 loads.append((at, self.f >> 12))
                 self.loads.append((at, self.f >> 12, len(self.log)))
+                self.nco = self.f >> 12
                 self.own = True
                 self.fll_updates = (self.fll_updates + 1) & 0xFFFF
 
@@ -263,7 +348,8 @@ class TrkModel:
         self.log.append(dict(start=entry["start"], sym=entry["sym"], abs_slot=entry["abs_slot"],
                              tau=self.tau, rate=self.r_t, word=self.f >> 12, slip=entry["slip"],
                              applied=applied, decided=decided, stats=self.reported(),
-                             drift=self.drift()))
+                             drift=self.drift(), dispatch=dispatch, request=self.request,
+                             fll_en=regs.fll_en, dll_en=regs.dll_en, registers=self.registers()))
         return loads
 
     def drift(self):
@@ -333,8 +419,8 @@ class TrkTwin(TrkModel):
     """Double-precision twin: exact angles, real-valued loop state and NCO frequency in
     turns per vector, the same update points, gains, slips and masks."""
 
-    def __init__(self, regs, n_fft, backoff, nco_freq, desc_of, chest_reg=0x8):
-        super().__init__(regs, n_fft, backoff, nco_freq, desc_of, chest_reg)
+    def __init__(self, regs, n_fft, backoff, nco_freq, desc_of, chest_reg=0x8, writes=()):
+        super().__init__(regs, n_fft, backoff, nco_freq, desc_of, chest_reg, writes)
         word = int(nco_freq) & 0xFFFFFFFF
         self.f = (word - (1 << 32) if word >> 31 else word) / 2 ** 32
         self.r = 0.0
@@ -342,10 +428,14 @@ class TrkTwin(TrkModel):
         self.r_t = 0.0
         self.narrow = False
 
+    def start_fll(self):
+        self.r = 0.0
+
     def on_span(self, entry, buffer):
         loads = []
         regs = self.regs
         n_fft = self.n_fft
+        self.take_writes(entry["start"])
         previous, self.measure = self.measure, None
         if regs.fll_en and previous is not None and regs.downlink(previous["abs_slot"], previous["sym"]):
             p, energy = previous["sums"]

@@ -11,7 +11,9 @@ from pxo_model.common import nco_word, sample_rate
 from pxo_model.front import run_front, run_front_double
 from pxo_model.ingress import IngressConfig
 from pxo_model.track import Lane, TrackSetup, run_lanes
-from pxo_model.trk import TrkModel, TrkRegs, TrkTwin, cordic_angle, q_table
+from pxo_model.trk import (REG_TRK_CTRL, REG_TRK_DLL_GAIN, REG_TRK_FLL_GAIN, REG_TRK_NCO,
+                           REG_TRK_RATE, REG_TRK_STATUS, REG_TRK_TAU, WRITE_MARGIN, TrkModel,
+                           TrkRegs, TrkTwin, cordic_angle, q_table)
 from pxo_model.wavegen import Channel, WaveConfig, WaveStream, generate
 
 N_FFT = 512
@@ -191,12 +193,61 @@ def check_dll(t):
     print("dll: estimates of slot m act at symbol 13 of slot m + 1, statistics and drift follow")
 
 
+def check_writes(t):
+    # Enables, gains and the register view of the loop state, on a model without spans
+    regs = TrkRegs.from_bandwidths(0.0, 0.0)
+    trk = TrkModel(regs, N_FFT, 16, 0x12345, lambda slot: None)
+    t.check(trk.registers() == {REG_TRK_STATUS: 0, REG_TRK_NCO: 0, REG_TRK_TAU: 0, REG_TRK_RATE: 0},
+            "loop registers not zero at enable")
+    trk.f, trk.r, trk.tau, trk.r_t, trk.decision, trk.request = 0x54321ABC, -77, 5 << 20, -9, 1, -1
+    trk.write(REG_TRK_CTRL, 1)
+    t.check(trk.f == 0x54321000 and trk.r == 0, "setting FLL_EN leaves F %x and R %d" % (trk.f, trk.r))
+    t.check((trk.tau, trk.r_t, trk.decision) == (5 << 20, -9, 1), "setting FLL_EN moved the DLL")
+    trk.write(REG_TRK_CTRL, 3)
+    t.check((trk.tau, trk.r_t, trk.decision, trk.request) == (0, 0, 0, -1),
+            "setting DLL_EN leaves tau %d, rate %d, decision %d, request %d"
+            % (trk.tau, trk.r_t, trk.decision, trk.request))
+    trk.f, trk.r, trk.tau, trk.r_t = 0x54321ABC, 5, -3, 4
+    trk.write(REG_TRK_CTRL, 3)
+    t.check((trk.f, trk.r, trk.tau, trk.r_t) == (0x54321ABC, 5, -3, 4),
+            "a write that finds the enables set restarted a loop")
+    trk.write(REG_TRK_CTRL, 0)
+    t.check((trk.f, trk.r, trk.tau, trk.r_t, trk.request) == (0x54321ABC, 5, -3, 4, -1),
+            "clearing the enables changed the loop state")
+    t.check(trk.reported() == dict(residual_cfo=0, timing_error=0) and trk.drift() == 0,
+            "statistics or drift not zero with both enables clear")
+    trk.write(REG_TRK_FLL_GAIN, 0xABCD1234)
+    trk.write(REG_TRK_DLL_GAIN, 0x00070008)
+    t.check((regs.kp_f, regs.ki_f, regs.kp_t, regs.ki_t) == (0x1234, 0xABCD, 8, 7), "gain fields")
+    t.check(trk.registers()[REG_TRK_TAU] == 0xFFFFFFFD, "TRK_TAU of a negative tau")
+
+    # A write takes effect at the first report after it and keeps 64 vectors from a report
+    trk = TrkModel(TrkRegs(), N_FFT, 16, 0, lambda slot: None,
+                   writes=[(1000, REG_TRK_CTRL, 2), (2000, REG_TRK_DLL_GAIN, 5)])
+    trk.take_writes(900)
+    t.check(trk.regs.dll_en == 0, "write applied before its vector")
+    trk.take_writes(1000 + WRITE_MARGIN)
+    t.check(trk.regs.dll_en == 1 and trk.regs.kp_t == 0, "write not applied at the next report")
+    for start in (2000 - WRITE_MARGIN + 1, 2000 + WRITE_MARGIN - 1):
+        late = TrkModel(TrkRegs(), N_FFT, 16, 0, lambda slot: None,
+                        writes=[(2000, REG_TRK_DLL_GAIN, 5)])
+        try:
+            late.take_writes(start)
+            if start > 2000:
+                late.take_writes(start + 600)
+            t.check(False, "write %d vectors from a report taken" % (start - 2000))
+        except ValueError:
+            t.check(True, "")
+    print("writes: enables restart and hold the loops, gains apply, 64-vector margin enforced")
+
+
 def main():
     t = Checks("model_track")
     check_angle(t)
     check_open_lanes(t)
     check_fll(t)
     check_dll(t)
+    check_writes(t)
     t.done()
 
 
