@@ -15,6 +15,17 @@ TOP_TRACK := top_e2e_track top_e2e_track_tdd
 $(eval $(call pxo_track_case,top_e2e_track,e2e_track,431))
 $(eval $(call pxo_track_case,top_e2e_track_tdd,e2e_track_tdd,432))
 
+# Register writes while the loops run, a slip in a DMRS symbol, and a soft and a hard reset
+# in mid-tracking followed by a second enable, each at FFT 512, in make test
+TOP_TRACK += top_e2e_track_enable top_e2e_track_disable top_e2e_track_bw \
+  top_e2e_track_dmrs_slip top_e2e_track_soft_reset top_e2e_track_hard_reset
+$(eval $(call pxo_track_case,top_e2e_track_enable,e2e_track_enable,441))
+$(eval $(call pxo_track_case,top_e2e_track_disable,e2e_track_disable,442))
+$(eval $(call pxo_track_case,top_e2e_track_bw,e2e_track_bw,443))
+$(eval $(call pxo_track_case,top_e2e_track_dmrs_slip,e2e_track_dmrs_slip,444))
+$(eval $(call pxo_track_case,top_e2e_track_soft_reset,e2e_track_soft_reset,445))
+$(eval $(call pxo_track_case,top_e2e_track_hard_reset,e2e_track_hard_reset,446))
+
 .PHONY: case-track top-track
 case-track: $(foreach t,$(TOP_TRACK),$(BUILD)/$(t)/case/.made)
 top-track: $(addprefix test-,$(TOP_TRACK))
