@@ -26,6 +26,14 @@ $(eval $(call pxo_track_case,top_e2e_track_dmrs_slip,e2e_track_dmrs_slip,444))
 $(eval $(call pxo_track_case,top_e2e_track_soft_reset,e2e_track_soft_reset,445))
 $(eval $(call pxo_track_case,top_e2e_track_hard_reset,e2e_track_hard_reset,446))
 
+# A cell exactly half a subcarrier (15 kHz) off, found by a search at the real sample rate and
+# then tracked, with the LLRs' hard decisions against the sent bits. It simulates about 11 ms,
+# most of it at the real rate, so it runs only in make top-track.
+TOP_TRACK_LONG := top_track_half
+$(eval $(call pxo_case_dir,top_track_half,dv/model/track_half.py,half_sc,451,$(TRACK_CASE_SRC) dv/model/track_half.py dv/model/tests/search_wave.py))
+$(eval $(call pxo_top_test,top_track_half,451,+test=top_track_half +case=$(BUILD)/top_track_half/case,7200))
+TESTS := $(filter-out $(TOP_TRACK_LONG),$(TESTS))
+
 .PHONY: case-track top-track
-case-track: $(foreach t,$(TOP_TRACK),$(BUILD)/$(t)/case/.made)
-top-track: $(addprefix test-,$(TOP_TRACK))
+case-track: $(foreach t,$(TOP_TRACK) $(TOP_TRACK_LONG),$(BUILD)/$(t)/case/.made)
+top-track: $(addprefix test-,$(TOP_TRACK) $(TOP_TRACK_LONG))

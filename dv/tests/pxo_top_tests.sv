@@ -26,5 +26,6 @@ module pxo_top_tests;
   pxo_test_case test_case ();
   pxo_test_search test_search ();
   pxo_test_search_meet test_search_meet ();
+  pxo_test_track_half test_track_half ();
 
 endmodule

@@ -19,4 +19,5 @@ dv/tests/pxo_test_lock_meet.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_test_search.sv
 dv/tests/pxo_test_search_meet.sv
+dv/tests/pxo_test_track_half.sv
 dv/tests/pxo_top_tests.sv
