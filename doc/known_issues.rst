@@ -29,13 +29,23 @@ Features not built or not covered
 - No top-level search test covers a search that ends during the soft-reset drain, a
   ``SRCH_FRAME`` write while ``FOUND`` or in the cycle of the alignment, a ``START`` in the
   cycle a search ends, or an ``NCO_FREQ`` write after a search.
-- The tracking corner cases are covered only in part. ``top_e2e_track`` (six slots, walking
-  carrier, 10 ppm, FLL and DLL on) and ``top_e2e_track_tdd`` (a TDD pattern with uplink
-  self-interference and the downlink mask) match the bit-true model on every LLR and record.
-  No top-level test runs a CFO of exactly half a subcarrier through acquisition into
-  tracking, a slip in a DMRS symbol, tracking enabled or disabled in mid-slot, a change of loop
-  bandwidth, or a reset in mid-tracking. The tracking model does not cover searches, grid
-  restarts, register writes while the loops run, disables or soft resets.
+- The tracking model does not chain a search into its loops, and it models no grid restart.
+  The half-subcarrier case ``top_track_half`` therefore compares its search registers with the
+  search model but checks the tracked slots only independently (hard decisions against the
+  sent bits, ``TRK_NCO`` and each record's residual CFO within 150 Hz of the truth), and it
+  runs only in ``make top-track`` because it simulates about 11 ms, most of it at the real
+  sample rate. The specification gives no accuracy for the search's CFO or for one NCO word,
+  so the bound of 150 Hz is borrowed from the requirement's tracked residual CFO.
+- The tracking corner cases in ``make test`` place every write and read of the tracking window
+  at least 64 vectors from a span start, where the page defines the outcome. A write next to a
+  span report, which the page lets take effect at that report or the next one, is not
+  covered. The soft and hard resets of ``top_e2e_track_soft_reset`` and
+  ``top_e2e_track_hard_reset`` come with no slot in flight (the drain of a slot in flight is
+  covered by ``top_soft_reset`` and ``top_hard_reset`` only, without the loops running). The
+  slip in a DMRS symbol of ``top_e2e_track_dmrs_slip`` is produced by a raised
+  ``TRK_DLL_GAIN.KP``, not by a drift alone, and no case slips a DMRS symbol by a write to
+  ``SLIP`` while only the FLL runs. No case writes ``TRK_DLL_TARGET``, ``TRK_CP_THR`` or the
+  downlink masks while the loops run.
 - The FLL holds while a search runs, so the SSBs of the later bursts of a search are
   transformed with the integer correction of the PSS hypothesis only. The plan has the
   CP-correlation FLL refine the frequency between bursts.

@@ -144,6 +144,14 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
      - Request a window slip
    * - ``soft_reset``
      - Start a soft reset, wait until it is done, and stop the waveform
+   * - ``hard_reset``
+     - Compare the records written so far, stop the waveform, pulse ``rst_n`` for six cycles
+       and wait until the logic has left reset. The ring index of the records starts again
+       from zero, and every register must be written again
+   * - ``write h:addr h:data``
+     - Write a register and expect the write to be accepted
+   * - ``read h:addr h:data h:mask``
+     - Read a register and compare it with ``data`` where ``mask`` has ones
    * - ``replay d:vectors``
      - Send ``antenna.hex`` cyclically, line 0 again after its last line, until ``vectors``
        vectors have been sent since the enable
@@ -163,7 +171,10 @@ the slot in progress places the push at least one symbol before the first DMRS s
 slot begins, or at least three symbols after it ends, so the outcome does not depend on
 latency. A slip request is placed at least 64 vectors away from a symbol boundary. A hold
 discards vectors only when it is longer than 16 vectors, and then exactly the vectors that
-the other ports sent beyond their 16 buffered ones.
+the other ports sent beyond their 16 buffered ones. A write or read of the tracking window is
+placed at least 64 vectors from every symbol boundary, so that it falls between two span
+reports and the loop updates that follow them. A hardware reset is placed where no slot is in
+flight, because the slots it cuts have no defined outcome.
 
 Expected LLRs
 ~~~~~~~~~~~~~
@@ -1031,10 +1042,26 @@ at a time with the slip that the loop requests for it, and a ``Lane`` transforms
 with the FFT model (or ``numpy.fft`` in the twin), keeps the REB contents of the slot and hands
 spans and finished slots to its loop model. ``run_lanes`` feeds the bit-true lane and the twin
 lane from the same antenna samples, so each follows its own slips. With no loads and no slips
-a lane gives the REB of ``run_front`` bit for bit, which ``model_track`` checks. Searches,
-grid restarts, register writes while the loops run, disables and soft resets are not modelled
-in the loop. The estimates of a slot are assumed to reach ``pxo_trk`` in time, which the page
-guarantees when the last LLR of a slot leaves within 60 us.
+a lane gives the REB of ``run_front`` bit for bit, which ``model_track`` checks. The estimates
+of a slot are assumed to reach ``pxo_trk`` in time, which the page guarantees when the last LLR
+of a slot leaves within 60 us.
+
+Writes of the tracking window while the loops run are given to ``TrkModel`` as (vector,
+offset, value) triples and take effect at the first span report after their vector. Setting
+``FLL_EN`` zeroes R and the fraction bits of F, setting ``DLL_EN`` zeroes tau, R_T and the
+waiting decision, clearing either enable holds its loop and leaves a held slip request and the
+loads already issued in force, and a gain or mask applies from the next update that reads it.
+The model refuses a write closer than 64 vectors to a span start, because the page ties every
+decision to a span report and the write's position against the report then depends on
+latency. What ``pxo_ctl`` samples at a slot start (the statistics, zero while both enables are
+clear, and the drift, zero while ``DLL_EN`` is clear) is taken at the report of symbol 0 with
+the writes made before it. ``TRK_STATUS``, ``TRK_NCO``, ``TRK_TAU`` and ``TRK_RATE`` are read
+from the state after the report of the span that holds the read. A soft or hard reset ends an
+enable segment, and the next enable starts a fresh lane and loop model from the line that the
+case names, with the tracking window kept (soft reset) or written again (hard reset). The
+ingress phase and DC estimate, the loop state, the DMRS entries and the automatic set choice
+all start from zero there. Searches and the grid restarts of a search are still not modelled
+in the loop.
 
 Long runs take their samples from ``wavegen.WaveStream``, which makes the waveform of
 ``generate`` slot by slot: per-symbol fading, the walking carrier (an offset with a linear
@@ -1168,8 +1195,83 @@ derotation's lag phase moved the DLL's slips, drift and ``timing_error`` figures
 expected LLR, record and interface dump of both cases changed with it. On the RTL of the
 tracking loops that follows the same rule both passed (unoptimized testbench build): every
 slot and record and every ``fft_reb``, ``chest_mmse`` and ``wset`` line matched, so the RTL
-follows the model's NCO loads, slips, holds, drift and record figures. The cases are not in
-``make test``, because main has no tracking loops yet.
+follows the model's NCO loads, slips, holds, drift and record figures. Both cases are in
+``make test``.
+
+Tracking corner cases
+~~~~~~~~~~~~~~~~~~~~~
+
+Six more cases of ``dv/model/track_cases.py`` run the loops through register writes, a slip
+in a DMRS symbol and resets. Each has 24 RB at FFT 512, two layers of 64QAM in every pushed
+slot, the walking carrier and 10 ppm of ``e2e_track`` at 25 dB, ``NCO_FREQ`` 400 Hz off, and
+the FLL at 200 Hz and the DLL at 20 Hz. Every write and read of the tracking window sits in
+the middle of a span, so it takes effect at the next span report, and the reads of
+``TRK_STATUS``, ``TRK_NCO``, ``TRK_TAU`` and ``TRK_RATE`` are compared with the model's loop
+state. Every LLR and record is compared exactly.
+
+.. list-table:: Tracking corner cases, in ``make test``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test (seed)
+     - Scenario and what it shows
+   * - ``top_e2e_track_enable`` (441)
+     - Gains written with both loops off, both switched on at symbol 6 of slot 39. The records
+       of slots 38 and 39 carry zero figures, and slot 40 carries the estimates of slot 38,
+       which were applied at symbol 13 of slot 39 although the DLL was then only just on.
+       Reads before and after the enable
+   * - ``top_e2e_track_disable`` (442)
+     - Both loops on, the FLL switched off at symbol 4 of slot 40 and the DLL at symbol 9 of
+       slot 41. The NCO word, tau and R_T hold from then on, the drift and the record figures
+       read zero. Reads after each write and at the end
+   * - ``top_e2e_track_bw`` (443)
+     - The FLL narrowed to 50 Hz at symbol 5 of slot 40 and the DLL widened to 60 Hz at symbol
+       3 of slot 41. The DLL slips at symbol 1 of slot 42
+   * - ``top_e2e_track_dmrs_slip`` (444)
+     - ``TRK_DLL_GAIN.KP`` raised to 28,000 at symbol 7 of slot 40 and set back at symbol 7 of
+       slot 41. The estimate applied at symbol 13 of slot 40 moves tau by about two samples,
+       so the DLL decides at symbols 13 and 0 and slips symbols 1 and 2 of slot 41, the second
+       being its first DMRS symbol. The case generator fails unless a slip falls in a DMRS
+       symbol of a pushed slot
+   * - ``top_e2e_track_soft_reset`` (445)
+     - Descriptors for slots 38 to 40, a PDSCH on the air in every slot, a soft reset at
+       symbol 6 of slot 43 with no slot in flight, then ``ABS_SLOT`` 45, descriptors for slots
+       45 to 48 and an enable from the first vector of slot 45 with the tracking window kept.
+       The loops start again from ``NCO_FREQ`` and zero timing, and the loop registers read
+       zero before the first update
+   * - ``top_e2e_track_hard_reset`` (446)
+     - The same with a hardware reset, after which the firmware writes the carrier, timing,
+       ring and tracking window again. The sequence numbers and the ring index start again
+       from zero
+
+The soft-reset and hard-reset cases carry no interface dumps, because the symbols that reach
+the FFT before the reset depend on cycle timing.
+
+Half a subcarrier
+~~~~~~~~~~~~~~~~~
+
+``top_track_half`` (seed 451, ``make top-track`` only) searches a cell exactly 15 kHz above
+``NCO_FREQ`` and then tracks it. ``dv/model/track_half.py`` builds the waveform: SSB bursts of
+PCI 503, SSB index 0, every 5 ms, and one layer of QPSK on 24 RB in eight slots after the
+search's slot alignment (the SSB slot among them has no PDSCH), all 15 kHz off, on a flat
+channel at 30 dB. The search runs at the real rate (one vector per 24 clocks), and its
+registers are compared with the bit-true search model, which takes hypothesis h = +1 and ends
+``FOUND`` at vector 157,088. ``SRCH_FRAME`` is chosen so that the aligned slots carry the
+waveform's numbers. After ``SEARCH_DONE`` the test sets both loops (100 Hz and 20 Hz), pushes
+the eight descriptors and sends the rest at one vector per three clocks. The tracked slots
+are not compared with the model, which cannot chain a search into its loop. The test checks
+instead:
+
+- the state, PCI and SSB index, ``SRCH_CFO``, ``SRCH_CFO_PARTS`` (h = +1), ``SRCH_T_OFF`` and
+  ``SRCH_PSS_AT`` against the search model, and ``SRCH_CFO`` within 150 Hz of 15 kHz,
+- every LLR's hard decision (positive for bit 0, zero counted as wrong) against the bit the
+  waveform generator sent, with no difference allowed at 30 dB,
+- the LLR count, status, tag, slot and sequence number of every record, and its residual CFO
+  within 150 Hz,
+- ``TRK_NCO`` at the end within 150 Hz of 15 kHz.
+
+The specification gives no accuracy for the search's CFO or for a single NCO word, so the
+150 Hz rms of the requirement's tracked residual CFO is used as the bound of each.
 
 Open questions
 --------------
