@@ -1088,7 +1088,8 @@ how it is cut, the uplink and guard power, the downlink SNR and the 10 ppm sampl
        the span after the next report and taking effect exactly there. A DLL fed with a fixed
        late timing estimate, whose decisions must become retards exactly two spans later, whose
        estimates act at symbol 13 of the next slot, and whose statistics, rate and drift follow
-       the formulas of the page
+       the formulas of the page. The enables, gains and loop-state registers of the tracking
+       window, and the refusal of a write within 64 vectors of a span start
    * - ``model_track_dmrs``
      - The DMRS estimates of both DMRS types on a noiseless one-tap channel 5 samples after the
        cyclic prefix with the NCO 200 Hz below the carrier, once with ``BACKOFF`` 16 and the
@@ -1246,6 +1247,11 @@ state. Every LLR and record is compared exactly.
 
 The soft-reset and hard-reset cases carry no interface dumps, because the symbols that reach
 the FFT before the reset depend on cycle timing.
+
+All six passed on the unoptimized testbench build, every LLR, record, register read and
+interface dump matching the model. They took 125 to 218 s each (six slots) and 423 to 428 s
+(eleven slots) on the loaded machine. A copy of ``top_e2e_track_disable`` with one expected
+``TRK_NCO`` value changed by one failed at that read, so the register reads can fail.
 
 Half a subcarrier
 ~~~~~~~~~~~~~~~~~
