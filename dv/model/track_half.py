@@ -78,7 +78,8 @@ def build(seed, out, progress=print):
                                      hf_start, length, cfo_hz=CFO_HZ, snr_db=SNR_DB, seed=seed,
                                      backoff_db=30.0)
     cfg = SearchConfig(n_fft=n_fft, n_rb=N_RB, ssb_center=SSB_CENTER, start_count=START_ACCEPTED,
-                       bursts=BURSTS, period=PERIOD_CODE, n_id2=N_ID2, backoff=BACKOFF)
+                       bursts=BURSTS, period=PERIOD_CODE, n_id2=N_ID2, backoff=BACKOFF,
+                       dc_enable=0)
     first_search = search(ssb_re, ssb_im, cfg, exact=True)
     if first_search.state != "FOUND":
         raise SystemExit("track_half: the model does not find the cell (%s)" % first_search.reason)

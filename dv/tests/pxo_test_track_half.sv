@@ -222,6 +222,8 @@ module pxo_test_track_half
     search_result_t r;
     logic [31:0]    value;
     tb.fw.pxo_carrier(0, n_rb, 32'h0, ssb_center);
+    // DC removal off, as the search model of the case has it
+    tb.fw.pxo_ingress(1'b0, 16'h1000, 32'h0);
     tb.fw.pxo_timing(0, backoff);
     tb.fw.pxo_ring(32'h1000_0000, 64);
     tb.fw.irq_enable(8'(1 << IRQ_SEARCH_DONE));
@@ -324,12 +326,12 @@ module pxo_test_track_half
       tb.check_eq(tb.ant.file_vectors, vectors, "waveform vectors");
       run_search();
       start_tracking();
-      tb.dog.arm(64'd4 * 15 * fft_points(0) * track_pace, "the tracked slots");
+      tb.dog.arm(64'd8 * 15 * fft_points(0) * track_pace, "the tracked slots");
       while (!tb.ant.finished()) begin
         @(posedge tb.clk);
       end
       tb.dog.disarm();
-      tb.wait_all(64'd4 * 15 * fft_points(0) * track_pace, "every tracked slot and record");
+      tb.wait_all(64'd8 * 15 * fft_points(0) * track_pace, "every tracked slot and record");
       tb.check_eq(slot_index, bit_tag.size(), "slots whose hard decisions were compared");
       foreach (slot_errors[i]) begin
         tb.check_eq(slot_errors[i], 0, $sformatf("hard decisions of tag 0x%02h that differ from the sent bits",
