@@ -1260,7 +1260,8 @@ Half a subcarrier
 ``NCO_FREQ`` and then tracks it. ``dv/model/track_half.py`` builds the waveform: SSB bursts of
 PCI 503, SSB index 0, every 5 ms, and one layer of QPSK on 24 RB in eight slots after the
 search's slot alignment (the SSB slot among them has no PDSCH), all 15 kHz off, on a flat
-channel at 30 dB. The search runs at the real rate (one vector per 24 clocks), and its
+channel at 30 dB. DC removal is off, as in the search cases. The search runs at the real
+rate (one vector per 24 clocks), and its
 registers are compared with the bit-true search model, which takes hypothesis h = +1 and ends
 ``FOUND`` at vector 157,088. ``SRCH_FRAME`` is chosen so that the aligned slots carry the
 waveform's numbers. After ``SEARCH_DONE`` the test sets both loops (100 Hz and 20 Hz), pushes
