@@ -1280,6 +1280,11 @@ instead:
 The specification gives no accuracy for the search's CFO or for a single NCO word, so the
 150 Hz rms of the requirement's tracked residual CFO is used as the bound of each.
 
+The test passed on an optimized testbench build in 494 s (11 ms simulated). The search ended
+``FOUND`` with hypothesis +1 and ``SRCH_CFO`` 15,005 Hz, its registers as the model gives, none
+of the 55,296 hard decisions of the eight slots differed from the sent bits, the records'
+residual CFO was -4 to 0 Hz and ``TRK_NCO`` read 15,005.0 Hz at the end.
+
 Open questions
 --------------
 
