@@ -1250,7 +1250,8 @@ the FFT before the reset depend on cycle timing.
 
 All six passed on the unoptimized testbench build, every LLR, record, register read and
 interface dump matching the model. They took 125 to 218 s each (six slots) and 423 to 428 s
-(eleven slots) on the loaded machine. A copy of ``top_e2e_track_disable`` with one expected
+(eleven slots) on the loaded machine, and 71 to 93 s each on the optimized build with all six
+running at once, which is what they add to ``make test``. A copy of ``top_e2e_track_disable`` with one expected
 ``TRK_NCO`` value changed by one failed at that read, so the register reads can fail.
 
 Half a subcarrier
