@@ -35,9 +35,9 @@ Features not built or not covered
   sent bits, ``TRK_NCO`` and each record's residual CFO within 150 Hz of the truth), and it
   runs only in ``make top-track`` because it simulates about 11 ms, most of it at the real
   sample rate. The specification gives no accuracy for the search's CFO or for one NCO word,
-  so the bound of 150 Hz is borrowed from the requirement's tracked residual CFO. It passed
-  before the search and tracking pages of this round were merged. Its search registers are
-  compared with the search model, so a change of the search pages needs the case made again.
+  so the bound of 150 Hz is borrowed from the requirement's tracked residual CFO. Its search
+  registers are compared with the search model, so a change of the search pages needs the
+  case made again before it can pass.
 - The tracking corner cases in ``make test`` place every write and read of the tracking window
   at least 64 vectors from a span start, where the page defines the outcome. A write next to a
   span report, which the page lets take effect at that report or the next one, is not
