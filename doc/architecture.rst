@@ -173,7 +173,7 @@ Control and configuration
      - Pulse, a symbol of that slot was overwritten while still needed
    * - ``mmse_ctl_clamp``, ``mmse_ctl_clamp_idx``
      - 1, ``inflight_idx_t``
-     - Pulse, one weight set of that in-flight entry clamped a pivot
+     - Pulse, one weight set of that in-flight entry was flagged for a lost rank
    * - ``eq_ctl_stats_valid``, ``eq_ctl_stats``
      - 1, ``eq_slot_stats_t``
      - Valid/ready with ``ctl_eq_stats_ready``, the slot's last LLR has been accepted

@@ -1086,7 +1086,8 @@ and is stored little-endian at byte offset 4k. Records are written in push order
    * - 3
      - 15:0
      - ``clamp_count``
-     - Weight sets whose solve clamped a pivot, saturating
+     - Weight sets flagged for a lost rank (a pivot clamped or within its rounding bound,
+       see :doc:`units/pxo_mmse`), saturating
    * - 4
      - 15:0
      - ``residual_cfo``
@@ -1144,7 +1145,7 @@ Errors
      - Record not retried, ring pointer advances, ``AXI_ERR_ADDR``, ``AXI_ERROR`` interrupt
    * - Completion ring full
      - Records wait in a 16-entry FIFO, then the back end stalls
-   * - FFT output saturation, clamped MMSE pivot
+   * - FFT output saturation, flagged MMSE weight set
      - Counted in the completion record
 
 Disabling the datapath

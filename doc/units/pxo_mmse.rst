@@ -54,7 +54,7 @@ written in the order they arrive.
      - Pivot clamp, reciprocal (6 stages), multipliers (3), Schur update (3)
    * - LDL column 3
      - 7
-     - Pivot clamp and reciprocal
+     - Pivot clamp and reciprocal, and beside them the rounding bound of every pivot
    * - Solve lane
      - 1 + 8 + 23
      - Operands stored, then eight columns, one per cycle, each through 2 feed, 9 forward, 3
@@ -131,7 +131,7 @@ Ports
    * - ``mmse_ctl_clamp``, ``mmse_ctl_clamp_idx``
      - out
      - 1, ``inflight_idx_t``
-     - Pulse when a weight set whose solve clamped a pivot is written
+     - Pulse when a flagged weight set (see `Flag`_) is written
 
 Input sets and rate
 -------------------
@@ -228,7 +228,8 @@ within a column the steps run in this order:
 
 1. Pivot. d_j = Re S[j][j]. The floor of the column is F_j = max(256, floor(A[j][j] / 4,096)),
    with A[j][j] the scaled diagonal element before the factorization (noise load included). If
-   j < L and d_j < F_j, d_j = F_j and the set is flagged as clamped.
+   j < L and d_j < F_j, the pivot is clamped and d_j = F_j. From here on d_j is the pivot as
+   used.
 2. (r_j, k_j) = recip(d_j).
 3. Multipliers. For i > j, l[i][j] = (sat(rnd(Re S[i][j] x r_j, 5 + k_j), 26),
    sat(rnd(Im S[i][j] x r_j, 5 + k_j), 26)). The format is signed with 18 fraction bits.
@@ -237,7 +238,28 @@ within a column the steps run in this order:
    S[i][k] = (sat(Re S[i][k] - rnd(Re p, 18), 24), sat(Im S[i][k] - rnd(Im p, 18), 24)). On
    the diagonal (i = k) only the real part is updated and the imaginary part is zero.
 
-Inactive layers keep d_v = 2^21 and l[i][v] = 0, and are never flagged.
+Inactive layers keep d_v = 2^21 and l[i][v] = 0, and are never clamped.
+
+Rounding bound
+~~~~~~~~~~~~~~
+
+A pivot of a rank-deficient matrix keeps only the rounding error of the earlier columns, and
+that error grows with the squared norm of row j of L^-1. Each pivot is therefore compared with
+this norm, formed from the multipliers at 9 fraction bits:
+
+1. t[i][k] = (rnd(Re l[i][k], 9), rnd(Im l[i][k], 9)) for i > k.
+2. Row j of L^-1, with m[j][j] = 2^9 and, for c < j,
+   m[j][c] = (sat(-(sum over k = c to j - 1 of rnd(Re p_k, 9)), 20),
+   sat(-(sum over k = c to j - 1 of rnd(Im p_k, 9)), 20)) with p_k = t[j][k] x m[k][c].
+   Every m[k][c] on the right has k < j, so the rows are formed in the order j = 1, 2, 3.
+3. N_j = sum over c <= j of (Re m[j][c])^2 + (Im m[j][c])^2, which includes 2^18 for c = j.
+4. Pivot j is flagged when j < L and either it was clamped or 2^15 x d_j < N_j, that is when
+   d_j is below 8 times the squared row norm in units of one LSB of A.
+
+The set is flagged when at least one pivot is flagged. b = max(bitlen(d_j)) over the flagged
+pivots, or 0 when none is flagged, so 2^b is the smallest power of two above every flagged
+pivot. Flagging changes no weight. It sets ``mmse_ctl_clamp`` and lowers the SINR (see `Bias
+and SINR`_).
 
 Solve
 ~~~~~
@@ -266,10 +288,13 @@ For each active layer v:
    e_v = min(sh(n_m x q_v, F + E - 2 - e_s), 2^23). The shift is never below -14 when n_m is not
    zero, and the product is below 2^49.
 2. The bias beta_v = max(2^23 - e_v, 2^11).
-3. The SINR in u12.4. If e_v = 0, ``sinr[v]`` = 65535. Otherwise (r_e, k_e) = recip(e_v), and
+3. The error of a flagged set. c_v = 0 when b = 0, otherwise c_v = min(sh(q_v, F - 2 - b),
+   2^23), which is 2^b x [A^-1]_vv with 23 fraction bits. The reported error is
+   e'_v = min(e_v + c_v, 2^23).
+4. The SINR in u12.4. If e'_v = 0, ``sinr[v]`` = 65535. Otherwise (r_e, k_e) = recip(e'_v), and
    ``sinr[v]`` is 65535 if k_e < 4, else min(max(rnd(r_e, k_e - 4) - 16, 0), 65535). This is
-   16 x (1 / e - 1) = 16 x beta / (1 - beta).
-4. The unbiased weights. (r_b, k_b) = recip(beta_v), and
+   16 x (1 / e' - 1).
+5. The unbiased weights. (r_b, k_b) = recip(beta_v), and
    u[v][a] = (rnd(Re w[v][a] x r_b, k_b), rnd(Im w[v][a] x r_b, k_b)), which divides the row by
    beta_v / 2^23. Each part of u is below 2^45.
 
@@ -290,27 +315,43 @@ written with ``w_exp`` = 0 and all weights zero. Otherwise:
 The weight applied to antenna a for layer v is then ``w[v][a]`` x 2^``w_exp`` in the absolute
 units of the channel set.
 
-Clamp
-~~~~~
+Flag
+~~~~
 
-A set whose factorization clamped at least one pivot of an active layer is written like any
-other, and ``mmse_ctl_clamp`` pulses with ``mmse_ctl_clamp_idx`` = ``idx`` in the cycle the set
-is written. Clamping replaces the pivot, so the weights solve a matrix whose pivots are at
-least 2^-12 of their own diagonal element and at least 2^-14 of the largest one. No value in the
-pipeline overflows, because every stage saturates.
+A flagged set is written like any other, and ``mmse_ctl_clamp`` pulses with
+``mmse_ctl_clamp_idx`` = ``idx`` in the cycle the set is written. The record counts these
+sets. No value in the pipeline overflows, because every stage saturates.
 
-The floor follows each layer's own diagonal element, because a pivot is the part of that
-element that the earlier layers do not explain, and a loss of rank shows as a pivot that is
-small against it. Exact arithmetic gives d_j / A[j][j] >= 1 / kappa, so a set with kappa
-below 4,096 is never flagged. A singular Gram matrix (two identical layers, or two identical
-antennas at four layers, with no noise) leaves in its last pivot only the rounding error of
-the earlier columns, which is usually but not always below 2^-12 of the diagonal, so a few
-such sets are solved unflagged (9 of 3,000 random channels in ``make test-model_back_mmse``).
-The floor is not raised to catch them, because a floor of 2^-8 of the diagonal clamps the
-badly conditioned subcarriers of ordinary 4 x 4 channels and costs about 12 dB of EVM on the
-300 ns noiseless slot (``make model-evm-budget``). Two identical antennas with fewer
-than four layers leave the Gram matrix regular, because the layers' columns are still
-independent, and the set is solved and checked like any other.
+The flag marks a set whose channel has lost rank within the arithmetic. Let H_L be the channel
+of the active layers, 4 antennas by L layers. Every set with rank(H_L) < L and a scaled noise
+load s_n of 0 is flagged. Two identical layers make H_L rank-deficient at every L of 2 and
+above. Two identical antennas do so only at four layers, because at one to three layers the
+layers' columns over the remaining three distinct antennas stay independent, and such a set is
+flagged only when it is badly conditioned. With s_n of a few LSB or more the noise load keeps
+the null direction's pivot above the bound, and the set is solved as the regular MMSE problem
+that it then is.
+
+The clamp floor alone misses such sets. The null direction's pivot of a singular matrix holds
+the rounding error of the earlier columns, which is up to several times the squared row norm
+of L^-1 and so grows without limit as the leading layers get worse conditioned. With the floor
+at 2^-12 of the diagonal, 9 of 3,000 random four-layer sets with two identical antennas kept
+such a pivot above the floor. The rounding bound follows that error. Computed with this
+arithmetic, every one of 30,000 random four-layer sets with two identical antennas and no noise
+has a pivot below 2.7 times its squared row norm, while no channel set of the two HOLD slots of
+``make test-model_back_evm`` has one below 16 times it, so the factor of 8 lies between the
+two. The floor itself is unchanged, because a floor of 2^-8 of the diagonal clamps the badly
+conditioned subcarriers of ordinary 4 x 4 channels and costs about 12 dB of EVM on the 300 ns
+noiseless slot (``make model-evm-budget``).
+
+The SINR of a flagged set treats every flagged pivot as noise. Let z be row j of L^-1 for a
+flagged pivot j, so z_j = 1. The solve cannot tell the symbol of layer j from the direction z,
+so layer j itself is lost and the estimate of every other layer v carries about z_v times the
+symbol of layer j, an error of abs(z_v)^2. The term d_j [A^-1]_vv is at least abs(z_v)^2, because
+abs(z_v)^2 / d_j is one of the terms of [A^-1]_vv, and 2^b is above d_j. So c_v raises the
+error of layer j to 1, which reports an SINR of 0 and gives LLRs of 0, and raises the error of
+every layer tied to the lost direction by at least abs(z_v)^2. Layers with z_v = 0, which
+includes every layer after the last flagged pivot, keep nearly their own SINR. The bias
+beta_v, and therefore every weight, stays that of the noise load alone.
 
 Accuracy
 --------
@@ -318,7 +359,7 @@ Accuracy
 Let A_t = H^H H + sigma^2 I with the exact channel and sigma^2 of `Noise load and floor`_, and
 W_u the weights as written (times 2^``w_exp``). Let beta be the exact bias of layer v,
 beta_v = 1 - sigma^2 [A_t^-1]_vv, and kappa the 2-norm condition number of A_t (active layers
-only). For every set with no clamped pivot, kappa <= 1,024 and ``w_exp`` inside -128 to 127:
+only). For every set that is not flagged, kappa <= 1,024 and ``w_exp`` inside -128 to 127:
 
    ||A_t diag(beta) W_u - H^H||_F <= 2^-12 x kappa / min_v(beta_v) x ||H^H||_F
 
@@ -326,10 +367,11 @@ Here diag(beta) W_u is the biased MMSE weight matrix, so the bound is the residu
 (H^H H + sigma^2 I) W - H^H. It is dominated by the 16-bit output rounding, which the common
 exponent applies to every layer. The condition on kappa keeps every solve value inside its 32
 bits, because the largest of them is about 2^21 times the ratio of the smallest pivot to the
-smallest eigenvalue. ``make test-mmse_unit`` checks the bound on every set without a clamped
-pivot, whatever its condition number.
+smallest eigenvalue. ``make test-mmse_unit`` checks the bound on every set that is not flagged, whatever its
+condition number.
 
-When in addition kappa <= 1,024, the reported SINR meets, for every active layer,
+When in addition kappa <= 1,024 and the set is not flagged, the reported SINR meets, for every
+active layer,
 
    abs(``sinr[v]`` / 16 - min(SINR_v, 4095.9375)) <= 1/32 + 2^-9 x SINR_v + 2^-18 x kappa x (1 + SINR_v)^2
 
@@ -386,8 +428,11 @@ and reads every set back through the read port as soon as the stamp allows. Whil
 works on the same half it reads earlier offsets again, so that reads meet writes of their bank.
 Some groups are cut by ``ctl_dp_clear`` or ``rst_n`` while their sets are in flight. The script
 then checks in double precision the residual bound and the SINR tolerance of `Accuracy`_. It
-fails on a missed clamp of any set with no noise and two identical layers, or with no noise,
-two identical antennas and four layers. It also checks zero weights and SINR for inactive
+fails on a missed flag of any set with s_n = 0 whose H_L has lower rank than L (identical layers
+at two to four layers, identical antennas at four layers). For every layer of a flagged set it
+measures the SINR of the written weights in double precision, the power of the layer's own
+symbol over the power of the other layers' symbols and of the noise in its estimate, and fails
+when ``sinr[v]`` / 16 exceeds twice that SINR plus 1/8. It also checks zero weights and SINR for inactive
 layers, the normalization of the largest weight, a constant accept-to-write latency and, in
 the second test, an accept every 6 cycles inside a group. It compares every weight set bit for
 bit with the bit-true model when ``dv/model`` provides it.
