@@ -101,6 +101,10 @@ module pxo_mmse
   logic [SC_W-1:0] write_sc;
   logic write_half;
   logic write_clamp;
+  logic bound_valid;
+  logic bound_flag;
+  logic [K_W-1:0] bound_length;
+  logic unused_bound;
 
   // Resolve the layer count of the set's slot
   assign layer_field = ctl_be_table[chest_mmse_set.idx].desc.mode.layers;
@@ -267,6 +271,21 @@ module pxo_mmse
     );
   end
 
+  // Bound the pivots beside the last column, which the clamp alone does not flag
+  pxo_mmse_bound u_bound (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctl_dp_clear),
+      .in_valid  (ldl_valid[N_LAYER-1]),
+      .in_state  (ldl_state[N_LAYER-1]),
+      .out_valid (bound_valid),
+      .out_flag  (bound_flag),
+      .out_length(bound_length)
+  );
+
+  // The bound repeats the clamp test, and its valid only feeds the checker
+  assign unused_bound = ^{bound_valid, ldl_state[N_LAYER].clamp};
+
   // Hold the scaling results while the set is factored. The head must be
   // there when the factorization ends, so the entries stay in flops.
   pxo_fifo #(
@@ -298,7 +317,8 @@ module pxo_mmse
     lane_op.l = ldl_state[N_LAYER].l;
     lane_op.r = ldl_state[N_LAYER].r;
     lane_op.k = ldl_state[N_LAYER].k;
-    lane_op.clamp = ldl_state[N_LAYER].clamp;
+    lane_op.clamp = bound_flag;
+    lane_op.flag_length = bound_length;
     lane_op.k_min = ldl_state[N_LAYER].k[0];
     for (int unsigned j = 1; j < N_LAYER; j++) begin
       if (ldl_state[N_LAYER].k[j] < lane_op.k_min) begin

@@ -21,6 +21,9 @@ package pxo_mmse_pkg;
   localparam int unsigned D_FLOOR = 256;
   localparam int unsigned FLOOR_SHIFT = 12;
   localparam int unsigned FLOOR_W = A_W - FLOOR_SHIFT;
+  localparam int unsigned BOUND_FRAC = 9;
+  localparam int unsigned BOUND_M_W = 20;
+  localparam int unsigned BOUND_SHIFT = 15;
   localparam int unsigned UNIT = 1 << 21;
   localparam int unsigned BETA_MIN = 1 << 11;
   localparam int unsigned N_TRI = 10;
@@ -98,6 +101,7 @@ package pxo_mmse_pkg;
     logic [N_LAYER-1:0][K_W-1:0] k;
     logic [K_W-1:0]              k_min;
     logic                        clamp;
+    logic [K_W-1:0]              flag_length;
   } lane_op_t;
 
   // Solved set handed to the post stage
@@ -105,6 +109,7 @@ package pxo_mmse_pkg;
     side_t                       side;
     logic [K_W-1:0]              k_min;
     logic                        clamp;
+    logic [K_W-1:0]              flag_length;
     xvec_t [N_ANT-1:0]           w;
     logic [N_LAYER-1:0][X_W-1:0] q;
   } solved_t;

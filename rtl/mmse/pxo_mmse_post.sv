@@ -94,6 +94,14 @@ module pxo_mmse_post
   logic [MSE_W-1:0] mse_pre_q;
   logic mse_round_q;
   logic [R_W-1:0] mse_q;
+  logic [X_W-1:0] flag_q_q;
+  shift_t flag_shift_q;
+  logic flag_on_q[2];
+  logic [MSE_W-1:0] flag_pre_q;
+  logic flag_round_q;
+  logic [R_W-1:0] flag_mse_q;
+  logic [R_W:0] report_sum;
+  logic [R_W-1:0] report_mse;
   logic [R_W-1:0] mse_in_q;
   logic [R_W-1:0] beta_q;
   logic [RECIP_LAT:0] mse_zero_q;
@@ -132,6 +140,7 @@ module pxo_mmse_post
 
   logic [X_W-1:0] q_positive;
   logic [MSE_W-1:0] mse_full;
+  logic [MSE_W-1:0] flag_full;
   logic [R_W:0] sinr_full;
   logic [N_LAYER-1:0][2*N_ANT-1:0][U_W-1:0] magnitude;
   logic [N_LAYER-1:0][U_W-1:0] row_mask;
@@ -218,22 +227,54 @@ module pxo_mmse_post
 
   assign mse_full = mse_round_q ? ((mse_pre_q + MSE_W'(1'b1)) >> 1) : mse_pre_q;
 
+  // Take 2^b times the diagonal of the inverse for a flagged set
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      flag_q_q <= q_positive;
+      flag_shift_q <= shift_t'(solved_q.k_min) - shift_t'(2) - shift_t'(solved_q.flag_length);
+      flag_on_q[0] <= (solved_q.flag_length != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[0]) begin
+      if (flag_shift_q > 0) begin
+        flag_pre_q <= MSE_W'(flag_q_q) >> (flag_shift_q - shift_t'(1));
+      end else begin
+        flag_pre_q <= MSE_W'(flag_q_q) << (-flag_shift_q);
+      end
+      flag_round_q <= (flag_shift_q > 0);
+      flag_on_q[1] <= flag_on_q[0];
+    end
+  end
+
+  assign flag_full = flag_round_q ? ((flag_pre_q + MSE_W'(1'b1)) >> 1) : flag_pre_q;
+
   always_ff @(posedge clk) begin
     if (row_valid_q[1]) begin
       mse_q <= (mse_full > MSE_ONE) ? BETA_ONE : mse_full[R_W-1:0];
+      if (!flag_on_q[1]) begin
+        flag_mse_q <= '0;
+      end else begin
+        flag_mse_q <= (flag_full > MSE_ONE) ? BETA_ONE : flag_full[R_W-1:0];
+      end
     end
   end
+
+  // Add the flag term to the error that the SINR is taken from
+  assign report_sum = (R_W + 1)'(mse_q) + (R_W + 1)'(flag_mse_q);
+  assign report_mse = (report_sum > (R_W + 1)'(BETA_ONE)) ? BETA_ONE : report_sum[R_W-1:0];
 
   // Form the bias and start both reciprocals
   always_ff @(posedge clk) begin
     if (row_valid_q[2]) begin
       beta_q   <= ((BETA_ONE - mse_q) < R_W'(BETA_MIN)) ? R_W'(BETA_MIN) : BETA_ONE - mse_q;
-      mse_in_q <= (mse_q == '0) ? R_W'(1) : mse_q;
+      mse_in_q <= (report_mse == '0) ? R_W'(1) : report_mse;
     end
   end
 
   always_ff @(posedge clk) begin
-    mse_zero_q <= {mse_zero_q[RECIP_LAT-1:0], (mse_q == '0)};
+    mse_zero_q <= {mse_zero_q[RECIP_LAT-1:0], (report_mse == '0)};
   end
 
   pxo_mmse_recip u_recip_mse (

@@ -12,6 +12,10 @@ import numpy as np
 N = 4
 KAPPA_LIMIT = 1024.0
 SINR_MAX = 65535 / 16
+# A noise load below this share of the largest Gram diagonal rounds to a scaled load of 0
+NOISE_ZERO = 2.0 ** -22
+# A flagged set may report at most twice the SINR of its written weights, plus this
+FLAG_SINR_SLACK = 1 / 8
 
 
 def log(message):
@@ -141,7 +145,9 @@ def check(sets, results, written):
     cut_groups = {s["group_seq"] for s in sets if "cut" in s}
     failures = []
     stats = dict(residual_worst=0.0, sinr_worst=0.0, checked_res=0, checked_sinr=0, clamped=0,
-                 same_antenna=0, same_antenna_clamped=0)
+                 deficient={L: 0 for L in range(1, N + 1)},
+                 deficient_flagged={L: 0 for L in range(1, N + 1)},
+                 flagged_layers=0, flagged_sinr_worst=0.0)
     for n, s in enumerate(sets):
         if s["group_seq"] in cut_groups:
             continue
@@ -168,13 +174,17 @@ def check(sets, results, written):
         if mag != 0 and not (16384 <= mag <= 32767) and -128 < w_exp < 127:
             failures.append(f"{label}: largest weight {mag} not normalized (w_exp {w_exp})")
         A, H, sigma2 = reference(s)
-        if s["kind"] == "identical" and L >= 2 and not clamp:
-            failures.append(f"{label}: two identical layers with no noise did not clamp")
-        if s["kind"] == "same_antenna" and L == N:
-            stats["same_antenna"] += 1
-            stats["same_antenna_clamped"] += int(clamp)
+        # Every channel of lower rank than its layer count without noise is flagged
+        gram_max = float(np.max(np.real(np.diag(H.conj().T @ H))))
+        if np.linalg.matrix_rank(H) < L and sigma2 <= NOISE_ZERO * gram_max:
+            stats["deficient"][L] += 1
+            stats["deficient_flagged"][L] += int(clamp)
             if not clamp:
-                failures.append(f"{label}: two identical antennas with no noise did not clamp")
+                failures.append(f"{label}: rank {np.linalg.matrix_rank(H)} of {L} layers without "
+                                f"noise not flagged")
+        # A flagged set reports no more SINR than its weights give
+        if clamp and -128 < w_exp < 127:
+            failures += check_flagged_sinr(label, w[:L] * 2.0 ** w_exp, H, sigma2, sinr, stats)
         if s["kind"] == "zero":
             if mag != 0:
                 failures.append(f"{label}: zero channel gave non-zero weights")
@@ -208,6 +218,25 @@ def check(sets, results, written):
                     failures.append(f"{label}: SINR of layer {v} {sinr[v] / 16:.4f}, "
                                     f"double precision {true_sinr[v]:.4f}, tolerance {tol:.4f}")
     return failures, stats
+
+
+def check_flagged_sinr(label, Wu, H, sigma2, sinr, stats):
+    """SINR of each layer of the written weights: own symbol over the other layers and noise."""
+    failures = []
+    WH = Wu @ H
+    for v in range(WH.shape[0]):
+        signal = abs(WH[v, v]) ** 2
+        other = np.sum(np.abs(WH[v]) ** 2) - signal + sigma2 * np.sum(np.abs(Wu[v]) ** 2)
+        measured = signal / other if other > 0 else (np.inf if signal > 0 else 0.0)
+        reported = sinr[v] / 16
+        stats["flagged_layers"] += 1
+        if np.isfinite(measured):
+            stats["flagged_sinr_worst"] = max(stats["flagged_sinr_worst"],
+                                              reported / (2 * measured + FLAG_SINR_SLACK))
+        if reported > 2 * measured + FLAG_SINR_SLACK:
+            failures.append(f"{label}: flagged set reports SINR {reported:.3f} on layer {v}, its "
+                            f"weights give {measured:.3f}")
+    return failures
 
 
 def bit_exact(sets, results, written):
@@ -344,8 +373,11 @@ def main():
     log(f"{args.name}: residual checked on {stats['checked_res']} sets, worst {stats['residual_worst']:.3f} "
         f"of the bound; SINR checked on {stats['checked_sinr']} layers, worst "
         f"{stats['sinr_worst']:.3f} of the tolerance; {stats['clamped']} sets clamped")
-    log(f"{args.name}: {stats['same_antenna_clamped']} of {stats['same_antenna']} four-layer sets "
-        f"with two identical antennas and no noise clamped")
+    for L in range(1, N + 1):
+        log(f"{args.name}: {L} layers, {stats['deficient_flagged'][L]} of {stats['deficient'][L]} "
+            f"rank-deficient sets without noise flagged")
+    log(f"{args.name}: SINR of {stats['flagged_layers']} layers of flagged sets checked, worst "
+        f"{stats['flagged_sinr_worst']:.3f} of the limit")
     model_failures, model_note = bit_exact(sets, results, written)
     if model_failures is None:
         failures.append(f"bit-exact comparison could not run, {model_note}")
