@@ -42,6 +42,16 @@ module pxo_tb_scoreboard
     bit          optional;
   } exp_rec_t;
 
+  // LLR index range of one slot that belongs to a magnitude class
+  typedef struct {
+    int unsigned tag;
+    int unsigned cls;
+    int unsigned first;
+    int unsigned count;
+  } llr_range_t;
+
+  localparam int unsigned LlrClasses = 8;
+
   exp_slot_t             exp_slots[$];
   logic [LLR_DATA_W-1:0] exp_beats[$];
   exp_rec_t              exp_recs[$];
@@ -56,6 +66,14 @@ module pxo_tb_scoreboard
   int unsigned wptr;
   longint      checks;
   longint      cycle;
+
+  // Magnitude classes of the received LLRs: ranges, the current slot's class per LLR, and
+  // the count, sum and largest magnitude of each class
+  llr_range_t  llr_ranges[$];
+  int          cur_class[];
+  longint      class_count[LlrClasses];
+  longint      class_sum[LlrClasses];
+  int unsigned class_max[LlrClasses];
 
   // Slot being received
   bit          in_slot;
@@ -78,6 +96,11 @@ module pxo_tb_scoreboard
     cur_beat = 0;
     cur_llrs = 0;
     cur_sum = 0;
+    for (int c = 0; c < LlrClasses; c++) begin
+      class_count[c] = 0;
+      class_sum[c] = 0;
+      class_max[c] = 0;
+    end
   end
 
   function automatic void fail_llr(input string what, input longint expected,
@@ -136,6 +159,31 @@ module pxo_tb_scoreboard
     exp_beats.push_back(beat);
   endfunction
 
+  // Count the received LLRs first to first + count - 1 of slot tag in a magnitude class
+  function automatic void add_llr_range(input int unsigned tag, input int unsigned cls,
+                                        input int unsigned first, input int unsigned count);
+    if (cls >= LlrClasses) begin
+      $fatal(1, "FAIL scoreboard: LLR class %0d, at most %0d classes", cls, LlrClasses);
+    end
+    llr_ranges.push_back('{tag: tag, cls: cls, first: first, count: count});
+  endfunction
+
+  // Class of every LLR of the slot being opened, -1 where no range names it
+  function automatic void open_classes(input int unsigned tag, input int unsigned llr_count);
+    cur_class = new[llr_count];
+    foreach (cur_class[i]) begin
+      cur_class[i] = -1;
+    end
+    foreach (llr_ranges[r]) begin
+      if (llr_ranges[r].tag == tag) begin
+        for (int unsigned i = llr_ranges[r].first;
+             i < llr_ranges[r].first + llr_ranges[r].count && i < llr_count; i++) begin
+          cur_class[i] = int'(llr_ranges[r].cls);
+        end
+      end
+    end
+  endfunction
+
   function automatic int unsigned slot_beats(input int unsigned llr_count);
     return (llr_count + LLR_PER_BEAT - 1) / LLR_PER_BEAT;
   endfunction
@@ -159,6 +207,7 @@ module pxo_tb_scoreboard
     cur_beat = 0;
     cur_llrs = 0;
     cur_sum = 0;
+    open_classes(tag, cur.llr_count);
   endfunction
 
   function automatic void close_slot();
@@ -225,6 +274,23 @@ module pxo_tb_scoreboard
         if (keep[i] && data[8*i+:8] != expected[8*i+:8]) begin
           fail_llr("LLR value", $signed(expected[8*i+:8]), $signed(data[8*i+:8]),
                    int'(cur_llrs) + i);
+        end
+      end
+    end
+
+    // Add the kept LLRs to their magnitude classes
+    for (int i = 0; i < LLR_PER_BEAT; i++) begin
+      if (keep[i] && cur_llrs + i < cur_class.size() && cur_class[cur_llrs+i] >= 0) begin
+        int          cls;
+        int          value;
+        int unsigned size;
+        cls = cur_class[cur_llrs+i];
+        value = int'($signed(data[8*i+:8]));
+        size = int unsigned'((value < 0) ? -value : value);
+        class_count[cls]++;
+        class_sum[cls] += longint'(size);
+        if (size > class_max[cls]) begin
+          class_max[cls] = size;
         end
       end
     end

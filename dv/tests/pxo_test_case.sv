@@ -195,6 +195,105 @@ module pxo_test_case
     $display("case: %0d expected records", records);
   endtask
 
+  // Limits on the magnitude classes of the received LLRs
+  typedef struct {
+    string       kind;
+    int unsigned cls;
+    int unsigned other;
+    longint      value;
+  } llr_limit_t;
+
+  llr_limit_t llr_limits[$];
+
+  // Magnitude classes and their limits, when the case has them
+  task automatic load_llr_classes(input string path);
+    int          fd;
+    string       line;
+    string       word;
+    int unsigned tag;
+    int unsigned cls;
+    int unsigned a;
+    int unsigned b;
+    int unsigned ranges;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      return;
+    end
+    file_name = path;
+    line_number = 0;
+    ranges = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      line = strip(line);
+      if (line.len() == 0) begin
+        continue;
+      end
+      void'($sscanf(line, "%s", word));
+      if (word == "range") begin
+        if ($sscanf(line, "%s %h %d %d %d", word, tag, cls, a, b) != 5) bad_line(line);
+        tb.sb.add_llr_range(tag, cls, a, b);
+        ranges++;
+      end else if (word == "count" || word == "mean_max" || word == "mean_min" ||
+                   word == "abs_max") begin
+        if ($sscanf(line, "%s %d %d", word, cls, a) != 3) bad_line(line);
+        llr_limits.push_back('{kind: word, cls: cls, other: 0, value: longint'(a)});
+      end else if (word == "ratio_max") begin
+        if ($sscanf(line, "%s %d %d %d", word, cls, a, b) != 4) bad_line(line);
+        llr_limits.push_back('{kind: word, cls: cls, other: a, value: longint'(b)});
+      end else begin
+        bad_line(line);
+      end
+    end
+    $fclose(fd);
+    $display("case: %0d LLR class ranges, %0d limits", ranges, llr_limits.size());
+  endtask
+
+  // Check every class limit on the LLRs as received
+  task automatic check_llr_classes();
+    foreach (llr_limits[i]) begin
+      llr_limit_t limit;
+      longint     count;
+      longint     sum;
+      limit = llr_limits[i];
+      count = tb.sb.class_count[limit.cls];
+      sum = tb.sb.class_sum[limit.cls];
+      $display("case: LLR class %0d: %0d LLRs, mean |LLR| %0.3f, largest %0d", limit.cls, count,
+               (count == 0) ? 0.0 : real'(sum) / real'(count), tb.sb.class_max[limit.cls]);
+      if (limit.kind != "count") begin
+        tb.check(count != 0, $sformatf("LLR class %0d received no LLR", limit.cls));
+      end
+      case (limit.kind)
+        "count": tb.check_eq(count, limit.value, $sformatf("LLRs of class %0d", limit.cls));
+        "abs_max":
+        tb.check(longint'(tb.sb.class_max[limit.cls]) <= limit.value,
+                 $sformatf("LLR class %0d has |LLR| %0d, limit %0d", limit.cls,
+                           tb.sb.class_max[limit.cls], limit.value));
+        "mean_max":
+        tb.check(sum * 1000 <= limit.value * count,
+                 $sformatf("LLR class %0d mean |LLR| %0.3f above %0.3f", limit.cls,
+                           real'(sum) / real'(count), real'(limit.value) / 1000.0));
+        "mean_min":
+        tb.check(sum * 1000 >= limit.value * count,
+                 $sformatf("LLR class %0d mean |LLR| %0.3f below %0.3f", limit.cls,
+                           real'(sum) / real'(count), real'(limit.value) / 1000.0));
+        "ratio_max": begin
+          longint other_count;
+          longint other_sum;
+          other_count = tb.sb.class_count[limit.other];
+          other_sum = tb.sb.class_sum[limit.other];
+          tb.check(other_count != 0, $sformatf("LLR class %0d received no LLR", limit.other));
+          $display("case: LLR class %0d mean is %0.3f of class %0d, limit %0.3f", limit.cls,
+                   (real'(sum) / real'(count)) / (real'(other_sum) / real'(other_count)),
+                   limit.other, real'(limit.value) / 1000.0);
+          tb.check(sum * other_count * 1000 <= limit.value * other_sum * count,
+                   $sformatf("LLR class %0d mean above %0.3f of class %0d", limit.cls,
+                             real'(limit.value) / 1000.0, limit.other));
+        end
+        default: tb.fail({"unknown LLR class limit ", limit.kind});
+      endcase
+    end
+  endtask
+
   // Run the scenario commands in order
   task automatic run_scenario(input string path);
     int          fd;
@@ -251,6 +350,11 @@ module pxo_test_case
         "chest": begin
           if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
           tb.apb.write(REG_CHEST, 32'(a));
+        end
+        "reg": begin
+          logic [31:0] mask;
+          if ($sscanf(line, "%s %h %h %h", word, a, h, mask) != 4) bad_line(line);
+          tb.apb.read_check(APB_ADDR_W'(a), h, mask, {"register of ", line});
         end
         "track": begin
           logic [31:0] trk[8];
@@ -352,6 +456,7 @@ module pxo_test_case
           @(posedge tb.clk);
           #1ps;
           latency_report();
+          check_llr_classes();
           break;
         end
         default: bad_line(line);
@@ -376,6 +481,7 @@ module pxo_test_case
       tb.ant.load_file({case_dir, "/antenna.hex"});
       load_llr({case_dir, "/expect_llr.txt"});
       load_records({case_dir, "/expect_records.txt"});
+      load_llr_classes({case_dir, "/expect_llr_classes.txt"});
 `ifdef PXO_TB_UNIT_MON
       if (dump_dir != "") begin
         tb.mon.start(dump_dir, case_dir);
