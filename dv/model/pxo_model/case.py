@@ -130,6 +130,7 @@ COMMANDS = {
     "slip": "s",
     "track": "hhhhhhhh",
     "soft_reset": "",
+    "reg": "hhh",
     "end": "",
 }
 
@@ -210,6 +211,10 @@ class Scenario:
             if command == "replay":
                 count = args[0]
         return count
+
+    def reg(self, address, value, mask=0xFFFFFFFF, comment=None):
+        """Read a register and compare it under a mask."""
+        return self.add("reg", address, value, mask, comment=comment)
 
     def end(self):
         return self.add("end")
@@ -413,6 +418,7 @@ class Case:
     expect_fft_reb: list = None
     expect_chest_mmse: list = None
     expect_wset: list = None
+    expect_llr_classes: list = None
 
 
 def write_case(directory, case, progress=print):
@@ -423,7 +429,7 @@ def write_case(directory, case, progress=print):
     progress("case: wrote scenario.txt (%d commands)" % len(case.scenario.commands))
     write_antenna(os.path.join(directory, "antenna.hex"), case.re, case.im)
     progress("case: wrote antenna.hex (%d vectors)" % case.re.shape[1])
-    for name in ("llr", "records", "fft_reb", "chest_mmse", "wset"):
+    for name in ("llr", "records", "fft_reb", "chest_mmse", "wset", "llr_classes"):
         lines = getattr(case, "expect_" + name)
         path = os.path.join(directory, "expect_%s.txt" % name)
         if lines is None:

@@ -388,6 +388,15 @@ def signed8(value):
 def choose_set(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
                ds_thr=SEL_DS_THR_RESET, snr_thr=SEL_SNR_THR_RESET):
     """(set, narrow, m) of the automatic choice from one occasion's figures."""
+    figures = choice_figures(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
+                             ds_thr, snr_thr)
+    return figures["set"], figures["narrow"], figures["m"]
+
+
+def choice_figures(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
+                   ds_thr=SEL_DS_THR_RESET, snr_thr=SEL_SNR_THR_RESET):
+    """The automatic choice with the figures of the SEL_* registers: set, narrow, m, p, sh,
+    c_re and c_im."""
     total = int(np.sum(power))
     sh = max(0, total.bit_length() - 15)
     p = total >> sh
@@ -406,7 +415,31 @@ def choose_set(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
         m = min(max(m, -128), 127)
     t0, t1, t2 = (signed8(snr_thr >> shift) for shift in (0, 8, 16))
     index = 0 if m >= t0 else 1 if m >= t1 else 2 if m >= t2 else 3
-    return (4 + index if narrow else index), bool(narrow), m
+    return dict(set=(4 + index if narrow else index), narrow=bool(narrow), m=m, p=p, sh=sh,
+                c_re=c_re, c_im=c_im)
+
+
+def sel_registers(choice):
+    """SEL_STATUS, SEL_DS_MEAS and SEL_DS_CORR after an automatic choice, by address."""
+    status = (choice["chosen"] | 1 << 3 | int(choice["narrow"]) << 4 | (choice["m"] & 0xFF) << 8
+              | (choice["measured_slot"] & 0x7FFF) << 16)
+    return {0x148: status, 0x14C: (choice["p"] & 0xFFFF) | (choice["sh"] & 0xFFFF) << 16,
+            0x150: (choice["c_re"] & 0xFFFF) | (choice["c_im"] & 0xFFFF) << 16}
+
+
+def meas_registers(meas):
+    """MEAS_* registers after the measurement report of one occasion, by address."""
+    regs = {0x100: (meas["abs_slot"] & 0x7FFF) | (meas["occ"] & 3) << 16
+            | (meas["exponent"] & 0xFF) << 24,
+            0x104: meas["count"] & 0x7FF,
+            0x118: (meas["corr_re"] >> 4) & 0xFFFFFFFF,
+            0x11C: (meas["corr_im"] >> 4) & 0xFFFFFFFF,
+            0x120: (int(meas["nv"][0]) & 0xFFFF) | (int(meas["nv"][1]) & 0xFFFF) << 16,
+            0x124: (int(meas["nv"][2]) & 0xFFFF) | (int(meas["nv"][3]) & 0xFFFF) << 16,
+            0x128: meas["nv_exp"] & 0xFF}
+    for a in range(4):
+        regs[0x108 + 4 * a] = int(meas["power"][a]) & 0xFFFFFFFF
+    return regs
 
 
 # Time modes
@@ -467,25 +500,32 @@ class ModelChest:
     def __init__(self):
         self.next_set = 0
         self.choices = []
+        self.meas = []
 
     def __call__(self, desc, idx, context):
         regs = context.regs
         chest_reg = int(regs["chest"])
         wiener_set = self.next_set if chest_reg & CHEST_AUTO else chest_reg & 7
-        sets, figures = channel_sets(desc, idx, context, wiener_set)
-        chosen, narrow, m = choose_set(desc.dmrs_type, *figures,
-                                       ds_thr=regs.get("sel_ds_thr", SEL_DS_THR_RESET),
-                                       snr_thr=regs.get("sel_snr_thr", SEL_SNR_THR_RESET))
+        sets, figures, per_occasion = channel_sets(desc, idx, context, wiener_set,
+                                                   measurements=True)
+        choice = choice_figures(desc.dmrs_type, *figures,
+                                ds_thr=regs.get("sel_ds_thr", SEL_DS_THR_RESET),
+                                snr_thr=regs.get("sel_snr_thr", SEL_SNR_THR_RESET))
         self.choices.append(dict(abs_slot=desc.abs_slot, tag=desc.tag, used=wiener_set,
-                                 chosen=chosen, narrow=narrow, m=m))
-        self.next_set = chosen
+                                 chosen=choice["set"], narrow=choice["narrow"], m=choice["m"],
+                                 p=choice["p"], sh=choice["sh"], c_re=choice["c_re"],
+                                 c_im=choice["c_im"], measured_slot=desc.abs_slot))
+        for occ, entry in enumerate(per_occasion):
+            self.meas.append(dict(entry, abs_slot=desc.abs_slot, tag=desc.tag, occ=occ))
+        self.next_set = choice["set"]
         return sets
 
 
-def channel_sets(desc, idx, context, wiener_set):
+def channel_sets(desc, idx, context, wiener_set, measurements=False):
     """Channel sets of every group of a descriptor (list of top.ChannelSets) with one set,
     and the figures of occasion 0 for the set choice (N0, power, corr_re, corr_im, E, nv,
-    nv_exp)."""
+    nv_exp). With ``measurements`` also the report of every occasion as a dict of count,
+    exponent, power, corr_re, corr_im, nv and nv_exp."""
     from .top import ChannelSets
 
     fft_code = {512: 0, 1024: 1, 2048: 2, 4096: 3}[context.n_fft]
@@ -496,14 +536,19 @@ def channel_sets(desc, idx, context, wiener_set):
     # Intake, noise and the channel of every occasion
     per_occasion = []
     figures = None
+    reports = []
     for number, occasion in enumerate(occasions(desc, context.reb_re, context.reb_im,
                                                 context.exponent)):
         store = intake(desc, occasion, theta, order)
         nv, nv_exp = noise(desc, store, wiener_set)
         h = group_sets(desc, store, theta, wiener_set, order, per_layer)
         per_occasion.append((nv, nv_exp, h))
+        measured = occasion_measurements(occasion, order)
         if number == 0:
-            figures = occasion_measurements(occasion, order) + (occasion.exponent, nv, nv_exp)
+            figures = measured + (occasion.exponent, nv, nv_exp)
+        reports.append(dict(count=measured[0], exponent=int(occasion.exponent),
+                            power=measured[1], corr_re=measured[2], corr_im=measured[3],
+                            nv=nv, nv_exp=int(nv_exp)))
 
     # One group per occasion, holding or interpolating
     out = []
@@ -514,6 +559,8 @@ def channel_sets(desc, idx, context, wiener_set):
         out.append(ChannelSets(h_exp=np.full(n, h_exp, dtype=np.int64), h_re=h_re, h_im=h_im,
                                nv_exp=np.full(n, nv_exp, dtype=np.int64),
                                nv=np.repeat(nv[None, :], n, axis=0)))
+    if measurements:
+        return out, figures, reports
     return out, figures
 
 

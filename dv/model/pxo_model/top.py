@@ -244,7 +244,8 @@ def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False
             channel, weights, eq = earlier["channel"], earlier["weights"], earlier["eq"]
             if earlier["choice"] is not None:
                 chest.next_set = earlier["state_after"]
-                chest.choices.append(dict(earlier["choice"], abs_slot=desc.abs_slot, tag=desc.tag))
+                chest.choices.append(dict(earlier["choice"], abs_slot=desc.abs_slot, tag=desc.tag,
+                                          measured_slot=desc.abs_slot))
             if progress:
                 progress("back: seq %d slot %d has the input of slot %d, results reused"
                          % (push.seq, desc.abs_slot, earlier["abs_slot"]))
