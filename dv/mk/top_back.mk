@@ -19,6 +19,12 @@ $(eval $(call pxo_back_case,top_e2e_auto_30ns,e2e_auto_30ns,427))
 $(eval $(call pxo_back_case,top_e2e_auto_100ns,e2e_auto_100ns,428))
 $(eval $(call pxo_back_case,top_e2e_auto_300ns,e2e_auto_300ns,429))
 $(eval $(call pxo_back_case,top_e2e_auto_300ns_high,e2e_auto_300ns_high,430))
+$(eval $(call pxo_back_case,top_e2e_auto_30ns_low,e2e_auto_30ns_low,435))
+$(eval $(call pxo_back_case,top_e2e_auto_narrow_later,e2e_auto_narrow_later,436))
+
+# Noise and set-choice registers after short noise windows at high SNR, and INTERP with drift
+$(eval $(call pxo_back_case,top_e2e_short_noise,e2e_short_noise,433))
+$(eval $(call pxo_back_case,top_e2e_interp_sco,e2e_interp_sco,434))
 
 # Two and three PDSCHs in one slot at full combined load
 $(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,423))

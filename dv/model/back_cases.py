@@ -51,6 +51,10 @@ class BackCase:
     filled in. extra: descriptors pushed before enable but not carried by the waveform
     (their abs_slot is kept). timed: TimedPush list. sink: scenario sink arguments.
     drift_ppm: sampling offset of the channel, with DRIFT written to match.
+    reads: (slot, sym) points at which the MEAS_* and SEL_* registers are read and compared
+    with the model, which must lie before the first DMRS symbol of slot ``slot``, so that
+    they hold the last occasion and the choice of the descriptor before. classes: a function
+    (back, wave) giving the lines of expect_llr_classes.txt.
     """
 
     name: str
@@ -76,6 +80,8 @@ class BackCase:
     notes: list = field(default_factory=list)
     same_antennas: list = field(default_factory=list)
     report: object = None
+    reads: list = field(default_factory=list)
+    classes: object = None
 
 
 def pdsch(rb_start, rb_count, layers=1, qam=3, dmrs_type=0, dmrs_double=0,
@@ -188,6 +194,19 @@ def build(params, seed, progress=print, chest_dump=None):
         scenario.wait(vector, comment="slot %d symbol %d"
                       % ((params.first_slot + push.slot) % 20480, push.sym))
         scenario.desc(desc, comment="slot %d tag %02x" % (desc.abs_slot, desc.tag))
+    if params.reads and timed:
+        raise ValueError("register reads and timed pushes are not combined")
+    read_points = []
+    for slot, sym in params.reads:
+        if any(sym >= min(d.dmrs_symbols()) for d in slots[slot]) or slot == 0:
+            raise ValueError("read at slot %d symbol %d is not before the slot's first DMRS symbol"
+                             % (slot, sym))
+        scenario.wait(symbol_vector(params, slot, sym),
+                      comment="slot %d symbol %d" % ((params.first_slot + slot) % 20480, sym))
+        first = len(scenario.commands)
+        for address in READ_MASKS:
+            scenario.reg(address, 0, READ_MASKS[address])
+        read_points.append((slot, first))
     scenario.end()
 
     # Expected files from the bit-true model
@@ -199,6 +218,9 @@ def build(params, seed, progress=print, chest_dump=None):
         back = run_back(scenario, front, chest=chest, progress=progress)
     if params.report is not None:
         params.report(back, wave, progress)
+    for slot, first in read_points:
+        fill_reads(scenario, first, back.chest, (params.first_slot + slot) % 20480, progress)
+    classes = params.classes(back, wave) if params.classes else None
     for choice in back.chest.choices if hasattr(back.chest, "choices") else []:
         progress("chest: slot %d tag %02x used Wiener set %d, chose set %d for the next slot "
                  "(m %d, %s window)" % (choice["abs_slot"], choice["tag"], choice["used"],
@@ -207,8 +229,48 @@ def build(params, seed, progress=print, chest_dump=None):
     case = Case(scenario=scenario, re=wave.re, im=wave.im, expect_llr=back.llr_lines,
                 expect_records=back.record_lines, expect_fft_reb=front.fft_reb_lines(),
                 expect_chest_mmse=None if chest else back.chest_lines,
-                expect_wset=back.wset_lines)
+                expect_wset=back.wset_lines, expect_llr_classes=classes)
     return case, dict(wave=wave, front=front, back=back)
+
+
+# Masks of the measurement and set-choice registers a read compares
+READ_MASKS = {0x100: 0xFF037FFF, 0x104: 0x7FF, 0x108: 0xFFFFFFFF, 0x10C: 0xFFFFFFFF,
+              0x110: 0xFFFFFFFF, 0x114: 0xFFFFFFFF, 0x118: 0xFFFFFFFF, 0x11C: 0xFFFFFFFF,
+              0x120: 0xFFFFFFFF, 0x124: 0xFFFFFFFF, 0x128: 0xFF, 0x148: 0x7FFFFF1F,
+              0x14C: 0xFFFFFFFF, 0x150: 0xFFFFFFFF}
+READ_NAMES = {0x100: "MEAS_INFO", 0x104: "MEAS_COUNT", 0x108: "MEAS_POWER0",
+              0x10C: "MEAS_POWER1", 0x110: "MEAS_POWER2", 0x114: "MEAS_POWER3",
+              0x118: "MEAS_CORR_RE", 0x11C: "MEAS_CORR_IM", 0x120: "MEAS_NV01",
+              0x124: "MEAS_NV23", 0x128: "MEAS_NV_EXP", 0x148: "SEL_STATUS",
+              0x14C: "SEL_DS_MEAS", 0x150: "SEL_DS_CORR"}
+
+
+def fill_reads(scenario, first, chest, abs_slot, progress):
+    """Put the model's register values into the reads placed at ``first``: the report of the
+    last occasion and the last choice, both from the last descriptor before slot
+    ``abs_slot``."""
+    from pxo_model.chest import meas_registers, sel_registers
+
+    def before(entry):
+        return 0 < (abs_slot - entry["abs_slot"]) % 20480 < 10240
+
+    meas = [m for m in chest.meas if before(m)]
+    choices = [c for c in chest.choices if before(c)]
+    if not meas or not choices:
+        raise ValueError("no measurement before slot %d to read" % abs_slot)
+    values = dict(meas_registers(meas[-1]))
+    values.update(sel_registers(choices[-1]))
+    for k, address in enumerate(READ_MASKS):
+        command, args, _ = scenario.commands[first + k]
+        if command != "reg" or args[0] != address:
+            raise ValueError("register read %d is not in its place" % k)
+        scenario.commands[first + k] = ("reg", [address, values[address], READ_MASKS[address]],
+                                        READ_NAMES[address])
+    progress("reads: before slot %d: MEAS of slot %d occasion %d (nv %s, nv_exp %d), SEL from "
+             "slot %d (set %d, m %d)" % (abs_slot, meas[-1]["abs_slot"], meas[-1]["occ"],
+                                        list(int(x) for x in meas[-1]["nv"]), meas[-1]["nv_exp"],
+                                        choices[-1]["abs_slot"], choices[-1]["chosen"],
+                                        choices[-1]["m"]))
 
 
 def load_maps(time_mode=0):
@@ -432,6 +494,25 @@ def _clamp():
                            "conditioned subcarriers clamp pivots and the records count them"])
 
 
+def re_flags(slot):
+    """Per data RE of a dispatched slot, whether its weight set is flagged."""
+    from pxo_model.eq import hold_group
+
+    eq = slot.eq
+    group = np.array([hold_group(slot.desc, l) for l in eq.sym], dtype=np.int64)
+    offset = eq.sc - 12 * slot.desc.rb_start
+    return np.array([slot.weights[g].clamp[o] for g, o in zip(group, offset)], dtype=bool)
+
+
+def class_ranges(tag, cls, pick, per_re):
+    """``range`` lines for the runs of REs where ``pick`` is set, ``per_re`` LLRs each."""
+    lines = []
+    edges = np.flatnonzero(np.diff(np.concatenate([[0], pick.astype(np.int8), [0]])))
+    for start, stop in zip(edges[0::2], edges[1::2]):
+        lines.append("range %02x %d %d %d" % (tag, cls, start * per_re, (stop - start) * per_re))
+    return lines
+
+
 def same_antennas_figures(back, wave):
     """Per slot of the identical-antennas case: flags, reported and measured SINR per layer
     over the REs with flagged and with unflagged sets, and the mean |LLR| of each."""
@@ -477,13 +558,137 @@ def _report_same_antennas(back, wave, progress):
                         np.round(f["reported_db"], 1), f["mean_llr"]))
 
 
+# Flagged LLRs average at most this share of the four-antenna slot's
+FLAGGED_LLR_SHARE = 0.25
+
+
+def _same_antennas_classes(back, wave):
+    """Magnitude classes of the identical-antennas case: flagged REs of the second slot
+    (class 0), its unflagged REs (class 1) and every RE of the first slot (class 2), with the
+    limits on the flagged class. The model's own LLRs must meet them."""
+    normal, same = back.slots
+    lines = []
+    counts = {}
+    for cls, slot, pick in ((0, same, re_flags(same)), (1, same, ~re_flags(same)),
+                            (2, normal, np.ones(normal.eq.re_count, dtype=bool))):
+        per_re = slot.eq.llr_count // max(slot.eq.re_count, 1)
+        lines.extend(class_ranges(slot.desc.tag, cls, pick, per_re))
+        counts[cls] = int(pick.sum()) * per_re
+    flagged = same.eq.llrs.reshape(same.eq.re_count, -1)[re_flags(same)]
+    reference = normal.eq.llrs
+    if flagged.size == 0:
+        raise ValueError("no RE of the slot with identical antennas has a flagged set")
+    if same.clamp_count != int(sum(w.clamp.sum() for w in same.weights)):
+        raise ValueError("the record counts %d of %d flagged sets"
+                         % (same.clamp_count, sum(w.clamp.sum() for w in same.weights)))
+    share = np.abs(flagged).mean() / np.abs(reference).mean()
+    print("classes: flagged mean |LLR| %.2f, four-antenna slot %.2f, share %.3f, limit %.2f"
+          % (np.abs(flagged).mean(), np.abs(reference).mean(), share, FLAGGED_LLR_SHARE))
+    if share > FLAGGED_LLR_SHARE:
+        raise ValueError("the model's flagged LLRs are not small: share %.3f" % share)
+    lines += ["count %d %d" % (cls, counts[cls]) for cls in (0, 1, 2) if counts[cls]]
+    lines.append("ratio_max 0 2 %d" % int(FLAGGED_LLR_SHARE * 1000))
+    return lines
+
+
 def _same_antennas():
     return BackCase(name="e2e_same_antennas", n_fft=512,
                     slots=[[pdsch(0, 24, layers=4, qam=3)]] * 2,
                     channel=Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None),
                     noise_floor=0, same_antennas=[1], report=_report_same_antennas,
+                    classes=_same_antennas_classes,
                     notes=["four layers without noise and NOISE_FLOOR 0, antenna 1 a copy of "
                            "antenna 0 in the second slot"])
+
+
+def noise_ratios(back, wave):
+    """Per measured occasion: (abs_slot, occ, estimate over true noise per antenna)."""
+    out = []
+    for meas in back.chest.meas:
+        estimate = np.asarray(meas["nv"], dtype=float) * 2.0 ** meas["nv_exp"]
+        out.append((meas["abs_slot"], meas["occ"], estimate / wave.noise_var_re))
+    return out
+
+
+# Mean over antennas of the short windows' noise estimate against the true noise, in dB
+SHORT_NOISE_LIMIT_DB = None
+
+
+def _report_short_noise(back, wave, progress):
+    worst = -np.inf
+    for abs_slot, occ, ratio in noise_ratios(back, wave):
+        mean_db = 10 * np.log10(np.mean(ratio))
+        worst = max(worst, mean_db)
+        progress("short noise: slot %d occasion %d: estimate over true noise %s dB per antenna, "
+                 "%.1f dB over the mean" % (abs_slot, occ,
+                                            np.round(10 * np.log10(np.maximum(ratio, 1e-30)), 1),
+                                            mean_db))
+    if SHORT_NOISE_LIMIT_DB is None:
+        raise ValueError("no bound on the short-window noise estimate to check against")
+    if worst > SHORT_NOISE_LIMIT_DB:
+        raise ValueError("noise estimate %.1f dB above the true noise, limit %.1f dB"
+                         % (worst, SHORT_NOISE_LIMIT_DB))
+
+
+def _short_noise():
+    type1 = pdsch(5, 1, layers=2, qam=2, prg_size=2)
+    type2 = pdsch(9, 2, layers=2, qam=2, dmrs_type=1, prg_size=2)
+    return BackCase(name="e2e_short_noise", n_fft=512, slots=[[type1], [type2], []],
+                    channel=Channel(delay_spread_ns=300.0, doppler_hz=100.0, snr_db=30.0),
+                    reads=[(1, 1), (2, 1)], report=_report_short_noise,
+                    notes=["short noise windows at 30 dB: 1 RB of DMRS type 1, then 2 RB of type "
+                           "2, two layers of 64QAM, the measurement and set-choice registers "
+                           "read after each slot"])
+
+
+def _interp_sco():
+    n_fft = 512
+    ppm = 10.0
+    drift = int(round(ppm * 1e-6 * 137 * n_fft / 128 * 2 ** 16))
+    desc = pdsch(0, 24, layers=2, qam=2, dmrs_sym_mask=(1 << 2) | (1 << 7) | (1 << 11),
+                 time_mode=1)
+    return BackCase(name="e2e_interp_sco", n_fft=n_fft, slots=[[desc]] * 2,
+                    channel=Channel(delay_spread_ns=100.0, doppler_hz=100.0, snr_db=35.0,
+                                    sco_ppm=ppm),
+                    drift=drift,
+                    notes=["INTERP with DMRS at 2, 7 and 11 and a sampling offset of %g ppm, "
+                           "DRIFT %d" % (ppm, drift)])
+
+
+def _auto_narrow_later():
+    type2 = pdsch(0, 51, layers=1, qam=1, dmrs_type=1, time_mode=1)
+    type1 = pdsch(0, 51, layers=1, qam=1, dmrs_type=0, time_mode=1)
+    return BackCase(name="e2e_auto_narrow_later", n_fft=1024,
+                    slots=[[type2], [type1], [type2]],
+                    channel=Channel(delay_spread_ns=30.0, doppler_hz=100.0, snr_db=35.0),
+                    report=_report_narrow_later,
+                    notes=["automatic Wiener set at 30 ns rms and 35 dB on 51 RB: DMRS type 2, "
+                           "then type 1, then type 2, so that a later descriptor of the other "
+                           "type uses the narrow window chosen on type 2"])
+
+
+def _report_narrow_later(back, wave, progress):
+    """The narrow window must be chosen on a type 2 descriptor and used by the type 1
+    descriptor after it, and the choice measured on each descriptor must follow the threshold
+    of its own DMRS type."""
+    from pxo_model.chest import SEL_DS_THR_RESET
+
+    choices = back.chest.choices
+    types = [slot.desc.dmrs_type for slot in back.slots]
+    narrow_used = [k for k in range(1, len(choices))
+                   if choices[k]["used"] >= 4 and types[k] != types[k - 1]]
+    for k, choice in enumerate(choices):
+        t_ds = [(SEL_DS_THR_RESET >> (16 * t)) & 0xFFFF for t in (0, 1)]
+        power = choice["c_re"] ** 2 + choice["c_im"] ** 2
+        verdict = ["narrow" if choice["p"] > 0 and power * 65536 >= t * choice["p"] ** 2
+                   else "wide" for t in t_ds]
+        progress("narrow later: slot %d type %d used set %d, chose %d (%s); the type 1 "
+                 "threshold gives %s and the type 2 threshold %s"
+                 % (choice["abs_slot"], types[k] + 1, choice["used"], choice["chosen"],
+                    "narrow" if choice["narrow"] else "wide", verdict[0], verdict[1]))
+    if not narrow_used:
+        raise ValueError("no descriptor uses a narrow window chosen on a descriptor of the "
+                         "other DMRS type")
 
 
 def _interp(name, layers, qam, dmrs_type, mask, double=0, ports=None, cdm_no_data=2,
@@ -631,6 +836,11 @@ CASE_TYPES = {
     "e2e_pdsch2": _multi(2),
     "e2e_pdsch3": _multi(3),
     "e2e_first_slot_high": _first_slot_high,
+    "e2e_short_noise": _short_noise,
+    "e2e_interp_sco": _interp_sco,
+    "e2e_auto_30ns_low": _auto("e2e_auto_30ns_low", 30.0, 5.0, layers=1, qam=0, n_fft=1024,
+                               dmrs_type=1),
+    "e2e_auto_narrow_later": _auto_narrow_later,
 }
 
 # Full-load cases: HOLD, checked against 60 us, and INTERP, whose latency is only reported
