@@ -170,13 +170,15 @@ def demap(z_re, z_im, sinr, llr_scale, qam):
 @dataclass
 class SlotWeights:
     """Weight sets of one group: w_exp (n,), w_re/w_im (n, 4, 4) [offset, layer, antenna],
-    sinr (n, 4), clamp (n,) bool, for the allocation offsets 0 to n - 1."""
+    sinr (n, 4), clamp (n,) bool (the set is flagged), for the allocation offsets 0 to n - 1,
+    and flagged (n, 4) bool, the flagged pivots, when the model gives them."""
 
     w_exp: np.ndarray
     w_re: np.ndarray
     w_im: np.ndarray
     sinr: np.ndarray
     clamp: np.ndarray
+    flagged: np.ndarray = None
 
 
 @dataclass

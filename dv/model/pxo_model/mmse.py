@@ -151,14 +151,16 @@ def mmse_sets(h_re, h_im, h_exp, nv, nv_exp, noise_floor, layers):
     l_im = np.zeros_like(g_im)
     r = np.zeros((n, N_LAYER), dtype=np.int64)
     k = np.zeros((n, N_LAYER), dtype=np.int64)
-    clamp = np.zeros(n, dtype=bool)
+    clamped = np.zeros((n, N_LAYER), dtype=bool)
+    pivot = np.zeros((n, N_LAYER), dtype=np.int64)
     for j in range(N_LAYER):
         # Floor each pivot against its own scaled diagonal element, noise load included
         floor = np.maximum(D_FLOOR, a_re[:, j, j] >> 12)
         d = s_re[:, j, j]
         low = active[:, j] & (d < floor)
-        clamp |= low
+        clamped[:, j] = low
         d = np.where(low, floor, d)
+        pivot[:, j] = d
         r[:, j], k[:, j] = recip(d)
         for i in range(j + 1, N_LAYER):
             l_re[:, i, j] = sat_v(rnd_v(s_re[:, i, j] * r[:, j], 5 + k[:, j]), 26)
@@ -173,6 +175,12 @@ def mmse_sets(h_re, h_im, h_exp, nv, nv_exp, noise_floor, layers):
                     s_im[:, i, kk] = 0
                 else:
                     s_im[:, i, kk] = sat_v(old_im[:, i, kk] - rnd_v(p_im, 18), 24)
+
+    # Flag pivots that are clamped or within the rounding bound of their row of L^-1
+    row_norm = rounding_bound(l_re, l_im)
+    flagged = active & (clamped | ((pivot << 15) < row_norm))
+    clamp = flagged.any(axis=1)
+    b_flag = np.where(flagged, bitlen(pivot), 0).max(axis=1)
 
     # Solve eight columns: four antennas of B, then four unit vectors
     f = k.min(axis=1)
@@ -217,9 +225,14 @@ def mmse_sets(h_re, h_im, h_exp, nv, nv_exp, noise_floor, layers):
     shift_e = np.where(product == 0, 0, shift_e)
     e_v = np.minimum(sh_v(product, shift_e), 1 << 23)
     beta = np.maximum((1 << 23) - e_v, 1 << 11)
-    r_e, k_e = recip(np.maximum(e_v, 1))
+
+    # A flagged set adds 2^b times the diagonal of the inverse to the reported error
+    c_v = np.where(b_flag[:, None] == 0, 0,
+                   sh_capped(q, (f - 2 - b_flag)[:, None], 1 << 23))
+    e_report = np.minimum(e_v + c_v, 1 << 23)
+    r_e, k_e = recip(np.maximum(e_report, 1))
     sinr_coded = np.clip(rnd_v(r_e, np.maximum(k_e - 4, 0)) - 16, 0, 65535)
-    sinr = np.where((e_v == 0) | (k_e < 4), 65535, sinr_coded)
+    sinr = np.where((e_report == 0) | (k_e < 4), 65535, sinr_coded)
     sinr = np.where(active, sinr, 0)
     r_b, k_b = recip(beta)
     u_re = rnd_v(w_re * r_b[:, :, None], k_b[:, :, None])
@@ -240,7 +253,40 @@ def mmse_sets(h_re, h_im, h_exp, nv, nv_exp, noise_floor, layers):
     out_re = np.where(zero[:, None, None], 0, out_re)
     out_im = np.where(zero[:, None, None], 0, out_im)
     return dict(w_exp=w_exp, w_re=out_re, w_im=out_im, sinr=sinr, clamp=clamp, p=p, e=e, f=f,
-                n_m=n_m)
+                n_m=n_m, clamped=clamped.any(axis=1), flagged=flagged, b=b_flag)
+
+
+def sh_capped(x, t, cap):
+    """min(sh(x, t), cap) for non-negative x, without overflow on a large left shift."""
+    x = np.asarray(x, dtype=np.int64)
+    t = np.broadcast_to(np.asarray(t, dtype=np.int64), x.shape)
+    right = np.minimum(rnd_v(x, np.maximum(t, 0)), cap)
+    left_by = np.minimum(np.maximum(-t, 0), 62)
+    too_big = (x > 0) & ((left_by >= 62) | (x >= (np.int64(cap) >> np.minimum(left_by, 62)) + 1))
+    left = np.where(too_big, cap, np.minimum(x << np.where(too_big, 0, left_by), cap))
+    return np.where(t > 0, right, left)
+
+
+def rounding_bound(l_re, l_im):
+    """N_j of every pivot: the squared norm of row j of L^-1 from the multipliers at 9
+    fraction bits, in units of 2^-18, as (n, 4)."""
+    n = l_re.shape[0]
+    t_re = rnd_v(l_re, 9)
+    t_im = rnd_v(l_im, 9)
+    m_re = np.zeros((n, N_LAYER, N_LAYER), dtype=np.int64)
+    m_im = np.zeros((n, N_LAYER, N_LAYER), dtype=np.int64)
+    for j in range(N_LAYER):
+        m_re[:, j, j] = 1 << 9
+        for c in range(j):
+            sum_re = np.zeros(n, dtype=np.int64)
+            sum_im = np.zeros(n, dtype=np.int64)
+            for kk in range(c, j):
+                p_re, p_im = cmul(t_re[:, j, kk], t_im[:, j, kk], m_re[:, kk, c], m_im[:, kk, c])
+                sum_re += rnd_v(p_re, 9)
+                sum_im += rnd_v(p_im, 9)
+            m_re[:, j, c] = sat_v(-sum_re, 20)
+            m_im[:, j, c] = sat_v(-sum_im, 20)
+    return (m_re * m_re + m_im * m_im).sum(axis=2)
 
 
 def mmse_weight_set(h, h_exp, nv, nv_exp, noise_floor, layers):

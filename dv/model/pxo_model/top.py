@@ -105,7 +105,7 @@ def wset_line(idx, group, k, weights):
 def solve_group(sets, layers, noise_floor):
     out = mmse_sets(sets.h_re, sets.h_im, sets.h_exp, sets.nv, sets.nv_exp, noise_floor, layers)
     return SlotWeights(w_exp=out["w_exp"], w_re=out["w_re"], w_im=out["w_im"], sinr=out["sinr"],
-                       clamp=out["clamp"])
+                       clamp=out["clamp"], flagged=out["flagged"])
 
 
 class ReplayChest:

@@ -95,12 +95,37 @@ def check_accuracy(t, rng):
           % (checked, worst_res, worst_sinr))
 
 
+def check_flagged_sinr(t, out, h_re, h_im, h_exp, nv, nv_exp, floor, layers, what):
+    """Every layer of a flagged set must report at most twice the SINR that its written
+    weights give in double precision, plus 1/8."""
+    worst = -np.inf
+    flagged = 0
+    for n in np.flatnonzero(out["clamp"]):
+        big_l = int(np.broadcast_to(layers, out["clamp"].shape)[n])
+        hm = (h_re[n, :big_l] + 1j * h_im[n, :big_l]).T * 2.0 ** h_exp[n]
+        sigma2 = max(int(nv[n].sum()), 4 * int(floor[n])) * 2.0 ** (nv_exp[n] - 2)
+        wu = (out["w_re"][n, :big_l] + 1j * out["w_im"][n, :big_l]) * 2.0 ** int(out["w_exp"][n])
+        g = wu @ hm
+        own = np.abs(np.diag(g)) ** 2
+        other = (np.abs(g) ** 2).sum(axis=1) - own + sigma2 * (np.abs(wu) ** 2).sum(axis=1)
+        measured = np.where(other > 0, own / np.maximum(other, 1e-300), np.inf)
+        reported = out["sinr"][n, :big_l] / 16.0
+        limit = 2 * measured + 1 / 8
+        worst = max(worst, float(np.max(reported - limit)))
+        t.check(np.all(reported <= limit), "%s set %d: flagged SINR %s above %s"
+                % (what, n, reported, limit))
+        flagged += 1
+    print("flagged SINR: %s: %d flagged sets, reported SINR at most twice the measured plus "
+          "1/8, largest excess %.3f" % (what, flagged, worst))
+
+
 def check_clamp(t, rng):
     h_re, h_im, h_exp, nv, nv_exp, floor, layers = random_sets(rng, 500, "identical")
     layers[:] = rng.integers(2, 5, layers.size)
     floor[:] = 0
     out = mmse_sets(h_re, h_im, h_exp, nv, nv_exp, floor, layers)
     t.check(out["clamp"].all(), "two identical layers without noise did not clamp")
+    check_flagged_sinr(t, out, h_re, h_im, h_exp, nv, nv_exp, floor, layers, "identical layers")
     one = mmse_sets(h_re[:50], h_im[:50], h_exp[:50], nv[:50], nv_exp[:50], floor[:50], 1)
     t.check(not one["clamp"].any(), "one layer of a repeated channel clamped")
     print("clamp: 500 identical-layer sets clamped, single layers did not")
@@ -117,6 +142,7 @@ def check_clamp(t, rng):
           % (3000 - missed))
     t.check(missed == 0, "%d four-layer sets with two identical antennas were not flagged"
             % missed)
+    check_flagged_sinr(t, four, h_re, h_im, h_exp, nv, nv_exp, floor, 4, "identical antennas")
     three = mmse_sets(h_re, h_im, h_exp, nv, nv_exp, floor, 3)
     print("clamp: %d of 3000 three-layer sets with two identical antennas flagged (not required)"
           % int(three["clamp"].sum()))
