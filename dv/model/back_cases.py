@@ -494,22 +494,30 @@ def _clamp():
                            "conditioned subcarriers clamp pivots and the records count them"])
 
 
-def re_flags(slot):
-    """Per data RE of a dispatched slot, whether its weight set is flagged."""
+def re_flags(slot, per_layer=False):
+    """Per data RE of a dispatched slot, whether its weight set is flagged, or with
+    ``per_layer`` the flagged pivots (re_count, layers)."""
     from pxo_model.eq import hold_group
 
     eq = slot.eq
     group = np.array([hold_group(slot.desc, l) for l in eq.sym], dtype=np.int64)
     offset = eq.sc - 12 * slot.desc.rb_start
+    if per_layer:
+        layers = eq.sinr.shape[1]
+        return np.array([slot.weights[g].flagged[o, :layers] for g, o in zip(group, offset)],
+                        dtype=bool).reshape(-1, layers)
     return np.array([slot.weights[g].clamp[o] for g, o in zip(group, offset)], dtype=bool)
 
 
-def class_ranges(tag, cls, pick, per_re):
-    """``range`` lines for the runs of REs where ``pick`` is set, ``per_re`` LLRs each."""
+def class_lines(tag, classes):
+    """``range`` lines for the runs of equal class in a per-LLR class array (-1 for none)."""
     lines = []
-    edges = np.flatnonzero(np.diff(np.concatenate([[0], pick.astype(np.int8), [0]])))
-    for start, stop in zip(edges[0::2], edges[1::2]):
-        lines.append("range %02x %d %d %d" % (tag, cls, start * per_re, (stop - start) * per_re))
+    edges = np.flatnonzero(np.diff(classes)) + 1
+    starts = np.concatenate([[0], edges])
+    stops = np.concatenate([edges, [classes.size]])
+    for start, stop in zip(starts, stops):
+        if classes[start] >= 0:
+            lines.append("range %02x %d %d %d" % (tag, classes[start], start, stop - start))
     return lines
 
 
@@ -536,10 +544,27 @@ def same_antennas_figures(back, wave):
                 figures[name] = None
                 continue
             err = np.mean(np.abs(z[pick] - x[pick]) ** 2, axis=0)
-            figures[name] = dict(res=int(pick.sum()),
-                                 measured_db=10 * np.log10(1 / err),
-                                 reported_db=10 * np.log10(np.mean(eq.sinr[pick] / 16.0, axis=0)),
-                                 mean_llr=float(llr[pick].mean()))
+
+            # Reported SINR as the measured one is formed, from the mean error power 1 / SINR
+            with np.errstate(divide="ignore"):
+                reported_err = np.mean(16.0 / eq.sinr[pick], axis=0)
+                figures[name] = dict(res=int(pick.sum()),
+                                     measured_db=10 * np.log10(1 / err),
+                                     reported_db=10 * np.log10(1 / reported_err),
+                                     mean_llr=float(llr[pick].mean()))
+
+            # The same per layer over the REs whose set reports that layer above 0
+            live_measured = np.full(err.shape, np.nan)
+            live_reported = np.full(err.shape, np.nan)
+            live = np.zeros(err.shape, dtype=np.int64)
+            for v in range(err.size):
+                keep = pick & (eq.sinr[:, v] > 0)
+                live[v] = int(keep.sum())
+                if keep.any():
+                    live_measured[v] = 10 * np.log10(1 / np.mean(np.abs(z[keep, v] - x[keep, v]) ** 2))
+                    live_reported[v] = 10 * np.log10(1 / np.mean(16.0 / eq.sinr[keep, v]))
+            figures[name].update(live_res=live, live_measured_db=live_measured,
+                                 live_reported_db=live_reported)
         out.append(figures)
     return out
 
@@ -556,6 +581,10 @@ def _report_same_antennas(back, wave, progress):
                      "reported %s dB, mean |LLR| %.1f"
                      % (k, name, f["res"], np.round(f["measured_db"], 1),
                         np.round(f["reported_db"], 1), f["mean_llr"]))
+            progress("same antennas: slot %d: %s REs with the layer reported above 0: %s, "
+                     "measured %s dB, reported %s dB"
+                     % (k, name, [int(x) for x in f["live_res"]], np.round(f["live_measured_db"], 1),
+                        np.round(f["live_reported_db"], 1)))
 
 
 # Flagged LLRs average at most this share of the four-antenna slot's
@@ -563,30 +592,39 @@ FLAGGED_LLR_SHARE = 0.25
 
 
 def _same_antennas_classes(back, wave):
-    """Magnitude classes of the identical-antennas case: flagged REs of the second slot
-    (class 0), its unflagged REs (class 1) and every RE of the first slot (class 2), with the
-    limits on the flagged class. The model's own LLRs must meet them."""
+    """Magnitude classes of the identical-antennas case. In the second slot, the layers of
+    flagged pivots of flagged sets (class 3), the other layers of flagged sets (class 0) and
+    the unflagged sets (class 1), and every RE of the four-antenna first slot (class 2). The
+    MMSE page gives a flagged pivot's layer an SINR of 0 and so LLRs of 0. The other layers
+    of flagged sets must average at most a quarter of the first slot's magnitude. The model's
+    own LLRs must meet both."""
     normal, same = back.slots
-    lines = []
-    counts = {}
-    for cls, slot, pick in ((0, same, re_flags(same)), (1, same, ~re_flags(same)),
-                            (2, normal, np.ones(normal.eq.re_count, dtype=bool))):
-        per_re = slot.eq.llr_count // max(slot.eq.re_count, 1)
-        lines.extend(class_ranges(slot.desc.tag, cls, pick, per_re))
-        counts[cls] = int(pick.sum()) * per_re
-    flagged = same.eq.llrs.reshape(same.eq.re_count, -1)[re_flags(same)]
-    reference = normal.eq.llrs
-    if flagged.size == 0:
+    flags = re_flags(same)
+    lost = re_flags(same, per_layer=True) & flags[:, None]
+    qm = same.eq.llr_count // max(same.eq.re_count * lost.shape[1], 1)
+    if not flags.any() or not lost.any():
         raise ValueError("no RE of the slot with identical antennas has a flagged set")
     if same.clamp_count != int(sum(w.clamp.sum() for w in same.weights)):
         raise ValueError("the record counts %d of %d flagged sets"
                          % (same.clamp_count, sum(w.clamp.sum() for w in same.weights)))
-    share = np.abs(flagged).mean() / np.abs(reference).mean()
-    print("classes: flagged mean |LLR| %.2f, four-antenna slot %.2f, share %.3f, limit %.2f"
-          % (np.abs(flagged).mean(), np.abs(reference).mean(), share, FLAGGED_LLR_SHARE))
+    per_layer = np.where(lost, 3, np.where(flags[:, None], 0, 1))
+    classes = np.repeat(per_layer, qm, axis=1).reshape(-1)
+    llrs = np.abs(same.eq.llrs)
+    reference = np.abs(normal.eq.llrs).mean()
+    share = llrs[classes == 0].mean() / reference
+    print("classes: %d LLRs of flagged pivots' layers, largest |LLR| %d; other layers of "
+          "flagged sets mean |LLR| %.2f, %.3f of the four-antenna slot's %.2f, limit %.2f"
+          % ((classes == 3).sum(), llrs[classes == 3].max(), llrs[classes == 0].mean(), share,
+             reference, FLAGGED_LLR_SHARE))
+    if llrs[classes == 3].max() != 0:
+        raise ValueError("the model gives a flagged pivot's layer a non-zero LLR")
     if share > FLAGGED_LLR_SHARE:
         raise ValueError("the model's flagged LLRs are not small: share %.3f" % share)
-    lines += ["count %d %d" % (cls, counts[cls]) for cls in (0, 1, 2) if counts[cls]]
+    lines = class_lines(same.desc.tag, classes)
+    lines += class_lines(normal.desc.tag, np.full(normal.eq.llr_count, 2, dtype=np.int64))
+    lines += ["count %d %d" % (c, int((classes == c).sum())) for c in (0, 1, 3)]
+    lines.append("count 2 %d" % normal.eq.llr_count)
+    lines.append("abs_max 3 0")
     lines.append("ratio_max 0 2 %d" % int(FLAGGED_LLR_SHARE * 1000))
     return lines
 

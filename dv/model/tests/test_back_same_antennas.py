@@ -34,12 +34,27 @@ def main():
           "limit %.2f" % (same["flagged"]["mean_llr"], share, normal["unflagged"]["mean_llr"],
                           LLR_SHARE))
     t.check(share <= LLR_SHARE, "flagged LLRs are not small")
-    over = same["flagged"]["reported_db"] - same["flagged"]["measured_db"]
+    # Reported and measured SINR both come from the mean error power over the REs, once over
+    # every flagged RE and once over the REs whose set reports the layer above 0
+    flagged = same["flagged"]
+    over = flagged["reported_db"] - flagged["measured_db"]
     print("same antennas: flagged sets report %s dB more SINR than their errors show, limit "
           "%.1f dB" % (np.round(over, 1), OVERSTATE_DB))
     t.check(np.all(over <= OVERSTATE_DB),
             "flagged sets overstate the SINR by up to %.1f dB on layer %d"
             % (over.max(), int(np.argmax(over))))
+    live = flagged["live_res"] > 0
+    over_live = (flagged["live_reported_db"] - flagged["live_measured_db"])[live]
+    print("same antennas: over the REs that report the layer above 0, flagged sets report %s dB "
+          "more, limit %.1f dB" % (np.round(over_live, 1), OVERSTATE_DB))
+    t.check(np.all(over_live <= OVERSTATE_DB),
+            "flagged sets that report a layer above 0 overstate its SINR by up to %.1f dB"
+            % over_live.max())
+    unflagged = same["unflagged"]
+    if unflagged is not None:
+        gap = np.abs(unflagged["reported_db"] - unflagged["measured_db"])
+        print("same antennas: unflagged REs of the slot: reported and measured SINR %s dB apart"
+              % np.round(gap, 1))
     t.done()
 
 
