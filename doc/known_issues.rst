@@ -195,14 +195,19 @@ Weaknesses
   A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
   ``top_irq`` passes with a disable at an arbitrary cycle, but its waveform was not inspected
   to confirm that a stream was carried over the disable.
-- Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
-  last pivot keeps only rounding error, which is usually but not always below the floor of
-  2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
-  unflagged, while all 99 such sets of ``mmse_unit`` are flagged. A floor of 2^-8 flags them all
-  but costs about 12 dB of EVM.
-- Sets flagged for a lost rank report a high SINR. In ``e2e_same_antennas`` the flagged sets'
-  REs report far more SINR per layer than their errors show. Their LLRs are small but
-  overconfident. ``model_back_same_antennas`` fails on this.
+- The rounding bound that flags a lost rank in ``pxo_mmse`` separates by a small factor. The
+  four-layer sets with two identical antennas and no noise that the floor does not clamp reach
+  a pivot below 2.7 times its squared row norm, and the unclamped channel sets of the noiseless
+  300 ns HOLD slots stay above 16 times it, against a bound of 8 times. Both figures are the extremes of the sets computed (30,000
+  and 6,552), not proven limits. A rank-deficient set is certain to be flagged only when its
+  scaled noise load s_n is 0, and one whose noise load rounds to a few LSB is solved unflagged
+  as a regular MMSE problem.
+- The SINR of a flagged set is a lower bound, not an estimate. The layer of a flagged pivot
+  reports 0 and gets LLRs of 0. The other layers tied to the lost direction report well below
+  their SINR, because 2^b multiplies every term of the inverse's diagonal, not only the flagged
+  pivot's. In ``make test-model_back_same_antennas`` the flagged REs whose layer reports above
+  0 report 10.6 to 11.4 dB less than their errors show, and the flagged LLRs average 0.2 of
+  magnitude against 106.4 in the four-antenna slot, so a decoder gets little from those REs.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the DC estimate of
   ``pxo_ingress``. The removed value moves by one LSB per block, so its steps stay under the
   page's floor off the DC subcarrier, but the removed value itself is subtracted from the DC
@@ -245,8 +250,6 @@ Failing tests
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
-- ``model_back_mmse`` fails on the 9 of 3,000 unflagged singular sets above.
-- ``model_back_same_antennas`` fails on the SINR of flagged sets above.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
