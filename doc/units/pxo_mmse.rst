@@ -66,7 +66,7 @@ written in the order they arrive.
 
 Every product is registered alone, and its sum or rounding follows in the next stage. The
 products are 16 x 16 (Gram), 24 x 25 and 26 x 24 (factorization), 24 x 19 and 19 x 25
-(reciprocal), 26 x 32 and 32 x 25 (solve), and 18 x 32 and 32 x 25 (post). The factorization
+(reciprocal), 18 x 18, 18 x 20 and 20 x 20 (rounding bound), 26 x 32 and 32 x 25 (solve), and 18 x 32 and 32 x 25 (post). The factorization
 cells and the post stage take a set per cycle and so run at most one cycle in six, and each lane
 is busy eight cycles in twelve.
 
@@ -415,7 +415,8 @@ The bound checker ``pxo_mmse_chk`` asserts the valid/ready rules of the channel-
 ports, the read latency, the accept spacing of the unit and of each lane, the dispatch spacing
 of each lane, that the two lanes never finish in one cycle, that a claim finds its half free and
 drained, that only a claimed half is released, that every write belongs to a set in flight, that
-the clamp pulse comes with its write and entry, and that each group's offsets arrive from 0
+the clamp pulse comes with its write and entry, that the rounding bound finishes with the last
+LDL column, and that each group's offsets arrive from 0
 without gaps. Every internal FIFO carries the common FIFO checker, and ``pxo_fifo_flow_chk``
 asserts that it never refuses a push and is never popped while empty. Every bank of the weight
 buffer carries the common RAM collision checker.

@@ -44,6 +44,7 @@ module pxo_mmse
   localparam int unsigned GAP_W = 4;
   localparam int unsigned INFLIGHT_CNT_W = 6;
   localparam int unsigned SIDE_DEPTH = 9;
+  localparam int unsigned FLAG_DEPTH = 8;
 
   logic live_q;
   logic [GAP_W-1:0] accept_gap_q;
@@ -104,7 +105,15 @@ module pxo_mmse
   logic bound_valid;
   logic bound_flag;
   logic [K_W-1:0] bound_length;
-  logic unused_bound;
+  logic unused_clamp;
+  logic flag_in_ready;
+  logic flag_out_valid;
+  logic flag_full;
+  logic flag_empty;
+  logic [$clog2(FLAG_DEPTH + 1)-1:0] flag_count;
+  logic unused_flag_flags;
+  logic post_flag;
+  logic [K_W-1:0] post_flag_length;
 
   // Resolve the layer count of the set's slot
   assign layer_field = ctl_be_table[chest_mmse_set.idx].desc.mode.layers;
@@ -283,8 +292,33 @@ module pxo_mmse
       .out_length(bound_length)
   );
 
-  // The bound repeats the clamp test, and its valid only feeds the checker
-  assign unused_bound = ^{bound_valid, ldl_state[N_LAYER].clamp};
+  // The bound repeats the clamp test of every column
+  assign unused_clamp = ldl_state[N_LAYER].clamp;
+
+  // Queue the flags for the post stage. The bound ends after the dispatch,
+  // and the sets reach the post stage in dispatch order.
+  pxo_fifo #(
+      .DEPTH(FLAG_DEPTH),
+      .WIDTH(1 + K_W),
+      .FLOPS(1'b1)
+  ) u_flag_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_dp_clear),
+      .in_valid (bound_valid),
+      .in_ready (flag_in_ready),
+      .in_data  ({bound_flag, bound_length}),
+      .out_valid(flag_out_valid),
+      .out_ready(post_in_valid),
+      .out_data ({post_flag, post_flag_length}),
+      .full     (flag_full),
+      .empty    (flag_empty),
+      .count    (flag_count)
+  );
+
+  // The accept spacing keeps the FIFO below full, so only the checker reads
+  // its flags
+  assign unused_flag_flags = ^{flag_in_ready, flag_out_valid, flag_full, flag_empty, flag_count};
 
   // Hold the scaling results while the set is factored. The head must be
   // there when the factorization ends, so the entries stay in flops.
@@ -317,8 +351,6 @@ module pxo_mmse
     lane_op.l = ldl_state[N_LAYER].l;
     lane_op.r = ldl_state[N_LAYER].r;
     lane_op.k = ldl_state[N_LAYER].k;
-    lane_op.clamp = bound_flag;
-    lane_op.flag_length = bound_length;
     lane_op.k_min = ldl_state[N_LAYER].k[0];
     for (int unsigned j = 1; j < N_LAYER; j++) begin
       if (ldl_state[N_LAYER].k[j] < lane_op.k_min) begin
@@ -347,17 +379,19 @@ module pxo_mmse
   assign post_in = lane_out_valid[1] ? lane_out[1] : lane_out[0];
 
   pxo_mmse_post u_post (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctl_dp_clear),
-      .in_valid (post_in_valid),
-      .in_solved(post_in),
-      .out_valid(write_valid),
-      .out_wset (write_wset),
-      .out_idx  (write_idx),
-      .out_sc   (write_sc),
-      .out_half (write_half),
-      .out_clamp(write_clamp)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (ctl_dp_clear),
+      .in_valid      (post_in_valid),
+      .in_solved     (post_in),
+      .in_flag       (post_flag),
+      .in_flag_length(post_flag_length),
+      .out_valid     (write_valid),
+      .out_wset      (write_wset),
+      .out_idx       (write_idx),
+      .out_sc        (write_sc),
+      .out_half      (write_half),
+      .out_clamp     (write_clamp)
   );
 
   // Weight buffer

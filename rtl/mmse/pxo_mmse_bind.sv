@@ -12,6 +12,16 @@ bind pxo_mmse pxo_fifo_flow_chk u_side_flow_chk (
     .out_ready(ldl_valid[N_LAYER])
 );
 
+bind pxo_mmse pxo_fifo_flow_chk u_flag_flow_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (ctl_dp_clear),
+    .in_valid (bound_valid),
+    .in_ready (flag_in_ready),
+    .out_valid(flag_out_valid),
+    .out_ready(post_in_valid)
+);
+
 bind pxo_mmse_ldl_col pxo_fifo_flow_chk u_fifo_flow_chk (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -27,15 +27,17 @@ module pxo_mmse_chk
     input inflight_idx_t mmse_ctl_clamp_idx,
 
     // Internal state
-    input logic                     accept,
-    input logic                     next_half_q,
-    input logic          [1:0]      half_free_q,
-    input logic          [1:0][5:0] inflight_q,
-    input logic                     write_valid,
-    input inflight_idx_t            write_idx,
-    input logic                     write_half,
-    input logic          [1:0]      lane_in_valid,
-    input logic          [1:0]      lane_out_valid
+    input logic                           accept,
+    input logic                           next_half_q,
+    input logic          [      1:0]      half_free_q,
+    input logic          [      1:0][5:0] inflight_q,
+    input logic                           write_valid,
+    input inflight_idx_t                  write_idx,
+    input logic                           write_half,
+    input logic          [      1:0]      lane_in_valid,
+    input logic          [      1:0]      lane_out_valid,
+    input logic          [N_LAYER:0]      ldl_valid,
+    input logic                           bound_valid
 );
 
   localparam int unsigned INFLIGHT_LIMIT = 31;
@@ -173,6 +175,23 @@ module pxo_mmse_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    mmse_ctl_clamp |-> mmse_ctl_clamp_idx == write_idx)
   else $error("clamp pulse with the wrong entry");
+
+  // Expect the pivot bound two cycles after the last column
+  logic [1:0] factor_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_done_q <= '0;
+    end else if (ctl_dp_clear) begin
+      factor_done_q <= '0;
+    end else begin
+      factor_done_q <= {factor_done_q[0], ldl_valid[N_LAYER]};
+    end
+  end
+
+  a_bound_after_factor :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_valid == factor_done_q[1])
+  else $error("pivot bound out of step with the factorization");
 
   // Expect each group's offsets from 0 without gaps, the first set after clear opening a group
   always_ff @(posedge clk or negedge rst_n) begin

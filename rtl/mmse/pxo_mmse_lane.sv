@@ -309,10 +309,8 @@ module pxo_mmse_lane
             $unsigned(backward_x[0][backward_tag[0].col[1:0]].re);
       end
       if (backward_tag[0].col == COL_W'(N_COLUMN - 1)) begin
-        gather_q.side <= bank_q[backward_tag[0].slot].side;
+        gather_q.side  <= bank_q[backward_tag[0].slot].side;
         gather_q.k_min <= bank_q[backward_tag[0].slot].k_min;
-        gather_q.clamp <= bank_q[backward_tag[0].slot].clamp;
-        gather_q.flag_length <= bank_q[backward_tag[0].slot].flag_length;
       end
     end
   end

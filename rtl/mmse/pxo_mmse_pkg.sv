@@ -100,16 +100,12 @@ package pxo_mmse_pkg;
     logic [N_LAYER-1:0][R_W-1:0] r;
     logic [N_LAYER-1:0][K_W-1:0] k;
     logic [K_W-1:0]              k_min;
-    logic                        clamp;
-    logic [K_W-1:0]              flag_length;
   } lane_op_t;
 
   // Solved set handed to the post stage
   typedef struct packed {
     side_t                       side;
     logic [K_W-1:0]              k_min;
-    logic                        clamp;
-    logic [K_W-1:0]              flag_length;
     xvec_t [N_ANT-1:0]           w;
     logic [N_LAYER-1:0][X_W-1:0] q;
   } solved_t;

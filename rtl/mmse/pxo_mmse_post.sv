@@ -8,8 +8,10 @@ module pxo_mmse_post
     input logic rst_n,
     input logic clear,
 
-    input logic    in_valid,
-    input solved_t in_solved,
+    input logic              in_valid,
+    input solved_t           in_solved,
+    input logic              in_flag,
+    input logic    [K_W-1:0] in_flag_length,
 
     output logic                     out_valid,
     output wset_t                    out_wset,
@@ -83,6 +85,8 @@ module pxo_mmse_post
   } out_set_t;
 
   solved_t solved_q;
+  logic flag_set_q;
+  logic [K_W-1:0] flag_length_q;
   logic issue_q;
   logic [LAYER_W-1:0] issue_layer_q;
 
@@ -155,6 +159,8 @@ module pxo_mmse_post
   always_ff @(posedge clk) begin
     if (in_valid) begin
       solved_q <= in_solved;
+      flag_set_q <= in_flag;
+      flag_length_q <= in_flag_length;
     end
   end
 
@@ -187,7 +193,7 @@ module pxo_mmse_post
       row_q[0].idx <= solved_q.side.meta.idx;
       row_q[0].sc <= solved_q.side.meta.sc;
       row_q[0].half <= solved_q.side.meta.half;
-      row_q[0].clamp <= solved_q.clamp;
+      row_q[0].clamp <= flag_set_q;
       row_q[0].exp_base <= solved_q.side.exp_base;
       row_q[0].k_min <= solved_q.k_min;
       for (int unsigned a = 0; a < N_ANT; a++) begin
@@ -231,8 +237,8 @@ module pxo_mmse_post
   always_ff @(posedge clk) begin
     if (issue_q) begin
       flag_q_q <= q_positive;
-      flag_shift_q <= shift_t'(solved_q.k_min) - shift_t'(2) - shift_t'(solved_q.flag_length);
-      flag_on_q[0] <= (solved_q.flag_length != '0);
+      flag_shift_q <= shift_t'(solved_q.k_min) - shift_t'(2) - shift_t'(flag_length_q);
+      flag_on_q[0] <= (flag_length_q != '0);
     end
   end
 

@@ -43,6 +43,12 @@ def make_set(rng, kind):
     elif kind == "same_antenna":
         h[1, :] = h[0, :]
         snr_db = 90
+    elif kind == "same_antenna_weak":
+        # Layer 2 close to the sum of layers 0 and 1, which leaves the last pivot of a
+        # four-layer set more rounding error than the floor catches
+        h[:, 2] = h[:, 0] + h[:, 1] + 0.05 * h[:, 2]
+        h[1, :] = h[0, :]
+        snr_db = 90
     elif kind == "correlated":
         h[:, 1] = h[:, 0] + 0.2 * h[:, 1]
     elif kind == "diagonal":
@@ -72,13 +78,14 @@ def make_set(rng, kind):
     nv_exp = int(np.clip(nv_exp, -128, 127))
     nv = [int(np.clip(np.round(noise * rng.uniform(0.6, 1.4) / 2.0 ** nv_exp), 0, 65535))
           for _ in range(N)]
-    if kind in ("identical", "same_antenna"):
+    if kind in ("identical", "same_antenna", "same_antenna_weak"):
         nv = [int(x) for x in rng.integers(0, 3, N)]
     return dict(h=hv, h_exp=h_exp, nv=nv, nv_exp=nv_exp, kind=kind)
 
 
-KINDS = ["random"] * 8 + ["identical", "same_antenna", "correlated", "diagonal", "orthogonal",
-                          "zero", "extreme", "small", "low_snr", "high_snr", "wide_exp"]
+KINDS = ["random"] * 8 + ["identical", "same_antenna", "same_antenna_weak", "correlated",
+                          "diagonal", "orthogonal", "zero", "extreme", "small", "low_snr",
+                          "high_snr", "wide_exp"]
 
 
 def generate(rng, n_slots):
