@@ -54,7 +54,10 @@ written in the order they arrive.
      - Pivot clamp, reciprocal (6 stages), multipliers (3), Schur update (3)
    * - LDL column 3
      - 7
-     - Pivot clamp and reciprocal, and beside them the rounding bound of every pivot
+     - Pivot clamp and reciprocal
+   * - Rounding bound
+     - 9
+     - Beside column 3 and the dispatch, rows of L^-1, their norms and the pivot flags
    * - Solve lane
      - 1 + 8 + 23
      - Operands stored, then eight columns, one per cycle, each through 2 feed, 9 forward, 3
@@ -70,12 +73,13 @@ products are 16 x 16 (Gram), 24 x 25 and 26 x 24 (factorization), 24 x 19 and 19
 cells and the post stage take a set per cycle and so run at most one cycle in six, and each lane
 is busy eight cycles in twelve.
 
-Three kinds of flop store carry a set's wide data beside the narrow pipelines: a 3-entry FIFO
-in each LDL column holds the matrix until its Schur update, a 9-entry FIFO holds the channel
-and the scaling results across the factorization, and each lane keeps the operands of its last
-three sets in a 3-slot bank. Both FIFOs are the common ``pxo_fifo`` kept in flops. Their depths
-follow from the accept spacing, which the bound checker asserts, together with the absence of
-overflow.
+Four kinds of flop store carry a set's data beside the narrow pipelines: a 3-entry FIFO in
+each LDL column holds the matrix until its Schur update, a 9-entry FIFO holds the channel and
+the scaling results across the factorization, each lane keeps the operands of its last three
+sets in a 3-slot bank, and an 8-entry FIFO holds the flag and b of each set from the end of
+the rounding bound, two cycles after the dispatch, until the post stage takes the set. The
+FIFOs are the common ``pxo_fifo`` kept in flops. Their depths follow from the accept spacing,
+which the bound checker asserts, together with the absence of overflow.
 
 Ports
 -----
@@ -415,25 +419,27 @@ The bound checker ``pxo_mmse_chk`` asserts the valid/ready rules of the channel-
 ports, the read latency, the accept spacing of the unit and of each lane, the dispatch spacing
 of each lane, that the two lanes never finish in one cycle, that a claim finds its half free and
 drained, that only a claimed half is released, that every write belongs to a set in flight, that
-the clamp pulse comes with its write and entry, that the rounding bound finishes with the last
-LDL column, and that each group's offsets arrive from 0
+the clamp pulse comes with its write and entry, that the rounding bound finishes two cycles
+after the last LDL column, and that each group's offsets arrive from 0
 without gaps. Every internal FIFO carries the common FIFO checker, and ``pxo_fifo_flow_chk``
 asserts that it never refuses a push and is never popped while empty. Every bank of the weight
 buffer carries the common RAM collision checker.
 
 ``make test-mmse_unit`` and ``make test-mmse_unit_full`` run the unit testbench in
 ``dv/unit/mmse``. Its script draws slots of random, correlated, identical-layer,
-identical-antenna, diagonal, orthogonal, zero, full-scale, small, low-SNR, high-SNR and
-wide-exponent channels for 1 to 4 layers, feeds them with random gaps (none in the second test),
-and reads every set back through the read port as soon as the stamp allows. While the writer
-works on the same half it reads earlier offsets again, so that reads meet writes of their bank.
-Some groups are cut by ``ctl_dp_clear`` or ``rst_n`` while their sets are in flight. The script
-then checks in double precision the residual bound and the SINR tolerance of `Accuracy`_. It
-fails on a missed flag of any set with s_n = 0 whose H_L has lower rank than L (identical layers
-at two to four layers, identical antennas at four layers). For every layer of a flagged set it
-measures the SINR of the written weights in double precision, the power of the layer's own
-symbol over the power of the other layers' symbols and of the noise in its estimate, and fails
-when ``sinr[v]`` / 16 exceeds twice that SINR plus 1/8. It also checks zero weights and SINR for inactive
-layers, the normalization of the largest weight, a constant accept-to-write latency and, in
-the second test, an accept every 6 cycles inside a group. It compares every weight set bit for
+identical-antenna (also with a third layer close to the sum of the first two), diagonal,
+orthogonal, zero, full-scale, small, low-SNR, high-SNR and wide-exponent channels for 1 to 4
+layers, feeds them with random gaps (none in the second test), and reads every set back
+through the read port as soon as the stamp allows. While the writer works on the same half it
+reads earlier offsets again, so that reads meet writes of their bank. Some groups are cut by
+``ctl_dp_clear`` or ``rst_n`` while their sets are in flight. The script then checks in double
+precision the residual bound and the SINR tolerance of `Accuracy`_. It fails on a missed flag
+of any set whose H_L has lower rank than L and whose noise load is at most 2^-22 of the largest
+Gram diagonal, so that s_n = 0 (identical layers at two to four layers, identical antennas at
+four layers). For every layer of a flagged set it measures the SINR of the written weights in
+double precision, the power of the layer's own symbol over the power of the other layers'
+symbols and of the noise in its estimate, and fails when ``sinr[v]`` / 16 exceeds twice that
+SINR plus 1/8. It also checks zero weights and SINR for inactive layers, the normalization of
+the largest weight, a constant accept-to-write latency and, in the second test, an accept every
+6 cycles inside a group. It compares every weight set bit for
 bit with the bit-true model when ``dv/model`` provides it.
