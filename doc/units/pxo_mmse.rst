@@ -441,5 +441,5 @@ double precision, the power of the layer's own symbol over the power of the othe
 symbols and of the noise in its estimate, and fails when ``sinr[v]`` / 16 exceeds twice that
 SINR plus 1/8. It also checks zero weights and SINR for inactive layers, the normalization of
 the largest weight, a constant accept-to-write latency and, in the second test, an accept every
-6 cycles inside a group. It compares every weight set bit for
-bit with the bit-true model when ``dv/model`` provides it.
+6 cycles inside a group. It compares every weight set bit for bit with the bit-true model
+when ``dv/model`` provides it.
