@@ -123,14 +123,15 @@ module pxo_mmse_bound
   function automatic cplx_sum_t round_product(input products_t product, input logic negate);
     cplx_sum_t sum;
     cplx_sum_t out;
-    sum.re = SUM_W'(product.rr) - SUM_W'(product.ii);
-    sum.im = SUM_W'(product.ri) + SUM_W'(product.ir);
     if (negate) begin
-      sum.re = -sum.re;
-      sum.im = -sum.im;
+      sum.re = SUM_W'(product.ii) - SUM_W'(product.rr) + P_HALF;
+      sum.im = P_HALF - SUM_W'(product.ri) - SUM_W'(product.ir);
+    end else begin
+      sum.re = SUM_W'(product.rr) - SUM_W'(product.ii) + P_HALF;
+      sum.im = SUM_W'(product.ri) + SUM_W'(product.ir) + P_HALF;
     end
-    out.re = (sum.re + P_HALF) >>> BOUND_FRAC;
-    out.im = (sum.im + P_HALF) >>> BOUND_FRAC;
+    out.re = sum.re >>> BOUND_FRAC;
+    out.im = sum.im >>> BOUND_FRAC;
     return out;
   endfunction
 
@@ -281,10 +282,10 @@ module pxo_mmse_bound
 
   // Finish m20 and m31, and the norm of row 1
   always_comb begin
-    m20_sum.re = -(SUM_W'(t_q[2][l_index(2, 0)].re) + x20_q.re);
-    m20_sum.im = -(SUM_W'(t_q[2][l_index(2, 0)].im) + x20_q.im);
-    m31_sum.re = -(SUM_W'(t_q[2][l_index(3, 1)].re) + x31_q.re);
-    m31_sum.im = -(SUM_W'(t_q[2][l_index(3, 1)].im) + x31_q.im);
+    m20_sum.re = -SUM_W'(t_q[2][l_index(2, 0)].re) - x20_q.re;
+    m20_sum.im = -SUM_W'(t_q[2][l_index(2, 0)].im) - x20_q.im;
+    m31_sum.re = -SUM_W'(t_q[2][l_index(3, 1)].re) - x31_q.re;
+    m31_sum.im = -SUM_W'(t_q[2][l_index(3, 1)].im) - x31_q.im;
   end
 
   always_ff @(posedge clk) begin
@@ -330,8 +331,8 @@ module pxo_mmse_bound
 
   // Finish m30 and compare pivots 0 to 2 with their bounds
   always_comb begin
-    m30_sum.re = -(partial30_q[1].re + x32_q.re);
-    m30_sum.im = -(partial30_q[1].im + x32_q.im);
+    m30_sum.re = -partial30_q[1].re - x32_q.re;
+    m30_sum.im = -partial30_q[1].im - x32_q.im;
   end
 
   always_ff @(posedge clk) begin
