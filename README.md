@@ -34,9 +34,9 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
 - Per-port Wiener interpolation in frequency from coefficient ROMs, with the coefficient set
   chosen from the measured delay spread and SNR or forced by firmware, HOLD and INTERP time
   modes, noise variance per antenna, and channel measurements readable by firmware.
-- A two-lane LDL MMSE solver for 1 to 4 layers with unbiased weights, post-equalization SINR and
-  a pivot floor relative to each layer's diagonal element, and a stamped ping-pong weight
-  buffer.
+- A two-lane LDL MMSE solver for 1 to 4 layers with unbiased weights, post-equalization SINR, a
+  pivot floor relative to each layer's diagonal element, a rounding bound that flags a lost rank
+  and lowers the flagged set's SINR, and a stamped ping-pong weight buffer.
 - Drift phase ramp, max-log demapping of QPSK to 256QAM, rate-matching patterns and SSB
   exclusion, 16 LLRs per beat with backpressure.
 - Absolute slot numbers with a half-range compare, same-slot descriptors up to the first DMRS
