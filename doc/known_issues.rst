@@ -195,14 +195,17 @@ Weaknesses
   A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
   ``top_irq`` passes with a disable at an arbitrary cycle, but its waveform was not inspected
   to confirm that a stream was carried over the disable.
-- Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
-  last pivot keeps only rounding error, which is usually but not always below the floor of
-  2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
-  unflagged, while all 99 such sets of ``mmse_unit`` are flagged. A floor of 2^-8 flags them all
-  but costs about 12 dB of EVM.
-- Sets flagged for a lost rank report a high SINR. In ``e2e_same_antennas`` the flagged sets'
-  REs report far more SINR per layer than their errors show. Their LLRs are small but
-  overconfident. ``model_back_same_antennas`` fails on this.
+- A set whose channel keeps its rank but is badly conditioned is flagged only when a pivot
+  falls within its rounding bound, so two identical antennas at one to three layers are
+  flagged in a few sets only (3 of 3,000 random three-layer sets in
+  ``test-model_back_mmse``). The factor of 8 of the rounding bound was chosen from the model's
+  figures on 30,000 singular sets and the two noiseless HOLD slots of ``model_back_evm``.
+- The SINR that ``model_back_same_antennas`` compares is formed from the mean error power over
+  the REs, reported as 16 / ``sinr`` and measured against the transmitted symbols, because a
+  mean of the reported SINR itself is dominated by the best REs. Over the unflagged REs of
+  ``e2e_same_antennas`` the two agree within 0.2 dB. Over the flagged REs the reported figure
+  is minus infinity, because lost layers report 0, so the test also compares the REs whose
+  sets report the layer above 0.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the DC estimate of
   ``pxo_ingress``. The removed value moves by one LSB per block, so its steps stay under the
   page's floor off the DC subcarrier, but the removed value itself is subtracted from the DC
@@ -224,7 +227,8 @@ Weaknesses
   one descriptor late, and the second descriptor of a slot takes the set measured on the first.
   Small allocations rarely get the narrow window: type 1 needs about 53 RB and type 2 about
   36 RB before the lag correlation can pass its threshold. The reset thresholds were fitted to
-  four model cases. No case covers the narrow-window side of the rule for a later descriptor.
+  four model cases. Only ``top_e2e_auto_30ns`` and ``top_e2e_auto_narrow_later`` (type 2 on
+  51 RB at 30 ns and 35 dB) choose the narrow window.
 - In INTERP the drift rotation of ``pxo_eq`` is taken relative to occasion g of each group,
   while the channel is interpolated towards occasion g + 1. No case combines INTERP with
   drift.
@@ -245,8 +249,6 @@ Failing tests
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
-- ``model_back_mmse`` fails on the 9 of 3,000 unflagged singular sets above.
-- ``model_back_same_antennas`` fails on the SINR of flagged sets above.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
