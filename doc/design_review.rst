@@ -50,7 +50,8 @@ First review
      - Serious
      - ``pxo_eq`` applies a per-symbol linear phase from the drift, relative to the group's
        occasion
-     - ``model_back_drift``, and ``top_e2e_sco`` in ``make model-back-cases``
+     - ``model_back_drift``, ``top_e2e_sco`` in ``make model-back-cases``, and
+       ``top_e2e_interp_sco`` (INTERP with the drift)
    * - 5
      - The first burst's SSB cannot be transformed
      - Serious
@@ -226,8 +227,9 @@ Review of the buffer ring and the channel-estimation modes
      - The measured descriptor's type sets it, and a later descriptor of a slot takes its set
        from the descriptor before it. The unit now keeps only occasion 0's figures for the
        choice
-     - The order by ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3``. None
-       yet for the type, because no case chooses the narrow window
+     - The order by ``top_e2e_bwp``, ``top_e2e_interp_switch`` and ``top_e2e_pdsch3``. The
+       type by ``top_e2e_auto_narrow_later``, where a type 1 descriptor uses the narrow window
+       chosen on type 2 and chooses the wide one by its own threshold
    * - B9
      - The pivot-floor pages disagreed about the missed-flag rate and the unit test's rule
      - Minor

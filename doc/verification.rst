@@ -88,6 +88,9 @@ the end of the line, and blank lines are ignored. Hexadecimal fields have no ``0
    * - ``expect_wset.txt``
      - no
      - Weight sets as ``pxo_eq`` reads them
+   * - ``expect_llr_classes.txt``
+     - no
+     - Magnitude classes of LLR ranges and the limits on each class
 
 Waveform
 ~~~~~~~~
@@ -150,6 +153,8 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
    * - ``track h:ctrl h:fll_gain h:dll_gain h:cp_thr h:dl_slots h:dl_special h:dl_syms h:dll_target``
      - Write ``TRK_FLL_GAIN``, ``TRK_DLL_GAIN``, ``TRK_CP_THR``, ``TRK_DL_SLOTS``,
        ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``
+   * - ``reg h:address h:value h:mask``
+     - Read a register and compare it with ``value`` under ``mask``
    * - ``latency d:clocks``
      - Time every LLR slot from the cycle in which the last vector of its slot (by
        ``ABS_SLOT`` and the grid of ``TIMING``) is taken on every port to the cycle in which its
@@ -191,6 +196,19 @@ Expected records
 ``opt`` for a record that a reset may discard) followed by the sixteen 8-digit record words,
 word 0 first. The testbench takes the record at ``RING_BASE + 64 x index`` after each write
 response and compares all sixteen words.
+
+LLR magnitude classes
+~~~~~~~~~~~~~~~~~~~~~
+
+``expect_llr_classes.txt`` sorts LLRs into up to eight classes and limits the magnitudes that
+the testbench receives in each class, independently of the exact comparison. A line
+``range h:tag d:class d:first d:count`` puts LLRs ``first`` to ``first + count - 1`` of the
+slot with that tag into the class. At the ``end`` command the testbench checks every limit
+line: ``count d:class d:llrs`` (the exact number of LLRs received in the class),
+``mean_max d:class d:milli`` and ``mean_min d:class d:milli`` (the mean magnitude at most or
+at least milli / 1,000), ``abs_max d:class d:value`` (no larger magnitude), and
+``ratio_max d:class d:other d:milli`` (the class's mean magnitude at most milli / 1,000 of
+the other class's). Every class that a limit names must have received LLRs.
 
 Interface dumps
 ~~~~~~~~~~~~~~~
@@ -540,9 +558,11 @@ with the same noise floor rule, and the exact drift rotation.
    * - ``model_back_mmse``
      - ``bitlen`` and ``sh`` against their definitions, the reciprocal table and its error
        below 2^-19 over 205,000 operands, the residual bound and the SINR tolerance of the MMSE
-       page on 6,000 random and correlated sets, clamps of identical layers, the clamp of every
-       one of 3,000 four-layer sets with two identical antennas and no noise, no clamp on any set
-       with kappa below 256, zero sets, and the one-set form against the batch form
+       page on 6,000 random and correlated sets, the flag of every set with two identical
+       layers (500) and of every one of 3,000 four-layer sets with two identical antennas and no
+       noise, for every layer of those flagged sets a reported SINR of at most twice the SINR
+       of the written weights in double precision plus 1/8, no flag on any set with kappa below
+       256, zero sets, and the one-set form against the batch form
    * - ``model_back_eq``
      - The RE map against the waveform generator's on 300 random descriptors, the HOLD groups,
        layer estimates against Python integers, the drift phase against its exact angle, exact
@@ -566,7 +586,9 @@ with the same noise floor rule, and the exact drift rotation.
        ``NOISE_FLOOR`` 0, antenna 1 a copy of antenna 0 in the second. The record must count
        every flagged set, the flagged REs' mean LLR magnitude must be at most a quarter of the
        four-antenna slot's, and the SINR that flagged sets report must exceed the SINR measured
-       from their errors against the transmitted symbols by at most 3 dB
+       from their errors against the transmitted symbols by at most 3 dB, over all flagged REs
+       and over the REs whose set reports the layer above 0. Both SINRs are formed from the
+       mean error power over the REs (16 / ``sinr`` for the reported one)
    * - ``model_back_drift``
      - Two slots with a 40 ppm sampling offset: ``DRIFT`` of the offset's size must improve the
        EVM by more than 10 dB over ``DRIFT`` 0 (-42.0 against -20.6 dB), and the opposite sign
@@ -766,8 +788,12 @@ case generator prints the set each slot used and chose.
    * - ``top_e2e_same_antennas``
      - 421
      - Four layers of 256QAM without noise and ``NOISE_FLOOR`` 0, antenna 1 a copy of antenna 0
-       in the second slot, so that nearly every set of that slot is flagged (557 of 576) and the
-       record counts them
+       in the second slot, so that most sets of that slot are flagged and the record counts
+       them (exact against the model, and the generator checks that the model's count equals
+       its flagged sets). The testbench also sorts the received LLRs into the flagged REs of
+       the second slot, its unflagged REs and the REs of the four-antenna first slot, checks
+       the LLR count of each class, and fails when the flagged REs' mean magnitude exceeds a
+       quarter of the first slot's
    * - ``top_e2e_interp_2occ``
      - 422
      - INTERP, two layers of 64QAM, DMRS type 1 at 2 and 11, 300 Hz Doppler
@@ -798,6 +824,30 @@ case generator prints the set each slot used and chose.
    * - ``top_e2e_auto_300ns_high``
      - 430
      - Automatic set at 300 ns rms and 35 dB, four layers of 256QAM, INTERP: set 1
+   * - ``top_e2e_auto_30ns_low``
+     - 435
+     - Automatic set at 30 ns rms and 5 dB, otherwise as ``top_e2e_auto_30ns``: the noise keeps
+       the wide window, set 3 in both slots
+   * - ``top_e2e_auto_narrow_later``
+     - 436
+     - Automatic set at 30 ns rms and 35 dB on 51 RB of a 1,024-point carrier, one layer, DMRS
+       type 2, type 1, type 2. The type 2 slot chooses the narrow window (set 7), the type 1
+       slot after it uses that set and chooses the wide window by the type 1 threshold, where
+       the type 2 threshold would have kept the narrow one. The generator fails unless a later
+       descriptor of the other type uses a narrow window
+   * - ``top_e2e_short_noise``
+     - 433
+     - Short noise windows at 30 dB and 300 ns rms: 1 RB of DMRS type 1, then 2 RB of type 2,
+       two layers of 64QAM, wideband PRG. After each slot, before the next slot's DMRS, the
+       testbench reads ``MEAS_INFO`` to ``MEAS_NV_EXP`` (the last occasion) and ``SEL_STATUS``,
+       ``SEL_DS_MEAS`` and ``SEL_DS_CORR`` (the choice made on the slot) and compares them with
+       the model. The generator fails when the model's noise estimate of an occasion, averaged
+       over the antennas, exceeds the true noise of the waveform by more than the bound of the
+       channel-estimation page
+   * - ``top_e2e_interp_sco``
+     - 434
+     - INTERP with DMRS type 1 at 2, 7 and 11, two layers of 64QAM at 35 dB, 100 ns rms, and a
+       10 ppm sampling offset with ``DRIFT`` set to match, over two slots
    * - ``top_e2e_64qam``
      - 403
      - One layer of 64QAM at 28 dB, 51 RB, PRG of 4 RBs, Wiener set 5
