@@ -34,6 +34,9 @@ ROW_LAYOUT = {0: dict(x_min=-1, x_half=lambda q: 2 * q - 1, X=lambda q: 4 * q - 
 ROM_ROWS = 105
 NOISE_LENGTHS = {0: (6, 12, 16), 1: (4, 8, 12, 16, 20, 24, 28, 32)}
 
+# Noise windows with at most four REs of a cover predict with complex rows
+COMPLEX_NOISE_LENGTHS = {0: (6,), 1: (4, 8)}
+
 # DMRS scale K = round(2^15 / (sqrt(2) beta)) by CDM groups without data
 DMRS_SCALE = {1: 23170, 2: 16384, 3: 13378}
 
@@ -91,13 +94,36 @@ def noise_row(dmrs_type, length, window):
     return c
 
 
+def noise_row_complex(dmrs_type, length, window):
+    """Complex predictor (double) of RE length/2 - 1 from the other REs, designed with the
+    full correlation of the narrow window's profile, centred on ``window``."""
+    tau, w = design_profile(WINDOWS[1])
+    centre = (window[0] + window[1]) / 2
+
+    def rc(d):
+        d = np.asarray(d, dtype=np.float64)[..., None]
+        return (w * np.exp(-2j * np.pi * SCS_HZ * d * (tau - centre))).sum(axis=-1)
+
+    p = re_positions(dmrs_type, length)
+    s = (-1.0) ** np.arange(length)
+    target = length // 2 - 1
+    others = np.array([i for i in range(length) if i != target])
+    r_full = rc(p[:, None] - p[None, :]) * (1 + np.outer(s, s))
+    r_zz = r_full[np.ix_(others, others)] + 10 ** (-NOISE_SNR_DB / 10) * np.eye(others.size)
+    rhs = rc(p[others] - p[target]) * (1 + s[others] * s[target])
+    c = np.zeros(length, dtype=complex)
+    c[others] = np.conj(np.linalg.solve(r_zz, rhs))
+    return c
+
+
 def q313(c):
     return np.round(np.asarray(c) * 8192.0).astype(np.int64)
 
 
 def build_tables():
     """Interpolator ROM (8, 105, 16) in Q3.13 and its double rows, noise rows per
-    (window, type, length) as (Q3.13 coefficients, W, double coefficients)."""
+    (window, type, length) as (real parts a in Q3.13, imaginary parts b in Q3.13, W, complex
+    double coefficients). Real rows have b = 0."""
     rom = np.zeros((8, ROM_ROWS, 16), dtype=np.int64)
     rom_double = np.zeros((8, ROM_ROWS, 16))
     for wiener_set in range(8):
@@ -114,10 +140,15 @@ def build_tables():
     for w_index, window in enumerate(WINDOWS):
         for dmrs_type, lengths in NOISE_LENGTHS.items():
             for length in lengths:
-                c = noise_row(dmrs_type, length, window)
-                c_q = q313(c)
-                weight = int(np.round(4096.0 / (1 + np.sum((c_q / 8192.0) ** 2))))
-                noise[(w_index, dmrs_type, length)] = (c_q, weight, c)
+                if length in COMPLEX_NOISE_LENGTHS[dmrs_type]:
+                    c = noise_row_complex(dmrs_type, length, window)
+                else:
+                    c = noise_row(dmrs_type, length, window).astype(complex)
+                a_q = q313(c.real)
+                b_q = q313(c.imag)
+                weight = int(np.round(4096.0 / (1 + np.sum((a_q / 8192.0) ** 2)
+                                                + np.sum((b_q / 8192.0) ** 2))))
+                noise[(w_index, dmrs_type, length)] = (a_q, b_q, weight, c)
     return rom, rom_double, noise
 
 
@@ -239,7 +270,7 @@ def noise_windows(desc, length):
 def noise(desc, store, wiener_set):
     """(nv (4,), nv_exp) of a group from combo 0 of its occasion."""
     length = noise_length(desc)
-    c, weight, _ = tables()[2][(wiener_set // 4, desc.dmrs_type, length)]
+    a, b, weight, _ = tables()[2][(wiener_set // 4, desc.dmrs_type, length)]
     starts = noise_windows(desc, length)
     if starts.size == 0:
         return np.zeros(4, dtype=np.int64), 0
@@ -247,10 +278,14 @@ def noise(desc, store, wiener_set):
     s_im = store.s_im[0]
     taps = starts[:, None] + np.arange(length)[None, :]
     sums = []
-    for coeff, target in ((c, length // 2 - 1), (c[::-1], length // 2)):
+
+    # The second prediction uses the row reversed and conjugated
+    for (ca, cb), target in (((a, b), length // 2 - 1), ((a[::-1], -b[::-1]), length // 2)):
         j = starts + target
-        r_re = rnd_v(s_re[j] * 8192 - np.einsum("i,wia->wa", coeff, s_re[taps]), 11)
-        r_im = rnd_v(s_im[j] * 8192 - np.einsum("i,wia->wa", coeff, s_im[taps]), 11)
+        p_re = np.einsum("i,wia->wa", ca, s_re[taps]) - np.einsum("i,wia->wa", cb, s_im[taps])
+        p_im = np.einsum("i,wia->wa", ca, s_im[taps]) + np.einsum("i,wia->wa", cb, s_re[taps])
+        r_re = rnd_v(s_re[j] * 8192 - p_re, 11)
+        r_im = rnd_v(s_im[j] * 8192 - p_im, 11)
         sums.append(rnd_v((r_re * r_re + r_im * r_im) * weight, 12))
     per_window = sums[0] + sums[1]
     count = starts.size
@@ -618,10 +653,10 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
 
         # Noise from combo 0
         length = noise_length(desc)
-        c_q, weight, c = noise_rows[(wiener_set // 4, desc.dmrs_type, length)]
-        gain = 1 / (1 + np.sum(c ** 2))
+        a_q, b_q, weight, c = noise_rows[(wiener_set // 4, desc.dmrs_type, length)]
+        gain = 1 / (1 + np.sum(np.abs(c) ** 2))
         if "coeff" in stages:
-            c = c_q / 8192.0
+            c = (a_q + 1j * b_q) / 8192.0
             gain = weight / 4096.0
         starts = noise_windows(desc, length)
         nv = np.zeros(4)
@@ -629,7 +664,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
             count = 1 << (starts.size.bit_length() - 1)
             taps = starts[:count, None] + np.arange(length)[None, :]
             total = np.zeros(4)
-            for coeff, target in ((c, length // 2 - 1), (c[::-1], length // 2)):
+            for coeff, target in ((c, length // 2 - 1), (np.conj(c[::-1]), length // 2)):
                 r = stores[0][starts[:count] + target] - np.einsum("i,wia->wa", coeff,
                                                                    stores[0][taps])
                 total += (np.abs(r) ** 2).sum(axis=0) * gain

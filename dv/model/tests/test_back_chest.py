@@ -78,6 +78,39 @@ def expected_error(wiener_set, dmrs_type, rows):
     return 10 * math.log10(mean), 10 * math.log10(worst)
 
 
+# Expected noise estimate over the true noise at 300 ns rms and 30 dB, sets 0 to 3, of the
+# channel-estimation page, by (type, L_n) in dB
+PAGE_NOISE_DB = {(0, 6): 4.2, (0, 12): 0.0, (0, 16): 0.0, (1, 4): 17.4, (1, 8): 5.3,
+                 (1, 12): 2.7, (1, 16): 0.1, (1, 20): 0.0, (1, 24): 0.0, (1, 28): 0.0,
+                 (1, 32): 0.0}
+
+
+def expected_noise(wiener_set, dmrs_type, length):
+    """Estimate over true noise in dB of the rounded noise row of a window, for taps every 6 ns
+    from 0 to 3 us with power exp(-delay / 300 ns), first tap at the window timing, both ports
+    present and the noise 30 dB below the power of z, for the first prediction of the row."""
+    a_q, b_q, weight, _ = tables()[2][(wiener_set // 4, dmrs_type, length)]
+    c = (a_q + 1j * b_q) / 8192.0
+    window = WINDOWS[wiener_set // 4]
+    centre = (window[0] + window[1]) / 2
+    delays = np.arange(0, 3001, 6) * 1e-9
+    power = np.exp(-delays / 300e-9)
+    power /= power.sum()
+    p = re_positions(dmrs_type, length)
+    s = (-1.0) ** np.arange(length)
+
+    # Correlation of the derotated z = H1 + s H2, and the residual z_t - sum c_i z_i
+    d = (p[:, None] - p[None, :]).astype(float)[..., None]
+    r_zz = (power * np.exp(-2j * np.pi * 30e3 * d * (delays - centre))).sum(axis=-1)
+    r_zz *= 1 + np.outer(s, s)
+    sigma2 = 2 * 10 ** (-30 / 10)
+    g = -c.astype(complex)
+    g[length // 2 - 1] += 1
+    channel = float(np.real(g @ r_zz @ np.conj(g)))
+    estimate = (channel + sigma2 * np.sum(np.abs(g) ** 2)) * weight / 4096.0
+    return 10 * math.log10(estimate / sigma2)
+
+
 def check_tables(t):
     rom, _, noise_rows = tables()
     t.check(np.abs(rom).max() == 28819, "largest coefficient %d, the page says 28,819"
@@ -88,10 +121,21 @@ def check_tables(t):
               % (wiener_set, dmrs_type + 1, got[0], centre, got[1], worst))
         t.check(abs(got[0] - centre) <= 0.1 and abs(got[1] - worst) <= 0.1,
                 "set %d type %d expected error differs from the page" % (wiener_set, dmrs_type + 1))
-    for key, (c, weight, _) in noise_rows.items():
+    for key, (a, b, weight, _) in noise_rows.items():
         length = key[2]
-        t.check(c[length // 2 - 1] == 0 and c.size == length, "noise row %s" % (key,))
-        t.check(weight == round(4096 / (1 + np.sum((c / 8192.0) ** 2))), "noise weight %s" % (key,))
+        complex_row = length in (6,) if key[1] == 0 else length in (4, 8)
+        t.check(a[length // 2 - 1] == 0 and b[length // 2 - 1] == 0 and a.size == length,
+                "noise row %s" % (key,))
+        t.check(complex_row == bool(np.any(b)), "noise row %s is %s" % (key, "real" if complex_row
+                                                                         else "complex"))
+        t.check(weight == round(4096 / (1 + np.sum((a / 8192.0) ** 2) + np.sum((b / 8192.0) ** 2))),
+                "noise weight %s" % (key,))
+    for (dmrs_type, length), page in sorted(PAGE_NOISE_DB.items()):
+        got = expected_noise(0, dmrs_type, length)
+        print("tables: noise row type %d, %d REs: estimate %.1f dB over the noise (page %.1f)"
+              % (dmrs_type + 1, length, got, page))
+        t.check(abs(got - page) <= 0.1, "noise row type %d, %d REs: %.1f dB, the page says %.1f"
+                % (dmrs_type + 1, length, got, page))
 
 
 def flat_reb(desc, n_rb, gains, exponent=0):
