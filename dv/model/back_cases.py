@@ -648,24 +648,36 @@ def noise_ratios(back, wave):
     return out
 
 
-# Mean over antennas of the short windows' noise estimate against the true noise, in dB
-SHORT_NOISE_LIMIT_DB = None
+# Expected noise estimate over the true noise of the channel-estimation page at 300 ns rms and
+# 30 dB for the short windows of sets 0 to 3, by DMRS type, in dB
+SHORT_NOISE_EXPECTED_DB = {0: 4.2, 1: 5.3}
+
+# Each descriptor's figure is the mean over its two occasions and four antennas, 16 complex
+# residuals, whose 99.9% point lies 2.7 dB above the mean for noise alone
+SHORT_NOISE_SCATTER_DB = 2.7
 
 
 def _report_short_noise(back, wave, progress):
-    worst = -np.inf
+    per_slot = {}
     for abs_slot, occ, ratio in noise_ratios(back, wave):
-        mean_db = 10 * np.log10(np.mean(ratio))
-        worst = max(worst, mean_db)
-        progress("short noise: slot %d occasion %d: estimate over true noise %s dB per antenna, "
-                 "%.1f dB over the mean" % (abs_slot, occ,
-                                            np.round(10 * np.log10(np.maximum(ratio, 1e-30)), 1),
-                                            mean_db))
-    if SHORT_NOISE_LIMIT_DB is None:
-        raise ValueError("no bound on the short-window noise estimate to check against")
-    if worst > SHORT_NOISE_LIMIT_DB:
-        raise ValueError("noise estimate %.1f dB above the true noise, limit %.1f dB"
-                         % (worst, SHORT_NOISE_LIMIT_DB))
+        per_slot.setdefault(abs_slot, []).append(ratio)
+        progress("short noise: slot %d occasion %d: estimate over true noise %s dB per antenna"
+                 % (abs_slot, occ, np.round(10 * np.log10(np.maximum(ratio, 1e-30)), 1)))
+    for slot in back.slots:
+        choice = next(c for c in back.chest.choices if c["abs_slot"] == slot.desc.abs_slot)
+        if choice["used"] >= 4:
+            raise ValueError("slot %d used set %d, the bound is given for sets 0 to 3"
+                             % (slot.desc.abs_slot, choice["used"]))
+        figure = 10 * np.log10(np.mean(per_slot[slot.desc.abs_slot]))
+        limit = SHORT_NOISE_EXPECTED_DB[slot.desc.dmrs_type] + SHORT_NOISE_SCATTER_DB
+        progress("short noise: slot %d, DMRS type %d, %d RB: estimate %.1f dB over the true noise, "
+                 "page %.1f dB, limit %.1f dB" % (slot.desc.abs_slot, slot.desc.dmrs_type + 1,
+                                                  slot.desc.rb_count, figure,
+                                                  SHORT_NOISE_EXPECTED_DB[slot.desc.dmrs_type],
+                                                  limit))
+        if figure > limit:
+            raise ValueError("slot %d: noise estimate %.1f dB above the true noise, limit %.1f dB"
+                             % (slot.desc.abs_slot, figure, limit))
 
 
 def _short_noise():
