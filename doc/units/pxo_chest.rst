@@ -318,9 +318,16 @@ with the noise row of L_n as stored, and j = w + L_n/2 with that row reversed (t
 coefficient L_n - 1 - i). The row's coefficients c (Q3.13, with c = 0 at the predicted RE) and
 its weight W come from the noise ROM.
 
-For each predicted RE, with s the stored values of combo 0,
+The rows of windows with at most four REs of each FD cover (L_n = 6 for type 1, L_n = 4 or 8
+for type 2) are complex, c_i = a_i + j b_i (see `Coefficient sets`_). For these windows the
+second prediction, j = w + L_n/2, uses the reversed and conjugated row, so tap i uses
+a_(L_n-1-i) - j b_(L_n-1-i). Every other row is real (b_i = 0) and is used as above.
 
-   r = rnd(s_j x 2^13 - sum over i < L_n of c_i s_(w+i), 11)   (per I and Q)
+For each predicted RE, with s the stored values of combo 0 and the sums over i < L_n,
+
+   P.re = sum of (a_i s_(w+i).re - b_i s_(w+i).im), P.im = sum of (a_i s_(w+i).im + b_i s_(w+i).re)
+
+   r = rnd(s_j x 2^13 - P, 11)   (per I and Q)
 
    q = rnd((r.re^2 + r.im^2) W, 12)
 
@@ -538,6 +545,27 @@ The noise rows (one per DMRS type and noise window length, for each of the two w
 same equation for predicting RE L_n/2 - 1 of the combined value z = H1 + s H2 from the other REs,
 at 60 dB design SNR. W = round(2^12 / (1 + sum of c_i^2)) uses the rounded coefficients.
 
+The complex rows (L_n = 6 for type 1, 4 and 8 for type 2) are designed with the full complex
+correlation instead of its real part, and always from the design profile (tau_m, w_m) of the
+window of sets 4 to 7, -0.2 to 1.2 us, while C stays the centre of the row's own window (1.35 us
+for sets 0 to 3, 0.5 us for sets 4 to 7):
+
+   Rc(d) = sum over m of w_m exp(-j 2 pi x 30 kHz x d x (tau_m - C)).
+
+With t = L_n/2 - 1, the indices i and l running over the REs of the window other than t,
+
+   R_il = Rc(p_i - p_l)(1 + s_i s_l) + 10^-6 delta_il, r_i = Rc(p_i - p_t)(1 + s_i s_t),
+
+   c = conj(R^-1 r), c_t = 0.
+
+The real parts a and the imaginary parts b are rounded to Q3.13 separately, and
+W = round(2^12 / (1 + sum of (a_i^2 + b_i^2))) uses the rounded parts. A real row cannot follow
+the phase that the derotation leaves on a channel whose delays lie far from C (a 300 ns channel
+sits about 1 us before the centre of sets 0 to 3), and with four or fewer REs of a cover that
+phase, not the noise, dominates the residual at high SNR. The narrow profile matches the delays
+of channels inside the cyclic prefix better than the wide one, which a predictor from so few REs
+cannot average over.
+
 Expected interpolation error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -590,15 +618,50 @@ spread evenly over the whole window from -0.3 to 3.0 us gets about 10 dB more in
 (-56.9 dB for set 0, type 1) and a worst type 2 output of -12.4 dB. Paths beyond the cyclic
 prefix cause intersymbol interference anyway.
 
-The noise predictor leaves little of a noiseless channel inside the set's window in its
-residual when a window holds 12 or 16 REs (type 1) or at least 16 REs (type 2). For a 300 ns
-channel at 30 dB SNR the estimate is high by 0.1 dB at 16 REs of type 2 and 2.7 dB at 12 REs.
+Expected noise estimate
+~~~~~~~~~~~~~~~~~~~~~~~
+
 With both ports of a CDM group present, the two FD covers make the REs of the other cover carry
 no information about an RE, so a window predicts from its same-cover REs alone, which lie 120
-kHz (type 1) or 180 kHz (type 2) apart. Windows with at most four of them (6 REs of type 1, and
-4 or 8 REs of type 2, that is allocations of 1 RB, type 2 allocations of 2 RBs and type 2 with
-PRG size 2) cannot separate a 300 ns channel from noise at high SNR, and the estimate is high by
-about 12 dB (type 1, 6 REs), 14 dB (type 2, 8 REs) and 29 dB (type 2, 4 REs) at 30 dB SNR.
+kHz (type 1) or 180 kHz (type 2) apart. What the predictor leaves of the channel in its residual
+raises the estimate above the noise, most at high SNR. ``gen_wiener.py --report`` prints the
+expected estimate over the true noise of every row for a 300 ns exponential channel (the same
+profile as above) with the noise 30 dB below the power of z, together with the figures of a
+real row and of a complex row designed for that channel and SNR:
+
+.. list-table:: Expected noise estimate at 300 ns rms and 30 dB SNR, sets 0 to 3 (dB)
+   :header-rows: 1
+
+   * - L_n
+     - Type 1
+     - Type 2
+   * - 4
+     -
+     - 17.4
+   * - 6
+     - 4.2
+     -
+   * - 8
+     -
+     - 5.3
+   * - 12
+     - 0.0
+     - 2.7
+   * - 16
+     - 0.0
+     - 0.1
+   * - 20 to 32
+     -
+     - 0.0
+
+Windows with at most four REs of a cover (allocations of 1 RB, type 2 allocations of 2 RBs and
+type 2 with PRG size 2) stay high at 30 dB SNR. A complex row designed for the true 300 ns
+profile and SNR still gives 3.9 dB (type 1, 6 REs), 3.9 dB (type 2, 8 REs) and 17.4 dB (type 2,
+4 REs), because two or three REs of a cover 120 or 180 kHz apart cannot separate that
+channel's curvature from noise. Real rows gave 12.5, 14.3 and 28.9 dB for sets 0 to 3. For sets
+4 to 7, whose centre lies near such a channel, real rows gave 4.1, 5.6 and 19.3 dB, so the
+complex row of type 1 is 0.1 dB higher there. Closer figures need REs from another occasion or
+a rotation measured on the occasion itself.
 
 Register window
 ---------------
@@ -612,11 +675,11 @@ Throughput and latency
 ----------------------
 
 The intake accepts one beat per cycle. A group's noise walk issues one filter operation per
-predicted RE (two for type 2 windows of more than 16 REs), at most 1,024 predictions, and its
-result is ready about 20 cycles after the last operation. The correlation walk follows for
-g > 0. The stream then issues one set per four cycles whatever the number of combos (eight
-cycles when the group interpolates), and a set enters the FIFO about 25 cycles after its frame
-started. The output FIFO holds eight sets and frames wait for room, so ``chest_mmse_ready``
+predicted RE (two for type 2 windows of more than 16 REs and for complex rows), at most 1,024
+predictions, and its result is ready about 20 cycles after the last operation. The
+correlation walk follows for g > 0. The stream then issues one set per four cycles whatever
+the number of combos (eight cycles when the group interpolates), and a set enters the FIFO
+about 25 cycles after its frame started. The output FIFO holds eight sets and frames wait for room, so ``chest_mmse_ready``
 may stall for any time. An occasion's pages are reused only after the next group's stream ends,
 so an occasion's intake may wait for the stream of an earlier group.
 
@@ -645,7 +708,7 @@ Memories and arithmetic units
    * - Interpolator ROM
      - 8 sets x 105 rows x 16 coefficients of 16 bits
    * - Noise ROM
-     - 2 windows x 11 rows x (32 coefficients + weight)
+     - 2 windows x 14 rows x (32 coefficients + weight)
    * - Sine table
      - 1,025 x 15 bits, four copies
    * - Filter
