@@ -42,6 +42,10 @@ N_SETS = len(WINDOWS) * len(SNRS_DB)
 PAIR_COUNTS = {1: (3, 6, 8), 2: (2, 4, 6, 8)}
 # Noise window lengths in REs, per DMRS type
 NOISE_LENGTHS = {1: (6, 12, 16), 2: (4, 8, 12, 16, 20, 24, 28, 32)}
+# Windows with at most four REs of each FD cover get complex rows from the narrow window's
+# profile, and their second prediction gets a row of its own after the real rows
+COMPLEX_LENGTHS = {1: (6,), 2: (4, 8)}
+COMPLEX_PRIOR = WINDOWS[1]
 ROWS_PER_SET = 128
 NOISE_ROWS_PER_VARIANT = 16
 
@@ -138,6 +142,31 @@ def noise_row(dmrs_type, n_res, window):
     return coef
 
 
+def complex_correlation(delta_sc, prior, centre):
+    """Full frequency correlation of the profile of window prior, derotated by centre."""
+    delays, power = prior_profile(prior)
+    phase = -2.0 * np.pi * SCS_HZ * np.multiply.outer(np.asarray(delta_sc, dtype=float),
+                                                       delays - centre)
+    return np.sum(power * np.exp(1j * phase), axis=-1)
+
+
+def complex_noise_row(dmrs_type, n_res, window):
+    """Complex leave-one-out predictor of RE n_res/2 - 1, for the stored values of a set of
+    window, from the profile of COMPLEX_PRIOR."""
+    pos = positions(dmrs_type, n_res)
+    sign = covers(n_res)
+    centre = (window[0] + window[1]) / 2.0
+    r_zz = complex_correlation(pos[:, None] - pos[None, :], COMPLEX_PRIOR, centre) * (
+        1.0 + np.outer(sign, sign))
+    self_index = n_res // 2 - 1
+    others = [i for i in range(n_res) if i != self_index]
+    a = r_zz[np.ix_(others, others)] + 10.0 ** (-NOISE_SNR_DB / 10.0) * np.eye(n_res - 1)
+    w = np.linalg.solve(a, r_zz[others, self_index])
+    coef = np.zeros(n_res, dtype=complex)
+    coef[others] = np.conj(w)
+    return coef
+
+
 def quantize(values, frac, width):
     q = np.round(np.asarray(values) * (1 << frac)).astype(np.int64)
     limit = (1 << (width - 1)) - 1
@@ -162,13 +191,30 @@ def tables():
     noise_weight = np.zeros((len(WINDOWS), NOISE_ROWS_PER_VARIANT), dtype=np.int64)
     for variant, window in enumerate(WINDOWS):
         row = 0
+        mirror_row = sum(len(v) for v in NOISE_LENGTHS.values())
         for dmrs_type in (1, 2):
             for n_res in NOISE_LENGTHS[dmrs_type]:
-                coef = noise_row(dmrs_type, n_res, window)
-                qcoef = quantize(coef, COEF_FRAC, COEF_W)
-                noise[variant, row, :n_res] = qcoef
-                factor = 1.0 + float(np.sum((qcoef / (1 << COEF_FRAC)) ** 2))
-                noise_weight[variant, row] = int(np.round((1 << NW_FRAC) / factor))
+                if n_res in COMPLEX_LENGTHS[dmrs_type]:
+                    coef = complex_noise_row(dmrs_type, n_res, window)
+                    q_re = quantize(coef.real, COEF_FRAC, COEF_W)
+                    q_im = quantize(coef.imag, COEF_FRAC, COEF_W)
+                    factor = 1.0 + float(np.sum((q_re ** 2 + q_im ** 2) / float(1 << (2 * COEF_FRAC))))
+                    weight = int(np.round((1 << NW_FRAC) / factor))
+                    # Real parts in taps 0 to 15, imaginary parts in 16 to 31
+                    noise[variant, row, :n_res] = q_re
+                    noise[variant, row, TAPS:TAPS + n_res] = q_im
+                    noise_weight[variant, row] = weight
+                    # Second prediction: reversed and conjugated
+                    noise[variant, mirror_row, :n_res] = q_re[::-1]
+                    noise[variant, mirror_row, TAPS:TAPS + n_res] = -q_im[::-1]
+                    noise_weight[variant, mirror_row] = weight
+                    mirror_row += 1
+                else:
+                    coef = noise_row(dmrs_type, n_res, window)
+                    qcoef = quantize(coef, COEF_FRAC, COEF_W)
+                    noise[variant, row, :n_res] = qcoef
+                    factor = 1.0 + float(np.sum((qcoef / (1 << COEF_FRAC)) ** 2))
+                    noise_weight[variant, row] = int(np.round((1 << NW_FRAC) / factor))
                 row += 1
     sine = np.round(SIN_AMP * np.sin(2.0 * np.pi * np.arange(SIN_ENTRIES) / 4096.0))
     centre = [int(np.round((w[0] + w[1]) / 2.0 * SCS_HZ * (1 << PHASE_BITS))) for w in WINDOWS]
@@ -202,8 +248,73 @@ def expected_error(dmrs_type, pairs, x, coef, window, rms_s):
     return max(err, 1e-30)
 
 
+def noise_bias(dmrs_type, n_res, coef, weight, window, rms_s, snr_db):
+    """Expected noise estimate over the true noise for the first prediction of a window, both
+    ports present with the same exponential profile, noise snr_db below the power of z."""
+    delays = np.arange(0.0, 10.0 * rms_s, rms_s / 50.0)
+    power = np.exp(-delays / rms_s)
+    power /= power.sum()
+    centre = (window[0] + window[1]) / 2.0
+    pos = positions(dmrs_type, n_res)
+    sign = covers(n_res)
+    delta = pos[:, None] - pos[None, :]
+    r_zz = np.sum(power * np.exp(-2j * np.pi * SCS_HZ * np.multiply.outer(delta, delays - centre)),
+                  axis=-1) * (1.0 + np.outer(sign, sign))
+    u = -np.asarray(coef, dtype=complex)
+    u[n_res // 2 - 1] = 1.0
+    noise = 2.0 * 10.0 ** (-snr_db / 10.0)
+    residual = np.real(u @ r_zz @ np.conj(u)) + noise * np.sum(np.abs(u) ** 2)
+    return residual * weight / (1 << NW_FRAC) / noise
+
+
+def best_noise_row(dmrs_type, n_res, window, rms_s, snr_db):
+    """Complex predictor designed for the true exponential profile and SNR, for comparison."""
+    delays = np.arange(0.0, 10.0 * rms_s, rms_s / 50.0)
+    power = np.exp(-delays / rms_s)
+    power /= power.sum()
+    centre = (window[0] + window[1]) / 2.0
+    pos = positions(dmrs_type, n_res)
+    sign = covers(n_res)
+    delta = pos[:, None] - pos[None, :]
+    r_zz = np.sum(power * np.exp(-2j * np.pi * SCS_HZ * np.multiply.outer(delta, delays - centre)),
+                  axis=-1) * (1.0 + np.outer(sign, sign))
+    self_index = n_res // 2 - 1
+    others = [i for i in range(n_res) if i != self_index]
+    a = r_zz[np.ix_(others, others)] + 2.0 * 10.0 ** (-snr_db / 10.0) * np.eye(n_res - 1)
+    coef = np.zeros(n_res, dtype=complex)
+    coef[others] = np.conj(np.linalg.solve(a, r_zz[others, self_index]))
+    return coef
+
+
+def noise_report(t):
+    """Print the expected noise estimate of every noise row at 300 ns rms and 30 dB SNR, of a
+    real row of the same window and of a row designed for that channel."""
+    print("variant type length noise_estimate_db real_row_db best_row_db")
+    for variant, window in enumerate(WINDOWS):
+        row = 0
+        for dmrs_type in (1, 2):
+            for n_res in NOISE_LENGTHS[dmrs_type]:
+                words = t["noise"][variant, row]
+                coef = words[:n_res] / float(1 << COEF_FRAC)
+                if n_res in COMPLEX_LENGTHS[dmrs_type]:
+                    coef = coef + 1j * words[TAPS:TAPS + n_res] / float(1 << COEF_FRAC)
+                bias = noise_bias(dmrs_type, n_res, coef, t["noise_weight"][variant, row], window,
+                                  300e-9, 30.0)
+                real = noise_row(dmrs_type, n_res, window)
+                real_bias = noise_bias(dmrs_type, n_res, real, (1 << NW_FRAC) / (1 + np.sum(real ** 2)),
+                                       window, 300e-9, 30.0)
+                best = best_noise_row(dmrs_type, n_res, window, 300e-9, 30.0)
+                best_bias = noise_bias(dmrs_type, n_res, best,
+                                       (1 << NW_FRAC) / (1 + np.sum(np.abs(best) ** 2)), window,
+                                       300e-9, 30.0)
+                print(f"{variant} {dmrs_type} {n_res} {10 * np.log10(bias):.1f} "
+                      f"{10 * np.log10(real_bias):.1f} {10 * np.log10(best_bias):.1f}", flush=True)
+                row += 1
+
+
 def report(t):
-    """Print the expected interpolation error of every set."""
+    """Print the expected interpolation error of every set and the noise estimate."""
+    noise_report(t)
     rms_s = 300e-9
     print("set window_us snr_db type interior_db edge_db noise_gain_db")
     for set_index in range(N_SETS):
@@ -287,7 +398,8 @@ def write_noise_rom(path, t):
     lines.append("  always_ff @(posedge clk) begin\n")
     lines.append("    if (rom_en) begin\n")
     lines.append("      case (rom_addr)\n")
-    n_rows = sum(len(v) for v in NOISE_LENGTHS.values())
+    n_rows = sum(len(v) for v in NOISE_LENGTHS.values()) + sum(
+        len(v) for v in COMPLEX_LENGTHS.values())
     for variant in range(len(WINDOWS)):
         for row in range(n_rows):
             addr = variant * NOISE_ROWS_PER_VARIANT + row
@@ -330,7 +442,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), ".."))
     parser.add_argument("--report", action="store_true",
-                        help="print the expected interpolation errors instead of writing files")
+                        help="print the expected interpolation errors and noise estimates instead "
+                        "of writing files")
     args = parser.parse_args()
     print("gen_wiener: solving coefficient sets", flush=True)
     t = tables()
