@@ -201,6 +201,7 @@ module pxo_chest
       .res_noise     (res_op.noise),
       .res_part      (res_op.part),
       .res_last_part (res_op.last_part),
+      .res_complex   (res_op.complex_row),
       .res_window_end(res_op.window_end),
       .res_even      (res_even),
       .res_odd       (res_odd),

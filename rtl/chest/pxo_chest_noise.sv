@@ -22,6 +22,7 @@ module pxo_chest_noise
     input logic     res_noise,
     input logic     res_part,
     input logic     res_last_part,
+    input logic     res_complex,
     input logic     res_window_end,
     input acc_vec_t res_even,
     input acc_vec_t res_odd,
@@ -107,8 +108,14 @@ module pxo_chest_noise
       ls_t self_im;
       self_re = res_has_self ? res_self[a].re : part_self_q[a].re;
       self_im = res_has_self ? res_self[a].im : part_self_q[a].im;
-      pred_q[a].re <= res_even[a].re + res_odd[a].re + (res_part ? part_sum_q[a].re : acc_t'(0));
-      pred_q[a].im <= res_even[a].im + res_odd[a].im + (res_part ? part_sum_q[a].im : acc_t'(0));
+      if (res_part && res_complex) begin
+        // Second part of a complex row: add j times the sums of the imaginary coefficients
+        pred_q[a].re <= part_sum_q[a].re - res_even[a].im - res_odd[a].im;
+        pred_q[a].im <= part_sum_q[a].im + res_even[a].re + res_odd[a].re;
+      end else begin
+        pred_q[a].re <= res_even[a].re + res_odd[a].re + (res_part ? part_sum_q[a].re : acc_t'(0));
+        pred_q[a].im <= res_even[a].im + res_odd[a].im + (res_part ? part_sum_q[a].im : acc_t'(0));
+      end
       self_q[a].re <= acc_t'(self_re) <<< COEF_FRAC;
       self_q[a].im <= acc_t'(self_im) <<< COEF_FRAC;
     end

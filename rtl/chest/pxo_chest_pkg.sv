@@ -111,6 +111,7 @@ package pxo_chest_pkg;
     logic [5:0]              length;
     logic                    part;
     logic                    last_part;
+    logic                    complex_row;
     logic [4:0]              self_tap;
     logic                    window_end;
     logic [SLOT_W-1:0]       slot;
@@ -220,6 +221,19 @@ package pxo_chest_pkg;
       endcase
     end
     return 4'(length >> 2) + 4'd2;
+  endfunction
+
+  // Windows with at most four REs of each cover use complex rows
+  function automatic logic noise_row_complex(input logic type2, input logic [5:0] length);
+    return type2 ? ((length == 6'd4) || (length == 6'd8)) : (length == 6'd6);
+  endfunction
+
+  // Reversed and conjugated complex row of the second prediction
+  function automatic logic [3:0] noise_mirror_index(input logic type2, input logic [5:0] length);
+    if (!type2) begin
+      return 4'd11;
+    end
+    return (length == 6'd4) ? 4'd12 : 4'd13;
   endfunction
 
   // Alloc-relative subcarrier of RE j of CDM group g

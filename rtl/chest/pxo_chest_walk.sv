@@ -96,6 +96,7 @@ module pxo_chest_walk
   logic        [DMRS_RE_W-1:0]                   win_q;
   logic                                          self_q;
   logic                                          part_q;
+  logic                                          noise_complex;
   logic        [          9:0]                   windows_q;
   logic                                          win_fits;
 
@@ -213,6 +214,7 @@ module pxo_chest_walk
 
   assign win_fits = (32'(win_q) + 32'(noise_len_q) <= 32'(seg_end_q) * 32'(per_rb_q)) &&
       (windows_q < 10'(NOISE_WINDOWS_MAX));
+  assign noise_complex = noise_row_complex(type2_q, noise_len_q);
   assign frame_go = (slot_q != '0) || set_credit;
   assign corr_last_row = (32'(corr_re_q) + N_BANK >= 32'(group_res_q));
 
@@ -239,12 +241,20 @@ module pxo_chest_walk
       op_valid_d = 1'b1;
       op_d.noise = 1'b1;
       op_d.page = rec_q.page + PAGE_W'(rec_q.double_symbol && c0_td_q);
-      op_d.base = combo_region_q[0] + STORE_ADDR_W'(win_q) + (part_q ? STORE_ADDR_W'(16) : '0);
-      op_d.row = ROM_ADDR_W'({rec_q.wiener_set[2], noise_row_index(type2_q, noise_len_q)});
-      op_d.reverse = self_q;
+
+      // Complex rows read the same REs twice, real parts first, and keep a mirrored row
+      op_d.base = combo_region_q[0] + STORE_ADDR_W'(win_q) +
+          ((part_q && !noise_complex) ? STORE_ADDR_W'(16) : '0);
+      if (noise_complex && self_q) begin
+        op_d.row = ROM_ADDR_W'({rec_q.wiener_set[2], noise_mirror_index(type2_q, noise_len_q)});
+      end else begin
+        op_d.row = ROM_ADDR_W'({rec_q.wiener_set[2], noise_row_index(type2_q, noise_len_q)});
+      end
+      op_d.reverse = self_q && !noise_complex;
       op_d.length = noise_len_q;
       op_d.part = part_q;
-      op_d.last_part = (noise_len_q <= 6'd16) || part_q;
+      op_d.last_part = ((noise_len_q <= 6'd16) && !noise_complex) || part_q;
+      op_d.complex_row = noise_complex;
       op_d.self_tap = self_tap;
       op_d.window_end = self_q && op_d.last_part;
     end else if ((state_q == WK_CORR) && (corr_step_q < 4'd2)) begin
