@@ -215,10 +215,15 @@ Weaknesses
   DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at 122.88 Msps.
 - A skew between ports that stays above 16 samples discards every vector, because each new
   sample of the leading port is again 17 or more samples ahead.
-- The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
-  four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2 with PRG
-  size 2), by about 12 dB (type 1, 6 REs), 14 dB (type 2, 8 REs) and 29 dB (type 2, 4 REs) at
-  30 dB SNR on a 300 ns channel. A fix needs REs from another occasion, which is not built.
+- The noise estimate of ``pxo_chest`` is still overstated at high SNR for noise windows with at
+  most four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2 with
+  PRG size 2). The complex rows bring the expected excess at 30 dB SNR on a 300 ns channel to
+  4.2 dB (type 1, 6 REs), 5.3 dB (type 2, 8 REs) and 17.4 dB (type 2, 4 REs), from 12.5, 14.3
+  and 28.9 dB with real rows (``model_back_chest`` checks these figures of the page). Type 2
+  windows of 4 REs (type 2 with PRG size 2 at its segment edges) keep most of the excess, and
+  no end-to-end case measures them. A closer estimate needs REs from another occasion.
+  ``top_e2e_short_noise`` bounds one 1 RB type 1 and one 2 RB type 2 slot by the page's
+  figure plus 2.7 dB for the scatter of 16 residuals.
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
   for set 0 at 300 ns rms. A channel spread evenly over the whole window, beyond the cyclic
   prefix, is interpolated about 10 dB worse than with the earlier uniform design profile.

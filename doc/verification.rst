@@ -571,7 +571,9 @@ with the same noise floor rule, and the exact drift rotation.
    * - ``model_back_chest``
      - The Gold sequence against py3gpp, port fields and combo order, the sixteen expected
        interpolation errors of the channel-estimation page to 0.1 dB (which ties the
-       generated coefficient rows to the page), the noise rows and weights, the estimates
+       generated coefficient rows to the page), the noise rows and weights, the expected noise
+       estimate of every noise row at 300 ns and 30 dB to 0.1 dB of the page (complex rows for
+       windows with at most four REs of a cover), the estimates
        of noiseless flat channels for three DMRS configurations, the INTERP weight alpha of the
        page's example and of seven other groups against the exact centre position, the blend at
        alpha 0 and 256, an INTERP estimate of a channel that changes between two occasions, and
