@@ -220,8 +220,8 @@ Weaknesses
   PRG size 2). The complex rows bring the expected excess at 30 dB SNR on a 300 ns channel to
   4.2 dB (type 1, 6 REs), 5.3 dB (type 2, 8 REs) and 17.4 dB (type 2, 4 REs), from 12.5, 14.3
   and 28.9 dB with real rows (``model_back_chest`` checks these figures of the page). Type 2
-  windows of 4 REs (type 2 with PRG size 2 at its segment edges) keep most of the excess, and
-  no end-to-end case measures them. A closer estimate needs REs from another occasion.
+  allocations of 1 RB (windows of 4 REs) keep most of the excess, and no end-to-end case
+  measures them. A closer estimate needs REs from another occasion.
   ``top_e2e_short_noise`` bounds one 1 RB type 1 and one 2 RB type 2 slot by the page's
   figure plus 2.7 dB for the scatter of 16 residuals.
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
