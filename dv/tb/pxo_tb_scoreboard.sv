@@ -73,7 +73,7 @@ module pxo_tb_scoreboard
   int          cur_class[];
   longint      class_count[LlrClasses];
   longint      class_sum[LlrClasses];
-  int unsigned class_max[LlrClasses];
+  int          class_max[LlrClasses];
 
   // Slot being received
   bit          in_slot;
@@ -281,12 +281,12 @@ module pxo_tb_scoreboard
     // Add the kept LLRs to their magnitude classes
     for (int i = 0; i < LLR_PER_BEAT; i++) begin
       if (keep[i] && cur_llrs + i < cur_class.size() && cur_class[cur_llrs+i] >= 0) begin
-        int          cls;
-        int          value;
-        int unsigned size;
+        int cls;
+        int value;
+        int size;
         cls = cur_class[cur_llrs+i];
         value = int'($signed(data[8*i+:8]));
-        size = int unsigned'((value < 0) ? -value : value);
+        size = (value < 0) ? -value : value;
         class_count[cls]++;
         class_sum[cls] += longint'(size);
         if (size > class_max[cls]) begin
