@@ -790,12 +790,14 @@ case generator prints the set each slot used and chose.
    * - ``top_e2e_same_antennas``
      - 421
      - Four layers of 256QAM without noise and ``NOISE_FLOOR`` 0, antenna 1 a copy of antenna 0
-       in the second slot, so that most sets of that slot are flagged and the record counts
-       them (exact against the model, and the generator checks that the model's count equals
-       its flagged sets). The testbench also sorts the received LLRs into the flagged REs of
-       the second slot, its unflagged REs and the REs of the four-antenna first slot, checks
-       the LLR count of each class, and fails when the flagged REs' mean magnitude exceeds a
-       quarter of the first slot's
+       in the second slot, so that most sets of that slot are flagged (485 of 576 on seed 421)
+       and the record counts them (exact against the model, and the generator checks that the
+       model's count equals its flagged sets). The testbench also sorts the received LLRs into
+       classes: the layers of flagged pivots in flagged sets, which the MMSE page gives an
+       SINR of 0 and so LLRs of 0 (every received magnitude must be 0), the other layers of
+       flagged sets (mean magnitude at most a quarter of the first slot's), the unflagged REs
+       of the second slot and the REs of the four-antenna first slot, and it checks the LLR
+       count of each class
    * - ``top_e2e_interp_2occ``
      - 422
      - INTERP, two layers of 64QAM, DMRS type 1 at 2 and 11, 300 Hz Doppler
