@@ -236,7 +236,8 @@ Review of the buffer ring and the channel-estimation modes
      - Fixed. The floor of 2^-12 of the diagonal missed 9 of 3,000 singular four-layer sets, so
        every pivot is also compared with its rounding bound, eight times the squared row norm
        of L^-1, and a flagged set reports the SINR of a lost rank
-     - ``mmse_unit``, ``mmse_unit_full``, ``model_back_mmse``, ``model_back_same_antennas``
+     - ``mmse_unit``, ``mmse_unit_full``, ``model_back_mmse``, ``model_back_same_antennas``,
+       ``top_e2e_same_antennas``
    * - B10
      - Stale pages: a 2-bit in-flight index, INTERP called unbuilt, one slot of buffer
      - Minor
