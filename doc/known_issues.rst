@@ -210,14 +210,30 @@ Weaknesses
   A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
   ``top_irq`` passes with a disable at an arbitrary cycle, but its waveform was not inspected
   to confirm that a stream was carried over the disable.
-- Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
-  last pivot keeps only rounding error, which is usually but not always below the floor of
-  2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved
-  unflagged, while all 99 such sets of ``mmse_unit`` are flagged. A floor of 2^-8 flags them all
-  but costs about 12 dB of EVM.
-- Sets flagged for a lost rank report a high SINR. In ``e2e_same_antennas`` the flagged sets'
-  REs report far more SINR per layer than their errors show. Their LLRs are small but
-  overconfident. ``model_back_same_antennas`` fails on this.
+- The rounding bound that flags a lost rank in ``pxo_mmse`` separates by a small factor. The
+  four-layer sets with two identical antennas and no noise that the floor does not clamp reach
+  a pivot below 2.7 times its squared row norm, and the unclamped channel sets of the noiseless
+  300 ns HOLD slots stay above 16 times it, against a bound of 8 times. Both figures are the
+  extremes of the sets computed (30,000 and 6,552), not proven limits. A rank-deficient set is certain to be flagged only when its
+  scaled noise load s_n is 0, and one whose noise load rounds to a few LSB is solved unflagged
+  as a regular MMSE problem.
+- The SINR of a flagged set is a lower bound, not an estimate. The layer of a flagged pivot
+  reports 0 and gets LLRs of 0. The other layers tied to the lost direction report well below
+  their SINR, because 2^b multiplies every term of the inverse's diagonal, not only the flagged
+  pivot's. In ``make test-model_back_same_antennas`` the flagged REs whose layer reports above
+  0 report 10.6 to 11.4 dB less than their errors show, and the flagged LLRs average 0.2 of
+  magnitude against 106.4 in the four-antenna slot, so a decoder gets little from those REs.
+- A set whose channel keeps its rank but is badly conditioned is flagged only when a pivot
+  falls within its rounding bound, so two identical antennas at one to three layers are
+  flagged in a few sets only (3 of 3,000 random three-layer sets in
+  ``test-model_back_mmse``). The factor of 8 of the rounding bound was chosen from the model's
+  figures on 30,000 singular sets and the two noiseless HOLD slots of ``model_back_evm``.
+- The SINR that ``model_back_same_antennas`` compares is formed from the mean error power over
+  the REs, reported as 16 / ``sinr`` and measured against the transmitted symbols, because a
+  mean of the reported SINR itself is dominated by the best REs. Over the unflagged REs of
+  ``e2e_same_antennas`` the two agree within 0.2 dB. Over the flagged REs the reported figure
+  is minus infinity, because lost layers report 0, so the test also compares the REs whose
+  sets report the layer above 0.
 - With DC removal enabled, data on the carrier's DC subcarrier enter the DC estimate of
   ``pxo_ingress``. The removed value moves by one LSB per block, so its steps stay under the
   page's floor off the DC subcarrier, but the removed value itself is subtracted from the DC
@@ -227,10 +243,15 @@ Weaknesses
   DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at 122.88 Msps.
 - A skew between ports that stays above 16 samples discards every vector, because each new
   sample of the leading port is again 17 or more samples ahead.
-- The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
-  four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2 with PRG
-  size 2), by about 12 dB (type 1, 6 REs), 14 dB (type 2, 8 REs) and 29 dB (type 2, 4 REs) at
-  30 dB SNR on a 300 ns channel. A fix needs REs from another occasion, which is not built.
+- The noise estimate of ``pxo_chest`` is still overstated at high SNR for noise windows with at
+  most four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2 with
+  PRG size 2). The complex rows bring the expected excess at 30 dB SNR on a 300 ns channel to
+  4.2 dB (type 1, 6 REs), 5.3 dB (type 2, 8 REs) and 17.4 dB (type 2, 4 REs), from 12.5, 14.3
+  and 28.9 dB with real rows (``model_back_chest`` checks these figures of the page). Type 2
+  allocations of 1 RB (windows of 4 REs) keep most of the excess, and no end-to-end case
+  measures them. A closer estimate needs REs from another occasion.
+  ``top_e2e_short_noise`` bounds one 1 RB type 1 and one 2 RB type 2 slot by the page's
+  figure plus 2.7 dB for the scatter of 16 residuals.
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
   for set 0 at 300 ns rms. A channel spread evenly over the whole window, beyond the cyclic
   prefix, is interpolated about 10 dB worse than with the earlier uniform design profile.
@@ -239,7 +260,8 @@ Weaknesses
   one descriptor late, and the second descriptor of a slot takes the set measured on the first.
   Small allocations rarely get the narrow window: type 1 needs about 53 RB and type 2 about
   36 RB before the lag correlation can pass its threshold. The reset thresholds were fitted to
-  four model cases. No case covers the narrow-window side of the rule for a later descriptor.
+  four model cases. Only ``top_e2e_auto_30ns`` and ``top_e2e_auto_narrow_later`` (type 2 on
+  51 RB at 30 ns and 35 dB) choose the narrow window.
 - In INTERP the drift rotation of ``pxo_eq`` is taken relative to occasion g of each group,
   while the channel is interpolated towards occasion g + 1. No case combines INTERP with
   drift.
@@ -260,8 +282,6 @@ Failing tests
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
-- ``model_back_mmse`` fails on the 9 of 3,000 unflagged singular sets above.
-- ``model_back_same_antennas`` fails on the SINR of flagged sets above.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
 - ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run

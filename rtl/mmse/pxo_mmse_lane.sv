@@ -311,7 +311,6 @@ module pxo_mmse_lane
       if (backward_tag[0].col == COL_W'(N_COLUMN - 1)) begin
         gather_q.side  <= bank_q[backward_tag[0].slot].side;
         gather_q.k_min <= bank_q[backward_tag[0].slot].k_min;
-        gather_q.clamp <= bank_q[backward_tag[0].slot].clamp;
       end
     end
   end

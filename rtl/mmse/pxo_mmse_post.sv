@@ -8,8 +8,10 @@ module pxo_mmse_post
     input logic rst_n,
     input logic clear,
 
-    input logic    in_valid,
-    input solved_t in_solved,
+    input logic              in_valid,
+    input solved_t           in_solved,
+    input logic              in_flag,
+    input logic    [K_W-1:0] in_flag_length,
 
     output logic                     out_valid,
     output wset_t                    out_wset,
@@ -83,6 +85,8 @@ module pxo_mmse_post
   } out_set_t;
 
   solved_t solved_q;
+  logic flag_set_q;
+  logic [K_W-1:0] flag_length_q;
   logic issue_q;
   logic [LAYER_W-1:0] issue_layer_q;
 
@@ -94,6 +98,14 @@ module pxo_mmse_post
   logic [MSE_W-1:0] mse_pre_q;
   logic mse_round_q;
   logic [R_W-1:0] mse_q;
+  logic [X_W-1:0] flag_q_q;
+  shift_t flag_shift_q;
+  logic flag_on_q[2];
+  logic [MSE_W-1:0] flag_pre_q;
+  logic flag_round_q;
+  logic [R_W-1:0] flag_mse_q;
+  logic [R_W:0] report_sum;
+  logic [R_W-1:0] report_mse;
   logic [R_W-1:0] mse_in_q;
   logic [R_W-1:0] beta_q;
   logic [RECIP_LAT:0] mse_zero_q;
@@ -132,6 +144,7 @@ module pxo_mmse_post
 
   logic [X_W-1:0] q_positive;
   logic [MSE_W-1:0] mse_full;
+  logic [MSE_W-1:0] flag_full;
   logic [R_W:0] sinr_full;
   logic [N_LAYER-1:0][2*N_ANT-1:0][U_W-1:0] magnitude;
   logic [N_LAYER-1:0][U_W-1:0] row_mask;
@@ -146,6 +159,8 @@ module pxo_mmse_post
   always_ff @(posedge clk) begin
     if (in_valid) begin
       solved_q <= in_solved;
+      flag_set_q <= in_flag;
+      flag_length_q <= in_flag_length;
     end
   end
 
@@ -178,7 +193,7 @@ module pxo_mmse_post
       row_q[0].idx <= solved_q.side.meta.idx;
       row_q[0].sc <= solved_q.side.meta.sc;
       row_q[0].half <= solved_q.side.meta.half;
-      row_q[0].clamp <= solved_q.clamp;
+      row_q[0].clamp <= flag_set_q;
       row_q[0].exp_base <= solved_q.side.exp_base;
       row_q[0].k_min <= solved_q.k_min;
       for (int unsigned a = 0; a < N_ANT; a++) begin
@@ -218,22 +233,54 @@ module pxo_mmse_post
 
   assign mse_full = mse_round_q ? ((mse_pre_q + MSE_W'(1'b1)) >> 1) : mse_pre_q;
 
+  // Take 2^b times the diagonal of the inverse for a flagged set
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      flag_q_q <= q_positive;
+      flag_shift_q <= shift_t'(solved_q.k_min) - shift_t'(2) - shift_t'(flag_length_q);
+      flag_on_q[0] <= (flag_length_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[0]) begin
+      if (flag_shift_q > 0) begin
+        flag_pre_q <= MSE_W'(flag_q_q) >> (flag_shift_q - shift_t'(1));
+      end else begin
+        flag_pre_q <= MSE_W'(flag_q_q) << (-flag_shift_q);
+      end
+      flag_round_q <= (flag_shift_q > 0);
+      flag_on_q[1] <= flag_on_q[0];
+    end
+  end
+
+  assign flag_full = flag_round_q ? ((flag_pre_q + MSE_W'(1'b1)) >> 1) : flag_pre_q;
+
   always_ff @(posedge clk) begin
     if (row_valid_q[1]) begin
       mse_q <= (mse_full > MSE_ONE) ? BETA_ONE : mse_full[R_W-1:0];
+      if (!flag_on_q[1]) begin
+        flag_mse_q <= '0;
+      end else begin
+        flag_mse_q <= (flag_full > MSE_ONE) ? BETA_ONE : flag_full[R_W-1:0];
+      end
     end
   end
+
+  // Add the flag term to the error that the SINR is taken from
+  assign report_sum = (R_W + 1)'(mse_q) + (R_W + 1)'(flag_mse_q);
+  assign report_mse = (report_sum > (R_W + 1)'(BETA_ONE)) ? BETA_ONE : report_sum[R_W-1:0];
 
   // Form the bias and start both reciprocals
   always_ff @(posedge clk) begin
     if (row_valid_q[2]) begin
       beta_q   <= ((BETA_ONE - mse_q) < R_W'(BETA_MIN)) ? R_W'(BETA_MIN) : BETA_ONE - mse_q;
-      mse_in_q <= (mse_q == '0) ? R_W'(1) : mse_q;
+      mse_in_q <= (report_mse == '0) ? R_W'(1) : report_mse;
     end
   end
 
   always_ff @(posedge clk) begin
-    mse_zero_q <= {mse_zero_q[RECIP_LAT-1:0], (mse_q == '0)};
+    mse_zero_q <= {mse_zero_q[RECIP_LAT-1:0], (report_mse == '0)};
   end
 
   pxo_mmse_recip u_recip_mse (

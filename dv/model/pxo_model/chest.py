@@ -34,6 +34,9 @@ ROW_LAYOUT = {0: dict(x_min=-1, x_half=lambda q: 2 * q - 1, X=lambda q: 4 * q - 
 ROM_ROWS = 105
 NOISE_LENGTHS = {0: (6, 12, 16), 1: (4, 8, 12, 16, 20, 24, 28, 32)}
 
+# Noise windows with at most four REs of a cover predict with complex rows
+COMPLEX_NOISE_LENGTHS = {0: (6,), 1: (4, 8)}
+
 # DMRS scale K = round(2^15 / (sqrt(2) beta)) by CDM groups without data
 DMRS_SCALE = {1: 23170, 2: 16384, 3: 13378}
 
@@ -91,13 +94,36 @@ def noise_row(dmrs_type, length, window):
     return c
 
 
+def noise_row_complex(dmrs_type, length, window):
+    """Complex predictor (double) of RE length/2 - 1 from the other REs, designed with the
+    full correlation of the narrow window's profile, centred on ``window``."""
+    tau, w = design_profile(WINDOWS[1])
+    centre = (window[0] + window[1]) / 2
+
+    def rc(d):
+        d = np.asarray(d, dtype=np.float64)[..., None]
+        return (w * np.exp(-2j * np.pi * SCS_HZ * d * (tau - centre))).sum(axis=-1)
+
+    p = re_positions(dmrs_type, length)
+    s = (-1.0) ** np.arange(length)
+    target = length // 2 - 1
+    others = np.array([i for i in range(length) if i != target])
+    r_full = rc(p[:, None] - p[None, :]) * (1 + np.outer(s, s))
+    r_zz = r_full[np.ix_(others, others)] + 10 ** (-NOISE_SNR_DB / 10) * np.eye(others.size)
+    rhs = rc(p[others] - p[target]) * (1 + s[others] * s[target])
+    c = np.zeros(length, dtype=complex)
+    c[others] = np.conj(np.linalg.solve(r_zz, rhs))
+    return c
+
+
 def q313(c):
     return np.round(np.asarray(c) * 8192.0).astype(np.int64)
 
 
 def build_tables():
     """Interpolator ROM (8, 105, 16) in Q3.13 and its double rows, noise rows per
-    (window, type, length) as (Q3.13 coefficients, W, double coefficients)."""
+    (window, type, length) as (real parts a in Q3.13, imaginary parts b in Q3.13, W, complex
+    double coefficients). Real rows have b = 0."""
     rom = np.zeros((8, ROM_ROWS, 16), dtype=np.int64)
     rom_double = np.zeros((8, ROM_ROWS, 16))
     for wiener_set in range(8):
@@ -114,10 +140,15 @@ def build_tables():
     for w_index, window in enumerate(WINDOWS):
         for dmrs_type, lengths in NOISE_LENGTHS.items():
             for length in lengths:
-                c = noise_row(dmrs_type, length, window)
-                c_q = q313(c)
-                weight = int(np.round(4096.0 / (1 + np.sum((c_q / 8192.0) ** 2))))
-                noise[(w_index, dmrs_type, length)] = (c_q, weight, c)
+                if length in COMPLEX_NOISE_LENGTHS[dmrs_type]:
+                    c = noise_row_complex(dmrs_type, length, window)
+                else:
+                    c = noise_row(dmrs_type, length, window).astype(complex)
+                a_q = q313(c.real)
+                b_q = q313(c.imag)
+                weight = int(np.round(4096.0 / (1 + np.sum((a_q / 8192.0) ** 2)
+                                                + np.sum((b_q / 8192.0) ** 2))))
+                noise[(w_index, dmrs_type, length)] = (a_q, b_q, weight, c)
     return rom, rom_double, noise
 
 
@@ -239,7 +270,7 @@ def noise_windows(desc, length):
 def noise(desc, store, wiener_set):
     """(nv (4,), nv_exp) of a group from combo 0 of its occasion."""
     length = noise_length(desc)
-    c, weight, _ = tables()[2][(wiener_set // 4, desc.dmrs_type, length)]
+    a, b, weight, _ = tables()[2][(wiener_set // 4, desc.dmrs_type, length)]
     starts = noise_windows(desc, length)
     if starts.size == 0:
         return np.zeros(4, dtype=np.int64), 0
@@ -247,10 +278,14 @@ def noise(desc, store, wiener_set):
     s_im = store.s_im[0]
     taps = starts[:, None] + np.arange(length)[None, :]
     sums = []
-    for coeff, target in ((c, length // 2 - 1), (c[::-1], length // 2)):
+
+    # The second prediction uses the row reversed and conjugated
+    for (ca, cb), target in (((a, b), length // 2 - 1), ((a[::-1], -b[::-1]), length // 2)):
         j = starts + target
-        r_re = rnd_v(s_re[j] * 8192 - np.einsum("i,wia->wa", coeff, s_re[taps]), 11)
-        r_im = rnd_v(s_im[j] * 8192 - np.einsum("i,wia->wa", coeff, s_im[taps]), 11)
+        p_re = np.einsum("i,wia->wa", ca, s_re[taps]) - np.einsum("i,wia->wa", cb, s_im[taps])
+        p_im = np.einsum("i,wia->wa", ca, s_im[taps]) + np.einsum("i,wia->wa", cb, s_re[taps])
+        r_re = rnd_v(s_re[j] * 8192 - p_re, 11)
+        r_im = rnd_v(s_im[j] * 8192 - p_im, 11)
         sums.append(rnd_v((r_re * r_re + r_im * r_im) * weight, 12))
     per_window = sums[0] + sums[1]
     count = starts.size
@@ -388,6 +423,15 @@ def signed8(value):
 def choose_set(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
                ds_thr=SEL_DS_THR_RESET, snr_thr=SEL_SNR_THR_RESET):
     """(set, narrow, m) of the automatic choice from one occasion's figures."""
+    figures = choice_figures(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
+                             ds_thr, snr_thr)
+    return figures["set"], figures["narrow"], figures["m"]
+
+
+def choice_figures(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
+                   ds_thr=SEL_DS_THR_RESET, snr_thr=SEL_SNR_THR_RESET):
+    """The automatic choice with the figures of the SEL_* registers: set, narrow, m, p, sh,
+    c_re and c_im."""
     total = int(np.sum(power))
     sh = max(0, total.bit_length() - 15)
     p = total >> sh
@@ -406,7 +450,31 @@ def choose_set(dmrs_type, count, power, corr_re, corr_im, exponent, nv, nv_exp,
         m = min(max(m, -128), 127)
     t0, t1, t2 = (signed8(snr_thr >> shift) for shift in (0, 8, 16))
     index = 0 if m >= t0 else 1 if m >= t1 else 2 if m >= t2 else 3
-    return (4 + index if narrow else index), bool(narrow), m
+    return dict(set=(4 + index if narrow else index), narrow=bool(narrow), m=m, p=p, sh=sh,
+                c_re=c_re, c_im=c_im)
+
+
+def sel_registers(choice):
+    """SEL_STATUS, SEL_DS_MEAS and SEL_DS_CORR after an automatic choice, by address."""
+    status = (choice["chosen"] | 1 << 3 | int(choice["narrow"]) << 4 | (choice["m"] & 0xFF) << 8
+              | (choice["measured_slot"] & 0x7FFF) << 16)
+    return {0x148: status, 0x14C: (choice["p"] & 0xFFFF) | (choice["sh"] & 0xFFFF) << 16,
+            0x150: (choice["c_re"] & 0xFFFF) | (choice["c_im"] & 0xFFFF) << 16}
+
+
+def meas_registers(meas):
+    """MEAS_* registers after the measurement report of one occasion, by address."""
+    regs = {0x100: (meas["abs_slot"] & 0x7FFF) | (meas["occ"] & 3) << 16
+            | (meas["exponent"] & 0xFF) << 24,
+            0x104: meas["count"] & 0x7FF,
+            0x118: (meas["corr_re"] >> 4) & 0xFFFFFFFF,
+            0x11C: (meas["corr_im"] >> 4) & 0xFFFFFFFF,
+            0x120: (int(meas["nv"][0]) & 0xFFFF) | (int(meas["nv"][1]) & 0xFFFF) << 16,
+            0x124: (int(meas["nv"][2]) & 0xFFFF) | (int(meas["nv"][3]) & 0xFFFF) << 16,
+            0x128: meas["nv_exp"] & 0xFF}
+    for a in range(4):
+        regs[0x108 + 4 * a] = int(meas["power"][a]) & 0xFFFFFFFF
+    return regs
 
 
 # Time modes
@@ -467,25 +535,32 @@ class ModelChest:
     def __init__(self):
         self.next_set = 0
         self.choices = []
+        self.meas = []
 
     def __call__(self, desc, idx, context):
         regs = context.regs
         chest_reg = int(regs["chest"])
         wiener_set = self.next_set if chest_reg & CHEST_AUTO else chest_reg & 7
-        sets, figures = channel_sets(desc, idx, context, wiener_set)
-        chosen, narrow, m = choose_set(desc.dmrs_type, *figures,
-                                       ds_thr=regs.get("sel_ds_thr", SEL_DS_THR_RESET),
-                                       snr_thr=regs.get("sel_snr_thr", SEL_SNR_THR_RESET))
+        sets, figures, per_occasion = channel_sets(desc, idx, context, wiener_set,
+                                                   measurements=True)
+        choice = choice_figures(desc.dmrs_type, *figures,
+                                ds_thr=regs.get("sel_ds_thr", SEL_DS_THR_RESET),
+                                snr_thr=regs.get("sel_snr_thr", SEL_SNR_THR_RESET))
         self.choices.append(dict(abs_slot=desc.abs_slot, tag=desc.tag, used=wiener_set,
-                                 chosen=chosen, narrow=narrow, m=m))
-        self.next_set = chosen
+                                 chosen=choice["set"], narrow=choice["narrow"], m=choice["m"],
+                                 p=choice["p"], sh=choice["sh"], c_re=choice["c_re"],
+                                 c_im=choice["c_im"], measured_slot=desc.abs_slot))
+        for occ, entry in enumerate(per_occasion):
+            self.meas.append(dict(entry, abs_slot=desc.abs_slot, tag=desc.tag, occ=occ))
+        self.next_set = choice["set"]
         return sets
 
 
-def channel_sets(desc, idx, context, wiener_set):
+def channel_sets(desc, idx, context, wiener_set, measurements=False):
     """Channel sets of every group of a descriptor (list of top.ChannelSets) with one set,
     and the figures of occasion 0 for the set choice (N0, power, corr_re, corr_im, E, nv,
-    nv_exp)."""
+    nv_exp). With ``measurements`` also the report of every occasion as a dict of count,
+    exponent, power, corr_re, corr_im, nv and nv_exp."""
     from .top import ChannelSets
 
     fft_code = {512: 0, 1024: 1, 2048: 2, 4096: 3}[context.n_fft]
@@ -496,14 +571,19 @@ def channel_sets(desc, idx, context, wiener_set):
     # Intake, noise and the channel of every occasion
     per_occasion = []
     figures = None
+    reports = []
     for number, occasion in enumerate(occasions(desc, context.reb_re, context.reb_im,
                                                 context.exponent)):
         store = intake(desc, occasion, theta, order)
         nv, nv_exp = noise(desc, store, wiener_set)
         h = group_sets(desc, store, theta, wiener_set, order, per_layer)
         per_occasion.append((nv, nv_exp, h))
+        measured = occasion_measurements(occasion, order)
         if number == 0:
-            figures = occasion_measurements(occasion, order) + (occasion.exponent, nv, nv_exp)
+            figures = measured + (occasion.exponent, nv, nv_exp)
+        reports.append(dict(count=measured[0], exponent=int(occasion.exponent),
+                            power=measured[1], corr_re=measured[2], corr_im=measured[3],
+                            nv=nv, nv_exp=int(nv_exp)))
 
     # One group per occasion, holding or interpolating
     out = []
@@ -514,6 +594,8 @@ def channel_sets(desc, idx, context, wiener_set):
         out.append(ChannelSets(h_exp=np.full(n, h_exp, dtype=np.int64), h_re=h_re, h_im=h_im,
                                nv_exp=np.full(n, nv_exp, dtype=np.int64),
                                nv=np.repeat(nv[None, :], n, axis=0)))
+    if measurements:
+        return out, figures, reports
     return out, figures
 
 
@@ -571,10 +653,10 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
 
         # Noise from combo 0
         length = noise_length(desc)
-        c_q, weight, c = noise_rows[(wiener_set // 4, desc.dmrs_type, length)]
-        gain = 1 / (1 + np.sum(c ** 2))
+        a_q, b_q, weight, c = noise_rows[(wiener_set // 4, desc.dmrs_type, length)]
+        gain = 1 / (1 + np.sum(np.abs(c) ** 2))
         if "coeff" in stages:
-            c = c_q / 8192.0
+            c = (a_q + 1j * b_q) / 8192.0
             gain = weight / 4096.0
         starts = noise_windows(desc, length)
         nv = np.zeros(4)
@@ -582,7 +664,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
             count = 1 << (starts.size.bit_length() - 1)
             taps = starts[:count, None] + np.arange(length)[None, :]
             total = np.zeros(4)
-            for coeff, target in ((c, length // 2 - 1), (c[::-1], length // 2)):
+            for coeff, target in ((c, length // 2 - 1), (np.conj(c[::-1]), length // 2)):
                 r = stores[0][starts[:count] + target] - np.einsum("i,wia->wa", coeff,
                                                                    stores[0][taps])
                 total += (np.abs(r) ** 2).sum(axis=0) * gain

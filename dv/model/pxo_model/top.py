@@ -105,7 +105,7 @@ def wset_line(idx, group, k, weights):
 def solve_group(sets, layers, noise_floor):
     out = mmse_sets(sets.h_re, sets.h_im, sets.h_exp, sets.nv, sets.nv_exp, noise_floor, layers)
     return SlotWeights(w_exp=out["w_exp"], w_re=out["w_re"], w_im=out["w_im"], sinr=out["sinr"],
-                       clamp=out["clamp"])
+                       clamp=out["clamp"], flagged=out["flagged"])
 
 
 class ReplayChest:
@@ -244,7 +244,8 @@ def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False
             channel, weights, eq = earlier["channel"], earlier["weights"], earlier["eq"]
             if earlier["choice"] is not None:
                 chest.next_set = earlier["state_after"]
-                chest.choices.append(dict(earlier["choice"], abs_slot=desc.abs_slot, tag=desc.tag))
+                chest.choices.append(dict(earlier["choice"], abs_slot=desc.abs_slot, tag=desc.tag,
+                                          measured_slot=desc.abs_slot))
             if progress:
                 progress("back: seq %d slot %d has the input of slot %d, results reused"
                          % (push.seq, desc.abs_slot, earlier["abs_slot"]))
