@@ -212,10 +212,17 @@ Weaknesses
   DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at 122.88 Msps.
 - A skew between ports that stays above 16 samples discards every vector, because each new
   sample of the leading port is again 17 or more samples ahead.
-- The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
-  four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2 with PRG
-  size 2), by about 12 dB (type 1, 6 REs), 14 dB (type 2, 8 REs) and 29 dB (type 2, 4 REs) at
-  30 dB SNR on a 300 ns channel. A fix needs REs from another occasion, which is not built.
+- The noise estimate of ``pxo_chest`` is still overstated at high SNR for noise windows with
+  at most four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2
+  with PRG size 2). With the complex rows of these windows the expected excess at 30 dB SNR on
+  a 300 ns channel is 4.2 dB (type 1, 6 REs), 5.3 dB (type 2, 8 REs) and 17.4 dB (type 2,
+  4 REs), down from 12.5, 14.3 and 28.9 dB (``gen_wiener.py --report``). A predictor designed
+  for the true channel gets only to 3.9, 3.9 and 17.4 dB from one occasion, so the 3 dB aim is
+  not met, and a type 2 allocation of 1 RB needs REs of another occasion or a phase measured on
+  the occasion, neither of which is built. The excess grows with the SNR, because the
+  channel's share of the residual stays while the noise falls.
+- No top-level case has an allocation of 1 RB or 2 RBs, so the complex noise rows of those
+  windows run at the top level only in the type 2 cases with PRG size 2 (8 REs).
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
   for set 0 at 300 ns rms. A channel spread evenly over the whole window, beyond the cyclic
   prefix, is interpolated about 10 dB worse than with the earlier uniform design profile.

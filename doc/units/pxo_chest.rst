@@ -248,8 +248,11 @@ that occasion:
 m is twice log2 of the LS power per RE over the noise variance per RE. The reset thresholds
 (29, 20 and 14) come from the bit-true model's figures for DMRS type 1 with a 300 ns channel,
 where m was 11 at 10 dB, 17 to 18 at 20 dB and 24 to 25 at 35 dB per-antenna SNR, so the set
-changes near 40, 25 and 15 dB. Type 2 gives lower figures (14 at 35 dB with double-symbol
-DMRS), because its noise estimate is higher, so it tends to a set of lower design SNR.
+changes near 40, 25 and 15 dB. Type 2 with PRG size 2 gave lower figures while its windows of
+8 REs used real rows (14 at 35 dB with double-symbol DMRS at 100 ns in the case of
+``test-top_e2e_type2_double``), and gives 29 in that case with the complex rows. Where the
+noise estimate stays high, as for allocations of 1 RB, the choice tends to a set of lower
+design SNR.
 c^2 / p^2 is the squared lag correlation, which for an exponential delay profile of rms spread
 tau is 1 / (1 + (2 pi f_lag tau)^2) with f_lag = 120 kHz (type 1) or 180 kHz (type 2). The
 reset thresholds are that value at 150 ns. The bit-true model gave lower figures than this
