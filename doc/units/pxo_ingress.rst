@@ -183,28 +183,42 @@ separately where a formula uses a real operation. ``rnd`` and ``sat`` are those 
 DC estimate
 ~~~~~~~~~~~
 
-The estimate D_a has 10 fraction bits and starts at D = 0 at enable. With S_b the integer sum
+The estimate D_a has 16 fraction bits and starts at D = 0 at enable. With S_b the integer sum
 of x_a[n] over the 1,024 vectors of block b:
 
-- D(b+1) = D(b) + rnd(S_b - D(b), 4), a first-order average with a time constant of 16
+- D(b+1) = D(b) + rnd(64 S_b - D(b), 13), a first-order average with a time constant of 8,192
   blocks.
-- The target of block b is T_a(b) = sat(rnd(D_a(b), 10), 16).
+- The target of block b is T_a(b) = sat(rnd(D_a(b), 16), 16).
 - The removed value starts at R_a(0) = 0 and moves one step per block towards the target of
   the block before: R(b+1) = R(b) + 1 if T(b) > R(b), R(b) - 1 if T(b) < R(b), and R(b)
   otherwise.
 
-D fits in 27 signed bits. Real and imaginary parts are estimated separately with the same
-rules. The estimate and the removed value run whether or not DC removal is enabled.
+D fits in 33 signed bits, because 64 S_b does and D is an average of such values. Real and
+imaginary parts are estimated separately with the same rules. The estimate and the removed
+value run whether or not DC removal is enabled.
 
 The removed value changes by one LSB at most, and only at block boundaries, because a change
 inside an FFT window is a step that spreads over every subcarrier. A step of one LSB in both
 parts adds at most 2N LSB^2 to a window of N samples of one antenna. For a signal of r LSB rms
 in each part that is 20 log10(r) dB below the signal, 70 dB at r = 3,200 (20 dB below full
-scale), so it sits under the quantization of the FFT. Removing a change of the offset by K LSB
-takes K blocks (8.3 us each at 122.88 Msps), so an offset of 1,000 LSB takes about 8.3 ms to
-remove after enable.
+scale), so it sits under the quantization of the FFT.
 Updating at symbol boundaries instead would let the value jump, but the ingress does not know
 the symbol grid, and the framer knows it only after the vectors have passed the ingress.
+
+The removed value itself is subtracted from every sample, so any error in it lands in full on
+the carrier's DC subcarrier. The block sums carry the data as well as the offset: data on the
+DC subcarrier, and the incomplete periods of the low subcarriers in a block that is not
+aligned to the symbols, move a block's mean by about the time-domain amplitude a of one
+subcarrier, which is r sqrt(2/K) for K active subcarriers (235 LSB for 612 subcarriers at
+r = 4,120). The long time constant averages that down by about sqrt(2 x 8,192) = 128, to
+about 1 LSB rms, which is about 1/a of the DC subcarrier's own amplitude, and a symbol's error
+stays at the floor above. A time constant of 16 blocks follows the data, and on the noiseless
+full carrier of ``make test-model_front`` it put the DC subcarrier 19.1 dB from its value.
+
+The price is the settling time. The estimate follows a change of the offset with the time
+constant of 8,192 blocks (68 ms at 122.88 Msps, 0.55 s at 15.36 Msps), and the removed value
+follows the estimate by one LSB per block at most. Until then the rest of the offset stays on
+the DC subcarrier, as it would with DC removal disabled.
 
 DC removal and gain
 ~~~~~~~~~~~~~~~~~~~
