@@ -34,8 +34,10 @@ module pxo_ingress_dsp
   localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
   localparam int unsigned N_MUL = 8;
   localparam int unsigned SUM_W = SAMPLE_W + BLOCK_LOG2;
-  localparam int unsigned DC_W = SUM_W + 1;
-  localparam int unsigned DC_SHIFT = 4;
+  localparam int unsigned DC_FRAC = 16;
+  localparam int unsigned DC_SCALE = DC_FRAC - BLOCK_LOG2;
+  localparam int unsigned DC_W = SUM_W + DC_SCALE + 1;
+  localparam int unsigned DC_SHIFT = 13;
   localparam int unsigned DIFF_W = DC_W + 1;
   localparam int unsigned STEP_W = DIFF_W - DC_SHIFT;
   localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = 16'sd32767;
@@ -53,6 +55,7 @@ module pxo_ingress_dsp
 
   typedef logic signed [SUM_W-1:0] dc_sum_t;
   typedef logic signed [DC_W-1:0] dc_state_t;
+  typedef logic signed [DIFF_W-1:0] dc_diff_t;
   typedef logic signed [STEP_W-1:0] dc_step_t;
 
   // Saturate to a 16-bit sample
@@ -114,7 +117,10 @@ module pxo_ingress_dsp
 
   dc_sum_t     [        N_ANT-1:0][1:0] dc_sum_q;
   dc_state_t   [        N_ANT-1:0][1:0] dc_state_q;
+  dc_diff_t    [        N_ANT-1:0][1:0] dc_diff_q;
   dc_step_t    [        N_ANT-1:0][1:0] dc_step_q;
+  logic                                 dc_state_load_q;
+  logic                                 dc_value_load_q;
   cplx16_t     [        N_ANT-1:0]      dc_value_q;
   cplx16_t     [        N_ANT-1:0]      dc_removed_q;
 
@@ -134,9 +140,9 @@ module pxo_ingress_dsp
 
   cplx16_t     [              1:0]      rot_value;
   rot_t                                 rot_factor;
-  logic signed [    OPERAND_W-1:0]      mul_a          [N_MUL];
-  logic signed [    OPERAND_W-1:0]      mul_b          [N_MUL];
-  logic signed [    PRODUCT_W-1:0]      product_q      [N_MUL];
+  logic signed [    OPERAND_W-1:0]      mul_a           [N_MUL];
+  logic signed [    OPERAND_W-1:0]      mul_b           [N_MUL];
+  logic signed [    PRODUCT_W-1:0]      product_q       [N_MUL];
 
   logic                                 out_valid_q;
   ant_vec_t                             out_vec_q;
@@ -279,18 +285,34 @@ module pxo_ingress_dsp
     end
   end
 
+  // Update the estimate in the two cycles after a block's last step, one add per cycle. The
+  // target is next used at the end of the following block, so the delay changes nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_state_load_q <= 1'b0;
+      dc_value_load_q <= 1'b0;
+    end else if (!active) begin
+      dc_state_load_q <= 1'b0;
+      dc_value_load_q <= 1'b0;
+    end else begin
+      dc_state_load_q <= take_v_q && take_last_q && (phase_q == PH_GAIN_ROUND);
+      dc_value_load_q <= dc_state_load_q;
+    end
+  end
+
   // Accumulate the block sums
   for (genvar ant = 0; ant < N_ANT; ant++) begin : g_dc
     for (genvar part = 0; part < 2; part++) begin : g_part
       logic signed [SAMPLE_W-1:0] sample;
-      logic signed [  DIFF_W-1:0] diff;
-      logic signed [      DC_W:0] state_next;
+      logic signed [    DC_W-1:0] sum_scaled;
+      logic signed [    DC_W-1:0] state_next;
       logic signed [      DC_W:0] value_wide;
 
       assign sample = (part == 0) ? take_vec_q[ant].re : take_vec_q[ant].im;
-      assign diff = DIFF_W'(dc_sum_q[ant][part]) - DIFF_W'(dc_state_q[ant][part]);
-      assign state_next = (DC_W + 1)'(dc_state_q[ant][part]) + (DC_W + 1)'(dc_step_q[ant][part]);
-      assign value_wide = (state_next + (DC_W + 1)'(1 << (BLOCK_LOG2 - 1))) >>> BLOCK_LOG2;
+      assign sum_scaled = DC_W'(dc_sum_q[ant][part]) <<< DC_SCALE;
+      assign state_next = dc_state_q[ant][part] + DC_W'(dc_step_q[ant][part]);
+      assign value_wide = ((DC_W + 1)'(dc_state_q[ant][part]) + (DC_W + 1)'(1 << (DC_FRAC - 1))) >>>
+          DC_FRAC;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -302,19 +324,37 @@ module pxo_ingress_dsp
         end
       end
 
-      // Form the update step after the block sum is complete
+      // Form the update step from the block sum, the difference and its rounding a cycle apart
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          dc_diff_q[ant][part] <= '0;
           dc_step_q[ant][part] <= '0;
         end else if (!active) begin
+          dc_diff_q[ant][part] <= '0;
           dc_step_q[ant][part] <= '0;
-        end else if (take_v_q && (phase_q == PH_GAIN)) begin
-          dc_step_q[ant][part] <= STEP_W'((diff + DIFF_W'(1 << (DC_SHIFT - 1))) >>> DC_SHIFT);
+        end else begin
+          if (take_v_q && (phase_q == PH_GAIN)) begin
+            dc_diff_q[ant][part] <= DIFF_W'(sum_scaled) - DIFF_W'(dc_state_q[ant][part]);
+          end
+          if (take_v_q && (phase_q == PH_GAIN_ROUND)) begin
+            dc_step_q[ant][part] <= STEP_W'((dc_diff_q[ant][part] + DIFF_W'(1 << (DC_SHIFT - 1))) >>>
+                                            DC_SHIFT);
+          end
         end
       end
 
-      // Update the estimate at the end of the block, and move the removed value one step
-      // towards the previous target so that it never jumps inside an FFT window
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dc_state_q[ant][part] <= '0;
+        end else if (!active) begin
+          dc_state_q[ant][part] <= '0;
+        end else if (dc_state_load_q) begin
+          dc_state_q[ant][part] <= state_next;
+        end
+      end
+
+      // Move the removed value one step towards the previous target at the end of the block, so
+      // that it never jumps inside an FFT window, and form the new target two cycles later
       logic signed [SAMPLE_W-1:0] target;
       logic signed [SAMPLE_W-1:0] removed;
 
@@ -323,7 +363,6 @@ module pxo_ingress_dsp
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          dc_state_q[ant][part] <= '0;
           if (part == 0) begin
             dc_value_q[ant].re   <= '0;
             dc_removed_q[ant].re <= '0;
@@ -332,7 +371,6 @@ module pxo_ingress_dsp
             dc_removed_q[ant].im <= '0;
           end
         end else if (!active) begin
-          dc_state_q[ant][part] <= '0;
           if (part == 0) begin
             dc_value_q[ant].re   <= '0;
             dc_removed_q[ant].re <= '0;
@@ -340,14 +378,20 @@ module pxo_ingress_dsp
             dc_value_q[ant].im   <= '0;
             dc_removed_q[ant].im <= '0;
           end
-        end else if (take_v_q && take_last_q && (phase_q == PH_GAIN_ROUND)) begin
-          dc_state_q[ant][part] <= DC_W'(state_next);
-          if (part == 0) begin
-            dc_value_q[ant].re   <= sat_sample((PRODUCT_W + 1)'(value_wide));
-            dc_removed_q[ant].re <= dc_step_toward(removed, target);
-          end else begin
-            dc_value_q[ant].im   <= sat_sample((PRODUCT_W + 1)'(value_wide));
-            dc_removed_q[ant].im <= dc_step_toward(removed, target);
+        end else begin
+          if (take_v_q && take_last_q && (phase_q == PH_GAIN_ROUND)) begin
+            if (part == 0) begin
+              dc_removed_q[ant].re <= dc_step_toward(removed, target);
+            end else begin
+              dc_removed_q[ant].im <= dc_step_toward(removed, target);
+            end
+          end
+          if (dc_value_load_q) begin
+            if (part == 0) begin
+              dc_value_q[ant].re <= sat_sample((PRODUCT_W + 1)'(value_wide));
+            end else begin
+              dc_value_q[ant].im <= sat_sample((PRODUCT_W + 1)'(value_wide));
+            end
           end
         end
       end
