@@ -159,6 +159,12 @@ Control and configuration
    * - ``fram_ctl_slip_done``
      - 1
      - Pulse when the pending slip has been applied
+   * - ``fram_ctl_busy``
+     - 1
+     - High from the set-up of a symbol's stream to the FFT until its last beat has left
+   * - ``fft_ctl_busy``
+     - 1
+     - High from a symbol's first input beat until its done record
    * - ``ingress_ctl_drop``
      - 4
      - Pulse, one vector discarded because of a full skew buffer on port n

@@ -225,6 +225,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - RO
      - 0
      - 0 ``SR_BUSY``. 1 ``ENABLED``. 2 ``SLOT_VALID``, a slot has started since enable.
+       3 ``FE_BUSY``, a symbol is on its way from the framer through the FFT.
        8:4 ``QUEUE_COUNT``. 19:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
    * - 0x010
      - ``IRQ_STATUS``
@@ -408,11 +409,16 @@ ignore writes. Addresses not listed return ``pslverr``.
      - Registers of the frequency and timing loops, see `Unit register windows`_
 
 "Locked" registers can be written only while ``CTRL.ENABLE`` is low, no soft reset is running,
-and no descriptor is queued or in flight (``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
-both zero). A write to a locked register at another time gets ``pslverr`` and changes nothing.
-The queue and the slots in flight keep the lock because their descriptors were checked against
-``CARRIER`` and their slots are read with the configuration they started with (see `Disabling
-the datapath`_).
+no descriptor is queued or in flight (``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
+both zero) and ``STATUS.FE_BUSY`` is low. A write to a locked register at another time gets
+``pslverr`` and changes nothing. The queue and the slots in flight keep the lock because their
+descriptors were checked against ``CARRIER`` and their slots are read with the configuration
+they started with (see `Disabling the datapath`_). ``FE_BUSY`` keeps it because a symbol whose
+transfer to the FFT has begun is finished after a disable with the FFT size it started with.
+``FE_BUSY`` is high from the cycle after the framer sets up a symbol's transfer until the
+cycle after the FFT's done record of that symbol, so it falls at most 2N plus the FFT latency
+plus a few cycles after ``CTRL.ENABLE`` is cleared (about 1,330 cycles at N = 512 and 10,300
+at N = 4,096). Firmware that reconfigures the carrier after a disable polls it.
 
 The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
 finished, as its page defines them.
@@ -695,6 +701,8 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
        flight completes
      - Refused. The in-flight count (and for a locked register the queue count) of the access
        cycle decides, as ``STATUS`` shows it in that cycle
+   * - Locked-register write in the cycle ``STATUS.FE_BUSY`` falls
+     - Refused, because ``FE_BUSY`` of the access cycle decides
    * - ``CTRL`` write that clears ``ENABLE`` while slots are in flight
      - See `Disabling the datapath`_
    * - ``CTRL`` write while a soft reset runs
@@ -1155,6 +1163,8 @@ dispatched, and queued descriptors stay in the queue. The framer drops the symbo
 which is then never written to the resource-element buffer and has no done record. A symbol
 whose transfer to the FFT has begun is sent in full, transformed and written to the buffer with
 its done record, exactly as if ``ENABLE`` had stayed high. Only a soft reset cuts that transfer.
+``STATUS.FE_BUSY`` stays high, and the locked registers stay locked, until that symbol's done
+record.
 
 Slots in flight are not aborted. The back end goes on with them, and they keep the values of
 the locked registers they started with, because every locked register stays locked until the

@@ -188,13 +188,6 @@ Weaknesses
 - The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
   small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
   been measured.
-- A symbol whose stream to the FFT has begun is sent in full after a disable, so the FFT is
-  busy for up to 2N cycles plus its own latency after ``ENABLE`` falls. ``CARRIER`` is not
-  locked then when no descriptor is queued or in flight, but the FFT page requires its size
-  to stay stable while a beat is in flight, and the framer reloads its size while disabled.
-  A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
-  ``top_irq`` passes with a disable at an arbitrary cycle, but its waveform was not inspected
-  to confirm that a stream was carried over the disable.
 - Two identical antennas with near-zero noise at four layers leave a singular Gram matrix whose
   last pivot keeps only rounding error, which is usually but not always below the floor of
   2^-12 of the diagonal: 9 of 3,000 random channels in ``test-model_back_mmse`` are solved

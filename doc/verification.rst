@@ -378,6 +378,11 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        ``ctl_eq_stats_ready``), whose delay from the release of a held last beat is measured
        first: ``ABS_SLOT`` and ``CARRIER`` writes in the cycle the last slot in flight
        completes refused, and in the cycle after accepted
+   * - ``top_carrier_lock``
+     - 218
+     - A disable while the first symbol streams to the FFT at N = 512, with nothing queued:
+       ``STATUS.FE_BUSY`` high, ``CARRIER`` and ``F0_PHASE`` writes refused and unchanged,
+       then accepted once ``FE_BUSY`` falls, and a second enable and disable the same way
 
 The bus models check protocol in every test. The AXI4 slave checks the fixed address
 attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
@@ -435,6 +440,8 @@ without notice.
      - ``top_disable_inflight``
    * - ``ABS_SLOT`` and locked write in and after the cycle the last slot completes
      - ``top_lock_meet``
+   * - Locked write while a symbol finishes in the framer and the FFT after a disable
+     - ``top_carrier_lock``
 
 Not covered yet
 ~~~~~~~~~~~~~~~

@@ -157,9 +157,10 @@ examined only while it is set.
 
 The locked registers (``CARRIER``, ``F0_PHASE``, ``SSB_CENTER``, ``TIMING``, ``RING_BASE``,
 ``RING_SIZE`` and the window registers marked locked) are locked in a cycle in which
-``ENABLE`` is set, a soft reset runs, the queue count is not zero or the in-flight count is not
-zero. The window units receive the same lock as ``locked`` in their request. Clearing
-``ENABLE`` does nothing to the queue, the in-flight table, the retire FIFO, the completion FIFO
+``ENABLE`` is set, a soft reset runs, the queue count is not zero, the in-flight count is not
+zero, or ``fram_ctl_busy`` or ``fft_ctl_busy`` is high, which ``STATUS.FE_BUSY`` shows. The
+window units receive the same lock as ``locked`` in their request. Clearing ``ENABLE`` does
+nothing to the queue, the in-flight table, the retire FIFO, the completion FIFO
 or the AXI4 master, so slots in flight complete and their records are written as the
 interface page describes under disabling the datapath.
 
@@ -511,8 +512,8 @@ Checker
 - The in-flight count equals the number of valid entries, a dispatch writes a free entry, and
   a claim names the slot of the entry just written, with ``dmrs_mask`` inside ``eq_mask``.
 - No dispatch takes a slot of a stale ring half, an accepted ``ABS_SLOT`` write finds the
-  table empty, and a locked register changes only while the queue and the table are empty and
-  ``ENABLE`` is low.
+  table empty, and a locked register changes only while the queue and the table are empty,
+  ``ENABLE`` is low and the framer and the FFT are not busy.
 - Statistics arrive for the oldest valid entry in ring order, are held until accepted, and
   carry ``aborted`` only during a soft reset.
 - Records enter the completion FIFO with consecutive sequence numbers, and neither FIFO

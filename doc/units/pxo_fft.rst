@@ -58,6 +58,11 @@ Ports
      - out
      - 1, ``fft_reb_done_t``
      - Pulse after the last beat of antenna 3, with the saturation count
+   * - ``fft_ctl_busy``
+     - out
+     - 1
+     - High from the cycle after a symbol's first input beat until the cycle after its done
+       record, so the control unit keeps ``CARRIER`` locked
 
 Normal operation
 ----------------
@@ -401,7 +406,8 @@ metadata, and a peak and energy that match the samples) and asserts the followin
 - The beats of an output antenna are consecutive and carry one exponent per symbol.
 - ``fft_reb_done_valid`` pulses exactly in the cycle after the last beat of antenna 3, and never
   at another time, with a count of at most 4N.
-- At most two symbols are in flight.
+- At most two symbols are in flight, and ``fft_ctl_busy`` is high exactly while one is and
+  whenever a beat is in flight.
 
 ``pxo_fft_run_delay_chk`` asserts that a commutator timer never sees a second antenna start
 while one is pending, and ``pxo_fft_rotate_chk`` that every rotator sum fits its stage width

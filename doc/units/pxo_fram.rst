@@ -102,6 +102,10 @@ Ports
      - out
      - ``fram_sym_meta_t``
      - Slot, symbol, peak and energy of the symbol being streamed
+   * - ``fram_ctl_busy``
+     - out
+     - 1
+     - High from the cycle after a stream is set up until the cycle after its last beat
 
 Symbol grid
 -----------

@@ -23,6 +23,8 @@ module pxo_ctl_fv
 
     input logic                       fram_ctl_slot_start,
     input logic                       fram_ctl_slip_done,
+    input logic                       fram_ctl_busy,
+    input logic                       fft_ctl_busy,
     input logic           [N_ANT-1:0] ingress_ctl_drop,
     input logic                       ingress_ctl_align_lost,
     input reb_sym_table_t             reb_sym_table,

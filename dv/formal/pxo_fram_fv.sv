@@ -36,6 +36,7 @@ module pxo_fram_fv
   logic            fram_fft_valid;
   fram_fft_beat_t  fram_fft_beat;
   fram_sym_meta_t  fram_fft_meta;
+  logic            fram_ctl_busy;
 
   // Design under proof, with its bound checkers
   pxo_fram u_fram (
@@ -60,7 +61,8 @@ module pxo_fram_fv
       .fram_trk_sym         (fram_trk_sym),
       .fram_fft_valid       (fram_fft_valid),
       .fram_fft_beat        (fram_fft_beat),
-      .fram_fft_meta        (fram_fft_meta)
+      .fram_fft_meta        (fram_fft_meta),
+      .fram_ctl_busy        (fram_ctl_busy)
   );
 
   // Start in reset

@@ -23,6 +23,7 @@ module pxo_top_tests;
   pxo_test_claim test_claim ();
   pxo_test_disable test_disable ();
   pxo_test_lock_meet test_lock_meet ();
+  pxo_test_carrier_lock test_carrier_lock ();
   pxo_test_case test_case ();
   pxo_test_search test_search ();
   pxo_test_search_meet test_search_meet ();

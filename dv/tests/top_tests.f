@@ -16,6 +16,7 @@ dv/tests/pxo_test_renumber.sv
 dv/tests/pxo_test_claim.sv
 dv/tests/pxo_test_disable.sv
 dv/tests/pxo_test_lock_meet.sv
+dv/tests/pxo_test_carrier_lock.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_test_search.sv
 dv/tests/pxo_test_search_meet.sv

@@ -61,6 +61,8 @@ module pxo_ctl
     // Events and status from the datapath
     input logic                       fram_ctl_slot_start,
     input logic                       fram_ctl_slip_done,
+    input logic                       fram_ctl_busy,
+    input logic                       fft_ctl_busy,
     input logic           [N_ANT-1:0] ingress_ctl_drop,
     input logic                       ingress_ctl_align_lost,
     input reb_sym_table_t             reb_sym_table,
@@ -167,6 +169,8 @@ module pxo_ctl
       .regs_queue_push       (regs_queue_push),
       .fram_ctl_slot_start   (fram_ctl_slot_start),
       .fram_ctl_slip_done    (fram_ctl_slip_done),
+      .fram_ctl_busy         (fram_ctl_busy),
+      .fft_ctl_busy          (fft_ctl_busy),
       .regs_cur_slot         (regs_cur_slot),
       .regs_slot_valid       (regs_slot_valid),
       .regs_ring_clean       (regs_ring_clean),

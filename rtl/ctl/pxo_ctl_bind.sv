@@ -55,6 +55,8 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .ctl_carrier_cfg      (ctl_carrier_cfg),
     .ctl_fram_cfg         (ctl_fram_cfg),
     .fram_ctl_slot_start  (fram_ctl_slot_start),
+    .fram_ctl_busy        (fram_ctl_busy),
+    .fft_ctl_busy         (fft_ctl_busy),
     .abs_slot_write       (u_regs.wr_abs_slot),
     .next_slot            (u_regs.next_slot_q),
     .srch_ctl_slot_valid  (srch_ctl_slot_valid)

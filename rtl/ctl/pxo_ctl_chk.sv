@@ -68,6 +68,8 @@ module pxo_ctl_chk
     input carrier_cfg_t ctl_carrier_cfg,
     input fram_cfg_t    ctl_fram_cfg,
     input logic         fram_ctl_slot_start,
+    input logic         fram_ctl_busy,
+    input logic         fft_ctl_busy,
     input logic         abs_slot_write,
     input abs_slot_t    next_slot,
     input logic         srch_ctl_slot_valid
@@ -189,9 +191,11 @@ module pxo_ctl_chk
   a_abs_slot_when_empty :
   assert property (abs_slot_write |-> inflight_count == '0);
 
-  // Locked registers hold while enabled, in a soft reset, or with slots queued or in flight
+  // Locked registers hold while enabled, in a soft reset, with slots queued or in flight, or
+  // while a symbol finishes in the framer and the FFT
   a_locked_stable :
-  assert property (ctl_dp_enable || sr_busy || queue_count != '0 || inflight_count != '0 |=>
+  assert property (ctl_dp_enable || sr_busy || queue_count != '0 || inflight_count != '0 ||
+                   fram_ctl_busy || fft_ctl_busy |=>
                    $stable(
       ctl_carrier_cfg
   ) && $stable(

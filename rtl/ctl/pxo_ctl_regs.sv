@@ -35,6 +35,8 @@ module pxo_ctl_regs
     // Slot counter and slip
     input  logic            fram_ctl_slot_start,
     input  logic            fram_ctl_slip_done,
+    input  logic            fram_ctl_busy,
+    input  logic            fft_ctl_busy,
     output abs_slot_t       regs_cur_slot,
     output logic            regs_slot_valid,
     output logic      [1:0] regs_ring_clean,
@@ -162,6 +164,7 @@ module pxo_ctl_regs
   logic                                                locked;
   logic                                                slots_held;
   logic                                                slots_in_flight;
+  logic                                                fe_busy;
   logic                                                write_refused;
   logic                                                write_ok;
   logic      [            APB_DATA_W-1:0]              read_data;
@@ -175,7 +178,8 @@ module pxo_ctl_regs
   assign drop_idx = paddr[ANT_W+1:2];
   assign slots_in_flight = inflight_regs_count != '0;
   assign slots_held = (queue_regs_count != '0) || slots_in_flight;
-  assign locked = enable_q || sr_regs_busy || slots_held;
+  assign fe_busy = fram_ctl_busy || fft_ctl_busy;
+  assign locked = enable_q || sr_regs_busy || slots_held || fe_busy;
 
   always_comb begin
     addr_valid = paddr[1:0] == 2'b00;
@@ -671,6 +675,7 @@ module pxo_ctl_regs
           read_data[0] = sr_regs_busy;
           read_data[1] = enable_q;
           read_data[2] = slot_valid_q;
+          read_data[3] = fe_busy;
           read_data[8:4] = queue_regs_count;
           read_data[19:16] = inflight_regs_count;
           read_data[28:24] = retire_regs_comp_count;

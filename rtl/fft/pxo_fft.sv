@@ -20,18 +20,24 @@ module pxo_fft
     output logic          fft_reb_valid,
     output fft_reb_beat_t fft_reb_beat,
     output logic          fft_reb_done_valid,
-    output fft_reb_done_t fft_reb_done
+    output fft_reb_done_t fft_reb_done,
+
+    output logic fft_ctl_busy
 );
 
-  logic           [BIN_W-1:0]                      half_last;
-  logic           [      1:0]                      first_stage;
-  fft_ctl_t                                        norm_ctl;
-  logic           [      1:0][IN_W-1:0]            norm_re;
-  logic           [      1:0][IN_W-1:0]            norm_im;
-  fft_rec_table_t                                  rec_table;
-  fft_ctl_t       [ STAGES:0]                      chain_ctl;
-  logic           [ STAGES:0][     1:0][MAX_W-1:0] chain_re;
-  logic           [ STAGES:0][     1:0][MAX_W-1:0] chain_im;
+  localparam int unsigned SYMBOLS_W = 2;
+
+  logic           [    BIN_W-1:0]                      half_last;
+  logic           [          1:0]                      first_stage;
+  fft_ctl_t                                            norm_ctl;
+  logic           [          1:0][IN_W-1:0]            norm_re;
+  logic           [          1:0][IN_W-1:0]            norm_im;
+  fft_rec_table_t                                      rec_table;
+  fft_ctl_t       [     STAGES:0]                      chain_ctl;
+  logic           [     STAGES:0][     1:0][MAX_W-1:0] chain_re;
+  logic           [     STAGES:0][     1:0][MAX_W-1:0] chain_im;
+  logic           [SYMBOLS_W-1:0]                      symbols_q;
+  logic                                                symbol_start;
 
   // Decode the transform size
   assign half_last   = BIN_W'((pxo_fft_len(ctl_carrier_cfg.fft_size) >> 1) - 13'd1);
@@ -138,5 +144,21 @@ module pxo_fft
       .fft_reb_done_valid(fft_reb_done_valid),
       .fft_reb_done      (fft_reb_done)
   );
+
+  // Count the symbols between their first input beat and their done record. The checker
+  // allows two at most.
+  assign symbol_start = fram_fft_valid && fram_fft_beat.first && (fram_fft_beat.ant == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbols_q <= '0;
+    end else if (ctl_dp_clear) begin
+      symbols_q <= '0;
+    end else if (symbol_start != fft_reb_done_valid) begin
+      symbols_q <= symbol_start ? symbols_q + 1'b1 : symbols_q - 1'b1;
+    end
+  end
+
+  assign fft_ctl_busy = symbols_q != '0;
 
 endmodule

@@ -18,8 +18,10 @@ module pxo_fft_chk
     input logic          fft_reb_valid,
     input fft_reb_beat_t fft_reb_beat,
     input logic          fft_reb_done_valid,
-    input fft_reb_done_t fft_reb_done
+    input fft_reb_done_t fft_reb_done,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic fft_ctl_busy
 );
 
   localparam int unsigned HISTORY = 4096;
@@ -262,6 +264,19 @@ module pxo_fft_chk
   endproperty
   a_symbols :
   assert property (p_symbols);
+
+  // Busy while a symbol is in flight, and whenever a beat is
+  property p_busy;
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) fft_ctl_busy == (symbols_q != '0);
+  endproperty
+  a_busy :
+  assert property (p_busy);
+
+  property p_busy_beats;
+    @(posedge clk) disable iff (!rst_n || ctl_dp_clear) (in_flight_q != '0) |-> fft_ctl_busy;
+  endproperty
+  a_busy_beats :
+  assert property (p_busy_beats);
 
   // Done follows the last beat of antenna 3
   property p_done_after_beat;

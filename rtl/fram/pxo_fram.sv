@@ -34,7 +34,9 @@ module pxo_fram
 
     output logic           fram_fft_valid,
     output fram_fft_beat_t fram_fft_beat,
-    output fram_sym_meta_t fram_fft_meta
+    output fram_sym_meta_t fram_fft_meta,
+
+    output logic fram_ctl_busy
 );
 
   logic                         active;
@@ -170,7 +172,8 @@ module pxo_fram
       .done_meta     (done_meta),
       .fram_fft_valid(fram_fft_valid),
       .fram_fft_beat (fram_fft_beat),
-      .fram_fft_meta (fram_fft_meta)
+      .fram_fft_meta (fram_fft_meta),
+      .stream_busy   (fram_ctl_busy)
   );
 
 endmodule

@@ -23,7 +23,9 @@ module pxo_fram_buf
 
     output logic           fram_fft_valid,
     output fram_fft_beat_t fram_fft_beat,
-    output fram_sym_meta_t fram_fft_meta
+    output fram_sym_meta_t fram_fft_meta,
+
+    output logic stream_busy
 );
 
   localparam int unsigned N_PARITY = 2;
@@ -185,7 +187,10 @@ module pxo_fram_buf
   end
 
   assign fram_fft_valid = out_valid_q;
-  assign fram_fft_beat  = out_beat_q;
-  assign fram_fft_meta  = meta_q;
+  assign fram_fft_beat = out_beat_q;
+  assign fram_fft_meta = meta_q;
+
+  // Report a stream from its set-up to its last beat on the port
+  assign stream_busy = rd_active_q || data_v_q || out_valid_q;
 
 endmodule

@@ -109,6 +109,8 @@ module pxo_top
 
   logic                              fram_ctl_slot_start;
   logic                              fram_ctl_slip_done;
+  logic                              fram_ctl_busy;
+  logic                              fft_ctl_busy;
   logic                              fram_trk_sym_valid;
   fram_sym_start_t                   fram_trk_sym;
   logic                              fram_fft_valid;
@@ -169,7 +171,7 @@ module pxo_top
   logic                              trk_fram_slip_advance;
   logic                              trk_fram_slip_retard;
   trk_stats_t                        trk_ctl_stats;
-  logic                       [15:0] trk_ctl_drift;
+  logic             [          15:0] trk_ctl_drift;
   logic                              trk_ctl_fll_on;
   logic                              trk_ctl_dll_on;
 
@@ -253,6 +255,8 @@ module pxo_top
       .ctl_eq_stats_ready    (ctl_eq_stats_ready),
       .fram_ctl_slot_start   (fram_ctl_slot_start),
       .fram_ctl_slip_done    (fram_ctl_slip_done),
+      .fram_ctl_busy         (fram_ctl_busy),
+      .fft_ctl_busy          (fft_ctl_busy),
       .ingress_ctl_drop      (ingress_ctl_drop),
       .ingress_ctl_align_lost(ingress_ctl_align_lost),
       .reb_sym_table         (reb_sym_table),
@@ -454,7 +458,8 @@ module pxo_top
       .fram_trk_sym         (fram_trk_sym),
       .fram_fft_valid       (fram_fft_valid),
       .fram_fft_beat        (fram_fft_beat),
-      .fram_fft_meta        (fram_fft_meta)
+      .fram_fft_meta        (fram_fft_meta),
+      .fram_ctl_busy        (fram_ctl_busy)
   );
 
   // Shared FFT
@@ -469,7 +474,8 @@ module pxo_top
       .fft_reb_valid     (fft_reb_valid),
       .fft_reb_beat      (fft_reb_beat),
       .fft_reb_done_valid(fft_reb_done_valid),
-      .fft_reb_done      (fft_reb_done)
+      .fft_reb_done      (fft_reb_done),
+      .fft_ctl_busy      (fft_ctl_busy)
   );
 
   // Resource-element buffer

@@ -18,6 +18,7 @@ module pxo_fft_tb;
   fft_reb_beat_t  fft_reb_beat;
   logic           fft_reb_done_valid;
   fft_reb_done_t  fft_reb_done;
+  logic           fft_ctl_busy;
 
   int             stim_fd;
   int             out_fd;
@@ -39,7 +40,8 @@ module pxo_fft_tb;
       .fft_reb_valid     (fft_reb_valid),
       .fft_reb_beat      (fft_reb_beat),
       .fft_reb_done_valid(fft_reb_done_valid),
-      .fft_reb_done      (fft_reb_done)
+      .fft_reb_done      (fft_reb_done),
+      .fft_ctl_busy      (fft_ctl_busy)
   );
 
   // Drive the clock

@@ -46,6 +46,7 @@ module tb_pxo_front_trk;
   logic                              fft_valid;
   fram_fft_beat_t                    fft_beat;
   fram_sym_meta_t                    fft_meta;
+  logic                              fram_busy;
 
   logic                              unused_outputs;
   int unsigned                       errors;
@@ -104,12 +105,13 @@ module tb_pxo_front_trk;
       .fram_trk_sym         (sym_start),
       .fram_fft_valid       (fft_valid),
       .fram_fft_beat        (fft_beat),
-      .fram_fft_meta        (fft_meta)
+      .fram_fft_meta        (fft_meta),
+      .fram_ctl_busy        (fram_busy)
   );
 
   // The stream and slot outputs are checked by the bound checkers only
   assign unused_outputs = ^{tready[N_ANT-1:1], slot_start, sym_start.abs_slot, fft_valid,
-                            fft_beat, fft_meta};
+                            fft_beat, fft_meta, fram_busy};
 
   // A paced stream of aligned ports must never discard
   always @(posedge clk) begin
