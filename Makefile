@@ -116,9 +116,15 @@ $(RESULTS):
 	@mkdir -p $@
 
 # Lint every registered build with Verilator and slang
-lint: $(addprefix lint-,$(LINT_BUILDS))
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-regs
 	@if [ -z "$(strip $(LINT_BUILDS))" ]; then echo "lint: no build registered"; exit 1; fi
-	@echo "lint: $(words $(LINT_BUILDS)) builds clean"
+	@echo "lint: $(words $(LINT_BUILDS)) builds clean, register header agrees"
+
+# Compare the register header with the interface page and the package
+.PHONY: lint-regs
+lint-regs:
+	@echo "lint regs: include/pxo_regs.h against doc/interface.rst and rtl/common/pxo_pkg.sv"
+	@$(PYTHON_HOST) dv/scripts/check_regs
 
 lint-%:
 	@echo "lint $*: verilator"

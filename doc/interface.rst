@@ -326,7 +326,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``RING_BASE``
      - RW, locked
      - 0
-     - Byte address of the completion ring, bits 5:0 read as zero
+     - 31:6 byte address of the completion ring, whose bits 5:0 read as zero
    * - 0x0D4
      - ``RING_SIZE``
      - RW, locked

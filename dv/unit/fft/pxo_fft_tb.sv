@@ -117,6 +117,10 @@ module pxo_fft_tb;
       end
     end
     repeat (4) @(posedge clk);
+    if (fft_ctl_busy) begin
+      $display("FAIL drain: fft_ctl_busy high with every beat out");
+      $fatal(1);
+    end
   endtask
 
   // Run the stimulus commands
