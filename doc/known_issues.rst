@@ -48,7 +48,10 @@ Features not built or not covered
 - The 19-bit REB word that the EVM budget asks for (see below) is not built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
-  progress, and not the stored buffer contents. The framer proof assumes that no grid restart
+  progress, and not the stored buffer contents. The requirements ask for the proof between
+  ``pxo_fram`` and ``pxo_reb``. Its properties are written in both forms in
+  ``pxo_fft_reb_chk`` and run in every top-level simulation, but no SymbiYosys run covers
+  them. The framer proof assumes that no grid restart
   is presented, and the control proof uses a flop reference FIFO in place of the register-file
   FIFO with forwarding, whose equal timing is shown in simulation only. The stream that the
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because

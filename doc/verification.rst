@@ -1962,7 +1962,7 @@ the stored values.
      - ``a_read_once``, ``a_read_all`` (every address, not one chosen address)
    * - ``f_stream_first``, ``f_stream_antenna``, ``f_stream_last``
      - Each antenna's stream has N/2 beats with ``first`` and ``last`` at its ends
-     - ``a_stream_shape``, ``a_stream_gapless`` (``last`` has no concurrent form yet)
+     - ``a_stream_shape``, ``a_stream_gapless``, ``a_stream_last``
    * - ``f_bank_apart``, ``f_stream_apart``
      - A bank never sees a read and a write in one cycle, and streams do not overlap
      - ``a_bank_apart``, ``a_stream_apart``
@@ -2006,6 +2006,46 @@ the same values.
 The framer has no size parameter, because the buffer and the grid are sized by the package's
 ``FFT_MAX``, so N = 512 is the carrier configuration, not a smaller build. Larger carriers use
 the same logic with wider counts and are left to simulation.
+
+FFT and buffer accounting
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pxo_fft_reb_chk`` is bound to ``pxo_top`` and carries the accounting from the framer's stream
+through ``pxo_fft`` into the writes of ``pxo_reb``. Together with the framer properties above it
+states, for the whole path, that every sample of a window reaches the buffer once, at the place
+of its slot and symbol. Each property is written as a single-expression assertion on one
+watched bin and one watched resource element, which hold their random initial values (free in
+a proof), and as a concurrent assertion over every bin and element.
+
+.. list-table:: FFT and buffer properties
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Property
+     - Meaning
+     - Concurrent form
+   * - ``f_beat_symbol``, ``f_done_symbol``
+     - Every output beat and done record of the FFT carries the slot and symbol of the oldest
+       symbol that entered it and has not yet left, so symbols leave in order, none lost or
+       repeated
+     - ``a_beat_symbol``, ``a_done_symbol``
+   * - ``f_bin_once``, ``f_bin_all``
+     - Each bin below N/2 of each antenna leaves exactly once per symbol, before its done record
+     - ``a_bin_once``, ``a_bin_all``
+   * - ``f_reb_write``, ``f_reb_done``
+     - The buffer writes every beat and done record one cycle later, at the ring position of
+       its slot and symbol, its antenna and the half-band addresses of the bin map, and nothing
+       else
+     - ``a_reb_write``, ``a_reb_write_place``, ``a_reb_done``
+   * - ``f_re_once``, ``f_re_all``
+     - Each subcarrier of the carrier is written exactly once per antenna and symbol before the
+       symbol is marked written
+     - ``a_re_once_upper``, ``a_re_once_lower``, ``a_re_all``
+
+These properties run in every top-level simulation. SymbiYosys does not prove them: the FFT
+holds each symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a
+bounded run does not reach a done record and an induction needs invariants over every stage
+that have not been written.
 
 Control unit retirement order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2074,9 +2114,8 @@ What the proofs leave out
   on the statistics, the ring space and the AXI4 responses.
 - The framer is proved at N = 512 only, and the symbol buffer's contents, the phase rotation,
   the peak and the energy are not in the proof.
-- The path from the framer through ``pxo_fft`` into ``pxo_reb`` is not proved. The FFT
-  pipeline is too large for these engines, so the accounting stops at the framer's output
-  stream and the FFT and REB sides are left to the unit and top-level tests.
+- The path from the framer through ``pxo_fft`` into ``pxo_reb`` is not proved. Its
+  properties (`FFT and buffer accounting`_) are checked in simulation only.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
 - The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the

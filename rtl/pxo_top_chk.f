@@ -11,3 +11,4 @@
 -f rtl/pss/pss_chk.f
 -f rtl/sss/sss_chk.f
 -f rtl/trk/trk_chk.f
+-f rtl/top/top_chk.f

@@ -426,6 +426,10 @@ module pxo_fram_chk
   a_stream_gapless :
   assert property (@(posedge clk) disable iff (!streaming)
       fram_fft_valid && !fram_fft_beat.last |=> fram_fft_valid);
+  a_stream_last :
+  assert property (@(posedge clk) disable iff (!streaming)
+      fram_fft_valid |-> fram_fft_beat.last == ((beat_count_q + 1'b1) ==
+      (BANK_ADDR_W + 1)'(length_q >> 1)));
 
   // Each window vector is written once, four cycles after its tag, at its index and half
   a_write_tag :
