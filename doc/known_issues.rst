@@ -207,7 +207,11 @@ Weaknesses
   the floor of -55.0 dB. ``model_front`` fails on this check, which it runs last. A change of the
   DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at 122.88 Msps.
 - A skew between ports that stays above 16 samples discards every vector, because each new
-  sample of the leading port is again 17 or more samples ahead.
+  sample of the leading port is again 17 or more samples ahead. This is the specified outcome
+  (the interface page's sample input), since a vector is formed from samples of equal number
+  and the buffers hold a lead of 16. The datapath then receives nothing until alignment is lost
+  after 65,536 discards, about 0.5 ms at 122.88 Msps, although ``INPUT_OVERFLOW`` is raised at
+  the first one.
 - The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
   four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2 with PRG
   size 2), by about 12 dB (type 1, 6 REs), 14 dB (type 2, 8 REs) and 29 dB (type 2, 4 REs) at
