@@ -209,9 +209,10 @@ Weaknesses
 - A skew between ports that stays above 16 samples discards every vector, because each new
   sample of the leading port is again 17 or more samples ahead. This is the specified outcome
   (the interface page's sample input), since a vector is formed from samples of equal number
-  and the buffers hold a lead of 16. The datapath then receives nothing until alignment is lost
-  after 65,536 discards, about 0.5 ms at 122.88 Msps, although ``INPUT_OVERFLOW`` is raised at
-  the first one.
+  and the buffers hold a lead of 16. The pending holes stay near the lead, so ``ALIGN_LOST`` is
+  never raised and the framer receives nothing for as long as the lead lasts. Only
+  ``INPUT_OVERFLOW`` at the first discard and the growing ``DROP_COUNTn`` tell firmware, which
+  must then search again. No test holds a skew above 16 for long.
 - The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
   four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2 with PRG
   size 2), by about 12 dB (type 1, 6 REs), 14 dB (type 2, 8 REs) and 29 dB (type 2, 4 REs) at
