@@ -113,6 +113,7 @@ module pxo_fft_reb_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      open_q       <= '0;
       open_count_q <= '0;
     end else if (ctl_dp_clear) begin
       open_count_q <= '0;
@@ -221,33 +222,17 @@ module pxo_fft_reb_chk
   f_beat_symbol :
   assert property (@(posedge clk) !checking || !fft_reb_valid ||
       ((open_count_q != '0) && (beat_id == open_q[0])));
-  a_beat_symbol :
-  assert property (@(posedge clk) disable iff (!checking)
-      fft_reb_valid |-> (open_count_q != '0) && (beat_id == open_q[0]));
-
   f_done_symbol :
   assert property (@(posedge clk) !checking || !fft_reb_done_valid ||
       ((open_count_q != '0) && (done_id == open_q[0])));
-  a_done_symbol :
-  assert property (@(posedge clk) disable iff (!checking)
-      fft_reb_done_valid |-> (open_count_q != '0) && (done_id == open_q[0]));
 
   // Each bin of each antenna leaves the FFT exactly once per symbol
   f_bin_once :
   assert property (@(posedge clk) !checking || !watch_bin_hit || (watch_bin_hits_q == '0));
-  a_bin_once :
-  assert property (@(posedge clk) disable iff (!checking)
-      fft_reb_valid |-> !bin_seen_q[fft_reb_beat.ant][fft_reb_beat.bin] &&
-      ((BIN_W + 1)'(fft_reb_beat.bin) < half_fft));
-
   f_bin_all :
   assert property (@(posedge clk) !checking || !fft_reb_done_valid ||
       ((BIN_W + 1)'(watch_bin) >= half_fft) ||
       (watch_bin_hits_q + 2'(watch_bin_hit) == 2'd1));
-  a_bin_all :
-  assert property (@(posedge clk) disable iff (!checking)
-      fft_reb_done_valid |-> (beats_q + BEATS_W'(fft_reb_valid)) ==
-      BEATS_W'(N_ANT) * BEATS_W'(half_fft));
 
   // The buffer writes each beat one cycle later at its symbol's position and the bins' places
   f_reb_write :
@@ -257,6 +242,37 @@ module pxo_fft_reb_chk
   )) && (reb_wr_ant == beat_q.ant) && (reb_wr_half_en == {upper_in, lower_in}) &&
       (!upper_in || (reb_wr_addr[HALF_UPPER] == upper_addr)) &&
       (!lower_in || (reb_wr_addr[HALF_LOWER] == lower_addr))))));
+  f_reb_done :
+  assert property (@(posedge clk) !checking || ((reb_done_valid == done_v_q) &&
+      (!reb_done_valid || (reb_done_pos == pxo_reb_pos(
+      done_q.abs_slot, done_q.sym
+  )))));
+
+  // Each resource element of the carrier is written exactly once per symbol before its done
+  f_re_once :
+  assert property (@(posedge clk) !checking || !(|watch_re_hit) || ((watch_re_hits_q == '0) &&
+      !(&watch_re_hit)));
+  f_re_all :
+  assert property (@(posedge clk) !checking || !reb_done_valid || (watch_sc >= n_sc) ||
+      (watch_re_hits_q == 2'd1));
+
+  // Concurrent forms over every bin and element
+`ifndef FORMAL
+
+  a_beat_symbol :
+  assert property (@(posedge clk) disable iff (!checking)
+      fft_reb_valid |-> (open_count_q != '0) && (beat_id == open_q[0]));
+  a_done_symbol :
+  assert property (@(posedge clk) disable iff (!checking)
+      fft_reb_done_valid |-> (open_count_q != '0) && (done_id == open_q[0]));
+  a_bin_once :
+  assert property (@(posedge clk) disable iff (!checking)
+      fft_reb_valid |-> !bin_seen_q[fft_reb_beat.ant][fft_reb_beat.bin] &&
+      ((BIN_W + 1)'(fft_reb_beat.bin) < half_fft));
+  a_bin_all :
+  assert property (@(posedge clk) disable iff (!checking)
+      fft_reb_done_valid |-> (beats_q + BEATS_W'(fft_reb_valid)) ==
+      BEATS_W'(N_ANT) * BEATS_W'(half_fft));
   a_reb_write :
   assert property (@(posedge clk) disable iff (!checking) reb_wr_valid == beat_v_q);
   a_reb_write_place :
@@ -266,22 +282,11 @@ module pxo_fft_reb_chk
   )) && (reb_wr_ant == beat_q.ant) && (reb_wr_half_en == {upper_in, lower_in}) &&
       (!upper_in || (reb_wr_addr[HALF_UPPER] == upper_addr)) &&
       (!lower_in || (reb_wr_addr[HALF_LOWER] == lower_addr)));
-
-  f_reb_done :
-  assert property (@(posedge clk) !checking || ((reb_done_valid == done_v_q) &&
-      (!reb_done_valid || (reb_done_pos == pxo_reb_pos(
-      done_q.abs_slot, done_q.sym
-  )))));
   a_reb_done :
   assert property (@(posedge clk) disable iff (!checking)
       reb_done_valid |-> done_v_q && (reb_done_pos == pxo_reb_pos(
       done_q.abs_slot, done_q.sym
   )));
-
-  // Each resource element of the carrier is written exactly once per symbol before its done
-  f_re_once :
-  assert property (@(posedge clk) !checking || !(|watch_re_hit) || ((watch_re_hits_q == '0) &&
-      !(&watch_re_hit)));
   a_re_once_upper :
   assert property (@(posedge clk) disable iff (!checking)
       reb_wr_valid && reb_wr_half_en[HALF_UPPER] |-> !re_seen_q[reb_wr_ant][upper_sc] &&
@@ -290,12 +295,10 @@ module pxo_fft_reb_chk
   assert property (@(posedge clk) disable iff (!checking)
       reb_wr_valid && reb_wr_half_en[HALF_LOWER] |-> !re_seen_q[reb_wr_ant][lower_sc] &&
       (lower_sc < half_band));
-
-  f_re_all :
-  assert property (@(posedge clk) !checking || !reb_done_valid || (watch_sc >= n_sc) ||
-      (watch_re_hits_q == 2'd1));
   a_re_all :
   assert property (@(posedge clk) disable iff (!checking)
       reb_done_valid |-> res_q == RES_W'(N_ANT) * RES_W'(n_sc));
+
+`endif
 
 endmodule
