@@ -1859,8 +1859,9 @@ fixes and the tracking loops), and rows whose line moved are found again by thei
 Formal
 ------
 
-SymbiYosys proves two properties of the block at the smallest size the RTL offers: the
-framer's sample accounting and the control unit's retirement order. ``make formal`` runs a
+SymbiYosys proves three properties of the block at the smallest size the RTL offers: the
+framer's sample accounting, the buffer's share of the accounting after the FFT, and the control
+unit's retirement order. ``make formal`` runs a
 proof and a reachability check for each unit, and it fails if any run ends in anything but a
 pass, including a failed assertion, an error, a time-out or an undecided proof. Each run has a
 time-out of 900 s inside SymbiYosys and 1,200 s around it, because the control unit's proof
@@ -1895,6 +1896,18 @@ proved like the properties.
      - bounded, 40 cycles
      - 6 of 6 reached
      - 69 s
+   * - ``reb-prove``
+     - ``pxo_reb_fv``
+     - smtbmc with Bitwuzla
+     - k-induction over 6 cycles
+     - proved
+     - 9 s
+   * - ``reb-cover``
+     - ``pxo_reb_fv``
+     - smtbmc with Yices
+     - bounded, 24 cycles
+     - 3 of 3 reached
+     - 9 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
@@ -2042,10 +2055,17 @@ a proof), and as a concurrent assertion over every bin and element.
        symbol is marked written
      - ``a_re_once_upper``, ``a_re_once_lower``, ``a_re_all``
 
-These properties run in every top-level simulation. SymbiYosys does not prove them: the FFT
-holds each symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a
-bounded run does not reach a done record and an induction needs invariants over every stage
-that have not been written.
+These properties run in every top-level simulation. ``reb-prove`` proves the buffer's
+properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all``) on ``pxo_reb`` at
+N = 512 with any carrier of 1 to 42 RBs, held constant, taking the FFT's output rules as
+assumptions: beats and done records of the oldest open symbol, each bin once per symbol, no
+beat in the cycle of a done record or in the first three cycles after reset. The watched
+subcarrier and its bin are tied together, and the buffer's 224 banks are cut points. The
+FFT's own properties (``f_beat_symbol`` to ``f_bin_all``) are not proved: the FFT holds each
+symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a bounded run
+does not reach a done record, and an induction needs invariants over every stage that have
+not been written. The chain from the framer to the buffer is therefore proved at its two ends
+and shown by simulation through the FFT.
 
 Control unit retirement order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2114,8 +2134,8 @@ What the proofs leave out
   on the statistics, the ring space and the AXI4 responses.
 - The framer is proved at N = 512 only, and the symbol buffer's contents, the phase rotation,
   the peak and the energy are not in the proof.
-- The path from the framer through ``pxo_fft`` into ``pxo_reb`` is not proved. Its
-  properties (`FFT and buffer accounting`_) are checked in simulation only.
+- The path through ``pxo_fft`` is not proved. Its properties (`FFT and buffer accounting`_)
+  are checked in simulation only, and the buffer's proof assumes them.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
 - The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the

@@ -5,7 +5,7 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1200
 
 # Each run is one task of one unit's sby file: the proof, then the reachability checks
-FORMAL_RUNS := fram-prove fram-cover ctl-prove ctl-cover
+FORMAL_RUNS := fram-prove fram-cover reb-prove reb-cover ctl-prove ctl-cover
 
 # Register a run: name, sby file, task. Any result but PASS (a failed assertion, an
 # error, a time-out or an undecided proof) fails it.

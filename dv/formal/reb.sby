@@ -1,0 +1,25 @@
+# Buffer writes at N = 512 against an FFT that keeps its output rules: the proof by
+# k-induction and the reachability checks that show the environment is not empty
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 24
+timeout 900
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top pxo_reb_fv -f rtl/common/common.f -f rtl/reb/reb.f rtl/top/pxo_fft_reb_chk.sv dv/formal/pxo_reb_fv.sv
+cutpoint -blackbox
+prep -top pxo_reb_fv
+
+[files]
+rtl rtl
+dv/formal dv/formal
