@@ -20,3 +20,14 @@ test-model_search_rate: $(VENV_STAMP) | $(RESULTS)
 	  $(PYTHON) dv/model/tests/search_rate.py --searches 200 --jobs $(SEARCH_RATE_JOBS)
 
 model-search: test-model_search_rate
+
+# False alarms of the PSS detector on inputs without an SSB and the search target, each at the
+# candidate SRCH_THR factors, outside make test. About an hour on two processes.
+.PHONY: test-model_search_threshold model-search-threshold
+test-model_search_threshold: $(VENV_STAMP) | $(RESULTS)
+	@echo "run model_search_threshold: dv/model/tests/search_threshold.py"
+	@mkdir -p $(BUILD)/model_search_threshold
+	@dv/scripts/run_test model_search_threshold $(SEARCH_RATE_TIMEOUT) $(RESULTS) -- \
+	  $(PYTHON) dv/model/tests/search_threshold.py --jobs $(SEARCH_RATE_JOBS)
+
+model-search-threshold: test-model_search_threshold
