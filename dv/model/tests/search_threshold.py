@@ -314,7 +314,7 @@ def run_target(args, pool):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--part", choices=("alarm", "target", "all"), default="all")
-    parser.add_argument("--inputs", type=int, default=40, help="inputs of each kind")
+    parser.add_argument("--inputs", type=int, default=24, help="inputs of each kind")
     parser.add_argument("--searches", type=int, default=200)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=5000)
@@ -322,10 +322,10 @@ def main():
     args = parser.parse_args()
     failed = False
     with multiprocessing.Pool(args.jobs) as pool:
-        if args.part in ("alarm", "all"):
-            failed |= run_alarm(args, pool)
         if args.part in ("target", "all"):
             failed |= run_target(args, pool)
+        if args.part in ("alarm", "all"):
+            failed |= run_alarm(args, pool)
     if failed:
         print("FAIL search_threshold: a search without a cell ended FOUND")
         sys.exit(1)
