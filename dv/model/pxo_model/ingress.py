@@ -75,7 +75,7 @@ def ingress(re, im, configs, loads=(), own=None):
     out_re = np.zeros_like(re)
     out_im = np.zeros_like(im)
 
-    # Per-antenna DC estimates with 10 fraction bits, and the removed values
+    # Per-antenna DC estimates with 16 fraction bits, and the removed values
     d_re = np.zeros(re.shape[0], dtype=np.int64)
     d_im = np.zeros(re.shape[0], dtype=np.int64)
     r_re = np.zeros(re.shape[0], dtype=np.int64)
@@ -97,8 +97,8 @@ def ingress(re, im, configs, loads=(), own=None):
         x_im = im[:, lo:hi]
 
         # Remove the value that steps towards the previous blocks' estimate
-        t_re = sat(rnd(d_re, 10), 16)
-        t_im = sat(rnd(d_im, 10), 16)
+        t_re = sat(rnd(d_re, 16), 16)
+        t_im = sat(rnd(d_im, 16), 16)
         dc_values.append((r_re.copy(), r_im.copy()))
         targets.append((t_re.copy(), t_im.copy()))
         if config.dc_enable:
@@ -124,8 +124,8 @@ def ingress(re, im, configs, loads=(), own=None):
         if hi - lo == INGRESS_BLOCK:
             s_re = x_re.sum(axis=1)
             s_im = x_im.sum(axis=1)
-            d_re = d_re + rnd(s_re - d_re, 4)
-            d_im = d_im + rnd(s_im - d_im, 4)
+            d_re = d_re + rnd(64 * s_re - d_re, 13)
+            d_im = d_im + rnd(64 * s_im - d_im, 13)
 
     return out_re, out_im, {"dc": dc_values, "target": targets, "phase": phases, "word": words}
 
@@ -154,5 +154,5 @@ def ingress_double(re, im, configs, loads=(), own=None):
         removed = (removed.real + np.clip(target.real - removed.real, -1, 1)
                    + 1j * (removed.imag + np.clip(target.imag - removed.imag, -1, 1)))
         if hi - lo == INGRESS_BLOCK:
-            d = d + (block.sum(axis=1) - d) / 16.0
+            d = d + (block.sum(axis=1) - d) / 8192.0
     return out

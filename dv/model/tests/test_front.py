@@ -124,23 +124,35 @@ def check_ingress(t):
     rng = np.random.default_rng(4)
     n = 1024 * 40
 
-    # Removed DC steps by one LSB per block to a constant offset and removes it
+    # DC estimate, target and removed value against the page's recursion, block by block
     n = 1024 * 2100
-    re = np.full((4, n), 0, dtype=np.int64) + np.array([[123], [-77], [5], [0]])
-    im = np.full((4, n), 0, dtype=np.int64) + np.array([[-9], [300], [-1], [2000]])
+    offsets_re = [123, -77, 5, 0]
+    offsets_im = [-9, 300, -1, 2000]
+    re = np.zeros((4, n), dtype=np.int64) + np.array(offsets_re)[:, None]
+    im = np.zeros((4, n), dtype=np.int64) + np.array(offsets_im)[:, None]
     out_re, out_im, info = ingress(re, im, block_configs(n, [], IngressConfig()))
-    dc_re, dc_im = info["dc"][-1]
-    t.check(list(dc_re) == [123, -77, 5, 0] and list(dc_im) == [-9, 300, -1, 2000],
-            "DC converges to %s %s" % (dc_re, dc_im))
-    t.check(not out_re[:, -1024:].any() and not out_im[:, -1024:].any(), "DC removed")
-    t.check((out_re[:, :1024] == re[:, :1024]).all(), "first block keeps its DC")
+    for part, offsets in ((0, offsets_re), (1, offsets_im)):
+        for a, offset in enumerate(offsets):
+            estimate = 0
+            removed = 0
+            for b in range(n // 1024):
+                target = max(-32767, min(32767, (estimate + (1 << 15)) >> 16))
+                if info["target"][b][part][a] != target or info["dc"][b][part][a] != removed:
+                    t.check(False, "block %d antenna %d part %d: target %d removed %d, the page "
+                            "gives %d and %d" % (b, a, part, info["target"][b][part][a],
+                                                 info["dc"][b][part][a], target, removed))
+                removed += (target > removed) - (target < removed)
+                estimate += (64 * 1024 * offset - estimate + (1 << 12)) >> 13
+    t.check(True, "DC recursion of the page")
     removed = np.array([np.concatenate(pair) for pair in info["dc"]])
     t.check(np.abs(np.diff(removed, axis=0)).max() == 1, "removed DC moves one LSB per block")
-    # The estimate is zero in block 0, so the value first moves after block 1
-    t.check(list(info["dc"][1000][1]) == [-9, 300, -1, 999],
-            "removed value %s after 1,000 blocks" % list(info["dc"][1000][1]))
-    print("ingress: removed DC reaches an offset of 2,000 LSB in %d blocks, one LSB per block"
-          % next(b for b, pair in enumerate(info["dc"]) if pair[1][3] == 2000))
+    blocks = np.repeat(removed, 1024, axis=0)[:n].T
+    t.check((out_re == re - blocks[:4]).all() and (out_im == im - blocks[4:]).all(),
+            "each block loses its removed value")
+    t.check((out_re[:, :1024] == re[:, :1024]).all(), "first block keeps its DC")
+    print("ingress: after %d blocks of a constant offset of 2,000 LSB the target is %d and the "
+          "removed value %d, as the 8,192-block recursion of the page gives"
+          % (n // 1024, info["target"][-1][1][3], info["dc"][-1][1][3]))
     n = 1024 * 40
 
     # NCO load: the word changes exactly from the named vector and the phase is continuous
