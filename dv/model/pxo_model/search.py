@@ -60,6 +60,7 @@ from scipy.signal import fftconvolve
 from .common import ABS_SLOT_MOD, INGRESS_BLOCK, SC_PER_RB, phase_factor, rnd, sat, to_signed
 from .fft import fft_symbol
 from .fram import FramConfig, grid, phase_word
+from .ingress import IngressConfig, block_configs, ingress, ingress_double
 
 # Search constants
 PSS_LEN = 127
@@ -291,49 +292,18 @@ class SearchResult:
 
 # Ingress with the NCO loads of pxo_trk
 def ingress_loaded(re, im, cfg, loads, exact=True):
-    """Ingress output with NCO_FREQ and loads [(at, freq)], the phase continuous.
+    """Ingress output with NCO_FREQ and loads [(at, freq)].
 
-    The DC estimate and gain follow pxo_ingress; the word changes at the vector ``at``.
+    The word is ``NCO_FREQ`` from vector 0 and changes at the vector ``at`` of every load, the
+    phase continuous. DC removal and gain follow the ingress page.
     """
     n = re.shape[1]
-    steps = np.full(n, cfg.nco_freq & MASK32, dtype=np.int64)
-    for at, freq in loads:
-        steps[at:] = freq & MASK32
-    phase = np.concatenate([[0], np.cumsum(steps[:-1])]) & MASK32
+    configs = block_configs(n, [], IngressConfig(cfg.dc_enable, cfg.gain, cfg.nco_freq & MASK32))
+    words = [(0, cfg.nco_freq & MASK32)] + list(loads)
+    own = [True] * len(configs)
     if not exact:
-        x = re.astype(np.float64) + 1j * im.astype(np.float64)
-        d = np.zeros(re.shape[0], dtype=np.complex128)
-        out = np.zeros_like(x)
-        for lo in range(0, n, INGRESS_BLOCK):
-            hi = min(n, lo + INGRESS_BLOCK)
-            block = x[:, lo:hi]
-            y = block - (d[:, None] / 1024.0 if cfg.dc_enable else 0.0)
-            out[:, lo:hi] = y * (cfg.gain / 4096.0) * np.exp(-2j * np.pi * phase[lo:hi] / 2 ** 32)
-            if hi - lo == INGRESS_BLOCK:
-                d = d + (block.sum(axis=1) - d) / 16.0
-        return out
-    out_re = np.zeros_like(re)
-    out_im = np.zeros_like(im)
-    d_re = np.zeros(re.shape[0], dtype=np.int64)
-    d_im = np.zeros(re.shape[0], dtype=np.int64)
-    for lo in range(0, n, INGRESS_BLOCK):
-        hi = min(n, lo + INGRESS_BLOCK)
-        x_re = re[:, lo:hi]
-        x_im = im[:, lo:hi]
-        if cfg.dc_enable:
-            y_re = sat(x_re - sat(rnd(d_re, 10), 16)[:, None], 16)
-            y_im = sat(x_im - sat(rnd(d_im, 10), 16)[:, None], 16)
-        else:
-            y_re = sat(x_re, 16)
-            y_im = sat(x_im, 16)
-        z_re = sat(rnd(y_re * cfg.gain, 12), 16)
-        z_im = sat(rnd(y_im * cfg.gain, 12), 16)
-        big_c, big_s = phase_factor(phase[lo:hi])
-        out_re[:, lo:hi] = sat(rnd(z_re * big_c + z_im * big_s, 15), 16)
-        out_im[:, lo:hi] = sat(rnd(z_im * big_c - z_re * big_s, 15), 16)
-        if hi - lo == INGRESS_BLOCK:
-            d_re = d_re + rnd(x_re.sum(axis=1) - d_re, 4)
-            d_im = d_im + rnd(x_im.sum(axis=1) - d_im, 4)
+        return ingress_double(re, im, configs, loads=words, own=own)
+    out_re, out_im, _ = ingress(re, im, configs, loads=words, own=own)
     return out_re + 1j * out_im
 
 
@@ -674,6 +644,7 @@ def search(re, im, cfg, exact=True):
     period = 30 * n_fft * PERIODS_MS[cfg.period]
     n0 = start_vector(n_fft, cfg.start_count)
     n_vectors = re.shape[1]
+    step = (1 << 31) // n_fft
     result = SearchResult(state="NOT_FOUND", n0=n0, cfg=cfg)
     result.nco_loads.append((n0, cfg.nco_freq & MASK32))
     result.status_history.append((cfg.start_count, STATE_CODES["ACQUIRE"]))
@@ -737,7 +708,7 @@ def search(re, im, cfg, exact=True):
     u = acq["u"]
     h = acq["h"]
     at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
-    freq = (cfg.nco_freq + h * (1 << 31) // n_fft) & MASK32
+    freq = (cfg.nco_freq + h * step) & MASK32
     result.nco_loads.append((at, freq))
     result.grid_loads.append((at, 6))
 
@@ -887,6 +858,7 @@ def search(re, im, cfg, exact=True):
     symbol = 2 + 6 * (ssb_index % 2)
     result.align_at = reference + period - cp
     result.grid_loads.append((result.align_at, symbol))
+
     if cfg.abort_at is None or cfg.abort_at > result.align_at + slack:
         stop_at = None
     else:
