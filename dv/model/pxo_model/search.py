@@ -176,6 +176,11 @@ class SearchConfig:
     ``SRCH_FRAME`` value in force at the final grid restart. ``abort_at`` is the vector index
     at which a disable or the first clear cycle of a soft reset stops the search (None for
     none), and ``rate_error_at`` the vector at which ``pxo_pss`` reports a rate error.
+    ``open_load_at`` is the vector A of an NCO load of
+    ``pxo_trk`` that is still open in the cycle of the ``START`` write (an FLL load), None for
+    none: the search then starts with c = A + 1 if that is later than ``start_count``.
+    ``loads_before`` lists the NCO loads (at, word) in force before the search, such as that
+    FLL load, which set the NCO phase at n0.
     """
 
     n_fft: int
@@ -197,6 +202,14 @@ class SearchConfig:
     abort_at: int = None
     rate_error_at: int = None
     lmax4: int = 0
+    open_load_at: int = None
+    loads_before: list = field(default_factory=list)
+
+    def start_count_run(self):
+        """c of the first cycle in which pxo_pss runs, after the wait for an open load."""
+        if self.open_load_at is not None and self.open_load_at + 1 > self.start_count:
+            return self.open_load_at + 1
+        return self.start_count
 
     def ctrl(self):
         """SRCH_CTRL as it reads once the search has ended."""
@@ -292,14 +305,14 @@ class SearchResult:
 
 # Ingress with the NCO loads of pxo_trk
 def ingress_loaded(re, im, cfg, loads, exact=True):
-    """Ingress output with NCO_FREQ and loads [(at, freq)].
+    """Ingress output with NCO_FREQ, the loads before the search and loads [(at, freq)].
 
     The word is ``NCO_FREQ`` from vector 0 and changes at the vector ``at`` of every load, the
     phase continuous. DC removal and gain follow the ingress page.
     """
     n = re.shape[1]
     configs = block_configs(n, [], IngressConfig(cfg.dc_enable, cfg.gain, cfg.nco_freq & MASK32))
-    words = [(0, cfg.nco_freq & MASK32)] + list(loads)
+    words = [(0, cfg.nco_freq & MASK32)] + sorted(cfg.loads_before) + list(loads)
     own = [True] * len(configs)
     if not exact:
         return ingress_double(re, im, configs, loads=words, own=own)
@@ -642,7 +655,8 @@ def search(re, im, cfg, exact=True):
     d = n_fft // 128
     cp = 9 * n_fft // 128
     period = 30 * n_fft * PERIODS_MS[cfg.period]
-    n0 = start_vector(n_fft, cfg.start_count)
+    start_count = cfg.start_count_run()
+    n0 = start_vector(n_fft, start_count)
     n_vectors = re.shape[1]
     step = (1 << 31) // n_fft
     result = SearchResult(state="NOT_FOUND", n0=n0, cfg=cfg)
