@@ -26,7 +26,9 @@ Top-level use
   (ABORTED). A found cell ends at the slot alignment, so ``first`` is then ``align_at``.
 - ``nco_loads`` [(at, freq)] and ``grid_loads`` [(at, sym)]: the loads that ``pxo_trk``
   issues, the first NCO load being ``NCO_FREQ`` at n0 and the last grid load the final
-  restart. An aborted search lists the loads requested before the abort.
+  restart. A found cell ends with the alignment load of the whole estimate at ``align_at``,
+  whose word with 12 fraction bits is ``fll_word``. An aborted search lists the loads
+  requested before the abort.
 - ``align_at``: the vector of the final restart, ``reference_slot`` R, and ``slots``: every
   slot start from enable on the framer's grid as (vector, number that ``pxo_ctl`` gives the
   slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
@@ -76,6 +78,8 @@ HALF_FRAME = 150
 MASK32 = 0xFFFFFFFF
 TICK_LATENCY = 1000
 BURST_BUDGET_SLOTS = 1
+FRAC_TO_NCO = 586406201
+FLL_MOD = 1 << 44
 
 
 # Sequences of TS 38.211
@@ -254,6 +258,7 @@ class SearchResult:
     acq_metric: int = 0
     nco_loads: list = field(default_factory=list)
     grid_loads: list = field(default_factory=list)
+    fll_word: int = None
     status_history: list = field(default_factory=list)
     irq_window: tuple = None
     end_at: int = None
@@ -873,6 +878,14 @@ def search(re, im, cfg, exact=True):
     result.align_at = reference + period - cp
     result.grid_loads.append((result.align_at, symbol))
 
+    # Alignment load of the whole estimate
+    shift = n_fft.bit_length() - 1
+    integer = (cfg.nco_freq + h * (1 << (31 - shift))) << 12
+    if exact:
+        result.fll_word = (integer + rnd(frac * FRAC_TO_NCO, shift)) % FLL_MOD
+    else:
+        result.fll_word = int(round(integer + frac * 2.0 ** 44 / (30000.0 * n_fft))) % FLL_MOD
+    result.nco_loads.append((result.align_at, result.fll_word >> 12))
     if cfg.abort_at is None or cfg.abort_at > result.align_at + slack:
         stop_at = None
     else:
