@@ -3,6 +3,10 @@
 TESTS += model_search
 $(eval $(call pxo_py_test,model_search,dv/model/tests/test_search.py,))
 
+# SSB half a subcarrier off the grid, the alignment load and a start after an open NCO load
+TESTS += model_search_half
+$(eval $(call pxo_py_test,model_search_half,dv/model/tests/search_half.py,))
+
 # SSB index with the window backed off by half the cyclic prefix
 TESTS += model_search_backoff
 $(eval $(call pxo_py_test,model_search_backoff,dv/model/tests/search_backoff.py,))

@@ -25,10 +25,13 @@ Top-level use
   has left ``pxo_ingress`` and before vector ``last`` does. None when it is not set
   (ABORTED). A found cell ends at the slot alignment, so ``first`` is then ``align_at``.
 - ``nco_loads`` [(at, freq)] and ``grid_loads`` [(at, sym)]: the loads that ``pxo_trk``
-  issues, the first NCO load being ``NCO_FREQ`` at n0 and the last grid load the final
-  restart. A found cell ends with the alignment load of the whole estimate at ``align_at``,
-  whose word with 12 fraction bits is ``fll_word``. An aborted search lists the loads
-  requested before the abort.
+  issues, the first NCO load being ``NCO_FREQ`` (plus 15 kHz with ``SSB_CENTER.HALF``) at n0
+  and the last grid load the final restart. A found cell ends with the alignment load of the
+  whole estimate at ``align_at``, whose word with 12 fraction bits is ``fll_word``. With
+  ``HALF``, a search that ends ``NOT_FOUND`` ends with the load that takes the shift out,
+  and ``unshift`` is (e_lo, e_hi, word): its vector lies from e_lo to e_hi, because it
+  depends on the cycle of the decision. An aborted search lists the loads requested before
+  the abort.
 - ``align_at``: the vector of the final restart, ``reference_slot`` R, and ``slots``: every
   slot start from enable on the framer's grid as (vector, number that ``pxo_ctl`` gives the
   slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
@@ -78,6 +81,8 @@ HALF_FRAME = 150
 MASK32 = 0xFFFFFFFF
 TICK_LATENCY = 1000
 BURST_BUDGET_SLOTS = 1
+HALF_PHI = 4608
+HALF_PSI = 35072
 FRAC_TO_NCO = 586406201
 FLL_MOD = 1 << 44
 
@@ -180,7 +185,7 @@ class SearchConfig:
     ``SRCH_FRAME`` value in force at the final grid restart. ``abort_at`` is the vector index
     at which a disable or the first clear cycle of a soft reset stops the search (None for
     none), and ``rate_error_at`` the vector at which ``pxo_pss`` reports a rate error.
-    ``open_load_at`` is the vector A of an NCO load of
+    ``ssb_half`` is ``SSB_CENTER.HALF``. ``open_load_at`` is the vector A of an NCO load of
     ``pxo_trk`` that is still open in the cycle of the ``START`` write (an FLL load), None for
     none: the search then starts with c = A + 1 if that is later than ``start_count``.
     ``loads_before`` lists the NCO loads (at, word) in force before the search, such as that
@@ -206,6 +211,7 @@ class SearchConfig:
     abort_at: int = None
     rate_error_at: int = None
     lmax4: int = 0
+    ssb_half: int = 0
     open_load_at: int = None
     loads_before: list = field(default_factory=list)
 
@@ -259,6 +265,7 @@ class SearchResult:
     nco_loads: list = field(default_factory=list)
     grid_loads: list = field(default_factory=list)
     fll_word: int = None
+    unshift: tuple = None
     status_history: list = field(default_factory=list)
     irq_window: tuple = None
     end_at: int = None
@@ -663,9 +670,10 @@ def search(re, im, cfg, exact=True):
     start_count = cfg.start_count_run()
     n0 = start_vector(n_fft, start_count)
     n_vectors = re.shape[1]
+    half = 1 if cfg.ssb_half else 0
     step = (1 << 31) // n_fft
     result = SearchResult(state="NOT_FOUND", n0=n0, cfg=cfg)
-    result.nco_loads.append((n0, cfg.nco_freq & MASK32))
+    result.nco_loads.append((n0, (cfg.nco_freq + half * step) & MASK32))
     result.status_history.append((cfg.start_count, STATE_CODES["ACQUIRE"]))
     slack = tick_vectors(n_fft, TICK_LATENCY)
     budget = BURST_BUDGET_SLOTS * 15 * n_fft
@@ -692,8 +700,39 @@ def search(re, im, cfg, exact=True):
         result.end_at = stop_at
         result.irq_window = (stop_at, stop_at + slack) if rate else None
         result.reason = "rate error" if rate else "aborted"
-        result.status_history.append((stop_at, result.status()))
+        if rate and half:
+            if cfg.abort_at is not None:
+                raise ValueError("an abort beside a rate error with SSB_CENTER.HALF is not modelled")
+            result.irq_window = unshift_window(stop_at, stop_at + slack)
+            result.end_at = result.irq_window[0]
+        result.status_history.append((result.end_at, result.status()))
         return True
+
+    def unshift_window(first, last):
+        """End window of a search with HALF that decides NOT_FOUND between first and last."""
+        count_lo, count_hi = first, last
+        for at, _ in result.nco_loads:
+            count_lo = max(count_lo, at + 1) if at >= count_lo else count_lo
+            count_hi = max(count_hi, at + 1) if at >= count_hi else count_hi
+        e_lo = start_vector(n_fft, count_lo)
+        e_hi = start_vector(n_fft, count_hi)
+        word = (result.nco_loads[-1][1] - step) & MASK32
+        result.nco_loads.append((e_lo, word))
+        result.unshift = (e_lo, e_hi, word)
+        horizon = max(n_vectors, e_hi + 2 * 15 * n_fft)
+        starts = [e["start"] for e in search_grid(cfg, result.grid_loads, [], horizon)
+                  if e["sym"] == 0]
+        end_lo = next(v for v in starts if v >= e_lo)
+        end_hi = next(v for v in starts if v >= e_hi)
+        return (end_lo, end_hi + slack)
+
+    def finish_not_found(window, reason):
+        """NOT_FOUND, after the wait for the load that takes the shift out with HALF."""
+        if half:
+            window = unshift_window(*window)
+            if stopped(*window):
+                return
+        finish("NOT_FOUND", window, reason)
 
     def finish(state, window, reason=""):
         result.state = state
@@ -707,14 +746,14 @@ def search(re, im, cfg, exact=True):
         result.reason = reason
 
     # Acquisition
-    x = ingress_loaded(re, im, cfg, [], exact)
+    x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
     detections, last_tick = run_pss(x, cfg, n0, exact)
     deadline = n0 + 2 * period
     if not detections or detections[0]["tick_at"] > deadline:
         if last_tick < deadline:
             incomplete("samples end before the acquisition deadline")
         elif not stopped(deadline):
-            finish("NOT_FOUND", (deadline, deadline + slack), "no acquisition")
+            finish_not_found((deadline, deadline + slack), "no acquisition")
         return result
     acq = detections[0]
     if stopped(acq["tick_at"]):
@@ -727,7 +766,7 @@ def search(re, im, cfg, exact=True):
     u = acq["u"]
     h = acq["h"]
     at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
-    freq = (cfg.nco_freq + h * step) & MASK32
+    freq = (cfg.nco_freq + (h + half) * step) & MASK32
     result.nco_loads.append((at, freq))
     result.grid_loads.append((at, 6))
 
@@ -841,7 +880,7 @@ def search(re, im, cfg, exact=True):
 
     # SSS check on the last processed burst
     if total_s is None:
-        finish("NOT_FOUND", end_window, "no burst processed")
+        finish_not_found(end_window, "no burst processed")
         return result
     if exact:
         passed = 21 * int(total_s[previous]) > int(total_s.sum())
@@ -849,7 +888,7 @@ def search(re, im, cfg, exact=True):
         passed = 21 * total_s[previous] > total_s.sum()
     result.sss_share = float(total_s[previous]) / max(float(total_s.sum()), 1e-30)
     if not passed:
-        finish("NOT_FOUND", end_window, "SSS check failed, share %.4f" % result.sss_share)
+        finish_not_found(end_window, "SSS check failed, share %.4f" % result.sss_share)
         return result
 
     # Results of the last processed burst
@@ -863,11 +902,17 @@ def search(re, im, cfg, exact=True):
     if exact:
         phi = cordic_angle(int(z.real), int(z.imag))
         psi = cordic_angle(int(v.real), int(v.imag))
+        if half:
+            phi = to_signed((phi + HALF_PHI) & 0xFFFF, 16)
+            psi = to_signed((psi + HALF_PSI) & 0xFFFF, 16)
         frac = int(rnd(phi * FRAC_SCALE, 16)) + FRAC_SCALE * frequency_branch(phi, psi)
     else:
         t_2 = 2 * (n_fft + cp) / (30000.0 * n_fft)
         phi = float(np.angle(z) / (2 * np.pi))
         psi = float(np.angle(v) / (2 * np.pi))
+        if half:
+            phi = (phi + HALF_PHI / 65536.0 + 0.5) % 1.0 - 0.5
+            psi = (psi + HALF_PSI / 65536.0 + 0.5) % 1.0 - 0.5
         e = (psi - phi / 2 + 0.5) % 1.0 - 0.5
         q = 0 if abs(e) < 0.25 else (1 if phi < 0 else -1)
         frac = (phi + q) / t_2
@@ -878,7 +923,7 @@ def search(re, im, cfg, exact=True):
     result.align_at = reference + period - cp
     result.grid_loads.append((result.align_at, symbol))
 
-    # Alignment load of the whole estimate
+    # Alignment load of the whole estimate, the shift of HALF left out
     shift = n_fft.bit_length() - 1
     integer = (cfg.nco_freq + h * (1 << (31 - shift))) << 12
     if exact:

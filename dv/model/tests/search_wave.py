@@ -5,7 +5,7 @@ import math
 import numpy as np
 from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
 
-from pxo_model.common import SC_PER_RB, sample_rate, slot_vectors
+from pxo_model.common import N_SYM, SC_PER_RB, cp_length, sample_rate, slot_vectors
 from pxo_model.search import PERIODS_MS, delta_vectors
 from pxo_model.wavegen import fading_gains, ofdm_modulate, qam_map
 
@@ -32,7 +32,7 @@ def ssb_block(pci, ssb_index, rng, sss=True, dmrs_index=None):
 
 def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_start, length,
                     cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0,
-                    f0_phase=0, omit=(), sss=True, dmrs_index=None):
+                    f0_phase=0, omit=(), sss=True, dmrs_index=None, half=False):
     """Antenna samples (re, im) of SSB bursts whose half-frames start at hf_start + kT.
 
     Without a channel every antenna sees the bursts with unit gain (AWGN only). The
@@ -41,6 +41,8 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     ``omit`` lists bursts to leave out, counted from 0 for the first burst whose slot starts
     at or after vector 0, and ``sss`` False leaves the SSS out of every burst. ``dmrs_index``
     replaces the SSB index in the PBCH DMRS, as i + 4 n_hf of a band with four SSBs.
+    ``half`` puts the SSB half a subcarrier (15 kHz) above the grid, an odd k_SSB. Each
+    symbol's phase is referenced to the start of its useful part (TS 38.211 section 5.3.1).
     """
     rng = np.random.default_rng(seed)
     n_rx = channel.n_rx if channel is not None else 4
@@ -76,6 +78,8 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
             continue
         grid[0, first_sym:first_sym + 4, ssb_center - 120:ssb_center + 120] = block
         tx = ofdm_modulate(grid, n_fft, slot_in_hf, f0_phase)[0]
+        if half:
+            tx = tx * half_ramp(n_fft)
         for a in range(n_rx):
             out = np.zeros(per_slot + depth, dtype=np.complex128)
             for t, delay in enumerate(delays):
@@ -95,6 +99,15 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     re = np.clip(np.rint(rx.real * scale), -32767, 32767).astype(np.int64)
     im = np.clip(np.rint(rx.imag * scale), -32767, 32767).astype(np.int64)
     return re, im
+
+
+def half_ramp(n_fft):
+    """Half a subcarrier over one slot, zero phase at the useful start of every symbol."""
+    parts = []
+    for l in range(N_SYM):
+        cp = cp_length(n_fft, l)
+        parts.append(np.exp(1j * np.pi * (np.arange(cp + n_fft) - cp) / n_fft))
+    return np.concatenate(parts)
 
 
 def true_pss_at(n_fft, ssb_index, hf_start, period_code, after):
