@@ -199,13 +199,14 @@ Weaknesses
 - Sets flagged for a lost rank report a high SINR. In ``e2e_same_antennas`` the flagged sets'
   REs report far more SINR per layer than their errors show. Their LLRs are small but
   overconfident. ``model_back_same_antennas`` fails on this.
-- With DC removal enabled, data on the carrier's DC subcarrier enter the DC estimate of
-  ``pxo_ingress``. The removed value moves by one LSB per block, so its steps stay under the
-  page's floor off the DC subcarrier, but the removed value itself is subtracted from the DC
-  subcarrier's RE. On a noiseless full 1,024-point carrier of four layers of 256QAM that RE is
-  19.1 dB from its value, and the worst symbol's REB error is -47.9 dB below the signal against
-  the floor of -55.0 dB. ``model_front`` fails on this check, which it runs last. A change of the
-  DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at 122.88 Msps.
+- The DC estimate of ``pxo_ingress`` now averages over 8,192 blocks, so that the data in the
+  block sums stay off the DC subcarrier, and it settles slowly: a change of the offset is
+  followed with a time constant of 68 ms at 122.88 Msps (0.55 s at 15.36 Msps), and until then
+  the rest of the offset stays on the DC subcarrier. The full-carrier check of ``model_front``
+  covers 45 blocks after enable, so it shows the start, not the steady state. The steady-state
+  error of about 1 LSB rms on the DC subcarrier is derived on the ingress page and was checked
+  with a simulation of the estimate alone on random 256QAM symbols that is not part of the
+  repository. No test runs DC removal through a change of the offset.
 - A skew between ports that stays above 16 samples discards every vector, because each new
   sample of the leading port is again 17 or more samples ahead. This is the specified outcome
   (the interface page's sample input), since a vector is formed from samples of equal number
@@ -250,5 +251,3 @@ Failing tests
 - ``model_back_same_antennas`` fails on the SINR of flagged sets above.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
-- ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
-  before that one and pass.
