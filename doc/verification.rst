@@ -377,7 +377,8 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - Placed from the statistics handshake of ``pxo_eq`` (``eq_ctl_stats_valid`` with
        ``ctl_eq_stats_ready``), whose delay from the release of a held last beat is measured
        first: ``ABS_SLOT`` and ``CARRIER`` writes in the cycle the last slot in flight
-       completes refused, and in the cycle after accepted
+       completes refused, and in the cycle after accepted. Before a ``CARRIER`` case the
+       test waits after its disable until ``STATUS.FE_BUSY`` is low
    * - ``top_carrier_lock``
      - 218
      - A disable while the first symbol streams to the FFT at N = 512, with nothing queued:

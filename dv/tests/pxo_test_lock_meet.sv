@@ -65,6 +65,7 @@ module pxo_test_lock_meet
     tb.check(tb.m_axis_llr_tlast, "the held beat is not the last of its slot");
     if (disable_first) begin
       tb.fw.pxo_disable();
+      wait_fe_idle();
     end
 
     // Release the beat and write at the offset
@@ -87,6 +88,22 @@ module pxo_test_lock_meet
     if (do_write) begin
       $display("lock_meet: write of 0x%03h %0d cycles after the handshake: %s", addr,
                release_edge + offset - completions[seen], err ? "refused" : "accepted");
+    end
+  endtask
+
+  // Wait for the symbol that a disable lets finish, which keeps the locked registers locked
+  task automatic wait_fe_idle();
+    logic   [31:0] status;
+    longint        start;
+    start = tb.apb.cycle;
+    forever begin
+      tb.apb.read(REG_STATUS, status);
+      if (!status[3]) begin
+        break;
+      end
+      if (tb.apb.cycle - start > 64'd8192) begin
+        tb.fail("STATUS.FE_BUSY still high 8,192 cycles after the disable");
+      end
     end
   endtask
 
