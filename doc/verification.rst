@@ -2024,8 +2024,9 @@ the same logic with wider counts and are left to simulation.
 FFT and buffer accounting
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``pxo_fft_reb_chk`` is bound to ``pxo_top`` and carries the accounting from the framer's stream
-through ``pxo_fft`` into the writes of ``pxo_reb``. Together with the framer properties above it
+``pxo_fft_account_chk`` (bound to ``pxo_fft``) and ``pxo_reb_account_chk`` (bound to
+``pxo_reb``) carry the accounting from the framer's stream through the FFT into the writes of
+the buffer. Together with the framer properties above it
 states, for the whole path, that every sample of a window reaches the buffer once, at the place
 of its slot and symbol. Each property is written as a single-expression assertion on one
 watched bin and one watched resource element, which hold their random initial values (free in
@@ -2040,8 +2041,8 @@ a proof), and as a concurrent assertion over every bin and element.
      - Concurrent form
    * - ``f_beat_symbol``, ``f_done_symbol``
      - Every output beat and done record of the FFT carries the slot and symbol of the oldest
-       symbol that entered it and has not yet left, so symbols leave in order, none lost or
-       repeated
+       symbol that entered it and has not yet left (the next one for a beat in the cycle of a
+       done record), so symbols leave in order, none lost or repeated
      - ``a_beat_symbol``, ``a_done_symbol``
    * - ``f_bin_once``, ``f_bin_all``
      - Each bin below N/2 of each antenna leaves exactly once per symbol, before its done record
@@ -2056,11 +2057,13 @@ a proof), and as a concurrent assertion over every bin and element.
        symbol is marked written
      - ``a_re_once_upper``, ``a_re_once_lower``, ``a_re_all``
 
-These properties run in every top-level simulation. ``reb-prove`` proves the buffer's
+These properties run in every top-level simulation, and the FFT's also in ``fft_unit`` (72
+symbols at the four sizes, back to back and with gaps, cut by a clear and by a reset).
+``reb-prove`` proves the buffer's
 properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all``) on ``pxo_reb`` at
 N = 512 with any carrier of 1 to 42 RBs, held constant, taking the FFT's output rules as
-assumptions: beats and done records of the oldest open symbol, each bin once per symbol, no
-beat in the cycle of a done record or in the first three cycles after reset. The watched
+assumptions: beats and done records of the oldest open symbol, each bin once per symbol, and
+no output in the first three cycles after reset. The watched
 subcarrier and its bin are tied together, and the buffer's 224 banks are cut points. The
 FFT's own properties (``f_beat_symbol`` to ``f_bin_all``) are not proved: the FFT holds each
 symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a bounded run

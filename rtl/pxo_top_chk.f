@@ -11,4 +11,3 @@
 -f rtl/pss/pss_chk.f
 -f rtl/sss/sss_chk.f
 -f rtl/trk/trk_chk.f
--f rtl/top/top_chk.f

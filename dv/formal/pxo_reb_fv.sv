@@ -49,14 +49,13 @@ module pxo_reb_fv
 
   pxo_reb u_reb (.*);
 
-  pxo_fft_reb_chk u_chk (
+  pxo_fft_account_chk u_fft_chk (.*);
+
+  pxo_reb_account_chk u_reb_chk (
       .clk               (clk),
       .rst_n             (rst_n),
       .ctl_dp_clear      (ctl_dp_clear),
       .ctl_carrier_cfg   (ctl_carrier_cfg),
-      .fram_fft_valid    (fram_fft_valid),
-      .fram_fft_beat     (fram_fft_beat),
-      .fram_fft_meta     (fram_fft_meta),
       .fft_reb_valid     (fft_reb_valid),
       .fft_reb_beat      (fft_reb_beat),
       .fft_reb_done_valid(fft_reb_done_valid),
@@ -93,8 +92,8 @@ module pxo_reb_fv
   logic [SC_W-1:0] watch_k;
 
   assign half_band = SC_W'(ctl_carrier_cfg.n_rb) * SC_W'(SC_PER_RB / 2);
-  assign watch_k = (u_chk.watch_sc >= half_band) ? u_chk.watch_sc - half_band :
-      u_chk.watch_sc - half_band + SC_W'(HALF_FFT);
+  assign watch_k = (u_reb_chk.watch_sc >= half_band) ? u_reb_chk.watch_sc - half_band :
+      u_reb_chk.watch_sc - half_band + SC_W'(HALF_FFT);
 
   // Environment: one carrier of N = 512, and an FFT that keeps its output rules
   always_comb begin
@@ -105,24 +104,22 @@ module pxo_reb_fv
     assume (ctl_carrier_cfg.fft_size == FFT_512);
     assume ((ctl_carrier_cfg.n_rb != '0) && (ctl_carrier_cfg.n_rb <= RB_W'(N_RB_FIT)));
 
-    // Nothing leaves the FFT in the first cycles after reset, nor with a done record
+    // Nothing leaves the FFT in the first cycles after reset
     assume (since_reset_q == 2'd3 || !(fft_reb_valid || fft_reb_done_valid));
-    assume (!(fft_reb_valid && fft_reb_done_valid));
     assume (!fft_reb_valid || (fft_reb_beat.bin < BIN_W'(HALF_FFT)));
 
     // Beats and done records of the oldest open symbol, each bin once per symbol
-    assume (!fft_reb_valid || ((u_chk.open_count_q != '0) &&
-        (fft_reb_beat.abs_slot == u_chk.open_q[0].abs_slot) &&
-        (fft_reb_beat.sym == u_chk.open_q[0].sym)));
-    assume (!fft_reb_done_valid || ((u_chk.open_count_q != '0) &&
-        (fft_reb_done.abs_slot == u_chk.open_q[0].abs_slot) &&
-        (fft_reb_done.sym == u_chk.open_q[0].sym)));
-    assume (!u_chk.watch_bin_hit || (u_chk.watch_bin_hits_q == '0));
-    assume (!fft_reb_done_valid || (u_chk.watch_bin_hits_q == 2'd1));
+    assume (!fft_reb_valid || u_fft_chk.beat_open);
+    assume (!fft_reb_done_valid || ((u_fft_chk.open_count_q != '0) &&
+        (fft_reb_done.abs_slot == u_fft_chk.open_q[0].abs_slot) &&
+        (fft_reb_done.sym == u_fft_chk.open_q[0].sym)));
+    assume (!u_fft_chk.watch_bin_hit || fft_reb_done_valid || (u_fft_chk.watch_bin_hits_q == '0));
+    assume (!fft_reb_done_valid || (u_fft_chk.watch_bin_hits_q == 2'd1));
 
     // Watch the bin pair and the antenna of the watched subcarrier
-    assume (u_chk.watch_sc < (half_band << 1));
-    assume (u_chk.watch_bin == BIN_W'(watch_k));
+    assume (u_reb_chk.watch_sc < (half_band << 1));
+    assume (u_fft_chk.watch_bin == BIN_W'(watch_k));
+    assume (u_fft_chk.watch_ant == u_reb_chk.watch_ant);
   end
 
   // The lemma_ assertions below are invariants that make the properties inductive. They are
@@ -130,12 +127,12 @@ module pxo_reb_fv
   logic watched_pending;
   logic [1:0] hits_at_done_q;
 
-  assign watched_pending = u_chk.beat_v_q && (u_chk.beat_q.ant == u_chk.watch_ant) &&
-      (u_chk.beat_q.bin == u_chk.watch_bin);
+  assign watched_pending = u_reb_chk.beat_v_q && (u_reb_chk.beat_q.ant == u_reb_chk.watch_ant) &&
+      (u_reb_chk.beat_q.bin == u_fft_chk.watch_bin);
 
   always_ff @(posedge clk) begin
     if (fft_reb_done_valid) begin
-      hits_at_done_q <= u_chk.watch_bin_hits_q;
+      hits_at_done_q <= u_fft_chk.watch_bin_hits_q;
     end
   end
 
@@ -144,18 +141,19 @@ module pxo_reb_fv
     assert (!rst_n || since_reset_q == '0 ||
         ((u_reb.half_band == half_band) && (u_reb.half_fft == BIN_W'(HALF_FFT)) &&
          (since_reset_q == 2'd1 || (u_reb.lower_first == BIN_W'(HALF_FFT) - BIN_W'(half_band)))));
-    lemma_bin_hits : assert (!rst_n || (u_chk.watch_bin_hits_q <= 2'd1));
-    lemma_beat : assert (!rst_n || !u_chk.beat_v_q || (u_chk.beat_q.bin < BIN_W'(HALF_FFT)));
+    lemma_bin_hits : assert (!rst_n || (u_fft_chk.watch_bin_hits_q <= 2'd1));
+    lemma_beat :
+    assert (!rst_n || !u_reb_chk.beat_v_q || (u_reb_chk.beat_q.bin < BIN_W'(HALF_FFT)));
     lemma_quiet :
-    assert (!rst_n || since_reset_q == 2'd3 || !(u_chk.beat_v_q || u_chk.done_v_q ||
+    assert (!rst_n || since_reset_q == 2'd3 || !(u_reb_chk.beat_v_q || u_reb_chk.done_v_q ||
         u_reb.wr_valid_q || u_reb.done_valid_q));
     lemma_hits :
-    assert (!rst_n || u_chk.done_v_q ||
-        (2'(u_chk.watch_re_hits_q) + 2'(watched_pending) == u_chk.watch_bin_hits_q));
+    assert (!rst_n || u_reb_chk.done_v_q ||
+        (2'(u_reb_chk.watch_re_hits_q) + 2'(watched_pending) == u_fft_chk.watch_bin_hits_q));
     lemma_hits_done :
-    assert (!rst_n || !u_chk.done_v_q ||
-        ((u_chk.watch_re_hits_q == hits_at_done_q) && !watched_pending &&
-         (u_chk.watch_bin_hits_q == '0)));
+    assert (!rst_n || !u_reb_chk.done_v_q ||
+        ((u_reb_chk.watch_re_hits_q == hits_at_done_q) &&
+         (u_fft_chk.watch_bin_hits_q == 2'(watched_pending))));
   end
 
   // Reach a watched write, a written symbol and a written symbol after a clear
@@ -170,10 +168,10 @@ module pxo_reb_fv
   end
 
   always_comb begin
-    c_watched_write : cover (rst_n && (|u_chk.watch_re_hit));
-    c_symbol_written : cover (rst_n && u_reb.done_valid_q && (u_chk.watch_re_hits_q == 2'd1));
+    c_watched_write : cover (rst_n && (|u_reb_chk.watch_re_hit));
+    c_symbol_written : cover (rst_n && u_reb.done_valid_q && (u_reb_chk.watch_re_hits_q == 2'd1));
     c_written_after_clear :
-    cover (rst_n && cleared_q && u_reb.done_valid_q && (u_chk.watch_re_hits_q == 2'd1));
+    cover (rst_n && cleared_q && u_reb.done_valid_q && (u_reb_chk.watch_re_hits_q == 2'd1));
   end
 
 endmodule

@@ -16,7 +16,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top pxo_reb_fv -f rtl/common/common.f -f rtl/reb/reb.f rtl/top/pxo_fft_reb_chk.sv dv/formal/pxo_reb_fv.sv
+read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top pxo_reb_fv -f rtl/common/common.f -f rtl/reb/reb.f rtl/fft/pxo_fft_account_chk.sv rtl/reb/pxo_reb_account_chk.sv dv/formal/pxo_reb_fv.sv
 cutpoint -blackbox
 prep -top pxo_reb_fv
 
