@@ -51,8 +51,8 @@ Features not built or not covered
   progress, and not the stored buffer contents. The requirements ask for the proof between
   ``pxo_fram`` and ``pxo_reb``. ``reb-prove`` proves the buffer's writes against the FFT's
   output rules taken as assumptions, and those rules (``pxo_fft_account_chk``) are checked in
-  ``fft_unit`` and every top-level simulation, but no proof covers the FFT itself. The framer proof assumes that no grid restart
-  is presented, and the control proof uses a flop reference FIFO in place of the register-file
+  ``fft_unit`` and every top-level simulation, but no proof covers the FFT itself. The framer
+  proof assumes that no grid restart is presented, and the control proof uses a flop reference FIFO in place of the register-file
   FIFO with forwarding, whose equal timing is shown in simulation only. The stream that the
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
