@@ -277,16 +277,17 @@ phase-0 cycle, called cycle 0 below.
      - DC subtraction, table read, block sum
    * - 2
      - 2
-     - Gain products of the four antennas, quadrant map, DC update step
+     - Gain products of the four antennas, quadrant map, difference of the scaled block sum
+       and the DC estimate
    * - 3
      - 0
-     - Gain rounding and saturation, DC estimate and removed value update at a block end
+     - Gain rounding and saturation, rounded DC step, removed value update at a block end
    * - 4
      - 1
-     - Derotation products of antennas 0 and 1
+     - Derotation products of antennas 0 and 1, DC estimate update at a block end
    * - 5
      - 2
-     - Sums of antennas 0 and 1
+     - Sums of antennas 0 and 1, DC target at a block end
    * - 6
      - 0
      - Derotation products of antennas 2 and 3
