@@ -170,7 +170,12 @@ with that sample number is then discarded on all four ports, so the antennas sta
 count of discarded vectors is kept per port in ``DROP_COUNTn`` and ``IRQ_STATUS.INPUT_OVERFLOW``
 is set. A slot in flight while a vector is discarded completes with status ``INPUT_ERROR``. If
 more than 65,535 samples are pending discard on one port, alignment is lost,
-``IRQ_STATUS.ALIGN_LOST`` is set and firmware must disable and re-enable the datapath.
+``IRQ_STATUS.ALIGN_LOST`` is set and firmware must disable and re-enable the datapath. A port
+that stays more than 16 samples ahead of the slowest port has every new sample discarded, and
+with it every vector, because each of its samples is again too far ahead. The holes are
+consumed as the other ports catch up, so alignment is not lost, and no vector reaches the
+framer until the lead falls to 16 again. Firmware sees ``INPUT_OVERFLOW`` at the first discard
+and ``DROP_COUNTn`` counting every sample of that port.
 
 Symbol timing
 -------------
@@ -225,6 +230,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - RO
      - 0
      - 0 ``SR_BUSY``. 1 ``ENABLED``. 2 ``SLOT_VALID``, a slot has started since enable.
+       3 ``FE_BUSY``, a symbol is on its way from the framer through the FFT.
        8:4 ``QUEUE_COUNT``. 19:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
    * - 0x010
      - ``IRQ_STATUS``
@@ -325,7 +331,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``RING_BASE``
      - RW, locked
      - 0
-     - Byte address of the completion ring, bits 5:0 read as zero
+     - 31:6 byte address of the completion ring, whose bits 5:0 read as zero
    * - 0x0D4
      - ``RING_SIZE``
      - RW, locked
@@ -408,11 +414,16 @@ ignore writes. Addresses not listed return ``pslverr``.
      - Registers of the frequency and timing loops, see `Unit register windows`_
 
 "Locked" registers can be written only while ``CTRL.ENABLE`` is low, no soft reset is running,
-and no descriptor is queued or in flight (``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
-both zero). A write to a locked register at another time gets ``pslverr`` and changes nothing.
-The queue and the slots in flight keep the lock because their descriptors were checked against
-``CARRIER`` and their slots are read with the configuration they started with (see `Disabling
-the datapath`_).
+no descriptor is queued or in flight (``STATUS.QUEUE_COUNT`` and ``STATUS.INFLIGHT_COUNT``
+both zero) and ``STATUS.FE_BUSY`` is low. A write to a locked register at another time gets
+``pslverr`` and changes nothing. The queue and the slots in flight keep the lock because their
+descriptors were checked against ``CARRIER`` and their slots are read with the configuration
+they started with (see `Disabling the datapath`_). ``FE_BUSY`` keeps it because a symbol whose
+transfer to the FFT has begun is finished after a disable with the FFT size it started with.
+``FE_BUSY`` is high from the cycle after the framer sets up a symbol's transfer until the
+cycle after the FFT's done record of that symbol, so it falls at most 2N plus the FFT latency
+plus a few cycles after ``CTRL.ENABLE`` is cleared (about 1,330 cycles at N = 512 and 10,300
+at N = 4,096). Firmware that reconfigures the carrier after a disable polls it.
 
 The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
 finished, as its page defines them.
@@ -695,6 +706,8 @@ Where a register write and a hardware event meet in one cycle, the outcome is as
        flight completes
      - Refused. The in-flight count (and for a locked register the queue count) of the access
        cycle decides, as ``STATUS`` shows it in that cycle
+   * - Locked-register write in the cycle ``STATUS.FE_BUSY`` falls
+     - Refused, because ``FE_BUSY`` of the access cycle decides
    * - ``CTRL`` write that clears ``ENABLE`` while slots are in flight
      - See `Disabling the datapath`_
    * - ``CTRL`` write while a soft reset runs
@@ -1156,6 +1169,8 @@ dispatched, and queued descriptors stay in the queue. The framer drops the symbo
 which is then never written to the resource-element buffer and has no done record. A symbol
 whose transfer to the FFT has begun is sent in full, transformed and written to the buffer with
 its done record, exactly as if ``ENABLE`` had stayed high. Only a soft reset cuts that transfer.
+``STATUS.FE_BUSY`` stays high, and the locked registers stay locked, until that symbol's done
+record.
 
 Slots in flight are not aborted. The back end goes on with them, and they keep the values of
 the locked registers they started with, because every locked register stays locked until the

@@ -60,8 +60,11 @@ Features not built or not covered
 - The 19-bit REB word that the EVM budget asks for (see below) is not built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
-  progress, and not the stored buffer contents. The framer proof assumes that no grid restart
-  is presented, and the control proof uses a flop reference FIFO in place of the register-file
+  progress, and not the stored buffer contents. The requirements ask for the proof between
+  ``pxo_fram`` and ``pxo_reb``. ``reb-prove`` proves the buffer's writes against the FFT's
+  output rules taken as assumptions, and those rules (``pxo_fft_account_chk``) are checked in
+  ``fft_unit`` and every top-level simulation, but no proof covers the FFT itself. The framer
+  proof assumes that no grid restart is presented, and the control proof uses a flop reference FIFO in place of the register-file
   FIFO with forwarding, whose equal timing is shown in simulation only. The stream that the
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
@@ -203,13 +206,6 @@ Weaknesses
 - The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
   small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
   been measured.
-- A symbol whose stream to the FFT has begun is sent in full after a disable, so the FFT is
-  busy for up to 2N cycles plus its own latency after ``ENABLE`` falls. ``CARRIER`` is not
-  locked then when no descriptor is queued or in flight, but the FFT page requires its size
-  to stay stable while a beat is in flight, and the framer reloads its size while disabled.
-  A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
-  ``top_irq`` passes with a disable at an arbitrary cycle, but its waveform was not inspected
-  to confirm that a stream was carried over the disable.
 - The rounding bound that flags a lost rank in ``pxo_mmse`` separates by a small factor. The
   four-layer sets with two identical antennas and no noise that the floor does not clamp reach
   a pivot below 2.7 times its squared row norm, and the unclamped channel sets of the noiseless
@@ -234,15 +230,6 @@ Weaknesses
   ``e2e_same_antennas`` the two agree within 0.2 dB. Over the flagged REs the reported figure
   is minus infinity, because lost layers report 0, so the test also compares the REs whose
   sets report the layer above 0.
-- With DC removal enabled, data on the carrier's DC subcarrier enter the DC estimate of
-  ``pxo_ingress``. The removed value moves by one LSB per block, so its steps stay under the
-  page's floor off the DC subcarrier, but the removed value itself is subtracted from the DC
-  subcarrier's RE. On a noiseless full 1,024-point carrier of four layers of 256QAM that RE is
-  19.1 dB from its value, and the worst symbol's REB error is -47.9 dB below the signal against
-  the floor of -55.0 dB. ``model_front`` fails on this check, which it runs last. A change of the
-  DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at 122.88 Msps.
-- A skew between ports that stays above 16 samples discards every vector, because each new
-  sample of the leading port is again 17 or more samples ahead.
 - The noise estimate of ``pxo_chest`` is still overstated at high SNR for noise windows with
   at most four REs of each FD cover (allocations of 1 RB, type 2 allocations of 2 RBs, type 2
   with PRG size 2). With the complex rows of these windows the expected excess at 30 dB SNR on
@@ -256,6 +243,21 @@ Weaknesses
   share of the residual stays while the noise falls. ``top_e2e_short_noise`` bounds one 1 RB
   type 1 and one 2 RB type 2 slot by the page's figure plus 2.7 dB for the scatter of 16
   residuals.
+- The DC estimate of ``pxo_ingress`` now averages over 8,192 blocks, so that the data in the
+  block sums stay off the DC subcarrier, and it settles slowly: a change of the offset is
+  followed with a time constant of 68 ms at 122.88 Msps (0.55 s at 15.36 Msps), and until then
+  the rest of the offset stays on the DC subcarrier. The full-carrier check of ``model_front``
+  covers 45 blocks after enable, so it shows the start, not the steady state. The steady-state
+  error of about 1 LSB rms on the DC subcarrier is derived on the ingress page and was checked
+  with a simulation of the estimate alone on random 256QAM symbols that is not part of the
+  repository. No test runs DC removal through a change of the offset.
+- A skew between ports that stays above 16 samples discards every vector, because each new
+  sample of the leading port is again 17 or more samples ahead. This is the specified outcome
+  (the interface page's sample input), since a vector is formed from samples of equal number
+  and the buffers hold a lead of 16. The pending holes stay near the lead, so ``ALIGN_LOST`` is
+  never raised and the framer receives nothing for as long as the lead lasts. Only
+  ``INPUT_OVERFLOW`` at the first discard and the growing ``DROP_COUNTn`` tell firmware, which
+  must then search again. No test holds a skew above 16 for long.
 - Type 2 extrapolation at the allocation edges is the weakest output: -25.4 dB from the channel
   for set 0 at 300 ns rms. A channel spread evenly over the whole window, beyond the cyclic
   prefix, is interpolated about 10 dB worse than with the earlier uniform design profile.
@@ -288,5 +290,3 @@ Failing tests
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
-- ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
-  before that one and pass.

@@ -406,7 +406,13 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - Placed from the statistics handshake of ``pxo_eq`` (``eq_ctl_stats_valid`` with
        ``ctl_eq_stats_ready``), whose delay from the release of a held last beat is measured
        first: ``ABS_SLOT`` and ``CARRIER`` writes in the cycle the last slot in flight
-       completes refused, and in the cycle after accepted
+       completes refused, and in the cycle after accepted. Before a ``CARRIER`` case the
+       test waits after its disable until ``STATUS.FE_BUSY`` is low
+   * - ``top_carrier_lock``
+     - 218
+     - A disable while the first symbol streams to the FFT at N = 512, with nothing queued:
+       ``STATUS.FE_BUSY`` high, ``CARRIER`` and ``F0_PHASE`` writes refused and unchanged,
+       then accepted once ``FE_BUSY`` falls, and a second enable and disable the same way
 
 The bus models check protocol in every test. The AXI4 slave checks the fixed address
 attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
@@ -464,6 +470,8 @@ without notice.
      - ``top_disable_inflight``
    * - ``ABS_SLOT`` and locked write in and after the cycle the last slot completes
      - ``top_lock_meet``
+   * - Locked write while a symbol finishes in the framer and the FFT after a disable
+     - ``top_carrier_lock``
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -2021,8 +2029,9 @@ fixes and the tracking loops), and rows whose line moved are found again by thei
 Formal
 ------
 
-SymbiYosys proves two properties of the block at the smallest size the RTL offers: the
-framer's sample accounting and the control unit's retirement order. ``make formal`` runs a
+SymbiYosys proves three properties of the block at the smallest size the RTL offers: the
+framer's sample accounting, the buffer's share of the accounting after the FFT, and the control
+unit's retirement order. ``make formal`` runs a
 proof and a reachability check for each unit, and it fails if any run ends in anything but a
 pass, including a failed assertion, an error, a time-out or an undecided proof. Each run has a
 time-out of 900 s inside SymbiYosys and 1,200 s around it, because the control unit's proof
@@ -2057,6 +2066,18 @@ proved like the properties.
      - bounded, 40 cycles
      - 6 of 6 reached
      - 69 s
+   * - ``reb-prove``
+     - ``pxo_reb_fv``
+     - smtbmc with Bitwuzla
+     - k-induction over 6 cycles
+     - proved
+     - 9 s
+   * - ``reb-cover``
+     - ``pxo_reb_fv``
+     - smtbmc with Yices
+     - bounded, 24 cycles
+     - 3 of 3 reached
+     - 9 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
@@ -2124,7 +2145,7 @@ the stored values.
      - ``a_read_once``, ``a_read_all`` (every address, not one chosen address)
    * - ``f_stream_first``, ``f_stream_antenna``, ``f_stream_last``
      - Each antenna's stream has N/2 beats with ``first`` and ``last`` at its ends
-     - ``a_stream_shape``, ``a_stream_gapless`` (``last`` has no concurrent form yet)
+     - ``a_stream_shape``, ``a_stream_gapless``, ``a_stream_last``
    * - ``f_bank_apart``, ``f_stream_apart``
      - A bank never sees a read and a write in one cycle, and streams do not overlap
      - ``a_bank_apart``, ``a_stream_apart``
@@ -2168,6 +2189,56 @@ the same values.
 The framer has no size parameter, because the buffer and the grid are sized by the package's
 ``FFT_MAX``, so N = 512 is the carrier configuration, not a smaller build. Larger carriers use
 the same logic with wider counts and are left to simulation.
+
+FFT and buffer accounting
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pxo_fft_account_chk`` (bound to ``pxo_fft``) and ``pxo_reb_account_chk`` (bound to
+``pxo_reb``) carry the accounting from the framer's stream through the FFT into the writes of
+the buffer. Together with the framer properties above it
+states, for the whole path, that every sample of a window reaches the buffer once, at the place
+of its slot and symbol. Each property is written as a single-expression assertion on one
+watched bin and one watched resource element, which hold their random initial values (free in
+a proof), and as a concurrent assertion over every bin and element.
+
+.. list-table:: FFT and buffer properties
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Property
+     - Meaning
+     - Concurrent form
+   * - ``f_beat_symbol``, ``f_done_symbol``
+     - Every output beat and done record of the FFT carries the slot and symbol of the oldest
+       symbol that entered it and has not yet left (the next one for a beat in the cycle of a
+       done record), so symbols leave in order, none lost or repeated
+     - ``a_beat_symbol``, ``a_done_symbol``
+   * - ``f_bin_once``, ``f_bin_all``
+     - Each bin below N/2 of each antenna leaves exactly once per symbol, before its done record
+     - ``a_bin_once``, ``a_bin_all``
+   * - ``f_reb_write``, ``f_reb_done``
+     - The buffer writes every beat and done record one cycle later, at the ring position of
+       its slot and symbol, its antenna and the half-band addresses of the bin map, and nothing
+       else
+     - ``a_reb_write``, ``a_reb_write_place``, ``a_reb_done``
+   * - ``f_re_once``, ``f_re_all``
+     - Each subcarrier of the carrier is written exactly once per antenna and symbol before the
+       symbol is marked written
+     - ``a_re_once_upper``, ``a_re_once_lower``, ``a_re_all``
+
+These properties run in every top-level simulation, and the FFT's also in ``fft_unit`` (72
+symbols at the four sizes, back to back and with gaps, cut by a clear and by a reset).
+``reb-prove`` proves the buffer's
+properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all``) on ``pxo_reb`` at
+N = 512 with any carrier of 1 to 42 RBs, held constant, taking the FFT's output rules as
+assumptions: beats and done records of the oldest open symbol, each bin once per symbol, and
+no output in the first three cycles after reset. The watched
+subcarrier and its bin are tied together, and the buffer's 224 banks are cut points. The
+FFT's own properties (``f_beat_symbol`` to ``f_bin_all``) are not proved: the FFT holds each
+symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a bounded run
+does not reach a done record, and an induction needs invariants over every stage that have
+not been written. The chain from the framer to the buffer is therefore proved at its two ends
+and shown by simulation through the FFT.
 
 Control unit retirement order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2236,9 +2307,8 @@ What the proofs leave out
   on the statistics, the ring space and the AXI4 responses.
 - The framer is proved at N = 512 only, and the symbol buffer's contents, the phase rotation,
   the peak and the energy are not in the proof.
-- The path from the framer through ``pxo_fft`` into ``pxo_reb`` is not proved. The FFT
-  pipeline is too large for these engines, so the accounting stops at the framer's output
-  stream and the FFT and REB sides are left to the unit and top-level tests.
+- The path through ``pxo_fft`` is not proved. Its properties (`FFT and buffer accounting`_)
+  are checked in simulation only, and the buffer's proof assumes them.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
 - The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the

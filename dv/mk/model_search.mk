@@ -3,6 +3,10 @@
 TESTS += model_search
 $(eval $(call pxo_py_test,model_search,dv/model/tests/test_search.py,))
 
+# SSB half a subcarrier off the grid, the alignment load and a start after an open NCO load
+TESTS += model_search_half
+$(eval $(call pxo_py_test,model_search_half,dv/model/tests/search_half.py,))
+
 # SSB index with the window backed off by half the cyclic prefix
 TESTS += model_search_backoff
 $(eval $(call pxo_py_test,model_search_backoff,dv/model/tests/search_backoff.py,))
@@ -20,3 +24,14 @@ test-model_search_rate: $(VENV_STAMP) | $(RESULTS)
 	  $(PYTHON) dv/model/tests/search_rate.py --searches 200 --jobs $(SEARCH_RATE_JOBS)
 
 model-search: test-model_search_rate
+
+# False alarms of the PSS detector on inputs without an SSB and the search target, each at the
+# candidate SRCH_THR factors, outside make test. About an hour on two processes.
+.PHONY: test-model_search_threshold model-search-threshold
+test-model_search_threshold: $(VENV_STAMP) | $(RESULTS)
+	@echo "run model_search_threshold: dv/model/tests/search_threshold.py"
+	@mkdir -p $(BUILD)/model_search_threshold
+	@dv/scripts/run_test model_search_threshold $(SEARCH_RATE_TIMEOUT) $(RESULTS) -- \
+	  $(PYTHON) dv/model/tests/search_threshold.py --jobs $(SEARCH_RATE_JOBS)
+
+model-search-threshold: test-model_search_threshold
