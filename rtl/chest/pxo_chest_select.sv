@@ -72,6 +72,7 @@ module pxo_chest_select
   logic [Q_W-1:0] s4_corr_re_sq_q;
   logic [Q_W-1:0] s4_corr_im_sq_q;
   logic [Q_W-1:0] s4_power_sq_q;
+  logic [15:0] s4_threshold_q;
   logic [Q_W-1:0] s5_corr_sq_q;
   logic [LHS_W-1:0] s5_rhs_q;
   logic s6_narrow_q;
@@ -180,6 +181,7 @@ module pxo_chest_select
     s4_corr_re_sq_q <= unsigned'(32'(s3_c_re_q) * 32'(s3_c_re_q));
     s4_corr_im_sq_q <= unsigned'(32'(s3_c_im_q) * 32'(s3_c_im_q));
     s4_power_sq_q <= Q_W'(s3_p_q) * Q_W'(s3_p_q);
+    s4_threshold_q <= sel_cfg.ds_thr[s1_type2_q];
     carry_q[3] <= carry_q[2];
     carry_q[3].power <= s3_p_q;
     carry_q[3].corr_re <= s3_c_re_q;
@@ -187,12 +189,11 @@ module pxo_chest_select
     carry_q[3].snr <= s3_snr_q;
   end
 
-  // Scale the power by the threshold of the DMRS type
+  // Scale the power by the threshold of the DMRS type, taken a stage early because the
+  // threshold comes from the register block of another unit
   always_ff @(posedge clk) begin
-    logic [15:0] threshold;
-    threshold = sel_cfg.ds_thr[s1_type2_q];
     s5_corr_sq_q <= s4_corr_re_sq_q + s4_corr_im_sq_q;
-    s5_rhs_q <= LHS_W'(s4_power_sq_q) * LHS_W'(threshold);
+    s5_rhs_q <= LHS_W'(s4_power_sq_q) * LHS_W'(s4_threshold_q);
     carry_q[4] <= carry_q[3];
   end
 
