@@ -9,6 +9,7 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .pready               (pready),
     .pslverr              (pslverr),
     .prdata               (prdata),
+    .ctl_win_req          (ctl_win_req),
     .m_axi_awvalid        (m_axi_awvalid),
     .m_axi_awready        (m_axi_awready),
     .m_axi_awaddr         (m_axi_awaddr),

@@ -8,12 +8,13 @@ module pxo_ctl_chk
     input logic rst_n,
 
     // APB4
-    input logic                  psel,
-    input logic                  penable,
-    input logic                  pwrite,
-    input logic                  pready,
-    input logic                  pslverr,
-    input logic [APB_DATA_W-1:0] prdata,
+    input logic                      psel,
+    input logic                      penable,
+    input logic                      pwrite,
+    input logic                      pready,
+    input logic                      pslverr,
+    input logic     [APB_DATA_W-1:0] prdata,
+    input win_req_t [     N_WIN-1:0] ctl_win_req,
 
     // AXI4 write master
     input logic                  m_axi_awvalid,
@@ -78,13 +79,30 @@ module pxo_ctl_chk
 
   default disable iff (!rst_n);
 
-  // APB completes in its first access cycle and drives nothing outside it
+  // APB completes in its first access cycle and drives nothing outside it. A window access
+  // whose access phase began in reset waits one cycle for its request to be captured.
   a_apb_ready :
-  assert property (psel && penable |-> pready);
+  assert property (psel && penable && $past(rst_n) |-> pready);
+  a_apb_window_wait :
+  assert property (psel && penable && !pready |=> psel && penable && pready);
   a_apb_error_in_access :
   assert property (pslverr |-> psel && penable);
   a_apb_rdata_idle :
   assert property (!(psel && penable && !pwrite) |-> prdata == '0);
+
+  // Window requests only in the completing access cycle, one window at a time
+  logic [N_WIN-1:0] win_sel;
+
+  always_comb begin
+    for (int unsigned win = 0; win < N_WIN; win++) begin
+      win_sel[win] = ctl_win_req[win].sel;
+    end
+  end
+
+  a_window_in_access :
+  assert property (win_sel != '0 |-> psel && penable && pready);
+  a_window_one :
+  assert property ($onehot0(win_sel));
 
   // AXI address and data held until accepted
   a_aw_stable :

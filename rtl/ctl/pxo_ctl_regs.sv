@@ -154,6 +154,8 @@ module pxo_ctl_regs
   logic                                                hit_win;
   logic      [                 N_WIN-1:0]              win_sel;
   win_rsp_t                                            win_rsp;
+  logic                                                win_wait;
+  logic                                                win_commit;
   logic      [            DESC_IDX_W-1:0]              desc_idx;
   logic      [                 ANT_W-1:0]              drop_idx;
   logic                                                addr_valid;
@@ -166,7 +168,7 @@ module pxo_ctl_regs
   logic                                                write_ok;
   logic      [            APB_DATA_W-1:0]              read_data;
 
-  assign pready = rst_n;
+  assign pready = rst_n && !win_wait;
   assign access = psel && penable;
   assign hit_desc_data = (paddr & DESC_SPAN_MASK) == REG_DESC_DATA0;
   assign hit_drop_count = (paddr & DROP_SPAN_MASK) == REG_DROP_COUNT0;
@@ -234,29 +236,71 @@ module pxo_ctl_regs
     end
   end
 
-  assign pslverr  = access && (!addr_valid || (pwrite && write_refused));
+  assign pslverr  = access && !win_wait && (!addr_valid || (pwrite && write_refused));
   assign write_ok = access && pwrite && !pslverr;
+
+  // Capture window requests in the setup phase
+  // Register the request while APB4 holds it in the setup phase, because a request from the
+  // port would cross pxo_ctl and the window block twice before the commit. An access phase
+  // that began in reset had no setup cycle and waits one cycle for its request.
+  typedef struct packed {
+    logic [N_WIN-1:0]      sel;
+    logic                  write;
+    logic                  write_ok;
+    logic                  srch_frame;
+    logic [WIN_ADDR_W-1:0] addr;
+    logic [31:0]           wdata;
+  } win_stage_t;
+
+  win_stage_t win_stage_q;
+
+  always_comb begin
+    for (int unsigned win = 0; win < N_WIN; win++) begin
+      win_sel[win] = hit_win && (paddr[7:6] == 2'(win + 1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_stage_q <= '0;
+    end else if (access && !win_wait) begin
+      win_stage_q.sel <= '0;
+    end else if (psel) begin
+      win_stage_q <= '{
+          sel: win_sel,
+          write: pwrite,
+          write_ok: (pstrb == STRB_ALL) && (paddr[1:0] == 2'b00),
+          srch_frame: paddr == REG_SRCH_FRAME,
+          addr: paddr[WIN_ADDR_W-1:0],
+          wdata: pwdata
+      };
+    end
+  end
+
+  assign win_wait = access && hit_win && (win_stage_q.sel == '0);
 
   // Forward window accesses, window w at REG_WIN_CHEST + 64w
   always_comb begin
     win_rsp = '0;
     for (int unsigned win = 0; win < N_WIN; win++) begin
-      win_sel[win] = hit_win && (paddr[7:6] == 2'(win + 1));
-      if (win_sel[win]) begin
+      if (win_stage_q.sel[win]) begin
         win_rsp = win_regs_rsp[win];
       end
     end
   end
 
+  assign win_commit = win_stage_q.write && win_stage_q.write_ok && win_rsp.valid &&
+      !win_rsp.refused && !(win_stage_q.srch_frame && slots_in_flight);
+
   always_comb begin
     for (int unsigned win = 0; win < N_WIN; win++) begin
       regs_win_req[win] = '{
-          sel: access && win_sel[win],
-          write: pwrite,
-          commit: write_ok && win_sel[win],
+          sel: win_stage_q.sel[win],
+          write: win_stage_q.write,
+          commit: win_stage_q.sel[win] && win_commit,
           locked: locked,
-          addr: paddr[WIN_ADDR_W-1:0],
-          wdata: pwdata
+          addr: win_stage_q.addr,
+          wdata: win_stage_q.wdata
       };
     end
   end
