@@ -60,7 +60,19 @@ set handle [open $constr w]
 puts $handle "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $handle "set_load 3.898"
 close $handle
-yosys abc -D 2713 -constr $constr {*}$lib_args {*}$dont_use
+
+# Map the units that PXO_ABC_QUICK names without the SAT sweeps of the default script
+# (&fraig, scorr). On the multipliers of pxo_mmse and pxo_eq they ran past an hour.
+set abc_args {}
+if {[info exists ::env(PXO_ABC_QUICK)] && $::env(PXO_ABC_QUICK) ne ""} {
+  set script $out/abc.script
+  set handle [open $script w]
+  puts $handle "strash; dc2; &get -n; &dch -f; &nf -D 2713; &put"
+  puts $handle "buffer; upsize -D 2713; dnsize -D 2713; stime -p"
+  close $handle
+  lappend abc_args -script $script
+}
+yosys abc -D 2713 -constr $constr {*}$abc_args {*}$lib_args {*}$dont_use
 yosys opt_clean
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys setundef -zero

@@ -18,6 +18,10 @@ SYNTH_PARTS_pxo_mmse := pxo_mmse_lane pxo_mmse_post
 SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_PARTS_$(unit)))
 synth_netlists = $(foreach name,$(SYNTH_PARTS_$(1)) $(1),$(SYNTH)/$(name)/$(name).v)
 
+# Units and parts mapped without the SAT sweeps of the default abc script, because on their
+# multipliers the sweeps alone ran past an hour
+SYNTH_ABC_QUICK ?= pxo_eq pxo_mmse pxo_mmse_lane pxo_mmse_post
+
 # Units that take gigabytes in Yosys, run one at a time beside the smaller ones
 SYNTH_LARGE_UNITS ?= pxo_chest
 
@@ -38,7 +42,7 @@ $(SYNTH)/$(1)/$(2).v: $(call pxo_flist,$(3)) syn/synth.tcl
 	@rm -rf $(SYNTH)/$(1)
 	@mkdir -p $(SYNTH)/$(1) $(SYNTH_LIB_DIR)
 	@ulimit -v $(SYNTH_MEM_KB); $(SYNTH_ENV) PXO_TOP=$(2) PXO_FLISTS="$(3)" PXO_BLACK_BOXES="$(4)" \
-	  PXO_ASAP7=$(ASAP7_DIR) PXO_OUT=$(SYNTH)/$(1) \
+	  PXO_ASAP7=$(ASAP7_DIR) PXO_OUT=$(SYNTH)/$(1) PXO_ABC_QUICK=$(filter $(1),$(SYNTH_ABC_QUICK)) \
 	  $(if $(filter $(1),$(SYNTH_LARGE_UNITS)),flock $(SYNTH)/.large) \
 	  /usr/bin/time -f "%e s %M KiB" -o $(SYNTH)/$(1)/usage.txt \
 	  $(YOSYS) -q -l $(SYNTH)/$(1)/synth.log -c syn/synth.tcl > /dev/null \
