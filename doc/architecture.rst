@@ -355,6 +355,8 @@ the datapath enable and ``ctl_srch_idle`` (no descriptor queued or in flight, no
 to refuse a start. ``commit`` is high in the cycle a write is taken, and the block updates its
 register at that edge. ``locked`` is high while ``CTRL.ENABLE`` is high or a soft reset runs.
 A window with no block answers ``valid`` low, so every access to it gets ``pslverr``.
+``pxo_ctl`` drives ``sel``, ``write``, ``addr`` and ``wdata`` from flops that it loads in the
+APB4 setup phase, so the answer and the commit cross the two units only once per cycle.
 
 Search and tracking
 -------------------

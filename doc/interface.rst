@@ -34,6 +34,8 @@ accepts a transfer.
      - ``s_axis_ant_tready`` low
    * - APB4
      - ``pready`` low, so an access started in reset waits and completes after reset ends
+       (in the first cycle out of reset, or in the second for an address in a unit register
+       window)
    * - AXI4 write master
      - ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` low
    * - LLR stream
@@ -102,7 +104,9 @@ Ports
    * - ``pready``
      - out
      - 1
-     - High in the access phase once out of reset (no wait states)
+     - High in the access phase once out of reset (no wait states). The only exception is an
+       access to a unit register window (0x140 to 0x1FC) whose access phase began in reset,
+       which completes in the second cycle out of reset
    * - ``pslverr``
      - out
      - 1

@@ -134,7 +134,10 @@ APB4 access
 ~~~~~~~~~~~
 
 ``pready`` follows the synchronized ``rst_n``. It is low in reset and high from the first cycle
-out of reset, so every access phase completes in one cycle. ``prdata`` and ``pslverr`` are
+out of reset, so every access phase completes in one cycle. The request to a unit register
+window is registered in the setup phase, so the window block answers from flops. An access
+phase to a window that began in reset had no setup cycle out of reset, so ``pready`` stays low
+for one more cycle while the request is captured. ``prdata`` and ``pslverr`` are
 combinational in the access cycle. A read returns the register values of the access cycle, and
 a write takes effect from the next cycle. ``prdata`` is zero outside an access phase and for
 writes. A read of ``DESC_PUSH`` returns zero without an error.
