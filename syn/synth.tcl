@@ -97,7 +97,8 @@ if {[llength $black_boxes] > 0} {
   set netlist [read $handle]
   close $handle
   foreach module $black_boxes {
-    regsub -all "(\n\s*$module) #\(\n\[^;\]*?\n\s*\) " $netlist {\1 } netlist
+    set pattern [string map [list MODULE $module] {(\n\s*MODULE) #\(\n[^;]*?\n\s*\) }]
+    regsub -all $pattern $netlist {\1 } netlist
   }
   set handle [open $out/$top.v w]
   puts -nonewline $handle $netlist
