@@ -487,11 +487,11 @@ estimates before placement.
      - Macros
      - Area
      - Worst setup slack
-   * - 38,047
-     - 8,520
-     - 15 register files of 32 x 46
-     - 7,143 um2
-     - 519 ps
+   * - 39,924
+     - 9,108
+     - 16 register files of 32 x 46
+     - 7,649 um2
+     - 499.9 ps
 
 The worst paths run from ``paddr`` through the read multiplexer to ``prdata``. Every path
 between flops has more slack.
@@ -501,8 +501,11 @@ Checker
 
 ``pxo_ctl_chk`` is bound to ``pxo_ctl`` and asserts the following.
 
-- An APB4 access phase completes at once out of reset, ``pslverr`` appears only in an access
-  phase, and ``prdata`` is zero outside a read.
+- An APB4 access phase completes at once out of reset (a window access whose access phase
+  began in reset completes one cycle later), ``pslverr`` appears only in an access phase, and
+  ``prdata`` is zero outside a read.
+- A window request is selected only in the cycle in which its access completes, and in at most
+  one window.
 - ``m_axi_awvalid`` and ``m_axi_wvalid`` hold their payload until accepted, ``m_axi_wlast``
   marks the fourth beat, the address is 64-byte aligned, a new burst starts only after the
   previous response, ``m_axi_bready`` is high only after the address and every beat, and
