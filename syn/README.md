@@ -15,6 +15,14 @@ run of its unit, so a part used twice is mapped once. The unit's timing run and 
 link the part netlists into the unit, which times the paths across the part boundaries as well.
 The parts are listed in `dv/mk/synth.mk` (`SYNTH_PARTS_pxo_mmse`).
 
+The default abc script of Yosys starts with SAT sweeps (`&fraig -x` and `scorr`) that merge
+equivalent nodes. On the wide multipliers of `pxo_mmse` and `pxo_eq` these sweeps alone can
+take most of an hour on a loaded machine. The units and parts that
+`SYNTH_ABC_QUICK` in `dv/mk/synth.mk` names are therefore mapped by a script without them
+(`dc2`, `&dch` and `&nf` against the clock period, then buffering and sizing as in the
+default script). On `pxo_mmse_post` the default script had not left `&fraig` after 12
+minutes, and the short script mapped the same netlist in about 8 minutes.
+
 | Command | Result |
 |---|---|
 | `make synth-pxo_fft` | Synthesizes and times one unit, prints its row and its worst failing paths |
