@@ -15,10 +15,11 @@ module pxo_mmse_elim
     input logic                  in_valid,
     input logic    [  TAG_W-1:0] in_tag,
     input xvec_t                 in_x,
-    input cplx_l_t [N_LAYER-1:0] in_coef,
+    input cplx_l_t [N_LAYER-1:0] in_coef_next,
 
     output logic              out_valid,
     output logic  [TAG_W-1:0] out_tag,
+    output logic  [TAG_W-1:0] out_tag_next,
     output xvec_t             out_x
 );
 
@@ -46,6 +47,7 @@ module pxo_mmse_elim
   logic [2:0] valid_q;
   logic [TAG_W-1:0] tag_q[3];
   xvec_t x_q[3];
+  cplx_l_t [N_LAYER-1:0] coef_q;
   products_t [N_LAYER-1:0] product_q;
   update_t [N_LAYER-1:0] update_q;
   sum_t [N_LAYER-1:0] product_sum;
@@ -69,15 +71,22 @@ module pxo_mmse_elim
     end
   end
 
+  // Take the coefficients a cycle ahead of their item
+  // The bank read by tag sits in front of the multipliers otherwise, and the tag drives every
+  // coefficient bit of the three bank slots.
+  always_ff @(posedge clk) begin
+    coef_q <= in_coef_next;
+  end
+
   // Multiply the pivot entry by each row's coefficient
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int unsigned i = 0; i < N_LAYER; i++) begin
         if (row_used[i]) begin
-          product_q[i].rr <= P_W'(in_coef[i].re) * P_W'(in_x[PIVOT].re);
-          product_q[i].ii <= P_W'(in_coef[i].im) * P_W'(in_x[PIVOT].im);
-          product_q[i].ri <= P_W'(in_coef[i].re) * P_W'(in_x[PIVOT].im);
-          product_q[i].ir <= P_W'(in_coef[i].im) * P_W'(in_x[PIVOT].re);
+          product_q[i].rr <= P_W'(coef_q[i].re) * P_W'(in_x[PIVOT].re);
+          product_q[i].ii <= P_W'(coef_q[i].im) * P_W'(in_x[PIVOT].im);
+          product_q[i].ri <= P_W'(coef_q[i].re) * P_W'(in_x[PIVOT].im);
+          product_q[i].ir <= P_W'(coef_q[i].im) * P_W'(in_x[PIVOT].re);
         end else begin
           product_q[i] <= '0;
         end
@@ -128,6 +137,7 @@ module pxo_mmse_elim
 
   assign out_valid = valid_q[2];
   assign out_tag = tag_q[2];
+  assign out_tag_next = tag_q[1];
   assign out_x = x_q[2];
 
 endmodule

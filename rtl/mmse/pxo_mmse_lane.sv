@@ -55,6 +55,7 @@ module pxo_mmse_lane
 
   logic [N_LAYER-1:0] forward_valid;
   tag_t forward_tag[N_LAYER];
+  tag_t forward_tag_next[N_LAYER];
   xvec_t forward_x[N_LAYER];
   cplx_l_t [N_LAYER-2:0][N_LAYER-1:0] forward_coef;
 
@@ -67,6 +68,7 @@ module pxo_mmse_lane
 
   logic [N_LAYER-1:0] backward_valid;
   tag_t backward_tag[N_LAYER];
+  tag_t backward_tag_next[N_LAYER];
   xvec_t backward_x[N_LAYER];
   cplx_l_t [N_LAYER-1:1][N_LAYER-1:0] backward_coef;
 
@@ -173,12 +175,13 @@ module pxo_mmse_lane
   // Forward substitution with L
   assign forward_valid[0] = feed_valid_q[1];
   assign forward_tag[0] = feed_tag_q[1];
+  assign forward_tag_next[0] = feed_tag_q[0];
   assign forward_x[0] = feed_x_q;
 
   for (genvar j = 0; j < N_LAYER - 1; j++) begin : g_forward
     always_comb begin
       for (int unsigned i = 0; i < N_LAYER; i++) begin
-        forward_coef[j][i] = (i > j) ? bank_q[forward_tag[j].slot].l[l_index(i, j)] : '0;
+        forward_coef[j][i] = (i > j) ? bank_q[forward_tag_next[j].slot].l[l_index(i, j)] : '0;
       end
     end
 
@@ -187,16 +190,17 @@ module pxo_mmse_lane
         .BACKWARD(1'b0),
         .TAG_W   (TAG_W)
     ) u_elim (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (clear),
-        .in_valid (forward_valid[j]),
-        .in_tag   (forward_tag[j]),
-        .in_x     (forward_x[j]),
-        .in_coef  (forward_coef[j]),
-        .out_valid(forward_valid[j+1]),
-        .out_tag  (forward_tag[j+1]),
-        .out_x    (forward_x[j+1])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (clear),
+        .in_valid    (forward_valid[j]),
+        .in_tag      (forward_tag[j]),
+        .in_x        (forward_x[j]),
+        .in_coef_next(forward_coef[j]),
+        .out_valid   (forward_valid[j+1]),
+        .out_tag     (forward_tag[j+1]),
+        .out_tag_next(forward_tag_next[j+1]),
+        .out_x       (forward_x[j+1])
     );
   end
 
@@ -262,12 +266,13 @@ module pxo_mmse_lane
   // Backward substitution with L^H
   assign backward_valid[N_LAYER-1] = diag_valid_q[2];
   assign backward_tag[N_LAYER-1] = diag_tag_q[2];
+  assign backward_tag_next[N_LAYER-1] = diag_tag_q[1];
   assign backward_x[N_LAYER-1] = diag_x_q;
 
   for (genvar j = N_LAYER - 1; j > 0; j--) begin : g_backward
     always_comb begin
       for (int unsigned i = 0; i < N_LAYER; i++) begin
-        backward_coef[j][i] = (i < j) ? bank_q[backward_tag[j].slot].l[l_index(j, i)] : '0;
+        backward_coef[j][i] = (i < j) ? bank_q[backward_tag_next[j].slot].l[l_index(j, i)] : '0;
       end
     end
 
@@ -276,16 +281,17 @@ module pxo_mmse_lane
         .BACKWARD(1'b1),
         .TAG_W   (TAG_W)
     ) u_elim (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (clear),
-        .in_valid (backward_valid[j]),
-        .in_tag   (backward_tag[j]),
-        .in_x     (backward_x[j]),
-        .in_coef  (backward_coef[j]),
-        .out_valid(backward_valid[j-1]),
-        .out_tag  (backward_tag[j-1]),
-        .out_x    (backward_x[j-1])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (clear),
+        .in_valid    (backward_valid[j]),
+        .in_tag      (backward_tag[j]),
+        .in_x        (backward_x[j]),
+        .in_coef_next(backward_coef[j]),
+        .out_valid   (backward_valid[j-1]),
+        .out_tag     (backward_tag[j-1]),
+        .out_tag_next(backward_tag_next[j-1]),
+        .out_x       (backward_x[j-1])
     );
   end
 
