@@ -74,8 +74,13 @@ $(eval $(call pxo_sta,$(SYNTH_TOP),$(SYNTH_TOP),$(SYNTH)/$(SYNTH_TOP)/$(SYNTH_TO
   $(foreach unit,$(SYNTH_UNITS),$(call synth_netlists,$(unit)))))
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_TOP))
-$(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_TOP)): synth-%: $(SYNTH)/%/sta.txt
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%: $(SYNTH)/%/sta.txt
 	@syn/summary $(SYNTH) $(addprefix +,$(SYNTH_PARTS_$*)) $*
+
+# The top level counts the unit netlists, so its table lists every unit
+synth_summary_units = $(foreach unit,$(SYNTH_UNITS),$(addprefix +,$(SYNTH_PARTS_$(unit))) $(unit))
+synth-$(SYNTH_TOP): $(SYNTH)/$(SYNTH_TOP)/sta.txt
+	@syn/summary $(SYNTH) $(synth_summary_units) $(SYNTH_TOP)
 
 # Every unit in parallel, then the top level, then one table
 synth:
@@ -84,5 +89,4 @@ synth:
 	$(MAKE) --no-print-directory -s -k -j $(SYNTH_JOBS) \
 	  $(foreach unit,$(SYNTH_ORDER) $(SYNTH_TOP),$(SYNTH)/$(unit)/sta.txt); \
 	echo "synth: runs ended after $$(( $$(date +%s) - start )) s" | tee $(SYNTH)/elapsed.txt
-	@syn/summary $(SYNTH) $(foreach unit,$(SYNTH_UNITS),$(addprefix +,$(SYNTH_PARTS_$(unit))) $(unit)) \
-	  $(SYNTH_TOP)
+	@syn/summary $(SYNTH) $(synth_summary_units) $(SYNTH_TOP)
