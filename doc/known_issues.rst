@@ -88,34 +88,35 @@ Missed targets and unmeasured figures
   puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
   LLR port. About 256 us is expected, and ``make load-interp`` reports the figure, but it was
   not run on the RTL with INTERP, so the INTERP figure is not measured.
-- Timing at 368.64 MHz is not signed off. ``make synth-<unit>`` meets setup before placement on
-  ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fft``, ``pxo_fram``, ``pxo_ingress`` and ``pxo_reb``, with
-  +64.8 ps on ``pxo_ingress`` the least. On the current sources ``make synth-pxo_pss`` meets
-  setup with 271 ps, ``make synth-pxo_sss`` with 141 ps, and ``make synth-pxo_trk`` with its
-  loops with 363 ps (62,073 cells, worst path in the CP normalization) and 30 ps of negative
-  hold slack from ``ingress_fram_vec`` into its RAM macro before placement. The figures
-  exclude wires and the clock tree.
-- ``pxo_chest`` failed by 216 ps in ``u_noise``. Both paths were split (the weight multiply now
-  takes two 24 x 16 halves and a join stage, and the noise variance is shifted before a 16-bit
-  rounding increment), bit-exact, with ``noise_done`` on its old cycle. ``make synth-pxo_chest``
-  no longer fails in ``u_noise``. It fails by 204.7 ps on 8 endpoints from the port
-  ``regs_chest_sel`` (with its 30% budget) into ``u_select.s5_rhs_q``, which is not fixed.
-- ``pxo_mmse`` has no timing result. Flattened whole, Yosys was killed for memory three times,
-  and a fourth run was stopped after 26 minutes in abc. A run that kept every module apart
-  (2.9 GB at its peak) was stopped after 34 minutes with about ten modules still to map.
-  ``make synth`` now synthesizes the lane and the post-processing apart and links them into the
-  unit, but on the loaded machine both were still in abc after an hour. The serial compares
-  that searched the largest magnitude in ``pxo_mmse_post`` and ``pxo_mmse_norm`` were replaced
-  by an OR of the magnitudes, which gives the same bit length (``mmse_unit`` and
-  ``mmse_unit_full`` pass bit-exact). The reciprocal and the wide multiplies (up to 58-bit
-  products in one stage in ``pxo_mmse_elim``, ``pxo_mmse_lane``, ``pxo_mmse_ldl_col`` and
-  ``pxo_mmse_post``) have not been timed.
-- ``pxo_eq`` was stopped in abc after an hour, and the whole-design run of ``make synth``, which
-  needs every unit netlist, did not run, so the paths between units are not timed and the hour
-  that ``make synth`` must stay under is not shown. A trial with ``pxo_chest``, ``pxo_mmse``,
-  ``pxo_eq`` and ``pxo_pss`` as black boxes found -259.8 ps from ``paddr`` through the register
-  window request of ``pxo_ctl``, the window responses of ``u_chest_regs`` and ``pxo_sss`` and
-  back into ``pxo_ctl``. It is not a result of ``make synth``.
+- Timing at 368.64 MHz is not signed off. Before placement, ``make synth-<unit>`` meets setup on
+  every unit except ``pxo_mmse``, with +64.8 ps on ``pxo_ingress`` the least and +84.6 ps on
+  ``pxo_chest`` next. ``pxo_trk`` has 30 ps of negative hold slack from ``ingress_fram_vec`` into
+  its RAM macro, which depends on the clock tree and is left to the layout. The figures exclude
+  wires and the clock tree. The README gives the table and names the runs.
+- ``pxo_mmse`` misses setup by 115.2 ps (``make synth-pxo_mmse``, 200 or more failing endpoints).
+  One attempt was made in the time available. It registered the coefficients of each substitution
+  step in the lanes a cycle ahead from the tag of the next item, instead of reading the operand
+  bank by tag in front of the 26 x 32 multipliers, which took the lane from -235.4 ps to -115.2
+  ps, bit-exact (``mmse_unit`` and ``mmse_unit_full`` pass). The multipliers alone still miss, and
+  so do the diagonal scaling of the lanes (-109 ps, the reciprocal pivot still read from the bank
+  by tag), the Schur products of the first LDL column (from -76 ps) and, timed on the post netlist
+  alone, the weight products of ``pxo_mmse_post`` (-20.5 ps on 7 endpoints, driven by the
+  reciprocal of beta). The multipliers must be split into two halves with a join stage, and the
+  unit's fixed latency of 113 cycles must absorb the extra stages.
+- ``make synth-pxo_top`` times the whole design with every unit netlist and misses setup by the
+  same 115.2 ps inside ``pxo_mmse``. Its total negative slack equals that of ``pxo_mmse`` alone,
+  so the paths between units meet setup, including the register windows, whose request ``pxo_ctl``
+  now registers in the APB4 setup phase. Its ``pxo_eq`` and ``pxo_pss`` netlists come from the
+  Yosys runs of a full ``make synth`` of the sources before these changes, which leave both units
+  as they were.
+- A full ``make synth`` of the sources before these changes, started on the shared machine with
+  four Yosys runs at once, had ``pxo_mmse_lane`` and ``pxo_mmse_post`` still in abc after more
+  than 100 minutes, the rest of ``pxo_mmse`` in abc after 50 minutes, and its
+  ``pxo_eq`` took 3,121 s. Those units are now mapped without the SAT sweeps
+  (``SYNTH_ABC_QUICK``). The parts and the rest of ``pxo_mmse`` then took 411 s, 282 s and 523 s,
+  while ``pxo_eq`` has not been run with the short script. A full ``make synth`` with this setting
+  has not been run from scratch, so the hour that it must stay under is not shown by one run. The
+  longest unit run is ``pxo_chest`` at 1,569 s on the loaded machine.
 - The whole-design timing script leaves the synchronized reset untimed (a false path through
   its driver) and turns off recovery and removal checks, because neither reset net is buffered
   before placement. The unit runs leave their reset ports untimed for the same reason.

@@ -105,43 +105,51 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN, 95.5% on 300 ns rms with 100 Hz Doppler (missed, every miss a search without an acquisition), model and twin alike | `make model-search` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on `pxo_ctl`, `pxo_dmrs`, `pxo_fft`, `pxo_fram`, `pxo_ingress` (worst, +64.8 ps), `pxo_reb`, and on the current `pxo_pss` (+271 ps), `pxo_sss` (+141 ps) and `pxo_trk` (+363 ps); -204.7 ps on `pxo_chest` from a port; `pxo_mmse`, `pxo_eq` and the whole design not finished | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on every unit but `pxo_mmse` (least +64.8 ps on `pxo_ingress`); -115.2 ps on `pxo_mmse` (missed), which is also the whole design's worst, every path between units met | `make synth-<unit>`, `make synth-pxo_top` |
 
 ### Synthesis
 
-The table gives the unit runs of `make synth-<unit>` (the pieces of `make synth`) on the
-current sources. Cells include the macros, and the area includes the macro area. Slack is the
-worst setup slack at 368.64 MHz at the slow corner before placement, with 30% of the period
-budgeted outside the unit on every data port. The runs were made on a shared machine with a
-load of about 20 on 8 cores, so the Yosys times are several times those of an idle machine.
+The table gives the unit runs of `make synth-<unit>` (the pieces of `make synth`). Cells include
+the macros, and the area includes the macro area. Slack is the worst setup slack at 368.64 MHz
+at the slow corner before placement, with 30% of the period budgeted outside the unit on every
+data port. The rows of `pxo_eq` and `pxo_pss` come from the Yosys runs of a full `make synth` of
+the sources before the fixes below (with the default abc script for `pxo_eq`), timed again by
+`make synth-pxo_eq` and `make synth-pxo_pss`. These two units are unchanged since. Every other
+row is a run of `make synth-<unit>` on the current sources. The machine was shared with a load
+between 10 and 65 on 8 cores, so the Yosys times are several times those of an idle machine.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst path | Yosys time (s) |
 |---|---|---|---|---|---|---|---|
-| `pxo_ctl` | 39,662 | 8,516 | 15 | 7,244 | +491.6 | `paddr` to `ctl_win_req` (port to port) | 259 |
-| `pxo_dmrs` | 23,269 | 2,401 | 0 | 3,027 | +741.6 | `ctl_be_table` to `slot_frames_q` | 71 |
-| `pxo_fft` | 152,425 | 19,132 | 16 | 31,511 | +609.5 | twiddle `tw_im` to `u_rotate.prod_ii_q`, stage 10 | 693 |
-| `pxo_fram` | 32,047 | 2,815 | 16 | 57,769 | +535.4 | `trk_fram_grid` to `fram_ctl_slot_start` | 75 |
-| `pxo_ingress` | 50,439 | 6,264 | 0 | 6,832 | +64.8 | `trk_ingress_nco_own` to `u_dsp.take_index_q` | 295 |
-| `pxo_pss` | 315,793 | 30,043 | 0 | 43,777 | +315.4 | `u_fir.s1_slot_q` to `u_fir.s2_prod_q` | 1,705 |
-| `pxo_reb` | 48,482 | 2,310 | 224 | 756,589 | +356.3 | `eq_reb_rd_sc` to `reb_eq_rd_ready` (port to port) | 250 |
-| `pxo_sss` | 69,290 | 3,967 | 3 | 9,518 | -416.9 (124 endpoints) | `pss_srch_det` to `srch_trk_regrid`, and `ctl_win_req` to `srch_ctl_slot` (port to port) | 1,468 |
-| `pxo_trk` | 889 | 136 | 0 | 122 | +918.1 | `ctl_carrier_cfg` to `trk_ingress_nco` | 10 |
-| `pxo_chest` | 618,325 | 44,106 | 64 | 168,795 | -204.7 (8 endpoints) | `regs_chest_sel` to `u_select.s5_rhs_q` | 1,102 |
-| `pxo_mmse` | not run | | | | | | |
-| `pxo_eq` | not run | | | | | | |
-| Whole design | not run | | | | | | |
+| `pxo_ctl` | 39,924 | 9,108 | 16 | 7,649 | +499.9 | `paddr` to `prdata` (port to port) | 103 |
+| `pxo_dmrs` | 23,402 | 2,401 | 0 | 3,045 | +762.5 | `ctl_be_table` to `slot_frames_q` | 50 |
+| `pxo_fft` | 152,425 | 19,132 | 16 | 31,511 | +609.5 | twiddle `tw_im` to `u_rotate.prod_ii_q`, stage 10 | 211 |
+| `pxo_fram` | 32,144 | 2,815 | 16 | 57,774 | +600.7 | `trk_fram_grid` to `fram_ctl_slot_start` | 42 |
+| `pxo_ingress` | 50,439 | 6,264 | 0 | 6,832 | +64.8 | `trk_ingress_nco_own` to `u_dsp.take_index_q` | 113 |
+| `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | `u_fir.s1_slot_q` to `u_fir.s2_prod_q` | 717 |
+| `pxo_reb` | 48,496 | 2,310 | 224 | 756,606 | +386.5 | `eq_reb_rd_sc` to `reb_eq_rd_ready` (port to port) | 148 |
+| `pxo_sss` | 73,404 | 4,589 | 3 | 10,079 | +250.7 | `pss_srch_det` (port) into the search sequencer | 222 |
+| `pxo_trk` | 61,953 | 4,107 | 1 | 9,419 | +358.2 (hold -30.0) | `u_norm.square_te_q` to `u_norm.mag_te2_q` | 789 |
+| `pxo_chest` | 618,265 | 44,224 | 64 | 168,810 | +84.6 | `u_out.s1_cos_q` to `u_out.s2_prod_q` | 1,569 |
+| `pxo_mmse` (unit, two lanes, post) | 1,153,569 | 65,234 | 60 | 345,282 | -115.2 (200 or more endpoints) | `u_elim.coef_q` to `u_elim.product_q` in both lanes | 523, 411 and 282 |
+| `pxo_eq` | 207,469 | 17,012 | 0 | 26,817 | +292.1 | `u_demap.gain_s14` to `u_demap.prod_s15` | 3,121 |
+| Whole design (`make synth-pxo_top`) | 2,779,710 | 207,550 | 401 | 1,467,983 | -115.2 (every failing endpoint inside `pxo_mmse`) | as `pxo_mmse` | 9 (glue only) |
 
-`pxo_mmse` (its lane and post-processing parts and then the rest of the unit) and `pxo_eq` were
-stopped in abc after more than an hour, so they have no figures, and the whole-design run,
-which needs every unit netlist, did not run. A trial of the whole-design timing with these three units and
-`pxo_pss` as black boxes found -259.8 ps from `paddr` through the register window request of `pxo_ctl`, the
-window responses of `u_chest_regs` and `pxo_sss` and back into `pxo_ctl`. It is not a result of
-`make synth`. The known issues list the open timing points.
+The hold figure of `pxo_trk` is into its RAM macro and depends on the clock tree, so it is
+left to the layout. The `pxo_mmse` row links the unit netlist (329,483 cells) with two copies
+of `pxo_mmse_lane` (338,994 cells each) and one `pxo_mmse_post` (146,101 cells). Its failing
+endpoints are the products of the substitution steps and of the diagonal scaling in the lanes
+(from -115.2 ps), the Schur products of the first LDL column (from -76 ps) and the weight
+products of the post stage (-20.5 ps on 7 endpoints from the reciprocal of beta, when the post
+netlist is timed alone with `syn/sta.tcl`).
 
-The rows of `pxo_pss`, `pxo_sss` and `pxo_trk` come from sources before the last search
-fixes and the tracking loops. On the current sources `make synth-pxo_pss` meets setup with
-+271 ps, `make synth-pxo_sss` with +141 ps and `make synth-pxo_trk` with +363 ps (62,073
-cells), in runs of their designers without the table's other columns.
+The whole-design row comes from `make synth-pxo_top`, which links the glue of `pxo_top` with
+the unit netlists of the table and drops the port budgets inside the design. Its total
+negative slack (-12,890.1 ps) equals that of `pxo_mmse` alone, and every listed failing
+endpoint lies inside `pxo_mmse`, so the paths between units meet setup. The path from `paddr` through the register windows of `pxo_chest` and `pxo_sss`
+and back into `pxo_ctl` (-259.8 ps in an earlier trial) is gone, because `pxo_ctl` now
+registers the window request in the APB4 setup phase. OpenSTA took 503 s and 10.2 GB for this
+run. The unit netlists were made before the last change of `syn/synth.tcl`, which only strips
+the parameter lists of black boxes in the glue netlist. The known issues list what misses.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
@@ -149,5 +157,5 @@ slots, and so do the tracked cases `top_e2e_track` and `top_e2e_track_tdd` (a wa
 10 ppm, FLL loads and holds, DLL slips, the loop's drift and a TDD pattern), which run in
 `make test` too. The whole-search tests of `make top-search` compare every search register, the
 time of `SEARCH_DONE` and the slot numbers after the alignment with the search model, and run
-outside `make test` for their length. The INTERP latency and the timing of the whole design
-have not been measured. The known-issues list gives the reasons.
+outside `make test` for their length. The INTERP latency has not been measured on the RTL.
+The known-issues list gives the reason.
