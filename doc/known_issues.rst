@@ -110,13 +110,15 @@ Missed targets and unmeasured figures
   Yosys runs of a full ``make synth`` of the sources before these changes, which leave both units
   as they were.
 - A full ``make synth`` of the sources before these changes, started on the shared machine with
-  four Yosys runs at once, had ``pxo_mmse_lane`` and ``pxo_mmse_post`` still in abc after more
-  than 100 minutes, the rest of ``pxo_mmse`` in abc after 50 minutes, and its
-  ``pxo_eq`` took 3,121 s. Those units are now mapped without the SAT sweeps
-  (``SYNTH_ABC_QUICK``). The parts and the rest of ``pxo_mmse`` then took 411 s, 282 s and 523 s,
-  while ``pxo_eq`` has not been run with the short script. A full ``make synth`` with this setting
-  has not been run from scratch, so the hour that it must stay under is not shown by one run. The
-  longest unit run is ``pxo_chest`` at 1,569 s on the loaded machine.
+  four Yosys runs at once, still had ``pxo_mmse_lane`` and ``pxo_mmse_post`` in abc after two
+  hours, so it reached no whole-design result. Its Yosys runs took 4,011 s for the rest of
+  ``pxo_mmse``, 3,484 s for ``pxo_chest`` and 3,121 s for ``pxo_eq``, and it timed ``pxo_chest``
+  at -202.0 ps from the port ``regs_chest_sel`` into ``u_select.s5_rhs_q``, the path that the
+  registered threshold now removes. ``pxo_mmse`` and its parts are now mapped without the SAT
+  sweeps (``SYNTH_ABC_QUICK``), and then took 523 s, 411 s and 282 s. ``pxo_eq`` is in the same
+  list but has not been run with the short script. A full ``make synth`` with this setting has not
+  been run from scratch, so the hour that it must stay under is not shown by one run. The longest
+  unit run with the current setting is ``pxo_chest`` at 1,569 s on the loaded machine.
 - The whole-design timing script leaves the synchronized reset untimed (a false path through
   its driver) and turns off recovery and removal checks, because neither reset net is buffered
   before placement. The unit runs leave their reset ports untimed for the same reason.
