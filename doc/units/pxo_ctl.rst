@@ -134,7 +134,10 @@ APB4 access
 ~~~~~~~~~~~
 
 ``pready`` follows the synchronized ``rst_n``. It is low in reset and high from the first cycle
-out of reset, so every access phase completes in one cycle. ``prdata`` and ``pslverr`` are
+out of reset, so every access phase completes in one cycle. The request to a unit register
+window is registered in the setup phase, so the window block answers from flops. An access
+phase to a window that began in reset had no setup cycle out of reset, so ``pready`` stays low
+for one more cycle while the request is captured. ``prdata`` and ``pslverr`` are
 combinational in the access cycle. A read returns the register values of the access cycle, and
 a write takes effect from the next cycle. ``prdata`` is zero outside an access phase and for
 writes. A read of ``DESC_PUSH`` returns zero without an error.
@@ -485,11 +488,11 @@ estimates before placement.
      - Macros
      - Area
      - Worst setup slack
-   * - 38,047
-     - 8,520
-     - 15 register files of 32 x 46
-     - 7,143 um2
-     - 519 ps
+   * - 39,924
+     - 9,108
+     - 16 register files of 32 x 46
+     - 7,649 um2
+     - 499.9 ps
 
 The worst paths run from ``paddr`` through the read multiplexer to ``prdata``. Every path
 between flops has more slack.
@@ -499,8 +502,11 @@ Checker
 
 ``pxo_ctl_chk`` is bound to ``pxo_ctl`` and asserts the following.
 
-- An APB4 access phase completes at once out of reset, ``pslverr`` appears only in an access
-  phase, and ``prdata`` is zero outside a read.
+- An APB4 access phase completes at once out of reset (a window access whose access phase
+  began in reset completes one cycle later), ``pslverr`` appears only in an access phase, and
+  ``prdata`` is zero outside a read.
+- A window request is selected only in the cycle in which its access completes, and in at most
+  one window.
 - ``m_axi_awvalid`` and ``m_axi_wvalid`` hold their payload until accepted, ``m_axi_wlast``
   marks the fourth beat, the address is 64-byte aligned, a new burst starts only after the
   previous response, ``m_axi_bready`` is high only after the address and every beat, and

@@ -18,6 +18,10 @@ SYNTH_PARTS_pxo_mmse := pxo_mmse_lane pxo_mmse_post
 SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_PARTS_$(unit)))
 synth_netlists = $(foreach name,$(SYNTH_PARTS_$(1)) $(1),$(SYNTH)/$(name)/$(name).v)
 
+# Units and parts mapped without the SAT sweeps of the default abc script, because on their
+# multipliers the sweeps alone ran past an hour
+SYNTH_ABC_QUICK ?= pxo_eq pxo_mmse pxo_mmse_lane pxo_mmse_post
+
 # Units that take gigabytes in Yosys, run one at a time beside the smaller ones
 SYNTH_LARGE_UNITS ?= pxo_chest
 
@@ -38,7 +42,7 @@ $(SYNTH)/$(1)/$(2).v: $(call pxo_flist,$(3)) syn/synth.tcl
 	@rm -rf $(SYNTH)/$(1)
 	@mkdir -p $(SYNTH)/$(1) $(SYNTH_LIB_DIR)
 	@ulimit -v $(SYNTH_MEM_KB); $(SYNTH_ENV) PXO_TOP=$(2) PXO_FLISTS="$(3)" PXO_BLACK_BOXES="$(4)" \
-	  PXO_ASAP7=$(ASAP7_DIR) PXO_OUT=$(SYNTH)/$(1) \
+	  PXO_ASAP7=$(ASAP7_DIR) PXO_OUT=$(SYNTH)/$(1) PXO_ABC_QUICK=$(filter $(1),$(SYNTH_ABC_QUICK)) \
 	  $(if $(filter $(1),$(SYNTH_LARGE_UNITS)),flock $(SYNTH)/.large) \
 	  /usr/bin/time -f "%e s %M KiB" -o $(SYNTH)/$(1)/usage.txt \
 	  $(YOSYS) -q -l $(SYNTH)/$(1)/synth.log -c syn/synth.tcl > /dev/null \
@@ -70,8 +74,13 @@ $(eval $(call pxo_sta,$(SYNTH_TOP),$(SYNTH_TOP),$(SYNTH)/$(SYNTH_TOP)/$(SYNTH_TO
   $(foreach unit,$(SYNTH_UNITS),$(call synth_netlists,$(unit)))))
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_TOP))
-$(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_TOP)): synth-%: $(SYNTH)/%/sta.txt
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%: $(SYNTH)/%/sta.txt
 	@syn/summary $(SYNTH) $(addprefix +,$(SYNTH_PARTS_$*)) $*
+
+# The top level counts the unit netlists, so its table lists every unit
+synth_summary_units = $(foreach unit,$(SYNTH_UNITS),$(addprefix +,$(SYNTH_PARTS_$(unit))) $(unit))
+synth-$(SYNTH_TOP): $(SYNTH)/$(SYNTH_TOP)/sta.txt
+	@syn/summary $(SYNTH) $(synth_summary_units) $(SYNTH_TOP)
 
 # Every unit in parallel, then the top level, then one table
 synth:
@@ -80,5 +89,4 @@ synth:
 	$(MAKE) --no-print-directory -s -k -j $(SYNTH_JOBS) \
 	  $(foreach unit,$(SYNTH_ORDER) $(SYNTH_TOP),$(SYNTH)/$(unit)/sta.txt); \
 	echo "synth: runs ended after $$(( $$(date +%s) - start )) s" | tee $(SYNTH)/elapsed.txt
-	@syn/summary $(SYNTH) $(foreach unit,$(SYNTH_UNITS),$(addprefix +,$(SYNTH_PARTS_$(unit))) $(unit)) \
-	  $(SYNTH_TOP)
+	@syn/summary $(SYNTH) $(synth_summary_units) $(SYNTH_TOP)
