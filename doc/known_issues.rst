@@ -235,8 +235,10 @@ Weaknesses
   four model cases. Only ``top_e2e_auto_30ns`` and ``top_e2e_auto_narrow_later`` (type 2 on
   51 RB at 30 ns and 35 dB) choose the narrow window.
 - In INTERP the drift rotation of ``pxo_eq`` is taken relative to occasion g of each group,
-  while the channel is interpolated towards occasion g + 1. No case combines INTERP with
-  drift.
+  while the channel is interpolated towards occasion g + 1. ``top_e2e_interp_sco`` (INTERP,
+  three occasions, 10 ppm, two slots of FFT 512) matches the model bit for bit, which shows
+  that the design follows the page's rule. What the rule costs in EVM against a rotation
+  relative to the interpolated channel's time has not been measured.
 - The measured post-equalization SINR falls well below the reported one at high SNR, in the
   twin as in the bit-true model (``make test-model_back_sinr``).
 - The resource-element buffer holds two slots (224 macros of 2,048 x 39, 17.9 Mbit), twice the
