@@ -195,6 +195,19 @@ Weaknesses
   A ``CARRIER`` write in that time breaks the stream, and no register or test guards it.
   ``top_irq`` passes with a disable at an arbitrary cycle, but its waveform was not inspected
   to confirm that a stream was carried over the disable.
+- The rounding bound that flags a lost rank in ``pxo_mmse`` separates by a small factor. The
+  four-layer sets with two identical antennas and no noise that the floor does not clamp reach
+  a pivot below 2.7 times its squared row norm, and the unclamped channel sets of the noiseless
+  300 ns HOLD slots stay above 16 times it, against a bound of 8 times. Both figures are the
+  extremes of the sets computed (30,000 and 6,552), not proven limits. A rank-deficient set is certain to be flagged only when its
+  scaled noise load s_n is 0, and one whose noise load rounds to a few LSB is solved unflagged
+  as a regular MMSE problem.
+- The SINR of a flagged set is a lower bound, not an estimate. The layer of a flagged pivot
+  reports 0 and gets LLRs of 0. The other layers tied to the lost direction report well below
+  their SINR, because 2^b multiplies every term of the inverse's diagonal, not only the flagged
+  pivot's. In ``make test-model_back_same_antennas`` the flagged REs whose layer reports above
+  0 report 10.6 to 11.4 dB less than their errors show, and the flagged LLRs average 0.2 of
+  magnitude against 106.4 in the four-antenna slot, so a decoder gets little from those REs.
 - A set whose channel keeps its rank but is badly conditioned is flagged only when a pivot
   falls within its rounding bound, so two identical antennas at one to three layers are
   flagged in a few sets only (3 of 3,000 random three-layer sets in
