@@ -211,8 +211,7 @@ Weaknesses
 - A set whose channel keeps its rank but is badly conditioned is flagged only when a pivot
   falls within its rounding bound, so two identical antennas at one to three layers are
   flagged in a few sets only (3 of 3,000 random three-layer sets in
-  ``test-model_back_mmse``). The factor of 8 of the rounding bound was chosen from the model's
-  figures on 30,000 singular sets and the two noiseless HOLD slots of ``model_back_evm``.
+  ``test-model_back_mmse``).
 - The SINR that ``model_back_same_antennas`` compares is formed from the mean error power over
   the REs, reported as 16 / ``sinr`` and measured against the transmitted symbols, because a
   mean of the reported SINR itself is dominated by the best REs. Over the unflagged REs of
