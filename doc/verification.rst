@@ -900,8 +900,9 @@ case generator prints the set each slot used and chose.
 The MMSE flag by the rounding bound and the complex noise rows of short windows changed the
 expected values of the flagged sets and of every type 2 descriptor with a PRG of 2 RBs. With
 both in the model and the design, every case of the table passed on the unoptimized
-testbench build except ``top_e2e_full``, which was not run again, and ``top_load`` was not run
-again either. The limits of ``top_e2e_same_antennas`` and the register reads of
+testbench build, ``top_e2e_full`` on the design before the rounding bound was pipelined and
+the others also after it, where ``mmse_unit`` matched the model bit for bit as well.
+``top_load`` was not run again. The limits of ``top_e2e_same_antennas`` and the register reads of
 ``top_e2e_short_noise`` were shown to fail on copies of their cases with a limit tightened to
 0.001 and with one expected noise register one LSB off.
 
