@@ -831,7 +831,7 @@ case generator prints the set each slot used and chose.
    * - ``top_e2e_auto_30ns_low``
      - 435
      - Automatic set at 30 ns rms and 5 dB, otherwise as ``top_e2e_auto_30ns``: the noise keeps
-       the wide window, set 3 in both slots
+       the wide window, and both slots choose set 3
    * - ``top_e2e_auto_narrow_later``
      - 436
      - Automatic set at 30 ns rms and 35 dB on 51 RB of a 1,024-point carrier, one layer, DMRS
