@@ -225,8 +225,7 @@ Weaknesses
 - A set whose channel keeps its rank but is badly conditioned is flagged only when a pivot
   falls within its rounding bound, so two identical antennas at one to three layers are
   flagged in a few sets only (3 of 3,000 random three-layer sets in
-  ``test-model_back_mmse``). The factor of 8 of the rounding bound was chosen from the model's
-  figures on 30,000 singular sets and the two noiseless HOLD slots of ``model_back_evm``.
+  ``test-model_back_mmse``).
 - The SINR that ``model_back_same_antennas`` compares is formed from the mean error power over
   the REs, reported as 16 / ``sinr`` and measured against the transmitted symbols, because a
   mean of the reported SINR itself is dominated by the best REs. Over the unflagged REs of
@@ -272,8 +271,10 @@ Weaknesses
   four model cases. Only ``top_e2e_auto_30ns`` and ``top_e2e_auto_narrow_later`` (type 2 on
   51 RB at 30 ns and 35 dB) choose the narrow window.
 - In INTERP the drift rotation of ``pxo_eq`` is taken relative to occasion g of each group,
-  while the channel is interpolated towards occasion g + 1. No case combines INTERP with
-  drift.
+  while the channel is interpolated towards occasion g + 1. ``top_e2e_interp_sco`` (INTERP,
+  three occasions, 10 ppm, two slots of FFT 512) matches the model bit for bit, which shows
+  that the design follows the page's rule. What the rule costs in EVM against a rotation
+  relative to the interpolated channel's time has not been measured.
 - The measured post-equalization SINR falls well below the reported one at high SNR, in the
   twin as in the bit-true model (``make test-model_back_sinr``).
 - The resource-element buffer holds two slots (224 macros of 2,048 x 39, 17.9 Mbit), twice the

@@ -850,7 +850,7 @@ case generator prints the set each slot used and chose.
    * - ``top_e2e_auto_30ns_low``
      - 435
      - Automatic set at 30 ns rms and 5 dB, otherwise as ``top_e2e_auto_30ns``: the noise keeps
-       the wide window, set 3 in both slots
+       the wide window, and both slots choose set 3
    * - ``top_e2e_auto_narrow_later``
      - 436
      - Automatic set at 30 ns rms and 35 dB on 51 RB of a 1,024-point carrier, one layer, DMRS
@@ -915,6 +915,15 @@ case generator prints the set each slot used and chose.
      - 424
      - The same with three PDSCHs in every slot (17 RBs each: type 1, type 2 with data on the
        third CDM group, double-symbol type 1 at 2-3 and 10-11)
+
+The MMSE flag by the rounding bound and the complex noise rows of short windows changed the
+expected values of the flagged sets and of every type 2 descriptor with a PRG of 2 RBs. With
+both in the model and the design, every case of the table passed on the unoptimized
+testbench build, ``top_e2e_full`` on the design before the rounding bound was pipelined and
+the others also after it, where ``mmse_unit`` matched the model bit for bit as well.
+``top_load`` was not run again. The limits of ``top_e2e_same_antennas`` and the register reads of
+``top_e2e_short_noise`` were shown to fail on copies of their cases with a limit tightened to
+0.001 and with one expected noise register one LSB off.
 
 Full-load latency
 ~~~~~~~~~~~~~~~~~
