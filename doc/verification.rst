@@ -161,8 +161,6 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
    * - ``track h:ctrl h:fll_gain h:dll_gain h:cp_thr h:dl_slots h:dl_special h:dl_syms h:dll_target``
      - Write ``TRK_FLL_GAIN``, ``TRK_DLL_GAIN``, ``TRK_CP_THR``, ``TRK_DL_SLOTS``,
        ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``
-   * - ``reg h:address h:value h:mask``
-     - Read a register and compare it with ``value`` under ``mask``
    * - ``latency d:clocks``
      - Time every LLR slot from the cycle in which the last vector of its slot (by
        ``ABS_SLOT`` and the grid of ``TIMING``) is taken on every port to the cycle in which its

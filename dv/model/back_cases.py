@@ -262,9 +262,9 @@ def fill_reads(scenario, first, chest, abs_slot, progress):
     values.update(sel_registers(choices[-1]))
     for k, address in enumerate(READ_MASKS):
         command, args, _ = scenario.commands[first + k]
-        if command != "reg" or args[0] != address:
+        if command != "read" or args[0] != address:
             raise ValueError("register read %d is not in its place" % k)
-        scenario.commands[first + k] = ("reg", [address, values[address], READ_MASKS[address]],
+        scenario.commands[first + k] = ("read", [address, values[address], READ_MASKS[address]],
                                         READ_NAMES[address])
     progress("reads: before slot %d: MEAS of slot %d occasion %d (nv %s, nv_exp %d), SEL from "
              "slot %d (set %d, m %d)" % (abs_slot, meas[-1]["abs_slot"], meas[-1]["occ"],

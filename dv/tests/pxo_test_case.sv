@@ -351,11 +351,6 @@ module pxo_test_case
           if ($sscanf(line, "%s %d", word, a) != 2) bad_line(line);
           tb.apb.write(REG_CHEST, 32'(a));
         end
-        "reg": begin
-          logic [31:0] mask;
-          if ($sscanf(line, "%s %h %h %h", word, a, h, mask) != 4) bad_line(line);
-          tb.apb.read_check(APB_ADDR_W'(a), h, mask, {"register of ", line});
-        end
         "track": begin
           logic [31:0] trk[8];
           if ($sscanf(line, "%s %h %h %h %h %h %h %h %h", word, trk[0], trk[1], trk[2], trk[3],

@@ -133,7 +133,6 @@ COMMANDS = {
     "hard_reset": "",
     "write": "hh",
     "read": "hhh",
-    "reg": "hhh",
     "end": "",
 }
 
@@ -217,7 +216,7 @@ class Scenario:
 
     def reg(self, address, value, mask=0xFFFFFFFF, comment=None):
         """Read a register and compare it under a mask."""
-        return self.add("reg", address, value, mask, comment=comment)
+        return self.add("read", address, value, mask, comment=comment)
 
     def end(self):
         return self.add("end")
