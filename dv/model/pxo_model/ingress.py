@@ -59,6 +59,21 @@ def nco_words(n, configs, loads=(), own=None):
     return words
 
 
+def dc_target(d):
+    """Removed-value target of a DC estimate with 16 fraction bits."""
+    return sat(rnd(d, 16), 16)
+
+
+def dc_update(d, block_sum):
+    """DC estimate after a complete block, time constant 8,192 blocks."""
+    return d + rnd(64 * block_sum - d, 13)
+
+
+def dc_update_double(d, block_sum):
+    """Twin of ``dc_update`` on the unscaled block sum."""
+    return d + (block_sum - d) / 8192.0
+
+
 def ingress(re, im, configs, loads=(), own=None):
     """Run the ingress numerics.
 
@@ -97,8 +112,8 @@ def ingress(re, im, configs, loads=(), own=None):
         x_im = im[:, lo:hi]
 
         # Remove the value that steps towards the previous blocks' estimate
-        t_re = sat(rnd(d_re, 16), 16)
-        t_im = sat(rnd(d_im, 16), 16)
+        t_re = dc_target(d_re)
+        t_im = dc_target(d_im)
         dc_values.append((r_re.copy(), r_im.copy()))
         targets.append((t_re.copy(), t_im.copy()))
         if config.dc_enable:
@@ -124,8 +139,8 @@ def ingress(re, im, configs, loads=(), own=None):
         if hi - lo == INGRESS_BLOCK:
             s_re = x_re.sum(axis=1)
             s_im = x_im.sum(axis=1)
-            d_re = d_re + rnd(64 * s_re - d_re, 13)
-            d_im = d_im + rnd(64 * s_im - d_im, 13)
+            d_re = dc_update(d_re, s_re)
+            d_im = dc_update(d_im, s_im)
 
     return out_re, out_im, {"dc": dc_values, "target": targets, "phase": phases, "word": words}
 
@@ -154,5 +169,5 @@ def ingress_double(re, im, configs, loads=(), own=None):
         removed = (removed.real + np.clip(target.real - removed.real, -1, 1)
                    + 1j * (removed.imag + np.clip(target.imag - removed.imag, -1, 1)))
         if hi - lo == INGRESS_BLOCK:
-            d = d + (block.sum(axis=1) - d) / 8192.0
+            d = dc_update_double(d, block.sum(axis=1))
     return out

@@ -7,6 +7,7 @@ import numpy as np
 from .common import INGRESS_BLOCK, N_SYM, ABS_SLOT_MOD, cp_length, phase_factor, rnd, sat
 from .fft import fft_symbol
 from .fram import effective_backoff, phase_word
+from .ingress import dc_target, dc_update, dc_update_double
 
 
 class IngressRun:
@@ -86,8 +87,8 @@ class IngressRun:
     def _exact_part(self, x_re, x_im, phases, out, lo, hi, offset):
         if offset == 0:
             # Step the removed value at the block start
-            self.t_re = sat(rnd(self.d_re, 10), 16)
-            self.t_im = sat(rnd(self.d_im, 10), 16)
+            self.t_re = dc_target(self.d_re)
+            self.t_im = dc_target(self.d_im)
             self.use_re = self.r_re.copy()
             self.use_im = self.r_im.copy()
             self.r_re = self.r_re + np.sign(self.t_re - self.r_re)
@@ -108,8 +109,8 @@ class IngressRun:
         self.sum_re += x_re.sum(axis=1)
         self.sum_im += x_im.sum(axis=1)
         if offset + hi - lo == INGRESS_BLOCK:
-            self.d_re = self.d_re + rnd(self.sum_re - self.d_re, 4)
-            self.d_im = self.d_im + rnd(self.sum_im - self.d_im, 4)
+            self.d_re = dc_update(self.d_re, self.sum_re)
+            self.d_im = dc_update(self.d_im, self.sum_im)
 
     def _double_part(self, x_re, x_im, phases, out, lo, hi, offset):
         x = x_re.astype(np.float64) + 1j * x_im.astype(np.float64)
@@ -123,7 +124,7 @@ class IngressRun:
         out[:, lo:hi] = y * (self.gain / 4096.0) * np.exp(-2j * np.pi * phases)
         self.block_sum += x.sum(axis=1)
         if offset + hi - lo == INGRESS_BLOCK:
-            self.d = self.d + (self.block_sum - self.d) / 16.0
+            self.d = dc_update_double(self.d, self.block_sum)
 
 
 class VectorBuffer:
