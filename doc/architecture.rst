@@ -423,6 +423,10 @@ The rules below hold for both units.
   stops with a not-found status and ``IRQ_STATUS.SEARCH_DONE`` after its last burst.
 - ``pxo_sss`` reads SSB REs through the read port of ``pxo_dmrs``, which it owns while a
   search runs.
+- An SSB half a subcarrier off the carrier grid (``SSB_CENTER.HALF``) is brought onto the grid
+  by the NCO. ``pxo_trk`` adds 15 kHz to the search-start load and the acquisition load, and
+  takes it out by a load at the vector of the final grid restart, or before a search without
+  a cell ends. The PSS mixer and the framer work on the grid as for an SSB on it.
 - The frequency loop updates only on symbols that a firmware downlink mask allows and whose CP
   correlation, normalized by the symbol energy, exceeds a threshold register. On all other
   symbols it holds. The same applies between bursts of a search.

@@ -278,10 +278,14 @@ Review of the cell search
    * - S4
      - An SSB half a subcarrier off the carrier grid (odd k_SSB) cannot be described
      - Serious
-     - Open. Proposed: a half-subcarrier bit beside ``SSB_CENTER``, with ``pxo_trk`` shifting the
-       NCO by 15 kHz from the start vector and back at the slot alignment. It needs a field of
-       ``carrier_cfg_t`` and a register bit of ``pxo_ctl``
-     - None yet
+     - Fixed. ``SSB_CENTER.HALF`` (``ssb_half`` of ``carrier_cfg_t``) adds 15 kHz to the NCO
+       loads of the search start and the acquisition, and the final grid restart takes it out at
+       its own vector. A search without a cell takes it out before it ends. The SSS phases are
+       corrected for the known phase step of the shift. The PSS mixer cannot take a half step at
+       FFT size 4,096 (its phase has 4,096 steps per turn), and the FFT cannot transform off the
+       grid, so the shift is made in the NCO, where the framer sees it too
+     - ``trk_unit`` (loads with ``HALF``), ``sss_unit`` (alignment and unshift requests),
+       ``sss_proc_unit`` (phase correction)
    * - S5
      - Slots started between FOUND and the final realignment carry provisional numbers, so a
        descriptor pushed at SEARCH_DONE is retired LATE

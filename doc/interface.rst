@@ -251,7 +251,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``SSB_CENTER``
      - RW, locked
      - 0
-     - 11:0 subcarrier of the SSB centre in the carrier grid, used by the search
+     - 11:0 subcarrier of the SSB centre in the carrier grid, used by the search. 16 ``HALF``,
+       the SSB lies half a subcarrier (15 kHz) above that subcarrier, for an odd k_SSB
    * - 0x02C
      - ``INGRESS``
      - RW
@@ -735,6 +736,14 @@ within two periods of the start, when no later burst could be confirmed and proc
 the SSS metric does not stand out from the other hypotheses, and its result registers read
 zero. A found cell ends the search only at the slot alignment, so ``SEARCH_DONE`` comes with
 the slot counter aligned and no slot has started on provisional numbers.
+
+An SSB whose subcarriers lie half a subcarrier off the carrier grid (an odd k_SSB, which
+counts 15 kHz subcarriers in FR1) is described by ``SSB_CENTER`` set to the carrier subcarrier
+15 kHz below SSB subcarrier 120 and ``SSB_CENTER.HALF`` set. The search then shifts the NCO by
+15 kHz from ``SRCH_START`` on, so the SSB is searched and transformed on the carrier grid, and
+takes the shift out again at the slot alignment of a found cell, or before a search without a
+cell ends. The shift is not part of ``SRCH_CFO``, and no slot that firmware can give a
+descriptor is processed with it.
 
 The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
 starts after the search is the slot after the one holding the first SSB after the search, and

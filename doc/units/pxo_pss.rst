@@ -131,6 +131,11 @@ m - 63 and the PSS spans -63 to +63 around DC.
   - re = sat(rnd(x.re C + x.im S, 15), 16)
   - im = sat(rnd(x.im C - x.re S, 15), 16)
 
+With ``SSB_CENTER.HALF`` set, ``pxo_trk`` shifts the NCO by 15 kHz from n0 on (see the
+``pxo_trk`` page), so the vectors that reach the unit carry the SSB on the carrier grid at
+``SSB_CENTER`` and the shift above is unchanged. The frequency hypotheses cover the carrier
+offset only.
+
 Decimation filter
 -----------------
 

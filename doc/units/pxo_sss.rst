@@ -37,7 +37,7 @@ Ports
    * - ``ctl_carrier_cfg``
      - in
      - ``carrier_cfg_t``
-     - FFT size, ``N_RB``, ``SSB_CENTER``
+     - FFT size, ``N_RB``, ``SSB_CENTER`` and its ``HALF`` bit
    * - ``ctl_ingress_cfg``
      - in
      - ``ingress_cfg_t``
@@ -78,6 +78,18 @@ Ports
      - out
      - 1, ``grid_load_t``
      - Grid restart requested after a confirmation or at the end of the search
+   * - ``srch_trk_align_valid``, ``srch_trk_align``
+     - out
+     - 1, ``srch_align_t``
+     - Pulse with the final grid restart of a found cell: its vector a_f and h
+   * - ``srch_trk_unshift``
+     - out
+     - 1
+     - Pulse, a search with ``SSB_CENTER.HALF`` set has decided to end ``NOT_FOUND``
+   * - ``trk_srch_unshift_valid``, ``trk_srch_unshift_at``
+     - in
+     - 1, ``vec_idx_t``
+     - The load of ``pxo_trk`` that takes the shift out has been issued, with its vector e
    * - ``fram_trk_sym_valid``, ``fram_trk_sym``
      - in
      - 1, ``fram_sym_start_t``
@@ -182,6 +194,14 @@ meets the aligned slot numbers.
 A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
 its result registers read zero. The burst processor stops whenever the search does not run, so
 such a search leaves no read behind.
+
+With ``SSB_CENTER.HALF`` set, the NCO still carries the 15 kHz shift of the search when the
+search decides to end ``NOT_FOUND`` (at the acquisition deadline, after the last burst, or on a
+rate error). ``pxo_pss`` is stopped in that cycle, and ``srch_trk_unshift`` asks ``pxo_trk`` to
+take the shift out from a vector e that it names (see the ``pxo_trk`` page). The search keeps
+running until the framer reports a span of symbol 0 that starts at or after e, and the status
+changes to ``NOT_FOUND`` with ``srch_ctl_done`` in the cycle after that report. Pushes stay
+refused until then, so no slot with a shifted vector can be given a descriptor.
 
 SSB resource elements
 ---------------------
@@ -298,9 +318,16 @@ e = (psi - (phi >>> 1)) mod 2^16, taken as a signed 16-bit value, is near 0 on t
 and near half a turn on the other. The branch offset is q = 0 when |e| < 16,384, otherwise
 q = +1 when phi < 0 and q = -1 when phi >= 0.
 
+With ``SSB_CENTER.HALF`` set, the 15 kHz shift of the NCO adds a known phase to every SSB
+symbol. The transmitter references the phase of each symbol to the start of its useful part
+(TS 38.211 section 5.3.1), so after the shift, which is continuous in phase, SSB symbol l + 1
+is turned by -137/256 of a turn against symbol l. Both angles are corrected before the
+branch is chosen: phi = (phi + 4,608) mod 2^16 and psi = (psi + 35,072) mod 2^16, each taken as
+a signed 16-bit value again. The SSS and PBCH metrics do not depend on this phase.
+
 The fractional offset is f_frac = rnd(phi x 14,015, 16) + 14,015 q Hz, within about
 +/-21 kHz, and the reported offset is ``CFO_HZ`` = 15,000 h + f_frac, relative to the frequency
-that ``NCO_FREQ`` already removes.
+that ``NCO_FREQ`` already removes. The half-subcarrier shift is not part of it.
 
 Results
 -------
@@ -337,6 +364,10 @@ The final grid restart is at vector a_f = r + T - CP as symbol l_p, the cyclic p
 PSS of the next burst after the search, now with its true symbol number. The reference slot is
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
+
+In the cycle it requests that restart, ``pxo_sss`` also presents a_f and h on
+``srch_trk_align``, and ``pxo_trk`` loads the NCO word of the cell from a_f on (see the
+``pxo_trk`` page).
 
 When the framer reports the span that starts at a_f, the search ends ``FOUND``, and in the next
 cycle ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because

@@ -71,7 +71,7 @@ Ports
    * - ``ctl_carrier_cfg``, ``ctl_ingress_cfg``
      - in
      - ``carrier_cfg_t``, ``ingress_cfg_t``
-     - FFT size and ``NCO_FREQ``
+     - FFT size, ``SSB_CENTER.HALF`` and ``NCO_FREQ``
    * - ``ctl_fram_cfg``
      - in
      - ``fram_cfg_t``
@@ -112,6 +112,18 @@ Ports
      - in
      - 1, ``chest_meas_t``
      - Measurements of each DMRS occasion
+   * - ``srch_trk_align_valid``, ``srch_trk_align``
+     - in
+     - 1, ``srch_align_t``
+     - Pulse, the slot alignment of a found cell: vector a_f of the final restart and h
+   * - ``srch_trk_unshift``
+     - in
+     - 1
+     - Pulse, a search with ``SSB_CENTER.HALF`` ends without a cell
+   * - ``trk_srch_unshift_valid``, ``trk_srch_unshift_at``
+     - out
+     - 1, ``vec_idx_t``
+     - Pulse when the load that takes the shift out is issued, with its vector e
    * - ``trk_ingress_nco_valid``, ``trk_ingress_nco``
      - out
      - 1, ``nco_load_t``
@@ -146,24 +158,48 @@ Acquisition
 
 A search starts with the word of ``NCO_FREQ``. ``pxo_pss`` chooses the start vector n0 as the
 smallest multiple of N at or after c + 32, where c is the number of vectors that left
-``pxo_ingress`` since enable before the first cycle in which ``srch_pss_run`` is high. ``pxo_trk`` computes the same n0 and, in
-that cycle, loads ``NCO_FREQ`` from vector n0 on and raises ``trk_ingress_nco_own``. 32
-vectors take at least 96 cycles, so the load is early enough. So a word held from an earlier
-search is dropped at n0, and every search measures the offset against ``NCO_FREQ``.
+``pxo_ingress`` since enable before the first cycle in which ``srch_pss_run`` is high.
+``pxo_trk`` computes the same n0 and, in that cycle, loads W_0 = (``NCO_FREQ`` + H 2^31 / N)
+mod 2^32 from vector n0 on and raises ``trk_ingress_nco_own``. H is ``SSB_CENTER.HALF``
+(``ssb_half`` of ``carrier_cfg_t``), so with H = 1 the word also removes 15 kHz and the SSB,
+which lies half a subcarrier above ``SSB_CENTER``, reaches ``pxo_pss`` and the framer on the
+carrier's subcarrier grid. 32 vectors take at least 96 cycles, so the load is early enough. So a
+word held from an earlier search is dropped at n0, and every search measures the offset against
+``NCO_FREQ``.
 
 On the acquisition, with p_0 = ``pss_at`` and h = ``cfo_hyp``, ``pxo_trk`` issues in the same
 cycle:
 
-- an NCO load with ``freq`` = (``NCO_FREQ`` + h 2^31 / N) mod 2^32, which removes 15h kHz
-  exactly, and ``at`` = p_0 + 4N + 27N/128,
+- an NCO load with ``freq`` = (``NCO_FREQ`` + (h + H) 2^31 / N) mod 2^32, which removes 15h kHz
+  exactly on top of the half-subcarrier shift, and ``at`` = p_0 + 4N + 27N/128,
 - a grid restart with the same ``at`` and ``sym`` = 6.
 
 ``at`` is the first vector of the cyclic prefix of the fourth symbol after the PSS, taking the
 PSS as symbol 2. The detection comes at most 258D vectors plus the pipeline after p_0, so the
-loads lead their vector by more than 2N vectors. The NCO phase is continuous across the load.
+loads lead their vector by more than 2N vectors. The NCO phase is continuous across every load.
 
 Grid restarts that ``pxo_sss`` requests are passed on to ``pxo_fram`` unchanged in the cycle
 after the request. The sequencer names vectors at least 2N ahead, so they are early enough.
+
+Alignment load
+~~~~~~~~~~~~~~
+
+With H = 1 the final grid restart of a found cell also takes the shift out. ``pxo_sss``
+presents the alignment on ``srch_trk_align`` in the cycle it requests that restart, with
+``at`` = a_f (the restart's vector) and h. Within 4 cycles ``pxo_trk`` issues an NCO load with
+``freq`` = (``NCO_FREQ`` + h 2^31 / N) mod 2^32 and ``at`` = a_f, so every vector from the
+first vector of the cyclic prefix of the reference PSS symbol on is free of the 15 kHz shift.
+No slot starts before a_f after the search, and no descriptor can be pushed before the search
+ends (see :doc:`pxo_sss`), so the shift never reaches slot processing.
+
+A search with H = 1 that ends ``NOT_FOUND`` takes the shift out as well. ``pxo_sss`` requests it
+on ``srch_trk_unshift`` in the cycle it decides the end. In the first cycle at or after the
+request in which no earlier load of ``pxo_trk`` is open (its vector has not yet left
+``pxo_ingress``), ``pxo_trk`` issues a load with ``freq`` = the word of its last load minus
+2^31 / N, modulo 2^32, and ``at`` = e, the smallest multiple of N at or after c + 32, with c
+the number of vectors that left ``pxo_ingress`` before that cycle. The search ends at the
+first span report of symbol 0 that starts at or after e, so no slot that firmware can give a
+descriptor holds a shifted vector. With H = 0 neither load is issued.
 
 After the search
 ----------------
@@ -175,7 +211,8 @@ or a soft-reset clear drops ``trk_ingress_nco_own``, and the ingress returns to 
 at its next block boundary.
 
 A search that is aborted (see the interface specification) issues no further load. Loads
-already issued stay in force.
+already issued stay in force, but the abort is a disable or a soft-reset clear, which drops
+``trk_ingress_nco_own``, so a half-subcarrier shift ends with it.
 
 Span reports
 ------------
