@@ -315,8 +315,8 @@ Review of the cell search
    * - S9
      - ``SLIP`` is not refused during a search
      - Minor
-     - Open. The refusal belongs to the ``SLIP`` register of ``pxo_ctl``
-     - None yet
+     - Fixed. ``pxo_ctl`` refuses a ``SLIP`` write with ``pslverr`` while ``srch_ctl_busy`` is high
+     - ``top_search_meet`` (``SLIP`` write during a search)
    * - S10
      - The stated search duration bound can be exceeded by about 0.35 ms
      - Minor

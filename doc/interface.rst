@@ -665,7 +665,7 @@ no side effect, in exactly these cases:
 - a write to ``NCO_FREQ`` while ``TRK_CTRL.FLL_EN`` is set, and a write to ``SLIP`` while
   ``TRK_CTRL.DLL_EN`` is set or a slip of the timing loop is pending,
 - a write to ``RING_SIZE`` of less than 2,
-- a write to ``DESC_PUSH`` while a search runs,
+- a write to ``DESC_PUSH`` or ``SLIP`` while a search runs (``SRCH_CTRL.START`` reads 1),
 - a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479, or while a slot is in flight
   (``STATUS.INFLIGHT_COUNT`` not zero),
 - a write to ``SRCH_FRAME`` while a slot is in flight,
@@ -761,6 +761,9 @@ slots that have started since. Both loads renumber the slots, with the consequen
      - ``pslverr``, no search. Firmware must let the slots complete or soft-reset first
    * - ``DESC_PUSH`` while a search runs
      - ``pslverr``, nothing queued
+   * - ``SLIP`` write while a search runs
+     - ``pslverr``, no slip. A slip requested before the search started is still applied at
+       the next symbol boundary
    * - ``CTRL.ENABLE`` cleared while a search runs
      - The search stops at once with STATE ABORTED, no ``SEARCH_DONE``, result registers zero
    * - Soft reset while a search runs

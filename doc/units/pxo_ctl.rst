@@ -223,6 +223,10 @@ A ``SLIP`` write of one bit sets that pending bit, which drives ``ctl_fram_slip_
 cycle n + 1. A write of zero has no effect. A soft reset clears a pending slip in its clear
 cycles.
 
+A ``SLIP`` write while a search runs (``srch_ctl_busy`` of ``pxo_sss`` high) gets ``pslverr`` and
+sets nothing, because the search owns the grid. A slip pending from before the search is
+applied as usual.
+
 Interrupts
 ~~~~~~~~~~
 
