@@ -418,7 +418,9 @@ The rules below hold for both units.
   grid at vectors it names, and later bursts are predicted one SSB period ahead, confirmed by
   their PSS and transformed on the corrected grid. A search of N bursts accumulates up to N - 1
   SSBs. A burst that is not confirmed is skipped.
-- A search ends with the slot alignment one SSB period after its last burst. If no PSS was
+- A search ends with the slot alignment one SSB period after its last burst. The final grid
+  restart also loads the NCO with the whole frequency estimate of the search, integer and
+  fractional, and sets the FLL's word to it with its 12 fraction bits. If no PSS was
   detected within two periods, no burst could be processed, or the SSS check fails, the search
   stops with a not-found status and ``IRQ_STATUS.SEARCH_DONE`` after its last burst.
 - ``pxo_sss`` reads SSB REs through the read port of ``pxo_dmrs``, which it owns while a

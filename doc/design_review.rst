@@ -345,5 +345,6 @@ Review of the cell search
    * - S14
      - Only the 15 kHz part of the frequency offset stays in the NCO after a search
      - Minor
-     - Open, waits for the tracking loops
-     - None yet
+     - Fixed. The final grid restart carries the load of the whole estimate, 15 kHz steps plus
+       f_frac, which also becomes the FLL's word with 12 fraction bits
+     - ``trk_unit`` (alignment load word and vector)

@@ -729,7 +729,8 @@ slot alignment of a found cell.
 
 At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
 FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
-and leaves the NCO corrected and the symbol grid on the cell's true symbol numbers. The result
+and leaves the symbol grid on the cell's true symbol numbers and the NCO corrected by the whole
+offset of ``SRCH_CFO`` (15 kHz steps and fractional part) from the final grid restart on. The result
 values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
 :doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when no PSS is detected
 within two periods of the start, when no later burst could be confirmed and processed, or when

@@ -81,7 +81,7 @@ Ports
    * - ``srch_trk_align_valid``, ``srch_trk_align``
      - out
      - 1, ``srch_align_t``
-     - Pulse with the final grid restart of a found cell: its vector a_f and h
+     - Pulse with the final grid restart of a found cell: its vector a_f, h and f_frac
    * - ``srch_trk_unshift``
      - out
      - 1
@@ -365,9 +365,9 @@ PSS of the next burst after the search, now with its true symbol number. The ref
 the slot of that burst, slot floor(i / 2) of its half-frame. ``SRCH_FRAME`` names the SFN and
 half-frame of the reference slot, so its number is R = 20 SFN + 10 HALF + floor(i / 2).
 
-In the cycle it requests that restart, ``pxo_sss`` also presents a_f and h on
-``srch_trk_align``, and ``pxo_trk`` loads the NCO word of the cell from a_f on (see the
-``pxo_trk`` page).
+In the cycle it requests that restart, ``pxo_sss`` also presents a_f, h and f_frac on
+``srch_trk_align``, and ``pxo_trk`` loads the NCO word of the cell, integer and fractional
+offset together, from a_f on (see the ``pxo_trk`` page).
 
 When the framer reports the span that starts at a_f, the search ends ``FOUND``, and in the next
 cycle ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because

@@ -115,7 +115,7 @@ Ports
    * - ``srch_trk_align_valid``, ``srch_trk_align``
      - in
      - 1, ``srch_align_t``
-     - Pulse, the slot alignment of a found cell: vector a_f of the final restart and h
+     - Pulse, the slot alignment of a found cell: vector a_f of the final restart, h and f_frac
    * - ``srch_trk_unshift``
      - in
      - 1
@@ -184,13 +184,24 @@ after the request. The sequencer names vectors at least 2N ahead, so they are ea
 Alignment load
 ~~~~~~~~~~~~~~
 
-With H = 1 the final grid restart of a found cell also takes the shift out. ``pxo_sss``
-presents the alignment on ``srch_trk_align`` in the cycle it requests that restart, with
-``at`` = a_f (the restart's vector) and h. Within 4 cycles ``pxo_trk`` issues an NCO load with
-``freq`` = (``NCO_FREQ`` + h 2^31 / N) mod 2^32 and ``at`` = a_f, so every vector from the
-first vector of the cyclic prefix of the reference PSS symbol on is free of the 15 kHz shift.
-No slot starts before a_f after the search, and no descriptor can be pushed before the search
-ends (see :doc:`pxo_sss`), so the shift never reaches slot processing.
+The final grid restart of a found cell also loads the whole frequency estimate of the search.
+``pxo_sss`` presents the alignment on ``srch_trk_align`` in the cycle it requests that restart,
+with ``at`` = a_f (the restart's vector), h and f_frac (the fractional offset in Hz of the
+``pxo_sss`` page). Within 4 cycles ``pxo_trk`` sets the FLL state to
+
+.. code-block:: text
+
+    F = ((NCO_FREQ + h x 2^(31 - n)) x 2^12 + rnd(f_frac x 586,406,201, n)) mod 2^44
+    R = 0
+
+and issues an NCO load with ``freq`` = floor(F / 2^12) and ``at`` = a_f. 586,406,201 is
+round(2^44 / 30,000), so the last term is f_frac in NCO units with 12 fraction bits. The load
+removes the CFO that ``SRCH_CFO`` reports and, with H = 1, the half-subcarrier shift with it,
+because the shift is not part of the word. Every vector from the first vector of the cyclic
+prefix of the reference PSS symbol on is corrected this way. No slot starts before a_f after
+the search, and no descriptor can be pushed before the search ends (see :doc:`pxo_sss`), so
+the shift never reaches slot processing. When ``FLL_EN`` is set after the search, the loop
+starts from this F. The write that sets ``FLL_EN`` drops the 12 fraction bits, as always.
 
 A search with H = 1 that ends ``NOT_FOUND`` takes the shift out as well. ``pxo_sss`` requests it
 on ``srch_trk_unshift`` in the cycle it decides the end. In the first cycle at or after the
@@ -321,8 +332,9 @@ carrier exactly half a subcarrier (15 kHz) from the NCO before the search is det
 h = +1 or h = -1 at its true offset, so the FLL starts near theta = 0 rather than at the
 ambiguous half turn.
 
-The loader keeps F in step with its own loads: a search-start or acquisition load sets
-F = ``freq`` x 2^12 and R = 0 in the cycle it is issued. While ``trk_ingress_nco_own`` is low,
+The loader keeps F in step with its own loads: a search-start, acquisition or unshift load sets
+F = ``freq`` x 2^12 and R = 0 in the cycle it is issued, and the alignment load sets F and R as
+given above. While ``trk_ingress_nco_own`` is low,
 F follows ``NCO_FREQ`` x 2^12 and R is zero, and the first FLL load raises
 ``trk_ingress_nco_own`` in its own cycle. A write that sets ``FLL_EN`` while it is clear zeroes
 R and the 12 fraction bits of F, so the loop starts from the word in force. Write ``NCO_FREQ``
