@@ -435,3 +435,6 @@ The rules below hold for both units.
 - While tracking is enabled the loop owns the NCO word, and a firmware write to ``NCO_FREQ``
   gets ``pslverr``.
 - An estimate measured on symbol s takes effect at the first vector of symbol s + 2.
+- The loops hold while a search runs, from the ``START`` write to its end. A search start
+  waits until the last NCO load of ``pxo_trk`` has reached its vector, so it never meets a
+  pending FLL load.

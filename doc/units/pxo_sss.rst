@@ -66,6 +66,14 @@ Ports
      - out
      - 1, ``pss_cfg_t``
      - Run level and configuration of ``pxo_pss``
+   * - ``srch_trk_hold``
+     - out
+     - 1
+     - Equal to ``srch_ctl_busy``, holds the tracking loops
+   * - ``trk_srch_load_open``
+     - in
+     - 1
+     - An NCO load of ``pxo_trk`` is still open, the search start waits
    * - ``pss_srch_*``
      - in
      - 
@@ -119,7 +127,10 @@ until the search ends without one.
 Acquisition
 ~~~~~~~~~~~
 
-``pxo_pss`` is started and reports the start vector n0. Its first detection is the acquisition.
+``pxo_pss`` is started and reports the start vector n0. ``srch_pss_run`` rises in the cycle
+after the ``START`` write, or later while an NCO load of ``pxo_trk`` is still open (see the
+search start of the ``pxo_trk`` page). ``srch_ctl_busy`` and ``srch_trk_hold`` rise in the cycle
+after the write. Its first detection is the acquisition.
 Its values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go to ``pxo_trk``, which loads
 the NCO and the grid (see the acquisition section of the ``pxo_trk`` page). If the tick with
 ``at`` at or after n0 + 2T arrives with no acquisition before it or in its cycle, the search

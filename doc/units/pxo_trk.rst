@@ -99,7 +99,17 @@ Ports
    * - ``srch_pss_run``
      - in
      - 1
-     - Search run level
+     - Run level of ``pxo_pss``, whose rise names the search-start load
+   * - ``srch_trk_hold``
+     - in
+     - 1
+     - High while a search runs, from the cycle after the ``START`` write to the end of the
+       search (``srch_ctl_busy``). The loops hold
+   * - ``trk_srch_load_open``
+     - out
+     - 1
+     - A load of ``pxo_trk`` is issued, or will be in the next cycle, whose vector has not yet
+       left ``pxo_ingress``
    * - ``srch_trk_acq_valid``, ``srch_trk_acq``
      - in
      - 1, ``srch_acq_t``
@@ -236,7 +246,7 @@ cut span j short.
 
 Every rule below happens "at the report of span j", that is in the order of the reports, and
 every effect on the sample stream is named by a vector index. The loops make no update and no
-decision at a report that comes while a search runs (``srch_pss_run`` high), and the CP
+decision at a report that comes while a search runs (``srch_trk_hold`` high), and the CP
 measurement of such a span is dropped. Searches run with no slot in flight, so no DMRS
 measurement meets them.
 
@@ -307,7 +317,8 @@ Frequency loop
 The FLL updates at the report of span j + 1 with the measurement of span j when all of these
 hold:
 
-- ``TRK_CTRL.FLL_EN`` is set and no search runs,
+- ``TRK_CTRL.FLL_EN`` is set, and ``srch_trk_hold`` was low at the report of span j and is
+  still low when the load is issued (see `Search start`_),
 - the downlink mask allows symbol l_j of slot k_j (see `Downlink mask`_),
 - the measurement of span j is complete and passes the threshold.
 
@@ -345,9 +356,23 @@ search.
 
 The update counter ``TRK_STATUS.FLL_UPDATES`` counts the updates modulo 2^16.
 
-Clear ``FLL_EN`` at least two symbols before you start a search. An FLL load names a vector up
-to two spans ahead, and ``pxo_ingress`` ignores the search-start load while that load is
-pending.
+Search start
+~~~~~~~~~~~~
+
+An FLL load names a vector up to two spans ahead, and ``pxo_ingress`` accepts one load at a
+time, so a search start must not meet an FLL load that is still open. ``srch_trk_hold`` rises
+in the cycle after the ``START`` write, and from then on the FLL issues no load. An update
+whose load has not been issued by then is dropped, because the search-start load replaces F
+anyway. The load of an update is issued at most about 40 cycles after the report of span j + 1
+(see `Pipeline`_), so a ``START`` write 64 cycles or more after a span report meets no update in
+progress.
+
+``pxo_sss`` raises ``srch_pss_run`` in the cycle after the ``START`` write when
+``trk_srch_load_open`` is low in the cycle of the write. Otherwise it waits, and raises it in
+the cycle after the first cycle in which ``trk_srch_load_open`` is low. ``trk_srch_load_open``
+falls in the cycle after the vector A of the open load leaves ``pxo_ingress``, and vectors
+leave at least three cycles apart, so the search then starts with c = A + 1. Firmware need not
+clear ``FLL_EN`` before a search.
 
 DMRS measurements
 -----------------
@@ -417,7 +442,7 @@ Timing loop
 
 The DLL keeps the fractional timing tau (signed, 32 bits, in 2^-24 sample) and the rate R_T
 (signed, 32 bits, in 2^-24 sample per symbol). At the report of each span j, while
-``TRK_CTRL.DLL_EN`` is set and no search runs, the unit does in this order:
+``TRK_CTRL.DLL_EN`` is set and ``srch_trk_hold`` is low, the unit does in this order:
 
 1. If a slip decision is waiting and no slip request is held, it raises the request (see
    `Slips`_).
