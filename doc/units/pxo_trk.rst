@@ -520,6 +520,68 @@ both DMRS entries, the last due slot, the statistics and the read-only registers
 start again from ``NCO_FREQ`` and zero timing when the datapath is enabled with the enables
 still set.
 
+Writes, disables and resets while tracking
+------------------------------------------
+
+The loops read their registers at the span reports, so a write takes effect at a report, never
+inside a span. Each update reads what it needs within 64 cycles of the report it belongs to:
+
+- the downlink mask of span j at the report of span j,
+- ``FLL_EN``, ``TRK_CP_THR`` and ``TRK_FLL_GAIN`` for the measurement of span j at the report
+  of span j + 1,
+- ``DLL_EN`` at every report, and ``TRK_DLL_GAIN`` at the report of symbol 13 that applies an
+  estimate.
+
+A write 64 cycles or more before such a report is used by that update, and one 64 cycles or
+more after it is not. A write closer to a report than that is used by that update or by the
+next one. A span lasts at least 548 vectors (1,644 cycles at the full rate of FFT size 512),
+so a test that writes in the middle of a span gets a defined outcome. ``TRK_DLL_TARGET`` is
+read when a DMRS measurement is taken in, up to two slots before its estimate is applied, so a
+change applies to the measurements taken in after the write.
+
+The outcome of each kind of write, in sample time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write or event
+     - Outcome
+   * - ``FLL_EN`` cleared
+     - No update from the next report that reads it. A load already issued takes effect at its
+       vector. F and R keep their values and the word in force stays, with
+       ``trk_ingress_nco_own`` high, until the next search start, disable or soft reset
+   * - ``FLL_EN`` set while clear
+     - R and the 12 fraction bits of F are zeroed by the second cycle after the write. The first update
+       is the one of the first report that reads the new value
+   * - ``DLL_EN`` cleared
+     - No ramp, no estimate and no slip decision from the next report on. tau, R_T and a waiting
+       decision keep their values. A slip request already raised stays until
+       ``fram_ctl_slip_done``. ``trk_ctl_drift`` reads 0 from the second cycle after the write,
+       so a slot dispatched after that uses ``DRIFT``
+   * - ``DLL_EN`` set while clear
+     - tau, R_T and a waiting decision are zeroed by the second cycle after the write, and
+       ``trk_ctl_drift`` follows R_T from the second cycle after it
+   * - ``FLL_EN`` and ``DLL_EN`` both clear
+     - ``trk_ctl_stats`` reads zero from the cycle after the write. The statistics keep their
+       values inside and read again when an enable is set
+   * - Gain or threshold write
+     - Used from the first update that reads it, by the rule above. The loop state is not
+       touched, so a change of loop bandwidth has no transient of its own
+   * - Datapath disable or soft-reset clear
+     - Everything listed under `Enable, disable and clear`_ is zeroed in that cycle, and
+       ``trk_ingress_nco_own`` falls, so ``pxo_ingress`` returns to ``NCO_FREQ`` at its next
+       block boundary. The window registers keep their values. An update in progress is dropped
+   * - Hardware reset
+     - Every register of the window returns to its reset value, both loops are off
+   * - A slip decided on a DMRS symbol
+     - Applied at the end of symbol s + 2 like any other. The framer compensates it within the
+       slot, so the DMRS occasion and the data of that slot keep the window position of the
+       slot start
+
+A CFO of exactly half a subcarrier is acquired with h = +1 or -1 (see `Frequency loop`_), and
+the alignment load puts the whole estimate in the word, so the FLL starts near theta = 0 when
+``FLL_EN`` is set after the search.
+
 Registers
 ---------
 
