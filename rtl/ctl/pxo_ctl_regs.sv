@@ -218,7 +218,7 @@ module pxo_ctl_regs
     end
     if (paddr == REG_SLIP) begin
       write_refused = write_refused || (pwdata[1:0] == 2'b11) || slip_advance_q || slip_retard_q ||
-          trk_ctl_dll_on;
+          trk_ctl_dll_on || srch_ctl_busy;
     end
     if (paddr == REG_NCO_FREQ) begin
       write_refused = write_refused || trk_ctl_fll_on;
