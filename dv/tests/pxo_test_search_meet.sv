@@ -97,7 +97,9 @@ module pxo_test_search_meet
       tb.apb.write_err(REG_SRCH_THR, 32'h0000_0400);
       tb.apb.read_check(REG_SRCH_THR, SRCH_THR_RESET, '1, "SRCH_THR after a write in a search");
       tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_002D, '1, "SRCH_CTRL after a write in a search");
-      $display("search_meet: push, SRCH_CTRL and SRCH_THR writes refused during the search");
+      tb.apb.write_err(REG_SLIP, 32'h0000_0001);
+      tb.apb.read_check(REG_SLIP, 32'h0, '1, "SLIP after a write in a search");
+      $display("search_meet: push, SRCH_CTRL, SRCH_THR and SLIP writes refused during the search");
 
       // Disable in mid-search: ABORTED at once, no SEARCH_DONE, zero results
       tb.ant.wait_vectors(tb.ant.accepted_min() + 2000);
