@@ -272,12 +272,16 @@ package pxo_pkg;
     logic [7:0]                         tag;
   } llr_tuser_t;
 
+  // Bit of SSB_CENTER for an SSB half a subcarrier above the grid
+  localparam int unsigned SSB_HALF_BIT = 16;
+
   // Configuration from registers
   typedef struct packed {
     fft_size_e                          fft_size;
     logic [RB_W-1:0]                    n_rb;
     logic [31:0]                        f0_phase;
     logic [SC_W-1:0]                    ssb_center;
+    logic                               ssb_half;
   } carrier_cfg_t;
 
   typedef struct packed {
@@ -475,6 +479,13 @@ package pxo_pkg;
     logic [1:0]                         n_id2;
     logic signed [2:0]                  cfo_hyp;
   } srch_acq_t;
+
+  // Slot alignment of a found cell: vector of the final restart and the whole CFO estimate
+  typedef struct packed {
+    vec_idx_t                           at;
+    logic signed [2:0]                  cfo_hyp;
+    logic signed [15:0]                 cfo_frac;
+  } srch_align_t;
 
   // PSS detector widths
   localparam int unsigned PSS_METRIC_W = 43;

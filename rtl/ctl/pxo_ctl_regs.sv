@@ -119,6 +119,7 @@ module pxo_ctl_regs
   logic      [                  RB_W-1:0]              n_rb_q;
   logic      [                      31:0]              f0_phase_q;
   logic      [                  SC_W-1:0]              ssb_center_q;
+  logic                                                ssb_half_q;
   logic                                                dc_enable_q;
   logic      [                      15:0]              gain_q;
   logic      [                      31:0]              nco_freq_q;
@@ -376,8 +377,10 @@ module pxo_ctl_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ssb_center_q <= '0;
+      ssb_half_q   <= 1'b0;
     end else if (wr_ssb_center) begin
       ssb_center_q <= pwdata[SC_W-1:0];
+      ssb_half_q   <= pwdata[SSB_HALF_BIT];
     end
   end
 
@@ -682,7 +685,10 @@ module pxo_ctl_regs
           read_data[16+:RB_W] = n_rb_q;
         end
         REG_F0_PHASE: read_data = f0_phase_q;
-        REG_SSB_CENTER: read_data[SC_W-1:0] = ssb_center_q;
+        REG_SSB_CENTER: begin
+          read_data[SC_W-1:0] = ssb_center_q;
+          read_data[SSB_HALF_BIT] = ssb_half_q;
+        end
         REG_INGRESS: begin
           read_data[0] = dc_enable_q;
           read_data[31:16] = gain_q;
@@ -739,7 +745,8 @@ module pxo_ctl_regs
           fft_size: fft_size_q,
           n_rb: n_rb_q,
           f0_phase: f0_phase_q,
-          ssb_center: ssb_center_q
+          ssb_center: ssb_center_q,
+          ssb_half: ssb_half_q
       };
   assign regs_ingress_cfg = '{dc_enable: dc_enable_q, gain: gain_q, nco_freq: nco_freq_q};
   assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_q};

@@ -34,7 +34,7 @@ module pxo_pss
 
   logic unused_carrier;
 
-  assign unused_carrier = ^ctl_carrier_cfg.f0_phase;
+  assign unused_carrier = ^{ctl_carrier_cfg.f0_phase, ctl_carrier_cfg.ssb_half};
 
   // Count the vectors since enable
   vec_idx_t vec_count_q;

@@ -8,6 +8,7 @@ module pxo_sss_freq
     input logic rst_n,
 
     input logic srch_clear,
+    input logic ctl_ssb_half,
 
     input logic   proc_freq_start,
     input logic   proc_freq_restart_z,
@@ -29,6 +30,10 @@ module pxo_sss_freq
   } freq_state_e;
 
   localparam logic signed [15:0] TURN_HZ = 16'sd14015;
+
+  // Phase steps of a 15 kHz NCO shift over two symbols and over one, in 2^-16 turn
+  localparam logic [15:0] HALF_TWO_SYMBOLS = 16'd4608;
+  localparam logic [15:0] HALF_ONE_SYMBOL = 16'd35072;
 
   freq_state_e state_q;
   logic        second_q;
@@ -79,7 +84,10 @@ module pxo_sss_freq
   logic signed [         1:0] branch_q;
   logic signed [ANGLE_W+14:0] cfo_product;
 
-  assign error = $signed(theta_q - {phi_q[ANGLE_W-1], phi_q[ANGLE_W-1:1]});
+  logic        [ ANGLE_W-1:0] psi;
+
+  assign psi = theta_q + (ctl_ssb_half ? HALF_ONE_SYMBOL : '0);
+  assign error = $signed(psi - {phi_q[ANGLE_W-1], phi_q[ANGLE_W-1:1]});
   assign cfo_product = (ANGLE_W + 15)'($signed(phi_q)) * $signed((ANGLE_W + 15)'(HZ_PER_TURN));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +150,7 @@ module pxo_sss_freq
       {cx_q, cy_q, theta_q} <= cordic_load(z_q);
     end
     if (state_q == F_VECTOR) begin
-      phi_q <= theta_q;
+      phi_q <= theta_q + (ctl_ssb_half ? HALF_TWO_SYMBOLS : '0);
       step_q <= '0;
       {cx_q, cy_q, theta_q} <= cordic_load(v_q);
     end

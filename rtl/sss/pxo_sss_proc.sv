@@ -9,6 +9,7 @@ module pxo_sss_proc
 
     input logic            srch_clear,
     input logic [SC_W-1:0] ctl_ssb_center,
+    input logic            ctl_ssb_half,
 
     input logic            seq_proc_start,
     input logic            seq_proc_drop,
@@ -332,6 +333,7 @@ module pxo_sss_proc
       .clk                (clk),
       .rst_n              (rst_n),
       .srch_clear         (srch_clear),
+      .ctl_ssb_half       (ctl_ssb_half),
       .proc_freq_start    (state_q == F_FREQ),
       .proc_freq_restart_z(restart_q),
       .proc_freq_restart_v(restart_v),

@@ -10,6 +10,7 @@ module pxo_sss_seq
     input logic      ctl_dp_enable,
     input logic      ctl_dp_clear,
     input fft_size_e ctl_fft_size,
+    input logic      ctl_ssb_half,
 
     input logic            regs_seq_start,
     input srch_cfg_t       regs_seq_cfg,
@@ -28,10 +29,17 @@ module pxo_sss_seq
     input pss_det_t  pss_srch_det,
     input logic      pss_srch_rate_error,
 
-    output logic       srch_trk_acq_valid,
-    output srch_acq_t  srch_trk_acq,
-    output logic       srch_trk_regrid_valid,
-    output grid_load_t srch_trk_regrid,
+    output logic        srch_trk_acq_valid,
+    output srch_acq_t   srch_trk_acq,
+    output logic        srch_trk_regrid_valid,
+    output grid_load_t  srch_trk_regrid,
+    output logic        srch_trk_align_valid,
+    output srch_align_t srch_trk_align,
+    output logic        srch_trk_unshift,
+    output logic        srch_trk_hold,
+    input  logic        trk_srch_load_open,
+    input  logic        trk_srch_unshift_valid,
+    input  vec_idx_t    trk_srch_unshift_at,
 
     input logic            fram_trk_sym_valid,
     input fram_sym_start_t fram_trk_sym,
@@ -156,6 +164,12 @@ module pxo_sss_seq
   logic        [1:0] n_id2_q;
   logic signed [2:0] hyp_q;
   vec_idx_t          last_at_q;
+  logic              run_wait_q;
+  logic              end_wait_q;
+  logic              unshift_seen_q;
+  vec_idx_t          unshift_at_q;
+  logic              end_report;
+  vec_idx_t          end_distance;
 
   assign running = (state_q == SRCH_ACQUIRE) || (state_q == SRCH_CONFIRM);
   assign abort   = running && (!ctl_dp_enable || ctl_dp_clear);
@@ -232,6 +246,11 @@ module pxo_sss_seq
   assign final_event = running && !abort && align_wait_q && fram_trk_sym_valid
       && (fram_trk_sym.start == final_at_q);
 
+  // A search with a half-subcarrier shift ends at the first slot start from the unshift vector on
+  assign end_distance = fram_trk_sym.start - unshift_at_q;
+  assign end_report = running && !abort && end_wait_q && unshift_seen_q && fram_trk_sym_valid &&
+      (fram_trk_sym.sym == '0) && !end_distance[VEC_IDX_W-1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q               <= SRCH_IDLE;
@@ -257,6 +276,13 @@ module pxo_sss_seq
       srch_trk_acq          <= '0;
       srch_trk_regrid_valid <= 1'b0;
       srch_trk_regrid       <= '0;
+      srch_trk_align_valid  <= 1'b0;
+      srch_trk_align        <= '0;
+      srch_trk_unshift      <= 1'b0;
+      run_wait_q            <= 1'b0;
+      end_wait_q            <= 1'b0;
+      unshift_seen_q        <= 1'b0;
+      unshift_at_q          <= '0;
       seq_proc_start        <= 1'b0;
       seq_proc_slot         <= '0;
       seq_proc_first        <= 1'b0;
@@ -276,12 +302,17 @@ module pxo_sss_seq
     end else begin
       srch_trk_acq_valid    <= 1'b0;
       srch_trk_regrid_valid <= 1'b0;
+      srch_trk_align_valid  <= 1'b0;
+      srch_trk_unshift      <= 1'b0;
       seq_proc_start        <= 1'b0;
       srch_ctl_done         <= 1'b0;
 
       if (regs_seq_start) begin
         state_q              <= SRCH_ACQUIRE;
-        srch_pss_run         <= 1'b1;
+        srch_pss_run         <= !trk_srch_load_open;
+        run_wait_q           <= trk_srch_load_open;
+        end_wait_q           <= 1'b0;
+        unshift_seen_q       <= 1'b0;
         start_seen_q         <= 1'b0;
         confirm_open_q       <= 1'b0;
         bursts_done_q        <= 1'b0;
@@ -299,6 +330,8 @@ module pxo_sss_seq
         found_q        <= 1'b0;
         state_q        <= SRCH_ABORTED;
         srch_pss_run   <= 1'b0;
+        run_wait_q     <= 1'b0;
+        end_wait_q     <= 1'b0;
         confirm_open_q <= 1'b0;
         bursts_done_q  <= 1'b0;
         proc_active_q  <= 1'b0;
@@ -306,6 +339,12 @@ module pxo_sss_seq
         align_wait_q   <= 1'b0;
         fin_q          <= FIN_IDLE;
       end else if (running) begin
+        // Start the detector once no NCO load of the tracking unit is open
+        if (run_wait_q && !trk_srch_load_open) begin
+          srch_pss_run <= 1'b1;
+          run_wait_q   <= 1'b0;
+        end
+
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
           n0_q         <= pss_srch_start;
@@ -333,9 +372,14 @@ module pxo_sss_seq
                 cfo_hyp: pss_srch_det.cfo_hyp
             };
           end else if (acq_late) begin
-            state_q       <= SRCH_NOT_FOUND;
-            srch_pss_run  <= 1'b0;
-            srch_ctl_done <= 1'b1;
+            srch_pss_run <= 1'b0;
+            if (ctl_ssb_half) begin
+              end_wait_q       <= 1'b1;
+              srch_trk_unshift <= 1'b1;
+            end else begin
+              state_q       <= SRCH_NOT_FOUND;
+              srch_ctl_done <= 1'b1;
+            end
           end
         end
 
@@ -385,12 +429,17 @@ module pxo_sss_seq
         end
 
         if (pss_srch_rate_error) begin
-          state_q             <= SRCH_NOT_FOUND;
           srch_pss_run        <= 1'b0;
           confirm_open_q      <= 1'b0;
           bursts_done_q       <= 1'b0;
           seq_regs_rate_error <= 1'b1;
-          srch_ctl_done       <= 1'b1;
+          if (ctl_ssb_half) begin
+            end_wait_q       <= 1'b1;
+            srch_trk_unshift <= 1'b1;
+          end else begin
+            state_q       <= SRCH_NOT_FOUND;
+            srch_ctl_done <= 1'b1;
+          end
         end
 
         if (proc_seq_done) begin
@@ -403,9 +452,14 @@ module pxo_sss_seq
         if (bursts_done_q && !proc_active_q && !pss_srch_rate_error) begin
           bursts_done_q <= 1'b0;
           if ((processed_q == '0) || !proc_seq_result.sss_pass) begin
-            state_q       <= SRCH_NOT_FOUND;
-            srch_pss_run  <= 1'b0;
-            srch_ctl_done <= 1'b1;
+            srch_pss_run <= 1'b0;
+            if (ctl_ssb_half) begin
+              end_wait_q       <= 1'b1;
+              srch_trk_unshift <= 1'b1;
+            end else begin
+              state_q       <= SRCH_NOT_FOUND;
+              srch_ctl_done <= 1'b1;
+            end
           end else begin
             fin_q         <= FIN_REDUCE;
             reduce_step_q <= '0;
@@ -431,13 +485,31 @@ module pxo_sss_seq
 
         // Ask for the final restart and run until the framer reaches it
         if (fin_q == FIN_REPORT) begin
-          fin_q                 <= FIN_IDLE;
-          srch_pss_run          <= 1'b0;
-          align_wait_q          <= 1'b1;
-          final_at_q            <= last_at_q + period_less_cp;
+          fin_q <= FIN_IDLE;
+          srch_pss_run <= 1'b0;
+          align_wait_q <= 1'b1;
+          final_at_q <= last_at_q + period_less_cp;
           srch_trk_regrid_valid <= 1'b1;
-          srch_trk_regrid       <= '{at: last_at_q + period_less_cp, sym: final_sym};
+          srch_trk_regrid <= '{at: last_at_q + period_less_cp, sym: final_sym};
+          srch_trk_align_valid <= 1'b1;
+          srch_trk_align <= '{
+              at: last_at_q + period_less_cp,
+              cfo_hyp: hyp_q,
+              cfo_frac: proc_seq_result.cfo_frac
+          };
         end
+        // Wait for the vector of the unshift load, then for the next slot start
+        if (end_wait_q && trk_srch_unshift_valid) begin
+          unshift_seen_q <= 1'b1;
+          unshift_at_q   <= trk_srch_unshift_at;
+        end
+        if (end_report) begin
+          end_wait_q     <= 1'b0;
+          unshift_seen_q <= 1'b0;
+          state_q        <= SRCH_NOT_FOUND;
+          srch_ctl_done  <= 1'b1;
+        end
+
         if (final_event) begin
           align_wait_q  <= 1'b0;
           state_q       <= SRCH_FOUND;
@@ -546,7 +618,8 @@ module pxo_sss_seq
   assign seq_regs_running = running;
   assign seq_regs_state   = state_q;
   assign srch_ctl_busy    = running;
-  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running;
+  assign srch_trk_hold    = running;
+  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q;
   assign seq_proc_n_id2   = n_id2_q;
 
   // Drop in the cycle of the deadline tick, so that a burst cannot start while it is dropped

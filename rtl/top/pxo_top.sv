@@ -91,6 +91,13 @@ module pxo_top
   srch_acq_t                         srch_trk_acq;
   logic                              srch_trk_regrid_valid;
   grid_load_t                        srch_trk_regrid;
+  logic                              srch_trk_align_valid;
+  srch_align_t                       srch_trk_align;
+  logic                              srch_trk_unshift;
+  logic                              srch_trk_hold;
+  logic                              trk_srch_load_open;
+  logic                              trk_srch_unshift_valid;
+  vec_idx_t                          trk_srch_unshift_at;
   logic                              srch_dmrs_rd_valid;
   reb_pos_t                          srch_dmrs_rd_pos;
   logic             [      SC_W-1:0] srch_dmrs_rd_sc;
@@ -169,7 +176,7 @@ module pxo_top
   logic                              trk_fram_slip_advance;
   logic                              trk_fram_slip_retard;
   trk_stats_t                        trk_ctl_stats;
-  logic                       [15:0] trk_ctl_drift;
+  logic             [          15:0] trk_ctl_drift;
   logic                              trk_ctl_fll_on;
   logic                              trk_ctl_dll_on;
 
@@ -315,41 +322,48 @@ module pxo_top
   );
 
   pxo_sss u_sss (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .ctl_dp_enable        (ctl_dp_enable),
-      .ctl_dp_clear         (ctl_dp_clear),
-      .ctl_carrier_cfg      (ctl_carrier_cfg),
-      .ctl_win_req          (ctl_win_req[WIN_SRCH]),
-      .ctl_srch_idle        (ctl_srch_idle),
-      .win_ctl_rsp          (win_ctl_rsp[WIN_SRCH]),
-      .srch_ctl_busy        (srch_ctl_busy),
-      .srch_ctl_done        (srch_ctl_done),
-      .srch_ctl_slot_valid  (srch_ctl_slot_valid),
-      .srch_ctl_slot        (srch_ctl_slot),
-      .srch_pss_run         (srch_pss_run),
-      .srch_pss_cfg         (srch_pss_cfg),
-      .pss_srch_start_valid (pss_srch_start_valid),
-      .pss_srch_start       (pss_srch_start),
-      .pss_srch_tick_valid  (pss_srch_tick_valid),
-      .pss_srch_tick        (pss_srch_tick),
-      .pss_srch_det_valid   (pss_srch_det_valid),
-      .pss_srch_det         (pss_srch_det),
-      .pss_srch_rate_error  (pss_srch_rate_error),
-      .srch_trk_acq_valid   (srch_trk_acq_valid),
-      .srch_trk_acq         (srch_trk_acq),
-      .srch_trk_regrid_valid(srch_trk_regrid_valid),
-      .srch_trk_regrid      (srch_trk_regrid),
-      .fram_trk_sym_valid   (srch_fram_sym_valid),
-      .fram_trk_sym         (srch_fram_sym),
-      .fram_ctl_slot_start  (fram_ctl_slot_start),
-      .reb_sym_table        (reb_sym_table),
-      .srch_dmrs_rd_valid   (srch_dmrs_rd_valid),
-      .srch_dmrs_rd_pos     (srch_dmrs_rd_pos),
-      .srch_dmrs_rd_sc      (srch_dmrs_rd_sc),
-      .dmrs_srch_rd_ready   (dmrs_srch_rd_ready),
-      .dmrs_srch_rd_valid   (dmrs_srch_rd_valid),
-      .dmrs_srch_rd_data    (reb_dmrs_rd_data)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ctl_dp_enable         (ctl_dp_enable),
+      .ctl_dp_clear          (ctl_dp_clear),
+      .ctl_carrier_cfg       (ctl_carrier_cfg),
+      .ctl_win_req           (ctl_win_req[WIN_SRCH]),
+      .ctl_srch_idle         (ctl_srch_idle),
+      .win_ctl_rsp           (win_ctl_rsp[WIN_SRCH]),
+      .srch_ctl_busy         (srch_ctl_busy),
+      .srch_ctl_done         (srch_ctl_done),
+      .srch_ctl_slot_valid   (srch_ctl_slot_valid),
+      .srch_ctl_slot         (srch_ctl_slot),
+      .srch_pss_run          (srch_pss_run),
+      .srch_pss_cfg          (srch_pss_cfg),
+      .pss_srch_start_valid  (pss_srch_start_valid),
+      .pss_srch_start        (pss_srch_start),
+      .pss_srch_tick_valid   (pss_srch_tick_valid),
+      .pss_srch_tick         (pss_srch_tick),
+      .pss_srch_det_valid    (pss_srch_det_valid),
+      .pss_srch_det          (pss_srch_det),
+      .pss_srch_rate_error   (pss_srch_rate_error),
+      .srch_trk_acq_valid    (srch_trk_acq_valid),
+      .srch_trk_acq          (srch_trk_acq),
+      .srch_trk_regrid_valid (srch_trk_regrid_valid),
+      .srch_trk_regrid       (srch_trk_regrid),
+      .srch_trk_align_valid  (srch_trk_align_valid),
+      .srch_trk_align        (srch_trk_align),
+      .srch_trk_unshift      (srch_trk_unshift),
+      .srch_trk_hold         (srch_trk_hold),
+      .trk_srch_load_open    (trk_srch_load_open),
+      .trk_srch_unshift_valid(trk_srch_unshift_valid),
+      .trk_srch_unshift_at   (trk_srch_unshift_at),
+      .fram_trk_sym_valid    (srch_fram_sym_valid),
+      .fram_trk_sym          (srch_fram_sym),
+      .fram_ctl_slot_start   (fram_ctl_slot_start),
+      .reb_sym_table         (reb_sym_table),
+      .srch_dmrs_rd_valid    (srch_dmrs_rd_valid),
+      .srch_dmrs_rd_pos      (srch_dmrs_rd_pos),
+      .srch_dmrs_rd_sc       (srch_dmrs_rd_sc),
+      .dmrs_srch_rd_ready    (dmrs_srch_rd_ready),
+      .dmrs_srch_rd_valid    (dmrs_srch_rd_valid),
+      .dmrs_srch_rd_data     (reb_dmrs_rd_data)
   );
 
   // The search owns the DMRS read port of the REB while it runs, and its responses for
@@ -373,39 +387,46 @@ module pxo_top
   // Tracking: acquisition loads and loops
 
   pxo_trk u_trk (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .ctl_dp_enable        (ctl_dp_enable),
-      .ctl_dp_clear         (ctl_dp_clear),
-      .ctl_carrier_cfg      (ctl_carrier_cfg),
-      .ctl_ingress_cfg      (ctl_ingress_cfg),
-      .ctl_fram_cfg         (ctl_fram_cfg),
-      .ctl_be_table         (ctl_be_table),
-      .ctl_win_req          (ctl_win_req[WIN_TRK]),
-      .ingress_fram_valid   (ingress_fram_valid),
-      .ingress_fram_vec     (ingress_fram_vec),
-      .fram_trk_sym_valid   (fram_trk_sym_valid),
-      .fram_trk_sym         (fram_trk_sym),
-      .fram_ctl_slip_done   (fram_ctl_slip_done),
-      .srch_pss_run         (srch_pss_run),
-      .srch_trk_acq_valid   (srch_trk_acq_valid),
-      .srch_trk_acq         (srch_trk_acq),
-      .srch_trk_regrid_valid(srch_trk_regrid_valid),
-      .srch_trk_regrid      (srch_trk_regrid),
-      .chest_trk_meas_valid (chest_trk_meas_valid),
-      .chest_trk_meas       (chest_trk_meas),
-      .win_ctl_rsp          (trk_win_rsp),
-      .trk_ingress_nco_valid(trk_ingress_nco_valid),
-      .trk_ingress_nco      (trk_ingress_nco),
-      .trk_ingress_nco_own  (trk_ingress_nco_own),
-      .trk_fram_grid_valid  (trk_fram_grid_valid),
-      .trk_fram_grid        (trk_fram_grid),
-      .trk_fram_slip_advance(trk_fram_slip_advance),
-      .trk_fram_slip_retard (trk_fram_slip_retard),
-      .trk_ctl_stats        (trk_ctl_stats),
-      .trk_ctl_drift        (trk_ctl_drift),
-      .trk_ctl_fll_on       (trk_ctl_fll_on),
-      .trk_ctl_dll_on       (trk_ctl_dll_on)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ctl_dp_enable         (ctl_dp_enable),
+      .ctl_dp_clear          (ctl_dp_clear),
+      .ctl_carrier_cfg       (ctl_carrier_cfg),
+      .ctl_ingress_cfg       (ctl_ingress_cfg),
+      .ctl_fram_cfg          (ctl_fram_cfg),
+      .ctl_be_table          (ctl_be_table),
+      .ctl_win_req           (ctl_win_req[WIN_TRK]),
+      .ingress_fram_valid    (ingress_fram_valid),
+      .ingress_fram_vec      (ingress_fram_vec),
+      .fram_trk_sym_valid    (fram_trk_sym_valid),
+      .fram_trk_sym          (fram_trk_sym),
+      .fram_ctl_slip_done    (fram_ctl_slip_done),
+      .srch_pss_run          (srch_pss_run),
+      .srch_trk_hold         (srch_trk_hold),
+      .srch_trk_acq_valid    (srch_trk_acq_valid),
+      .srch_trk_acq          (srch_trk_acq),
+      .srch_trk_regrid_valid (srch_trk_regrid_valid),
+      .srch_trk_regrid       (srch_trk_regrid),
+      .srch_trk_align_valid  (srch_trk_align_valid),
+      .srch_trk_align        (srch_trk_align),
+      .srch_trk_unshift      (srch_trk_unshift),
+      .chest_trk_meas_valid  (chest_trk_meas_valid),
+      .chest_trk_meas        (chest_trk_meas),
+      .win_ctl_rsp           (trk_win_rsp),
+      .trk_ingress_nco_valid (trk_ingress_nco_valid),
+      .trk_ingress_nco       (trk_ingress_nco),
+      .trk_ingress_nco_own   (trk_ingress_nco_own),
+      .trk_fram_grid_valid   (trk_fram_grid_valid),
+      .trk_fram_grid         (trk_fram_grid),
+      .trk_fram_slip_advance (trk_fram_slip_advance),
+      .trk_fram_slip_retard  (trk_fram_slip_retard),
+      .trk_ctl_stats         (trk_ctl_stats),
+      .trk_ctl_drift         (trk_ctl_drift),
+      .trk_ctl_fll_on        (trk_ctl_fll_on),
+      .trk_ctl_dll_on        (trk_ctl_dll_on),
+      .trk_srch_load_open    (trk_srch_load_open),
+      .trk_srch_unshift_valid(trk_srch_unshift_valid),
+      .trk_srch_unshift_at   (trk_srch_unshift_at)
   );
 
   assign win_ctl_rsp[WIN_TRK] = trk_win_rsp;

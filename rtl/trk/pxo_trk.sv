@@ -23,11 +23,15 @@ module pxo_trk
     input logic            fram_ctl_slip_done,
 
     input logic srch_pss_run,
+    input logic srch_trk_hold,
 
-    input logic       srch_trk_acq_valid,
-    input srch_acq_t  srch_trk_acq,
-    input logic       srch_trk_regrid_valid,
-    input grid_load_t srch_trk_regrid,
+    input logic        srch_trk_acq_valid,
+    input srch_acq_t   srch_trk_acq,
+    input logic        srch_trk_regrid_valid,
+    input grid_load_t  srch_trk_regrid,
+    input logic        srch_trk_align_valid,
+    input srch_align_t srch_trk_align,
+    input logic        srch_trk_unshift,
 
     input logic        chest_trk_meas_valid,
     input chest_meas_t chest_trk_meas,
@@ -43,12 +47,16 @@ module pxo_trk
     output trk_stats_t        trk_ctl_stats,
     output logic       [15:0] trk_ctl_drift,
     output logic              trk_ctl_fll_on,
-    output logic              trk_ctl_dll_on
+    output logic              trk_ctl_dll_on,
+    output logic              trk_srch_load_open,
+    output logic              trk_srch_unshift_valid,
+    output vec_idx_t          trk_srch_unshift_at
 );
 
   localparam vec_idx_t START_LEAD = 32;
   localparam int unsigned LOAD_AHEAD = 539;
   localparam logic [15:0] DIV20 = 16'd52429;
+  localparam logic [29:0] HZ_TO_NCO = 30'd586406201;
 
   logic clear;
 
@@ -91,15 +99,19 @@ module pxo_trk
   vec_idx_t        start_vec;
   vec_idx_t        acq_at;
   logic     [31:0] hyp_step;
+  logic     [31:0] half_step;
+  logic     [31:0] sub_step;
   logic            run_q;
   logic            run_rise;
 
   assign fft_log2 = 4'd9 + 4'(ctl_carrier_cfg.fft_size);
   assign fft_len = vec_idx_t'(1) << fft_log2;
   assign decim_log2 = 5'd2 + 5'(ctl_carrier_cfg.fft_size);
-  assign start_vec  = ((vec_count_q + START_LEAD + fft_len - 1'b1) >> fft_log2) << fft_log2;
+  assign start_vec = ((vec_count_q + START_LEAD + fft_len - 1'b1) >> fft_log2) << fft_log2;
   assign acq_at = srch_trk_acq.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2);
   assign hyp_step = $unsigned(32'(srch_trk_acq.cfo_hyp) <<< (5'd31 - 5'(fft_log2)));
+  assign sub_step = 32'd1 << (5'd31 - 5'(fft_log2));
+  assign half_step = ctl_carrier_cfg.ssb_half ? sub_step : 32'd0;
   assign run_rise = srch_pss_run && !run_q;
 
   // Span reports: the last two, with the downlink mask of each
@@ -154,7 +166,7 @@ module pxo_trk
             sym: fram_trk_sym.sym,
             advance: fram_trk_sym.slip_advance,
             retard: fram_trk_sym.slip_retard,
-            search: srch_pss_run,
+            search: srch_trk_hold,
             downlink: 1'b0
         };
         slot_num_q <= fram_trk_sym.abs_slot;
@@ -218,13 +230,13 @@ module pxo_trk
   end
 
   // Normalize, compare and take the angle
-  logic                     norm_valid;
-  logic signed [NORM_W-1:0] norm_re;
-  logic signed [NORM_W-1:0] norm_im;
-  logic                     norm_pass;
-  logic                     cp_use;
-  logic                     cp_angle_busy;
-  logic                     cp_angle_done;
+  logic                      norm_valid;
+  logic signed [ NORM_W-1:0] norm_re;
+  logic signed [ NORM_W-1:0] norm_im;
+  logic                      norm_pass;
+  logic                      cp_use;
+  logic                      cp_angle_busy;
+  logic                      cp_angle_done;
   logic signed [ANGLE_W-1:0] cp_angle;
 
   pxo_trk_norm u_norm (
@@ -243,7 +255,7 @@ module pxo_trk
   );
 
   assign cp_use = norm_valid && norm_pass && ((norm_re != '0) || (norm_im != '0)) && cfg.fll_en &&
-      !srch_pss_run && meas_use_q;
+      !srch_trk_hold && meas_use_q;
 
   pxo_trk_angle u_cp_angle (
       .clk  (clk),
@@ -258,17 +270,17 @@ module pxo_trk
   );
 
   // Frequency loop, which starts from NCO_FREQ while the word is not owned
-  logic        fll_valid;
-  logic        fll_busy;
-  logic        load_wait_q;
-  logic        fll_follow;
+  logic fll_valid;
+  logic fll_busy;
+  logic load_wait_q;
+  logic fll_follow;
 
   assign fll_follow = !trk_ingress_nco_own && !cp_use && !cp_angle_busy && !cp_angle_done &&
       !fll_busy && !fll_valid && !load_wait_q;
 
-  logic [31:0] fll_word;
-  logic        loader_load;
-  logic [31:0] loader_word;
+  logic [          31:0] fll_word;
+  logic                  loader_load;
+  logic [FLL_WORD_W-1:0] loader_word;
 
   pxo_trk_fll u_fll (
       .clk        (clk),
@@ -303,13 +315,13 @@ module pxo_trk
     end
   end
 
-  assign fll_issue = (fll_valid || load_wait_q) && meas_next_q && !mask_stage_q && !srch_pss_run &&
-      !run_rise && !srch_trk_acq_valid;
+  assign fll_issue = (fll_valid || load_wait_q) && meas_next_q && !mask_stage_q && !srch_trk_hold &&
+      !srch_pss_run && !run_rise && !srch_trk_acq_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_wait_q <= 1'b0;
-    end else if (clear || srch_pss_run) begin
+    end else if (clear || srch_trk_hold) begin
       load_wait_q <= 1'b0;
     end else if (fll_issue) begin
       load_wait_q <= 1'b0;
@@ -318,9 +330,92 @@ module pxo_trk
     end
   end
 
+  // Follow the last load until its vector has left the ingress
+  logic     load_open_q;
+  vec_idx_t load_open_at_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open_q    <= 1'b0;
+      load_open_at_q <= '0;
+    end else if (clear) begin
+      load_open_q <= 1'b0;
+    end else if (trk_ingress_nco_valid) begin
+      load_open_q    <= 1'b1;
+      load_open_at_q <= trk_ingress_nco.at;
+    end else if (ingress_fram_valid && (vec_count_q == load_open_at_q)) begin
+      load_open_q <= 1'b0;
+    end
+  end
+
+  // Whole CFO estimate at the slot alignment: product, then the word with its fraction
+  logic                         align_prod_valid_q;
+  logic signed [          45:0] align_prod_q;
+  logic        [          31:0] align_base_q;
+  vec_idx_t                     align_at_q;
+  logic                         align_load_valid;
+  logic        [FLL_WORD_W-1:0] align_word;
+  logic signed [          45:0] align_bias;
+  logic signed [          45:0] align_frac;
+
+  assign align_bias = 46'sd1 <<< (fft_log2 - 4'd1);
+  assign align_frac = (align_prod_q + align_bias) >>> fft_log2;
+  assign align_word = {align_base_q, FLL_FRAC_W'(0)} + $unsigned(FLL_WORD_W'(align_frac));
+  assign align_load_valid = align_prod_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_prod_valid_q <= 1'b0;
+      align_prod_q       <= '0;
+      align_base_q       <= '0;
+      align_at_q         <= '0;
+    end else if (clear) begin
+      align_prod_valid_q <= 1'b0;
+    end else begin
+      align_prod_valid_q <= srch_trk_align_valid;
+      if (srch_trk_align_valid) begin
+        align_prod_q <= 46'(srch_trk_align.cfo_frac) * $signed({16'd0, HZ_TO_NCO});
+        align_base_q <= ctl_ingress_cfg.nco_freq + $unsigned(
+            32'(srch_trk_align.cfo_hyp) <<< (5'd31 - 5'(fft_log2))
+        );
+        align_at_q <= srch_trk_align.at;
+      end
+    end
+  end
+
+  // Take the half-subcarrier shift out once no load is open
+  logic unshift_wait_q;
+  logic unshift_issue;
+
+  assign unshift_issue = unshift_wait_q && !load_open_q && !trk_ingress_nco_valid && !run_rise &&
+      !srch_trk_acq_valid && !align_prod_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unshift_wait_q <= 1'b0;
+    end else if (clear) begin
+      unshift_wait_q <= 1'b0;
+    end else if (srch_trk_unshift) begin
+      unshift_wait_q <= 1'b1;
+    end else if (unshift_issue) begin
+      unshift_wait_q <= 1'b0;
+    end
+  end
+
   // Issue the loads
-  assign loader_load = run_rise || srch_trk_acq_valid;
-  assign loader_word = run_rise ? ctl_ingress_cfg.nco_freq : ctl_ingress_cfg.nco_freq + hyp_step;
+  assign loader_load = run_rise || srch_trk_acq_valid || align_load_valid || unshift_issue;
+
+  always_comb begin
+    if (run_rise) begin
+      loader_word = {ctl_ingress_cfg.nco_freq + half_step, FLL_FRAC_W'(0)};
+    end else if (srch_trk_acq_valid) begin
+      loader_word = {ctl_ingress_cfg.nco_freq + hyp_step + half_step, FLL_FRAC_W'(0)};
+    end else if (align_load_valid) begin
+      loader_word = align_word;
+    end else begin
+      loader_word = {state.nco - sub_step, FLL_FRAC_W'(0)};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,20 +437,29 @@ module pxo_trk
       trk_fram_grid_valid   <= 1'b0;
       if (run_rise) begin
         trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: start_vec, freq: loader_word};
+        trk_ingress_nco       <= '{at: start_vec, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
         trk_ingress_nco_own   <= 1'b1;
       end else if (srch_trk_acq_valid) begin
         trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: acq_at, freq: loader_word};
-        trk_fram_grid_valid   <= 1'b1;
-        trk_fram_grid         <= '{at: acq_at, sym: SYM_W'(6)};
-      end else if (srch_trk_regrid_valid) begin
-        trk_fram_grid_valid <= 1'b1;
-        trk_fram_grid       <= srch_trk_regrid;
+        trk_ingress_nco       <= '{at: acq_at, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
+      end else if (align_load_valid) begin
+        trk_ingress_nco_valid <= 1'b1;
+        trk_ingress_nco       <= '{at: align_at_q, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
+      end else if (unshift_issue) begin
+        trk_ingress_nco_valid <= 1'b1;
+        trk_ingress_nco       <= '{at: start_vec, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
       end else if (fll_issue) begin
         trk_ingress_nco_valid <= 1'b1;
         trk_ingress_nco       <= '{at: next_at_q, freq: fll_word};
         trk_ingress_nco_own   <= 1'b1;
+      end
+
+      if (srch_trk_acq_valid) begin
+        trk_fram_grid_valid <= 1'b1;
+        trk_fram_grid       <= '{at: acq_at, sym: SYM_W'(6)};
+      end else if (srch_trk_regrid_valid) begin
+        trk_fram_grid_valid <= 1'b1;
+        trk_fram_grid       <= srch_trk_regrid;
       end
     end
   end
@@ -401,7 +505,7 @@ module pxo_trk
       .restart           (dll_restart),
       .kp                (cfg.dll_kp),
       .ki                (cfg.dll_ki),
-      .span_valid        (fram_trk_sym_valid && !srch_pss_run),
+      .span_valid        (fram_trk_sym_valid && !srch_trk_hold),
       .apply_valid       (apply_valid),
       .apply_timing_valid(apply_timing_valid),
       .apply_timing      (apply_timing),
@@ -457,13 +561,31 @@ module pxo_trk
     end
   end
 
-  assign state.tau  = dll_tau;
+  assign state.tau = dll_tau;
   assign state.rate = dll_rate;
 
-  assign trk_ctl_stats  = (cfg.fll_en || cfg.dll_en) ? stats_q : '0;
-  assign trk_ctl_drift  = $unsigned(dll_drift);
+  assign trk_ctl_stats = (cfg.fll_en || cfg.dll_en) ? stats_q : '0;
+  assign trk_ctl_drift = $unsigned(dll_drift);
   assign trk_ctl_fll_on = cfg.fll_en;
   assign trk_ctl_dll_on = cfg.dll_en || trk_fram_slip_advance || trk_fram_slip_retard;
+
+  // Open loads and the unshift report for the search sequencer
+  assign trk_srch_load_open = load_open_q || trk_ingress_nco_valid || fll_issue || unshift_wait_q ||
+      align_prod_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_srch_unshift_valid <= 1'b0;
+      trk_srch_unshift_at    <= '0;
+    end else if (clear) begin
+      trk_srch_unshift_valid <= 1'b0;
+    end else begin
+      trk_srch_unshift_valid <= unshift_issue;
+      if (unshift_issue) begin
+        trk_srch_unshift_at <= start_vec;
+      end
+    end
+  end
 
   logic unused_inputs;
 
@@ -479,7 +601,8 @@ module pxo_trk
     span_prev_q.start,
     slot_div[19:0],
     span_prev_q.advance,
-    span_prev_q.retard
+    span_prev_q.retard,
+    align_frac[45:44]
   };
 
 endmodule

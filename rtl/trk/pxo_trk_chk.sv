@@ -6,24 +6,25 @@ module pxo_trk_chk
     input logic clk,
     input logic rst_n,
 
-    input logic         ctl_dp_enable,
-    input logic         ctl_dp_clear,
+    input logic            ctl_dp_enable,
+    input logic            ctl_dp_clear,
     // Only the FFT size is checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input carrier_cfg_t ctl_carrier_cfg,
+    input carrier_cfg_t    ctl_carrier_cfg,
     input fram_sym_start_t fram_trk_sym,
     input nco_load_t       trk_ingress_nco,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic            ingress_fram_valid,
-    input logic            fram_trk_sym_valid,
-    input logic            fram_ctl_slip_done,
-    input logic            srch_pss_run,
-    input logic            trk_ingress_nco_valid,
-    input logic            trk_ingress_nco_own,
-    input logic            trk_fram_slip_advance,
-    input logic            trk_fram_slip_retard,
-    input logic            trk_ctl_dll_on
+    input logic ingress_fram_valid,
+    input logic fram_trk_sym_valid,
+    input logic fram_ctl_slip_done,
+    input logic srch_pss_run,
+    input logic srch_trk_hold,
+    input logic trk_ingress_nco_valid,
+    input logic trk_ingress_nco_own,
+    input logic trk_fram_slip_advance,
+    input logic trk_fram_slip_retard,
+    input logic trk_ctl_dll_on
 );
 
   localparam vec_idx_t LOAD_LEAD = 22;
@@ -47,14 +48,14 @@ module pxo_trk_chk
   end
 
   // Follow the open load and the last span
-  logic             load_open_q;
-  vec_idx_t         load_at_q;
-  logic             span_seen_q;
-  vec_idx_t         span_start_q;
-  logic [SYM_W-1:0] span_sym_q;
-  logic             span_advance_q;
-  logic             span_retard_q;
-  logic             run_q;
+  logic                 load_open_q;
+  vec_idx_t             load_at_q;
+  logic                 span_seen_q;
+  vec_idx_t             span_start_q;
+  logic     [SYM_W-1:0] span_sym_q;
+  logic                 span_advance_q;
+  logic                 span_retard_q;
+  logic                 run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,16 +110,20 @@ module pxo_trk_chk
       !(trk_fram_slip_advance && trk_fram_slip_retard));
 
   a_slip_after_report :
-  assert property (@(posedge clk) disable iff (!rst_n || !active)
-      $rose(slip) |-> $past(fram_trk_sym_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !active) $rose(
+      slip
+  ) |-> $past(
+      fram_trk_sym_valid
+  ));
 
   a_slip_held :
   assert property (@(posedge clk) disable iff (!rst_n || !active)
-      slip && !fram_ctl_slip_done |=> $stable({trk_fram_slip_advance, trk_fram_slip_retard}));
+      slip && !fram_ctl_slip_done |=> $stable(
+      {trk_fram_slip_advance, trk_fram_slip_retard}
+  ));
 
   a_slip_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slip |-> trk_ctl_dll_on);
+  assert property (@(posedge clk) disable iff (!rst_n) slip |-> trk_ctl_dll_on);
 
   // NCO loads
   a_load_owned :
@@ -135,11 +140,14 @@ module pxo_trk_chk
 
   a_load_after_next :
   assert property (@(posedge clk) disable iff (!rst_n || !active)
-      trk_ingress_nco_valid && !srch_pss_run && !run_q |-> span_seen_q &&
+      trk_ingress_nco_valid && !srch_trk_hold && !srch_pss_run && !run_q |-> span_seen_q &&
       (trk_ingress_nco.at == next_start));
 
   a_own_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(trk_ingress_nco_own) |-> $past(!active));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      trk_ingress_nco_own
+  ) |-> $past(
+      !active
+  ));
 
 endmodule

@@ -13,11 +13,11 @@ module pxo_trk_fll
     input logic [15:0] ki,
 
     // Word in force before the loop runs
-    input logic        follow,
-    input logic [31:0] follow_word,
-    input logic        load_valid,
-    input logic [31:0] load_word,
-    input logic        restart,
+    input logic                  follow,
+    input logic [          31:0] follow_word,
+    input logic                  load_valid,
+    input logic [FLL_WORD_W-1:0] load_word,
+    input logic                  restart,
 
     input logic                      upd_valid,
     input logic signed [ANGLE_W-1:0] upd_angle,
@@ -37,9 +37,9 @@ module pxo_trk_fll
   logic signed [FLL_RATE_W-1:0] rate_q;
 
   // Stage 1: error in NCO units
-  logic                        err_valid_q;
-  logic signed [FLL_ERR_W-1:0] err_q;
-  logic        [          2:0] err_shift;
+  logic                         err_valid_q;
+  logic signed [ FLL_ERR_W-1:0] err_q;
+  logic        [           2:0] err_shift;
 
   assign err_shift = 3'd7 - 3'(fft_size);
 
@@ -87,7 +87,7 @@ module pxo_trk_fll
 
   assign rate_sum = STEP_W'(rate_q) + STEP_W'((prod_ki_q + PROD_W'(32768)) >>> 16);
   assign rate_sat = (rate_sum > RATE_MAX) ? RATE_MAX : (rate_sum < RATE_MIN) ? RATE_MIN : rate_sum;
-  assign kp_term = KP_TERM_W'((prod_kp_q + PROD_W'(8)) >>> 4);
+  assign kp_term  = KP_TERM_W'((prod_kp_q + PROD_W'(8)) >>> 4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,7 +104,7 @@ module pxo_trk_fll
   end
 
   // Stage 4: step of the word
-  logic                          step_valid_q;
+  logic                         step_valid_q;
   logic signed [FLL_WORD_W-1:0] step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,7 +130,7 @@ module pxo_trk_fll
       word_q <= '0;
       rate_q <= '0;
     end else if (load_valid) begin
-      word_q <= {load_word, FLL_FRAC_W'(0)};
+      word_q <= load_word;
       rate_q <= '0;
     end else if (follow) begin
       word_q <= {follow_word, FLL_FRAC_W'(0)};

@@ -13,6 +13,7 @@ module pxo_sss_proc_tb;
   logic                       rst_n;
   logic                       srch_clear;
   logic           [ SC_W-1:0] ctl_ssb_center;
+  logic                       ctl_ssb_half;
   logic                       seq_proc_start;
   abs_slot_t                  seq_proc_slot;
   logic                       seq_proc_first;
@@ -41,6 +42,7 @@ module pxo_sss_proc_tb;
       .rst_n             (rst_n),
       .srch_clear        (srch_clear),
       .ctl_ssb_center    (ctl_ssb_center),
+      .ctl_ssb_half      (ctl_ssb_half),
       .seq_proc_start    (seq_proc_start),
       .seq_proc_drop     (seq_proc_drop),
       .seq_proc_slot     (seq_proc_slot),
@@ -112,6 +114,7 @@ module pxo_sss_proc_tb;
     logic  [ 1:0] n_id2;
     int           center;
     int           delay;
+    logic         half;
     int           waited;
     logic  [31:0] word      [N_ANT];
 
@@ -129,6 +132,7 @@ module pxo_sss_proc_tb;
     rst_n          = 1'b0;
     srch_clear     = 1'b0;
     ctl_ssb_center = '0;
+    ctl_ssb_half = 1'b0;
     seq_proc_start = 1'b0;
     seq_proc_drop  = 1'b0;
     seq_proc_slot  = '0;
@@ -184,7 +188,7 @@ module pxo_sss_proc_tb;
         $display("FAIL stimulus: unknown command %s", command);
         $fatal(1);
       end
-      items = $fscanf(stim_fd, "%d %d %d %d %d\n", slot, first, n_id2, center, delay);
+      items = $fscanf(stim_fd, "%d %d %d %d %d %d\n", slot, first, n_id2, center, delay, half);
       for (int l = 0; l < 4; l++) begin
         for (int k = 0; k < SC_SPAN; k++) begin
           grid[l][k] = '0;
@@ -199,6 +203,7 @@ module pxo_sss_proc_tb;
 
       // Start the burst before its symbols are marked written
       ctl_ssb_center <= SC_W'(center);
+      ctl_ssb_half   <= half;
       seq_proc_slot  <= abs_slot_t'(slot);
       seq_proc_first <= first;
       seq_proc_n_id2 <= n_id2;

@@ -34,6 +34,13 @@ module pxo_sss_tb;
   srch_acq_t                   srch_trk_acq;
   logic                        srch_trk_regrid_valid;
   grid_load_t                  srch_trk_regrid;
+  logic                        srch_trk_align_valid;
+  srch_align_t                 srch_trk_align;
+  logic                        srch_trk_unshift;
+  logic                        srch_trk_hold;
+  logic                        trk_srch_load_open;
+  logic                        trk_srch_unshift_valid;
+  vec_idx_t                    trk_srch_unshift_at;
   logic                        fram_trk_sym_valid;
   fram_sym_start_t             fram_trk_sym;
   logic                        fram_ctl_slot_start;
@@ -103,6 +110,17 @@ module pxo_sss_tb;
     end
     if (srch_trk_regrid_valid) begin
       $fdisplay(out_fd, "regrid %0d %0d", srch_trk_regrid.at, srch_trk_regrid.sym);
+    end
+    if (srch_trk_align_valid) begin
+      $fdisplay(out_fd, "align %0d %0d %0d", srch_trk_align.at, int'(srch_trk_align.cfo_hyp),
+                int'(srch_trk_align.cfo_frac));
+    end
+    if (srch_trk_unshift) begin
+      $fdisplay(out_fd, "unshift");
+    end
+    if (srch_trk_hold != srch_ctl_busy) begin
+      $display("FAIL cycle %0d: the hold of the loops differs from the busy flag", cycle);
+      $fatal(1);
     end
     if (srch_ctl_done) begin
       $fdisplay(out_fd, "done");
@@ -185,6 +203,9 @@ module pxo_sss_tb;
     fram_trk_sym         = '0;
     fram_ctl_slot_start  = 1'b0;
     reb_sym_table        = '0;
+    trk_srch_load_open   = 1'b0;
+    trk_srch_unshift_valid = 1'b0;
+    trk_srch_unshift_at  = '0;
     repeat (3) @(posedge clk);
     rst_n   <= 1'b1;
     serving <= 1'b1;
@@ -256,6 +277,26 @@ module pxo_sss_tb;
           fram_trk_sym.abs_slot = a2[ABS_SLOT_W-1:0];
           @(negedge clk);
           fram_trk_sym_valid = 1'b0;
+        end
+        "half": begin
+          items = $fscanf(stim_fd, "%d\n", a0);
+          ctl_carrier_cfg.ssb_half = a0[0];
+          @(negedge clk);
+        end
+        "open": begin
+          items = $fscanf(stim_fd, "%d\n", a0);
+          trk_srch_load_open = a0[0];
+          @(negedge clk);
+        end
+        "checkrun": begin
+          $fdisplay(out_fd, "run %0d", srch_pss_run);
+        end
+        "unshifted": begin
+          items = $fscanf(stim_fd, "%d\n", a0);
+          trk_srch_unshift_valid = 1'b1;
+          trk_srch_unshift_at    = a0;
+          @(negedge clk);
+          trk_srch_unshift_valid = 1'b0;
         end
         "slotstart": begin
           fram_ctl_slot_start = 1'b1;

@@ -92,7 +92,7 @@ class Reference:
         self.i_prev = None
         self.sss_table = {}
 
-    def burst(self, grid, u, first=False):
+    def burst(self, grid, u, first=False, half=False):
         # SSS over the PSS channel
         d = pss(u)
         g = []
@@ -184,6 +184,10 @@ class Reference:
         self.i_prev = ssb
         phi = cordic(*self.z)
         psi = cordic(*self.v)
+        if half:
+            # Phase steps of the 15 kHz NCO shift over two symbols and one
+            phi = (phi + 4608 + 32768) % 65536 - 32768
+            psi = (psi + 35072 + 32768) % 65536 - 32768
         error = (psi - (phi >> 1)) % 65536
         error = error - 65536 if error >= 32768 else error
         branch = 0 if abs(error) < 16384 else (1 if phi < 0 else -1)
@@ -193,7 +197,7 @@ class Reference:
 
 
 # SSB grids from py3gpp with a flat channel per antenna, a timing slope, CFO phase and noise
-def make_grid(rng, pci, ssb_idx, snr_db, level, cfo_hz, delay):
+def make_grid(rng, pci, ssb_idx, snr_db, level, cfo_hz, delay, half=False):
     grid = np.zeros((4, 240), dtype=complex)
     grid[0, 56:183] = nrPSS(pci)
     grid[2, 56:183] = nrSSS(pci)
@@ -214,6 +218,10 @@ def make_grid(rng, pci, ssb_idx, snr_db, level, cfo_hz, delay):
         slope = np.exp(-2j * np.pi * k * delay / 4096)
         for l in range(4):
             phase = np.exp(2j * np.pi * cfo_hz * l * (4096 + 288) / (4096 * 30e3))
+            if half:
+                # Each symbol's phase starts at its useful part, so a continuous 15 kHz shift
+                # turns symbol l by -15 kHz times its start time
+                phase *= np.exp(-2j * np.pi * 15e3 * l * (4096 + 288) / (4096 * 30e3))
             noise = (rng.normal(size=240) + 1j * rng.normal(size=240)) * 10 ** (-snr_db / 20) / math.sqrt(2)
             out[l, :, a] = h * slope * phase * grid[l] + noise
     out *= level / np.sqrt(np.mean(np.abs(out) ** 2))
@@ -238,6 +246,13 @@ def run(args):
         dict(pci=3 * 40 + 2, ssb=6, snr=0, level=3000, cfo=7300, delay=2, slot=280, center=400),
         dict(pci=3 * 90, ssb=1, snr=5, level=3000, cfo=-7400, delay=0, slot=320, center=400,
              first=True),
+        # An SSB half a subcarrier off the grid, after the 15 kHz shift of the NCO
+        dict(pci=3 * 33 + 1, ssb=4, snr=3, level=3000, cfo=3100, delay=1, slot=360, center=401,
+             first=True, half=True),
+        dict(pci=3 * 33 + 1, ssb=4, snr=3, level=3000, cfo=3100, delay=1, slot=400, center=401,
+             half=True),
+        dict(pci=3 * 12, ssb=0, snr=3, level=3000, cfo=-6800, delay=-2, slot=440, center=402,
+             first=True, half=True),
     ]
     os.makedirs(args.work, exist_ok=True)
     stim = os.path.join(args.work, "stim.txt")
@@ -252,15 +267,16 @@ def run(args):
                 handle.write("drop 90\n")
                 expected.append(("dropped", 90))
             u = plan["pci"] % 3
+            half = plan.get("half", False)
             grid = make_grid(rng, plan["pci"], plan["ssb"], plan["snr"], plan["level"], plan["cfo"],
-                             plan["delay"])
+                             plan["delay"], half)
             delay = int(rng.integers(0, 50))
             first = number == 0 or plan.get("first", False)
-            handle.write(f"burst {plan['slot']} {int(first)} {u} {plan['center']} {delay}\n")
+            handle.write(f"burst {plan['slot']} {int(first)} {u} {plan['center']} {delay} {int(half)}\n")
             for l in range(4):
                 for k in range(240):
                     handle.write(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)) + "\n")
-            result = reference.burst(grid[:, :, :], u, first)
+            result = reference.burst(grid[:, :, :], u, first, half)
             expected.append(result)
             print(f"burst {number}: PCI {plan['pci']} SSB {plan['ssb']}, reference N_ID(1) "
                   f"{result[0]} SSB {result[1]} fractional CFO {result[4]} Hz")

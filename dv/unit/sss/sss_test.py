@@ -108,6 +108,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     last_at = reference_at
     final_at = last_at + period - cp
     script.expect(f"regrid {final_at} {sym}")
+    script.expect(f"align {final_at} {hyp} {frac}")
 
     # The search runs until the framer reaches the final restart
     script.read(STATUS, 2 | (confirmed_count << 4))
@@ -256,6 +257,70 @@ def miss_cases(script, fft_code):
     script.read(STATUS, 5 | (1 << 4))
 
 
+def half_cases(script, fft_code):
+    fft = 512 << fft_code
+    period = 150 * fft
+
+    # The detector starts only once the NCO load of the tracking unit has reached its vector
+    script.note("start_wait")
+    script.cmd("open 1")
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("checkrun")
+    script.expect("run 0")
+    script.cmd("wait 5")
+    script.cmd("checkrun")
+    script.expect("run 0")
+    script.read(STATUS, 1)
+    script.write(CTRL, ctrl(1, 3, 2, 0), True)
+    script.cmd("open 0")
+    script.cmd("checkrun")
+    script.expect("run 1")
+    script.cmd("rate")
+    script.expect("done")
+    script.read(STATUS, 4 | (1 << 8))
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("checkrun")
+    script.expect("run 1")
+    script.cmd("rate")
+    script.cmd("wait 3")
+    script.expect("done")
+
+    # With HALF a search without a cell ends at the first slot start from the unshift vector on
+    script.note("half_not_found")
+    script.cmd("half 1")
+    script.write(CTRL, ctrl(1, 0, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"tick {2 * period}")
+    script.cmd("wait 3")
+    script.expect("unshift")
+    script.cmd("checkrun")
+    script.expect("run 0")
+    script.read(STATUS, 1)
+    e = 2 * period + 3 * fft
+    script.cmd(f"span 0 {e + 7} 30")
+    script.cmd(f"unshifted {e}")
+    script.cmd(f"span 0 {e - 5} 30")
+    script.cmd(f"span 3 {e + 11} 30")
+    script.read(STATUS, 1)
+    script.write(CTRL, ctrl(1, 0, 2, 0), True)
+    script.cmd(f"span 0 {e + 600} 31")
+    script.expect("done")
+    script.read(STATUS, 4)
+    script.read(PCI, 0)
+
+    script.note("half_rate_error")
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd("rate")
+    script.expect("unshift")
+    script.read(STATUS, 1 | (1 << 8))
+    script.cmd(f"unshifted {4 * fft}")
+    script.cmd(f"span 0 {4 * fft} 3")
+    script.expect("done")
+    script.read(STATUS, 4 | (1 << 8))
+    script.cmd("half 0")
+
+
 def run(args):
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.work, exist_ok=True)
@@ -269,6 +334,7 @@ def run(args):
                plan=((60, 1),))
     weak_case(script, rng, 0)
     miss_cases(script, 0)
+    half_cases(script, 0)
     with open(stim, "w") as handle:
         handle.write("\n".join(script.commands) + "\n")
     print(f"running {args.sim}")

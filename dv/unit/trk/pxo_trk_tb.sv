@@ -44,6 +44,16 @@ module pxo_trk_tb;
   logic     [15:0] trk_ctl_drift;
   logic            trk_ctl_fll_on;
   logic            trk_ctl_dll_on;
+  logic            srch_pss_run;
+  logic            srch_trk_hold;
+  logic            srch_trk_acq_valid;
+  srch_acq_t       srch_trk_acq;
+  logic            srch_trk_align_valid;
+  srch_align_t     srch_trk_align;
+  logic            srch_trk_unshift;
+  logic            trk_srch_load_open;
+  logic            trk_srch_unshift_valid;
+  vec_idx_t        trk_srch_unshift_at;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pxo_trk u_dut (
@@ -61,11 +71,15 @@ module pxo_trk_tb;
       .fram_trk_sym_valid   (fram_trk_sym_valid),
       .fram_trk_sym         (fram_trk_sym),
       .fram_ctl_slip_done   (fram_ctl_slip_done),
-      .srch_pss_run         (1'b0),
-      .srch_trk_acq_valid   (1'b0),
-      .srch_trk_acq         ('0),
+      .srch_pss_run         (srch_pss_run),
+      .srch_trk_hold        (srch_trk_hold),
+      .srch_trk_acq_valid   (srch_trk_acq_valid),
+      .srch_trk_acq         (srch_trk_acq),
       .srch_trk_regrid_valid(1'b0),
       .srch_trk_regrid      ('0),
+      .srch_trk_align_valid (srch_trk_align_valid),
+      .srch_trk_align       (srch_trk_align),
+      .srch_trk_unshift     (srch_trk_unshift),
       .chest_trk_meas_valid (chest_trk_meas_valid),
       .chest_trk_meas       (chest_trk_meas),
       .win_ctl_rsp          (win_ctl_rsp),
@@ -79,7 +93,10 @@ module pxo_trk_tb;
       .trk_ctl_stats        (trk_ctl_stats),
       .trk_ctl_drift        (trk_ctl_drift),
       .trk_ctl_fll_on       (trk_ctl_fll_on),
-      .trk_ctl_dll_on       (trk_ctl_dll_on)
+      .trk_ctl_dll_on       (trk_ctl_dll_on),
+      .trk_srch_load_open   (trk_srch_load_open),
+      .trk_srch_unshift_valid(trk_srch_unshift_valid),
+      .trk_srch_unshift_at  (trk_srch_unshift_at)
   );
 
   integer out_fd;
@@ -133,10 +150,26 @@ module pxo_trk_tb;
     vec_count = vec_count + 1'b1;
   endtask
 
+  // Search sequencer model: raise the run level in the cycle after the open load has gone
+  logic run_wait;
+  logic open_before;
+
   // Advance one clock, moving the report pipeline
   task automatic tick();
+    open_before = trk_srch_load_open;
     @(posedge clk);
     #0.1;
+    if (run_wait && !open_before) begin
+      run_wait = 1'b0;
+      srch_pss_run = 1'b1;
+      $fdisplay(out_fd, "run %0d", vec_count);
+    end
+    if (open_before && !trk_srch_load_open) begin
+      $fdisplay(out_fd, "closed %0d", vec_count);
+    end
+    srch_trk_acq_valid = 1'b0;
+    srch_trk_align_valid = 1'b0;
+    srch_trk_unshift = 1'b0;
     fram_ctl_slip_done = done_pending;
     done_pending = 1'b0;
     fram_trk_sym_valid = report_valid_pipe[REPORT_DELAY-1];
@@ -168,6 +201,12 @@ module pxo_trk_tb;
     end
     if (rst_n && trk_ingress_nco_valid) begin
       $fdisplay(out_fd, "nco %0d %0d", trk_ingress_nco.at, trk_ingress_nco.freq);
+    end
+    if (rst_n && trk_fram_grid_valid) begin
+      $fdisplay(out_fd, "grid %0d %0d", trk_fram_grid.at, trk_fram_grid.sym);
+    end
+    if (rst_n && trk_srch_unshift_valid) begin
+      $fdisplay(out_fd, "unshifted %0d", trk_srch_unshift_at);
     end
   end
 
@@ -210,6 +249,9 @@ module pxo_trk_tb;
     int unsigned type2;
     int unsigned mask;
     int unsigned double_sym;
+    int unsigned at;
+    int          hyp;
+    int          frac;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("out=%s", out_path)) begin
@@ -235,6 +277,14 @@ module pxo_trk_tb;
     fram_ctl_slip_done = 1'b0;
     chest_trk_meas_valid = 1'b0;
     chest_trk_meas = '0;
+    srch_pss_run = 1'b0;
+    srch_trk_hold = 1'b0;
+    srch_trk_acq_valid = 1'b0;
+    srch_trk_acq = '0;
+    srch_trk_align_valid = 1'b0;
+    srch_trk_align = '0;
+    srch_trk_unshift = 1'b0;
+    run_wait = 1'b0;
     vec_count = '0;
     next_start = '0;
     next_sym = '0;
@@ -276,6 +326,38 @@ module pxo_trk_tb;
           items = $fscanf(stim_fd, "%d\n", addr);
           window(1'b0, WIN_ADDR_W'(addr), '0, rdata, error);
           $fdisplay(out_fd, "rd %0d %0d %0d", addr, rdata, error);
+        end
+        "half": begin
+          items = $fscanf(stim_fd, "%d\n", data);
+          ctl_carrier_cfg.ssb_half = data[0];
+        end
+        "hold": begin
+          items = $fscanf(stim_fd, "%d\n", data);
+          srch_trk_hold = data[0];
+          if (!data[0]) begin
+            srch_pss_run = 1'b0;
+          end else begin
+            run_wait = 1'b1;
+          end
+        end
+        "stop": begin
+          srch_pss_run = 1'b0;
+        end
+        "acq": begin
+          items = $fscanf(stim_fd, "%d %d\n", at, hyp);
+          srch_trk_acq = '{pss_at: at, n_id2: 2'd0, cfo_hyp: 3'(hyp)};
+          srch_trk_acq_valid = 1'b1;
+          tick();
+        end
+        "align": begin
+          items = $fscanf(stim_fd, "%d %d %d\n", at, hyp, frac);
+          srch_trk_align = '{at: at, cfo_hyp: 3'(hyp), cfo_frac: 16'(frac)};
+          srch_trk_align_valid = 1'b1;
+          tick();
+        end
+        "unshift": begin
+          srch_trk_unshift = 1'b1;
+          tick();
         end
         "en": begin
           ctl_dp_enable = 1'b1;

@@ -187,6 +187,14 @@ class Model:
         self.last_nco = self.word >> 12
         self.own = True
 
+    def load(self, at, word):
+        """A load of the search with its FLL state, F given with its 12 fraction bits."""
+        self.word = word % (1 << 44)
+        self.rate = 0
+        self.own = True
+        self.loads.append((at % (1 << 32), self.word >> 12))
+        self.last_nco = self.word >> 12
+
     def dmrs(self, meas):
         desc = self.case["descs"][meas["idx"]]
         slot = desc["slot"]
@@ -397,7 +405,7 @@ def write_stimulus(path, case):
 
 
 def read_output(path):
-    spans, loads, reads, errors = [], [], {}, []
+    spans, loads, reads, errors, closed = [], [], {}, [], []
     ended = False
     with open(path) as handle:
         for raw in handle:
@@ -412,17 +420,23 @@ def read_output(path):
                 reads[int(part[1])] = (int(part[2]), int(part[3]))
             elif part[0] == "wrerr":
                 errors.append(int(part[1]))
+            elif part[0] == "closed":
+                closed.append(int(part[1]))
             elif part[0] == "end":
                 ended = True
             else:
                 raise CheckError(f"unparsed output line: {raw.strip()}")
     if not ended:
         raise CheckError("simulation output has no end marker")
-    return spans, loads, reads, errors
+    return spans, loads, reads, errors, closed
 
 
-def check(case, model, lines, spans, loads, reads, errors):
+def check(case, model, lines, spans, loads, reads, errors, closed):
     failures = 0
+    want_closed = [at + 1 for at, _ in loads if at + 1 <= len(case["vectors"])]
+    if closed != want_closed:
+        print(f"  open loads closed at {closed[:8]}, expected {want_closed[:8]}")
+        failures += 1
     count = min(len(lines), len(spans))
     if count < 14 * (len(case["vectors"]) // (15 * case["fft"])):
         raise CheckError(f"only {count} span reports")
@@ -463,9 +477,202 @@ def check(case, model, lines, spans, loads, reads, errors):
     return failures
 
 
+# Search loads and the hold of the loops, from the acquisition and search-start sections
+class SearchModel(Model):
+    def __init__(self, case):
+        super().__init__(case)
+        self.hold = False
+        self.runs = []
+        self.grids = []
+        self.unshifts = []
+
+    def step(self, n):
+        return 1 << (31 - self.n)
+
+    def event(self, item):
+        kind = item["kind"]
+        if kind == "hold":
+            self.hold = item["on"]
+            if self.hold:
+                # The detector starts when the vector of the last load has left
+                open_at = self.loads[-1][0] if self.loads else -1
+                c = max(item["at"], open_at + 1)
+                self.runs.append(c)
+                n0 = -(-(c + 32) // self.fft) * self.fft
+                base = self.case["nco_freq"] + self.case["half"] * self.step(self.n)
+                self.load(n0, (base % (1 << 32)) << 12)
+        elif kind == "acq":
+            at = item["pss_at"] + 4 * self.fft + 27 * self.fft // 128
+            base = self.case["nco_freq"] + (item["hyp"] + self.case["half"]) * self.step(self.n)
+            self.load(at, (base % (1 << 32)) << 12)
+            self.grids.append((at, 6))
+        elif kind == "align":
+            base = (self.case["nco_freq"] + item["hyp"] * self.step(self.n)) % (1 << 32)
+            self.load(item["to"], (base << 12) + rnd(item["frac"] * 586406201, self.n))
+        elif kind == "unshift":
+            open_at = self.loads[-1][0]
+            c = max(item["at"], open_at + 1)
+            e = -(-(c + 32) // self.fft) * self.fft
+            self.unshifts.append(e)
+            self.load(e, ((self.last_nco - self.step(self.n)) % (1 << 32)) << 12)
+
+    def run_search(self):
+        fft = self.fft
+        events = list(self.case["search"])
+        start, sym, slot = 0, 0, self.case["slot0"]
+        total = len(self.vec)
+        while start < total:
+            while events and events[0]["at"] <= start:
+                self.event(events.pop(0))
+            length = cp_len(fft, sym) + fft
+            self.spans.append({"start": start, "sym": sym, "slot": slot, "slip": 0, "length": length,
+                               "search": self.hold})
+            j = len(self.spans) - 1
+            if j > 0 and self.enabled(0) and not self.hold and not self.spans[j - 1]["search"]:
+                prev = self.spans[j - 1]
+                if self.downlink(prev["slot"], prev["sym"]):
+                    self.fll_update(prev, self.spans[j])
+            start += length
+            sym += 1
+            if sym == N_SYM:
+                sym, slot = 0, (slot + 1) % SLOT_MOD
+        for item in events:
+            self.event(item)
+
+
+def span_starts(fft, total):
+    starts, start, sym = [], 0, 0
+    while start < total:
+        starts.append(start)
+        start += cp_len(fft, sym) + fft
+        sym = (sym + 1) % N_SYM
+    return starts
+
+
+def mid_span(starts, near):
+    """The vector 200 after the span start nearest to near, away from every report."""
+    return min(starts, key=lambda s: abs(s - near)) + 200
+
+
+def search_case(rng):
+    fft = 512
+    vec, eps = make_case(rng, fft, 9)
+    regs = {REG_CTRL: 1, REG_FLL_GAIN: (3000 << 16) | 1500, REG_DLL_GAIN: 0, REG_CP_THR: 40,
+            REG_DL_SLOTS: 0xFFFFF, REG_DL_SPECIAL: 0, REG_DL_SYMS: 0, REG_DLL_TARGET: 0}
+    case = {"fft": fft, "nco_freq": int(rng.integers(0, 1 << 32)), "slot0": 100, "regs": regs,
+            "vectors": vec, "descs": {}, "events": [], "eps": eps, "backoff": 0, "half": 1,
+            "search": []}
+    total = len(vec)
+    starts = span_starts(fft, total)
+    # Search start 30 vectors after a report, while that report's FLL load is open
+    probe = Model(case)
+    probe.run()
+    first = next(at for at, _ in probe.loads if at > 9000)
+    hold_at = starts[starts.index(first) - 1] + 30
+    c = first + 1
+    n0 = -(-(c + 32) // fft) * fft
+    frac = int(rng.integers(-20000, 20000))
+    release = mid_span(starts, n0 + 12000)
+    second = mid_span(starts, release + 16000) - 170
+    case["search"] = [
+        {"kind": "hold", "at": hold_at, "on": True},
+        {"kind": "acq", "at": n0 + 1500, "pss_at": n0 + 600, "hyp": -1},
+        {"kind": "align", "at": n0 + 6000, "to": n0 + 9000, "hyp": -1, "frac": frac},
+        {"kind": "hold", "at": release, "on": False},
+        {"kind": "hold", "at": second, "on": True},
+        {"kind": "unshift", "at": second + 5000},
+        {"kind": "hold", "at": mid_span(starts, second + 9000), "on": False},
+    ]
+    return case
+
+
+def write_search_stimulus(path, case):
+    with open(path, "w") as handle:
+        handle.write(f"cfg 0 {case['nco_freq']} {case['slot0']} 0\n")
+        for addr, value in case["regs"].items():
+            handle.write(f"wr {addr} {value}\n")
+        handle.write(f"half {case['half']}\nen\n")
+        events = list(case["search"])
+        vec = case["vectors"]
+        for n in range(len(vec)):
+            while events and events[0]["at"] == n:
+                item = events.pop(0)
+                if item["kind"] == "hold":
+                    handle.write(f"hold {int(item['on'])}\n")
+                elif item["kind"] == "acq":
+                    handle.write(f"acq {item['pss_at']} {item['hyp']}\n")
+                elif item["kind"] == "align":
+                    handle.write(f"align {item['to']} {item['hyp']} {item['frac']}\n")
+                else:
+                    handle.write("unshift\n")
+            row = vec[n]
+            handle.write("v " + " ".join(f"{word(row[a, 0], row[a, 1]):08x}" for a in range(4)) + "\n")
+        handle.write(f"rd {REG_NCO}\nend\n")
+
+
+def check_search(case, model, path):
+    failures = 0
+    loads, runs, closed, grids, unshifts, reads = [], [], [], [], [], {}
+    with open(path) as handle:
+        for raw in handle:
+            part = raw.split()
+            if part[0] == "nco":
+                loads.append((int(part[1]), int(part[2])))
+            elif part[0] == "run":
+                runs.append(int(part[1]))
+            elif part[0] == "closed":
+                closed.append(int(part[1]))
+            elif part[0] == "grid":
+                grids.append((int(part[1]), int(part[2])))
+            elif part[0] == "unshifted":
+                unshifts.append(int(part[1]))
+            elif part[0] == "rd":
+                reads[int(part[1])] = int(part[2])
+    for name, got, want in (("NCO loads", loads, model.loads), ("run rises", runs, model.runs),
+                            ("grid restarts", grids, model.grids), ("unshift vectors", unshifts,
+                                                                     model.unshifts)):
+        if got != want:
+            print(f"  {name}: expected {want[:8]}, got {got[:8]}")
+            failures += 1
+    total = len(case["vectors"])
+    want_closed = [at + 1 for at, _ in loads if at + 1 <= total]
+    if closed != want_closed:
+        print(f"  open loads closed at {closed[:8]}, expected {want_closed[:8]}")
+        failures += 1
+    if reads.get(REG_NCO) != model.last_nco:
+        print(f"  TRK_NCO: expected {model.last_nco}, got {reads.get(REG_NCO)}")
+        failures += 1
+    kinds = {"fll": len(model.loads) - 5}
+    print(f"  {len(loads)} NCO loads ({kinds['fll']} of the FLL), search starts at c = {runs}, "
+          f"unshift at {unshifts}")
+    if len(runs) != 2 or runs[0] <= case["search"][0]["at"] or kinds["fll"] < 10:
+        print("  the case does not start a search over an open FLL load, or has few FLL loads")
+        failures += 1
+    return failures
+
+
 def run(args):
     os.makedirs(args.work, exist_ok=True)
     failures = check_page_delay()
+
+    # Search loads, the hold of the loops and the half-subcarrier shift
+    case = search_case(np.random.default_rng(args.seed + 1000))
+    stim = os.path.join(args.work, "search.stim")
+    out = os.path.join(args.work, "search.out")
+    print("search case: FFT 512, HALF set, a search started over an open FLL load")
+    write_search_stimulus(stim, case)
+    result = subprocess.run([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs,
+                            timeout=SIM_TIMEOUT, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-2000:])
+        print(result.stderr[-2000:])
+        raise CheckError(f"simulator exited with {result.returncode}")
+    model = SearchModel(case)
+    model.run_search()
+    bad = check_search(case, model, out)
+    print(f"search case: {'pass' if bad == 0 else 'FAIL'}")
+    failures += bad
+
     for number, case in enumerate(cases(args.seed)):
         stim = os.path.join(args.work, f"case{number}.stim")
         out = os.path.join(args.work, f"case{number}.out")
@@ -480,8 +687,8 @@ def run(args):
             raise CheckError(f"simulator exited with {result.returncode}")
         model = Model(case)
         lines = model.run()
-        spans, loads, reads, errors = read_output(out)
-        bad = check(case, model, lines, spans, loads, reads, errors)
+        spans, loads, reads, errors, closed = read_output(out)
+        bad = check(case, model, lines, spans, loads, reads, errors, closed)
         print(f"case {number}: {'pass' if bad == 0 else 'FAIL'}")
         failures += bad
     return failures
