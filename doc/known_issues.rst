@@ -34,7 +34,8 @@ Features not built or not covered
   self-interference and the downlink mask) match the bit-true model on every LLR and record.
   No top-level test runs a CFO of exactly half a subcarrier through acquisition into
   tracking, a slip in a DMRS symbol, tracking enabled or disabled in mid-slot, a change of loop
-  bandwidth, or a reset in mid-tracking. The tracking model does not cover searches, grid
+  bandwidth, or a reset in mid-tracking. The ``pxo_trk`` page defines the outcome of each in sample time
+  (see its section on writes, disables and resets), so such tests can be written. The tracking model does not cover searches, grid
   restarts, register writes while the loops run, disables or soft resets.
 - The FLL holds while a search runs, so the SSBs of the later bursts of a search are
   transformed with the integer correction of the PSS hypothesis only. The plan has the
@@ -130,11 +131,18 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- Review finding S4 (search) of :doc:`design_review` is serious and open: an SSB half a
-  subcarrier off the carrier grid, which ``SSB_CENTER`` cannot describe. The minor findings S9
-  (``SLIP`` during a search) and S14 are open too. The search fixes S1 to S3, S5 to S7 and S13
-  are shown by the unit tests and by the whole-search tests that ran, and S8, S10 and S12 are
-  page changes that no test checks.
+- The search fixes S1 to S3, S5 to S7 and S13 of :doc:`design_review` are shown by the unit
+  tests and by the whole-search tests that ran, and S8, S10 and S12 are page changes that no
+  test checks. S4 (``SSB_CENTER.HALF``) and S14 (the whole CFO at the alignment) are shown by
+  ``trk_unit``, ``sss_unit`` and ``sss_proc_unit`` only. No top-level search runs an SSB half a
+  subcarrier off the grid, and the search model does not yet implement ``HALF``.
+- With ``SSB_CENTER.HALF`` set, a search without a cell ends only at the first slot start from
+  the vector of its unshift load on, up to one slot plus N vectors after the status would
+  otherwise change, so ``SEARCH_DONE`` comes that much later.
+- The per-symbol phase correction of ``HALF`` assumes that the transmitter references each
+  symbol's phase to the start of its useful part, as TS 38.211 section 5.3.1 does. A
+  transmitter that shifts a whole on-grid waveform by 15 kHz instead gives a fractional CFO off
+  by about 985 Hz and can take the wrong branch.
 - After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
   the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
   cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
@@ -159,9 +167,9 @@ Weaknesses
   window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
   error, 132 Hz rms on the fading channel); the timing carries the 4D-sample quantization of
   the decimated correlator; acquisition takes the first beam of a burst, not the strongest.
-- A search started while ``TRK_CTRL.FLL_EN`` is set can meet a pending FLL load, and the
-  ingress then ignores the search-start load. Firmware must clear ``FLL_EN`` two symbols before
-  a search. Nothing enforces it.
+- A search started while an FLL load is open starts ``pxo_pss`` only once that load's vector
+  has left the ingress, up to about one symbol after the ``START`` write, which
+  ``SRCH_START`` shows. No top-level test starts a search while ``FLL_EN`` is set.
 - The DLL at 20 Hz pulls in slowly and overshoots. In ``make model-track`` (DDDSU, so the loop
   updates on three slots of five) its DMRS timing error went from +37.8 samples to zero in
   about 40 slots, overshot to -31.8 samples at slot 130 and was still -7.2 samples at slot

@@ -1223,12 +1223,18 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        timing slope, a frequency offset, -6 to 25 dB), served by a REB model with its read
        latency and a ready low 30% of cycles. N_ID(1), SSB index, both accumulated metrics and
        the fractional CFO must match after each burst, including a change of the N_ID(1)
-       decision, and the last burst must find the cell
+       decision, and the last burst must find the cell. Three more grids carry an SSB half a
+       subcarrier off the grid after the 15 kHz shift of the NCO, each symbol turned by the
+       shift's phase at its useful start, and their fractional CFO must land within 300 Hz of
+       the applied offset
    * - ``sss_unit``
      - ``pxo_sss`` with a scripted PSS detector and framer: the window's access rules, a found
        search of three bursts with every result register and the slot counter loads, the
        acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
-       clear and the refusals of ``SRCH_CTRL``
+       clear and the refusals of ``SRCH_CTRL``. The alignment request (a_f, h and f_frac) of
+       the found search, a start that waits for an open NCO load, and with ``HALF`` set the
+       unshift request of a search without a cell and its end at the first symbol 0 from the
+       unshift vector on
 
 Top-level search tests
 ----------------------
@@ -1381,7 +1387,15 @@ signal with a constant CFO, one empty slot and one special slot, so updates and 
 occur. ``dv/unit/trk/trk_test.py`` evaluates the loop rules of the unit page on the same
 stream and compares every span report (start, symbol, slot, slip, residual CFO, timing error
 and drift), every NCO load, the read-only registers, a refused write and an unmapped offset.
-The test fails if a case has no slip, no FLL update, no hold or no late measurement.
+The test fails if a case has no slip, no FLL update, no hold or no late measurement. Every NCO
+load must close (``trk_srch_load_open`` fall) exactly when its vector has left.
+
+A search case of nine 512-point slots with ``SSB_CENTER.HALF`` set and the FLL running
+starts a search 30 vectors after a span report, while that report's FLL load is open, with the
+testbench playing the sequencer's start rule. It checks the run rise at c = A + 1, the search
+start, acquisition and alignment loads (the whole CFO with its 12 fraction bits, which the FLL
+then continues from), the hold of the FLL during the search, and a second search whose unshift
+load removes the shift at the vector the page names.
 
 Mutants
 -------
