@@ -275,6 +275,12 @@ near 10^-13. Half of it gives about 4 x 10^-6 per metric, or about 3 x 10^-4 ove
 metrics of a prediction window. A PSS alone reaches 2^12 M / W = 36,552 at most, and a PSS at
 an SNR of -3 dB in its band about a third of that.
 
+The reset value of ``THR`` must meet two figures at once: the search target of the
+requirements (the design aims at 0.4% misses), and at most one false first detection in 1,000
+searches, counted over the two SSB periods in which a search waits for its acquisition, both
+on noise alone and on downlink traffic without an SSB (including TDD switching). A false first
+detection of a search on a real cell costs that search, so it counts against the miss budget.
+
 Detection report
 ~~~~~~~~~~~~~~~~
 
