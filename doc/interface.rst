@@ -762,6 +762,11 @@ slots that have started since. Both loads renumber the slots, with the consequen
      - ``pslverr``, no search. Firmware must let the slots complete or soft-reset first
    * - ``DESC_PUSH`` while a search runs
      - ``pslverr``, nothing queued
+   * - ``START`` while ``TRK_CTRL.FLL_EN`` is set and an FLL load is still open
+     - The search is running from the write on (``SRCH_CTRL.START`` reads 1, the loops hold),
+       but ``pxo_pss`` starts only in the cycle after the load's vector has left the ingress,
+       so ``SRCH_START`` is the first multiple of N at or after that vector plus 33. Firmware
+       need not clear ``FLL_EN`` first
    * - ``SLIP`` write while a search runs
      - ``pslverr``, no slip. A slip requested before the search started is still applied at
        the next symbol boundary
