@@ -1314,8 +1314,8 @@ its W1C must clear it.
        writes with ``BURSTS`` 1 or ``PERIOD`` 6 refused, each leaving the window idle. Samples
        at three clocks a vector end a search ``NOT_FOUND`` with ``RATE_ERROR``, zero results
        and ``SEARCH_DONE``. During a search at the real rate a push is refused with the queue
-       and sequence number unchanged, and writes of ``SRCH_CTRL`` and ``SRCH_THR`` are
-       refused. A clear of ``CTRL.ENABLE`` gives ABORTED in the next access, zero results and
+       and sequence number unchanged, and writes of ``SRCH_CTRL``, ``SRCH_THR`` and ``SLIP``
+       are refused, ``SLIP`` reading 0 after. A clear of ``CTRL.ENABLE`` gives ABORTED in the next access, zero results and
        no ``SEARCH_DONE``
    * - ``top_search_any_plus35``
      - 601
