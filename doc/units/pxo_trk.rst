@@ -214,8 +214,8 @@ the shift never reaches slot processing. When ``FLL_EN`` is set after the search
 starts from this F. The write that sets ``FLL_EN`` drops the 12 fraction bits, as always.
 
 A search with H = 1 that ends ``NOT_FOUND`` takes the shift out as well. ``pxo_sss`` requests it
-on ``srch_trk_unshift`` in the cycle it decides the end. In the first cycle at or after the
-request in which no earlier load of ``pxo_trk`` is open (its vector has not yet left
+on ``srch_trk_unshift`` in the cycle it decides the end. In the first cycle after the request
+in which no earlier load of ``pxo_trk`` is open (its vector has not yet left
 ``pxo_ingress``), ``pxo_trk`` issues a load with ``freq`` = the word of its last load minus
 2^31 / N, modulo 2^32, and ``at`` = e, the smallest multiple of N at or after c + 32, with c
 the number of vectors that left ``pxo_ingress`` before that cycle. The search ends at the
