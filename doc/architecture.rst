@@ -422,7 +422,8 @@ The rules below hold for both units.
   restart also loads the NCO with the whole frequency estimate of the search, integer and
   fractional, and sets the FLL's word to it with its 12 fraction bits. If no PSS was
   detected within two periods, no burst could be processed, or the SSS check fails, the search
-  stops with a not-found status and ``IRQ_STATUS.SEARCH_DONE`` after its last burst.
+  stops with a not-found status and ``IRQ_STATUS.SEARCH_DONE`` after its last burst, or with
+  ``SSB_CENTER.HALF`` set at the first slot start after the shift has been taken out.
 - ``pxo_sss`` reads SSB REs through the read port of ``pxo_dmrs``, which it owns while a
   search runs.
 - An SSB half a subcarrier off the carrier grid (``SSB_CENTER.HALF``) is brought onto the grid
