@@ -71,7 +71,7 @@ Ports
    * - ``ctl_carrier_cfg``, ``ctl_ingress_cfg``
      - in
      - ``carrier_cfg_t``, ``ingress_cfg_t``
-     - FFT size and ``NCO_FREQ``
+     - FFT size, ``SSB_CENTER.HALF`` and ``NCO_FREQ``
    * - ``ctl_fram_cfg``
      - in
      - ``fram_cfg_t``
@@ -99,7 +99,17 @@ Ports
    * - ``srch_pss_run``
      - in
      - 1
-     - Search run level
+     - Run level of ``pxo_pss``, whose rise names the search-start load
+   * - ``srch_trk_hold``
+     - in
+     - 1
+     - High while a search runs, from the cycle after the ``START`` write to the end of the
+       search (``srch_ctl_busy``). The loops hold
+   * - ``trk_srch_load_open``
+     - out
+     - 1
+     - A load of ``pxo_trk`` is issued, or will be in the next cycle, whose vector has not yet
+       left ``pxo_ingress``
    * - ``srch_trk_acq_valid``, ``srch_trk_acq``
      - in
      - 1, ``srch_acq_t``
@@ -112,6 +122,18 @@ Ports
      - in
      - 1, ``chest_meas_t``
      - Measurements of each DMRS occasion
+   * - ``srch_trk_align_valid``, ``srch_trk_align``
+     - in
+     - 1, ``srch_align_t``
+     - Pulse, the slot alignment of a found cell: vector a_f of the final restart, h and f_frac
+   * - ``srch_trk_unshift``
+     - in
+     - 1
+     - Pulse, a search with ``SSB_CENTER.HALF`` ends without a cell
+   * - ``trk_srch_unshift_valid``, ``trk_srch_unshift_at``
+     - out
+     - 1, ``vec_idx_t``
+     - Pulse when the load that takes the shift out is issued, with its vector e
    * - ``trk_ingress_nco_valid``, ``trk_ingress_nco``
      - out
      - 1, ``nco_load_t``
@@ -146,24 +168,59 @@ Acquisition
 
 A search starts with the word of ``NCO_FREQ``. ``pxo_pss`` chooses the start vector n0 as the
 smallest multiple of N at or after c + 32, where c is the number of vectors that left
-``pxo_ingress`` since enable before the first cycle in which ``srch_pss_run`` is high. ``pxo_trk`` computes the same n0 and, in
-that cycle, loads ``NCO_FREQ`` from vector n0 on and raises ``trk_ingress_nco_own``. 32
-vectors take at least 96 cycles, so the load is early enough. So a word held from an earlier
-search is dropped at n0, and every search measures the offset against ``NCO_FREQ``.
+``pxo_ingress`` since enable before the first cycle in which ``srch_pss_run`` is high.
+``pxo_trk`` computes the same n0 and, in that cycle, loads W_0 = (``NCO_FREQ`` + H 2^31 / N)
+mod 2^32 from vector n0 on and raises ``trk_ingress_nco_own``. H is ``SSB_CENTER.HALF``
+(``ssb_half`` of ``carrier_cfg_t``), so with H = 1 the word also removes 15 kHz and the SSB,
+which lies half a subcarrier above ``SSB_CENTER``, reaches ``pxo_pss`` and the framer on the
+carrier's subcarrier grid. 32 vectors take at least 96 cycles, so the load is early enough. So a
+word held from an earlier search is dropped at n0, and every search measures the offset against
+``NCO_FREQ``.
 
 On the acquisition, with p_0 = ``pss_at`` and h = ``cfo_hyp``, ``pxo_trk`` issues in the same
 cycle:
 
-- an NCO load with ``freq`` = (``NCO_FREQ`` + h 2^31 / N) mod 2^32, which removes 15h kHz
-  exactly, and ``at`` = p_0 + 4N + 27N/128,
+- an NCO load with ``freq`` = (``NCO_FREQ`` + (h + H) 2^31 / N) mod 2^32, which removes 15h kHz
+  exactly on top of the half-subcarrier shift, and ``at`` = p_0 + 4N + 27N/128,
 - a grid restart with the same ``at`` and ``sym`` = 6.
 
 ``at`` is the first vector of the cyclic prefix of the fourth symbol after the PSS, taking the
 PSS as symbol 2. The detection comes at most 258D vectors plus the pipeline after p_0, so the
-loads lead their vector by more than 2N vectors. The NCO phase is continuous across the load.
+loads lead their vector by more than 2N vectors. The NCO phase is continuous across every load.
 
 Grid restarts that ``pxo_sss`` requests are passed on to ``pxo_fram`` unchanged in the cycle
 after the request. The sequencer names vectors at least 2N ahead, so they are early enough.
+
+Alignment load
+~~~~~~~~~~~~~~
+
+The final grid restart of a found cell also loads the whole frequency estimate of the search.
+``pxo_sss`` presents the alignment on ``srch_trk_align`` in the cycle it requests that restart,
+with ``at`` = a_f (the restart's vector), h and f_frac (the fractional offset in Hz of the
+``pxo_sss`` page). Within 4 cycles ``pxo_trk`` sets the FLL state to
+
+.. code-block:: text
+
+    F = ((NCO_FREQ + h x 2^(31 - n)) x 2^12 + rnd(f_frac x 586,406,201, n)) mod 2^44
+    R = 0
+
+and issues an NCO load with ``freq`` = floor(F / 2^12) and ``at`` = a_f. 586,406,201 is
+round(2^44 / 30,000), so the last term is f_frac in NCO units with 12 fraction bits. The load
+removes the CFO that ``SRCH_CFO`` reports and, with H = 1, the half-subcarrier shift with it,
+because the shift is not part of the word. Every vector from the first vector of the cyclic
+prefix of the reference PSS symbol on is corrected this way. No slot starts before a_f after
+the search, and no descriptor can be pushed before the search ends (see :doc:`pxo_sss`), so
+the shift never reaches slot processing. When ``FLL_EN`` is set after the search, the loop
+starts from this F. The write that sets ``FLL_EN`` drops the 12 fraction bits, as always.
+
+A search with H = 1 that ends ``NOT_FOUND`` takes the shift out as well. ``pxo_sss`` requests it
+on ``srch_trk_unshift`` in the cycle it decides the end. In the first cycle after the request
+in which no earlier load of ``pxo_trk`` is open (its vector has not yet left
+``pxo_ingress``), ``pxo_trk`` issues a load with ``freq`` = the word of its last load minus
+2^31 / N, modulo 2^32, and ``at`` = e, the smallest multiple of N at or after c + 32, with c
+the number of vectors that left ``pxo_ingress`` before that cycle. The search ends at the
+first span report of symbol 0 that starts at or after e, so no slot that firmware can give a
+descriptor holds a shifted vector. With H = 0 neither load is issued.
 
 After the search
 ----------------
@@ -175,7 +232,8 @@ or a soft-reset clear drops ``trk_ingress_nco_own``, and the ingress returns to 
 at its next block boundary.
 
 A search that is aborted (see the interface specification) issues no further load. Loads
-already issued stay in force.
+already issued stay in force, but the abort is a disable or a soft-reset clear, which drops
+``trk_ingress_nco_own``, so a half-subcarrier shift ends with it.
 
 Span reports
 ------------
@@ -188,7 +246,7 @@ cut span j short.
 
 Every rule below happens "at the report of span j", that is in the order of the reports, and
 every effect on the sample stream is named by a vector index. The loops make no update and no
-decision at a report that comes while a search runs (``srch_pss_run`` high), and the CP
+decision at a report that comes while a search runs (``srch_trk_hold`` high), and the CP
 measurement of such a span is dropped. Searches run with no slot in flight, so no DMRS
 measurement meets them.
 
@@ -259,7 +317,8 @@ Frequency loop
 The FLL updates at the report of span j + 1 with the measurement of span j when all of these
 hold:
 
-- ``TRK_CTRL.FLL_EN`` is set and no search runs,
+- ``TRK_CTRL.FLL_EN`` is set, and ``srch_trk_hold`` was low at the report of span j and is
+  still low when the load is issued (see `Search start`_),
 - the downlink mask allows symbol l_j of slot k_j (see `Downlink mask`_),
 - the measurement of span j is complete and passes the threshold.
 
@@ -284,8 +343,9 @@ carrier exactly half a subcarrier (15 kHz) from the NCO before the search is det
 h = +1 or h = -1 at its true offset, so the FLL starts near theta = 0 rather than at the
 ambiguous half turn.
 
-The loader keeps F in step with its own loads: a search-start or acquisition load sets
-F = ``freq`` x 2^12 and R = 0 in the cycle it is issued. While ``trk_ingress_nco_own`` is low,
+The loader keeps F in step with its own loads: a search-start, acquisition or unshift load sets
+F = ``freq`` x 2^12 and R = 0 in the cycle it is issued, and the alignment load sets F and R as
+given above. While ``trk_ingress_nco_own`` is low,
 F follows ``NCO_FREQ`` x 2^12 and R is zero, and the first FLL load raises
 ``trk_ingress_nco_own`` in its own cycle. A write that sets ``FLL_EN`` while it is clear zeroes
 R and the 12 fraction bits of F, so the loop starts from the word in force. Write ``NCO_FREQ``
@@ -296,9 +356,23 @@ search.
 
 The update counter ``TRK_STATUS.FLL_UPDATES`` counts the updates modulo 2^16.
 
-Clear ``FLL_EN`` at least two symbols before you start a search. An FLL load names a vector up
-to two spans ahead, and ``pxo_ingress`` ignores the search-start load while that load is
-pending.
+Search start
+~~~~~~~~~~~~
+
+An FLL load names a vector up to two spans ahead, and ``pxo_ingress`` accepts one load at a
+time, so a search start must not meet an FLL load that is still open. ``srch_trk_hold`` rises
+in the cycle after the ``START`` write, and from then on the FLL issues no load. An update
+whose load has not been issued by then is dropped, because the search-start load replaces F
+anyway. The load of an update is issued at most about 40 cycles after the report of span j + 1
+(see `Pipeline`_), so a ``START`` write 64 cycles or more after a span report meets no update in
+progress.
+
+``pxo_sss`` raises ``srch_pss_run`` in the cycle after the ``START`` write when
+``trk_srch_load_open`` is low in the cycle of the write. Otherwise it waits, and raises it in
+the cycle after the first cycle in which ``trk_srch_load_open`` is low. ``trk_srch_load_open``
+falls in the cycle after the vector A of the open load leaves ``pxo_ingress``, and vectors
+leave at least three cycles apart, so the search then starts with c = A + 1. Firmware need not
+clear ``FLL_EN`` before a search.
 
 DMRS measurements
 -----------------
@@ -368,7 +442,7 @@ Timing loop
 
 The DLL keeps the fractional timing tau (signed, 32 bits, in 2^-24 sample) and the rate R_T
 (signed, 32 bits, in 2^-24 sample per symbol). At the report of each span j, while
-``TRK_CTRL.DLL_EN`` is set and no search runs, the unit does in this order:
+``TRK_CTRL.DLL_EN`` is set and ``srch_trk_hold`` is low, the unit does in this order:
 
 1. If a slip decision is waiting and no slip request is held, it raises the request (see
    `Slips`_).
@@ -445,6 +519,68 @@ both DMRS entries, the last due slot, the statistics and the read-only registers
 ``trk_ingress_nco_own``. The other registers of the window keep their values, so the loops
 start again from ``NCO_FREQ`` and zero timing when the datapath is enabled with the enables
 still set.
+
+Writes, disables and resets while tracking
+------------------------------------------
+
+The loops read their registers at the span reports, so a write takes effect at a report, never
+inside a span. Each update reads what it needs within 64 cycles of the report it belongs to:
+
+- the downlink mask of span j at the report of span j,
+- ``FLL_EN``, ``TRK_CP_THR`` and ``TRK_FLL_GAIN`` for the measurement of span j at the report
+  of span j + 1,
+- ``DLL_EN`` at every report, and ``TRK_DLL_GAIN`` at the report of symbol 13 that applies an
+  estimate.
+
+A write 64 cycles or more before such a report is used by that update, and one 64 cycles or
+more after it is not. A write closer to a report than that is used by that update or by the
+next one. A span lasts at least 548 vectors (1,644 cycles at the full rate of FFT size 512),
+so a test that writes in the middle of a span gets a defined outcome. ``TRK_DLL_TARGET`` is
+read when a DMRS measurement is taken in, up to two slots before its estimate is applied, so a
+change applies to the measurements taken in after the write.
+
+The outcome of each kind of write, in sample time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write or event
+     - Outcome
+   * - ``FLL_EN`` cleared
+     - No update from the next report that reads it. A load already issued takes effect at its
+       vector. F and R keep their values and the word in force stays, with
+       ``trk_ingress_nco_own`` high, until the next search start, disable or soft reset
+   * - ``FLL_EN`` set while clear
+     - R and the 12 fraction bits of F are zeroed by the second cycle after the write. The first update
+       is the one of the first report that reads the new value
+   * - ``DLL_EN`` cleared
+     - No ramp, no estimate and no slip decision from the next report on. tau, R_T and a waiting
+       decision keep their values. A slip request already raised stays until
+       ``fram_ctl_slip_done``. ``trk_ctl_drift`` reads 0 from the second cycle after the write,
+       so a slot dispatched after that uses ``DRIFT``
+   * - ``DLL_EN`` set while clear
+     - tau, R_T and a waiting decision are zeroed by the second cycle after the write, and
+       ``trk_ctl_drift`` follows R_T from the second cycle after it
+   * - ``FLL_EN`` and ``DLL_EN`` both clear
+     - ``trk_ctl_stats`` reads zero from the cycle after the write. The statistics keep their
+       values inside and read again when an enable is set
+   * - Gain or threshold write
+     - Used from the first update that reads it, by the rule above. The loop state is not
+       touched, so a change of loop bandwidth has no transient of its own
+   * - Datapath disable or soft-reset clear
+     - Everything listed under `Enable, disable and clear`_ is zeroed in that cycle, and
+       ``trk_ingress_nco_own`` falls, so ``pxo_ingress`` returns to ``NCO_FREQ`` at its next
+       block boundary. The window registers keep their values. An update in progress is dropped
+   * - Hardware reset
+     - Every register of the window returns to its reset value, both loops are off
+   * - A slip decided on a DMRS symbol
+     - Applied at the end of symbol s + 2 like any other. The framer compensates it within the
+       slot, so the DMRS occasion and the data of that slot keep the window position of the
+       slot start
+
+A CFO of exactly half a subcarrier is acquired with h = +1 or -1 (see `Frequency loop`_), and
+the alignment load puts the whole estimate in the word, so the FLL starts near theta = 0 when
+``FLL_EN`` is set after the search.
 
 Registers
 ---------
