@@ -12,6 +12,9 @@ endef
 # Requests that meet a search, in make test
 $(eval $(call pxo_top_test,top_search_meet,620,+test=top_search_meet))
 
+# SLIP refused while a search runs, in make test
+$(eval $(call pxo_top_test,top_search_slip,621,+test=top_search_slip))
+
 # Whole searches at the real sample rate, each several milliseconds of simulated time, run
 # with make top-search
 TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \
@@ -25,6 +28,7 @@ $(eval $(call pxo_search_case,top_search_skip_middle,skip_middle,606,))
 $(eval $(call pxo_search_case,top_search_no_cell,no_cell,605,))
 $(eval $(call pxo_search_case,top_search_soft_reset,any_plus35,601,+abort=soft))
 $(eval $(call pxo_search_case,top_search_hard_reset,any_plus35,601,+abort=hard))
+
 TESTS := $(filter-out $(TOP_SEARCH_LONG),$(TESTS))
 
 .PHONY: top-search

@@ -1,4 +1,4 @@
-// Search requests that meet slots, pushes, a fast sample rate and a disable
+// Search requests that meet slots, pushes, slips, a fast sample rate and a disable
 
 module pxo_test_search_meet
   import pxo_pkg::*;
@@ -113,6 +113,54 @@ module pxo_test_search_meet
       tb.check(!irq_status[IRQ_SEARCH_DONE], "SEARCH_DONE set by an aborted search");
       tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b1);
       $display("search_meet: disable aborts the search, START refused while disabled");
+      tb.pass();
+    end
+  end
+
+  // SLIP refused while a search runs, accepted before and after it
+  initial begin
+    if (tb.test_is("top_search_slip")) begin
+      logic [31:0]    value;
+      int unsigned    polls;
+      search_result_t r;
+
+      tb.dog.set_limit(64'd40 * 23040);
+      tb.setup_basic(0, 24, 100);
+      tb.ant.set_pace(REAL_PACE);
+      tb.fw.pxo_enable();
+      tb.ant.wait_vectors(tb.ant.accepted_min() + 600);
+
+      // A slip before the search is taken and applied at a symbol boundary
+      tb.apb.write(REG_SLIP, 32'h1);
+      polls = 0;
+      do begin
+        tb.apb.read(REG_SLIP, value);
+        polls++;
+        tb.check(polls < 200, "SLIP still pending two symbols after the write");
+        repeat (64) @(posedge tb.clk);
+      end while (value != 0);
+      $display("search_slip: SLIP taken and applied before the search");
+
+      // During the search both directions get pslverr and nothing is pending
+      tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b0);
+      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_002D, '1, "SRCH_CTRL after the start on noise");
+      tb.apb.write_err(REG_SLIP, 32'h1);
+      tb.apb.read_check(REG_SLIP, 32'h0, '1, "SLIP after an ADVANCE write during the search");
+      tb.ant.wait_vectors(tb.ant.accepted_min() + 1000);
+      tb.apb.write_err(REG_SLIP, 32'h2);
+      tb.apb.read_check(REG_SLIP, 32'h0, '1, "SLIP after a RETARD write during the search");
+      tb.apb.read(REG_SRCH_STATUS, value);
+      tb.check_eq(value[2:0], SRCH_ACQUIRE, "SRCH_STATUS.STATE after the refused SLIP writes");
+      $display("search_slip: ADVANCE and RETARD refused while the search runs");
+
+      // After the search ends, SLIP is taken again
+      tb.apb.write(REG_CTRL, 32'h0);
+      tb.fw.pxo_search_read(r);
+      tb.check_eq(r.state, SRCH_ABORTED, "SRCH_STATUS.STATE after the disable");
+      tb.fw.pxo_enable();
+      tb.apb.write(REG_SLIP, 32'h2);
+      tb.ant.stop();
+      $display("search_slip: SLIP taken again after the search");
       tb.pass();
     end
   end
