@@ -54,6 +54,8 @@ CASES = {
     "skip_middle": dict(pci=250, ssb_index=7, cfo_hz=21_300.0, snr_db=6.0, n_id2=3, bursts=3,
                         backoff=4, frame=(512, 0), omit=[1]),
     "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
+    "half_plus12k": dict(pci=733, ssb_index=6, cfo_hz=12_700.0, snr_db=6.0, n_id2=3, bursts=2,
+                         backoff=4, frame=(300, 0), half=1),
 }
 
 
@@ -89,13 +91,14 @@ def make(name, seed, out):
         omit = [b - whole for b in spec.get("omit", [])]
         re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, spec["pci"], spec["ssb_index"],
                                  period_code, hf_start, length, cfo_hz=spec["cfo_hz"],
-                                 snr_db=spec["snr_db"], seed=seed, omit=omit)
+                                 snr_db=spec["snr_db"], seed=seed, omit=omit,
+                                 half=bool(spec.get("half", 0)))
 
     # Bit-true search on the same vectors
     frame = spec["frame"][0] | spec["frame"][1] << 16
     cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, start_count=START_ACCEPTED,
                        bursts=bursts, period=period_code, n_id2=spec["n_id2"],
-                       backoff=spec["backoff"], srch_frame=frame)
+                       backoff=spec["backoff"], srch_frame=frame, ssb_half=spec.get("half", 0))
     result = search(re, im, cfg, exact=True)
     print("search_case %s: state %s (%s), n0 %d, acquisition %s, confirmed %s, SEARCH_DONE in %s"
           % (name, result.state, result.reason, result.n0,
@@ -119,6 +122,7 @@ def make(name, seed, out):
 
     lines = ["# cell search case %s, seed %d" % (name, seed),
              "carrier %d %d %d" % (FFT_CODE, N_RB, SSB_CENTER),
+             "ssb_half %d" % spec.get("half", 0),
              "timing 0 %d" % spec["backoff"],
              "pace %d" % PACE,
              "start_at %d" % START_ACCEPTED,

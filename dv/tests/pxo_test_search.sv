@@ -9,6 +9,7 @@ module pxo_test_search
   int unsigned fft_code;
   int unsigned n_rb;
   int unsigned ssb_center;
+  int unsigned ssb_half;
   int unsigned grid_offset;
   int unsigned backoff;
   int unsigned pace;
@@ -78,6 +79,7 @@ module pxo_test_search
     done_first = -1;
     done_last = -1;
     abort_at = -1;
+    ssb_half = 0;
     for (int k = 0; k < SRCH_WORDS; k++) begin
       exp_reg_valid[k] = 1'b0;
       abort_reg_valid[k] = 1'b0;
@@ -91,6 +93,7 @@ module pxo_test_search
       void'($sscanf(line, "%s", word));
       case (word)
         "carrier": fields = $sscanf(line, "%s %d %d %d", word, fft_code, n_rb, ssb_center) - 3;
+        "ssb_half": fields = $sscanf(line, "%s %d", word, ssb_half) - 1;
         "timing": fields = $sscanf(line, "%s %d %d", word, grid_offset, backoff) - 2;
         "pace": fields = $sscanf(line, "%s %d", word, pace) - 1;
         "start_at": fields = $sscanf(line, "%s %d", word, start_at) - 1;
@@ -135,13 +138,14 @@ module pxo_test_search
              srch_state_name(int'(exp_reg[2][2:0])), exp_reg[2][7:4], done_first, done_last);
   endtask
 
-  // Carrier, ingress without DC removal or gain, timing, frame, then enable from line 0
+  // Carrier, ingress without DC removal or gain, timing, frame, ring, then enable from line 0
   task automatic configure_and_enable();
-    tb.fw.pxo_carrier(fft_code, n_rb, 32'h0, ssb_center);
+    tb.fw.pxo_carrier(fft_code, n_rb, 32'h0, ssb_center | (ssb_half << 16));
     tb.fw.pxo_ingress(1'b0, 16'h1000, 32'h0);
     tb.fw.pxo_timing(grid_offset, backoff);
     tb.apb.write(REG_SRCH_FRAME, 32'(sfn & 10'h3FF) | (32'(half & 1) << 16));
     tb.fw.irq_enable(8'(1 << IRQ_SEARCH_DONE));
+    tb.fw.pxo_ring(32'h1000_0000, 64);
     tb.ant.set_pace(pace);
     tb.apb.write(REG_CTRL, 32'h1);
     tb.ant.start_at(0);
@@ -232,6 +236,38 @@ module pxo_test_search
     tb.dog.disarm();
   endtask
 
+  // Push at SEARCH_DONE for the first aligned slot: dispatched at its start, not LATE
+  task automatic push_at_done(input search_result_t r);
+    slot_desc_t  d;
+    comp_rec_t   rec;
+    comp_rec_t   mask;
+    int unsigned seq;
+    if (r.state != SRCH_FOUND || slot_number.size() == 0) begin
+      tb.fail("+push=done needs a case that ends FOUND with slot_at lines");
+    end
+    d = desc_default(slot_number[0], 8'h5D);
+    d.alloc.rb_count = 9'd2;
+    tb.fw.pxo_slot(d, seq);
+    rec = '0;
+    rec.tag = d.slot.tag;
+    rec.status = ST_OK;
+    rec.layers = d.mode.layers;
+    rec.abs_slot = d.slot.abs_slot;
+    rec.llr_count = desc_llr_count(d);
+    rec.re_count = 16'(desc_re_count(d));
+    rec.seq = 16'(seq);
+    mask = '1;
+    mask.fft_sat_count = '0;
+    mask.clamp_count = '0;
+    mask.sinr_sum = '0;
+    mask.residual_cfo = '0;
+    mask.timing_error = '0;
+    tb.sb.expect_record(rec, mask, 1'b0);
+    tb.sb.expect_slot(d.slot.tag, d.slot.abs_slot, desc_llr_count(d), 1'b0);
+    $display("search: slot %0d pushed at vector %0d, after SEARCH_DONE at %0d",
+             slot_number[0], tb.ant.accepted_min(), r.done_vector);
+  endtask
+
   // Soft reset once the search has acquired: the window the model gives, no SEARCH_DONE
   task automatic abort_soft();
     search_result_t r;
@@ -277,12 +313,16 @@ module pxo_test_search
     if (tb.test_is("top_search")) begin
       string          case_dir;
       string          abort;
+      string          push;
       search_result_t r;
       if (!$value$plusargs("case=%s", case_dir)) begin
         tb.fail("no +case= directory given");
       end
       if (!$value$plusargs("abort=%s", abort)) begin
         abort = "";
+      end
+      if (!$value$plusargs("push=%s", push)) begin
+        push = "";
       end
       tb.wait_reset_done();
       load_case({case_dir, "/search.txt"});
@@ -304,8 +344,17 @@ module pxo_test_search
       end
 
       run_search(r);
+      if (push == "done") begin
+        push_at_done(r);
+      end else if (push != "") begin
+        tb.fail({"unknown +push=", push});
+      end
       check_outcome(r);
       check_alignment();
+      if (push == "done") begin
+        tb.wait_all(64'd2 * slot_samples(fft_code) * pace, "the record of the pushed slot");
+        $display("search: the slot pushed at SEARCH_DONE completed OK with its LLR count");
+      end
       tb.pass();
     end
   end
