@@ -203,13 +203,13 @@ Weaknesses
 - Sets flagged for a lost rank report a high SINR. In ``e2e_same_antennas`` the flagged sets'
   REs report far more SINR per layer than their errors show. Their LLRs are small but
   overconfident. ``model_back_same_antennas`` fails on this.
-- With DC removal enabled, data on the carrier's DC subcarrier enter the DC estimate of
-  ``pxo_ingress``. The removed value moves by one LSB per block, so its steps stay under the
-  page's floor off the DC subcarrier, but the removed value itself is subtracted from the DC
-  subcarrier's RE. On a noiseless full 1,024-point carrier of four layers of 256QAM that RE is
-  19.1 dB from its value, and the worst symbol's REB error is -47.9 dB below the signal against
-  the floor of -55.0 dB. ``model_front`` fails on this check, which it runs last. A change of the
-  DC offset by K LSB takes K blocks to remove, about 8.3 ms for 1,000 LSB at 122.88 Msps.
+- The DC estimate of ``pxo_ingress`` averages over 8,192 blocks (68 ms at 122.88 Msps, 0.55 s
+  at 15.36 Msps), so that the data in the block sums stay off the DC subcarrier. A change of the
+  DC offset stays on the DC subcarrier until the estimate and the removed value have followed
+  it, as with DC removal disabled. ``model_front`` now meets the floor (-55.1 dB against
+  -55.0 dB on its noiseless full carrier), but its three-slot waveform has no offset and the
+  removed value hardly moves, so no test shows an offset being removed at the new time
+  constant, and no top-level case with DC removal has been run on the new rule.
 - A skew between ports that stays above 16 samples discards every vector, because each new
   sample of the leading port is again 17 or more samples ahead.
 - The noise estimate of ``pxo_chest`` is overstated at high SNR for noise windows with at most
@@ -249,5 +249,3 @@ Failing tests
 - ``model_back_same_antennas`` fails on the SINR of flagged sets above.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
-- ``model_front`` fails on the DC-subcarrier error of DC removal above. Its other checks run
-  before that one and pass.

@@ -497,15 +497,21 @@ Front-end model self-test
    * - Slip compensation
      - Six slips in one slot leave every FFT input equal to the unslipped one
    * - Ingress
-     - The removed DC value steps one LSB per block and reaches a constant offset, the NCO
-       derotates a tone, tracking loads change the NCO word exactly from their vector with a
-       continuous phase, and the bit-true ingress agrees with its twin
+     - For 2,100 blocks of a constant offset on every antenna and part, the target and the
+       removed DC value of every block equal those of the page's recursion (16 fraction bits,
+       time constant 8,192 blocks), the removed value steps one LSB per block and every block
+       loses exactly its removed value. The NCO derotates a tone, tracking loads change the NCO
+       word exactly from their vector with a continuous phase, and the bit-true ingress agrees
+       with its twin
    * - DC removal floor
      - On a noiseless full 1,024-point carrier of four layers of 256QAM, the worst symbol's REB
        error with DC removal must stay within 0.5 dB of the no-DC figure plus one LSB step at
        20 log10(r) dB below a signal of r LSB rms per part, the floor of the ingress page. The
-       test prints the figure with and without the DC subcarrier. It runs last, and it fails
-       today (see :doc:`known_issues`)
+       test prints the figure with and without the DC subcarrier and runs last. With the
+       8,192-block average the worst symbol is at -55.1 dB with and without DC removal against a
+       floor of -55.0 dB, and the DC subcarrier's own error is -53.4 dB in both. The waveform
+       is three slots long and has no DC offset, so the removed value hardly moves from zero
+       and the check shows that the data no longer pull it, not that an offset is removed
    * - Case files
      - Descriptor words, scenario text, ``antenna.hex`` and ``fft_reb`` lines read back as
        written
@@ -960,6 +966,19 @@ back-off. Only the SSB is transmitted.
        the alignment, a rate error, a missing burst that must be skipped and bursts without an
        SSS that must fail the SSS check each give their state, status, loads and result
        registers, and an abort next to an event must be refused as undecided
+   * - ``model_search_half``
+     - Two cells half a subcarrier above the grid (``SSB_CENTER.HALF``, +11.2 and -29.9 kHz)
+       and one on it, each with ``NCO_FREQ`` at 2 kHz, 6 dB AWGN and three bursts: model and
+       twin must find the PCI and SSB index with the CFO within 300 Hz of the true offset
+       less ``NCO_FREQ``, issue the search-start, acquisition and alignment loads of the
+       ``pxo_trk`` page, and end with an alignment word within one LSB of ``NCO_FREQ`` plus
+       the reported CFO. The waveform puts the SSB half a subcarrier up with the phase of each
+       symbol referenced to the start of its useful part, as TS 38.211 section 5.3.1 gives, so
+       the angle corrections of the ``pxo_sss`` page are checked against it. Noise with
+       ``HALF`` must end ``NOT_FOUND`` with the load that takes the shift out at the first
+       multiple of N after the deadline and ``SEARCH_DONE`` at the next symbol 0, and a
+       ``START`` that meets an open NCO load at vector 1,500 must start with n0 1,536 and
+       still find its cell
    * - ``model_search_rate``
      - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
        Run by ``make model-search``, outside ``make test``
@@ -1262,6 +1281,8 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
      - Meaning
    * - ``carrier d:fft_code d:n_rb d:ssb_center``
      - ``CARRIER`` and ``SSB_CENTER``
+   * - ``ssb_half d:half``
+     - ``SSB_CENTER.HALF``, written with ``SSB_CENTER``
    * - ``timing d:grid_offset d:backoff``
      - ``TIMING``
    * - ``pace d:clocks``
@@ -1311,12 +1332,21 @@ its W1C must clear it.
        and sequence number unchanged, and writes of ``SRCH_CTRL`` and ``SRCH_THR`` are
        refused. A clear of ``CTRL.ENABLE`` gives ABORTED in the next access, zero results and
        no ``SEARCH_DONE``
+   * - ``top_search_slip``
+     - 621
+     - Noise on the antennas at the real rate. A ``SLIP`` write before the search is taken and
+       its pending bit clears. While the search runs, ``ADVANCE`` and ``RETARD`` writes get
+       ``pslverr``, ``SLIP`` reads 0 after each and the search stays in ACQUIRE. After a
+       disable has aborted the search, a ``SLIP`` write is taken again
    * - ``top_search_any_plus35``
      - 601
      - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
    * - ``top_search_fixed_minus35``
      - 602
-     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts
+     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts. With
+       ``+push=done``, firmware pushes a two-RB descriptor for the first aligned slot as soon
+       as its poll sees the search ended, and the slot must complete with status OK and its
+       LLR count, not LATE
    * - ``top_search_cfo_15k``
      - 603
      - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
@@ -1345,6 +1375,11 @@ its W1C must clear it.
        every window register at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the
        others zero) and ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
        find the model's result
+   * - ``top_search_half_plus12k``
+     - 607
+     - PCI 733, SSB index 6, half a subcarrier above ``SSB_CENTER`` 150 (odd k_SSB,
+       ``SSB_CENTER.HALF`` set), +12.7 kHz, 6 dB, two bursts, ``BACKOFF`` 4, and the push at
+       ``SEARCH_DONE`` of ``top_search_fixed_minus35``
 
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
