@@ -418,14 +418,23 @@ The rules below hold for both units.
   grid at vectors it names, and later bursts are predicted one SSB period ahead, confirmed by
   their PSS and transformed on the corrected grid. A search of N bursts accumulates up to N - 1
   SSBs. A burst that is not confirmed is skipped.
-- A search ends with the slot alignment one SSB period after its last burst. If no PSS was
+- A search ends with the slot alignment one SSB period after its last burst. The final grid
+  restart also loads the NCO with the whole frequency estimate of the search, integer and
+  fractional, and sets the FLL's word to it with its 12 fraction bits. If no PSS was
   detected within two periods, no burst could be processed, or the SSS check fails, the search
   stops with a not-found status and ``IRQ_STATUS.SEARCH_DONE`` after its last burst.
 - ``pxo_sss`` reads SSB REs through the read port of ``pxo_dmrs``, which it owns while a
   search runs.
+- An SSB half a subcarrier off the carrier grid (``SSB_CENTER.HALF``) is brought onto the grid
+  by the NCO. ``pxo_trk`` adds 15 kHz to the search-start load and the acquisition load, and
+  takes it out by a load at the vector of the final grid restart, or before a search without
+  a cell ends. The PSS mixer and the framer work on the grid as for an SSB on it.
 - The frequency loop updates only on symbols that a firmware downlink mask allows and whose CP
   correlation, normalized by the symbol energy, exceeds a threshold register. On all other
   symbols it holds. The same applies between bursts of a search.
 - While tracking is enabled the loop owns the NCO word, and a firmware write to ``NCO_FREQ``
   gets ``pslverr``.
 - An estimate measured on symbol s takes effect at the first vector of symbol s + 2.
+- The loops hold while a search runs, from the ``START`` write to its end. A search start
+  waits until the last NCO load of ``pxo_trk`` has reached its vector, so it never meets a
+  pending FLL load.

@@ -251,7 +251,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``SSB_CENTER``
      - RW, locked
      - 0
-     - 11:0 subcarrier of the SSB centre in the carrier grid, used by the search
+     - 11:0 subcarrier of the SSB centre in the carrier grid, used by the search. 16 ``HALF``,
+       the SSB lies half a subcarrier (15 kHz) above that subcarrier, for an odd k_SSB
    * - 0x02C
      - ``INGRESS``
      - RW
@@ -664,7 +665,7 @@ no side effect, in exactly these cases:
 - a write to ``NCO_FREQ`` while ``TRK_CTRL.FLL_EN`` is set, and a write to ``SLIP`` while
   ``TRK_CTRL.DLL_EN`` is set or a slip of the timing loop is pending,
 - a write to ``RING_SIZE`` of less than 2,
-- a write to ``DESC_PUSH`` while a search runs,
+- a write to ``DESC_PUSH`` or ``SLIP`` while a search runs (``SRCH_CTRL.START`` reads 1),
 - a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479, or while a slot is in flight
   (``STATUS.INFLIGHT_COUNT`` not zero),
 - a write to ``SRCH_FRAME`` while a slot is in flight,
@@ -728,13 +729,22 @@ slot alignment of a found cell.
 
 At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
 FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
-and leaves the NCO corrected and the symbol grid on the cell's true symbol numbers. The result
+and leaves the symbol grid on the cell's true symbol numbers and the NCO corrected by the whole
+offset of ``SRCH_CFO`` (15 kHz steps and fractional part) from the final grid restart on. The result
 values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
 :doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when no PSS is detected
 within two periods of the start, when no later burst could be confirmed and processed, or when
 the SSS metric does not stand out from the other hypotheses, and its result registers read
 zero. A found cell ends the search only at the slot alignment, so ``SEARCH_DONE`` comes with
 the slot counter aligned and no slot has started on provisional numbers.
+
+An SSB whose subcarriers lie half a subcarrier off the carrier grid (an odd k_SSB, which
+counts 15 kHz subcarriers in FR1) is described by ``SSB_CENTER`` set to the carrier subcarrier
+15 kHz below SSB subcarrier 120 and ``SSB_CENTER.HALF`` set. The search then shifts the NCO by
+15 kHz from ``SRCH_START`` on, so the SSB is searched and transformed on the carrier grid, and
+takes the shift out again at the slot alignment of a found cell, or before a search without a
+cell ends. The shift is not part of ``SRCH_CFO``, and no slot that firmware can give a
+descriptor is processed with it.
 
 The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The first slot that
 starts after the search is the slot after the one holding the first SSB after the search, and
@@ -752,6 +762,14 @@ slots that have started since. Both loads renumber the slots, with the consequen
      - ``pslverr``, no search. Firmware must let the slots complete or soft-reset first
    * - ``DESC_PUSH`` while a search runs
      - ``pslverr``, nothing queued
+   * - ``START`` while ``TRK_CTRL.FLL_EN`` is set and an FLL load is still open
+     - The search is running from the write on (``SRCH_CTRL.START`` reads 1, the loops hold),
+       but ``pxo_pss`` starts only in the cycle after the load's vector has left the ingress,
+       so ``SRCH_START`` is the first multiple of N at or after that vector plus 33. Firmware
+       need not clear ``FLL_EN`` first
+   * - ``SLIP`` write while a search runs
+     - ``pslverr``, no slip. A slip requested before the search started is still applied at
+       the next symbol boundary
    * - ``CTRL.ENABLE`` cleared while a search runs
      - The search stops at once with STATE ABORTED, no ``SEARCH_DONE``, result registers zero
    * - Soft reset while a search runs

@@ -131,6 +131,11 @@ m - 63 and the PSS spans -63 to +63 around DC.
   - re = sat(rnd(x.re C + x.im S, 15), 16)
   - im = sat(rnd(x.im C - x.re S, 15), 16)
 
+With ``SSB_CENTER.HALF`` set, ``pxo_trk`` shifts the NCO by 15 kHz from n0 on (see the
+``pxo_trk`` page), so the vectors that reach the unit carry the SSB on the carrier grid at
+``SSB_CENTER`` and the shift above is unchanged. The frequency hypotheses cover the carrier
+offset only.
+
 Decimation filter
 -----------------
 
@@ -269,6 +274,12 @@ antennas follows a chi-square law of eight degrees of freedom. The reset value o
 near 10^-13. Half of it gives about 4 x 10^-6 per metric, or about 3 x 10^-4 over the 85
 metrics of a prediction window. A PSS alone reaches 2^12 M / W = 36,552 at most, and a PSS at
 an SNR of -3 dB in its band about a third of that.
+
+The reset value of ``THR`` must meet two figures at once: the search target of the
+requirements (the design aims at 0.4% misses), and at most one false first detection in 1,000
+searches, counted over the two SSB periods in which a search waits for its acquisition, both
+on noise alone and on downlink traffic without an SSB (including TDD switching). A false first
+detection of a search on a real cell costs that search, so it counts against the miss budget.
 
 Detection report
 ~~~~~~~~~~~~~~~~
