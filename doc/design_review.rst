@@ -267,7 +267,9 @@ Review of the cell search
      - Fixed. The threshold scales with W, the energy of the 128 correlated samples, and
        ``FOUND`` needs the winning SSS metric to hold more than 1/21 of the sum over all 336
      - ``pss_unit`` case 5 (noise, then traffic 20 dB stronger: only the PSS is detected),
-       ``sss_unit`` case ``sss_check``, ``sss_proc_unit`` (check bit against the reference)
+       ``sss_unit`` case ``sss_check``, ``sss_proc_unit`` (check bit against the reference),
+       ``make model-search-threshold`` (first detections on noise, traffic and TDD inputs
+       without an SSB, see :doc:`known_issues` for the inputs that still give them)
    * - S3
      - The SSS-to-PSS phase is unambiguous only to 7,007 Hz, so offsets from 7.0 to 7.5 kHz
        around every hypothesis are reported 14 kHz off
@@ -285,7 +287,9 @@ Review of the cell search
        FFT size 4,096 (its phase has 4,096 steps per turn), and the FFT cannot transform off the
        grid, so the shift is made in the NCO, where the framer sees it too
      - ``trk_unit`` (loads with ``HALF``), ``sss_unit`` (alignment and unshift requests),
-       ``sss_proc_unit`` (phase correction)
+       ``sss_proc_unit`` (phase correction), ``model_search_half`` (cells half a subcarrier up
+       against a waveform referenced per symbol, the end on noise), ``top_search_half_plus12k``
+       (whole search on ``pxo_top`` against the model)
    * - S5
      - Slots started between FOUND and the final realignment carry provisional numbers, so a
        descriptor pushed at SEARCH_DONE is retired LATE
@@ -293,7 +297,8 @@ Review of the cell search
      - Fixed. The search runs until the framer reaches the final restart. The slot counter is
        loaded in that cycle, and ``FOUND`` and ``SEARCH_DONE`` follow
      - ``sss_unit`` case ``found`` (status and ``START`` while waiting, slot load before the
-       done). No top-level test pushes a descriptor at ``SEARCH_DONE``
+       done), ``top_search_fixed_minus35`` and ``top_search_half_plus12k`` (a descriptor pushed
+       for the first aligned slot as soon as the end is seen completes OK, not LATE)
    * - S6
      - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
      - Serious
@@ -316,7 +321,8 @@ Review of the cell search
      - ``SLIP`` is not refused during a search
      - Minor
      - Fixed. ``pxo_ctl`` refuses a ``SLIP`` write with ``pslverr`` while ``srch_ctl_busy`` is high
-     - ``top_search_meet`` (``SLIP`` write during a search)
+     - ``top_search_meet`` (``SLIP`` write during a search), ``top_search_slip`` (both
+       directions refused with nothing pending, taken before and after the search)
    * - S10
      - The stated search duration bound can be exceeded by about 0.35 ms
      - Minor
@@ -347,4 +353,5 @@ Review of the cell search
      - Minor
      - Fixed. The final grid restart carries the load of the whole estimate, 15 kHz steps plus
        f_frac, which also becomes the FLL's word with 12 fraction bits
-     - ``trk_unit`` (alignment load word and vector)
+     - ``trk_unit`` (alignment load word and vector), ``model_search_half`` (alignment word
+       within one LSB of ``NCO_FREQ`` plus the reported CFO)

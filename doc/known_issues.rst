@@ -134,8 +134,10 @@ Weaknesses
 - The search fixes S1 to S3, S5 to S7 and S13 of :doc:`design_review` are shown by the unit
   tests and by the whole-search tests that ran, and S8, S10 and S12 are page changes that no
   test checks. S4 (``SSB_CENTER.HALF``) and S14 (the whole CFO at the alignment) are shown by
-  ``trk_unit``, ``sss_unit`` and ``sss_proc_unit`` only. No top-level search runs an SSB half a
-  subcarrier off the grid, and the search model does not yet implement ``HALF``.
+  ``trk_unit``, ``sss_unit``, ``sss_proc_unit`` and the search model's ``model_search_half``.
+  ``top_search_half_plus12k`` runs an SSB half a subcarrier off the grid on ``pxo_top`` with
+  ``make top-search``. The alignment load itself is not observed at the top level, because no
+  top-level test runs slots with a known CFO after a search.
 - With ``SSB_CENTER.HALF`` set, a search without a cell ends only at the first slot start from
   the vector of its unshift load on, up to one slot plus N vectors after the status would
   otherwise change, so ``SEARCH_DONE`` comes that much later.
