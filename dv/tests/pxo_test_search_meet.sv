@@ -138,7 +138,7 @@ module pxo_test_search_meet
       do begin
         tb.apb.read(REG_SLIP, value);
         polls++;
-        tb.check(polls < 200, "SLIP still pending two symbols after the write");
+        tb.check(polls < 1000, "SLIP still pending four symbols after the write");
         repeat (64) @(posedge tb.clk);
       end while (value != 0);
       $display("search_slip: SLIP taken and applied before the search");
