@@ -71,16 +71,27 @@ Missed targets and unmeasured figures
   The budget table was drawn before the model took the three-exponential design profile of the
   channel-estimation page and has not been drawn again.
 - The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is missed on
-  the 300 ns rms, 100 Hz Doppler channel after two attempts: 169 of 200 before the review fixes
-  and 191 of 200 (95.5%) after them, on the bit-true model and on its twin alike
-  (``make model-search``), with AWGN at 200 of 200. Every failure ends ``NOT_FOUND`` without an
-  acquisition: the threshold on the window energy at the reset value of ``SRCH_THR`` is above
-  the PSS peaks of the first two periods. Every search that acquired confirmed all later
-  bursts. The ``pxo_pss`` page expects a peak of about 12,000 in 2^12 M / W at -3 dB, while the
-  model shows about 7,000 to 8,500 on AWGN and 2,000 to 4,900 on the fading channel in the two
-  failures examined. All nine failures are found with ``SRCH_THR`` at 0x0900, whose
-  false-alarm rate is not measured, so the reset value was not changed. ``model_search_rate``
-  fails on this and is outside ``make test``. The runs use a 5 ms SSB period.
+  the 300 ns rms, 100 Hz Doppler channel at the reset value 0x0B00 of ``SRCH_THR``: 191 of 200
+  (95.5%) on the bit-true model and on its twin alike (``make model-search``), with AWGN at
+  200 of 200. Every failure ends ``NOT_FOUND`` without an acquisition, because the factor is
+  above the PSS peaks of the first two periods. ``make model-search-threshold`` gives 200 of
+  200 at 0x0900, 199 at 0x0A00 and 176 at 0x0C00 on the same searches, and 200 of 200 on AWGN
+  at each, so 0x0900 is the recommended reset value. Until the pages and the RTL change it,
+  ``model_search_rate`` fails on this. The runs use a 5 ms SSB period and carry the SSB alone.
+- The false-alarm figure of the ``pxo_pss`` page (at most one false first detection in 1,000
+  searches on traffic without an SSB) is not met at any factor from 0x0900 to 0x0C00
+  (``make model-search-threshold``, which fails). One layer of downlink on a flat channel, or
+  the terminal's own uplink in the uplink symbols of a TDD pattern, puts the same waveform on
+  all four antennas up to one gain each, so the non-coherent sum over the antennas adds no
+  diversity and the normalized metric has a far heavier tail than on independent noise. Every
+  such input had a first detection within the two acquisition periods at every factor (22 to
+  24 of 24), and 1 to 8 of 24 whole searches on them ended ``FOUND`` with a cell that is not
+  there. One layer on the 300 ns channel gave a detection in 9 of 24 acquisition windows at
+  0x0900 and 2 of 24 at 0x0A00, none at 0x0B00. A search on a real cell that also carries such
+  traffic loses the search to the false acquisition, which the 200-search target (SSB only)
+  does not show. No factor that meets the search target can fix this, so the detector or the
+  sequence needs a change, for example a search that goes back to acquisition when the first
+  confirmation fails, which would turn a false acquisition into a delay.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.

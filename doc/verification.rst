@@ -1059,7 +1059,119 @@ each factor.
 
 No search at any factor acquired on anything but its cell's PSS, and none ended ``FOUND`` with
 a wrong PCI or SSB index. Every miss ended ``NOT_FOUND`` without an acquisition inside the two
-periods. At 0x0900 a few searches acquired on the second burst instead of the first.
+periods. At 0x0900 a few searches acquired on the second burst instead of the first. These
+waveforms carry the SSB alone, so they show no false acquisition from other downlink signals.
+
+The second part feeds inputs without an SSB, each as long as a four-burst search (387,584
+vectors at FFT 512, 40 RBs, ``SSB_CENTER`` 200), 24 of each kind:
+
+.. list-table:: Inputs without an SSB
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Input
+     - Content
+   * - ``noise``
+     - White Gaussian noise on four antennas
+   * - ``traffic``
+     - Four layers of 64QAM on every RE of the carrier, 300 ns rms, 100 Hz Doppler, 10 dB SNR
+   * - ``traffic_low``
+     - The same at -3 dB SNR
+   * - ``one_layer``
+     - One layer of 64QAM on every RE, 300 ns rms, 100 Hz Doppler, 10 dB SNR
+   * - ``one_layer_flat``
+     - One layer on a flat Rayleigh channel, 100 Hz Doppler, 10 dB SNR
+   * - ``tdd_gaps``
+     - ``traffic`` at 20 dB SNR with a DDDSU pattern (special slot 10 downlink, 2 guard,
+       2 uplink symbols), noise alone in the guard and uplink symbols
+   * - ``tdd_uplink_noise``
+     - ``traffic`` with the DDDSU pattern and white noise 20 dB above the downlink in the
+       uplink symbols
+   * - ``tdd_uplink``
+     - ``traffic`` with the DDDSU pattern and the terminal's own uplink (QPSK on the whole
+       carrier, one random phase per antenna and slot) 20 dB above the downlink
+
+For every input the bit-true detector is run with the rule of the first detection (all three
+sequences, factor F) held for the whole input, from the arming at decimated sample 256 on.
+The table gives the rate of detections per second of input (0.603 s of each kind), how many of
+the 24 inputs had a detection within the two periods (10 ms) in which a search waits for its
+acquisition, and how many whole searches (four bursts, 5 ms) ended ``FOUND``, which is always a
+wrong cell here. A search with a false acquisition also ends later than one without, after its
+bursts instead of at n0 + 2T. The mean of 2^12 M / W was 284.2 to 285.1 for every kind, as the
+``pxo_pss`` page expects. A zero count bounds the rate below 4.97 per second (95%).
+
+.. list-table:: First detections without an SSB, ``make model-search-threshold``, bit-true
+   model: rate per second, inputs with a detection within 2T of 24, searches ending FOUND
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Input
+     - 0x0900
+     - 0x0A00
+     - 0x0B00
+     - 0x0C00
+   * - ``noise``
+     - 0, 0 of 24, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``traffic``
+     - 1.66 (one), 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``traffic_low``
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``one_layer``
+     - 48.1, 9, 0
+     - 4.97, 2, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``one_layer_flat``
+     - 5,630, 24, 1
+     - 2,400, 24, 1
+     - 867, 24, 1
+     - 288, 22, 1
+   * - ``tdd_gaps``
+     - 1.66 (one), 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``tdd_uplink_noise``
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``tdd_uplink``
+     - 2,030, 24, 3
+     - 971, 24, 2
+     - 408, 24, 8
+     - 148, 18, 3
+
+On noise the rates at the lower factors follow the chi-square law of eight degrees of freedom
+at the measured mean (at 0x0600, 49.7 per second measured against 46.1 by the law, at 0x0700
+one detection against 1.96), which puts 0x0900 at about 3 x 10^-3 per second and the reset
+value at about 4 x 10^-6. Traffic has a heavier tail than the law: four layers give 48 per
+second at 0x0700 against 2 by the law, and one layer on the 300 ns channel 1,380. A flat
+channel or the terminal's own uplink puts the same waveform on all four antennas up to one
+gain each, so the sum over the antennas adds no diversity, the metric follows a law of two
+degrees of freedom, and no factor from 0x0900 to 0x0C00 stops the detections or the wrong
+cells. The whole-search runs count in the make target's verdict, which fails because searches
+on ``one_layer_flat`` and ``tdd_uplink`` ended ``FOUND``.
+
+The ``pxo_pss`` page asks of the reset value both the search target (aiming at 0.4% misses)
+and at most one false first detection in 1,000 searches on noise and on traffic without an SSB.
+Only 0x0900 meets the first (200 of 200 on the fading channel, against 199 at 0x0A00 and 191
+at the old reset value 0x0B00). No candidate meets the second on one-layer traffic on a flat
+channel or with the uplink of the terminal, and 0x0900 and 0x0A00 miss it on one layer at
+300 ns as well (9 and 2 of 24 acquisition windows). With 24 inputs of each kind, a count of
+zero shows a rate below about 1 in 8 windows, not 1 in 1,000, so the second figure is not shown
+for any input at any factor. 0x0900 is recommended as the reset value, because it is the only
+candidate that meets the requirement, and a higher factor would not remove the false
+detections of one-layer and uplink inputs (see :doc:`known_issues`).
 
 Tracking model
 --------------
