@@ -14,7 +14,10 @@ Features not built or not covered
   so they are outside ``make test``. Only ``top_search_meet`` (refusals, a rate error, a push
   and window writes during a search, an abort by a disable) is in ``make test``. All eight
   passed in the last run of ``make top-search``, made before the last changes of the framer
-  and of the tracking DMRS path, which a search does not use.
+  and of the tracking DMRS path, which a search does not use. ``top_search_half_plus12k`` (an
+  SSB half a subcarrier off the grid) and the push at ``SEARCH_DONE`` that it and
+  ``top_search_fixed_minus35`` make have not completed a run yet, so review findings S4 and S5
+  are not yet shown at the top level.
 - The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
   each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
   processed burst within one slot of its last SSB window. It takes the burst processor to be

@@ -1535,7 +1535,9 @@ its W1C must clear it.
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``. The others each simulate 5 to 13 ms, about 25 to 65 minutes of
+Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``. ``top_search_half_plus12k``
+and the push at ``SEARCH_DONE`` of ``top_search_fixed_minus35`` have not completed a run yet.
+The others each simulate 5 to 13 ms, about 25 to 65 minutes of
 processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
 5 ms), so they run with ``make top-search`` and not in ``make test``. In the default build, four
 at a time on a loaded machine, they took 7 to 19 minutes each. All eight passed in the last run
