@@ -532,15 +532,21 @@ Front-end model self-test
    * - Slip compensation
      - Six slips in one slot leave every FFT input equal to the unslipped one
    * - Ingress
-     - The removed DC value steps one LSB per block and reaches a constant offset, the NCO
-       derotates a tone, tracking loads change the NCO word exactly from their vector with a
-       continuous phase, and the bit-true ingress agrees with its twin
+     - For 2,100 blocks of a constant offset on every antenna and part, the target and the
+       removed DC value of every block equal those of the page's recursion (16 fraction bits,
+       time constant 8,192 blocks), the removed value steps one LSB per block and every block
+       loses exactly its removed value. The NCO derotates a tone, tracking loads change the NCO
+       word exactly from their vector with a continuous phase, and the bit-true ingress agrees
+       with its twin
    * - DC removal floor
      - On a noiseless full 1,024-point carrier of four layers of 256QAM, the worst symbol's REB
        error with DC removal must stay within 0.5 dB of the no-DC figure plus one LSB step at
        20 log10(r) dB below a signal of r LSB rms per part, the floor of the ingress page. The
-       test prints the figure with and without the DC subcarrier. It runs last, and it fails
-       today (see :doc:`known_issues`)
+       test prints the figure with and without the DC subcarrier and runs last. With the
+       8,192-block average the worst symbol is at -55.1 dB with and without DC removal against a
+       floor of -55.0 dB, and the DC subcarrier's own error is -53.4 dB in both. The waveform
+       is three slots long and has no DC offset, so the removed value hardly moves from zero
+       and the check shows that the data no longer pull it, not that an offset is removed
    * - Case files
      - Descriptor words, scenario text, ``antenna.hex`` and ``fft_reb`` lines read back as
        written
@@ -1040,6 +1046,19 @@ back-off. Only the SSB is transmitted.
        the alignment, a rate error, a missing burst that must be skipped and bursts without an
        SSS that must fail the SSS check each give their state, status, loads and result
        registers, and an abort next to an event must be refused as undecided
+   * - ``model_search_half``
+     - Two cells half a subcarrier above the grid (``SSB_CENTER.HALF``, +11.2 and -29.9 kHz)
+       and one on it, each with ``NCO_FREQ`` at 2 kHz, 6 dB AWGN and three bursts: model and
+       twin must find the PCI and SSB index with the CFO within 300 Hz of the true offset
+       less ``NCO_FREQ``, issue the search-start, acquisition and alignment loads of the
+       ``pxo_trk`` page, and end with an alignment word within one LSB of ``NCO_FREQ`` plus
+       the reported CFO. The waveform puts the SSB half a subcarrier up with the phase of each
+       symbol referenced to the start of its useful part, as TS 38.211 section 5.3.1 gives, so
+       the angle corrections of the ``pxo_sss`` page are checked against it. Noise with
+       ``HALF`` must end ``NOT_FOUND`` with the load that takes the shift out at the first
+       multiple of N after the deadline and ``SEARCH_DONE`` at the next symbol 0, and a
+       ``START`` that meets an open NCO load at vector 1,500 must start with n0 1,536 and
+       still find its cell
    * - ``model_search_rate``
      - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
        Run by ``make model-search``, outside ``make test``
@@ -1081,13 +1100,158 @@ peaked at 2,050 to 4,890 in 2^12 M / W, and each burst inside the acquisition wi
 periods stayed below the factor of 2,816. On AWGN the bursts of seed 1033 peak at 6,997 to
 8,513, well below the third of 36,552 that the ``pxo_pss`` page expects at -3 dB, and the
 300 ns channel spreads the correlation peak over the taps. The nine failed searches are all
-found with ``SRCH_THR`` at 0x0900, whose false-alarm rate has not been measured. Model and
-twin gave the same outcome in every search, so the loss comes from the detector threshold, not
-from the fixed-point arithmetic.
+found with ``SRCH_THR`` at 0x0900 (see below). Model and twin gave the same outcome in every
+search, so the loss comes from the detector threshold, not from the fixed-point arithmetic.
 
 ``model_search_rate`` also prints the CFO error of the correct searches, for which the
 requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 132 Hz rms and
 369 Hz at most on the fading channel, with the twin within 2 Hz of these.
+
+Threshold factor
+~~~~~~~~~~~~~~~~
+
+``make model-search-threshold`` (``dv/model/tests/search_threshold.py``, outside ``make
+test``) measures the two figures that the reset value of ``SRCH_THR`` must meet, on the
+bit-true model at the factors 0x0900, 0x0A00, 0x0B00 (the reset value) and 0x0C00. The first
+part repeats the 200 searches per channel of ``make model-search`` (same seeds, same draws) at
+each factor.
+
+.. list-table:: Search target by factor, ``make model-search-threshold``, 200 searches per
+   channel, bit-true model
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Channel
+     - 0x0900
+     - 0x0A00
+     - 0x0B00
+     - 0x0C00
+   * - AWGN
+     - 200 (100.0%)
+     - 200 (100.0%)
+     - 200 (100.0%)
+     - 200 (100.0%)
+   * - 300 ns rms, 100 Hz Doppler
+     - 200 (100.0%)
+     - 199 (99.5%)
+     - 191 (95.5%)
+     - 176 (88.0%)
+
+No search at any factor acquired on anything but its cell's PSS, and none ended ``FOUND`` with
+a wrong PCI or SSB index. Every miss ended ``NOT_FOUND`` without an acquisition inside the two
+periods. At 0x0900 a few searches acquired on the second burst instead of the first. These
+waveforms carry the SSB alone, so they show no false acquisition from other downlink signals.
+
+The second part feeds inputs without an SSB, each as long as a four-burst search (387,584
+vectors at FFT 512, 40 RBs, ``SSB_CENTER`` 200), 24 of each kind:
+
+.. list-table:: Inputs without an SSB
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Input
+     - Content
+   * - ``noise``
+     - White Gaussian noise on four antennas
+   * - ``traffic``
+     - Four layers of 64QAM on every RE of the carrier, 300 ns rms, 100 Hz Doppler, 10 dB SNR
+   * - ``traffic_low``
+     - The same at -3 dB SNR
+   * - ``one_layer``
+     - One layer of 64QAM on every RE, 300 ns rms, 100 Hz Doppler, 10 dB SNR
+   * - ``one_layer_flat``
+     - One layer on a flat Rayleigh channel, 100 Hz Doppler, 10 dB SNR
+   * - ``tdd_gaps``
+     - ``traffic`` at 20 dB SNR with a DDDSU pattern (special slot 10 downlink, 2 guard,
+       2 uplink symbols), noise alone in the guard and uplink symbols
+   * - ``tdd_uplink_noise``
+     - ``traffic`` with the DDDSU pattern and white noise 20 dB above the downlink in the
+       uplink symbols
+   * - ``tdd_uplink``
+     - ``traffic`` with the DDDSU pattern and the terminal's own uplink (QPSK on the whole
+       carrier, one random phase per antenna and slot) 20 dB above the downlink
+
+For every input the bit-true detector is run with the rule of the first detection (all three
+sequences, factor F) held for the whole input, from the arming at decimated sample 256 on.
+The table gives the rate of detections per second of input (0.603 s of each kind), how many of
+the 24 inputs had a detection within the two periods (10 ms) in which a search waits for its
+acquisition, and how many whole searches (four bursts, 5 ms) ended ``FOUND``, which is always a
+wrong cell here. A search with a false acquisition also ends later than one without, after its
+bursts instead of at n0 + 2T. The mean of 2^12 M / W was 284.2 to 285.1 for every kind, as the
+``pxo_pss`` page expects. A zero count bounds the rate below 4.97 per second (95%).
+
+.. list-table:: First detections without an SSB, ``make model-search-threshold``, bit-true
+   model: rate per second, inputs with a detection within 2T of 24, searches ending FOUND
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Input
+     - 0x0900
+     - 0x0A00
+     - 0x0B00
+     - 0x0C00
+   * - ``noise``
+     - 0, 0 of 24, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``traffic``
+     - 1.66 (one), 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``traffic_low``
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``one_layer``
+     - 48.1, 9, 0
+     - 4.97, 2, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``one_layer_flat``
+     - 5,630, 24, 1
+     - 2,400, 24, 1
+     - 867, 24, 1
+     - 288, 22, 1
+   * - ``tdd_gaps``
+     - 1.66 (one), 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``tdd_uplink_noise``
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``tdd_uplink``
+     - 2,030, 24, 3
+     - 971, 24, 2
+     - 408, 24, 8
+     - 148, 18, 3
+
+On noise the rates at the lower factors follow the chi-square law of eight degrees of freedom
+at the measured mean (at 0x0600, 49.7 per second measured against 46.1 by the law, at 0x0700
+one detection against 1.96), which puts 0x0900 at about 3 x 10^-3 per second and the reset
+value at about 4 x 10^-6. Traffic has a heavier tail than the law: four layers give 48 per
+second at 0x0700 against 2 by the law, and one layer on the 300 ns channel 1,380. A flat
+channel or the terminal's own uplink puts the same waveform on all four antennas up to one
+gain each, so the sum over the antennas adds no diversity, the metric follows a law of two
+degrees of freedom, and no factor from 0x0900 to 0x0C00 stops the detections or the wrong
+cells. The whole-search runs count in the make target's verdict, which fails because searches
+on ``one_layer_flat`` and ``tdd_uplink`` ended ``FOUND``.
+
+The ``pxo_pss`` page asks of the reset value both the search target (aiming at 0.4% misses)
+and at most one false first detection in 1,000 searches on noise and on traffic without an SSB.
+Only 0x0900 meets the first (200 of 200 on the fading channel, against 199 at 0x0A00 and 191
+at the old reset value 0x0B00). No candidate meets the second on one-layer traffic on a flat
+channel or with the uplink of the terminal, and 0x0900 and 0x0A00 miss it on one layer at
+300 ns as well (9 and 2 of 24 acquisition windows). With 24 inputs of each kind, a count of
+zero shows a rate below about 1 in 8 windows, not 1 in 1,000, so the second figure is not shown
+for any input at any factor. 0x0900 is recommended as the reset value, because it is the only
+candidate that meets the requirement, and a higher factor would not remove the false
+detections of one-layer and uplink inputs (see :doc:`known_issues`).
 
 Tracking model
 --------------
@@ -1452,6 +1616,8 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
      - Meaning
    * - ``carrier d:fft_code d:n_rb d:ssb_center``
      - ``CARRIER`` and ``SSB_CENTER``
+   * - ``ssb_half d:half``
+     - ``SSB_CENTER.HALF``, written with ``SSB_CENTER``
    * - ``timing d:grid_offset d:backoff``
      - ``TIMING``
    * - ``pace d:clocks``
@@ -1501,12 +1667,21 @@ its W1C must clear it.
        and sequence number unchanged, and writes of ``SRCH_CTRL``, ``SRCH_THR`` and ``SLIP``
        are refused, ``SLIP`` reading 0 after. A clear of ``CTRL.ENABLE`` gives ABORTED in the next access, zero results and
        no ``SEARCH_DONE``
+   * - ``top_search_slip``
+     - 621
+     - Noise on the antennas at the real rate. A ``SLIP`` write before the search is taken and
+       its pending bit clears. While the search runs, ``ADVANCE`` and ``RETARD`` writes get
+       ``pslverr``, ``SLIP`` reads 0 after each and the search stays in ACQUIRE. After a
+       disable has aborted the search, a ``SLIP`` write is taken again
    * - ``top_search_any_plus35``
      - 601
      - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
    * - ``top_search_fixed_minus35``
      - 602
-     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts
+     - PCI 17, SSB index 5, -34.6 kHz, 6 dB, ``N_ID2`` fixed to 2, two bursts. With
+       ``+push=done``, firmware pushes a two-RB descriptor for the first aligned slot as soon
+       as its poll sees the search ended, and the slot must complete with status OK and its
+       LLR count, not LATE
    * - ``top_search_cfo_15k``
      - 603
      - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
@@ -1535,10 +1710,18 @@ its W1C must clear it.
        every window register at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the
        others zero) and ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
        find the model's result
+   * - ``top_search_half_plus12k``
+     - 607
+     - PCI 733, SSB index 6, half a subcarrier above ``SSB_CENTER`` 150 (odd k_SSB,
+       ``SSB_CENTER.HALF`` set), +12.7 kHz, 6 dB, two bursts, ``BACKOFF`` 4, and the push at
+       ``SEARCH_DONE`` of ``top_search_fixed_minus35``
 
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
-time in the unoptimized build). The others each simulate 5 to 13 ms, about 25 to 65 minutes of
+time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
+Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``. ``top_search_half_plus12k``
+and the push at ``SEARCH_DONE`` of ``top_search_fixed_minus35`` have not completed a run yet.
+The others each simulate 5 to 13 ms, about 25 to 65 minutes of
 processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
 5 ms), so they run with ``make top-search`` and not in ``make test``. In the default build, four
 at a time on a loaded machine, they took 7 to 19 minutes each. All eight passed in the last run
