@@ -512,7 +512,7 @@ thresholds.
    * - 0x184
      - ``SRCH_THR``
      - RW
-     - 0x00000B00
+     - 0x00000900
      - 15:0 threshold factor of the PSS detector
    * - 0x188
      - ``SRCH_STATUS``

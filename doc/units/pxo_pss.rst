@@ -270,8 +270,8 @@ before the true peak.
 
 With noise alone, the mean of 2^12 M / W is close to 4,569 / 16 = 286, and M over four
 antennas follows a chi-square law of eight degrees of freedom. The reset value of ``THR``,
-0x0B00 (2,816), is 9.85 times that mean, which keeps the false-alarm probability of one metric
-near 10^-13. Half of it gives about 4 x 10^-6 per metric, or about 3 x 10^-4 over the 85
+0x0900 (2,304), is 8.06 times that mean, which keeps the false-alarm probability of one metric
+near 6 x 10^-11. Half of it gives about 8 x 10^-5 per metric, or about 7 x 10^-3 over the 85
 metrics of a prediction window. A PSS alone reaches 2^12 M / W = 36,552 at most, and a PSS at
 an SNR of -3 dB in its band about a third of that.
 
@@ -280,6 +280,12 @@ requirements (the design aims at 0.4% misses), and at most one false first detec
 searches, counted over the two SSB periods in which a search waits for its acquisition, both
 on noise alone and on downlink traffic without an SSB (including TDD switching). A false first
 detection of a search on a real cell costs that search, so it counts against the miss budget.
+
+The reset value was chosen from ``make model-search-threshold``, which repeats the 200 searches
+of the target at four factors. On the fading channel 0x0900 found 200 of 200, 0x0A00 199,
+0x0B00 191 and 0x0C00 176. The false-alarm figure is met on noise alone and on four-layer
+traffic, but not on one layer of traffic or on a terminal's own uplink, which give the same
+signal on every antenna, at any of the four factors. The known issues carry that miss.
 
 Detection report
 ~~~~~~~~~~~~~~~~

@@ -144,7 +144,7 @@ module pxo_test_regs
 
     // Search window
     add(REG_SRCH_CTRL, "SRCH_CTRL", ACC_SPECIAL, SRCH_CTRL_RESET, SRCH_CTRL_MASK);
-    add(REG_SRCH_THR, "SRCH_THR", ACC_RW, 32'h0000_0B00, 32'h0000_FFFF);
+    add(REG_SRCH_THR, "SRCH_THR", ACC_RW, 32'h0000_0900, 32'h0000_FFFF);
     add(REG_SRCH_STATUS, "SRCH_STATUS", ACC_RO, 32'h0, '1);
     add(REG_SRCH_START, "SRCH_START", ACC_RO, 32'h0, '1);
     add(REG_SRCH_PCI, "SRCH_PCI", ACC_RO, 32'h0, '1);
