@@ -69,9 +69,15 @@ written in the order they arrive.
 
 Every product is registered alone, and its sum or rounding follows in the next stage. The
 products are 16 x 16 (Gram), 24 x 25 and 26 x 24 (factorization), 24 x 19 and 19 x 25
-(reciprocal), 18 x 18, 18 x 20 and 20 x 20 (rounding bound), 26 x 32 and 32 x 25 (solve), and 18 x 32 and 32 x 25 (post). The factorization
-cells and the post stage take a set per cycle and so run at most one cycle in six, and each lane
-is busy eight cycles in twelve.
+(reciprocal), 18 x 18, 18 x 20 and 20 x 20 (rounding bound), 26 x 32 and 32 x 25 (solve), and
+18 x 32 and 32 x 25 (post). The 26 x 24 Schur products and every product with a 32-bit operand
+except 18 x 32 are too slow in one stage, so each is formed as two registered partial products,
+one per half of the wider operand with the low half taken as unsigned. The next stage adds the
+halves ahead of its sum or shift, so the results are exact and no stage is added. The lanes read
+their operand bank a cycle ahead of each multiplier, from the tag of the next item.
+
+The factorization cells and the post stage take a set per cycle and so run at most one cycle in
+six, and each lane is busy eight cycles in twelve.
 
 Four kinds of flop store carry a set's data beside the narrow pipelines: a 3-entry FIFO in
 each LDL column holds the matrix until its Schur update, a 9-entry FIFO holds the channel and

@@ -25,14 +25,27 @@ module pxo_mmse_elim
 
   localparam int unsigned P_W = L_W + X_W;
   localparam int unsigned SUM_W = P_W + 1;
+  localparam int unsigned SPLIT = X_W / 2;
+  localparam int unsigned LOW_W = L_W + SPLIT + 1;
+  localparam int unsigned HIGH_W = L_W + X_W - SPLIT;
   localparam logic signed [SUM_W-1:0] SUM_HALF = SUM_W'(1) <<< (L_F - 1);
 
   typedef struct packed {
-    logic signed [P_W-1:0] rr;
-    logic signed [P_W-1:0] ii;
-    logic signed [P_W-1:0] ri;
-    logic signed [P_W-1:0] ir;
+    logic signed [LOW_W-1:0]  low;
+    logic signed [HIGH_W-1:0] high;
+  } partial_t;
+
+  typedef struct packed {
+    partial_t rr;
+    partial_t ii;
+    partial_t ri;
+    partial_t ir;
   } products_t;
+
+  typedef struct packed {
+    logic signed [SPLIT:0]       low;
+    logic signed [X_W-SPLIT-1:0] high;
+  } operand_t;
 
   typedef struct packed {
     logic signed [SUM_W-1:0] im;
@@ -52,6 +65,18 @@ module pxo_mmse_elim
   update_t [N_LAYER-1:0] update_q;
   sum_t [N_LAYER-1:0] product_sum;
   logic [N_LAYER-1:0] row_used;
+  operand_t pivot_re;
+  operand_t pivot_im;
+
+  // Split the pivot entry into halves
+  assign pivot_re.low  = $signed({1'b0, in_x[PIVOT].re[SPLIT-1:0]});
+  assign pivot_re.high = $signed(in_x[PIVOT].re[X_W-1:SPLIT]);
+  assign pivot_im.low  = $signed({1'b0, in_x[PIVOT].im[SPLIT-1:0]});
+  assign pivot_im.high = $signed(in_x[PIVOT].im[X_W-1:SPLIT]);
+
+  function automatic logic signed [SUM_W-1:0] join_halves(partial_t part);
+    return (SUM_W'(part.high) <<< SPLIT) + SUM_W'(part.low);
+  endfunction
 
   // Rows that this step updates
   always_comb begin
@@ -78,15 +103,20 @@ module pxo_mmse_elim
     coef_q <= in_coef_next;
   end
 
-  // Multiply the pivot entry by each row's coefficient
+  // Multiply each half of the pivot entry by each row's coefficient
+  // A full 26 x 32 product misses the clock, so the halves are joined in the sum stage.
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int unsigned i = 0; i < N_LAYER; i++) begin
         if (row_used[i]) begin
-          product_q[i].rr <= P_W'(coef_q[i].re) * P_W'(in_x[PIVOT].re);
-          product_q[i].ii <= P_W'(coef_q[i].im) * P_W'(in_x[PIVOT].im);
-          product_q[i].ri <= P_W'(coef_q[i].re) * P_W'(in_x[PIVOT].im);
-          product_q[i].ir <= P_W'(coef_q[i].im) * P_W'(in_x[PIVOT].re);
+          product_q[i].rr.low  <= LOW_W'(coef_q[i].re) * LOW_W'(pivot_re.low);
+          product_q[i].rr.high <= HIGH_W'(coef_q[i].re) * HIGH_W'(pivot_re.high);
+          product_q[i].ii.low  <= LOW_W'(coef_q[i].im) * LOW_W'(pivot_im.low);
+          product_q[i].ii.high <= HIGH_W'(coef_q[i].im) * HIGH_W'(pivot_im.high);
+          product_q[i].ri.low  <= LOW_W'(coef_q[i].re) * LOW_W'(pivot_im.low);
+          product_q[i].ri.high <= HIGH_W'(coef_q[i].re) * HIGH_W'(pivot_im.high);
+          product_q[i].ir.low  <= LOW_W'(coef_q[i].im) * LOW_W'(pivot_re.low);
+          product_q[i].ir.high <= HIGH_W'(coef_q[i].im) * HIGH_W'(pivot_re.high);
         end else begin
           product_q[i] <= '0;
         end
@@ -96,15 +126,15 @@ module pxo_mmse_elim
     end
   end
 
-  // Sum the products, conjugating the coefficient on the backward pass
+  // Join the halves and sum the products, conjugating the coefficient on the backward pass
   always_comb begin
     for (int unsigned i = 0; i < N_LAYER; i++) begin
       if (BACKWARD) begin
-        product_sum[i].re = SUM_W'(product_q[i].rr) + SUM_W'(product_q[i].ii) + SUM_HALF;
-        product_sum[i].im = SUM_W'(product_q[i].ri) - SUM_W'(product_q[i].ir) + SUM_HALF;
+        product_sum[i].re = join_halves(product_q[i].rr) + join_halves(product_q[i].ii) + SUM_HALF;
+        product_sum[i].im = join_halves(product_q[i].ri) - join_halves(product_q[i].ir) + SUM_HALF;
       end else begin
-        product_sum[i].re = SUM_W'(product_q[i].rr) - SUM_W'(product_q[i].ii) + SUM_HALF;
-        product_sum[i].im = SUM_W'(product_q[i].ri) + SUM_W'(product_q[i].ir) + SUM_HALF;
+        product_sum[i].re = join_halves(product_q[i].rr) - join_halves(product_q[i].ii) + SUM_HALF;
+        product_sum[i].im = join_halves(product_q[i].ri) + join_halves(product_q[i].ir) + SUM_HALF;
       end
     end
   end

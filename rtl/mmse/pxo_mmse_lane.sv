@@ -23,6 +23,10 @@ module pxo_mmse_lane
   localparam int unsigned DP_W = X_W + R_W + 1;
   localparam logic signed [PRE_W-1:0] PRE_ONE = PRE_W'(1);
   localparam logic signed [DP_W-1:0] DP_ONE = DP_W'(1);
+  localparam int unsigned SPLIT = X_W / 2;
+  localparam int unsigned DLOW_W = SPLIT + R_W + 2;
+  localparam int unsigned DHIGH_W = X_W - SPLIT + R_W + 1;
+  localparam int unsigned DSHIFT_W = 7;
   localparam logic signed [X_W-1:0] UNIT_X = signed'(UNIT);
   localparam logic signed [X_W-1:0] ZERO_X = '0;
 
@@ -40,6 +44,26 @@ module pxo_mmse_lane
     logic signed [PRE_W-1:0] im;
     logic signed [PRE_W-1:0] re;
   } pre_t;
+
+  typedef struct packed {
+    logic signed [DLOW_W-1:0]  low;
+    logic signed [DHIGH_W-1:0] high;
+  } diag_partial_t;
+
+  typedef struct packed {
+    diag_partial_t im;
+    diag_partial_t re;
+  } diag_split_t;
+
+  typedef struct packed {
+    logic signed [SPLIT:0]       low;
+    logic signed [X_W-SPLIT-1:0] high;
+  } operand_t;
+
+  typedef struct packed {
+    operand_t im;
+    operand_t re;
+  } diag_operand_t;
 
   lane_op_t bank_q[N_SLOT];
   logic [SLOT_W-1:0] write_slot_q;
@@ -61,7 +85,9 @@ module pxo_mmse_lane
 
   logic [2:0] diag_valid_q;
   tag_t diag_tag_q[3];
-  diag_t [N_LAYER-1:0] diag_product_q;
+  diag_split_t [N_LAYER-1:0] diag_product_q;
+  logic [N_LAYER-1:0][DSHIFT_W-1:0] diag_shift_q;
+  logic [N_LAYER-1:0][R_W-1:0] diag_r_q;
   diag_t [N_LAYER-1:0] diag_pre_q;
   diag_t [N_LAYER-1:0] diag_round;
   xvec_t diag_x_q;
@@ -80,6 +106,8 @@ module pxo_mmse_lane
   logic [N_LAYER-1:0][K_W-1:0] diag_k;
   logic [K_W-1:0] diag_k_min;
   logic signed [R_W:0] diag_r[N_LAYER];
+  diag_t [N_LAYER-1:0] diag_join;
+  diag_operand_t [N_LAYER-1:0] diag_operand;
   pre_t [N_LAYER-1:0] column_value;
 
   // Store the operands of a dispatched set
@@ -215,32 +243,55 @@ module pxo_mmse_lane
     end
   end
 
+  // Take the reciprocal pivots a cycle ahead of their item
+  // The bank read by tag in front of the multipliers misses the clock otherwise.
+  always_ff @(posedge clk) begin
+    diag_r_q <= bank_q[forward_tag_next[N_LAYER-1].slot].r;
+  end
+
+  // Split each row into halves
   always_comb begin
     for (int unsigned j = 0; j < N_LAYER; j++) begin
-      diag_r[j] = $signed({1'b0, bank_q[forward_tag[N_LAYER-1].slot].r[j]});
+      diag_r[j] = $signed({1'b0, diag_r_q[j]});
+      diag_operand[j].re.low = $signed({1'b0, forward_x[N_LAYER-1][j].re[SPLIT-1:0]});
+      diag_operand[j].re.high = $signed(forward_x[N_LAYER-1][j].re[X_W-1:SPLIT]);
+      diag_operand[j].im.low = $signed({1'b0, forward_x[N_LAYER-1][j].im[SPLIT-1:0]});
+      diag_operand[j].im.high = $signed(forward_x[N_LAYER-1][j].im[X_W-1:SPLIT]);
     end
   end
 
-  assign diag_k = bank_q[diag_tag_q[0].slot].k;
-  assign diag_k_min = bank_q[diag_tag_q[0].slot].k_min;
+  assign diag_k = bank_q[forward_tag[N_LAYER-1].slot].k;
+  assign diag_k_min = bank_q[forward_tag[N_LAYER-1].slot].k_min;
 
+  // Multiply each half of the row by its reciprocal pivot
   always_ff @(posedge clk) begin
     if (forward_valid[N_LAYER-1]) begin
       for (int unsigned j = 0; j < N_LAYER; j++) begin
-        diag_product_q[j].re <= DP_W'(forward_x[N_LAYER-1][j].re) * DP_W'(diag_r[j]);
-        diag_product_q[j].im <= DP_W'(forward_x[N_LAYER-1][j].im) * DP_W'(diag_r[j]);
+        diag_product_q[j].re.low <= DLOW_W'(diag_operand[j].re.low) * DLOW_W'(diag_r[j]);
+        diag_product_q[j].re.high <= DHIGH_W'(diag_operand[j].re.high) * DHIGH_W'(diag_r[j]);
+        diag_product_q[j].im.low <= DLOW_W'(diag_operand[j].im.low) * DLOW_W'(diag_r[j]);
+        diag_product_q[j].im.high <= DHIGH_W'(diag_operand[j].im.high) * DHIGH_W'(diag_r[j]);
+        diag_shift_q[j] <= DSHIFT_W'(diag_k[j]) + DSHIFT_W'(E_FRAC - 1) - DSHIFT_W'(diag_k_min);
       end
       diag_tag_q[0] <= forward_tag[N_LAYER-1];
+    end
+  end
+
+  // Join the halves and align to the common exponent
+  always_comb begin
+    for (int unsigned j = 0; j < N_LAYER; j++) begin
+      diag_join[j].re = (DP_W'(diag_product_q[j].re.high) <<< SPLIT)
+          + DP_W'(diag_product_q[j].re.low);
+      diag_join[j].im = (DP_W'(diag_product_q[j].im.high) <<< SPLIT)
+          + DP_W'(diag_product_q[j].im.low);
     end
   end
 
   always_ff @(posedge clk) begin
     if (diag_valid_q[0]) begin
       for (int unsigned j = 0; j < N_LAYER; j++) begin
-        diag_pre_q[j].re <= diag_product_q[j].re
-            >>> (7'(diag_k[j]) + 7'(E_FRAC - 1) - 7'(diag_k_min));
-        diag_pre_q[j].im <= diag_product_q[j].im
-            >>> (7'(diag_k[j]) + 7'(E_FRAC - 1) - 7'(diag_k_min));
+        diag_pre_q[j].re <= diag_join[j].re >>> diag_shift_q[j];
+        diag_pre_q[j].im <= diag_join[j].im >>> diag_shift_q[j];
       end
       diag_tag_q[1] <= diag_tag_q[0];
     end

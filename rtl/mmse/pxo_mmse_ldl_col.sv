@@ -22,16 +22,38 @@ module pxo_mmse_ldl_col
   localparam int unsigned LP_W = A_W + R_W + 1;
   localparam int unsigned SP_W = L_W + A_W;
   localparam int unsigned SUM_W = SP_W + 1;
+  localparam int unsigned SPLIT = A_W / 2;
+  localparam int unsigned LOW_W = L_W + SPLIT + 1;
+  localparam int unsigned HIGH_W = L_W + A_W - SPLIT;
   localparam logic signed [A_W-1:0] A_ZERO = '0;
   localparam logic signed [LP_W-1:0] LP_ONE = LP_W'(1);
   localparam logic signed [SUM_W-1:0] SUM_HALF = SUM_W'(1) <<< (L_F - 1);
 
   typedef struct packed {
-    logic signed [SP_W-1:0] rr;
-    logic signed [SP_W-1:0] ii;
-    logic signed [SP_W-1:0] ir;
-    logic signed [SP_W-1:0] ri;
+    logic signed [LOW_W-1:0]  low;
+    logic signed [HIGH_W-1:0] high;
+  } partial_t;
+
+  typedef struct packed {
+    partial_t rr;
+    partial_t ii;
+    partial_t ir;
+    partial_t ri;
   } schur_products_t;
+
+  typedef struct packed {
+    logic signed [SPLIT:0]       low;
+    logic signed [A_W-SPLIT-1:0] high;
+  } operand_t;
+
+  typedef struct packed {
+    operand_t im;
+    operand_t re;
+  } cplx_operand_t;
+
+  function automatic logic signed [SUM_W-1:0] join_halves(partial_t part);
+    return (SUM_W'(part.high) <<< SPLIT) + SUM_W'(part.low);
+  endfunction
 
   typedef struct packed {
     logic signed [LP_W-1:0] im;
@@ -176,6 +198,7 @@ module pxo_mmse_ldl_col
     update_t [N_LAYER-1:0][N_LAYER-1:0] update_q;
     sum_t [N_LAYER-1:0][N_LAYER-1:0] product_sum;
     cplx_a_t [N_LAYER-1:0] pivot_column;
+    cplx_operand_t [N_LAYER-1:0] pivot_operand;
     cplx_a_t [N_LAYER-1:0][N_LAYER-1:0] trailing;
     cplx_a_t [N_LAYER-1:0][N_LAYER-1:0] updated;
     logic signed [R_W:0] recip_signed;
@@ -273,30 +296,54 @@ module pxo_mmse_ldl_col
       end
     end
 
+    // Split the column into halves
+    always_comb begin
+      for (int unsigned k = 0; k < N_LAYER; k++) begin
+        pivot_operand[k].re.low  = $signed({1'b0, pivot_column[k].re[SPLIT-1:0]});
+        pivot_operand[k].re.high = $signed(pivot_column[k].re[A_W-1:SPLIT]);
+        pivot_operand[k].im.low  = $signed({1'b0, pivot_column[k].im[SPLIT-1:0]});
+        pivot_operand[k].im.high = $signed(pivot_column[k].im[A_W-1:SPLIT]);
+      end
+    end
+
     // Form l(i) conj(s(k)) for the trailing block
+    // A full 26 x 24 product behind the held-state read misses the clock, so each half of s(k)
+    // is multiplied on its own and the halves are joined in the sum stage.
     always_ff @(posedge clk) begin
       if (valid_q[2]) begin
         schur_product_q <= '0;
         for (int unsigned k = COL + 1; k < N_LAYER; k++) begin
           for (int unsigned i = k; i < N_LAYER; i++) begin
-            schur_product_q[i][k].rr <= SP_W'(l_q[i-COL-1].re) * SP_W'(pivot_column[k].re);
-            schur_product_q[i][k].ii <= SP_W'(l_q[i-COL-1].im) * SP_W'(pivot_column[k].im);
-            schur_product_q[i][k].ir <= SP_W'(l_q[i-COL-1].im) * SP_W'(pivot_column[k].re);
-            schur_product_q[i][k].ri <= SP_W'(l_q[i-COL-1].re) * SP_W'(pivot_column[k].im);
+            schur_product_q[i][k].rr.low <= LOW_W'(l_q[i-COL-1].re)
+                * LOW_W'(pivot_operand[k].re.low);
+            schur_product_q[i][k].rr.high <= HIGH_W'(l_q[i-COL-1].re)
+                * HIGH_W'(pivot_operand[k].re.high);
+            schur_product_q[i][k].ii.low <= LOW_W'(l_q[i-COL-1].im)
+                * LOW_W'(pivot_operand[k].im.low);
+            schur_product_q[i][k].ii.high <= HIGH_W'(l_q[i-COL-1].im)
+                * HIGH_W'(pivot_operand[k].im.high);
+            schur_product_q[i][k].ir.low <= LOW_W'(l_q[i-COL-1].im)
+                * LOW_W'(pivot_operand[k].re.low);
+            schur_product_q[i][k].ir.high <= HIGH_W'(l_q[i-COL-1].im)
+                * HIGH_W'(pivot_operand[k].re.high);
+            schur_product_q[i][k].ri.low <= LOW_W'(l_q[i-COL-1].re)
+                * LOW_W'(pivot_operand[k].im.low);
+            schur_product_q[i][k].ri.high <= HIGH_W'(l_q[i-COL-1].re)
+                * HIGH_W'(pivot_operand[k].im.high);
           end
         end
         l_hold_q[0] <= l_q;
       end
     end
 
-    // Sum and round the products
+    // Join the halves, sum and round the products
     always_comb begin
       for (int unsigned i = 0; i < N_LAYER; i++) begin
         for (int unsigned k = 0; k < N_LAYER; k++) begin
-          product_sum[i][k].re = SUM_W'(schur_product_q[i][k].rr) + SUM_W'(schur_product_q[i][k].ii)
-              + SUM_HALF;
-          product_sum[i][k].im = SUM_W'(schur_product_q[i][k].ir) - SUM_W'(schur_product_q[i][k].ri)
-              + SUM_HALF;
+          product_sum[i][k].re = join_halves(schur_product_q[i][k].rr) +
+              join_halves(schur_product_q[i][k].ii) + SUM_HALF;
+          product_sum[i][k].im = join_halves(schur_product_q[i][k].ir) -
+              join_halves(schur_product_q[i][k].ri) + SUM_HALF;
         end
       end
     end

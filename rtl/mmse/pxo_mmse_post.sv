@@ -24,6 +24,9 @@ module pxo_mmse_post
   localparam int unsigned MSE_P_W = NM_W + X_W;
   localparam int unsigned MSE_W = 64;
   localparam int unsigned WP_W = X_W + R_W + 1;
+  localparam int unsigned SPLIT = X_W / 2;
+  localparam int unsigned WLOW_W = SPLIT + R_W + 2;
+  localparam int unsigned WHIGH_W = X_W - SPLIT + R_W + 1;
   localparam int unsigned ROW_LAT = 13;
   localparam int unsigned SINR_W = 16;
   localparam int unsigned MAN_W = U_W + 17;
@@ -53,6 +56,26 @@ module pxo_mmse_post
     logic signed [WP_W-1:0] im;
     logic signed [WP_W-1:0] re;
   } wprod_t;
+
+  typedef struct packed {
+    logic signed [WLOW_W-1:0]  low;
+    logic signed [WHIGH_W-1:0] high;
+  } wpartial_t;
+
+  typedef struct packed {
+    wpartial_t im;
+    wpartial_t re;
+  } wsplit_t;
+
+  typedef struct packed {
+    logic signed [SPLIT:0]       low;
+    logic signed [X_W-SPLIT-1:0] high;
+  } operand_t;
+
+  typedef struct packed {
+    operand_t im;
+    operand_t re;
+  } woperand_t;
 
   typedef struct packed {
     logic signed [MAN_W-1:0] im;
@@ -119,7 +142,10 @@ module pxo_mmse_post
 
   logic [R_W:0] sinr_pre_q;
   logic sinr_max_q;
-  wprod_t [N_ANT-1:0] wprod_q;
+  wsplit_t [N_ANT-1:0] wprod_q;
+  woperand_t [N_ANT-1:0] woperand;
+  wprod_t [N_ANT-1:0] wjoin;
+  logic signed [R_W:0] recip_b_signed;
   logic [K_W-1:0] k_b_q;
   logic [SINR_W-1:0] sinr_q;
   wprod_t [N_ANT-1:0] wpre_q;
@@ -313,13 +339,37 @@ module pxo_mmse_post
     end
   end
 
+  // Split the row into halves
+  assign recip_b_signed = $signed({1'b0, recip_b_r});
+
+  always_comb begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      woperand[a].re.low  = $signed({1'b0, row_q[9].w[a].re[SPLIT-1:0]});
+      woperand[a].re.high = $signed(row_q[9].w[a].re[X_W-1:SPLIT]);
+      woperand[a].im.low  = $signed({1'b0, row_q[9].w[a].im[SPLIT-1:0]});
+      woperand[a].im.high = $signed(row_q[9].w[a].im[X_W-1:SPLIT]);
+    end
+  end
+
+  // Multiply each half by 1 / beta
+  // A full 32 x 25 product misses the clock, so the halves are joined before the shift.
   always_ff @(posedge clk) begin
     if (recip_b_valid) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        wprod_q[a].re <= WP_W'(row_q[9].w[a].re) * WP_W'($signed({1'b0, recip_b_r}));
-        wprod_q[a].im <= WP_W'(row_q[9].w[a].im) * WP_W'($signed({1'b0, recip_b_r}));
+        wprod_q[a].re.low  <= WLOW_W'(woperand[a].re.low) * WLOW_W'(recip_b_signed);
+        wprod_q[a].re.high <= WHIGH_W'(woperand[a].re.high) * WHIGH_W'(recip_b_signed);
+        wprod_q[a].im.low  <= WLOW_W'(woperand[a].im.low) * WLOW_W'(recip_b_signed);
+        wprod_q[a].im.high <= WHIGH_W'(woperand[a].im.high) * WHIGH_W'(recip_b_signed);
       end
       k_b_q <= recip_b_k;
+    end
+  end
+
+  // Join the halves
+  always_comb begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      wjoin[a].re = (WP_W'(wprod_q[a].re.high) <<< SPLIT) + WP_W'(wprod_q[a].re.low);
+      wjoin[a].im = (WP_W'(wprod_q[a].im.high) <<< SPLIT) + WP_W'(wprod_q[a].im.low);
     end
   end
 
@@ -339,8 +389,8 @@ module pxo_mmse_post
         sinr_q <= sinr_full[SINR_W-1:0];
       end
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        wpre_q[a].re <= wprod_q[a].re >>> (k_b_q - K_W'(1'b1));
-        wpre_q[a].im <= wprod_q[a].im >>> (k_b_q - K_W'(1'b1));
+        wpre_q[a].re <= wjoin[a].re >>> (k_b_q - K_W'(1'b1));
+        wpre_q[a].im <= wjoin[a].im >>> (k_b_q - K_W'(1'b1));
       end
     end
   end
