@@ -107,22 +107,13 @@ Missed targets and unmeasured figures
   matching the model. The interface page's estimate of about 256 us was not met, and the
   difference has not been analysed.
 - Timing at 368.64 MHz is not signed off. Before placement, ``make synth-<unit>`` meets setup on
-  every unit except ``pxo_mmse``, with +64.8 ps on ``pxo_ingress`` the least and +84.6 ps on
-  ``pxo_chest`` next. ``pxo_trk`` has 30 ps of negative hold slack from ``ingress_fram_vec`` into
+  every unit, with +64.8 ps on ``pxo_ingress`` the least, +84.6 ps on ``pxo_chest`` next and
+  +94.9 ps on ``pxo_mmse``. ``pxo_trk`` has 30 ps of negative hold slack from ``ingress_fram_vec`` into
   its RAM macro, which depends on the clock tree and is left to the layout. The figures exclude
   wires and the clock tree. The README gives the table and names the runs.
-- ``pxo_mmse`` misses setup by 115.2 ps (``make synth-pxo_mmse``, 200 or more failing endpoints).
-  One attempt was made in the time available. It registered the coefficients of each substitution
-  step in the lanes a cycle ahead from the tag of the next item, instead of reading the operand
-  bank by tag in front of the 26 x 32 multipliers, which took the lane from -235.4 ps to -115.2
-  ps, bit-exact (``mmse_unit`` and ``mmse_unit_full`` pass). The multipliers alone still miss, and
-  so do the diagonal scaling of the lanes (-109 ps, the reciprocal pivot still read from the bank
-  by tag), the Schur products of the first LDL column (from -76 ps) and, timed on the post netlist
-  alone, the weight products of ``pxo_mmse_post`` (-20.5 ps on 7 endpoints, driven by the
-  reciprocal of beta). The multipliers must be split into two halves with a join stage, and the
-  unit's fixed latency of 113 cycles must absorb the extra stages.
-- ``make synth-pxo_top`` times the whole design with every unit netlist and misses setup by the
-  same 115.2 ps inside ``pxo_mmse``. Its total negative slack equals that of ``pxo_mmse`` alone,
+- ``make synth-pxo_top`` timed the whole design with the ``pxo_mmse`` netlists from before its
+  wide multipliers were split and missed setup by 115.2 ps inside ``pxo_mmse``. It has not been
+  rerun with the current ``pxo_mmse``, which meets setup alone. Its total negative slack equaled that of the earlier ``pxo_mmse`` alone,
   so the paths between units meet setup, including the register windows, whose request ``pxo_ctl``
   now registers in the APB4 setup phase. Its ``pxo_eq`` and ``pxo_pss`` netlists come from the
   Yosys runs of a full ``make synth`` of the sources before these changes, which leave both units

@@ -109,7 +109,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN, 95.5% on 300 ns rms with 100 Hz Doppler (missed, every miss a search without an acquisition), model and twin alike | `make model-search` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on every unit but `pxo_mmse` (least +64.8 ps on `pxo_ingress`); -115.2 ps on `pxo_mmse` (missed), which is also the whole design's worst, every path between units met | `make synth-<unit>`, `make synth-pxo_top` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on every unit (least +64.8 ps on `pxo_ingress`, +94.9 ps on `pxo_mmse`); the whole design last missed by -115.2 ps inside the earlier `pxo_mmse` and has not been rerun, every path between units met | `make synth-<unit>`, `make synth-pxo_top` |
 
 ### Synthesis
 
@@ -134,21 +134,19 @@ between 10 and 65 on 8 cores, so the Yosys times are several times those of an i
 | `pxo_sss` | 73,404 | 4,589 | 3 | 10,079 | +250.7 | `pss_srch_det` (port) into the search sequencer | 222 |
 | `pxo_trk` | 61,953 | 4,107 | 1 | 9,419 | +358.2 (hold -30.0) | `u_norm.square_te_q` to `u_norm.mag_te2_q` | 789 |
 | `pxo_chest` | 618,265 | 44,224 | 64 | 168,810 | +84.6 | `u_out.s1_cos_q` to `u_out.s2_prod_q` | 1,569 |
-| `pxo_mmse` (unit, two lanes, post) | 1,153,569 | 65,234 | 60 | 345,282 | -115.2 (200 or more endpoints) | `u_elim.coef_q` to `u_elim.product_q` in both lanes | 523, 411 and 282 |
+| `pxo_mmse` (unit, two lanes, post) | 1,239,400 | 73,800 | 60 | 357,611 | +94.9 | `ctl_dp_clear` through the first LDL column's held state to `schur_product_q` | 514, 388 and 206 |
 | `pxo_eq` | 207,469 | 17,012 | 0 | 26,817 | +292.1 | `u_demap.gain_s14` to `u_demap.prod_s15` | 3,121 |
-| Whole design (`make synth-pxo_top`) | 2,779,710 | 207,550 | 401 | 1,467,983 | -115.2 (every failing endpoint inside `pxo_mmse`) | as `pxo_mmse` | 9 (glue only) |
+| Whole design (`make synth-pxo_top`, earlier `pxo_mmse`) | 2,779,710 | 207,550 | 401 | 1,467,983 | -115.2 (every failing endpoint inside `pxo_mmse`) | `u_elim.coef_q` to `u_elim.product_q` in both lanes | 9 (glue only) |
 
 The hold figure of `pxo_trk` is into its RAM macro and depends on the clock tree, so it is
-left to the layout. The `pxo_mmse` row links the unit netlist (329,483 cells) with two copies
-of `pxo_mmse_lane` (338,994 cells each) and one `pxo_mmse_post` (146,101 cells). Its failing
-endpoints are the products of the substitution steps and of the diagonal scaling in the lanes
-(from -115.2 ps), the Schur products of the first LDL column (from -76 ps) and the weight
-products of the post stage (-20.5 ps on 7 endpoints from the reciprocal of beta, when the post
-netlist is timed alone with `syn/sta.tcl`).
+left to the layout. The `pxo_mmse` row links the unit netlist (402,498 cells) with two copies
+of `pxo_mmse_lane` (345,369 cells each) and one `pxo_mmse_post` (146,167 cells). Timed alone
+with `syn/sta.tcl`, the lane netlist has +267.2 ps and the post netlist +237.9 ps.
 
-The whole-design row comes from `make synth-pxo_top`, which links the glue of `pxo_top` with
-the unit netlists of the table and drops the port budgets inside the design. Its total
-negative slack (-12,890.1 ps) equals that of `pxo_mmse` alone, and every listed failing
+The whole-design row comes from `make synth-pxo_top` with the `pxo_mmse` netlists made before
+its wide multipliers were split, and it has not been rerun since. That run links the glue of
+`pxo_top` with the unit netlists and drops the port budgets inside the design. Its total
+negative slack (-12,890.1 ps) equaled that of the earlier `pxo_mmse` alone, and every listed failing
 endpoint lies inside `pxo_mmse`, so the paths between units meet setup. The path from `paddr` through the register windows of `pxo_chest` and `pxo_sss`
 and back into `pxo_ctl` (-259.8 ps in an earlier trial) is gone, because `pxo_ctl` now
 registers the window request in the APB4 setup phase. OpenSTA took 503 s and 10.2 GB for this
