@@ -261,8 +261,9 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``SSB_CENTER``
      - RW, locked
      - 0
-     - 11:0 subcarrier of the SSB centre in the carrier grid, used by the search. 16 ``HALF``,
-       the SSB lies half a subcarrier (15 kHz) above that subcarrier, for an odd k_SSB
+     - 11:0 ``SC``, subcarrier of the SSB centre in the carrier grid, used by the search. 16
+       ``HALF``, the SSB lies half a subcarrier (15 kHz) above that subcarrier, for an odd
+       k_SSB
    * - 0x02C
      - ``INGRESS``
      - RW
