@@ -2136,7 +2136,7 @@ fixes and the tracking loops), and rows whose line moved are found again by thei
    * - m016
      - ``pxo_ctl``
      - control
-     - ``AXI_ERR_CNT`` no longer counts (``pxo_ctl_regs``)
+     - ``AXI_ERR_CNT`` no longer counts (``pxo_ctl_status``)
      - ``top_axi_err``
      - killed
    * - m017

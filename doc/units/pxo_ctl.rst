@@ -20,8 +20,12 @@ Structure
    * - Module
      - Job
    * - ``pxo_ctl_regs``
-     - APB4 decode, access rules, configuration and status registers, descriptor staging words,
-       slot counter, slip request, counters, interrupt
+     - APB4 decode, access rules, unit register windows, configuration registers, descriptor
+       staging words, slip request, read multiplexer
+   * - ``pxo_ctl_status``
+     - Interrupt status and enable, slot counter and ring-half state, completion ring pointers,
+       drop, error and retirement counters, latest channel measurements. It is placed inside
+       ``pxo_ctl_regs``.
    * - ``pxo_ctl_desc_chk``
      - Registered checks of the staged descriptor and the symbol masks derived from it
    * - ``pxo_ctl_queue``

@@ -1,4 +1,5 @@
 rtl/ctl/pxo_ctl_pkg.sv
+rtl/ctl/pxo_ctl_status.sv
 rtl/ctl/pxo_ctl_regs.sv
 rtl/ctl/pxo_ctl_desc_chk.sv
 rtl/ctl/pxo_ctl_queue.sv

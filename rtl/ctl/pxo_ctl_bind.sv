@@ -32,8 +32,8 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .eq_ctl_stats_valid   (eq_ctl_stats_valid),
     .eq_ctl_stats         (eq_ctl_stats),
     .eq_ctl_abort_done    (eq_ctl_abort_done),
-    .irq_status           (u_regs.irq_status_q),
-    .irq_enable           (u_regs.irq_enable_q),
+    .irq_status           (u_regs.u_status.irq_status_q),
+    .irq_enable           (u_regs.u_status.irq_enable_q),
     .queue_push           (regs_queue_push),
     .push_tag             (regs_staged_desc.slot.tag),
     .queue_count          (queue_count),
@@ -59,6 +59,6 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .fram_ctl_busy        (fram_ctl_busy),
     .fft_ctl_busy         (fft_ctl_busy),
     .abs_slot_write       (u_regs.wr_abs_slot),
-    .next_slot            (u_regs.next_slot_q),
+    .next_slot            (u_regs.u_status.next_slot_q),
     .srch_ctl_slot_valid  (srch_ctl_slot_valid)
 );

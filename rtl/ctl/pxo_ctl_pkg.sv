@@ -146,4 +146,16 @@ package pxo_ctl_pkg;
     return rec;
   endfunction
 
+  // Latest channel measurements as firmware reads them
+  typedef struct packed {
+    logic [OCC_W-1:0]       occ;
+    logic [DMRS_RE_W-1:0]   count;
+    exp_t                   exponent;
+    logic [N_ANT-1:0][31:0] power;
+    logic [31:0]            corr_re;
+    logic [31:0]            corr_im;
+    exp_t                   nv_exp;
+    logic [N_ANT-1:0][15:0] nv;
+  } meas_reg_t;
+
 endpackage

@@ -93,84 +93,53 @@ module pxo_ctl_regs
   localparam logic [3:0] STRB_ALL = 4'hF;
   localparam logic [APB_ADDR_W-1:0] DESC_SPAN_MASK = 12'hFC0;
   localparam logic [APB_ADDR_W-1:0] DROP_SPAN_MASK = 12'hFF0;
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned DESC_IDX_W = 4;
-  localparam int unsigned RING_BASE_LSB = 6;
   localparam abs_slot_t SLOT_LAST = abs_slot_t'(ABS_SLOT_MOD - 1);
-  localparam int unsigned ABS_SLOT_SHORT = 8192;
   // The search window's SRCH_FRAME, refused here because it renumbers the slots
   localparam logic [APB_ADDR_W-1:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
 
-  // Latest channel measurements as firmware reads them
-  typedef struct packed {
-    logic [OCC_W-1:0]       occ;
-    logic [DMRS_RE_W-1:0]   count;
-    exp_t                   exponent;
-    logic [N_ANT-1:0][31:0] power;
-    logic [31:0]            corr_re;
-    logic [31:0]            corr_im;
-    exp_t                   nv_exp;
-    logic [N_ANT-1:0][15:0] nv;
-  } meas_reg_t;
-
   // Register state
-  logic                                                enable_q;
-  logic      [                 IRQ_W-1:0]              irq_status_q;
-  logic      [                 IRQ_W-1:0]              irq_enable_q;
-  fft_size_e                                           fft_size_q;
-  logic      [                  RB_W-1:0]              n_rb_q;
-  logic      [                      31:0]              f0_phase_q;
-  logic      [                  SC_W-1:0]              ssb_center_q;
-  logic                                                ssb_half_q;
-  logic                                                dc_enable_q;
-  logic      [                      15:0]              gain_q;
-  logic      [                      31:0]              nco_freq_q;
-  logic      [                      15:0]              grid_offset_q;
-  logic      [                       8:0]              backoff_q;
-  logic                                                slip_advance_q;
-  logic                                                slip_retard_q;
-  abs_slot_t                                           next_slot_q;
-  abs_slot_t                                           cur_slot_q;
-  logic                                                slot_valid_q;
-  logic      [                      15:0]              drift_q;
-  logic      [                       2:0]              wiener_set_q;
-  logic                                                wiener_auto_q;
-  logic      [                      15:0]              noise_floor_q;
-  logic      [                      15:0]              llr_scale_q;
-  logic      [                 N_ANT-1:0][COUNT_W-1:0] drop_count_q;
-  logic      [            DESC_WORDS-1:0][       31:0] desc_word_q;
-  logic      [AXI_ADDR_W-1:RING_BASE_LSB]              ring_base_q;
-  ring_idx_t                                           ring_size_q;
-  ring_idx_t                                           ring_wptr_q;
-  ring_idx_t                                           ring_rptr_q;
-  logic      [            AXI_ADDR_W-1:0]              axi_err_addr_q;
-  logic      [               COUNT_W-1:0]              axi_err_cnt_q;
-  logic      [               COUNT_W-1:0]              late_cnt_q;
-  logic      [               COUNT_W-1:0]              overrun_cnt_q;
-  meas_reg_t                                           meas_q;
-  abs_slot_t                                           meas_slot_q;
+  logic                             enable_q;
+  fft_size_e                        fft_size_q;
+  logic      [      RB_W-1:0]       n_rb_q;
+  logic      [          31:0]       f0_phase_q;
+  logic      [      SC_W-1:0]       ssb_center_q;
+  logic                             ssb_half_q;
+  logic                             dc_enable_q;
+  logic      [          15:0]       gain_q;
+  logic      [          31:0]       nco_freq_q;
+  logic      [          15:0]       grid_offset_q;
+  logic      [           8:0]       backoff_q;
+  logic                             slip_advance_q;
+  logic                             slip_retard_q;
+  logic      [          15:0]       drift_q;
+  logic      [           2:0]       wiener_set_q;
+  logic                             wiener_auto_q;
+  logic      [          15:0]       noise_floor_q;
+  logic      [          15:0]       llr_scale_q;
+  logic      [DESC_WORDS-1:0][31:0] desc_word_q;
 
   // Address decode
-  logic                                                access;
-  logic                                                hit_desc_data;
-  logic                                                hit_drop_count;
-  logic                                                hit_win;
-  logic      [                 N_WIN-1:0]              win_sel;
-  win_rsp_t                                            win_rsp;
-  logic                                                win_wait;
-  logic                                                win_commit;
-  logic      [            DESC_IDX_W-1:0]              desc_idx;
-  logic      [                 ANT_W-1:0]              drop_idx;
-  logic                                                addr_valid;
-  logic                                                addr_read_only;
-  logic                                                addr_locked;
-  logic                                                locked;
-  logic                                                slots_held;
-  logic                                                slots_in_flight;
-  logic                                                fe_busy;
-  logic                                                write_refused;
-  logic                                                write_ok;
-  logic      [            APB_DATA_W-1:0]              read_data;
+  logic                             access;
+  logic                             hit_desc_data;
+  logic                             hit_drop_count;
+  logic                             hit_win;
+  logic      [     N_WIN-1:0]       win_sel;
+  win_rsp_t                         win_rsp;
+  logic                             win_wait;
+  logic                             win_commit;
+  logic      [DESC_IDX_W-1:0]       desc_idx;
+  logic      [     ANT_W-1:0]       drop_idx;
+  logic                             addr_valid;
+  logic                             addr_read_only;
+  logic                             addr_locked;
+  logic                             locked;
+  logic                             slots_held;
+  logic                             slots_in_flight;
+  logic                             fe_busy;
+  logic                             write_refused;
+  logic                             write_ok;
+  logic      [APB_DATA_W-1:0]       read_data;
 
   assign pready = rst_n && !win_wait;
   assign access = psel && penable;
@@ -370,38 +339,64 @@ module pxo_ctl_regs
     end
   end
 
-  // Interrupt status, an event wins over its clear
-  logic [IRQ_W-1:0] irq_event;
+  // Status, counters and interrupts
+  logic      [     IRQ_W-1:0]              stat_irq_status;
+  logic      [     IRQ_W-1:0]              stat_irq_enable;
+  logic      [     N_ANT-1:0][COUNT_W-1:0] stat_drop_count;
+  logic      [AXI_ADDR_W-1:0]              stat_axi_err_addr;
+  logic      [   COUNT_W-1:0]              stat_axi_err_cnt;
+  logic      [   COUNT_W-1:0]              stat_late_cnt;
+  logic      [   COUNT_W-1:0]              stat_overrun_cnt;
+  meas_reg_t                               stat_meas;
+  abs_slot_t                               stat_meas_slot;
 
-  always_comb begin
-    irq_event = '0;
-    irq_event[IRQ_COMPLETION] = axi_regs_done;
-    irq_event[IRQ_INPUT_OVERFLOW] = |ingress_ctl_drop;
-    irq_event[IRQ_REB_OVERRUN] = reb_ctl_overrun;
-    irq_event[IRQ_AXI_ERROR] = axi_regs_done && axi_regs_error;
-    irq_event[IRQ_LATE] = queue_regs_late;
-    irq_event[IRQ_SEARCH_DONE] = srch_ctl_done;
-    irq_event[IRQ_SOFT_RESET_DONE] = sr_regs_done;
-    irq_event[IRQ_ALIGN_LOST] = ingress_ctl_align_lost;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~(wr_irq_status ? pwdata[IRQ_W-1:0] : '0)) | irq_event;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_enable_q <= '0;
-    end else if (wr_irq_enable) begin
-      irq_enable_q <= pwdata[IRQ_W-1:0];
-    end
-  end
-
-  assign irq = |(irq_status_q & irq_enable_q);
+  pxo_ctl_status u_status (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pwdata                (pwdata),
+      .wr_irq_status         (wr_irq_status),
+      .wr_irq_enable         (wr_irq_enable),
+      .wr_abs_slot           (wr_abs_slot),
+      .wr_ring_base          (wr_ring_base),
+      .wr_ring_size          (wr_ring_size),
+      .wr_ring_rptr          (wr_ring_rptr),
+      .regs_dp_enable        (regs_dp_enable),
+      .enable_rise           (enable_rise),
+      .fram_ctl_slot_start   (fram_ctl_slot_start),
+      .srch_ctl_slot_valid   (srch_ctl_slot_valid),
+      .srch_ctl_slot         (srch_ctl_slot),
+      .regs_cur_slot         (regs_cur_slot),
+      .regs_slot_valid       (regs_slot_valid),
+      .regs_ring_clean       (regs_ring_clean),
+      .regs_ring_base        (regs_ring_base),
+      .regs_ring_size        (regs_ring_size),
+      .regs_ring_wptr        (regs_ring_wptr),
+      .regs_ring_rptr        (regs_ring_rptr),
+      .axi_regs_done         (axi_regs_done),
+      .axi_regs_error        (axi_regs_error),
+      .axi_regs_addr         (axi_regs_addr),
+      .queue_regs_late       (queue_regs_late),
+      .retire_regs_overrun   (retire_regs_overrun),
+      .ingress_ctl_drop      (ingress_ctl_drop),
+      .ingress_ctl_align_lost(ingress_ctl_align_lost),
+      .reb_ctl_overrun       (reb_ctl_overrun),
+      .srch_ctl_done         (srch_ctl_done),
+      .sr_regs_done          (sr_regs_done),
+      .sr_regs_clear         (sr_regs_clear),
+      .chest_ctl_meas_valid  (chest_ctl_meas_valid),
+      .chest_ctl_meas        (chest_ctl_meas),
+      .chest_ctl_meas_slot   (chest_ctl_meas_slot),
+      .stat_irq_status       (stat_irq_status),
+      .stat_irq_enable       (stat_irq_enable),
+      .stat_drop_count       (stat_drop_count),
+      .stat_axi_err_addr     (stat_axi_err_addr),
+      .stat_axi_err_cnt      (stat_axi_err_cnt),
+      .stat_late_cnt         (stat_late_cnt),
+      .stat_overrun_cnt      (stat_overrun_cnt),
+      .stat_meas             (stat_meas),
+      .stat_meas_slot        (stat_meas_slot),
+      .irq                   (irq)
+  );
 
   // Carrier and front-end configuration
   always_ff @(posedge clk or negedge rst_n) begin
@@ -509,94 +504,6 @@ module pxo_ctl_regs
     end
   end
 
-  // Absolute slot counter
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_slot_q <= '0;
-    end else if (wr_abs_slot) begin
-      next_slot_q <= pwdata[ABS_SLOT_W-1:0];
-    end else if (srch_ctl_slot_valid) begin
-      next_slot_q <= srch_ctl_slot;
-    end else if (fram_ctl_slot_start) begin
-      next_slot_q <= pxo_slot_next(next_slot_q);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_slot_q <= '0;
-    end else if (fram_ctl_slot_start) begin
-      cur_slot_q <= next_slot_q;
-    end
-  end
-
-  // Ring halves that may hold symbols of an older numbering
-  logic            ring_used_q;
-  logic            renumber_q;
-  logic      [1:0] ring_clean_q;
-  logic            slot_load;
-  abs_slot_t       slot_step;
-  logic            slot_step_short;
-
-  assign slot_load = wr_abs_slot || srch_ctl_slot_valid;
-
-  // A short step forward leaves every symbol in the buffer earlier than the new slots
-  assign slot_step = (next_slot_q >= cur_slot_q) ? next_slot_q - cur_slot_q :
-      abs_slot_t'(ABS_SLOT_MOD) - cur_slot_q + next_slot_q;
-  assign slot_step_short = (slot_step != '0) && (slot_step < abs_slot_t'(ABS_SLOT_SHORT));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_used_q  <= 1'b0;
-      renumber_q   <= 1'b0;
-      ring_clean_q <= 2'b11;
-    end else if (sr_regs_clear) begin
-      ring_used_q  <= 1'b0;
-      renumber_q   <= 1'b0;
-      ring_clean_q <= 2'b11;
-    end else begin
-      if (fram_ctl_slot_start) begin
-        ring_used_q <= 1'b1;
-      end
-      if (slot_load && (ring_used_q || fram_ctl_slot_start)) begin
-        renumber_q <= 1'b1;
-      end else if (fram_ctl_slot_start) begin
-        renumber_q <= 1'b0;
-      end
-      if (fram_ctl_slot_start && renumber_q) begin
-        if (!((ring_clean_q == 2'b11) && slot_step_short)) begin
-          ring_clean_q <= 2'b00;
-        end
-      end else if (fram_ctl_slot_start && slot_valid_q) begin
-        ring_clean_q[cur_slot_q[0]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid_q <= 1'b0;
-    end else if (sr_regs_clear || !enable_q) begin
-      slot_valid_q <= 1'b0;
-    end else if (fram_ctl_slot_start) begin
-      slot_valid_q <= 1'b1;
-    end
-  end
-
-  // Drop counters, cleared when the datapath is enabled
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_count_q <= '0;
-    end else begin
-      for (int unsigned port = 0; port < N_ANT; port++) begin
-        if (enable_rise) begin
-          drop_count_q[port] <= '0;
-        end else if (ingress_ctl_drop[port] && drop_count_q[port] != COUNT_MAX) begin
-          drop_count_q[port] <= drop_count_q[port] + 1'b1;
-        end
-      end
-    end
-  end
 
   // Descriptor staging words, defined bits only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -607,102 +514,6 @@ module pxo_ctl_regs
     end
   end
 
-  // Completion ring
-  ring_idx_t ring_wptr_inc;
-
-  assign ring_wptr_inc = (ring_wptr_q + 1'b1 == ring_size_q) ? '0 : ring_wptr_q + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_base_q <= '0;
-    end else if (wr_ring_base) begin
-      ring_base_q <= pwdata[AXI_ADDR_W-1:RING_BASE_LSB];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_size_q <= '0;
-    end else if (wr_ring_size) begin
-      ring_size_q <= pwdata[RING_IDX_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_wptr_q <= '0;
-    end else if (wr_ring_base || wr_ring_size) begin
-      ring_wptr_q <= '0;
-    end else if (axi_regs_done) begin
-      ring_wptr_q <= ring_wptr_inc;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_rptr_q <= '0;
-    end else if (wr_ring_base || wr_ring_size) begin
-      ring_rptr_q <= '0;
-    end else if (wr_ring_rptr) begin
-      ring_rptr_q <= pwdata[RING_IDX_W-1:0];
-    end
-  end
-
-  // Error and retirement counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axi_err_addr_q <= '0;
-      axi_err_cnt_q  <= '0;
-    end else if (axi_regs_done && axi_regs_error) begin
-      axi_err_addr_q <= axi_regs_addr;
-      if (axi_err_cnt_q != COUNT_MAX) begin
-        axi_err_cnt_q <= axi_err_cnt_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_cnt_q <= '0;
-    end else if (queue_regs_late && late_cnt_q != COUNT_MAX) begin
-      late_cnt_q <= late_cnt_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overrun_cnt_q <= '0;
-    end else if (retire_regs_overrun && overrun_cnt_q != COUNT_MAX) begin
-      overrun_cnt_q <= overrun_cnt_q + 1'b1;
-    end
-  end
-
-  // The caller resolves the in-flight index to the slot number, and the correlation with the
-  // previous occasion is meant for tracking
-  logic unused_meas_idx;
-
-  assign unused_meas_idx = ^{chest_ctl_meas.idx, chest_ctl_meas.occ_corr_valid, chest_ctl_meas.wiener_set,
-                             chest_ctl_meas.occ_corr_re, chest_ctl_meas.occ_corr_im};
-
-  // Keep the latest channel measurements
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_q <= '0;
-      meas_slot_q <= '0;
-    end else if (chest_ctl_meas_valid) begin
-      meas_q <= '{
-          occ: chest_ctl_meas.occ,
-          count: chest_ctl_meas.count,
-          exponent: chest_ctl_meas.exponent,
-          power: chest_ctl_meas.power,
-          corr_re: chest_ctl_meas.corr_re[35:4],
-          corr_im: chest_ctl_meas.corr_im[35:4],
-          nv_exp: chest_ctl_meas.nv_exp,
-          nv: chest_ctl_meas.nv
-      };
-      meas_slot_q <= chest_ctl_meas_slot;
-    end
-  end
 
   // Read multiplexer
   always_comb begin
@@ -712,7 +523,7 @@ module pxo_ctl_regs
     end else if (hit_desc_data) begin
       read_data = desc_word_q[desc_idx];
     end else if (hit_drop_count) begin
-      read_data = drop_count_q[drop_idx];
+      read_data = stat_drop_count[drop_idx];
     end else begin
       case (paddr)
         REG_ID: read_data = PXO_ID;
@@ -721,14 +532,14 @@ module pxo_ctl_regs
         REG_STATUS: begin
           read_data[0] = sr_regs_busy;
           read_data[1] = enable_q;
-          read_data[2] = slot_valid_q;
+          read_data[2] = regs_slot_valid;
           read_data[3] = fe_busy;
           read_data[8:4] = queue_regs_count;
           read_data[19:16] = inflight_regs_count;
           read_data[28:24] = retire_regs_comp_count;
         end
-        REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
-        REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
+        REG_IRQ_STATUS: read_data[IRQ_W-1:0] = stat_irq_status;
+        REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = stat_irq_enable;
         REG_CARRIER: begin
           read_data[1:0] = fft_size_q;
           read_data[16+:RB_W] = n_rb_q;
@@ -748,7 +559,7 @@ module pxo_ctl_regs
           read_data[24:16] = backoff_q;
         end
         REG_SLIP: read_data[1:0] = {slip_retard_q, slip_advance_q};
-        REG_ABS_SLOT: read_data[ABS_SLOT_W-1:0] = cur_slot_q;
+        REG_ABS_SLOT: read_data[ABS_SLOT_W-1:0] = regs_cur_slot;
         REG_DRIFT: read_data[15:0] = drift_q;
         REG_CHEST: read_data[3:0] = {wiener_auto_q, wiener_set_q};
         REG_NOISE_FLOOR: read_data[15:0] = noise_floor_q;
@@ -758,29 +569,29 @@ module pxo_ctl_regs
           read_data[8] = queue_regs_count == QUEUE_CNT_W'(QUEUE_DEPTH);
           read_data[31:16] = queue_regs_next_seq;
         end
-        REG_RING_BASE: read_data[AXI_ADDR_W-1:RING_BASE_LSB] = ring_base_q;
-        REG_RING_SIZE: read_data[RING_IDX_W-1:0] = ring_size_q;
-        REG_RING_WPTR: read_data[RING_IDX_W-1:0] = ring_wptr_q;
-        REG_RING_RPTR: read_data[RING_IDX_W-1:0] = ring_rptr_q;
-        REG_AXI_ERR_ADDR: read_data = axi_err_addr_q;
-        REG_AXI_ERR_CNT: read_data = axi_err_cnt_q;
-        REG_LATE_CNT: read_data = late_cnt_q;
-        REG_OVERRUN_CNT: read_data = overrun_cnt_q;
+        REG_RING_BASE: read_data[AXI_ADDR_W-1:0] = regs_ring_base;
+        REG_RING_SIZE: read_data[RING_IDX_W-1:0] = regs_ring_size;
+        REG_RING_WPTR: read_data[RING_IDX_W-1:0] = regs_ring_wptr;
+        REG_RING_RPTR: read_data[RING_IDX_W-1:0] = regs_ring_rptr;
+        REG_AXI_ERR_ADDR: read_data = stat_axi_err_addr;
+        REG_AXI_ERR_CNT: read_data = stat_axi_err_cnt;
+        REG_LATE_CNT: read_data = stat_late_cnt;
+        REG_OVERRUN_CNT: read_data = stat_overrun_cnt;
         REG_MEAS_INFO: begin
-          read_data[ABS_SLOT_W-1:0] = meas_slot_q;
-          read_data[16+:OCC_W] = meas_q.occ;
-          read_data[31:24] = unsigned'(meas_q.exponent);
+          read_data[ABS_SLOT_W-1:0] = stat_meas_slot;
+          read_data[16+:OCC_W] = stat_meas.occ;
+          read_data[31:24] = unsigned'(stat_meas.exponent);
         end
-        REG_MEAS_COUNT: read_data[DMRS_RE_W-1:0] = meas_q.count;
-        REG_MEAS_POWER0: read_data = meas_q.power[0];
-        REG_MEAS_POWER0 + 12'h4: read_data = meas_q.power[1];
-        REG_MEAS_POWER0 + 12'h8: read_data = meas_q.power[2];
-        REG_MEAS_POWER0 + 12'hC: read_data = meas_q.power[3];
-        REG_MEAS_CORR_RE: read_data = meas_q.corr_re;
-        REG_MEAS_CORR_IM: read_data = meas_q.corr_im;
-        REG_MEAS_NV01: read_data = {meas_q.nv[1], meas_q.nv[0]};
-        REG_MEAS_NV23: read_data = {meas_q.nv[3], meas_q.nv[2]};
-        REG_MEAS_NV_EXP: read_data[EXP_W-1:0] = unsigned'(meas_q.nv_exp);
+        REG_MEAS_COUNT: read_data[DMRS_RE_W-1:0] = stat_meas.count;
+        REG_MEAS_POWER0: read_data = stat_meas.power[0];
+        REG_MEAS_POWER0 + 12'h4: read_data = stat_meas.power[1];
+        REG_MEAS_POWER0 + 12'h8: read_data = stat_meas.power[2];
+        REG_MEAS_POWER0 + 12'hC: read_data = stat_meas.power[3];
+        REG_MEAS_CORR_RE: read_data = stat_meas.corr_re;
+        REG_MEAS_CORR_IM: read_data = stat_meas.corr_im;
+        REG_MEAS_NV01: read_data = {stat_meas.nv[1], stat_meas.nv[0]};
+        REG_MEAS_NV23: read_data = {stat_meas.nv[3], stat_meas.nv[2]};
+        REG_MEAS_NV_EXP: read_data[EXP_W-1:0] = unsigned'(stat_meas.nv_exp);
         default: read_data = '0;
       endcase
     end
@@ -807,14 +618,7 @@ module pxo_ctl_regs
           llr_scale: llr_scale_q
       };
   assign regs_staged_desc = slot_desc_t'(desc_word_q);
-  assign regs_cur_slot = cur_slot_q;
-  assign regs_slot_valid = slot_valid_q;
-  assign regs_ring_clean = ring_clean_q;
   assign regs_slip_advance = slip_advance_q;
   assign regs_slip_retard = slip_retard_q;
-  assign regs_ring_base = {ring_base_q, RING_BASE_LSB'(0)};
-  assign regs_ring_size = ring_size_q;
-  assign regs_ring_wptr = ring_wptr_q;
-  assign regs_ring_rptr = ring_rptr_q;
 
 endmodule
