@@ -1,5 +1,7 @@
 rtl/sss/pxo_sss_pkg.sv
 rtl/sss/pxo_sss_freq.sv
+rtl/sss/pxo_sss_corr.sv
+rtl/sss/pxo_sss_dmrs.sv
 rtl/sss/pxo_sss_proc.sv
 rtl/sss/pxo_sss_regs.sv
 rtl/sss/pxo_sss_seq.sv

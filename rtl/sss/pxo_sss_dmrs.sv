@@ -1,0 +1,239 @@
+// PBCH DMRS correlation over the SSB index hypotheses
+
+module pxo_sss_dmrs
+  import pxo_pkg::*;
+  import pxo_sss_pkg::*;
+(
+    input logic clk,
+
+    input logic proc_dmrs_sss_update,
+    input logic proc_dmrs_sss_best,
+    input logic proc_dmrs_hyp_start,
+    input logic proc_dmrs_hyp_skip,
+    input logic proc_dmrs_hyp_accumulate,
+    input logic proc_dmrs_hyp_block,
+    input logic proc_dmrs_hyp_end,
+    input logic proc_dmrs_coarse_start,
+    input logic proc_dmrs_coarse_skip,
+    input logic proc_dmrs_coarse_next,
+    input logic proc_dmrs_coarse_accumulate,
+    input logic proc_dmrs_restart,
+
+    input logic [        1:0] proc_dmrs_n_id2,
+    input logic [N_ID1_W-1:0] proc_dmrs_best_n,
+    input logic [N_ID1_W-1:0] proc_dmrs_lane_id,
+
+    input ant_vec_t              corr_dmrs_re,
+    input logic signed [G_W-1:0] corr_dmrs_g_re,
+    input logic signed [G_W-1:0] corr_dmrs_g_im,
+
+    output logic   [PBCH_RE_W-1:0] dmrs_proc_m,
+    output logic   [    SYM_W-1:0] dmrs_proc_sym,
+    output logic   [     SC_W-1:0] dmrs_proc_k,
+    output logic   [          9:0] dmrs_proc_skip,
+    output logic   [SSB_HYP_W-1:0] dmrs_proc_hyp,
+    output logic   [          2:0] dmrs_proc_block_count,
+    output logic   [          2:0] dmrs_proc_block_step,
+    output logic   [SSB_HYP_W-1:0] dmrs_proc_best_i,
+    output logic   [      T_W-1:0] dmrs_proc_best_t,
+    output logic                   dmrs_proc_coarse_in_range,
+    output sss_z_t                 dmrs_proc_v,
+    output logic   [    SEQ_W-1:0] dmrs_corr_pss_idx
+);
+
+  typedef struct packed {
+    logic signed [W_W-1:0] im;
+    logic signed [W_W-1:0] re;
+  } w_t;
+
+  logic [SSB_HYP_W-1:0] best_i_q;
+  logic                 coarse_in_range;
+
+  // PBCH DMRS position of RE m: symbol 1, 2 or 3 and subcarrier
+  logic [PBCH_RE_W-1:0] dmrs_m_q;
+  logic [    SYM_W-1:0] dmrs_sym;
+  logic [     SC_W-1:0] dmrs_k;
+  logic [          9:0] n_id_q;
+  logic [          1:0] nu;
+
+  assign nu = n_id_q[1:0];
+
+  always_comb begin
+    if (dmrs_m_q < 8'd60) begin
+      dmrs_sym = SYM_W'(SSB_FIRST_SYM + 1);
+      dmrs_k   = SC_W'(4 * 32'(dmrs_m_q)) + SC_W'(nu);
+    end else if (dmrs_m_q < 8'd72) begin
+      dmrs_sym = SYM_W'(SSB_FIRST_SYM + 2);
+      dmrs_k   = SC_W'(4 * (32'(dmrs_m_q) - 60)) + SC_W'(nu);
+    end else if (dmrs_m_q < 8'd84) begin
+      dmrs_sym = SYM_W'(SSB_FIRST_SYM + 2);
+      dmrs_k   = SC_W'(192 + 4 * (32'(dmrs_m_q) - 72)) + SC_W'(nu);
+    end else begin
+      dmrs_sym = SYM_W'(SSB_FIRST_SYM + 3);
+      dmrs_k   = SC_W'(4 * (32'(dmrs_m_q) - 84)) + SC_W'(nu);
+    end
+  end
+
+  // PBCH DMRS Gold sequence, two bits per step
+  logic [   GOLD_W-1:0] gold_x1_q;
+  logic [   GOLD_W-1:0] gold_x2_q;
+  logic [   GOLD_W-1:0] gold_x1_next;
+  logic [   GOLD_W-1:0] gold_x2_next;
+  logic [          1:0] gold_bits;
+  logic [          9:0] skip_q;
+  logic [SSB_HYP_W-1:0] hyp_q;
+  logic [         30:0] cinit;
+  logic [SSB_HYP_W-1:0] cinit_hyp;
+  logic                 gold_step;
+
+  always_comb begin
+    gold_x1_next = gold_x1_q;
+    gold_x2_next = gold_x2_q;
+    for (int unsigned k = 0; k < 2; k++) begin
+      gold_bits[k] = gold_x1_next[0] ^ gold_x2_next[0];
+      gold_x1_next = {gold_x1_next[3] ^ gold_x1_next[0], gold_x1_next[GOLD_W-1:1]};
+      gold_x2_next = {
+        gold_x2_next[3] ^ gold_x2_next[2] ^ gold_x2_next[1] ^ gold_x2_next[0],
+        gold_x2_next[GOLD_W-1:1]
+      };
+    end
+  end
+
+  assign cinit_hyp = proc_dmrs_coarse_start ? best_i_q : hyp_q;
+  assign cinit = 31'((32'(cinit_hyp) + 1) * (32'(n_id_q >> 2) + 1) * 2048
+      + (32'(cinit_hyp) + 1) * 64 + 32'(n_id_q[1:0]));
+  assign gold_step = proc_dmrs_hyp_skip || proc_dmrs_hyp_accumulate || proc_dmrs_coarse_skip
+      || proc_dmrs_coarse_accumulate || (proc_dmrs_coarse_next && !coarse_in_range);
+
+  always_ff @(posedge clk) begin
+    if (proc_dmrs_hyp_start || proc_dmrs_coarse_start) begin
+      gold_x1_q <= GOLD_W'(1);
+      gold_x2_q <= cinit;
+    end else if (gold_step) begin
+      gold_x1_q <= gold_x1_next;
+      gold_x2_q <= gold_x2_next;
+    end
+  end
+
+  // Block sums and squares of the DMRS correlation
+  w_t               w_q           [   N_ANT];
+  logic [2*W_W-1:0] w_sq_re_q;
+  logic [2*W_W-1:0] w_sq_im_q;
+  logic [      2:0] block_step_q;
+  logic [      2:0] block_count_q;
+  logic [  T_W-1:0] t_burst_q;
+  logic [  T_W-1:0] t_acc_q       [SSB_HYPS];
+  logic [    T_W:0] t_sum;
+  logic [  T_W-1:0] t_new;
+  logic [  T_W-1:0] best_t_q;
+  logic [  2*W_W:0] w_mag;
+
+  assign w_mag = (2 * W_W + 1)'(w_sq_re_q) + (2 * W_W + 1)'(w_sq_im_q);
+  assign t_sum = (T_W + 1)'(t_acc_q[hyp_q]) + (T_W + 1)'(t_burst_q);
+  assign t_new = proc_dmrs_restart ? t_burst_q : (t_sum[T_W] ? '1 : t_sum[T_W-1:0]);
+
+  // Coarse phase between the PSS and the DMRS of symbol 1
+  logic   [SEQ_W-1:0] coarse_offset;
+  logic   [  SEQ_W:0] coarse_index;
+  logic   [SEQ_W-1:0] coarse_pss_idx;
+  sss_z_t             v_burst_q;
+
+  assign coarse_in_range = (dmrs_k >= SC_W'(SEQ_FIRST_SC))
+      && (dmrs_k < SC_W'(SEQ_FIRST_SC + SEQ_LEN));
+  assign coarse_offset = SEQ_W'(dmrs_k - SC_W'(SEQ_FIRST_SC));
+  assign coarse_index = (SEQ_W + 1)'(coarse_offset) + (SEQ_W + 1)'(43 * 32'(proc_dmrs_n_id2));
+  assign coarse_pss_idx = (coarse_index >= (SEQ_W + 1)'(SEQ_LEN))
+      ? SEQ_W'(coarse_index - (SEQ_W + 1)'(SEQ_LEN)) : SEQ_W'(coarse_index);
+
+  assign dmrs_proc_m = dmrs_m_q;
+  assign dmrs_proc_sym = dmrs_sym;
+  assign dmrs_proc_k = dmrs_k;
+  assign dmrs_proc_skip = skip_q;
+  assign dmrs_proc_hyp = hyp_q;
+  assign dmrs_proc_block_count = block_count_q;
+  assign dmrs_proc_block_step = block_step_q;
+  assign dmrs_proc_best_i = best_i_q;
+  assign dmrs_proc_best_t = best_t_q;
+  assign dmrs_proc_coarse_in_range = coarse_in_range;
+  assign dmrs_proc_v = v_burst_q;
+  assign dmrs_corr_pss_idx = coarse_pss_idx;
+
+  // Walk the PBCH DMRS hypotheses and REs
+  always_ff @(posedge clk) begin
+    if (proc_dmrs_sss_update) begin
+      n_id_q <= 10'(3 * 32'(proc_dmrs_best_n) + 32'(proc_dmrs_n_id2));
+      hyp_q  <= '0;
+      if (proc_dmrs_sss_best) begin
+        n_id_q <= 10'(3 * 32'(proc_dmrs_lane_id) + 32'(proc_dmrs_n_id2));
+      end
+    end
+    if (proc_dmrs_hyp_start || proc_dmrs_coarse_start) begin
+      skip_q        <= '0;
+      dmrs_m_q      <= '0;
+      block_count_q <= '0;
+      t_burst_q     <= '0;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        w_q[a] <= '0;
+      end
+    end
+    if (proc_dmrs_hyp_skip || proc_dmrs_coarse_skip) begin
+      skip_q <= skip_q + 1'b1;
+    end
+    if (proc_dmrs_coarse_accumulate || (proc_dmrs_coarse_next && !coarse_in_range)) begin
+      dmrs_m_q <= dmrs_m_q + 1'b1;
+    end
+    if (proc_dmrs_hyp_accumulate) begin
+      dmrs_m_q      <= dmrs_m_q + 1'b1;
+      block_count_q <= (block_count_q == 3'(DMRS_BLOCK - 1)) ? '0 : block_count_q + 1'b1;
+      block_step_q  <= '0;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        // Y conj(rho), rho = (1 - 2c0) + j (1 - 2c1)
+        w_q[a].re <= w_q[a].re + (gold_bits[0] ? -W_W'(corr_dmrs_re[a].re) : W_W'(corr_dmrs_re[a].re))
+            + (gold_bits[1] ? -W_W'(corr_dmrs_re[a].im) : W_W'(corr_dmrs_re[a].im));
+        w_q[a].im <= w_q[a].im + (gold_bits[0] ? -W_W'(corr_dmrs_re[a].im) : W_W'(corr_dmrs_re[a].im))
+            - (gold_bits[1] ? -W_W'(corr_dmrs_re[a].re) : W_W'(corr_dmrs_re[a].re));
+      end
+    end
+    if (proc_dmrs_hyp_block) begin
+      block_step_q <= block_step_q + 1'b1;
+      if (block_step_q < 3'd4) begin
+        w_sq_re_q <= $unsigned(
+            (2 * W_W)'(w_q[block_step_q[1:0]].re) * (2 * W_W)'(w_q[block_step_q[1:0]].re)
+        );
+        w_sq_im_q <= $unsigned(
+            (2 * W_W)'(w_q[block_step_q[1:0]].im) * (2 * W_W)'(w_q[block_step_q[1:0]].im)
+        );
+      end
+      if (block_step_q != 3'd0) begin
+        t_burst_q <= t_burst_q + T_W'((w_mag + (2 * W_W + 1)'(32'd1 << (S_SHIFT - 1))) >> S_SHIFT);
+      end
+      if (block_step_q == 3'd4) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          w_q[a] <= '0;
+        end
+      end
+    end
+    if (proc_dmrs_hyp_end) begin
+      t_acc_q[hyp_q] <= t_new;
+      if ((hyp_q == '0) || (t_new > best_t_q)) begin
+        best_t_q <= t_new;
+        best_i_q <= hyp_q;
+      end
+      hyp_q <= hyp_q + 1'b1;
+    end
+  end
+
+  // Sum the coarse phase of the burst, P conj(rho)
+  always_ff @(posedge clk) begin
+    if (proc_dmrs_coarse_start) begin
+      v_burst_q <= '0;
+    end
+    if (proc_dmrs_coarse_accumulate) begin
+      v_burst_q.re <= v_burst_q.re + (gold_bits[0] ? -Z_W'(corr_dmrs_g_re) : Z_W'(corr_dmrs_g_re))
+          + (gold_bits[1] ? -Z_W'(corr_dmrs_g_im) : Z_W'(corr_dmrs_g_im));
+      v_burst_q.im <= v_burst_q.im + (gold_bits[0] ? -Z_W'(corr_dmrs_g_im) : Z_W'(corr_dmrs_g_im))
+          - (gold_bits[1] ? -Z_W'(corr_dmrs_g_re) : Z_W'(corr_dmrs_g_re));
+    end
+  end
+
+endmodule
