@@ -82,7 +82,7 @@ define pxo_py_test
 test-$(1): $(VENV_STAMP) | $(RESULTS)
 	@echo "run $(1): $(2)"
 	@mkdir -p $(BUILD)/$(1)
-	@dv/scripts/run_test $(1) $(TEST_TIMEOUT) $(RESULTS) -- $(PYTHON) $(2) $(3)
+	@dv/scripts/run_test $(1) $$(TEST_TIMEOUT) $(RESULTS) -- $(PYTHON) $(2) $(3)
 endef
 
 # Make a case directory with a generator script, for a test that replays it: test name,

@@ -26,8 +26,10 @@ $(eval $(call pxo_py_test,model_back_evm_budget,dv/model/tests/evm_budget.py,))
 .PHONY: model-evm-budget
 model-evm-budget: test-model_back_evm_budget
 
-# Full SINR sweep, outside make test
+# Full SINR sweep, outside make test. Its 66 points take about two hours on one process, so
+# it has its own time limit.
 $(eval $(call pxo_py_test,model_back_sinr_full,dv/model/tests/test_back_sinr.py,--sweep full))
+test-model_back_sinr_full: TEST_TIMEOUT = 10800
 .PHONY: model-sinr
 model-sinr: test-model_back_sinr_full
 
