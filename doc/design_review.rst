@@ -299,11 +299,12 @@ Review of the cell search
      - Slots started between FOUND and the final realignment carry provisional numbers, so a
        descriptor pushed at SEARCH_DONE is retired LATE
      - Serious
-     - Fixed. The search runs until the framer reaches the final restart. The slot counter is
-       loaded in that cycle, and ``FOUND`` and ``SEARCH_DONE`` follow
+     - Open at the top level. The search runs until the framer reaches the final restart, the
+       slot counter is loaded in that cycle, and ``FOUND`` and ``SEARCH_DONE`` follow, but a
+       descriptor pushed then for the first aligned slot is still retired LATE
      - ``sss_unit`` case ``found`` (status and ``START`` while waiting, slot load before the
-       done), ``top_search_fixed_minus35`` and ``top_search_half_plus12k`` (a descriptor pushed
-       for the first aligned slot as soon as the end is seen completes OK, not LATE)
+       done). ``top_search_fixed_minus35`` pushes for the first aligned slot as soon as the end
+       is seen and fails (see known issues)
    * - S6
      - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
      - Serious

@@ -10,14 +10,21 @@ Features not built or not covered
 ---------------------------------
 
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
-  simulate 5 to 13 ms at the real sample rate, several minutes per test in the default build,
-  so they are outside ``make test``. Only ``top_search_meet`` (refusals, a rate error, a push
-  and window writes during a search, an abort by a disable) is in ``make test``. All eight
-  passed in the last run of ``make top-search``, made before the last changes of the framer
-  and of the tracking DMRS path, which a search does not use. ``top_search_half_plus12k`` (an
-  SSB half a subcarrier off the grid) and the push at ``SEARCH_DONE`` that it and
-  ``top_search_fixed_minus35`` make have not completed a run yet, so review findings S4 and S5
-  are not yet shown at the top level.
+  simulate 5 to 13 ms at the real sample rate, 10 to 15 minutes per test in the default build,
+  so they are outside ``make test``. Only ``top_search_meet`` and ``top_search_slip`` are in
+  ``make test``. On the current search design, with the reset ``SRCH_THR`` of 0x0900, the
+  whole-search tests were started once from the sources before the two module splits, and the
+  results known when this list was written are ``top_search_any_plus35`` passing and
+  ``top_search_fixed_minus35`` failing (below). The others, among them
+  ``top_search_half_plus12k`` and ``top_track_half``, had not finished, so S4 is not shown at the
+  top level.
+- ``top_search_fixed_minus35`` fails. Its search matches the model in every register and in the
+  slot alignment, and the descriptor that it pushes two vectors after ``SEARCH_DONE`` for the
+  first aligned slot, 3,500 vectors before that slot starts, is retired ``LATE`` with no LLR,
+  where the model expects it to complete ``OK``. The slot-counter load at the alignment is a
+  renumbering, and a renumbering other than a short step forward over clean ring halves costs
+  the two slots after it (see below), so review finding S5 is not fixed at the top level. The
+  pages disagree here, and the integrator has not decided which side is fixed.
 - The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
   each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
   processed burst within one slot of its last SSB window. It takes the burst processor to be
@@ -118,28 +125,25 @@ Missed targets and unmeasured figures
   107, with every slot between 267 and 303 us, no RE lost and every LLR checksum and record
   matching the model. The interface page's estimate of about 256 us was not met, and the
   difference has not been analysed.
-- Timing at 368.64 MHz is not signed off. Before placement, ``make synth-<unit>`` meets setup on
-  every unit, with +64.8 ps on ``pxo_ingress`` the least, +84.6 ps on ``pxo_chest`` next and
-  +94.9 ps on ``pxo_mmse``. ``pxo_trk`` has 30 ps of negative hold slack from ``ingress_fram_vec`` into
-  its RAM macro, which depends on the clock tree and is left to the layout. The figures exclude
-  wires and the clock tree. The README gives the table and names the runs.
-- ``make synth-pxo_top`` timed the whole design with the ``pxo_mmse`` netlists from before its
-  wide multipliers were split and missed setup by 115.2 ps inside ``pxo_mmse``. It has not been
-  rerun with the current ``pxo_mmse``, which meets setup alone. Its total negative slack equaled that of the earlier ``pxo_mmse`` alone,
-  so the paths between units meet setup, including the register windows, whose request ``pxo_ctl``
-  now registers in the APB4 setup phase. Its ``pxo_eq`` and ``pxo_pss`` netlists come from the
-  Yosys runs of a full ``make synth`` of the sources before these changes, which leave both units
-  as they were.
-- A full ``make synth`` of the sources before these changes, started on the shared machine with
-  four Yosys runs at once, still had ``pxo_mmse_lane`` and ``pxo_mmse_post`` in abc after two
-  hours, so it reached no whole-design result. Its Yosys runs took 4,011 s for the rest of
-  ``pxo_mmse``, 3,484 s for ``pxo_chest`` and 3,121 s for ``pxo_eq``, and it timed ``pxo_chest``
-  at -202.0 ps from the port ``regs_chest_sel`` into ``u_select.s5_rhs_q``, the path that the
-  registered threshold now removes. ``pxo_mmse`` and its parts are now mapped without the SAT
-  sweeps (``SYNTH_ABC_QUICK``), and then took 523 s, 411 s and 282 s. ``pxo_eq`` is in the same
-  list but has not been run with the short script. A full ``make synth`` with this setting has not
-  been run from scratch, so the hour that it must stay under is not shown by one run. The longest
-  unit run with the current setting is ``pxo_chest`` at 1,569 s on the loaded machine.
+- Timing at 368.64 MHz is not signed off, and ``make synth`` fails. One full run (README table)
+  timed the whole design at +94.9 ps before placement, with every path between units met, and
+  every unit alone met except ``pxo_trk``, which misses by 158.3 ps from its ports
+  ``ctl_carrier_cfg`` (the ``SSB_CENTER.HALF`` bit) and ``srch_trk_align`` into the NCO word
+  register ``trk_ingress_nco``. Both ports are driven by registers of other units, which is why
+  the whole design meets, but with the 30% port budget of the unit run the half-subcarrier shift
+  and the alignment load take too long in one cycle. The paths came with the half-subcarrier SSB
+  and the search's whole CFO at the alignment, after the last timing work, and no fix has been
+  tried yet. The next step is to register the shift and the alignment word a cycle ahead of the
+  load, which the vector-indexed loads of the ingress allow. ``pxo_ingress`` keeps +7.2 ps after
+  the new DC estimate. ``pxo_trk`` also has 30 ps of negative hold slack from
+  ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and is left to the
+  layout. The figures exclude wires and the clock tree.
+- ``make synth`` took 59 minutes 18 seconds with three Yosys runs at once on the shared machine
+  at a load of 10 to 20, so the hour that it must stay well under is not shown. Two attempts
+  were made at its run time: the lane and post-processing of ``pxo_mmse`` are synthesized apart,
+  and ``pxo_mmse``, its parts and ``pxo_eq`` are mapped without the SAT sweeps of abc
+  (``SYNTH_ABC_QUICK``), which cut ``pxo_eq`` from 3,121 s to 544 s. ``pxo_chest`` is now the
+  longest unit at 2,433 s.
 - The whole-design timing script leaves the synchronized reset untimed (a false path through
   its driver) and turns off recovery and removal checks, because neither reset net is buffered
   before placement. The unit runs leave their reset ports untimed for the same reason.

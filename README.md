@@ -109,49 +109,43 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN, 95.5% on 300 ns rms with 100 Hz Doppler (missed, every miss a search without an acquisition), model and twin alike, at the reset `SRCH_THR` 0x0B00. 100% on both at 0x0900 | `make model-search`, `make model-search-threshold` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | met on every unit (least +64.8 ps on `pxo_ingress`, +94.9 ps on `pxo_mmse`); the whole design last missed by -115.2 ps inside the earlier `pxo_mmse` and has not been rerun, every path between units met | `make synth-<unit>`, `make synth-pxo_top` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps; every unit alone met (least +7.2 ps on `pxo_ingress`) except `pxo_trk` at -158.3 ps from two ports (missed) | `make synth` |
 
 ### Synthesis
 
-The table gives the unit runs of `make synth-<unit>` (the pieces of `make synth`). Cells include
-the macros, and the area includes the macro area. Slack is the worst setup slack at 368.64 MHz
-at the slow corner before placement, with 30% of the period budgeted outside the unit on every
-data port. The rows of `pxo_eq` and `pxo_pss` come from the Yosys runs of a full `make synth` of
-the sources before the fixes below (with the default abc script for `pxo_eq`), timed again by
-`make synth-pxo_eq` and `make synth-pxo_pss`. These two units are unchanged since. Every other
-row is a run of `make synth-<unit>` on the current sources. The machine was shared with a load
-between 10 and 65 on 8 cores, so the Yosys times are several times those of an idle machine.
+The table gives one full run of `make synth` (every unit with `make synth-<unit>`, then the
+whole design with `make synth-pxo_top`) on the sources before the last two module splits
+(`pxo_ctl_regs` and `pxo_sss_proc`, which keep their logic). Cells include the macros, and the
+area includes the macro area. Slack is the worst setup slack at 368.64 MHz at the slow corner
+before placement. The unit runs budget 30% of the period outside the unit on every data port,
+and the whole-design run drops these budgets inside the design. The run took 59 minutes 18
+seconds with three Yosys runs at once, on a machine shared with other simulations at a load of
+10 to 20 on 8 cores, so the hour that `make synth` must stay well under is not shown.
 
-| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Worst path | Yosys time (s) |
-|---|---|---|---|---|---|---|---|
-| `pxo_ctl` | 39,924 | 9,108 | 16 | 7,649 | +499.9 | `paddr` to `prdata` (port to port) | 103 |
-| `pxo_dmrs` | 23,402 | 2,401 | 0 | 3,045 | +762.5 | `ctl_be_table` to `slot_frames_q` | 50 |
-| `pxo_fft` | 152,425 | 19,132 | 16 | 31,511 | +609.5 | twiddle `tw_im` to `u_rotate.prod_ii_q`, stage 10 | 211 |
-| `pxo_fram` | 32,144 | 2,815 | 16 | 57,774 | +600.7 | `trk_fram_grid` to `fram_ctl_slot_start` | 42 |
-| `pxo_ingress` | 50,439 | 6,264 | 0 | 6,832 | +64.8 | `trk_ingress_nco_own` to `u_dsp.take_index_q` | 113 |
-| `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | `u_fir.s1_slot_q` to `u_fir.s2_prod_q` | 717 |
-| `pxo_reb` | 48,496 | 2,310 | 224 | 756,606 | +386.5 | `eq_reb_rd_sc` to `reb_eq_rd_ready` (port to port) | 148 |
-| `pxo_sss` | 73,404 | 4,589 | 3 | 10,079 | +250.7 | `pss_srch_det` (port) into the search sequencer | 222 |
-| `pxo_trk` | 61,953 | 4,107 | 1 | 9,419 | +358.2 (hold -30.0) | `u_norm.square_te_q` to `u_norm.mag_te2_q` | 789 |
-| `pxo_chest` | 618,265 | 44,224 | 64 | 168,810 | +84.6 | `u_out.s1_cos_q` to `u_out.s2_prod_q` | 1,569 |
-| `pxo_mmse` (unit, two lanes, post) | 1,239,400 | 73,800 | 60 | 357,611 | +94.9 | `ctl_dp_clear` through the first LDL column's held state to `schur_product_q` | 514, 388 and 206 |
-| `pxo_eq` | 207,469 | 17,012 | 0 | 26,817 | +292.1 | `u_demap.gain_s14` to `u_demap.prod_s15` | 3,121 |
-| Whole design (`make synth-pxo_top`, earlier `pxo_mmse`) | 2,779,710 | 207,550 | 401 | 1,467,983 | -115.2 (every failing endpoint inside `pxo_mmse`) | `u_elim.coef_q` to `u_elim.product_q` in both lanes | 9 (glue only) |
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Yosys time (s) |
+|---|---|---|---|---|---|---|
+| `pxo_chest` | 621,606 | 44,271 | 64 | 169,177 | +247.8 | 2,433 |
+| `pxo_ctl` | 40,527 | 9,109 | 16 | 7,689 | +490.7 | 92 |
+| `pxo_dmrs` | 23,402 | 2,401 | 0 | 3,045 | +762.5 | 62 |
+| `pxo_eq` | 206,275 | 17,012 | 0 | 26,749 | +314.6 | 544 |
+| `pxo_fft` | 152,430 | 19,134 | 16 | 31,516 | +641.0 | 278 |
+| `pxo_fram` | 32,145 | 2,815 | 16 | 57,775 | +658.1 | 61 |
+| `pxo_ingress` | 51,406 | 6,466 | 0 | 6,962 | +7.2 | 144 |
+| `pxo_mmse` (unit, two lanes, post) | 1,239,400 | 73,800 | 60 | 357,611 | +94.9 | 1,114, 749 and 455 |
+| `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | 885 |
+| `pxo_reb` | 48,496 | 2,310 | 224 | 756,606 | +386.5 | 124 |
+| `pxo_sss` | 73,658 | 4,645 | 3 | 10,118 | +76.5 | 277 |
+| `pxo_trk` | 64,580 | 4,269 | 1 | 9,744 | -158.3 (missed, hold -30.0) | 770 |
+| Whole design (`pxo_top`) | 2,872,145 | 216,586 | 401 | 1,481,151 | +94.9 | 11 (glue only) |
 
-The hold figure of `pxo_trk` is into its RAM macro and depends on the clock tree, so it is
-left to the layout. The `pxo_mmse` row links the unit netlist (402,498 cells) with two copies
-of `pxo_mmse_lane` (345,369 cells each) and one `pxo_mmse_post` (146,167 cells). Timed alone
-with `syn/sta.tcl`, the lane netlist has +267.2 ps and the post netlist +237.9 ps.
-
-The whole-design row comes from `make synth-pxo_top` with the `pxo_mmse` netlists made before
-its wide multipliers were split, and it has not been rerun since. That run links the glue of
-`pxo_top` with the unit netlists and drops the port budgets inside the design. Its total
-negative slack (-12,890.1 ps) equaled that of the earlier `pxo_mmse` alone, and every listed failing
-endpoint lies inside `pxo_mmse`, so the paths between units meet setup. The path from `paddr` through the register windows of `pxo_chest` and `pxo_sss`
-and back into `pxo_ctl` (-259.8 ps in an earlier trial) is gone, because `pxo_ctl` now
-registers the window request in the APB4 setup phase. OpenSTA took 503 s and 10.2 GB for this
-run. The unit netlists were made before the last change of `syn/synth.tcl`, which only strips
-the parameter lists of black boxes in the glue netlist. The known issues list what misses.
+`make synth` fails on `pxo_trk`: the ports `ctl_carrier_cfg` (the new `SSB_CENTER.HALF` bit)
+and `srch_trk_align` (the search's CFO at the slot alignment) reach the NCO word register
+`trk_ingress_nco` through the half-subcarrier shift and the alignment load in one cycle, which
+misses by 158.3 ps with the 30% input budget. Both ports come from registers of `pxo_ctl` and
+`pxo_sss`, and the whole-design run, which times these paths through both netlists, meets setup
+with +94.9 ps (the worst path inside `pxo_mmse`). The hold figure of `pxo_trk` is into its RAM
+macro and depends on the clock tree, so it is left to the layout. The known issues list what
+misses.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
