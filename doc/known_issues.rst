@@ -13,11 +13,13 @@ Features not built or not covered
   simulate 5 to 13 ms at the real sample rate, 10 to 15 minutes per test in the default build,
   so they are outside ``make test``. Only ``top_search_meet`` and ``top_search_slip`` are in
   ``make test``. On the current search design, with the reset ``SRCH_THR`` of 0x0900, the
-  whole-search tests were started once from the sources before the two module splits, and the
-  results known when this list was written are ``top_search_any_plus35`` passing and
-  ``top_search_fixed_minus35`` failing (below). The others, among them
-  ``top_search_half_plus12k`` and ``top_track_half``, had not finished, so S4 is not shown at the
-  top level.
+  whole-search tests were started once from the sources before the two module splits.
+  ``top_search_any_plus35``, ``top_search_cfo_15k``, ``top_search_false_first`` and
+  ``top_search_skip_middle`` passed, and ``top_search_fixed_minus35`` failed (below).
+  ``top_search_no_cell``, ``top_search_soft_reset``, ``top_search_hard_reset``,
+  ``top_search_half_plus12k`` and ``top_track_half`` had not finished when this list was written,
+  so S4 is not shown at the top level, and the half-subcarrier case of tracking passed only on the
+  sources before the search's whole-CFO load at the alignment.
 - ``top_search_fixed_minus35`` fails. Its search matches the model in every register and in the
   slot alignment, and the descriptor that it pushes two vectors after ``SEARCH_DONE`` for the
   first aligned slot, 3,500 vectors before that slot starts, is retired ``LATE`` with no LLR,
