@@ -282,8 +282,10 @@ module pxo_tb_top
     repeat (3) @(posedge clk);
   endtask
 
-  // Expected record of a dispatched slot, with counts from the RE map
-  task automatic expect_ok(input slot_desc_t desc, input int unsigned seq, input bit may_overrun);
+  // Expected record of a dispatched slot, with counts from the RE map. A test that checks the
+  // tracking figures on its own leaves them out of the record compare.
+  task automatic expect_ok(input slot_desc_t desc, input int unsigned seq, input bit may_overrun,
+                           input bit skip_tracking = 1'b0);
     comp_rec_t rec;
     comp_rec_t mask;
     rec = '0;
@@ -300,6 +302,10 @@ module pxo_tb_top
     mask.sinr_sum = '0;
     if (may_overrun) begin
       mask.status = status_e'(4'd0);
+    end
+    if (skip_tracking) begin
+      mask.residual_cfo = '0;
+      mask.timing_error = '0;
     end
     sb.expect_record(rec, mask, 1'b0);
     sb.expect_slot(desc.slot.tag, desc.slot.abs_slot, desc_llr_count(desc), 1'b0);

@@ -239,8 +239,6 @@ module pxo_test_search
   // Push at SEARCH_DONE for the first aligned slot: dispatched at its start, not LATE
   task automatic push_at_done(input search_result_t r);
     slot_desc_t  d;
-    comp_rec_t   rec;
-    comp_rec_t   mask;
     int unsigned seq;
     if (r.state != SRCH_FOUND || slot_number.size() == 0) begin
       tb.fail("+push=done needs a case that ends FOUND with slot_at lines");
@@ -248,22 +246,7 @@ module pxo_test_search
     d = desc_default(slot_number[0], 8'h5D);
     d.alloc.rb_count = 9'd2;
     tb.fw.pxo_slot(d, seq);
-    rec = '0;
-    rec.tag = d.slot.tag;
-    rec.status = ST_OK;
-    rec.layers = d.mode.layers;
-    rec.abs_slot = d.slot.abs_slot;
-    rec.llr_count = desc_llr_count(d);
-    rec.re_count = 16'(desc_re_count(d));
-    rec.seq = 16'(seq);
-    mask = '1;
-    mask.fft_sat_count = '0;
-    mask.clamp_count = '0;
-    mask.sinr_sum = '0;
-    mask.residual_cfo = '0;
-    mask.timing_error = '0;
-    tb.sb.expect_record(rec, mask, 1'b0);
-    tb.sb.expect_slot(d.slot.tag, d.slot.abs_slot, desc_llr_count(d), 1'b0);
+    tb.expect_ok(d, seq, 1'b0, 1'b1);
     $display("search: slot %0d pushed at vector %0d, after SEARCH_DONE at %0d",
              slot_number[0], tb.ant.accepted_min(), r.done_vector);
   endtask

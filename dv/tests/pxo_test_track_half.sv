@@ -268,26 +268,8 @@ module pxo_test_track_half
     tb.apb.write(REG_WIN_TRK, trk_ctrl);
     tb.ant.set_pace(track_pace);
     foreach (descs[i]) begin
-      comp_rec_t rec;
-      comp_rec_t mask;
       tb.fw.pxo_slot(descs[i], seq);
-      rec = '0;
-      rec.tag = descs[i].slot.tag;
-      rec.status = ST_OK;
-      rec.layers = descs[i].mode.layers;
-      rec.abs_slot = descs[i].slot.abs_slot;
-      rec.llr_count = desc_llr_count(descs[i]);
-      rec.re_count = 16'(desc_re_count(descs[i]));
-      rec.seq = 16'(seq);
-      mask = '1;
-      mask.fft_sat_count = '0;
-      mask.clamp_count = '0;
-      mask.sinr_sum = '0;
-      mask.residual_cfo = '0;
-      mask.timing_error = '0;
-      tb.sb.expect_record(rec, mask, 1'b0);
-      tb.sb.expect_slot(descs[i].slot.tag, descs[i].slot.abs_slot, desc_llr_count(descs[i]),
-                        1'b0);
+      tb.expect_ok(descs[i], seq, 1'b0, 1'b1);
     end
     watching = 1'b1;
   endtask
