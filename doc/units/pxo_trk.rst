@@ -108,7 +108,7 @@ Ports
    * - ``trk_srch_load_open``
      - out
      - 1
-     - A load of ``pxo_trk`` is issued, or will be in the next cycle, whose vector has not yet
+     - A load of ``pxo_trk`` is being formed or has been issued, and its vector has not yet
        left ``pxo_ingress``
    * - ``srch_trk_acq_valid``, ``srch_trk_acq``
      - in
@@ -169,16 +169,17 @@ Acquisition
 A search starts with the word of ``NCO_FREQ``. ``pxo_pss`` chooses the start vector n0 as the
 smallest multiple of N at or after c + 32, where c is the number of vectors that left
 ``pxo_ingress`` since enable before the first cycle in which ``srch_pss_run`` is high.
-``pxo_trk`` computes the same n0 and, in that cycle, loads W_0 = (``NCO_FREQ`` + H 2^31 / N)
-mod 2^32 from vector n0 on and raises ``trk_ingress_nco_own``. H is ``SSB_CENTER.HALF``
-(``ssb_half`` of ``carrier_cfg_t``), so with H = 1 the word also removes 15 kHz and the SSB,
-which lies half a subcarrier above ``SSB_CENTER``, reaches ``pxo_pss`` and the framer on the
-carrier's subcarrier grid. 32 vectors take at least 96 cycles, so the load is early enough. So a
+``pxo_trk`` computes the same n0 and W_0 = (``NCO_FREQ`` + H 2^31 / N) mod 2^32 in that cycle,
+and in the next cycle it issues the load of W_0 from vector n0 on and raises
+``trk_ingress_nco_own``. H is ``SSB_CENTER.HALF`` (``ssb_half`` of ``carrier_cfg_t``), so with
+H = 1 the word also removes 15 kHz and the SSB, which lies half a subcarrier above
+``SSB_CENTER``, reaches ``pxo_pss`` and the framer on the carrier's subcarrier grid. At most one
+vector leaves in the cycle between, so the load leads n0 by at least 31 vectors (93 cycles). So a
 word held from an earlier search is dropped at n0, and every search measures the offset against
 ``NCO_FREQ``.
 
-On the acquisition, with p_0 = ``pss_at`` and h = ``cfo_hyp``, ``pxo_trk`` issues in the same
-cycle:
+On the acquisition, with p_0 = ``pss_at`` and h = ``cfo_hyp``, ``pxo_trk`` issues together, in
+the cycle after ``srch_trk_acq_valid``:
 
 - an NCO load with ``freq`` = (``NCO_FREQ`` + (h + H) 2^31 / N) mod 2^32, which removes 15h kHz
   exactly on top of the half-subcarrier shift, and ``at`` = p_0 + 4N + 27N/128,
@@ -214,11 +215,12 @@ the shift never reaches slot processing. When ``FLL_EN`` is set after the search
 starts from this F. The write that sets ``FLL_EN`` drops the 12 fraction bits, as always.
 
 A search with H = 1 that ends ``NOT_FOUND`` takes the shift out as well. ``pxo_sss`` requests it
-on ``srch_trk_unshift`` in the cycle it decides the end. In the first cycle after the request
-in which no earlier load of ``pxo_trk`` is open (its vector has not yet left
-``pxo_ingress``), ``pxo_trk`` issues a load with ``freq`` = the word of its last load minus
-2^31 / N, modulo 2^32, and ``at`` = e, the smallest multiple of N at or after c + 32, with c
-the number of vectors that left ``pxo_ingress`` before that cycle. The search ends at the
+on ``srch_trk_unshift`` in the cycle it decides the end. Take the first cycle after the request
+in which no earlier load of ``pxo_trk`` is open (its vector has not yet left ``pxo_ingress``) or
+being formed. In the next cycle ``pxo_trk`` issues a load with ``freq`` = the word of its last
+load minus 2^31 / N, modulo 2^32, and ``at`` = e, the smallest multiple of N at or after c + 32,
+with c the number of vectors that left ``pxo_ingress`` before the first of these two cycles.
+``trk_srch_unshift_valid`` pulses with the load. The search ends at the
 first span report of symbol 0 that starts at or after e, so no slot that firmware can give a
 descriptor holds a shifted vector. With H = 0 neither load is issued.
 
@@ -619,6 +621,14 @@ sums of span j are complete about 10 cycles after its last pair arrives. The nor
 and the loop 5. The load of span j is issued when both the loop result and the report of span
 j + 1 are there, at most about 40 cycles after that report, and it names a vector at least
 CP + N - 14 vectors after the last one taken, so it is always early enough.
+
+The loads of the search never go from a port to the NCO word in one cycle. The search-start,
+acquisition and unshift loads are formed in the cycle of their request and issued in the next.
+The alignment load takes its inputs in the first cycle, forms the product and the integer word
+in the second and is issued in the third, the rounding of f_frac riding on the last add as
+the carry (rnd(x, n) = floor(x / 2^n) + bit n - 1 of x). The carrier figures (n and the
+half-subcarrier step) are taken from registered copies of ``CARRIER`` and ``SSB_CENTER``,
+which are locked while the datapath is enabled.
 
 The DMRS path takes about 27 cycles from ``chest_trk_meas_valid`` to its entry. The DLL takes 4
 cycles after a report (products, estimate, ramp, decision).

@@ -92,26 +92,37 @@ module pxo_trk
       .regs_dll_restart(dll_restart)
   );
 
-  // Vector counts of the carrier
-  logic     [ 3:0] fft_log2;
-  logic     [ 4:0] decim_log2;
-  vec_idx_t        fft_len;
-  vec_idx_t        start_vec;
-  vec_idx_t        acq_at;
-  logic     [31:0] hyp_step;
-  logic     [31:0] half_step;
-  logic     [31:0] sub_step;
-  logic            run_q;
-  logic            run_rise;
+  // Carrier figures, taken a cycle late because the carrier registers are locked while enabled
+  logic [ 3:0] fft_log2_q;
+  logic [31:0] half_step_q;
+  logic [ 3:0] cfg_fft_log2;
 
-  assign fft_log2 = 4'd9 + 4'(ctl_carrier_cfg.fft_size);
+  assign cfg_fft_log2 = 4'd9 + 4'(ctl_carrier_cfg.fft_size);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_log2_q  <= 4'd9;
+      half_step_q <= '0;
+    end else begin
+      fft_log2_q  <= cfg_fft_log2;
+      half_step_q <= ctl_carrier_cfg.ssb_half ? trk_hyp_step(3'sd1, cfg_fft_log2) : '0;
+    end
+  end
+
+  // Vector counts of the carrier
+  logic     [3:0] fft_log2;
+  logic     [4:0] decim_log2;
+  vec_idx_t       fft_len;
+  vec_idx_t       start_vec;
+  vec_idx_t       acq_at;
+  logic           run_q;
+  logic           run_rise;
+
+  assign fft_log2 = fft_log2_q;
   assign fft_len = vec_idx_t'(1) << fft_log2;
-  assign decim_log2 = 5'd2 + 5'(ctl_carrier_cfg.fft_size);
+  assign decim_log2 = 5'(fft_log2) - 5'd7;
   assign start_vec = ((vec_count_q + START_LEAD + fft_len - 1'b1) >> fft_log2) << fft_log2;
   assign acq_at = srch_trk_acq.pss_at + (vec_idx_t'(LOAD_AHEAD) << decim_log2);
-  assign hyp_step = $unsigned(32'(srch_trk_acq.cfo_hyp) <<< (5'd31 - 5'(fft_log2)));
-  assign sub_step = 32'd1 << (5'd31 - 5'(fft_log2));
-  assign half_step = ctl_carrier_cfg.ssb_half ? sub_step : 32'd0;
   assign run_rise = srch_pss_run && !run_q;
 
   // Span reports: the last two, with the downlink mask of each
@@ -281,6 +292,8 @@ module pxo_trk
   logic [          31:0] fll_word;
   logic                  loader_load;
   logic [FLL_WORD_W-1:0] loader_word;
+  logic                  pend_q;
+  logic                  align_load_q;
 
   pxo_trk_fll u_fll (
       .clk        (clk),
@@ -316,7 +329,7 @@ module pxo_trk
   end
 
   assign fll_issue = (fll_valid || load_wait_q) && meas_next_q && !mask_stage_q && !srch_trk_hold &&
-      !srch_pss_run && !run_rise && !srch_trk_acq_valid;
+      !srch_pss_run && !run_rise && !srch_trk_acq_valid && !pend_q && !align_load_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,47 +361,61 @@ module pxo_trk
     end
   end
 
-  // Whole CFO estimate at the slot alignment: product, then the word with its fraction
-  logic                         align_prod_valid_q;
+  // Whole CFO estimate at the slot alignment: inputs, then product and base, then the word
+  logic                         align_in_valid_q;
+  logic        [          31:0] align_nco_q;
+  logic signed [           2:0] align_hyp_q;
+  logic signed [          15:0] align_frac_in_q;
+  vec_idx_t                     align_at_q;
   logic signed [          45:0] align_prod_q;
   logic        [          31:0] align_base_q;
-  vec_idx_t                     align_at_q;
-  logic                         align_load_valid;
-  logic        [FLL_WORD_W-1:0] align_word;
-  logic signed [          45:0] align_bias;
   logic signed [          45:0] align_frac;
-
-  assign align_bias = 46'sd1 <<< (fft_log2 - 4'd1);
-  assign align_frac = (align_prod_q + align_bias) >>> fft_log2;
-  assign align_word = {align_base_q, FLL_FRAC_W'(0)} + $unsigned(FLL_WORD_W'(align_frac));
-  assign align_load_valid = align_prod_valid_q;
+  logic                         align_round;
+  logic        [FLL_WORD_W-1:0] align_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      align_prod_valid_q <= 1'b0;
-      align_prod_q       <= '0;
-      align_base_q       <= '0;
-      align_at_q         <= '0;
+      align_in_valid_q <= 1'b0;
+      align_nco_q      <= '0;
+      align_hyp_q      <= '0;
+      align_frac_in_q  <= '0;
+      align_at_q       <= '0;
+      align_load_q     <= 1'b0;
+      align_prod_q     <= '0;
+      align_base_q     <= '0;
     end else if (clear) begin
-      align_prod_valid_q <= 1'b0;
+      align_in_valid_q <= 1'b0;
+      align_load_q     <= 1'b0;
     end else begin
-      align_prod_valid_q <= srch_trk_align_valid;
+      align_in_valid_q <= srch_trk_align_valid;
+      align_load_q     <= align_in_valid_q;
       if (srch_trk_align_valid) begin
-        align_prod_q <= 46'(srch_trk_align.cfo_frac) * $signed({16'd0, HZ_TO_NCO});
-        align_base_q <= ctl_ingress_cfg.nco_freq + $unsigned(
-            32'(srch_trk_align.cfo_hyp) <<< (5'd31 - 5'(fft_log2))
-        );
-        align_at_q <= srch_trk_align.at;
+        align_nco_q     <= ctl_ingress_cfg.nco_freq;
+        align_hyp_q     <= srch_trk_align.cfo_hyp;
+        align_frac_in_q <= srch_trk_align.cfo_frac;
+        align_at_q      <= srch_trk_align.at;
+      end
+      if (align_in_valid_q) begin
+        align_prod_q <= 46'(align_frac_in_q) * $signed({16'd0, HZ_TO_NCO});
+        align_base_q <= align_nco_q + trk_hyp_step(align_hyp_q, fft_log2);
       end
     end
   end
 
-  // Take the half-subcarrier shift out once no load is open
+  // rnd(x, n) is floor(x / 2^n) plus bit n - 1 of x, so the rounding rides on the word's add
+  assign align_frac = align_prod_q >>> fft_log2;
+  assign align_round = align_prod_q[6'(fft_log2)-6'd1];
+  assign align_word = {align_base_q, FLL_FRAC_W'(0)} + $unsigned(
+      FLL_WORD_W'(align_frac)
+  ) + FLL_WORD_W'(align_round);
+
+  // Take the half-subcarrier shift out once no load is open or on its way
   logic unshift_wait_q;
   logic unshift_issue;
 
-  assign unshift_issue = unshift_wait_q && !load_open_q && !trk_ingress_nco_valid && !run_rise &&
-      !srch_trk_acq_valid && !align_prod_valid_q;
+  assign unshift_issue = unshift_wait_q && !load_open_q && !trk_ingress_nco_valid && !pend_q &&
+      !align_load_q && !align_in_valid_q && !run_rise && !srch_trk_acq_valid &&
+      !srch_trk_align_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,20 +429,63 @@ module pxo_trk
     end
   end
 
-  // Issue the loads
-  assign loader_load = run_rise || srch_trk_acq_valid || align_load_valid || unshift_issue;
+  // Stage the search-start, acquisition and unshift loads a cycle ahead of their issue
+  logic            pend_own_q;
+  logic            pend_unshift_q;
+  vec_idx_t        pend_at_q;
+  logic     [31:0] pend_base_q;
+  logic     [31:0] pend_step_q;
+  logic            acq_q;
+  vec_idx_t        acq_at_q;
+  logic     [31:0] search_base;
 
-  always_comb begin
-    if (run_rise) begin
-      loader_word = {ctl_ingress_cfg.nco_freq + half_step, FLL_FRAC_W'(0)};
-    end else if (srch_trk_acq_valid) begin
-      loader_word = {ctl_ingress_cfg.nco_freq + hyp_step + half_step, FLL_FRAC_W'(0)};
-    end else if (align_load_valid) begin
-      loader_word = align_word;
+  assign search_base = ctl_ingress_cfg.nco_freq + half_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q         <= 1'b0;
+      pend_own_q     <= 1'b0;
+      pend_unshift_q <= 1'b0;
+      pend_at_q      <= '0;
+      pend_base_q    <= '0;
+      pend_step_q    <= '0;
+      acq_q          <= 1'b0;
+      acq_at_q       <= '0;
+    end else if (clear) begin
+      pend_q         <= 1'b0;
+      pend_own_q     <= 1'b0;
+      pend_unshift_q <= 1'b0;
+      acq_q          <= 1'b0;
     end else begin
-      loader_word = {state.nco - sub_step, FLL_FRAC_W'(0)};
+      pend_q         <= run_rise || srch_trk_acq_valid || unshift_issue;
+      pend_own_q     <= run_rise;
+      pend_unshift_q <= unshift_issue;
+      acq_q          <= srch_trk_acq_valid;
+      if (run_rise) begin
+        pend_at_q   <= start_vec;
+        pend_base_q <= search_base;
+        pend_step_q <= '0;
+      end else if (srch_trk_acq_valid) begin
+        pend_at_q   <= acq_at;
+        pend_base_q <= search_base;
+        pend_step_q <= trk_hyp_step(srch_trk_acq.cfo_hyp, fft_log2);
+      end else if (unshift_issue) begin
+        pend_at_q   <= start_vec;
+        pend_base_q <= state.nco;
+        pend_step_q <= trk_hyp_step(-3'sd1, fft_log2);
+      end
+      if (srch_trk_acq_valid) begin
+        acq_at_q <= acq_at;
+      end
     end
   end
+
+  // Issue the loads
+  vec_idx_t loader_at;
+
+  assign loader_load = pend_q || align_load_q;
+  assign loader_at   = pend_q ? pend_at_q : align_at_q;
+  assign loader_word = pend_q ? {pend_base_q + pend_step_q, FLL_FRAC_W'(0)} : align_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,28 +505,21 @@ module pxo_trk
       run_q                 <= srch_pss_run;
       trk_ingress_nco_valid <= 1'b0;
       trk_fram_grid_valid   <= 1'b0;
-      if (run_rise) begin
+      if (loader_load) begin
         trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: start_vec, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
-        trk_ingress_nco_own   <= 1'b1;
-      end else if (srch_trk_acq_valid) begin
-        trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: acq_at, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
-      end else if (align_load_valid) begin
-        trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: align_at_q, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
-      end else if (unshift_issue) begin
-        trk_ingress_nco_valid <= 1'b1;
-        trk_ingress_nco       <= '{at: start_vec, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
+        trk_ingress_nco       <= '{at: loader_at, freq: loader_word[FLL_WORD_W-1:FLL_FRAC_W]};
+        if (pend_own_q) begin
+          trk_ingress_nco_own <= 1'b1;
+        end
       end else if (fll_issue) begin
         trk_ingress_nco_valid <= 1'b1;
         trk_ingress_nco       <= '{at: next_at_q, freq: fll_word};
         trk_ingress_nco_own   <= 1'b1;
       end
 
-      if (srch_trk_acq_valid) begin
+      if (acq_q) begin
         trk_fram_grid_valid <= 1'b1;
-        trk_fram_grid       <= '{at: acq_at, sym: SYM_W'(6)};
+        trk_fram_grid       <= '{at: acq_at_q, sym: SYM_W'(6)};
       end else if (srch_trk_regrid_valid) begin
         trk_fram_grid_valid <= 1'b1;
         trk_fram_grid       <= srch_trk_regrid;
@@ -571,7 +634,7 @@ module pxo_trk
 
   // Open loads and the unshift report for the search sequencer
   assign trk_srch_load_open = load_open_q || trk_ingress_nco_valid || fll_issue || unshift_wait_q ||
-      align_prod_valid_q;
+      pend_q || align_in_valid_q || align_load_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -580,9 +643,9 @@ module pxo_trk
     end else if (clear) begin
       trk_srch_unshift_valid <= 1'b0;
     end else begin
-      trk_srch_unshift_valid <= unshift_issue;
-      if (unshift_issue) begin
-        trk_srch_unshift_at <= start_vec;
+      trk_srch_unshift_valid <= pend_unshift_q;
+      if (pend_unshift_q) begin
+        trk_srch_unshift_at <= pend_at_q;
       end
     end
   end

@@ -64,6 +64,12 @@ package pxo_trk_pkg;
     logic signed [31:0] rate;
   } trk_state_t;
 
+  // NCO step of a CFO hypothesis h, h x 2^31 / N
+  function automatic logic [31:0] trk_hyp_step(input logic signed [2:0] hyp,
+                                               input logic [3:0] fft_log2);
+    return $unsigned(32'(hyp) <<< (5'd31 - 5'(fft_log2)));
+  endfunction
+
   // Symmetric 16-bit saturation
   function automatic logic signed [15:0] trk_sat16(input logic signed [47:0] value);
     if (value > 48'sd32767) begin
