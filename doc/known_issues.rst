@@ -127,17 +127,14 @@ Missed targets and unmeasured figures
   107, with every slot between 267 and 303 us, no RE lost and every LLR checksum and record
   matching the model. The interface page's estimate of about 256 us was not met, and the
   difference has not been analysed.
-- Timing at 368.64 MHz is not signed off, and ``make synth`` fails. One full run (README table)
-  timed the whole design at +94.9 ps before placement, with every path between units met, and
-  every unit alone met except ``pxo_trk``, which misses by 158.3 ps from its ports
-  ``ctl_carrier_cfg`` (the ``SSB_CENTER.HALF`` bit) and ``srch_trk_align`` into the NCO word
-  register ``trk_ingress_nco``. Both ports are driven by registers of other units, which is why
-  the whole design meets, but with the 30% port budget of the unit run the half-subcarrier shift
-  and the alignment load take too long in one cycle. The paths came with the half-subcarrier SSB
-  and the search's whole CFO at the alignment, after the last timing work, and no fix has been
-  tried yet. The next step is to register the shift and the alignment word a cycle ahead of the
-  load, which the vector-indexed loads of the ingress allow. ``pxo_ingress`` keeps +7.2 ps after
-  the new DC estimate. ``pxo_trk`` also has 30 ps of negative hold slack from
+- Timing at 368.64 MHz is not signed off. One full run of ``make synth`` (README table) timed the
+  whole design at +94.9 ps before placement, with every path between units met, and every unit alone
+  met except ``pxo_trk``, which missed by 158.3 ps from its ports ``ctl_carrier_cfg`` (the
+  ``SSB_CENTER.HALF`` bit) and ``srch_trk_align`` into the NCO word register ``trk_ingress_nco``.
+  The search loads of ``pxo_trk`` are now formed a cycle ahead of that register, and
+  ``make synth-pxo_trk`` meets with +373.1 ps (worst path inside ``pxo_trk_norm``). The full
+  ``make synth`` and the whole-design timing have not been run again since. ``pxo_ingress`` keeps
+  +7.2 ps after the new DC estimate. ``pxo_trk`` also has 30 ps of negative hold slack from
   ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and is left to the
   layout. The figures exclude wires and the clock tree.
 - ``make synth`` took 59 minutes 18 seconds with three Yosys runs at once on the shared machine

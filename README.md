@@ -109,7 +109,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN and 100% on 300 ns rms with 100 Hz Doppler at `SRCH_THR` 0x0900, now the reset value (95.5% on the fading channel at the earlier 0x0B00); `make model-search` has not been run again at the new reset value. The false-alarm figure of the `pxo_pss` page is missed on one-layer and uplink inputs (known issues) | `make model-search-threshold` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps; every unit alone met (least +7.2 ps on `pxo_ingress`) except `pxo_trk` at -158.3 ps from two ports (missed) | `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps and every unit alone met (least +7.2 ps on `pxo_ingress`) in the last full run, except `pxo_trk` at -158.3 ps, which meets alone with +373.1 ps since its search loads are staged (`make synth-pxo_trk`); the full run has not been repeated | `make synth`, `make synth-pxo_trk` |
 
 ### Synthesis
 
@@ -135,17 +135,17 @@ seconds with three Yosys runs at once, on a machine shared with other simulation
 | `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | 885 |
 | `pxo_reb` | 48,496 | 2,310 | 224 | 756,606 | +386.5 | 124 |
 | `pxo_sss` | 73,658 | 4,645 | 3 | 10,118 | +76.5 | 277 |
-| `pxo_trk` | 64,580 | 4,269 | 1 | 9,744 | -158.3 (missed, hold -30.0) | 770 |
+| `pxo_trk` (alone, after the full run) | 65,090 | 4,454 | 1 | 9,848 | +373.1 (hold -30.0) | 487 |
 | Whole design (`pxo_top`) | 2,872,145 | 216,586 | 401 | 1,481,151 | +94.9 | 11 (glue only) |
 
-`make synth` fails on `pxo_trk`: the ports `ctl_carrier_cfg` (the new `SSB_CENTER.HALF` bit)
-and `srch_trk_align` (the search's CFO at the slot alignment) reach the NCO word register
-`trk_ingress_nco` through the half-subcarrier shift and the alignment load in one cycle, which
-misses by 158.3 ps with the 30% input budget. Both ports come from registers of `pxo_ctl` and
-`pxo_sss`, and the whole-design run, which times these paths through both netlists, meets setup
-with +94.9 ps (the worst path inside `pxo_mmse`). The hold figure of `pxo_trk` is into its RAM
-macro and depends on the clock tree, so it is left to the layout. The known issues list what
-misses.
+In the full run `pxo_trk` missed by 158.3 ps with the 30% input budget, because the ports
+`ctl_carrier_cfg` (the `SSB_CENTER.HALF` bit) and `srch_trk_align` reached the NCO word register
+`trk_ingress_nco` in one cycle. The search loads of `pxo_trk` are now formed a cycle ahead of that
+register, and its row comes from `make synth-pxo_trk` on the changed sources, on the same shared
+machine. Its worst setup path is now inside `pxo_trk_norm`. The whole design, timed with the earlier
+`pxo_trk` netlist, met setup with +94.9 ps (the worst path inside `pxo_mmse`), and it has not been
+timed again with the new one. The hold figure of `pxo_trk` is into its RAM macro and depends on the
+clock tree, so it is left to the layout. The known issues list what misses.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
