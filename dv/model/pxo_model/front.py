@@ -8,7 +8,7 @@ from .case import front_setup
 from .common import cplx_hex_array
 from .fft import beat_bins, fft_symbol
 from .fram import fram
-from .ingress import block_configs, ingress
+from .ingress import block_configs, ingress, ingress_double
 from .reb import RebStore
 
 
@@ -67,6 +67,15 @@ class FrontResult:
         return lines
 
 
+def segment_input(setup, re, im):
+    """Samples of one enable segment and the ingress configuration of its blocks."""
+    stop = re.shape[1] if setup.end_vector is None else setup.start_line + setup.end_vector
+    seg_re = re[:, setup.start_line:stop]
+    seg_im = im[:, setup.start_line:stop]
+    return seg_re, seg_im, block_configs(seg_re.shape[1], setup.ingress_changes,
+                                         setup.ingress_initial)
+
+
 def run_front(scenario, re, im, progress=None, light=False):
     """Run the bit-true front end on a scenario and its antenna samples.
 
@@ -87,11 +96,7 @@ def run_front(scenario, re, im, progress=None, light=False):
         raise ValueError("scenario has no enable")
     result = FrontResult(n_fft=setups[0].n_fft, n_rb=setups[0].n_rb, setups=setups)
     for index, setup in enumerate(setups):
-        stop = re.shape[1] if setup.end_vector is None else setup.start_line + setup.end_vector
-        seg_re = re[:, setup.start_line:stop]
-        seg_im = im[:, setup.start_line:stop]
-        configs = block_configs(seg_re.shape[1], setup.ingress_changes, setup.ingress_initial)
-        in_re, in_im, _ = ingress(seg_re, seg_im, configs)
+        in_re, in_im, _ = ingress(*segment_input(setup, re, im))
         if not light:
             result.ingress_out.append((in_re, in_im))
         store = RebStore(n_fft=setup.n_fft, n_rb=setup.n_rb)
@@ -118,15 +123,10 @@ def run_front_double(scenario, re, im):
     unnormalized DFT of the exactly derotated samples), for the first enable segment.
     """
     from .fram import fram_double
-    from .ingress import ingress_double
     from .reb import subcarrier_bins
 
     setup = front_setup(scenario)[0]
-    stop = np.asarray(re).shape[1] if setup.end_vector is None else setup.start_line + setup.end_vector
-    seg_re = np.asarray(re)[:, setup.start_line:stop]
-    seg_im = np.asarray(im)[:, setup.start_line:stop]
-    configs = block_configs(seg_re.shape[1], setup.ingress_changes, setup.ingress_initial)
-    vectors = ingress_double(seg_re, seg_im, configs)
+    vectors = ingress_double(*segment_input(setup, np.asarray(re), np.asarray(im)))
     index = subcarrier_bins(setup.n_fft, setup.n_rb)
     out = {}
     for entry, samples in fram_double(vectors, setup.fram):

@@ -62,7 +62,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy.signal import fftconvolve
 
-from .common import ABS_SLOT_MOD, INGRESS_BLOCK, SC_PER_RB, phase_factor, rnd, sat, to_signed
+from .common import ABS_SLOT_MOD, SC_PER_RB, phase_factor, rnd, sat, to_signed
 from .fft import fft_symbol
 from .fram import FramConfig, grid, phase_word
 from .ingress import IngressConfig, block_configs, ingress, ingress_double
