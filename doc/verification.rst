@@ -1269,15 +1269,15 @@ drift and the statistics follow the page step by step. ``TrkTwin`` keeps the upd
 gains, masks and slip rules and replaces the fixed-point state, the CORDIC, the normalization
 and the shifts by double precision, with the NCO frequency in turns per vector.
 
-``track`` closes the loop. ``IngressRun`` runs the ingress numerics over consecutive vector
-ranges and applies each NCO load exactly from its vector, ``FramRun`` walks the grid one span
-at a time with the slip that the loop requests for it, and a ``Lane`` transforms each window
-with the FFT model (or ``numpy.fft`` in the twin), keeps the REB contents of the slot and hands
-spans and finished slots to its loop model. ``run_lanes`` feeds the bit-true lane and the twin
-lane from the same antenna samples, so each follows its own slips. With no loads and no slips
-a lane gives the REB of ``run_front`` bit for bit, which ``model_track`` checks. The estimates
-of a slot are assumed to reach ``pxo_trk`` in time, which the page guarantees when the last LLR
-of a slot leaves within 60 us.
+``track`` closes the loop. ``IngressRun`` of the ingress model runs the numerics of
+``ingress`` over consecutive vector ranges and applies each NCO load exactly from its vector,
+``FramRun`` walks the grid one span at a time with the slip that the loop requests for it,
+and a ``Lane`` transforms each window with the FFT model (or ``numpy.fft`` in the twin),
+keeps the REB contents of the slot and hands spans and finished slots to its loop model.
+``run_lanes`` feeds the bit-true lane and the twin lane from the same antenna samples, so each
+follows its own slips. With no loads and no slips a lane gives the REB of ``run_front`` bit
+for bit, which ``model_track`` checks. The estimates of a slot are assumed to reach ``pxo_trk``
+in time, which the page guarantees when the last LLR of a slot leaves within 60 us.
 
 Writes of the tracking window while the loops run are given to ``TrkModel`` as (vector,
 offset, value) triples and take effect at the first span report after their vector. Setting
