@@ -5,6 +5,7 @@ rtl/chest/pxo_chest_noise_rom.sv
 rtl/chest/pxo_chest_rot.sv
 rtl/chest/pxo_chest_ingest.sv
 rtl/chest/pxo_chest_store.sv
+rtl/chest/pxo_chest_setup.sv
 rtl/chest/pxo_chest_walk.sv
 rtl/chest/pxo_chest_mac.sv
 rtl/chest/pxo_chest_noise.sv

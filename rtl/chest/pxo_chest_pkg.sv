@@ -55,6 +55,7 @@ package pxo_chest_pkg;
 
   // Occasion records and frames
   localparam int unsigned REC_DEPTH = 4;
+  localparam int unsigned COMBOS = 4;
   localparam int unsigned FRAME_SLOTS = 8;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned ALPHA_W = 9;

@@ -37,7 +37,6 @@ module pxo_chest_walk
     output logic [N_PAGE-1:0] page_release
 );
 
-  localparam int unsigned COMBOS = 4;
   localparam int unsigned DRAIN_CYCLES = 40;
   localparam int unsigned CORR_PERIOD = 10;
 
@@ -57,19 +56,12 @@ module pxo_chest_walk
   occ_rec_t                                      rec_q;
   logic        [   PAGE_W-1:0]                   next_page_q;
   logic                                          next_double_q;
-  exp_t                                          next_exp_q;
-  logic        [          4:0]                   next_peak_q;
   logic        [   PAGE_W-1:0]                   prev_page_q;
   logic                                          prev_double_q;
   logic                                          interp_q;
   logic                                          last_occ_q;
   logic                                          c0_td_q;
   group_cfg_t                                    cfg_q;
-  // Only the allocation, DMRS and PRG fields of the descriptor are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_desc_t                                    desc;
-  slot_desc_t                                    group_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot geometry
   logic                                          type2_q;
@@ -115,14 +107,7 @@ module pxo_chest_walk
   logic        [          3:0]                   corr_step_q;
   logic                                          corr_last_row;
 
-  // Interpolation weight
-  logic        [    N_SYM-1:0]                   w_starts_q;
-  logic        [    SYM_W-1:0]                   w_start_q;
-  logic        [    SYM_W-1:0]                   w_next_q;
-  logic signed [          6:0]                   w_num_q;
-  logic        [          4:0]                   w_dist_q;
-  logic signed [         23:0]                   w_prod_q;
-  logic        [  ALPHA_W-1:0]                   alpha_q;
+  // Window of the next frame
   logic                                          frame_go;
   logic signed [         12:0]                   p1_first_q;
   logic signed [         12:0]                   p1_last_q;
@@ -154,7 +139,37 @@ module pxo_chest_walk
   mac_op_t                                       op_d;
   logic                                          op_valid_d;
 
-  assign desc = ctl_be_table[rec.idx].desc;
+  // Occasion, slot geometry and group configuration
+  pxo_chest_setup u_setup (
+      .clk           (clk),
+      .ctl_be_table  (ctl_be_table),
+      .rec_pop       (rec_pop),
+      .rec           (rec),
+      .next_take     ((state_q == WK_NEXT) && interp_q && rec_valid),
+      .group_setup   (state_q == WK_SETUP),
+      .alpha_load    (frame_load && (state_q == WK_NOISE_WAIT)),
+      .rec_q         (rec_q),
+      .last_occ_q    (last_occ_q),
+      .interp_q      (interp_q),
+      .next_page_q   (next_page_q),
+      .next_double_q (next_double_q),
+      .type2_q       (type2_q),
+      .rb_count_q    (rb_count_q),
+      .prg_q         (prg_q),
+      .prg_phase_q   (prg_phase_q),
+      .per_rb_q      (per_rb_q),
+      .pair_span_q   (pair_span_q),
+      .pairs_per_rb_q(pairs_per_rb_q),
+      .noise_len_q   (noise_len_q),
+      .group_res_q   (group_res_q),
+      .combo_valid_q (combo_valid_q),
+      .combo_offset_q(combo_offset_q),
+      .combo_region_q(combo_region_q),
+      .combo_td_q    (combo_td_q),
+      .last_combo_q  (last_combo_q),
+      .c0_td_q       (c0_td_q),
+      .cfg_q         (cfg_q)
+  );
 
   // Next PRG boundary after the segment end
   always_comb begin
@@ -386,216 +401,6 @@ module pxo_chest_walk
     if ((state_q == WK_DRAIN) && (drain_q == 6'(DRAIN_CYCLES))) begin
       prev_page_q   <= rec_q.page;
       prev_double_q <= rec_q.double_symbol;
-    end
-  end
-
-  // Take the later occasion of an interpolating group without removing it
-  always_ff @(posedge clk) begin
-    if ((state_q == WK_NEXT) && interp_q && rec_valid) begin
-      next_page_q   <= rec.page;
-      next_double_q <= rec.double_symbol;
-      next_exp_q    <= rec.exponent;
-      next_peak_q   <= rec.peak_bits;
-    end
-  end
-
-  // Latch the occasion and its slot configuration
-  always_ff @(posedge clk) begin
-    if (rec_pop) begin
-      logic type2;
-      logic [2:0] layers;
-      logic [1:0] count;
-      logic [COMBOS-1:0][1:0] groups;
-      logic [COMBOS-1:0] tds;
-      logic [1:0] start_phase;
-      logic [DMRS_RE_W-1:0] res;
-      logic [5:0] full;
-      logic [5:0] prg_res;
-      type2 = (desc.mode.dmrs_type == DMRS_TYPE2);
-      layers = (desc.mode.layers == '0) ? 3'd1 :
-          ((desc.mode.layers > 3'd4) ? 3'd4 : desc.mode.layers);
-      rec_q <= rec;
-      type2_q <= type2;
-      rb_count_q <= desc.alloc.rb_count;
-      prg_q <= (desc.mode.prg_size == PRG_WB) ? 2'd2 : ((desc.mode.prg_size == PRG_4) ? 2'd1 :
-          2'd0);
-      per_rb_q <= type2 ? 4'd4 : 4'd6;
-      pair_span_q <= type2 ? 4'd6 : 4'd4;
-      pairs_per_rb_q <= type2 ? 3'd2 : 3'd3;
-      start_phase = desc.alloc.rb_start[1:0] + 2'(unsigned'(desc.dmrs_ref.ref_rb));
-      prg_phase_q <= start_phase;
-
-      // Assign combo slots in order of first use by the layers
-      count = '0;
-      groups = '0;
-      tds = '0;
-      combo_valid_q <= '0;
-      for (int unsigned v = 0; v < N_LAYER; v++) begin
-        logic [3:0] port;
-        logic [1:0] group;
-        logic td;
-        logic found;
-        logic [1:0] slot;
-        port = desc.dmrs.port[v];
-        if (!type2) begin
-          group = {1'b0, port[1]};
-          td = port[2];
-        end else begin
-          td = (port >= 4'd6);
-          group = td ? 2'((port - 4'd6) >> 1) : 2'(port >> 1);
-        end
-        found = 1'b0;
-        slot  = count;
-        for (int unsigned c = 0; c < COMBOS; c++) begin
-          if ((2'(c) < count) && (groups[c] == group) && (tds[c] == td) && !found) begin
-            found = 1'b1;
-            slot  = 2'(c);
-          end
-        end
-        if (3'(v) < layers) begin
-          cfg_q.layer_slot[v] <= slot;
-          cfg_q.layer_fd[v]   <= port[0];
-          if (!found) begin
-            groups[count] = group;
-            tds[count] = td;
-            combo_valid_q[count] <= 1'b1;
-            combo_offset_q[count] <= group;
-            combo_region_q[count] <= (type2 ? REGION_TYPE2 : REGION_TYPE1) * STORE_ADDR_W'(group);
-            combo_td_q[count] <= td;
-            if (v == 0) begin
-              c0_td_q <= td;
-            end
-            last_combo_q <= count;
-            count = count + 1'b1;
-          end
-        end else begin
-          cfg_q.layer_slot[v] <= '0;
-          cfg_q.layer_fd[v]   <= 1'b0;
-        end
-      end
-
-      // Noise window length
-      res  = DMRS_RE_W'(desc.alloc.rb_count) * (type2 ? DMRS_RE_W'(3'd4) : DMRS_RE_W'(3'd6));
-      full = type2 ? 6'd32 : 6'd16;
-      case (desc.mode.prg_size)
-        PRG_2:   prg_res = type2 ? 6'd8 : 6'd12;
-        PRG_4:   prg_res = type2 ? 6'd16 : 6'd24;
-        PRG_WB:  prg_res = 6'd32;
-        default: prg_res = 6'd32;
-      endcase
-      if (prg_res < full) begin
-        full = prg_res;
-      end
-      noise_len_q <= (res < DMRS_RE_W'(full)) ? 6'(res) : full;
-      group_res_q <= res;
-
-      // Interpolate unless the mode holds or this is the slot's last occasion
-      last_occ_q <= ((OCC_W + 1)'(rec.occ) + 1'b1 >= pxo_occ_count(desc));
-      interp_q <= (desc.slot.time_mode == TIME_INTERP) &&
-          ((OCC_W + 1)'(rec.occ) + 1'b1 < pxo_occ_count(
-          desc
-      ));
-
-      cfg_q.idx <= rec.idx;
-      cfg_q.group <= rec.occ;
-      cfg_q.double_symbol <= rec.double_symbol;
-      cfg_q.layers <= layers;
-      cfg_q.last_sc <= SC_W'(desc.alloc.rb_count * SC_PER_RB) - 1'b1;
-      case (desc.mode.cdm_no_data)
-        2'd1: cfg_q.kappa <= KAPPA_1;
-        2'd3: cfg_q.kappa <= KAPPA_3;
-        default: cfg_q.kappa <= KAPPA_2;
-      endcase
-      cfg_q.theta <= rec.theta;
-      cfg_q.h_shift <= rec.peak_bits + 5'd2;
-      cfg_q.h_exp <= rec.exponent + exp_t'(rec.peak_bits) - 8'sd14 -
-          (rec.double_symbol ? 8'sd1 : 8'sd0);
-      cfg_q.store_exp <= rec.exponent;
-    end
-    if (state_q == WK_SETUP) begin
-      exp_t exp_next;
-      exp_t exp_out;
-      exp_next = next_exp_q + exp_t'(next_peak_q) - 8'sd14 - (next_double_q ? 8'sd1 : 8'sd0);
-      exp_out  = (interp_q && (exp_next > cfg_q.h_exp)) ? exp_next : cfg_q.h_exp;
-      cfg_q.interp <= interp_q;
-      cfg_q.h_shift_next <= next_peak_q + 5'd2;
-      cfg_q.h_exp_out <= exp_out;
-      cfg_q.align <= align_shift(exp_out - cfg_q.h_exp);
-      cfg_q.align_next <= align_shift(exp_out - exp_next);
-    end
-    if (frame_load && (state_q == WK_NOISE_WAIT)) begin
-      cfg_q.alpha <= interp_q ? alpha_q : '0;
-    end
-  end
-
-  // Alignment shift of an occasion's exponent to the set's, limited where all values vanish
-  function automatic logic [4:0] align_shift(input exp_t difference);
-    if (difference > exp_t'(ALIGN_MAX)) begin
-      return 5'(ALIGN_MAX);
-    end
-    return 5'(unsigned'(difference));
-  endfunction
-
-  // Symbol of the n-th occasion start
-  function automatic logic [SYM_W-1:0] nth_start(input logic [N_SYM-1:0] starts,
-                                                 input logic [OCC_W:0] n);
-    logic [  OCC_W:0] seen;
-    logic [SYM_W-1:0] symbol;
-    seen   = '0;
-    symbol = '0;
-    for (int unsigned sym = 0; sym < N_SYM; sym++) begin
-      if (starts[sym]) begin
-        if (seen == n) begin
-          symbol = SYM_W'(sym);
-        end
-        seen = seen + 1'b1;
-      end
-    end
-    return symbol;
-  endfunction
-
-  // Weight of the later occasion, over four stages while the noise walk runs
-  assign group_desc = ctl_be_table[rec_q.idx].desc;
-
-  always_ff @(posedge clk) begin
-    logic [SYM_W-1:0] double_step;
-    logic [SYM_W:0] first;
-    logic [SYM_W:0] last;
-    logic [SYM_W:0] pdsch_end;
-    logic [5:0] t_start;
-    logic [5:0] t_next;
-    logic signed [23:0] rounded;
-    double_step = SYM_W'(group_desc.mode.dmrs_double);
-
-    w_starts_q <= pxo_occ_starts(group_desc);
-
-    w_start_q  <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ));
-    w_next_q   <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ) + 1'b1);
-
-    pdsch_end = (SYM_W + 1)'(group_desc.mode.sym_start) + (SYM_W + 1)'(group_desc.mode.sym_count) -
-        1'b1;
-    first = (rec_q.occ == '0) ? '0 : ((SYM_W + 1)'(w_start_q) + (SYM_W + 1)'(double_step) + 1'b1);
-    last = (SYM_W + 1)'(w_next_q) + (SYM_W + 1)'(double_step);
-    if (first < (SYM_W + 1)'(group_desc.mode.sym_start)) begin
-      first = (SYM_W + 1)'(group_desc.mode.sym_start);
-    end
-    if (last > pdsch_end) begin
-      last = pdsch_end;
-    end
-    t_start = 6'({w_start_q, 1'b0}) + 6'(double_step);
-    t_next  = 6'({w_next_q, 1'b0}) + 6'(double_step);
-    w_num_q <= (first <= last) ? (signed'(7'(first) + 7'(last)) - signed'({1'b0, t_start})) : 7'sd0;
-    w_dist_q <= 5'(t_next - t_start);
-
-    w_prod_q <= 24'(w_num_q) * signed'({8'b0, HALF_SYMBOL_RECIP[w_dist_q]});
-
-    rounded = (w_prod_q + 24'sd128) >>> 8;
-    if (rounded < 0) begin
-      alpha_q <= '0;
-    end else if (rounded > 24'sd256) begin
-      alpha_q <= ALPHA_W'(ALPHA_ONE);
-    end else begin
-      alpha_q <= ALPHA_W'(unsigned'(rounded));
     end
   end
 
