@@ -7,7 +7,7 @@ COMMON_CHK_F := rtl/common/common_chk.f
 # flop and its macro form, and the FIFO also with flops forced above the macro size and
 # with forwarding into macros forced below it
 COMMON_BUILDS := pxo_rst_sync pxo_ram_sp pxo_ram_sp_flops pxo_rf_1r1w pxo_rf_1r1w_macros
-COMMON_BUILDS += pxo_fifo pxo_fifo_rf pxo_fifo_flops pxo_fifo_forward
+COMMON_BUILDS += pxo_fifo pxo_fifo_rf pxo_fifo_flops pxo_fifo_forward pxo_sat_count
 COMMON_TOP_pxo_rst_sync := pxo_rst_sync
 COMMON_TOP_pxo_ram_sp := pxo_ram_sp
 COMMON_TOP_pxo_ram_sp_flops := pxo_ram_sp
@@ -21,6 +21,7 @@ COMMON_PARAMS_pxo_fifo_rf := DEPTH=200 WIDTH=48
 COMMON_TOP_pxo_fifo_flops := pxo_fifo
 COMMON_PARAMS_pxo_fifo_flops := DEPTH=9 WIDTH=581 FLOPS=1
 COMMON_TOP_pxo_fifo_forward := pxo_fifo
+COMMON_TOP_pxo_sat_count := pxo_sat_count
 COMMON_PARAMS_pxo_fifo_forward := DEPTH=16 WIDTH=254 MACROS=1 FORWARD=1
 
 LINT_BUILDS += $(COMMON_BUILDS)
@@ -44,3 +45,6 @@ $(eval $(call pxo_sv_test,common_ram_sp,tb_pxo_ram_sp,$(COMMON_F) $(COMMON_CHK_F
 
 TESTS += common_rf_1r1w
 $(eval $(call pxo_sv_test,common_rf_1r1w,tb_pxo_rf_1r1w,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_rf_1r1w.f,505))
+
+TESTS += common_sat_count
+$(eval $(call pxo_sv_test,common_sat_count,tb_pxo_sat_count,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_sat_count.f,606))

@@ -1,0 +1,1 @@
+dv/unit/common/tb_pxo_sat_count.sv
