@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -DFORMAL --top pxo_ctl_fv rtl/common/pxo_pkg.sv rtl/common/pxo_mem_pkg.sv dv/formal/pxo_fifo_ref.sv -f rtl/ctl/ctl.f dv/formal/pxo_ctl_fv.sv
+read_slang --no-synthesis-define -DFORMAL --top pxo_ctl_fv rtl/common/pxo_pkg.sv rtl/common/pxo_mem_pkg.sv rtl/common/pxo_sat_count.sv dv/formal/pxo_fifo_ref.sv -f rtl/ctl/ctl.f dv/formal/pxo_ctl_fv.sv
 cutpoint -blackbox
 prep -top pxo_ctl_fv
 

@@ -64,7 +64,6 @@ module pxo_ctl_status
     output logic irq
 );
 
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned RING_BASE_LSB = 6;
   localparam int unsigned ABS_SLOT_SHORT = 8192;
 
@@ -194,18 +193,16 @@ module pxo_ctl_status
   end
 
   // Drop counters, cleared when the datapath is enabled
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_count_q <= '0;
-    end else begin
-      for (int unsigned port = 0; port < N_ANT; port++) begin
-        if (enable_rise) begin
-          drop_count_q[port] <= '0;
-        end else if (ingress_ctl_drop[port] && drop_count_q[port] != COUNT_MAX) begin
-          drop_count_q[port] <= drop_count_q[port] + 1'b1;
-        end
-      end
-    end
+  for (genvar port = 0; port < N_ANT; port++) begin : g_drop_count
+    pxo_sat_count #(
+        .WIDTH(COUNT_W)
+    ) u_drop_count (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (enable_rise),
+        .increment(ingress_ctl_drop[port]),
+        .count    (drop_count_q[port])
+    );
   end
 
   // Completion ring
@@ -250,33 +247,47 @@ module pxo_ctl_status
   end
 
   // Error and retirement counters
+  logic axi_error;
+
+  assign axi_error = axi_regs_done && axi_regs_error;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_err_addr_q <= '0;
-      axi_err_cnt_q  <= '0;
-    end else if (axi_regs_done && axi_regs_error) begin
+    end else if (axi_error) begin
       axi_err_addr_q <= axi_regs_addr;
-      if (axi_err_cnt_q != COUNT_MAX) begin
-        axi_err_cnt_q <= axi_err_cnt_q + 1'b1;
-      end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_cnt_q <= '0;
-    end else if (queue_regs_late && late_cnt_q != COUNT_MAX) begin
-      late_cnt_q <= late_cnt_q + 1'b1;
-    end
-  end
+  pxo_sat_count #(
+      .WIDTH(COUNT_W)
+  ) u_axi_err_cnt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .increment(axi_error),
+      .count    (axi_err_cnt_q)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overrun_cnt_q <= '0;
-    end else if (retire_regs_overrun && overrun_cnt_q != COUNT_MAX) begin
-      overrun_cnt_q <= overrun_cnt_q + 1'b1;
-    end
-  end
+  pxo_sat_count #(
+      .WIDTH(COUNT_W)
+  ) u_late_cnt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .increment(queue_regs_late),
+      .count    (late_cnt_q)
+  );
+
+  pxo_sat_count #(
+      .WIDTH(COUNT_W)
+  ) u_overrun_cnt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .increment(retire_regs_overrun),
+      .count    (overrun_cnt_q)
+  );
 
   // The caller resolves the in-flight index to the slot number, and the correlation with the
   // previous occasion is meant for tracking
