@@ -282,24 +282,37 @@ module pxo_tb_top
     repeat (3) @(posedge clk);
   endtask
 
-  // Expected record of a dispatched slot, with counts from the RE map. A test that checks the
-  // tracking figures on its own leaves them out of the record compare.
-  task automatic expect_ok(input slot_desc_t desc, input int unsigned seq, input bit may_overrun,
-                           input bit skip_tracking = 1'b0);
+  // Record of a dispatched slot with its counts from the RE map
+  function automatic comp_rec_t slot_record(input slot_desc_t desc, input int unsigned seq,
+                                            input status_e status);
     comp_rec_t rec;
-    comp_rec_t mask;
     rec = '0;
     rec.tag = desc.slot.tag;
-    rec.status = ST_OK;
+    rec.status = status;
     rec.layers = desc.mode.layers;
     rec.abs_slot = desc.slot.abs_slot;
     rec.llr_count = desc_llr_count(desc);
     rec.re_count = 16'(desc_re_count(desc));
     rec.seq = 16'(seq);
+    return rec;
+  endfunction
+
+  // Leave out the fields that depend on the samples
+  function automatic comp_rec_t slot_record_mask();
+    comp_rec_t mask;
     mask = '1;
     mask.fft_sat_count = '0;
     mask.clamp_count = '0;
     mask.sinr_sum = '0;
+    return mask;
+  endfunction
+
+  // Expected record of a dispatched slot. A test that checks the tracking figures on its own
+  // leaves them out of the record compare.
+  task automatic expect_ok(input slot_desc_t desc, input int unsigned seq, input bit may_overrun,
+                           input bit skip_tracking = 1'b0);
+    comp_rec_t mask;
+    mask = slot_record_mask();
     if (may_overrun) begin
       mask.status = status_e'(4'd0);
     end
@@ -307,12 +320,19 @@ module pxo_tb_top
       mask.residual_cfo = '0;
       mask.timing_error = '0;
     end
-    sb.expect_record(rec, mask, 1'b0);
+    sb.expect_record(slot_record(desc, seq, ST_OK), mask, 1'b0);
     sb.expect_slot(desc.slot.tag, desc.slot.abs_slot, desc_llr_count(desc), 1'b0);
   endtask
 
-  // Expected record of a descriptor retired LATE
-  task automatic expect_late(input slot_desc_t desc, input int unsigned seq);
+  // Expected record of a dispatched slot that completes OVERRUN with its full counts
+  task automatic expect_overrun(input slot_desc_t desc, input int unsigned seq);
+    sb.expect_record(slot_record(desc, seq, ST_OVERRUN), slot_record_mask(), 1'b0);
+    sb.expect_slot(desc.slot.tag, desc.slot.abs_slot, desc_llr_count(desc), 1'b0);
+  endtask
+
+  // Expected record of a descriptor retired LATE, which may be missing when optional
+  task automatic expect_late(input slot_desc_t desc, input int unsigned seq,
+                             input bit optional = 1'b0);
     comp_rec_t rec;
     rec = '0;
     rec.tag = desc.slot.tag;
@@ -320,7 +340,7 @@ module pxo_tb_top
     rec.layers = desc.mode.layers;
     rec.abs_slot = desc.slot.abs_slot;
     rec.seq = 16'(seq);
-    sb.expect_record(rec, '1, 1'b0);
+    sb.expect_record(rec, '1, optional);
   endtask
 
   // Wait for every expected slot and record, failing after a bound of idle cycles

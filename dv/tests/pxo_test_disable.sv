@@ -40,29 +40,6 @@ module pxo_test_disable
     return d;
   endfunction
 
-  // Record of a slot that must complete OVERRUN with its full counts
-  function automatic comp_rec_t rec_overrun(input slot_desc_t d, input int unsigned seq);
-    comp_rec_t rec;
-    rec = '0;
-    rec.tag = d.slot.tag;
-    rec.status = ST_OVERRUN;
-    rec.layers = d.mode.layers;
-    rec.abs_slot = d.slot.abs_slot;
-    rec.llr_count = desc_llr_count(d);
-    rec.re_count = 16'(desc_re_count(d));
-    rec.seq = 16'(seq);
-    return rec;
-  endfunction
-
-  function automatic comp_rec_t rec_overrun_mask();
-    comp_rec_t mask;
-    mask = '1;
-    mask.fft_sat_count = '0;
-    mask.clamp_count = '0;
-    mask.sinr_sum = '0;
-    return mask;
-  endfunction
-
   // Every locked register refuses a write and keeps its value. ABS_SLOT and SRCH_FRAME are
   // refused only with a slot in flight.
   task automatic expect_locked(input bit inflight, input string when);
@@ -167,8 +144,7 @@ module pxo_test_disable
       // A queued descriptor keeps the lock while disabled
       stuck = make(FIRST_SLOT + 2);
       tb.fw.pxo_slot(stuck, seq);
-      tb.sb.expect_record(rec_overrun(stuck, seq), rec_overrun_mask(), 1'b0);
-      tb.sb.expect_slot(stuck.slot.tag, stuck.slot.abs_slot, desc_llr_count(stuck), 1'b0);
+      tb.expect_overrun(stuck, seq);
       behind = make(FIRST_SLOT + 2);
       tb.fw.pxo_slot(behind, seq);
       tb.expect_ok(behind, seq, 1'b1);

@@ -9,8 +9,6 @@ module pxo_test_overrun
     if (tb.test_is("top_overrun")) begin
       slot_desc_t  victim;
       slot_desc_t  after;
-      comp_rec_t   rec;
-      comp_rec_t   mask;
       int unsigned seq_victim;
       int unsigned seq_after;
       logic [31:0] value;
@@ -33,20 +31,7 @@ module pxo_test_overrun
       tb.fw.pxo_slot(after, seq_after);
 
       // The victim keeps its LLR count and RE count, and only its status says OVERRUN
-      rec = '0;
-      rec.tag = victim.slot.tag;
-      rec.status = ST_OVERRUN;
-      rec.layers = victim.mode.layers;
-      rec.abs_slot = victim.slot.abs_slot;
-      rec.llr_count = desc_llr_count(victim);
-      rec.re_count = 16'(desc_re_count(victim));
-      rec.seq = 16'(seq_victim);
-      mask = '1;
-      mask.fft_sat_count = '0;
-      mask.clamp_count = '0;
-      mask.sinr_sum = '0;
-      tb.sb.expect_record(rec, mask, 1'b0);
-      tb.sb.expect_slot(victim.slot.tag, victim.slot.abs_slot, desc_llr_count(victim), 1'b0);
+      tb.expect_overrun(victim, seq_victim);
       tb.expect_ok(after, seq_after, 1'b0);
       $display("overrun: slot 100 expects %0d LLRs with status OVERRUN", desc_llr_count(victim));
 

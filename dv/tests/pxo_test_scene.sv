@@ -27,18 +27,7 @@ module pxo_test_scene
     open_desc.mode.cdm_no_data = 2'd2;
     open_desc.dmrs.port = {4'd3, 4'd2, 4'd1, 4'd0};
     tb.fw.pxo_slot(late_desc, seq);
-    if (record_may_be_cut) begin
-      comp_rec_t rec;
-      rec = '0;
-      rec.tag = 8'(LATE_TAG);
-      rec.status = ST_LATE;
-      rec.layers = late_desc.mode.layers;
-      rec.abs_slot = late_desc.slot.abs_slot;
-      rec.seq = 16'(seq);
-      tb.sb.expect_record(rec, '1, 1'b1);
-    end else begin
-      tb.expect_late(late_desc, seq);
-    end
+    tb.expect_late(late_desc, seq, record_may_be_cut);
     tb.fw.pxo_slot(open_desc, seq);
     tb.sb.expect_slot(OPEN_TAG, 100, desc_llr_count(open_desc), 1'b1);
 
