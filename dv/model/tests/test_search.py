@@ -18,6 +18,7 @@ from pxo_model.fram import FramConfig, grid
 from pxo_model.search import (STATE_CODES, SearchConfig, cordic_angle, delta_vectors, fir_taps,
                               pbch_dmrs, pbch_dmrs_positions, pss_sequence, pss_waveform,
                               search, sss_sequence)
+from pxo_model.slots import dispatch_status, half_states
 from pxo_model.wavegen import Channel
 
 
@@ -322,8 +323,40 @@ def check_not_found(t):
                 % (r.irq_window, r.registers()["SRCH_STATUS"]))
 
 
+def check_ring_halves(t):
+    clean = (False, False)
+
+    # A long step marks both halves stale, so two slots are LATE and the third is processed
+    out = half_states([(303, False), (10303, True), (10304, False), (10305, False)], clean)
+    t.check([dispatch_status(s, n) for n, s in out] == ["LATE", "LATE", "OK"],
+            "ring halves after a step of 10,000: %s" % out)
+
+    # A step forward of 1 to 8,191 over clean halves costs nothing, 8,192 does
+    for step, late in ((1, False), (8191, False), (8192, True), (0, True)):
+        out = half_states([(20470, False), ((20470 + step) % 20480, True)], clean)
+        t.check(out[0][1] == late, "ring halves after a step of %d: %s" % (step, out))
+
+    # A short step while a half is still stale from the last renumbering
+    out = half_states([(5, False), (10005, True), (10006, True), (10007, False), (10008, False)],
+                      clean)
+    t.check([s for _, s in out] == [True, True, True, False],
+            "short step over a stale half: %s" % out)
+
+    # Unknown halves: a long step decides them, a short one leaves them unknown
+    out = half_states([(4111, False), (14002, True), (14003, False), (14004, False)])
+    t.check([s for _, s in out] == [True, True, False], "long step from unknown halves: %s" % out)
+    out = half_states([(4111, False), (4112, True)])
+    try:
+        dispatch_status(out[0][1], out[0][0])
+        t.check(False, "a short step from unknown halves gave a status")
+    except ValueError:
+        t.check(True, "a short step from unknown halves has no status")
+    print("ring halves: the slot numbering rule on seven sequences")
+
+
 def main():
     t = Checks("model_search")
+    check_ring_halves(t)
     check_sequences(t)
     check_tables(t)
     check_found(t, 1, 501, 3, 23_400.0, 20_000, 10.0, 0)
