@@ -19,7 +19,7 @@ $(eval $(call pxo_top_test,top_search_slip,621,+test=top_search_slip))
 # with make top-search
 TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \
   top_search_false_first top_search_skip_middle top_search_no_cell top_search_soft_reset \
-  top_search_hard_reset top_search_half_plus12k
+  top_search_hard_reset top_search_half_plus12k top_search_frame_found
 $(eval $(call pxo_search_case,top_search_any_plus35,any_plus35,601,))
 $(eval $(call pxo_search_case,top_search_fixed_minus35,fixed_minus35,602,+push=done))
 $(eval $(call pxo_search_case,top_search_cfo_15k,cfo_15k,603,))
@@ -31,6 +31,9 @@ $(eval $(call pxo_search_case,top_search_hard_reset,any_plus35,601,+abort=hard))
 
 # SSB half a subcarrier off the grid, and a descriptor pushed at SEARCH_DONE
 $(eval $(call pxo_search_case,top_search_half_plus12k,half_plus12k,607,+push=done))
+
+# SRCH_FRAME written while FOUND, refused with a slot in flight, and NCO_FREQ after the search
+$(eval $(call pxo_search_case,top_search_frame_found,frame_found,601,))
 TESTS := $(filter-out $(TOP_SEARCH_LONG),$(TESTS))
 
 .PHONY: top-search

@@ -19,6 +19,7 @@ import numpy as np  # noqa: E402
 
 from pxo_model.search import (MASK32, PERIODS_MS, SearchConfig, delta_vectors,  # noqa: E402
                               search, start_vector)
+from pxo_model.slots import dispatch_status, half_states  # noqa: E402
 from search_wave import search_waveform  # noqa: E402
 
 # Carrier of every search case: 512-point FFT, 24 RB, SSB off the carrier centre
@@ -41,6 +42,12 @@ PACE = 3 * 4096 // N_FFT
 SLOT_READ_DELAY = 256
 ABORT_DELAY = 1000
 
+# SRCH_FRAME written while FOUND: first a long step (700, 0), then the same write refused with a
+# slot in flight, then accepted as a short step forward (701, 0). NCO_FREQ is written before.
+FRAME_FIRST = 700
+FRAME_SECOND = 701
+NCO_AFTER = 0x0001_1111
+
 # Case types: cell, search registers and channel
 CASES = {
     "any_plus35": dict(pci=501, ssb_index=0, cfo_hz=34_800.0, snr_db=6.0, n_id2=3, bursts=2,
@@ -56,6 +63,8 @@ CASES = {
     "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
     "half_plus12k": dict(pci=733, ssb_index=6, cfo_hz=12_700.0, snr_db=6.0, n_id2=3, bursts=2,
                          backoff=4, frame=(300, 0), half=1),
+    "frame_found": dict(pci=501, ssb_index=0, cfo_hz=34_800.0, snr_db=6.0, n_id2=3, bursts=2,
+                        backoff=4, frame=(205, 1), slots_after=9),
 }
 
 
@@ -65,6 +74,56 @@ def write_hex(path, re, im):
         out.write("# antenna samples, one vector a line, Q in 31:16 and I in 15:0\n")
         for n in range(words.shape[1]):
             out.write("%08x %08x %08x %08x\n" % tuple(int(w) for w in words[:, n]))
+
+
+def frame_value(sfn):
+    return sfn & 0x3FF
+
+
+def frame_steps(result, starts, length):
+    """Writes and reads after the search, in vector order, with the outcomes of the pages."""
+    if starts[7] + 15 * N_FFT > length:
+        raise SystemExit("search_case: the waveform ends before the slots after the writes")
+    first = frame_value(FRAME_FIRST)
+    second = frame_value(FRAME_SECOND)
+    aligned = result.slot_number(starts[0])
+
+    # Numbers the slot starts take: the first write lands in slot 0, the accepted second in slot 4
+    numbers = [aligned] + [result.slot_number(s, first) for s in starts[1:5]] \
+        + [result.slot_number(s, second) for s in starts[5:7]]
+    renumbered = [False, True, False, False, False, True, False]
+    halves = half_states(list(zip(numbers, renumbered)))
+    status = {number: dispatch_status(stale, number) for number, stale in halves}
+    for number, stale in halves:
+        print("search_case: slot %d starts with its ring half %s" % (number,
+              "stale" if stale else "clean" if stale is False else "unknown"))
+    # LATE records expected once each slot has started, counting the slots that get a descriptor
+    late = [0] * 7
+    for k in range(1, 7):
+        late[k] = late[k - 1] + int(k != 4 and status[numbers[k]] == "LATE")
+
+    steps = [
+        # NCO_FREQ after the search: taken, the search's word stays in force
+        (starts[0] + 512, "nco_write %d %08x" % (starts[0] + 512, NCO_AFTER)),
+        # Long step with nothing in flight, then descriptors for the next three slots
+        (starts[0] + 1024, "frame_write %d %08x 0 %08x" % (starts[0] + 1024, first, first)),
+        (starts[0] + 1536, "push %d %d %s" % (starts[0] + 1536, numbers[1], status[numbers[1]])),
+        (starts[0] + 1537, "push %d %d %s" % (starts[0] + 1537, numbers[2], status[numbers[2]])),
+        (starts[0] + 1538, "push %d %d %s" % (starts[0] + 1538, numbers[3], status[numbers[3]])),
+        # Refused while the descriptor of slot 3 is in flight, numbering unchanged after it
+        (starts[3] + 1024, "frame_write %d %08x 1 %08x" % (starts[3] + 1024, second, first)),
+        # Short step forward over clean halves once that slot has completed, then two more
+        # descriptors under the new numbering
+        (starts[4] + 3840, "frame_write %d %08x 0 %08x" % (starts[4] + 3840, second, second)),
+        (starts[4] + 4096, "slot_read %d %d %d" % (starts[4] + 4096, numbers[4], late[4])),
+        (starts[4] + 4352, "push %d %d %s" % (starts[4] + 4352, numbers[5], status[numbers[5]])),
+        (starts[4] + 4353, "push %d %d %s" % (starts[4] + 4353, numbers[6], status[numbers[6]])),
+    ]
+    for k in range(1, 7):
+        at = starts[k] + SLOT_READ_DELAY
+        steps.append((at, "slot_read %d %d %d" % (at, numbers[k], late[k])))
+    steps.sort(key=lambda step: step[0])
+    return [line for _, line in steps] + ["trk_nco %08x" % result.nco_loads[-1][1]]
 
 
 def make(name, seed, out):
@@ -85,7 +144,7 @@ def make(name, seed, out):
     else:
         first = n0 + FIRST_PSS
         hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
-        length = first + bursts * period + 4 * 15 * N_FFT
+        length = first + bursts * period + spec.get("slots_after", 4) * 15 * N_FFT
         # Bursts to leave out, counted from the first whose slot starts at vector 0 or later
         whole = 0 if first - delta_vectors(N_FFT, spec["ssb_index"] % 2) >= 0 else 1
         omit = [b - whole for b in spec.get("omit", [])]
@@ -135,10 +194,13 @@ def make(name, seed, out):
     # Slot numbers of the first slots after the final grid restart
     if result.state == "FOUND":
         after = [(start, number) for start, number in result.slots if start > result.align_at]
-        for start, number in after[:2]:
+        reads = 1 if "slots_after" in spec else 2
+        for start, number in after[:reads]:
             lines.append("slot_at %d %d" % (start + SLOT_READ_DELAY, number))
         if after[1][0] + SLOT_READ_DELAY > length:
             raise SystemExit("search_case: the waveform ends before the aligned slots")
+        if "slots_after" in spec:
+            lines += frame_steps(result, [start for start, _ in after], length)
 
     # The same search stopped once it has acquired, for the soft-reset abort
     if result.acq is not None:

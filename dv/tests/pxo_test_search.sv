@@ -5,6 +5,8 @@ module pxo_test_search
   import pxo_tb_pkg::*;
 ();
 
+  localparam logic [APB_ADDR_W-1:0] RegTrkNco = REG_WIN_TRK + 12'h24;
+
   // Case settings
   int unsigned fft_code;
   int unsigned n_rb;
@@ -31,6 +33,24 @@ module pxo_test_search
   longint      abort_at;
   longint      slot_vector[$];
   int unsigned slot_number[$];
+
+  // Writes, pushes and reads after the search, in vector order
+  typedef struct {
+    string       kind;
+    longint      vector;
+    logic [31:0] value;
+    int unsigned count;
+    logic [31:0] readback;
+    string       status;
+  } step_t;
+
+  step_t       steps[$];
+  logic [31:0] exp_trk_nco;
+  bit          exp_trk_nco_valid;
+  int unsigned step_tag;
+  int unsigned step_late;
+  int unsigned mismatches;
+  string       first_mismatch;
 
   function automatic string word_name(input int unsigned k);
     case (k)
@@ -72,6 +92,8 @@ module pxo_test_search
     longint a;
     longint b;
     logic [31:0] h;
+    logic [31:0] h2;
+    string       text;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb.fail({"cannot open ", path});
@@ -80,6 +102,7 @@ module pxo_test_search
     done_last = -1;
     abort_at = -1;
     ssb_half = 0;
+    exp_trk_nco_valid = 1'b0;
     for (int k = 0; k < SRCH_WORDS; k++) begin
       exp_reg_valid[k] = 1'b0;
       abort_reg_valid[k] = 1'b0;
@@ -106,6 +129,32 @@ module pxo_test_search
           fields = $sscanf(line, "%s %d %d", word, a, b) - 2;
           slot_vector.push_back(a);
           slot_number.push_back(int'(b));
+        end
+        "nco_write": begin
+          fields = $sscanf(line, "%s %d %h", word, a, h) - 2;
+          steps.push_back('{kind: word, vector: a, value: h, count: 0, readback: '0, status: ""});
+        end
+        "frame_write": begin
+          fields = $sscanf(line, "%s %d %h %d %h", word, a, h, b, h2) - 4;
+          steps.push_back('{kind: word, vector: a, value: h, count: int'(b), readback: h2,
+                            status: ""});
+        end
+        "push": begin
+          fields = $sscanf(line, "%s %d %d %s", word, a, b, text) - 3;
+          if (text != "OK" && text != "LATE") begin
+            fields = 0;
+          end
+          steps.push_back('{kind: word, vector: a, value: 32'(b), count: 0, readback: '0,
+                            status: text});
+        end
+        "slot_read": begin
+          fields = $sscanf(line, "%s %d %d %d", word, a, b, h) - 3;
+          steps.push_back('{kind: word, vector: a, value: 32'(b), count: int'(h), readback: '0,
+                            status: ""});
+        end
+        "trk_nco": begin
+          fields = $sscanf(line, "%s %h", word, exp_trk_nco) - 1;
+          exp_trk_nco_valid = 1'b1;
         end
         "reg", "abort_reg": begin
           fields = $sscanf(line, "%s %s %h", word, name, h) - 2;
@@ -251,6 +300,125 @@ module pxo_test_search
              slot_number[0], tb.ant.accepted_min(), r.done_vector);
   endtask
 
+  // A mismatch of a read after the search is reported at once and fails the test at its end,
+  // so one run shows every outcome of the writes
+  task automatic note(input bit ok, input string message);
+    tb.checks++;
+    if (!ok) begin
+      $display("search: MISMATCH %s", message);
+      if (mismatches == 0) begin
+        first_mismatch = message;
+      end
+      mismatches++;
+    end
+  endtask
+
+  task automatic check_trk_nco(input string when);
+    logic [31:0] value;
+    tb.apb.read(RegTrkNco, value);
+    note(value === exp_trk_nco, $sformatf("TRK_NCO reads %08h %s, the search's load gives %08h",
+                                          value, when, exp_trk_nco));
+    $display("search: TRK_NCO %08h %s", value, when);
+  endtask
+
+  // NCO_FREQ is taken by the register while the search's word stays in force
+  task automatic step_nco(input step_t step);
+    logic [31:0] value;
+    bit          err;
+    check_trk_nco("before the NCO_FREQ write");
+    tb.apb.access(1'b1, REG_NCO_FREQ, step.value, 4'hF, value, err);
+    note(!err, "NCO_FREQ write after the search got pslverr with FLL_EN clear");
+    tb.apb.read(REG_NCO_FREQ, value);
+    note(value === step.value, $sformatf("NCO_FREQ reads %08h after writing %08h", value,
+                                         step.value));
+    check_trk_nco("after the NCO_FREQ write");
+    $display("search: NCO_FREQ %08h written at vector %0d", step.value, tb.ant.accepted_min());
+  endtask
+
+  // SRCH_FRAME is refused exactly while a slot is in flight
+  task automatic step_frame(input step_t step);
+    int unsigned queue;
+    int unsigned inflight;
+    int unsigned comp;
+    logic [31:0] value;
+    bit          err;
+    tb.fw.read_status(queue, inflight, comp);
+    note(inflight == step.count,
+         $sformatf("INFLIGHT_COUNT %0d before the SRCH_FRAME write at vector %0d, planned %0d",
+                   inflight, step.vector, step.count));
+    tb.apb.access(1'b1, REG_SRCH_FRAME, step.value, 4'hF, value, err);
+    note(err == (inflight != 0), $sformatf("SRCH_FRAME write with %0d in flight: pslverr %0d",
+                                           inflight, err));
+    tb.apb.read(REG_SRCH_FRAME, value);
+    note(value === step.readback,
+         $sformatf("SRCH_FRAME reads %08h after the write, expected %08h", value, step.readback));
+    $display("search: SRCH_FRAME %08h written with %0d in flight, pslverr %0d, reads %08h",
+             step.value, inflight, err, value);
+  endtask
+
+  task automatic step_push(input step_t step);
+    slot_desc_t  d;
+    int unsigned seq;
+    step_tag++;
+    d = desc_default(int'(step.value), 8'h60 + 8'(step_tag));
+    tb.fw.pxo_slot(d, seq);
+    if (step.status == "LATE") begin
+      tb.expect_late(d, seq);
+      step_late++;
+    end else begin
+      tb.expect_ok(d, seq, 1'b0, 1'b1);
+    end
+    $display("search: slot %0d pushed, expected %s by the ring halves", step.value, step.status);
+  endtask
+
+  task automatic step_slot(input step_t step);
+    logic [31:0] slot;
+    logic [31:0] late;
+    tb.apb.read(REG_ABS_SLOT, slot);
+    note(slot[14:0] == step.value[14:0],
+         $sformatf("ABS_SLOT reads %0d at vector %0d, the model gives %0d", slot[14:0],
+                   step.vector, step.value));
+    tb.apb.read(REG_LATE_CNT, late);
+    note(late == step.count, $sformatf("LATE_CNT reads %0d at vector %0d, expected %0d", late,
+                                       step.vector, step.count));
+    $display("search: ABS_SLOT %0d, LATE_CNT %0d at vector %0d", slot[14:0], late, step.vector);
+  endtask
+
+  // Run the steps at their vectors, each far from any slot start
+  task automatic run_steps();
+    longint slack;
+    slack = 256;
+    if (!exp_trk_nco_valid) begin
+      tb.fail("the case has steps after the search but no trk_nco line");
+    end
+    mismatches = 0;
+    step_tag = 0;
+    step_late = 0;
+    foreach (steps[i]) begin
+      tb.dog.arm(64'd2 * slot_samples(fft_code) * pace, {"the vector of ", steps[i].kind});
+      tb.ant.wait_vectors(steps[i].vector);
+      tb.dog.disarm();
+      tb.check(tb.ant.accepted_min() <= steps[i].vector + slack,
+               $sformatf("%s for vector %0d started at vector %0d", steps[i].kind,
+                         steps[i].vector, tb.ant.accepted_min()));
+      case (steps[i].kind)
+        "nco_write": step_nco(steps[i]);
+        "frame_write": step_frame(steps[i]);
+        "push": step_push(steps[i]);
+        "slot_read": step_slot(steps[i]);
+        default: tb.fail({"unknown step ", steps[i].kind});
+      endcase
+    end
+    tb.wait_all(64'd2 * slot_samples(fft_code) * pace, "the records of the slots after the search");
+    check_trk_nco("at the end");
+    if (mismatches != 0) begin
+      tb.fail($sformatf("%0d reads after the search differ, the first: %s", mismatches,
+                        first_mismatch));
+    end
+    $display("search: SRCH_FRAME writes and NCO_FREQ after the search as the pages give, %0d LATE",
+             step_late);
+  endtask
+
   // Soft reset once the search has acquired: the window the model gives, no SEARCH_DONE
   task automatic abort_soft();
     search_result_t r;
@@ -337,6 +505,12 @@ module pxo_test_search
       if (push == "done") begin
         tb.wait_all(64'd2 * slot_samples(fft_code) * pace, "the record of the pushed slot");
         $display("search: the slot pushed at SEARCH_DONE completed OK with its LLR count");
+      end
+      if (steps.size() != 0) begin
+        if (r.state != SRCH_FOUND || push != "") begin
+          tb.fail("steps after the search need a FOUND case without +push");
+        end
+        run_steps();
       end
       tb.pass();
     end
