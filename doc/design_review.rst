@@ -179,7 +179,8 @@ Review of the buffer ring and the channel-estimation modes
      - ``ABS_SLOT`` and ``SRCH_FRAME`` writes are refused while slots are in flight. After a
        renumbering other than a short step forward, each ring half is stale until a whole slot
        of the new numbering has run in it, and descriptors for a stale half are retired LATE
-     - ``top_slot_renumber``, ``top_lock_meet``, ``top_dispatch``
+     - ``top_slot_renumber``, ``top_lock_meet``, ``top_dispatch``, ``top_search_frame_found``
+       (``SRCH_FRAME`` writes after a found cell, a long and a short step and a refused write)
    * - B2
      - A claim made in the cycle after a symbol's done record waits for a done that has passed,
        so a need is never counted and overruns repeat every two slots
@@ -360,4 +361,6 @@ Review of the cell search
      - Fixed. The final grid restart carries the load of the whole estimate, 15 kHz steps plus
        f_frac, which also becomes the FLL's word with 12 fraction bits
      - ``trk_unit`` (alignment load word and vector), ``model_search_half`` (alignment word
-       within one LSB of ``NCO_FREQ`` plus the reported CFO)
+       within one LSB of ``NCO_FREQ`` plus the reported CFO), ``top_search_frame_found``
+       (``TRK_NCO`` reads the model's alignment word after the search and after an
+       ``NCO_FREQ`` write)

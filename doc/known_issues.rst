@@ -19,7 +19,8 @@ Features not built or not covered
   ``top_search_no_cell``, ``top_search_soft_reset``, ``top_search_hard_reset``,
   ``top_search_half_plus12k`` and ``top_track_half`` had not finished when this list was written,
   so S4 is not shown at the top level, and the half-subcarrier case of tracking passed only on the
-  sources before the search's whole-CFO load at the alignment.
+  sources before the search's whole-CFO load at the alignment. ``top_search_frame_found`` and a
+  second run of ``top_search_any_plus35`` were run later on the same sources.
 - ``top_search_fixed_minus35`` fails. Its search matches the model in every register and in the
   slot alignment, and the descriptor that it pushes two vectors after ``SEARCH_DONE`` for the
   first aligned slot, 3,500 vectors before that slot starts, is retired ``LATE`` with no LLR,
@@ -38,9 +39,15 @@ Features not built or not covered
   model.
 - ``SRCH_SSS_METRIC`` reads 0 in every top-level search case, because the accumulated metric is
   below 256 at their signal level, so that register comparison catches little.
-- No top-level search test covers a search that ends during the soft-reset drain, a
-  ``SRCH_FRAME`` write while ``FOUND`` or in the cycle of the alignment, a ``START`` in the
-  cycle a search ends, or an ``NCO_FREQ`` write after a search.
+- No top-level search test covers a search that ends during the soft-reset drain, or a
+  ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
+  cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
+  writes while ``FOUND`` from the first aligned slot on and an ``NCO_FREQ`` write after a
+  search, but it shows that the search's NCO word stays in force only through ``TRK_NCO``,
+  because its slots carry noise and no LLR is compared. ``top_search_end_start`` writes
+  ``START`` in the cycle a search ends only for a search that ends ``NOT_FOUND`` on a rate
+  error, not for a found cell, and it finds that cycle from a first run, so it relies on the
+  ``pxo_ctl`` page's rule that ``irq`` rises one cycle after the event.
 - The tracking model does not chain a search into its loops, and it models no grid restart.
   The half-subcarrier case ``top_track_half`` therefore compares its search registers with the
   search model but checks the tracked slots only independently (hard decisions against the
@@ -167,7 +174,8 @@ Weaknesses
   ``trk_unit``, ``sss_unit``, ``sss_proc_unit`` and the search model's ``model_search_half``.
   ``top_search_half_plus12k`` runs an SSB half a subcarrier off the grid on ``pxo_top`` with
   ``make top-search``. The alignment load itself is not observed at the top level, because no
-  top-level test runs slots with a known CFO after a search.
+  top-level test runs slots with a known CFO after a search. ``top_search_frame_found`` reads
+  only its word in ``TRK_NCO``, which matches the search model.
 - With ``SSB_CENTER.HALF`` set, a search without a cell ends only at the first slot start from
   the vector of its unshift load on, up to one slot plus N vectors after the status would
   otherwise change, so ``SEARCH_DONE`` comes that much later.

@@ -1635,7 +1635,22 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
        ``pxo_ingress``, from ``SearchResult.irq_window``
    * - ``slot_at d:vector d:slot``
      - ``ABS_SLOT`` read once the vector has been accepted, 256 vectors after each of the first
-       two slot starts after the final grid restart, from ``SearchResult.slots``
+       two slot starts after the final grid restart (the first only in a case with steps after
+       the search), from ``SearchResult.slots``
+   * - ``nco_write d:vector h:value``
+     - A step after the search: ``TRK_NCO`` read, ``NCO_FREQ`` written and read back, then
+       ``TRK_NCO`` read again
+   * - ``frame_write d:vector h:value d:inflight h:readback``
+     - A step after the search: ``STATUS.INFLIGHT_COUNT`` must read ``inflight``, the
+       ``SRCH_FRAME`` write must get ``pslverr`` exactly when it is not zero, and
+       ``SRCH_FRAME`` must then read ``readback``
+   * - ``push d:vector d:slot s:status``
+     - A step after the search: the descriptor of ``desc_default`` (one layer of QPSK on 4 RBs,
+       symbols 2 to 13) for that slot, expected ``OK`` or ``LATE`` by ``pxo_model.slots``
+   * - ``slot_read d:vector d:slot d:late``
+     - A step after the search: ``ABS_SLOT`` and ``LATE_CNT`` must read these values
+   * - ``trk_nco h:word``
+     - The word of the search's alignment load, the last of ``SearchResult.nco_loads``
    * - ``abort_at d:vector``
      - The vector at which the soft reset of ``top_search_soft_reset`` is written, 1,000
        vectors after the acquisition tick
@@ -1673,6 +1688,16 @@ its W1C must clear it.
        its pending bit clears. While the search runs, ``ADVANCE`` and ``RETARD`` writes get
        ``pslverr``, ``SLIP`` reads 0 after each and the search stays in ACQUIRE. After a
        disable has aborted the search, a ``SLIP`` write is taken again
+   * - ``top_search_end_measure``, ``top_search_end_start``
+     - 622
+     - Noise at three clocks a vector, so a search ends ``NOT_FOUND`` with ``RATE_ERROR`` soon
+       after its start, with only ``SEARCH_DONE`` enabled in ``IRQ_ENABLE``. The first run
+       waits for ``irq`` and writes down the falling edge at which it is first high.
+       ``SEARCH_DONE`` is set in the cycle after the end and ``irq`` follows the register, so
+       the search ended in the cycle before. The second run, identical up to that cycle, writes
+       ``START`` (with three bursts) in it, which must get ``pslverr`` and leave ``SRCH_STATUS``
+       at ``NOT_FOUND`` with ``RATE_ERROR`` and ``SRCH_CTRL`` unchanged. The next ``START``, a
+       few cycles later, must be taken. ``irq`` must rise at the same edge in both runs
    * - ``top_search_any_plus35``
      - 601
      - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
@@ -1715,18 +1740,55 @@ its W1C must clear it.
      - PCI 733, SSB index 6, half a subcarrier above ``SSB_CENTER`` 150 (odd k_SSB,
        ``SSB_CENTER.HALF`` set), +12.7 kHz, 6 dB, two bursts, ``BACKOFF`` 4, and the push at
        ``SEARCH_DONE`` of ``top_search_fixed_minus35``
+   * - ``top_search_frame_found``
+     - 601
+     - The cell of ``top_search_any_plus35`` (reference slot R = 4,110) with nine slots after
+       the search in the waveform, then ``NCO_FREQ`` and three ``SRCH_FRAME`` writes while the
+       status is ``FOUND``, with descriptors under the new numbers (see below)
 
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
 Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``. ``top_search_half_plus12k``
 and the push at ``SEARCH_DONE`` of ``top_search_fixed_minus35`` have not completed a run yet.
-The others each simulate 5 to 13 ms, about 25 to 65 minutes of
+The others each simulate 5 to 14 ms, about 25 to 65 minutes of
 processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
 5 ms), so they run with ``make top-search`` and not in ``make test``. In the default build, four
 at a time on a loaded machine, they took 7 to 19 minutes each. All eight passed in the last run
 of ``make top-search``, made on the sources before the framer's rule for a disable inside a
 symbol and the DMRS timing fix of ``pxo_trk``, neither of which a search uses.
+
+``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
+lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000
+before the next, and the slot numbers come from ``SearchResult.slot_number``, which counts K
+from the final restart. With the slot starts after the restart numbered from 0, the steps are:
+
+- In slot 0 (4,111), ``TRK_NCO`` must read the model's word of the alignment load. An
+  ``NCO_FREQ`` write must be taken and read back, and ``TRK_NCO`` must keep the search's word.
+- In slot 0, ``SRCH_FRAME`` is written with SFN 700 and nothing in flight, and must be taken.
+  Slots 1 to 4 are then 14,002 to 14,005, a step of 9,891 that marks both ring halves stale
+  whatever the alignment left in them. Descriptors are pushed for 14,002, 14,003 and 14,004.
+  The first two must be retired ``LATE`` at their own slot starts, so ``LATE_CNT`` must read
+  1 and then 2 when ``ABS_SLOT`` is read in those slots, and the third must complete ``OK``.
+- In slot 3, with that descriptor in flight (``INFLIGHT_COUNT`` 1), a write of SFN 701 must get
+  ``pslverr``, ``SRCH_FRAME`` must still read 700 and slot 4 must still be 14,005.
+- Half-way through slot 4, with nothing in flight, the same write must be taken. ``ABS_SLOT``
+  must still read 14,005 until the next start, and slots 5 and 6 are 14,026 and 14,027, a step
+  of 21 over clean halves. Both descriptors pushed for them must complete ``OK``.
+- ``TRK_NCO`` must read the search's word at the end.
+
+The LATE and OK outcomes come from the ring-half rule of the interface page, written in
+``pxo_model.slots`` and checked by ``model_search`` on the sequences of ``top_slot_renumber``.
+Nothing is pushed for the first two aligned slots, so the expected outcomes do not depend on
+what the search's own alignment load does to the ring halves. A read that differs is reported
+with ``MISMATCH`` and the test goes on to the records, then fails at the end.
+
+The test passed on the default testbench build (seed 601, 14 ms simulated, 745 s beside
+another whole search), every step as listed. A copy of its case file with four expected
+values changed (``TRK_NCO`` by one, the ``SRCH_FRAME`` value after the refused write, the
+status of the descriptor for 14,003 and a later slot number) reported the three register
+mismatches and failed at the scoreboard, when the LLRs of 14,004 came where those of 14,003
+were expected.
 
 These outcomes of the interface page are not checked, or only in part:
 
@@ -1735,10 +1797,15 @@ These outcomes of the interface page are not checked, or only in part:
   ``SRCH_ACQ_METRIC`` keep their values after ``NOT_FOUND`` and ``ABORTED``.
 - After a soft reset the NCO returns to ``NCO_FREQ``. Only the second search shows this, and
   it reloads ``NCO_FREQ`` at its start vector anyway.
-- A search that ends during the drain of a soft reset, a ``SRCH_FRAME`` write while the status
-  is ``FOUND`` or in the cycle of the alignment, a write of ``SRCH_FRAME`` in the cycle a slot
-  starts, a ``START`` in the cycle a search ends and an ``NCO_FREQ`` write after a search have
-  no test.
+- A search that ends during the drain of a soft reset, a ``SRCH_FRAME`` write in the cycle of
+  the alignment, and a write of ``SRCH_FRAME`` in the cycle a slot starts or the cycle before
+  have no test. A ``START`` in the cycle a search ends is tested only for a search that ends
+  ``NOT_FOUND`` on a rate error, and a ``START`` in the cycle after the end is not tested,
+  because the next access of the one APB master can come two cycles later at the earliest.
+- ``top_search_frame_found`` shows that the search's NCO word stays in ``TRK_NCO`` after an
+  ``NCO_FREQ`` write, not that the ingress keeps using it, because the slots after the search
+  carry noise only and their LLRs are not compared. It writes ``SRCH_FRAME`` only after the
+  first aligned slot has started (K of 1 and 5), never in the slot of the alignment (K = 0).
 - Every case uses ``F0_PHASE`` 0, a 512-point carrier and an SSB period of 5 ms, and only one
   has a burst left out in the middle of a search.
 
