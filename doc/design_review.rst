@@ -347,7 +347,8 @@ Review of the cell search
        the realignment are not in the table of requests that meet
      - Minor
      - Fixed in the pages. Both are in the interface table
-     - None yet
+     - ``top_search_end_start`` (``START`` in the cycle a search ends ``NOT_FOUND``), which fails:
+       the design takes that ``START`` (see known issues). The ``SRCH_FRAME`` write has no test
    * - S13
      - With L_max = 4 the SSB index of the second half-frame reads 4 too high
      - Minor

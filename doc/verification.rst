@@ -1696,8 +1696,10 @@ its W1C must clear it.
        ``SEARCH_DONE`` is set in the cycle after the end and ``irq`` follows the register, so
        the search ended in the cycle before. The second run, identical up to that cycle, writes
        ``START`` (with three bursts) in it, which must get ``pslverr`` and leave ``SRCH_STATUS``
-       at ``NOT_FOUND`` with ``RATE_ERROR`` and ``SRCH_CTRL`` unchanged. The next ``START``, a
-       few cycles later, must be taken. ``irq`` must rise at the same edge in both runs
+       at ``NOT_FOUND`` with ``RATE_ERROR`` and ``SRCH_CTRL`` unchanged. A ``START`` three
+       cycles before must be refused too, and the next ``START``, a few cycles after the end,
+       must be taken. ``irq`` must rise at the same edge in both runs. The second run fails
+       (see known issues)
    * - ``top_search_any_plus35``
      - 601
      - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
@@ -1789,6 +1791,16 @@ values changed (``TRK_NCO`` by one, the ``SRCH_FRAME`` value after the refused w
 status of the descriptor for 14,003 and a later slot number) reported the three register
 mismatches and failed at the scoreboard, when the LLRs of 14,004 came where those of 14,003
 were expected.
+
+``top_search_end_measure`` and ``top_search_end_start`` each simulate about 9 us and take a
+second or two. In the first run ``irq`` was high from falling edge 3,146. The second run
+raised it at the same edge, refused the ``START`` three cycles before the end and took the one
+in the cycle of falling edge 3,145, so it fails. With ``+probe=`` (``start``, ``ctrl``,
+``status`` or ``irq``) and ``+offset=`` the second run makes one access at that edge plus the
+offset instead and prints what it gets. From edge 3,145 on, ``SRCH_STATUS`` read 0x104,
+``SRCH_CTRL`` 0x2C and ``START`` was taken, while at 3,144 and before the status read 1,
+``SRCH_CTRL`` 0x2D and ``START`` was refused. ``IRQ_STATUS`` read 0 at 3,145 and 0x20 at
+3,146.
 
 These outcomes of the interface page are not checked, or only in part:
 

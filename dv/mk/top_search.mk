@@ -15,6 +15,13 @@ $(eval $(call pxo_top_test,top_search_meet,620,+test=top_search_meet))
 # SLIP refused while a search runs, in make test
 $(eval $(call pxo_top_test,top_search_slip,621,+test=top_search_slip))
 
+# START in the cycle a search ends, in make test. The first run finds that cycle from the rise
+# of irq, the second run writes START in it.
+SEARCH_END_FILE := $(BUILD)/top_search_end_measure/end_fall
+$(eval $(call pxo_top_test,top_search_end_measure,622,+test=top_search_end +name=top_search_end_measure +meet=measure +end_file=$(SEARCH_END_FILE)))
+$(eval $(call pxo_top_test,top_search_end_start,622,+test=top_search_end +name=top_search_end_start +meet=start +end_file=$(SEARCH_END_FILE)))
+test-top_search_end_start: test-top_search_end_measure
+
 # Whole searches at the real sample rate, each several milliseconds of simulated time, run
 # with make top-search
 TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \

@@ -7,6 +7,10 @@ module pxo_test_search_meet
 
   localparam int unsigned REAL_PACE = 24;
 
+  // SRCH_CTRL of the search that ends, and of the START written at its end (three bursts)
+  localparam logic [31:0] CtrlFirst = 32'h0000_002D;
+  localparam logic [31:0] CtrlSecond = 32'h0000_003D;
+
   task automatic check_idle_window(input string when);
     tb.apb.read_check(REG_SRCH_STATUS, 32'h0, '1, {"SRCH_STATUS ", when});
     tb.apb.read_check(REG_SRCH_CTRL, SRCH_CTRL_RESET, '1, {"SRCH_CTRL ", when});
@@ -115,6 +119,155 @@ module pxo_test_search_meet
       tb.check(!irq_status[IRQ_SEARCH_DONE], "SEARCH_DONE set by an aborted search");
       tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b1);
       $display("search_meet: disable aborts the search, START refused while disabled");
+      tb.pass();
+    end
+  end
+
+  // Falling edge at which irq is first seen high
+  task automatic wait_irq(output longint fall);
+    fall = -1;
+    while (fall < 0) begin
+      @(negedge tb.clk);
+      #1ps;
+      if (tb.irq === 1'b1) begin
+        fall = tb.apb.falls;
+      end
+    end
+  endtask
+
+  // One access whose access phase is the cycle of falling edge target, printed, for a look at
+  // the cycles around the end (+probe= and +offset= of the second run)
+  task automatic access_at(input longint target, input string probe);
+    logic [31:0] value;
+    bit          err;
+    logic [11:0] addr;
+    bit          write;
+    write = (probe == "start");
+    case (probe)
+      "start": addr = REG_SRCH_CTRL;
+      "ctrl": addr = REG_SRCH_CTRL;
+      "status": addr = REG_SRCH_STATUS;
+      "irq": addr = REG_IRQ_STATUS;
+      default: tb.fail({"unknown +probe=", probe});
+    endcase
+    while (tb.apb.falls < target - 1) begin
+      @(negedge tb.clk);
+      #1ps;
+    end
+    tb.apb.issue(write, addr, CtrlSecond, write ? 4'hF : 4'h0, value, err);
+    $display("search_end: probe %s at falling edge %0d: pslverr %0d, data %08h", probe, target,
+             err, value);
+  endtask
+
+  // Search on samples eight times too fast, which ends NOT_FOUND with RATE_ERROR soon after
+  // the start
+  task automatic start_fast_search();
+    tb.dog.set_limit(64'd40 * 23040);
+    tb.setup_basic(0, 24, 100);
+    tb.fw.irq_enable(8'(1 << IRQ_SEARCH_DONE));
+    tb.fw.pxo_enable();
+    tb.ant.wait_vectors(600);
+    tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b0);
+  endtask
+
+  // START in the cycle a search ends. IRQ_STATUS.SEARCH_DONE is set in the cycle after the end
+  // and irq follows the register, so the end is the cycle before irq rises. A first run finds
+  // that cycle, and a second run, identical up to it, writes START there.
+  initial begin
+    if (tb.test_is("top_search_end")) begin
+      string       mode;
+      string       probe;
+      int          offset;
+      string       path;
+      int          fd;
+      longint      measured;
+      longint      fall;
+      logic [31:0] value;
+      bit          err;
+
+      if (!$value$plusargs("probe=%s", probe)) begin
+        probe = "";
+      end
+      if (!$value$plusargs("offset=%d", offset)) begin
+        offset = 0;
+      end
+      if (!$value$plusargs("meet=%s", mode) || !$value$plusargs("end_file=%s", path)) begin
+        tb.fail("top_search_end needs +meet= and +end_file=");
+      end
+      if (mode == "start") begin
+        fd = $fopen(path, "r");
+        if (fd == 0 || $fscanf(fd, "%d", measured) != 1) begin
+          tb.fail({"no falling edge measured in ", path});
+        end
+        $fclose(fd);
+      end else if (mode != "measure") begin
+        tb.fail({"unknown +meet=", mode});
+      end
+      start_fast_search();
+
+      if (mode == "measure") begin
+        wait_irq(fall);
+        tb.apb.read(REG_SRCH_STATUS, value);
+        tb.check_eq(value[2:0], SRCH_NOT_FOUND, "SRCH_STATUS.STATE after irq");
+        tb.check_eq(value[8], 1, "SRCH_STATUS.RATE_ERROR after irq");
+        fd = $fopen(path, "w");
+        if (fd == 0) begin
+          tb.fail({"cannot write ", path});
+        end
+        $fdisplay(fd, "%0d", fall);
+        $fclose(fd);
+        $display("search_end: irq high at falling edge %0d, the search ended in the cycle before",
+                 fall);
+      end else if (probe != "") begin
+        fork
+          begin
+            wait_irq(fall);
+          end
+          begin
+            access_at(measured - 1 + offset, probe);
+          end
+        join
+        tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
+      end else begin
+        fork
+          begin
+            wait_irq(fall);
+          end
+          begin
+            // Refused three cycles before the end and in the cycle of the end
+            tb.apb.write_at(measured - 4, REG_SRCH_CTRL, CtrlSecond, err);
+            tb.check_eq(err, 1, "pslverr of a START write three cycles before the search ends");
+            tb.apb.write_at(measured - 1, REG_SRCH_CTRL, CtrlSecond, err);
+          end
+        join
+        tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
+        $display("search_end: irq high at falling edge %0d as in the first run", fall);
+        if (!err) begin
+          tb.apb.read(REG_SRCH_CTRL, value);
+          $display("search_end: START in the cycle of falling edge %0d taken, SRCH_CTRL %08h",
+                   measured - 1, value);
+          tb.apb.read(REG_SRCH_STATUS, value);
+          $display("search_end: SRCH_STATUS %08h after that START", value);
+          tb.fail("START written in the cycle the search ends was taken, not refused");
+        end
+
+        // Nothing changed by the refused writes
+        tb.apb.read(REG_SRCH_STATUS, value);
+        tb.check_eq(value[2:0], SRCH_NOT_FOUND, "SRCH_STATUS.STATE after the end");
+        tb.check_eq(value[8], 1, "SRCH_STATUS.RATE_ERROR after the end");
+        tb.apb.read_check(REG_SRCH_CTRL, CtrlFirst & ~32'h1, '1,
+                          "SRCH_CTRL after the refused START");
+        $display("search_end: START refused in the cycle of falling edge %0d", measured - 1);
+
+        // Taken a few cycles after the end
+        tb.apb.write(REG_SRCH_CTRL, CtrlSecond);
+        tb.apb.read_check(REG_SRCH_CTRL, CtrlSecond, '1, "SRCH_CTRL after the next START");
+        $display("search_end: the next START taken, the second search runs");
+        tb.apb.write(REG_CTRL, 32'h0);
+        tb.apb.read(REG_SRCH_STATUS, value);
+        tb.check_eq(value[2:0], SRCH_ABORTED, "SRCH_STATUS.STATE after the disable");
+      end
+      tb.ant.stop();
       tb.pass();
     end
   end
