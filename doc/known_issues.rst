@@ -330,5 +330,5 @@ Failing tests
   all hold: the ``pxo_sss`` page has ``srch_ctl_done`` pulse in the cycle the status changes,
   the ``pxo_ctl`` page sets ``IRQ_STATUS`` in the cycle after the event, and the interface page
   refuses ``START`` in the cycle the search ends. The integrator has not decided which side is
-  fixed. The design refuses a ``START`` exactly while ``SRCH_CTRL.START`` reads 1, so no write
-  meets a search half ended.
+  fixed. In the cycles probed (E - 3 to E + 1) the design refused a ``START`` exactly when
+  ``SRCH_CTRL.START`` read 1 in that cycle.
