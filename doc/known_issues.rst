@@ -19,8 +19,8 @@ Features not built or not covered
   ``top_search_no_cell``, ``top_search_soft_reset``, ``top_search_hard_reset``,
   ``top_search_half_plus12k`` and ``top_track_half`` had not finished when this list was written,
   so S4 is not shown at the top level, and the half-subcarrier case of tracking passed only on the
-  sources before the search's whole-CFO load at the alignment. ``top_search_frame_found`` and a
-  second run of ``top_search_any_plus35`` were run later on the same sources.
+  sources before the search's whole-CFO load at the alignment. ``top_search_frame_found`` and
+  ``top_search_any_plus35`` were later run twice each on the same sources and passed every time.
 - ``top_search_fixed_minus35`` fails. Its search matches the model in every register and in the
   slot alignment, and the descriptor that it pushes two vectors after ``SEARCH_DONE`` for the
   first aligned slot, 3,500 vectors before that slot starts, is retired ``LATE`` with no LLR,

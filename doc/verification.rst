@@ -1785,8 +1785,8 @@ Nothing is pushed for the first two aligned slots, so the expected outcomes do n
 what the search's own alignment load does to the ring halves. A read that differs is reported
 with ``MISMATCH`` and the test goes on to the records, then fails at the end.
 
-The test passed on the default testbench build (seed 601, 14 ms simulated, 745 s beside
-another whole search), every step as listed. A copy of its case file with four expected
+The test passed twice on the default testbench build (seed 601, 14 ms simulated, 745 s and
+668 s beside another whole search), every step as listed. A copy of its case file with four expected
 values changed (``TRK_NCO`` by one, the ``SRCH_FRAME`` value after the refused write, the
 status of the descriptor for 14,003 and a later slot number) reported the three register
 mismatches and failed at the scoreboard, when the LLRs of 14,004 came where those of 14,003
