@@ -19,7 +19,8 @@ Features not built or not covered
   ``top_search_no_cell``, ``top_search_soft_reset``, ``top_search_hard_reset``,
   ``top_search_half_plus12k`` and ``top_track_half`` had not finished when this list was written,
   so S4 is not shown at the top level, and the half-subcarrier case of tracking passed only on the
-  sources before the search's whole-CFO load at the alignment.
+  sources before the search's whole-CFO load at the alignment. ``top_search_frame_found`` and
+  ``top_search_any_plus35`` were later run twice each on the same sources and passed every time.
 - ``top_search_fixed_minus35`` fails. Its search matches the model in every register and in the
   slot alignment, and the descriptor that it pushes two vectors after ``SEARCH_DONE`` for the
   first aligned slot, 3,500 vectors before that slot starts, is retired ``LATE`` with no LLR,
@@ -38,9 +39,15 @@ Features not built or not covered
   model.
 - ``SRCH_SSS_METRIC`` reads 0 in every top-level search case, because the accumulated metric is
   below 256 at their signal level, so that register comparison catches little.
-- No top-level search test covers a search that ends during the soft-reset drain, a
-  ``SRCH_FRAME`` write while ``FOUND`` or in the cycle of the alignment, a ``START`` in the
-  cycle a search ends, or an ``NCO_FREQ`` write after a search.
+- No top-level search test covers a search that ends during the soft-reset drain, or a
+  ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
+  cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
+  writes while ``FOUND`` from the first aligned slot on and an ``NCO_FREQ`` write after a
+  search, but it shows that the search's NCO word stays in force only through ``TRK_NCO``,
+  because its slots carry noise and no LLR is compared. ``top_search_end_start`` (which fails,
+  below) writes ``START`` in the cycle a search ends only for a search that ends ``NOT_FOUND``
+  on a rate error, not for a found cell, and it finds that cycle from a first run, so it relies
+  on the ``pxo_ctl`` page's rule that ``irq`` rises one cycle after the event.
 - The tracking model does not chain a search into its loops, and it models no grid restart.
   The half-subcarrier case ``top_track_half`` therefore compares its search registers with the
   search model but checks the tracked slots only independently (hard decisions against the
@@ -164,7 +171,8 @@ Weaknesses
   ``trk_unit``, ``sss_unit``, ``sss_proc_unit`` and the search model's ``model_search_half``.
   ``top_search_half_plus12k`` runs an SSB half a subcarrier off the grid on ``pxo_top`` with
   ``make top-search``. The alignment load itself is not observed at the top level, because no
-  top-level test runs slots with a known CFO after a search.
+  top-level test runs slots with a known CFO after a search. ``top_search_frame_found`` reads
+  only its word in ``TRK_NCO``, which matches the search model.
 - With ``SSB_CENTER.HALF`` set, a search without a cell ends only at the first slot start from
   the vector of its unshift load on, up to one slot plus N vectors after the status would
   otherwise change, so ``SEARCH_DONE`` comes that much later.
@@ -310,3 +318,14 @@ Failing tests
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
+- ``top_search_end_start`` fails. A search on samples eight times too fast ends ``NOT_FOUND``
+  with ``RATE_ERROR``, and ``IRQ_STATUS.SEARCH_DONE`` first reads 1 in cycle E + 1. In cycle E,
+  the cycle of the end by the ``pxo_ctl`` rule that a bit is set in the cycle after its event,
+  ``SRCH_STATUS`` already reads 0x104, ``SRCH_CTRL.START`` reads 0 and a ``START`` write is
+  taken, where the interface page's table of search requests that meet gives ``pslverr``. In
+  E - 1 the status reads ACQUIRE, ``START`` reads 1 and the write is refused. The pages cannot
+  all hold: the ``pxo_sss`` page has ``srch_ctl_done`` pulse in the cycle the status changes,
+  the ``pxo_ctl`` page sets ``IRQ_STATUS`` in the cycle after the event, and the interface page
+  refuses ``START`` in the cycle the search ends. The integrator has not decided which side is
+  fixed. In the cycles probed (E - 3 to E + 1) the design refused a ``START`` exactly when
+  ``SRCH_CTRL.START`` read 1 in that cycle.
