@@ -346,9 +346,11 @@ Review of the cell search
      - A ``START`` write in the cycle a search ends and a ``SRCH_FRAME`` write in the cycle of
        the realignment are not in the table of requests that meet
      - Minor
-     - Fixed in the pages. Both are in the interface table
-     - ``top_search_end_start`` (``START`` in the cycle a search ends ``NOT_FOUND``), which fails:
-       the design takes that ``START`` (see known issues). The ``SRCH_FRAME`` write has no test
+     - Fixed in the pages. Both are in the interface table, which names the last cycle of a
+       search, refused, and the first cycle after it, taken
+     - ``top_search_end_start`` and ``top_search_end_start_after`` (``START`` in the last cycle
+       of a search that ends ``NOT_FOUND`` and in the first after it). The ``SRCH_FRAME`` write
+       has no test
    * - S13
      - With L_max = 4 the SSB index of the second half-frame reads 4 too high
      - Minor

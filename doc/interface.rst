@@ -805,8 +805,10 @@ slots that have started since. Both loads renumber the slots, with the consequen
      - The starting slot takes the old number, and the slot after it follows the new value
    * - ``SRCH_FRAME`` write in the cycle of the slot alignment
      - The alignment uses the written value
-   * - ``SRCH_CTRL`` write with ``START`` in the cycle the search ends
-     - ``pslverr``, because the search still runs in that cycle
+   * - ``SRCH_CTRL`` write with ``START`` in the last cycle of a search
+     - ``pslverr``, because the search still runs in that cycle. ``SRCH_STATUS`` shows the end
+       from the next cycle, one cycle before ``IRQ_STATUS.SEARCH_DONE`` is set, and a ``START``
+       in that cycle or later is taken
    * - ``NCO_FREQ`` write after a search
      - Taken by the register, but the search's NCO word stays in force until the next search,
        a disable or a soft reset

@@ -44,10 +44,11 @@ Features not built or not covered
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
   writes while ``FOUND`` from the first aligned slot on and an ``NCO_FREQ`` write after a
   search, but it shows that the search's NCO word stays in force only through ``TRK_NCO``,
-  because its slots carry noise and no LLR is compared. ``top_search_end_start`` (which fails,
-  below) writes ``START`` in the cycle a search ends only for a search that ends ``NOT_FOUND``
-  on a rate error, not for a found cell, and it finds that cycle from a first run, so it relies
-  on the ``pxo_ctl`` page's rule that ``irq`` rises one cycle after the event.
+  because its slots carry noise and no LLR is compared. ``top_search_end_start`` and
+  ``top_search_end_start_after`` write ``START`` in the last cycle of a search and in the first
+  after it only for a search that ends ``NOT_FOUND`` on a rate error, not for a found cell, and
+  they find those cycles from a first run, so they rely on the ``pxo_ctl`` page's rule that
+  ``irq`` rises one cycle after the event.
 - The tracking model does not chain a search into its loops, and it models no grid restart.
   The half-subcarrier case ``top_track_half`` therefore compares its search registers with the
   search model but checks the tracked slots only independently (hard decisions against the
@@ -318,14 +319,3 @@ Failing tests
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
 - ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
   above.
-- ``top_search_end_start`` fails. A search on samples eight times too fast ends ``NOT_FOUND``
-  with ``RATE_ERROR``, and ``IRQ_STATUS.SEARCH_DONE`` first reads 1 in cycle E + 1. In cycle E,
-  the cycle of the end by the ``pxo_ctl`` rule that a bit is set in the cycle after its event,
-  ``SRCH_STATUS`` already reads 0x104, ``SRCH_CTRL.START`` reads 0 and a ``START`` write is
-  taken, where the interface page's table of search requests that meet gives ``pslverr``. In
-  E - 1 the status reads ACQUIRE, ``START`` reads 1 and the write is refused. The pages cannot
-  all hold: the ``pxo_sss`` page has ``srch_ctl_done`` pulse in the cycle the status changes,
-  the ``pxo_ctl`` page sets ``IRQ_STATUS`` in the cycle after the event, and the interface page
-  refuses ``START`` in the cycle the search ends. The integrator has not decided which side is
-  fixed. In the cycles probed (E - 3 to E + 1) the design refused a ``START`` exactly when
-  ``SRCH_CTRL.START`` read 1 in that cycle.

@@ -1688,18 +1688,20 @@ its W1C must clear it.
        its pending bit clears. While the search runs, ``ADVANCE`` and ``RETARD`` writes get
        ``pslverr``, ``SLIP`` reads 0 after each and the search stays in ACQUIRE. After a
        disable has aborted the search, a ``SLIP`` write is taken again
-   * - ``top_search_end_measure``, ``top_search_end_start``
+   * - ``top_search_end_measure``, ``top_search_end_start``, ``top_search_end_start_after``
      - 622
      - Noise at three clocks a vector, so a search ends ``NOT_FOUND`` with ``RATE_ERROR`` soon
        after its start, with only ``SEARCH_DONE`` enabled in ``IRQ_ENABLE``. The first run
        waits for ``irq`` and writes down the falling edge at which it is first high.
-       ``SEARCH_DONE`` is set in the cycle after the end and ``irq`` follows the register, so
-       the search ended in the cycle before. The second run, identical up to that cycle, writes
-       ``START`` (with three bursts) in it, which must get ``pslverr`` and leave ``SRCH_STATUS``
-       at ``NOT_FOUND`` with ``RATE_ERROR`` and ``SRCH_CTRL`` unchanged. A ``START`` three
-       cycles before must be refused too, and the next ``START``, a few cycles after the end,
-       must be taken. ``irq`` must rise at the same edge in both runs. The second run fails
-       (see known issues)
+       ``SRCH_STATUS`` shows the end one cycle before ``SEARCH_DONE`` is set and ``irq``
+       follows the register, so the last cycle of the search is two cycles before that edge.
+       The second run, identical up to the end, writes ``START`` (with three bursts) three
+       cycles before the end and in the last cycle of the search. Both must get ``pslverr``
+       and leave ``SRCH_STATUS`` at ``NOT_FOUND`` with ``RATE_ERROR`` and ``SRCH_CTRL``
+       unchanged, and the next ``START``, a few cycles after the end, must be taken. The third
+       run writes ``START`` in the first cycle after the end, which must be taken, with the
+       new search in ACQUIRE and ``SEARCH_DONE`` of the first one set. ``irq`` must rise at
+       the same edge in every run
    * - ``top_search_any_plus35``
      - 601
      - PCI 501, SSB index 0, +34.8 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 4
@@ -1792,15 +1794,10 @@ status of the descriptor for 14,003 and a later slot number) reported the three 
 mismatches and failed at the scoreboard, when the LLRs of 14,004 came where those of 14,003
 were expected.
 
-``top_search_end_measure`` and ``top_search_end_start`` each simulate about 9 us and take a
-second or two. In the first run ``irq`` was high from falling edge 3,146. The second run
-raised it at the same edge, refused the ``START`` three cycles before the end and took the one
-in the cycle of falling edge 3,145, so it fails. With ``+probe=`` (``start``, ``ctrl``,
-``status`` or ``irq``) and ``+offset=`` the second run makes one access at that edge plus the
-offset instead and prints what it gets. From edge 3,145 on, ``SRCH_STATUS`` read 0x104,
-``SRCH_CTRL`` 0x2C and ``START`` was taken, while at 3,144 and before the status read 1,
-``SRCH_CTRL`` 0x2D and ``START`` was refused. ``IRQ_STATUS`` read 0 at 3,145 and 0x20 at
-3,146.
+``top_search_end_measure``, ``top_search_end_start`` and ``top_search_end_start_after``
+each simulate about 9 us and take a second or two. With ``+probe=`` (``start``, ``ctrl``,
+``status`` or ``irq``) and ``+offset=`` the ``+meet=start`` run makes one access at the
+falling edge before the ``irq`` rise plus the offset instead, and prints what it gets.
 
 These outcomes of the interface page are not checked, or only in part:
 
@@ -1811,9 +1808,9 @@ These outcomes of the interface page are not checked, or only in part:
   it reloads ``NCO_FREQ`` at its start vector anyway.
 - A search that ends during the drain of a soft reset, a ``SRCH_FRAME`` write in the cycle of
   the alignment, and a write of ``SRCH_FRAME`` in the cycle a slot starts or the cycle before
-  have no test. A ``START`` in the cycle a search ends is tested only for a search that ends
-  ``NOT_FOUND`` on a rate error, and a ``START`` in the cycle after the end is not tested,
-  because the next access of the one APB master can come two cycles later at the earliest.
+  have no test. A ``START`` in the last cycle of a search and in the first after it is tested
+  only for a search that ends ``NOT_FOUND`` on a rate error, in two runs, because the next
+  access of the one APB master can come two cycles later at the earliest.
 - ``top_search_frame_found`` shows that the search's NCO word stays in ``TRK_NCO`` after an
   ``NCO_FREQ`` write, not that the ingress keeps using it, because the slots after the search
   carry noise only and their LLRs are not compared. It writes ``SRCH_FRAME`` only after the

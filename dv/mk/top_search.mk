@@ -15,12 +15,13 @@ $(eval $(call pxo_top_test,top_search_meet,620,+test=top_search_meet))
 # SLIP refused while a search runs, in make test
 $(eval $(call pxo_top_test,top_search_slip,621,+test=top_search_slip))
 
-# START in the cycle a search ends, in make test. The first run finds that cycle from the rise
-# of irq, the second run writes START in it.
+# START around the end of a search, in make test. The first run finds the end from the rise of
+# irq, and the others write START in the last cycle of the search and in the first after it.
 SEARCH_END_FILE := $(BUILD)/top_search_end_measure/end_fall
 $(eval $(call pxo_top_test,top_search_end_measure,622,+test=top_search_end +name=top_search_end_measure +meet=measure +end_file=$(SEARCH_END_FILE)))
 $(eval $(call pxo_top_test,top_search_end_start,622,+test=top_search_end +name=top_search_end_start +meet=start +end_file=$(SEARCH_END_FILE)))
-test-top_search_end_start: test-top_search_end_measure
+$(eval $(call pxo_top_test,top_search_end_start_after,622,+test=top_search_end +name=top_search_end_start_after +meet=start_after +end_file=$(SEARCH_END_FILE)))
+test-top_search_end_start test-top_search_end_start_after: test-top_search_end_measure
 
 # Whole searches at the real sample rate, each several milliseconds of simulated time, run
 # with make top-search

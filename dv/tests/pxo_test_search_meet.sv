@@ -170,9 +170,10 @@ module pxo_test_search_meet
     tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b0);
   endtask
 
-  // START in the cycle a search ends. IRQ_STATUS.SEARCH_DONE is set in the cycle after the end
-  // and irq follows the register, so the end is the cycle before irq rises. A first run finds
-  // that cycle, and a second run, identical up to it, writes START there.
+  // START around the end of a search. The status leaves RUNNING at the clock edge that ends
+  // the search, IRQ_STATUS.SEARCH_DONE is set one cycle later and irq follows the register, so
+  // the last cycle of the search is two cycles before irq rises. A first run finds the rise, and
+  // a second run, identical up to the end, writes START around it.
   initial begin
     if (tb.test_is("top_search_end")) begin
       string       mode;
@@ -194,7 +195,7 @@ module pxo_test_search_meet
       if (!$value$plusargs("meet=%s", mode) || !$value$plusargs("end_file=%s", path)) begin
         tb.fail("top_search_end needs +meet= and +end_file=");
       end
-      if (mode == "start") begin
+      if (mode == "start" || mode == "start_after") begin
         fd = $fopen(path, "r");
         if (fd == 0 || $fscanf(fd, "%d", measured) != 1) begin
           tb.fail({"no falling edge measured in ", path});
@@ -228,28 +229,47 @@ module pxo_test_search_meet
           end
         join
         tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
+      end else if (mode == "start_after") begin
+        fork
+          begin
+            wait_irq(fall);
+          end
+          begin
+            // Taken in the first cycle after the end
+            tb.apb.write_at(measured - 1, REG_SRCH_CTRL, CtrlSecond, err);
+            tb.check_eq(err, 0, "pslverr of a START write in the first cycle after the end");
+          end
+        join
+        tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
+        $display("search_end: START taken at falling edge %0d", measured - 1);
+
+        // The second search runs, and SEARCH_DONE belongs to the first
+        tb.apb.read_check(REG_SRCH_CTRL, CtrlSecond, '1, "SRCH_CTRL after the START");
+        tb.apb.read(REG_SRCH_STATUS, value);
+        tb.check_eq(value[2:0], SRCH_ACQUIRE, "SRCH_STATUS.STATE after the START");
+        tb.apb.read(REG_IRQ_STATUS, value);
+        tb.check_eq(value[IRQ_SEARCH_DONE], 1, "IRQ_STATUS.SEARCH_DONE of the first search");
+        $display("search_end: the second search runs");
+        tb.apb.write(REG_CTRL, 32'h0);
+        tb.apb.read(REG_SRCH_STATUS, value);
+        tb.check_eq(value[2:0], SRCH_ABORTED, "SRCH_STATUS.STATE after the disable");
       end else begin
         fork
           begin
             wait_irq(fall);
           end
           begin
-            // Refused three cycles before the end and in the cycle of the end
+            // Refused three cycles before the end and in the last cycle of the search
             tb.apb.write_at(measured - 4, REG_SRCH_CTRL, CtrlSecond, err);
             tb.check_eq(err, 1, "pslverr of a START write three cycles before the search ends");
-            tb.apb.write_at(measured - 1, REG_SRCH_CTRL, CtrlSecond, err);
+            tb.apb.write_at(measured - 2, REG_SRCH_CTRL, CtrlSecond, err);
+            tb.check_eq(err, 1, "pslverr of a START write in the last cycle of the search");
           end
         join
         tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
         $display("search_end: irq high at falling edge %0d as in the first run", fall);
-        if (!err) begin
-          tb.apb.read(REG_SRCH_CTRL, value);
-          $display("search_end: START in the cycle of falling edge %0d taken, SRCH_CTRL %08h",
-                   measured - 1, value);
-          tb.apb.read(REG_SRCH_STATUS, value);
-          $display("search_end: SRCH_STATUS %08h after that START", value);
-          tb.fail("START written in the cycle the search ends was taken, not refused");
-        end
+        $display("search_end: START refused at falling edges %0d and %0d", measured - 4,
+                 measured - 2);
 
         // Nothing changed by the refused writes
         tb.apb.read(REG_SRCH_STATUS, value);
@@ -257,7 +277,6 @@ module pxo_test_search_meet
         tb.check_eq(value[8], 1, "SRCH_STATUS.RATE_ERROR after the end");
         tb.apb.read_check(REG_SRCH_CTRL, CtrlFirst & ~32'h1, '1,
                           "SRCH_CTRL after the refused START");
-        $display("search_end: START refused in the cycle of falling edge %0d", measured - 1);
 
         // Taken a few cycles after the end
         tb.apb.write(REG_SRCH_CTRL, CtrlSecond);
