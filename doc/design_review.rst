@@ -108,7 +108,7 @@ First review
      - Minor
      - Recursions update at block boundaries, statistics run as their own targets, and the
        design aims at 0.4% misses
-     - ``make model-search``, which misses the target on the fading channel
+     - ``make model-search`` (200 of 200 on both channels)
    * - 14
      - CSI-RS or TRS REs inside the allocation would be demapped as PDSCH
      - Minor

@@ -1085,14 +1085,16 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
      - 200 of 200 (100.0%)
      - 99%
    * - 300 ns rms, 100 Hz Doppler
-     - 191 of 200 (95.5%)
-     - 191 of 200 (95.5%)
+     - 200 of 200 (100.0%)
+     - 200 of 200 (100.0%)
      - 99%
 
 The figures were measured by ``make model-search`` on the search pages with the review fixes
 (window-energy threshold, half factor after the first detection, restart into symbol 7,
-skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch),
-with ``SRCH_THR`` at its reset value. On the fading channel the target is missed. Every failed
+skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch,
+the half-subcarrier shift and the whole CFO at the alignment), with ``SRCH_THR`` at its reset
+value of 0x0900. An earlier run at the former reset value of 0x0B00 missed the target on the
+fading channel with 191 of 200 (95.5%) in the model and the twin alike. Every failed
 search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
 search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
 three later bursts. In the two failures examined (seeds 1033 and 1037) the PSS of every burst
@@ -1104,8 +1106,8 @@ found with ``SRCH_THR`` at 0x0900 (see below). Model and twin gave the same outc
 search, so the loss comes from the detector threshold, not from the fixed-point arithmetic.
 
 ``model_search_rate`` also prints the CFO error of the correct searches, for which the
-requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 132 Hz rms and
-369 Hz at most on the fading channel, with the twin within 2 Hz of these.
+requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 129 Hz rms and
+352 Hz at most on the fading channel, with the twin within 4 Hz of these.
 
 Threshold factor
 ~~~~~~~~~~~~~~~~

@@ -106,7 +106,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Same load in INTERP, DMRS at 2 and 11 | no target (the 60 us target is for HOLD; the interface page gives a lower bound of 210 us) | 302.76 us (111,596 clocks) worst, no RE lost, every LLR checksum and record exact | `make load-interp` |
-| Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN and 100% on 300 ns rms with 100 Hz Doppler at `SRCH_THR` 0x0900, now the reset value (95.5% on the fading channel at the earlier 0x0B00); `make model-search` has not been run again at the new reset value. The false-alarm figure of the `pxo_pss` page is missed on one-layer and uplink inputs (known issues) | `make model-search-threshold` |
+| Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN and 100% on 300 ns rms with 100 Hz Doppler at the reset `SRCH_THR` of 0x0900, twin 100% and 100%. The false-alarm figure of the `pxo_pss` page is missed on one-layer and uplink inputs (known issues) | `make model-search` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps and every unit alone met (least +7.2 ps on `pxo_ingress`) in the last full run, except `pxo_trk` at -158.3 ps, which meets alone with +373.1 ps since its search loads are staged (`make synth-pxo_trk`); the full run has not been repeated | `make synth`, `make synth-pxo_trk` |
