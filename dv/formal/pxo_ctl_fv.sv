@@ -89,6 +89,7 @@ module pxo_ctl_fv
   abs_slot_t                        ctl_fram_abs_slot;
   logic                             ctl_reb_claim_valid;
   reb_claim_t                       ctl_reb_claim;
+  logic                             ctl_reb_flush;
   inflight_table_t                  ctl_be_table;
   logic                             ctl_eq_abort;
   logic                             ctl_eq_stats_ready;

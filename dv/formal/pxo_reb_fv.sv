@@ -7,6 +7,7 @@ module pxo_reb_fv
     input logic rst_n,
 
     input logic         ctl_dp_clear,
+    input logic         ctl_reb_flush,
     input carrier_cfg_t ctl_carrier_cfg,
 
     input logic           fram_fft_valid,
@@ -116,6 +117,12 @@ module pxo_reb_fv
     assume (!u_fft_chk.watch_bin_hit || fft_reb_done_valid || (u_fft_chk.watch_bin_hits_q == '0));
     assume (!fft_reb_done_valid || (u_fft_chk.watch_bin_hits_q == 2'd1));
 
+    // A flush comes at the search's alignment, when no slot is in flight, so no claim waits,
+    // no need is held and no release is owed
+    assume (!ctl_reb_flush || (!ctl_reb_claim_valid && !u_reb.u_own.pending_q[0].valid &&
+        !u_reb.u_own.pending_q[1].valid && (u_reb.u_own.need_q == '0) &&
+        (u_reb.u_own.skip_q == '0)));
+
     // Watch the bin pair and the antenna of the watched subcarrier
     assume (u_reb_chk.watch_sc < (half_band << 1));
     assume (u_fft_chk.watch_bin == BIN_W'(watch_k));
@@ -156,6 +163,22 @@ module pxo_reb_fv
          (u_fft_chk.watch_bin_hits_q == 2'(watched_pending))));
   end
 
+  // After a flush no entry reads written and no need is held until the first done record of a
+  // symbol 0, so no reader or claim can take a symbol of the old numbering
+  logic table_written;
+
+  always_comb begin
+    table_written = 1'b0;
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+      table_written = table_written || u_reb.u_own.table_q[pos].written;
+    end
+  end
+
+  always_comb begin
+    p_flush_hold :
+    assert (!rst_n || !u_reb.u_own.done_hold_q || (!table_written && (u_reb.u_own.need_q == '0)));
+  end
+
   // Reach a watched write, a written symbol and a written symbol after a clear
   logic cleared_q;
 
@@ -172,6 +195,8 @@ module pxo_reb_fv
     c_symbol_written : cover (rst_n && u_reb.done_valid_q && (u_reb_chk.watch_re_hits_q == 2'd1));
     c_written_after_clear :
     cover (rst_n && cleared_q && u_reb.done_valid_q && (u_reb_chk.watch_re_hits_q == 2'd1));
+    c_flush_ends :
+    cover (rst_n && u_reb.u_own.done_hold_q && !u_reb.u_own.beat_hold_q && u_reb.u_own.done_take);
   end
 
 endmodule

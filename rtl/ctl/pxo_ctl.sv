@@ -54,6 +54,7 @@ module pxo_ctl
     output abs_slot_t       ctl_fram_abs_slot,
     output logic            ctl_reb_claim_valid,
     output reb_claim_t      ctl_reb_claim,
+    output logic            ctl_reb_flush,
     output inflight_table_t ctl_be_table,
     output logic            ctl_eq_abort,
     output logic            ctl_eq_stats_ready,
@@ -143,6 +144,20 @@ module pxo_ctl
 
   // A search may start only with no descriptor and no slot in flight and no soft reset
   assign ctl_srch_idle = (queue_count == '0) && (inflight_count == '0) && !sr_busy;
+
+  // Flush the buffer's bookkeeping after the search's own slot alignment. The later loads of a
+  // SRCH_FRAME write come without srch_ctl_done and renumber like an ABS_SLOT write.
+  logic reb_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reb_flush_q <= 1'b0;
+    end else begin
+      reb_flush_q <= srch_ctl_slot_valid && srch_ctl_done;
+    end
+  end
+
+  assign ctl_reb_flush = reb_flush_q;
 
   // Registers
   pxo_ctl_regs u_regs (

@@ -60,5 +60,7 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .fft_ctl_busy         (fft_ctl_busy),
     .abs_slot_write       (u_regs.wr_abs_slot),
     .next_slot            (u_regs.u_status.next_slot_q),
-    .srch_ctl_slot_valid  (srch_ctl_slot_valid)
+    .srch_ctl_slot_valid  (srch_ctl_slot_valid),
+    .srch_ctl_done        (srch_ctl_done),
+    .ctl_reb_flush        (ctl_reb_flush)
 );

@@ -73,7 +73,9 @@ module pxo_ctl_chk
     input logic         fft_ctl_busy,
     input logic         abs_slot_write,
     input abs_slot_t    next_slot,
-    input logic         srch_ctl_slot_valid
+    input logic         srch_ctl_slot_valid,
+    input logic         srch_ctl_done,
+    input logic         ctl_reb_flush
 );
 
   default clocking cb @(posedge clk);
@@ -170,7 +172,10 @@ module pxo_ctl_chk
   logic       moved_q;
   logic [1:0] whole_q;
   logic       short_step;
+  logic       align;
   int         step;
+
+  assign align = srch_ctl_slot_valid && srch_ctl_done;
 
   assign step = (int'(next_slot) - int'(cur_slot) + int'(ABS_SLOT_MOD)) % int'(ABS_SLOT_MOD);
   assign short_step = (step >= 1) && (step <= 8191);
@@ -180,7 +185,7 @@ module pxo_ctl_chk
       used_q  <= 1'b0;
       moved_q <= 1'b0;
       whole_q <= 2'b11;
-    end else if (ctl_dp_clear) begin
+    end else if (ctl_dp_clear || align) begin
       used_q  <= 1'b0;
       moved_q <= 1'b0;
       whole_q <= 2'b11;
@@ -204,6 +209,17 @@ module pxo_ctl_chk
   // Dispatch only into a ring half that a whole slot of this numbering has written
   a_dispatch_clean_half :
   assert property (queue_dispatch |-> whole_q[cur_slot[0]]);
+
+  // Flush the buffer one cycle after the search's alignment, which meets no slot start and
+  // no descriptor, so the buffer holds no claim then
+  a_flush_after_align :
+  assert property (align |=> ctl_reb_flush);
+  a_flush_cause :
+  assert property (ctl_reb_flush |-> $past(align));
+  a_align_no_slot_start :
+  assert property (align |-> !fram_ctl_slot_start);
+  a_align_nothing_in_flight :
+  assert property (align |-> (inflight_count == '0) && (queue_count == '0) && !queue_dispatch);
 
   // Renumber only with no slot in flight
   a_abs_slot_when_empty :

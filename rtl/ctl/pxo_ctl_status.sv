@@ -145,10 +145,12 @@ module pxo_ctl_status
   logic            renumber_q;
   logic      [1:0] ring_clean_q;
   logic            slot_load;
+  logic            slot_align;
   abs_slot_t       slot_step;
   logic            slot_step_short;
 
   assign slot_load = wr_abs_slot || srch_ctl_slot_valid;
+  assign slot_align = srch_ctl_slot_valid && srch_ctl_done;
 
   // A short step forward leaves every symbol in the buffer earlier than the new slots
   assign slot_step = (next_slot_q >= cur_slot_q) ? next_slot_q - cur_slot_q :
@@ -161,6 +163,11 @@ module pxo_ctl_status
       renumber_q   <= 1'b0;
       ring_clean_q <= 2'b11;
     end else if (sr_regs_clear) begin
+      ring_used_q  <= 1'b0;
+      renumber_q   <= 1'b0;
+      ring_clean_q <= 2'b11;
+    end else if (slot_align) begin
+      // The search's alignment flushes the buffer, so it counts as a load after a reset
       ring_used_q  <= 1'b0;
       renumber_q   <= 1'b0;
       ring_clean_q <= 2'b11;

@@ -7,6 +7,7 @@ module pxo_reb
     input logic rst_n,
 
     input logic ctl_dp_clear,
+    input logic ctl_reb_flush,
     // The carrier struct also serves the framer and the search, so its other fields stay unused.
     /* verilator lint_off UNUSEDSIGNAL */
     input carrier_cfg_t ctl_carrier_cfg,
@@ -236,6 +237,7 @@ module pxo_reb
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_reb_flush       (ctl_reb_flush),
       .wr_valid            (wr_valid_q),
       .wr_pos              (wr_pos_q),
       .wr_slot             (wr_slot_q),

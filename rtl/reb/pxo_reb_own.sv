@@ -8,6 +8,7 @@ module pxo_reb_own
     input logic rst_n,
 
     input logic ctl_dp_clear,
+    input logic ctl_reb_flush,
 
     input logic      wr_valid,
     input reb_pos_t  wr_pos,
@@ -60,6 +61,13 @@ module pxo_reb_own
   logic           [N_REB_POS-1:0]            need_any;
   logic           [N_REB_POS-1:0]            claim_new;
 
+  logic                                      beat_hold_q;
+  logic                                      done_hold_q;
+  logic                                      beat_hold;
+  logic                                      done_hold;
+  logic                                      wr_take;
+  logic                                      done_take;
+
   logic           [N_REB_POS-1:0]            beat_victim;
   logic           [  N_CLAIM-1:0]            pending_done;
   logic           [  N_CLAIM-1:0]            done_hit;
@@ -80,14 +88,40 @@ module pxo_reb_own
   assign release_valid = {eq_reb_release, dmrs_reb_release};
   assign release_pos = {eq_reb_release_pos, dmrs_reb_release_pos};
 
-  // Update the table with this cycle's beat and done record
+  // Ignore the old numbering after a flush: beats until the first beat of a symbol 0, done
+  // records until the first done record of a symbol 0. The holds are separate because the done
+  // record of the last old symbol can trail the first beats of the new symbol 0.
+  assign beat_hold = ctl_reb_flush || beat_hold_q;
+  assign done_hold = ctl_reb_flush || done_hold_q;
+  assign wr_take = wr_valid && (!beat_hold || (wr_pos == '0) || (wr_pos == REB_POS_W'(N_SYM)));
+  assign done_take = done_valid && (!done_hold || (done.sym == '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_hold_q <= 1'b0;
+      done_hold_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      beat_hold_q <= 1'b0;
+      done_hold_q <= 1'b0;
+    end else begin
+      beat_hold_q <= beat_hold && !wr_take;
+      done_hold_q <= done_hold && !done_take;
+    end
+  end
+
+  // Update the table with this cycle's beat and done record, after a flush's clear
   always_comb begin
     table_next = table_q;
-    if (wr_valid) begin
+    if (ctl_reb_flush) begin
+      for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+        table_next[pos].written = 1'b0;
+      end
+    end
+    if (wr_take) begin
       table_next[wr_pos].written  = 1'b0;
       table_next[wr_pos].abs_slot = wr_slot;
     end
-    if (done_valid) begin
+    if (done_take) begin
       table_next[done_pos].written   = 1'b1;
       table_next[done_pos].abs_slot  = done.abs_slot;
       table_next[done_pos].exponent  = done.exponent;
@@ -127,7 +161,7 @@ module pxo_reb_own
   // Find what a write beat of a new slot takes away
   always_comb begin
     for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
-      beat_victim[pos] = wr_valid && (wr_pos == REB_POS_W'(pos)) &&
+      beat_victim[pos] = wr_take && (wr_pos == REB_POS_W'(pos)) &&
           (table_q[pos].abs_slot != wr_slot) && need_any[pos];
     end
     victim_beat = |beat_victim;
@@ -137,7 +171,7 @@ module pxo_reb_own
   // Apply pending claims when their symbols finish, and drop those a later slot overtook
   always_comb begin
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
-      pending_done[entry] = done_valid && pending_q[entry].valid &&
+      pending_done[entry] = done_take && pending_q[entry].valid &&
           ((pending_q[entry].count[READER_DMRS][done.sym] != '0) ||
            (pending_q[entry].count[READER_EQ][done.sym] != '0));
       done_hit[entry] = pending_done[entry] && (pending_q[entry].abs_slot == done.abs_slot);

@@ -8,6 +8,7 @@ module pxo_reb_own_chk
     input logic rst_n,
 
     input logic ctl_dp_clear,
+    input logic ctl_reb_flush,
 
     input logic          wr_valid,
     input reb_pos_t      wr_pos,
@@ -15,9 +16,15 @@ module pxo_reb_own_chk
     input logic          done_valid,
     input fft_reb_done_t done,
     input reb_pos_t      done_pos,
+    input logic          ctl_reb_claim_valid,
+
+    input logic wr_take,
+    input logic done_take,
+    input logic done_hold_q,
 
     input reb_sym_table_t                                            table_q,
     input logic           [        1:0][N_REB_POS-1:0][INFLIGHT_W:0] need_q,
+    input logic           [        1:0][N_REB_POS-1:0][INFLIGHT_W:0] skip_q,
     input reb_pending_t   [N_CLAIM-1:0]                              pending_q,
 
     input logic victim_beat,
@@ -40,8 +47,8 @@ module pxo_reb_own_chk
     end
   end
 
-  assign checking = out_of_reset_q && !ctl_dp_clear;
-  assign new_slot_write = wr_valid && (table_q[wr_pos].abs_slot != wr_slot);
+  assign checking = rst_n && out_of_reset_q && !ctl_dp_clear;
+  assign new_slot_write = wr_take && (table_q[wr_pos].abs_slot != wr_slot);
   assign needed = (need_q[0][wr_pos] != '0) || (need_q[1][wr_pos] != '0);
 
   // A write of a new slot over a needed symbol is an overrun, reported the next cycle
@@ -94,11 +101,11 @@ module pxo_reb_own_chk
   // A done record closes a symbol that the FFT has just written for that slot
   a_done_after_write :
   assert property (@(posedge clk) disable iff (!checking)
-      done_valid |-> (table_q[done_pos].abs_slot == done.abs_slot) && !table_q[done_pos].written);
+      done_take |-> (table_q[done_pos].abs_slot == done.abs_slot) && !table_q[done_pos].written);
 
   // The table takes the exponent and saturation count of the done record
   a_done_recorded :
-  assert property (@(posedge clk) disable iff (!checking) done_valid |=> table_q[$past(
+  assert property (@(posedge clk) disable iff (!checking) done_take |=> table_q[$past(
       done_pos
   )].written && (table_q[$past(
       done_pos
@@ -109,5 +116,50 @@ module pxo_reb_own_chk
   )].sat_count == $past(
       done.sat_count
   )));
+
+  // A flush comes with no claim in flight, no need held and no release owed
+  logic flush_idle;
+
+  assign flush_idle = !ctl_reb_claim_valid && !pending_q[0].valid && !pending_q[1].valid &&
+      (need_q == '0) && (skip_q == '0);
+
+  f_flush_idle :
+  assert property (@(posedge clk) !checking || !ctl_reb_flush || flush_idle);
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!checking) ctl_reb_flush |-> flush_idle);
+
+  // Until the first done record of a symbol 0 after a flush, no entry reads written and no
+  // need is held
+  logic table_written;
+
+  always_comb begin
+    table_written = 1'b0;
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+      table_written = table_written || table_q[pos].written;
+    end
+  end
+
+  f_hold_unwritten :
+  assert property (@(posedge clk) !checking || !done_hold_q || (!table_written && (need_q == '0)));
+  a_hold_unwritten :
+  assert property (@(posedge clk) disable iff (!checking)
+      done_hold_q |-> !table_written && (need_q == '0));
+
+  // An ignored beat leaves the slot number of its position
+  abs_slot_t wr_pos_slot;
+  reb_pos_t  wr_pos_q;
+  abs_slot_t wr_pos_slot_q;
+
+  assign wr_pos_slot = table_q[wr_pos].abs_slot;
+
+  always_ff @(posedge clk) begin
+    wr_pos_q      <= wr_pos;
+    wr_pos_slot_q <= wr_pos_slot;
+  end
+
+  a_ignored_beat :
+  assert property (@(posedge clk) disable iff (!checking)
+      wr_valid && !wr_take && !(done_take && (done_pos == wr_pos)) |=>
+      table_q[wr_pos_q].abs_slot == wr_pos_slot_q);
 
 endmodule

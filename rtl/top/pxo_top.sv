@@ -68,6 +68,7 @@ module pxo_top
   abs_slot_t                         ctl_fram_abs_slot;
   logic                              ctl_reb_claim_valid;
   reb_claim_t                        ctl_reb_claim;
+  logic                              ctl_reb_flush;
   inflight_table_t                   ctl_be_table;
   logic                              ctl_eq_abort;
   logic                              ctl_eq_stats_ready;
@@ -257,6 +258,7 @@ module pxo_top
       .ctl_fram_abs_slot     (ctl_fram_abs_slot),
       .ctl_reb_claim_valid   (ctl_reb_claim_valid),
       .ctl_reb_claim         (ctl_reb_claim),
+      .ctl_reb_flush         (ctl_reb_flush),
       .ctl_be_table          (ctl_be_table),
       .ctl_eq_abort          (ctl_eq_abort),
       .ctl_eq_stats_ready    (ctl_eq_stats_ready),
@@ -504,6 +506,7 @@ module pxo_top
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .ctl_dp_clear        (ctl_dp_clear),
+      .ctl_reb_flush       (ctl_reb_flush),
       .ctl_carrier_cfg     (ctl_carrier_cfg),
       .fft_reb_valid       (fft_reb_valid),
       .fft_reb_beat        (fft_reb_beat),

@@ -9,6 +9,7 @@ module tb_pxo_reb_own;
 
   logic           clk;
   logic           rst_n;
+  logic           flush;
   logic           wr_valid;
   reb_pos_t       wr_pos;
   abs_slot_t      wr_slot;
@@ -35,6 +36,7 @@ module tb_pxo_reb_own;
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctl_dp_clear        (1'b0),
+      .ctl_reb_flush       (flush),
       .wr_valid            (wr_valid),
       .wr_pos              (wr_pos),
       .wr_slot             (wr_slot),
@@ -77,6 +79,7 @@ module tb_pxo_reb_own;
 
   // Clear every input for the next cycle
   task automatic idle();
+    flush        = 1'b0;
     wr_valid     = 1'b0;
     done_valid   = 1'b0;
     claim_valid  = 1'b0;
@@ -138,6 +141,116 @@ module tb_pxo_reb_own;
     $display("progress: claim %0d cycles from the done record checked", offset);
   endtask
 
+  // Write one whole symbol: a beat, then its done record
+  task automatic write_symbol(input abs_slot_t slot, input logic [SYM_W-1:0] sym);
+    cycle(1'b1, slot, sym, 1'b0, slot, sym, 1'b0, slot, sym);
+    cycle(1'b0, slot, sym, 1'b1, slot, sym, 1'b0, slot, sym);
+  endtask
+
+  // Flush at the search's alignment, with old tags equal to and after the first aligned slot
+  task automatic flush_case();
+    abs_slot_t first;
+    int unsigned overruns_before;
+    reb_pos_t pos_x3;
+    reb_pos_t pos_x9;
+    reb_pos_t pos_y4;
+    reb_pos_t pos_y7;
+
+    first = abs_slot_t'(300);
+    pos_x3 = pxo_reb_pos(first, SYM_W'(3));
+    pos_x9 = pxo_reb_pos(first, SYM_W'(9));
+    pos_y4 = pxo_reb_pos(first + 1, SYM_W'(4));
+    pos_y7 = pxo_reb_pos(first + 1, SYM_W'(7));
+    overruns_before = overruns;
+
+    // Old numbering: a symbol tagged with the first aligned slot, one tagged after the slot
+    // after it, and a symbol still being written at the flush
+    write_symbol(first, SYM_W'(3));
+    write_symbol(first + 3, SYM_W'(4));
+    cycle(1'b1, first, SYM_W'(9), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
+    @(negedge clk);
+    check(sym_table[pos_x3].written && (sym_table[pos_x3].abs_slot == first),
+          "before the flush the old symbol reads written with the first aligned slot's number");
+
+    // Flush, then claim symbols 3 and 9 of the first aligned slot and 4 of the next
+    flush = 1'b1;
+    @(negedge clk);
+    idle();
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+      check(!sym_table[pos].written, $sformatf("position %0d reads not written after the flush", pos
+            ));
+    end
+    check(sym_table[pos_x3].abs_slot == first, "the flush keeps the slot numbers of the table");
+    cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(3));
+    cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(9));
+    cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first + 1, SYM_W'(4));
+    @(negedge clk);
+    check(u_dut.need_q == '0, "claims after the flush take no need from old symbols");
+    check(u_dut.pending_q[0].valid && u_dut.pending_q[1].valid,
+          "claims of both aligned slots wait");
+    $display("progress: flush over old symbols with the first aligned slot's number checked");
+
+    // Old beats and done records that trail the flush are ignored
+    cycle(1'b1, first, SYM_W'(9), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
+    cycle(1'b1, first + 2, SYM_W'(10), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
+    cycle(1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(9), 1'b0, first, SYM_W'(0));
+    cycle(1'b0, first, SYM_W'(0), 1'b1, first + 2, SYM_W'(3), 1'b0, first, SYM_W'(0));
+    cycle(1'b0, first, SYM_W'(0), 1'b1, first + 3, SYM_W'(4), 1'b0, first, SYM_W'(0));
+    @(negedge clk);
+    check(!sym_table[pos_x9].written, "an old done record after the flush writes nothing");
+    check(sym_table[pxo_reb_pos(first, SYM_W'(10))].abs_slot == SLOT,
+          "an old beat after the flush leaves the slot number of its position");
+    check(
+        u_dut.pending_q[0].valid && u_dut.pending_q[1].valid &&
+          (u_dut.pending_q[0].count != '0) && (u_dut.pending_q[1].count != '0),
+        "old done records of later slots drop no claim");
+    check(overruns == overruns_before, "old writes after the flush report no overrun");
+
+    // The first aligned slot's symbol 0 ends the beat hold, and an old done record that
+    // trails its first beat is still ignored
+    cycle(1'b1, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
+    cycle(1'b0, first, SYM_W'(0), 1'b1, first + 2, SYM_W'(9), 1'b0, first, SYM_W'(0));
+    cycle(1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
+    @(negedge clk);
+    check(sym_table[pxo_reb_pos(first, SYM_W'(0))].written && (sym_table[pxo_reb_pos(
+          first, SYM_W'(0))].abs_slot == first),
+          "symbol 0 of the first aligned slot reads written");
+    check(!sym_table[pos_x9].written, "the trailing old done record writes nothing");
+    check(overruns == overruns_before, "no overrun up to symbol 0 of the first aligned slot");
+
+    // The claimed symbols complete as they are written
+    write_symbol(first, SYM_W'(3));
+    write_symbol(first, SYM_W'(9));
+    write_symbol(first + 1, SYM_W'(4));
+    @(negedge clk);
+    check(u_dut.need_q[READER_EQ][pos_x3] == 1, "symbol 3 of the first aligned slot counts a need");
+    check(u_dut.need_q[READER_EQ][pos_x9] == 1, "symbol 9 of the first aligned slot counts a need");
+    check(u_dut.need_q[READER_EQ][pos_y4] == 1, "symbol 4 of the next slot counts a need");
+    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid, "no claim waits any more");
+    check(overruns == overruns_before, "the aligned claims complete without an overrun");
+    release_eq(first, SYM_W'(3));
+    release_eq(first, SYM_W'(9));
+    release_eq(first + 1, SYM_W'(4));
+    @(negedge clk);
+    check(u_dut.need_q == '0, "the releases clear the needs");
+    $display("progress: claims of the aligned slots after the flush checked");
+
+    // After symbol 0 the usual rule is back: a later slot's done record drops a waiting claim
+    cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first + 1, SYM_W'(7));
+    cycle(1'b1, first + 3, SYM_W'(7), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
+    cycle(1'b0, first, SYM_W'(0), 1'b1, first + 3, SYM_W'(7), 1'b0, first, SYM_W'(0));
+    repeat (3) @(negedge clk);
+    check(overruns == overruns_before + 1, $sformatf(
+          "a later slot's done record after the hold drops the claim, %0d reports",
+          overruns - overruns_before
+          ));
+    check(last_overrun_slot == first + 1, "the dropped claim names its slot");
+    check(sym_table[pos_y7].written && (sym_table[pos_y7].abs_slot == first + 3),
+          "the later slot's symbol reads written");
+    release_eq(first + 1, SYM_W'(7));
+    $display("progress: the usual rule after the hold checked");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reb_own_unit";
     checks = 0;
@@ -181,6 +294,13 @@ module tb_pxo_reb_own;
     check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid,
           "the lost claim leaves nothing pending");
     $display("progress: claim meeting an overwriting beat checked");
+
+    // The victim's reader gives its release back, so nothing is owed before the flush
+    release_eq(SLOT, SYM_W'(1));
+    @(negedge clk);
+    check(u_dut.skip_q == '0, "the victim's release clears the stale count");
+
+    flush_case();
 
     if (errors == 0 && checks > 0) begin
       $display("PASS %s", test_name);
