@@ -136,6 +136,11 @@ Control and configuration
      - 1, ``reb_claim_t``
      - One-cycle claim of the symbols of a dispatched slot: ``eq_mask`` for the PDSCH symbols,
        ``dmrs_mask`` for the DMRS symbols
+   * - ``ctl_reb_flush``
+     - 1
+     - Pulse in the cycle after the search's slot alignment loads the slot counter. The REB
+       clears its written flags and ignores the writes of the old numbering up to the next
+       symbol 0. No claim is in flight then
    * - ``ctl_be_table``
      - ``inflight_table_t``
      - The in-flight table. Entries are allocated in ring order from index 0 and freed in the

@@ -768,8 +768,9 @@ The absolute slot counter is aligned from the SSB index and ``SRCH_FRAME``. The 
 starts after the search is the slot after the one holding the first SSB after the search, and
 it takes number (20 ``SFN`` + 10 ``HALF`` + floor(``SSB_INDEX`` / 2) + 1) mod 20,480. A write of
 ``SRCH_FRAME`` while the status is FOUND realigns the counter in the next cycle, counting the
-slots that have started since. Both loads renumber the slots, with the consequences given in
-`Slot numbering`_, and a ``SRCH_FRAME`` write is refused while a slot is in flight.
+slots that have started since. The first load costs no slot, and a ``SRCH_FRAME`` write
+renumbers the slots with the consequences given in `Slot numbering`_ and is refused while a
+slot is in flight.
 
 .. list-table:: Search requests that meet other events
    :header-rows: 1
@@ -990,12 +991,17 @@ when its data is marked bad.
 Slot numbering
 ~~~~~~~~~~~~~~
 
-The slot counter is renumbered when ``ABS_SLOT`` is written, or when the search loads it (at
-its final grid restart or at a ``SRCH_FRAME`` write), once a slot has started since the last
-hardware or soft reset. Both writes are refused with ``pslverr`` while a slot is in flight, so
-a renumbering never meets a slot that is being read. Queued descriptors stay queued and are
-compared with the new numbers. The search's own load at its final grid restart cannot be
-refused; see the known issues for descriptors pushed between ``FOUND`` and that restart.
+The slot counter is renumbered when ``ABS_SLOT`` is written, or when a ``SRCH_FRAME`` write
+after a found cell loads it, once a slot has started since the last hardware reset, soft reset
+or search alignment. Both writes are refused with ``pslverr`` while a slot is in flight, so a
+renumbering never meets a slot that is being read. Queued descriptors stay queued and are
+compared with the new numbers.
+
+The search's own load at its slot alignment is not a renumbering. No slot is in flight during
+a search, and the load empties the bookkeeping of the resource-element buffer, so the buffer
+counts as empty, as after a reset. The first aligned slot and the one after it are processed
+as usual, and a descriptor that you push at ``SEARCH_DONE`` for the first aligned slot is
+dispatched when that slot starts.
 
 The resource-element buffer still holds the last slots numbered the old way, and one of their
 numbers can equal, or count as later than, a new slot's number. A reader would then take those
@@ -1009,14 +1015,16 @@ tracked separately:
 - Any other slot start marks the half of the slot that just ended clean again when that slot
   ran whole. It did when ``STATUS.SLOT_VALID`` reads 1 in the cycle of this start, because the
   ended slot then started while the datapath was enabled and it stayed enabled.
-- A hardware reset or a soft reset marks both halves clean, because the buffer is then empty.
+- A hardware reset, a soft reset or the search's slot alignment marks both halves clean,
+  because the buffer is then empty.
 
 A descriptor whose slot number falls in a stale half is retired ``LATE`` when it reaches the
 head in its slot. After a renumbering that marks the halves stale, with the datapath enabled
 throughout, the descriptors of slots X and X + 1 are therefore retired ``LATE`` and slot X + 2
 is the first that is processed. A renumbering forward by less than 8,192 slots while both
 halves are clean costs no slot. A write accepted before the cycle of the first slot start after
-a reset or a soft reset renumbers nothing and costs no slot either.
+a reset, a soft reset or the search's slot alignment renumbers nothing and costs no slot
+either.
 
 Buffer lifetime and overruns
 ----------------------------

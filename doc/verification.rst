@@ -507,8 +507,17 @@ claim at each offset from -4 to 4 cycles from a symbol's done record, as the uni
 record, and checks that each claim is counted as exactly one need, that nothing stays pending
 and that one release clears the need. It then makes a claim in the cycle of the first beat of
 the slot two later over the claimed symbol and checks that no need is taken and that the later
-slot's done record reports the claimed slot once as an overrun. The expected values come from
-the ownership rules of :doc:`units/pxo_reb`.
+slot's done record reports the claimed slot once as an overrun.
+
+A last case flushes the unit as the search's slot alignment does, over a written symbol that
+carries the number of the first aligned slot X and one that carries X + 3, later than X + 1,
+with a symbol of X still being written. It checks that every entry reads not written after the
+flush while the slot numbers stay, that claims of X and X + 1 then wait, that old beats and
+done records after the flush change no entry, drop no claim and report no overrun (among them
+a done record of X + 2 after the first beat of the new symbol 0), that the claims complete as
+the new symbols are written, and that after the new symbol 0 a done record of X + 3 again drops
+a waiting claim of X + 1. The expected values come from the ownership rules of
+:doc:`units/pxo_reb`.
 
 Front-end model self-test
 -------------------------
@@ -2436,7 +2445,10 @@ symbols at the four sizes, back to back and with gaps, cut by a clear and by a r
 properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all``) on ``pxo_reb`` at
 N = 512 with any carrier of 1 to 42 RBs, held constant, taking the FFT's output rules as
 assumptions: beats and done records of the oldest open symbol, each bin once per symbol, and
-no output in the first three cycles after reset. The watched
+no output in the first three cycles after reset. It also proves ``p_flush_hold``: after a
+flush, until the first done record of a symbol 0, no entry reads written and no need is held.
+It takes as an assumption that a flush meets no claim, pending claim, need or stale release,
+which holds because the search's alignment leaves no slot in flight. The watched
 subcarrier and its bin are tied together, and the buffer's 224 banks are cut points. The
 FFT's own properties (``f_beat_symbol`` to ``f_bin_all``) are not proved: the FFT holds each
 symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a bounded run

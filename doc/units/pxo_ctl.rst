@@ -199,13 +199,15 @@ Ring halves
 ~~~~~~~~~~~
 
 Four flags implement the renumbering rule of the interface: ``ring_used``, ``renumber`` and a
-clean flag per slot parity, ``clean[0]`` and ``clean[1]``. Hardware reset and the clear cycles
-of a soft reset set both clean flags and clear ``ring_used`` and ``renumber``.
+clean flag per slot parity, ``clean[0]`` and ``clean[1]``. Hardware reset, the clear cycles of
+a soft reset and the search's slot alignment (``srch_ctl_slot_valid`` together with
+``srch_ctl_done``) set both clean flags and clear ``ring_used`` and ``renumber``. The alignment
+takes precedence over the rules below in its cycle, and no slot starts in that cycle.
 
 - ``ring_used`` is set by every ``fram_ctl_slot_start``.
-- A load of ``next_slot`` (an accepted ``ABS_SLOT`` write or ``srch_ctl_slot_valid``) in cycle
-  n sets ``renumber`` from cycle n + 1 when ``ring_used`` is set in cycle n or
-  a slot starts in cycle n.
+- Any other load of ``next_slot`` (an accepted ``ABS_SLOT`` write or a ``SRCH_FRAME`` load on
+  ``srch_ctl_slot_valid``) in cycle n sets ``renumber`` from cycle n + 1 when ``ring_used`` is
+  set in cycle n or a slot starts in cycle n.
 - A slot start in cycle n with ``renumber`` set clears ``renumber`` from cycle n + 1. It also
   clears both clean flags, unless both are set and (``next_slot`` - c) mod 20,480 is 1 to
   8,191 in cycle n, with c the slot in progress in cycle n. A load in the same cycle as the start sets ``renumber`` again, because the
@@ -214,6 +216,12 @@ of a soft reset set both clean flags and clear ``ring_used`` and ``renumber``.
   ``clean[c mod 2]`` from cycle n + 1, with c the slot in progress in cycle n.
 
 The dispatch decision reads ``clean[h mod 2]`` for the head's slot h in its cycle.
+
+When the search's slot alignment loads ``next_slot`` in cycle n, ``ctl_reb_flush`` is high in
+cycle n + 1, and ``pxo_reb`` empties its bookkeeping (see :doc:`pxo_reb`). The search runs up
+to that cycle, so no descriptor is queued or in flight and the buffer holds no claim. A
+descriptor pushed from cycle n + 1 on for the first aligned slot is dispatched when that slot
+starts.
 
 Channel measurements
 ~~~~~~~~~~~~~~~~~~~~
@@ -526,7 +534,8 @@ Checker
 - The in-flight count equals the number of valid entries, a dispatch writes a free entry, and
   a claim names the slot of the entry just written, with ``dmrs_mask`` inside ``eq_mask``.
 - No dispatch takes a slot of a stale ring half, an accepted ``ABS_SLOT`` write finds the
-  table empty, and a locked register changes only while the queue and the table are empty,
+  table empty, ``ctl_reb_flush`` follows exactly the search's slot alignment, which meets no
+  slot start, no queued descriptor and an empty table, and a locked register changes only while the queue and the table are empty,
   ``ENABLE`` is low and the framer and the FFT are not busy.
 - Statistics arrive for the oldest valid entry in ring order, are held until accepted, and
   carry ``aborted`` only during a soft reset.

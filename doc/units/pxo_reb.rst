@@ -45,6 +45,10 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
      - in
      - 1
      - Clears the table, the claims and the need counts
+   * - ``ctl_reb_flush``
+     - in
+     - 1
+     - Pulse after the search's slot alignment, see `Flush at the slot alignment`_
    * - ``ctl_carrier_cfg``
      - in
      - ``carrier_cfg_t``
@@ -240,6 +244,8 @@ Entry p of ``reb_sym_table`` describes ring position p.
      - ``written`` set, ``abs_slot``, ``exponent`` and ``sat_count`` from the done record
    * - Reset or ``ctl_dp_clear``
      - Every field zero
+   * - ``ctl_reb_flush``, in the cycle of the pulse
+     - ``written`` cleared in every entry, before the beat and done record of that cycle
 
 A reader may read symbol l of slot s only while entry ``pxo_reb_pos(s, l)`` is written and
 carries slot s, or carries a later slot, in which case the symbol has been overwritten.
@@ -335,6 +341,33 @@ sum of max(1, ceil(L_i / 16)) plus floor(L / 16) is at most 34. A slot of a sing
 with fewer than 560 LLRs therefore completes ``OK`` under any hold. This count follows from
 the ``pxo_eq`` page and has not been measured.
 
+Flush at the slot alignment
+---------------------------
+
+During a search the FFT writes every symbol with the provisional slot numbers. When the search
+aligns the slot counter, those numbers carry no meaning for the new ones. An old number can
+equal a new slot's number, and an old done record can count as later than a new claim, so a
+claim could take old data as written or be dropped by an old done record. ``pxo_ctl`` pulses
+``ctl_reb_flush`` one cycle after the alignment. No slot is in flight then, so there is no
+pending claim, need or stale release.
+
+In the cycle of the pulse the unit clears ``written`` in every entry and keeps the other
+fields. It then ignores the writes of the old numbering with two holds, which start in that
+cycle:
+
+- Write beats are ignored up to, but not including, the first beat at a symbol-0 position
+  (position 0 or 14).
+- Done records are ignored up to, but not including, the first done record of symbol 0.
+
+An ignored beat or done record changes no table entry, takes no need away, applies no pending
+claim and drops none. Its data are still written to the banks, which no reader uses until the
+new slot writes that position. The holds are separate because the done record of the last old
+symbol can arrive after the first beats of the new symbol 0. The search's restart carries no
+slot start and lies on symbol 2 or 8 (see the ``pxo_sss`` page), so the first symbol 0 after
+the pulse is symbol 0 of the first aligned slot. Until its done record, no entry reads written
+and no need is held, so the claims of the first two aligned slots wait and complete as their
+symbols are written. Reset and ``ctl_dp_clear`` end both holds.
+
 Reads
 -----
 
@@ -363,5 +396,9 @@ write), the read handshakes, the two-cycle latency, the arbitration order and th
 beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a new slot
 over a needed symbol is reported, that every report has a victim, that the report queue
 never overflows, and that no pending claim waits for a symbol that the table already holds
-written with the claim's slot.
+written with the claim's slot. For the flush it checks that the pulse meets no claim, pending
+claim, need or stale release, that no entry reads written and no need is held while done
+records are ignored, and that an ignored beat leaves the slot number of its entry. The REB
+proof (``make formal``, runs ``reb-prove`` and ``reb-cover``) proves the second of these from
+the first, which it takes as an assumption.
 

@@ -61,7 +61,8 @@ Ports
    * - ``srch_ctl_slot_valid``, ``srch_ctl_slot``
      - out
      - 1, ``abs_slot_t``
-     - Pulse, load the number of the next slot to start, as a write of ``ABS_SLOT`` would
+     - Pulse, load the number of the next slot to start. With ``srch_ctl_done`` it is the
+       slot alignment, otherwise it acts as a write of ``ABS_SLOT`` would
    * - ``srch_pss_run``, ``srch_pss_cfg``
      - out
      - 1, ``pss_cfg_t``
@@ -200,7 +201,7 @@ reports the span of that restart. In the cycle after that report the slot counte
 ``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written.
 Slots that start during the wait carry provisional numbers, but no descriptor can be pushed
 while the search runs, so the first descriptor that firmware pushes after ``SEARCH_DONE``
-meets the aligned slot numbers.
+meets the aligned slot numbers, and it can be for the first aligned slot.
 
 A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
 its result registers read zero. The burst processor stops whenever the search does not run, so
@@ -383,13 +384,23 @@ offset together, from a_f on (see the ``pxo_trk`` page).
 When the framer reports the span that starts at a_f, the search ends ``FOUND``, and in the next
 cycle ``pxo_sss`` loads R + 1 into ``pxo_ctl`` as the number of the next slot to start, because
 the restart closes the slot in progress without a start and the next slot start is the slot
-after the reference slot. A ``SRCH_FRAME`` write in the cycle of the report is used for R. At
-every later write of ``SRCH_FRAME`` while the status is ``FOUND``, it loads
+after the reference slot. A ``SRCH_FRAME`` write in the cycle of the report is used for R.
+This load comes with ``srch_ctl_done``, which tells it from the later ones. ``pxo_ctl`` then
+flushes the bookkeeping of the REB and treats the load as one before the first slot after a
+reset, so the first aligned slot costs nothing (see the ``pxo_reb`` page).
+
+At every later write of ``SRCH_FRAME`` while the status is ``FOUND``, it loads
 (R + 1 + K) mod 20,480 in the cycle after the write, where K is the number of slot starts since
-a_f up to and including the cycle of the load. Every load has the rules of an ``ABS_SLOT``
-write, so a slot that starts in the cycle of the load takes the old number. The load is
-registered so that the write data do not reach ``pxo_ctl`` in the cycle of the access. Firmware
-that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
+a_f up to and including the cycle of the load. These later loads have the rules of an
+``ABS_SLOT`` write, so a slot that starts in the cycle of the load takes the old number. Every
+load is registered so that the write data do not reach ``pxo_ctl`` in the cycle of the access.
+Firmware that learns the SFN from the PBCH later writes ``SRCH_FRAME`` then.
+
+The flush relies on the grid around a_f. The provisional grid puts the PSS on symbol 2, within
+the confirmation window and the drift of one burst period, so the symbol that the restart
+cuts short is provisional symbol 1 or 2, and the restart is to symbol 2 or 8 without a slot
+start. The REB therefore receives no symbol 0 between the alignment and symbol 0 of the first
+aligned slot.
 
 Schedule
 --------
