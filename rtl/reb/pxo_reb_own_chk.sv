@@ -20,6 +20,7 @@ module pxo_reb_own_chk
 
     input logic wr_take,
     input logic done_take,
+    input logic beat_hold_q,
     input logic done_hold_q,
 
     input reb_sym_table_t                                            table_q,
@@ -144,6 +145,35 @@ module pxo_reb_own_chk
   a_hold_unwritten :
   assert property (@(posedge clk) disable iff (!checking)
       done_hold_q |-> !table_written && (need_q == '0));
+
+  // The hold ends at symbol 0 of the first aligned slot only if symbol 1 of that slot comes next.
+  // An old symbol 0 still in the FFT at the flush would be followed by the restart symbol.
+  logic                  hold_end;
+  logic                  follow_q;
+  abs_slot_t             follow_slot_q;
+  logic      [SYM_W-1:0] wr_sym;
+
+  assign wr_sym   = SYM_W'((wr_pos >= REB_POS_W'(N_SYM)) ? wr_pos - REB_POS_W'(N_SYM) : wr_pos);
+  assign hold_end = beat_hold_q && wr_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_q      <= 1'b0;
+      follow_slot_q <= '0;
+    end else if (ctl_dp_clear) begin
+      follow_q <= 1'b0;
+    end else if (hold_end) begin
+      follow_q      <= 1'b1;
+      follow_slot_q <= wr_slot;
+    end else if (wr_valid && (wr_sym != '0)) begin
+      follow_q <= 1'b0;
+    end
+  end
+
+  a_hold_ends_new_slot :
+  assert property (@(posedge clk) disable iff (!checking)
+      follow_q && !hold_end && wr_valid && (wr_sym != '0) |->
+      (wr_slot == follow_slot_q) && (wr_sym == SYM_W'(1'b1)));
 
   // An ignored beat leaves the slot number of its position
   abs_slot_t wr_pos_slot;

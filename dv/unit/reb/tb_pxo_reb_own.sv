@@ -218,10 +218,13 @@ module tb_pxo_reb_own;
     check(!sym_table[pos_x9].written, "the trailing old done record writes nothing");
     check(overruns == overruns_before, "no overrun up to symbol 0 of the first aligned slot");
 
-    // The claimed symbols complete as they are written
-    write_symbol(first, SYM_W'(3));
-    write_symbol(first, SYM_W'(9));
-    write_symbol(first + 1, SYM_W'(4));
+    // The claimed symbols complete as the aligned slots are written in order
+    for (int sym = 1; sym < N_SYM; sym++) begin
+      write_symbol(first, SYM_W'(sym));
+    end
+    for (int sym = 0; sym <= 4; sym++) begin
+      write_symbol(first + 1, SYM_W'(sym));
+    end
     @(negedge clk);
     check(u_dut.need_q[READER_EQ][pos_x3] == 1, "symbol 3 of the first aligned slot counts a need");
     check(u_dut.need_q[READER_EQ][pos_x9] == 1, "symbol 9 of the first aligned slot counts a need");
