@@ -515,7 +515,7 @@ with a symbol of X still being written. It checks that every entry reads not wri
 flush while the slot numbers stay, that claims of X and X + 1 then wait, that old beats and
 done records after the flush change no entry, drop no claim and report no overrun (among them
 a done record of X + 2 after the first beat of the new symbol 0), that the claims complete as
-the new symbols are written, and that after the new symbol 0 a done record of X + 3 again drops
+the symbols of X and X + 1 are written in order, and that after the new symbol 0 a done record of X + 3 again drops
 a waiting claim of X + 1. The expected values come from the ownership rules of
 :doc:`units/pxo_reb`.
 

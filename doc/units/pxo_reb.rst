@@ -398,7 +398,9 @@ over a needed symbol is reported, that every report has a victim, that the repor
 never overflows, and that no pending claim waits for a symbol that the table already holds
 written with the claim's slot. For the flush it checks that the pulse meets no claim, pending
 claim, need or stale release, that no entry reads written and no need is held while done
-records are ignored, and that an ignored beat leaves the slot number of its entry. The REB
+records are ignored, that an ignored beat leaves the slot number of its entry, and that the
+symbol 0 that ends the beat hold is followed by symbol 1 of the same slot, which an old symbol
+0 followed by the restart symbol would not be. The REB
 proof (``make formal``, runs ``reb-prove`` and ``reb-cover``) proves the second of these from
 the first, which it takes as an assumption.
 

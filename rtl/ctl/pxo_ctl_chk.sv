@@ -221,6 +221,10 @@ module pxo_ctl_chk
   a_align_nothing_in_flight :
   assert property (align |-> (inflight_count == '0) && (queue_count == '0) && !queue_dispatch);
 
+  // Examine no descriptor between the alignment and the first aligned slot
+  a_align_slot_invalid :
+  assert property (align |=> !slot_valid);
+
   // Renumber only with no slot in flight
   a_abs_slot_when_empty :
   assert property (abs_slot_write |-> inflight_count == '0);

@@ -193,7 +193,9 @@ module pxo_ctl_status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
-    end else if (sr_regs_clear || !regs_dp_enable) begin
+    end else if (sr_regs_clear || !regs_dp_enable || slot_align) begin
+      // The slot in progress at the alignment carries a provisional number, so the queue
+      // waits for the first aligned slot
       slot_valid_q <= 1'b0;
     end else if (fram_ctl_slot_start) begin
       slot_valid_q <= 1'b1;
