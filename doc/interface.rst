@@ -233,7 +233,8 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``STATUS``
      - RO
      - 0
-     - 0 ``SR_BUSY``. 1 ``ENABLED``. 2 ``SLOT_VALID``, a slot has started since enable.
+     - 0 ``SR_BUSY``. 1 ``ENABLED``. 2 ``SLOT_VALID``, a slot has started since enable
+       and since the search's slot alignment.
        3 ``FE_BUSY``, a symbol is on its way from the framer through the FFT.
        8:4 ``QUEUE_COUNT``. 19:16 ``INFLIGHT_COUNT``. 28:24 ``COMP_FIFO_COUNT``
    * - 0x010
@@ -999,9 +1000,11 @@ compared with the new numbers.
 
 The search's own load at its slot alignment is not a renumbering. No slot is in flight during
 a search, and the load empties the bookkeeping of the resource-element buffer, so the buffer
-counts as empty, as after a reset. The first aligned slot and the one after it are processed
-as usual, and a descriptor that you push at ``SEARCH_DONE`` for the first aligned slot is
-dispatched when that slot starts.
+counts as empty, as after a reset. ``STATUS.SLOT_VALID`` reads 0 from the alignment until the
+first aligned slot starts, because the slot in progress then has no number of the new
+numbering. Descriptors pushed at ``SEARCH_DONE`` wait in the queue until then. The first
+aligned slot and the one after it are processed as usual, so a descriptor for the first
+aligned slot is dispatched when that slot starts.
 
 The resource-element buffer still holds the last slots numbered the old way, and one of their
 numbers can equal, or count as later than, a new slot's number. A reader would then take those

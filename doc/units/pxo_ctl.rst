@@ -159,8 +159,9 @@ writes are ignored (they are still accepted without ``pslverr``). A write that r
 is not counted.
 
 ``STATUS.SLOT_VALID`` is set in the cycle after ``fram_ctl_slot_start`` while ``ENABLE`` is
-high, and it is clear while ``ENABLE`` is low and after a soft reset. The queue head is
-examined only while it is set.
+high, and it is clear while ``ENABLE`` is low, after a soft reset and from the cycle after the
+search's slot alignment until the next slot start. The queue head is examined only while it
+is set.
 
 The locked registers (``CARRIER``, ``F0_PHASE``, ``SSB_CENTER``, ``TIMING``, ``RING_BASE``,
 ``RING_SIZE`` and the window registers marked locked) are locked in a cycle in which
@@ -219,9 +220,10 @@ The dispatch decision reads ``clean[h mod 2]`` for the head's slot h in its cycl
 
 When the search's slot alignment loads ``next_slot`` in cycle n, ``ctl_reb_flush`` is high in
 cycle n + 1, and ``pxo_reb`` empties its bookkeeping (see :doc:`pxo_reb`). The search runs up
-to that cycle, so no descriptor is queued or in flight and the buffer holds no claim. A
-descriptor pushed from cycle n + 1 on for the first aligned slot is dispatched when that slot
-starts.
+to that cycle, so no descriptor is queued or in flight and the buffer holds no claim.
+``STATUS.SLOT_VALID`` is clear from cycle n + 1, so a descriptor pushed from then on is not
+compared with the provisional number of the slot in progress. It is examined when the first
+aligned slot starts and, if it is for that slot, dispatched.
 
 Channel measurements
 ~~~~~~~~~~~~~~~~~~~~
@@ -535,7 +537,7 @@ Checker
   a claim names the slot of the entry just written, with ``dmrs_mask`` inside ``eq_mask``.
 - No dispatch takes a slot of a stale ring half, an accepted ``ABS_SLOT`` write finds the
   table empty, ``ctl_reb_flush`` follows exactly the search's slot alignment, which meets no
-  slot start, no queued descriptor and an empty table, and a locked register changes only while the queue and the table are empty,
+  slot start, no queued descriptor and an empty table and clears ``STATUS.SLOT_VALID``, and a locked register changes only while the queue and the table are empty,
   ``ENABLE`` is low and the framer and the FFT are not busy.
 - Statistics arrive for the oldest valid entry in ring order, are held until accepted, and
   carry ``aborted`` only during a soft reset.
