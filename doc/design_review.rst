@@ -299,12 +299,19 @@ Review of the cell search
      - Slots started between FOUND and the final realignment carry provisional numbers, so a
        descriptor pushed at SEARCH_DONE is retired LATE
      - Serious
-     - Open at the top level. The search runs until the framer reaches the final restart, the
-       slot counter is loaded in that cycle, and ``FOUND`` and ``SEARCH_DONE`` follow, but a
-       descriptor pushed then for the first aligned slot is still retired LATE
+     - Fixed. The search runs until the framer reaches the final restart, and the slot counter
+       is loaded with ``FOUND`` and ``SEARCH_DONE``. That load is no renumbering: ``pxo_ctl``
+       pulses ``ctl_reb_flush``, ``pxo_reb`` clears its written flags and ignores the writes of
+       the provisional numbering up to the next symbol 0, both ring halves start clean, and
+       ``STATUS.SLOT_VALID`` stays clear until the first aligned slot starts, so a descriptor
+       pushed at ``SEARCH_DONE`` is compared with that slot. Later ``SRCH_FRAME`` loads keep
+       the ring-half rule of an ``ABS_SLOT`` write
      - ``sss_unit`` case ``found`` (status and ``START`` while waiting, slot load before the
-       done). ``top_search_fixed_minus35`` pushes for the first aligned slot as soon as the end
-       is seen and fails (see known issues)
+       done), ``reb_own_unit`` (flush over old numbers equal to and later than the aligned
+       slots, trailing old beats and done records, claims that then complete), ``reb-prove``
+       (``p_flush_hold``), ``top_search_fixed_minus35`` and ``top_search_half_plus12k`` (a
+       descriptor pushed at ``SEARCH_DONE`` for the first aligned slot completes OK with its
+       LLR count)
    * - S6
      - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
      - Serious

@@ -15,18 +15,20 @@ Features not built or not covered
   ``make test``. On the current search design, with the reset ``SRCH_THR`` of 0x0900, the
   whole-search tests were started once from the sources before the two module splits.
   ``top_search_any_plus35``, ``top_search_cfo_15k``, ``top_search_false_first`` and
-  ``top_search_skip_middle`` passed, and ``top_search_fixed_minus35`` failed (below).
+  ``top_search_skip_middle`` passed, and ``top_search_fixed_minus35`` failed on the pushed
+  descriptor, which the buffer flush below has fixed.
   ``top_search_no_cell``, ``top_search_soft_reset``, ``top_search_hard_reset``,
   ``top_search_half_plus12k`` and ``top_track_half`` had not finished when this list was written,
-  so S4 is not shown at the top level, and the half-subcarrier case of tracking passed only on the
-  sources before the search's whole-CFO load at the alignment.
-- ``top_search_fixed_minus35`` fails. Its search matches the model in every register and in the
-  slot alignment, and the descriptor that it pushes two vectors after ``SEARCH_DONE`` for the
-  first aligned slot, 3,500 vectors before that slot starts, is retired ``LATE`` with no LLR,
-  where the model expects it to complete ``OK``. The slot-counter load at the alignment is a
-  renumbering, and a renumbering other than a short step forward over clean ring halves costs
-  the two slots after it (see below), so review finding S5 is not fixed at the top level. The
-  pages disagree here, and the integrator has not decided which side is fixed.
+  and the half-subcarrier case of tracking passed only on the sources before the search's
+  whole-CFO load at the alignment.
+- With the buffer flush at the search's slot alignment, ``top_search_fixed_minus35`` and
+  ``top_search_half_plus12k`` passed: the descriptor pushed at ``SEARCH_DONE`` for the first
+  aligned slot completes ``OK`` with its LLR count, and S4 is shown at the top level. The other
+  whole-search tests were not run on these sources.
+- The flush relies on the framer sending no symbol 0 of the provisional numbering to the FFT
+  after the alignment. The pages argue this from the grid (the restart cuts provisional symbol
+  1 or 2 short), and ``pxo_reb_own_chk`` checks in simulation that the symbol 0 that ends the
+  hold is followed by symbol 1 of its slot, but no proof covers it.
 - The search model gives the timing of its events in vectors, not clocks: ``SEARCH_DONE`` and
   each ``SRCH_STATUS`` change within an allowance of 1,000 clocks after their vector, and a
   processed burst within one slot of its last SSB window. It takes the burst processor to be
@@ -218,8 +220,9 @@ Weaknesses
 - The CP-correlation threshold compares the correlation with the energy of the correlated
   samples (the last N/16 samples of the cyclic prefix and their partners), not with the energy
   of the whole symbol.
-- A renumbering other than a step forward by less than 8,192 slots over clean ring halves costs
-  the two slots after it, whose descriptors are retired ``LATE``.
+- A renumbering by ``ABS_SLOT`` or by a ``SRCH_FRAME`` write after the search, other than a
+  step forward by less than 8,192 slots over clean ring halves, costs the two slots after it,
+  whose descriptors are retired ``LATE``. The search's own slot alignment costs none.
 - The ring budget for the worst INTERP load (three PDSCHs, full band, four layers of 256QAM,
   sink ready 70% of cycles) leaves 1,256 clocks at 28 positions, and by the same estimate a
   slot's descriptors stay in flight past the dispatch of the slot two later, so the third

@@ -1728,8 +1728,10 @@ its W1C must clear it.
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``. ``top_search_half_plus12k``
-and the push at ``SEARCH_DONE`` of ``top_search_fixed_minus35`` have not completed a run yet.
+Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``, and ``top_search_meet``
+again with the buffer flush at the slot alignment. ``top_search_fixed_minus35`` and
+``top_search_half_plus12k``, with the push at ``SEARCH_DONE``, passed with the buffer flush
+(580 s and 575 s in the default build, two at a time on a loaded machine).
 The others each simulate 5 to 13 ms, about 25 to 65 minutes of
 processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
 5 ms), so they run with ``make top-search`` and not in ``make test``. In the default build, four
@@ -2284,13 +2286,13 @@ proved like the properties.
      - smtbmc with Bitwuzla
      - k-induction over 6 cycles
      - proved
-     - 9 s
+     - 35 s
    * - ``reb-cover``
      - ``pxo_reb_fv``
      - smtbmc with Yices
      - bounded, 24 cycles
-     - 3 of 3 reached
-     - 9 s
+     - 4 of 4 reached
+     - 36 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
