@@ -507,8 +507,17 @@ claim at each offset from -4 to 4 cycles from a symbol's done record, as the uni
 record, and checks that each claim is counted as exactly one need, that nothing stays pending
 and that one release clears the need. It then makes a claim in the cycle of the first beat of
 the slot two later over the claimed symbol and checks that no need is taken and that the later
-slot's done record reports the claimed slot once as an overrun. The expected values come from
-the ownership rules of :doc:`units/pxo_reb`.
+slot's done record reports the claimed slot once as an overrun.
+
+A last case flushes the unit as the search's slot alignment does, over a written symbol that
+carries the number of the first aligned slot X and one that carries X + 3, later than X + 1,
+with a symbol of X still being written. It checks that every entry reads not written after the
+flush while the slot numbers stay, that claims of X and X + 1 then wait, that old beats and
+done records after the flush change no entry, drop no claim and report no overrun (among them
+a done record of X + 2 after the first beat of the new symbol 0), that the claims complete as
+the symbols of X and X + 1 are written in order, and that after the new symbol 0 a done record of X + 3 again drops
+a waiting claim of X + 1. The expected values come from the ownership rules of
+:doc:`units/pxo_reb`.
 
 Front-end model self-test
 -------------------------
@@ -1755,8 +1764,10 @@ its W1C must clear it.
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``. ``top_search_half_plus12k``
-and the push at ``SEARCH_DONE`` of ``top_search_fixed_minus35`` have not completed a run yet.
+Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``, and ``top_search_meet``
+again with the buffer flush at the slot alignment. ``top_search_fixed_minus35`` and
+``top_search_half_plus12k``, with the push at ``SEARCH_DONE``, passed with the buffer flush
+(580 s and 575 s in the default build, two at a time on a loaded machine).
 The others each simulate 5 to 14 ms, about 25 to 65 minutes of
 processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
 5 ms), so they run with ``make top-search`` and not in ``make test``. In the default build, four
@@ -2353,13 +2364,13 @@ proved like the properties.
      - smtbmc with Bitwuzla
      - k-induction over 6 cycles
      - proved
-     - 9 s
+     - 35 s
    * - ``reb-cover``
      - ``pxo_reb_fv``
      - smtbmc with Yices
      - bounded, 24 cycles
-     - 3 of 3 reached
-     - 9 s
+     - 4 of 4 reached
+     - 36 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
@@ -2514,7 +2525,10 @@ symbols at the four sizes, back to back and with gaps, cut by a clear and by a r
 properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all``) on ``pxo_reb`` at
 N = 512 with any carrier of 1 to 42 RBs, held constant, taking the FFT's output rules as
 assumptions: beats and done records of the oldest open symbol, each bin once per symbol, and
-no output in the first three cycles after reset. The watched
+no output in the first three cycles after reset. It also proves ``p_flush_hold``: after a
+flush, until the first done record of a symbol 0, no entry reads written and no need is held.
+It takes as an assumption that a flush meets no claim, pending claim, need or stale release,
+which holds because the search's alignment leaves no slot in flight. The watched
 subcarrier and its bin are tied together, and the buffer's 224 banks are cut points. The
 FFT's own properties (``f_beat_symbol`` to ``f_bin_all``) are not proved: the FFT holds each
 symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a bounded run
