@@ -1706,9 +1706,8 @@ its W1C must clear it.
        waits for ``irq`` and writes down the falling edge at which it is first high.
        ``SRCH_STATUS`` shows the end one cycle before ``SEARCH_DONE`` is set and ``irq``
        follows the register, so the last cycle of the search is two cycles before that edge.
-       The second run, identical up to the end, writes ``START`` (with three bursts) three
-       cycles before the end and in the last cycle of the search. Both must get ``pslverr``
-       and leave ``SRCH_STATUS`` at ``NOT_FOUND`` with ``RATE_ERROR`` and ``SRCH_CTRL``
+       The second run, identical up to the end, writes ``START`` (with three bursts) in the
+       last cycle of the search, which must get ``pslverr`` and leave ``SRCH_STATUS`` at ``NOT_FOUND`` with ``RATE_ERROR`` and ``SRCH_CTRL``
        unchanged, and the next ``START``, a few cycles after the end, must be taken. The third
        run writes ``START`` in the first cycle after the end, which must be taken, with the
        new search in ACQUIRE and ``SEARCH_DONE`` of the first one set. ``irq`` must rise at

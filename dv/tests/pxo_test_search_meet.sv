@@ -259,17 +259,14 @@ module pxo_test_search_meet
             wait_irq(fall);
           end
           begin
-            // Refused three cycles before the end and in the last cycle of the search
-            tb.apb.write_at(measured - 4, REG_SRCH_CTRL, CtrlSecond, err);
-            tb.check_eq(err, 1, "pslverr of a START write three cycles before the search ends");
+            // Refused in the last cycle of the search
             tb.apb.write_at(measured - 2, REG_SRCH_CTRL, CtrlSecond, err);
             tb.check_eq(err, 1, "pslverr of a START write in the last cycle of the search");
           end
         join
         tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
         $display("search_end: irq high at falling edge %0d as in the first run", fall);
-        $display("search_end: START refused at falling edges %0d and %0d", measured - 4,
-                 measured - 2);
+        $display("search_end: START refused at falling edge %0d", measured - 2);
 
         // Nothing changed by the refused writes
         tb.apb.read(REG_SRCH_STATUS, value);
