@@ -194,6 +194,10 @@ module pxo_tb_apb_bfm
   task automatic write_at(input longint target, input logic [APB_ADDR_W-1:0] addr,
                           input logic [31:0] data, output bit err);
     logic [31:0] rdata;
+
+    // Let the edge counter settle first, because a caller woken by a falling edge can run
+    // before the count of that edge and would place its access a cycle late
+    #1ps;
     if (falls >= target - 1) begin
       $fatal(1, "FAIL apb: access for falling edge %0d asked for at edge %0d", target, falls);
     end
