@@ -10,22 +10,12 @@ Features not built or not covered
 ---------------------------------
 
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
-  simulate 5 to 13 ms at the real sample rate, 10 to 15 minutes per test in the default build,
-  so they are outside ``make test``. Only ``top_search_meet`` and ``top_search_slip`` are in
-  ``make test``. On the current search design, with the reset ``SRCH_THR`` of 0x0900, the
-  whole-search tests were started once from the sources before the two module splits.
-  ``top_search_any_plus35``, ``top_search_cfo_15k``, ``top_search_false_first`` and
-  ``top_search_skip_middle`` passed, and ``top_search_fixed_minus35`` failed on the pushed
-  descriptor, which the buffer flush below has fixed.
-  ``top_search_no_cell``, ``top_search_soft_reset``, ``top_search_hard_reset``,
-  ``top_search_half_plus12k`` and ``top_track_half`` had not finished when this list was written,
-  and the half-subcarrier case of tracking passed only on the sources before the search's
-  whole-CFO load at the alignment. ``top_search_frame_found`` and ``top_search_any_plus35``
-  were later run twice each on the same sources and passed every time.
-- With the buffer flush at the search's slot alignment, ``top_search_fixed_minus35`` and
-  ``top_search_half_plus12k`` passed: the descriptor pushed at ``SEARCH_DONE`` for the first
-  aligned slot completes ``OK`` with its LLR count, and S4 is shown at the top level. The other
-  whole-search tests were not run on these sources.
+  simulate 5 to 14 ms at the real sample rate, 5 to 16 minutes per test in the default build,
+  so they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All ten
+  whole-search tests and ``top_track_half`` passed in one run on the current sources, four at
+  a time. Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at
+  ``SEARCH_DONE`` of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown
+  there, at the top level.
 - The flush relies on the framer sending no symbol 0 of the provisional numbering to the FFT
   after the alignment. The pages argue this from the grid (the restart cuts provisional symbol
   1 or 2 short), and ``pxo_reb_own_chk`` checks in simulation that the symbol 0 that ends the

@@ -1525,10 +1525,10 @@ instead:
 The specification gives no accuracy for the search's CFO or for a single NCO word, so the
 150 Hz rms of the requirement's tracked residual CFO is used as the bound of each.
 
-The test passed on an optimized testbench build in 494 s (11 ms simulated). The search ended
-``FOUND`` with hypothesis +1 and ``SRCH_CFO`` 15,005 Hz, its registers as the model gives, none
-of the 55,296 hard decisions of the eight slots differed from the sent bits, the records'
-residual CFO was -4 to 0 Hz and ``TRK_NCO`` read 15,005.0 Hz at the end.
+The test passed on the current sources on an optimized testbench build in 536 s (11 ms
+simulated, four tests at a time). The search ended ``FOUND`` with hypothesis +1, its registers
+as the model gives, none of the 55,296 hard decisions of the eight slots differed from the sent
+bits, the records' residual CFO was -6 to 0 Hz and ``TRK_NCO`` read 15,005.7 Hz at the end.
 
 Open questions
 --------------
@@ -1763,16 +1763,12 @@ its W1C must clear it.
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both passed on the sources with the ``SLIP`` refusal of ``pxo_ctl``, and ``top_search_meet``
-again with the buffer flush at the slot alignment. ``top_search_fixed_minus35`` and
-``top_search_half_plus12k``, with the push at ``SEARCH_DONE``, passed with the buffer flush
-(580 s and 575 s in the default build, two at a time on a loaded machine).
-The others each simulate 5 to 14 ms, about 25 to 65 minutes of
-processor time each in the unoptimized build (``top_search_false_first`` took 1,457 s for
-5 ms), so they run with ``make top-search`` and not in ``make test``. In the default build, four
-at a time on a loaded machine, they took 7 to 19 minutes each. All eight passed in the last run
-of ``make top-search``, made on the sources before the framer's rule for a disable inside a
-symbol and the DMRS timing fix of ``pxo_trk``, neither of which a search uses.
+Both pass in ``make test``. The ten whole searches of ``make top-search`` each simulate 5 to
+14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
+(``top_search_false_first`` took 1,457 s for 5 ms), so they run with ``make top-search`` and not
+in ``make test``. In the default build, four at a time, they took 264 s
+(``top_search_false_first``) to 957 s (``top_search_cfo_15k``) each, and all ten passed in one
+run on the current sources, together with ``top_track_half``.
 
 ``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
 lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000

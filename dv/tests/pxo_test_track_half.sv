@@ -285,7 +285,7 @@ module pxo_test_track_half
                $sformatf("record of slot %0d: residual CFO %0d Hz, bound %0d Hz", rec.abs_slot,
                          rec.residual_cfo, bound_hz));
       $display("half: record of slot %0d residual CFO %0d Hz, timing error %0d/256 sample",
-               rec.abs_slot, rec.residual_cfo, rec.timing_error);
+               rec.abs_slot, int'(rec.residual_cfo), int'(rec.timing_error));
     end
     tb.apb.read(RegTrkNco, word);
     nco_hz = word_hz(word);
