@@ -125,22 +125,11 @@ Missed targets and unmeasured figures
   107, with every slot between 267 and 303 us, no RE lost and every LLR checksum and record
   matching the model. The interface page's estimate of about 256 us was not met, and the
   difference has not been analysed.
-- Timing at 368.64 MHz is not signed off. One full run of ``make synth`` (README table) timed the
-  whole design at +94.9 ps before placement, with every path between units met, and every unit alone
-  met except ``pxo_trk``, which missed by 158.3 ps from its ports ``ctl_carrier_cfg`` (the
-  ``SSB_CENTER.HALF`` bit) and ``srch_trk_align`` into the NCO word register ``trk_ingress_nco``.
-  The search loads of ``pxo_trk`` are now formed a cycle ahead of that register, and
-  ``make synth-pxo_trk`` meets with +373.1 ps (worst path inside ``pxo_trk_norm``). The full
-  ``make synth`` and the whole-design timing have not been run again since. ``pxo_ingress`` keeps
-  +7.2 ps after the new DC estimate. ``pxo_trk`` also has 30 ps of negative hold slack from
-  ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and is left to the
-  layout. The figures exclude wires and the clock tree.
-- ``make synth`` took 59 minutes 18 seconds with three Yosys runs at once on the shared machine
-  at a load of 10 to 20, so the hour that it must stay well under is not shown. Two attempts
-  were made at its run time: the lane and post-processing of ``pxo_mmse`` are synthesized apart,
-  and ``pxo_mmse``, its parts and ``pxo_eq`` are mapped without the SAT sweeps of abc
-  (``SYNTH_ABC_QUICK``), which cut ``pxo_eq`` from 3,121 s to 544 s. ``pxo_chest`` is now the
-  longest unit at 2,433 s.
+- Timing at 368.64 MHz is signed off only before placement. The last full run of
+  ``make synth`` (README table) met setup on the whole design (+94.9 ps) and on every unit
+  alone, with the least margin on ``pxo_ingress`` (+7.2 ps). ``pxo_trk`` has 30 ps of negative
+  hold slack from ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and
+  is left to the layout. The figures exclude wires and the clock tree.
 - The whole-design timing script leaves the synchronized reset untimed (a false path through
   its driver) and turns off recovery and removal checks, because neither reset net is buffered
   before placement. The unit runs leave their reset ports untimed for the same reason.
@@ -161,9 +150,9 @@ Weaknesses
   test checks. S4 (``SSB_CENTER.HALF``) and S14 (the whole CFO at the alignment) are shown by
   ``trk_unit``, ``sss_unit``, ``sss_proc_unit`` and the search model's ``model_search_half``.
   ``top_search_half_plus12k`` runs an SSB half a subcarrier off the grid on ``pxo_top`` with
-  ``make top-search``. The alignment load itself is not observed at the top level, because no
-  top-level test runs slots with a known CFO after a search. ``top_search_frame_found`` reads
-  only its word in ``TRK_NCO``, which matches the search model.
+  ``make top-search``. The alignment load is compared with the model only as a word:
+  ``top_search_frame_found`` reads it in ``TRK_NCO``. ``top_track_half`` demodulates tracked
+  slots after a search 15 kHz off, but checks them against the sent bits, not the model.
 - With ``SSB_CENTER.HALF`` set, a search without a cell ends only at the first slot start from
   the vector of its unshift load on, up to one slot plus N vectors after the status would
   otherwise change, so ``SEARCH_DONE`` comes that much later.

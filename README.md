@@ -109,43 +109,39 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN and 100% on 300 ns rms with 100 Hz Doppler at the reset `SRCH_THR` of 0x0900, twin 100% and 100%. The false-alarm figure of the `pxo_pss` page is missed on one-layer and uplink inputs (known issues) | `make model-search` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps and every unit alone met (least +7.2 ps on `pxo_ingress`) in the last full run, except `pxo_trk` at -158.3 ps, which meets alone with +373.1 ps since its search loads are staged (`make synth-pxo_trk`); the full run has not been repeated | `make synth`, `make synth-pxo_trk` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
+| Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
 
 ### Synthesis
 
 The table gives one full run of `make synth` (every unit with `make synth-<unit>`, then the
-whole design with `make synth-pxo_top`) on the sources before the last two module splits
-(`pxo_ctl_regs` and `pxo_sss_proc`, which keep their logic). Cells include the macros, and the
+whole design with `make synth-pxo_top`) on the current RTL. Cells include the macros, and the
 area includes the macro area. Slack is the worst setup slack at 368.64 MHz at the slow corner
 before placement. The unit runs budget 30% of the period outside the unit on every data port,
-and the whole-design run drops these budgets inside the design. The run took 59 minutes 18
-seconds with three Yosys runs at once, on a machine shared with other simulations at a load of
-10 to 20 on 8 cores, so the hour that `make synth` must stay well under is not shown.
+and the whole-design run drops these budgets inside the design. The run took 30 minutes 9
+seconds, with at most four Yosys runs at once and four long simulations on the other cores.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Yosys time (s) |
 |---|---|---|---|---|---|---|
-| `pxo_chest` | 621,606 | 44,271 | 64 | 169,177 | +247.8 | 2,433 |
-| `pxo_ctl` | 40,527 | 9,109 | 16 | 7,689 | +490.7 | 92 |
-| `pxo_dmrs` | 23,402 | 2,401 | 0 | 3,045 | +762.5 | 62 |
-| `pxo_eq` | 206,275 | 17,012 | 0 | 26,749 | +314.6 | 544 |
-| `pxo_fft` | 152,430 | 19,134 | 16 | 31,516 | +641.0 | 278 |
-| `pxo_fram` | 32,145 | 2,815 | 16 | 57,775 | +658.1 | 61 |
-| `pxo_ingress` | 51,406 | 6,466 | 0 | 6,962 | +7.2 | 144 |
-| `pxo_mmse` (unit, two lanes, post) | 1,239,400 | 73,800 | 60 | 357,611 | +94.9 | 1,114, 749 and 455 |
-| `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | 885 |
-| `pxo_reb` | 48,496 | 2,310 | 224 | 756,606 | +386.5 | 124 |
-| `pxo_sss` | 73,658 | 4,645 | 3 | 10,118 | +76.5 | 277 |
-| `pxo_trk` (alone, after the full run) | 65,090 | 4,454 | 1 | 9,848 | +373.1 (hold -30.0) | 487 |
-| Whole design (`pxo_top`) | 2,872,145 | 216,586 | 401 | 1,481,151 | +94.9 | 11 (glue only) |
+| `pxo_chest` | 621,399 | 44,271 | 64 | 169,182 | +176.5 | 1,294 |
+| `pxo_ctl` | 41,275 | 9,110 | 16 | 7,709 | +518.0 | 79 |
+| `pxo_dmrs` | 23,402 | 2,401 | 0 | 3,045 | +762.5 | 55 |
+| `pxo_eq` | 206,275 | 17,012 | 0 | 26,749 | +314.6 | 342 |
+| `pxo_fft` | 152,430 | 19,134 | 16 | 31,516 | +641.0 | 190 |
+| `pxo_fram` | 32,145 | 2,815 | 16 | 57,775 | +658.1 | 32 |
+| `pxo_ingress` | 51,406 | 6,466 | 0 | 6,962 | +7.2 | 67 |
+| `pxo_mmse` (unit, two lanes, post) | 1,239,400 | 73,800 | 60 | 357,611 | +94.9 | 614, 472 and 239 |
+| `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | 537 |
+| `pxo_reb` | 48,865 | 2,312 | 224 | 756,642 | +270.1 | 92 |
+| `pxo_sss` | 73,003 | 4,645 | 3 | 10,074 | +118.1 | 219 |
+| `pxo_trk` | 65,090 | 4,454 | 1 | 9,848 | +373.1 (hold -30.0) | 476 |
+| Whole design (`pxo_top`) | 2,872,910 | 216,774 | 401 | 1,481,269 | +94.9 | 6 (glue only) |
 
-In the full run `pxo_trk` missed by 158.3 ps with the 30% input budget, because the ports
-`ctl_carrier_cfg` (the `SSB_CENTER.HALF` bit) and `srch_trk_align` reached the NCO word register
-`trk_ingress_nco` in one cycle. The search loads of `pxo_trk` are now formed a cycle ahead of that
-register, and its row comes from `make synth-pxo_trk` on the changed sources, on the same shared
-machine. Its worst setup path is now inside `pxo_trk_norm`. The whole design, timed with the earlier
-`pxo_trk` netlist, met setup with +94.9 ps (the worst path inside `pxo_mmse`), and it has not been
-timed again with the new one. The hold figure of `pxo_trk` is into its RAM macro and depends on the
-clock tree, so it is left to the layout. The known issues list what misses.
+The worst path of the whole design is inside `pxo_mmse`, from the registered datapath clear
+into a Schur product register of the first LDL column. `pxo_ingress` has the least margin of
+the units alone (+7.2 ps), from its port `trk_ingress_nco_own` with the 30% input budget. The
+hold figure of `pxo_trk` is into its RAM macro and depends on the clock tree, so it is left to
+the layout. The known issues list what is not signed off.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
