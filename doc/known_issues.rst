@@ -134,9 +134,9 @@ Missed targets and unmeasured figures
   its driver) and turns off recovery and removal checks, because neither reset net is buffered
   before placement. The unit runs leave their reset ports untimed for the same reason.
 - CI takes longer than the thirty minutes it aims at, after two attempts. The first full run of
-  ``.ci/run`` took 47 minutes, one later run 44.9 minutes, and the last one 48.4 minutes
-  (2,901 s, beside a full ``make synth`` and the whole-search tests on the same machine), with
-  the mutants (30.3 minutes) and the tests as its two streams. The top-level testbench build was halved by serving the APB
+  ``.ci/run`` took 47 minutes, later runs 44.9 and 48.4 minutes (the second beside a full
+  ``make synth``), and the last one 40.9 minutes (2,456 s, beside one long simulation), with
+  the mutants (28.1 minutes) and the tests as its two streams. The top-level testbench build was halved by serving the APB
   accesses from one process, and ``top_load`` now starts first, but the full-load test alone
   runs about 18 minutes after a build of several minutes, and the mutants build their own
   unoptimized top-level testbench in each copy. A compiler cache was tried for the mutants and
