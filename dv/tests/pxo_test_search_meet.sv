@@ -159,6 +159,39 @@ module pxo_test_search_meet
              err, value);
   endtask
 
+  // Write START with its access phase at one falling edge, while irq is watched, and check
+  // the answer and that irq rises at the measured edge
+  task automatic start_at_end(input longint measured, input longint target_edge,
+                              input bit expect_err, input string when);
+    longint fall;
+    bit     err;
+    string  verdict;
+    fork
+      begin
+        wait_irq(fall);
+      end
+      begin
+        tb.apb.write_at(target_edge, REG_SRCH_CTRL, CtrlSecond, err);
+        tb.check_eq(err, expect_err, {"pslverr of a START write ", when});
+      end
+    join
+    tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
+    verdict = "taken";
+    if (expect_err) begin
+      verdict = "refused";
+    end
+    $display("search_end: START %s at falling edge %0d, irq high at %0d as in the first run",
+             verdict, target_edge, fall);
+  endtask
+
+  // Stop the second search by a disable
+  task automatic abort_second_search();
+    logic [31:0] value;
+    tb.apb.write(REG_CTRL, 32'h0);
+    tb.apb.read(REG_SRCH_STATUS, value);
+    tb.check_eq(value[2:0], SRCH_ABORTED, "SRCH_STATUS.STATE after the disable");
+  endtask
+
   // Search on samples eight times too fast, which ends NOT_FOUND with RATE_ERROR soon after
   // the start
   task automatic start_fast_search();
@@ -184,7 +217,6 @@ module pxo_test_search_meet
       longint      measured;
       longint      fall;
       logic [31:0] value;
-      bit          err;
 
       if (!$value$plusargs("probe=%s", probe)) begin
         probe = "";
@@ -230,18 +262,7 @@ module pxo_test_search_meet
         join
         tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
       end else if (mode == "start_after") begin
-        fork
-          begin
-            wait_irq(fall);
-          end
-          begin
-            // Taken in the first cycle after the end
-            tb.apb.write_at(measured - 1, REG_SRCH_CTRL, CtrlSecond, err);
-            tb.check_eq(err, 0, "pslverr of a START write in the first cycle after the end");
-          end
-        join
-        tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
-        $display("search_end: START taken at falling edge %0d", measured - 1);
+        start_at_end(measured, measured - 1, 1'b0, "in the first cycle after the end");
 
         // The second search runs, and SEARCH_DONE belongs to the first
         tb.apb.read_check(REG_SRCH_CTRL, CtrlSecond, '1, "SRCH_CTRL after the START");
@@ -250,25 +271,11 @@ module pxo_test_search_meet
         tb.apb.read(REG_IRQ_STATUS, value);
         tb.check_eq(value[IRQ_SEARCH_DONE], 1, "IRQ_STATUS.SEARCH_DONE of the first search");
         $display("search_end: the second search runs");
-        tb.apb.write(REG_CTRL, 32'h0);
-        tb.apb.read(REG_SRCH_STATUS, value);
-        tb.check_eq(value[2:0], SRCH_ABORTED, "SRCH_STATUS.STATE after the disable");
+        abort_second_search();
       end else begin
-        fork
-          begin
-            wait_irq(fall);
-          end
-          begin
-            // Refused in the last cycle of the search
-            tb.apb.write_at(measured - 2, REG_SRCH_CTRL, CtrlSecond, err);
-            tb.check_eq(err, 1, "pslverr of a START write in the last cycle of the search");
-          end
-        join
-        tb.check_eq(fall, measured, "falling edge of the irq rise against the first run");
-        $display("search_end: irq high at falling edge %0d as in the first run", fall);
-        $display("search_end: START refused at falling edge %0d", measured - 2);
+        start_at_end(measured, measured - 2, 1'b1, "in the last cycle of the search");
 
-        // Nothing changed by the refused writes
+        // Nothing changed by the refused write
         tb.apb.read(REG_SRCH_STATUS, value);
         tb.check_eq(value[2:0], SRCH_NOT_FOUND, "SRCH_STATUS.STATE after the end");
         tb.check_eq(value[8], 1, "SRCH_STATUS.RATE_ERROR after the end");
@@ -279,9 +286,7 @@ module pxo_test_search_meet
         tb.apb.write(REG_SRCH_CTRL, CtrlSecond);
         tb.apb.read_check(REG_SRCH_CTRL, CtrlSecond, '1, "SRCH_CTRL after the next START");
         $display("search_end: the next START taken, the second search runs");
-        tb.apb.write(REG_CTRL, 32'h0);
-        tb.apb.read(REG_SRCH_STATUS, value);
-        tb.check_eq(value[2:0], SRCH_ABORTED, "SRCH_STATUS.STATE after the disable");
+        abort_second_search();
       end
       tb.ant.stop();
       tb.pass();
