@@ -330,16 +330,14 @@ module pxo_tb_top
     sb.expect_slot(desc.slot.tag, desc.slot.abs_slot, desc_llr_count(desc), 1'b0);
   endtask
 
-  // Expected record of a descriptor retired LATE, which may be missing when optional
+  // Expected record of a descriptor retired LATE, with no counts, which may be missing when
+  // optional
   task automatic expect_late(input slot_desc_t desc, input int unsigned seq,
                              input bit optional = 1'b0);
     comp_rec_t rec;
-    rec = '0;
-    rec.tag = desc.slot.tag;
-    rec.status = ST_LATE;
-    rec.layers = desc.mode.layers;
-    rec.abs_slot = desc.slot.abs_slot;
-    rec.seq = 16'(seq);
+    rec = slot_record(desc, seq, ST_LATE);
+    rec.llr_count = '0;
+    rec.re_count = '0;
     sb.expect_record(rec, '1, optional);
   endtask
 
