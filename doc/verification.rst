@@ -686,8 +686,8 @@ reports slightly less at 30 dB, because its noise estimate includes the REB's ro
      - Largest difference 0.086 dB over 24 points (HOLD, 300 ns, 30 dB). Target met
    * - SINR, full sweep
      - ``model-sinr``
-     - Largest difference 0.032 dB over 66 points (HOLD, 100 ns, 30 dB, reported SINR), 0.018 dB
-       for the measured SINR. Target met. Run as three processes, one per delay, in 30 minutes
+     - Largest difference 0.032 dB over 66 points (HOLD and INTERP, 100 ns, 30 dB, reported
+       SINR), 0.008 dB for the measured SINR. Target met. The last run took 384 s
 
 The EVM slot has no Doppler, so its two occasions carry the same channel and INTERP gives the
 HOLD figure.

@@ -101,7 +101,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, 256QAM, DMRS type 1, automatic set, HOLD and INTERP (bit-true model) | -38 dB or better | -35.5 dB (HOLD) and -35.6 dB (INTERP) (missed) | `make test-model_back_evm` |
 | Same, DMRS type 2 (bit-true model) | -38 dB or better | -34.8 dB (missed) | `make test-model_back_evm` |
 | Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz, automatic set, HOLD and INTERP | within 0.2 dB | 0.047 dB worst (reduced sweep of 24 points) | `make test-model_back_sinr` |
-| Same, full sweep of 66 points | within 0.2 dB | 0.032 dB worst, before the last changes of the coefficient profile, the pivot floor, the rank-loss flag and the short noise windows; not measured since (a run on the current sources timed out at its earlier 900 s limit after 8 of 66 points) | `make model-sinr` |
+| Same, full sweep of 66 points | within 0.2 dB | 0.032 dB worst (reported SINR, 100 ns, 30 dB, HOLD and INTERP), 0.008 dB for the measured SINR | `make model-sinr` |
 | FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
