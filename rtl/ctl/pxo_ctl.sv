@@ -145,15 +145,20 @@ module pxo_ctl
   // A search may start only with no descriptor and no slot in flight and no soft reset
   assign ctl_srch_idle = (queue_count == '0) && (inflight_count == '0) && !sr_busy;
 
-  // Flush the buffer's bookkeeping after the search's own slot alignment. The later loads of a
-  // SRCH_FRAME write come without srch_ctl_done and renumber like an ABS_SLOT write.
+  // The search's own slot alignment. The later loads of a SRCH_FRAME write come without
+  // srch_ctl_done and renumber like an ABS_SLOT write.
+  logic srch_slot_align;
+
+  assign srch_slot_align = srch_ctl_slot_valid && srch_ctl_done;
+
+  // Flush the buffer's bookkeeping after the alignment
   logic reb_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reb_flush_q <= 1'b0;
     end else begin
-      reb_flush_q <= srch_ctl_slot_valid && srch_ctl_done;
+      reb_flush_q <= srch_slot_align;
     end
   end
 
@@ -221,6 +226,7 @@ module pxo_ctl
       .srch_ctl_done         (srch_ctl_done),
       .srch_ctl_slot_valid   (srch_ctl_slot_valid),
       .srch_ctl_slot         (srch_ctl_slot),
+      .srch_slot_align       (srch_slot_align),
       .irq                   (irq)
   );
 

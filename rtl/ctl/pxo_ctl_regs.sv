@@ -80,6 +80,7 @@ module pxo_ctl_regs
     input logic      srch_ctl_done,
     input logic      srch_ctl_slot_valid,
     input abs_slot_t srch_ctl_slot,
+    input logic      srch_slot_align,
 
     // Soft reset
     input  logic sr_regs_busy,
@@ -365,6 +366,7 @@ module pxo_ctl_regs
       .fram_ctl_slot_start   (fram_ctl_slot_start),
       .srch_ctl_slot_valid   (srch_ctl_slot_valid),
       .srch_ctl_slot         (srch_ctl_slot),
+      .srch_slot_align       (srch_slot_align),
       .regs_cur_slot         (regs_cur_slot),
       .regs_slot_valid       (regs_slot_valid),
       .regs_ring_clean       (regs_ring_clean),

@@ -22,6 +22,7 @@ module pxo_ctl_status
     input  logic            fram_ctl_slot_start,
     input  logic            srch_ctl_slot_valid,
     input  abs_slot_t       srch_ctl_slot,
+    input  logic            srch_slot_align,
     output abs_slot_t       regs_cur_slot,
     output logic            regs_slot_valid,
     output logic      [1:0] regs_ring_clean,
@@ -144,12 +145,10 @@ module pxo_ctl_status
   logic            renumber_q;
   logic      [1:0] ring_clean_q;
   logic            slot_load;
-  logic            slot_align;
   abs_slot_t       slot_step;
   logic            slot_step_short;
 
   assign slot_load = wr_abs_slot || srch_ctl_slot_valid;
-  assign slot_align = srch_ctl_slot_valid && srch_ctl_done;
 
   // A short step forward leaves every symbol in the buffer earlier than the new slots
   assign slot_step = (next_slot_q >= cur_slot_q) ? next_slot_q - cur_slot_q :
@@ -165,7 +164,7 @@ module pxo_ctl_status
       ring_used_q  <= 1'b0;
       renumber_q   <= 1'b0;
       ring_clean_q <= 2'b11;
-    end else if (slot_align) begin
+    end else if (srch_slot_align) begin
       // The search's alignment flushes the buffer, so it counts as a load after a reset
       ring_used_q  <= 1'b0;
       renumber_q   <= 1'b0;
@@ -192,7 +191,7 @@ module pxo_ctl_status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
-    end else if (sr_regs_clear || !regs_dp_enable || slot_align) begin
+    end else if (sr_regs_clear || !regs_dp_enable || srch_slot_align) begin
       // The slot in progress at the alignment carries a provisional number, so the queue
       // waits for the first aligned slot
       slot_valid_q <= 1'b0;
