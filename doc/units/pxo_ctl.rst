@@ -42,7 +42,8 @@ Structure
 The internal entry types are in ``pxo_ctl_pkg``. The descriptor queue and the completion FIFO
 are common FIFOs (``pxo_fifo``) that keep their entries in register-file macros behind
 ``pxo_rf_1r1w``. The retire-order FIFO and the in-flight table are held in flops. The drop,
-error and retirement counters are common saturating counters (``pxo_sat_count``).
+error and retirement counters and the clamp count of each in-flight entry are common saturating
+counters (``pxo_sat_count``).
 
 .. list-table:: FIFO storage
    :header-rows: 1

@@ -67,10 +67,8 @@ module pxo_ctl_inflight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_q <= '0;
-      clamp_count_q <= '0;
     end else if (sr_inflight_clear) begin
       table_q <= '0;
-      clamp_count_q <= '0;
     end else begin
       for (int unsigned idx = 0; idx < INFLIGHT_DEPTH; idx++) begin
         if (queue_dispatch && alloc_q == INFLIGHT_W'(idx)) begin
@@ -81,7 +79,6 @@ module pxo_ctl_inflight
               drift: be_drift,
               desc: queue_head_desc
           };
-          clamp_count_q[idx] <= '0;
         end else if (retire_inflight_free && retire_inflight_idx == INFLIGHT_W'(idx)) begin
           table_q[idx].valid <= 1'b0;
         end else if (table_q[idx].valid) begin
@@ -91,12 +88,29 @@ module pxo_ctl_inflight
           if (drop_hit) begin
             table_q[idx].input_error <= 1'b1;
           end
-          if (clamp_hit[idx]) begin
-            clamp_count_q[idx] <= clamp_count_q[idx] + 1'b1;
-          end
         end
       end
     end
+  end
+
+  // Count clamped pivots per entry, restarting at dispatch. A clamp in the retire cycle is
+  // passed on with the flags below and not counted in the entry.
+  for (genvar idx = 0; idx < INFLIGHT_DEPTH; idx++) begin : g_clamp_count
+    logic entry_alloc;
+    logic entry_free;
+
+    assign entry_alloc = queue_dispatch && alloc_q == inflight_idx_t'(idx);
+    assign entry_free  = retire_inflight_free && retire_inflight_idx == inflight_idx_t'(idx);
+
+    pxo_sat_count #(
+        .WIDTH(CLAMP_W)
+    ) u_clamp_count (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (sr_inflight_clear || entry_alloc),
+        .increment(clamp_hit[idx] && !entry_free),
+        .count    (clamp_count_q[idx])
+    );
   end
 
   // Tracking figures in force when the slot is dispatched
