@@ -601,20 +601,26 @@ module pxo_trk
     end
   end
 
-  // Counters and the word in force
+  // Count late DMRS estimates
+  pxo_sat_count #(
+      .WIDTH($bits(state.late))
+  ) u_late_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(dmrs_late),
+      .count    (state.late)
+  );
+
+  // Updates and the word in force
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state.late        <= '0;
       state.fll_updates <= '0;
       state.nco         <= '0;
     end else if (clear) begin
-      state.late        <= '0;
       state.fll_updates <= '0;
       state.nco         <= '0;
     end else begin
-      if (dmrs_late && (state.late != '1)) begin
-        state.late <= state.late + 1'b1;
-      end
       if (cp_angle_done) begin
         state.fll_updates <= state.fll_updates + 1'b1;
       end
