@@ -341,6 +341,13 @@ module pxo_tb_top
     sb.expect_record(rec, '1, optional);
   endtask
 
+  // Slot number that ABS_SLOT reads
+  task automatic expect_abs_slot(input int unsigned slot, input string when);
+    int unsigned current;
+    fw.current_slot(current);
+    check_eq(current, slot, {"ABS_SLOT ", when});
+  endtask
+
   // Wait for every expected slot and record, failing after a bound of idle cycles
   task automatic wait_all(input longint idle_bound, input string what);
     dog.arm(idle_bound, what);

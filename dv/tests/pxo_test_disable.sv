@@ -172,8 +172,7 @@ module pxo_test_disable
       tb.run_cycles(2 * SLOT_CLOCKS);
       tb.check_eq(tb.mem.bursts.size(), bursts, "records written while the slots wait");
       expect_status(1'b0, 1, 2, "two slots after the disable");
-      tb.fw.current_slot(current);
-      tb.check_eq(current, FIRST_SLOT + 2, "ABS_SLOT while disabled");
+      tb.expect_abs_slot(FIRST_SLOT + 2, "while disabled");
       expect_locked(1'b1, "with slots waiting for missing symbols");
 
       // A new enable writes the ring half again, so slot 402 completes OVERRUN with its count

@@ -74,12 +74,6 @@ module pxo_test_dispatch
     tb.check_eq(inflight, count, {"STATUS.INFLIGHT_COUNT ", when});
   endtask
 
-  task automatic expect_slot(input int unsigned slot, input string when);
-    int unsigned current;
-    tb.fw.current_slot(current);
-    tb.check_eq(current, slot, {"ABS_SLOT ", when});
-  endtask
-
   // Wait until a point of slot k after enable
   task automatic at(input int unsigned k, input int unsigned sym, input int unsigned extra);
     tb.wait_slot_point(k, sym, extra);
@@ -100,12 +94,12 @@ module pxo_test_dispatch
       tb.fw.pxo_enable();
 
       at(1, 0, 300);
-      expect_slot(101, "in the second slot");
+      tb.expect_abs_slot(101, "in the second slot");
       expect_queue(1, "while an early descriptor waits");
       at(2, 0, 300);
       expect_queue(1, "while an early descriptor waits");
       at(3, 0, 300);
-      expect_slot(103, "in slot 103");
+      tb.expect_abs_slot(103, "in slot 103");
       expect_queue(0, "after the early descriptor's slot started");
 
       // Same slot, before and after the first DMRS symbol. Tag 3 maps data from symbol 0,
@@ -129,7 +123,7 @@ module pxo_test_dispatch
       expect_inflight(0, "before the ABS_SLOT write");
       tb.fw.pxo_abs_slot(118);
       at(8, 0, 300);
-      expect_slot(118, "after an ABS_SLOT write with a descriptor queued");
+      tb.expect_abs_slot(118, "after an ABS_SLOT write with a descriptor queued");
       expect_queue(0, "after the renumbered slot started");
       restart(130);
       push(130, 12, 1'b0, "first slot after the soft reset");
@@ -137,7 +131,7 @@ module pxo_test_dispatch
 
       // Half-range edges, the one counted as earlier pushed first so that it reaches the head
       at(1, 0, 200);
-      expect_slot(131, "in the second slot after the soft reset");
+      tb.expect_abs_slot(131, "in the second slot after the soft reset");
       push(slot_add(131, 10239 + 10240), 9, 1'b1, "10,240 slots later counts as earlier");
       push_discarded(slot_add(131, 10239), 8, "10,239 slots later, waits until a soft reset");
       at(2, 0, 300);
@@ -149,10 +143,10 @@ module pxo_test_dispatch
       restart(ABS_SLOT_MOD - 1);
       tb.fw.pxo_enable();
       at(0, 0, 200);
-      expect_slot(ABS_SLOT_MOD - 1, "in slot 20,479");
+      tb.expect_abs_slot(ABS_SLOT_MOD - 1, "in slot 20,479");
       push(0, 10, 1'b0, "slot 0 from slot 20,479, waits");
       at(1, 0, 300);
-      expect_slot(0, "after the wrap");
+      tb.expect_abs_slot(0, "after the wrap");
       expect_queue(0, "after slot 0 started");
       at(2, 0, 200);
       push(ABS_SLOT_MOD - 1, 11, 1'b1, "slot 20,479 from slot 1, late across the wrap");

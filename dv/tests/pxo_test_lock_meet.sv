@@ -108,12 +108,10 @@ module pxo_test_lock_meet
   endtask
 
   task automatic expect_next_slot(input int unsigned slot, input string why);
-    int unsigned current;
     int unsigned index;
     index = int'(tb.ant.accepted_min() / slot_samples(FFT));
     tb.wait_slot_point(index + 1, 0, 300);
-    tb.fw.current_slot(current);
-    tb.check_eq(current, slot, {"ABS_SLOT ", why});
+    tb.expect_abs_slot(slot, why);
   endtask
 
   initial begin

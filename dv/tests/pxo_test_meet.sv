@@ -23,12 +23,6 @@ module pxo_test_meet
 `endif
   end
 
-  task automatic expect_slot(input int unsigned slot, input string when);
-    int unsigned current;
-    tb.fw.current_slot(current);
-    tb.check_eq(current, slot, {"ABS_SLOT ", when});
-  endtask
-
   // ABS_SLOT written in the cycle a slot starts, and one cycle before
   task automatic abs_slot_meets_start();
     longint first;
@@ -45,16 +39,16 @@ module pxo_test_meet
     tb.check(!err, "ABS_SLOT write refused");
     tb.run_cycles(50);
     tb.check_eq(starts[2], target, "falling edge of the third slot start");
-    expect_slot(102, "for the slot that started in the cycle of the write");
+    tb.expect_abs_slot(102, "for the slot that started in the cycle of the write");
     tb.wait_slot_point(3, 1, 0);
-    expect_slot(500, "for the slot after the write");
+    tb.expect_abs_slot(500, "for the slot after the write");
 
     // One cycle before: the starting slot takes the written number
     target = first + 4 * SLOT_CLOCKS;
     tb.apb.write_at(target - 1, REG_ABS_SLOT, 32'd700, err);
     tb.run_cycles(50);
     tb.check_eq(starts[4], target, "falling edge of the fifth slot start");
-    expect_slot(700, "for the slot that started the cycle after the write");
+    tb.expect_abs_slot(700, "for the slot that started the cycle after the write");
     $display("meet: ABS_SLOT writes in and before the cycle of a slot start behave as specified");
   endtask
 

@@ -51,12 +51,6 @@ module pxo_test_renumber
     tb.check_eq(got_inflight, inflight, {"STATUS.INFLIGHT_COUNT ", when});
   endtask
 
-  task automatic expect_slot(input int unsigned slot, input string when);
-    int unsigned current;
-    tb.fw.current_slot(current);
-    tb.check_eq(current, slot, {"ABS_SLOT ", when});
-  endtask
-
   // LATE_CNT and the in-flight count early in a slot tell which head was retired LATE
   task automatic expect_progress(input int unsigned k, input int unsigned slot,
                                  input int unsigned late_so_far, input int inflight,
@@ -66,7 +60,7 @@ module pxo_test_renumber
     int unsigned comp;
     logic [31:0] late_count;
     tb.wait_slot_point(k, 1, 0);
-    expect_slot(slot, why);
+    tb.expect_abs_slot(slot, why);
     tb.apb.read(REG_LATE_CNT, late_count);
     tb.fw.read_status(queue, got_inflight, comp);
     $display("renumber: slot %0d started, LATE_CNT %0d, %0d in flight, %0d queued", slot,
@@ -146,7 +140,7 @@ module pxo_test_renumber
       // is a step forward by one over clean halves, so slot 302 is still processed.
       tb.wait_slot_point(1, 0, 0);
       wait_drained(1, SLOT_CLOCKS, "slot 300 draining");
-      expect_slot(FIRST_SLOT + 1, "after the refused writes");
+      tb.expect_abs_slot(FIRST_SLOT + 1, "after the refused writes");
       expect_accepted(FIRST_SLOT + 2, "with one descriptor queued");
 
       // Refused with only a slot in flight
@@ -158,7 +152,7 @@ module pxo_test_renumber
       // are later than slot 303 and wait. The step of 10,000 marks both halves stale, so the
       // first two are retired LATE and the third is the first processed.
       wait_drained(0, 64'd2 * SLOT_CLOCKS, "slot 302 draining");
-      expect_slot(FIRST_SLOT + 3, "before the renumbering");
+      tb.expect_abs_slot(FIRST_SLOT + 3, "before the renumbering");
       renumbered = FIRST_SLOT + 3 + JUMP;
       push(renumbered, 1'b1, "first slot of the new numbering, stale half");
       push(renumbered + 1, 1'b1, "second slot of the new numbering, stale half");
