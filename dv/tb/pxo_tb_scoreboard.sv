@@ -109,19 +109,17 @@ module pxo_tb_scoreboard
            cur.tag, cur.abs_slot, cur_beat, llr_index, what, expected, actual);
   endfunction
 
+  // Slot expected by its LLR count alone
+  function automatic exp_slot_t count_slot(input int unsigned tag, input int unsigned abs_slot,
+                                           input int unsigned llr_count, input bit optional);
+    return '{tag: tag, abs_slot: abs_slot, llr_count: llr_count, optional: optional,
+             has_data: 1'b0, first_beat: 0, has_sum: 1'b0, sum: 0};
+  endfunction
+
   // Expect a slot by its LLR count only
   function automatic void expect_slot(input int unsigned tag, input int unsigned abs_slot,
                                       input int unsigned llr_count, input bit optional);
-    exp_slot_t slot;
-    slot.tag = tag;
-    slot.abs_slot = abs_slot;
-    slot.llr_count = llr_count;
-    slot.optional = optional;
-    slot.has_data = 1'b0;
-    slot.first_beat = 0;
-    slot.has_sum = 1'b0;
-    slot.sum = 0;
-    exp_slots.push_back(slot);
+    exp_slots.push_back(count_slot(tag, abs_slot, llr_count, optional));
   endfunction
 
   // Expect a slot by its LLR count and the checksum of its LLRs
@@ -144,14 +142,9 @@ module pxo_tb_scoreboard
   function automatic void expect_slot_data(input int unsigned tag, input int unsigned abs_slot,
                                            input int unsigned llr_count, input bit optional);
     exp_slot_t slot;
-    slot.tag = tag;
-    slot.abs_slot = abs_slot;
-    slot.llr_count = llr_count;
-    slot.optional = optional;
+    slot = count_slot(tag, abs_slot, llr_count, optional);
     slot.has_data = 1'b1;
     slot.first_beat = exp_beats.size();
-    slot.has_sum = 1'b0;
-    slot.sum = 0;
     exp_slots.push_back(slot);
   endfunction
 
