@@ -1,0 +1,1 @@
+dv/unit/front/tb_pxo_fram_restart.sv
