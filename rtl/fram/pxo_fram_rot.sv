@@ -66,35 +66,39 @@ module pxo_fram_rot
     return (first > second) ? first : second;
   endfunction
 
-  rot_phase_e                  phase_q;
-  logic                        hold_valid_q;
-  ant_vec_t                    hold_vec_q;
-  logic                        take_v_q;
-  ant_vec_t                    take_vec_q;
-  fram_rot_t                   factor_q;
+  rot_phase_e                     phase_q;
+  logic                           hold_valid_q;
+  ant_vec_t                       hold_vec_q;
+  logic                           take_v_q;
+  ant_vec_t                       take_vec_q;
+  fram_rot_t                      factor_q;
 
-  logic signed [ SAMPLE_W-1:0] mul_a        [N_MUL];
-  logic signed [ SAMPLE_W-1:0] mul_b        [N_MUL];
-  logic signed [PRODUCT_W-1:0] product_q    [N_MUL];
-  cplx16_t     [          1:0] rot_value;
+  logic signed    [ SAMPLE_W-1:0] mul_a           [N_MUL];
+  logic signed    [ SAMPLE_W-1:0] mul_b           [N_MUL];
+  logic signed    [PRODUCT_W-1:0] product_q       [N_MUL];
+  cplx16_t        [          1:0] rot_value;
 
-  fram_tag_t                   low_tag_q;
-  cplx16_t     [          1:0] low_q;
-  logic                        wr_en_q;
+  fram_tag_t                      low_tag_q;
+  logic                           low_parity_q;
+  logic                           square_parity_q;
+  fram_sym_info_t                 last_info_q;
+  cplx16_t        [          1:0] low_q;
+  logic                           wr_en_q;
 
-  fram_tag_t                   square_tag_q;
-  ant_vec_t                    square_vec_q;
-  fram_flag_t                  abs_tag_q;
-  peak_t       [  2*N_ANT-1:0] abs_q;
-  fram_flag_t                  max_tag_q;
-  peak_t       [          1:0] max_q;
-  fram_flag_t                  sum_tag_q;
-  logic        [    SUM_W-1:0] sum_q        [    4];
-  peak_t                       peak_q;
-  fram_flag_t                  pair_tag_q;
-  logic        [      SUM_W:0] pair_q       [    2];
-  logic        [ ENERGY_W-1:0] energy_q;
-  logic                        done_q;
+  fram_tag_t                      square_tag_q;
+  ant_vec_t                       square_vec_q;
+  fram_flag_t                     abs_tag_q;
+  peak_t          [  2*N_ANT-1:0] abs_q;
+  fram_flag_t                     max_tag_q;
+  peak_t          [          1:0] max_q;
+  fram_flag_t                     sum_tag_q;
+  logic           [    SUM_W-1:0] sum_q           [    4];
+  peak_t                          peak_q;
+  peak_t                          last_peak_q;
+  fram_flag_t                     pair_tag_q;
+  logic           [      SUM_W:0] pair_q          [    2];
+  logic           [ ENERGY_W-1:0] energy_q;
+  logic                           done_q;
 
   // Run the three-phase schedule
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,6 +195,21 @@ module pxo_fram_rot
     end
   end
 
+  // Carry the half of each vector with it and keep the symbol of the last window vector. A grid
+  // restart can start the next window in the vector after it, which changes info_q before the
+  // last write and the close.
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_TAKE) begin
+      low_parity_q <= info_q.parity;
+    end
+    if (phase_q == PH_SQUARE) begin
+      square_parity_q <= low_parity_q;
+    end
+    if ((phase_q == PH_SQUARE) && take_v_q && tag_q.window && tag_q.last) begin
+      last_info_q <= info_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (phase_q == PH_TAKE) begin
       for (int unsigned pair = 0; pair < 2; pair++) begin
@@ -210,7 +229,7 @@ module pxo_fram_rot
   end
 
   assign wr_en = wr_en_q;
-  assign wr_parity = info_q.parity;
+  assign wr_parity = square_parity_q;
   assign wr_index = square_tag_q.index;
   assign wr_vec = square_vec_q;
 
@@ -288,6 +307,13 @@ module pxo_fram_rot
     end
   end
 
+  // Hold the symbol peak for the close, because the next window can restart peak_q first
+  always_ff @(posedge clk) begin
+    if ((phase_q == PH_SQUARE) && max_tag_q.window && max_tag_q.last) begin
+      last_peak_q <= larger(larger(max_q[0], max_q[1]), max_tag_q.first ? '0 : peak_q);
+    end
+  end
+
   // Add the squares in pairs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,12 +368,12 @@ module pxo_fram_rot
   end
 
   assign done_valid = done_q;
-  assign done_parity = info_q.parity;
-  assign done_rotation = info_q.rotation;
+  assign done_parity = last_info_q.parity;
+  assign done_rotation = last_info_q.rotation;
   assign done_meta = '{
-          abs_slot: info_q.abs_slot,
-          sym: info_q.sym,
-          peak: peak_q,
+          abs_slot: last_info_q.abs_slot,
+          sym: last_info_q.sym,
+          peak: last_peak_q,
           energy: energy_q
       };
 
