@@ -24,6 +24,8 @@ module pxo_top_tests;
   pxo_test_disable test_disable ();
   pxo_test_lock_meet test_lock_meet ();
   pxo_test_carrier_lock test_carrier_lock ();
+  pxo_test_abort_beat test_abort_beat ();
+  pxo_test_dmrs_release test_dmrs_release ();
   pxo_test_case test_case ();
   pxo_test_search test_search ();
   pxo_test_search_meet test_search_meet ();
