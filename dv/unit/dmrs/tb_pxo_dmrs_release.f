@@ -1,0 +1,1 @@
+dv/unit/dmrs/tb_pxo_dmrs_release.sv
