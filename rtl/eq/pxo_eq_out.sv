@@ -58,6 +58,7 @@ module pxo_eq_out
   logic take;
   logic out_free;
   logic open_after;
+  logic [7:0] open_tag_after;
   logic load_abort;
   llr_tuser_t tuser;
 
@@ -93,8 +94,10 @@ module pxo_eq_out
   assign out_issue_beat_pop = fifo_pop;
   assign out_stats_closed = take && out_q.last && !out_aborted_q;
 
-  // Stream state after this cycle's transfer
+  // Stream state after this cycle's transfer. A beat taken now can open a new slot, so the
+  // abort beat takes its tag rather than the tag of the last slot closed.
   assign open_after = take ? !out_q.last : open_q;
+  assign open_tag_after = take ? out_q.tag : open_tag_q;
   assign load_abort = (abort_state_q == A_DRAIN) && out_free && open_after;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,7 +109,8 @@ module pxo_eq_out
       out_valid_q   <= 1'b0;
       out_aborted_q <= 1'b0;
       skid_valid_q  <= 1'b0;
-    end else if (abort_state_q != A_RUN) begin
+    end else if ((abort_state_q != A_RUN) || eq_abort) begin
+      // Drop the skid beat from the first abort cycle, so only the beat on the port is sent
       skid_valid_q <= 1'b0;
       if (load_abort) begin
         out_valid_q   <= 1'b1;
@@ -130,8 +134,8 @@ module pxo_eq_out
     if (load_abort) begin
       out_q <= '0;
       out_q.last <= 1'b1;
-      out_q.tag <= open_tag_q;
-    end else if ((abort_state_q == A_RUN) && out_free) begin
+      out_q.tag <= open_tag_after;
+    end else if ((abort_state_q == A_RUN) && !eq_abort && out_free) begin
       out_q <= skid_valid_q ? skid_q : fifo_head;
     end
     if ((abort_state_q == A_RUN) && !out_free && fifo_pop) begin
