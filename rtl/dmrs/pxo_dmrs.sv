@@ -128,7 +128,7 @@ module pxo_dmrs
   exp_t                                       exp_ls_q;
   logic             [              30:0]      cinit_a_q;
   logic             [              30:0]      cinit_b_q;
-  logic                                       release_second_q;
+  logic                                       release_more_q;
 
   // Read walk
   logic             [          RB_W-1:0]      walk_rb_q;
@@ -232,14 +232,14 @@ module pxo_dmrs
       done_q <= '0;
       occ_left_q <= '0;
       occ_q <= '0;
-      release_second_q <= 1'b0;
+      release_more_q <= 1'b0;
     end else if (ctl_dp_clear) begin
       state_q <= ST_IDLE;
       ring_ptr_q <= '0;
       done_q <= '0;
       occ_left_q <= '0;
       occ_q <= '0;
-      release_second_q <= 1'b0;
+      release_more_q <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < INFLIGHT_DEPTH; i++) begin
         if (!ctl_be_table[i].valid) begin
@@ -284,12 +284,12 @@ module pxo_dmrs
         ST_DRAIN: begin
           if ((reads_open_q == '0) && !td1_pending_q && !s3_valid_q) begin
             state_q <= ST_RELEASE;
-            release_second_q <= double_q;
+            release_more_q <= double_q;
           end
         end
         ST_RELEASE: begin
-          if (release_second_q) begin
-            release_second_q <= 1'b0;
+          if (release_more_q) begin
+            release_more_q <= 1'b0;
           end else begin
             occ_left_q[sym_a_q] <= 1'b0;
             occ_q <= occ_q + 1'b1;
@@ -690,6 +690,8 @@ module pxo_dmrs
 
   // Release each DMRS symbol of the occasion
   assign dmrs_reb_release = (state_q == ST_RELEASE);
-  assign dmrs_reb_release_pos = pxo_reb_pos(abs_slot_q, release_second_q ? sym_b_q : sym_a_q);
+  assign dmrs_reb_release_pos = pxo_reb_pos(
+      abs_slot_q, (double_q && !release_more_q) ? sym_b_q : sym_a_q
+  );
 
 endmodule
