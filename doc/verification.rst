@@ -411,6 +411,22 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - A disable while the first symbol streams to the FFT at N = 512, with nothing queued:
        ``STATUS.FE_BUSY`` high, ``CARRIER`` and ``F0_PHASE`` writes refused and unchanged,
        then accepted once ``FE_BUSY`` falls, and a second enable and disable the same way
+   * - ``top_abort_first_beat``
+     - 219
+     - A soft reset while the first LLR beat of a slot waits on a held sink: the beat kept
+       until taken, then exactly one abort beat that carries the slot's tag
+   * - ``top_abort_stalling``, ``top_abort_stalling_odd``
+     - 220, 221
+     - A soft reset in mid-slot with four layers of 256QAM and a sink ready every second cycle,
+       the write placed one cycle apart in the two tests, so that ``ctl_eq_abort`` rises once
+       in a ready cycle. The beats of the cut slot are the beats taken up to the cycle in
+       which ``ctl_eq_abort`` rises, the beat then waiting on the port if any, and the abort
+       beat
+   * - ``top_dmrs_release_order``
+     - 222
+     - A slot with two double-symbol DMRS occasions (symbols 2 and 3, 10 and 11): ``pxo_dmrs``
+       releases symbol l and then symbol l + 1 in the next cycle, four releases in all, and
+       the slot completes OK
 
 The bus models check protocol in every test. The AXI4 slave checks the fixed address
 attributes, 64-byte alignment, four beats with ``wlast`` on the fourth, all-ones strobes,
@@ -450,6 +466,8 @@ without notice.
      - ``top_axi_err``, ``top_ring_full``
    * - Abort beat after a held beat, soft reset with a burst open
      - ``top_soft_reset``
+   * - Abort beat after a held first beat, soft reset in a ready cycle of a stalling sink
+     - ``top_abort_first_beat``, ``top_abort_stalling``, ``top_abort_stalling_odd``
    * - Hardware reset with a burst open and a beat held, access waiting through reset
      - ``top_hard_reset``
    * - Last beat with a partial ``tkeep``
@@ -498,6 +516,40 @@ the grid offset, the restart and the reported slip, and it checks every span rep
 index and symbol, exactly one restart and one advance, the NCO word after the load and that no
 vector is discarded. Values of the derotated samples are left to the model, which does not
 follow tracking loads yet.
+
+Framer restart unit test
+------------------------
+
+``make test-fram_restart_unit`` (seed 506) and ``make test-fram_restart_gap_unit`` (seed 507)
+drive ``pxo_fram`` alone with its bound checkers on a 512-point carrier, one random vector
+every three clocks, and restart the grid as symbol 5 at the vector after the last window
+vector of symbol 0. ``BACKOFF`` is 36, the whole normal cyclic prefix, so that the restart
+symbol's window starts at the restart vector, and 34 in the second test, so that it starts two
+vectors later. The testbench checks the first three streams (symbol 0, the restart symbol and
+the one after it) beat by beat against the rotated window vectors at ``F0_PHASE`` 0, with
+their slot, symbol, peak and energy, all computed from the framer page.
+
+Equalizer output unit test
+--------------------------
+
+``make test-eq_out_unit`` (seed 601) drives ``pxo_eq_out`` alone with its FIFO checkers. It
+pushes beats as the issue stage's credits allow and raises the abort twice. In the first case
+one slot has completed and the first beat of the next slot waits on a held sink, and the
+testbench expects that beat and then one abort beat with the new slot's tag. In the second
+case the sink is ready every second cycle, so the skid register is full whenever the sink is
+ready, and the abort rises in such a cycle. The testbench expects the beats taken up to that
+cycle, no other data beat and then the abort beat, from the soft-reset rules of the
+:doc:`units/pxo_eq` page.
+
+DMRS release unit test
+----------------------
+
+``make test-dmrs_release_unit`` (seed 701) drives ``pxo_dmrs`` alone with its checker. One
+in-flight entry of an odd slot holds one layer with double-symbol DMRS at symbols 2 and 3 and
+at 10 and 11 on three RBs. The symbols are marked written one after the other, and the REB
+read port answers two cycles after each accept with a ready that drops at random. The testbench
+expects the releases of ring positions 16, 17, 24 and 25 in that order, each second release in
+the cycle after the first, as the :doc:`units/pxo_dmrs` page gives them, and 36 LS beats.
 
 Buffer ownership unit test
 --------------------------
