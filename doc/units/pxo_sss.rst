@@ -38,6 +38,10 @@ Ports
      - in
      - ``carrier_cfg_t``
      - FFT size, ``N_RB``, ``SSB_CENTER`` and its ``HALF`` bit
+   * - ``ctl_fram_cfg``
+     - in
+     - ``fram_cfg_t``
+     - ``BACKOFF``, for the rotation of the PBCH DMRS
    * - ``ctl_ingress_cfg``
      - in
      - ``ingress_cfg_t``
@@ -258,13 +262,42 @@ taken in this order, index m = 0 to 143:
 For each SSB-index hypothesis i from 0 to 7, c is the Gold sequence of TS 38.211 section 5.2.1
 with c_init = 2^11 (i + 1)(floor(N_ID / 4) + 1) + 2^6 (i + 1) + (N_ID mod 4), and
 rho_i(m) = (1 - 2c(2m)) + j (1 - 2c(2m + 1)). The 144 REs form 24 blocks of six
-consecutive m (two RBs of one symbol each). For block beta and antenna a:
+consecutive m (two RBs of one symbol each). RE m is RE j = m mod 6 of its block and lies 4j
+subcarriers above the first RE of the block.
 
-- W = sum over the six m of Y_a[l_m][k_m] conj(rho_i(m)), exact,
-- T_b(i) = sum over a and beta of rnd(W.re^2 + W.im^2, 16).
+The FFT window starts B samples before the end of the cyclic prefix, which turns subcarrier k
+by -2 pi k B / N. Across a block that is a slope of 4B/N turn per DMRS RE, 0.7 turn over the
+block at half the cyclic prefix of FFT size 512, so every RE is first turned back by
+4jB/N turn, relative to the first RE of its block:
 
-The blocks are short enough that the channel is flat across each, so the metric needs no
-channel estimate and is blind to the residual frequency offset.
+- B = min(max(``BACKOFF``, 1), 9N/128), the effective back-off of the ``pxo_fram`` page, with
+  ``BACKOFF`` the field of ``TIMING``.
+- d = (B x 2^(5 - f)) mod 4,096, with f the ``FFT_SIZE`` field of ``CARRIER`` (N = 512 x 2^f).
+  This is the step of 4B/N turn in units of 2^-12 turn, exact for every N.
+- p_j = (j d) mod 4,096, the phase index of RE j of a block. The quadrant is q = p_j >> 10 and
+  the table address is t = p_j mod 1,024.
+- (c, s) = TABLE[t], the cosine and sine table of the ``pxo_ingress`` page, and by quadrant
+  (C, S) = (c, s), (-s, c), (-c, -s) or (s, -c) for q = 0, 1, 2 or 3.
+- R_a[m] = Y_a[l_m][k_m] (C + jS), with
+  re = rnd(Y.re C - Y.im S, 15) and im = rnd(Y.im C + Y.re S, 15). Each part lies within
+  +/-65,534, so nothing saturates.
+
+Note that the first RE of a block (p_0 = 0, (C, S) = (32,767, 0)) goes through the same
+product and rounding as the others. For block beta and antenna a:
+
+- W = sum over the six m of R_a[m] conj(rho_i(m)), exact,
+- T_b(i) = sum over a and beta of rnd(W.re^2 + W.im^2, 16), exact. W fits in 21 bits and
+  T_b(i) stays below 2^31.
+
+The rotation removes the known slope, and what is left of the channel is nearly flat across a
+block, so the metric needs no channel estimate. The common phase of each block is not used, so
+the metric stays blind to the residual frequency offset. The timing error of the search itself
+(up to 2D samples from the decimated correlator) is not known and is not turned back.
+
+The burst processor takes B and f when it takes a burst from the sequencer. ``TIMING`` and
+``CARRIER`` are locked while ``CTRL.ENABLE`` is high, and clearing ``ENABLE`` aborts the
+search, so every burst of a search uses the same B as the framer. A write of ``TIMING`` while
+a search runs gets ``pslverr`` and changes nothing (see the interface specification).
 
 Accumulation over bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~
