@@ -172,13 +172,14 @@ Weaknesses
   a provisional slot number can be dispatched and still be in flight at the restart. Its ring
   half is then written by a slot of the new numbering, which is reported as an overrun only
   when the two slot numbers differ.
-- The PBCH DMRS metric sums blocks of six DMRS REs spread over 21 subcarriers without a channel
-  estimate, so the linear phase of a window that starts B samples early turns the REs apart by
-  2 pi 4B / N from one DMRS to the next. With ``BACKOFF`` at half the cyclic prefix (18 at FFT
-  size 512) the SSB index is wrong in 16 of 16 searches on AWGN at -3 dB, model and twin alike,
-  while the PCI is right (``make test-model_search_backoff``). The search's own timing error of
-  up to 2D samples costs up to about 2 dB of the metric the same way. A fix could turn each
-  block back by the known back-off or correlate neighbouring DMRS differentially.
+- The PBCH DMRS metric of ``pxo_sss`` turns every DMRS RE back by the known window back-off
+  before the blocks of six are summed, so ``BACKOFF`` no longer spreads the REs of a block
+  (``sss_proc_unit`` has bursts at half the cyclic prefix at FFT sizes 512 and 4,096, where
+  the unrotated sums choose the wrong SSB index in every burst). The search's own timing error
+  of up to 2D samples is not known and still turns the REs apart by up to 1/16 turn from one
+  DMRS to the next, which costs up to about 2 dB of the metric. Correlating neighbouring DMRS
+  differentially would remove that too. The bit-true search model still follows the earlier
+  rule, so ``model_search_backoff`` fails (see Failing tests) until the model follows the page.
 - Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
   pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
   window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its

@@ -442,7 +442,7 @@ The burst processor reads one RE at a time and waits for its data, because its b
 life of the SSB symbols in the REB (one slot, 184,320 cycles at FFT size 4,096) rather than a
 rate. Each SSS pass of 16 hypotheses reads the 127 PSS and SSS RE pairs again instead of
 storing the channel, and the accumulated SSS metrics sit in a 336-word register file. A burst
-takes about 50,900 cycles with the REB ready 70% of the time (``make test-sss_proc_unit``). The
+takes about 53,200 cycles with the REB ready 70% of the time (``make test-sss_proc_unit``). The
 PBCH DMRS Gold sequence is advanced two bits per cycle, 800 cycles per hypothesis for the first
 1,600 bits. The timing offset is reduced modulo 150N by conditional subtraction of 150N 2^k for
 k = 17 down to 0.

@@ -6,6 +6,10 @@ module pxo_sss_chk
     input logic clk,
     input logic rst_n,
 
+    input logic         ctl_dp_enable,
+    input carrier_cfg_t ctl_carrier_cfg,
+    input fram_cfg_t    ctl_fram_cfg,
+
     input logic                srch_ctl_busy,
     input logic                srch_ctl_done,
     input logic                srch_ctl_slot_valid,
@@ -56,5 +60,20 @@ module pxo_sss_chk
       srch_dmrs_rd_sc
   )));
 
+  logic unused_config;
+
+  assign unused_config = ^{ctl_carrier_cfg, ctl_fram_cfg.grid_offset};
+
+  // The PBCH DMRS rotation takes the back-off once per burst, so it must hold for the search
+  backoff_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (srch_ctl_busy && $past(
+      srch_ctl_busy
+  ) && ctl_dp_enable && $past(
+      ctl_dp_enable
+  )) |-> ($stable(
+      ctl_fram_cfg.backoff
+  ) && $stable(
+      ctl_carrier_cfg.fft_size
+  )));
 
 endmodule

@@ -10,6 +10,10 @@ module pxo_sss_dmrs
     input logic proc_dmrs_sss_best,
     input logic proc_dmrs_hyp_start,
     input logic proc_dmrs_hyp_skip,
+    input logic proc_dmrs_hyp_read,
+    input logic proc_dmrs_hyp_wait,
+    input logic proc_dmrs_hyp_rotate,
+    input logic proc_dmrs_hyp_round,
     input logic proc_dmrs_hyp_accumulate,
     input logic proc_dmrs_hyp_block,
     input logic proc_dmrs_hyp_end,
@@ -22,6 +26,7 @@ module pxo_sss_dmrs
     input logic [        1:0] proc_dmrs_n_id2,
     input logic [N_ID1_W-1:0] proc_dmrs_best_n,
     input logic [N_ID1_W-1:0] proc_dmrs_lane_id,
+    input logic [PHASE_W-1:0] proc_dmrs_rotate_step,
 
     input ant_vec_t              corr_dmrs_re,
     input logic signed [G_W-1:0] corr_dmrs_g_re,
@@ -132,6 +137,91 @@ module pxo_sss_dmrs
   assign t_sum = (T_W + 1)'(t_acc_q[hyp_q]) + (T_W + 1)'(t_burst_q);
   assign t_new = proc_dmrs_restart ? t_burst_q : (t_sum[T_W] ? '1 : t_sum[T_W-1:0]);
 
+  // Phase of RE j of a block, j times the back-off step
+  logic [PHASE_W-1:0] phase_q;
+
+  always_ff @(posedge clk) begin
+    if (proc_dmrs_hyp_start) begin
+      phase_q <= '0;
+    end else if (proc_dmrs_hyp_accumulate) begin
+      phase_q <= (block_count_q == 3'(DMRS_BLOCK - 1)) ? '0 : phase_q + proc_dmrs_rotate_step;
+    end
+  end
+
+  // Look up the rotation and map its quadrant
+  logic signed [SAMPLE_W-1:0] table_cos;
+  logic signed [SAMPLE_W-1:0] table_sin;
+  logic        [         1:0] quadrant_q;
+  logic signed [SAMPLE_W-1:0] rotate_cos_q;
+  logic signed [SAMPLE_W-1:0] rotate_sin_q;
+
+  pxo_sincos_rom u_sincos (
+      .clk    (clk),
+      .rd_en  (proc_dmrs_hyp_read),
+      .rd_addr(phase_q[PHASE_W-3:0]),
+      .rd_cos (table_cos),
+      .rd_sin (table_sin)
+  );
+
+  always_ff @(posedge clk) begin
+    if (proc_dmrs_hyp_read) begin
+      quadrant_q <= phase_q[PHASE_W-1:PHASE_W-2];
+    end
+    if (proc_dmrs_hyp_wait) begin
+      case (quadrant_q)
+        2'd0: begin
+          rotate_cos_q <= table_cos;
+          rotate_sin_q <= table_sin;
+        end
+        2'd1: begin
+          rotate_cos_q <= -table_sin;
+          rotate_sin_q <= table_cos;
+        end
+        2'd2: begin
+          rotate_cos_q <= -table_cos;
+          rotate_sin_q <= -table_sin;
+        end
+        default: begin
+          rotate_cos_q <= table_sin;
+          rotate_sin_q <= -table_cos;
+        end
+      endcase
+    end
+  end
+
+  // Turn the RE back by the back-off, Y (C + jS)
+  logic signed [2*SAMPLE_W-1:0] rotate_prod_q[N_ANT] [4];
+  logic signed [  2*SAMPLE_W:0] rotate_sum_re[N_ANT];
+  logic signed [  2*SAMPLE_W:0] rotate_sum_im[N_ANT];
+  logic signed [       R_W-1:0] rotated_re_q [N_ANT];
+  logic signed [       R_W-1:0] rotated_im_q [N_ANT];
+
+  always_comb begin
+    for (int unsigned a = 0; a < N_ANT; a++) begin
+      rotate_sum_re[a] = (2 * SAMPLE_W + 1)'(rotate_prod_q[a][0])
+          - (2 * SAMPLE_W + 1)'(rotate_prod_q[a][1]) + (2 * SAMPLE_W + 1)'(1 << (R_SHIFT - 1));
+      rotate_sum_im[a] = (2 * SAMPLE_W + 1)'(rotate_prod_q[a][2])
+          + (2 * SAMPLE_W + 1)'(rotate_prod_q[a][3]) + (2 * SAMPLE_W + 1)'(1 << (R_SHIFT - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (proc_dmrs_hyp_rotate) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        rotate_prod_q[a][0] <= corr_dmrs_re[a].re * rotate_cos_q;
+        rotate_prod_q[a][1] <= corr_dmrs_re[a].im * rotate_sin_q;
+        rotate_prod_q[a][2] <= corr_dmrs_re[a].im * rotate_cos_q;
+        rotate_prod_q[a][3] <= corr_dmrs_re[a].re * rotate_sin_q;
+      end
+    end
+    if (proc_dmrs_hyp_round) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        rotated_re_q[a] <= R_W'(rotate_sum_re[a] >>> R_SHIFT);
+        rotated_im_q[a] <= R_W'(rotate_sum_im[a] >>> R_SHIFT);
+      end
+    end
+  end
+
   // Coarse phase between the PSS and the DMRS of symbol 1
   logic   [SEQ_W-1:0] coarse_offset;
   logic   [  SEQ_W:0] coarse_index;
@@ -187,11 +277,11 @@ module pxo_sss_dmrs
       block_count_q <= (block_count_q == 3'(DMRS_BLOCK - 1)) ? '0 : block_count_q + 1'b1;
       block_step_q  <= '0;
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        // Y conj(rho), rho = (1 - 2c0) + j (1 - 2c1)
-        w_q[a].re <= w_q[a].re + (gold_bits[0] ? -W_W'(corr_dmrs_re[a].re) : W_W'(corr_dmrs_re[a].re))
-            + (gold_bits[1] ? -W_W'(corr_dmrs_re[a].im) : W_W'(corr_dmrs_re[a].im));
-        w_q[a].im <= w_q[a].im + (gold_bits[0] ? -W_W'(corr_dmrs_re[a].im) : W_W'(corr_dmrs_re[a].im))
-            - (gold_bits[1] ? -W_W'(corr_dmrs_re[a].re) : W_W'(corr_dmrs_re[a].re));
+        // R conj(rho), rho = (1 - 2c0) + j (1 - 2c1)
+        w_q[a].re <= w_q[a].re + (gold_bits[0] ? -W_W'(rotated_re_q[a]) : W_W'(rotated_re_q[a]))
+            + (gold_bits[1] ? -W_W'(rotated_im_q[a]) : W_W'(rotated_im_q[a]));
+        w_q[a].im <= w_q[a].im + (gold_bits[0] ? -W_W'(rotated_im_q[a]) : W_W'(rotated_im_q[a]))
+            - (gold_bits[1] ? -W_W'(rotated_re_q[a]) : W_W'(rotated_re_q[a]));
       end
     end
     if (proc_dmrs_hyp_block) begin

@@ -35,7 +35,10 @@ package pxo_sss_pkg;
   localparam int unsigned DMRS_BLOCK = 6;
   localparam int unsigned GOLD_SKIP = 1600;
   localparam int unsigned GOLD_W = 31;
-  localparam int unsigned W_W = 20;
+  localparam int unsigned W_W = 21;
+  localparam int unsigned R_W = 17;
+  localparam int unsigned R_SHIFT = 15;
+  localparam int unsigned PHASE_W = 12;
   localparam int unsigned T_W = 32;
 
   // Frequency estimate

@@ -7,9 +7,11 @@ module pxo_sss_proc
     input logic clk,
     input logic rst_n,
 
-    input logic            srch_clear,
-    input logic [SC_W-1:0] ctl_ssb_center,
-    input logic            ctl_ssb_half,
+    input logic                 srch_clear,
+    input logic      [SC_W-1:0] ctl_ssb_center,
+    input logic                 ctl_ssb_half,
+    input fft_size_e            ctl_fft_size,
+    input logic      [     8:0] ctl_backoff,
 
     input logic            seq_proc_start,
     input logic            seq_proc_drop,
@@ -52,6 +54,8 @@ module pxo_sss_proc
     B_SKIP,
     B_READ,
     B_WAIT,
+    B_ROTATE,
+    B_ROUND,
     B_ACCUMULATE,
     B_BLOCK,
     B_HYP_END,
@@ -80,6 +84,7 @@ module pxo_sss_proc
   logic                        first_q;
   logic        [          1:0] n_id2_q;
   logic        [     SC_W-1:0] base_sc;
+  logic        [  PHASE_W-1:0] rotate_step_q;
 
   assign base_sc = ctl_ssb_center - SC_W'(SSB_REF_SC);
 
@@ -355,9 +360,12 @@ module pxo_sss_proc
 
         B_WAIT: begin
           if (dmrs_srch_rd_valid) begin
-            state_q <= B_ACCUMULATE;
+            state_q <= B_ROTATE;
           end
         end
+
+        B_ROTATE: state_q <= B_ROUND;
+        B_ROUND:  state_q <= B_ACCUMULATE;
 
         B_ACCUMULATE: begin
           if (block_count_q == 3'(DMRS_BLOCK - 1)) begin
@@ -482,9 +490,10 @@ module pxo_sss_proc
   // Take the burst
   always_ff @(posedge clk) begin
     if ((state_q == P_IDLE) && seq_proc_start) begin
-      slot_q  <= seq_proc_slot;
-      first_q <= seq_proc_first;
-      n_id2_q <= seq_proc_n_id2;
+      slot_q        <= seq_proc_slot;
+      first_q       <= seq_proc_first;
+      n_id2_q       <= seq_proc_n_id2;
+      rotate_step_q <= PHASE_W'(32'(ctl_backoff) << (3'd5 - 3'(ctl_fft_size)));
     end
   end
 
@@ -524,6 +533,10 @@ module pxo_sss_proc
       .proc_dmrs_sss_best         (!best_set_q || (s_new > best_s_q)),
       .proc_dmrs_hyp_start        (state_q == B_START),
       .proc_dmrs_hyp_skip         (state_q == B_SKIP),
+      .proc_dmrs_hyp_read         (state_q == B_READ),
+      .proc_dmrs_hyp_wait         (state_q == B_WAIT),
+      .proc_dmrs_hyp_rotate       (state_q == B_ROTATE),
+      .proc_dmrs_hyp_round        (state_q == B_ROUND),
       .proc_dmrs_hyp_accumulate   (state_q == B_ACCUMULATE),
       .proc_dmrs_hyp_block        (state_q == B_BLOCK),
       .proc_dmrs_hyp_end          (state_q == B_HYP_END),
@@ -535,6 +548,7 @@ module pxo_sss_proc
       .proc_dmrs_n_id2            (n_id2_q),
       .proc_dmrs_best_n           (best_n_q),
       .proc_dmrs_lane_id          (lane_id),
+      .proc_dmrs_rotate_step      (rotate_step_q),
       .corr_dmrs_re               (sss_re_q),
       .corr_dmrs_g_re             (g_re_q),
       .corr_dmrs_g_im             (g_im_q),

@@ -333,6 +333,7 @@ module pxo_top
       .ctl_dp_enable         (ctl_dp_enable),
       .ctl_dp_clear          (ctl_dp_clear),
       .ctl_carrier_cfg       (ctl_carrier_cfg),
+      .ctl_fram_cfg          (ctl_fram_cfg),
       .ctl_win_req           (ctl_win_req[WIN_SRCH]),
       .ctl_srch_idle         (ctl_srch_idle),
       .win_ctl_rsp           (win_ctl_rsp[WIN_SRCH]),

@@ -14,6 +14,8 @@ module pxo_sss_proc_tb;
   logic                       srch_clear;
   logic           [ SC_W-1:0] ctl_ssb_center;
   logic                       ctl_ssb_half;
+  fft_size_e                  ctl_fft_size;
+  logic           [      8:0] ctl_backoff;
   logic                       seq_proc_start;
   abs_slot_t                  seq_proc_slot;
   logic                       seq_proc_first;
@@ -43,6 +45,8 @@ module pxo_sss_proc_tb;
       .srch_clear        (srch_clear),
       .ctl_ssb_center    (ctl_ssb_center),
       .ctl_ssb_half      (ctl_ssb_half),
+      .ctl_fft_size      (ctl_fft_size),
+      .ctl_backoff       (ctl_backoff),
       .seq_proc_start    (seq_proc_start),
       .seq_proc_drop     (seq_proc_drop),
       .seq_proc_slot     (seq_proc_slot),
@@ -115,6 +119,8 @@ module pxo_sss_proc_tb;
     int           center;
     int           delay;
     logic         half;
+    logic  [ 1:0] fft_code;
+    logic  [ 8:0] backoff;
     int           waited;
     logic  [31:0] word      [N_ANT];
 
@@ -132,7 +138,9 @@ module pxo_sss_proc_tb;
     rst_n          = 1'b0;
     srch_clear     = 1'b0;
     ctl_ssb_center = '0;
-    ctl_ssb_half = 1'b0;
+    ctl_ssb_half   = 1'b0;
+    ctl_fft_size   = fft_size_e'(2'd3);
+    ctl_backoff    = 9'd1;
     seq_proc_start = 1'b0;
     seq_proc_drop  = 1'b0;
     seq_proc_slot  = '0;
@@ -188,7 +196,8 @@ module pxo_sss_proc_tb;
         $display("FAIL stimulus: unknown command %s", command);
         $fatal(1);
       end
-      items = $fscanf(stim_fd, "%d %d %d %d %d %d\n", slot, first, n_id2, center, delay, half);
+      items = $fscanf(stim_fd, "%d %d %d %d %d %d %d %d\n", slot, first, n_id2, center, delay, half,
+                      fft_code, backoff);
       for (int l = 0; l < 4; l++) begin
         for (int k = 0; k < SC_SPAN; k++) begin
           grid[l][k] = '0;
@@ -204,6 +213,8 @@ module pxo_sss_proc_tb;
       // Start the burst before its symbols are marked written
       ctl_ssb_center <= SC_W'(center);
       ctl_ssb_half   <= half;
+      ctl_fft_size   <= fft_size_e'(fft_code);
+      ctl_backoff    <= backoff;
       seq_proc_slot  <= abs_slot_t'(slot);
       seq_proc_first <= first;
       seq_proc_n_id2 <= n_id2;
@@ -214,6 +225,7 @@ module pxo_sss_proc_tb;
       end
       @(posedge clk);
       seq_proc_start <= 1'b0;
+      ctl_backoff    <= '1;
       repeat (delay) @(posedge clk);
       if (reads != 0) begin
         $display("FAIL %0d reads before the symbols were written", reads);

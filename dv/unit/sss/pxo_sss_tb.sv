@@ -14,6 +14,7 @@ module pxo_sss_tb;
   logic                        ctl_dp_enable;
   logic                        ctl_dp_clear;
   carrier_cfg_t                ctl_carrier_cfg;
+  fram_cfg_t                   ctl_fram_cfg;
   win_req_t                    ctl_win_req;
   logic                        ctl_srch_idle;
   win_rsp_t                    win_ctl_rsp;
@@ -190,6 +191,7 @@ module pxo_sss_tb;
     ctl_dp_enable        = 1'b0;
     ctl_dp_clear         = 1'b0;
     ctl_carrier_cfg      = '0;
+    ctl_fram_cfg         = '0;
     ctl_win_req          = '0;
     ctl_srch_idle        = 1'b1;
     pss_srch_start_valid = 1'b0;
@@ -277,6 +279,11 @@ module pxo_sss_tb;
           fram_trk_sym.abs_slot = a2[ABS_SLOT_W-1:0];
           @(negedge clk);
           fram_trk_sym_valid = 1'b0;
+        end
+        "backoff": begin
+          items = $fscanf(stim_fd, "%d\n", a0);
+          ctl_fram_cfg.backoff = a0[8:0];
+          @(negedge clk);
         end
         "half": begin
           items = $fscanf(stim_fd, "%d\n", a0);

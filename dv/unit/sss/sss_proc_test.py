@@ -66,6 +66,26 @@ def dmrs_positions(v):
     return pos
 
 
+def effective_backoff(backoff, fft_code):
+    """The framer's clamp of TIMING.BACKOFF to 1 to 9N/128."""
+    return min(max(backoff, 1), 36 << fft_code)
+
+
+def sincos(phase):
+    """Table value (C, S) of a 12-bit phase, quarter table and quadrant map."""
+    angle = 2.0 * math.pi * (phase % 1024) / 4096
+    c = math.floor(32767 * math.cos(angle) + 0.5)
+    s = math.floor(32767 * math.sin(angle) + 0.5)
+    return [(c, s), (-s, c), (-c, -s), (s, -c)][phase >> 10]
+
+
+def rotate(y, phase):
+    """Y (C + jS) rounded to 17 bits, the back-off rotation of a PBCH DMRS RE."""
+    c, s = sincos(phase)
+    yr, yi = int(y.real), int(y.imag)
+    return rnd(yr * c - yi * s, 15), rnd(yi * c + yr * s, 15)
+
+
 def cordic(zr, zi):
     x, y, theta = zr, zi, 0
     if x < 0:
@@ -92,7 +112,7 @@ class Reference:
         self.i_prev = None
         self.sss_table = {}
 
-    def burst(self, grid, u, first=False, half=False):
+    def burst(self, grid, u, first=False, half=False, backoff=1, fft_code=3, rotation=True):
         # SSS over the PSS channel
         d = pss(u)
         g = []
@@ -127,6 +147,13 @@ class Reference:
         # PBCH DMRS over the eight SSB-index hypotheses
         n_id = 3 * n_b + u
         positions = dmrs_positions(n_id % 4)
+        step = (backoff << (5 - fft_code)) % 4096
+        rotated = {}
+        for m, (l, k) in enumerate(positions):
+            phase = ((m % 6) * step) % 4096
+            for a in range(4):
+                y = grid[l][k][a]
+                rotated[m, a] = rotate(y, phase) if rotation else (int(y.real), int(y.imag))
         t_burst = []
         for i in range(8):
             cinit = (1 << 11) * (i + 1) * (n_id // 4 + 1) + (1 << 6) * (i + 1) + n_id % 4
@@ -139,10 +166,9 @@ class Reference:
                     for m in range(6 * block, 6 * block + 6):
                         s0 = 1 - 2 * c[2 * m]
                         s1 = 1 - 2 * c[2 * m + 1]
-                        l, k = positions[m]
-                        y = grid[l][k][a]
-                        wr += int(y.real) * s0 + int(y.imag) * s1
-                        wi += int(y.imag) * s0 - int(y.real) * s1
+                        yr, yi = rotated[m, a]
+                        wr += yr * s0 + yi * s1
+                        wi += yi * s0 - yr * s1
                     total += rnd(wr * wr + wi * wi, 16)
             t_burst.append(total)
         restart = self.n_prev is None or n_b != self.n_prev
@@ -196,8 +222,9 @@ class Reference:
         return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac, sss_pass)
 
 
-# SSB grids from py3gpp with a flat channel per antenna, a timing slope, CFO phase and noise
-def make_grid(rng, pci, ssb_idx, snr_db, level, cfo_hz, delay, half=False):
+# SSB grids from py3gpp with a flat channel per antenna, a timing slope, the slope of the window
+# back-off, CFO phase and noise
+def make_grid(rng, pci, ssb_idx, snr_db, level, cfo_hz, delay, half=False, backoff=0, fft=4096):
     grid = np.zeros((4, 240), dtype=complex)
     grid[0, 56:183] = nrPSS(pci)
     grid[2, 56:183] = nrSSS(pci)
@@ -215,7 +242,7 @@ def make_grid(rng, pci, ssb_idx, snr_db, level, cfo_hz, delay, half=False):
     k = np.arange(240)
     for a in range(4):
         h = (rng.normal() + 1j * rng.normal()) / math.sqrt(2)
-        slope = np.exp(-2j * np.pi * k * delay / 4096)
+        slope = np.exp(-2j * np.pi * k * (delay / 4096 + backoff / fft))
         for l in range(4):
             phase = np.exp(2j * np.pi * cfo_hz * l * (4096 + 288) / (4096 * 30e3))
             if half:
@@ -253,11 +280,29 @@ def run(args):
              half=True),
         dict(pci=3 * 12, ssb=0, snr=3, level=3000, cfo=-6800, delay=-2, slot=440, center=402,
              first=True, half=True),
+        # Window back-off at half the cyclic prefix, FFT sizes 512 and 4,096
+        dict(pci=3 * 77 + 2, ssb=3, snr=0, level=3000, cfo=1200, delay=0, slot=480, center=300,
+             first=True, fft_code=0, backoff=18),
+        dict(pci=3 * 77 + 2, ssb=3, snr=-3, level=2000, cfo=1200, delay=0, slot=520, center=300,
+             fft_code=0, backoff=18),
+        dict(pci=3 * 150, ssb=7, snr=-3, level=2000, cfo=-2200, delay=3, slot=560, center=1800,
+             first=True, fft_code=3, backoff=144),
+        dict(pci=3 * 150, ssb=7, snr=0, level=3000, cfo=-2200, delay=3, slot=600, center=1800,
+             fft_code=3, backoff=144),
+        # Smaller back-offs at FFT sizes 1,024 and 2,048, and the whole cyclic prefix at 512
+        dict(pci=3 * 201 + 1, ssb=1, snr=0, level=3000, cfo=500, delay=1, slot=640, center=600,
+             first=True, fft_code=1, backoff=20),
+        dict(pci=3 * 300 + 2, ssb=6, snr=3, level=3000, cfo=-900, delay=-1, slot=680, center=900,
+             first=True, fft_code=2, backoff=9),
+        dict(pci=3 * 5, ssb=4, snr=3, level=3000, cfo=300, delay=0, slot=720, center=300,
+             first=True, fft_code=0, backoff=36),
     ]
     os.makedirs(args.work, exist_ok=True)
     stim = os.path.join(args.work, "stim.txt")
     out = os.path.join(args.work, "out.txt")
     reference = Reference()
+    old_reference = Reference()
+    old_misses = []
     expected = []
     print("generating bursts and reference results")
     with open(stim, "w") as handle:
@@ -268,18 +313,25 @@ def run(args):
                 expected.append(("dropped", 90))
             u = plan["pci"] % 3
             half = plan.get("half", False)
+            fft_code = plan.get("fft_code", 3)
+            backoff = effective_backoff(plan.get("backoff", 0), fft_code)
             grid = make_grid(rng, plan["pci"], plan["ssb"], plan["snr"], plan["level"], plan["cfo"],
-                             plan["delay"], half)
+                             plan["delay"], half, backoff, 512 << fft_code)
             delay = int(rng.integers(0, 50))
             first = number == 0 or plan.get("first", False)
-            handle.write(f"burst {plan['slot']} {int(first)} {u} {plan['center']} {delay} {int(half)}\n")
+            handle.write(f"burst {plan['slot']} {int(first)} {u} {plan['center']} {delay} {int(half)} "
+                         f"{fft_code} {backoff}\n")
             for l in range(4):
                 for k in range(240):
                     handle.write(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)) + "\n")
-            result = reference.burst(grid[:, :, :], u, first, half)
+            result = reference.burst(grid, u, first, half, backoff, fft_code)
             expected.append(result)
-            print(f"burst {number}: PCI {plan['pci']} SSB {plan['ssb']}, reference N_ID(1) "
-                  f"{result[0]} SSB {result[1]} fractional CFO {result[4]} Hz")
+            old = old_reference.burst(grid, u, first, half, backoff, fft_code, rotation=False)
+            print(f"burst {number}: PCI {plan['pci']} SSB {plan['ssb']}, FFT {512 << fft_code} "
+                  f"back-off {backoff}, reference N_ID(1) {result[0]} SSB {result[1]} fractional "
+                  f"CFO {result[4]} Hz, SSB {old[1]} without the rotation")
+            if 2 * backoff == 36 << fft_code and old[1] != plan["ssb"]:
+                old_misses.append(number)
     print(f"running {args.sim}")
     result = subprocess.run([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs,
                             timeout=SIM_TIMEOUT, capture_output=True, text=True)
@@ -306,6 +358,16 @@ def run(args):
             failures += 1
         else:
             print(f"burst {number}: result {g} matches")
+    # The back-off cases must tell the page's rule from the unrotated sums
+    half_cp = [n for n, plan in enumerate(plans)
+               if 2 * effective_backoff(plan.get("backoff", 0), plan.get("fft_code", 3))
+               == 36 << plan.get("fft_code", 3)]
+    print(f"without the rotation the SSB index is wrong in {len(old_misses)} of {len(half_cp)} "
+          f"bursts at half the cyclic prefix")
+    if len(old_misses) != len(half_cp):
+        print("FAIL a burst at half the cyclic prefix does not need the rotation")
+        failures += 1
+
     # The last burst of each cell carries it strongly enough to win
     results = [e for e in expected if e[0] != "dropped"]
     for index, plan in enumerate(plans):

@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from sss_proc_test import Reference, make_grid, word  # noqa: E402
+from sss_proc_test import Reference, effective_backoff, make_grid, word  # noqa: E402
 
 SIM_TIMEOUT = 1200
 CTRL, THR, STATUS, START, PCI, CFO, PARTS, T_OFF, PSS_AT, FRAME = (
@@ -52,16 +52,18 @@ class Script:
 
 
 def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4=0,
-               plan=((40, 3), (None, None), (80, -5))):
+               plan=((40, 3), (None, None), (80, -5)), backoff=0):
     fft = 512 << fft_code
     decim = fft // 128
     cp = 9 * decim
+    window = effective_backoff(backoff, fft_code)
     period = 150 * fft
     hyp, u = 2, pci % 3
     bursts = len(plan) + 1
     n0 = 2 * fft
     p0 = n0 + 9000
     script.note(name)
+    script.cmd(f"backoff {backoff}")
     script.write(THR, 0x0B00, False)
     script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4), False)
     script.read(STATUS, 1)
@@ -85,12 +87,12 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
             continue
         confirmed = predicted + shift * decim
         script.cmd(f"span 2 {predicted - cp} {slot}")
-        grid = make_grid(rng, pci, ssb, 5, 4000, 1500, 3)
+        grid = make_grid(rng, pci, ssb, 5, 4000, 1500, 3, backoff=window, fft=fft)
         script.cmd(f"burst {slot}")
         for l in range(4):
             for k in range(240):
                 script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
-        results = reference.burst(grid, u)
+        results = reference.burst(grid, u, backoff=window, fft_code=fft_code)
         script.cmd(f"det {confirmed} {u} {hyp} 1")
         script.expect(f"regrid {confirmed + 676 * decim} 7")
         script.expect(f"proc {slot} {int(first)}")
@@ -149,6 +151,7 @@ def weak_case(script, rng, fft_code):
     period = 150 * fft
     p0 = 5000
     script.note("sss_check")
+    script.cmd("backoff 0")
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
     script.cmd("start 0")
     script.cmd(f"det {p0} 2 0 9")
@@ -159,7 +162,7 @@ def weak_case(script, rng, fft_code):
     for l in range(4):
         for k in range(240):
             script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
-    results = Reference().burst(grid, 2)
+    results = Reference().burst(grid, 2, backoff=1, fft_code=fft_code)
     if results[5] != 0:
         raise CheckError("the noise burst passes the SSS check in the reference")
     script.cmd(f"det {p0 + period} 2 0 9")
@@ -329,9 +332,10 @@ def run(args):
     script = Script()
     script.cmd("carrier 0 24 300")
     print("building the script")
-    truth = found_case(script, rng, 0)
+    # Half the cyclic prefix, and a register value above the whole prefix
+    truth = found_case(script, rng, 0, backoff=18)
     found_case(script, rng, 0, name="found_lmax4", pci=3 * 200 + 2, ssb=6, lmax4=1,
-               plan=((60, 1),))
+               plan=((60, 1),), backoff=300)
     weak_case(script, rng, 0)
     miss_cases(script, 0)
     half_cases(script, 0)
