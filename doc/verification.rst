@@ -1585,7 +1585,11 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        decision, and the last burst must find the cell. Three more grids carry an SSB half a
        subcarrier off the grid after the 15 kHz shift of the NCO, each symbol turned by the
        shift's phase at its useful start, and their fractional CFO must land within 300 Hz of
-       the applied offset
+       the applied offset. Seven more grids carry the slope of a window back-off: half the
+       cyclic prefix at FFT sizes 512 and 4,096 (two bursts each, -3 and 0 dB), smaller
+       back-offs at 1,024 and 2,048, and the whole prefix at 512. Each must find its cell, and
+       the test also evaluates the sums without the rotation and fails unless they choose the
+       wrong SSB index in every burst at half the prefix
    * - ``sss_unit``
      - ``pxo_sss`` with a scripted PSS detector and framer: the window's access rules, a found
        search of three bursts with every result register and the slot counter loads, the
@@ -1593,7 +1597,8 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        clear and the refusals of ``SRCH_CTRL``. The alignment request (a_f, h and f_frac) of
        the found search, a start that waits for an open NCO load, and with ``HALF`` set the
        unshift request of a search without a cell and its end at the first symbol 0 from the
-       unshift vector on
+       unshift vector on. The found search runs with ``BACKOFF`` at half the cyclic prefix and
+       the second with a value above the prefix, which the unit clamps as the framer does
 
 Top-level search tests
 ----------------------
