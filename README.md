@@ -133,9 +133,14 @@ seconds, with at most four Yosys runs at once and four long simulations on the o
 | `pxo_mmse` (unit, two lanes, post) | 1,239,400 | 73,800 | 60 | 357,611 | +94.9 | 614, 472 and 239 |
 | `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | 537 |
 | `pxo_reb` | 48,865 | 2,312 | 224 | 756,642 | +270.1 | 92 |
-| `pxo_sss` | 73,003 | 4,645 | 3 | 10,074 | +118.1 | 219 |
+| `pxo_sss` (unit run, see below) | 103,231 | 5,393 | 3 | 13,744 | +98.2 | 199 |
 | `pxo_trk` | 65,090 | 4,454 | 1 | 9,848 | +373.1 (hold -30.0) | 476 |
 | Whole design (`pxo_top`) | 2,872,910 | 216,774 | 401 | 1,481,269 | +94.9 | 6 (glue only) |
+
+The `pxo_sss` row comes from a later run of `make synth-pxo_sss` alone, after the rotation of
+the PBCH DMRS by the window back-off was added. The whole-design row and the other rows are
+from the full run before that change. The worst path of `pxo_sss` alone runs from its port
+`pss_srch_det` with the 30% input budget.
 
 The worst path of the whole design is inside `pxo_mmse`, from the registered datapath clear
 into a Schur product register of the first LDL column. `pxo_ingress` has the least margin of
