@@ -319,8 +319,8 @@ def run(args):
                              plan["delay"], half, backoff, 512 << fft_code)
             delay = int(rng.integers(0, 50))
             first = number == 0 or plan.get("first", False)
-            handle.write(f"burst {plan['slot']} {int(first)} {u} {plan['center']} {delay} {int(half)} "
-                         f"{fft_code} {backoff}\n")
+            handle.write(f"burst {plan['slot']} {int(first)} {u} {plan['center']} {delay} "
+                         f"{int(half)} {fft_code} {backoff}\n")
             for l in range(4):
                 for k in range(240):
                     handle.write(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)) + "\n")
