@@ -292,9 +292,6 @@ Weaknesses
 - ``top_claim_after_done`` places its claims around a done record by a sweep of the push time,
   and it was not run against the design before the claim rule changed, so it is not shown to
   catch the original fault. ``reb_own_unit`` fails on the old claim rule.
-- The property ``a_abort_held`` of ``pxo_eq_chk`` cannot fail, because ``eq_abort`` includes
-  the unit's own latch of the abort, which holds until the clear. The rule that it stands for,
-  ``ctl_eq_abort`` held up to the acknowledge, is asserted only by ``pxo_ctl_chk``.
 - A grid restart whose window starts within three vectors of the end of the window before it
   is covered by ``fram_restart_unit`` and ``fram_restart_gap_unit`` on ``pxo_fram`` alone. No
   top-level test and no proof reaches that case, because the framer proof assumes that no

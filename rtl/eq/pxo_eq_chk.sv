@@ -212,9 +212,6 @@ module pxo_eq_chk
   a_quiet_after_done :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
     done_seen_q |-> !m_axis_llr_tvalid);
-  a_abort_held :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    eq_abort |=> eq_abort || ctl_dp_clear);
   a_no_new_reads :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
     eq_abort && !eq_reb_rd_valid |=> !eq_reb_rd_valid);
