@@ -64,7 +64,7 @@ from scipy.signal import fftconvolve
 
 from .common import ABS_SLOT_MOD, SC_PER_RB, phase_factor, rnd, sat, to_signed
 from .fft import fft_symbol
-from .fram import FramConfig, grid, phase_word
+from .fram import FramConfig, effective_backoff, grid, phase_word
 from .ingress import IngressConfig, block_configs, ingress, ingress_double
 
 # Search constants
@@ -579,16 +579,39 @@ def frequency_branch(phi, psi):
     return 1 if phi < 0 else -1
 
 
-def pbch_pass(y, n_id, exact=True):
-    """T_b(i) for SSB index i = 0 to 7."""
+def backoff_rotation(n_fft, backoff, exact=True):
+    """(C, S) that turn RE j = 0 to 5 of a PBCH DMRS block back by 4jB/N turn.
+
+    Exact: the index (j d) mod 4,096 with d = (B 2^(5 - f)) mod 4,096 and the quarter-wave
+    table of the ingress page. Twin: exp(j 2 pi 4jB/N).
+    """
+    b = effective_backoff(n_fft, backoff)
+    j = np.arange(6, dtype=np.int64)
+    if not exact:
+        return np.exp(2j * np.pi * 4 * j * b / n_fft)
+    f = int(math.log2(n_fft // 512))
+    step = (b << (5 - f)) % 4096
+    return phase_factor(((j * step) % 4096) << 20)
+
+
+def pbch_pass(y, n_id, n_fft, backoff, exact=True):
+    """T_b(i) for SSB index i = 0 to 7, each RE turned back by the window back-off."""
     pos = pbch_dmrs_positions(n_id)
     values = y[:, pos[:, 0], pos[:, 1]]
+    rotation = backoff_rotation(n_fft, backoff, exact)
+    if exact:
+        big_c = np.tile(np.asarray(rotation[0], dtype=np.int64), 24)
+        big_s = np.tile(np.asarray(rotation[1], dtype=np.int64), 24)
+        y_re = values.real.astype(np.int64)
+        y_im = values.imag.astype(np.int64)
+        v_re = rnd(y_re * big_c - y_im * big_s, 15)
+        v_im = rnd(y_im * big_c + y_re * big_s, 15)
+    else:
+        values = values * np.tile(rotation, 24)[None, :]
     out = []
     for i in range(8):
         rho = pbch_dmrs(n_id, i)
         if exact:
-            v_re = values.real.astype(np.int64)
-            v_im = values.imag.astype(np.int64)
             r_re = rho.real.astype(np.int64)
             r_im = rho.imag.astype(np.int64)
             w_re = (v_re * r_re + v_im * r_im).reshape(-1, 24, 6).sum(axis=2)
@@ -848,7 +871,7 @@ def search(re, im, cfg, exact=True):
                 total_s = np.minimum(total_s, (1 << 40) - 1)
         n_b = int(np.argmax(total_s))
         n_id = 3 * n_b + u
-        t_b = pbch_pass(y, n_id, exact)
+        t_b = pbch_pass(y, n_id, n_fft, cfg.backoff, exact)
         if previous is None or n_b != previous:
             total_t = list(t_b)
             z = x_b[n_b]

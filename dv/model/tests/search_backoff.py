@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""SSB index with the FFT window backed off by half the cyclic prefix."""
+"""SSB index and PBCH metric with the FFT window backed off by half the cyclic prefix."""
 
+import math
 import os
 
 # Keep BLAS to one thread, the machine is shared
@@ -18,6 +19,7 @@ N_RB = 40
 SSB_CENTER = 200
 SNR_DB = -3.0
 SEARCHES = 8
+LOSS_DB = 0.5
 
 
 def main():
@@ -27,6 +29,7 @@ def main():
     print("backoff: %d searches on AWGN at %.1f dB, BACKOFF %d of a %d-sample CP"
           % (SEARCHES, SNR_DB, backoff, 9 * N_FFT // 128))
     wrong = []
+    lossy = []
     for k in range(SEARCHES):
         seed = 5000 + k
         rng = np.random.default_rng(seed)
@@ -40,16 +43,31 @@ def main():
                                  cfo_hz=cfo, snr_db=SNR_DB, seed=seed)
         cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, period=0, bursts=4,
                            start_count=start_count, backoff=backoff)
+
+        # Reference metric of the same waveform with the smallest back-off
+        cfg_one = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, period=0,
+                               bursts=4, start_count=start_count, backoff=1)
+        reference = search(re, im, cfg_one, exact=True)
         for exact in (True, False):
             r = search(re, im, cfg, exact=exact)
             ok = r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index
-            print("search seed %d %s: %s PCI %d (%d) SSB %d (%d) %s"
+            loss = None
+            if ok and reference.state == "FOUND" and r.pbch_metric > 0:
+                loss = 10 * math.log10(float(reference.pbch_metric) / float(r.pbch_metric))
+            print("search seed %d %s: %s PCI %d (%d) SSB %d (%d) %s, PBCH metric %.0f against "
+                  "%.0f at BACKOFF 1, loss %s"
                   % (seed, "model" if exact else "twin", r.state, r.pci, pci, r.ssb_index,
-                     ssb_index, "ok" if ok else "wrong"), flush=True)
+                     ssb_index, "ok" if ok else "wrong", float(r.pbch_metric),
+                     float(reference.pbch_metric),
+                     "none" if loss is None else "%.2f dB" % loss), flush=True)
             if not ok:
                 wrong.append((seed, exact))
+            elif loss is None or loss > LOSS_DB:
+                lossy.append((seed, exact, loss))
     t.check(not wrong, "%d of %d searches wrong with BACKOFF %d: %s"
             % (len(wrong), 2 * SEARCHES, backoff, wrong))
+    t.check(not lossy, "%d searches lose more than %.1f dB of PBCH metric against BACKOFF 1: %s"
+            % (len(lossy), LOSS_DB, lossy))
     t.done()
 
 

@@ -15,9 +15,9 @@ from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
 from checks import Checks
 from search_wave import search_waveform, true_pss_at
 from pxo_model.fram import FramConfig, grid
-from pxo_model.search import (STATE_CODES, SearchConfig, cordic_angle, delta_vectors, fir_taps,
-                              pbch_dmrs, pbch_dmrs_positions, pss_sequence, pss_waveform,
-                              search, sss_sequence)
+from pxo_model.search import (STATE_CODES, SearchConfig, backoff_rotation, cordic_angle,
+                              delta_vectors, fir_taps, pbch_dmrs, pbch_dmrs_positions,
+                              pss_sequence, pss_waveform, search, sss_sequence)
 from pxo_model.slots import dispatch_status, half_states
 from pxo_model.wavegen import Channel
 
@@ -64,6 +64,28 @@ def check_tables(t):
         worst = max(worst, abs(error) * 65536)
     print("cordic: worst error %.2f x 2^-16 turn" % worst)
     t.check(worst < 8, "CORDIC error %.2f x 2^-16 turn" % worst)
+
+
+def check_backoff_rotation(t):
+    # Compare the rotation with cosines and sines of the exact back-off angle
+    worst = 0
+    for n_fft in (512, 1024, 2048, 4096):
+        cp = 9 * n_fft // 128
+        for backoff in range(0, cp + 3):
+            b = min(max(backoff, 1), cp)
+            big_c, big_s = backoff_rotation(n_fft, backoff)
+            turns = 4 * np.arange(6) * b / n_fft
+            want_c = np.floor(32767 * np.cos(2 * np.pi * turns) + 0.5)
+            want_s = np.floor(32767 * np.sin(2 * np.pi * turns) + 0.5)
+            error = int(max(np.abs(big_c - want_c).max(), np.abs(big_s - want_s).max()))
+            worst = max(worst, error)
+            twin = backoff_rotation(n_fft, backoff, exact=False)
+            t.check(np.allclose(twin, np.exp(2j * np.pi * turns)),
+                    "twin rotation at FFT %d BACKOFF %d" % (n_fft, backoff))
+            t.check(int(big_c[0]) == 32767 and int(big_s[0]) == 0,
+                    "first RE of a block not at (32767, 0), FFT %d BACKOFF %d" % (n_fft, backoff))
+    print("backoff rotation: largest difference from 32767 exp(j 2 pi 4jB/N) is %d LSB" % worst)
+    t.check(worst == 0, "back-off rotation differs from the exact angle by %d LSB" % worst)
 
 
 def check_found(t, seed, pci, ssb_index, cfo_hz, hf_start, snr_db, start_count):
@@ -359,6 +381,7 @@ def main():
     check_ring_halves(t)
     check_sequences(t)
     check_tables(t)
+    check_backoff_rotation(t)
     check_found(t, 1, 501, 3, 23_400.0, 20_000, 10.0, 0)
     check_found(t, 2, 17, 6, -34_000.0, 61_111, 0.0, 1000)
     check_found(t, 3, 1007, 0, 4_000.0, 3_000, -3.0, 77)
