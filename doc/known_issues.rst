@@ -175,11 +175,11 @@ Weaknesses
 - The PBCH DMRS metric of ``pxo_sss`` turns every DMRS RE back by the known window back-off
   before the blocks of six are summed, so ``BACKOFF`` no longer spreads the REs of a block
   (``sss_proc_unit`` has bursts at half the cyclic prefix at FFT sizes 512 and 4,096, where
-  the unrotated sums choose the wrong SSB index in every burst). The search's own timing error
-  of up to 2D samples is not known and still turns the REs apart by up to 1/16 turn from one
-  DMRS to the next, which costs up to about 2 dB of the metric. Correlating neighbouring DMRS
-  differentially would remove that too. The bit-true search model still follows the earlier
-  rule, so ``model_search_backoff`` fails (see Failing tests) until the model follows the page.
+  the unrotated sums choose the wrong SSB index in every burst, and ``model_search_backoff``
+  loses at most 0.14 dB of the metric at half the cyclic prefix against ``BACKOFF`` 1). The
+  search's own timing error of up to 2D samples is not known and still turns the REs apart by
+  up to 1/16 turn from one DMRS to the next, which costs up to about 2 dB of the metric.
+  Correlating neighbouring DMRS differentially would remove that too.
 - Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
   pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
   window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
@@ -298,5 +298,3 @@ Failing tests
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
-- ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
-  above.
