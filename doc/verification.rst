@@ -1040,7 +1040,10 @@ back-off. Only the SSB is transmitted.
      - PSS of the three N_ID(2), SSS of all 1,008 PCIs, and PBCH DMRS values and positions of
        seven PCIs over the eight SSB indices against py3gpp. Filter symmetry, gain and range,
        the largest PSS component (111) and mean power (close to 4,572) of the page, and the
-       CORDIC within 8 x 2^-16 turn of the exact angle. Three searches of a known cell
+       CORDIC within 8 x 2^-16 turn of the exact angle. The back-off rotation of the PBCH
+       DMRS must equal floor(32,767 cos + 0.5) and floor(32,767 sin + 0.5) of 4jB/N turn for
+       every FFT size and every ``BACKOFF`` from 0 to three past the cyclic prefix, and the
+       twin's must equal exp(j 2 pi 4jB/N). Three searches of a known cell
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
@@ -1068,6 +1071,11 @@ back-off. Only the SSB is transmitted.
        multiple of N after the deadline and ``SEARCH_DONE`` at the next symbol 0, and a
        ``START`` that meets an open NCO load at vector 1,500 must start with n0 1,536 and
        still find its cell
+   * - ``model_search_backoff``
+     - Eight searches on AWGN at -3 dB (FFT 512, 40 RBs, four bursts of 5 ms, random PCI, SSB
+       index and CFO) with ``BACKOFF`` at half the cyclic prefix (18). Model and twin must find
+       the PCI and SSB index, and the PBCH metric of the winning hypothesis must lie within
+       0.5 dB of the model's on the same waveform with ``BACKOFF`` 1
    * - ``model_search_rate``
      - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
        Run by ``make model-search``, outside ``make test``
@@ -1101,8 +1109,10 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
 The figures were measured by ``make model-search`` on the search pages with the review fixes
 (window-energy threshold, half factor after the first detection, restart into symbol 7,
 skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch,
-the half-subcarrier shift and the whole CFO at the alignment), with ``SRCH_THR`` at its reset
-value of 0x0900. An earlier run at the former reset value of 0x0B00 missed the target on the
+the half-subcarrier shift, the whole CFO at the alignment and the back-off rotation of the
+PBCH DMRS), with ``SRCH_THR`` at its reset value of 0x0900. Its searches run with ``BACKOFF``
+0, which the framer takes as 1, so the rotation there is 1/128 turn per DMRS RE. The last run
+took 2,304 s on two processes. An earlier run at the former reset value of 0x0B00 missed the target on the
 fading channel with 191 of 200 (95.5%) in the model and the twin alike. Every failed
 search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
 search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
