@@ -1764,6 +1764,11 @@ its W1C must clear it.
      - PCI 733, SSB index 6, half a subcarrier above ``SSB_CENTER`` 150 (odd k_SSB,
        ``SSB_CENTER.HALF`` set), +12.7 kHz, 6 dB, two bursts, ``BACKOFF`` 4, and the push at
        ``SEARCH_DONE`` of ``top_search_fixed_minus35``
+   * - ``top_search_backoff_half``
+     - 608
+     - PCI 614, SSB index 3, -18.4 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 18 (half
+       the cyclic prefix). Without the back-off rotation of the PBCH DMRS the model reports SSB
+       index 2 on this waveform
    * - ``top_search_frame_found``
      - 601
      - The cell of ``top_search_any_plus35`` (reference slot R = 4,110) with nine slots after

@@ -27,7 +27,7 @@ test-top_search_end_start test-top_search_end_start_after: test-top_search_end_m
 # with make top-search
 TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \
   top_search_false_first top_search_skip_middle top_search_no_cell top_search_soft_reset \
-  top_search_hard_reset top_search_half_plus12k top_search_frame_found
+  top_search_hard_reset top_search_half_plus12k top_search_frame_found top_search_backoff_half
 $(eval $(call pxo_search_case,top_search_any_plus35,any_plus35,601,))
 $(eval $(call pxo_search_case,top_search_fixed_minus35,fixed_minus35,602,+push=done))
 $(eval $(call pxo_search_case,top_search_cfo_15k,cfo_15k,603,))
@@ -42,6 +42,9 @@ $(eval $(call pxo_search_case,top_search_half_plus12k,half_plus12k,607,+push=don
 
 # SRCH_FRAME written while FOUND, refused with a slot in flight, and NCO_FREQ after the search
 $(eval $(call pxo_search_case,top_search_frame_found,frame_found,601,))
+
+# FFT window backed off by half the cyclic prefix
+$(eval $(call pxo_search_case,top_search_backoff_half,backoff_half,608,))
 TESTS := $(filter-out $(TOP_SEARCH_LONG),$(TESTS))
 
 .PHONY: top-search

@@ -63,6 +63,8 @@ CASES = {
     "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
     "half_plus12k": dict(pci=733, ssb_index=6, cfo_hz=12_700.0, snr_db=6.0, n_id2=3, bursts=2,
                          backoff=4, frame=(300, 0), half=1),
+    "backoff_half": dict(pci=614, ssb_index=3, cfo_hz=-18_400.0, snr_db=6.0, n_id2=3, bursts=2,
+                         backoff=CP // 2, frame=(88, 0)),
     "frame_found": dict(pci=501, ssb_index=0, cfo_hz=34_800.0, snr_db=6.0, n_id2=3, bursts=2,
                         backoff=4, frame=(205, 1), slots_after=9),
 }
