@@ -1778,12 +1778,17 @@ its W1C must clear it.
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both pass in ``make test``. The ten whole searches of ``make top-search`` each simulate 5 to
-14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
+Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
+to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
 (``top_search_false_first`` took 1,457 s for 5 ms), so they run with ``make top-search`` and not
-in ``make test``. In the default build, four at a time, they took 264 s
+in ``make test``. In the default build, four at a time, the first ten took 264 s
 (``top_search_false_first``) to 957 s (``top_search_cfo_15k``) each, and all ten passed in one
-run on the current sources, together with ``top_track_half``.
+run before the back-off rotation of the PBCH DMRS, together with ``top_track_half``. The
+rotation changes ``SRCH_PBCH_METRIC`` in every whole-search case with a found cell. On the
+sources with the rotation, ``top_search_backoff_half``, ``top_search_any_plus35``,
+``top_search_skip_middle``, ``top_search_half_plus12k`` and ``top_search_cfo_15k`` passed
+(724 s to 1,547 s each, three at a time on a loaded machine). The other six and
+``top_track_half`` have not been run since.
 
 ``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
 lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000
