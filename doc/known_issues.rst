@@ -10,12 +10,18 @@ Features not built or not covered
 ---------------------------------
 
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
-  simulate 5 to 14 ms at the real sample rate, 5 to 16 minutes per test in the default build,
-  so they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All ten
-  whole-search tests and ``top_track_half`` passed in one run on the current sources, four at
-  a time. Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at
-  ``SEARCH_DONE`` of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown
-  there, at the top level.
+  simulate 5 to 14 ms at the real sample rate, 5 to 16 minutes per test in the default build, so
+  they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). The first
+  ten whole-search tests and ``top_track_half`` passed in one run, four at a time, before the
+  back-off rotation of the PBCH DMRS, which changes ``SRCH_PBCH_METRIC`` in every whole-search
+  case with a found cell. With the rotation, ``top_search_backoff_half`` (``BACKOFF`` at half
+  the cyclic prefix), ``top_search_any_plus35``, ``top_search_skip_middle``,
+  ``top_search_half_plus12k`` and ``top_search_cfo_15k`` passed. ``top_search_fixed_minus35``,
+  ``top_search_false_first``, ``top_search_no_cell``, ``top_search_soft_reset``,
+  ``top_search_hard_reset``, ``top_search_frame_found`` and ``top_track_half`` have not been run
+  since. Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
+  of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
+  level.
 - The flush relies on the framer sending no symbol 0 of the provisional numbering to the FFT
   after the alignment. The pages argue this from the grid (the restart cuts provisional symbol
   1 or 2 short), and ``pxo_reb_own_chk`` checks in simulation that the symbol 0 that ends the
@@ -175,11 +181,11 @@ Weaknesses
 - The PBCH DMRS metric of ``pxo_sss`` turns every DMRS RE back by the known window back-off
   before the blocks of six are summed, so ``BACKOFF`` no longer spreads the REs of a block
   (``sss_proc_unit`` has bursts at half the cyclic prefix at FFT sizes 512 and 4,096, where
-  the unrotated sums choose the wrong SSB index in every burst). The search's own timing error
-  of up to 2D samples is not known and still turns the REs apart by up to 1/16 turn from one
-  DMRS to the next, which costs up to about 2 dB of the metric. Correlating neighbouring DMRS
-  differentially would remove that too. The bit-true search model still follows the earlier
-  rule, so ``model_search_backoff`` fails (see Failing tests) until the model follows the page.
+  the unrotated sums choose the wrong SSB index in every burst, and ``model_search_backoff``
+  loses at most 0.14 dB of the metric at half the cyclic prefix against ``BACKOFF`` 1). The
+  search's own timing error of up to 2D samples is not known and still turns the REs apart by
+  up to 1/16 turn from one DMRS to the next, which costs up to about 2 dB of the metric.
+  Correlating neighbouring DMRS differentially would remove that too.
 - Search weaknesses of the unit pages: with ``N_ID2`` fixed a strong PSS of another N_ID(2) can
   pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
   window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
@@ -302,5 +308,3 @@ Failing tests
 
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
-- ``model_search_backoff`` fails on the SSB index with ``BACKOFF`` at half the cyclic prefix
-  above.

@@ -1092,7 +1092,10 @@ back-off. Only the SSB is transmitted.
      - PSS of the three N_ID(2), SSS of all 1,008 PCIs, and PBCH DMRS values and positions of
        seven PCIs over the eight SSB indices against py3gpp. Filter symmetry, gain and range,
        the largest PSS component (111) and mean power (close to 4,572) of the page, and the
-       CORDIC within 8 x 2^-16 turn of the exact angle. Three searches of a known cell
+       CORDIC within 8 x 2^-16 turn of the exact angle. The back-off rotation of the PBCH
+       DMRS must equal floor(32,767 cos + 0.5) and floor(32,767 sin + 0.5) of 4jB/N turn for
+       every FFT size and every ``BACKOFF`` from 0 to three past the cyclic prefix, and the
+       twin's must equal exp(j 2 pi 4jB/N). Three searches of a known cell
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
@@ -1120,6 +1123,11 @@ back-off. Only the SSB is transmitted.
        multiple of N after the deadline and ``SEARCH_DONE`` at the next symbol 0, and a
        ``START`` that meets an open NCO load at vector 1,500 must start with n0 1,536 and
        still find its cell
+   * - ``model_search_backoff``
+     - Eight searches on AWGN at -3 dB (FFT 512, 40 RBs, four bursts of 5 ms, random PCI, SSB
+       index and CFO) with ``BACKOFF`` at half the cyclic prefix (18). Model and twin must find
+       the PCI and SSB index, and the PBCH metric of the winning hypothesis must lie within
+       0.5 dB of the model's on the same waveform with ``BACKOFF`` 1
    * - ``model_search_rate``
      - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
        Run by ``make model-search``, outside ``make test``
@@ -1153,8 +1161,10 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
 The figures were measured by ``make model-search`` on the search pages with the review fixes
 (window-energy threshold, half factor after the first detection, restart into symbol 7,
 skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch,
-the half-subcarrier shift and the whole CFO at the alignment), with ``SRCH_THR`` at its reset
-value of 0x0900. An earlier run at the former reset value of 0x0B00 missed the target on the
+the half-subcarrier shift, the whole CFO at the alignment and the back-off rotation of the
+PBCH DMRS), with ``SRCH_THR`` at its reset value of 0x0900. Its searches run with ``BACKOFF``
+0, which the framer takes as 1, so the rotation there is 1/128 turn per DMRS RE. The last run
+took 2,304 s on two processes. An earlier run at the former reset value of 0x0B00 missed the target on the
 fading channel with 191 of 200 (95.5%) in the model and the twin alike. Every failed
 search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
 search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
@@ -1811,6 +1821,11 @@ its W1C must clear it.
      - PCI 733, SSB index 6, half a subcarrier above ``SSB_CENTER`` 150 (odd k_SSB,
        ``SSB_CENTER.HALF`` set), +12.7 kHz, 6 dB, two bursts, ``BACKOFF`` 4, and the push at
        ``SEARCH_DONE`` of ``top_search_fixed_minus35``
+   * - ``top_search_backoff_half``
+     - 608
+     - PCI 614, SSB index 3, -18.4 kHz, 6 dB, ``N_ID2`` any, two bursts, ``BACKOFF`` 18 (half
+       the cyclic prefix). Without the back-off rotation of the PBCH DMRS the model reports SSB
+       index 2 on this waveform
    * - ``top_search_frame_found``
      - 601
      - The cell of ``top_search_any_plus35`` (reference slot R = 4,110) with nine slots after
@@ -1820,12 +1835,17 @@ its W1C must clear it.
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
 alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both pass in ``make test``. The ten whole searches of ``make top-search`` each simulate 5 to
-14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
+Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
+to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
 (``top_search_false_first`` took 1,457 s for 5 ms), so they run with ``make top-search`` and not
-in ``make test``. In the default build, four at a time, they took 264 s
+in ``make test``. In the default build, four at a time, the first ten took 264 s
 (``top_search_false_first``) to 957 s (``top_search_cfo_15k``) each, and all ten passed in one
-run on the current sources, together with ``top_track_half``.
+run before the back-off rotation of the PBCH DMRS, together with ``top_track_half``. The
+rotation changes ``SRCH_PBCH_METRIC`` in every whole-search case with a found cell. On the
+sources with the rotation, ``top_search_backoff_half``, ``top_search_any_plus35``,
+``top_search_skip_middle``, ``top_search_half_plus12k`` and ``top_search_cfo_15k`` passed
+(724 s to 1,547 s each, three at a time on a loaded machine). The other six and
+``top_track_half`` have not been run since.
 
 ``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
 lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000
