@@ -106,7 +106,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab venv mutants formal synth pnr clean"
+	@echo "targets: lint test elab venv mutants formal synth gate gate-top pnr clean"
 	@echo "single runs: lint-<build> elab-<build> test-<test> synth-<unit>"
 	@echo "lint builds: $(LINT_BUILDS)"
 	@echo "elab builds: $(ELAB_BUILDS)"

@@ -2606,3 +2606,21 @@ What the proofs leave out
   flop reference FIFO in its place.
 - Properties marked "none yet" above have no concurrent form in a bound checker, so
   simulation does not check them.
+
+Gate-level checks
+-----------------
+
+The synthesized netlists are simulated in two ways, which ``syn/README.md`` describes in full.
+Both are outside ``make test``, because each needs the netlist of ``make synth-<unit>``.
+
+The reset check (``make gate`` or ``make gate-<unit>``) runs a unit netlist in Icarus Verilog
+with the ASAP7 cell models and models of the memory macros, from unknown state everywhere.
+``rst_n`` is unknown for 3 cycles and low for 16 with the clock running, and is then
+released. Handshake inputs are idle and every data and configuration input is unknown. The
+test fails if any control output of the unit is unknown in any cycle from two cycles after
+``rst_n`` falls to 256 cycles after the release, and otherwise prints ``PASS gate_<unit>``.
+
+The top-level runs (``make gate-top``) build the top-level testbench with ``pxo_ctl``
+replaced by its netlist, flattened by Yosys into generic gates and flops, and run
+``top_regs`` and ``top_dispatch`` with their usual seeds and expectations. Verilator has two
+states, so these runs check the netlist's function, not its unknowns.

@@ -78,3 +78,45 @@ whole-design run is longer than a placer's buffering would leave.
 Yosys needs up to a few GB for a large unit (`usage.txt` gives the peak of each run). On a
 machine that other jobs have nearly filled, the kernel can still stop a run, which then fails
 with `yosys failed` and `Killed` in the output. Run that unit again alone.
+
+## Gate-level checks
+
+The unit netlists are also simulated at gate level in Icarus Verilog, with the ASAP7 cell
+models of the platform (`verilog/stdcell`, the typical-corner views, whose logic is the same at
+every corner) and the memory macro models of `dv/gate/pxo_gate_macros.v`. Nothing in the
+netlist, the models or the testbench has an initial value, so every flop and every memory word
+starts unknown.
+
+| Command | Result |
+|---|---|
+| `make gate-pxo_ctl` | Synthesizes `pxo_ctl` if it is out of date and runs its reset check |
+| `make gate` | Runs the reset check of every unit in `GATE_UNITS` (`pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram` and `pxo_eq`) |
+| `make gate-top_regs` | Runs the top-level test `top_regs` with `pxo_ctl` replaced by its netlist |
+| `make gate-top` | Runs `top_regs` and `top_dispatch` that way |
+
+The reset check of a unit (`dv/gate/<unit>_gate_tb.sv`) leaves `rst_n` unknown for 3 cycles,
+holds it low for 16 cycles with the clock running and releases it after a falling edge. The
+handshake inputs are idle (valid low, ready high, APB idle), the valid bits of the in-flight
+table, the buffer status and the weight stamps are low, and every other input is unknown,
+configuration included. In the middle of every cycle from two cycles after `rst_n` falls to
+256 cycles after the release, the testbench fails if a control output is not 0 or 1. The
+control outputs of each unit are its valids and readys, its events, its busy and error flags,
+the valid bits of its struct outputs and, for `pxo_ctl`, the APB response, the AXI4
+handshakes, `irq` and the configuration registers. Sideband outputs (`tlast`, `tkeep`, `tuser`
+and `wlast`) are checked only while their valid is high, as the bus rules allow. The testbench
+then prints how many bits of each data output are unknown, for information.
+
+The macro models give an unknown output after every cycle without a read and on a read of the
+word being written, and they lose every word on a write with an unknown enable or address.
+The check builds in under a minute for `pxo_ctl` and runs in about one more. You can point it
+at another netlist with `GATE_NETLIST_<unit>=<file>`, and keep that run apart with
+`GATE=<folder>` and `RESULTS=<folder>`.
+
+For the top-level runs, Yosys reads the cell Liberty views with their functions and flattens
+the `pxo_ctl` netlist into generic gates and flops (`dv/gate/pxo_gate_generic.tcl`). The
+top-level testbench is then built with that netlist in place of the RTL of `pxo_ctl` and its
+checkers (`dv/gate/pxo_top_gate_ctl.f`), with the project's register-file model behind the
+platform's macro names (`dv/gate/pxo_gate_vlt_macros.sv`). The tests keep their seeds and
+their expectations. Verilator has two states, so these runs check the netlist's function, not
+its unknowns. The Verilator build took about 20 minutes with `JOBS=2` on a shared machine,
+and the two tests ran in 2 s and 97 s.
