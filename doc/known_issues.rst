@@ -88,8 +88,8 @@ Features not built or not covered
   gate level, because Icarus cannot run it in useful time. Each unit is checked alone, idle,
   with its inputs idle or unknown rather than driven by its neighbours, and only through one
   reset from power-up, not a reset in mid-traffic.
-- The top-level gate runs (``make gate-top``) replace ``pxo_ctl`` only, and run ``top_regs``
-  and ``top_dispatch`` only. Verilator has two states, so they check the netlist's function
+- The top-level gate runs (``make gate-top``) replace ``pxo_ctl`` only, and run eight of the
+  control tests only (listed in :doc:`verification`). Verilator has two states, so they check the netlist's function
   and not its unknowns. Yosys takes the cell behaviour from the Liberty functions, not from the
   cell Verilog models that the Icarus check uses, and the simulation has no delays.
 

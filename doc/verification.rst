@@ -2622,5 +2622,7 @@ test fails if any control output of the unit is unknown in any cycle from two cy
 
 The top-level runs (``make gate-top``) build the top-level testbench with ``pxo_ctl``
 replaced by its netlist, flattened by Yosys into generic gates and flops, and run
-``top_regs`` and ``top_dispatch`` with their usual seeds and expectations. Verilator has two
-states, so these runs check the netlist's function, not its unknowns.
+``top_regs``, ``top_queue``, ``top_dispatch``, ``top_inflight``, ``top_axi_err``,
+``top_irq``, ``top_soft_reset`` and ``top_hard_reset`` with their usual seeds and
+expectations. Verilator has two states, so these runs check the netlist's function, not its
+unknowns.

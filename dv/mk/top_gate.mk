@@ -1,6 +1,6 @@
 # Top-level tests with pxo_ctl replaced by its synthesized netlist
 
-GATE_TOP_TESTS ?= top_regs top_dispatch
+GATE_TOP_TESTS :=
 GATE_CELL_LIBS = $(sort $(wildcard $(BUILD)/synth/lib/asap7sc7p5t_*.lib))
 
 # Turn the mapped netlist into generic gates and flops that Verilator can build
@@ -21,6 +21,7 @@ $(BUILD)/top_tb_gate_ctl/obj_dir/sim: $(GATE)/pxo_ctl/pxo_ctl_generic.v dv/gate/
 
 # Run a control test on it with the seed and expectations of its RTL run
 define pxo_gate_top_test
+GATE_TOP_TESTS += $(1)
 .PHONY: gate-$(1)
 gate-$(1): $(BUILD)/top_tb_gate_ctl/obj_dir/sim
 	@echo "run gate_$(1): pxo_ctl netlist, seed $(2)"
@@ -29,8 +30,14 @@ gate-$(1): $(BUILD)/top_tb_gate_ctl/obj_dir/sim
 	  $(BUILD)/top_tb_gate_ctl/obj_dir/sim +verilator+seed+$(2) $(RUN_FLAGS) +seed=$(2) +test=$(1) +name=gate_$(1)
 endef
 $(eval $(call pxo_gate_top_test,top_regs,201))
+$(eval $(call pxo_gate_top_test,top_queue,203))
 $(eval $(call pxo_gate_top_test,top_dispatch,204))
+$(eval $(call pxo_gate_top_test,top_inflight,205))
+$(eval $(call pxo_gate_top_test,top_axi_err,206))
+$(eval $(call pxo_gate_top_test,top_irq,208))
+$(eval $(call pxo_gate_top_test,top_soft_reset,209))
+$(eval $(call pxo_gate_top_test,top_hard_reset,210))
 
 .PHONY: gate-top
 gate-top: $(addprefix gate-,$(GATE_TOP_TESTS))
-	@echo "gate-top: $(words $(GATE_TOP_TESTS)) top-level tests passed with the pxo_ctl netlist"
+	@echo "gate-top: $(words $(GATE_TOP_TESTS)) top-level tests pass with the pxo_ctl netlist"

@@ -96,8 +96,8 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 
 `make gate` simulates the netlists of `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram` and
 `pxo_eq` in Icarus Verilog from unknown state and fails if a control output is unknown after
-reset. `make gate-top` runs `top_regs` and `top_dispatch` in the top-level testbench with the
-netlist of `pxo_ctl` in place of its RTL. Both synthesize the units they need first, and
+reset. `make gate-top` runs eight control tests in the top-level testbench with the netlist of
+`pxo_ctl` in place of its RTL. Both synthesize the units they need first, and
 [syn/README.md](syn/README.md) describes them.
 
 ## Measured results
@@ -118,7 +118,7 @@ netlist of `pxo_ctl` in place of its RTL. Both synthesize the units they need fi
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
 | Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram` and `pxo_eq` (the other seven units not run) | `make gate` |
-| Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | `top_regs` and `top_dispatch` pass with their seeds and expectations (216 and 20 test checks, 2,289 and 116 APB checks, 335 scoreboard checks in `top_dispatch`) | `make gate-top` |
+| Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
 
 ### Synthesis
 

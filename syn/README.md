@@ -92,7 +92,7 @@ starts unknown.
 | `make gate-pxo_ctl` | Synthesizes `pxo_ctl` if it is out of date and runs its reset check |
 | `make gate` | Runs the reset check of every unit in `GATE_UNITS` (`pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram` and `pxo_eq`) |
 | `make gate-top_regs` | Runs the top-level test `top_regs` with `pxo_ctl` replaced by its netlist |
-| `make gate-top` | Runs `top_regs` and `top_dispatch` that way |
+| `make gate-top` | Runs `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` that way |
 
 The reset check of a unit (`dv/gate/<unit>_gate_tb.sv`) leaves `rst_n` unknown for 3 cycles,
 holds it low for 16 cycles with the clock running and releases it after a falling edge. The
@@ -119,4 +119,4 @@ checkers (`dv/gate/pxo_top_gate_ctl.f`), with the project's register-file model 
 platform's macro names (`dv/gate/pxo_gate_vlt_macros.sv`). The tests keep their seeds and
 their expectations. Verilator has two states, so these runs check the netlist's function, not
 its unknowns. The Verilator build took about 20 minutes with `JOBS=2` on a shared machine,
-and the two tests ran in 2 s and 97 s.
+and the tests ran in 1 s to 97 s each.
