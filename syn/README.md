@@ -90,7 +90,7 @@ starts unknown.
 | Command | Result |
 |---|---|
 | `make gate-pxo_ctl` | Synthesizes `pxo_ctl` if it is out of date and runs its reset check |
-| `make gate` | Runs the reset check of every unit in `GATE_UNITS` (`pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram` and `pxo_eq`) |
+| `make gate` | Runs the reset check of every unit in `GATE_UNITS` (`pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss` and `pxo_trk`) |
 | `make gate-top_regs` | Runs the top-level test `top_regs` with `pxo_ctl` replaced by its netlist |
 | `make gate-top` | Runs `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` that way |
 
@@ -98,7 +98,9 @@ The reset check of a unit (`dv/gate/<unit>_gate_tb.sv`) leaves `rst_n` unknown f
 holds it low for 16 cycles with the clock running and releases it after a falling edge. The
 handshake inputs are idle (valid low, ready high, APB idle), the valid bits of the in-flight
 table, the buffer status and the weight stamps are low, and every other input is unknown,
-configuration included. In the middle of every cycle from two cycles after `rst_n` falls to
+configuration included. The unit register window requests into `pxo_sss` and `pxo_trk` are
+driven zero instead, because their responses are decoded from them within the cycle and
+`pxo_ctl` drives them known from reset on. In the middle of every cycle from two cycles after `rst_n` falls to
 256 cycles after the release, the testbench fails if a control output is not 0 or 1. The
 control outputs of each unit are its valids and readys, its events, its busy and error flags,
 the valid bits of its struct outputs and, for `pxo_ctl`, the APB response, the AXI4
