@@ -2616,7 +2616,8 @@ Both are outside ``make test``, because each needs the netlist of ``make synth-<
 The reset check (``make gate`` or ``make gate-<unit>``) runs a unit netlist in Icarus Verilog
 with the ASAP7 cell models and models of the memory macros, from unknown state everywhere.
 ``rst_n`` is unknown for 3 cycles and low for 16 with the clock running, and is then
-released. Handshake inputs are idle and every data and configuration input is unknown. The
+released. Handshake inputs are idle and every data and configuration input is unknown,
+except the unit register window requests, which ``pxo_ctl`` drives known from reset on. The
 test fails if any control output of the unit is unknown in any cycle from two cycles after
 ``rst_n`` falls to 256 cycles after the release, and otherwise prints ``PASS gate_<unit>``.
 
