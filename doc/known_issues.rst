@@ -81,10 +81,10 @@ Features not built or not covered
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
 - ``make pnr`` was not run on this design.
-- The gate-level reset check (``make gate``) runs nine unit netlists: ``pxo_ctl``,
+- The gate-level reset check (``make gate``) runs ten unit netlists: ``pxo_ctl``,
   ``pxo_dmrs``, ``pxo_ingress``, ``pxo_fram``, ``pxo_eq``, ``pxo_fft``, ``pxo_reb``,
-  ``pxo_sss`` and ``pxo_trk``. ``pxo_chest``, ``pxo_mmse``, ``pxo_pss`` and the glue of
-  ``pxo_top`` have no such run, and the whole design (2.9 million cells) is not simulated at
+  ``pxo_sss``, ``pxo_trk`` and ``pxo_pss``. ``pxo_chest`` (621,399 cells), ``pxo_mmse``
+  (whose netlist is split into parts) and the glue of ``pxo_top`` have no such run, and the whole design (2.9 million cells) is not simulated at
   gate level, because Icarus cannot run it in useful time. Each unit is checked alone, idle,
   with its inputs idle or unknown rather than driven by its neighbours, and only through one
   reset from power-up, not a reset in mid-traffic.

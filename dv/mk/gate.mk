@@ -3,7 +3,7 @@
 GATE := $(BUILD)/gate
 IVERILOG ?= iverilog
 VVP ?= vvp
-GATE_UNITS ?= pxo_ctl pxo_dmrs pxo_ingress pxo_fram pxo_eq pxo_fft pxo_reb pxo_sss pxo_trk
+GATE_UNITS ?= pxo_ctl pxo_dmrs pxo_ingress pxo_fram pxo_eq pxo_fft pxo_reb pxo_sss pxo_trk pxo_pss
 GATE_TIMEOUT ?= 1800
 GATE_CELLS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_MODELS := dv/gate/pxo_gate_macros.v

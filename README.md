@@ -94,7 +94,7 @@ timed as well. It ends with a table of cells, flops, macros, area and slack per 
 Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 [syn/README.md](syn/README.md) gives the details.
 
-`make gate` simulates nine unit netlists in Icarus Verilog from unknown state and fails if a
+`make gate` simulates ten unit netlists in Icarus Verilog from unknown state and fails if a
 control output is unknown after reset. `make gate-top` runs eight control tests in the top-level testbench with the netlist of
 `pxo_ctl` in place of its RTL. Both synthesize the units they need first, and
 [syn/README.md](syn/README.md) describes them.
@@ -116,7 +116,7 @@ control output is unknown after reset. `make gate-top` runs eight control tests 
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
 | Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
-| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss` and `pxo_trk` (`pxo_chest`, `pxo_mmse` and `pxo_pss` not run) | `make gate` |
+| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
 
 ### Synthesis

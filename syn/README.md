@@ -90,7 +90,7 @@ starts unknown.
 | Command | Result |
 |---|---|
 | `make gate-pxo_ctl` | Synthesizes `pxo_ctl` if it is out of date and runs its reset check |
-| `make gate` | Runs the reset check of every unit in `GATE_UNITS` (`pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss` and `pxo_trk`) |
+| `make gate` | Runs the reset check of every unit in `GATE_UNITS` (`pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss`) |
 | `make gate-top_regs` | Runs the top-level test `top_regs` with `pxo_ctl` replaced by its netlist |
 | `make gate-top` | Runs `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` that way |
 
