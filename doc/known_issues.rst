@@ -81,17 +81,20 @@ Features not built or not covered
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
 - ``make pnr`` was not run on this design.
-- The gate-level reset check (``make gate``) runs ten unit netlists: ``pxo_ctl``,
-  ``pxo_dmrs``, ``pxo_ingress``, ``pxo_fram``, ``pxo_eq``, ``pxo_fft``, ``pxo_reb``,
-  ``pxo_sss``, ``pxo_trk`` and ``pxo_pss``. ``pxo_chest`` (621,399 cells), ``pxo_mmse``
-  (whose netlist is split into parts) and the glue of ``pxo_top`` have no such run, and the whole design (2.9 million cells) is not simulated at
-  gate level, because Icarus cannot run it in useful time. Each unit is checked alone, idle,
-  with its inputs idle or unknown rather than driven by its neighbours, and only through one
-  reset from power-up, not a reset in mid-traffic.
+- The gate-level reset check (``make gate``) runs ten unit netlists: ``pxo_ctl``, ``pxo_dmrs``,
+  ``pxo_ingress``, ``pxo_fram``, ``pxo_eq``, ``pxo_fft``, ``pxo_reb``, ``pxo_sss``, ``pxo_trk``
+  and ``pxo_pss``. ``pxo_chest`` (621,399 cells), ``pxo_mmse`` (whose netlist is split into
+  parts) and the glue of ``pxo_top`` have no such run, and the whole design (2.9 million cells)
+  is not simulated at gate level, because Icarus cannot run it in useful time. Each unit is
+  checked alone, idle, with its inputs idle or unknown rather than driven by its neighbours,
+  and only through one reset from power-up, not a reset in mid-traffic, with no access after
+  the release.
 - The top-level gate runs (``make gate-top``) replace ``pxo_ctl`` only, and run eight of the
-  control tests only (listed in :doc:`verification`). Verilator has two states, so they check the netlist's function
-  and not its unknowns. Yosys takes the cell behaviour from the Liberty functions, not from the
-  cell Verilog models that the Icarus check uses, and the simulation has no delays.
+  control tests only (listed in :doc:`verification`). The bound checkers of ``pxo_ctl`` are
+  left out of that build, because their signals are gone from the netlist. Verilator has two
+  states, so the runs check the netlist's function and not its unknowns. Yosys takes the cell
+  behaviour from the Liberty functions, not from the cell Verilog models that the Icarus check
+  uses, and the simulation has no delays.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -302,18 +305,19 @@ Weaknesses
 - ``top_claim_after_done`` places its claims around a done record by a sweep of the push time,
   and it was not run against the design before the claim rule changed, so it is not shown to
   catch the original fault. ``reb_own_unit`` fails on the old claim rule.
-- The gate-level reset check proves that the control outputs are known, not that every
-  control flop has a reset. A flop without a reset whose next value does not depend on its own
-  value becomes known in the first clock of reset, so the check does not find it.
+- The gate-level reset check proves that the control outputs are known, not that every control
+  flop has a reset. A flop without a reset whose next value does not depend on its own value
+  becomes known in the first clock of reset, so the check does not find it.
 - The gate testbenches find the valid bit of each entry of a struct port as the top bit of the
   entry, and the entry widths from the netlist's port widths and the counts of ``pxo_pkg``. A
   change of field order in ``inflight_t``, ``reb_sym_info_t``, ``win_req_t``, ``win_rsp_t`` or
   ``wbuf_stamp_t`` would move those bits without failing the check, and the two weight halves
   of ``pxo_eq`` are a count of the testbench.
-- Sideband outputs (``tlast``, ``tkeep``, ``tuser`` and ``wlast``) are checked only while
-  their valid is high, as the bus rules allow, so the idle reset check never checks them.
-  ``m_axis_llr_tlast`` of ``pxo_eq`` is unknown while ``m_axis_llr_tvalid`` is low after
-  reset.
+- Sideband outputs (``tlast``, ``tkeep``, ``tuser`` and ``wlast``) are checked only while their
+  valid is high, as the bus rules allow, so the idle reset check never checks them.
+  ``m_axis_llr_tlast`` of ``pxo_eq`` is unknown while ``m_axis_llr_tvalid`` is low after reset.
+- The reset checks of ``pxo_sss`` and ``pxo_trk`` drive the unit register window request zero,
+  not unknown, so they do not show how the window response behaves on an unknown request.
 - ``dv/gate/pxo_top_gate_ctl.f`` repeats the file lists of ``rtl/pxo_top.f`` and
   ``rtl/pxo_top_chk.f`` without ``pxo_ctl``, so a new unit must be added to it as well.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view

@@ -95,9 +95,9 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 [syn/README.md](syn/README.md) gives the details.
 
 `make gate` simulates ten unit netlists in Icarus Verilog from unknown state and fails if a
-control output is unknown after reset. `make gate-top` runs eight control tests in the top-level testbench with the netlist of
-`pxo_ctl` in place of its RTL. Both synthesize the units they need first, and
-[syn/README.md](syn/README.md) describes them.
+control output is unknown after reset. `make gate-top` runs eight control tests in the
+top-level testbench with the netlist of `pxo_ctl` in place of its RTL. Both synthesize the
+units they need first, and [syn/README.md](syn/README.md) describes them.
 
 ## Measured results
 
