@@ -44,6 +44,19 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-init
 VERILATOR_USER_FLAGS ?=
 RUN_FLAGS := +verilator+rand+reset+2
 
+# Coverage builds (make coverage) count lines, branches and cover points. The binary then sits
+# behind a wrapper that gives every run its own data file in COV_DATA.
+COVERAGE ?= 0
+COV_DATA := $(BUILD)/coverage
+ifeq ($(COVERAGE),1)
+VERILATOR_COV_FLAGS := --coverage-line --coverage-user
+SIM_BINARY := sim.bin
+export PXO_COV_DIR := $(abspath $(COV_DATA))
+else
+VERILATOR_COV_FLAGS :=
+SIM_BINARY := sim
+endif
+
 # Registries filled by the fragments
 LINT_BUILDS :=
 ELAB_BUILDS :=
@@ -59,11 +72,13 @@ define pxo_verilate
 $(BUILD)/$(1)/obj_dir/sim: $(call pxo_flist,$(3)) $(VLT_WAIVERS) | $(RESULTS)
 	@echo "build $(1): verilator $(2)"
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_USER_FLAGS) --top-module $(2) \
-	  -Mdir $(BUILD)/$(1)/obj_dir -o sim $(VLT_WAIVERS) $(4) $(addprefix -f ,$(3)) > $(BUILD)/$(1)/build.log 2>&1 \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COV_FLAGS) $(VERILATOR_USER_FLAGS) \
+	  --top-module $(2) -Mdir $(BUILD)/$(1)/obj_dir -o $(SIM_BINARY) $(VLT_WAIVERS) $(4) \
+	  $(addprefix -f ,$(3)) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(BUILD)/$(1)/build.log; echo FAIL > $(RESULTS)/$(1).status; \
 	       echo "build failed" > $(RESULTS)/$(1).reason; \
 	       cp $(BUILD)/$(1)/build.log $(RESULTS)/$(1).log; exit 1; }
+	$(if $(filter 1,$(COVERAGE)),@cp dv/scripts/cov_sim $$@)
 endef
 
 # Register a Verilator test: name, top module, file lists, seed, plusargs, extra flags
@@ -102,11 +117,11 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint test elab venv mutants pnr clean help
+.PHONY: all lint test elab venv mutants coverage pnr clean help
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab venv mutants formal synth pnr clean"
+	@echo "targets: lint test elab venv mutants formal coverage synth pnr clean"
 	@echo "single runs: lint-<build> elab-<build> test-<test> synth-<unit>"
 	@echo "lint builds: $(LINT_BUILDS)"
 	@echo "elab builds: $(ELAB_BUILDS)"
