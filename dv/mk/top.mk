@@ -3,8 +3,16 @@
 TOP_TB_F := rtl/pxo_top.f rtl/pxo_top_chk.f dv/tb/pxo_tb.f dv/tests/top_tests.f
 TOP_TB_FLAGS := --no-sched-zero-delay -DPXO_TB_UNIT_MON dv/tb/pxo_tb.vlt
 
+# Coverage builds add the test plan's cover points, which read internal signals
+ifeq ($(COVERAGE),1)
+TOP_TB_FLAGS += -DPXO_TB_COVER dv/tb/pxo_tb_cover.sv
+endif
+
 # One build serves every top-level test
 $(eval $(call pxo_verilate,top_tb,pxo_top_tests,$(TOP_TB_F),$(TOP_TB_FLAGS)))
+ifeq ($(COVERAGE),1)
+$(BUILD)/top_tb/obj_dir/sim: dv/tb/pxo_tb_cover.sv
+endif
 
 # Register a top-level test: name, seed, plusargs, and a wall-clock limit in seconds when
 # the test needs more than TEST_TIMEOUT

@@ -200,6 +200,10 @@ module pxo_tb_top
   pxo_tb_unit_mon mon ();
 `endif
 
+`ifdef PXO_TB_COVER
+  pxo_tb_cover plan_cover ();
+`endif
+
   // Test selection and verdict
   string       test_name;
   bit          test_claimed;
