@@ -49,7 +49,9 @@ RUN_FLAGS := +verilator+rand+reset+2
 COVERAGE ?= 0
 COV_DATA := $(BUILD)/coverage
 ifeq ($(COVERAGE),1)
-VERILATOR_COV_FLAGS := --coverage-line --coverage-user
+# The counters keep Verilator from splitting the window request and response structs, so it
+# reports a false loop through them (UNOPTFLAT), which only costs simulation speed.
+VERILATOR_COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
 SIM_BINARY := sim.bin
 export PXO_COV_DIR := $(abspath $(COV_DATA))
 else
