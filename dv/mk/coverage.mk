@@ -11,11 +11,17 @@ COV_TESTS ?= $(COV_SUITE)
 COV_ORDER = $(filter $(LONG_TESTS),$(COV_TESTS)) $(filter-out $(LONG_TESTS),$(COV_TESTS))
 
 # Rebuild every simulation with coverage in its own build folder and run the tests there.
-# COV_TESTS can name a subset, and the report then says so.
-.PHONY: coverage coverage-run
+# COV_TESTS can name a subset, and the report then says so. make coverage-report reports the
+# tests already run in the coverage build again without running them.
+COV_MAKE = $(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE=1 VENV=$(abspath $(VENV)) \
+  TEST_TIMEOUT=$(COV_TEST_TIMEOUT)
+
+.PHONY: coverage coverage-report coverage-run coverage-merge
 coverage:
-	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE=1 VENV=$(abspath $(VENV)) \
-	  TEST_TIMEOUT=$(COV_TEST_TIMEOUT) coverage-run
+	@$(COV_MAKE) coverage-run
+
+coverage-report:
+	@$(COV_MAKE) coverage-merge
 
 coverage-run:
 	@[ "$(COVERAGE)" = 1 ] || { echo "coverage: run make coverage"; exit 1; }
@@ -24,6 +30,11 @@ coverage-run:
 	@mkdir -p $(COV_DATA)
 	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(COV_TESTS)))
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(COV_ORDER)) || true
+	@$(MAKE) --no-print-directory coverage-merge
+
+coverage-merge:
+	@[ "$(COVERAGE)" = 1 ] || { echo "coverage: run make coverage-report"; exit 1; }
+	@rm -f $(BUILD)/coverage.dat
 	@failed=0; \
 	dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(COV_TESTS) || failed=1; \
 	echo "coverage: merging $$(ls $(COV_DATA) | wc -l) data files"; \
