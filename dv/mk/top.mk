@@ -5,14 +5,12 @@ TOP_TB_FLAGS := --no-sched-zero-delay -DPXO_TB_UNIT_MON dv/tb/pxo_tb.vlt
 
 # Coverage builds add the test plan's cover points, which read internal signals
 ifeq ($(COVERAGE),1)
-TOP_TB_FLAGS += -DPXO_TB_COVER dv/tb/pxo_tb_cover.sv
+TOP_TB_F += dv/tb/pxo_tb_cover.f
+TOP_TB_FLAGS += -DPXO_TB_COVER
 endif
 
 # One build serves every top-level test
 $(eval $(call pxo_verilate,top_tb,pxo_top_tests,$(TOP_TB_F),$(TOP_TB_FLAGS)))
-ifeq ($(COVERAGE),1)
-$(BUILD)/top_tb/obj_dir/sim: dv/tb/pxo_tb_cover.sv
-endif
 
 # Register a top-level test: name, seed, plusargs, and a wall-clock limit in seconds when
 # the test needs more than TEST_TIMEOUT

@@ -1,0 +1,1 @@
+dv/tb/pxo_tb_cover.sv
