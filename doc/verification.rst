@@ -424,52 +424,82 @@ out of reset.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points below are reached by construction of the tests named. No coverage database
-measures them yet, so a change of the design's timing can move an event past its test
-without notice.
+Each cover point below is a named ``cover property`` in the testbench monitor
+``pxo_tb_cover``, which reads the control unit's internal signals by hierarchical names.
+Coverage builds (``make coverage``) add the monitor to the top-level testbench, and the
+coverage report lists every point with its count and fails on a zero. The plain build of
+``make test`` does not contain the monitor, so there a change of the design's timing can move an
+event past its test without notice.
 
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 60 40
+   :widths: 40 36 24
 
    * - Event
+     - Cover properties
      - Test
-   * - Push refused in the cycle a full queue dispatches (printed as a cover line)
+   * - Push refused in the cycle a full queue dispatches (also printed as a cover line)
+     - ``cp_push_refused_full_dispatch``
      - ``top_queue``
    * - Two descriptors dispatched for one slot
+     - ``cp_two_dispatch_one_slot``
      - ``top_queue``, ``top_llr_count``
    * - LATE record behind a dispatched slot
+     - ``cp_late_behind_dispatched``
      - ``top_queue``, ``top_inflight``
    * - Descriptor for the slot in progress, before and after its cut-off
+     - ``cp_same_slot_before_cutoff``, ``cp_same_slot_after_cutoff``
      - ``top_dispatch``
    * - Half-range edges 10,239 and 10,240, wrap of 20,480
+     - ``cp_half_range_later``, ``cp_half_range_late``, ``cp_slot_wrap``
      - ``top_dispatch``
    * - Four in-flight entries busy at a slot start
+     - ``cp_four_in_flight_at_start``
      - ``top_inflight``
    * - SLVERR and DECERR responses, ring wrap, ring full with records waiting
+     - ``cp_axi_slverr``, ``cp_axi_decerr``, ``cp_ring_wrap``, ``cp_ring_full_waiting``
      - ``top_axi_err``, ``top_ring_full``
    * - Abort beat after a held beat, soft reset with a burst open
+     - ``cp_abort_after_held``, ``cp_soft_reset_burst_open``
      - ``top_soft_reset``
    * - Hardware reset with a burst open and a beat held, access waiting through reset
+     - ``cp_hard_reset_burst_open``, ``cp_hard_reset_beat_held``, ``cp_access_through_reset``
      - ``top_hard_reset``
    * - Last beat with a partial ``tkeep``
+     - ``cp_last_partial_keep``
      - ``top_llr_count``
    * - Skew-buffer overflow with a slot in flight
+     - ``cp_skew_overflow_in_flight``
      - ``top_irq``
    * - ``ABS_SLOT`` write in and before the cycle of a slot start, W1C in the cycle of its
        event
+     - ``cp_abs_slot_at_slot_start``, ``cp_abs_slot_before_slot_start``, ``cp_w1c_at_event``
      - ``top_meet``
    * - Renumbering with only descriptors queued, onto later and equal numbers, with and
        without a disable between
+     - ``cp_renumber_queued_equal``, ``cp_renumber_queued_later``,
+       ``cp_renumber_queued_enabled``, ``cp_renumber_queued_disabled``
      - ``top_slot_renumber``
    * - Buffer claim in each cycle from two before to two after a done record
+     - ``cp_claim_two_before_done``, ``cp_claim_one_before_done``, ``cp_claim_with_done``,
+       ``cp_claim_one_after_done``, ``cp_claim_two_after_done``
      - ``top_claim_after_done``
    * - Disable with a whole slot in flight, inside a slot, and then a soft reset
+     - ``cp_disable_in_flight``, ``cp_disable_inside_slot``, ``cp_soft_reset_after_disable``
      - ``top_disable_inflight``
    * - ``ABS_SLOT`` and locked write in and after the cycle the last slot completes
+     - ``cp_abs_slot_at_last_done``, ``cp_abs_slot_after_last_done``,
+       ``cp_locked_at_last_done``, ``cp_locked_after_last_done``
      - ``top_lock_meet``
    * - Locked write while a symbol finishes in the framer and the FFT after a disable
+     - ``cp_locked_front_end_busy``
      - ``top_carrier_lock``
+
+Some properties are looser than the event they stand for. A renumbering "with a disable
+between" is counted as a write while the datapath is disabled. A claim is counted against any
+done record, not only one of the claimed slot. A descriptor for the slot in progress before
+its cut-off is counted as a dispatch after at least one symbol of that slot is in the REB, and
+a disable "inside a slot" as one while the framer or the FFT is busy.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -2606,3 +2636,70 @@ What the proofs leave out
   flop reference FIFO in its place.
 - Properties marked "none yet" above have no concurrent form in a bound checker, so
   simulation does not check them.
+
+Coverage
+--------
+
+``make coverage`` rebuilds every simulation of ``make test`` (the unit testbenches and the
+top-level testbench) in ``build/cov`` with Verilator's line and user coverage
+(``--coverage-line --coverage-user``), runs the tests there, merges the data files with
+``verilator_coverage --write`` and reports the RTL with ``dv/scripts/coverage_report``. The
+model self-tests (``model_*``) simulate no RTL and are left out. A coverage build places its
+binary behind the wrapper ``dv/scripts/cov_sim``, so that every run, including each run of a
+script-driven unit test, writes its own data file. The top-level testbench of a coverage build
+also contains the cover-point monitor ``pxo_tb_cover`` (`Cover points`_). Coverage is not part
+of the CI command, because that command already runs past its time aim and the coverage build
+repeats every simulation.
+
+.. list-table:: Coverage figures
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Figure
+     - Counted from
+   * - Lines
+     - The source lines of ``rtl/`` that Verilator's line points list. A line counts as covered
+       when every block that lists it has run. Continuous assignments carry no line point, so
+       the figure covers procedural code
+   * - Branches
+     - Both arms of every ``if`` and of every conditional operator (Verilator's branch points)
+       and every item of every ``case`` (Verilator's line points of kind ``case``). A
+       generated table written as a ``case`` therefore counts one branch per entry
+   * - Blocks
+     - Verilator's line points themselves, printed for reference
+
+A point is identified by its file, line and column. Its count is summed over every instance
+and parameter set of its module and over every test, so a point counts as reached when any
+instance reached it in any test. The report gives lines, branches and blocks per unit (the
+folder under ``rtl/``) and in total, lists the files under the limit, the files of
+``rtl/pxo_top.f`` that have no line point (packages and tables without procedural code), the
+excluded points, every cover point of the test plan with its count, and the checker cover
+points that were never reached. It writes the same text to ``build/cov/coverage_report.txt``.
+
+``make coverage`` fails when a build or a test fails (a test in
+``dv/tests/known_failures.list`` excepted), when a test leaves no data file, when the merged
+file is missing or has a line it cannot parse, when the line or the branch figure of ``rtl/``
+is under 90%, or when a cover point of the test plan has a count of zero. Expression and toggle
+coverage are not collected.
+
+``make coverage COV_TESTS="..."`` runs a subset, and the report then names the tests left out.
+``make coverage-report`` merges and reports the data of the tests already run in ``build/cov``
+without running them again. Each test has a wall-clock limit of ``COV_TEST_TIMEOUT`` (1,800 s)
+unless it has a longer limit of its own, because a coverage build runs slower than the plain
+one.
+
+.. list-table:: Exclusions (``dv/tests/coverage_exclusions.list``)
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Files
+     - Reason
+   * - Outside ``rtl/``
+     - Testbench, unit testbenches and test programs
+   * - ``rtl/*_chk.sv``
+     - Bound checkers, which hold assertions and cover points rather than design logic
+   * - ``rtl/*_bind.sv``
+     - Bind statements of the checkers
+   * - ``rtl/common/pxo_ram_macro.sv``, ``rtl/common/pxo_rf_macro.sv``
+     - Only the simulation model of the PDK macro runs in simulation, and synthesis
+       instantiates the macro in its place

@@ -94,6 +94,13 @@ timed as well. It ends with a table of cells, flops, macros, area and slack per 
 Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 [syn/README.md](syn/README.md) gives the details.
 
+`make coverage` rebuilds the simulations of `make test` with Verilator's line, branch and
+user coverage in `build/cov`, runs them there and reports the line and branch figures of
+`rtl/` per unit against 90%, together with the count of every cover point of the test plan.
+`make coverage COV_TESTS="..."` runs a subset. Coverage is not part of the test command,
+because that command already runs past its time aim. The
+[verification page](doc/verification.rst) says what is counted and what is excluded.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
