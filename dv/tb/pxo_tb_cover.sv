@@ -176,7 +176,7 @@ module pxo_tb_cover
   cp_half_range_late :
   cover property (@(posedge clk) queue_examine && head_distance == int'(ABS_SLOT_HALF));
   cp_slot_wrap :
-  cover property (@(posedge clk) slot_start && cur_slot == '0 &&
+  cover property (@(posedge clk) $past(slot_start) && cur_slot == '0 &&
                   $past(cur_slot) == abs_slot_t'(ABS_SLOT_MOD - 1));
   cp_four_in_flight_at_start :
   cover property (@(posedge clk) slot_start && inflight_count >= (INFLIGHT_W + 1)'(4));
