@@ -9,6 +9,20 @@ the run, and it is also listed in ``dv/tests/known_failures.list``.
 Features not built or not covered
 ---------------------------------
 
+- ``make coverage`` runs outside the CI command, because that command already takes about 41
+  minutes against its aim of thirty and a coverage build repeats every simulation with
+  counters. Its one run so far covered 95 of the 96 simulation tests of ``make test``, every one
+  but ``top_load`` (40 full-load slots, about 18 minutes in the plain build), which did not fit
+  the time of the run, and all 95 passed. The unit tests and the top-level tests ran
+  as ``make test-<name>`` targets in the coverage build in batches, and
+  ``make coverage-report`` merged and reported them, so no single ``make coverage`` has run
+  that set. The figures below are that subset's.
+- Every cover point of the test plan is written (:doc:`verification`, Cover points), some
+  looser than their events. ``cp_slot_wrap`` as first written looked for slot 0 in the cycle
+  of the slot start, when the slot number has not yet changed, so it could not be reached. The
+  corrected property ran only in a second coverage build of the top-level testbench, with
+  ``top_dispatch`` alone, which reached it once, and that run's data file is merged with the
+  others. Every other top-level test ran on the build with the first form.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 5 to 14 ms at the real sample rate, 5 to 16 minutes per test in the default build,
   so they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All ten
@@ -85,6 +99,19 @@ Features not built or not covered
 Missed targets and unmeasured figures
 -------------------------------------
 
+- Branch coverage of ``rtl/`` misses 90%: 87.4% (6,013 of 6,879 branches), while lines reach
+  92.0% (9,662 of 10,507), from ``make coverage-report`` over the subset above. Units under
+  90% of lines or branches: ``pxo_chest`` (77.9% of lines, 73.1% of branches), ``pxo_eq``
+  (84.1%, 69.5%) and ``pxo_dmrs`` (89.1%, 85.9%). Of the 845 uncovered lines, 773 are entries
+  of generated tables, mostly ``pxo_chest_wiener_rom`` (32.8% of its lines), ``pxo_eq_trig_rom``
+  (35.0%) and ``pxo_chest_noise_rom`` (39.7%), because the tests use few coefficient sets and
+  small drift angles. No exclusion covers them, because firmware can select every set and
+  every drift the specification allows. Of the logic, ``pxo_dmrs_gold`` has the lowest figure
+  (54.9% of lines). ``build/cov/coverage_report.txt`` lists the files under the limit.
+- The cover point ``cp_half_range_late`` (a descriptor exactly 10,240 slots after the slot in
+  progress, which counts as earlier) is never reached. ``top_dispatch`` labels its push
+  "10,240 slots later" but pushes ``slot_add(131, 10239 + 10240)``, which is 20,479 slots later
+  and so one slot earlier, so the half-range edge at 10,240 has no test.
 - Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, with the
   automatic set choice, misses -38 dB on the bit-true model for both DMRS types
   (``make test-model_back_evm``; figures in the README). The budget by stage
@@ -145,6 +172,10 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- The coverage figures count a point as reached when any instance or parameter set of its
+  module reached it in any test. Continuous assignments and the functions of packages
+  (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and
+  expression and toggle coverage are not collected.
 - The search fixes S1 to S3, S5 to S7 and S13 of :doc:`design_review` are shown by the unit
   tests and by the whole-search tests that ran, and S8, S10 and S12 are page changes that no
   test checks. S4 (``SSB_CENTER.HALF``) and S14 (the whole CFO at the alignment) are shown by

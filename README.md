@@ -117,6 +117,7 @@ because that command already runs past its time aim. The
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
+| Line and branch coverage of `rtl/`, 95 of the 96 simulation tests of `make test` (all but `top_load`) | 90% of lines and of branches, every cover point of the test plan reached | 92.0% of lines, 87.4% of branches (missed), 39 of 40 cover points reached (`cp_half_range_late` is not) | `make coverage` (reported with `make coverage-report`) |
 | Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
 
 ### Synthesis
