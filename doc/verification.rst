@@ -2671,10 +2671,11 @@ repeats every simulation.
 A point is identified by its file, line and column. Its count is summed over every instance
 and parameter set of its module and over every test, so a point counts as reached when any
 instance reached it in any test. The report gives lines, branches and blocks per unit (the
-folder under ``rtl/``) and in total, lists the files under the limit, the files of
-``rtl/pxo_top.f`` that have no line point (packages and tables without procedural code), the
-excluded points, every cover point of the test plan with its count, and the checker cover
-points that were never reached. It writes the same text to ``build/cov/coverage_report.txt``.
+folder under ``rtl/``) and in total, lists the files under the limit, the generated tables
+with the share of the uncovered lines that are their entries, the files of ``rtl/pxo_top.f``
+that have no line point (packages and files of instances only), the excluded points, every
+cover point of the test plan with its count, and the checker cover points that were never
+reached. It writes the same text to ``build/cov/coverage_report.txt``.
 
 ``make coverage`` fails when a build or a test fails (a test in
 ``dv/tests/known_failures.list`` excepted), when a test leaves no data file, when the merged
