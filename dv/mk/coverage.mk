@@ -32,13 +32,16 @@ coverage-run:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(COV_ORDER)) || true
 	@$(MAKE) --no-print-directory coverage-merge
 
+# Merge only the data files of the tests named, because COV_DATA can hold others
+COV_FILES = $(foreach test,$(COV_TESTS),$(wildcard $(COV_DATA)/$(test).*.dat))
+
 coverage-merge:
 	@[ "$(COVERAGE)" = 1 ] || { echo "coverage: run make coverage-report"; exit 1; }
 	@rm -f $(BUILD)/coverage.dat
 	@failed=0; \
 	dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(COV_TESTS) || failed=1; \
-	echo "coverage: merging $$(ls $(COV_DATA) | wc -l) data files"; \
-	verilator_coverage --write $(BUILD)/coverage.dat $(COV_DATA)/*.dat || failed=1; \
+	echo "coverage: merging $(words $(COV_FILES)) data files"; \
+	verilator_coverage --write $(BUILD)/coverage.dat $(COV_FILES) || failed=1; \
 	$(PYTHON_HOST) dv/scripts/coverage_report --merged $(BUILD)/coverage.dat --data $(COV_DATA) \
 	  --exclusions $(COV_EXCLUSIONS) --min $(COV_MIN) --suite "$(COV_SUITE)" \
 	  --out $(BUILD)/coverage_report.txt $(COV_TESTS) || failed=1; \
