@@ -99,6 +99,13 @@ control output is unknown after reset. `make gate-top` runs eight control tests 
 top-level testbench with the netlist of `pxo_ctl` in place of its RTL. Both synthesize the
 units they need first, and [syn/README.md](syn/README.md) describes them.
 
+`make coverage` rebuilds the simulations of `make test` with Verilator's line, branch and
+user coverage in `build/cov`, runs them there and reports the line and branch figures of
+`rtl/` per unit against 90%, together with the count of every cover point of the test plan.
+`make coverage COV_TESTS="..."` runs a subset. Coverage is not part of the test command,
+because that command already runs past its time aim. The
+[verification page](doc/verification.rst) says what is counted and what is excluded.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -115,6 +122,7 @@ units they need first, and [syn/README.md](syn/README.md) describes them.
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
+| Line and branch coverage of `rtl/`, 95 of the 96 simulation tests of `make test` (all but `top_load`) | 90% of lines and of branches, every cover point of the test plan reached | 92.0% of lines, 87.4% of branches (missed), 39 of 40 cover points reached (`cp_half_range_late` is not) | `make coverage` (reported with `make coverage-report`) |
 | Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
