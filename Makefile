@@ -107,7 +107,7 @@ all: lint test elab
 
 help:
 	@echo "targets: lint test elab venv mutants formal synth pnr clean"
-	@echo "single runs: lint-<build> elab-<build> test-<test> synth-<unit>"
+	@echo "single runs: lint-<build> elab-<build> test-<test> synth-<unit>, pnr PNR_UNIT=<unit>"
 	@echo "lint builds: $(LINT_BUILDS)"
 	@echo "elab builds: $(ELAB_BUILDS)"
 	@echo "tests: $(TESTS)"
@@ -173,11 +173,26 @@ $(VENV_STAMP):
 mutants:
 	@dv/scripts/mutants run dv/mutants/mutants.tsv
 
-# Place and route with the OpenROAD flow on ASAP7
+# Place and route one unit with the OpenROAD flow on ASAP7
+PNR_UNIT ?=
+NUM_CORES ?= $(shell nproc)
+PNR_DIR = $(PNR_UNIT:pxo_%=%)
+
 pnr:
-	@mkdir -p $(BUILD)/pnr
-	@$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  PXO_ROOT=$(abspath .) NUM_CORES=$$(nproc) WORK_HOME=$(abspath $(BUILD)/pnr)
+ifeq ($(strip $(PNR_UNIT)),)
+	@echo "pnr: the whole design (about 2.9 million cells) is too large to lay out here" >&2
+	@echo "pnr: lay out one unit with make pnr PNR_UNIT=<unit>, one of: $(strip $(SYNTH_UNITS))" >&2
+	@exit 1
+else
+	@if [ -z "$(filter $(PNR_UNIT),$(SYNTH_UNITS))" ]; then \
+	  echo "pnr: $(PNR_UNIT) is not a unit, pick one of: $(strip $(SYNTH_UNITS))" >&2; exit 1; fi
+	@echo "pnr: laying out $(PNR_UNIT) on $(NUM_CORES) cores in $(BUILD)/pnr/$(PNR_UNIT)"
+	@mkdir -p $(BUILD)/pnr/$(PNR_UNIT)
+	@$(MAKE) -C $(BUILD)/pnr/$(PNR_UNIT) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) PXO_ROOT=$(abspath .) \
+	  PXO_PNR_TOP=$(PNR_UNIT) PXO_PNR_F="rtl/common/common.f rtl/$(PNR_DIR)/$(PNR_DIR).f" \
+	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(abspath $(BUILD)/pnr/$(PNR_UNIT))
+endif
 
 clean:
 	rm -rf $(BUILD)

@@ -1,8 +1,11 @@
 # OpenROAD flow configuration for ASAP7
 
 PXO_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
-PXO_PNR_TOP ?= pxo_top
-PXO_PNR_F ?= rtl/pxo_top.f
+
+# Unit and its file lists, set by make pnr PNR_UNIT=<unit>
+ifeq ($(strip $(PXO_PNR_TOP)),)
+$(error config.mk: no unit given, run make pnr PNR_UNIT=<unit> from the repository)
+endif
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PXO_PNR_TOP)
@@ -30,5 +33,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# The units carry wide tables on their ports (5,684 pins on pxo_dmrs), so the
+# die is sized for its pins rather than its cells. A low utilization and pins
+# one track apart leave room for every pin on the die edge.
+export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.55
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Report the slack of each corner after the final report
+export POST_FINAL_REPORT_TCL = $(PXO_ROOT)/syn/pnr_corners.tcl

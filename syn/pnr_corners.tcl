@@ -1,0 +1,25 @@
+# Slack per corner after the final report
+
+set corners_report $::env(REPORTS_DIR)/6_finish_corners.rpt
+set corners_file [open $corners_report w]
+
+# Report the worst setup and hold slack of each corner
+foreach corner_name $::env(CORNERS) {
+  set scene [sta::find_scene $corner_name]
+  set setup_slack [sta::time_sta_ui [sta::worst_slack_scene $scene max]]
+  set hold_slack [sta::time_sta_ui [sta::worst_slack_scene $scene min]]
+  set line [format "corner %s setup worst slack %.2f ps hold worst slack %.2f ps" \
+    $corner_name $setup_slack $hold_slack]
+  puts $line
+  puts $corners_file $line
+}
+close $corners_file
+
+# Append the worst setup and hold path of each corner
+foreach corner_name $::env(CORNERS) {
+  foreach delay {max min} {
+    puts "corner $corner_name worst $delay path"
+    report_checks -path_delay $delay -scenes $corner_name -fields {slew cap fanout} \
+      -format full_clock_expanded >> $corners_report
+  }
+}
