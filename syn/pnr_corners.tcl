@@ -13,6 +13,15 @@ foreach corner_name $::env(CORNERS) {
   puts $line
   puts $corners_file $line
 }
+
+# Report whether every net is routed
+if { [design_is_routed] } {
+  set line "routed every net"
+} else {
+  set line "routed not every net"
+}
+puts $line
+puts $corners_file $line
 close $corners_file
 
 # Append the worst setup and hold path of each corner
