@@ -80,7 +80,14 @@ Features not built or not covered
   FIFO with forwarding, whose equal timing is shown in simulation only. The stream that the
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
-- ``make pnr`` was not run on this design.
+- The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` was run
+  once with two threads and had finished placement, the clock tree and global route (figures
+  in the README) but not detailed routing at the last commit, so no unit has a routed result,
+  a router DRC count or final slack at either corner. The other eleven units were not laid
+  out, among them ``pxo_fram``, the smallest unit with macros, so the placement of the memory
+  macros has not been through the flow. The whole design (about 2.9 million cells) is not
+  laid out, and ``make pnr`` without ``PNR_UNIT`` stops with a message. The paths between
+  units are timed only before placement (``make synth-pxo_top``).
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -144,6 +151,20 @@ Missed targets and unmeasured figures
 
 Weaknesses
 ----------
+
+- The minimum delay of 20 ps on the input ports is taken against the ideal clock edge, while
+  in the layout the capturing flops see the clock insertion delay (about 180 ps at BC on
+  ``pxo_dmrs``). Hold repair after the clock tree therefore inserted 3,426 hold buffers on
+  paths from the ports of ``pxo_dmrs``, and the worst setup slack fell from +548.1 ps after
+  placement to +11.9 ps. In the whole design the launching flop of a neighbouring unit sees a
+  similar insertion delay, so most of these buffers would not be needed. Port delays taken
+  against a virtual clock whose latency is the insertion delay would model this, but that is
+  a change of the constraints that was not made or run.
+- The layout leaves the reset port of a unit untimed, as synthesis does, so the recovery and
+  removal of the synchronized reset at the flops of a unit are not checked anywhere.
+- The fast-corner library set of the platform gives some cells timing arcs that the slow
+  corner lacks (warning STA-1111 on ``HAxp5``, ``XOR2`` and ``XNOR2`` cells), so the two
+  corners are not timed on identical arcs.
 
 - The search fixes S1 to S3, S5 to S7 and S13 of :doc:`design_review` are shown by the unit
   tests and by the whole-search tests that ran, and S8, S10 and S12 are page changes that no

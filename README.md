@@ -91,7 +91,8 @@ OpenSTA at 368.64 MHz at the slow corner, before placement. It then times the wh
 with the glue of `pxo_top` linked to the unit netlists, so that the paths between units are
 timed as well. It ends with a table of cells, flops, macros, area and slack per unit in
 `build/synth/summary.txt` and fails on negative setup slack. `make synth-pxo_fft` runs one unit.
-Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
+Wires, the clock tree, hold and the fast corner are left to `make pnr PNR_UNIT=<unit>`, which
+lays out one unit. The page
 [syn/README.md](syn/README.md) gives the details.
 
 ## Measured results
@@ -110,6 +111,7 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr`. The page
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
+| Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not finished. After global route (global route report) setup +14.5 ps at WC, hold +20.7 ps at BC, no routing overflow. Detailed route was still running at the last commit | `make pnr PNR_UNIT=pxo_dmrs` |
 | Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
 
 ### Synthesis
@@ -142,6 +144,26 @@ into a Schur product register of the first LDL column. `pxo_ingress` has the lea
 the units alone (+7.2 ps), from its port `trk_ingress_nco_own` with the 30% input budget. The
 hold figure of `pxo_trk` is into its RAM macro and depends on the clock tree, so it is left to
 the layout. The known issues list what is not signed off.
+
+### Layout
+
+`make pnr PNR_UNIT=<unit>` lays out one unit with the OpenROAD flow (see
+[syn/README.md](syn/README.md)). Only `pxo_dmrs` was started, with two threads, and it had not
+finished detailed routing at the last commit. The table gives the figures of the flow's
+reports after each finished step, as the worst over both corners.
+
+| Step of `make pnr PNR_UNIT=pxo_dmrs` | Instances | Worst setup slack (ps) | Worst hold slack (ps) | Step time |
+|---|---|---|---|---|
+| Placement (detailed place report) | 29,496 | +548.1 | +33.4 | 22 min 5 s |
+| Clock tree and hold repair (CTS final report) | 33,199 | +11.9 | +0.01 | 9 min 43 s |
+| Global route (global route report) | 33,195 | +14.5 | +20.7 | 22 min 11 s |
+
+The die is 14,168 um2 (global route report). Hold repair after the clock tree inserted 3,426
+hold buffers, on paths from input ports whose 20 ps minimum delay is taken against the ideal
+clock edge while the capturing flops see about 180 ps of clock insertion delay at BC. Those
+buffers cost most of the setup margin. After global route the worst setup path runs from the
+port `ctl_be_table` through the occasion decode into `occ_left_q`, and 47 of its 70 cells are
+hold buffers. The known issues give the consequences.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their

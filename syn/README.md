@@ -78,3 +78,53 @@ whole-design run is longer than a placer's buffering would leave.
 Yosys needs up to a few GB for a large unit (`usage.txt` gives the peak of each run). On a
 machine that other jobs have nearly filled, the kernel can still stop a run, which then fails
 with `yosys failed` and `Killed` in the output. Run that unit again alone.
+
+## Layout
+
+`make pnr` lays out one unit with the stock OpenROAD flow on ASAP7, from synthesis to the final
+report, from `config.mk` and `constraint.sdc`. You choose the unit with `PNR_UNIT` and the
+number of threads with `NUM_CORES` (the default is `nproc`):
+
+```
+make pnr PNR_UNIT=pxo_dmrs NUM_CORES=2
+```
+
+The flow reads the common file list and the unit's own list (`rtl/common/common.f` and
+`rtl/dmrs/dmrs.f` for `pxo_dmrs`) with the slang front end. Memories over 4,096 bits are the
+platform's fakeram and fakeregfile macros, as in synthesis. The run is placed in
+`build/pnr/<unit>/`, and the flow's `logs/`, `reports/` and `results/` folders are below it. A
+second `make pnr` of the same unit continues from the last finished step. Without `PNR_UNIT` the
+target stops with a message and lays out nothing, because the whole design (about 2.9 million
+cells) is far beyond what the flow can place and route on these machines. About 30,000 cells
+route in an hour, and 60,000 cells need 18 GB. The whole design is therefore signed off unit by
+unit, and the paths between units are timed only by `make synth-pxo_top`.
+
+The flow times the slow (WC, SS) and fast (BC, FF) corners together from placement on, and
+repairs setup and hold against both. After the flow's final report, `pnr_corners.tcl` writes
+`6_finish_corners.rpt` beside the flow's reports. It gives the worst setup and hold slack of each
+corner, whether every net is routed, and the worst setup and hold path of each corner.
+`pnr_check` then reads that report and the detailed router's metrics (`5_2_route.json`), prints
+one line per figure and fails the target on any of these:
+
+- a net that is not routed
+- a DRC violation left by the detailed router
+- negative setup or hold slack at WC or at BC
+- a missing report, metric or corner
+
+### Constraints
+
+The layout uses the same SDC as synthesis. Every data port has a maximum delay of 30% of the
+period and a minimum delay of 20 ps, both against the ideal clock edge. The reset port is a
+false path, so recovery and removal at the flops are not checked in the layout either.
+
+The units carry wide tables on their ports (`pxo_dmrs` has 5,684 pins, of which 3,936 drive
+nothing inside the unit). At 40% utilization and the default pin spacing of two tracks they did
+not fit on the die edge, so the die is sized at 25% utilization and the pins are placed one
+track apart.
+
+### Units laid out
+
+Only `pxo_dmrs`, the smallest unit (about 23,000 cells after synthesis and no macros), has been
+started, and it had not finished detailed routing at the last change of this page. The README
+gives its figures after placement, the clock tree and global route. `pxo_fram`, with its 16
+memory macros, and the other units have not been laid out.
