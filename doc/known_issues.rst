@@ -25,15 +25,9 @@ Features not built or not covered
   others. Every other top-level test ran on the build with the first form.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 5 to 14 ms at the real sample rate, 5 to 16 minutes per test in the default build, so
-  they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). The first
-  ten whole-search tests and ``top_track_half`` passed in one run, four at a time, before the
-  back-off rotation of the PBCH DMRS, which changes ``SRCH_PBCH_METRIC`` in every whole-search
-  case with a found cell. With the rotation, ``top_search_backoff_half`` (``BACKOFF`` at half
-  the cyclic prefix), ``top_search_any_plus35``, ``top_search_skip_middle``,
-  ``top_search_half_plus12k`` and ``top_search_cfo_15k`` passed. ``top_search_fixed_minus35``,
-  ``top_search_false_first``, ``top_search_no_cell``, ``top_search_soft_reset``,
-  ``top_search_hard_reset``, ``top_search_frame_found`` and ``top_track_half`` have not been run
-  since. Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
+  they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All eleven
+  whole-search tests and ``top_track_half`` passed on the current sources, three at a time.
+  Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
   of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
   level.
 - The flush relies on the framer sending no symbol 0 of the provisional numbering to the FFT

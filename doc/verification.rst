@@ -1869,14 +1869,9 @@ time in the unoptimized build), and so does ``top_search_slip``, which simulates
 Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
 to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
 (``top_search_false_first`` took 1,457 s for 5 ms), so they run with ``make top-search`` and not
-in ``make test``. In the default build, four at a time, the first ten took 264 s
-(``top_search_false_first``) to 957 s (``top_search_cfo_15k``) each, and all ten passed in one
-run before the back-off rotation of the PBCH DMRS, together with ``top_track_half``. The
-rotation changes ``SRCH_PBCH_METRIC`` in every whole-search case with a found cell. On the
-sources with the rotation, ``top_search_backoff_half``, ``top_search_any_plus35``,
-``top_search_skip_middle``, ``top_search_half_plus12k`` and ``top_search_cfo_15k`` passed
-(724 s to 1,547 s each, three at a time on a loaded machine). The other six and
-``top_track_half`` have not been run since.
+in ``make test``. In the default build, three at a time, they took 220 s
+(``top_search_false_first``) to 806 s (``top_search_skip_middle``) each, and all eleven passed
+on the current sources, together with ``top_track_half`` (440 s).
 
 ``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
 lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000
