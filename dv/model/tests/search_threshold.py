@@ -326,10 +326,11 @@ def main():
             failed |= run_target(args, pool)
         if args.part in ("alarm", "all"):
             failed |= run_alarm(args, pool)
+    name = os.environ.get("PXO_TEST", "model_search_threshold")
     if failed:
-        print("FAIL search_threshold: a search without a cell ended FOUND")
+        print("FAIL %s: a search without a cell ended FOUND" % name)
         sys.exit(1)
-    print("PASS search_threshold")
+    print("PASS %s" % name)
 
 
 if __name__ == "__main__":
