@@ -49,6 +49,7 @@ $(eval $(call pxo_back_case,top_e2e_full,e2e_full,419))
 
 .PHONY: model-back-cases
 model-back-cases:
+	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(TOP_BACK_LONG)))
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TOP_BACK_LONG)) || true
 	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TOP_BACK_LONG)
 

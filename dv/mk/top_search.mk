@@ -49,5 +49,6 @@ TESTS := $(filter-out $(TOP_SEARCH_LONG),$(TESTS))
 
 .PHONY: top-search
 top-search:
+	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(TOP_SEARCH_LONG)))
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TOP_SEARCH_LONG)) || true
 	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TOP_SEARCH_LONG)
