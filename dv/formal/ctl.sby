@@ -22,6 +22,10 @@ read_slang --no-synthesis-define -DFORMAL --top pxo_ctl_fv rtl/common/pxo_pkg.sv
 cutpoint -blackbox
 prep -top pxo_ctl_fv
 
+# Fail when the properties are missing, so that an empty proof cannot pass
+prove: select -assert-min 1 t:$check r:FLAVOR=assert %i t:$assert %u
+cover: select -assert-min 1 t:$check r:FLAVOR=cover %i t:$cover %u
+
 [files]
 rtl rtl
 dv/formal dv/formal

@@ -20,6 +20,10 @@ read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top p
 cutpoint -blackbox
 prep -top pxo_fram_fv
 
+# Fail when the properties are missing, so that an empty proof cannot pass
+prove: select -assert-min 1 t:$check r:FLAVOR=assert %i t:$assert %u
+cover: select -assert-min 1 t:$check r:FLAVOR=cover %i t:$cover %u
+
 [files]
 rtl rtl
 dv/formal dv/formal
