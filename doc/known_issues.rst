@@ -387,6 +387,28 @@ Weaknesses
   ``rtl/pxo_top_chk.f`` without ``pxo_ctl``, so a new unit must be added to it as well.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
+- The top-level testbench prints ``PASS`` without asking the scoreboard whether it still
+  expects slots or records. Only ``wait_all`` ends with the scoreboard's final check, so a test
+  that ends without it relies on its own checks of the slots it announced
+  (``top_abort_first_beat``, ``top_abort_stalling`` and ``top_abort_stalling_odd`` do this).
+- ``dv/scripts/check_regs`` compares the offsets of the 31 registers of the three unit windows
+  (``SEL_*``, ``SRCH_*`` and ``TRK_*``) between the page and the header only. The offsets that
+  the units decode (``pxo_chest_regs.sv``, ``pxo_sss_pkg.sv``, ``pxo_trk_pkg.sv``) are not
+  compared with either.
+- The mutant runner finds a row's line by its old text, nearest the recorded number. The
+  numbers of 13 rows have drifted by up to 94 lines, and the old text of m001, m018, m020,
+  m026 and m028 occurs twice in its file. Traced through the history, those five rows still
+  land on the line that was drawn, but a larger drift could plant the fault on the other copy.
+- A mutant whose test crashes (an exit by a signal other than the time-out's) counts as killed.
+- A formal run fails when its design holds no assertion (proof) or no cover (reachability
+  check), but not when only some of its properties are missing.
+- The undriven-net search of ``make elab`` reads the first 2,000 characters of each connection
+  and allows unknown values on multiplexer data inputs, so an undriven net that reaches logic
+  only through such an input, or late in a long concatenation, is not reported.
+- ``model_search_threshold`` fails only on false alarms. The detection figures that it prints
+  for the candidate ``SRCH_THR`` factors are not checked against a target.
+- ``model_back_evm`` stops at its first missed figure (type 1, HOLD), so while it is a known
+  failure the other three figures are printed but not checked.
 
 Failing tests
 -------------

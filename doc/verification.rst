@@ -2429,7 +2429,9 @@ SymbiYosys proves three properties of the block at the smallest size the RTL off
 framer's sample accounting, the buffer's share of the accounting after the FFT, and the control
 unit's retirement order. ``make formal`` runs a
 proof and a reachability check for each unit, and it fails if any run ends in anything but a
-pass, including a failed assertion, an error, a time-out or an undecided proof. Each run has a
+pass, including a failed assertion, an error, a time-out or an undecided proof. A proof whose
+design holds no assertion, or a reachability check whose design holds no cover, stops with an
+error before the solver runs, so that it cannot pass empty. Each run has a
 time-out of 900 s inside SymbiYosys and 1,200 s around it, because the control unit's proof
 took up to 586 s on a loaded machine.
 
