@@ -391,10 +391,6 @@ Weaknesses
   expects slots or records. Only ``wait_all`` ends with the scoreboard's final check, so a test
   that ends without it relies on its own checks of the slots it announced
   (``top_abort_first_beat``, ``top_abort_stalling`` and ``top_abort_stalling_odd`` do this).
-- ``dv/scripts/check_regs`` compares the offsets of the 31 registers of the three unit windows
-  (``SEL_*``, ``SRCH_*`` and ``TRK_*``) between the page and the header only. The offsets that
-  the units decode (``pxo_chest_regs.sv``, ``pxo_sss_pkg.sv``, ``pxo_trk_pkg.sv``) are not
-  compared with either.
 - The mutant runner finds a row's line by its old text, nearest the recorded number. The
   numbers of 13 rows have drifted by up to 94 lines, and the old text of m001, m018, m020,
   m026 and m028 occurs twice in its file. Traced through the history, those five rows still

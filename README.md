@@ -76,8 +76,8 @@ make lint test elab mutants formal
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build and compares every offset,
 field, reset value and interrupt bit of `include/pxo_regs.h` with the register, descriptor and
-record tables of `doc/interface.rst` and the addresses of `rtl/common/pxo_pkg.sv`
-(`dv/scripts/check_regs`), `make test` runs every unit
+record tables of `doc/interface.rst`, the addresses of `rtl/common/pxo_pkg.sv` and the offsets
+that the units decode in their register windows (`dv/scripts/check_regs`), `make test` runs every unit
 and top-level test and ends with a `test: N passed, N failed` line, `make elab` has Yosys
 check the whole design for latches, loops and bad drivers, and `make mutants` runs the drawn
 rows of the mutant table (deliberate one-line faults, each applied to a copy) against their
