@@ -4,9 +4,9 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built or not yet
 covered, and known weaknesses. Each line gives the item and the reason. A test named under
 failing tests still runs in ``make test`` and is reported as a known failure without failing
-the run, and it is also listed in ``dv/tests/known_failures.list`` with the text that every
-failure line of its log must match. A listed test that fails in any other way (a time-out, a
-crash, a build error or another check) fails the run like any other test.
+the run, and it is also listed in ``dv/tests/known_failures.list`` with the text of the
+failure that it must stop at. A listed test that fails in any other way (a time-out, a crash,
+a build error or another check) fails the run like any other test.
 
 Features not built or not covered
 ---------------------------------
