@@ -37,7 +37,8 @@ alone instead of stopping other work on the machine. A unit is rebuilt only when
 sources or the scripts change. A new unit is picked up as soon as its folder and file list exist.
 
 Every target fails on negative setup slack, on a register without a clock, on a combinational
-loop, on a missing report and on a Yosys or OpenSTA error. Endpoints without a constraint are
+loop, on a missing report, on a design in which no setup path was timed and on a Yosys or
+OpenSTA error. Endpoints without a constraint are
 listed in `sta.log` without failing the run, because an output that only the reset input drives
 (`pready` of `pxo_ctl`) is one of them.
 The files of one run are placed in `build/synth/<unit>/`.
@@ -152,7 +153,8 @@ one line per figure and fails the target on any of these:
 
 - a net that is not routed
 - a DRC violation left by the detailed router
-- negative setup or hold slack at WC or at BC
+- negative setup or hold slack at WC or at BC, including a slack rounded to -0.00 ps
+- a corner at which no setup or no hold path was timed
 - a missing report, metric or corner
 
 ### Constraints
