@@ -4,7 +4,9 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built or not yet
 covered, and known weaknesses. Each line gives the item and the reason. A test named under
 failing tests still runs in ``make test`` and is reported as a known failure without failing
-the run, and it is also listed in ``dv/tests/known_failures.list``.
+the run, and it is also listed in ``dv/tests/known_failures.list`` with the text of the
+failure that it must stop at. A listed test that fails in any other way (a time-out, a crash,
+a build error or another check) fails the run like any other test.
 
 Features not built or not covered
 ---------------------------------
@@ -379,6 +381,24 @@ Weaknesses
   ``rtl/pxo_top_chk.f`` without ``pxo_ctl``, so a new unit must be added to it as well.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
+- The top-level testbench prints ``PASS`` without asking the scoreboard whether it still
+  expects slots or records. Only ``wait_all`` ends with the scoreboard's final check, so a test
+  that ends without it relies on its own checks of the slots it announced
+  (``top_abort_first_beat``, ``top_abort_stalling`` and ``top_abort_stalling_odd`` do this).
+- The mutant runner finds a row's line by its old text, nearest the recorded number. The
+  numbers of 13 rows have drifted by up to 94 lines, and the old text of m001, m018, m020,
+  m026 and m028 occurs twice in its file. Traced through the history, those five rows still
+  land on the line that was drawn, but a larger drift could plant the fault on the other copy.
+- A mutant whose test crashes (an exit by a signal other than the time-out's) counts as killed.
+- A formal run fails when its design holds no assertion (proof) or no cover (reachability
+  check), but not when only some of its properties are missing.
+- The undriven-net search of ``make elab`` reads the first 2,000 characters of each connection
+  and allows unknown values on multiplexer data inputs, so an undriven net that reaches logic
+  only through such an input, or late in a long concatenation, is not reported.
+- ``model_search_threshold`` fails only on false alarms. The detection figures that it prints
+  for the candidate ``SRCH_THR`` factors are not checked against a target.
+- ``model_back_evm`` stops at its first missed figure (type 1, HOLD), so while it is a known
+  failure the other three figures are printed but not checked.
 
 Failing tests
 -------------
