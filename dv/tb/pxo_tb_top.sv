@@ -274,6 +274,11 @@ module pxo_tb_top
     if (total == 0) begin
       fail("no check ran");
     end
+
+    // Refuse a pass while the scoreboard still waits for a slot or a record
+    if (!sb.all_done()) begin
+      fail("the scoreboard still expects a slot or a record");
+    end
     $display("checks: %0d test, %0d APB, %0d scoreboard", checks, apb.checks, sb.checks);
     $display("PASS %s", test_name);
     $finish;
