@@ -104,7 +104,8 @@ module pxo_eq_walk
   logic [N_SYM-1:0][OCC_W-1:0] sym_group_d;
   logic [N_OCC_MAX-1:0][SYM_W-1:0] occ_first_d;
   logic [OCC_W:0] occ_seen;
-  logic signed [DH_W-1:0] dist_half;
+  logic signed [DH_W-1:0] dist_half_neg;
+  logic signed [DH_W-1:0] dist_half_neg_q;
   logic signed [DH_W+15:0] drift_prod;
   logic [PHASE_W-1:0] step_wide;
   logic group_last_d;
@@ -156,11 +157,13 @@ module pxo_eq_walk
   end
 
   // Drift step of the symbol
+  // The distance is negated before it is registered, so the multiply of the next stage needs
+  // no negate after it. Both are exact modulo the phase width.
   always_comb begin
-    dist_half = $signed({1'b0, sym_q, 1'b0}) - $signed({2'b00, occ_first_q[sym_group_q[sym_q]]}) -
-        $signed({2'b00, occ_last_q[sym_group_q[sym_q]]});
-    drift_prod = (DH_W + 16)'(dist_half) * (DH_W + 16)'(drift_q);
-    step_wide = $unsigned(PHASE_W'(-drift_prod)) << (3'd6 - 3'(ctl_fft_size));
+    dist_half_neg = $signed({2'b00, occ_first_q[sym_group_q[sym_q]]}) +
+        $signed({2'b00, occ_last_q[sym_group_q[sym_q]]}) - $signed({1'b0, sym_q, 1'b0});
+    drift_prod = (DH_W + 16)'(dist_half_neg_q) * (DH_W + 16)'(drift_q);
+    step_wide = $unsigned(PHASE_W'(drift_prod)) << (3'd6 - 3'(ctl_fft_size));
     next_group = (sym_q == SYM_W'(N_SYM - 1)) ? sym_group_q[sym_q] : sym_group_q[sym_q+1'b1];
     group_last_d = (sym_q == sym_last_q) || (next_group != sym_group_q[sym_q]);
   end
@@ -381,6 +384,7 @@ module pxo_eq_walk
   always_ff @(posedge clk) begin
     if ((state_q == W_SYM) && sym_ready) begin
       sym_exp_q <= sym_info.exponent;
+      dist_half_neg_q <= dist_half_neg;
     end
     if (state_q == W_PREP) begin
       sym_group_last_q <= group_last_d;
