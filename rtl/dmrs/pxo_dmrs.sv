@@ -114,6 +114,7 @@ module pxo_dmrs
   logic             [               4:0]      slot_in_frame_q;
   logic             [               9:0]      slot_frames_q;
   logic             [               8:0]      sym_count_q;
+  logic             [               8:0]      sym_count_b_q;
   logic             [              15:0]      gold_jump_q;
   logic             [               2:0][1:0] combo_used_q;
   logic             [     SC_PER_RB-1:0]      pos_mask_q;
@@ -390,7 +391,8 @@ module pxo_dmrs
   // Form c_init of TS 38.211 section 7.4.1.1.1 for both symbols
   always_ff @(posedge clk) begin
     if (state_q == ST_CINIT) begin
-      sym_count_q <= 9'(slot_in_frame_q) * 9'd14 + 9'(sym_a_q) + 9'd1;
+      sym_count_q   <= 9'(slot_in_frame_q) * 9'd14 + 9'(sym_a_q) + 9'd1;
+      sym_count_b_q <= 9'(slot_in_frame_q) * 9'd14 + 9'(sym_a_q) + 9'd2;
     end
     if (state_q == ST_PROD) begin
       logic [13:0] id_odd;
@@ -398,7 +400,7 @@ module pxo_dmrs
       logic [13:0] product_b;
       id_odd = {n_id_q[12:0], 1'b1};
       product_a = 14'(sym_count_q) * id_odd;
-      product_b = 14'(sym_count_q + 9'd1) * id_odd;
+      product_b = 14'(sym_count_b_q) * id_odd;
       cinit_a_q <= {product_a, n_id_q, n_scid_q};
       cinit_b_q <= {product_b, n_id_q, n_scid_q};
     end
