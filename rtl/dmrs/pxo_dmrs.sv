@@ -546,9 +546,13 @@ module pxo_dmrs
   end
 
   always_ff @(posedge clk) begin
-    tag_pipe_q[0] <= walk_tag;
+    if (rd_accept) begin
+      tag_pipe_q[0] <= walk_tag;
+    end
     for (int unsigned stage = 1; stage < REB_RD_LAT; stage++) begin
-      tag_pipe_q[stage] <= tag_pipe_q[stage-1];
+      if (tag_valid_q[stage-1]) begin
+        tag_pipe_q[stage] <= tag_pipe_q[stage-1];
+      end
     end
   end
 
