@@ -111,9 +111,13 @@ module pxo_eq_demap
   end
 
   always_ff @(posedge clk) begin
-    side_q[0] <= rot_demap_side_s10.lside;
+    if (rot_demap_valid_s10) begin
+      side_q[0] <= rot_demap_side_s10.lside;
+    end
     for (int unsigned s = 1; s < STAGES; s++) begin
-      side_q[s] <= side_q[s-1];
+      if (valid_q[s-1]) begin
+        side_q[s] <= side_q[s-1];
+      end
     end
   end
 

@@ -389,11 +389,22 @@ module pxo_eq_issue
   end
 
   always_ff @(posedge clk) begin
-    reb_rel_pos_q[0] <= walk_issue_ent.pos;
-    for (int unsigned s = 1; s < REB_RD_LAT; s++) begin
-      reb_rel_pos_q[s] <= reb_rel_pos_q[s-1];
+    if (eos_reb_fire) begin
+      reb_rel_pos_q[0] <= walk_issue_ent.pos;
     end
-    w_rel_half_q <= {w_rel_half_q[WBUF_RD_LAT-2:0], rel_head.half};
+    for (int unsigned s = 1; s < REB_RD_LAT; s++) begin
+      if (reb_rel_valid_q[s-1]) begin
+        reb_rel_pos_q[s] <= reb_rel_pos_q[s-1];
+      end
+    end
+    if (rel_ready) begin
+      w_rel_half_q[0] <= rel_head.half;
+    end
+    for (int unsigned s = 1; s < WBUF_RD_LAT; s++) begin
+      if (w_rel_valid_q[s-1]) begin
+        w_rel_half_q[s] <= w_rel_half_q[s-1];
+      end
+    end
   end
 
   assign eq_reb_release = reb_rel_valid_q[REB_RD_LAT-1];

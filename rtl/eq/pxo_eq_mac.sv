@@ -107,11 +107,17 @@ module pxo_eq_mac
   end
 
   always_ff @(posedge clk) begin
-    side_q[0] <= join_mac_item_s1.side.zside;
-    exp_q[0]  <= join_mac_item_s1.side.exp_total;
-    exp_q[1]  <= exp_q[0];
+    if (join_mac_valid_s1) begin
+      side_q[0] <= join_mac_item_s1.side.zside;
+      exp_q[0]  <= join_mac_item_s1.side.exp_total;
+    end
+    if (valid_q[0]) begin
+      exp_q[1] <= exp_q[0];
+    end
     for (int unsigned s = 1; s < STAGES; s++) begin
-      side_q[s] <= side_q[s-1];
+      if (valid_q[s-1]) begin
+        side_q[s] <= side_q[s-1];
+      end
     end
   end
 

@@ -135,7 +135,7 @@ module pxo_eq_out
       out_q <= '0;
       out_q.last <= 1'b1;
       out_q.tag <= open_tag_after;
-    end else if ((abort_state_q == A_RUN) && !eq_abort && out_free) begin
+    end else if ((abort_state_q == A_RUN) && !eq_abort && out_free && (skid_valid_q || fifo_pop)) begin
       out_q <= skid_valid_q ? skid_q : fifo_head;
     end
     if ((abort_state_q == A_RUN) && !out_free && fifo_pop) begin

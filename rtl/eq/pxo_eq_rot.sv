@@ -175,9 +175,13 @@ module pxo_eq_rot
   end
 
   always_ff @(posedge clk) begin
-    side_q[0] <= mac_rot_side_s7;
+    if (mac_rot_valid_s7) begin
+      side_q[0] <= mac_rot_side_s7;
+    end
     for (int unsigned s = 1; s < ROT_STAGES; s++) begin
-      side_q[s] <= side_q[s-1];
+      if (valid_q[s-1]) begin
+        side_q[s] <= side_q[s-1];
+      end
     end
   end
 
