@@ -101,8 +101,21 @@ module pxo_fft_norm
       ctl_q    <= '0;
       norm_ctl <= '0;
     end else begin
-      ctl_q    <= {ctl_q[0], in_ctl};
-      norm_ctl <= ctl_q[1];
+      if (in_ctl.valid) begin
+        ctl_q[0] <= in_ctl;
+      end else begin
+        ctl_q[0].valid <= 1'b0;
+      end
+      if (ctl_q[0].valid) begin
+        ctl_q[1] <= ctl_q[0];
+      end else begin
+        ctl_q[1].valid <= 1'b0;
+      end
+      if (ctl_q[1].valid) begin
+        norm_ctl <= ctl_q[1];
+      end else begin
+        norm_ctl.valid <= 1'b0;
+      end
     end
   end
 

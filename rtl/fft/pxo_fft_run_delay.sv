@@ -37,8 +37,10 @@ module pxo_fft_run_delay
         out_ctl <= '0;
       end else if (clear) begin
         out_ctl <= '0;
-      end else begin
+      end else if (in_ctl.valid) begin
         out_ctl <= in_ctl;
+      end else begin
+        out_ctl.valid <= 1'b0;
       end
     end
   end else begin : g_timer

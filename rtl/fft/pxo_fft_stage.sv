@@ -76,8 +76,10 @@ module pxo_fft_stage
       bf_ctl_q <= '0;
     end else if (clear) begin
       bf_ctl_q <= '0;
-    end else begin
+    end else if (in_ctl.valid) begin
       bf_ctl_q <= in_ctl;
+    end else begin
+      bf_ctl_q.valid <= 1'b0;
     end
   end
 
@@ -145,9 +147,26 @@ module pxo_fft_stage
         mul_ctl_q  <= '0;
         add_ctl_q  <= '0;
       end else begin
-        wait_ctl_q <= {wait_ctl_q[0], bf_ctl_q};
-        mul_ctl_q  <= wait_ctl_q[1];
-        add_ctl_q  <= mul_ctl_q;
+        if (bf_ctl_q.valid) begin
+          wait_ctl_q[0] <= bf_ctl_q;
+        end else begin
+          wait_ctl_q[0].valid <= 1'b0;
+        end
+        if (wait_ctl_q[0].valid) begin
+          wait_ctl_q[1] <= wait_ctl_q[0];
+        end else begin
+          wait_ctl_q[1].valid <= 1'b0;
+        end
+        if (wait_ctl_q[1].valid) begin
+          mul_ctl_q <= wait_ctl_q[1];
+        end else begin
+          mul_ctl_q.valid <= 1'b0;
+        end
+        if (mul_ctl_q.valid) begin
+          add_ctl_q <= mul_ctl_q;
+        end else begin
+          add_ctl_q.valid <= 1'b0;
+        end
       end
     end
 
@@ -231,8 +250,10 @@ module pxo_fft_stage
         out_ctl <= '0;
       end else if (clear) begin
         out_ctl <= '0;
-      end else begin
+      end else if (commute_ctl.valid) begin
         out_ctl <= commute_ctl;
+      end else begin
+        out_ctl.valid <= 1'b0;
       end
     end
   end else begin : g_last
