@@ -142,6 +142,7 @@ module pxo_ingress_dsp
   rot_t                                 rot_factor;
   logic signed [    OPERAND_W-1:0]      mul_a           [N_MUL];
   logic signed [    OPERAND_W-1:0]      mul_b           [N_MUL];
+  logic                                 mul_enable;
   logic signed [    PRODUCT_W-1:0]      product_q       [N_MUL];
 
   logic                                 out_valid_q;
@@ -410,7 +411,7 @@ module pxo_ingress_dsp
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_ROT_LOW) begin
+    if ((phase_q == PH_ROT_LOW) && take_v_q) begin
       for (int unsigned ant = 0; ant < N_ANT; ant++) begin
         dc_vec_q[ant].re <= sat_sample(
             (PRODUCT_W + 1)'(take_vec_q[ant].re) -
@@ -436,13 +437,15 @@ module pxo_ingress_dsp
 
   // Map the quadrant and keep the factor for the second antenna pair
   always_ff @(posedge clk) begin
-    if (phase_q == PH_GAIN) begin
+    if ((phase_q == PH_GAIN) && dc_v_q) begin
       case (quadrant_q)
         2'd0: rot_first_q <= '{cos_value: table_cos, sin_value: table_sin};
         2'd1: rot_first_q <= '{cos_value: -table_sin, sin_value: table_cos};
         2'd2: rot_first_q <= '{cos_value: -table_cos, sin_value: -table_sin};
         default: rot_first_q <= '{cos_value: table_sin, sin_value: -table_cos};
       endcase
+    end
+    if ((phase_q == PH_GAIN) && round_v_q) begin
       rot_second_q <= rot_first_q;
     end
   end
@@ -479,10 +482,16 @@ module pxo_ingress_dsp
     end
   end
 
+  // Take the vector of each phase into the multipliers
+  assign mul_enable = ((phase_q == PH_GAIN) && dc_v_q) || ((phase_q == PH_GAIN_ROUND) && low_v_q) ||
+      ((phase_q == PH_ROT_LOW) && round_v_q);
+
   // Multiply
   always_ff @(posedge clk) begin
-    for (int unsigned mul = 0; mul < N_MUL; mul++) begin
-      product_q[mul] <= mul_a[mul] * mul_b[mul];
+    if (mul_enable) begin
+      for (int unsigned mul = 0; mul < N_MUL; mul++) begin
+        product_q[mul] <= mul_a[mul] * mul_b[mul];
+      end
     end
   end
 
@@ -509,7 +518,7 @@ module pxo_ingress_dsp
 
   // Round the gain products
   always_ff @(posedge clk) begin
-    if (phase_q == PH_GAIN_ROUND) begin
+    if ((phase_q == PH_GAIN_ROUND) && gain_v_q) begin
       for (int unsigned ant = 0; ant < N_ANT; ant++) begin
         gained_q[ant].re <= rnd_sat((PRODUCT_W + 1)'(product_q[2*ant]), GAIN_FRAC);
         gained_q[ant].im <= rnd_sat((PRODUCT_W + 1)'(product_q[2*ant+1]), GAIN_FRAC);
@@ -519,7 +528,7 @@ module pxo_ingress_dsp
 
   // Sum the rotation products of antennas 0 and 1
   always_ff @(posedge clk) begin
-    if (phase_q == PH_GAIN) begin
+    if ((phase_q == PH_GAIN) && round_v_q) begin
       for (int unsigned pair = 0; pair < 2; pair++) begin
         low_q[pair].re <= rnd_sat(
             (PRODUCT_W + 1)'(product_q[4*pair]) + (PRODUCT_W + 1)'(product_q[4*pair+1]), ROT_FRAC
@@ -541,7 +550,7 @@ module pxo_ingress_dsp
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_ROT_LOW) begin
+    if ((phase_q == PH_ROT_LOW) && low_v_q) begin
       out_vec_q[0] <= low_q[0];
       out_vec_q[1] <= low_q[1];
       for (int unsigned pair = 0; pair < 2; pair++) begin
