@@ -216,6 +216,10 @@ Weaknesses
 - The fast-corner library set of the platform gives some cells timing arcs that the slow
   corner lacks (warning STA-1111 on ``HAxp5``, ``XOR2`` and ``XNOR2`` cells), so the two
   corners are not timed on identical arcs.
+- The commutator delay lines of ``pxo_fft`` (flop and RAM forms) shift every cycle, with or
+  without a beat, because the second half of each block drains out of them after the input run
+  of an antenna has ended. They therefore have no flop enable and also switch between symbols.
+  An enable from the beats in flight was not built.
 
 - The search fixes S1 to S3, S5 to S7 and S13 of :doc:`design_review` are shown by the unit
   tests and by the whole-search tests that ran, and S8, S10 and S12 are page changes that no
