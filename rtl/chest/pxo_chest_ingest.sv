@@ -262,15 +262,20 @@ module pxo_chest_ingest
         wr_stage_q[0].ls[a].im <= beat.ls[a].im;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
     for (int unsigned stage = 1; stage <= ROT_LAT; stage++) begin
-      wr_stage_q[stage] <= wr_stage_q[stage-1];
+      if (wr_valid_q[stage-1]) begin
+        wr_stage_q[stage] <= wr_stage_q[stage-1];
+      end
     end
   end
 
   // Look up the derotation factor of the RE's subcarrier
   pxo_chest_rot u_rot (
       .clk      (clk),
-      .rot_en   (wr_valid_q[0]),
+      .rot_en   (wr_valid_q[ROT_LAT-1:0]),
       .rot_sc   (rot_sc_q),
       .rot_theta(theta_q),
       .rot_cos  (rot_cos),
@@ -279,27 +284,31 @@ module pxo_chest_ingest
 
   // Multiply by cos and sin
   always_ff @(posedge clk) begin
-    prod_page_q <= wr_stage_q[ROT_LAT].page;
-    prod_addr_q <= wr_stage_q[ROT_LAT].addr;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      prod_q[a][0] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].re) * prod_t'(rot_cos);
-      prod_q[a][1] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].im) * prod_t'(rot_sin);
-      prod_q[a][2] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].re) * prod_t'(rot_sin);
-      prod_q[a][3] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].im) * prod_t'(rot_cos);
+    if (wr_valid_q[ROT_LAT]) begin
+      prod_page_q <= wr_stage_q[ROT_LAT].page;
+      prod_addr_q <= wr_stage_q[ROT_LAT].addr;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        prod_q[a][0] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].re) * prod_t'(rot_cos);
+        prod_q[a][1] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].im) * prod_t'(rot_sin);
+        prod_q[a][2] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].re) * prod_t'(rot_sin);
+        prod_q[a][3] <= prod_t'(wr_stage_q[ROT_LAT].ls[a].im) * prod_t'(rot_cos);
+      end
     end
   end
 
   // Sum and round to the store format, z exp(j phi)
   always_ff @(posedge clk) begin
-    out_stage_q.page <= prod_page_q;
-    out_stage_q.addr <= prod_addr_q;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      logic signed [32:0] sum_re;
-      logic signed [32:0] sum_im;
-      sum_re = (33'(prod_q[a][0]) - 33'(prod_q[a][1]) + 33'sd16384) >>> 15;
-      sum_im = (33'(prod_q[a][2]) + 33'(prod_q[a][3]) + 33'sd16384) >>> 15;
-      out_stage_q.ls[a].re <= sat_ls(sum_re);
-      out_stage_q.ls[a].im <= sat_ls(sum_im);
+    if (prod_valid_q) begin
+      out_stage_q.page <= prod_page_q;
+      out_stage_q.addr <= prod_addr_q;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        logic signed [32:0] sum_re;
+        logic signed [32:0] sum_im;
+        sum_re = (33'(prod_q[a][0]) - 33'(prod_q[a][1]) + 33'sd16384) >>> 15;
+        sum_im = (33'(prod_q[a][2]) + 33'(prod_q[a][3]) + 33'sd16384) >>> 15;
+        out_stage_q.ls[a].re <= sat_ls(sum_re);
+        out_stage_q.ls[a].im <= sat_ls(sum_im);
+      end
     end
   end
 
@@ -329,45 +338,53 @@ module pxo_chest_ingest
     if (c0_beat) begin
       prev1_q <= beat.ls;
       prev2_q <= prev1_q;
+      m0_z_q <= beat.ls;
+      m0_prev_q <= prev2_q;
     end
-    m0_z_q <= beat.ls;
-    m0_prev_q <= prev2_q;
   end
 
   // Square and multiply
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      m1_prod_q[a][0] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_z_q[a].re);
-      m1_prod_q[a][1] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_z_q[a].im);
-      m1_prod_q[a][2] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_prev_q[a].re);
-      m1_prod_q[a][3] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_prev_q[a].im);
-      m1_prod_q[a][4] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_prev_q[a].re);
-      m1_prod_q[a][5] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_prev_q[a].im);
+    if (meas_valid_q[0]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        m1_prod_q[a][0] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_z_q[a].re);
+        m1_prod_q[a][1] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_z_q[a].im);
+        m1_prod_q[a][2] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_prev_q[a].re);
+        m1_prod_q[a][3] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_prev_q[a].im);
+        m1_prod_q[a][4] <= sq_t'(m0_z_q[a].im) * sq_t'(m0_prev_q[a].re);
+        m1_prod_q[a][5] <= sq_t'(m0_z_q[a].re) * sq_t'(m0_prev_q[a].im);
+      end
     end
   end
 
   // Add to power and lag products
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      m2_sq_q[a] <= unsigned'(m1_prod_q[a][0] + m1_prod_q[a][1]);
-      m2_cross_q[a][0] <= CORR_W'(m1_prod_q[a][2] + m1_prod_q[a][3]);
-      m2_cross_q[a][1] <= CORR_W'(m1_prod_q[a][4] - m1_prod_q[a][5]);
+    if (meas_valid_q[1]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        m2_sq_q[a] <= unsigned'(m1_prod_q[a][0] + m1_prod_q[a][1]);
+        m2_cross_q[a][0] <= CORR_W'(m1_prod_q[a][2] + m1_prod_q[a][3]);
+        m2_cross_q[a][1] <= CORR_W'(m1_prod_q[a][4] - m1_prod_q[a][5]);
+      end
     end
   end
 
   // Round each antenna's terms
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      m3_power_q[a] <= POWER_W'((m2_sq_q[a] + SQ_HALF) >> MEAS_SHIFT);
-      m3_cross_q[a][0] <= (m2_cross_q[a][0] + CORR_HALF) >>> MEAS_SHIFT;
-      m3_cross_q[a][1] <= (m2_cross_q[a][1] + CORR_HALF) >>> MEAS_SHIFT;
+    if (meas_valid_q[2]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        m3_power_q[a] <= POWER_W'((m2_sq_q[a] + SQ_HALF) >> MEAS_SHIFT);
+        m3_cross_q[a][0] <= (m2_cross_q[a][0] + CORR_HALF) >>> MEAS_SHIFT;
+        m3_cross_q[a][1] <= (m2_cross_q[a][1] + CORR_HALF) >>> MEAS_SHIFT;
+      end
     end
   end
 
   // Sum the lag terms over the antennas
   always_ff @(posedge clk) begin
-    m4_cross_q[0] <= m3_cross_q[0][0] + m3_cross_q[1][0] + m3_cross_q[2][0] + m3_cross_q[3][0];
-    m4_cross_q[1] <= m3_cross_q[0][1] + m3_cross_q[1][1] + m3_cross_q[2][1] + m3_cross_q[3][1];
+    if (meas_valid_q[3]) begin
+      m4_cross_q[0] <= m3_cross_q[0][0] + m3_cross_q[1][0] + m3_cross_q[2][0] + m3_cross_q[3][0];
+      m4_cross_q[1] <= m3_cross_q[0][1] + m3_cross_q[1][1] + m3_cross_q[2][1] + m3_cross_q[3][1];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -82,13 +82,19 @@ module pxo_chest_mac
   end
 
   always_ff @(posedge clk) begin
-    op_q[0] <= op;
+    if (op_valid) begin
+      op_q[0] <= op;
+    end
     for (int unsigned stage = 1; stage < PIPE; stage++) begin
-      op_q[stage] <= op_q[stage-1];
+      if (valid_q[stage-1]) begin
+        op_q[stage] <= op_q[stage-1];
+      end
     end
     for (int unsigned stage = 2; stage < PIPE; stage++) begin
-      has_self_q[stage] <= has_self_q[stage-1];
-      self_q[stage] <= self_q[stage-1];
+      if (valid_q[stage-1]) begin
+        has_self_q[stage] <= has_self_q[stage-1];
+        self_q[stage] <= self_q[stage-1];
+      end
     end
   end
 
@@ -107,45 +113,73 @@ module pxo_chest_mac
 
   // Rotate the banks into tap order and pick the coefficients
   always_ff @(posedge clk) begin
-    logic [BANK_W-1:0] low;
-    logic [BANK_W-1:0] local_self;
-    low = op_q[0].base[BANK_W-1:0];
-    for (int unsigned i = 0; i < TAPS; i++) begin
-      tap_q[i] <= rd_data[low+BANK_W'(i)];
-      if (op_q[0].noise) begin
-        coef_q[i] <= op_q[0].part ? noise_perm[TAPS+i] : noise_perm[i];
-      end else begin
-        coef_q[i] <= interp_perm[i];
+    if (valid_q[0]) begin
+      logic [BANK_W-1:0] low;
+      logic [BANK_W-1:0] local_self;
+      low = op_q[0].base[BANK_W-1:0];
+      for (int unsigned i = 0; i < TAPS; i++) begin
+        tap_q[i] <= rd_data[low+BANK_W'(i)];
+        if (op_q[0].noise) begin
+          coef_q[i] <= op_q[0].part ? noise_perm[TAPS+i] : noise_perm[i];
+        end else begin
+          coef_q[i] <= interp_perm[i];
+        end
       end
+      local_self = op_q[0].self_tap[BANK_W-1:0];
+      has_self_q[1] <= op_q[0].noise && (op_q[0].self_tap[4] == op_q[0].part);
+      self_q[1] <= rd_data[low+local_self];
     end
-    local_self = op_q[0].self_tap[BANK_W-1:0];
-    has_self_q[1] <= op_q[0].noise && (op_q[0].self_tap[4] == op_q[0].part);
-    self_q[1] <= rd_data[low+local_self];
   end
 
   // Multiply every tap of every antenna
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < TAPS; i++) begin
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        prod_q[i][a][0] <= prod_t'(tap_q[i][a].re) * prod_t'(coef_q[i]);
-        prod_q[i][a][1] <= prod_t'(tap_q[i][a].im) * prod_t'(coef_q[i]);
+    if (valid_q[1]) begin
+      for (int unsigned i = 0; i < TAPS; i++) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          prod_q[i][a][0] <= prod_t'(tap_q[i][a].re) * prod_t'(coef_q[i]);
+          prod_q[i][a][1] <= prod_t'(tap_q[i][a].im) * prod_t'(coef_q[i]);
+        end
       end
     end
   end
 
   // Sum the even and the odd taps in three levels
   always_ff @(posedge clk) begin
-    for (int unsigned parity = 0; parity < 2; parity++) begin
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        for (int unsigned c = 0; c < 2; c++) begin
-          for (int unsigned j = 0; j < 4; j++) begin
-            sum4_q[j][parity][a][c] <= acc_t'(prod_q[4*j+parity][a][c]) +
-                acc_t'(prod_q[4*j+2+parity][a][c]);
+    if (valid_q[2]) begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          for (int unsigned c = 0; c < 2; c++) begin
+            for (int unsigned j = 0; j < 4; j++) begin
+              sum4_q[j][parity][a][c] <= acc_t'(prod_q[4*j+parity][a][c]) +
+                  acc_t'(prod_q[4*j+2+parity][a][c]);
+            end
           end
-          for (int unsigned j = 0; j < 2; j++) begin
-            sum2_q[j][parity][a][c] <= sum4_q[2*j][parity][a][c] + sum4_q[2*j+1][parity][a][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          for (int unsigned c = 0; c < 2; c++) begin
+            for (int unsigned j = 0; j < 2; j++) begin
+              sum2_q[j][parity][a][c] <= sum4_q[2*j][parity][a][c] + sum4_q[2*j+1][parity][a][c];
+            end
           end
-          sum1_q[parity][a][c] <= sum2_q[0][parity][a][c] + sum2_q[1][parity][a][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          for (int unsigned c = 0; c < 2; c++) begin
+            sum1_q[parity][a][c] <= sum2_q[0][parity][a][c] + sum2_q[1][parity][a][c];
+          end
         end
       end
     end

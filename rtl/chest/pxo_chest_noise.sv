@@ -54,6 +54,7 @@ module pxo_chest_noise
   localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(2048);
   localparam acc_t RESID_HALF = acc_t'(1024);
 
+  logic                                                  last_part;
   acc_vec_t                                              part_sum_q;
   ls_vec_t                                               part_self_q;
   logic     [   STAGES-1:0]                              valid_q;
@@ -102,48 +103,87 @@ module pxo_chest_noise
   end
 
   // Sum the prediction and align the predicted RE
+  assign last_part = res_valid && res_noise && res_last_part;
+
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      ls_t self_re;
-      ls_t self_im;
-      self_re = res_has_self ? res_self[a].re : part_self_q[a].re;
-      self_im = res_has_self ? res_self[a].im : part_self_q[a].im;
-      if (res_part && res_complex) begin
-        // Second part of a complex row: add j times the sums of the imaginary coefficients
-        pred_q[a].re <= part_sum_q[a].re - res_even[a].im - res_odd[a].im;
-        pred_q[a].im <= part_sum_q[a].im + res_even[a].re + res_odd[a].re;
-      end else begin
-        pred_q[a].re <= res_even[a].re + res_odd[a].re + (res_part ? part_sum_q[a].re : acc_t'(0));
-        pred_q[a].im <= res_even[a].im + res_odd[a].im + (res_part ? part_sum_q[a].im : acc_t'(0));
+    if (last_part) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        ls_t self_re;
+        ls_t self_im;
+        self_re = res_has_self ? res_self[a].re : part_self_q[a].re;
+        self_im = res_has_self ? res_self[a].im : part_self_q[a].im;
+        if (res_part && res_complex) begin
+          // Second part of a complex row: add j times the sums of the imaginary coefficients
+          pred_q[a].re <= part_sum_q[a].re - res_even[a].im - res_odd[a].im;
+          pred_q[a].im <= part_sum_q[a].im + res_even[a].re + res_odd[a].re;
+        end else begin
+          pred_q[a].re <= res_even[a].re + res_odd[a].re +
+              (res_part ? part_sum_q[a].re : acc_t'(0));
+          pred_q[a].im <= res_even[a].im + res_odd[a].im +
+              (res_part ? part_sum_q[a].im : acc_t'(0));
+        end
+        self_q[a].re <= acc_t'(self_re) <<< COEF_FRAC;
+        self_q[a].im <= acc_t'(self_im) <<< COEF_FRAC;
       end
-      self_q[a].re <= acc_t'(self_re) <<< COEF_FRAC;
-      self_q[a].im <= acc_t'(self_im) <<< COEF_FRAC;
     end
   end
 
   // Form the residual z - prediction, rounded to two fraction bits
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      resid_q[a][0] <= R_W'((self_q[a].re - pred_q[a].re + RESID_HALF) >>> 11);
-      resid_q[a][1] <= R_W'((self_q[a].im - pred_q[a].im + RESID_HALF) >>> 11);
+    if (valid_q[0]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        resid_q[a][0] <= R_W'((self_q[a].re - pred_q[a].re + RESID_HALF) >>> 11);
+        resid_q[a][1] <= R_W'((self_q[a].im - pred_q[a].im + RESID_HALF) >>> 11);
+      end
     end
   end
 
-  // Square, add, weight in two halves, join and round
+  // Square and add
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        part_square_q[a][c] <= unsigned'(sq_t'(resid_q[a][c]) * sq_t'(resid_q[a][c]));
+    if (valid_q[1]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          part_square_q[a][c] <= unsigned'(sq_t'(resid_q[a][c]) * sq_t'(resid_q[a][c]));
+        end
       end
-      square_q[a] <= part_square_q[a][0] + part_square_q[a][1];
-      for (int unsigned h = 0; h < 2; h++) begin
-        part_product_q[a][h] <= PART_W'(square_q[a][h*HALF_W+:HALF_W]) * PART_W'(noise_weight);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        square_q[a] <= part_square_q[a][0] + part_square_q[a][1];
       end
-      product_q[a] <= {
-        UPPER_W'(part_product_q[a][1]) + UPPER_W'(part_product_q[a][0][PART_W-1:HALF_W]),
-        part_product_q[a][0][HALF_W-1:0]
-      };
-      weighted_q[a] <= Q_W'((product_q[a] + WEIGHT_HALF) >> 12);
+    end
+  end
+
+  // Weight in two halves, join and round
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          part_product_q[a][h] <= PART_W'(square_q[a][h*HALF_W+:HALF_W]) * PART_W'(noise_weight);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        product_q[a] <= {
+          UPPER_W'(part_product_q[a][1]) + UPPER_W'(part_product_q[a][0][PART_W-1:HALF_W]),
+          part_product_q[a][0][HALF_W-1:0]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        weighted_q[a] <= Q_W'((product_q[a] + WEIGHT_HALF) >> 12);
+      end
     end
   end
 
@@ -155,13 +195,20 @@ module pxo_chest_noise
       valid_q <= '0;
       end_q   <= '0;
     end else begin
-      valid_q <= {valid_q[STAGES-2:0], res_valid && res_noise && res_last_part};
+      valid_q <= {valid_q[STAGES-2:0], last_part};
       end_q   <= {end_q[END_DELAY:0], noise_end};
     end
   end
 
   always_ff @(posedge clk) begin
-    window_end_q <= {window_end_q[STAGES-2:0], res_window_end};
+    if (last_part) begin
+      window_end_q[0] <= res_window_end;
+    end
+    for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      if (valid_q[stage-1]) begin
+        window_end_q[stage] <= window_end_q[stage-1];
+      end
+    end
   end
 
   // Keep the sum at every power-of-two count of windows

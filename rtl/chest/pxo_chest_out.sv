@@ -63,6 +63,7 @@ module pxo_chest_out
   logic [            4:0] meta_shift;
   logic [            4:0] sum_shift;
   logic [    START_W-1:0] start_q;
+  logic [    ROT_LAT-1:0] rot_valid_q;
   logic [       SC_W-1:0] start_sc_q;
   rot_t                   rot_cos;
   rot_t                   rot_sin;
@@ -150,12 +151,15 @@ module pxo_chest_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q <= '0;
+      rot_valid_q <= '0;
       layer_run_q <= '0;
     end else if (clear) begin
       start_q <= '0;
+      rot_valid_q <= '0;
       layer_run_q <= '0;
     end else begin
       start_q <= {start_q[START_W-2:0], set_start};
+      rot_valid_q <= {rot_valid_q[ROT_LAT-2:0], rot_go};
       layer_run_q <= {layer_run_q[FRAME_SLOTS-2:0], copy_go};
     end
   end
@@ -172,7 +176,7 @@ module pxo_chest_out
 
   pxo_chest_rot u_rot (
       .clk      (clk),
-      .rot_en   (rot_go),
+      .rot_en   ({rot_valid_q[ROT_LAT-2:0], rot_go}),
       .rot_sc   (rot_sc),
       .rot_theta(cfg.theta),
       .rot_cos  (rot_cos),
@@ -181,12 +185,14 @@ module pxo_chest_out
 
   // Fold the DMRS scaling into the rotation factor
   always_ff @(posedge clk) begin
-    logic signed [32:0] scaled_cos;
-    logic signed [32:0] scaled_sin;
-    scaled_cos = 33'(rot_cos) * 33'(signed'({1'b0, cfg.kappa}));
-    scaled_sin = 33'(rot_sin) * 33'(signed'({1'b0, cfg.kappa}));
-    u_cos_q <= ROT_W'((scaled_cos + 33'sd16384) >>> 15);
-    u_sin_q <= ROT_W'((scaled_sin + 33'sd16384) >>> 15);
+    if (rot_valid_q[ROT_LAT-1]) begin
+      logic signed [32:0] scaled_cos;
+      logic signed [32:0] scaled_sin;
+      scaled_cos = 33'(rot_cos) * 33'(signed'({1'b0, cfg.kappa}));
+      scaled_sin = 33'(rot_sin) * 33'(signed'({1'b0, cfg.kappa}));
+      u_cos_q <= ROT_W'((scaled_cos + 33'sd16384) >>> 15);
+      u_sin_q <= ROT_W'((scaled_sin + 33'sd16384) >>> 15);
+    end
   end
 
   // Separate the two ports of a combo, A + B or A - B, one layer per cycle
@@ -216,46 +222,60 @@ module pxo_chest_out
   end
 
   always_ff @(posedge clk) begin
-    meta_q[0] <= run_meta;
+    if (run_meta.valid) begin
+      meta_q[0] <= run_meta;
+    end
     for (int unsigned stage = 1; stage < LAYER_STAGES; stage++) begin
-      meta_q[stage] <= meta_q[stage-1];
+      if (meta_valid_q[stage-1]) begin
+        meta_q[stage] <= meta_q[stage-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [SLOT_W-1:0] slot;
-    slot = {run_index[2], cfg.layer_slot[run_layer]};
-    s0_cos_q <= u_cos_q;
-    s0_sin_q <= u_sin_q;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      if (cfg.layer_fd[run_layer]) begin
-        s0_p_q[a][0] <= p_full_t'(lay_ab_q[slot].even[a].re) - p_full_t'(lay_ab_q[slot].odd[a].re);
-        s0_p_q[a][1] <= p_full_t'(lay_ab_q[slot].even[a].im) - p_full_t'(lay_ab_q[slot].odd[a].im);
-      end else begin
-        s0_p_q[a][0] <= p_full_t'(lay_ab_q[slot].even[a].re) + p_full_t'(lay_ab_q[slot].odd[a].re);
-        s0_p_q[a][1] <= p_full_t'(lay_ab_q[slot].even[a].im) + p_full_t'(lay_ab_q[slot].odd[a].im);
+    if (run_meta.valid) begin
+      logic [SLOT_W-1:0] slot;
+      slot = {run_index[2], cfg.layer_slot[run_layer]};
+      s0_cos_q <= u_cos_q;
+      s0_sin_q <= u_sin_q;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        if (cfg.layer_fd[run_layer]) begin
+          s0_p_q[a][0] <= p_full_t'(lay_ab_q[slot].even[a].re) -
+              p_full_t'(lay_ab_q[slot].odd[a].re);
+          s0_p_q[a][1] <= p_full_t'(lay_ab_q[slot].even[a].im) -
+              p_full_t'(lay_ab_q[slot].odd[a].im);
+        end else begin
+          s0_p_q[a][0] <= p_full_t'(lay_ab_q[slot].even[a].re) +
+              p_full_t'(lay_ab_q[slot].odd[a].re);
+          s0_p_q[a][1] <= p_full_t'(lay_ab_q[slot].even[a].im) +
+              p_full_t'(lay_ab_q[slot].odd[a].im);
+        end
       end
     end
   end
 
   // Round to one fraction bit
   always_ff @(posedge clk) begin
-    s1_cos_q <= s0_cos_q;
-    s1_sin_q <= s0_sin_q;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        s1_p_q[a][c] <= P_W'((s0_p_q[a][c] + P_HALF) >>> 12);
+    if (meta_valid_q[0]) begin
+      s1_cos_q <= s0_cos_q;
+      s1_sin_q <= s0_sin_q;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          s1_p_q[a][c] <= P_W'((s0_p_q[a][c] + P_HALF) >>> 12);
+        end
       end
     end
   end
 
   // Rotate back by the conjugate factor
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      s2_prod_q[a][0] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_cos_q);
-      s2_prod_q[a][1] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_sin_q);
-      s2_prod_q[a][2] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_cos_q);
-      s2_prod_q[a][3] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_sin_q);
+    if (meta_valid_q[1]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        s2_prod_q[a][0] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_cos_q);
+        s2_prod_q[a][1] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_sin_q);
+        s2_prod_q[a][2] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_cos_q);
+        s2_prod_q[a][3] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_sin_q);
+      end
     end
   end
 
@@ -264,11 +284,13 @@ module pxo_chest_out
   assign sum_shift  = meta_q[3].second ? cfg.h_shift_next : cfg.h_shift;
 
   always_ff @(posedge clk) begin
-    sum_t bias;
-    bias = sum_t'(1) <<< (meta_shift - 5'd1);
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      s3_sum_q[a][0] <= sum_t'(s2_prod_q[a][0]) + sum_t'(s2_prod_q[a][1]) + bias;
-      s3_sum_q[a][1] <= sum_t'(s2_prod_q[a][2]) - sum_t'(s2_prod_q[a][3]) + bias;
+    if (meta_valid_q[2]) begin
+      sum_t bias;
+      bias = sum_t'(1) <<< (meta_shift - 5'd1);
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        s3_sum_q[a][0] <= sum_t'(s2_prod_q[a][0]) + sum_t'(s2_prod_q[a][1]) + bias;
+        s3_sum_q[a][1] <= sum_t'(s2_prod_q[a][2]) - sum_t'(s2_prod_q[a][3]) + bias;
+      end
     end
   end
 
@@ -302,24 +324,28 @@ module pxo_chest_out
 
   // Align both occasions to the set's exponent, then weight them and sum in the stage above
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      align_first_q[a][0]  <= align(h_first_q[meta_q[4].layer][a].re, cfg.align);
-      align_first_q[a][1]  <= align(h_first_q[meta_q[4].layer][a].im, cfg.align);
-      align_second_q[a][0] <= align(h_second_q[a].re, cfg.align_next);
-      align_second_q[a][1] <= align(h_second_q[a].im, cfg.align_next);
+    if (meta_valid_q[4]) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        align_first_q[a][0]  <= align(h_first_q[meta_q[4].layer][a].re, cfg.align);
+        align_first_q[a][1]  <= align(h_first_q[meta_q[4].layer][a].im, cfg.align);
+        align_second_q[a][0] <= align(h_second_q[a].re, cfg.align_next);
+        align_second_q[a][1] <= align(h_second_q[a].im, cfg.align_next);
+      end
     end
   end
 
   // Weight the two occasions
   always_ff @(posedge clk) begin
-    mix_t weight_first;
-    mix_t weight_second;
-    weight_second = mix_t'(signed'({1'b0, cfg.alpha}));
-    weight_first  = mix_t'(ALPHA_ONE) - weight_second;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        mix_first_q[a][c]  <= mix_t'(align_first_q[a][c]) * weight_first;
-        mix_second_q[a][c] <= mix_t'(align_second_q[a][c]) * weight_second;
+    if (meta_valid_q[5]) begin
+      mix_t weight_first;
+      mix_t weight_second;
+      weight_second = mix_t'(signed'({1'b0, cfg.alpha}));
+      weight_first  = mix_t'(ALPHA_ONE) - weight_second;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          mix_first_q[a][c]  <= mix_t'(align_first_q[a][c]) * weight_first;
+          mix_second_q[a][c] <= mix_t'(align_second_q[a][c]) * weight_second;
+        end
       end
     end
   end

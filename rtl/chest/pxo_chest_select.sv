@@ -143,75 +143,85 @@ module pxo_chest_select
 
   // Find the shift and the logarithms
   always_ff @(posedge clk) begin
-    logic [5:0] length;
-    length = bit_length(64'(s1_power_q));
-    s2_shift_q <= (length > 6'(SEL_P_W)) ? (length - 6'(SEL_P_W)) : '0;
-    s2_snr_low_q <= (s1_power_q == '0) || (s1_count_q == '0);
-    s2_snr_high_q <= (s1_nv_q == '0);
-    s2_log_q[0] <= log_half(64'(s1_power_q));
-    s2_log_q[1] <= log_half(64'(s1_count_q));
-    s2_log_q[2] <= log_half(64'(s1_nv_q));
-    s2_log_q[3] <= figure_t'(20) + (figure_t'(s1_exp_q) <<< 2) - (figure_t'(s1_nv_exp_q) <<< 1);
-    carry_q[1] <= '0;
-    carry_q[1].abs_slot <= s1_slot_q;
+    if (valid_q[0]) begin
+      logic [5:0] length;
+      length = bit_length(64'(s1_power_q));
+      s2_shift_q <= (length > 6'(SEL_P_W)) ? (length - 6'(SEL_P_W)) : '0;
+      s2_snr_low_q <= (s1_power_q == '0) || (s1_count_q == '0);
+      s2_snr_high_q <= (s1_nv_q == '0);
+      s2_log_q[0] <= log_half(64'(s1_power_q));
+      s2_log_q[1] <= log_half(64'(s1_count_q));
+      s2_log_q[2] <= log_half(64'(s1_nv_q));
+      s2_log_q[3] <= figure_t'(20) + (figure_t'(s1_exp_q) <<< 2) - (figure_t'(s1_nv_exp_q) <<< 1);
+      carry_q[1] <= '0;
+      carry_q[1].abs_slot <= s1_slot_q;
+    end
   end
 
   assign s2_snr = s2_log_q[0] - s2_log_q[1] - s2_log_q[2] + s2_log_q[3];
 
   // Normalize power and correlation, and limit the SNR figure
   always_ff @(posedge clk) begin
-    s3_p_q <= SEL_P_W'(s1_power_q >> s2_shift_q);
-    s3_c_re_q <= sat16(s1_corr_re_q >>> s2_shift_q);
-    s3_c_im_q <= sat16(s1_corr_im_q >>> s2_shift_q);
-    if (s2_snr_low_q) begin
-      s3_snr_q <= -8'sd128;
-    end else if (s2_snr_high_q || (s2_snr > figure_t'(127))) begin
-      s3_snr_q <= 8'sd127;
-    end else if (s2_snr < -figure_t'(128)) begin
-      s3_snr_q <= -8'sd128;
-    end else begin
-      s3_snr_q <= 8'(s2_snr);
+    if (valid_q[1]) begin
+      s3_p_q <= SEL_P_W'(s1_power_q >> s2_shift_q);
+      s3_c_re_q <= sat16(s1_corr_re_q >>> s2_shift_q);
+      s3_c_im_q <= sat16(s1_corr_im_q >>> s2_shift_q);
+      if (s2_snr_low_q) begin
+        s3_snr_q <= -8'sd128;
+      end else if (s2_snr_high_q || (s2_snr > figure_t'(127))) begin
+        s3_snr_q <= 8'sd127;
+      end else if (s2_snr < -figure_t'(128)) begin
+        s3_snr_q <= -8'sd128;
+      end else begin
+        s3_snr_q <= 8'(s2_snr);
+      end
+      carry_q[2] <= carry_q[1];
+      carry_q[2].shift <= SEL_SH_W'(s2_shift_q);
     end
-    carry_q[2] <= carry_q[1];
-    carry_q[2].shift <= SEL_SH_W'(s2_shift_q);
   end
 
   // Square
   always_ff @(posedge clk) begin
-    s4_corr_re_sq_q <= unsigned'(32'(s3_c_re_q) * 32'(s3_c_re_q));
-    s4_corr_im_sq_q <= unsigned'(32'(s3_c_im_q) * 32'(s3_c_im_q));
-    s4_power_sq_q <= Q_W'(s3_p_q) * Q_W'(s3_p_q);
-    s4_threshold_q <= sel_cfg.ds_thr[s1_type2_q];
-    carry_q[3] <= carry_q[2];
-    carry_q[3].power <= s3_p_q;
-    carry_q[3].corr_re <= s3_c_re_q;
-    carry_q[3].corr_im <= s3_c_im_q;
-    carry_q[3].snr <= s3_snr_q;
+    if (valid_q[2]) begin
+      s4_corr_re_sq_q <= unsigned'(32'(s3_c_re_q) * 32'(s3_c_re_q));
+      s4_corr_im_sq_q <= unsigned'(32'(s3_c_im_q) * 32'(s3_c_im_q));
+      s4_power_sq_q <= Q_W'(s3_p_q) * Q_W'(s3_p_q);
+      s4_threshold_q <= sel_cfg.ds_thr[s1_type2_q];
+      carry_q[3] <= carry_q[2];
+      carry_q[3].power <= s3_p_q;
+      carry_q[3].corr_re <= s3_c_re_q;
+      carry_q[3].corr_im <= s3_c_im_q;
+      carry_q[3].snr <= s3_snr_q;
+    end
   end
 
   // Scale the power by the threshold of the DMRS type, taken a stage early because the
   // threshold comes from the register block of another unit
   always_ff @(posedge clk) begin
-    s5_corr_sq_q <= s4_corr_re_sq_q + s4_corr_im_sq_q;
-    s5_rhs_q <= LHS_W'(s4_power_sq_q) * LHS_W'(s4_threshold_q);
-    carry_q[4] <= carry_q[3];
+    if (valid_q[3]) begin
+      s5_corr_sq_q <= s4_corr_re_sq_q + s4_corr_im_sq_q;
+      s5_rhs_q <= LHS_W'(s4_power_sq_q) * LHS_W'(s4_threshold_q);
+      carry_q[4] <= carry_q[3];
+    end
   end
 
   // Compare and pick the set
   always_ff @(posedge clk) begin
-    logic signed [7:0] snr;
-    snr = carry_q[4].snr;
-    s6_narrow_q <= (carry_q[4].power != '0) && ({s5_corr_sq_q, 16'b0} >= s5_rhs_q);
-    if (snr >= signed'(sel_cfg.snr_thr[0])) begin
-      s6_index_q <= 2'd0;
-    end else if (snr >= signed'(sel_cfg.snr_thr[1])) begin
-      s6_index_q <= 2'd1;
-    end else if (snr >= signed'(sel_cfg.snr_thr[2])) begin
-      s6_index_q <= 2'd2;
-    end else begin
-      s6_index_q <= 2'd3;
+    if (valid_q[4]) begin
+      logic signed [7:0] snr;
+      snr = carry_q[4].snr;
+      s6_narrow_q <= (carry_q[4].power != '0) && ({s5_corr_sq_q, 16'b0} >= s5_rhs_q);
+      if (snr >= signed'(sel_cfg.snr_thr[0])) begin
+        s6_index_q <= 2'd0;
+      end else if (snr >= signed'(sel_cfg.snr_thr[1])) begin
+        s6_index_q <= 2'd1;
+      end else if (snr >= signed'(sel_cfg.snr_thr[2])) begin
+        s6_index_q <= 2'd2;
+      end else begin
+        s6_index_q <= 2'd3;
+      end
+      carry_q[5] <= carry_q[4];
     end
-    carry_q[5] <= carry_q[4];
   end
 
   // Keep the choice and count the slots whose choice is still open

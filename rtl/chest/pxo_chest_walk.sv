@@ -504,7 +504,9 @@ module pxo_chest_walk
   end
 
   always_ff @(posedge clk) begin
-    op <= op_d;
+    if (op_valid_d) begin
+      op <= op_d;
+    end
   end
 
   assign cfg = cfg_q;

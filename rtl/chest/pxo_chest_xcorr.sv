@@ -85,44 +85,50 @@ module pxo_chest_xcorr
 
   // Multiply s by conj(s') for the step's two REs
   always_ff @(posedge clk) begin
-    for (int unsigned r = 0; r < 2; r++) begin
-      logic [BANK_W-1:0] index;
-      index = {step_q, 1'b0} + BANK_W'(r);
-      keep_q[r] <= ({1'b0, index} < count_q);
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        prod_q[r][a][0] <= prod_t'(cur_q[index][a].re) * prod_t'(prev_q[index][a].re);
-        prod_q[r][a][1] <= prod_t'(cur_q[index][a].im) * prod_t'(prev_q[index][a].im);
-        prod_q[r][a][2] <= prod_t'(cur_q[index][a].im) * prod_t'(prev_q[index][a].re);
-        prod_q[r][a][3] <= prod_t'(cur_q[index][a].re) * prod_t'(prev_q[index][a].im);
+    if (run_q) begin
+      for (int unsigned r = 0; r < 2; r++) begin
+        logic [BANK_W-1:0] index;
+        index = {step_q, 1'b0} + BANK_W'(r);
+        keep_q[r] <= ({1'b0, index} < count_q);
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          prod_q[r][a][0] <= prod_t'(cur_q[index][a].re) * prod_t'(prev_q[index][a].re);
+          prod_q[r][a][1] <= prod_t'(cur_q[index][a].im) * prod_t'(prev_q[index][a].im);
+          prod_q[r][a][2] <= prod_t'(cur_q[index][a].im) * prod_t'(prev_q[index][a].re);
+          prod_q[r][a][3] <= prod_t'(cur_q[index][a].re) * prod_t'(prev_q[index][a].im);
+        end
       end
     end
   end
 
   // Form and round each term
   always_ff @(posedge clk) begin
-    for (int unsigned r = 0; r < 2; r++) begin
-      for (int unsigned a = 0; a < N_ANT; a++) begin
-        pair_t real_part;
-        pair_t imag_part;
-        real_part = pair_t'(prod_q[r][a][0]) + pair_t'(prod_q[r][a][1]);
-        imag_part = pair_t'(prod_q[r][a][2]) - pair_t'(prod_q[r][a][3]);
-        term_q[r][a][0] <= keep_q[r] ? term_t'((real_part + PAIR_HALF) >>> 10) : term_t'(0);
-        term_q[r][a][1] <= keep_q[r] ? term_t'((imag_part + PAIR_HALF) >>> 10) : term_t'(0);
+    if (valid_q[0]) begin
+      for (int unsigned r = 0; r < 2; r++) begin
+        for (int unsigned a = 0; a < N_ANT; a++) begin
+          pair_t real_part;
+          pair_t imag_part;
+          real_part = pair_t'(prod_q[r][a][0]) + pair_t'(prod_q[r][a][1]);
+          imag_part = pair_t'(prod_q[r][a][2]) - pair_t'(prod_q[r][a][3]);
+          term_q[r][a][0] <= keep_q[r] ? term_t'((real_part + PAIR_HALF) >>> 10) : term_t'(0);
+          term_q[r][a][1] <= keep_q[r] ? term_t'((imag_part + PAIR_HALF) >>> 10) : term_t'(0);
+        end
       end
     end
   end
 
   // Sum the eight terms of the step
   always_ff @(posedge clk) begin
-    for (int unsigned c = 0; c < 2; c++) begin
-      sum_t total;
-      total = '0;
-      for (int unsigned r = 0; r < 2; r++) begin
-        for (int unsigned a = 0; a < N_ANT; a++) begin
-          total = total + sum_t'(term_q[r][a][c]);
+    if (valid_q[1]) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        sum_t total;
+        total = '0;
+        for (int unsigned r = 0; r < 2; r++) begin
+          for (int unsigned a = 0; a < N_ANT; a++) begin
+            total = total + sum_t'(term_q[r][a][c]);
+          end
         end
+        sum_q[c] <= total;
       end
-      sum_q[c] <= total;
     end
   end
 
