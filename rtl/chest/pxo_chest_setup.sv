@@ -15,6 +15,7 @@ module pxo_chest_setup
     // Walk steps
     input logic next_take,
     input logic group_setup,
+    input logic alpha_run,
     input logic alpha_load,
 
     // Occasion and the later one of an interpolating group
@@ -233,44 +234,48 @@ module pxo_chest_setup
   assign group_desc = ctl_be_table[rec_q.idx].desc;
 
   always_ff @(posedge clk) begin
-    logic [SYM_W-1:0] double_step;
-    logic [SYM_W:0] first;
-    logic [SYM_W:0] last;
-    logic [SYM_W:0] pdsch_end;
-    logic [5:0] t_start;
-    logic [5:0] t_next;
-    logic signed [23:0] rounded;
-    double_step = SYM_W'(group_desc.mode.dmrs_double);
+    if (alpha_run) begin
+      logic [SYM_W-1:0] double_step;
+      logic [SYM_W:0] first;
+      logic [SYM_W:0] last;
+      logic [SYM_W:0] pdsch_end;
+      logic [5:0] t_start;
+      logic [5:0] t_next;
+      logic signed [23:0] rounded;
+      double_step = SYM_W'(group_desc.mode.dmrs_double);
 
-    w_starts_q <= pxo_occ_starts(group_desc);
+      w_starts_q <= pxo_occ_starts(group_desc);
 
-    w_start_q  <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ));
-    w_next_q   <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ) + 1'b1);
+      w_start_q  <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ));
+      w_next_q   <= nth_start(w_starts_q, (OCC_W + 1)'(rec_q.occ) + 1'b1);
 
-    pdsch_end = (SYM_W + 1)'(group_desc.mode.sym_start) + (SYM_W + 1)'(group_desc.mode.sym_count) -
-        1'b1;
-    first = (rec_q.occ == '0) ? '0 : ((SYM_W + 1)'(w_start_q) + (SYM_W + 1)'(double_step) + 1'b1);
-    last = (SYM_W + 1)'(w_next_q) + (SYM_W + 1)'(double_step);
-    if (first < (SYM_W + 1)'(group_desc.mode.sym_start)) begin
-      first = (SYM_W + 1)'(group_desc.mode.sym_start);
-    end
-    if (last > pdsch_end) begin
-      last = pdsch_end;
-    end
-    t_start = 6'({w_start_q, 1'b0}) + 6'(double_step);
-    t_next  = 6'({w_next_q, 1'b0}) + 6'(double_step);
-    w_num_q <= (first <= last) ? (signed'(7'(first) + 7'(last)) - signed'({1'b0, t_start})) : 7'sd0;
-    w_dist_q <= 5'(t_next - t_start);
+      pdsch_end = (SYM_W + 1)'(group_desc.mode.sym_start) +
+          (SYM_W + 1)'(group_desc.mode.sym_count) - 1'b1;
+      first = (rec_q.occ == '0) ? '0 :
+          ((SYM_W + 1)'(w_start_q) + (SYM_W + 1)'(double_step) + 1'b1);
+      last = (SYM_W + 1)'(w_next_q) + (SYM_W + 1)'(double_step);
+      if (first < (SYM_W + 1)'(group_desc.mode.sym_start)) begin
+        first = (SYM_W + 1)'(group_desc.mode.sym_start);
+      end
+      if (last > pdsch_end) begin
+        last = pdsch_end;
+      end
+      t_start = 6'({w_start_q, 1'b0}) + 6'(double_step);
+      t_next  = 6'({w_next_q, 1'b0}) + 6'(double_step);
+      w_num_q <= (first <= last) ? (signed'(7'(first) + 7'(last)) - signed'({1'b0, t_start})) :
+          7'sd0;
+      w_dist_q <= 5'(t_next - t_start);
 
-    w_prod_q <= 24'(w_num_q) * signed'({8'b0, HALF_SYMBOL_RECIP[w_dist_q]});
+      w_prod_q <= 24'(w_num_q) * signed'({8'b0, HALF_SYMBOL_RECIP[w_dist_q]});
 
-    rounded = (w_prod_q + 24'sd128) >>> 8;
-    if (rounded < 0) begin
-      alpha_q <= '0;
-    end else if (rounded > 24'sd256) begin
-      alpha_q <= ALPHA_W'(ALPHA_ONE);
-    end else begin
-      alpha_q <= ALPHA_W'(unsigned'(rounded));
+      rounded = (w_prod_q + 24'sd128) >>> 8;
+      if (rounded < 0) begin
+        alpha_q <= '0;
+      end else if (rounded > 24'sd256) begin
+        alpha_q <= ALPHA_W'(ALPHA_ONE);
+      end else begin
+        alpha_q <= ALPHA_W'(unsigned'(rounded));
+      end
     end
   end
 

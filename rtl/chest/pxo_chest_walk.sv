@@ -138,6 +138,7 @@ module pxo_chest_walk
 
   mac_op_t                                       op_d;
   logic                                          op_valid_d;
+  logic                                          window_run;
 
   // Occasion, slot geometry and group configuration
   pxo_chest_setup u_setup (
@@ -147,6 +148,7 @@ module pxo_chest_walk
       .rec           (rec),
       .next_take     ((state_q == WK_NEXT) && interp_q && rec_valid),
       .group_setup   (state_q == WK_SETUP),
+      .alpha_run     ((state_q == WK_NOISE) || (state_q == WK_NOISE_WAIT)),
       .alpha_load    (frame_load && (state_q == WK_NOISE_WAIT)),
       .rec_q         (rec_q),
       .last_occ_q    (last_occ_q),
@@ -183,33 +185,40 @@ module pxo_chest_walk
   end
 
   // Window of the subcarrier one frame ahead, over three stages
+  // Run the stages from the noise wait to the end of the stream only. The first frame is
+  // loaded at the end of the noise wait, over 20 cycles after the walk resets its inputs.
+  assign window_run = (state_q == WK_NOISE_WAIT) || (state_q == WK_CORR) ||
+      (state_q == WK_CORR_WAIT) || (state_q == WK_STREAM);
+
   always_ff @(posedge clk) begin
-    p1_first_q <= signed'(13'(seg_start_q) * 13'(pairs_per_rb_q));
-    p1_last_q <= signed'(13'(seg_end_q) * 13'(pairs_per_rb_q));
-    p1_want_q <= signed'(13'(block_q)) - 13'sd4;
-    p1_block_q <= block_q;
-    p1_in_block_q <= in_block_q;
-    p1_sc_q <= sc_q;
+    if (window_run) begin
+      p1_first_q <= signed'(13'(seg_start_q) * 13'(pairs_per_rb_q));
+      p1_last_q <= signed'(13'(seg_end_q) * 13'(pairs_per_rb_q));
+      p1_want_q <= signed'(13'(block_q)) - 13'sd4;
+      p1_block_q <= block_q;
+      p1_in_block_q <= in_block_q;
+      p1_sc_q <= sc_q;
 
-    p2_pairs_q <= ((p1_last_q - p1_first_q) > 13'sd8) ? 13'sd8 : (p1_last_q - p1_first_q);
-    p2_first_q <= p1_first_q;
-    p2_last_q <= p1_last_q;
-    p2_want_q <= p1_want_q;
-    p2_block_q <= p1_block_q;
-    p2_in_block_q <= p1_in_block_q;
-    p2_sc_q <= p1_sc_q;
+      p2_pairs_q <= ((p1_last_q - p1_first_q) > 13'sd8) ? 13'sd8 : (p1_last_q - p1_first_q);
+      p2_first_q <= p1_first_q;
+      p2_last_q <= p1_last_q;
+      p2_want_q <= p1_want_q;
+      p2_block_q <= p1_block_q;
+      p2_in_block_q <= p1_in_block_q;
+      p2_sc_q <= p1_sc_q;
 
-    if (p2_want_q < p2_first_q) begin
-      p3_start_q <= p2_first_q;
-    end else if (p2_want_q > p2_last_q - p2_pairs_q) begin
-      p3_start_q <= p2_last_q - p2_pairs_q;
-    end else begin
-      p3_start_q <= p2_want_q;
+      if (p2_want_q < p2_first_q) begin
+        p3_start_q <= p2_first_q;
+      end else if (p2_want_q > p2_last_q - p2_pairs_q) begin
+        p3_start_q <= p2_last_q - p2_pairs_q;
+      end else begin
+        p3_start_q <= p2_want_q;
+      end
+      p3_pairs_q <= p2_pairs_q;
+      p3_block_q <= p2_block_q;
+      p3_in_block_q <= p2_in_block_q;
+      p3_sc_q <= p2_sc_q;
     end
-    p3_pairs_q <= p2_pairs_q;
-    p3_block_q <= p2_block_q;
-    p3_in_block_q <= p2_in_block_q;
-    p3_sc_q <= p2_sc_q;
   end
 
   // Take the window of the next frame
