@@ -396,7 +396,14 @@ module pxo_chest_ingest
       meas_lag_q   <= '0;
     end else begin
       meas_valid_q <= {meas_valid_q[MEAS_STAGES-2:0], c0_beat};
-      meas_lag_q   <= {meas_lag_q[MEAS_STAGES-2:0], !opening && (c0_count_q >= DMRS_RE_W'(2'd2))};
+      if (c0_beat) begin
+        meas_lag_q[0] <= !opening && (c0_count_q >= DMRS_RE_W'(2'd2));
+      end
+      for (int unsigned stage = 1; stage < MEAS_STAGES; stage++) begin
+        if (meas_valid_q[stage-1]) begin
+          meas_lag_q[stage] <= meas_lag_q[stage-1];
+        end
+      end
     end
   end
 
