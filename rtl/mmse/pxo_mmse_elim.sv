@@ -13,11 +13,13 @@ module pxo_mmse_elim
     input logic clear,
 
     input logic                  in_valid,
+    input logic                  in_valid_next,
     input logic    [  TAG_W-1:0] in_tag,
     input xvec_t                 in_x,
     input cplx_l_t [N_LAYER-1:0] in_coef_next,
 
     output logic              out_valid,
+    output logic              out_valid_next,
     output logic  [TAG_W-1:0] out_tag,
     output logic  [TAG_W-1:0] out_tag_next,
     output xvec_t             out_x
@@ -100,7 +102,9 @@ module pxo_mmse_elim
   // The bank read by tag sits in front of the multipliers otherwise, and the tag drives every
   // coefficient bit of the three bank slots.
   always_ff @(posedge clk) begin
-    coef_q <= in_coef_next;
+    if (in_valid_next) begin
+      coef_q <= in_coef_next;
+    end
   end
 
   // Multiply each half of the pivot entry by each row's coefficient
@@ -167,6 +171,7 @@ module pxo_mmse_elim
 
   assign out_valid = valid_q[2];
   assign out_tag = tag_q[2];
+  assign out_valid_next = valid_q[1];
   assign out_tag_next = tag_q[1];
   assign out_x = x_q[2];
 

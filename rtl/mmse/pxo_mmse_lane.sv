@@ -78,6 +78,7 @@ module pxo_mmse_lane
   xvec_t feed_x_q;
 
   logic [N_LAYER-1:0] forward_valid;
+  logic [N_LAYER-1:0] forward_valid_next;
   tag_t forward_tag[N_LAYER];
   tag_t forward_tag_next[N_LAYER];
   xvec_t forward_x[N_LAYER];
@@ -93,6 +94,7 @@ module pxo_mmse_lane
   xvec_t diag_x_q;
 
   logic [N_LAYER-1:0] backward_valid;
+  logic [N_LAYER-1:0] backward_valid_next;
   tag_t backward_tag[N_LAYER];
   tag_t backward_tag_next[N_LAYER];
   xvec_t backward_x[N_LAYER];
@@ -202,6 +204,7 @@ module pxo_mmse_lane
 
   // Forward substitution with L
   assign forward_valid[0] = feed_valid_q[1];
+  assign forward_valid_next[0] = feed_valid_q[0];
   assign forward_tag[0] = feed_tag_q[1];
   assign forward_tag_next[0] = feed_tag_q[0];
   assign forward_x[0] = feed_x_q;
@@ -218,17 +221,19 @@ module pxo_mmse_lane
         .BACKWARD(1'b0),
         .TAG_W   (TAG_W)
     ) u_elim (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .clear       (clear),
-        .in_valid    (forward_valid[j]),
-        .in_tag      (forward_tag[j]),
-        .in_x        (forward_x[j]),
-        .in_coef_next(forward_coef[j]),
-        .out_valid   (forward_valid[j+1]),
-        .out_tag     (forward_tag[j+1]),
-        .out_tag_next(forward_tag_next[j+1]),
-        .out_x       (forward_x[j+1])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (clear),
+        .in_valid      (forward_valid[j]),
+        .in_valid_next (forward_valid_next[j]),
+        .in_tag        (forward_tag[j]),
+        .in_x          (forward_x[j]),
+        .in_coef_next  (forward_coef[j]),
+        .out_valid     (forward_valid[j+1]),
+        .out_valid_next(forward_valid_next[j+1]),
+        .out_tag       (forward_tag[j+1]),
+        .out_tag_next  (forward_tag_next[j+1]),
+        .out_x         (forward_x[j+1])
     );
   end
 
@@ -246,7 +251,9 @@ module pxo_mmse_lane
   // Take the reciprocal pivots a cycle ahead of their item
   // The bank read by tag in front of the multipliers misses the clock otherwise.
   always_ff @(posedge clk) begin
-    diag_r_q <= bank_q[forward_tag_next[N_LAYER-1].slot].r;
+    if (forward_valid_next[N_LAYER-1]) begin
+      diag_r_q <= bank_q[forward_tag_next[N_LAYER-1].slot].r;
+    end
   end
 
   // Split each row into halves
@@ -316,6 +323,7 @@ module pxo_mmse_lane
 
   // Backward substitution with L^H
   assign backward_valid[N_LAYER-1] = diag_valid_q[2];
+  assign backward_valid_next[N_LAYER-1] = diag_valid_q[1];
   assign backward_tag[N_LAYER-1] = diag_tag_q[2];
   assign backward_tag_next[N_LAYER-1] = diag_tag_q[1];
   assign backward_x[N_LAYER-1] = diag_x_q;
@@ -332,19 +340,25 @@ module pxo_mmse_lane
         .BACKWARD(1'b1),
         .TAG_W   (TAG_W)
     ) u_elim (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .clear       (clear),
-        .in_valid    (backward_valid[j]),
-        .in_tag      (backward_tag[j]),
-        .in_x        (backward_x[j]),
-        .in_coef_next(backward_coef[j]),
-        .out_valid   (backward_valid[j-1]),
-        .out_tag     (backward_tag[j-1]),
-        .out_tag_next(backward_tag_next[j-1]),
-        .out_x       (backward_x[j-1])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (clear),
+        .in_valid      (backward_valid[j]),
+        .in_valid_next (backward_valid_next[j]),
+        .in_tag        (backward_tag[j]),
+        .in_x          (backward_x[j]),
+        .in_coef_next  (backward_coef[j]),
+        .out_valid     (backward_valid[j-1]),
+        .out_valid_next(backward_valid_next[j-1]),
+        .out_tag       (backward_tag[j-1]),
+        .out_tag_next  (backward_tag_next[j-1]),
+        .out_x         (backward_x[j-1])
     );
   end
+
+  // The last step has no step behind it to take coefficients for
+  logic unused_backward_next;
+  assign unused_backward_next = backward_valid_next[0];
 
   // Gather the weights and the diagonal of the inverse
   always_ff @(posedge clk or negedge rst_n) begin

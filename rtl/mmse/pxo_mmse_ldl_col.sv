@@ -71,6 +71,7 @@ module pxo_mmse_ldl_col
   } update_t;
 
   logic pivot_valid_q;
+  logic [RECIP_LAT-2:0] recip_stage_q;
   logic [R_W-1:0] pivot_q;
   logic clamp_q;
 
@@ -110,10 +111,13 @@ module pxo_mmse_ldl_col
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pivot_valid_q <= 1'b0;
+      recip_stage_q <= '0;
     end else if (clear) begin
       pivot_valid_q <= 1'b0;
+      recip_stage_q <= '0;
     end else begin
       pivot_valid_q <= in_valid;
+      recip_stage_q <= {recip_stage_q[RECIP_LAT-3:0], pivot_valid_q};
     end
   end
 
@@ -148,7 +152,14 @@ module pxo_mmse_ldl_col
 
     // Carry the clamp flag beside the reciprocal
     always_ff @(posedge clk) begin
-      clamp_pipe_q <= {clamp_pipe_q[RECIP_LAT-2:0], clamp_q};
+      if (pivot_valid_q) begin
+        clamp_pipe_q[0] <= clamp_q;
+      end
+      for (int unsigned stage = 1; stage < RECIP_LAT; stage++) begin
+        if (recip_stage_q[stage-1]) begin
+          clamp_pipe_q[stage] <= clamp_pipe_q[stage-1];
+        end
+      end
     end
 
     assign recip_clamp_q = clamp_pipe_q[RECIP_LAT-1];
@@ -217,7 +228,22 @@ module pxo_mmse_ldl_col
 
     // Carry the clamp flag beside the arithmetic
     always_ff @(posedge clk) begin
-      clamp_pipe_q <= {clamp_pipe_q[RECIP_LAT+3:0], clamp_q};
+      if (pivot_valid_q) begin
+        clamp_pipe_q[0] <= clamp_q;
+      end
+      for (int unsigned stage = 1; stage < RECIP_LAT; stage++) begin
+        if (recip_stage_q[stage-1]) begin
+          clamp_pipe_q[stage] <= clamp_pipe_q[stage-1];
+        end
+      end
+      if (recip_valid) begin
+        clamp_pipe_q[RECIP_LAT] <= clamp_pipe_q[RECIP_LAT-1];
+      end
+      for (int unsigned stage = RECIP_LAT + 1; stage <= RECIP_LAT + 4; stage++) begin
+        if (valid_q[stage-RECIP_LAT-1]) begin
+          clamp_pipe_q[stage] <= clamp_pipe_q[stage-1];
+        end
+      end
     end
 
     // Hold the state until the update

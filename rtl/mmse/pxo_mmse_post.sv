@@ -306,7 +306,14 @@ module pxo_mmse_post
   end
 
   always_ff @(posedge clk) begin
-    mse_zero_q <= {mse_zero_q[RECIP_LAT-1:0], (report_mse == '0)};
+    if (row_valid_q[2]) begin
+      mse_zero_q[0] <= (report_mse == '0);
+    end
+    for (int unsigned stage = 1; stage <= RECIP_LAT; stage++) begin
+      if (row_valid_q[stage+2]) begin
+        mse_zero_q[stage] <= mse_zero_q[stage-1];
+      end
+    end
   end
 
   pxo_mmse_recip u_recip_mse (
