@@ -216,7 +216,13 @@ Weaknesses
   without a beat, because the second half of each block drains out of them after the input run
   of an antenna has ended. They therefore have no flop enable and also switch between symbols.
   An enable from the beats in flight was not built.
-
+- The look-ahead stages of the window walk of ``pxo_chest`` and its four occasion-weight stages
+  have no valid chain. They load in a state window, from the noise wait to the end of the stream,
+  and are read only at or after the end of the noise wait. They have settled by then only
+  because that wait lasts at least 20 cycles, so a shorter wait would need a valid chain.
+- The synthesis flow inserts no clock gates, so every flop enable is built as a multiplexer in
+  front of the flop. The enables added to ``pxo_chest`` cost 7.4% of its cells and 2.0% of its
+  area in a run of ``make synth-pxo_chest``.
 - The search fixes S1 to S3, S5 to S7 and S13 of :doc:`design_review` are shown by the unit
   tests and by the whole-search tests that ran, and S8, S10 and S12 are page changes that no
   test checks. S4 (``SSB_CENTER.HALF``) and S14 (the whole CFO at the alignment) are shown by
