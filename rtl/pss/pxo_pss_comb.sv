@@ -98,19 +98,21 @@ module pxo_pss_comb
   end
 
   always_ff @(posedge clk) begin
-    k0_tag_q.j     <= group_q.j;
-    k0_tag_q.n_id2 <= group_q.n_id2;
-    k0_tag_q.ant   <= group_q.ant;
-    k0_tag_q.hyp   <= hyp_q;
-    for (int unsigned p = 0; p < PSS_PARTS; p++) begin
-      k0_odd_q[p]     <= turn[p][0];
-      k0_quarter_q[p] <= turn[p][2:1];
-      if (turn[p][0]) begin
-        k0_pre_q[p].re <= PSS_PRE_W'(group_q.part[p].re) - PSS_PRE_W'(group_q.part[p].im);
-        k0_pre_q[p].im <= PSS_PRE_W'(group_q.part[p].re) + PSS_PRE_W'(group_q.part[p].im);
-      end else begin
-        k0_pre_q[p].re <= PSS_PRE_W'(group_q.part[p].re);
-        k0_pre_q[p].im <= PSS_PRE_W'(group_q.part[p].im);
+    if (busy_q) begin
+      k0_tag_q.j     <= group_q.j;
+      k0_tag_q.n_id2 <= group_q.n_id2;
+      k0_tag_q.ant   <= group_q.ant;
+      k0_tag_q.hyp   <= hyp_q;
+      for (int unsigned p = 0; p < PSS_PARTS; p++) begin
+        k0_odd_q[p]     <= turn[p][0];
+        k0_quarter_q[p] <= turn[p][2:1];
+        if (turn[p][0]) begin
+          k0_pre_q[p].re <= PSS_PRE_W'(group_q.part[p].re) - PSS_PRE_W'(group_q.part[p].im);
+          k0_pre_q[p].im <= PSS_PRE_W'(group_q.part[p].re) + PSS_PRE_W'(group_q.part[p].im);
+        end else begin
+          k0_pre_q[p].re <= PSS_PRE_W'(group_q.part[p].re);
+          k0_pre_q[p].im <= PSS_PRE_W'(group_q.part[p].im);
+        end
       end
     end
   end
@@ -152,13 +154,15 @@ module pxo_pss_comb
   endfunction
 
   always_ff @(posedge clk) begin
-    k1p_tag_q <= k0_tag_q;
-    for (int unsigned p = 0; p < PSS_PARTS; p++) begin
-      k1p_quarter_q[p] <= k0_quarter_q[p];
-      k1p_high_q[p].re <= high_part(k0_pre_q[p].re, k0_odd_q[p]);
-      k1p_high_q[p].im <= high_part(k0_pre_q[p].im, k0_odd_q[p]);
-      k1p_low_q[p].re  <= low_part(k0_pre_q[p].re, k0_odd_q[p]);
-      k1p_low_q[p].im  <= low_part(k0_pre_q[p].im, k0_odd_q[p]);
+    if (k0_valid_q) begin
+      k1p_tag_q <= k0_tag_q;
+      for (int unsigned p = 0; p < PSS_PARTS; p++) begin
+        k1p_quarter_q[p] <= k0_quarter_q[p];
+        k1p_high_q[p].re <= high_part(k0_pre_q[p].re, k0_odd_q[p]);
+        k1p_high_q[p].im <= high_part(k0_pre_q[p].im, k0_odd_q[p]);
+        k1p_low_q[p].re  <= low_part(k0_pre_q[p].re, k0_odd_q[p]);
+        k1p_low_q[p].im  <= low_part(k0_pre_q[p].im, k0_odd_q[p]);
+      end
     end
   end
 
@@ -176,11 +180,13 @@ module pxo_pss_comb
   end
 
   always_ff @(posedge clk) begin
-    k1_tag_q <= k1p_tag_q;
-    for (int unsigned p = 0; p < PSS_PARTS; p++) begin
-      k1_quarter_q[p] <= k1p_quarter_q[p];
-      k1_rot_q[p].re  <= k1p_high_q[p].re + k1p_low_q[p].re;
-      k1_rot_q[p].im  <= k1p_high_q[p].im + k1p_low_q[p].im;
+    if (k1p_valid_q) begin
+      k1_tag_q <= k1p_tag_q;
+      for (int unsigned p = 0; p < PSS_PARTS; p++) begin
+        k1_quarter_q[p] <= k1p_quarter_q[p];
+        k1_rot_q[p].re  <= k1p_high_q[p].re + k1p_low_q[p].re;
+        k1_rot_q[p].im  <= k1p_high_q[p].im + k1p_low_q[p].im;
+      end
     end
   end
 
@@ -213,26 +219,28 @@ module pxo_pss_comb
   end
 
   always_ff @(posedge clk) begin
-    k2_tag_q <= k1_tag_q;
-    for (int unsigned p = 0; p < PSS_PARTS; p++) begin
-      case (k1_quarter_q[p])
-        2'd0: begin
-          k2_turn_q[p].re <= rounded[p].re;
-          k2_turn_q[p].im <= rounded[p].im;
-        end
-        2'd1: begin
-          k2_turn_q[p].re <= -rounded[p].im;
-          k2_turn_q[p].im <= rounded[p].re;
-        end
-        2'd2: begin
-          k2_turn_q[p].re <= -rounded[p].re;
-          k2_turn_q[p].im <= -rounded[p].im;
-        end
-        default: begin
-          k2_turn_q[p].re <= rounded[p].im;
-          k2_turn_q[p].im <= -rounded[p].re;
-        end
-      endcase
+    if (k1_valid_q) begin
+      k2_tag_q <= k1_tag_q;
+      for (int unsigned p = 0; p < PSS_PARTS; p++) begin
+        case (k1_quarter_q[p])
+          2'd0: begin
+            k2_turn_q[p].re <= rounded[p].re;
+            k2_turn_q[p].im <= rounded[p].im;
+          end
+          2'd1: begin
+            k2_turn_q[p].re <= -rounded[p].im;
+            k2_turn_q[p].im <= rounded[p].re;
+          end
+          2'd2: begin
+            k2_turn_q[p].re <= -rounded[p].re;
+            k2_turn_q[p].im <= -rounded[p].im;
+          end
+          default: begin
+            k2_turn_q[p].re <= rounded[p].im;
+            k2_turn_q[p].im <= -rounded[p].re;
+          end
+        endcase
+      end
     end
   end
 
@@ -251,11 +259,13 @@ module pxo_pss_comb
   end
 
   always_ff @(posedge clk) begin
-    k3_tag_q <= k2_tag_q;
-    k3_re_q  <= SUM_W'(k2_turn_q[0].re) + SUM_W'(k2_turn_q[1].re) + SUM_W'(k2_turn_q[2].re)
-        + SUM_W'(k2_turn_q[3].re);
-    k3_im_q  <= SUM_W'(k2_turn_q[0].im) + SUM_W'(k2_turn_q[1].im) + SUM_W'(k2_turn_q[2].im)
-        + SUM_W'(k2_turn_q[3].im);
+    if (k2_valid_q) begin
+      k3_tag_q <= k2_tag_q;
+      k3_re_q  <= SUM_W'(k2_turn_q[0].re) + SUM_W'(k2_turn_q[1].re) + SUM_W'(k2_turn_q[2].re)
+          + SUM_W'(k2_turn_q[3].re);
+      k3_im_q  <= SUM_W'(k2_turn_q[0].im) + SUM_W'(k2_turn_q[1].im) + SUM_W'(k2_turn_q[2].im)
+          + SUM_W'(k2_turn_q[3].im);
+    end
   end
 
   // Round by 8 and saturate to 20 bits
@@ -289,9 +299,11 @@ module pxo_pss_comb
   end
 
   always_ff @(posedge clk) begin
-    k4_tag_q <= k3_tag_q;
-    k4_re_q  <= round_sat(k3_re_q);
-    k4_im_q  <= round_sat(k3_im_q);
+    if (k3_valid_q) begin
+      k4_tag_q <= k3_tag_q;
+      k4_re_q  <= round_sat(k3_re_q);
+      k4_im_q  <= round_sat(k3_im_q);
+    end
   end
 
   // Square
@@ -309,9 +321,11 @@ module pxo_pss_comb
   end
 
   always_ff @(posedge clk) begin
-    k5_tag_q   <= k4_tag_q;
-    k5_re_sq_q <= $unsigned(PSS_SQ_W'(k4_re_q) * PSS_SQ_W'(k4_re_q));
-    k5_im_sq_q <= $unsigned(PSS_SQ_W'(k4_im_q) * PSS_SQ_W'(k4_im_q));
+    if (k4_valid_q) begin
+      k5_tag_q   <= k4_tag_q;
+      k5_re_sq_q <= $unsigned(PSS_SQ_W'(k4_re_q) * PSS_SQ_W'(k4_re_q));
+      k5_im_sq_q <= $unsigned(PSS_SQ_W'(k4_im_q) * PSS_SQ_W'(k4_im_q));
+    end
   end
 
   // Add the squares
@@ -328,8 +342,10 @@ module pxo_pss_comb
   end
 
   always_ff @(posedge clk) begin
-    k6_tag_q <= k5_tag_q;
-    k6_mag_q <= PSS_MAG_W'(k5_re_sq_q) + PSS_MAG_W'(k5_im_sq_q);
+    if (k5_valid_q) begin
+      k6_tag_q <= k5_tag_q;
+      k6_mag_q <= PSS_MAG_W'(k5_re_sq_q) + PSS_MAG_W'(k5_im_sq_q);
+    end
   end
 
   // Sum over the antennas, one running sum per hypothesis

@@ -85,11 +85,12 @@ module pxo_pss_fir
     end
   end
 
-  // Zero the vector of an empty cycle, so that the accumulators need no enable
   always_ff @(posedge clk) begin
-    s1_final_q <= (count_now == '0);
-    s1_slot_q  <= slot_now;
-    s1_vec_q   <= (mix_fir_valid && !pss_clear) ? mix_fir_vec : ant_vec_t'('0);
+    if (mix_fir_valid) begin
+      s1_final_q <= (count_now == '0);
+      s1_slot_q  <= slot_now;
+      s1_vec_q   <= mix_fir_vec;
+    end
   end
 
   // Multiply each accumulator's coefficient
@@ -115,12 +116,14 @@ module pxo_pss_fir
   end
 
   always_ff @(posedge clk) begin
-    s2_final_q <= s1_final_q;
-    s2_slot_q  <= s1_slot_q;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      for (int unsigned s = 0; s < FIR_PHASES; s++) begin
-        s2_prod_q[a][s].re <= s1_vec_q[a].re * slot_coef[s];
-        s2_prod_q[a][s].im <= s1_vec_q[a].im * slot_coef[s];
+    if (s1_valid_q) begin
+      s2_final_q <= s1_final_q;
+      s2_slot_q  <= s1_slot_q;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        for (int unsigned s = 0; s < FIR_PHASES; s++) begin
+          s2_prod_q[a][s].re <= s1_vec_q[a].re * slot_coef[s];
+          s2_prod_q[a][s].im <= s1_vec_q[a].im * slot_coef[s];
+        end
       end
     end
   end
@@ -151,7 +154,7 @@ module pxo_pss_fir
     end
   end
 
-  // An empty cycle adds zero products. A clear restarts every accumulator one cycle late,
+  // An accumulator holds over an empty cycle. A clear restarts every accumulator one cycle late,
   // which drops the same products as an immediate clear because the valid chain is cut too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,7 +166,11 @@ module pxo_pss_fir
     end else begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         for (int unsigned s = 0; s < FIR_PHASES; s++) begin
-          acc_q[a][s] <= restart_q[s] ? '0 : acc_sum[a][s];
+          if (restart_q[s]) begin
+            acc_q[a][s] <= '0;
+          end else if (s2_valid_q) begin
+            acc_q[a][s] <= acc_sum[a][s];
+          end
         end
       end
     end
@@ -181,8 +188,10 @@ module pxo_pss_fir
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      s3_out_q[a] <= acc_sum[a][s2_slot_q];
+    if (s2_valid_q && s2_final_q) begin
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        s3_out_q[a] <= acc_sum[a][s2_slot_q];
+      end
     end
   end
 

@@ -76,9 +76,11 @@ module pxo_pss_mix
   end
 
   always_ff @(posedge clk) begin
-    s1_first_q    <= top_mix_first;
-    s1_quadrant_q <= phase_now[11:10];
-    s1_vec_q      <= top_mix_vec;
+    if (top_mix_valid) begin
+      s1_first_q    <= top_mix_first;
+      s1_quadrant_q <= phase_now[11:10];
+      s1_vec_q      <= top_mix_vec;
+    end
   end
 
   // Map the quadrant
@@ -121,10 +123,12 @@ module pxo_pss_mix
   end
 
   always_ff @(posedge clk) begin
-    s2_first_q <= s1_first_q;
-    s2_cos_q   <= quad_cos;
-    s2_sin_q   <= quad_sin;
-    s2_vec_q   <= s1_vec_q;
+    if (s1_valid_q) begin
+      s2_first_q <= s1_first_q;
+      s2_cos_q   <= quad_cos;
+      s2_sin_q   <= quad_sin;
+      s2_vec_q   <= s1_vec_q;
+    end
   end
 
   // Multiply
@@ -144,12 +148,14 @@ module pxo_pss_mix
   end
 
   always_ff @(posedge clk) begin
-    s3_first_q <= s2_first_q;
-    for (int unsigned a = 0; a < N_ANT; a++) begin
-      s3_re_cos_q[a] <= s2_vec_q[a].re * s2_cos_q;
-      s3_im_sin_q[a] <= s2_vec_q[a].im * s2_sin_q;
-      s3_im_cos_q[a] <= s2_vec_q[a].im * s2_cos_q;
-      s3_re_sin_q[a] <= s2_vec_q[a].re * s2_sin_q;
+    if (s2_valid_q) begin
+      s3_first_q <= s2_first_q;
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        s3_re_cos_q[a] <= s2_vec_q[a].re * s2_cos_q;
+        s3_im_sin_q[a] <= s2_vec_q[a].im * s2_sin_q;
+        s3_im_cos_q[a] <= s2_vec_q[a].im * s2_cos_q;
+        s3_re_sin_q[a] <= s2_vec_q[a].re * s2_sin_q;
+      end
     end
   end
 
