@@ -158,12 +158,14 @@ module pxo_fram_buf
       data_ant_q    <= '0;
       data_parity_q <= 1'b0;
     end else begin
-      data_v_q      <= !clear && rd_active_q;
-      data_high_q   <= rd_high;
-      data_first_q  <= (rd_beat_q == '0);
-      data_last_q   <= rd_last_beat;
-      data_ant_q    <= rd_ant_q;
-      data_parity_q <= rd_parity_q;
+      data_v_q <= !clear && rd_active_q;
+      if (rd_active_q) begin
+        data_high_q   <= rd_high;
+        data_first_q  <= (rd_beat_q == '0);
+        data_last_q   <= rd_last_beat;
+        data_ant_q    <= rd_ant_q;
+        data_parity_q <= rd_parity_q;
+      end
     end
   end
 

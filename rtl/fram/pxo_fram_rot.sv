@@ -75,6 +75,7 @@ module pxo_fram_rot
 
   logic signed    [ SAMPLE_W-1:0] mul_a           [N_MUL];
   logic signed    [ SAMPLE_W-1:0] mul_b           [N_MUL];
+  logic                           mul_enable;
   logic signed    [PRODUCT_W-1:0] product_q       [N_MUL];
   cplx16_t        [          1:0] rot_value;
 
@@ -148,7 +149,13 @@ module pxo_fram_rot
     if (take) begin
       take_vec_q <= hold_vec_q;
     end
-    factor_q <= factor;
+  end
+
+  // Sample the factor for each half of the rotation, one cycle ahead of its multiply
+  always_ff @(posedge clk) begin
+    if (take_v_q && (phase_q != PH_TAKE)) begin
+      factor_q <= factor;
+    end
   end
 
   // Select multiplier operands by phase
@@ -177,10 +184,14 @@ module pxo_fram_rot
     end
   end
 
-  // Multiply
+  // Multiply a taken vector, or the squares of a window vector
+  assign mul_enable = (phase_q == PH_SQUARE) ? square_tag_q.window : take_v_q;
+
   always_ff @(posedge clk) begin
-    for (int unsigned mul = 0; mul < N_MUL; mul++) begin
-      product_q[mul] <= mul_a[mul] * mul_b[mul];
+    if (mul_enable) begin
+      for (int unsigned mul = 0; mul < N_MUL; mul++) begin
+        product_q[mul] <= mul_a[mul] * mul_b[mul];
+      end
     end
   end
 
@@ -199,10 +210,10 @@ module pxo_fram_rot
   // restart can start the next window in the vector after it, which changes info_q before the
   // last write and the close.
   always_ff @(posedge clk) begin
-    if (phase_q == PH_TAKE) begin
+    if ((phase_q == PH_TAKE) && take_v_q) begin
       low_parity_q <= info_q.parity;
     end
-    if (phase_q == PH_SQUARE) begin
+    if ((phase_q == PH_SQUARE) && low_tag_q.window) begin
       square_parity_q <= low_parity_q;
     end
     if ((phase_q == PH_SQUARE) && take_v_q && tag_q.window && tag_q.last) begin
@@ -211,7 +222,7 @@ module pxo_fram_rot
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_TAKE) begin
+    if ((phase_q == PH_TAKE) && take_v_q) begin
       for (int unsigned pair = 0; pair < 2; pair++) begin
         low_q[pair].re <= rnd_sat(SUM_W'(product_q[4*pair]) - SUM_W'(product_q[4*pair+1]));
         low_q[pair].im <= rnd_sat(SUM_W'(product_q[4*pair+2]) + SUM_W'(product_q[4*pair+3]));
@@ -244,7 +255,7 @@ module pxo_fram_rot
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_SQUARE) begin
+    if ((phase_q == PH_SQUARE) && low_tag_q.window) begin
       square_vec_q[0] <= low_q[0];
       square_vec_q[1] <= low_q[1];
       square_vec_q[2].re <= rnd_sat(SUM_W'(product_q[0]) - SUM_W'(product_q[1]));
@@ -270,7 +281,7 @@ module pxo_fram_rot
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_ROT_LOW) begin
+    if ((phase_q == PH_ROT_LOW) && square_tag_q.window) begin
       for (int unsigned ant = 0; ant < N_ANT; ant++) begin
         abs_q[2*ant]   <= magnitude(square_vec_q[ant].re);
         abs_q[2*ant+1] <= magnitude(square_vec_q[ant].im);
@@ -290,7 +301,7 @@ module pxo_fram_rot
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_TAKE) begin
+    if ((phase_q == PH_TAKE) && abs_tag_q.window) begin
       max_q[0] <= larger(larger(abs_q[0], abs_q[1]), larger(abs_q[2], abs_q[3]));
       max_q[1] <= larger(larger(abs_q[4], abs_q[5]), larger(abs_q[6], abs_q[7]));
     end
@@ -326,7 +337,7 @@ module pxo_fram_rot
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_ROT_LOW) begin
+    if ((phase_q == PH_ROT_LOW) && max_tag_q.window) begin
       for (int unsigned sum = 0; sum < 4; sum++) begin
         sum_q[sum] <= SUM_W'($unsigned(product_q[2*sum])) + SUM_W'($unsigned(product_q[2*sum+1]));
       end
@@ -344,7 +355,7 @@ module pxo_fram_rot
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q == PH_TAKE) begin
+    if ((phase_q == PH_TAKE) && sum_tag_q.window) begin
       pair_q[0] <= (SUM_W + 1)'(sum_q[0]) + (SUM_W + 1)'(sum_q[1]);
       pair_q[1] <= (SUM_W + 1)'(sum_q[2]) + (SUM_W + 1)'(sum_q[3]);
     end
