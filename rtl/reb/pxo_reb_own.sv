@@ -313,11 +313,15 @@ module pxo_reb_own
       report_next_q      <= 1'b0;
       report_next_slot_q <= '0;
     end else begin
-      report_q <= victim_beat || victim_drop || report_next_q;
-      report_slot_q      <= report_next_q ? report_next_slot_q :
-          (victim_beat ? victim_beat_slot : victim_drop_slot);
+      report_q      <= victim_beat || victim_drop || report_next_q;
       report_next_q <= victim_beat && victim_drop;
-      report_next_slot_q <= victim_drop_slot;
+      if (victim_beat || victim_drop || report_next_q) begin
+        report_slot_q <= report_next_q ? report_next_slot_q :
+            (victim_beat ? victim_beat_slot : victim_drop_slot);
+      end
+      if (victim_beat && victim_drop) begin
+        report_next_slot_q <= victim_drop_slot;
+      end
     end
   end
 
