@@ -102,8 +102,10 @@ module pxo_trk_cp
       read_valid_q <= 1'b0;
     end else begin
       read_valid_q <= is_tail;
-      read_first_q <= is_tail && (tail_offset == '0);
-      read_last_q  <= tail_last;
+      if (is_tail) begin
+        read_first_q <= (tail_offset == '0);
+        read_last_q  <= tail_last;
+      end
     end
   end
 
@@ -134,9 +136,11 @@ module pxo_trk_cp
       second_q     <= 1'b0;
     end else begin
       pair_valid_q <= read_valid_q;
-      pair_first_q <= read_first_q;
-      pair_last_q  <= read_last_q;
       second_q     <= pair_valid_q;
+      if (read_valid_q) begin
+        pair_first_q <= read_first_q;
+        pair_last_q  <= read_last_q;
+      end
     end
   end
 
@@ -172,10 +176,14 @@ module pxo_trk_cp
       op_last_q   <= 1'b0;
       last_hold_q <= 1'b0;
     end else begin
-      op_valid_q  <= op_take;
-      op_first_q  <= pair_valid_q && pair_first_q;
-      op_last_q   <= second_q && last_hold_q;
-      last_hold_q <= pair_valid_q && pair_last_q;
+      op_valid_q <= op_take;
+      if (op_take) begin
+        op_first_q <= pair_valid_q && pair_first_q;
+        op_last_q  <= second_q && last_hold_q;
+      end
+      if (pair_valid_q) begin
+        last_hold_q <= pair_last_q;
+      end
     end
   end
 
@@ -214,8 +222,10 @@ module pxo_trk_cp
       prod_last_q  <= 1'b0;
     end else begin
       prod_valid_q <= op_valid_q;
-      prod_first_q <= op_first_q;
-      prod_last_q  <= op_last_q;
+      if (op_valid_q) begin
+        prod_first_q <= op_first_q;
+        prod_last_q  <= op_last_q;
+      end
     end
   end
 
@@ -258,8 +268,10 @@ module pxo_trk_cp
       part_last_q  <= 1'b0;
     end else begin
       part_valid_q <= prod_valid_q;
-      part_first_q <= prod_first_q;
-      part_last_q  <= prod_last_q;
+      if (prod_valid_q) begin
+        part_first_q <= prod_first_q;
+        part_last_q  <= prod_last_q;
+      end
     end
   end
 
@@ -297,8 +309,10 @@ module pxo_trk_cp
       step_last_q  <= 1'b0;
     end else begin
       step_valid_q <= part_valid_q;
-      step_first_q <= part_first_q;
-      step_last_q  <= part_last_q;
+      if (part_valid_q) begin
+        step_first_q <= part_first_q;
+        step_last_q  <= part_last_q;
+      end
     end
   end
 
