@@ -5,3 +5,10 @@ EQ_F := rtl/common/common.f rtl/common/common_chk.f rtl/eq/eq.f rtl/eq/eq_chk.f
 # The LLR output stage under a soft reset, with the first beat held and with a stalling sink
 TESTS += eq_out_unit
 $(eval $(call pxo_sv_test,eq_out_unit,tb_pxo_eq_out,$(EQ_F) dv/unit/eq/tb_pxo_eq_out.f,601,,-Wno-UNUSEDPARAM))
+
+# Every word of the drift sine table and the demapper table against the model's formulas
+TESTS += eq_rom_unit
+$(eval $(call pxo_verilate,eq_rom_unit_tb,pxo_eq_rom_tb,dv/unit/eq/eq_rom_tb.f))
+$(eval $(call pxo_py_test,eq_rom_unit,dv/unit/eq/eq_rom_test.py,--sim $(BUILD)/eq_rom_unit_tb/obj_dir/sim \
+  --work $(BUILD)/eq_rom_unit -- $(RUN_FLAGS) +verilator+seed+32))
+test-eq_rom_unit: $(BUILD)/eq_rom_unit_tb/obj_dir/sim
