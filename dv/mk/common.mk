@@ -48,3 +48,10 @@ $(eval $(call pxo_sv_test,common_rf_1r1w,tb_pxo_rf_1r1w,$(COMMON_F) $(COMMON_CHK
 
 TESTS += common_sat_count
 $(eval $(call pxo_sv_test,common_sat_count,tb_pxo_sat_count,$(COMMON_F) $(COMMON_CHK_F) dv/unit/common/tb_pxo_sat_count.f,606))
+
+# Every word of the shared cosine and sine table against the model's table
+TESTS += common_sincos_rom
+$(eval $(call pxo_verilate,common_sincos_rom_tb,tb_pxo_sincos_rom,dv/unit/common/tb_pxo_sincos_rom.f))
+$(eval $(call pxo_py_test,common_sincos_rom,dv/unit/common/sincos_rom_test.py,--sim $(BUILD)/common_sincos_rom_tb/obj_dir/sim \
+  --work $(BUILD)/common_sincos_rom -- $(RUN_FLAGS) +verilator+seed+33))
+test-common_sincos_rom: $(BUILD)/common_sincos_rom_tb/obj_dir/sim
