@@ -25,3 +25,10 @@ TESTS += mmse_unit_full
 $(eval $(call pxo_py_test,mmse_unit_full,dv/unit/mmse/mmse_test.py,--sim $(BUILD)/mmse_unit_tb/obj_dir/sim \
   --work $(BUILD)/mmse_unit_full --seed 22 --slots 48 --stall 0 --release-delay 400 --name mmse_unit_full))
 test-mmse_unit_full: $(BUILD)/mmse_unit_tb/obj_dir/sim
+
+# Every word of the reciprocal seed table against the model's table
+TESTS += mmse_rom_unit
+$(eval $(call pxo_verilate,mmse_rom_unit_tb,pxo_mmse_rom_tb,dv/unit/mmse/mmse_rom_tb.f))
+$(eval $(call pxo_py_test,mmse_rom_unit,dv/unit/mmse/mmse_rom_test.py,--sim $(BUILD)/mmse_rom_unit_tb/obj_dir/sim \
+  --work $(BUILD)/mmse_rom_unit -- $(RUN_FLAGS) +verilator+seed+35))
+test-mmse_rom_unit: $(BUILD)/mmse_rom_unit_tb/obj_dir/sim
