@@ -132,7 +132,7 @@ module pxo_test_dispatch
       // Half-range edges, the one counted as earlier pushed first so that it reaches the head
       at(1, 0, 200);
       tb.expect_abs_slot(131, "in the second slot after the soft reset");
-      push(slot_add(131, 10239 + 10240), 9, 1'b1, "10,240 slots later counts as earlier");
+      push(slot_add(131, 10240), 9, 1'b1, "exactly 10,240 slots later counts as earlier");
       push_discarded(slot_add(131, 10239), 8, "10,239 slots later, waits until a soft reset");
       at(2, 0, 300);
       expect_queue(1, "while a descriptor 10,239 slots later waits");
