@@ -4,16 +4,16 @@ module pxo_chest_rom_tb;
 
   localparam realtime CLK_PERIOD = 2.713ns;
 
-  logic         clk;
-  logic         rom_en;
-  logic [  9:0] wiener_addr;
-  logic [255:0] wiener_row;
-  logic [  4:0] noise_addr;
-  logic [527:0] noise_row;
-  logic [ 10:0] sin_addr;
-  logic [ 14:0] sin_value;
-  int           out_fd;
-  string        out_path;
+  logic          clk;
+  logic          rom_en;
+  logic  [  9:0] wiener_addr;
+  logic  [255:0] wiener_row;
+  logic  [  4:0] noise_addr;
+  logic  [527:0] noise_row;
+  logic  [ 10:0] sin_addr;
+  logic  [ 14:0] sin_value;
+  int            out_fd;
+  string         out_path;
 
   pxo_chest_wiener_rom u_wiener (
       .clk     (clk),

@@ -2,15 +2,15 @@
 
 module pxo_eq_rom_tb;
 
-  logic        [8:0] trig_addr;
+  logic        [ 8:0] trig_addr;
   logic        [14:0] trig_value;
-  logic        [1:0] demap_qam;
-  logic        [1:0] demap_level;
-  logic        [3:0] demap_region;
-  logic signed [4:0] demap_slope;
-  logic signed [4:0] demap_centre;
-  int                out_fd;
-  string             out_path;
+  logic        [ 1:0] demap_qam;
+  logic        [ 1:0] demap_level;
+  logic        [ 3:0] demap_region;
+  logic signed [ 4:0] demap_slope;
+  logic signed [ 4:0] demap_centre;
+  int                 out_fd;
+  string              out_path;
 
   pxo_eq_trig_rom u_trig (
       .addr (trig_addr),

@@ -7,16 +7,16 @@ module pxo_pss_rom_tb;
 
   localparam realtime CLK_PERIOD = 2.713ns;
 
-  logic                   clk;
-  logic                   rd_en;
-  fft_size_e              fir_fft_size;
-  logic [FIR_PHASE_W-1:0] fir_phase;
-  fir_coef_vec_t          fir_coef;
-  logic [            1:0] seq_n_id2;
-  logic [PSS_CHUNK_W-1:0] seq_chunk;
-  pss_coef_vec_t          seq_coef;
-  int                     out_fd;
-  string                  out_path;
+  logic                            clk;
+  logic                            rd_en;
+  fft_size_e                       fir_fft_size;
+  logic          [FIR_PHASE_W-1:0] fir_phase;
+  fir_coef_vec_t                   fir_coef;
+  logic          [            1:0] seq_n_id2;
+  logic          [PSS_CHUNK_W-1:0] seq_chunk;
+  pss_coef_vec_t                   seq_coef;
+  int                              out_fd;
+  string                           out_path;
 
   pxo_pss_fir_rom u_fir (
       .clk        (clk),
