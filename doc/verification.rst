@@ -582,6 +582,51 @@ read port answers two cycles after each accept with a ready that drops at random
 expects the releases of ring positions 16, 17, 24 and 25 in that order, each second release in
 the cycle after the first, as the :doc:`units/pxo_dmrs` page gives them, and 36 LS beats.
 
+Table ROM unit tests
+--------------------
+
+Every generated table has a unit test that reads each address of its module in a small
+testbench and compares every word in Python with values computed from the formulas of the
+bit-true model. Neither the generator script nor the committed table is read for the expected
+values, and one wrong word fails the test. Each test runs in a few seconds.
+
+.. list-table:: Table ROM unit tests
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Test
+     - Tables
+     - Expected values
+   * - ``chest_rom_unit``
+     - ``pxo_chest_wiener_rom``, ``pxo_chest_noise_rom``, ``pxo_chest_sin_rom``
+     - The model's interpolator rows of the eight sets at address 128 ``wiener_set`` + base +
+       (x - x_min), zero from 2Qw on, its noise rows and weights of both windows with the
+       reversed and conjugated complex rows, and its quarter-wave sine of 1,025 entries
+   * - ``eq_rom_unit``
+     - ``pxo_eq_trig_rom``, ``pxo_eq_demap_rom``
+     - SIN[i] of the drift rotation for i = 0 to 256, and the slope a and centre c of every
+       bit and region, taken from the model's exact max-log distance terms at two points
+       inside the region (Dq = 4 a (u_q - 256 c))
+   * - ``common_sincos_rom``
+     - ``pxo_sincos_rom``
+     - The model's cosine and sine table of the ingress NCO and the framer phase
+   * - ``fft_rom_unit``
+     - ``pxo_fft_twiddle_rom``
+     - C[i] and S[i] for i = 0 to 512, read from octants 0 and 1 of the model's twiddles W(e),
+       which must agree
+   * - ``mmse_rom_unit``
+     - ``pxo_mmse_recip_table``
+     - The model's reciprocal seed table
+   * - ``pss_rom_unit``
+     - ``pxo_pss_fir_rom``, ``pxo_pss_seq_rom``
+     - The search model's filter taps h[r D + phase] of the four FFT sizes and its quantized
+       PSS waveforms q_u[n] of the three N_ID(2)
+
+The unit pages give the values, and for the interpolator ROM also the address, but not the
+order of the noise ROM's rows or the packing of the noise and PSS words. The tests follow the
+layout that the generator scripts write, so that layout is not checked against a page, and a
+layout change would need the test changed with it.
+
 Buffer ownership unit test
 --------------------------
 
