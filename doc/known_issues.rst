@@ -133,7 +133,9 @@ Missed targets and unmeasured figures
   of generated tables, mostly ``pxo_chest_wiener_rom`` (32.8% of its lines), ``pxo_eq_trig_rom``
   (35.0%) and ``pxo_chest_noise_rom`` (39.7%), because the tests use few coefficient sets and
   small drift angles. No exclusion covers them, because firmware can select every set and
-  every drift the specification allows. Of the logic, ``pxo_dmrs_gold`` has the lowest figure
+  every drift the specification allows. Unit tests now read every entry of the ten generated
+  tables (:doc:`verification`, Table ROM unit tests), but no full coverage run has included
+  them, so the figures above are still those of the run without them. Of the logic, ``pxo_dmrs_gold`` has the lowest figure
   (54.9% of lines). ``build/cov/coverage_report.txt`` lists the files under the limit.
 - The cover point ``cp_half_range_late`` (a descriptor exactly 10,240 slots after the slot in
   progress, which counts as earlier) is never reached. ``top_dispatch`` labels its push
@@ -383,6 +385,10 @@ Weaknesses
   not unknown, so they do not show how the window response behaves on an unknown request.
 - ``dv/gate/pxo_top_gate_ctl.f`` repeats the file lists of ``rtl/pxo_top.f`` and
   ``rtl/pxo_top_chk.f`` without ``pxo_ctl``, so a new unit must be added to it as well.
+- The unit pages give no row order for the noise ROM of ``pxo_chest`` and no packing for the
+  words of the noise and PSS tables. ``chest_rom_unit`` and ``pss_rom_unit`` follow the layout
+  that the generator scripts write, so that layout is checked against nothing but the design
+  that reads it.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
 
