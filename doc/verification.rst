@@ -936,6 +936,11 @@ case generator prints the set each slot used and chose.
      - 412
      - Four back-to-back slots changing layer count, RB range, DMRS type and modulation, two
        PDSCHs in one slot, PDSCH from symbol 0, INTERP requested
+   * - ``top_e2e_rm_offset``
+     - 437
+     - Two layers of 16QAM on RBs 5 to 23 with four rate-matching patterns that start before
+       the allocation (RBs 0, 2, 1 and 4 with periods 3, 4, 0 and 15), so each one's first RB
+       in the allocation depends on its period, and the period 0 counts as 1
    * - ``top_e2e_dispatch``
      - 417
      - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next

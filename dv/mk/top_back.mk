@@ -26,6 +26,9 @@ $(eval $(call pxo_back_case,top_e2e_auto_narrow_later,e2e_auto_narrow_later,436)
 $(eval $(call pxo_back_case,top_e2e_short_noise,e2e_short_noise,433))
 $(eval $(call pxo_back_case,top_e2e_interp_sco,e2e_interp_sco,434))
 
+# Rate-matching patterns that start before the allocation, with periods 3, 4, 0 and 15
+$(eval $(call pxo_back_case,top_e2e_rm_offset,e2e_rm_offset,437))
+
 # Two and three PDSCHs in one slot at full combined load
 $(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,423))
 $(eval $(call pxo_back_case,top_e2e_pdsch3,e2e_pdsch3,424))

@@ -434,6 +434,23 @@ def _ssb_rm():
                            "fourth subcarrier of symbols 5 and 9, a ZP pattern every third RB"])
 
 
+def _rm_offset():
+    # Patterns that start before the allocation, so that each one's first RB in it depends on
+    # the period, with a period of 0 (taken as 1) and one of 15
+    patterns = [dict(enable=1, rb_start=0, rb_count=24, rb_period=3, sc_mask=0x003,
+                     sym_mask=(1 << 3) | (1 << 4)),
+                dict(enable=1, rb_start=2, rb_count=10, rb_period=4, sc_mask=0x0F0,
+                     sym_mask=1 << 6),
+                dict(enable=1, rb_start=1, rb_count=23, rb_period=0, sc_mask=0x800,
+                     sym_mask=1 << 8),
+                dict(enable=1, rb_start=4, rb_count=20, rb_period=15, sc_mask=0xFFF,
+                     sym_mask=1 << 13)]
+    desc = pdsch(5, 19, layers=2, qam=1, rm=patterns, cdm_no_data=2)
+    return BackCase(name="e2e_rm_offset", n_fft=512, slots=[[desc]] * 2,
+                    notes=["four rate-matching patterns from RBs 0, 2, 1 and 4 with periods "
+                           "3, 4, 0 and 15 over an allocation from RB 5"])
+
+
 def _bwp():
     slots = [[pdsch(0, 24, layers=1, qam=0)],
              [pdsch(4, 12, layers=4, qam=3, sym_start=0, dmrs_sym_mask=(1 << 2) | (1 << 9))],
@@ -861,6 +878,7 @@ CASE_TYPES = {
     "e2e_positions": _positions,
     "e2e_ssb_rm": _ssb_rm,
     "e2e_bwp": _bwp,
+    "e2e_rm_offset": _rm_offset,
     "e2e_sink_random": _sink("random"),
     "e2e_sink_long": _sink("long"),
     "e2e_sco": _sco,
