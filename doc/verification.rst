@@ -941,6 +941,10 @@ case generator prints the set each slot used and chose.
      - Two layers of 16QAM on RBs 5 to 23 with four rate-matching patterns that start before
        the allocation (RBs 0, 2, 1 and 4 with periods 3, 4, 0 and 15), so each one's first RB
        in the allocation depends on its period, and the period 0 counts as 1
+   * - ``top_e2e_far_groups``
+     - 438
+     - No layer in CDM group 0: DMRS type 1 on ports 1002 and 1003, type 2 on ports 1004 and
+       1005 with three CDM groups without data, and type 2 on port 1003 alone
    * - ``top_e2e_dispatch``
      - 417
      - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next

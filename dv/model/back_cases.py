@@ -451,6 +451,16 @@ def _rm_offset():
                            "3, 4, 0 and 15 over an allocation from RB 5"])
 
 
+def _far_groups():
+    # No layer in CDM group 0, so the DMRS walk starts at the first RE of a later group
+    type1 = pdsch(3, 12, layers=2, qam=2, cdm_no_data=2, ports=[2, 3, 0, 0])
+    type2 = pdsch(3, 12, layers=2, qam=2, dmrs_type=1, cdm_no_data=3, ports=[4, 5, 0, 0])
+    type2_mid = pdsch(3, 12, layers=1, qam=1, dmrs_type=1, cdm_no_data=2, ports=[3, 0, 0, 0])
+    return BackCase(name="e2e_far_groups", n_fft=512, slots=[[type1], [type2], [type2_mid]],
+                    notes=["type 1 on ports 1002 and 1003, type 2 on ports 1004 and 1005, "
+                           "type 2 on port 1003"])
+
+
 def _bwp():
     slots = [[pdsch(0, 24, layers=1, qam=0)],
              [pdsch(4, 12, layers=4, qam=3, sym_start=0, dmrs_sym_mask=(1 << 2) | (1 << 9))],
@@ -879,6 +889,7 @@ CASE_TYPES = {
     "e2e_ssb_rm": _ssb_rm,
     "e2e_bwp": _bwp,
     "e2e_rm_offset": _rm_offset,
+    "e2e_far_groups": _far_groups,
     "e2e_sink_random": _sink("random"),
     "e2e_sink_long": _sink("long"),
     "e2e_sco": _sco,
