@@ -945,6 +945,11 @@ case generator prints the set each slot used and chose.
      - 438
      - No layer in CDM group 0: DMRS type 1 on ports 1002 and 1003, type 2 on ports 1004 and
        1005 with three CDM groups without data, and type 2 on port 1003 alone
+   * - ``top_e2e_drift_max``
+     - 439
+     - ``DRIFT`` 32,767 (half a sample per normal symbol) on 24 RB without a matching sampling
+       offset, so that the drift rotation reaches all four quadrants, compared with the model
+       only
    * - ``top_e2e_dispatch``
      - 417
      - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next

@@ -32,6 +32,9 @@ $(eval $(call pxo_back_case,top_e2e_rm_offset,e2e_rm_offset,437))
 # Layers only in CDM groups after group 0, DMRS types 1 and 2
 $(eval $(call pxo_back_case,top_e2e_far_groups,e2e_far_groups,438))
 
+# The largest DRIFT, so that the drift rotation passes through every quadrant
+$(eval $(call pxo_back_case,top_e2e_drift_max,e2e_drift_max,439))
+
 # Two and three PDSCHs in one slot at full combined load
 $(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,423))
 $(eval $(call pxo_back_case,top_e2e_pdsch3,e2e_pdsch3,424))

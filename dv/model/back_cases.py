@@ -503,6 +503,16 @@ def _sco():
                            % (ppm, drift)])
 
 
+def _drift_max():
+    # The largest DRIFT turns the band edges by more than a turn over a slot, so the rotation
+    # passes through every quadrant. The channel has no sampling offset to match it.
+    return BackCase(name="e2e_drift_max", n_fft=512, slots=[[pdsch(0, 24, layers=2, qam=1)]] * 2,
+                    channel=Channel(delay_spread_ns=100.0, doppler_hz=100.0, snr_db=35.0),
+                    drift=32767,
+                    notes=["DRIFT 32,767 (half a sample per normal symbol) without a matching "
+                           "sampling offset"])
+
+
 def _sib1():
     desc = pdsch(4, 16, layers=1, qam=0, cdm_no_data=2, n_id=301, ref_rb=-4,
                  dmrs_sym_mask=(1 << 2) | (1 << 7) | (1 << 11))
@@ -890,6 +900,7 @@ CASE_TYPES = {
     "e2e_bwp": _bwp,
     "e2e_rm_offset": _rm_offset,
     "e2e_far_groups": _far_groups,
+    "e2e_drift_max": _drift_max,
     "e2e_sink_random": _sink("random"),
     "e2e_sink_long": _sink("long"),
     "e2e_sco": _sco,
