@@ -35,6 +35,9 @@ $(eval $(call pxo_back_case,top_e2e_far_groups,e2e_far_groups,438))
 # The largest DRIFT, so that the drift rotation passes through every quadrant
 $(eval $(call pxo_back_case,top_e2e_drift_max,e2e_drift_max,439))
 
+# Channel estimator edges: PRG size 4 on type 2, no noise window, a short PDSCH, DMRS at 13
+$(eval $(call pxo_back_case,top_e2e_chest_edges,e2e_chest_edges,440))
+
 # Two and three PDSCHs in one slot at full combined load
 $(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,423))
 $(eval $(call pxo_back_case,top_e2e_pdsch3,e2e_pdsch3,424))
