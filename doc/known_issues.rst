@@ -389,6 +389,22 @@ Weaknesses
   words of the noise and PSS tables. ``chest_rom_unit`` and ``pss_rom_unit`` follow the layout
   that the generator scripts write, so that layout is checked against nothing but the design
   that reads it.
+- Verilator 5.052 does not count the taken arm of an ``if`` whose body returns early from a
+  function. Every such arm in ``rtl/`` (46 branch points, mostly saturations such as
+  ``round_llr`` of ``pxo_eq_demap``) reads 0 in the coverage data, and so does the ``return``
+  line below it, although the tests reach many of them: in a coverage run of 48 tests,
+  ``round_llr`` was called 12,903,200 times and its first ``else`` arm counted 11,594,626, so
+  the saturation at +127 ran 1,308,574 times uncounted. The branch and line figures are
+  therefore lower than the tests' reach, and no exclusion corrects this.
+- The constant functions of ``pxo_dmrs_gold`` (the jump matrices) run only during
+  elaboration, so their lines count as uncovered in every simulation.
+- The saturation of u in ``pxo_eq_demap`` cannot act, because K is below 2^16 for every
+  modulation and z' is a 16-bit value, so rnd(z' K, 16) never leaves 16 bits.
+- ``prg_size`` 3 is neither refused by the descriptor checks nor defined on the interface page.
+- The channel sets of a group that serves no RE (the group of a last occasion at symbol 13 in
+  HOLD) reach ``pxo_mmse`` after the slot's record. No rule of the pages orders them, and
+  ``top_e2e_chest_edges`` shows that they follow without a further descriptor, but a testbench
+  or firmware that takes the record as the end of the slot's channel work is wrong there.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
 
