@@ -38,7 +38,8 @@ def run_dump(sim, work, plusargs):
             try:
                 value = int(fields[2], 16)
             except ValueError as error:
-                raise CheckError(f"dump line {number} has an unknown value: {line.strip()}") from error
+                message = f"dump line {number} has an unknown value: {line.strip()}"
+                raise CheckError(message) from error
             words.setdefault(fields[0], {})[int(fields[1])] = value
     return words
 
