@@ -135,12 +135,14 @@ Missed targets and unmeasured figures
   small drift angles. No exclusion covers them, because firmware can select every set and
   every drift the specification allows. Unit tests now read every entry of the ten generated
   tables (:doc:`verification`, Table ROM unit tests), but no full coverage run has included
-  them, so the figures above are still those of the run without them. Of the logic, ``pxo_dmrs_gold`` has the lowest figure
-  (54.9% of lines). ``build/cov/coverage_report.txt`` lists the files under the limit.
+  them, so the figures above are still those of the run without them. Of the logic,
+  ``pxo_dmrs_gold`` has the lowest figure (54.9% of lines). ``build/cov/coverage_report.txt``
+  lists the files under the limit.
 - The cover point ``cp_half_range_late`` (a descriptor exactly 10,240 slots after the slot in
-  progress, which counts as earlier) is never reached. ``top_dispatch`` labels its push
-  "10,240 slots later" but pushes ``slot_add(131, 10239 + 10240)``, which is 20,479 slots later
-  and so one slot earlier, so the half-range edge at 10,240 has no test.
+  progress, which counts as earlier) was not reached in the run above, because ``top_dispatch``
+  then pushed 20,479 slots later. It now pushes exactly 10,240 slots later and expects the
+  descriptor retired ``LATE``, and in a later coverage build its own data file counts the
+  cover point once, but the figures above have not been measured again with it.
 - Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, with the
   automatic set choice, misses -38 dB on the bit-true model for both DMRS types
   (``make test-model_back_evm``; figures in the README). The budget by stage
