@@ -11,18 +11,17 @@ Features not built or not covered
 
 - ``make coverage`` runs outside the CI command, because that command already takes about 41
   minutes against its aim of thirty and a coverage build repeats every simulation with
-  counters. Its one run so far covered 95 of the 96 simulation tests of ``make test``, every one
-  but ``top_load`` (40 full-load slots, about 18 minutes in the plain build), which did not fit
-  the time of the run, and all 95 passed. The unit tests and the top-level tests ran
-  as ``make test-<name>`` targets in the coverage build in batches, and
-  ``make coverage-report`` merged and reported them, so no single ``make coverage`` has run
-  that set. The figures below are that subset's.
+  counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
+  one but ``top_load`` (40 full-load slots, about 18 minutes in the plain build) finished and
+  passed before the figures were taken. ``top_e2e_chest_edges``, added after the run started,
+  ran as ``make test-top_e2e_chest_edges`` in the same build and passed, and
+  ``make coverage-report`` merged the 113 of the 114 simulation tests other than
+  ``top_load``. The figures (99.3% of lines, 98.6% of branches, 40 of 40 cover points) are
+  that subset's. Adding a test can only raise
+  them, so they are lower bounds for the whole set. ``pxo_dmrs`` stays under 90% of lines
+  (89.1%) because of the constant functions of ``pxo_dmrs_gold`` (see below).
 - Every cover point of the test plan is written (:doc:`verification`, Cover points), some
-  looser than their events. ``cp_slot_wrap`` as first written looked for slot 0 in the cycle
-  of the slot start, when the slot number has not yet changed, so it could not be reached. The
-  corrected property ran only in a second coverage build of the top-level testbench, with
-  ``top_dispatch`` alone, which reached it once, and that run's data file is merged with the
-  others. Every other top-level test ran on the build with the first form.
+  looser than their events.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 5 to 14 ms at the real sample rate, 5 to 16 minutes per test in the default build, so
   they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). The first
@@ -126,23 +125,6 @@ Features not built or not covered
 Missed targets and unmeasured figures
 -------------------------------------
 
-- Branch coverage of ``rtl/`` misses 90%: 87.4% (6,013 of 6,879 branches), while lines reach
-  92.0% (9,662 of 10,507), from ``make coverage-report`` over the subset above. Units under
-  90% of lines or branches: ``pxo_chest`` (77.9% of lines, 73.1% of branches), ``pxo_eq``
-  (84.1%, 69.5%) and ``pxo_dmrs`` (89.1%, 85.9%). Of the 845 uncovered lines, 773 are entries
-  of generated tables, mostly ``pxo_chest_wiener_rom`` (32.8% of its lines), ``pxo_eq_trig_rom``
-  (35.0%) and ``pxo_chest_noise_rom`` (39.7%), because the tests use few coefficient sets and
-  small drift angles. No exclusion covers them, because firmware can select every set and
-  every drift the specification allows. Unit tests now read every entry of the ten generated
-  tables (:doc:`verification`, Table ROM unit tests), but no full coverage run has included
-  them, so the figures above are still those of the run without them. Of the logic,
-  ``pxo_dmrs_gold`` has the lowest figure (54.9% of lines). ``build/cov/coverage_report.txt``
-  lists the files under the limit.
-- The cover point ``cp_half_range_late`` (a descriptor exactly 10,240 slots after the slot in
-  progress, which counts as earlier) was not reached in the run above, because ``top_dispatch``
-  then pushed 20,479 slots later. It now pushes exactly 10,240 slots later and expects the
-  descriptor retired ``LATE``, and in a later coverage build its own data file counts the
-  cover point once, but the figures above have not been measured again with it.
 - Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, with the
   automatic set choice, misses -38 dB on the bit-true model for both DMRS types
   (``make test-model_back_evm``; figures in the README). The budget by stage

@@ -2848,6 +2848,13 @@ file is missing or has a line it cannot parse, when the line or the branch figur
 is under 90%, or when a cover point of the test plan has a count of zero. Expression and toggle
 coverage are not collected.
 
+The last measurement covered 113 of the 114 simulation tests, every one but ``top_load``,
+whose coverage run had not finished when the other tests were merged with
+``make coverage-report``. It gave 99.3% of the lines (10,466 of 10,537) and 98.6% of the
+branches (6,808 of 6,907) of ``rtl/`` and reached all 40 cover points of the test plan. Of the
+71 uncovered lines, 2 are entries of generated tables. :doc:`known_issues` lists what the
+figures miss.
+
 ``make coverage COV_TESTS="..."`` runs a subset, and the report then names the tests left out.
 ``make coverage-report`` merges and reports the data of the tests already run in ``build/cov``
 without running them again. Each test has a wall-clock limit of ``COV_TEST_TIMEOUT`` (1,800 s)
