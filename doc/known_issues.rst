@@ -13,7 +13,7 @@ Features not built or not covered
   minutes against its aim of thirty and a coverage build repeats every simulation with
   counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
   one but ``top_load`` (40 full-load slots, about 18 minutes in the plain build) finished and
-  passed before the figures were taken. ``top_e2e_chest_edges``, added after the run started,
+  passed. ``top_load`` was stopped unfinished after 32 minutes in the coverage build. ``top_e2e_chest_edges``, added after the run started,
   ran as ``make test-top_e2e_chest_edges`` in the same build and passed, and
   ``make coverage-report`` merged the 113 of the 114 simulation tests other than
   ``top_load``. The figures (99.3% of lines, 98.6% of branches, 40 of 40 cover points) are
