@@ -582,6 +582,51 @@ read port answers two cycles after each accept with a ready that drops at random
 expects the releases of ring positions 16, 17, 24 and 25 in that order, each second release in
 the cycle after the first, as the :doc:`units/pxo_dmrs` page gives them, and 36 LS beats.
 
+Table ROM unit tests
+--------------------
+
+Every generated table has a unit test that reads each address of its module in a small
+testbench and compares every word in Python with values computed from the formulas of the
+bit-true model. Neither the generator script nor the committed table is read for the expected
+values, and one wrong word fails the test. Each test runs in a few seconds.
+
+.. list-table:: Table ROM unit tests
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Test
+     - Tables
+     - Expected values
+   * - ``chest_rom_unit``
+     - ``pxo_chest_wiener_rom``, ``pxo_chest_noise_rom``, ``pxo_chest_sin_rom``
+     - The model's interpolator rows of the eight sets at address 128 ``wiener_set`` + base +
+       (x - x_min), zero from 2Qw on, its noise rows and weights of both windows with the
+       reversed and conjugated complex rows, and its quarter-wave sine of 1,025 entries
+   * - ``eq_rom_unit``
+     - ``pxo_eq_trig_rom``, ``pxo_eq_demap_rom``
+     - SIN[i] of the drift rotation for i = 0 to 256, and the slope a and centre c of every
+       bit and region, taken from the model's exact max-log distance terms at two points
+       inside the region (Dq = 4 a (u_q - 256 c))
+   * - ``common_sincos_rom``
+     - ``pxo_sincos_rom``
+     - The model's cosine and sine table of the ingress NCO and the framer phase
+   * - ``fft_rom_unit``
+     - ``pxo_fft_twiddle_rom``
+     - C[i] and S[i] for i = 0 to 512, read from octants 0 and 1 of the model's twiddles W(e),
+       which must agree
+   * - ``mmse_rom_unit``
+     - ``pxo_mmse_recip_table``
+     - The model's reciprocal seed table
+   * - ``pss_rom_unit``
+     - ``pxo_pss_fir_rom``, ``pxo_pss_seq_rom``
+     - The search model's filter taps h[r D + phase] of the four FFT sizes and its quantized
+       PSS waveforms q_u[n] of the three N_ID(2)
+
+The unit pages give the values, and for the interpolator ROM also the address, but not the
+order of the noise ROM's rows or the packing of the noise and PSS words. The tests follow the
+layout that the generator scripts write, so that layout is not checked against a page, and a
+layout change would need the test changed with it.
+
 Buffer ownership unit test
 --------------------------
 
@@ -891,6 +936,27 @@ case generator prints the set each slot used and chose.
      - 412
      - Four back-to-back slots changing layer count, RB range, DMRS type and modulation, two
        PDSCHs in one slot, PDSCH from symbol 0, INTERP requested
+   * - ``top_e2e_rm_offset``
+     - 437
+     - Two layers of 16QAM on RBs 5 to 23 with four rate-matching patterns that start before
+       the allocation (RBs 0, 2, 1 and 4 with periods 3, 4, 0 and 15), so each one's first RB
+       in the allocation depends on its period, and the period 0 counts as 1
+   * - ``top_e2e_far_groups``
+     - 438
+     - No layer in CDM group 0: DMRS type 1 on ports 1002 and 1003, type 2 on ports 1004 and
+       1005 with three CDM groups without data, and type 2 on port 1003 alone
+   * - ``top_e2e_drift_max``
+     - 439
+     - ``DRIFT`` 32,767 (half a sample per normal symbol) on 24 RB without a matching sampling
+       offset, so that the drift rotation reaches all four quadrants, compared with the model
+       only
+   * - ``top_e2e_chest_edges``
+     - 440
+     - DMRS type 2 with PRG size 4, two RBs split by a PRG boundary so that no noise window fits
+       and the noise variance is 0, INTERP on PDSCH symbols 1 to 10 with DMRS at 2 and 7, and
+       DMRS at symbols 2 and 13, followed by an empty slot. The channel sets of the group of
+       the occasion at symbol 13 serve no RE and reach ``pxo_mmse`` after the slot's record,
+       so the case would end before the interface monitor sees them without that slot
    * - ``top_e2e_dispatch``
      - 417
      - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next
@@ -2778,6 +2844,13 @@ reached. It writes the same text to ``build/cov/coverage_report.txt``.
 file is missing or has a line it cannot parse, when the line or the branch figure of ``rtl/``
 is under 90%, or when a cover point of the test plan has a count of zero. Expression and toggle
 coverage are not collected.
+
+The last measurement covered 113 of the 114 simulation tests, every one but ``top_load``,
+whose coverage run had not finished when the other tests were merged with
+``make coverage-report``. It gave 99.3% of the lines (10,466 of 10,537) and 98.6% of the
+branches (6,808 of 6,907) of ``rtl/`` and reached all 40 cover points of the test plan. Of the
+71 uncovered lines, 2 are entries of generated tables. :doc:`known_issues` lists what the
+figures miss.
 
 ``make coverage COV_TESTS="..."`` runs a subset, and the report then names the tests left out.
 ``make coverage-report`` merges and reports the data of the tests already run in ``build/cov``

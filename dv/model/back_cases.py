@@ -434,6 +434,50 @@ def _ssb_rm():
                            "fourth subcarrier of symbols 5 and 9, a ZP pattern every third RB"])
 
 
+def _rm_offset():
+    # Patterns that start before the allocation, so that each one's first RB in it depends on
+    # the period, with a period of 0 (taken as 1) and one of 15
+    patterns = [dict(enable=1, rb_start=0, rb_count=24, rb_period=3, sc_mask=0x003,
+                     sym_mask=(1 << 3) | (1 << 4)),
+                dict(enable=1, rb_start=2, rb_count=10, rb_period=4, sc_mask=0x0F0,
+                     sym_mask=1 << 6),
+                dict(enable=1, rb_start=1, rb_count=23, rb_period=0, sc_mask=0x800,
+                     sym_mask=1 << 8),
+                dict(enable=1, rb_start=4, rb_count=20, rb_period=15, sc_mask=0xFFF,
+                     sym_mask=1 << 13)]
+    desc = pdsch(5, 19, layers=2, qam=1, rm=patterns, cdm_no_data=2)
+    return BackCase(name="e2e_rm_offset", n_fft=512, slots=[[desc]] * 2,
+                    notes=["four rate-matching patterns from RBs 0, 2, 1 and 4 with periods "
+                           "3, 4, 0 and 15 over an allocation from RB 5"])
+
+
+def _far_groups():
+    # No layer in CDM group 0, so the DMRS walk starts at the first RE of a later group
+    type1 = pdsch(3, 12, layers=2, qam=2, cdm_no_data=2, ports=[2, 3, 0, 0])
+    type2 = pdsch(3, 12, layers=2, qam=2, dmrs_type=1, cdm_no_data=3, ports=[4, 5, 0, 0])
+    type2_mid = pdsch(3, 12, layers=1, qam=1, dmrs_type=1, cdm_no_data=2, ports=[3, 0, 0, 0])
+    return BackCase(name="e2e_far_groups", n_fft=512, slots=[[type1], [type2], [type2_mid]],
+                    notes=["type 1 on ports 1002 and 1003, type 2 on ports 1004 and 1005, "
+                           "type 2 on port 1003"])
+
+
+def _chest_edges():
+    # Type 2 with PRG size 4, two RBs split by a PRG boundary so that no noise window fits, a
+    # PDSCH that ends before the last occasion's group would, and a DMRS occasion at symbol 13.
+    # The sets of that last occasion's group serve no RE and leave the unit after the slot's
+    # record, so an empty slot follows to let the interface monitor see them.
+    type2_prg4 = pdsch(3, 12, layers=2, qam=2, dmrs_type=1, prg_size=1)
+    split = pdsch(5, 2, layers=1, qam=1, prg_size=0)
+    short = pdsch(2, 16, layers=2, qam=1, sym_start=1, sym_count=10,
+                  dmrs_sym_mask=(1 << 2) | (1 << 7), time_mode=1)
+    last_symbol = pdsch(0, 24, layers=1, qam=2, dmrs_sym_mask=(1 << 2) | (1 << 13))
+    return BackCase(name="e2e_chest_edges", n_fft=512,
+                    slots=[[type2_prg4], [split], [short], [last_symbol], []],
+                    notes=["type 2 with PRG size 4, two RBs across a PRG boundary (no noise "
+                           "window), INTERP on symbols 1 to 10 with DMRS at 2 and 7, DMRS at "
+                           "symbols 2 and 13, then an empty slot"])
+
+
 def _bwp():
     slots = [[pdsch(0, 24, layers=1, qam=0)],
              [pdsch(4, 12, layers=4, qam=3, sym_start=0, dmrs_sym_mask=(1 << 2) | (1 << 9))],
@@ -474,6 +518,16 @@ def _sco():
                     drift=drift,
                     notes=["sampling offset of %g ppm, DRIFT %d (2^-16 sample per normal symbol)"
                            % (ppm, drift)])
+
+
+def _drift_max():
+    # The largest DRIFT turns the band edges by more than a turn over a slot, so the rotation
+    # passes through every quadrant. The channel has no sampling offset to match it.
+    return BackCase(name="e2e_drift_max", n_fft=512, slots=[[pdsch(0, 24, layers=2, qam=1)]] * 2,
+                    channel=Channel(delay_spread_ns=100.0, doppler_hz=100.0, snr_db=35.0),
+                    drift=32767,
+                    notes=["DRIFT 32,767 (half a sample per normal symbol) without a matching "
+                           "sampling offset"])
 
 
 def _sib1():
@@ -861,6 +915,10 @@ CASE_TYPES = {
     "e2e_positions": _positions,
     "e2e_ssb_rm": _ssb_rm,
     "e2e_bwp": _bwp,
+    "e2e_rm_offset": _rm_offset,
+    "e2e_far_groups": _far_groups,
+    "e2e_drift_max": _drift_max,
+    "e2e_chest_edges": _chest_edges,
     "e2e_sink_random": _sink("random"),
     "e2e_sink_long": _sink("long"),
     "e2e_sco": _sco,
