@@ -19,7 +19,8 @@ Features not built or not covered
   ran as ``make test-top_e2e_chest_edges`` in the same build and passed, and
   ``make coverage-report`` merged the 113 of the 114 simulation tests other than
   ``top_load``. The figures (99.3% of lines, 98.6% of branches, 40 of 40 cover points) are
-  that subset's. Adding a test can only raise
+  that subset's, on the RTL before the explicit flop enables were added. The coverage build
+  has not run since that change. Adding a test can only raise
   them, so they are lower bounds for the whole set. ``pxo_dmrs`` stays under 90% of lines
   (89.1%) because of the constant functions of ``pxo_dmrs_gold`` (see below).
 - Every cover point of the test plan is written (:doc:`verification`, Cover points), some
@@ -397,14 +398,10 @@ Weaknesses
   or firmware that takes the record as the end of the slot's channel work is wrong there.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
-- The top-level testbench prints ``PASS`` without asking the scoreboard whether it still
-  expects slots or records. Only ``wait_all`` ends with the scoreboard's final check, so a test
-  that ends without it relies on its own checks of the slots it announced
-  (``top_abort_first_beat``, ``top_abort_stalling`` and ``top_abort_stalling_odd`` do this).
-- The mutant runner finds a row's line by its old text, nearest the recorded number. The
-  numbers of 13 rows have drifted by up to 94 lines, and the old text of m001, m018, m020,
-  m026 and m028 occurs twice in its file. Traced through the history, those five rows still
-  land on the line that was drawn, but a larger drift could plant the fault on the other copy.
+- The mutant runner finds a row's line by its old text, nearest the recorded number. The old
+  text of m001, m018, m020, m026 and m028 occurs twice in its file. Traced through the history,
+  those five rows land on the line that was drawn, and the recorded numbers now match, but an
+  edit that moves a line without updating its row could plant the fault on the other copy.
 - A mutant whose test crashes (an exit by a signal other than the time-out's) counts as killed.
 - A formal run fails when its design holds no assertion (proof) or no cover (reachability
   check), but not when only some of its properties are missing.

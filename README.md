@@ -123,7 +123,7 @@ because that command already runs past its time aim. The
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
-| Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`) | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (reported with `make coverage-report`) |
+| Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (reported with `make coverage-report`) |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not finished. After global route (global route report) setup +14.5 ps at WC, hold +20.7 ps at BC, no routing overflow. Detailed route was still running at the last commit | `make pnr PNR_UNIT=pxo_dmrs` |
 | Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
