@@ -51,7 +51,8 @@ The harness ``pxo_tb_top`` instantiates ``pxo_top`` with a 368.64 MHz clock (2,7
 
 Every test prints its progress, stops at the first failed check with a line that starts with
 ``FAIL`` and gives the slot tag, beat and LLR index, expected and actual value, and prints
-``PASS <test>`` only after all its checks ran and passed.
+``PASS <test>`` only after all its checks ran and passed. A test that ran no check, or whose
+scoreboard still expects a slot or a record, fails at that point instead.
 
 Case files
 ----------
