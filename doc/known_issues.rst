@@ -110,14 +110,16 @@ Features not built or not covered
   states, so the runs check the netlist's function and not its unknowns. Yosys takes the cell
   behaviour from the Liberty functions, not from the cell Verilog models that the Icarus check
   uses, and the simulation has no delays.
-- The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` was run
-  once with two threads and had finished placement, the clock tree and global route (figures
-  in the README) but not detailed routing at the last commit, so no unit has a routed result,
-  a router DRC count or final slack at either corner. The other eleven units were not laid
-  out, among them ``pxo_fram``, the smallest unit with macros, so the placement of the memory
-  macros has not been through the flow. The whole design (about 2.9 million cells) is not
-  laid out, and ``make pnr`` without ``PNR_UNIT`` stops with a message. The paths between
-  units are timed only before placement (``make synth-pxo_top``).
+- The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on
+  the RTL before the explicit flop enables, and routed every net with positive setup and hold
+  slack at both corners, but it fails on 2 metal spacing violations that the detailed router
+  left on M4 between the clock net and two pins of ``ctl_be_table`` (figures in the README).
+  The pins are placed one track apart, which the die edge needs for the unit's 5,684 pins. The
+  other eleven units were not laid out, among them ``pxo_fram``, the smallest unit with
+  macros, so the placement of the memory macros has not been through the flow. The whole
+  design (about 2.9 million cells) is not laid out, and ``make pnr`` without ``PNR_UNIT`` stops
+  with a message. The paths between units are timed only before placement
+  (``make synth-pxo_top``).
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -188,9 +190,9 @@ Weaknesses
   expression and toggle coverage are not collected.
 - The minimum delay of 20 ps on the input ports is taken against the ideal clock edge, while
   in the layout the capturing flops see the clock insertion delay (about 180 ps at BC on
-  ``pxo_dmrs``). Hold repair after the clock tree therefore inserted 3,426 hold buffers on
-  paths from the ports of ``pxo_dmrs``, and the worst setup slack fell from +548.1 ps after
-  placement to +11.9 ps. In the whole design the launching flop of a neighbouring unit sees a
+  ``pxo_dmrs``). Hold repair after the clock tree therefore inserted 3,244 hold buffers on
+  paths from the ports of ``pxo_dmrs``, and the worst setup slack fell from +760.3 ps after
+  placement to +15.5 ps. In the whole design the launching flop of a neighbouring unit sees a
   similar insertion delay, so most of these buffers would not be needed. Port delays taken
   against a virtual clock whose latency is the insertion delay would model this, but that is
   a change of the constraints that was not made or run.

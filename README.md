@@ -124,7 +124,7 @@ because that command already runs past its time aim. The
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
 | Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (reported with `make coverage-report`) |
-| Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not finished. After global route (global route report) setup +14.5 ps at WC, hold +20.7 ps at BC, no routing overflow. Detailed route was still running at the last commit | `make pnr PNR_UNIT=pxo_dmrs` |
+| Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
@@ -168,22 +168,26 @@ the layout. The known issues list what is not signed off.
 ### Layout
 
 `make pnr PNR_UNIT=<unit>` lays out one unit with the OpenROAD flow (see
-[syn/README.md](syn/README.md)). Only `pxo_dmrs` was started, with two threads, and it had not
-finished detailed routing at the last commit. The table gives the figures of the flow's
-reports after each finished step, as the worst over both corners.
+[syn/README.md](syn/README.md)). Only `pxo_dmrs` has been laid out, once, with three threads,
+on the RTL before the explicit flop enables were added. The run took 7,774 s. Every net is
+routed and both corners meet setup and hold, but the detailed router left 2 metal spacing
+violations on M4, between the clock net and two pins of the port `ctl_be_table`, so
+`make pnr` fails. The table gives the flow's figures after each step, as the worst over both
+corners.
 
-| Step of `make pnr PNR_UNIT=pxo_dmrs` | Instances | Worst setup slack (ps) | Worst hold slack (ps) | Step time |
+| Step of `make pnr PNR_UNIT=pxo_dmrs` | Instances | Worst setup slack (ps) | Worst hold slack (ps) | Step time (s) |
 |---|---|---|---|---|
-| Placement (detailed place report) | 29,496 | +548.1 | +33.4 | 22 min 5 s |
-| Clock tree and hold repair (CTS final report) | 33,199 | +11.9 | +0.01 | 9 min 43 s |
-| Global route (global route report) | 33,195 | +14.5 | +20.7 | 22 min 11 s |
+| Placement | 30,045 | +760.3 | +33.6 | 794 |
+| Clock tree and hold repair | 33,569 | +15.5 | +0.2 | 230 |
+| Global route | 33,568 | +8.0 | +32.2 | 526 |
+| Detailed route and final report | 33,568 and 59,404 fill and tap cells | +22.7 | +32.6 | 5,098 and 973 |
 
-The die is 14,168 um2 (global route report). Hold repair after the clock tree inserted 3,426
+The die is 14,381 um2 at 27.8% utilization. Hold repair after the clock tree inserted 3,244
 hold buffers, on paths from input ports whose 20 ps minimum delay is taken against the ideal
 clock edge while the capturing flops see about 180 ps of clock insertion delay at BC. Those
-buffers cost most of the setup margin. After global route the worst setup path runs from the
-port `ctl_be_table` through the occasion decode into `occ_left_q`, and 47 of its 70 cells are
-hold buffers. The known issues give the consequences.
+buffers cost most of the setup margin. The worst setup path at WC runs from the port
+`ctl_be_table` through the occasion decode into `occ_left_q`, and most of its cells are hold
+buffers. The known issues give the consequences.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their

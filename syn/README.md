@@ -171,6 +171,7 @@ track apart.
 ### Units laid out
 
 Only `pxo_dmrs`, the smallest unit (about 23,000 cells after synthesis and no macros), has been
-started, and it had not finished detailed routing at the last change of this page. The README
-gives its figures after placement, the clock tree and global route. `pxo_fram`, with its 16
-memory macros, and the other units have not been laid out.
+laid out. The run routed every net and met setup and hold at both corners, and `pnr_check`
+failed it on 2 spacing violations that the detailed router left next to the clock net. The
+README gives its figures. `pxo_fram`, with its 16 memory macros, and the other units have not
+been laid out.
