@@ -45,6 +45,8 @@ module pxo_eq_chk
   logic [DATA_CNT_W:0] data_out_q;
   logic [INFLIGHT_W-1:0] stats_idx_q;
   logic done_seen_q;
+  logic abort_seen_q;
+  logic abort_seen;
   logic open_q;
   logic [7:0] open_tag_q;
   logic reb_accept;
@@ -212,19 +214,32 @@ module pxo_eq_chk
   a_quiet_after_done :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
     done_seen_q |-> !m_axis_llr_tvalid);
+  // Remember an abort until the clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_seen_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      abort_seen_q <= 1'b0;
+    end else if (eq_abort) begin
+      abort_seen_q <= 1'b1;
+    end
+  end
+
+  assign abort_seen = eq_abort || abort_seen_q;
+
   a_no_new_reads :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    eq_abort && !eq_reb_rd_valid |=> !eq_reb_rd_valid);
+    abort_seen && !eq_reb_rd_valid |=> !eq_reb_rd_valid);
   a_no_new_weight_reads :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
-    eq_abort && !eq_mmse_rd_valid |=> !eq_mmse_rd_valid);
+    abort_seen && !eq_mmse_rd_valid |=> !eq_mmse_rd_valid);
 
   // Close a slot only on an accepted last beat
   a_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_stats_closed |-> m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tlast);
   a_beat_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) out_issue_beat_pop |-> !eq_abort);
+  assert property (@(posedge clk) disable iff (!rst_n) out_issue_beat_pop |-> !abort_seen);
 
   // Cover the interesting stream events
   c_abort_beat :
