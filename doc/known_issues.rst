@@ -11,8 +11,8 @@ a build error or another check) fails the run like any other test.
 Features not built or not covered
 ---------------------------------
 
-- ``make coverage`` runs outside the CI command, because that command already takes about 41
-  minutes against its aim of thirty and a coverage build repeats every simulation with
+- ``make coverage`` runs outside the CI command, because that command already takes more than
+  30 minutes against its aim of thirty and a coverage build repeats every simulation with
   counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
   one but ``top_load`` (40 full-load slots, about 18 minutes in the plain build) finished and
   passed. ``top_load`` was stopped unfinished after 32 minutes in the coverage build. ``top_e2e_chest_edges``, added after the run started,
@@ -165,8 +165,8 @@ Missed targets and unmeasured figures
   matching the model. The interface page's estimate of about 256 us was not met, and the
   difference has not been analysed.
 - Timing at 368.64 MHz is signed off only before placement. The last full run of
-  ``make synth`` (README table) met setup on the whole design (+94.9 ps) and on every unit
-  alone, with the least margin on ``pxo_ingress`` (+7.2 ps). ``pxo_trk`` has 30 ps of negative
+  ``make synth`` (README table) met setup on the whole design (+127.6 ps) and on every unit
+  alone, with the least margin on ``pxo_sss`` (+98.2 ps). ``pxo_trk`` has 30 ps of negative
   hold slack from ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and
   is left to the layout. The figures exclude wires and the clock tree.
 - The whole-design timing script leaves the synchronized reset untimed (a false path through
@@ -174,8 +174,9 @@ Missed targets and unmeasured figures
   before placement. The unit runs leave their reset ports untimed for the same reason.
 - CI takes longer than the thirty minutes it aims at, after two attempts. The first full run of
   ``.ci/run`` took 47 minutes, later runs 44.9 and 48.4 minutes (the second beside a full
-  ``make synth``), and the last one 40.9 minutes (2,456 s, beside one long simulation), with
-  the mutants (28.1 minutes) and the tests as its two streams. The top-level testbench build was halved by serving the APB
+  ``make synth``), a later one 40.9 minutes (2,456 s, beside one long simulation), and the
+  last one 32.2 minutes (1,932 s, beside a full ``make synth``, a layout and three long
+  simulations), with the mutants (22.5 minutes) and the tests as its two streams. The top-level testbench build was halved by serving the APB
   accesses from one process, and ``top_load`` now starts first, but the full-load test alone
   runs about 18 minutes after a build of several minutes, and the mutants build their own
   unoptimized top-level testbench in each copy. A compiler cache was tried for the mutants and

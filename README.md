@@ -122,10 +122,10 @@ because that command already runs past its time aim. The
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN and 100% on 300 ns rms with 100 Hz Doppler at the reset `SRCH_THR` of 0x0900, twin 100% and 100%. The false-alarm figure of the `pxo_pss` page is missed on one-layer and uplink inputs (known issues) | `make model-search` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +94.9 ps, every unit alone met (least +7.2 ps on `pxo_ingress`) | `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +127.6 ps, every unit alone met (least +98.2 ps on `pxo_sss`) | `make synth` |
 | Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (reported with `make coverage-report`) |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
-| Run time of `make synth` on this machine | well under an hour | 30 min 9 s (1,809 s), at most four Yosys runs at once beside four simulations | `make synth` |
+| Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
 
@@ -135,35 +135,32 @@ The table gives one full run of `make synth` (every unit with `make synth-<unit>
 whole design with `make synth-pxo_top`) on the current RTL. Cells include the macros, and the
 area includes the macro area. Slack is the worst setup slack at 368.64 MHz at the slow corner
 before placement. The unit runs budget 30% of the period outside the unit on every data port,
-and the whole-design run drops these budgets inside the design. The run took 30 minutes 9
-seconds, with at most four Yosys runs at once and four long simulations on the other cores.
+and the whole-design run drops these budgets inside the design. The run took 44 minutes 52
+seconds (2,692 s), with at most three Yosys runs at once beside the CI command and three long
+simulations on the same machine.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Yosys time (s) |
 |---|---|---|---|---|---|---|
-| `pxo_chest` | 621,399 | 44,271 | 64 | 169,182 | +176.5 | 1,294 |
-| `pxo_ctl` | 41,275 | 9,110 | 16 | 7,709 | +518.0 | 79 |
-| `pxo_dmrs` | 23,402 | 2,401 | 0 | 3,045 | +762.5 | 55 |
-| `pxo_eq` | 206,275 | 17,012 | 0 | 26,749 | +314.6 | 342 |
-| `pxo_fft` | 152,430 | 19,134 | 16 | 31,516 | +641.0 | 190 |
-| `pxo_fram` | 32,145 | 2,815 | 16 | 57,775 | +658.1 | 32 |
-| `pxo_ingress` | 51,406 | 6,466 | 0 | 6,962 | +7.2 | 67 |
-| `pxo_mmse` (unit, two lanes, post) | 1,239,400 | 73,800 | 60 | 357,611 | +94.9 | 614, 472 and 239 |
-| `pxo_pss` | 317,547 | 30,214 | 1 | 44,057 | +271.4 | 537 |
-| `pxo_reb` | 48,865 | 2,312 | 224 | 756,642 | +270.1 | 92 |
-| `pxo_sss` (unit run, see below) | 103,231 | 5,393 | 3 | 13,744 | +98.2 | 199 |
-| `pxo_trk` | 65,090 | 4,454 | 1 | 9,848 | +373.1 (hold -30.0) | 476 |
-| Whole design (`pxo_top`) | 2,872,910 | 216,774 | 401 | 1,481,269 | +94.9 | 6 (glue only) |
+| `pxo_chest` | 667,200 | 44,227 | 64 | 172,628 | +209.7 | 2,314 |
+| `pxo_ctl` | 40,037 | 9,110 | 16 | 7,585 | +476.2 | 70 |
+| `pxo_dmrs` | 23,455 | 2,410 | 0 | 3,048 | +756.8 | 50 |
+| `pxo_eq` | 207,901 | 16,988 | 0 | 26,878 | +287.7 | 574 |
+| `pxo_fft` | 152,767 | 19,133 | 16 | 31,577 | +634.7 | 164 |
+| `pxo_fram` | 32,539 | 2,856 | 16 | 57,829 | +616.9 | 46 |
+| `pxo_ingress` | 52,156 | 6,466 | 0 | 7,015 | +113.6 | 55 |
+| `pxo_mmse` (unit, two lanes, post) | 1,239,202 | 73,795 | 60 | 357,669 | +127.6 | 941, 833 and 341 |
+| `pxo_pss` | 324,421 | 30,214 | 1 | 44,802 | +342.7 | 907 |
+| `pxo_reb` | 48,432 | 2,312 | 224 | 756,582 | +270.7 | 60 |
+| `pxo_sss` | 103,231 | 5,393 | 3 | 13,744 | +98.2 | 120 |
+| `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +369.0 (hold -30.0) | 331 |
+| Whole design (`pxo_top`) | 2,957,072 | 217,495 | 401 | 1,489,301 | +127.6 | 5 (glue only) |
 
-The `pxo_sss` row comes from a later run of `make synth-pxo_sss` alone, after the rotation of
-the PBCH DMRS by the window back-off was added. The whole-design row and the other rows are
-from the full run before that change. The worst path of `pxo_sss` alone runs from its port
-`pss_srch_det` with the 30% input budget.
-
-The worst path of the whole design is inside `pxo_mmse`, from the registered datapath clear
-into a Schur product register of the first LDL column. `pxo_ingress` has the least margin of
-the units alone (+7.2 ps), from its port `trk_ingress_nco_own` with the 30% input budget. The
-hold figure of `pxo_trk` is into its RAM macro and depends on the clock tree, so it is left to
-the layout. The known issues list what is not signed off.
+The worst path of the whole design is inside `pxo_mmse`, from the weight read ready into a
+Schur product register of the first LDL column. `pxo_sss` has the least margin of the units
+alone (+98.2 ps), from its port `pss_srch_det` with the 30% input budget, and `pxo_ingress`
+follows (+113.6 ps) from its port `trk_ingress_nco_own`. The hold figure of `pxo_trk` is into
+its RAM macro and depends on the clock tree, so it is left to the layout. The known issues
+list what is not signed off.
 
 ### Layout
 
