@@ -11,8 +11,8 @@ a build error or another check) fails the run like any other test.
 Features not built or not covered
 ---------------------------------
 
-- ``make coverage`` runs outside the CI command, because that command already takes more than
-  30 minutes against its aim of thirty and a coverage build repeats every simulation with
+- ``make coverage`` runs outside the CI command, because that command already runs past its aim
+  of thirty minutes and a coverage build repeats every simulation with
   counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
   one but ``top_load`` (40 full-load slots, about 18 minutes in the plain build) finished and
   passed. ``top_load`` was stopped unfinished after 32 minutes in the coverage build. ``top_e2e_chest_edges``, added after the run started,

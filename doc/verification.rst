@@ -2273,7 +2273,8 @@ result), m019's first test failed without the fault, and m018, m022, m027 and m0
 their first tests. For m018, m025 and m027 bound checks were added, each an invariant of its
 unit's page: every done record of the buffer follows the beats of its own symbol from the
 first edge after reset, the occasion correlation clears at its start and adds each step's
-sum, and the equalizer holds an abort until the clear. Every case also checks at its end that
+sum, and the equalizer starts no buffer read, weight read or beat pop after an abort until
+the clear. Every case also checks at its end that
 ``REB_OVERRUN`` is raised only where a record completes OVERRUN, because m019 raises it for
 slots that have already retired. m022, m027 and m028 moved to tests that existed when they
 were drawn and reach their lines. m019 survived ``top_e2e_pdsch2`` even with that check,
@@ -2284,7 +2285,10 @@ written and checks ``IRQ_STATUS`` at its end, and it kills m019 (run of
 survivors are waived with the reasons in the table: m007 and m015. Since these runs the
 interface of several units changed (the ring halves, the framer's disable rule, the search
 fixes and the tracking loops), and rows whose line moved are found again by their text;
-``make mutants`` in CI runs the whole table on the current sources.
+``make mutants`` in CI runs the whole table on the current sources. The equalizer's abort check
+first stated that its internal abort stays high, which its own latch guarantees, and was
+replaced by the check on reads and beat pops above. m027 survived the CI run between the
+two and is killed by the new check (run of ``dv/scripts/mutants run`` on that row alone).
 
 .. list-table:: Mutant results
    :header-rows: 1
