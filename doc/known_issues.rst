@@ -28,7 +28,7 @@ Features not built or not covered
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 5 to 14 ms at the real sample rate, 4 to 14 minutes per test in the default build, so
   they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All eleven
-  whole-search tests and ``top_track_half`` passed on the current sources, three at a time.
+  whole-search tests and ``top_track_half`` passed on the current RTL, three at a time.
   Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
   of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
   level.

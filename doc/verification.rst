@@ -1936,9 +1936,9 @@ time in the unoptimized build), and so does ``top_search_slip``, which simulates
 Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
 to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
 (``top_search_false_first`` took 1,457 s for 5 ms), so they run with ``make top-search`` and not
-in ``make test``. In the default build, three at a time, they took 220 s
-(``top_search_false_first``) to 806 s (``top_search_skip_middle``) each, and all eleven passed
-on the current sources, together with ``top_track_half`` (440 s).
+in ``make test``. In the default build, three at a time on a loaded machine, they took 412 s
+(``top_search_half_plus12k``) to 783 s (``top_search_fixed_minus35``) each, and all eleven
+passed on the current RTL, together with ``top_track_half`` (357 s).
 
 ``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
 lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000
