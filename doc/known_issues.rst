@@ -11,9 +11,8 @@ a build error or another check) fails the run like any other test.
 Features not built or not covered
 ---------------------------------
 
-- ``make coverage`` runs outside the CI command, because that command already runs past its aim
-  of thirty minutes and a coverage build repeats every simulation with
-  counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
+- ``make coverage`` runs outside the CI command, because that command already runs close to its aim
+  of thirty minutes and a coverage build repeats every simulation with counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
   one but ``top_load`` (40 full-load slots, about 18 minutes in the plain build) finished and
   passed. ``top_load`` was stopped unfinished after 32 minutes in the coverage build. ``top_e2e_chest_edges``, added after the run started,
   ran as ``make test-top_e2e_chest_edges`` in the same build and passed, and
@@ -172,19 +171,18 @@ Missed targets and unmeasured figures
 - The whole-design timing script leaves the synchronized reset untimed (a false path through
   its driver) and turns off recovery and removal checks, because neither reset net is buffered
   before placement. The unit runs leave their reset ports untimed for the same reason.
-- CI takes longer than the thirty minutes it aims at, after two attempts. The first full run of
-  ``.ci/run`` took 47 minutes, later runs 44.9 and 48.4 minutes (the second beside a full
-  ``make synth``), a later one 40.9 minutes (2,456 s, beside one long simulation), and the
-  last one 32.2 minutes (1,932 s, beside a full ``make synth``, a layout and three long
-  simulations), with the mutants (22.5 minutes) and the tests as its two streams. The top-level testbench build was halved by serving the APB
-  accesses from one process, and ``top_load`` now starts first, but the full-load test alone
-  runs about 18 minutes after a build of several minutes, and the mutants build their own
-  unoptimized top-level testbench in each copy. A compiler cache was tried for the mutants and
-  dropped, because a mutant changes the root header that every generated file includes.
 
 Weaknesses
 ----------
 
+- CI runs close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
+  28.4 minutes (1,705 s, beside a gate-level build), the run before it 32.2 minutes (1,932 s,
+  beside a full ``make synth``, a layout and three long simulations), and earlier runs 40.9 to
+  48.4 minutes. The mutants (21.4 minutes in the last run) and the tests are its two streams.
+  The full-load test alone runs about 18 minutes after a build of several minutes, and the
+  mutants build their own unoptimized top-level testbench in each copy, so the figure depends
+  on the machine's other load. A compiler cache was tried for the mutants and dropped, because
+  a mutant changes the root header that every generated file includes.
 - The coverage figures count a point as reached when any instance or parameter set of its
   module reached it in any test. Continuous assignments and the functions of packages
   (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and

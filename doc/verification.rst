@@ -2815,8 +2815,8 @@ model self-tests (``model_*``) simulate no RTL and are left out. A coverage buil
 binary behind the wrapper ``dv/scripts/cov_sim``, so that every run, including each run of a
 script-driven unit test, writes its own data file. The top-level testbench of a coverage build
 also contains the cover-point monitor ``pxo_tb_cover`` (`Cover points`_). Coverage is not part
-of the CI command, because that command already runs past its time aim and the coverage build
-repeats every simulation.
+of the CI command, because that command already runs close to its time aim and the coverage
+build repeats every simulation.
 
 .. list-table:: Coverage figures
    :header-rows: 1

@@ -104,7 +104,7 @@ units they need first, and [syn/README.md](syn/README.md) describes them.
 user coverage in `build/cov`, runs them there and reports the line and branch figures of
 `rtl/` per unit against 90%, together with the count of every cover point of the test plan.
 `make coverage COV_TESTS="..."` runs a subset. Coverage is not part of the test command,
-because that command already runs past its time aim. The
+because it repeats every simulation and that command already runs close to its time aim. The
 [verification page](doc/verification.rst) says what is counted and what is excluded.
 
 ## Measured results
