@@ -95,6 +95,17 @@ package pxo_pkg;
 
   typedef cplx16_t [N_ANT-1:0] ant_vec_t;
 
+  // Resource element from the FFT output on, with fraction bits below the sample scale
+  localparam int unsigned RE_W = 19;
+  localparam int unsigned RE_FRAC_W = RE_W - SAMPLE_W;
+
+  typedef struct packed {
+    logic signed [RE_W-1:0] im;
+    logic signed [RE_W-1:0] re;
+  } cplx_re_t;
+
+  typedef cplx_re_t [N_ANT-1:0] re_vec_t;
+
   typedef enum logic [1:0] {
     FFT_512  = 2'd0,
     FFT_1024 = 2'd1,
