@@ -16,6 +16,11 @@ SCS_HZ = 30000
 SKEW_DEPTH = 16
 INGRESS_BLOCK = 1024
 
+# Resource-element word: the 16-bit sample scale with three more fraction bits
+SAMPLE_W = 16
+RE_W = 19
+RE_FRAC_W = RE_W - SAMPLE_W
+
 
 def rnd(x, s):
     """Round half up and shift right arithmetically by s (s >= 0)."""
@@ -162,6 +167,14 @@ def cplx_hex_array(re, im):
     """Vectorized ``cplx_hex`` for int arrays, returned as an array of str."""
     words = ((np.asarray(im, dtype=np.int64) & 0xFFFF) << 16) | (np.asarray(re, dtype=np.int64) & 0xFFFF)
     return np.char.mod("%08x", words)
+
+
+def re_hex_array(re, im):
+    """10-digit lower-case hexadecimal of complex 19-bit REs, imaginary part in bits 37:19."""
+    mask = (1 << RE_W) - 1
+    words = (((np.asarray(im, dtype=np.int64) & mask) << RE_W)
+             | (np.asarray(re, dtype=np.int64) & mask))
+    return np.char.mod("%010x", words)
 
 
 def split_word(word):

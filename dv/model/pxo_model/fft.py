@@ -7,16 +7,17 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .common import TWIDDLE_IM, TWIDDLE_RE, bitrev, leading_one, rnd, sat
+from .common import RE_FRAC_W, RE_W, TWIDDLE_IM, TWIDDLE_RE, bitrev, leading_one, rnd, sat
 
 
 @dataclass
 class FftSymbol:
     """One transformed symbol.
 
-    out_re/out_im: output components in the FFT's own order, a[i] holding bin
+    out_re/out_im: 19-bit output components in the FFT's own order, a[i] holding bin
     bitrev_L(i) of antenna a, shape (4, N). bins_re/bins_im: the same in natural bin order.
-    exponent: e, so that the true DFT is out x 2^e. sat_count: saturated REs over the four
+    exponent: e on the 16-bit scale, so that the true DFT is out x 2^(e - 3). sat_count:
+    saturated REs over the four
     antennas. s_in, shift: input and output shifts. stage_max: largest magnitude after every
     stage, for the width check. saturated: (4, N) REs in natural bin order whose real or
     imaginary part was changed by the output saturation.
@@ -52,7 +53,7 @@ def rotate(z_re, z_im, index):
 
 
 def stages(a_re, a_im, n_fft):
-    """Run stages s0 to 12 on the normalized input. Returns a, bin bitrev(i) at i."""
+    """Run stages s0 to 12 on the normalized input 8 x'. Returns a, bin bitrev(i) at i."""
     log2n = n_fft.bit_length() - 1
     s0 = 13 - log2n
     a_re = a_re.copy()
@@ -96,16 +97,16 @@ def fft_symbol(x_re, x_im, peak, energy):
     log2n = n_fft.bit_length() - 1
     s_in, shift, exponent = block_exponent(peak, energy)
 
-    # Normalize the input from the peak
-    a_re = sat(x_re << s_in, 16)
-    a_im = sat(x_im << s_in, 16)
+    # Normalize the input from the peak, then carry three fraction bits through the stages
+    a_re = sat(x_re << s_in, 16) << RE_FRAC_W
+    a_im = sat(x_im << s_in, 16) << RE_FRAC_W
     a_re, a_im, stage_max = stages(a_re, a_im, n_fft)
 
     # Round and saturate the output, counting saturated REs
     v_re = rnd(a_re, shift)
     v_im = rnd(a_im, shift)
-    out_re = sat(v_re, 16)
-    out_im = sat(v_im, 16)
+    out_re = sat(v_re, RE_W)
+    out_im = sat(v_im, RE_W)
     clipped = (out_re != v_re) | (out_im != v_im)
     sat_count = int(clipped.sum())
 
@@ -127,27 +128,29 @@ def beat_bins(n_fft):
 
 
 def fft_double(x_re, x_im, exponent):
-    """Double-precision twin: numpy.fft of the framer samples scaled by 2^-e, natural order."""
+    """Double-precision twin: numpy.fft of the framer samples in output LSBs, 2^-(e - 3),
+    natural order."""
     x = np.asarray(x_re, dtype=np.float64) + 1j * np.asarray(x_im, dtype=np.float64)
-    return np.fft.fft(x, axis=-1) * 2.0 ** (-exponent)
+    return np.fft.fft(x, axis=-1) * 2.0 ** (RE_FRAC_W - exponent)
 
 
 def error_bounds(n_fft, s_in, shift, x_re, x_im, mean_power):
     """Hard and RMS error bounds of the FFT page, per antenna.
 
     Returns (hard, rms2): hard[a] bounds abs(err) of every component of antenna a, and
-    rms2[a] bounds the mean of abs(err)^2 over its non-saturated REs for noise-like input.
-    ``mean_power`` is the mean of abs(Y 2^-e)^2 per antenna.
+    rms2[a] bounds the mean of abs(err)^2 over its non-saturated REs for noise-like input,
+    both in 19-bit output LSBs. ``mean_power`` is the mean of abs(Y 2^-(e - 3))^2 per antenna.
     """
     log2n = n_fft.bit_length() - 1
     s0 = 13 - log2n
     twiddle_stages = [s for s in range(s0, 11) if s % 2 == 0]
     n_r = len(twiddle_stages)
-    xs_re = sat(np.asarray(x_re, dtype=np.int64) << s_in, 16)
-    xs_im = sat(np.asarray(x_im, dtype=np.int64) << s_in, 16)
+    xs_re = sat(np.asarray(x_re, dtype=np.int64) << s_in, 16) << RE_FRAC_W
+    xs_im = sat(np.asarray(x_im, dtype=np.int64) << s_in, 16) << RE_FRAC_W
     total = np.sqrt(xs_re.astype(np.float64) ** 2 + xs_im.astype(np.float64) ** 2).sum(axis=-1)
     rounding = sum(2.0 ** (12 - s) * np.sqrt(2) / 2 for s in twiddle_stages)
-    hard = 0.5 + 1.001 * 2.0 ** (-shift) * (rounding + n_r * 2.0 ** -14.5 * total)
-    variance = sum(2.0 ** (12 - s) / 6 for s in twiddle_stages) * 4.0 ** (-shift)
+    scale = 2.0 ** (-shift)
+    hard = 0.5 + 1.001 * scale * (rounding + n_r * 2.0 ** -14.5 * total)
+    variance = sum(2.0 ** (12 - s) / 6 for s in twiddle_stages) * scale ** 2
     rms2 = 1.25 * (1.0 / 6 + variance + n_r * 2.0 ** -29 * np.asarray(mean_power))
     return hard, rms2

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .case import front_setup
-from .common import cplx_hex_array
+from .common import re_hex_array
 from .fft import beat_bins, fft_symbol
 from .fram import fram
 from .ingress import block_configs, ingress, ingress_double
@@ -57,8 +57,8 @@ class FrontResult:
         half = self.n_fft // 2
         for symbol in self.symbols:
             out = symbol.fft
-            first = cplx_hex_array(out.out_re[:, 0::2], out.out_im[:, 0::2])
-            second = cplx_hex_array(out.out_re[:, 1::2], out.out_im[:, 1::2])
+            first = re_hex_array(out.out_re[:, 0::2], out.out_im[:, 0::2])
+            second = re_hex_array(out.out_re[:, 1::2], out.out_im[:, 1::2])
             for ant in range(out.out_re.shape[0]):
                 prefix = "%d %d %d " % (symbol.abs_slot, symbol.sym, ant)
                 suffix = " %d " % out.exponent

@@ -4,7 +4,7 @@
 import numpy as np
 
 from checks import Checks
-from pxo_model.common import TWIDDLE_IM, TWIDDLE_RE, FFT_SIZES, sat
+from pxo_model.common import RE_W, TWIDDLE_IM, TWIDDLE_RE, FFT_SIZES, sat
 from pxo_model.fft import block_exponent, error_bounds, fft_double, fft_symbol
 
 
@@ -12,6 +12,10 @@ def metadata(x_re, x_im):
     peak = int(max(np.abs(x_re).max(), np.abs(x_im).max()))
     energy = int((x_re * x_re + x_im * x_im).sum())
     return peak, energy
+
+
+FULL_SCALE = (1 << (RE_W - 1)) - 1
+LIMIT = FULL_SCALE + 0.5
 
 
 def run_symbol(t, label, x_re, x_im, noise_like):
@@ -31,7 +35,7 @@ def run_symbol(t, label, x_re, x_im, noise_like):
 
     # Widths of every stage
     for s, largest in out.stage_max.items():
-        t.check(largest < 2 ** (16 + s), "%s: stage %d reaches %d" % (label, s, largest))
+        t.check(largest < 2 ** (19 + s), "%s: stage %d reaches %d" % (label, s, largest))
 
     # Hard bound for every non-saturated component, saturation rule for the others
     power = np.mean(np.abs(exact) ** 2, axis=-1)
@@ -43,9 +47,9 @@ def run_symbol(t, label, x_re, x_im, noise_like):
         ok = ~saturated
         t.check((err[ok] <= np.repeat(hard[:, None], n, 1)[ok]).all(),
                 "%s: error %.3f above the hard bound" % (label, err[ok].max()))
-        must = np.abs(ref) > 32767.5 + internal[:, None]
-        must_not = (np.abs(exact.real) < 32767.5 - internal[:, None]) & \
-            (np.abs(exact.imag) < 32767.5 - internal[:, None])
+        must = np.abs(ref) > LIMIT + internal[:, None]
+        must_not = (np.abs(exact.real) < LIMIT - internal[:, None]) & \
+            (np.abs(exact.imag) < LIMIT - internal[:, None])
         t.check(saturated[must].all(), "%s: a component above full scale did not saturate" % label)
         t.check(not (saturated & must_not).any(), "%s: a component below full scale saturated" % label)
 
@@ -59,8 +63,8 @@ def run_symbol(t, label, x_re, x_im, noise_like):
 
     # Independent saturation count
     v = exact
-    count = int(((np.abs(v.real) > 32767.5 + internal[:, None])
-                 | (np.abs(v.imag) > 32767.5 + internal[:, None])).sum())
+    count = int(((np.abs(v.real) > LIMIT + internal[:, None])
+                 | (np.abs(v.imag) > LIMIT + internal[:, None])).sum())
     t.check(out.sat_count >= count, "%s: saturation count %d below %d" % (label, out.sat_count, count))
     return out
 
@@ -116,7 +120,7 @@ def main():
         x_im[0] = np.rint(wave.imag)
         out = run_symbol(t, "N=%d one RB" % n, x_re, x_im, False)
         t.check(out.sat_count == 0, "N=%d one RB saturated %d REs" % (n, out.sat_count))
-        corner = np.abs(out.bins_re[0]).max() / 32768
+        corner = np.abs(out.bins_re[0]).max() / (FULL_SCALE + 1)
         print("  one RB on one antenna: largest component %.1f dBFS" % (20 * np.log10(corner)))
 
     # The saturation must act when the energy is understated
@@ -125,7 +129,7 @@ def main():
     x_im = np.zeros((4, n), dtype=np.int64)
     x_re[0] = 30000
     out = fft_symbol(x_re, x_im, 30000, 30000 ** 2)
-    t.check(out.sat_count >= 1 and out.bins_re[0, 0] == 32767, "understated energy saturates")
+    t.check(out.sat_count >= 1 and out.bins_re[0, 0] == FULL_SCALE, "understated energy saturates")
     t.check(sat(np.array([-40000]), 16)[0] == -32767, "sat is symmetric")
     t.done()
 

@@ -8,7 +8,7 @@ import numpy as np
 
 from checks import Checks
 from pxo_model.case import Descriptor, Scenario, load_case, write_case, Case
-from pxo_model.common import cp_length, nco_word
+from pxo_model.common import RE_FRAC_W, cp_length, nco_word
 from pxo_model.fram import FramConfig, effective_backoff, fram, grid
 from pxo_model.front import run_front, run_front_double
 from pxo_model.ingress import IngressConfig, block_configs, ingress, ingress_double
@@ -215,7 +215,7 @@ def check_dc_leak(t):
         store = run_front(scenario, wave.re, wave.im).reb[0]
         info = wave.slots[2]
         re, im, exponent, _, _ = store.slot_arrays(info["abs_slot"])
-        got = (re + 1j * im) * 2.0 ** exponent[:, None, None]
+        got = (re + 1j * im) * 2.0 ** (exponent[:, None, None] - RE_FRAC_W)
         want = info["grid"].transpose(1, 0, 2) * wave.scale * np.exp(-2j * np.pi * bins * backoff / n_fft)
         worst = max(10 * np.log10(np.sum(np.abs(got[l] - want[l]) ** 2) / np.sum(np.abs(want[l]) ** 2))
                     for l in range(14))
@@ -291,7 +291,7 @@ def check_case_files(t):
         with open(os.path.join(directory, "expect_fft_reb.txt")) as handle:
             first = handle.readline().split()
     t.check(len(lines) == 14 * 4 * n_fft // 2, "one line per beat")
-    t.check(first[:4] == ["5", "0", "0", "0"] and len(first[5]) == 8, "fft_reb line format")
+    t.check(first[:4] == ["5", "0", "0", "0"] and len(first[5]) == 10, "fft_reb line format")
     print("case files: descriptor, scenario, antenna.hex and fft_reb lines")
 
 

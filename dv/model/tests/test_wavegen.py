@@ -7,7 +7,7 @@ from py3gpp import (nrCarrierConfig, nrOFDMModulate, nrPDSCHConfig, nrPDSCHDMRS,
 
 from checks import Checks
 from pxo_model.case import Descriptor, Scenario
-from pxo_model.common import cp_length, f0_phase_word, sample_rate
+from pxo_model.common import RE_FRAC_W, cp_length, f0_phase_word, sample_rate
 from pxo_model.front import run_front, run_front_double
 from pxo_model.wavegen import (Channel, Tdd, WaveConfig, WaveStream, data_mask, dmrs_port_res,
                                generate, ofdm_modulate, qam_map, resample)
@@ -148,7 +148,7 @@ def check_round_trip(t):
     for info in wave.slots:
         re, im, exponent, _, written = store.slot_arrays(info["abs_slot"])
         t.check(written.all(), "every symbol written")
-        got = (re + 1j * im) * 2.0 ** exponent[:, None, None]
+        got = (re + 1j * im) * 2.0 ** (exponent[:, None, None] - RE_FRAC_W)
         # The window starts BACKOFF samples early, a linear phase across the bins
         bins = np.arange(12 * n_rb) - 6 * n_rb
         ramp = np.exp(-2j * np.pi * bins * 10 / n_fft)

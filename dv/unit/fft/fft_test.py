@@ -15,6 +15,9 @@ from pxo_model import fft as fft_model  # noqa: E402
 SIZE_CODES = {512: 0, 1024: 1, 2048: 2, 4096: 3}
 STAGES = 12
 FULL_SCALE = 32767
+RE_W = 19
+RE_FRAC_W = RE_W - 16
+OUT_FULL_SCALE = (1 << (RE_W - 1)) - 1
 RMS_MARGIN = 1.25
 GROWTH_MARGIN = 1.001
 TWIDDLE_ERROR = 2.0 ** -14.5
@@ -247,12 +250,14 @@ class CheckError(Exception):
     pass
 
 
-def signed16(word):
-    return word - 0x10000 if word & 0x8000 else word
+def signed_part(word):
+    return word - (1 << RE_W) if word >> (RE_W - 1) & 1 else word
 
 
 def unpack(word):
-    return signed16(word & 0xFFFF), signed16(word >> 16)
+    """(re, im) of a 38-bit RE word, I in bits 18:0 and Q in bits 37:19."""
+    mask = (1 << RE_W) - 1
+    return signed_part(word & mask), signed_part((word >> RE_W) & mask)
 
 
 # Checks of one symbol
@@ -301,24 +306,24 @@ def check_symbol(symbol, beats, done):
         if expect != got:
             raise CheckError(f"antenna {ant} beat {beat}: design {got}, bit-true model {expect}")
 
-    # Output level of the exponent rule
-    level = symbol.energy / 4.0 ** (exponent + 1)
+    # Output level of the exponent rule, in 19-bit output LSBs
+    level = 4.0 ** RE_FRAC_W * symbol.energy / 4.0 ** (exponent + 1)
     unclamped = 0 < exponent + shift_in < 15
-    if symbol.energy > 0 and unclamped and not 2.0 ** 15 <= level < 2.0 ** 17:
-        raise CheckError(f"mean output power {level:.1f} outside 2^15 to 2^17")
+    if symbol.energy > 0 and unclamped and not 2.0 ** 21 <= level < 2.0 ** 23:
+        raise CheckError(f"mean output power {level:.1f} outside 2^21 to 2^23")
 
     # Error bounds that the exponent predicts
     rotation_stages = [s for s in range(first_stage, 11) if s % 2 == 0]
     scale = 2.0 ** -shift
-    normalized = symbol.samples * 2.0 ** shift_in
+    normalized = symbol.samples * 2.0 ** (shift_in + RE_FRAC_W)
     abs_sum = np.abs(normalized).sum(axis=1)
     internal = GROWTH_MARGIN * scale * (
         sum(2.0 ** (12 - s) * math.sqrt(0.5) for s in rotation_stages)
         + len(rotation_stages) * TWIDDLE_ERROR * abs_sum)
 
-    reference = np.fft.fft(symbol.samples, axis=1) * 2.0 ** -exponent
+    reference = np.fft.fft(symbol.samples, axis=1) * 2.0 ** (RE_FRAC_W - exponent)
     ref_max = np.maximum(np.abs(reference.real), np.abs(reference.imag))
-    limit = FULL_SCALE + 0.5
+    limit = OUT_FULL_SCALE + 0.5
     must_clip = ref_max > limit + internal[:, None]
     may_clip = ref_max >= limit - internal[:, None]
     out_max = np.maximum(np.abs(out.real), np.abs(out.imag))
@@ -326,7 +331,7 @@ def check_symbol(symbol, beats, done):
     low, high = int(must_clip.sum()), int(may_clip.sum())
     if not low <= done[1] <= high:
         raise CheckError(f"saturation count {done[1]} outside {low} to {high}")
-    if np.any(out_max[must_clip] != FULL_SCALE):
+    if np.any(out_max[must_clip] != OUT_FULL_SCALE):
         raise CheckError("an RE that must saturate is not at full scale")
 
     error = out - reference
@@ -335,7 +340,7 @@ def check_symbol(symbol, beats, done):
     inside = ~may_clip
     ambiguous = may_clip & ~must_clip
     bad = inside & (error_max > hard)
-    bad |= ambiguous & (error_max > hard) & (out_max != FULL_SCALE)
+    bad |= ambiguous & (error_max > hard) & (out_max != OUT_FULL_SCALE)
     if np.any(bad):
         ant, bin_index = np.argwhere(bad)[0]
         raise CheckError(f"antenna {ant} bin {bin_index}: output {out[ant, bin_index]}, "
@@ -357,7 +362,7 @@ def check_symbol(symbol, beats, done):
             if measured > bound:
                 raise CheckError(f"antenna {ant}: mean squared error {measured:.4f} above "
                                  f"bound {bound:.4f}")
-    rms_dbfs = 10 * math.log10(max(np.mean(np.abs(out) ** 2), 1e-30) / 2.0 ** 30)
+    rms_dbfs = 10 * math.log10(max(np.mean(np.abs(out) ** 2), 1e-30) / 2.0 ** (2 * (RE_W - 1)))
     return exponent, done[1], float(error_max[inside].max(initial=0.0)), worst_ratio, rms_dbfs
 
 
