@@ -62,7 +62,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy.signal import fftconvolve
 
-from .common import ABS_SLOT_MOD, SC_PER_RB, phase_factor, rnd, sat, to_signed
+from .common import ABS_SLOT_MOD, RE_FRAC_W, SC_PER_RB, phase_factor, rnd, sat, to_signed
 from .fft import fft_symbol
 from .fram import FramConfig, effective_backoff, grid, phase_word
 from .ingress import IngressConfig, block_configs, ingress, ingress_double
@@ -521,7 +521,9 @@ def ssb_elements(x, cfg, entries, exact=True):
         peak = int(max(np.abs(buf_re).max(), np.abs(buf_im).max()))
         energy = int((buf_re * buf_re + buf_im * buf_im).sum())
         sym = fft_symbol(buf_re, buf_im, peak, energy)
-        out[:, l, :] = sym.bins_re[:, bins] + 1j * sym.bins_im[:, bins]
+
+        # Take the 16-bit value of each RE component at the input of pxo_sss
+        out[:, l, :] = (sym.bins_re[:, bins] >> RE_FRAC_W) + 1j * (sym.bins_im[:, bins] >> RE_FRAC_W)
     return out
 
 
