@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .common import RE_W
 from .eq import occ_starts
 from .mmse import rnd_v, sat_v
 
@@ -85,8 +86,9 @@ def read_positions(desc, used_groups):
 
 @dataclass
 class Occasion:
-    """The beats of one occasion, in order: group, td, re (j) and ls (n, 4) as re/im, with
-    the exponent E, the occasion number and its first symbol."""
+    """The beats of one occasion, in order: group, td, re (j) and ls (n, 4) as re/im, 19-bit
+    values that stand for ls x 2^(E - 3), with the exponent E, the occasion number and its
+    first symbol."""
 
     occ: int
     sym: int
@@ -128,8 +130,8 @@ def occasions(desc, reb_re, reb_im, exponent):
         if not desc.dmrs_double:
             a, b = gold_rho(desc, sym, j)
             z_re, z_im = remove_gold(reb_re[sym][:, sc].T, reb_im[sym][:, sc].T, a, b)
-            ls_re = sat_v(z_re, 16)
-            ls_im = sat_v(z_im, 16)
+            ls_re = sat_v(z_re, RE_W)
+            ls_im = sat_v(z_im, RE_W)
             out.append(Occasion(occ=number, sym=sym, exponent=int(exponent[sym]), group=group,
                                 td=np.zeros_like(group), re=j, ls_re=ls_re, ls_im=ls_im))
             continue
@@ -139,7 +141,7 @@ def occasions(desc, reb_re, reb_im, exponent):
         e_max = max(e1, e2)
         zs = []
         for s, e_s in ((sym, e1), (sym + 1, e2)):
-            shift = min(e_max - e_s, 17)
+            shift = min(e_max - e_s, RE_W + 1)
             y_re = rnd_v(reb_re[s][:, sc].T, shift)
             y_im = rnd_v(reb_im[s][:, sc].T, shift)
             a, b = gold_rho(desc, s, j)
@@ -152,8 +154,8 @@ def occasions(desc, reb_re, reb_im, exponent):
         index = np.array([n for n, _ in beats], dtype=np.int64)
         td = np.array([t for _, t in beats], dtype=np.int64)
         sign = np.where(td == 0, 1, -1)[:, None]
-        ls_re = sat_v(rnd_v(z1_re[index] + sign * z2_re[index], 1), 16)
-        ls_im = sat_v(rnd_v(z1_im[index] + sign * z2_im[index], 1), 16)
+        ls_re = sat_v(rnd_v(z1_re[index] + sign * z2_re[index], 1), RE_W)
+        ls_im = sat_v(rnd_v(z1_im[index] + sign * z2_im[index], 1), RE_W)
         out.append(Occasion(occ=number, sym=sym, exponent=e_max + 1, group=group[index], td=td,
                             re=j[index], ls_re=ls_re, ls_im=ls_im))
     return out
