@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .common import RE_FRAC_W, RE_W
 from .dmrs import combos, gold_rho, occasions
 from .eq import occ_starts
 from .mmse import bitlen, rnd_v, sat_v
@@ -195,8 +196,8 @@ def group_position(dmrs_type, group, j):
 
 @dataclass
 class Store:
-    """Stored values of one occasion per combo: s_re, s_im (J, 4), with the store exponent
-    E_s (equal to the beats' exponent E) and the peak."""
+    """Stored values of one occasion per combo: s_re, s_im (J, 4) of 19 bits, with the store
+    exponent E_s (the beats' exponent E less 3) and the peak."""
 
     s_re: list
     s_im: list
@@ -211,8 +212,8 @@ def intake(desc, occasion, theta, order):
     cs, sn = rotation((k * theta) % (1 << 20))
     cs = cs[:, None]
     sn = sn[:, None]
-    s_re_all = sat_v(rnd_v(occasion.ls_re * cs - occasion.ls_im * sn, 15), 16)
-    s_im_all = sat_v(rnd_v(occasion.ls_re * sn + occasion.ls_im * cs, 15), 16)
+    s_re_all = sat_v(rnd_v(occasion.ls_re * cs - occasion.ls_im * sn, 15), RE_W)
+    s_im_all = sat_v(rnd_v(occasion.ls_re * sn + occasion.ls_im * cs, 15), RE_W)
     magnitude = np.bitwise_or.reduce(np.concatenate([np.abs(s_re_all).ravel(),
                                                      np.abs(s_im_all).ravel(), [0]]))
     s_re = []
@@ -227,7 +228,7 @@ def intake(desc, occasion, theta, order):
             raise ValueError("combo (%d, %d) has %d of %d REs" % (g, t, pick.sum(), n_re))
         s_re.append(re)
         s_im.append(im)
-    return Store(s_re=s_re, s_im=s_im, exponent=occasion.exponent,
+    return Store(s_re=s_re, s_im=s_im, exponent=occasion.exponent - RE_FRAC_W,
                  peak=int(bitlen(np.array([magnitude]))[0]))
 
 
@@ -284,8 +285,8 @@ def noise(desc, store, wiener_set):
         j = starts + target
         p_re = np.einsum("i,wia->wa", ca, s_re[taps]) - np.einsum("i,wia->wa", cb, s_im[taps])
         p_im = np.einsum("i,wia->wa", ca, s_im[taps]) + np.einsum("i,wia->wa", cb, s_re[taps])
-        r_re = rnd_v(s_re[j] * 8192 - p_re, 11)
-        r_im = rnd_v(s_im[j] * 8192 - p_im, 11)
+        r_re = rnd_v(s_re[j] * 8192 - p_re, 12)
+        r_im = rnd_v(s_im[j] * 8192 - p_im, 12)
         sums.append(rnd_v((r_re * r_re + r_im * r_im) * weight, 12))
     per_window = sums[0] + sums[1]
     count = starts.size
@@ -293,7 +294,7 @@ def noise(desc, store, wiener_set):
     total = per_window[:k].sum(axis=0)
     sh = max(0, int(bitlen(np.array([total.max()]))[0]) - 16)
     nv = np.minimum(rnd_v(total, sh), 65535)
-    nv_exp = sh - 4 - int(math.log2(2 * k)) + 2 * store.exponent - 1 - int(desc.dmrs_double)
+    nv_exp = sh - 2 - int(math.log2(2 * k)) + 2 * store.exponent - 1 - int(desc.dmrs_double)
     return nv, nv_exp
 
 
@@ -401,9 +402,9 @@ def occasion_measurements(occasion, order):
     pick = (occasion.group == g) & (occasion.td == t)
     z_re = occasion.ls_re[pick]
     z_im = occasion.ls_im[pick]
-    power = rnd_v(z_re * z_re + z_im * z_im, 10).sum(axis=0)
-    corr_re = int(rnd_v(z_re[2:] * z_re[:-2] + z_im[2:] * z_im[:-2], 10).sum())
-    corr_im = int(rnd_v(z_im[2:] * z_re[:-2] - z_re[2:] * z_im[:-2], 10).sum())
+    power = rnd_v(z_re * z_re + z_im * z_im, 16).sum(axis=0)
+    corr_re = int(rnd_v(z_re[2:] * z_re[:-2] + z_im[2:] * z_im[:-2], 16).sum())
+    corr_im = int(rnd_v(z_im[2:] * z_re[:-2] - z_re[2:] * z_im[:-2], 16).sum())
     return int(pick.sum()), power, corr_re, corr_im
 
 
@@ -617,7 +618,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
     rounding and no rounding of values.
 
     For the error budget, ``stages`` may name roundings of the bit-true model to apply:
-    "store" (16-bit LS store), "coeff" (Q3.13 coefficients and noise weights) and "wiener"
+    "store" (19-bit LS store), "coeff" (Q3.13 coefficients and noise weights) and "wiener"
     (16-bit channel sets). ``exponents`` then gives per group the bit-true store exponent
     and channel exponent as (E_s, h_exp).
     """
@@ -648,7 +649,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
                 ls += z if (index == 0 or t == 0) else -z
             stored = ls * np.exp(2j * np.pi * turns_per_sc * k)[:, None]
             if "store" in stages:
-                stored = _quantize(stored, 2.0 ** exponents[number][0])
+                stored = _quantize(stored, 2.0 ** exponents[number][0], RE_W)
             stores.append(stored)
 
         # Noise from combo 0

@@ -172,8 +172,8 @@ def dmrs_measurement(desc, arrays, n_fft, backoff, wiener_set):
     if len(stores) > 1:
         s_re, s_im = stores[1].s_re[0], stores[1].s_im[0]
         t_re, t_im = stores[0].s_re[0], stores[0].s_im[0]
-        x = (int(rnd(s_re * t_re + s_im * t_im, 10).sum()),
-             int(rnd(s_im * t_re - s_re * t_im, 10).sum()))
+        x = (int(rnd(s_re * t_re + s_im * t_im, 16).sum()),
+             int(rnd(s_im * t_re - s_re * t_im, 16).sum()))
     figures = (count, power, corr_re, corr_im, beats[0].exponent, nv, nv_exp)
     return dict(corr=(corr_re, corr_im), x=x, wiener_set=wiener_set, figures=figures)
 

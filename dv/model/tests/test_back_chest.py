@@ -8,6 +8,7 @@ from py3gpp import nrPRBS
 
 from checks import Checks
 from pxo_model.case import Descriptor
+from pxo_model.common import RE_FRAC_W
 from pxo_model.chest import (ROW_LAYOUT, TYPE_CONST, WINDOWS, intake, noise, re_positions, tables,
                              theta_word, group_sets)
 from pxo_model.dmrs import c_init, combos, gold, occasions, port_fields
@@ -146,7 +147,7 @@ def flat_reb(desc, n_rb, gains, exponent=0):
             sc, value = dmrs_port_res(desc, v, sym)
             for a in range(4):
                 reb[sym, a, sc] += gains[a][v] * value
-    scale = 2.0 ** -exponent
+    scale = 2.0 ** (RE_FRAC_W - exponent)
     re = np.round(reb.real * scale).astype(np.int64)
     im = np.round(reb.imag * scale).astype(np.int64)
     return re, im, np.full(14, exponent, dtype=np.int64)
