@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .common import RE_FRAC_W
 from .mmse import rnd_v, sat_v
 
 N_ANT = 4
@@ -206,13 +207,14 @@ class EqResult:
 
 
 def layer_estimates(w_re, w_im, w_exp, y_re, y_im, e_y):
-    """z = sat(floor(sum_a w[v][a] y_a 2^E + 1/2), 16), E = w_exp + e_y + 12.
+    """z = sat(floor(sum_a w[v][a] y_a 2^E + 1/2), 16), E = w_exp + e_y + 12 - RE_FRAC_W.
 
-    w: (n, L, 4), y: (n, 4), w_exp and e_y: (n,). Returns z_re, z_im (n, L).
+    w: (n, L, 4), y: (n, 4) 19-bit REs, w_exp and e_y: (n,). Returns z_re, z_im (n, L).
     """
     acc_re = (w_re * y_re[:, None, :] - w_im * y_im[:, None, :]).sum(axis=-1)
     acc_im = (w_re * y_im[:, None, :] + w_im * y_re[:, None, :]).sum(axis=-1)
-    big_e = (np.asarray(w_exp, dtype=np.int64) + np.asarray(e_y, dtype=np.int64) + 12)[:, None]
+    big_e = (np.asarray(w_exp, dtype=np.int64) + np.asarray(e_y, dtype=np.int64)
+             + 12 - RE_FRAC_W)[:, None]
 
     # A shift of 15 or more saturates any non-zero value, so 20 stands for all of them
     left = np.minimum(np.maximum(big_e, 0), 20)

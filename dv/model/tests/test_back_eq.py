@@ -71,8 +71,8 @@ def check_layer_estimates(t, rng):
     n = 3000
     w_re = rng.integers(-32767, 32768, (n, 4, 4))
     w_im = rng.integers(-32767, 32768, (n, 4, 4))
-    y_re = rng.integers(-32767, 32768, (n, 4))
-    y_im = rng.integers(-32767, 32768, (n, 4))
+    y_re = rng.integers(-(1 << 18) + 1, 1 << 18, (n, 4))
+    y_im = rng.integers(-(1 << 18) + 1, 1 << 18, (n, 4))
     w_exp = rng.integers(-40, 20, n)
     e_y = rng.integers(-20, 10, n)
     z_re, z_im = layer_estimates(w_re, w_im, w_exp, y_re, y_im, e_y)
@@ -80,7 +80,7 @@ def check_layer_estimates(t, rng):
         for v in range(4):
             acc = sum(complex(int(w_re[i, v, a]), int(w_im[i, v, a]))
                       * complex(int(y_re[i, a]), int(y_im[i, a])) for a in range(4))
-            big_e = int(w_exp[i] + e_y[i] + 12)
+            big_e = int(w_exp[i] + e_y[i] + 9)
             for part, got in ((int(acc.real), z_re[i, v]), (int(acc.imag), z_im[i, v])):
                 if big_e >= 0:
                     value = part * 2 ** big_e
