@@ -6,6 +6,7 @@ import sys
 import numpy as np
 
 from checks import Checks
+from pxo_model.common import RE_FRAC_W, RE_W
 from pxo_model.twin import MMSE_STAGES, eq_twin, evm_db, mmse_staged, noise_load
 from pxo_model.wavegen import Channel
 
@@ -35,12 +36,13 @@ ALL_AGREE_DB = 1.0
 
 
 def word_grid(values, exponent):
-    """REB values rounded to the 16-bit word of each symbol's exponent: (14, 4, N_sc)."""
+    """REB values rounded to the 19-bit word of each symbol's exponent: (14, 4, N_sc)."""
     out = np.zeros_like(values)
+    limit = (1 << (RE_W - 1)) - 1
     for sym in range(values.shape[0]):
-        step = 2.0 ** int(exponent[sym])
-        re = np.clip(np.floor(np.real(values[sym]) / step + 0.5), -32767, 32767)
-        im = np.clip(np.floor(np.imag(values[sym]) / step + 0.5), -32767, 32767)
+        step = 2.0 ** (int(exponent[sym]) - RE_FRAC_W)
+        re = np.clip(np.floor(np.real(values[sym]) / step + 0.5), -limit, limit)
+        im = np.clip(np.floor(np.imag(values[sym]) / step + 0.5), -limit, limit)
         out[sym] = (re + 1j * im) * step
     return out
 
@@ -58,10 +60,10 @@ class Chain:
         self.backoff = backoff
         self.wiener_set = wiener_set
         re, im, exponent, _, _ = out["front"].reb[0].slot_arrays(self.desc.abs_slot)
-        scale = 2.0 ** exponent.astype(np.float64)[:, None, None]
+        scale = 2.0 ** (exponent.astype(np.float64)[:, None, None] - RE_FRAC_W)
         self.reb = {"twin": out["reb_twin"], "front": (re + 1j * im) * scale,
                     "word": word_grid(out["reb_twin"], exponent)}
-        stores = [o.exponent for o in occasions(self.desc, re, im, exponent)]
+        stores = [o.exponent - RE_FRAC_W for o in occasions(self.desc, re, im, exponent)]
         self.exponents = [(e, int(sets.h_exp[0])) for e, sets in zip(stores, out["slot"].channel)]
         eq = out["slot"].eq
         self.sym = eq.sym
