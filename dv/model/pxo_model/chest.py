@@ -21,6 +21,7 @@ CENTRE_WORD = (42467, 15729)
 DESIGN_SNR_DB = (50.0, 30.0, 20.0, 10.0)
 NOISE_SNR_DB = 60.0
 SCS_HZ = 30e3
+FFT_CODES = {512: 0, 1024: 1, 2048: 2, 4096: 3}
 
 # Design profile: tap spacing, exponential decay constants and floor
 PROFILE_STEP_S = 2e-9
@@ -618,9 +619,11 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
     rounding and no rounding of values.
 
     For the error budget, ``stages`` may name roundings of the bit-true model to apply:
-    "store" (19-bit LS store), "coeff" (Q3.13 coefficients and noise weights) and "wiener"
-    (16-bit channel sets). ``exponents`` then gives per group the bit-true store exponent
-    and channel exponent as (E_s, h_exp).
+    "rotation" (the derotation of the stored values and of the channel from the sine table
+    at the phase word of the window centre, with the DMRS scale K), "store" (19-bit LS
+    store), "coeff" (Q3.13 coefficients and noise weights) and "wiener" (16-bit channel
+    sets). ``exponents`` then gives per group the bit-true store exponent and channel
+    exponent as (E_s, h_exp).
     """
     stages = set(stages)
     rom_int, rom_double, noise_rows = tables()
@@ -633,6 +636,15 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
     window = WINDOWS[wiener_set // 4]
     turns_per_sc = backoff / n_fft + SCS_HZ * (window[0] + window[1]) / 2
     beta = math.sqrt(desc.cdm_no_data)
+    theta = theta_word(backoff, FFT_CODES[n_fft], wiener_set)
+
+    def forward(k):
+        """The derotation that the store applies at subcarriers k of the allocation."""
+        if "rotation" not in stages:
+            return np.exp(2j * np.pi * turns_per_sc * k)
+        cs, sn = rotation((k * theta) % (1 << 20))
+        return (cs + 1j * sn) / 32768.0
+
     per_occasion = []
     for number, sym in enumerate(occ_starts(desc)):
         # LS values in absolute units, one array per combo
@@ -647,7 +659,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
                 a, b = gold_rho(desc, s, j)
                 z = reb[s][:, sc].T * (a - 1j * b)[:, None]
                 ls += z if (index == 0 or t == 0) else -z
-            stored = ls * np.exp(2j * np.pi * turns_per_sc * k)[:, None]
+            stored = ls * forward(k)[:, None]
             if "store" in stages:
                 stored = _quantize(stored, 2.0 ** exponents[number][0], RE_W)
             stores.append(stored)
@@ -674,8 +686,14 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
         # Interpolation per layer
         w, qw = frame_windows(desc)
         k = np.arange(n)
-        back = np.exp(-2j * np.pi * turns_per_sc * k) / (math.sqrt(2) * beta
-                                                          * 2 ** int(desc.dmrs_double))
+        if "rotation" in stages:
+            cs, sn = rotation((k * theta) % (1 << 20))
+            scale = DMRS_SCALE[desc.cdm_no_data]
+            u = rnd_v(scale * cs, 15) + 1j * rnd_v(scale * sn, 15)
+            back = np.conj(u) / 32768.0 / 2 ** int(desc.dmrs_double)
+        else:
+            back = np.exp(-2j * np.pi * turns_per_sc * k) / (math.sqrt(2) * beta
+                                                              * 2 ** int(desc.dmrs_double))
         h = np.zeros((n, 4, 4), dtype=complex)
         for v in range(layers):
             combo, f = per_layer[v]

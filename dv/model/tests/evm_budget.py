@@ -18,6 +18,7 @@ STAGES = (
     ("reb_chest", "REB word, estimator input only", {"reb_chest"}, False),
     ("reb_eq", "REB word, equalizer input only", {"reb_eq"}, False),
     ("front", "REB as built (FFT and REB word)", {"front_chest", "front_eq"}, False),
+    ("rotation", "Derotation (sine table)", {"rotation"}, True),
     ("store", "LS store", {"store"}, True),
     ("coeff", "Wiener coefficients", {"coeff"}, True),
     ("wiener", "Wiener output", {"wiener"}, True),
@@ -28,7 +29,7 @@ STAGES = (
     ("weights", "Weights", {"weights"}, True),
     ("eq", "Equalizer output", {"eq"}, True),
 )
-ALL_STAGES = {"reb_chest", "reb_eq", "store", "coeff", "wiener", "gram", "floor", "ldl",
+ALL_STAGES = {"reb_chest", "reb_eq", "rotation", "store", "coeff", "wiener", "gram", "floor", "ldl",
               "solve", "weights", "eq"}
 
 # The chain with every stage applied must come this close to the bit-true model
