@@ -225,7 +225,9 @@ Interface dumps
 
 The monitors write the same formats to the run directory, and the case test compares a dump
 with its expected file line by line when the expected file exists. Signed fields are decimal
-with a sign, complex values are 8-digit words with the imaginary part in the upper half.
+with a sign, complex values are 8-digit words with the imaginary part in the upper half. The
+resource elements of ``fft_reb`` are 10-digit words of the 38-bit ``cplx_re_t``, with the
+19-bit real part in bits 18:0 and the imaginary part in bits 37:19.
 
 .. list-table:: Interface dump lines
    :header-rows: 1
@@ -791,10 +793,10 @@ figure before they check it. ``make test`` runs the reduced SINR sweep. The full
        about 5,400 s
      - The same
 
-The measurements were run on the model with the automatic set choice, the INTERP mode and
-the relative pivot floor, with these results. In the reduced sweep the measured SINRs of the
-two models agree within 0.09 dB and the reported ones within 0.05 dB, and the bit-true model
-reports slightly less at 30 dB, because its noise estimate includes the REB's rounding.
+The measurements were run on the model with the 19-bit resource element, the automatic set
+choice, the INTERP mode and the relative pivot floor, with these results. In the reduced sweep
+the measured SINRs of the two models agree within 0.004 dB and the reported ones within
+0.006 dB.
 
 .. list-table:: Accuracy results
    :header-rows: 1
@@ -805,14 +807,15 @@ reports slightly less at 30 dB, because its noise estimate includes the REB's ro
      - Result
    * - EVM, DMRS type 1, HOLD and INTERP
      - ``test-model_back_evm``
-     - Bit-true -35.5 dB (HOLD) and -35.6 dB (INTERP), twin -53.6 dB. Target missed (see
-       :doc:`known_issues`)
+     - Bit-true -48.0 dB in both modes, twin -53.6 dB. Target met
    * - EVM, DMRS type 2, HOLD and INTERP
      - ``test-model_back_evm``
-     - Bit-true -34.8 dB in both modes, twin -47.6 dB. Target missed
+     - Bit-true -39.0 dB in both modes, twin -47.6 dB. Target met by 1.0 dB (see
+       :doc:`known_issues`)
    * - SINR, reduced sweep, HOLD and INTERP
      - ``test-model_back_sinr``
-     - Largest difference 0.086 dB over 24 points (HOLD, 300 ns, 30 dB). Target met
+     - Largest difference 0.006 dB over 24 points (INTERP, 30 ns, 30 dB, reported SINR),
+       0.004 dB for the measured SINR. Target met
    * - SINR, full sweep
      - ``model-sinr``
      - Largest difference 0.032 dB over 66 points (HOLD and INTERP, 100 ns, 30 dB, reported
@@ -828,13 +831,19 @@ EVM budget
 stage. It runs the twin on the same samples with the rounding of exactly one stage of the
 bit-true model applied and every other stage in double precision, and it prints each stage's
 EVM and the error power that the stage adds to the twin's. The stage rows follow the unit
-pages: the REB word is the exact DFT rounded to 16 bits at the symbol's FFT exponent, the LS
-store and the Wiener output are the 16-bit values of ``pxo_chest`` at its store and channel
-exponents, and the Gram, floor, LDL, solve and weight stages are the roundings and the pivot
-floor of the ``pxo_mmse`` page, emulated in floating point. With every MMSE stage applied, the
-emulation reproduces the bit-true weights of the slot exactly, and the target checks this and
-that all stages together come within 1 dB of the bit-true model. The target is not part of
-``make test``, and it takes about three minutes.
+pages: the REB word is the exact DFT rounded to the 19-bit resource element at the symbol's FFT
+exponent, the derotation uses the sine table and phase word of ``pxo_chest`` together with its
+DMRS scale, the LS store and the Wiener output are the 19-bit stored values and the 16-bit
+channel sets of ``pxo_chest`` at its store and channel exponents, and the Gram, floor, LDL,
+solve and weight stages are the roundings and the pivot floor of the ``pxo_mmse`` page,
+emulated in floating point. With every MMSE stage applied, the emulation reproduces the
+bit-true weights of the slot exactly, and the target checks this and that all stages together
+come within 1 dB of the bit-true model. The target is not part of ``make test``, and it takes
+about two minutes.
+
+The table below is the output of ``make model-evm-budget`` on the current model, with the
+coefficient sets of the three-exponential design profile of the ``pxo_chest`` page. Both
+slots used set 0.
 
 .. list-table:: Error added by each stage, in dB below the signal (``make model-evm-budget``)
    :header-rows: 1
@@ -844,61 +853,65 @@ that all stages together come within 1 dB of the bit-true model. The target is n
      - Type 1
      - Type 2
    * - REB word, both uses
-     - -36.8
-     - -37.0
+     - -54.8
+     - -54.9
    * - REB word at the estimator input only
-     - -39.9
-     - -39.8
+     - -57.8
+     - -57.7
    * - REB word at the equalizer input only
-     - -39.4
-     - -40.2
+     - -57.8
+     - -58.1
    * - REB as built, with the FFT's internal rounding
-     - -36.7
-     - -37.0
-   * - LS store
-     - -43.5
-     - -43.9
+     - -54.3
+     - -54.4
+   * - Derotation of the LS values and the channel (sine table)
+     - -64.4
+     - -60.3
+   * - LS store (19 bits)
+     - -61.8
+     - -60.0
    * - Wiener coefficients (Q3.13)
-     - -62.3
-     - -61.1
+     - -64.2
+     - -63.4
    * - Wiener output (16-bit channel sets)
-     - -56.1
-     - -58.3
+     - -57.6
+     - -57.8
    * - Gram matrix and block scaling
-     - -62.9
-     - none
+     - -63.6
+     - -66.8
    * - Pivot floor
-     - -22.5
-     - -25.0
-   * - LDL rounding
-     - -55.5
-     - -66.9
-   * - Solve
-     - -63.5
-     - -59.7
-   * - Weights (bias, unbiasing, 16-bit output)
      - none
-     - -69.1
+     - -40.1
+   * - LDL rounding
+     - -57.9
+     - -63.3
+   * - Solve
+     - -67.7
+     - -66.1
+   * - Weights (bias, unbiasing, 16-bit output)
+     - -74.0
+     - -68.2
    * - Equalizer output
-     - -80.0
-     - -80.0
+     - -79.8
+     - -79.8
    * - Twin alone (EVM)
-     - -51.3
-     - -43.1
+     - -53.6
+     - -47.6
    * - Every stage together (EVM)
-     - -22.4
-     - -24.7
+     - -48.8
+     - -39.3
    * - Bit-true model (EVM)
-     - -22.8
-     - -24.7
+     - -48.0
+     - -39.0
 
-"none" means that the stage alone leaves the error at or below the twin's. Against the -38 dB
-target both DMRS types are limited by the pivot floor, which clamps 79 (type 1) and 53 (type 2)
-sets of the slot and puts all of its error on them. The REB word is the only other stage that
-adds more error than the target on its own, and it hurts the channel estimate and the data REs
-about equally, so a wider word only in the LS path would not be enough. Note that the type 2
-twin leaves only 5 dB to the target. In every row the worst 1% of REs carry about half or more
-of the added error, which shows that badly conditioned subcarriers amplify each stage.
+"none" means that the stage alone leaves the error at or below the twin's. The stages add
+nearly as powers, so their sum gives the row of every stage together. Type 1 is limited by the
+REB word, then by the Wiener output and the LDL rounding, and no stage alone adds more than
+-54.8 dB. Type 2 is limited by the pivot floor. It acts only on a few badly conditioned
+subcarriers (the slot's record counts 8 flagged sets), and the worst 1% of REs carry 98% of the
+error it adds. Its twin leaves 9.6 dB to the target, and the bit-true model meets the target by
+1.0 dB. The next stage to improve for type 2 is therefore the pivot floor of ``pxo_mmse``, not a
+word width.
 
 End-to-end cases
 ~~~~~~~~~~~~~~~~
