@@ -43,7 +43,7 @@ First review
      - Serious
      - ``pxo_dmrs`` removes the covers without averaging, and the per-port Wiener filter
        separates the CDM ports in delay
-     - ``model_back_evm``, which fails the -38 dB target (see known issues)
+     - ``model_back_evm``, which meets the -38 dB target for both DMRS types
    * - 4
      - At 10 ppm the sampling clock drifts 0.044 samples per symbol, 0.88 rad at the band edge
        by symbol 10 in HOLD

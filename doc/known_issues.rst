@@ -84,7 +84,6 @@ Features not built or not covered
   value in force when its descriptor is dispatched.
 - The DMRS frequency estimate uses occasions 0 and 1 only and is reported in the record. It
   does not steer the NCO, which only the CP-correlation FLL does.
-- The 19-bit REB word that the EVM budget asks for (see below) is not built.
 - ``make formal`` proves the framer's sample accounting and the in-order retirement of
   ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
   progress, and not the stored buffer contents. The requirements ask for the proof between
@@ -123,17 +122,6 @@ Features not built or not covered
 Missed targets and unmeasured figures
 -------------------------------------
 
-- Post-equalization EVM of the noiseless 4x4 channel at 300 ns rms, 273 RB, 256QAM, with the
-  automatic set choice, misses -38 dB on the bit-true model for both DMRS types
-  (``make test-model_back_evm``; figures in the README). The budget by stage
-  (``make model-evm-budget``, table in :doc:`verification`) names the 16-bit REB word as the
-  largest fixed-point contribution once the pivot floor is 2^-12 of the diagonal, and the type 2
-  twin itself reaches only about -43 dB. Three attempts were made: the LS values and the LS
-  store keep the REB's resolution, the edge sets of type 2 were redesigned, and the pivot floor
-  was moved from an absolute 256 (and a first relative floor of 2^-8, which cost about 12 dB) to
-  2^-12 of the diagonal. The next step is a 19-bit REB word, which still fits the 39-bit macro.
-  The budget table was drawn before the model took the three-exponential design profile of the
-  channel-estimation page and has not been drawn again.
 - The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is met at the
   reset ``SRCH_THR`` of 0x0900 (``make model-search``, 200 of 200 on AWGN and on the fading
   channel). Its runs use a 5 ms SSB period and carry the SSB alone, so they do not show the
@@ -416,11 +404,13 @@ Weaknesses
   only through such an input, or late in a long concatenation, is not reported.
 - ``model_search_threshold`` fails only on false alarms. The detection figures that it prints
   for the candidate ``SRCH_THR`` factors are not checked against a target.
-- ``model_back_evm`` stops at its first missed figure (type 1, HOLD), so while it is a known
-  failure the other three figures are printed but not checked.
+- The EVM of DMRS type 2 (``make test-model_back_evm``) meets -38 dB by only about 1 dB. The
+  budget (``make model-evm-budget``, table in :doc:`verification`) shows that the pivot floor
+  of ``pxo_mmse`` (2^-12 of the diagonal) costs most of it on the few subcarriers whose
+  pivots it clamps, and that the twin alone reaches only about -47.6 dB.
 
 Failing tests
 -------------
 
-- ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
-  (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
+No test of ``make test`` fails. ``model_search_threshold`` (``make model-search-threshold``,
+outside ``make test``) fails on the false alarms of the missed targets above.
