@@ -347,9 +347,10 @@ of L^-1 and so grows without limit as the leading layers get worse conditioned. 
 at 2^-12 of the diagonal, 9 of 3,000 random four-layer sets with two identical antennas kept
 such a pivot above the floor. The rounding bound follows that error. Computed with this
 arithmetic, every one of 30,000 random four-layer sets with two identical antennas and no noise
-has a clamped pivot or a pivot below 2.7 times its squared row norm, while none of the 6,552
-channel sets of the two HOLD slots of ``make test-model_back_evm`` has an unclamped pivot below
-16 times it, so the factor of 8 lies between the two. The floor itself is unchanged, because a floor of 2^-8 of the diagonal clamps the badly
+has a clamped pivot or a pivot below 2.7 times its squared row norm, while none of the 13,104
+channel sets of the two HOLD slots of ``make test-model_back_evm`` (two groups each) has an
+unclamped pivot below 10.7 times it, so the factor of 8 lies between the two. Only two of
+those sets, both of DMRS type 1, lie below 16 times. The floor itself is unchanged, because a floor of 2^-8 of the diagonal clamps the badly
 conditioned subcarriers of ordinary 4 x 4 channels and costs about 12 dB of EVM on the 300 ns
 noiseless slot (``make model-evm-budget``).
 
