@@ -28,9 +28,13 @@ def rnd_v(x, s):
     s = np.asarray(s, dtype=np.int64)
     if np.any(s < 0):
         raise ValueError("negative rounding shift")
-    s = np.minimum(s, 63)
+    big = s >= 63
+    low = (s == 63) & (x < -(np.int64(1) << np.int64(62)))
+    s = np.minimum(s, 62)
     bias = np.where(s > 0, np.left_shift(np.int64(1), np.maximum(s - 1, 0)), 0)
-    return np.where(s >= 63, np.where(x < 0, -1, 0), (x + bias) >> np.minimum(s, 62))
+
+    # Round a shift of 63 or more without overflow, to 0 except below -2^62 at 63
+    return np.where(big, np.where(low, -1, 0), (x + bias) >> s)
 
 
 def sh_v(x, t):

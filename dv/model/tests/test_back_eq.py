@@ -89,6 +89,15 @@ def check_layer_estimates(t, rng):
                 t.check(got == max(-32767, min(32767, value)), "z differs at RE %d layer %d" % (i, v))
     print("layer estimates: %d REs against Python integers" % n)
 
+    # Check that a shift of 63 or more rounds a negative sum to 0
+    y_re = np.full((4, 4), -(1 << 18) + 1)
+    w_re = np.full((4, 4, 4), 32767)
+    zeros = np.zeros((4, 4, 4), dtype=np.int64)
+    z_re, z_im = layer_estimates(w_re, zeros, np.array([-63, -72, -100, -128]), y_re,
+                                 np.zeros((4, 4), dtype=np.int64), np.full(4, -9))
+    t.check(not z_re.any() and not z_im.any(), "E of -63 and below does not give 0: %s" % z_re)
+    print("layer estimates: E of -63 to -128 give 0 for negative sums")
+
 
 def check_rotation(t, rng):
     t.check(COS[0] == 16384 and SIN[0] == 0 and SIN[256] == 16384, "table corners")
