@@ -7,7 +7,7 @@ import numpy as np
 
 from .common import RE_FRAC_W, RE_W
 from .dmrs import combos, gold_rho, occasions
-from .eq import occ_starts
+from .eq import occ_starts, used_groups
 from .mmse import bitlen, rnd_v, sat_v
 
 SC_PER_RB = 12
@@ -559,7 +559,7 @@ class ModelChest:
 
 
 def channel_sets(desc, idx, context, wiener_set, measurements=False):
-    """Channel sets of every group of a descriptor (list of top.ChannelSets) with one set,
+    """Channel sets of every group that serves REs (list of top.ChannelSets) with one set,
     and the figures of occasion 0 for the set choice (N0, power, corr_re, corr_im, E, nv,
     nv_exp). With ``measurements`` also the report of every occasion as a dict of count,
     exponent, power, corr_re, corr_im, nv and nv_exp."""
@@ -587,9 +587,9 @@ def channel_sets(desc, idx, context, wiener_set, measurements=False):
                             power=measured[1], corr_re=measured[2], corr_im=measured[3],
                             nv=nv, nv_exp=int(nv_exp)))
 
-    # One group per occasion, holding or interpolating
+    # One group per occasion up to the last group that serves REs, holding or interpolating
     out = []
-    for g, (nv, nv_exp, (h_exp, h_re, h_im)) in enumerate(per_occasion):
+    for g, (nv, nv_exp, (h_exp, h_re, h_im)) in enumerate(per_occasion[:used_groups(desc)]):
         alpha = interp_alpha(desc, g)
         if alpha is not None:
             h_exp, h_re, h_im = blend(alpha, h_exp, h_re, h_im, *per_occasion[g + 1][2])

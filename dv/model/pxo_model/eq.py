@@ -53,6 +53,13 @@ def hold_group(desc, sym):
     return group
 
 
+def used_groups(desc):
+    """Groups that serve REs, as ``pxo_used_groups``: up to the group of the last PDSCH
+    symbol, at most the occasion count."""
+    last = desc.sym_start + desc.sym_count - (1 if desc.sym_count else 0)
+    return min(hold_group(desc, min(last, N_SYM - 1)) + 1, occ_count(desc))
+
+
 # Resource-element map
 
 def data_re_mask(desc):

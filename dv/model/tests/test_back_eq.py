@@ -8,7 +8,8 @@ import numpy as np
 from checks import Checks
 from pxo_model.case import Descriptor
 from pxo_model.eq import (COS, QAM_CONST, SIN, amplitudes, data_re_mask, demap, distance_terms,
-                          drift_index, hold_group, layer_estimates, llr_gain, occ_count)
+                          drift_index, hold_group, layer_estimates, llr_gain, occ_count,
+                          used_groups)
 from pxo_model.records import llr_block, parse_llr_blocks
 from pxo_model.wavegen import data_mask, qam_map
 
@@ -65,6 +66,18 @@ def check_re_map(t, rng):
     t.check(groups == [0] * 8 + [1] * 4 + [2] * 2 and occ_count(desc) == 3,
             "groups of double DMRS 2, 6, 10: %s" % groups)
     print("groups: HOLD groups as the microarchitecture page describes")
+
+    # Groups that serve REs end at the group of the last PDSCH symbol
+    for mask, double, start, count, want in (((1 << 2) | (1 << 11), 0, 0, 14, 2),
+                                             ((1 << 2) | (1 << 13), 0, 0, 14, 1),
+                                             ((1 << 2) | (1 << 11), 0, 2, 9, 1),
+                                             ((3 << 2) | (3 << 6) | (3 << 10), 1, 0, 14, 3),
+                                             ((3 << 2) | (3 << 12), 1, 0, 14, 1),
+                                             (1 << 5, 0, 3, 0, 1)):
+        desc = Descriptor(sym_start=start, sym_count=count, dmrs_double=double, dmrs_sym_mask=mask)
+        t.check(used_groups(desc) == want, "used groups of mask %04x, symbols %d to %d: %d, not %d"
+                % (mask, start, start + count - 1, used_groups(desc), want))
+    print("groups: the groups that serve REs end at the group of the last PDSCH symbol")
 
 
 def check_layer_estimates(t, rng):
