@@ -727,8 +727,9 @@ with the same noise floor rule, and the exact drift rotation.
        of the written weights in double precision plus 1/8, no flag on any set with kappa below
        256, zero sets, and the one-set form against the batch form
    * - ``model_back_eq``
-     - The RE map against the waveform generator's on 300 random descriptors, the HOLD groups,
-       layer estimates against Python integers, the drift phase against its exact angle, exact
+     - The RE map against the waveform generator's on 300 random descriptors, the HOLD groups
+       and the groups that serve REs, layer estimates of 19-bit REs against Python integers
+       (and 0 for E of -63 and below), the drift phase against its exact angle, exact
        and piecewise linear distance terms, hard decisions and layer gains for QPSK to 256QAM,
        and the LLR beat layout
    * - ``model_back_chest``
