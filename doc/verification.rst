@@ -819,8 +819,9 @@ the measured SINRs of the two models agree within 0.004 dB and the reported ones
        0.004 dB for the measured SINR. Target met
    * - SINR, full sweep
      - ``model-sinr``
-     - Largest difference 0.032 dB over 66 points (HOLD and INTERP, 100 ns, 30 dB, reported
-       SINR), 0.008 dB for the measured SINR. Target met. The last run took 384 s
+     - Largest difference 0.008 dB over 66 points (HOLD, 30 ns, 3 dB, measured SINR), 0.006 dB
+       for the reported SINR (HOLD, 300 ns, 30 dB). Target met. The last run took 924 s, with
+       two other model runs on the machine
 
 The EVM slot has no Doppler, so its two occasions carry the same channel and INTERP gives the
 HOLD figure.
