@@ -89,6 +89,10 @@ These rules hold in every unit unless its page says otherwise.
 - An exponent e attached to a block of values v means the true value is v x 2^e. Exponents are
   absolute. The FFT exponent refers to the unnormalized DFT of the framer's 16-bit samples,
   Y[k] = sum over n of x[n] exp(-j 2 pi k n / N).
+- A resource element (``cplx_re_t``, 19-bit I and Q) carries ``RE_FRAC_W`` = 3 fraction bits
+  below the scale of its exponent, so an RE value y with exponent e stands for y x 2^(e - 3).
+  This holds from the FFT output through the REB and for the LS values of ``pxo_dmrs``. The
+  exponent keeps the value that a 16-bit word of the same level would carry.
 
 The package ``pxo_pkg`` has ``pxo_rnd_shift`` and ``pxo_sat`` for constants and checkers.
 
@@ -236,7 +240,7 @@ The buffer is a ring of 28 positions. Symbol l of slot s is at position
 ``pxo_dmrs`` and ``pxo_eq`` each have a read port. A reader holds ``<r>_reb_rd_valid`` with
 ``<r>_reb_rd_pos`` and ``<r>_reb_rd_sc`` (subcarrier in the carrier) until
 ``reb_<r>_rd_ready`` is high. The four antennas' REs arrive on ``reb_<r>_rd_data``
-(``ant_vec_t``) with ``reb_<r>_rd_valid`` exactly ``REB_RD_LAT`` cycles after the accept. When
+(``re_vec_t``) with ``reb_<r>_rd_valid`` exactly ``REB_RD_LAT`` cycles after the accept. When
 both readers want the same bank in one cycle, ``pxo_dmrs`` is served and ``pxo_eq`` waits. An
 FFT write to a bank wins over both reads.
 
@@ -323,7 +327,7 @@ Memories
      - About 4,096 complex words, the largest stages on macros
    * - Resource-element buffer
      - ``pxo_reb``
-     - 224 banks (ring position, antenna, half-band) of 1,638 used of 2,048 x 32 bits
+     - 224 banks (ring position, antenna, half-band) of 1,638 used of 2,048 x 38 bits
    * - LS store
      - ``pxo_chest``
      - One value per DMRS RE, CDM group and antenna for the occasions of a slot

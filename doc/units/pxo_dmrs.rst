@@ -58,7 +58,7 @@ Ports
      - Read accept
    * - ``reb_dmrs_rd_valid``, ``reb_dmrs_rd_data``
      - in
-     - 1, ``ant_vec_t``
+     - 1, ``re_vec_t``
      - Read data of four antennas, ``REB_RD_LAT`` (2) cycles after the accept
    * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``
      - out
@@ -104,10 +104,11 @@ rules: once valid, the beat is held until ``dmrs_chest_ready`` is high.
      - Index j of the RE among the group's DMRS REs in the allocation, from 0
    * - ``exponent``
      - 8
-     - Exponent E of the LS values of the occasion, signed
+     - Exponent E of the LS values of the occasion, signed. An LS value v stands for
+       v x 2^(E - 3)
    * - ``ls[a]``
-     - 4 x 32
-     - LS value of antenna a, 16-bit I in bits 15:0 and Q in bits 31:16
+     - 4 x 38
+     - LS value of antenna a (``cplx_re_t``), 19-bit I in bits 18:0 and Q in bits 37:19
 
 The beats of one occasion all carry the same ``idx``, ``occ`` and ``exponent``.
 
@@ -212,26 +213,30 @@ Arithmetic
 integers, and every operation below acts on the I and Q parts of each antenna separately. With
 a = 1 - 2 c0 and b = 1 - 2 c1 the Gold removal of an REB value y is exact:
 
-   z = y conj(rho), so z.re = a y.re + b y.im and z.im = a y.im - b y.re (17 bits).
+   z = y conj(rho), so z.re = a y.re + b y.im and z.im = a y.im - b y.re (20 bits).
+
+Here y is the 19-bit REB value with its three fraction bits (see :doc:`pxo_reb`), and every
+value below keeps them.
 
 Single-symbol DMRS
-   ``ls`` = sat(z, 16) and E = e_l.
+   ``ls`` = sat(z, 19) and E = e_l.
 
 Double-symbol DMRS
    With e_max = max(e_l, e_l+1), each symbol's values are first aligned,
-   y' = rnd(y, min(e_max - e_s, 17)) (unchanged for the symbol with e_max), and z1 and z2 are
+   y' = rnd(y, min(e_max - e_s, 20)) (unchanged for the symbol with e_max), and z1 and z2 are
    formed from y' of symbols l and l + 1 with their own Gold bits. Then the sum beat has
-   ``ls`` = sat(rnd(z1 + z2, 1), 16) and the difference beat sat(rnd(z1 - z2, 1), 16), both
+   ``ls`` = sat(rnd(z1 + z2, 1), 19) and the difference beat sat(rnd(z1 - z2, 1), 19), both
    with E = e_max + 1.
 
 The values keep the REB's resolution, because the FFT holds the REB's RMS near -42 dBFS (see
-:doc:`pxo_fft`). sat acts only when an REB value's I and Q magnitudes add up to more than 32,767
-(single symbol) or the two symbols' sum does (double symbol), which needs REB values above half
-of full scale. Exponents are 8-bit two's complement, which the REB exponents leave far from the
-limits.
+:doc:`pxo_fft`). sat acts only when an REB value's I and Q magnitudes add up to more than
+262,143 (single symbol) or the two symbols' sum does (double symbol), which needs REB values
+above half of full scale. rnd with a shift of 20 or more turns every 19-bit value into 0, so the
+limit of 20 changes nothing. Exponents are 8-bit two's complement, which the REB exponents leave
+far from the limits.
 
 For a single port of CDM group g with channel H, DMRS amplitude beta (TS 38.214 Table 4.1-1)
-and FD cover w_f, the value ``ls`` x 2^E is sqrt(2) beta w_f(k') H for single-symbol DMRS. For
+and FD cover w_f, the value ``ls`` x 2^(E - 3) is sqrt(2) beta w_f(k') H for single-symbol DMRS. For
 double-symbol DMRS it is 2 sqrt(2) beta w_f(k') H in the sum beat for a port with w_t = (+1, +1)
 and in the difference beat for a port with w_t = (+1, -1). The other port of the group adds its
 own term with its own cover, and noise adds to both. ``pxo_chest`` removes the factors.

@@ -11,9 +11,9 @@ arrive, so the last bins of a symbol leave without waiting for the next symbol.
 
 The arithmetic is block floating point with one exponent per symbol, common to the four
 antennas. The input is normalized from the symbol's measured peak, the internal stages carry
-enough guard bits that nothing can overflow, and the output is rounded to 16 bits with a shift
-chosen from the symbol's measured energy. The exponent is known before the first bin of the
-symbol leaves.
+enough guard bits that nothing can overflow, and the output is rounded to a 19-bit resource
+element (``cplx_re_t``) with a shift chosen from the symbol's measured energy. The exponent is
+known before the first bin of the symbol leaves.
 
 Ports
 -----
@@ -82,9 +82,11 @@ and ``exponent`` are those of the symbol and antenna. ``fft_reb_done_valid`` is 
 cycle exactly one cycle after the last beat of antenna 3, with the symbol's slot, symbol number,
 exponent and saturation count.
 
-The exponent e of a symbol means that the true transform is the output value times 2^e, where
-the true transform is the unnormalized DFT of the framer's samples,
-Y[k] = sum over n of x[n] exp(-j 2 pi k n / N).
+The exponent e of a symbol means that the true transform is the output value times
+2^(e - 3), where the true transform is the unnormalized DFT of the framer's samples,
+Y[k] = sum over n of x[n] exp(-j 2 pi k n / N). The output carries ``RE_FRAC_W`` = 3 fraction
+bits below the scale of the exponent, so e has the value that a 16-bit output of the same
+level would carry.
 
 Block floating point
 --------------------
@@ -108,17 +110,19 @@ p = 0 when the energy is zero. Then
 - shift = min(max(e0 + s_in, 0), 15),
 - e = shift - s_in, the exponent of the symbol.
 
-Every output component is out = sat(rnd(v, shift), 16), where v is the component after the last
-butterfly stage (see `Arithmetic`_).
+Every output component is out = sat(rnd(v, shift), 19), where v is the component after the last
+butterfly stage (see `Arithmetic`_). Because the stages work on 8 x', this equals the rounding
+of a 16-bit output, sat(rnd(v / 8, shift), 16), carried three bits further.
 
 Output level
 ~~~~~~~~~~~~
 
 By Parseval the mean of abs(Y[k])^2 over all N bins of the four antennas is energy / 4 for every
-FFT size, and the mean of abs(out)^2 before rounding is energy / 4^(e + 1). With e = e0 this lies in
-2^15 to 2^17 (including 2^15, excluding 2^17) whatever the energy, so the output RMS over all bins
-of the four antennas lies between -45.15 dBFS (included) and -39.13 dBFS (excluded). Full scale
-here is a complex value of magnitude 2^15, so dBFS = 10 log10(mean of abs(out)^2 / 2^30). The window is
+FFT size, and the mean of abs(out)^2 before rounding is 64 energy / 4^(e + 1). With e = e0 this
+lies in 2^21 to 2^23 (including 2^21, excluding 2^23) whatever the energy, so the output RMS over
+all bins of the four antennas lies between -45.15 dBFS (included) and -39.13 dBFS (excluded).
+Full scale here is a complex value of magnitude 2^18, so
+dBFS = 10 log10(mean of abs(out)^2 / 2^36). The window is
 6.02 dB wide because the exponent moves in steps of one bit, and its edges are multiples of
 3.01 dB because only the leading-one position of the energy is used. No rule that scales by
 powers of two can hold the level in a narrower window.
@@ -129,7 +133,9 @@ all-bin RMS, and the 256QAM corner point is 4.2 dB above the constellation's mea
 the window that corner lies at -9.6 dBFS in magnitude and -12.6 dBFS per component, so one RB
 does not clip even when it reaches only one of the four antennas (6 dB more). At full load
 (3,276 of 4,096 bins occupied) the output rounding noise (1/6 LSB^2 per RE) leaves a
-quantization SNR of 53.9 to 59.9 dB on the occupied bins.
+quantization SNR of 72.0 to 78.0 dB on the occupied bins. The twiddle error of the five
+twiddle stages of 4,096 points is at most 5 x 2^-29 of the signal power (-80.3 dB), so the
+FFT keeps at least 71 dB of SNR on a full-band symbol (see `Accuracy against the exact DFT`_).
 
 With consistent metadata the energy lies between peak^2 and 8 N peak^2, so shift is 5 to 13 and
 the clamp never acts. A zero symbol (peak and energy zero) gets s_in = 14, shift = 5 and e = -9,
@@ -142,7 +148,7 @@ An output RE is saturated when sat() changes its real or imaginary part (or both
 saturated REs over all N bins of the four antennas (at most 16,384) is reported in
 ``fft_reb_done.sat_count``. Bins outside the carrier's subcarriers are counted too.
 
-Because the mean output power is below 2^17, a component reaches 32,767.5 only when its RE
+Because the mean output power is below 2^23, a component reaches 262,143.5 only when its RE
 carries more than half of the symbol's energy over all four antennas at 4,096 points, and almost
 all of it at 2,048 points. It never does at 512 or 1,024 points. With metadata that matches the
 samples, at most one RE per symbol saturates. A larger count means that the energy in
@@ -167,7 +173,8 @@ L the first stage is even, and it then acts as a plain radix-2 stage.
 Algorithm
 ~~~~~~~~~
 
-Start from the array a[i] = x'[i], i = 0 to N - 1. For each stage s = s0 to 12, with
+Start from the array a[i] = 8 x'[i], i = 0 to N - 1, so every stage carries three fraction
+bits below the input's LSB. For each stage s = s0 to 12, with
 h = 2^(12 - s), split a into blocks of 2h elements. In block b (elements 2hb to 2hb + 2h - 1) and
 for m = 0 to h - 1, with f = a[2hb + m] and g = a[2hb + m + h]:
 
@@ -246,29 +253,33 @@ Widths
      - Bits per component
    * - Input x'
      - 16
+   * - First stage input a = 8 x'
+     - 19
    * - After stage s (butterfly and rotation)
-     - 17 + s (18 to 29)
+     - 20 + s (21 to 32)
    * - Twiddle
      - 16 (C and S are 0 to 16,384)
    * - Product before rounding
-     - 17 + s + 16
+     - 20 + s + 16
    * - Output
-     - 16
+     - 19
 
-After stage s every component is at most 2^(s + 15.5) in magnitude, because a value is a sum of
-2^(s - s0 + 1) inputs of magnitude at most sqrt(2) (2^15 - 1) times twiddles of magnitude at most
-1 + 2^-14.5, plus rounding errors below 2^12. That is below 2^(16 + s) with a margin of 29%.
+After stage s every component is at most 2^(s + 18.5) in magnitude, because a value is a sum of
+2^(s - s0 + 1) inputs of magnitude at most sqrt(2) 8 (2^15 - 1) times twiddles of magnitude at
+most 1 + 2^-14.5, plus rounding errors below 2^12. That is below 2^(19 + s) with a margin of
+29%.
 
 Accuracy against the exact DFT
 ------------------------------
 
-For an RE that is not saturated, the error err = out - Y[k] 2^-e has three sources, all expressed
-in output LSBs. Let R be the set of even stages s0 <= s <= 10 (the stages with twiddles), n_R
-the number of stages in R, and S the sum of abs(x'[n]) over the antenna's N samples.
+For an RE that is not saturated, the error err = out - Y[k] 2^-(e - 3) has three sources, all
+expressed in output LSBs. Let R be the set of even stages s0 <= s <= 10 (the stages with
+twiddles), n_R the number of stages in R, and S the sum of abs(a[n]) = 8 abs(x'[n]) over the
+antenna's N samples.
 
 - The output rounding adds at most 1/2 per component, with variance 1/12 per component.
 - The rounding after the twiddle multiply of stage s adds at most 1/2 per component in units of
-  x'. It passes through 12 - s further butterfly stages, each of which sums two errors, so it
+  a. It passes through 12 - s further butterfly stages, each of which sums two errors, so it
   reaches a bin as a sum of 2^(12 - s) errors. In output units that is at most
   2^(12 - s) sqrt(2)/2 2^-shift in magnitude and 2^(12 - s) / 6 4^-shift in variance.
 - Each twiddle deviates from the exact value by at most 2^-14.5 in magnitude. The error it causes
@@ -285,15 +296,16 @@ the non-saturated REs of one antenna is at most
 
   1.25 x (1/6 + sum over s in R of 2^(12 - s) / 6 x 4^-shift + n_R 2^-29 P)
 
-where P is the mean of abs(Y[k] 2^-e)^2 over the antenna. The factor 1.25 covers the statistical
+where P is the mean of abs(Y[k] 2^-(e - 3))^2 over the antenna. The factor 1.25 covers the statistical
 spread of a mean over at least 256 REs, which is below 3% for uniform rounding errors. Tones,
 impulses and other structured inputs have correlated rounding errors and are held to the hard
 bound only. With a shift of 8 or more the internal rounding adds less than 3% to the 1/6 of
-the output rounding.
+the output rounding. The twiddle term n_R 2^-29 P is a worst case. On a full-band symbol at the
+top of the level window (P near 2^23 at 4,096 points) it is at most 0.08 LSB^2.
 
-A component must saturate when its magnitude in Y[k] 2^-e exceeds 32,767.5 by more than the
-internal part of the hard bound, and must not when both components are below 32,767.5 by more
-than that. In between, either result is correct.
+A component must saturate when its magnitude in Y[k] 2^-(e - 3) exceeds 262,143.5 by more than
+the internal part of the hard bound, and must not when both components are below 262,143.5 by
+more than that. In between, either result is correct.
 
 Latency
 -------
@@ -352,28 +364,28 @@ one-cycle read latency. Shorter lines are flop shift registers.
      - Build
    * - 1
      - 1,024
-     - 2 of 512 x 72
+     - 2 of 512 x 84
      - ``pxo_ram_sp`` on macros
    * - 2
      - 512
-     - 2 of 256 x 76
+     - 2 of 256 x 88
      - ``pxo_ram_sp`` on macros
    * - 3
      - 256
-     - 2 of 128 x 80
+     - 2 of 128 x 92
      - ``pxo_ram_sp`` on macros
    * - 4
      - 128
-     - 2 of 64 x 84
+     - 2 of 64 x 96
      - ``pxo_ram_sp`` on macros
    * - 5
      - 64
-     - 2 of 32 x 88
+     - 2 of 32 x 100
      - ``pxo_ram_sp`` in flops (below 4,096 bits)
    * - 6 to 11
      - 32 to 1
      - 
-     - Flop shift registers, 92 to 112 bits wide
+     - Flop shift registers, 104 to 124 bits wide
 
 The delay lines hold data only. The control that travels with the data (valid, beat index,
 antenna and a one-bit symbol tag) is not stored in them, because RAM contents are not reset.

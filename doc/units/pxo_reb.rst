@@ -75,7 +75,7 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
      - Accept
    * - ``reb_dmrs_rd_valid``, ``reb_dmrs_rd_data``
      - out
-     - 1, ``ant_vec_t``
+     - 1, ``re_vec_t``
      - Four antennas of the RE, two cycles after the accept
    * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``
      - in
@@ -87,7 +87,7 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
      - Read request of ``pxo_eq``
    * - ``reb_eq_rd_ready``, ``reb_eq_rd_valid``, ``reb_eq_rd_data``
      - out
-     - 1, 1, ``ant_vec_t``
+     - 1, 1, ``re_vec_t``
      - As for ``pxo_dmrs``
    * - ``eq_reb_release``, ``eq_reb_release_pos``
      - in
@@ -119,7 +119,22 @@ Organization
 ------------
 
 Each ring position has eight banks, one per antenna and half-band, each a ``pxo_ram_sp`` of
-2,048 words of 32 bits (``cplx16_t``). With N_sc = 12 ``N_RB``:
+2,048 words of 38 bits, one resource element (``cplx_re_t``) per word. The bank word is the
+FFT output RE exactly as it arrives, with no rounding, and a read returns it unchanged.
+
+.. list-table:: Bank word
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 18:0
+     - I (``re``), 19-bit two's complement
+   * - 37:19
+     - Q (``im``), 19-bit two's complement
+   * - 38
+     - Padding of the 39-bit macro, written 0 and dropped on read
+
+With N_sc = 12 ``N_RB``:
 
 - subcarrier sc below N_sc/2 is in the lower half-band at address sc,
 - subcarrier sc from N_sc/2 up is in the upper half-band at address sc - N_sc/2.
@@ -134,7 +149,7 @@ Each ring position has eight banks, one per antenna and half-band, each a ``pxo_
    * - Macro
      - 2,048 x 39 (``fakeram`` of the platform), 224 macros, 17.9 Mbit
    * - Data held at 273 RB
-     - 28 x 3,276 x 4 x 32 bits = 11.7 Mbit
+     - 28 x 3,276 x 4 x 38 bits = 13.9 Mbit
 
 Lifetime budget
 ---------------

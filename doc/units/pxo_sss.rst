@@ -118,7 +118,7 @@ Ports
        while ``srch_ctl_busy`` is high, and its responses for ``REB_RD_LAT`` cycles after
    * - ``dmrs_srch_rd_ready``, ``dmrs_srch_rd_valid``, ``dmrs_srch_rd_data``
      - in
-     - 1, 1, ``ant_vec_t``
+     - 1, 1, ``re_vec_t``
      - Accept and data of that port, with the REB read latency
 
 Search sequence
@@ -222,7 +222,11 @@ refused until then, so no slot with a shifted vector can be given a descriptor.
 SSB resource elements
 ---------------------
 
-Y_a[l][k] is the REB value (the 16-bit mantissas, exponents ignored) of antenna a in SSB symbol
+The search works on 16-bit values. At its input the unit shifts each component of a 19-bit REB
+value right arithmetically by ``RE_FRAC_W`` (3), which rounds towards minus infinity, and
+uses only the result.
+
+Y_a[l][k] is that 16-bit value (exponents ignored) of antenna a in SSB symbol
 l (framer symbol 2 + l) and SSB subcarrier k (0 to 239), which is carrier subcarrier
 ``SSB_CENTER`` - 120 + k. The FFT normalizes every symbol to the same output level, so the
 mantissas of different symbols and bursts carry comparable weight. The reads of one burst are
