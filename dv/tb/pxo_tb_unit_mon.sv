@@ -103,6 +103,10 @@ module pxo_tb_unit_mon
     return $sformatf("%08h", value);
   endfunction
 
+  function automatic string cplx_re(input cplx_re_t value);
+    return $sformatf("%010h", value);
+  endfunction
+
   function automatic void stop();
     for (int d = 0; d < N_DUMPS; d++) begin
       if (fds[d] != 0) begin
@@ -125,7 +129,7 @@ module pxo_tb_unit_mon
       beat = pxo_tb_top.dut.fft_reb_beat;
       emit(DUMP_FFT, $sformatf("%0d %0d %0d %0d %0d %s %s", int'(beat.abs_slot), int'(beat.sym),
                                int'(beat.ant), int'(beat.bin), int'(beat.exponent),
-                               cplx(beat.re[0]), cplx(beat.re[1])));
+                               cplx_re(beat.re[0]), cplx_re(beat.re[1])));
     end
   end
 

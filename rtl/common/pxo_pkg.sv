@@ -337,7 +337,7 @@ package pxo_pkg;
     logic [ANT_W-1:0]                   ant;
     logic [BIN_W-1:0]                   bin;
     exp_t                               exponent;
-    cplx16_t [1:0]                      re;
+    cplx_re_t [1:0]                     re;
   } fft_reb_beat_t;
 
   // FFT to REB, end of a symbol after antenna 3

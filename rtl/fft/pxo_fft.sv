@@ -58,10 +58,11 @@ module pxo_fft
       .rec_table     (rec_table)
   );
 
+  // Append the fraction bits of the resource element
   assign chain_ctl[0] = norm_ctl;
   for (genvar lane = 0; lane < 2; lane++) begin : g_chain_in
-    assign chain_re[0][lane] = $unsigned(MAX_W'($signed(norm_re[lane])));
-    assign chain_im[0][lane] = $unsigned(MAX_W'($signed(norm_im[lane])));
+    assign chain_re[0][lane] = $unsigned(MAX_W'($signed({norm_re[lane], RE_FRAC_W'(0)})));
+    assign chain_im[0][lane] = $unsigned(MAX_W'($signed({norm_im[lane], RE_FRAC_W'(0)})));
   end
 
   // Chain the butterfly stages, entering at the stage of the transform size

@@ -23,7 +23,7 @@ module pxo_fft_out
 );
 
   localparam int unsigned HALF_W = MAX_W + 1;
-  localparam logic signed [SAMPLE_W-1:0] SAT_LIMIT = $signed(SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1));
+  localparam logic signed [RE_W-1:0] SAT_LIMIT = $signed(RE_W'((1 << (RE_W - 1)) - 1));
 
   typedef logic signed [HALF_W-1:0] half_t;
 
@@ -39,7 +39,7 @@ module pxo_fft_out
   logic         [SYM_W-1:0] half_sym_q;
   exp_t                     half_exp_q;
   logic         [BIN_W-1:0] bin;
-  cplx16_t      [      1:0] re_sat;
+  cplx_re_t     [      1:0] re_sat;
   logic         [      1:0] re_clipped;
   logic                     beat_last;
   logic                     beat_last_q;
@@ -47,8 +47,7 @@ module pxo_fft_out
   logic         [SAT_W-1:0] count_q;
 
   // Round half up and saturate one component
-  function automatic logic signed [SAMPLE_W-1:0] round_sat(input half_t value,
-                                                           output logic clipped);
+  function automatic logic signed [RE_W-1:0] round_sat(input half_t value, output logic clipped);
     half_t rounded;
     rounded = (value + half_t'(1)) >>> 1;
     clipped = 1'b1;
@@ -59,7 +58,7 @@ module pxo_fft_out
       return -SAT_LIMIT;
     end
     clipped = 1'b0;
-    return SAMPLE_W'(rounded);
+    return RE_W'(rounded);
   endfunction
 
   // Select the record of the beat's symbol

@@ -7,7 +7,8 @@ package pxo_fft_pkg;
   // Pipeline shape
   localparam int unsigned STAGES = FFT_LOG2_MAX;
   localparam int unsigned IN_W = SAMPLE_W;
-  localparam int unsigned MAX_W = IN_W + STAGES + 1;
+  localparam int unsigned FIRST_W = IN_W + RE_FRAC_W;
+  localparam int unsigned MAX_W = FIRST_W + STAGES + 1;
   localparam int unsigned RAM_MIN_DELAY = 64;
   localparam int unsigned ENTRY_STAGES = 4;
 
@@ -27,7 +28,7 @@ package pxo_fft_pkg;
 
   // Component width after stage s
   function automatic int unsigned stage_width(input int unsigned stage);
-    return IN_W + 1 + stage;
+    return FIRST_W + 1 + stage;
   endfunction
 
   // Commutator delay after stage s

@@ -14,7 +14,9 @@ from pxo_model import fft as fft_model  # noqa: E402
 
 SIZE_CODES = {512: 0, 1024: 1, 2048: 2, 4096: 3}
 STAGES = 12
-FULL_SCALE = 32767
+RE_W = 19
+RE_FRAC_W = 3
+FULL_SCALE = 2 ** (RE_W - 1) - 1
 RMS_MARGIN = 1.25
 GROWTH_MARGIN = 1.001
 TWIDDLE_ERROR = 2.0 ** -14.5
@@ -247,12 +249,13 @@ class CheckError(Exception):
     pass
 
 
-def signed16(word):
-    return word - 0x10000 if word & 0x8000 else word
+def signed_re(word):
+    return word - (1 << RE_W) if word & (1 << (RE_W - 1)) else word
 
 
 def unpack(word):
-    return signed16(word & 0xFFFF), signed16(word >> 16)
+    mask = (1 << RE_W) - 1
+    return signed_re(word & mask), signed_re((word >> RE_W) & mask)
 
 
 # Checks of one symbol
@@ -301,22 +304,22 @@ def check_symbol(symbol, beats, done):
         if expect != got:
             raise CheckError(f"antenna {ant} beat {beat}: design {got}, bit-true model {expect}")
 
-    # Output level of the exponent rule
-    level = symbol.energy / 4.0 ** (exponent + 1)
+    # Output level of the exponent rule, three fraction bits below the exponent
+    level = 4.0 ** RE_FRAC_W * symbol.energy / 4.0 ** (exponent + 1)
     unclamped = 0 < exponent + shift_in < 15
-    if symbol.energy > 0 and unclamped and not 2.0 ** 15 <= level < 2.0 ** 17:
-        raise CheckError(f"mean output power {level:.1f} outside 2^15 to 2^17")
+    if symbol.energy > 0 and unclamped and not 2.0 ** 21 <= level < 2.0 ** 23:
+        raise CheckError(f"mean output power {level:.1f} outside 2^21 to 2^23")
 
-    # Error bounds that the exponent predicts
+    # Error bounds that the exponent predicts, with S summed over the first stage input a = 8 x'
     rotation_stages = [s for s in range(first_stage, 11) if s % 2 == 0]
     scale = 2.0 ** -shift
-    normalized = symbol.samples * 2.0 ** shift_in
+    normalized = symbol.samples * 2.0 ** (shift_in + RE_FRAC_W)
     abs_sum = np.abs(normalized).sum(axis=1)
     internal = GROWTH_MARGIN * scale * (
         sum(2.0 ** (12 - s) * math.sqrt(0.5) for s in rotation_stages)
         + len(rotation_stages) * TWIDDLE_ERROR * abs_sum)
 
-    reference = np.fft.fft(symbol.samples, axis=1) * 2.0 ** -exponent
+    reference = np.fft.fft(symbol.samples, axis=1) * 2.0 ** (RE_FRAC_W - exponent)
     ref_max = np.maximum(np.abs(reference.real), np.abs(reference.imag))
     limit = FULL_SCALE + 0.5
     must_clip = ref_max > limit + internal[:, None]
@@ -357,7 +360,7 @@ def check_symbol(symbol, beats, done):
             if measured > bound:
                 raise CheckError(f"antenna {ant}: mean squared error {measured:.4f} above "
                                  f"bound {bound:.4f}")
-    rms_dbfs = 10 * math.log10(max(np.mean(np.abs(out) ** 2), 1e-30) / 2.0 ** 30)
+    rms_dbfs = 10 * math.log10(max(np.mean(np.abs(out) ** 2), 1e-30) / 2.0 ** (2 * (RE_W - 1)))
     return exponent, done[1], float(error_max[inside].max(initial=0.0)), worst_ratio, rms_dbfs
 
 

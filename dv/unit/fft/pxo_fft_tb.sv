@@ -58,7 +58,7 @@ module pxo_fft_tb;
     done_exponent = fft_reb_done.exponent;
     cycle++;
     if (rst_n && fft_reb_valid) begin
-      $fdisplay(out_fd, "beat %0d %0d %0d %0d %0d %08h %08h", fft_reb_beat.abs_slot,
+      $fdisplay(out_fd, "beat %0d %0d %0d %0d %0d %010h %010h", fft_reb_beat.abs_slot,
                 fft_reb_beat.sym, fft_reb_beat.ant, fft_reb_beat.bin, beat_exponent,
                 fft_reb_beat.re[0], fft_reb_beat.re[1]);
       beats_out++;
