@@ -3,5 +3,15 @@
 REB_F := rtl/common/common.f rtl/reb/reb.f
 REB_CHK_F := rtl/common/common_chk.f rtl/reb/reb_chk.f
 
+# Lint the unit alone and with its checkers, and elaborate it alone
+LINT_BUILDS += reb reb_chk
+LINT_TOP_reb := pxo_reb
+LINT_F_reb := $(REB_F)
+LINT_TOP_reb_chk := pxo_reb
+LINT_F_reb_chk := $(REB_F) $(REB_CHK_F)
+ELAB_BUILDS += reb
+ELAB_TOP_reb := pxo_reb
+ELAB_F_reb := $(REB_F)
+
 TESTS += reb_own_unit
 $(eval $(call pxo_sv_test,reb_own_unit,tb_pxo_reb_own,$(REB_F) $(REB_CHK_F) dv/unit/reb/tb_pxo_reb_own.f,301))

@@ -29,7 +29,7 @@ module pxo_reb
     input  logic     [SC_W-1:0] dmrs_reb_rd_sc,
     output logic                reb_dmrs_rd_ready,
     output logic                reb_dmrs_rd_valid,
-    output ant_vec_t            reb_dmrs_rd_data,
+    output re_vec_t             reb_dmrs_rd_data,
     input  logic                dmrs_reb_release,
     input  reb_pos_t            dmrs_reb_release_pos,
 
@@ -38,7 +38,7 @@ module pxo_reb
     input  logic     [SC_W-1:0] eq_reb_rd_sc,
     output logic                reb_eq_rd_ready,
     output logic                reb_eq_rd_valid,
-    output ant_vec_t            reb_eq_rd_data,
+    output re_vec_t             reb_eq_rd_data,
     input  logic                eq_reb_release,
     input  reb_pos_t            eq_reb_release_pos,
 
@@ -66,7 +66,7 @@ module pxo_reb
   logic          [    ANT_W-1:0]                                     wr_ant_q;
   logic          [   N_HALF-1:0]                                     wr_half_en_q;
   logic          [   N_HALF-1:0][ADDR_W-1:0]                         wr_addr_q;
-  cplx16_t       [   N_HALF-1:0]                                     wr_data_q;
+  cplx_re_t      [   N_HALF-1:0]                                     wr_data_q;
   logic                                                              done_valid_q;
   fft_reb_done_t                                                     done_q;
   reb_pos_t                                                          done_pos_q;
@@ -84,12 +84,12 @@ module pxo_reb
   reb_pos_t      [ N_READER-1:0]                                     data_pos_q;
   logic          [ N_READER-1:0]                                     data_half_q;
   logic          [ N_READER-1:0]                                     out_v_q;
-  ant_vec_t      [ N_READER-1:0]                                     out_data_q;
+  re_vec_t       [ N_READER-1:0]                                     out_data_q;
 
   logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_en;
   logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_we;
   logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0][ADDR_W-1:0] bank_addr;
-  cplx16_t       [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_rdata;
+  cplx_re_t      [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_rdata;
 
   // Size the half-bands from the carrier
   always_ff @(posedge clk or negedge rst_n) begin
@@ -186,7 +186,7 @@ module pxo_reb
       for (genvar half = 0; half < N_HALF; half++) begin : g_half
         pxo_ram_sp #(
             .DEPTH(BANK_DEPTH),
-            .WIDTH(2 * SAMPLE_W)
+            .WIDTH(2 * RE_W)
         ) u_bank (
             .clk  (clk),
             .en   (bank_en[pos][ant][half]),

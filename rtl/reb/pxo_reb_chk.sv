@@ -13,14 +13,14 @@ module pxo_reb_chk
     input logic     [SC_W-1:0] dmrs_reb_rd_sc,
     input logic                reb_dmrs_rd_ready,
     input logic                reb_dmrs_rd_valid,
-    input ant_vec_t            reb_dmrs_rd_data,
+    input re_vec_t             reb_dmrs_rd_data,
 
     input logic                eq_reb_rd_valid,
     input reb_pos_t            eq_reb_rd_pos,
     input logic     [SC_W-1:0] eq_reb_rd_sc,
     input logic                reb_eq_rd_ready,
     input logic                reb_eq_rd_valid,
-    input ant_vec_t            reb_eq_rd_data,
+    input re_vec_t             reb_eq_rd_data,
 
     input logic [1:0] rd_half,
     input logic [1:0] rd_accept,
