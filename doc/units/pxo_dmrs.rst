@@ -20,6 +20,25 @@ never averages adjacent REs. The frequency-domain cover (FD-OCC) stays in the va
                                                                                  |
                                                                         dmrs_chest beats
 
+Structure
+---------
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``pxo_dmrs_occ``
+     - Slot walk, occasion wait and exponents, port and CDM group decode, c_init, release
+   * - ``pxo_dmrs_gold``
+     - Gold sequence jump and steps for both symbols of an occasion
+   * - ``pxo_dmrs_walk``
+     - Read walk over the positions of each RB, read tags, FIFO credits
+   * - ``pxo_dmrs_pipe``
+     - Exponent alignment, Gold removal, TD sum and difference
+   * - ``pxo_dmrs``
+     - Wiring and the output FIFO
+
 Ports
 -----
 
