@@ -20,7 +20,7 @@ module pxo_dmrs
     output logic     [SC_W-1:0] dmrs_reb_rd_sc,
     input  logic                reb_dmrs_rd_ready,
     input  logic                reb_dmrs_rd_valid,
-    input  ant_vec_t            reb_dmrs_rd_data,
+    input  re_vec_t             reb_dmrs_rd_data,
 
     // REB symbol release
     output logic     dmrs_reb_release,

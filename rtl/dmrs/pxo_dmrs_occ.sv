@@ -27,7 +27,7 @@ module pxo_dmrs_occ
     output reb_pos_t dmrs_reb_release_pos
 );
 
-  localparam logic signed [EXP_W:0] MAX_SHIFT = 9'sd17;
+  localparam logic signed [EXP_W:0] MAX_SHIFT = 9'sd20;
   localparam logic [15:0] GOLD_OFFSET = 16'd1600;
   localparam logic [16:0] SLOT_RECIP = 17'd52429;
   localparam int unsigned SLOT_RECIP_SHIFT = 20;

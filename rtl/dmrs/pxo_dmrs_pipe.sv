@@ -14,7 +14,7 @@ module pxo_dmrs_pipe
     input logic           rd_accept,
     input dmrs_read_tag_t walk_tag,
     input logic           reb_dmrs_rd_valid,
-    input ant_vec_t       reb_dmrs_rd_data,
+    input re_vec_t        reb_dmrs_rd_data,
 
     output logic             fifo_push,
     output dmrs_chest_beat_t fifo_push_beat,
@@ -22,7 +22,8 @@ module pxo_dmrs_pipe
     output logic             td1_pending_q
 );
 
-  localparam int unsigned Z_W = SAMPLE_W + 1;
+  localparam int unsigned Z_W = RE_W + 1;
+  localparam logic signed [Z_W+1:0] SAT_LIMIT = (Z_W + 2)'((1 << (RE_W - 1)) - 1);
 
   typedef struct packed {
     logic                 second;
@@ -49,15 +50,15 @@ module pxo_dmrs_pipe
     return (value + bias) >>> shift;
   endfunction
 
-  // Saturate to a 16-bit sample
-  function automatic logic signed [SAMPLE_W-1:0] sat16(input logic signed [Z_W+1:0] value);
-    if (value > (Z_W + 2)'(32767)) begin
-      return 16'sd32767;
+  // Saturate to a resource element component
+  function automatic logic signed [RE_W-1:0] sat_re(input logic signed [Z_W+1:0] value);
+    if (value > SAT_LIMIT) begin
+      return RE_W'(SAT_LIMIT);
     end
-    if (value < -(Z_W + 2)'(32767)) begin
-      return -16'sd32767;
+    if (value < -SAT_LIMIT) begin
+      return RE_W'(-SAT_LIMIT);
     end
-    return signed'(value[SAMPLE_W-1:0]);
+    return signed'(value[RE_W-1:0]);
   endfunction
 
   dmrs_read_tag_t   [REB_RD_LAT-1:0] tag_pipe_q;
@@ -65,10 +66,10 @@ module pxo_dmrs_pipe
   logic                              s3_emit;
   logic                              s1_valid_q;
   dmrs_read_tag_t                    s1_tag_q;
-  ant_vec_t                          s1_y_q;
+  re_vec_t                           s1_y_q;
   logic                              s2_valid_q;
   dmrs_read_tag_t                    s2_tag_q;
-  ant_vec_t                          s2_y_q;
+  re_vec_t                           s2_y_q;
   logic                              s3_valid_q;
   emit_tag_t                         s3_tag_q;
   cplx_z_t          [     N_ANT-1:0] s3_z_q;
@@ -123,8 +124,8 @@ module pxo_dmrs_pipe
       shift = (cfg.dmrs_double && s1_tag_q.second) ? cfg.shift_b : (cfg.dmrs_double ? cfg.shift_a : '0);
       s2_tag_q <= s1_tag_q;
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        s2_y_q[a].re <= SAMPLE_W'(rnd_shift((Z_W + 2)'(s1_y_q[a].re), shift));
-        s2_y_q[a].im <= SAMPLE_W'(rnd_shift((Z_W + 2)'(s1_y_q[a].im), shift));
+        s2_y_q[a].re <= RE_W'(rnd_shift((Z_W + 2)'(s1_y_q[a].re), shift));
+        s2_y_q[a].im <= RE_W'(rnd_shift((Z_W + 2)'(s1_y_q[a].im), shift));
       end
     end
   end
@@ -172,18 +173,18 @@ module pxo_dmrs_pipe
     diff_beat.last = s3_tag_q.last;
     for (int unsigned a = 0; a < N_ANT; a++) begin
       if (cfg.dmrs_double) begin
-        sum_beat.ls[a].re = sat16(
+        sum_beat.ls[a].re = sat_re(
             rnd_shift((Z_W + 2)'(z_first_q[a].re) + (Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(1'b1)));
-        sum_beat.ls[a].im = sat16(
+        sum_beat.ls[a].im = sat_re(
             rnd_shift((Z_W + 2)'(z_first_q[a].im) + (Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(1'b1)));
       end else begin
-        sum_beat.ls[a].re = sat16((Z_W + 2)'(s3_z_q[a].re));
-        sum_beat.ls[a].im = sat16((Z_W + 2)'(s3_z_q[a].im));
+        sum_beat.ls[a].re = sat_re((Z_W + 2)'(s3_z_q[a].re));
+        sum_beat.ls[a].im = sat_re((Z_W + 2)'(s3_z_q[a].im));
       end
       diff_beat.ls[a].re =
-          sat16(rnd_shift((Z_W + 2)'(z_first_q[a].re) - (Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(1'b1)));
+          sat_re(rnd_shift((Z_W + 2)'(z_first_q[a].re) - (Z_W + 2)'(s3_z_q[a].re), SHIFT_W'(1'b1)));
       diff_beat.ls[a].im =
-          sat16(rnd_shift((Z_W + 2)'(z_first_q[a].im) - (Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(1'b1)));
+          sat_re(rnd_shift((Z_W + 2)'(z_first_q[a].im) - (Z_W + 2)'(s3_z_q[a].im), SHIFT_W'(1'b1)));
     end
   end
 

@@ -17,7 +17,7 @@ module tb_pxo_dmrs_release;
   logic                              rd_ready;
   logic             [REB_RD_LAT-1:0] data_pipe;
   logic                              data_valid;
-  ant_vec_t                          data;
+  re_vec_t                           data;
   logic                              release_valid;
   reb_pos_t                          release_pos;
   logic                              beat_valid;
@@ -67,7 +67,7 @@ module tb_pxo_dmrs_release;
     end
     rd_ready <= ($urandom_range(0, 3) != 0);
     for (int ant = 0; ant < N_ANT; ant++) begin
-      data[ant] <= '{re: 16'($urandom_range(0, 2000)), im: 16'($urandom_range(0, 2000))};
+      data[ant] <= '{re: 19'($urandom_range(0, 16000)), im: 19'($urandom_range(0, 16000))};
     end
     if (rst_n && beat_valid) begin
       beats++;
