@@ -54,9 +54,10 @@ module pxo_sss
     output logic     [SC_W-1:0] srch_dmrs_rd_sc,
     input  logic                dmrs_srch_rd_ready,
     input  logic                dmrs_srch_rd_valid,
-    input  ant_vec_t            dmrs_srch_rd_data
+    input  re_vec_t             dmrs_srch_rd_data
 );
 
+  ant_vec_t            rd_sample;
   logic                regs_seq_start;
   srch_cfg_t           regs_seq_cfg;
   logic                regs_seq_frame_write;
@@ -195,6 +196,14 @@ module pxo_sss
       .seq_regs_acq_metric   (seq_regs_acq_metric)
   );
 
+  // Floor the REs to the 16-bit values of the search
+  always_comb begin
+    for (int unsigned ant = 0; ant < N_ANT; ant++) begin
+      rd_sample[ant].re = SAMPLE_W'(dmrs_srch_rd_data[ant].re >>> RE_FRAC_W);
+      rd_sample[ant].im = SAMPLE_W'(dmrs_srch_rd_data[ant].im >>> RE_FRAC_W);
+    end
+  end
+
   // Burst processor
   pxo_sss_proc u_proc (
       .clk               (clk),
@@ -215,7 +224,7 @@ module pxo_sss
       .srch_dmrs_rd_sc   (srch_dmrs_rd_sc),
       .dmrs_srch_rd_ready(dmrs_srch_rd_ready),
       .dmrs_srch_rd_valid(dmrs_srch_rd_valid),
-      .dmrs_srch_rd_data (dmrs_srch_rd_data),
+      .dmrs_srch_rd_data (rd_sample),
       .proc_seq_busy     (proc_seq_busy),
       .proc_seq_waiting  (proc_seq_waiting),
       .proc_seq_done     (proc_seq_done),

@@ -51,11 +51,11 @@ module pxo_sss_tb;
   logic            [ SC_W-1:0] srch_dmrs_rd_sc;
   logic                        dmrs_srch_rd_ready;
   logic                        dmrs_srch_rd_valid;
-  ant_vec_t                    dmrs_srch_rd_data;
+  re_vec_t                     dmrs_srch_rd_data;
 
-  ant_vec_t                    grid                  [         4] [SC_SPAN];
+  re_vec_t                     grid                  [         4] [SC_SPAN];
   logic                        pipe_valid            [REB_RD_LAT];
-  ant_vec_t                    pipe_data             [REB_RD_LAT];
+  re_vec_t                     pipe_data             [REB_RD_LAT];
   logic                        serving;
   int                          out_fd;
   longint                      cycle;
@@ -163,7 +163,7 @@ module pxo_sss_tb;
     int           waited;
     logic  [31:0] address;
     logic  [31:0] data;
-    logic  [31:0] word      [N_ANT];
+    logic  [2*RE_W-1:0] word      [N_ANT];
     // Command arguments, each command uses the bits it needs
     /* verilator lint_off UNUSEDSIGNAL */
     logic  [31:0] a0;

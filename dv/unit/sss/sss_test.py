@@ -9,9 +9,11 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from sss_proc_test import Reference, effective_backoff, make_grid, word  # noqa: E402
+from sss_proc_test import Reference, effective_backoff, make_grid  # noqa: E402
 
 SIM_TIMEOUT = 1200
+RE_W = 19
+RE_FRAC_W = 3
 CTRL, THR, STATUS, START, PCI, CFO, PARTS, T_OFF, PSS_AT, FRAME = (
     0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24)
 SSS_METRIC, PBCH_METRIC, ACQ_AT, ACQ_METRIC = 0x28, 0x2C, 0x30, 0x34
@@ -19,6 +21,28 @@ SSS_METRIC, PBCH_METRIC, ACQ_AT, ACQ_METRIC = 0x28, 0x2C, 0x30, 0x34
 
 class CheckError(Exception):
     pass
+
+
+# REB values carry three fraction bits that the search floors away at its input
+class Widener:
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+
+    def widen(self, grid):
+        low_re = self.rng.integers(0, 1 << RE_FRAC_W, size=grid.shape)
+        low_im = self.rng.integers(0, 1 << RE_FRAC_W, size=grid.shape)
+        wide_re = grid.real.astype(np.int64) * (1 << RE_FRAC_W) + low_re
+        wide_im = grid.imag.astype(np.int64) * (1 << RE_FRAC_W) + low_im
+        return wide_re + 1j * wide_im
+
+
+def narrow(grid):
+    return (grid.real.astype(np.int64) >> RE_FRAC_W) + 1j * (grid.imag.astype(np.int64) >> RE_FRAC_W)
+
+
+def re_word(value):
+    mask = (1 << RE_W) - 1
+    return (int(value.real) & mask) | ((int(value.imag) & mask) << RE_W)
 
 
 def ctrl(start, n_id2, bursts, period, lmax4=0):
@@ -87,12 +111,12 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
             continue
         confirmed = predicted + shift * decim
         script.cmd(f"span 2 {predicted - cp} {slot}")
-        grid = make_grid(rng, pci, ssb, 5, 4000, 1500, 3, backoff=window, fft=fft)
+        grid = script.widener.widen(make_grid(rng, pci, ssb, 5, 4000, 1500, 3, backoff=window, fft=fft))
         script.cmd(f"burst {slot}")
         for l in range(4):
             for k in range(240):
-                script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
-        results = reference.burst(grid, u, backoff=window, fft_code=fft_code)
+                script.cmd(" ".join(f"{re_word(grid[l, k, a]):010x}" for a in range(4)))
+        results = reference.burst(narrow(grid), u, backoff=window, fft_code=fft_code)
         script.cmd(f"det {confirmed} {u} {hyp} 1")
         script.expect(f"regrid {confirmed + 676 * decim} 7")
         script.expect(f"proc {slot} {int(first)}")
@@ -157,12 +181,12 @@ def weak_case(script, rng, fft_code):
     script.cmd(f"det {p0} 2 0 9")
     script.expect(f"acq {p0} 2 0")
     script.cmd(f"span 2 {p0 + period - 9 * decim} 50")
-    grid = make_grid(rng, 3 * 20 + 2, 1, -30, 2000, 0, 0)
+    grid = script.widener.widen(make_grid(rng, 3 * 20 + 2, 1, -30, 2000, 0, 0))
     script.cmd("burst 50")
     for l in range(4):
         for k in range(240):
-            script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
-    results = Reference().burst(grid, 2, backoff=1, fft_code=fft_code)
+            script.cmd(" ".join(f"{re_word(grid[l, k, a]):010x}" for a in range(4)))
+    results = Reference().burst(narrow(grid), 2, backoff=1, fft_code=fft_code)
     if results[5] != 0:
         raise CheckError("the noise burst passes the SSS check in the reference")
     script.cmd(f"det {p0 + period} 2 0 9")
@@ -330,6 +354,7 @@ def run(args):
     stim = os.path.join(args.work, "stim.txt")
     out = os.path.join(args.work, "out.txt")
     script = Script()
+    script.widener = Widener(args.seed + 1)
     script.cmd("carrier 0 24 300")
     print("building the script")
     # Half the cyclic prefix, and a register value above the whole prefix
