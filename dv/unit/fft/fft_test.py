@@ -14,9 +14,10 @@ from pxo_model import fft as fft_model  # noqa: E402
 
 SIZE_CODES = {512: 0, 1024: 1, 2048: 2, 4096: 3}
 STAGES = 12
+FULL_SCALE = 32767
 RE_W = 19
-RE_FRAC_W = 3
-FULL_SCALE = 2 ** (RE_W - 1) - 1
+RE_FRAC_W = RE_W - 16
+OUT_FULL_SCALE = (1 << (RE_W - 1)) - 1
 RMS_MARGIN = 1.25
 GROWTH_MARGIN = 1.001
 TWIDDLE_ERROR = 2.0 ** -14.5
@@ -249,13 +250,14 @@ class CheckError(Exception):
     pass
 
 
-def signed_re(word):
-    return word - (1 << RE_W) if word & (1 << (RE_W - 1)) else word
+def signed_part(word):
+    return word - (1 << RE_W) if word >> (RE_W - 1) & 1 else word
 
 
 def unpack(word):
+    """(re, im) of a 38-bit RE word, I in bits 18:0 and Q in bits 37:19."""
     mask = (1 << RE_W) - 1
-    return signed_re(word & mask), signed_re((word >> RE_W) & mask)
+    return signed_part(word & mask), signed_part((word >> RE_W) & mask)
 
 
 # Checks of one symbol
@@ -304,13 +306,13 @@ def check_symbol(symbol, beats, done):
         if expect != got:
             raise CheckError(f"antenna {ant} beat {beat}: design {got}, bit-true model {expect}")
 
-    # Output level of the exponent rule, three fraction bits below the exponent
+    # Output level of the exponent rule, in 19-bit output LSBs
     level = 4.0 ** RE_FRAC_W * symbol.energy / 4.0 ** (exponent + 1)
     unclamped = 0 < exponent + shift_in < 15
     if symbol.energy > 0 and unclamped and not 2.0 ** 21 <= level < 2.0 ** 23:
         raise CheckError(f"mean output power {level:.1f} outside 2^21 to 2^23")
 
-    # Error bounds that the exponent predicts, with S summed over the first stage input a = 8 x'
+    # Error bounds that the exponent predicts
     rotation_stages = [s for s in range(first_stage, 11) if s % 2 == 0]
     scale = 2.0 ** -shift
     normalized = symbol.samples * 2.0 ** (shift_in + RE_FRAC_W)
@@ -321,7 +323,7 @@ def check_symbol(symbol, beats, done):
 
     reference = np.fft.fft(symbol.samples, axis=1) * 2.0 ** (RE_FRAC_W - exponent)
     ref_max = np.maximum(np.abs(reference.real), np.abs(reference.imag))
-    limit = FULL_SCALE + 0.5
+    limit = OUT_FULL_SCALE + 0.5
     must_clip = ref_max > limit + internal[:, None]
     may_clip = ref_max >= limit - internal[:, None]
     out_max = np.maximum(np.abs(out.real), np.abs(out.imag))
@@ -329,7 +331,7 @@ def check_symbol(symbol, beats, done):
     low, high = int(must_clip.sum()), int(may_clip.sum())
     if not low <= done[1] <= high:
         raise CheckError(f"saturation count {done[1]} outside {low} to {high}")
-    if np.any(out_max[must_clip] != FULL_SCALE):
+    if np.any(out_max[must_clip] != OUT_FULL_SCALE):
         raise CheckError("an RE that must saturate is not at full scale")
 
     error = out - reference
@@ -338,7 +340,7 @@ def check_symbol(symbol, beats, done):
     inside = ~may_clip
     ambiguous = may_clip & ~must_clip
     bad = inside & (error_max > hard)
-    bad |= ambiguous & (error_max > hard) & (out_max != FULL_SCALE)
+    bad |= ambiguous & (error_max > hard) & (out_max != OUT_FULL_SCALE)
     if np.any(bad):
         ant, bin_index = np.argwhere(bad)[0]
         raise CheckError(f"antenna {ant} bin {bin_index}: output {out[ant, bin_index]}, "
