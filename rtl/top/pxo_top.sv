@@ -140,7 +140,7 @@ module pxo_top
   logic             [      SC_W-1:0] dmrs_reb_rd_sc;
   logic                              reb_dmrs_rd_ready;
   logic                              reb_dmrs_rd_valid;
-  ant_vec_t                          reb_dmrs_rd_data;
+  re_vec_t                           reb_dmrs_rd_data;
   logic                              dmrs_port_rd_valid;
   reb_pos_t                          dmrs_port_rd_pos;
   logic             [      SC_W-1:0] dmrs_port_rd_sc;
@@ -154,7 +154,7 @@ module pxo_top
   logic             [      SC_W-1:0] eq_reb_rd_sc;
   logic                              reb_eq_rd_ready;
   logic                              reb_eq_rd_valid;
-  ant_vec_t                          reb_eq_rd_data;
+  re_vec_t                           reb_eq_rd_data;
   logic                              eq_reb_release;
   reb_pos_t                          eq_reb_release_pos;
 
