@@ -1,0 +1,1 @@
+dv/unit/dmrs/pxo_dmrs_ls_tb.sv
