@@ -15,3 +15,7 @@ ELAB_F_reb := $(REB_F)
 
 TESTS += reb_own_unit
 $(eval $(call pxo_sv_test,reb_own_unit,tb_pxo_reb_own,$(REB_F) $(REB_CHK_F) dv/unit/reb/tb_pxo_reb_own.f,301))
+
+# Every bin of three carriers written as the FFT sends it and read back on both ports
+TESTS += reb_data_unit
+$(eval $(call pxo_sv_test,reb_data_unit,tb_pxo_reb_data,$(REB_F) $(REB_CHK_F) dv/unit/reb/tb_pxo_reb_data.f,303))
