@@ -397,6 +397,15 @@ Weaknesses
   those five rows land on the line that was drawn, and the recorded numbers now match, but an
   edit that moves a line without updating its row could plant the fault on the other copy.
 - A mutant whose test crashes (an exit by a signal other than the time-out's) counts as killed.
+- The first delay line of ``pxo_fft`` (stage 1, 4,096 points only) stores the three fraction
+  bits of every component, 12 of its 84 bits, although they are always 0 there, because no
+  rounding comes before it. Trimming them would save 12 bits of each of its 1,024 words.
+- The floor shift at the input of ``pxo_sss`` can give -32,768, one below the symmetric range
+  of the former 16-bit REB word, for an RE within 7 LSB of negative full scale. The products
+  and sums of the search were read to be wide enough for it, but no test drives such an RE.
+- The checker of ``pxo_dmrs`` reaches three signals inside ``pxo_dmrs_walk`` and
+  ``pxo_dmrs_pipe`` by hierarchical names in its bind, so a rename there breaks the checker
+  build rather than the unit.
 - A formal run fails when its design holds no assertion (proof) or no cover (reachability
   check), but not when only some of its properties are missing.
 - The undriven-net search of ``make elab`` reads the first 2,000 characters of each connection

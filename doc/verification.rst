@@ -585,6 +585,20 @@ read port answers two cycles after each accept with a ready that drops at random
 expects the releases of ring positions 16, 17, 24 and 25 in that order, each second release in
 the cycle after the first, as the :doc:`units/pxo_dmrs` page gives them, and 36 LS beats.
 
+DMRS LS unit test
+-----------------
+
+``make test-dmrs_ls_unit`` (seed 37) drives ``pxo_dmrs`` alone with its checker through 40
+random descriptors that the descriptor checks of :doc:`interface` accept: both DMRS types,
+single and double symbol, one to four layers, up to 24 RBs, random slot, scrambling identity,
+n_SCID and DMRS reference point. Their 19-bit REB contents are typical, full-range, small or
+next to full scale, and the symbol exponents include steps beyond the alignment limit of 20.
+The REB read port and ``dmrs_chest_ready`` drop at random, and a ``ctl_dp_clear`` falls
+between some descriptors. The script compares every LS beat (entry, occasion, first, last,
+group, TD component, RE index, exponent and the four LS values) and every release with the
+bit-true model (``occasions`` in ``dv/model/pxo_model/dmrs.py``), 10,560 beats, with
+saturated LS values in 18 of the 40 descriptors.
+
 Table ROM unit tests
 --------------------
 
@@ -649,6 +663,17 @@ a done record of X + 2 after the first beat of the new symbol 0), that the claim
 the symbols of X and X + 1 are written in order, and that after the new symbol 0 a done record of X + 3 again drops
 a waiting claim of X + 1. The expected values come from the ownership rules of
 :doc:`units/pxo_reb`.
+
+Buffer data unit test
+---------------------
+
+``make test-reb_data_unit`` (seed 303) drives ``pxo_reb`` alone with its checkers. For carriers
+of 24 RBs at 512 points, 273 RBs at 4,096 points and 51 RBs at 1,024 points it writes three
+symbols of four antennas as the FFT sends them (bit-reversed beats, random 19-bit values with
+many at full scale) and reads every subcarrier of the three symbols back on the ``pxo_dmrs``
+and ``pxo_eq`` ports at once, with random request gaps. The expected word of each subcarrier
+comes from the bin mapping of :doc:`architecture`, and the testbench also checks each symbol's
+table entry and that no overrun is reported. About 100,000 REs are compared.
 
 Front-end model self-test
 -------------------------

@@ -224,7 +224,8 @@ SSB resource elements
 
 The search works on 16-bit values. At its input the unit shifts each component of a 19-bit REB
 value right arithmetically by ``RE_FRAC_W`` (3), which rounds towards minus infinity, and
-uses only the result.
+uses only the result. The result lies in -32,768 to 32,767, so -32,768 can reach the search
+for an RE next to negative full scale.
 
 Y_a[l][k] is that 16-bit value (exponents ignored) of antenna a in SSB symbol
 l (framer symbol 2 + l) and SSB subcarrier k (0 to 239), which is carrier subcarrier
