@@ -40,10 +40,10 @@ module pxo_reb_fv
 
   logic           reb_dmrs_rd_ready;
   logic           reb_dmrs_rd_valid;
-  ant_vec_t       reb_dmrs_rd_data;
+  re_vec_t        reb_dmrs_rd_data;
   logic           reb_eq_rd_ready;
   logic           reb_eq_rd_valid;
-  ant_vec_t       reb_eq_rd_data;
+  re_vec_t        reb_eq_rd_data;
   reb_sym_table_t reb_sym_table;
   logic           reb_ctl_overrun;
   abs_slot_t      reb_ctl_overrun_slot;
