@@ -126,7 +126,7 @@ Ports
      - REB read request, ring position of the symbol and carrier subcarrier
    * - ``reb_eq_rd_valid``, ``reb_eq_rd_data``
      - in
-     - 1, ``ant_vec_t``
+     - 1, ``re_vec_t``
      - REB read data, ``REB_RD_LAT`` (2) cycles after the accept
    * - ``eq_reb_release``, ``eq_reb_release_pos``
      - out
@@ -243,19 +243,26 @@ layer v below ``layers``.
 Layer estimates
 ~~~~~~~~~~~~~~~
 
-For a data RE with REB values y_a (a = 0 to 3, ``cplx16_t``), symbol exponent e_y and weight set
-``w[v][a]`` with exponent ``w_exp``:
+For a data RE with REB values y_a (a = 0 to 3, ``cplx_re_t``, 19 bits per part), symbol
+exponent e_y and weight set ``w[v][a]`` (16 bits per part) with exponent ``w_exp``:
 
 .. code-block:: text
 
-    acc_v = sum over a of w[v][a] * y_a                 (complex, |Re|, |Im| < 2^33)
-    E     = w_exp + e_y + 12
+    acc_v = sum over a of w[v][a] * y_a                 (complex, |Re|, |Im| < 2^36)
+    E     = w_exp + e_y + 9
     z_v   = sat(floor(acc_v * 2^E + 1/2), 16)           (real and imaginary part each)
 
 z_v is the layer estimate with 12 fraction bits, in units of the unit-energy constellation.
-For E below 0 this is ``rnd(acc_v, -E)``, and it is 0 for E of -34 and below. For E of 0 and
-above it is the exact left shift, which saturates whenever acc_v is not zero and E is 15 or
-more.
+The exponent e_y keeps its meaning on the 16-bit scale, and y_a has ``RE_FRAC_W`` (3) more
+fraction bits, so the offset is 12 - 3 = 9. For E below 0 this is ``rnd(acc_v, -E)``, and it
+is 0 for E of -37 and below. For E of 0 and above it is the exact left shift, which saturates
+whenever acc_v is not zero and E is 15 or more.
+
+The products and sums of acc_v are exact, so every bit of y reaches the rounding of z_v, and
+that rounding is the only place where fraction bits of y are dropped. One step of z_v is 2^-12
+of the unit-energy amplitude, so the rounding of z_v and that of the drift rotation below each
+add an error 80 dB below the symbol energy (77 dB together), far under the EVM target. z_v,
+the rotation and the demapper therefore keep the formats they had with the 16-bit word.
 
 Drift rotation
 ~~~~~~~~~~~~~~
@@ -461,8 +468,8 @@ slot setup.
      - Placement of the two layers without gaps, then the gearbox
 
 Every multiplier is registered alone, and its sum, shift or rounding follows in the next stage.
-The widest products are 21 x 26 bits (LLR), 16 x 27 bits (G) and 13 x 32 bits (phase, of which
-only the top 11 bits are kept).
+The widest products are 21 x 26 bits (LLR), 16 x 27 bits (G), 16 x 19 bits (W y, summed in 35,
+36 and 37 bits) and 13 x 32 bits (phase, of which only the top 11 bits are kept).
 
 Flow control
 ~~~~~~~~~~~~
