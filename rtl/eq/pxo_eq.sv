@@ -30,7 +30,7 @@ module pxo_eq
     output logic           [SC_W-1:0] eq_reb_rd_sc,
     input  logic                      reb_eq_rd_ready,
     input  logic                      reb_eq_rd_valid,
-    input  ant_vec_t                  reb_eq_rd_data,
+    input  re_vec_t                   reb_eq_rd_data,
     output logic                      eq_reb_release,
     output reb_pos_t                  eq_reb_release_pos,
 

@@ -14,10 +14,10 @@ module pxo_eq_join
     output logic    join_issue_tok_pop,
 
     // Read data
-    input logic     reb_eq_rd_valid,
-    input ant_vec_t reb_eq_rd_data,
-    input logic     mmse_eq_rd_valid,
-    input wset_t    mmse_eq_rd_wset,
+    input logic    reb_eq_rd_valid,
+    input re_vec_t reb_eq_rd_data,
+    input logic    mmse_eq_rd_valid,
+    input wset_t   mmse_eq_rd_wset,
 
     // Statistics events
     output logic                                    join_stats_re,
@@ -34,7 +34,7 @@ module pxo_eq_join
 );
 
   localparam int unsigned TOK_W = $bits(eq_tok_t);
-  localparam int unsigned Y_W = $bits(ant_vec_t);
+  localparam int unsigned Y_W = $bits(re_vec_t);
   localparam int unsigned WSET_W = $bits(wset_t);
 
   logic tok_in_ready;
@@ -67,7 +67,7 @@ module pxo_eq_join
   exp_t hold_exp_q;
   kc_t hold_kc_q;
   logic [PHASE_W-1:0] hold_step_q;
-  ant_vec_t hold_y_q;
+  re_vec_t hold_y_q;
   wset_t hold_w_q;
 
   eq_item_t item_d;
@@ -166,7 +166,7 @@ module pxo_eq_join
       hold_exp_q <= tok_head.sym_exp;
       hold_kc_q <= tok_head.kc;
       hold_step_q <= tok_head.step;
-      hold_y_q <= ant_vec_t'(y_head_bits);
+      hold_y_q <= re_vec_t'(y_head_bits);
       hold_w_q <= w_head;
     end
   end
@@ -191,7 +191,7 @@ module pxo_eq_join
     item_d.side.zside.lside.layers = hold_layers_q;
     item_d.side.zside.llr_mult = hold_mult_q;
     item_d.side.exp_total = ETOT_W'(hold_w_q.w_exp) + ETOT_W'(hold_exp_q) +
-        $signed(ETOT_W'(Z_FRAC));
+        $signed(ETOT_W'(Z_EXP_OFFSET));
     item_d.side.kc = hold_kc_q;
     item_d.side.step = hold_step_q;
     item_d.y = hold_y_q;

@@ -18,7 +18,7 @@ module pxo_eq_mac
     output zcplx_t    [ITEM_LAYERS-1:0] mac_rot_z_s7
 );
 
-  localparam int unsigned PROD_W = 32;
+  localparam int unsigned PROD_W = ACC_W - 2;
   localparam int unsigned PAIR_W = ACC_W - 1;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned LEFT_MAX = 17;
@@ -126,10 +126,10 @@ module pxo_eq_mac
     if (join_mac_valid_s1) begin
       for (int unsigned l = 0; l < ITEM_LAYERS; l++) begin
         for (int unsigned a = 0; a < N_ANT; a++) begin
-          prod_s2[l][a].rr <= join_mac_item_s1.w[l][a].re * join_mac_item_s1.y[a].re;
-          prod_s2[l][a].ii <= join_mac_item_s1.w[l][a].im * join_mac_item_s1.y[a].im;
-          prod_s2[l][a].ri <= join_mac_item_s1.w[l][a].re * join_mac_item_s1.y[a].im;
-          prod_s2[l][a].ir <= join_mac_item_s1.w[l][a].im * join_mac_item_s1.y[a].re;
+          prod_s2[l][a].rr <= PROD_W'(join_mac_item_s1.w[l][a].re) * PROD_W'(join_mac_item_s1.y[a].re);
+          prod_s2[l][a].ii <= PROD_W'(join_mac_item_s1.w[l][a].im) * PROD_W'(join_mac_item_s1.y[a].im);
+          prod_s2[l][a].ri <= PROD_W'(join_mac_item_s1.w[l][a].re) * PROD_W'(join_mac_item_s1.y[a].im);
+          prod_s2[l][a].ir <= PROD_W'(join_mac_item_s1.w[l][a].im) * PROD_W'(join_mac_item_s1.y[a].re);
         end
       end
     end

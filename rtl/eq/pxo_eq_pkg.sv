@@ -15,7 +15,7 @@ package pxo_eq_pkg;
   localparam int unsigned PHASE_W = 32;
   localparam int unsigned KC_W = 13;
   localparam int unsigned ETOT_W = 10;
-  localparam int unsigned ACC_W = 34;
+  localparam int unsigned ACC_W = SAMPLE_W + RE_W + 2;
   localparam int unsigned Z_W = 16;
   localparam int unsigned TRIG_W = 16;
   localparam int unsigned U_W = 16;
@@ -30,6 +30,7 @@ package pxo_eq_pkg;
 
   // Fraction bits of z and the exponent offset that gives them
   localparam int unsigned Z_FRAC = 12;
+  localparam int unsigned Z_EXP_OFFSET = Z_FRAC - RE_FRAC_W;
 
   typedef logic signed [Z_W-1:0] zval_t;
   typedef logic signed [ETOT_W-1:0] etot_t;
@@ -101,7 +102,7 @@ package pxo_eq_pkg;
 
   typedef struct packed {
     eq_side_t                             side;
-    ant_vec_t                             y;
+    re_vec_t                              y;
     cplx16_t [ITEM_LAYERS-1:0][N_ANT-1:0] w;
   } eq_item_t;
 
