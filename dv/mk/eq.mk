@@ -1,6 +1,18 @@
 # Equalizer unit tests
 
 EQ_F := rtl/common/common.f rtl/common/common_chk.f rtl/eq/eq.f rtl/eq/eq_chk.f
+EQ_UNIT_F := rtl/common/common.f rtl/eq/eq.f
+EQ_CHK_F := rtl/common/common_chk.f rtl/eq/eq_chk.f
+
+# Lint the unit alone and with its checkers, and elaborate it alone
+LINT_BUILDS += eq eq_chk
+LINT_TOP_eq := pxo_eq
+LINT_F_eq := $(EQ_UNIT_F)
+LINT_TOP_eq_chk := pxo_eq
+LINT_F_eq_chk := $(EQ_UNIT_F) $(EQ_CHK_F)
+ELAB_BUILDS += eq
+ELAB_TOP_eq := pxo_eq
+ELAB_F_eq := $(EQ_UNIT_F)
 
 # The LLR output stage under a soft reset, with the first beat held and with a stalling sink
 TESTS += eq_out_unit
