@@ -24,3 +24,16 @@ $(eval $(call pxo_verilate,eq_rom_unit_tb,pxo_eq_rom_tb,dv/unit/eq/eq_rom_tb.f))
 $(eval $(call pxo_py_test,eq_rom_unit,dv/unit/eq/eq_rom_test.py,--sim $(BUILD)/eq_rom_unit_tb/obj_dir/sim \
   --work $(BUILD)/eq_rom_unit -- $(RUN_FLAGS) +verilator+seed+32))
 test-eq_rom_unit: $(BUILD)/eq_rom_unit_tb/obj_dir/sim
+
+# The join and W y against the model, with random gaps between resource elements
+TESTS += eq_mac_unit
+$(eval $(call pxo_verilate,eq_mac_unit_tb,tb_pxo_eq_mac,$(EQ_F) dv/unit/eq/tb_pxo_eq_mac.f,-Wno-UNUSEDPARAM))
+$(eval $(call pxo_py_test,eq_mac_unit,dv/unit/eq/eq_mac_test.py,--sim $(BUILD)/eq_mac_unit_tb/obj_dir/sim \
+  --work $(BUILD)/eq_mac_unit --seed 41 --count 4000))
+test-eq_mac_unit: $(BUILD)/eq_mac_unit_tb/obj_dir/sim
+
+# Same with both exponents over their whole range and no gaps
+TESTS += eq_mac_unit_wide
+$(eval $(call pxo_py_test,eq_mac_unit_wide,dv/unit/eq/eq_mac_test.py,--sim $(BUILD)/eq_mac_unit_tb/obj_dir/sim \
+  --work $(BUILD)/eq_mac_unit_wide --seed 42 --count 3000 --gaps 0 --wide --name eq_mac_unit_wide))
+test-eq_mac_unit_wide: $(BUILD)/eq_mac_unit_tb/obj_dir/sim

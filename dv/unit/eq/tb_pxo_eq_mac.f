@@ -1,0 +1,1 @@
+dv/unit/eq/tb_pxo_eq_mac.sv
