@@ -573,6 +573,23 @@ ready, and the abort rises in such a cycle. The testbench expects the beats take
 cycle, no other data beat and then the abort beat, from the soft-reset rules of the
 :doc:`units/pxo_eq` page.
 
+Equalizer W y unit test
+-----------------------
+
+``make test-eq_mac_unit`` (seed 41) drives ``pxo_eq_join`` and ``pxo_eq_mac`` together with the
+FIFO checkers. It pushes 4,000 tokens within the join's four-token credit, each with its
+19-bit y vector and weight set in the same cycle, and leaves 30% of the driver cycles idle.
+About 3% are slot-end tokens without data. The resource elements are uniform over the full
+word, Gaussian at levels that give z near the constellation, at the extremes that make the
+sums reach 2^36, small values with E of 0 to 16 for the left shift and its saturation, products
+on a rounding tie, and values in the three new fraction bits alone. The script compares every
+z of the four layers with ``layer_estimates`` of the bit-true model, the item order and tags,
+and the latency of 8 cycles from the token pop to the item of layers 0 and 1 (9 for layers 2
+and 3), from the pipeline table of :doc:`units/pxo_eq`. It also counts, as a diagnostic that
+does not decide the test, the values that differ from the page formula in exact integers.
+``make test-eq_mac_unit_wide`` (seed 42) runs 3,000 tokens without gaps and with both
+exponents over their whole 8-bit range.
+
 DMRS release unit test
 ----------------------
 
