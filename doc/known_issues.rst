@@ -422,5 +422,11 @@ Weaknesses
 Failing tests
 -------------
 
+- ``eq_mac_unit_wide`` fails on 871 of its 11,616 layer values, all at E of -63 and below with
+  a negative sum. There the page gives z = 0, and the design and the test's own evaluation of
+  the page formula agree, but ``layer_estimates`` of the bit-true model gives -1, because its
+  rounding clamps the shift at 63 and then floors. Such an E needs w_exp + e_y of -72 or less,
+  which the test reaches only by drawing both exponents over their whole range.
+  ``eq_mac_unit`` keeps E between -45 and 18 and passes.
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.

@@ -208,6 +208,9 @@ def check(cases, pops, items, expect):
                     page_failures += 1
                 if got != model:
                     per_kind[c["kind"]] = per_kind.get(c["kind"], 0) + 1
+                    big_e = c["w_exp"] + c["e_y"] + 9
+                    per_kind["E min"] = min(per_kind.get("E min", big_e), big_e)
+                    per_kind["E max"] = max(per_kind.get("E max", big_e), big_e)
                     failures.append(f"{label} layer {v}: design z {got}, model {model}, page "
                                     f"formula {page[v]}, E {c['w_exp'] + c['e_y'] + 9}")
         if not c["end"]:
@@ -266,7 +269,7 @@ def main():
     failures, page_failures, per_kind = check(cases, pops, items, expect)
     log(f"{args.name}: {page_failures} layer values differ from the page formula")
     if failures:
-        log(f"{args.name}: mismatches by kind: "
+        log(f"{args.name}: mismatches by kind and their range of E: "
             + ", ".join(f"{k} {v}" for k, v in sorted(per_kind.items())))
         for f in failures[:30]:
             log(f"FAIL {args.name}: {f}")
