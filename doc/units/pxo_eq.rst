@@ -468,8 +468,9 @@ slot setup.
      - Placement of the two layers without gaps, then the gearbox
 
 Every multiplier is registered alone, and its sum, shift or rounding follows in the next stage.
-The widest products are 21 x 26 bits (LLR), 16 x 27 bits (G), 16 x 19 bits (W y, summed in 35,
-36 and 37 bits) and 13 x 32 bits (phase, of which only the top 11 bits are kept).
+The widest products are 21 x 26 bits (LLR), 16 x 27 bits (G) and 13 x 32 bits (phase, of which
+only the top 11 bits are kept). The 32 products of W y are 16 x 19 bits, and their sums take 35,
+36 and 37 bits.
 
 Flow control
 ~~~~~~~~~~~~
