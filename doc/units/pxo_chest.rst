@@ -139,7 +139,7 @@ Occasion intake
 ---------------
 
 The LS store has four pages of 3,276 REs of four antennas, each page in 16 banks of 205 words
-of 128 bits. RE j of group g goes to address g J_MAX + j of its page, bank (address mod 16),
+of 152 bits (four antennas of 19-bit I and Q). RE j of group g goes to address g J_MAX + j of its page, bank (address mod 16),
 word floor(address / 16). Pages are taken in ring order from page 0 after a reset or clear. A
 single-symbol occasion takes the next page. A double-symbol occasion takes the next two pages,
 the sum beats in the first and the difference beats in the second (modulo 4). Four pages hold
@@ -190,20 +190,26 @@ and r = i mod 1024:
      - Q[r]
      - -Q[1024 - r]
 
+The LS values z arrive with 19-bit I and Q, the three fraction bits of the REB word included,
+so z x 2^(E - 3) is the LS value on the 16-bit scale of the exponent E (see :doc:`pxo_dmrs`).
 The stored value of a beat with LS value z at k = pos(j) is
 
-   s.re = sat(rnd(z.re CS - z.im SN, 15), 16), s.im = sat(rnd(z.re SN + z.im CS, 15), 16),
+   s.re = sat(rnd(z.re CS - z.im SN, 15), 19), s.im = sat(rnd(z.re SN + z.im CS, 15), 19),
 
-which is z exp(j 2 pi phi / 2^20). sat acts only when abs(z) exceeds 32,767, which needs REB
-values above half of full scale. The store exponent is E_s = E, with E the beats' exponent.
+which is z exp(j 2 pi phi / 2^20). sat acts only when abs(z) exceeds 262,143, which needs REB
+values above half of full scale. The store exponent is E_s = E - 3, so s x 2^E_s is the stored
+value in REB units of the 16-bit scale.
 
 While the beats arrive the unit also records, for the occasion:
 
 - the peak P = bitlen of the OR over all stored I and Q magnitudes of all combos and antennas,
 - for the beats of combo 0, in arrival order, the count N0, the power
-  power[a] = sum of rnd(z.re^2 + z.im^2, 10) and the lag correlation
-  corr = sum over antennas and over beats n >= 2 of (rnd(re(z_n conj(z_n-2)), 10),
-  rnd(im(z_n conj(z_n-2)), 10)), with z the beat values.
+  power[a] = sum of rnd(z.re^2 + z.im^2, 16) and the lag correlation
+  corr = sum over antennas and over beats n >= 2 of (rnd(re(z_n conj(z_n-2)), 16),
+  rnd(im(z_n conj(z_n-2)), 16)), with z the 19-bit beat values.
+
+The shift of 16 gives power and corr the scale that 16-bit LS values with a shift of 10 had, so
+``chest_meas_t`` and the figures of `Set selection`_ keep their meaning.
 
 The lag of two REs joins REs with the same FD cover, 120 kHz apart for type 1 and 180 kHz apart
 for type 2, so corr / power falls with the delay spread. `Set selection`_ uses the values of
@@ -330,7 +336,7 @@ For each predicted RE, with s the stored values of combo 0 and the sums over i <
 
    P.re = sum of (a_i s_(w+i).re - b_i s_(w+i).im), P.im = sum of (a_i s_(w+i).im + b_i s_(w+i).re)
 
-   r = rnd(s_j x 2^13 - P, 11)   (per I and Q)
+   r = rnd(s_j x 2^13 - P, 12)   (per I and Q, one fraction bit)
 
    q = rnd((r.re^2 + r.im^2) W, 12)
 
@@ -340,12 +346,12 @@ With K the latched window count and 2K residuals:
 
 - if K = 0, nv[a] = 0 and nv_exp = 0,
 - otherwise sh = max(0, bitlen(max of S[a] over a) - 16), nv[a] = min(rnd(S[a], sh), 65535)
-  and nv_exp = sh - 4 - log2(2K) + 2 E_s - 1 - d, with d = 1 for double-symbol DMRS and 0
+  and nv_exp = sh - 2 - log2(2K) + 2 E_s - 1 - d, with d = 1 for double-symbol DMRS and 0
   otherwise.
 
 nv[a] x 2^nv_exp is then the noise variance per RE of antenna a in absolute REB units: the
 weight W = round(2^12 / (1 + sum of c_i^2)) makes q an unbiased estimate of the stored value's
-noise variance, 2^-4 undoes the two fraction bits of r, and the last terms convert the stored
+noise variance, 2^-2 undoes the fraction bit of r, and the last terms convert the stored
 units to REB units.
 
 Frames
@@ -430,9 +436,14 @@ Gold removal:
      - sqrt(3) (4.77 dB)
      - 13,378
 
-The set's exponent is h_exp = E + P - 14 - d, so that h x 2^h_exp is the channel H[a][v] of
+The set's exponent is h_exp = E_s + P - 14 - d, so that h x 2^h_exp is the channel H[a][v] of
 :doc:`../architecture` (Channel and weight semantics) in absolute REB units, for the REB values
 of the occasion's symbols.
+
+The set keeps the 16-bit h of ``chest_set_t``. Sh follows the peak of the stored values, so the
+largest h stays near 2^13.5 whatever the width of the stored values, and its rounding is half an
+LSB at that scale. The three fraction bits of the LS values reach h through the stored values,
+the exact filter sums and Pr, which keeps one fraction bit of the 19-bit stored unit.
 
 A group that holds sends h and h_exp of its occasion. A group that interpolates computes h_A,
 h_exp_A for occasion g and h_B, h_exp_B for occasion g + 1 with the rules above (each with its
@@ -487,13 +498,13 @@ For g > 0 the correlation walk reads the stored values of combo 0 of occasion g 
 occasion g - 1 (s'), at the same store addresses, and sums over the J REs j of the group and the
 four antennas
 
-   X.re = sum of rnd(s_j.re s'_j.re + s_j.im s'_j.im, 10)
+   X.re = sum of rnd(s_j.re s'_j.re + s_j.im s'_j.im, 16)
 
-   X.im = sum of rnd(s_j.im s'_j.re - s_j.re s'_j.im, 10)
+   X.im = sum of rnd(s_j.im s'_j.re - s_j.re s'_j.im, 16)
 
 which is s conj(s'). Both occasions are derotated with the slot's single theta, so the phase of
 X is the phase that the channel turned between the two occasions, with the exponents E of the
-two occasions as scale. ``pxo_trk`` takes the DMRS frequency error from this phase and the time
+two occasions as scale (the shift of 16 keeps the scale of 16-bit stored values). ``pxo_trk`` takes the DMRS frequency error from this phase and the time
 between the occasions' first symbols, which it finds from the descriptor of ``idx``. The walk
 reads 16 REs of each occasion per 10 cycles, so it takes 10 ceil(J / 16) cycles plus about 20.
 
@@ -707,7 +718,8 @@ Memories and arithmetic units
    * - Item
      - Size
    * - LS store
-     - 64 banks (4 pages) of 205 x 128 bits behind ``pxo_ram_sp`` (macros of 256 x 128)
+     - 64 banks (4 pages) of 205 x 152 bits, each as two ``pxo_ram_sp`` of 128 and 24 bits
+       (macros of 256 x 128 and 256 x 32)
    * - Interpolator ROM
      - 8 sets x 105 rows x 16 coefficients of 16 bits
    * - Noise ROM
@@ -715,9 +727,9 @@ Memories and arithmetic units
    * - Sine table
      - 1,025 x 15 bits, four copies
    * - Filter
-     - 128 multipliers of 16 x 16 bits, adder trees of three levels
+     - 128 multipliers of 16 x 19 bits, adder trees of three levels
    * - Occasion correlation
-     - 8 complex multipliers of 16 x 16 bits
+     - 8 complex multipliers of 19 x 19 bits
 
 Reset and clear
 ---------------
