@@ -204,10 +204,6 @@ Weaknesses
   without a beat, because the second half of each block drains out of them after the input run
   of an antenna has ended. They therefore have no flop enable and also switch between symbols.
   An enable from the beats in flight was not built.
-- The look-ahead stages of the window walk of ``pxo_chest`` and its four occasion-weight stages
-  have no valid chain. They load in a state window, from the noise wait to the end of the stream,
-  and are read only at or after the end of the noise wait. They have settled by then only
-  because that wait lasts at least 20 cycles, so a shorter wait would need a valid chain.
 - When ``pxo_reb_own`` finds two overrun victims in one cycle (a written-over beat and a
   dropped claim), it reports the second in the next cycle from a register of its own. No test
   reaches that case, so the register's enable rests on reading the code. A third victim in the

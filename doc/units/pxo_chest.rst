@@ -748,3 +748,11 @@ page is never written and read in the same cycle, that the sets in flight never 
 output FIFO, that the sets of a group run from subcarrier 0 without gaps with ``first`` and
 ``last`` in place, and that layer 3 is zero when the slot has fewer than four layers. It
 assumes that ``pxo_dmrs`` holds a beat until accepted.
+
+The walk computes the window of the next frame in three look-ahead stages and the weight alpha
+of the group in five stages. Each stage has a valid bit, which is cleared when the stage's
+source moves (a frame is loaded or the group ends), and the first frame of a group is loaded
+only when the last look-ahead stage and the last weight stage are valid. ``pxo_chest_walk_chk``
+and ``pxo_chest_setup_chk`` assert that the valid bits fill in order, that a valid last
+look-ahead stage holds the walk's current position, that the first weight stage holds the
+current descriptor's occasions, and that a frame or a weight is loaded only from a valid stage.

@@ -1,4 +1,17 @@
-# Channel estimator unit tests
+# Channel estimator builds and unit tests
+
+CHEST_F := rtl/common/common.f rtl/chest/chest.f
+CHEST_CHK_F := rtl/common/common_chk.f rtl/chest/chest_chk.f
+
+# Lint the unit alone and with its checkers, and elaborate it alone
+LINT_BUILDS += pxo_chest pxo_chest_chk
+LINT_TOP_pxo_chest := pxo_chest
+LINT_F_pxo_chest := $(CHEST_F)
+LINT_TOP_pxo_chest_chk := pxo_chest
+LINT_F_pxo_chest_chk := $(CHEST_F) $(CHEST_CHK_F)
+ELAB_BUILDS += pxo_chest
+ELAB_TOP_pxo_chest := pxo_chest
+ELAB_F_pxo_chest := $(CHEST_F)
 
 CHEST_ROM_F := dv/unit/chest/chest_rom_tb.f
 

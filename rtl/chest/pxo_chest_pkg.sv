@@ -61,6 +61,8 @@ package pxo_chest_pkg;
   localparam int unsigned ALPHA_W = 9;
   localparam int unsigned ALPHA_ONE = 256;
   localparam int unsigned ALIGN_MAX = 17;
+  localparam int unsigned ALPHA_STAGES = 5;
+  localparam int unsigned LOOK_STAGES = 3;
 
   // Set selection figures
   localparam int unsigned SEL_P_W = 15;

@@ -5,7 +5,9 @@ module pxo_chest_setup
   import pxo_chest_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
+    input logic            clear,
     input inflight_table_t ctl_be_table,
 
     // Occasion taken from the store
@@ -13,10 +15,11 @@ module pxo_chest_setup
     input occ_rec_t rec,
 
     // Walk steps
-    input logic next_take,
-    input logic group_setup,
-    input logic alpha_run,
-    input logic alpha_load,
+    input  logic next_take,
+    input  logic group_setup,
+    input  logic alpha_run,
+    input  logic alpha_load,
+    output logic alpha_valid,
 
     // Occasion and the later one of an interpolating group
     output occ_rec_t              rec_q,
@@ -46,22 +49,23 @@ module pxo_chest_setup
     output group_cfg_t cfg_q
 );
 
-  exp_t                      next_exp_q;
-  logic        [        4:0] next_peak_q;
+  exp_t                           next_exp_q;
+  logic        [             4:0] next_peak_q;
   // Only the allocation, DMRS and PRG fields of the descriptor are read
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_desc_t                desc;
-  slot_desc_t                group_desc;
+  slot_desc_t                     desc;
+  slot_desc_t                     group_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Interpolation weight
-  logic        [  N_SYM-1:0] w_starts_q;
-  logic        [  SYM_W-1:0] w_start_q;
-  logic        [  SYM_W-1:0] w_next_q;
-  logic signed [        6:0] w_num_q;
-  logic        [        4:0] w_dist_q;
-  logic signed [       23:0] w_prod_q;
-  logic        [ALPHA_W-1:0] alpha_q;
+  logic        [       N_SYM-1:0] w_starts_q;
+  logic        [       SYM_W-1:0] w_start_q;
+  logic        [       SYM_W-1:0] w_next_q;
+  logic signed [             6:0] w_num_q;
+  logic        [             4:0] w_dist_q;
+  logic signed [            23:0] w_prod_q;
+  logic        [     ALPHA_W-1:0] alpha_q;
+  logic        [ALPHA_STAGES-1:0] alpha_valid_q;
 
   assign desc = ctl_be_table[rec.idx].desc;
 
@@ -230,8 +234,21 @@ module pxo_chest_setup
     return symbol;
   endfunction
 
-  // Weight of the later occasion, over four stages while the noise walk runs
+  // Weight of the later occasion, over five stages while the group runs
   assign group_desc = ctl_be_table[rec_q.idx].desc;
+
+  // Track the weight stages that hold the current occasion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alpha_valid_q <= '0;
+    end else if (clear || !alpha_run) begin
+      alpha_valid_q <= '0;
+    end else begin
+      alpha_valid_q <= {alpha_valid_q[ALPHA_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign alpha_valid = alpha_valid_q[ALPHA_STAGES-1];
 
   always_ff @(posedge clk) begin
     if (alpha_run) begin
@@ -251,8 +268,7 @@ module pxo_chest_setup
 
       pdsch_end = (SYM_W + 1)'(group_desc.mode.sym_start) +
           (SYM_W + 1)'(group_desc.mode.sym_count) - 1'b1;
-      first = (rec_q.occ == '0) ? '0 :
-          ((SYM_W + 1)'(w_start_q) + (SYM_W + 1)'(double_step) + 1'b1);
+      first = (rec_q.occ == '0) ? '0 : ((SYM_W + 1)'(w_start_q) + (SYM_W + 1)'(double_step) + 1'b1);
       last = (SYM_W + 1)'(w_next_q) + (SYM_W + 1)'(double_step);
       if (first < (SYM_W + 1)'(group_desc.mode.sym_start)) begin
         first = (SYM_W + 1)'(group_desc.mode.sym_start);

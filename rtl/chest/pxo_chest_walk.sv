@@ -52,104 +52,112 @@ module pxo_chest_walk
     WK_DRAIN
   } walk_state_e;
 
-  walk_state_e                                   state_q;
-  occ_rec_t                                      rec_q;
-  logic        [   PAGE_W-1:0]                   next_page_q;
-  logic                                          next_double_q;
-  logic        [   PAGE_W-1:0]                   prev_page_q;
-  logic                                          prev_double_q;
-  logic                                          interp_q;
-  logic                                          last_occ_q;
-  logic                                          c0_td_q;
-  group_cfg_t                                    cfg_q;
+  walk_state_e                                     state_q;
+  occ_rec_t                                        rec_q;
+  logic        [     PAGE_W-1:0]                   next_page_q;
+  logic                                            next_double_q;
+  logic        [     PAGE_W-1:0]                   prev_page_q;
+  logic                                            prev_double_q;
+  logic                                            interp_q;
+  logic                                            last_occ_q;
+  logic                                            c0_td_q;
+  group_cfg_t                                      cfg_q;
 
   // Slot geometry
-  logic                                          type2_q;
-  logic        [     RB_W-1:0]                   rb_count_q;
-  logic        [          1:0]                   prg_q;
-  logic        [          1:0]                   prg_phase_q;
-  logic        [          3:0]                   per_rb_q;
-  logic        [          3:0]                   pair_span_q;
-  logic        [          2:0]                   pairs_per_rb_q;
-  logic        [          5:0]                   noise_len_q;
-  logic        [   COMBOS-1:0]                   combo_valid_q;
-  logic        [   COMBOS-1:0][             1:0] combo_offset_q;
-  logic        [   COMBOS-1:0][STORE_ADDR_W-1:0] combo_region_q;
-  logic        [   COMBOS-1:0]                   combo_td_q;
-  logic        [          1:0]                   last_combo_q;
-  logic        [DMRS_RE_W-1:0]                   group_res_q;
+  logic                                            type2_q;
+  logic        [       RB_W-1:0]                   rb_count_q;
+  logic        [            1:0]                   prg_q;
+  logic        [            1:0]                   prg_phase_q;
+  logic        [            3:0]                   per_rb_q;
+  logic        [            3:0]                   pair_span_q;
+  logic        [            2:0]                   pairs_per_rb_q;
+  logic        [            5:0]                   noise_len_q;
+  logic        [     COMBOS-1:0]                   combo_valid_q;
+  logic        [     COMBOS-1:0][             1:0] combo_offset_q;
+  logic        [     COMBOS-1:0][STORE_ADDR_W-1:0] combo_region_q;
+  logic        [     COMBOS-1:0]                   combo_td_q;
+  logic        [            1:0]                   last_combo_q;
+  logic        [  DMRS_RE_W-1:0]                   group_res_q;
 
   // Segment of PRG boundaries
-  logic        [     RB_W-1:0]                   seg_start_q;
-  logic        [     RB_W-1:0]                   seg_end_q;
-  logic        [     RB_W-1:0]                   seg_next;
+  logic        [       RB_W-1:0]                   seg_start_q;
+  logic        [       RB_W-1:0]                   seg_end_q;
+  logic        [       RB_W-1:0]                   seg_next;
 
   // Noise walk
-  logic        [DMRS_RE_W-1:0]                   win_q;
-  logic                                          self_q;
-  logic                                          part_q;
-  logic                                          noise_complex;
-  logic        [          9:0]                   windows_q;
-  logic                                          win_fits;
+  logic        [  DMRS_RE_W-1:0]                   win_q;
+  logic                                            self_q;
+  logic                                            part_q;
+  logic                                            noise_complex;
+  logic        [            9:0]                   windows_q;
+  logic                                            win_fits;
 
   // Stream walk
-  logic        [     SC_W-1:0]                   sc_q;
-  logic        [          3:0]                   sc_in_rb_q;
-  logic        [     RB_W-1:0]                   rb_q;
-  logic        [          2:0]                   in_block_q;
-  logic        [         10:0]                   block_q;
-  logic        [   SLOT_W-1:0]                   slot_q;
-  logic        [   SLOT_W-1:0]                   frame_last;
-  logic        [          5:0]                   drain_q;
+  logic        [       SC_W-1:0]                   sc_q;
+  logic        [            3:0]                   sc_in_rb_q;
+  logic        [       RB_W-1:0]                   rb_q;
+  logic        [            2:0]                   in_block_q;
+  logic        [           10:0]                   block_q;
+  logic        [     SLOT_W-1:0]                   slot_q;
+  logic        [     SLOT_W-1:0]                   frame_last;
+  logic        [            5:0]                   drain_q;
 
   // Correlation walk
-  logic        [DMRS_RE_W-1:0]                   corr_re_q;
-  logic        [          3:0]                   corr_step_q;
-  logic                                          corr_last_row;
+  logic        [  DMRS_RE_W-1:0]                   corr_re_q;
+  logic        [            3:0]                   corr_step_q;
+  logic                                            corr_last_row;
 
   // Window of the next frame
-  logic                                          frame_go;
-  logic signed [         12:0]                   p1_first_q;
-  logic signed [         12:0]                   p1_last_q;
-  logic signed [         12:0]                   p1_want_q;
-  logic        [         10:0]                   p1_block_q;
-  logic        [          2:0]                   p1_in_block_q;
-  logic        [     SC_W-1:0]                   p1_sc_q;
-  logic signed [         12:0]                   p2_pairs_q;
-  logic signed [         12:0]                   p2_first_q;
-  logic signed [         12:0]                   p2_last_q;
-  logic signed [         12:0]                   p2_want_q;
-  logic        [         10:0]                   p2_block_q;
-  logic        [          2:0]                   p2_in_block_q;
-  logic        [     SC_W-1:0]                   p2_sc_q;
-  logic signed [         12:0]                   p3_start_q;
-  logic signed [         12:0]                   p3_pairs_q;
-  logic        [         10:0]                   p3_block_q;
-  logic        [          2:0]                   p3_in_block_q;
-  logic        [     SC_W-1:0]                   p3_sc_q;
-  logic                                          frame_load;
-  logic        [     SC_W-1:0]                   out_sc_q;
-  logic signed [         12:0]                   win_pairs;
-  logic signed [         12:0]                   win_start;
+  logic                                            frame_go;
+  logic signed [           12:0]                   p1_first_q;
+  logic signed [           12:0]                   p1_last_q;
+  logic signed [           12:0]                   p1_want_q;
+  logic        [           10:0]                   p1_block_q;
+  logic        [            2:0]                   p1_in_block_q;
+  logic        [       SC_W-1:0]                   p1_sc_q;
+  logic signed [           12:0]                   p2_pairs_q;
+  logic signed [           12:0]                   p2_first_q;
+  logic signed [           12:0]                   p2_last_q;
+  logic signed [           12:0]                   p2_want_q;
+  logic        [           10:0]                   p2_block_q;
+  logic        [            2:0]                   p2_in_block_q;
+  logic        [       SC_W-1:0]                   p2_sc_q;
+  logic signed [           12:0]                   p3_start_q;
+  logic signed [           12:0]                   p3_pairs_q;
+  logic        [           10:0]                   p3_block_q;
+  logic        [            2:0]                   p3_in_block_q;
+  logic        [       SC_W-1:0]                   p3_sc_q;
+  logic                                            frame_load;
+  logic        [LOOK_STAGES-1:0]                   look_valid_q;
+  logic                                            look_ready;
+  logic                                            first_pending_q;
+  logic                                            alpha_valid;
+  logic                                            stream_open;
+  logic        [       SC_W-1:0]                   out_sc_q;
+  logic signed [           12:0]                   win_pairs;
+  logic signed [           12:0]                   win_start;
   // The offset fits eight bits inside a window
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [         12:0]                   out_offset;
+  logic signed [           12:0]                   out_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mac_op_t                                       op_d;
-  logic                                          op_valid_d;
-  logic                                          window_run;
+  mac_op_t                                         op_d;
+  logic                                            op_valid_d;
+  logic                                            window_run;
 
   // Occasion, slot geometry and group configuration
   pxo_chest_setup u_setup (
       .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
       .ctl_be_table  (ctl_be_table),
       .rec_pop       (rec_pop),
       .rec           (rec),
       .next_take     ((state_q == WK_NEXT) && interp_q && rec_valid),
       .group_setup   (state_q == WK_SETUP),
-      .alpha_run     ((state_q == WK_NOISE) || (state_q == WK_NOISE_WAIT)),
-      .alpha_load    (frame_load && (state_q == WK_NOISE_WAIT)),
+      .alpha_run     ((state_q == WK_NOISE) || window_run),
+      .alpha_load    (frame_load && first_pending_q),
+      .alpha_valid   (alpha_valid),
       .rec_q         (rec_q),
       .last_occ_q    (last_occ_q),
       .interp_q      (interp_q),
@@ -185,10 +193,36 @@ module pxo_chest_walk
   end
 
   // Window of the subcarrier one frame ahead, over three stages
-  // Run the stages from the noise wait to the end of the stream only. The first frame is
-  // loaded at the end of the noise wait, over 20 cycles after the walk resets its inputs.
   assign window_run = (state_q == WK_NOISE_WAIT) || (state_q == WK_CORR) ||
       (state_q == WK_CORR_WAIT) || (state_q == WK_STREAM);
+
+  // Track the stages that hold the current position, emptied when the position moves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q <= '0;
+    end else if (clear || !window_run || frame_load) begin
+      look_valid_q <= '0;
+    end else begin
+      look_valid_q <= {look_valid_q[LOOK_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign look_ready = look_valid_q[LOOK_STAGES-1];
+
+  // Hold the stream until the first window and the occasion weight are loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pending_q <= 1'b0;
+    end else if (clear) begin
+      first_pending_q <= 1'b0;
+    end else if (state_q == WK_SETUP) begin
+      first_pending_q <= 1'b1;
+    end else if (frame_load) begin
+      first_pending_q <= 1'b0;
+    end
+  end
+
+  assign stream_open = !first_pending_q;
 
   always_ff @(posedge clk) begin
     if (window_run) begin
@@ -223,8 +257,8 @@ module pxo_chest_walk
 
   // Take the window of the next frame
   assign frame_last = interp_q ? SLOT_W'(FRAME_SLOTS - 1) : SLOT_W'(COMBOS - 1);
-  assign frame_load = ((state_q == WK_NOISE_WAIT) && noise_done) ||
-      ((state_q == WK_STREAM) && frame_go && (slot_q == frame_last));
+  assign frame_load = look_ready && (first_pending_q ? (window_run && alpha_valid) :
+      ((state_q == WK_STREAM) && frame_go && (slot_q == frame_last)));
 
   always_ff @(posedge clk) begin
     if (frame_load) begin
@@ -239,7 +273,8 @@ module pxo_chest_walk
   assign win_fits = (32'(win_q) + 32'(noise_len_q) <= 32'(seg_end_q) * 32'(per_rb_q)) &&
       (windows_q < 10'(NOISE_WINDOWS_MAX));
   assign noise_complex = noise_row_complex(type2_q, noise_len_q);
-  assign frame_go = (slot_q != '0) || set_credit;
+  assign frame_go = stream_open && ((slot_q != '0) || set_credit) &&
+      ((slot_q != frame_last) || look_ready);
   assign corr_last_row = (32'(corr_re_q) + N_BANK >= 32'(group_res_q));
 
   // Build the next operation
@@ -378,7 +413,7 @@ module pxo_chest_walk
   assign noise_end = (state_q == WK_NOISE) &&
       !win_fits && ((seg_end_q == rb_count_q) || (windows_q == 10'(NOISE_WINDOWS_MAX)));
   assign corr_start = (state_q == WK_NOISE_WAIT) && noise_done && (rec_q.occ != '0);
-  assign set_issue = (state_q == WK_STREAM) && (slot_q == '0) && set_credit;
+  assign set_issue = (state_q == WK_STREAM) && (slot_q == '0) && set_credit && stream_open;
 
   // Pages of an occasion
   function automatic logic [N_PAGE-1:0] record_pages(input logic [PAGE_W-1:0] page,
@@ -435,6 +470,14 @@ module pxo_chest_walk
       self_q <= 1'b0;
       part_q <= 1'b0;
       windows_q <= '0;
+    end else if (noise_end) begin
+      seg_start_q <= '0;
+      seg_end_q <= first_end(prg_q, prg_phase_q, rb_count_q);
+      sc_q <= '0;
+      sc_in_rb_q <= '0;
+      rb_q <= '0;
+      in_block_q <= '0;
+      block_q <= '0;
     end else if (state_q == WK_NOISE) begin
       if (win_fits) begin
         if (!op_d.last_part) begin
@@ -453,14 +496,6 @@ module pxo_chest_walk
         seg_end_q <= seg_next;
         win_q <= DMRS_RE_W'(seg_end_q) * DMRS_RE_W'(per_rb_q);
       end
-    end else if ((state_q == WK_NOISE_WAIT) && !noise_done) begin
-      seg_start_q <= '0;
-      seg_end_q <= first_end(prg_q, prg_phase_q, rb_count_q);
-      sc_q <= '0;
-      sc_in_rb_q <= '0;
-      rb_q <= '0;
-      in_block_q <= '0;
-      block_q <= '0;
     end else if (frame_load) begin
       sc_q <= sc_q + 1'b1;
       if (in_block_q == 3'(pair_span_q - 1'b1)) begin
