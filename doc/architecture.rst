@@ -277,8 +277,10 @@ Back end
 Groups are used in order, and the half of group g of the n-th group since clear is n mod 2, in
 both ``pxo_mmse`` and ``pxo_eq``. ``pxo_mmse`` claims a half only after ``pxo_eq`` has released
 it, and ``pxo_eq`` reads a half only while its stamp carries the slot and group it wants and
-its count is past the subcarrier. ``pxo_eq`` releases every group of a slot, even a group with
-no data REs.
+its count is past the subcarrier. The groups that serve REs are groups 0 to
+``pxo_used_groups(desc)`` - 1, up to the group of the last PDSCH symbol. ``pxo_chest`` streams
+sets for these groups only, and ``pxo_eq`` releases each of them, even a group with no data REs.
+So a slot's last set reaches ``pxo_mmse`` before its completion record.
 
 Symbol groups
 -------------
@@ -289,8 +291,8 @@ occasion i and holds the data symbols after occasion i up to and including the D
 occasion i + 1. Group 0 also holds every symbol before occasion 0 and the symbols of occasion
 0. The last group holds every symbol after the last occasion. So the number of groups equals
 the number of occasions, and data REs inside a later occasion's DMRS symbols use the previous
-occasion. ``pxo_pkg`` has ``pxo_occ_starts``, ``pxo_occ_ends``, ``pxo_occ_count`` and
-``pxo_hold_group`` for these rules, and every unit uses them.
+occasion. ``pxo_pkg`` has ``pxo_occ_starts``, ``pxo_occ_ends``, ``pxo_occ_count``,
+``pxo_hold_group`` and ``pxo_used_groups`` for these rules, and every unit uses them.
 
 Channel and weight semantics
 ----------------------------

@@ -394,10 +394,6 @@ Weaknesses
 - The saturation of u in ``pxo_eq_demap`` cannot act, because K is below 2^16 for every
   modulation and z' is a 16-bit value, so rnd(z' K, 16) never leaves 16 bits.
 - ``prg_size`` 3 is neither refused by the descriptor checks nor defined on the interface page.
-- The channel sets of a group that serves no RE (the group of a last occasion at symbol 13 in
-  HOLD) reach ``pxo_mmse`` after the slot's record. No rule of the pages orders them, and
-  ``top_e2e_chest_edges`` shows that they follow without a further descriptor, but a testbench
-  or firmware that takes the record as the end of the slot's channel work is wrong there.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
 - The mutant runner finds a row's line by its old text, nearest the recorded number. The old

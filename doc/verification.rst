@@ -955,9 +955,9 @@ case generator prints the set each slot used and chose.
      - 440
      - DMRS type 2 with PRG size 4, two RBs split by a PRG boundary so that no noise window fits
        and the noise variance is 0, INTERP on PDSCH symbols 1 to 10 with DMRS at 2 and 7, and
-       DMRS at symbols 2 and 13, followed by an empty slot. The channel sets of the group of
-       the occasion at symbol 13 serve no RE and reach ``pxo_mmse`` after the slot's record,
-       so the case would end before the interface monitor sees them without that slot
+       DMRS at symbols 2 and 13 in the last slot. The group of the occasion at symbol 13
+       serves no RE and streams no channel sets, which the interface dump of
+       ``chest_mmse`` and the assertion ``a_set_group`` check
    * - ``top_e2e_dispatch``
      - 417
      - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next

@@ -273,6 +273,13 @@ A slot has n = ``pxo_occ_count(desc)`` occasions and as many groups. The groups 
 in the order their occasions arrive, one at a time, and the PRG segments below bound every
 walk over a group.
 
+Groups 0 to u - 1, with u = ``pxo_used_groups(desc)``, serve REs. u is one more than
+``pxo_hold_group`` of the last PDSCH symbol, so a group from u on holds no PDSCH symbol (for
+example the group of a last occasion at symbol 13). Such a group runs its noise and
+correlation walks and sends its reports, but it streams no sets, so ``pxo_mmse`` and
+``pxo_eq`` never see it and every set of a slot reaches ``pxo_mmse`` before the slot's
+completion record.
+
 Time modes
 ~~~~~~~~~~
 
@@ -302,7 +309,7 @@ Group g runs these steps in this order:
 2. The noise walk over occasion g's combo 0. ``chest_ctl_meas`` pulses at its end.
 3. For g > 0, the correlation walk over combo 0 of occasions g and g - 1 (see `Occasion
    correlation`_). ``chest_trk_meas`` pulses at its end, or at the end of step 2 for g = 0.
-4. The stream of its sets.
+4. The stream of its sets, for a group below u.
 
 Occasion g - 1's pages are freed after group g's stream, and the last occasion's pages after
 the last group's stream. So every occasion stays in the store until the next occasion of its
@@ -743,11 +750,11 @@ before use. ``rst_n`` also resets the thresholds of ``pxo_chest_regs``.
 Checks
 ------
 
-The bound checker ``pxo_chest_chk`` asserts that a set is held until accepted, that a store
-page is never written and read in the same cycle, that the sets in flight never exceed the
-output FIFO, that the sets of a group run from subcarrier 0 without gaps with ``first`` and
-``last`` in place, and that layer 3 is zero when the slot has fewer than four layers. It
-assumes that ``pxo_dmrs`` holds a beat until accepted.
+The bound checker ``pxo_chest_chk`` asserts that a set is held until accepted, that a set names
+a slot in flight and a group below u, that a store page is never written and read in the same
+cycle, that the sets in flight never exceed the output FIFO, that the sets of a group run from
+subcarrier 0 without gaps with ``first`` and ``last`` in place, and that layer 3 is zero when
+the slot has fewer than four layers. It assumes that ``pxo_dmrs`` holds a beat until accepted.
 
 The walk computes the window of the next frame in three look-ahead stages and the weight alpha
 of the group in five stages. Each stage has a valid bit, which is cleared when the stage's

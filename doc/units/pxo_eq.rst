@@ -205,9 +205,10 @@ Groups and weights
 ~~~~~~~~~~~~~~~~~~
 
 Symbol l belongs to group g = ``pxo_hold_group(desc, l)``, and the slot has
-G = ``pxo_occ_count(desc)`` groups. The unit counts groups from the last reset or clear. The
-n-th group (n from 0) uses weight-buffer half n mod 2, so every group of every slot flips the
-half, including a group that holds no PDSCH symbol.
+G = ``pxo_used_groups(desc)`` groups, up to the group of its last PDSCH symbol. Groups from G
+on get no channel sets from ``pxo_chest`` and are not counted. The unit counts groups from the
+last reset or clear. The n-th group (n from 0) uses weight-buffer half n mod 2, so every group
+below G of every slot flips the half.
 
 For a data RE at allocation offset k = sc - 12 ``rb_start`` the unit reads the weight set at
 offset k of its group's half, and only while that half's stamp has ``valid`` set, ``idx`` equal

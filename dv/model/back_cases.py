@@ -464,18 +464,17 @@ def _far_groups():
 def _chest_edges():
     # Type 2 with PRG size 4, two RBs split by a PRG boundary so that no noise window fits, a
     # PDSCH that ends before the last occasion's group would, and a DMRS occasion at symbol 13.
-    # The sets of that last occasion's group serve no RE and leave the unit after the slot's
-    # record, so an empty slot follows to let the interface monitor see them.
+    # The group of that last occasion serves no RE, so it streams no channel sets.
     type2_prg4 = pdsch(3, 12, layers=2, qam=2, dmrs_type=1, prg_size=1)
     split = pdsch(5, 2, layers=1, qam=1, prg_size=0)
     short = pdsch(2, 16, layers=2, qam=1, sym_start=1, sym_count=10,
                   dmrs_sym_mask=(1 << 2) | (1 << 7), time_mode=1)
     last_symbol = pdsch(0, 24, layers=1, qam=2, dmrs_sym_mask=(1 << 2) | (1 << 13))
     return BackCase(name="e2e_chest_edges", n_fft=512,
-                    slots=[[type2_prg4], [split], [short], [last_symbol], []],
+                    slots=[[type2_prg4], [split], [short], [last_symbol]],
                     notes=["type 2 with PRG size 4, two RBs across a PRG boundary (no noise "
                            "window), INTERP on symbols 1 to 10 with DMRS at 2 and 7, DMRS at "
-                           "symbols 2 and 13, then an empty slot"])
+                           "symbols 2 and 13 as the last slot"])
 
 
 def _bwp():

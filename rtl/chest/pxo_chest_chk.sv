@@ -32,6 +32,7 @@ module pxo_chest_chk
 
   logic [SC_W-1:0] next_sc_q;
   logic group_open_q;
+  logic [OCC_W:0] set_used_groups;
 
   // Hold a channel set until accepted
   property p_set_hold;
@@ -81,6 +82,14 @@ module pxo_chest_chk
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
     chest_mmse_valid |-> (chest_mmse_set.first == (chest_mmse_set.sc == '0)) &&
       (group_open_q ? (chest_mmse_set.sc == next_sc_q) : chest_mmse_set.first));
+
+  // Stream sets only for a slot in flight and a group that serves REs
+  assign set_used_groups = pxo_used_groups(ctl_be_table[chest_mmse_set.idx].desc);
+
+  a_set_group :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+    chest_mmse_valid |-> ctl_be_table[chest_mmse_set.idx].valid &&
+      ((OCC_W + 1)'(chest_mmse_set.group) < set_used_groups));
 
   // Zero the layers above the slot's layer count
   a_unused_layers :

@@ -24,6 +24,7 @@ module pxo_chest_setup
     // Occasion and the later one of an interpolating group
     output occ_rec_t              rec_q,
     output logic                  last_occ_q,
+    output logic                  serve_q,
     output logic                  interp_q,
     output logic     [PAGE_W-1:0] next_page_q,
     output logic                  next_double_q,
@@ -171,6 +172,7 @@ module pxo_chest_setup
 
       // Interpolate unless the mode holds or this is the slot's last occasion
       last_occ_q <= ((OCC_W + 1)'(rec.occ) + 1'b1 >= pxo_occ_count(desc));
+      serve_q <= ((OCC_W + 1)'(rec.occ) < pxo_used_groups(desc));
       interp_q <= (desc.slot.time_mode == TIME_INTERP) &&
           ((OCC_W + 1)'(rec.occ) + 1'b1 < pxo_occ_count(
           desc

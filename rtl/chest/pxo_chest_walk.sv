@@ -60,6 +60,7 @@ module pxo_chest_walk
   logic                                            prev_double_q;
   logic                                            interp_q;
   logic                                            last_occ_q;
+  logic                                            serve_q;
   logic                                            c0_td_q;
   group_cfg_t                                      cfg_q;
 
@@ -160,6 +161,7 @@ module pxo_chest_walk
       .alpha_valid   (alpha_valid),
       .rec_q         (rec_q),
       .last_occ_q    (last_occ_q),
+      .serve_q       (serve_q),
       .interp_q      (interp_q),
       .next_page_q   (next_page_q),
       .next_double_q (next_double_q),
@@ -374,8 +376,13 @@ module pxo_chest_walk
         end
         WK_NOISE_WAIT: begin
           if (noise_done) begin
-            state_q <= (rec_q.occ != '0) ? WK_CORR : WK_STREAM;
+            if (rec_q.occ != '0) begin
+              state_q <= WK_CORR;
+            end else begin
+              state_q <= serve_q ? WK_STREAM : WK_DRAIN;
+            end
             slot_q  <= '0;
+            drain_q <= '0;
           end
         end
         WK_CORR: begin
@@ -385,7 +392,8 @@ module pxo_chest_walk
         end
         WK_CORR_WAIT: begin
           if (corr_done) begin
-            state_q <= WK_STREAM;
+            state_q <= serve_q ? WK_STREAM : WK_DRAIN;
+            drain_q <= '0;
           end
         end
         WK_STREAM: begin

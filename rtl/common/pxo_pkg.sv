@@ -693,6 +693,24 @@ package pxo_pkg;
     return group[OCC_W-1:0];
   endfunction
 
+  // Groups up to the group of the last PDSCH symbol, which are the groups that serve REs
+  function automatic logic [OCC_W:0] pxo_used_groups(input slot_desc_t desc);
+    logic [SYM_W:0] last;
+    logic [OCC_W:0] used;
+    last = (SYM_W + 1)'(desc.mode.sym_start) + (SYM_W + 1)'(desc.mode.sym_count);
+    if (desc.mode.sym_count != '0) begin
+      last = last - 1'b1;
+    end
+    if (last > (SYM_W + 1)'(N_SYM - 1)) begin
+      last = (SYM_W + 1)'(N_SYM - 1);
+    end
+    used = (OCC_W + 1)'(pxo_hold_group(desc, SYM_W'(last))) + 1'b1;
+    if (used > pxo_occ_count(desc)) begin
+      used = pxo_occ_count(desc);
+    end
+    return used;
+  endfunction
+
   // Arctangent of 2^-step in 2^-16 turn, for the CORDICs of the search and the loops
   function automatic logic [15:0] pxo_atan_step(input logic [3:0] step);
     case (step)

@@ -328,7 +328,7 @@ module pxo_eq_walk
       for (int unsigned g = 0; g < N_OCC_MAX; g++) begin
         occ_last_q[g] <= occ_first_d[g] + SYM_W'(desc_q.mode.dmrs_double);
       end
-      n_groups_q  <= pxo_occ_count(desc_q);
+      n_groups_q  <= pxo_used_groups(desc_q);
       sym_last_q  <= desc_q.mode.sym_start + desc_q.mode.sym_count - 1'b1;
       alloc_end_q <= {1'b0, desc_q.alloc.rb_start} + {1'b0, desc_q.alloc.rb_count};
       ssb_end_q   <= {1'b0, desc_q.ssb.rb_start} + (RB_W + 1)'(desc_q.ssb.rb_count);

@@ -6,7 +6,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from .dmrs import combos, gold_rho, occasions
-from .eq import occ_starts
+from .eq import occ_starts, used_groups
 from .mmse import bitlen, rnd_v, sat_v
 
 SC_PER_RB = 12
@@ -585,9 +585,9 @@ def channel_sets(desc, idx, context, wiener_set, measurements=False):
                             power=measured[1], corr_re=measured[2], corr_im=measured[3],
                             nv=nv, nv_exp=int(nv_exp)))
 
-    # One group per occasion, holding or interpolating
+    # One group per occasion, holding or interpolating, up to the last group that serves REs
     out = []
-    for g, (nv, nv_exp, (h_exp, h_re, h_im)) in enumerate(per_occasion):
+    for g, (nv, nv_exp, (h_exp, h_re, h_im)) in enumerate(per_occasion[:used_groups(desc)]):
         alpha = interp_alpha(desc, g)
         if alpha is not None:
             h_exp, h_re, h_im = blend(alpha, h_exp, h_re, h_im, *per_occasion[g + 1][2])

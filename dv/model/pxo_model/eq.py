@@ -52,6 +52,13 @@ def hold_group(desc, sym):
     return group
 
 
+def used_groups(desc):
+    """Groups 0 to the group of the last PDSCH symbol, the groups that serve REs, as
+    ``pxo_used_groups``."""
+    last = min(desc.sym_start + max(desc.sym_count, 1) - 1, N_SYM - 1)
+    return min(hold_group(desc, last) + 1, occ_count(desc))
+
+
 # Resource-element map
 
 def data_re_mask(desc):

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .common import FFT_SIZES, cp_length
-from .eq import SlotWeights, equalize_slot, occ_count
+from .eq import SlotWeights, equalize_slot, used_groups
 from .mmse import mmse_sets
 from .records import (STATUS_OK, Push, dispatch, grid_from_front, late_record_words,
                       llr_block, llr_sum_block, record_line, record_words)
@@ -134,7 +134,7 @@ class ReplayChest:
 
     def __call__(self, desc, idx, context):
         out = []
-        for group in range(occ_count(desc)):
+        for group in range(used_groups(desc)):
             if self.position >= len(self.groups):
                 raise ValueError("chest_mmse dump ends before slot %d group %d" % (desc.abs_slot, group))
             entry = self.groups[self.position]
