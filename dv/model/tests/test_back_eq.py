@@ -8,7 +8,8 @@ import numpy as np
 from checks import Checks
 from pxo_model.case import Descriptor
 from pxo_model.eq import (COS, QAM_CONST, SIN, amplitudes, data_re_mask, demap, distance_terms,
-                          drift_index, hold_group, layer_estimates, llr_gain, occ_count)
+                          drift_index, hold_group, layer_estimates, llr_gain, occ_count,
+                          used_groups)
 from pxo_model.records import llr_block, parse_llr_blocks
 from pxo_model.wavegen import data_mask, qam_map
 
@@ -66,13 +67,25 @@ def check_re_map(t, rng):
             "groups of double DMRS 2, 6, 10: %s" % groups)
     print("groups: HOLD groups as the microarchitecture page describes")
 
+    # Groups that serve REs end at the group of the last PDSCH symbol
+    for mask, double, start, count, want in (((1 << 2) | (1 << 11), 0, 0, 14, 2),
+                                             ((1 << 2) | (1 << 13), 0, 0, 14, 1),
+                                             ((1 << 2) | (1 << 11), 0, 2, 9, 1),
+                                             ((3 << 2) | (3 << 6) | (3 << 10), 1, 0, 14, 3),
+                                             ((3 << 2) | (3 << 12), 1, 0, 14, 1),
+                                             (1 << 5, 0, 3, 0, 1)):
+        desc = Descriptor(sym_start=start, sym_count=count, dmrs_double=double, dmrs_sym_mask=mask)
+        t.check(used_groups(desc) == want, "used groups of mask %04x, symbols %d to %d: %d, not %d"
+                % (mask, start, start + count - 1, used_groups(desc), want))
+    print("groups: the groups that serve REs end at the group of the last PDSCH symbol")
+
 
 def check_layer_estimates(t, rng):
     n = 3000
     w_re = rng.integers(-32767, 32768, (n, 4, 4))
     w_im = rng.integers(-32767, 32768, (n, 4, 4))
-    y_re = rng.integers(-32767, 32768, (n, 4))
-    y_im = rng.integers(-32767, 32768, (n, 4))
+    y_re = rng.integers(-(1 << 18) + 1, 1 << 18, (n, 4))
+    y_im = rng.integers(-(1 << 18) + 1, 1 << 18, (n, 4))
     w_exp = rng.integers(-40, 20, n)
     e_y = rng.integers(-20, 10, n)
     z_re, z_im = layer_estimates(w_re, w_im, w_exp, y_re, y_im, e_y)
@@ -80,7 +93,7 @@ def check_layer_estimates(t, rng):
         for v in range(4):
             acc = sum(complex(int(w_re[i, v, a]), int(w_im[i, v, a]))
                       * complex(int(y_re[i, a]), int(y_im[i, a])) for a in range(4))
-            big_e = int(w_exp[i] + e_y[i] + 12)
+            big_e = int(w_exp[i] + e_y[i] + 9)
             for part, got in ((int(acc.real), z_re[i, v]), (int(acc.imag), z_im[i, v])):
                 if big_e >= 0:
                     value = part * 2 ** big_e
@@ -88,6 +101,15 @@ def check_layer_estimates(t, rng):
                     value = (part + 2 ** (-big_e - 1)) // 2 ** -big_e
                 t.check(got == max(-32767, min(32767, value)), "z differs at RE %d layer %d" % (i, v))
     print("layer estimates: %d REs against Python integers" % n)
+
+    # Check that a shift of 63 or more rounds a negative sum to 0
+    y_re = np.full((4, 4), -(1 << 18) + 1)
+    w_re = np.full((4, 4, 4), 32767)
+    zeros = np.zeros((4, 4, 4), dtype=np.int64)
+    z_re, z_im = layer_estimates(w_re, zeros, np.array([-63, -72, -100, -128]), y_re,
+                                 np.zeros((4, 4), dtype=np.int64), np.full(4, -9))
+    t.check(not z_re.any() and not z_im.any(), "E of -63 and below does not give 0: %s" % z_re)
+    print("layer estimates: E of -63 to -128 give 0 for negative sums")
 
 
 def check_rotation(t, rng):
