@@ -40,16 +40,21 @@ module pxo_chest_ingest
 );
 
   localparam int unsigned CLOSE_LAT = 10;
-  localparam int unsigned SQ_W = 33;
-  localparam int unsigned MEAS_SHIFT = 10;
+  localparam int unsigned SQ_W = 2 * LS_W + 1;
+  localparam int unsigned PROD_W = LS_W + ROT_W;
+  localparam int unsigned ROT_SUM_W = PROD_W + 1;
+  localparam int unsigned MAG_W = LS_W - 1;
   localparam int unsigned MEAS_STAGES = 5;
 
-  typedef logic signed [31:0] prod_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ROT_SUM_W-1:0] rot_sum_t;
   typedef logic signed [SQ_W-1:0] sq_t;
   typedef logic signed [CORR_W-1:0] corr_t;
 
-  localparam logic [SQ_W-1:0] SQ_HALF = 33'd512;
-  localparam logic signed [CORR_W-1:0] CORR_HALF = 36'sd512;
+  localparam logic [SQ_W-1:0] SQ_HALF = SQ_W'(1) << (MEAS_SHIFT - 1);
+  localparam sq_t CROSS_HALF = sq_t'(1) <<< (MEAS_SHIFT - 1);
+  localparam rot_sum_t ROT_HALF = rot_sum_t'(16384);
+  localparam rot_sum_t LS_MAX = rot_sum_t'((1 << (LS_W - 1)) - 1);
 
   typedef struct packed {
     logic [PAGE_W-1:0]       page;
@@ -91,7 +96,7 @@ module pxo_chest_ingest
   prod_t       [              N_ANT-1:0][        3:0] prod_q;
   logic                                               out_valid_q;
   wr_stage_t                                          out_stage_q;
-  logic        [              SIN_W-1:0]              peak_or_q;
+  logic        [              MAG_W-1:0]              peak_or_q;
 
   // Measurements
   logic                                               c0_beat;
@@ -103,7 +108,7 @@ module pxo_chest_ingest
   ls_vec_t                                            m0_prev_q;
   sq_t         [              N_ANT-1:0][        5:0] m1_prod_q;
   logic        [              N_ANT-1:0][   SQ_W-1:0] m2_sq_q;
-  corr_t       [              N_ANT-1:0][        1:0] m2_cross_q;
+  sq_t         [              N_ANT-1:0][        1:0] m2_cross_q;
   logic        [              N_ANT-1:0][POWER_W-1:0] m3_power_q;
   corr_t       [              N_ANT-1:0][        1:0] m3_cross_q;
   corr_t       [                    1:0]              m4_cross_q;
@@ -121,27 +126,27 @@ module pxo_chest_ingest
   logic                                               rec_empty;
   logic        [$clog2(REC_DEPTH+1)-1:0]              rec_count;
 
-  // Saturate a derotated value to 16 bits
-  function automatic ls_t sat_ls(input logic signed [32:0] value);
-    if (value > 33'sd32767) begin
-      return 16'sd32767;
+  // Saturate a derotated value to the store width
+  function automatic ls_t sat_ls(input rot_sum_t value);
+    if (value > LS_MAX) begin
+      return LS_W'(LS_MAX);
     end
-    if (value < -33'sd32767) begin
-      return -16'sd32767;
+    if (value < -LS_MAX) begin
+      return LS_W'(-LS_MAX);
     end
     return LS_W'(value);
   endfunction
 
-  // Magnitude of a stored value, which is never -32768
-  function automatic logic [SIN_W-1:0] magnitude(input ls_t value);
-    return unsigned'(SIN_W'((value < 0) ? -value : value));
+  // Magnitude of a stored value, which is never the most negative word
+  function automatic logic [MAG_W-1:0] magnitude(input ls_t value);
+    return unsigned'(MAG_W'((value < 0) ? -value : value));
   endfunction
 
   // Bits needed to write a magnitude
-  function automatic logic [4:0] bit_length(input logic [SIN_W-1:0] value);
+  function automatic logic [4:0] bit_length(input logic [MAG_W-1:0] value);
     logic [4:0] length;
     length = '0;
-    for (int unsigned b = 0; b < SIN_W; b++) begin
+    for (int unsigned b = 0; b < MAG_W; b++) begin
       if (value[b]) begin
         length = 5'(b + 1);
       end
@@ -302,10 +307,10 @@ module pxo_chest_ingest
       out_stage_q.page <= prod_page_q;
       out_stage_q.addr <= prod_addr_q;
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        logic signed [32:0] sum_re;
-        logic signed [32:0] sum_im;
-        sum_re = (33'(prod_q[a][0]) - 33'(prod_q[a][1]) + 33'sd16384) >>> 15;
-        sum_im = (33'(prod_q[a][2]) + 33'(prod_q[a][3]) + 33'sd16384) >>> 15;
+        rot_sum_t sum_re;
+        rot_sum_t sum_im;
+        sum_re = (rot_sum_t'(prod_q[a][0]) - rot_sum_t'(prod_q[a][1]) + ROT_HALF) >>> 15;
+        sum_im = (rot_sum_t'(prod_q[a][2]) + rot_sum_t'(prod_q[a][3]) + ROT_HALF) >>> 15;
         out_stage_q.ls[a].re <= sat_ls(sum_re);
         out_stage_q.ls[a].im <= sat_ls(sum_im);
       end
@@ -322,7 +327,7 @@ module pxo_chest_ingest
     if (opening) begin
       peak_or_q <= '0;
     end else if (out_valid_q) begin
-      logic [SIN_W-1:0] acc;
+      logic [MAG_W-1:0] acc;
       acc = peak_or_q;
       for (int unsigned a = 0; a < N_ANT; a++) begin
         acc = acc | magnitude(out_stage_q.ls[a].re) | magnitude(out_stage_q.ls[a].im);
@@ -362,8 +367,8 @@ module pxo_chest_ingest
     if (meas_valid_q[1]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         m2_sq_q[a] <= unsigned'(m1_prod_q[a][0] + m1_prod_q[a][1]);
-        m2_cross_q[a][0] <= CORR_W'(m1_prod_q[a][2] + m1_prod_q[a][3]);
-        m2_cross_q[a][1] <= CORR_W'(m1_prod_q[a][4] - m1_prod_q[a][5]);
+        m2_cross_q[a][0] <= m1_prod_q[a][2] + m1_prod_q[a][3];
+        m2_cross_q[a][1] <= m1_prod_q[a][4] - m1_prod_q[a][5];
       end
     end
   end
@@ -373,8 +378,8 @@ module pxo_chest_ingest
     if (meas_valid_q[2]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         m3_power_q[a] <= POWER_W'((m2_sq_q[a] + SQ_HALF) >> MEAS_SHIFT);
-        m3_cross_q[a][0] <= (m2_cross_q[a][0] + CORR_HALF) >>> MEAS_SHIFT;
-        m3_cross_q[a][1] <= (m2_cross_q[a][1] + CORR_HALF) >>> MEAS_SHIFT;
+        m3_cross_q[a][0] <= CORR_W'((m2_cross_q[a][0] + CROSS_HALF) >>> MEAS_SHIFT);
+        m3_cross_q[a][1] <= CORR_W'((m2_cross_q[a][1] + CROSS_HALF) >>> MEAS_SHIFT);
       end
     end
   end

@@ -35,7 +35,7 @@ module pxo_chest_mac
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef coef_t [NOISE_TAPS-1:0] noise_coefs_t;
   typedef coef_t [TAPS-1:0] interp_coefs_t;
-  typedef logic signed [31:0] prod_t;
+  typedef logic signed [LS_W+COEF_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   logic    [      PIPE-1:0]                            valid_q;

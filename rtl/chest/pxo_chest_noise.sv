@@ -38,9 +38,10 @@ module pxo_chest_noise
   // sum now lands six cycles before the shift is picked.
   localparam int unsigned END_DELAY = 20;
   localparam int unsigned STAGES = 7;
-  localparam int unsigned R_W = 24;
+  localparam int unsigned R_W = 26;
   localparam int unsigned SQ_W = 2 * R_W;
-  localparam int unsigned Q_W = 48;
+  localparam int unsigned Q_W = 52;
+  localparam int unsigned RESID_SHIFT = 12;
   localparam int unsigned NV_W = 16;
   localparam int unsigned WEIGHT_W = SQ_W + NW_W + 1;
   localparam int unsigned HALF_W = SQ_W / 2;
@@ -52,7 +53,7 @@ module pxo_chest_noise
   typedef logic signed [SQ_W-1:0] sq_t;
 
   localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(2048);
-  localparam acc_t RESID_HALF = acc_t'(1024);
+  localparam acc_t RESID_HALF = acc_t'(1) <<< (RESID_SHIFT - 1);
 
   logic                                                  last_part;
   acc_vec_t                                              part_sum_q;
@@ -128,12 +129,12 @@ module pxo_chest_noise
     end
   end
 
-  // Form the residual z - prediction, rounded to two fraction bits
+  // Form the residual z - prediction, rounded to one fraction bit
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        resid_q[a][0] <= R_W'((self_q[a].re - pred_q[a].re + RESID_HALF) >>> 11);
-        resid_q[a][1] <= R_W'((self_q[a].im - pred_q[a].im + RESID_HALF) >>> 11);
+        resid_q[a][0] <= R_W'((self_q[a].re - pred_q[a].re + RESID_HALF) >>> RESID_SHIFT);
+        resid_q[a][1] <= R_W'((self_q[a].im - pred_q[a].im + RESID_HALF) >>> RESID_SHIFT);
       end
     end
   end
@@ -271,7 +272,7 @@ module pxo_chest_noise
       if (latch_windows_q == '0) begin
         nv_exp_q <= '0;
       end else begin
-        nv_exp_q <= exp_t'(shift_q) - 8'sd4 - exp_t'(count_log_q) + (store_exp <<< 1) - 8'sd1 -
+        nv_exp_q <= exp_t'(shift_q) - 8'sd2 - exp_t'(count_log_q) + (store_exp <<< 1) - 8'sd1 -
             (double_symbol ? 8'sd1 : 8'sd0);
       end
     end

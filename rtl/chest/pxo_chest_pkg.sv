@@ -12,7 +12,7 @@ package pxo_chest_pkg;
   localparam int unsigned BANK_DEPTH = 205;
   localparam int unsigned BANK_ROW_W = 8;
   localparam int unsigned STORE_ADDR_W = 12;
-  localparam int unsigned LS_W = 16;
+  localparam int unsigned LS_W = RE_W;
   localparam logic [STORE_ADDR_W-1:0] REGION_TYPE1 = 12'd1638;
   localparam logic [STORE_ADDR_W-1:0] REGION_TYPE2 = 12'd1092;
 
@@ -22,8 +22,8 @@ package pxo_chest_pkg;
   localparam int unsigned COEF_W = 16;
   localparam int unsigned COEF_FRAC = 13;
   localparam int unsigned NW_W = 16;
-  localparam int unsigned ACC_W = 36;
-  localparam int unsigned P_W = 25;
+  localparam int unsigned ACC_W = 39;
+  localparam int unsigned P_W = 28;
   localparam int unsigned ROW_W = TAPS * COEF_W;
   localparam int unsigned NOISE_ROW_W = NOISE_TAPS * COEF_W + NW_W;
   localparam int unsigned ROM_ADDR_W = 10;
@@ -47,7 +47,8 @@ package pxo_chest_pkg;
   // Measurements
   localparam int unsigned POWER_W = 32;
   localparam int unsigned CORR_W = 36;
-  localparam int unsigned NOISE_SUM_W = 56;
+  localparam int unsigned NOISE_SUM_W = 60;
+  localparam int unsigned MEAS_SHIFT = 16;
 
   // Output FIFO
   localparam int unsigned OUT_DEPTH = 8;
@@ -69,11 +70,7 @@ package pxo_chest_pkg;
   localparam int unsigned SEL_SH_W = 5;
 
   typedef logic signed [LS_W-1:0] ls_t;
-
-  typedef struct packed {
-    ls_t im;
-    ls_t re;
-  } ls_cplx_t;
+  typedef cplx_re_t ls_cplx_t;
 
   typedef ls_cplx_t [N_ANT-1:0] ls_vec_t;
 

@@ -190,15 +190,17 @@ module pxo_chest_setup
       endcase
       cfg_q.theta <= rec.theta;
       cfg_q.h_shift <= rec.peak_bits + 5'd2;
-      cfg_q.h_exp <= rec.exponent + exp_t'(rec.peak_bits) - 8'sd14 -
-          (rec.double_symbol ? 8'sd1 : 8'sd0);
-      cfg_q.store_exp <= rec.exponent;
+      cfg_q.h_exp <= store_exp(
+          rec.exponent
+      ) + exp_t'(rec.peak_bits) - 8'sd14 - (rec.double_symbol ? 8'sd1 : 8'sd0);
+      cfg_q.store_exp <= store_exp(rec.exponent);
     end
     if (group_setup) begin
       exp_t exp_next;
       exp_t exp_out;
-      exp_next = next_exp_q + exp_t'(next_peak_q) - 8'sd14 - (next_double_q ? 8'sd1 : 8'sd0);
-      exp_out  = (interp_q && (exp_next > cfg_q.h_exp)) ? exp_next : cfg_q.h_exp;
+      exp_next = store_exp(next_exp_q) + exp_t'(next_peak_q) - 8'sd14 -
+          (next_double_q ? 8'sd1 : 8'sd0);
+      exp_out = (interp_q && (exp_next > cfg_q.h_exp)) ? exp_next : cfg_q.h_exp;
       cfg_q.interp <= interp_q;
       cfg_q.h_shift_next <= next_peak_q + 5'd2;
       cfg_q.h_exp_out <= exp_out;
@@ -209,6 +211,11 @@ module pxo_chest_setup
       cfg_q.alpha <= interp_q ? alpha_q : '0;
     end
   end
+
+  // Exponent of the stored values, which keep the fraction bits of the LS values
+  function automatic exp_t store_exp(input exp_t exponent);
+    return exponent - exp_t'(RE_FRAC_W);
+  endfunction
 
   // Alignment shift of an occasion's exponent to the set's, limited where all values vanish
   function automatic logic [4:0] align_shift(input exp_t difference);

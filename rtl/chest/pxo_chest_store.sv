@@ -20,6 +20,8 @@ module pxo_chest_store
 );
 
   localparam int unsigned WORD_W = N_ANT * 2 * LS_W;
+  localparam int unsigned LOW_W = 128;
+  localparam int unsigned HIGH_W = WORD_W - LOW_W;
   localparam logic [BANK_ROW_W-1:0] LAST_ROW = BANK_ROW_W'(BANK_DEPTH - 1);
 
   typedef logic [WORD_W-1:0] word_t;
@@ -55,16 +57,29 @@ module pxo_chest_store
       assign read = rd_valid && (rd_page == PAGE_ID);
       assign row = write ? wr_row : ((read_row > LAST_ROW) ? LAST_ROW : read_row);
 
+      // Split the word so that it maps to one 256 x 128 and one 256 x 32 macro
       pxo_ram_sp #(
           .DEPTH(BANK_DEPTH),
-          .WIDTH(WORD_W)
-      ) u_ram (
+          .WIDTH(LOW_W)
+      ) u_ram_low (
           .clk  (clk),
           .en   (write || read),
           .we   (write),
           .addr (row),
-          .wdata(wr_word),
-          .rdata(bank_rdata[page][bank])
+          .wdata(wr_word[LOW_W-1:0]),
+          .rdata(bank_rdata[page][bank][LOW_W-1:0])
+      );
+
+      pxo_ram_sp #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(HIGH_W)
+      ) u_ram_high (
+          .clk  (clk),
+          .en   (write || read),
+          .we   (write),
+          .addr (row),
+          .wdata(wr_word[WORD_W-1:LOW_W]),
+          .rdata(bank_rdata[page][bank][WORD_W-1:LOW_W])
       );
     end
   end

@@ -26,7 +26,7 @@ module pxo_chest_xcorr
   localparam int unsigned STEPS = N_BANK / 2;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned PROD_W = 2 * LS_W;
-  localparam int unsigned TERM_W = PROD_W + 1 - 10;
+  localparam int unsigned TERM_W = PROD_W + 1 - MEAS_SHIFT;
   localparam int unsigned SUM_W = TERM_W + 3;
 
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -34,7 +34,7 @@ module pxo_chest_xcorr
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  localparam pair_t PAIR_HALF = pair_t'(512);
+  localparam pair_t PAIR_HALF = pair_t'(1) <<< (MEAS_SHIFT - 1);
 
   ls_vec_t     [N_BANK-1:0]                 cur_q;
   ls_vec_t     [N_BANK-1:0]                 prev_q;
@@ -109,8 +109,8 @@ module pxo_chest_xcorr
           pair_t imag_part;
           real_part = pair_t'(prod_q[r][a][0]) + pair_t'(prod_q[r][a][1]);
           imag_part = pair_t'(prod_q[r][a][2]) - pair_t'(prod_q[r][a][3]);
-          term_q[r][a][0] <= keep_q[r] ? term_t'((real_part + PAIR_HALF) >>> 10) : term_t'(0);
-          term_q[r][a][1] <= keep_q[r] ? term_t'((imag_part + PAIR_HALF) >>> 10) : term_t'(0);
+          term_q[r][a][0] <= keep_q[r] ? term_t'((real_part + PAIR_HALF) >>> MEAS_SHIFT) : term_t'(0);
+          term_q[r][a][1] <= keep_q[r] ? term_t'((imag_part + PAIR_HALF) >>> MEAS_SHIFT) : term_t'(0);
         end
       end
     end

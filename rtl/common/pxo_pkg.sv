@@ -391,7 +391,7 @@ package pxo_pkg;
     logic                               td;
     logic [DMRS_RE_W-1:0]               re;
     exp_t                               exponent;
-    cplx16_t [N_ANT-1:0]                ls;
+    re_vec_t                            ls;
   } dmrs_chest_beat_t;
 
   // Channel measurements of one occasion, with its correlation to the previous occasion

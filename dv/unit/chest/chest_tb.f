@@ -1,0 +1,1 @@
+dv/unit/chest/pxo_chest_tb.sv
