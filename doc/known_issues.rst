@@ -163,6 +163,11 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- ``chest_unit`` runs ``pxo_chest`` with fixed coefficient sets, so the automatic set choice
+  on 19-bit LS values is checked only by the top-level ``top_e2e_auto_*`` tests.
+- The bit-true model does not compute the occasion correlation X of ``chest_trk_meas``.
+  ``chest_unit`` checks X against the sum of the :doc:`units/pxo_chest` page, computed in its
+  script from the model's stored values, and no top-level test compares X.
 - CI runs close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
   28.4 minutes (1,705 s, beside a gate-level build), the run before it 32.2 minutes (1,932 s,
   beside a full ``make synth``, a layout and three long simulations), and earlier runs 40.9 to
