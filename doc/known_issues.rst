@@ -163,6 +163,11 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- ``chest_unit`` runs ``pxo_chest`` with fixed coefficient sets, so the automatic set choice
+  on 19-bit LS values is checked only by the top-level ``top_e2e_auto_*`` tests.
+- The bit-true model does not compute the occasion correlation X of ``chest_trk_meas``.
+  ``chest_unit`` checks X against the sum of the :doc:`units/pxo_chest` page, computed in its
+  script from the model's stored values, and no top-level test compares X.
 - CI runs close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
   28.4 minutes (1,705 s, beside a gate-level build), the run before it 32.2 minutes (1,932 s,
   beside a full ``make synth``, a layout and three long simulations), and earlier runs 40.9 to
@@ -192,10 +197,6 @@ Weaknesses
   without a beat, because the second half of each block drains out of them after the input run
   of an antenna has ended. They therefore have no flop enable and also switch between symbols.
   An enable from the beats in flight was not built.
-- The look-ahead stages of the window walk of ``pxo_chest`` and its four occasion-weight stages
-  have no valid chain. They load in a state window, from the noise wait to the end of the stream,
-  and are read only at or after the end of the noise wait. They have settled by then only
-  because that wait lasts at least 20 cycles, so a shorter wait would need a valid chain.
 - When ``pxo_reb_own`` finds two overrun victims in one cycle (a written-over beat and a
   dropped claim), it reports the second in the next cycle from a register of its own. No test
   reaches that case, so the register's enable rests on reading the code. A third victim in the
@@ -386,10 +387,6 @@ Weaknesses
 - The saturation of u in ``pxo_eq_demap`` cannot act, because K is below 2^16 for every
   modulation and z' is a 16-bit value, so rnd(z' K, 16) never leaves 16 bits.
 - ``prg_size`` 3 is neither refused by the descriptor checks nor defined on the interface page.
-- The channel sets of a group that serves no RE (the group of a last occasion at symbol 13 in
-  HOLD) reach ``pxo_mmse`` after the slot's record. No rule of the pages orders them, and
-  ``top_e2e_chest_edges`` shows that they follow without a further descriptor, but a testbench
-  or firmware that takes the record as the end of the slot's channel work is wrong there.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
 - The mutant runner finds a row's line by its old text, nearest the recorded number. The old

@@ -616,6 +616,21 @@ group, TD component, RE index, exponent and the four LS values) and every releas
 bit-true model (``occasions`` in ``dv/model/pxo_model/dmrs.py``), 10,560 beats, with
 saturated LS values in 18 of the 40 descriptors.
 
+Channel estimation unit test
+----------------------------
+
+``make test-chest_unit`` (seed 41) drives ``pxo_chest`` alone with its checkers in four runs
+(FFT sizes 512 to 4,096, back-offs, fixed sets 0, 2, 5 and 7, LS amplitudes from 2^8 to near
+full scale of the 19-bit word, and SNRs from 10 dB to noiseless). Each run holds six
+descriptors in the in-flight table: DMRS types 1 and 2, single and double symbols, PRG sizes
+2, 4 and wideband, HOLD and INTERP, one to four layers, an allocation of 1 RB and a last
+occasion at symbol 13 whose group streams no sets. The LS values are two ports of a
+multipath channel per CDM group with noise, in the beat order of the model's DMRS read walk.
+Beats arrive with random gaps and the set port stalls at random. Every channel set and both
+report streams are compared line by line with the bit-true model of the :doc:`units/pxo_chest`
+page, and the occasion correlation X of the tracking reports with the page's sum computed in
+the script from the model's stored values.
+
 Table ROM unit tests
 --------------------
 
@@ -1012,9 +1027,9 @@ case generator prints the set each slot used and chose.
      - 440
      - DMRS type 2 with PRG size 4, two RBs split by a PRG boundary so that no noise window fits
        and the noise variance is 0, INTERP on PDSCH symbols 1 to 10 with DMRS at 2 and 7, and
-       DMRS at symbols 2 and 13, followed by an empty slot. The channel sets of the group of
-       the occasion at symbol 13 serve no RE and reach ``pxo_mmse`` after the slot's record,
-       so the case would end before the interface monitor sees them without that slot
+       DMRS at symbols 2 and 13 in the last slot. The group of the occasion at symbol 13
+       serves no RE and streams no channel sets, which the interface dump of
+       ``chest_mmse`` and the assertion ``a_set_group`` check
    * - ``top_e2e_dispatch``
      - 417
      - Slots 20,479, 0 and 1: a descriptor for a past slot retired LATE, a push for the next
