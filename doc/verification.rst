@@ -1276,8 +1276,9 @@ The figures were measured by ``make model-search`` on the search pages with the 
 skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch,
 the half-subcarrier shift, the whole CFO at the alignment and the back-off rotation of the
 PBCH DMRS), with ``SRCH_THR`` at its reset value of 0x0900. Its searches run with ``BACKOFF``
-0, which the framer takes as 1, so the rotation there is 1/128 turn per DMRS RE. The last run
-took 2,304 s on two processes. An earlier run at the former reset value of 0x0B00 missed the target on the
+0, which the framer takes as 1, so the rotation there is 1/128 turn per DMRS RE. The last run,
+on the model with the 19-bit resource element and the floor shift at the ``pxo_sss`` input,
+gave the same figures and took 3,014 s on two processes beside other model runs. An earlier run at the former reset value of 0x0B00 missed the target on the
 fading channel with 191 of 200 (95.5%) in the model and the twin alike. Every failed
 search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
 search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
