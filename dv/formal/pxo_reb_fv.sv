@@ -96,7 +96,8 @@ module pxo_reb_fv
   assign watch_k = (u_reb_chk.watch_sc >= half_band) ? u_reb_chk.watch_sc - half_band :
       u_reb_chk.watch_sc - half_band + SC_W'(HALF_FFT);
 
-  // Environment: one carrier of N = 512, and an FFT that keeps its output rules
+  // Environment: one carrier of N = 512. The FFT keeps its output rules, because the sby file
+  // turns the assertions of pxo_fft_account_chk, which the FFT proof proves, into assumptions.
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
@@ -104,18 +105,6 @@ module pxo_reb_fv
     assume (ctl_carrier_cfg == cfg_q);
     assume (ctl_carrier_cfg.fft_size == FFT_512);
     assume ((ctl_carrier_cfg.n_rb != '0) && (ctl_carrier_cfg.n_rb <= RB_W'(N_RB_FIT)));
-
-    // Nothing leaves the FFT in the first cycles after reset
-    assume (since_reset_q == 2'd3 || !(fft_reb_valid || fft_reb_done_valid));
-    assume (!fft_reb_valid || (fft_reb_beat.bin < BIN_W'(HALF_FFT)));
-
-    // Beats and done records of the oldest open symbol, each bin once per symbol
-    assume (!fft_reb_valid || u_fft_chk.beat_open);
-    assume (!fft_reb_done_valid || ((u_fft_chk.open_count_q != '0) &&
-        (fft_reb_done.abs_slot == u_fft_chk.open_q[0].abs_slot) &&
-        (fft_reb_done.sym == u_fft_chk.open_q[0].sym)));
-    assume (!u_fft_chk.watch_bin_hit || fft_reb_done_valid || (u_fft_chk.watch_bin_hits_q == '0));
-    assume (!fft_reb_done_valid || (u_fft_chk.watch_bin_hits_q == 2'd1));
 
     // A flush comes at the search's alignment, when no slot is in flight, so no claim waits,
     // no need is held and no release is owed

@@ -20,6 +20,9 @@ read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top p
 cutpoint -blackbox
 prep -top pxo_reb_fv
 
+# Take the FFT's output rules, proved by fft.sby, as assumptions
+chformal -assert2assume pxo_reb_fv/u_fft_chk.f_*
+
 # Fail when the properties are missing, so that an empty proof cannot pass
 prove: select -assert-min 1 t:$check r:FLAVOR=assert %i t:$assert %u
 cover: select -assert-min 1 t:$check r:FLAVOR=cover %i t:$cover %u

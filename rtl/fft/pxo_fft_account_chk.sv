@@ -31,6 +31,7 @@ module pxo_fft_account_chk
   } sym_id_t;
 
   logic                             out_of_reset_q;
+  logic    [        1:0]            since_reset_q;
   logic                             checking;
   logic    [    BIN_W:0]            half_fft;
 
@@ -57,6 +58,15 @@ module pxo_fft_account_chk
       out_of_reset_q <= 1'b0;
     end else begin
       out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Count the cycles since reset up to three
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != 2'd3) begin
+      since_reset_q <= since_reset_q + 1'b1;
     end
   end
 
@@ -133,6 +143,13 @@ module pxo_fft_account_chk
   assert property (@(posedge clk) !checking || !fft_reb_done_valid ||
       ((open_count_q != '0) && (done_id == open_q[0])));
 
+  // Nothing leaves in the first three cycles after reset, and every bin is below N/2
+  f_quiet :
+  assert property (@(posedge clk) (since_reset_q == 2'd3) || !(fft_reb_valid || fft_reb_done_valid));
+  f_bin_range :
+  assert property (@(posedge clk)
+      !checking || !fft_reb_valid || ((BIN_W + 1)'(fft_reb_beat.bin) < half_fft));
+
   // Each bin of each antenna leaves the FFT exactly once per symbol
   f_bin_once :
   assert property (@(posedge clk) !checking || !watch_bin_hit || fft_reb_done_valid ||
@@ -144,6 +161,9 @@ module pxo_fft_account_chk
   // Concurrent forms over every bin
 `ifndef FORMAL
 
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (since_reset_q != 2'd3) |-> !fft_reb_valid && !fft_reb_done_valid);
   a_beat_symbol :
   assert property (@(posedge clk) disable iff (!checking) fft_reb_valid |-> beat_open);
   a_done_symbol :
