@@ -367,6 +367,10 @@ module pxo_fram_chk
       (fram_fft_beat.last == ((beat_count_q + 1'b1) ==
       (BANK_ADDR_W + 1)'(length_q >> 1))));
 
+  // Nothing is streamed in the first cycle after reset
+  f_stream_reset :
+  assert property (@(posedge clk) out_of_reset_q || !fram_fft_valid);
+
   // Each span start is reported to tracking two cycles after it is tagged
   f_span_report :
   assert property (@(posedge clk) !checking || (fram_trk_sym_valid == report_q[REPORT_DELAY]));
@@ -426,6 +430,8 @@ module pxo_fram_chk
   a_stream_gapless :
   assert property (@(posedge clk) disable iff (!streaming)
       fram_fft_valid && !fram_fft_beat.last |=> fram_fft_valid);
+  a_stream_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_of_reset_q |-> !fram_fft_valid);
   a_stream_last :
   assert property (@(posedge clk) disable iff (!streaming)
       fram_fft_valid |-> fram_fft_beat.last == ((beat_count_q + 1'b1) ==
