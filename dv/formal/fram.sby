@@ -1,5 +1,6 @@
-# Framer sample accounting at N = 512: the proof by k-induction over 14 cycles,
-# and the reachability checks that show the environment is not empty
+# Framer sample accounting at N = 512 with grid restarts free in time: the proof by
+# k-induction over 14 cycles, and the reachability checks (bounded, 40 cycles) that show
+# the environment is not empty
 [tasks]
 prove
 cover

@@ -138,8 +138,9 @@ module pxo_fram_fv
     assume (!retard_q || slip_done_q || !active_q || slip_retard);
     assume (!slip_done_q || !(slip_advance || slip_retard));
 
-    // No grid restart, so the grid comes from GRID_OFFSET alone
-    assume (!trk_fram_grid_valid);
+    // Grid restarts are free in time: any load in any cycle, accepted or ignored by the framer's
+    // rule. A load names one of the 14 symbols, which a_grid_load_sym checks in simulation.
+    assume (!trk_fram_grid_valid || (trk_fram_grid.sym <= SYM_W'(N_SYM - 1)));
   end
 
   // The lemma_ assertions below are invariants that make the properties inductive. They are
@@ -218,11 +219,67 @@ module pxo_fram_fv
     end
   end
 
-  // No restart is pending, and both units number the vectors alike
+  // Follow a grid restart: loaded into the grid a cycle before its vector is taken, and then
+  // placed by the checker at the take
+  logic restart_loaded_q;
+  logic restart_after_end_q;
+  logic restarted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_loaded_q    <= 1'b0;
+      restart_after_end_q <= 1'b0;
+      restarted_q         <= 1'b0;
+    end else if (!active) begin
+      restart_loaded_q    <= 1'b0;
+      restart_after_end_q <= 1'b0;
+      restarted_q         <= 1'b0;
+    end else begin
+      if (u_fram.u_grid.restart_load) begin
+        restart_loaded_q <= 1'b1;
+        restarted_q      <= 1'b1;
+      end else if (u_fram.take) begin
+        restart_loaded_q <= 1'b0;
+      end
+      if (window_end_take) begin
+        restart_after_end_q <= 1'b0;
+      end else if (u_fram.u_grid.restart_load) begin
+        restart_after_end_q <= 1'b1;
+      end
+    end
+  end
+
+  // Both units keep the same pending restart and number the vectors alike
+  localparam logic [1:0] PHASE_SQUARE = 2'd1;
+  localparam logic [1:0] PHASE_ROT_LOW = 2'd2;
+
+  vec_idx_t restart_ahead;
+
+  assign restart_ahead = u_fram.u_grid.restart_q.at - u_fram.u_grid.vec_idx_q;
+
   always_comb begin
-    lemma_restart_idle :
-    assert (!rst_n || (!u_fram.u_grid.restart_pending_q && !u_fram.u_grid.restart_hit_q &&
-        !u_fram.u_pxo_fram_chk.restart_open_q && !u_fram.u_pxo_fram_chk.restart_tagged_q));
+    lemma_restart_pending :
+    assert (!rst_n || ((u_fram.u_grid.restart_pending_q == u_fram.u_pxo_fram_chk.restart_open_q) &&
+        (!u_fram.u_grid.restart_pending_q ||
+         ((u_fram.u_grid.restart_q == u_fram.u_pxo_fram_chk.restart_q) &&
+          (u_fram.u_grid.restart_q.sym <= SYM_W'(N_SYM - 1)) && !restart_ahead[VEC_IDX_W-1]))));
+    lemma_restart_hit :
+    assert (!rst_n || ((!u_fram.u_grid.restart_hit_q ||
+        (u_fram.u_grid.restart_pending_q && (restart_ahead == '0))) &&
+        (!(u_fram.u_grid.restart_pending_q && (restart_ahead == '0)) ||
+         u_fram.u_grid.restart_hit_q ||
+         ((u_fram.u_rot.phase_q == PHASE_SQUARE) && vector_tagged)) &&
+        (!u_fram.u_grid.restart_hit_q || restart_loaded_q ||
+         (u_fram.u_rot.phase_q == PHASE_ROT_LOW)) &&
+        (!restart_loaded_q || u_fram.u_grid.restart_hit_q)));
+    lemma_restart_loaded :
+    assert (!rst_n || !restart_loaded_q || ((grid_pos == '0) &&
+        (grid_sym == u_fram.u_grid.restart_q.sym) && u_fram.u_grid.run_q &&
+        (grid_rotation == '0) && (grid_adjust == '0)));
+    lemma_phase : assert (!rst_n || (u_fram.u_rot.phase_q != 2'd3));
+    lemma_restart_seen :
+    assert (!rst_n || !u_fram.u_pxo_fram_chk.restart_seen_q ||
+        !u_fram.u_pxo_fram_chk.last_rotation_valid_q);
     lemma_vec_idx :
     assert (!rst_n || !active || (u_fram.u_grid.vec_idx_q == u_fram.u_pxo_fram_chk.takes_q));
   end
@@ -266,7 +323,7 @@ module pxo_fram_fv
         (u_fram.u_grid.parity_q != u_fram.u_pxo_fram_chk.last_parity_q) &&
         !u_fram.u_pxo_fram_chk.last_rotation_valid_q && (since_q == SINCE_MAX)));
     lemma_offset_done :
-    assert (!rst_n || !checking || vector_tagged ||
+    assert (!rst_n || !checking || vector_tagged || restart_loaded_q ||
         (u_fram.u_pxo_fram_chk.offset_done_q == u_fram.u_grid.run_now));
   end
 
@@ -287,7 +344,8 @@ module pxo_fram_fv
         !u_fram.u_pxo_fram_chk.last_rotation_valid_q &&
         (u_fram.u_grid.parity_q != u_fram.u_pxo_fram_chk.last_parity_q)));
     lemma_sync :
-    assert (!rst_n || !checking || vector_tagged || !u_fram.u_pxo_fram_chk.offset_done_q ||
+    assert (!rst_n || !checking || vector_tagged || restart_loaded_q ||
+        !u_fram.u_pxo_fram_chk.offset_done_q ||
         ((u_fram.u_pxo_fram_chk.pos_q == grid_pos) && (u_fram.u_pxo_fram_chk.sym_q == grid_sym) &&
         (u_fram.u_pxo_fram_chk.rotation_q == grid_rotation) &&
         (u_fram.u_pxo_fram_chk.adjust_q == grid_adjust) && ((grid_pos == '0) ||
@@ -313,7 +371,8 @@ module pxo_fram_fv
   // The symbol description follows the last window begun
   always_comb begin
     lemma_window_info :
-    assert (!rst_n || !checking || vector_tagged || !u_fram.u_pxo_fram_chk.offset_done_q ||
+    assert (!rst_n || !checking || vector_tagged || restart_loaded_q ||
+        !u_fram.u_pxo_fram_chk.offset_done_q ||
         (u_fram.u_pxo_fram_chk.last_rotation_valid_q ?
         ((u_fram.u_pxo_fram_chk.last_rotation_q == info.rotation) &&
         (u_fram.u_pxo_fram_chk.last_parity_q == info.parity) &&
@@ -325,9 +384,10 @@ module pxo_fram_fv
         ((grid_sym == '0) ? (grid_rotation == '0) :
         ((grid_rotation - info.rotation <= ROT_W'(1)) &&
         (grid_rotation - info.rotation >= -ROT_W'(1))))))) :
+        (u_fram.u_pxo_fram_chk.restart_seen_q ? (!grid_in_window && !grid_window_done) :
         ((grid_sym == '0) && !grid_in_window && !grid_window_done &&
         (u_fram.u_grid.parity_q != u_fram.u_pxo_fram_chk.last_parity_q) &&
-        (since_q == SINCE_MAX))));
+        (since_q == SINCE_MAX)))));
   end
 
   // The read rotation stays within the slips a slot can hold
@@ -341,7 +401,8 @@ module pxo_fram_fv
         ((grid_rotation <= sym_signed) && (grid_rotation >= -sym_signed)));
   end
 
-  // Reach a window start, a slot start and slips of both directions
+  // Reach a window start, a slot start, slips of both directions and restarts, one of them
+  // cutting a window
   always_comb begin
     c_window_first : cover (rst_n && checking && vector_tagged && u_fram.tag_q.first);
     c_slot_start : cover (rst_n && checking && fram_ctl_slot_start && (grid_offset_seen_q != 0));
@@ -349,12 +410,17 @@ module pxo_fram_fv
     c_slip_retard : cover (rst_n && checking && fram_ctl_slip_done && ctl_fram_slip_retard);
     c_slip_trk : cover (rst_n && checking && fram_ctl_slip_done && trk_fram_slip_advance);
     c_span_report : cover (rst_n && checking && fram_trk_sym_valid && fram_trk_sym.slip_retard);
+    c_restart : cover (rst_n && checking && u_fram.u_pxo_fram_chk.restart_tagged_q);
+    c_restart_drop :
+    cover (rst_n && checking && u_fram.u_pxo_fram_chk.restart_tagged_q &&
+        u_fram.u_pxo_fram_chk.window_open_q);
   end
 
-  // Windows alternate between the buffer halves
+  // Windows alternate between the buffer halves, except after a window dropped by a restart
   always_comb begin
     f_window_parity :
     assert (!rst_n || !checking || !vector_tagged || !u_fram.tag_q.first ||
+        u_fram.u_pxo_fram_chk.restart_seen_q || u_fram.u_pxo_fram_chk.restart_tagged_q ||
         (info.parity != u_fram.u_pxo_fram_chk.last_parity_q));
   end
 
@@ -459,7 +525,7 @@ module pxo_fram_fv
     lemma_carried :
     assert (!rst_n || ctl_dp_clear || !u_fram.u_buf.rd_active_q || !carried_q ||
         ((u_fram.u_buf.rd_parity_q != u_fram.u_grid.parity_q) && (!active ||
-        ((since_q == SINCE_MAX) && (grid_sym == '0) && !grid_window_done &&
+        ((since_q == SINCE_MAX) && ((grid_sym == '0) || restarted_q) && !grid_window_done &&
         (grid_pos <= POS_W'(takes_enable_q)) &&
         (13'(takes_enable_q) * 13'd3 <= 13'(stream_read) + 13'd3)))));
   end
@@ -472,9 +538,10 @@ module pxo_fram_fv
         ((13'(takes_since_q) * 13'd3 < 13'(since_q)) && (tail_q <= POS_W'(CP_NORMAL + 1))));
     lemma_budget_place :
     assert (!rst_n || !active || !loaded_q[1] || (since_q == SINCE_MAX) ||
+        (restart_after_end_q ? (!grid_window_done && (grid_pos <= POS_W'(takes_since_q))) :
         (grid_window_done ? ((grid_pos == u_fram.u_grid.win_end_q + 1'b1 + POS_W'(takes_since_q)) &&
         (tail_q == u_fram.u_grid.span_last_q - u_fram.u_grid.win_end_q)) :
-        (POS_W'(takes_since_q) == tail_q + grid_pos)));
+        (POS_W'(takes_since_q) == tail_q + grid_pos))));
     lemma_budget_read :
     assert (!rst_n || !active || !u_fram.u_buf.rd_active_q || carried_q ||
         ((since_q == STREAM_DELAY + 11'({u_fram.u_buf.rd_ant_q, 8'(u_fram.u_buf.rd_beat_q)})) &&

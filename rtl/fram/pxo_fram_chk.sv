@@ -289,7 +289,8 @@ module pxo_fram_chk
     end
   end
 
-  assign rotation_step_ok = !last_rotation_valid_q || (info_q.sym == '0) ||
+  // A restart vector that starts a window begins the rotation again
+  assign rotation_step_ok = !last_rotation_valid_q || restart_tagged_q || (info_q.sym == '0) ||
       ((info_q.rotation - last_rotation_q) <= ROT_W'(1) &&
        (info_q.rotation - last_rotation_q) >= -ROT_W'(1));
 
@@ -458,10 +459,12 @@ module pxo_fram_chk
       checking, 4
   ));
 
-  // Symbols alternate between the buffer halves, except after a dropped window
+  // Symbols alternate between the buffer halves, except after a dropped window, whose restart
+  // vector can itself start the next window
   a_window_parity :
   assert property (@(posedge clk) disable iff (!checking)
-      tagged_q && tag_q.first && !restart_seen_q |-> (info_q.parity != last_parity_q));
+      tagged_q && tag_q.first && !restart_seen_q && !restart_tagged_q |->
+      (info_q.parity != last_parity_q));
 
   // Each span start is reported with its vector, symbol and slip
   a_span_report :
@@ -487,6 +490,9 @@ module pxo_fram_chk
   a_grid_load_ahead :
   assert property (@(posedge clk) disable iff (!checking)
       trk_fram_grid_valid |-> (restart_ahead != '0) && !restart_ahead[VEC_IDX_W-1]);
+  a_grid_load_sym :
+  assert property (@(posedge clk) disable iff (!checking)
+      trk_fram_grid_valid |-> (trk_fram_grid.sym <= LAST_SYM));
   a_grid_load_early :
   assert property (@(posedge clk) disable iff (!checking)
       restart_open_q && ingress_fram_valid && (arrivals_q == restart_q.at) |->
