@@ -1,5 +1,5 @@
 # Control unit retirement order: the proof by k-induction over 3 cycles,
-# and the reachability checks that show the environment is not empty. The
+# and the reachability checks (bounded, 24 cycles) that show the environment is not empty. The
 # FIFOs are the flop reference, whose port timing the common FIFO keeps in
 # every form that the control unit uses.
 [tasks]

@@ -1,4 +1,7 @@
-# FFT output accounting at N = 512 with the arithmetic cut away
+# FFT output accounting at N = 512 with the arithmetic cut away: the proof by k-induction
+# over 2 cycles, and the reachability checks (bounded, 298 cycles, the first 296 unchecked)
+# on a gapless stream, which reach the first output beats. The twiddle lookups, rotators and
+# delay lines are cut points, and the rest of the data path drives nothing the properties read.
 [tasks]
 prove
 cover

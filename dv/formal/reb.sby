@@ -1,5 +1,6 @@
-# Buffer writes at N = 512 against an FFT that keeps its output rules: the proof by
-# k-induction and the reachability checks that show the environment is not empty
+# Buffer writes at N = 512 against an FFT that keeps the output rules that fft.sby proves:
+# the proof by k-induction over 6 cycles, and the reachability checks (bounded, 24 cycles)
+# that show the environment is not empty
 [tasks]
 prove
 cover
