@@ -62,9 +62,9 @@ module pxo_fft_fv
   assign since_reset_q = u_fft_chk.since_reset_q;
 
   // Count the input beats as the framer checker does
-  logic [BIN_W:0] beat_count_q;
-  logic [      ANT_W-1:0] beat_ant_q;
-  logic                   streaming;
+  logic [  BIN_W:0] beat_count_q;
+  logic [ANT_W-1:0] beat_ant_q;
+  logic             streaming;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,18 +107,20 @@ module pxo_fft_fv
     logic             tag;
     abs_slot_t        abs_slot;
     logic [SYM_W-1:0] sym;
+    exp_t             exponent;
   } run_t;
 
-  run_t      [RUNS-1:0] runs_q;
-  run_t      [RUNS-1:0] runs_aged;
-  logic                 tag_q;
-  abs_slot_t            slot_q;
+  run_t      [ RUNS-1:0] runs_q;
+  run_t      [ RUNS-1:0] runs_aged;
+  logic                  tag_q;
+  abs_slot_t             slot_q;
   logic      [SYM_W-1:0] sym_q;
-  logic                 run_start;
-  logic                 run_tag;
+  exp_t                  exponent_q;
+  logic                  run_start;
+  logic                  run_tag;
 
   assign run_start = fram_fft_valid && !ctl_dp_clear && (beat_count_q == '0);
-  assign run_tag = (fram_fft_beat.ant == '0) ? !tag_q : tag_q;
+  assign run_tag   = (fram_fft_beat.ant == '0) ? !tag_q : tag_q;
 
   always_comb begin
     runs_aged = runs_q;
@@ -129,12 +131,15 @@ module pxo_fft_fv
     end
   end
 
+  // Take the exponent that the FFT chose for the newest symbol when its record is written. The
+  // property is that every beat and done record of the symbol carry that one value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      runs_q <= '0;
-      tag_q  <= 1'b0;
-      slot_q <= '0;
-      sym_q  <= '0;
+      runs_q     <= '0;
+      tag_q      <= 1'b0;
+      slot_q     <= '0;
+      sym_q      <= '0;
+      exponent_q <= '0;
     end else if (ctl_dp_clear) begin
       runs_q <= '0;
       tag_q  <= 1'b0;
@@ -146,7 +151,8 @@ module pxo_fft_fv
           ant: fram_fft_beat.ant,
           tag: run_tag,
           abs_slot: (fram_fft_beat.ant == '0) ? fram_fft_meta.abs_slot : slot_q,
-          sym: (fram_fft_beat.ant == '0) ? fram_fft_meta.sym : sym_q
+          sym: (fram_fft_beat.ant == '0) ? fram_fft_meta.sym : sym_q,
+          exponent: exponent_q
       };
       tag_q <= run_tag;
       if (fram_fft_beat.ant == '0) begin
@@ -155,6 +161,10 @@ module pxo_fft_fv
       end
     end else begin
       runs_q <= runs_aged;
+      if (u_fft.u_norm.rec_pending_q[1]) begin
+        runs_q[0].exponent <= u_fft.u_norm.sym_exponent;
+        exponent_q         <= u_fft.u_norm.sym_exponent;
+      end
     end
   end
 
@@ -166,6 +176,7 @@ module pxo_fft_fv
     logic             tag;
     abs_slot_t        abs_slot;
     logic [SYM_W-1:0] sym;
+    exp_t             exponent;
   } match_t;
 
   function automatic match_t run_in(input run_t [RUNS-1:0] runs, input int unsigned first,
@@ -180,7 +191,8 @@ module pxo_fft_fv
             ant: runs[i].ant,
             tag: runs[i].tag,
             abs_slot: runs[i].abs_slot,
-            sym: runs[i].sym
+            sym: runs[i].sym,
+            exponent: runs[i].exponent
         };
       end
     end
@@ -260,9 +272,13 @@ module pxo_fft_fv
   // Input registers hold the first beat of each run at its offset
   always_comb begin
     lemma_norm :
-    assert (!rst_n || (ctl_start(u_fft.u_norm.ctl_q[0], run_in(runs_q, 1, 1)) &&
-        ctl_start(u_fft.u_norm.ctl_q[1], run_in(runs_q, 2, 2)) &&
-        ctl_start(u_fft.u_norm.norm_ctl, run_in(runs_q, NORM_DELAY, NORM_DELAY))));
+    assert (!rst_n || (ctl_start(
+        u_fft.u_norm.ctl_q[0], run_in(runs_q, 1, 1)
+    ) && ctl_start(
+        u_fft.u_norm.ctl_q[1], run_in(runs_q, 2, 2)
+    ) && ctl_start(
+        u_fft.u_norm.norm_ctl, run_in(runs_q, NORM_DELAY, NORM_DELAY)
+    )));
   end
 
   // Every stage from the first delay line on carries whole runs at fixed offsets
@@ -274,14 +290,16 @@ module pxo_fft_fv
     if (stage == FIRST_STAGE) begin : g_front
       always_comb begin
         lemma_front :
-        assert (!rst_n || ctl_start(u_fft.g_stage[stage].u_stage.bf_ctl_q, run_in(runs_q, IN + 1,
-            IN + 1)));
+        assert (!rst_n || ctl_start(
+            u_fft.g_stage[stage].u_stage.bf_ctl_q, run_in(runs_q, IN + 1, IN + 1)
+        ));
       end
     end else begin : g_runs
       always_comb begin
         lemma_butterfly :
-        assert (!rst_n || ctl_run(u_fft.g_stage[stage].u_stage.bf_ctl_q, run_in(runs_q, IN + 1,
-            IN + HALF_FFT)));
+        assert (!rst_n || ctl_run(
+            u_fft.g_stage[stage].u_stage.bf_ctl_q, run_in(runs_q, IN + 1, IN + HALF_FFT)
+        ));
       end
     end
 
@@ -297,9 +315,11 @@ module pxo_fft_fv
         end
         always_comb begin
           lemma_twiddle :
-          assert (!rst_n || ((stage == FIRST_STAGE) ?
-              ctl_start(ctl, run_in(runs_q, IN + 2 + step, IN + 2 + step)) :
-              ctl_run(ctl, run_in(runs_q, IN + 2 + step, IN + 1 + step + HALF_FFT))));
+          assert (!rst_n || ((stage == FIRST_STAGE) ? ctl_start(
+              ctl, run_in(runs_q, IN + 2 + step, IN + 2 + step)
+          ) : ctl_run(
+              ctl, run_in(runs_q, IN + 2 + step, IN + 1 + step + HALF_FFT)
+          )));
         end
       end
     end
@@ -327,11 +347,17 @@ module pxo_fft_fv
 
       always_comb begin
         lemma_replay :
-        assert (!rst_n || ctl_run(u_fft.g_stage[stage].u_stage.g_commute.u_run_delay.out_ctl,
-            run_in(runs_q, ROT + DELAY, ROT + DELAY + HALF_FFT - 1)));
+        assert (!rst_n || ctl_run(
+            u_fft.g_stage[stage].u_stage.g_commute.u_run_delay.out_ctl,
+            run_in(
+                runs_q, ROT + DELAY, ROT + DELAY + HALF_FFT - 1)
+        ));
         lemma_commute :
-        assert (!rst_n || ctl_run(u_fft.g_stage[stage].u_stage.out_ctl,
-            run_in(runs_q, ROT + DELAY + 1, ROT + DELAY + HALF_FFT)));
+        assert (!rst_n || ctl_run(
+            u_fft.g_stage[stage].u_stage.out_ctl,
+            run_in(
+                runs_q, ROT + DELAY + 1, ROT + DELAY + HALF_FFT)
+        ));
       end
     end
   end
@@ -401,8 +427,10 @@ module pxo_fft_fv
          (u_fft.u_out.half_sym_q == half_run.sym)))));
     lemma_beat :
     assert (!rst_n || ((fft_reb_valid == beat_run.hit) && (!beat_run.hit ||
-        ((fft_reb_beat.bin == bin_of(beat_run.age)) && (fft_reb_beat.ant == beat_run.ant) &&
-         (fft_reb_beat.abs_slot == beat_run.abs_slot) && (fft_reb_beat.sym == beat_run.sym)))));
+        ((fft_reb_beat.bin == bin_of(
+        beat_run.age
+    )) && (fft_reb_beat.ant == beat_run.ant) && (fft_reb_beat.abs_slot == beat_run.abs_slot) &&
+        (fft_reb_beat.sym == beat_run.sym)))));
     lemma_beat_last :
     assert (!rst_n || (u_fft.u_out.beat_last_q ==
         (last_run.hit && (last_run.ant == ANT_W'(N_ANT - 1)))));
@@ -428,7 +456,8 @@ module pxo_fft_fv
             ant: runs_q[i].ant,
             tag: runs_q[i].tag,
             abs_slot: runs_q[i].abs_slot,
-            sym: runs_q[i].sym
+            sym: runs_q[i].sym,
+            exponent: runs_q[i].exponent
         };
       end
     end
@@ -451,16 +480,21 @@ module pxo_fft_fv
   logic             oldest_tag;
   logic [ANT_W-1:0] oldest_first_ant;
   logic [      1:0] hits_expected;
+  logic             oldest_emitted;
 
-  assign watch_idx = bin_of(AGE_W'(u_fft_chk.watch_bin));
+  assign watch_idx  = bin_of(AGE_W'(u_fft_chk.watch_bin));
   assign oldest_tag = closing.hit ? closing.tag : runs_q[0].tag;
 
   always_comb begin
     hits_expected = '0;
     oldest_first_ant = '0;
+    oldest_emitted = 1'b0;
     for (int unsigned i = 0; i < RUNS; i++) begin
       if (runs_q[i].valid && (runs_q[i].tag == oldest_tag)) begin
         oldest_first_ant = runs_q[i].ant;
+        if (runs_q[i].age > AGE_W'(BEAT_AGE)) begin
+          oldest_emitted = 1'b1;
+        end
         if ((runs_q[i].ant == u_fft_chk.watch_ant) &&
             (runs_q[i].age > AGE_W'(BEAT_AGE) + AGE_W'(watch_idx))) begin
           hits_expected = hits_expected + 1'b1;
@@ -470,6 +504,12 @@ module pxo_fft_fv
     if (u_fft_chk.watch_ant < oldest_first_ant) begin
       hits_expected = hits_expected + 1'b1;
     end
+    if (oldest_first_ant != '0) begin
+      oldest_emitted = 1'b1;
+    end
+    if (!(closing.hit || newest_open)) begin
+      oldest_emitted = 1'b0;
+    end
     if (!(closing.hit || newest_open) || (u_fft_chk.watch_bin >= BIN_W'(HALF_FFT))) begin
       hits_expected = '0;
     end
@@ -477,6 +517,39 @@ module pxo_fft_fv
 
   always_comb begin
     lemma_hits : assert (!rst_n || (u_fft_chk.watch_bin_hits_q == hits_expected));
+  end
+
+  // One exponent per symbol, from its record to its beats, its done record and the checker
+  for (genvar i = 0; i + 1 < RUNS; i++) begin : g_exponent_runs
+    always_comb begin
+      lemma_exponent_runs :
+      assert (!rst_n || !runs_q[i+1].valid || (runs_q[i].ant == '0) ||
+          (runs_q[i].exponent == runs_q[i+1].exponent));
+    end
+  end
+
+  for (genvar i = 0; i < RUNS; i++) begin : g_exponent_record
+    always_comb begin
+      lemma_exponent_record :
+      assert (!rst_n || !runs_q[i].valid ||
+          ((runs_q[i].ant == '0) && (runs_q[i].age < AGE_W'(3))) ||
+          ((runs_q[i].age <= AGE_W'(LAST_BEAT_AGE)) ?
+           (u_fft.rec_table[runs_q[i].tag].exponent == runs_q[i].exponent) :
+           (i != 0) || (exponent_q == runs_q[i].exponent)));
+    end
+  end
+
+  always_comb begin
+    lemma_exponent_newest :
+    assert (!rst_n || !runs_q[0].valid || ((runs_q[0].ant == '0) && (runs_q[0].age < AGE_W'(3))) ||
+        ((exponent_q == runs_q[0].exponent) && (u_fft.rec_table[tag_q].exponent == exponent_q)));
+    lemma_exponent_out :
+    assert (!rst_n || ((!half_run.hit || (u_fft.u_out.half_exp_q == half_run.exponent)) &&
+        (!beat_run.hit || (fft_reb_beat.exponent == beat_run.exponent)) &&
+        (!fft_reb_done_valid || (fft_reb_done.exponent == done_run.exponent))));
+    lemma_exponent_open :
+    assert (!rst_n || ((u_fft_chk.exp_open_q == oldest_emitted) && (!oldest_emitted ||
+        (u_fft_chk.exp_q == (closing.hit ? closing.exponent : runs_q[0].exponent)))));
   end
 
   // Reach the first output beat after a clear, and a watched bin

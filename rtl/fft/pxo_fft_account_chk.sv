@@ -52,6 +52,10 @@ module pxo_fft_account_chk
   logic                             watch_bin_hit;
   logic                             beat_open;
 
+  // Exponent of the beats since the last done record
+  exp_t                             exp_q;
+  logic                             exp_open_q;
+
   // Hold the checks off until the first edge after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,6 +130,21 @@ module pxo_fft_account_chk
     end
   end
 
+  // Keep the exponent of the oldest symbol's beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_q      <= '0;
+      exp_open_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      exp_open_q <= 1'b0;
+    end else if (fft_reb_valid) begin
+      exp_q      <= fft_reb_beat.exponent;
+      exp_open_q <= 1'b1;
+    end else if (fft_reb_done_valid) begin
+      exp_open_q <= 1'b0;
+    end
+  end
+
   // Choose the watched bin freely at the start and keep it
   always_ff @(posedge clk) begin
     watch_ant <= watch_ant;
@@ -158,12 +177,26 @@ module pxo_fft_account_chk
   assert property (@(posedge clk) !checking || !fft_reb_done_valid ||
       ((BIN_W + 1)'(watch_bin) >= half_fft) || (watch_bin_hits_q == 2'd1));
 
+  // Every beat and the done record of a symbol carry one exponent
+  f_beat_exponent :
+  assert property (@(posedge clk) !checking || !fft_reb_valid || fft_reb_done_valid ||
+      !exp_open_q || (fft_reb_beat.exponent == exp_q));
+  f_done_exponent :
+  assert property (@(posedge clk) !checking || !fft_reb_done_valid ||
+      (exp_open_q && (fft_reb_done.exponent == exp_q)));
+
   // Concurrent forms over every bin
 `ifndef FORMAL
 
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       (since_reset_q != 2'd3) |-> !fft_reb_valid && !fft_reb_done_valid);
+  a_beat_exponent :
+  assert property (@(posedge clk) disable iff (!checking)
+      fft_reb_valid && !fft_reb_done_valid && exp_open_q |-> fft_reb_beat.exponent == exp_q);
+  a_done_exponent :
+  assert property (@(posedge clk) disable iff (!checking)
+      fft_reb_done_valid |-> exp_open_q && (fft_reb_done.exponent == exp_q));
   a_beat_symbol :
   assert property (@(posedge clk) disable iff (!checking) fft_reb_valid |-> beat_open);
   a_done_symbol :
