@@ -85,16 +85,20 @@ Features not built or not covered
 - The DMRS frequency estimate uses occasions 0 and 1 only and is reported in the record. It
   does not steer the NCO, which only the CP-correlation FLL does.
 - The 19-bit REB word that the EVM budget asks for (see below) is not built.
-- ``make formal`` proves the framer's sample accounting and the in-order retirement of
-  ``pxo_ctl`` by k-induction, but not the path through ``pxo_fft`` into ``pxo_reb``, not
-  progress, and not the stored buffer contents. The requirements ask for the proof between
-  ``pxo_fram`` and ``pxo_reb``. ``reb-prove`` proves the buffer's writes against the FFT's
-  output rules taken as assumptions, and those rules (``pxo_fft_account_chk``) are checked in
-  ``fft_unit`` and every top-level simulation, but no proof covers the FFT itself. The framer
-  proof assumes that no grid restart is presented, and the control proof uses a flop reference FIFO in place of the register-file
-  FIFO with forwarding, whose equal timing is shown in simulation only. The stream that the
-  framer finishes after a disable is allowed by the proof, but no cover reaches it, because
-  the first stream starts far beyond the cover depth.
+- ``make formal`` proves the sample accounting from ``pxo_fram`` through ``pxo_fft`` into the
+  writes of ``pxo_reb`` as a chain of three proofs, and the in-order retirement of ``pxo_ctl``,
+  by k-induction at N = 512, but not progress, not the stored buffer contents and not the FFT's
+  values, exponent values or saturation counts. The control proof uses a flop reference FIFO in place
+  of the register-file FIFO with forwarding, whose equal timing is shown in simulation only.
+  The stream that the framer finishes after a disable is allowed by the proof, but no cover
+  reaches it, because the first stream starts far beyond the cover depth. The FFT's
+  reachability checks stop at its first output beats and reach no done record.
+- The framer proof takes every grid restart to name a symbol from 0 to 13, which
+  ``a_grid_load_sym`` checks in simulation only. The framer itself accepts a load for symbol 14
+  or 15 and then runs its grid on a symbol that does not exist.
+- The FFT proof places every control register at a fixed offset from the run it carries, so a
+  change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
+  ``pxo_fft_fv`` changed with it. A change of the data widths does not.
 - The gate-level reset check (``make gate``) runs ten unit netlists: ``pxo_ctl``, ``pxo_dmrs``,
   ``pxo_ingress``, ``pxo_fram``, ``pxo_eq``, ``pxo_fft``, ``pxo_reb``, ``pxo_sss``, ``pxo_trk``
   and ``pxo_pss``. ``pxo_chest`` (621,399 cells), ``pxo_mmse`` (whose netlist is split into
@@ -364,9 +368,9 @@ Weaknesses
   and it was not run against the design before the claim rule changed, so it is not shown to
   catch the original fault. ``reb_own_unit`` fails on the old claim rule.
 - A grid restart whose window starts within three vectors of the end of the window before it
-  is covered by ``fram_restart_unit`` and ``fram_restart_gap_unit`` on ``pxo_fram`` alone. No
-  top-level test and no proof reaches that case, because the framer proof assumes that no
-  restart is presented and a search places its restart from the PSS timing.
+  is covered by ``fram_restart_unit``, ``fram_restart_gap_unit`` and the framer proof, whose
+  restarts are free in time, on ``pxo_fram`` alone. No top-level test reaches that case,
+  because a search places its restart from the PSS timing.
 - The gate-level reset check proves that the control outputs are known, not that every control
   flop has a reset. A flop without a reset whose next value does not depend on its own value
   becomes known in the first clock of reset, so the check does not find it.

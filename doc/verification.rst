@@ -2491,31 +2491,34 @@ two and is killed by the new check (run of ``dv/scripts/mutants run`` on that ro
 Formal
 ------
 
-SymbiYosys proves three properties of the block at the smallest size the RTL offers: the
-framer's sample accounting, the buffer's share of the accounting after the FFT, and the control
-unit's retirement order. ``make formal`` runs a
-proof and a reachability check for each unit, and it fails if any run ends in anything but a
-pass, including a failed assertion, an error, a time-out or an undecided proof. A proof whose
-design holds no assertion, or a reachability check whose design holds no cover, stops with an
-error before the solver runs, so that it cannot pass empty. Each run has a
-time-out of 900 s inside SymbiYosys and 1,200 s around it, because the control unit's proof
-took up to 586 s on a loaded machine.
+SymbiYosys proves two things about the block at the smallest size the RTL offers. The first is
+the sample accounting from the framer to the resource-element buffer: the window moves by at
+most one sample per symbol, and no sample is skipped or repeated on its way through the framer,
+the FFT and the buffer's writes. The second is the control unit's retirement order. The
+accounting is proved in three parts, one per unit, which form a chain: every assumption that one
+part makes about its input is an assertion that the part before it proves about its output.
+``make formal`` runs a proof and a reachability check for each of the four harnesses, and it
+fails if any run ends in anything but a pass, including a failed assertion, an error, a time-out
+or an undecided proof. A proof whose design holds no assertion, or a reachability check whose
+design holds no cover, stops with an error before the solver runs, so that it cannot pass
+empty. Each run has a time-out of 900 s inside SymbiYosys and 1,200 s around it.
 
 Each unit is wrapped in a harness in ``dv/formal`` that drives every input of the unit under
 the assumptions listed below and reads its internal state by hierarchical names. Yosys reads
 the RTL with ``read_slang -DFORMAL``, so the bound checkers contribute their single-expression
 ``f_*`` assertions and leave out their concurrent ones. The harness adds properties of its own
 (``f_*``) and invariants (``lemma_*``) that make the properties inductive. The invariants are
-proved like the properties.
+proved like the properties. They describe the harness's own records of the unit and are proof
+aids, not requirements, so they have no concurrent form.
 
-.. list-table:: Formal runs
+.. list-table:: Formal runs (``make formal``)
    :header-rows: 1
    :widths: 14 14 22 22 14 14
 
    * - Run
      - Harness
      - Engine
-     - Depth
+     - Method and depth
      - Result
      - Time
    * - ``fram-prove``
@@ -2523,47 +2526,112 @@ proved like the properties.
      - smtbmc with Bitwuzla
      - k-induction over 14 cycles
      - proved
-     - 148 s
+     - 56 s
    * - ``fram-cover``
      - ``pxo_fram_fv``
      - smtbmc with Yices
      - bounded, 40 cycles
-     - 6 of 6 reached
-     - 69 s
+     - 8 of 8 reached
+     - 6 s
+   * - ``fft-prove``
+     - ``pxo_fft_fv``
+     - smtbmc with Bitwuzla
+     - k-induction over 2 cycles
+     - proved
+     - 24 s
+   * - ``fft-cover``
+     - ``pxo_fft_fv``
+     - smtbmc with Yices
+     - bounded, 298 cycles, covers checked in the last two
+     - 2 of 2 reached
+     - 103 s
    * - ``reb-prove``
      - ``pxo_reb_fv``
      - smtbmc with Bitwuzla
      - k-induction over 6 cycles
      - proved
-     - 35 s
+     - 44 s
    * - ``reb-cover``
      - ``pxo_reb_fv``
      - smtbmc with Yices
      - bounded, 24 cycles
      - 4 of 4 reached
-     - 36 s
+     - 26 s
    * - ``ctl-prove``
      - ``pxo_ctl_fv``
      - smtbmc with Bitwuzla
      - k-induction over 3 cycles
      - proved
-     - 169 s
+     - 151 s
    * - ``ctl-cover``
      - ``pxo_ctl_fv``
      - smtbmc with Yices
      - bounded, 24 cycles
      - 3 of 3 reached
-     - 206 s
+     - 102 s
 
-The two proofs hold for every reachable state, not only up to a depth. The times were
-measured by ``make formal`` on a shared machine with 8 cores, the control unit rows by ``make
-formal-ctl-prove`` and ``make formal-ctl-cover``, and they vary with the load. With a load of
-about 30, ``ctl-prove`` took 586 s (150 s of process time), which failed the earlier 300 s
-time-out.
-The cover runs show that the assumptions leave the harness room to act: they reach window
-starts, slot starts, slips of both directions, a slip requested by tracking and a span report
-of a slip in the framer, and a LATE record, a
-dispatched slot's record and a record after a soft reset in the control unit.
+The four proofs hold for every reachable state, not only up to a depth. The times are wall
+clock times of one ``make formal`` on a shared machine with 8 cores and a load of about 15,
+513 s in all, and they vary with the load. An earlier run of ``make formal-ctl-prove`` with a
+load of about 30 took 586 s (150 s of process time). The cover runs show that the assumptions leave the harnesses room to act:
+they reach window starts, slot starts, slips of both directions, a slip requested by tracking,
+a span report of a slip, a grid restart and a restart that cuts a window in the framer, the
+first output beats of the FFT after a clear, and a LATE record, a dispatched slot's record and
+a record after a soft reset in the control unit.
+
+Proof chain
+~~~~~~~~~~~
+
+.. list-table:: Proofs of the sample accounting and of the retirement order
+   :header-rows: 1
+   :widths: 10 26 16 28 10 10
+
+   * - Proof
+     - Assumes
+     - From
+     - Asserts
+     - Method
+     - Time
+   * - ``fram-prove``
+     - The framer environment below, with grid restarts free in time
+     - Environment. The restart symbol range is checked by ``a_grid_load_sym`` in simulation
+     - The framer properties below, among them ``f_stream_reset``, ``f_stream_first``,
+       ``f_stream_antenna`` and ``f_stream_last`` on the FFT stream
+     - k-induction, 14
+     - 56 s
+   * - ``fft-prove``
+     - ``f_stream_reset``, ``f_stream_first``, ``f_stream_antenna`` and ``f_stream_last`` on
+       its input, and N = 512
+     - ``fram-prove``
+     - ``f_quiet``, ``f_bin_range``, ``f_beat_symbol``, ``f_done_symbol``, ``f_bin_once``,
+       ``f_bin_all``, ``f_beat_exponent`` and ``f_done_exponent`` of ``pxo_fft_account_chk``
+     - k-induction, 2
+     - 24 s
+   * - ``reb-prove``
+     - Every ``f_*`` assertion of ``pxo_fft_account_chk``, a flush with no slot in flight, and
+       1 to 42 RBs at N = 512
+     - ``fft-prove``. The flush rule is ``f_flush_idle`` of ``pxo_reb_own_chk``, checked in
+       simulation
+     - ``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all`` of
+       ``pxo_reb_account_chk``, and ``p_flush_hold``
+     - k-induction, 6
+     - 44 s
+   * - ``ctl-prove``
+     - The control unit environment below
+     - Environment. The aborted statistics rule is ``a_stats_abort_only_in_reset``, checked in
+       simulation
+     - ``f_record_order``, ``f_held_count``, ``f_record_late`` and ``f_record_tag``
+     - k-induction, 3
+     - 151 s
+
+The links of the chain are exact rather than copied. The FFT harness counts the input beats
+with the same counter as ``pxo_fram_chk`` (cleared by reset and ``ctl_dp_clear``, advanced by
+each beat and restarted after ``last``) and assumes the four stream properties with the same
+guard, one cycle out of reset and no clear. ``reb.sby`` instantiates ``pxo_fft_account_chk``
+and turns every one of its ``f_*`` assertions into an assumption with ``chformal
+-assert2assume``, so the buffer proof assumes exactly what the FFT proof asserts. Every proof
+takes the carrier configuration as constant with N = 512, which the register lock gives while
+the datapath is enabled.
 
 Framer sample accounting
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2595,10 +2663,12 @@ the stored values.
      - Slips and slot starts happen at the first vector of a span
      - ``a_slip_boundary``, ``a_slot_start``, ``a_slot_start_only``
    * - ``f_window_step``, ``f_window_rotation``, ``f_window_symbol``
-     - The read rotation changes by at most one sample per symbol and restarts at symbol 0
+     - The read rotation changes by at most one sample per symbol and restarts at symbol 0 and
+       at a grid restart
      - ``a_window_step``, ``a_window_rotation``
    * - ``f_window_parity``
-     - Consecutive windows go to opposite halves of the buffer
+     - Consecutive windows go to opposite halves of the buffer, except after a window that a
+       restart dropped
      - ``a_window_parity``
    * - ``f_write_tag``, ``f_write_index``
      - Every window vector is written to the buffer exactly once, four cycles after its tag,
@@ -2610,6 +2680,9 @@ the stored values.
    * - ``f_stream_first``, ``f_stream_antenna``, ``f_stream_last``
      - Each antenna's stream has N/2 beats with ``first`` and ``last`` at its ends
      - ``a_stream_shape``, ``a_stream_gapless``, ``a_stream_last``
+   * - ``f_stream_reset``
+     - No beat is streamed in the first cycle after reset
+     - ``a_stream_reset``
    * - ``f_bank_apart``, ``f_stream_apart``
      - A bank never sees a read and a write in one cycle, and streams do not overlap
      - ``a_bank_apart``, ``a_stream_apart``
@@ -2642,7 +2715,8 @@ the stored values.
        ``fram_ctl_slip_done`` and low in the cycle after it. A request may drop while the
        datapath is disabled
    * - ``trk_fram_grid_valid``, ``trk_fram_grid``
-     - No restart is presented, so the proof leaves grid restarts to simulation
+     - Free in every cycle, with ``sym`` from 0 to 13. The framer's own rule decides which
+       loads it accepts
    * - ``ctl_fram_abs_slot``
      - Free
 
@@ -2650,9 +2724,68 @@ A disable of a single cycle is allowed. ``lemma_timing`` then ties the held back
 offset to the registers, which are stable around the enable, so the one disabled cycle reloads
 the same values.
 
+A restart can come at any point of a span, also in the window or right after it, so the proof
+covers windows that a restart cuts and restart windows that start in the vector after the
+window before. The symbol range is what ``pxo_trk`` gives (symbol 6 at acquisition, otherwise
+the symbol of the search's alignment), and ``a_grid_load_sym`` checks it in simulation. The
+architecture's rule for the load time (at least 64 cycles ahead, one at a time) is not assumed.
+
 The framer has no size parameter, because the buffer and the grid are sized by the package's
 ``FFT_MAX``, so N = 512 is the carrier configuration, not a smaller build. Larger carriers use
 the same logic with wider counts and are left to simulation.
+
+FFT accounting
+~~~~~~~~~~~~~~
+
+``pxo_fft_fv`` holds ``pxo_fft`` with ``pxo_fft_account_chk`` on a carrier of N = 512. The
+twiddle lookups (``pxo_fft_twiddle``), the rotators (``pxo_fft_rotate``) and the commutator
+delay lines (``pxo_fft_delay`` with its RAM banks) are black boxes whose outputs are free. The
+butterflies, the input normalization and the output rounding stay in, but nothing that the
+properties read depends on them, so Yosys removes them before the solver runs. The proof
+therefore covers the control word that travels with the data (valid, beat index, antenna and
+record tag), the two symbol records, the labels and exponent of every output beat and the done
+records. It shows that a symbol's beats and done record carry one exponent, the one its record
+holds, but it says nothing about values, the exponent's value or saturation counts. The harness reads no data width,
+so a change of the stage or output widths does not change it. A change of the pipeline's
+latency does: its offsets follow the stage structure of ``pxo_fft`` (three cycles of input
+normalization, four more in each twiddle stage, the commutator delays of ``pxo_fft_pkg`` and
+two output registers), which gives the 293 cycles of ``pxo_fft_chk``.
+
+The harness keeps a record of the last three antenna runs that entered the FFT: age in cycles,
+antenna, record tag and symbol. Each antenna brings N/2 = 256 beats, so runs start at least
+256 cycles apart, and a run older than the last three has left the FFT (its last beat leaves
+548 cycles after its first beat entered). The invariants place every control register of the
+pipeline at its fixed offset from the run it carries. Ahead of the first commutator only the
+first beat of a run is placed, because the input may have gaps, and from the first commutator
+on, whose timer replays the run without gaps, every register carries whole runs. The stages
+that N = 512 does not use stay idle. From these records the invariants also give the checker's
+open symbols, the symbol records of the norm stage, the hits of the watched bin and the
+exponent of the oldest symbol's beats. The harness takes each symbol's exponent from the norm
+stage when the record is written.
+
+.. list-table:: FFT environment
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - ``rst_n``
+     - Low in the first cycle, free afterwards
+   * - ``ctl_carrier_cfg``
+     - ``fft_size`` is N = 512. The other fields are free
+   * - ``ctl_dp_clear``
+     - Free
+   * - ``fram_fft_valid``, ``fram_fft_beat``, ``fram_fft_meta``
+     - No beat in the first cycle after reset. Outside clear cycles ``first``, ``last`` and
+       ``ant`` follow the beat count of ``pxo_fram_chk``. Gaps between beats, samples and
+       metadata are free
+
+The reachability checks drive a gapless stream from the fourth cycle after reset, with a clear
+in the second, and reach the first output beat after the clear and a beat of the watched bin in
+cycle 297. Their solver checks only the last two cycles, because every earlier one costs about
+as much and cannot reach an output. A done record leaves about 1,320 cycles after reset, which
+no check within the run time reaches, so done records are shown by ``fft_unit`` and the
+top-level simulations.
 
 FFT and buffer accounting
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2672,6 +2805,9 @@ a proof), and as a concurrent assertion over every bin and element.
    * - Property
      - Meaning
      - Concurrent form
+   * - ``f_quiet``, ``f_bin_range``
+     - Nothing leaves the FFT in the first three cycles after reset, and every bin is below N/2
+     - ``a_quiet``, ``a_bin_once``
    * - ``f_beat_symbol``, ``f_done_symbol``
      - Every output beat and done record of the FFT carries the slot and symbol of the oldest
        symbol that entered it and has not yet left (the next one for a beat in the cycle of a
@@ -2680,6 +2816,9 @@ a proof), and as a concurrent assertion over every bin and element.
    * - ``f_bin_once``, ``f_bin_all``
      - Each bin below N/2 of each antenna leaves exactly once per symbol, before its done record
      - ``a_bin_once``, ``a_bin_all``
+   * - ``f_beat_exponent``, ``f_done_exponent``
+     - Every beat and the done record of a symbol carry one exponent
+     - ``a_beat_exponent``, ``a_done_exponent``
    * - ``f_reb_write``, ``f_reb_done``
      - The buffer writes every beat and done record one cycle later, at the ring position of
        its slot and symbol, its antenna and the half-band addresses of the bin map, and nothing
@@ -2692,20 +2831,15 @@ a proof), and as a concurrent assertion over every bin and element.
 
 These properties run in every top-level simulation, and the FFT's also in ``fft_unit`` (72
 symbols at the four sizes, back to back and with gaps, cut by a clear and by a reset).
-``reb-prove`` proves the buffer's
-properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all``) on ``pxo_reb`` at
-N = 512 with any carrier of 1 to 42 RBs, held constant, taking the FFT's output rules as
-assumptions: beats and done records of the oldest open symbol, each bin once per symbol, and
-no output in the first three cycles after reset. It also proves ``p_flush_hold``: after a
-flush, until the first done record of a symbol 0, no entry reads written and no need is held.
-It takes as an assumption that a flush meets no claim, pending claim, need or stale release,
-which holds because the search's alignment leaves no slot in flight. The watched
-subcarrier and its bin are tied together, and the buffer's 224 banks are cut points. The
-FFT's own properties (``f_beat_symbol`` to ``f_bin_all``) are not proved: the FFT holds each
-symbol for up to 2N plus 2,095 cycles in commutator timers and delay lines, so a bounded run
-does not reach a done record, and an induction needs invariants over every stage that have
-not been written. The chain from the framer to the buffer is therefore proved at its two ends
-and shown by simulation through the FFT.
+``fft-prove`` proves the FFT's properties (`FFT accounting`_). ``reb-prove`` proves the
+buffer's properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_all``) on
+``pxo_reb`` at N = 512 with any carrier of 1 to 42 RBs, held constant, taking the FFT's
+properties as assumptions. It also proves ``p_flush_hold`` (concurrent form
+``a_hold_unwritten`` of ``pxo_reb_own_chk``): after a flush, until the first done record of a
+symbol 0, no entry reads written and no need is held. It takes as an assumption that a flush
+meets no claim, pending claim, need or stale release, which holds because the search's
+alignment leaves no slot in flight. The watched subcarrier and its bin are tied together, and
+the buffer's 224 banks are cut points.
 
 Control unit retirement order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2772,16 +2906,20 @@ What the proofs leave out
 - Progress is not proved. The proofs show that no sample and no descriptor is lost,
   duplicated or reordered, but not that a record is eventually written, because that depends
   on the statistics, the ring space and the AXI4 responses.
-- The framer is proved at N = 512 only, and the symbol buffer's contents, the phase rotation,
-  the peak and the energy are not in the proof.
-- The path through ``pxo_fft`` is not proved. Its properties (`FFT and buffer accounting`_)
-  are checked in simulation only, and the buffer's proof assumes them.
+- Every proof runs at N = 512 only. The symbol buffer's contents, the phase rotation, the peak
+  and the energy are not in the framer proof, and the FFT proof covers labels, counts, order and
+  the sharing of one exponent but no values, exponent values or saturation counts.
+- The FFT proof reaches no done record in its reachability checks, which stop at the first
+  output beats.
+- The framer proof takes the restart symbol to be 0 to 13, and the buffer proof takes a flush
+  to meet no slot in flight. Both are checked in simulation only.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
 - The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the
   flop reference FIFO in its place.
-- Properties marked "none yet" above have no concurrent form in a bound checker, so
-  simulation does not check them.
+
+Every property in the tables above also runs as a concurrent assertion of a bound checker in
+the unit tests and the top-level simulations.
 
 Gate-level checks
 -----------------

@@ -310,7 +310,7 @@ taken vectors, the grid offset and the slip pulses, and checks the framer agains
 - the window lies where this page puts it, with indices 0 to N - 1 in order, so no sample is
   skipped or repeated,
 - the window moves by at most one sample per symbol (d changes by at most one and restarts at
-  0 in symbol 0),
+  0 in symbol 0 and at a grid restart),
 - each antenna's stream has N/2 beats without gaps, ``first`` and ``last`` at its ends, also
   across a disable,
 - every window vector is written to the buffer once, four cycles after it is tagged, at its
@@ -320,8 +320,10 @@ taken vectors, the grid offset and the slip pulses, and checks the framer agains
 
 The checker follows a grid restart with its own copy of the acceptance rule, and it flags a
 restart load that breaks the rule of the architecture (presented while another is pending, for
-a vector already taken or next in line, or fewer than 64 cycles before its vector arrives) and
-slip requests of opposite directions at once.
+a vector already taken or next in line, or fewer than 64 cycles before its vector arrives, or
+for a symbol above 13) and slip requests of opposite directions at once. A window that a
+restart drops leaves the next window in the same half, and that window's rotation starts again,
+also when the restart vector is itself the first vector of the window.
 
 Each property is written twice: once as a single-expression ``assert property`` (labels
 ``f_*``) that the SymbiYosys flow can read, and once as a concurrent assertion (labels
