@@ -82,7 +82,8 @@ and top-level test and ends with a `test: N passed, N failed` line, `make elab` 
 check the whole design for latches, loops and bad drivers, and `make mutants` runs the drawn
 rows of the mutant table (deliberate one-line faults, each applied to a copy) against their
 tests, and `make formal` runs the SymbiYosys proofs of the framer's sample accounting, of the
-buffer's writes after the FFT and of the in-order retirement of descriptors. `.ci/run` installs what these need
+FFT's output accounting, of the buffer's writes after the FFT and of the in-order retirement of
+descriptors. `.ci/run` installs what these need
 and runs the command, with `make test` in one stream and the other targets in another. The
 Python model runs in `build/venv`, which `make venv` creates with NumPy and py3gpp from PyPI.
 
