@@ -474,8 +474,8 @@ module pxo_fft_fv
          (u_fft_chk.open_q[closing.hit].sym == runs_q[0].sym)))));
   end
 
-  // Hits of the watched bin: the runs of the oldest open symbol that have passed it, and its
-  // runs that left the record, which have all passed it
+  // Hits of the watched bin: the followed runs of the oldest open symbol that have passed it,
+  // and its older runs, which have all passed it
   logic [BIN_W-1:0] watch_idx;
   logic             oldest_tag;
   logic [ANT_W-1:0] oldest_first_ant;
@@ -552,17 +552,6 @@ module pxo_fft_fv
         (u_fft_chk.exp_q == (closing.hit ? closing.exponent : runs_q[0].exponent)))));
   end
 
-  // Reach the first output beat after a clear, and a watched bin
-  logic cleared_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cleared_q <= 1'b0;
-    end else if (ctl_dp_clear) begin
-      cleared_q <= 1'b1;
-    end
-  end
-
   // Drive a gapless stream with one clear for the reachability checks, so that their depth
   // stays cheap
 `ifdef FFT_COVER
@@ -574,6 +563,17 @@ module pxo_fft_fv
     assume (fram_fft_valid == (since_reset_q == 2'd3));
   end
 `endif
+
+  // Reach the first output beat after a clear, and a watched bin
+  logic cleared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 1'b0;
+    end else if (ctl_dp_clear) begin
+      cleared_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     c_watched_beat : cover (rst_n && u_fft_chk.watch_bin_hit && (u_fft_chk.watch_ant == '0));
