@@ -2919,7 +2919,7 @@ What the proofs leave out
   flop reference FIFO in its place.
 
 Every property in the tables above also runs as a concurrent assertion of a bound checker in
-the unit tests and the top-level simulations.
+the top-level simulations, and in the unit tests of its unit where it has them.
 
 Gate-level checks
 -----------------
