@@ -289,7 +289,8 @@ module pxo_fram_chk
     end
   end
 
-  assign rotation_step_ok = !last_rotation_valid_q || (info_q.sym == '0) ||
+  // A restart vector that starts a window begins the rotation again
+  assign rotation_step_ok = !last_rotation_valid_q || restart_tagged_q || (info_q.sym == '0) ||
       ((info_q.rotation - last_rotation_q) <= ROT_W'(1) &&
        (info_q.rotation - last_rotation_q) >= -ROT_W'(1));
 
@@ -367,6 +368,10 @@ module pxo_fram_chk
       (fram_fft_beat.last == ((beat_count_q + 1'b1) ==
       (BANK_ADDR_W + 1)'(length_q >> 1))));
 
+  // Nothing is streamed in the first cycle after reset
+  f_stream_reset :
+  assert property (@(posedge clk) out_of_reset_q || !fram_fft_valid);
+
   // Each span start is reported to tracking two cycles after it is tagged
   f_span_report :
   assert property (@(posedge clk) !checking || (fram_trk_sym_valid == report_q[REPORT_DELAY]));
@@ -426,6 +431,8 @@ module pxo_fram_chk
   a_stream_gapless :
   assert property (@(posedge clk) disable iff (!streaming)
       fram_fft_valid && !fram_fft_beat.last |=> fram_fft_valid);
+  a_stream_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_of_reset_q |-> !fram_fft_valid);
   a_stream_last :
   assert property (@(posedge clk) disable iff (!streaming)
       fram_fft_valid |-> fram_fft_beat.last == ((beat_count_q + 1'b1) ==
@@ -452,10 +459,12 @@ module pxo_fram_chk
       checking, 4
   ));
 
-  // Symbols alternate between the buffer halves, except after a dropped window
+  // Symbols alternate between the buffer halves, except after a dropped window, whose restart
+  // vector can itself start the next window
   a_window_parity :
   assert property (@(posedge clk) disable iff (!checking)
-      tagged_q && tag_q.first && !restart_seen_q |-> (info_q.parity != last_parity_q));
+      tagged_q && tag_q.first && !restart_seen_q && !restart_tagged_q |->
+      (info_q.parity != last_parity_q));
 
   // Each span start is reported with its vector, symbol and slip
   a_span_report :
@@ -481,6 +490,9 @@ module pxo_fram_chk
   a_grid_load_ahead :
   assert property (@(posedge clk) disable iff (!checking)
       trk_fram_grid_valid |-> (restart_ahead != '0) && !restart_ahead[VEC_IDX_W-1]);
+  a_grid_load_sym :
+  assert property (@(posedge clk) disable iff (!checking)
+      trk_fram_grid_valid |-> (trk_fram_grid.sym <= LAST_SYM));
   a_grid_load_early :
   assert property (@(posedge clk) disable iff (!checking)
       restart_open_q && ingress_fram_valid && (arrivals_q == restart_q.at) |->
