@@ -179,9 +179,10 @@ Control and configuration
    * - ``reb_sym_table``
      - ``reb_sym_table_t``
      - Per ring position: written flag, slot number, exponent, saturation count
-   * - ``reb_ctl_overrun``, ``reb_ctl_overrun_slot``
-     - 1, ``abs_slot_t``
-     - Pulse, a symbol of that slot was overwritten while still needed
+   * - ``reb_ctl_overrun``
+     - ``reb_overrun_vec_t``
+     - Three report lanes, each a valid pulse and a slot. Every valid lane names a slot whose
+       symbol was overwritten while still needed (see :doc:`units/pxo_reb`)
    * - ``mmse_ctl_clamp``, ``mmse_ctl_clamp_idx``
      - 1, ``inflight_idx_t``
      - Pulse, one weight set of that in-flight entry was flagged for a lost rank

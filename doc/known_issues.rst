@@ -208,11 +208,6 @@ Weaknesses
   have no valid chain. They load in a state window, from the noise wait to the end of the stream,
   and are read only at or after the end of the noise wait. They have settled by then only
   because that wait lasts at least 20 cycles, so a shorter wait would need a valid chain.
-- When ``pxo_reb_own`` finds two overrun victims in one cycle (a written-over beat and a
-  dropped claim), it reports the second in the next cycle from a register of its own. No test
-  reaches that case, so the register's enable rests on reading the code. A third victim in the
-  cycle of that second report would not be reported. No sequence is known to reach it, and
-  none was searched for.
 - The synthesis flow inserts no clock gates, so every flop enable is built as a multiplexer in
   front of the flop. The enables added to ``pxo_chest`` cost 7.4% of its cells and 2.0% of its
   area in a run of ``make synth-pxo_chest``.

@@ -648,6 +648,16 @@ the symbols of X and X + 1 are written in order, and that after the new symbol 0
 a waiting claim of X + 1. The expected values come from the ownership rules of
 :doc:`units/pxo_reb`.
 
+``make test-reb_own_victims_unit`` (seed 302) drives ``pxo_reb_own`` with its checker into the
+worst cycle of the overrun report. Slot s has symbols 5 and 6 written and claimed, and slots
+s + 1 and s + 2 each wait for symbols 8 and 9 in the two pending claims. In one cycle a beat of
+s + 2 writes over symbol 5 while the done record of symbol 8 of s + 3 drops both claims, and in
+the next cycle the same happens to symbol 6 and symbol 9. The testbench keeps its own record
+of the table, the needs and the pending claims by the rules of :doc:`units/pxo_reb`, predicts
+the victims of every cycle from it, and checks that each is reported exactly once, in the
+cycle after it was found, and that no other report appears. The case runs at s = 100, 205 and
+20,478, on both ring halves and across the wrap of the slot number.
+
 Front-end model self-test
 -------------------------
 

@@ -264,7 +264,7 @@ event in the cycle of the clearing write keeps the bit set. ``irq`` is the OR of
    * - ``INPUT_OVERFLOW``
      - Any bit of ``ingress_ctl_drop``
    * - ``REB_OVERRUN``
-     - ``reb_ctl_overrun``
+     - Any valid lane of ``reb_ctl_overrun``
    * - ``AXI_ERROR``
      - Write response other than OKAY
    * - ``LATE``
@@ -367,8 +367,8 @@ registers themselves.
 
 While an entry is valid, its flags and its clamp count are updated as follows.
 
-- ``overrun`` is set when ``reb_ctl_overrun`` is high with ``reb_ctl_overrun_slot`` equal to
-  the entry's slot.
+- ``overrun`` is set when any lane of ``reb_ctl_overrun`` is valid with its ``abs_slot``
+  equal to the entry's slot. All lanes of a cycle are compared with every entry.
 - ``input_error`` is set when any bit of ``ingress_ctl_drop`` is high, for every valid entry.
 - The clamp count of entry ``mmse_ctl_clamp_idx`` increments on ``mmse_ctl_clamp`` and stops at
   65,535.

@@ -97,10 +97,10 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
      - out
      - ``reb_sym_table_t``
      - Per ring position: written flag, slot number, exponent, saturation count
-   * - ``reb_ctl_overrun``, ``reb_ctl_overrun_slot``
+   * - ``reb_ctl_overrun``
      - out
-     - 1, ``abs_slot_t``
-     - Pulse, a symbol of that slot was overwritten while still needed
+     - ``reb_overrun_vec_t``
+     - ``N_REB_OVERRUN`` (3) report lanes of a valid pulse and a slot, see `Overrun`_
 
 Ring
 ----
@@ -294,8 +294,8 @@ applied first, then the release, then the new need.
 Overrun
 -------
 
-There are two kinds of victim, and each gives one ``reb_ctl_overrun`` pulse with its slot on
-``reb_ctl_overrun_slot``:
+There are two kinds of victim, and each is reported once, in the cycle after it is found, on
+a lane of ``reb_ctl_overrun`` with its slot in ``abs_slot``:
 
 - A write beat for position p whose slot differs from the entry's slot, while either need
   count of the entry is above zero. The write goes ahead. The victim is the entry's old slot,
@@ -306,9 +306,29 @@ There are two kinds of victim, and each gives one ``reb_ctl_overrun`` pulse with
   l. The claimed symbol was never written, and the claim's symbol is dropped. The victim is the
   claim's slot, reported in the cycle after the done record.
 
-When both kinds meet in one cycle, the first kind is reported first and the second in the
-next cycle. ``pxo_ctl`` marks every in-flight entry of the reported slot ``OVERRUN``. The
-readers of the victim slot go on reading, and see in ``reb_sym_table`` that the entry now
+Each source of victims has its own lane, so every victim of a cycle is reported in the next
+cycle and nothing has to wait. One write beat arrives per cycle, so it finds at most one
+victim, and one done record arrives per cycle, which can drop each of the ``N_CLAIM`` (2)
+pending claims once. The worst cycle therefore has three victims:
+
+.. list-table:: Overrun report lanes
+   :header-rows: 1
+
+   * - Lane
+     - Victim
+   * - 0 (``REB_OVERRUN_BEAT``)
+     - The slot of a position that a write beat of another slot takes while it is needed
+   * - 1 + e
+     - The slot of pending claim e, dropped by the done record of a later slot
+
+Two lanes of one cycle can name the same slot, for example a written-over symbol and a dropped
+claim of one slot. ``pxo_ctl`` marks every in-flight entry of a slot that any valid lane names
+``OVERRUN``, so a repeated slot has no further effect. The checker of ``pxo_reb_own`` derives
+the victims of each cycle from the table, the need counts and the pending claims, and asserts
+that every lane of the next cycle is valid exactly when its victim was found, with that
+victim's slot.
+
+The readers of the victim slot go on reading, and see in ``reb_sym_table`` that the entry now
 carries a later slot, so every such descriptor still produces its full LLR count. Its LLR
 values are not defined.
 

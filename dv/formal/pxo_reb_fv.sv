@@ -45,8 +45,7 @@ module pxo_reb_fv
   logic           reb_eq_rd_valid;
   ant_vec_t       reb_eq_rd_data;
   reb_sym_table_t reb_sym_table;
-  logic           reb_ctl_overrun;
-  abs_slot_t      reb_ctl_overrun_slot;
+  reb_overrun_vec_t reb_ctl_overrun;
 
   pxo_reb u_reb (.*);
 

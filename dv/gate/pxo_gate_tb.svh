@@ -4,6 +4,7 @@
   parameter INFLIGHT_DEPTH = 0;
   parameter N_WIN = 0;
   parameter N_SYM = 0;
+  parameter N_REB_OVERRUN = 0;
   localparam N_REB_POS = 2 * N_SYM;
 
   // Schedule in cycles. A control output must be known from RESET_KNOWN_CYCLES after rst_n
@@ -67,7 +68,7 @@
     check_cycles = 0;
     cycle = -(POWER_UP_CYCLES + RESET_CYCLES);
     rst_n = 1'bx;
-    if (INFLIGHT_DEPTH == 0 || N_WIN == 0 || N_SYM == 0) begin
+    if (INFLIGHT_DEPTH == 0 || N_WIN == 0 || N_SYM == 0 || N_REB_OVERRUN == 0) begin
       $display("FAIL %0s: package constants not set", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end

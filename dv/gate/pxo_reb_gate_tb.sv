@@ -11,15 +11,18 @@ module pxo_reb_gate_tb;
 
   // Widths of the flattened struct ports
   localparam REB_TABLE_W = `PXO_W_reb_sym_table;
+  localparam REB_OVERRUN_W = `PXO_W_reb_ctl_overrun;
 
   // Entry widths
   localparam REB_INFO_W = REB_TABLE_W / N_REB_POS;
+  localparam REB_REPORT_W = REB_OVERRUN_W / N_REB_OVERRUN;
 
   integer entry;
 
   // Check the split of the buffer status
   initial begin
-    if (REB_INFO_W * N_REB_POS != REB_TABLE_W) begin
+    if ((REB_INFO_W * N_REB_POS != REB_TABLE_W) ||
+        (REB_REPORT_W * N_REB_OVERRUN != REB_OVERRUN_W)) begin
       $display("FAIL %0s: a struct port does not split into its entries", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end
@@ -55,8 +58,7 @@ module pxo_reb_gate_tb;
       .eq_reb_release      (1'b0),
       .eq_reb_release_pos  ('x),
       .reb_sym_table       (),
-      .reb_ctl_overrun     (),
-      .reb_ctl_overrun_slot()
+      .reb_ctl_overrun     ()
   );
 
   // Check the handshakes, the overrun event and the written flags
@@ -66,7 +68,9 @@ module pxo_reb_gate_tb;
       `PXO_GATE_CHECK("reb_dmrs_rd_valid", dut.reb_dmrs_rd_valid)
       `PXO_GATE_CHECK("reb_eq_rd_ready", dut.reb_eq_rd_ready)
       `PXO_GATE_CHECK("reb_eq_rd_valid", dut.reb_eq_rd_valid)
-      `PXO_GATE_CHECK("reb_ctl_overrun", dut.reb_ctl_overrun)
+      for (entry = 0; entry < N_REB_OVERRUN; entry = entry + 1) begin
+        `PXO_GATE_CHECK("reb_ctl_overrun valid", dut.reb_ctl_overrun[entry*REB_REPORT_W+REB_REPORT_W-1])
+      end
       for (entry = 0; entry < N_REB_POS; entry = entry + 1) begin
         `PXO_GATE_CHECK("reb_sym_table written", dut.reb_sym_table[entry*REB_INFO_W+REB_INFO_W-1])
       end
@@ -79,7 +83,7 @@ module pxo_reb_gate_tb;
       `PXO_GATE_NOTE("reb_dmrs_rd_data", dut.reb_dmrs_rd_data)
       `PXO_GATE_NOTE("reb_eq_rd_data", dut.reb_eq_rd_data)
       `PXO_GATE_NOTE("reb_sym_table", dut.reb_sym_table)
-      `PXO_GATE_NOTE("reb_ctl_overrun_slot", dut.reb_ctl_overrun_slot)
+      `PXO_GATE_NOTE("reb_ctl_overrun", dut.reb_ctl_overrun)
     end
   endtask
 

@@ -12,7 +12,8 @@ GATE_MODELS := dv/gate/pxo_gate_macros.v
 pkg_constant = $(shell sed -n 's/^ *localparam int unsigned $(1) = \([0-9]*\);.*/\1/p' \
   rtl/common/pxo_pkg.sv)
 GATE_CONSTANTS := INFLIGHT_DEPTH=$(call pkg_constant,INFLIGHT_DEPTH) \
-  N_WIN=$(call pkg_constant,N_WIN) N_SYM=$(call pkg_constant,N_SYM)
+  N_WIN=$(call pkg_constant,N_WIN) N_SYM=$(call pkg_constant,N_SYM) \
+  N_REB_OVERRUN=$(call pkg_constant,N_REB_OVERRUN)
 
 # Netlist of a unit, which you can point at a copy with GATE_NETLIST_<unit>
 gate_netlist = $(or $(GATE_NETLIST_$(1)),$(BUILD)/synth/$(1)/$(1).v)

@@ -365,6 +365,17 @@ package pxo_pkg;
     logic [N_SYM-1:0]                   dmrs_mask;
   } reb_claim_t;
 
+  // REB overrun reports of one cycle: a written-over beat and two dropped pending claims
+  localparam int unsigned N_REB_OVERRUN = 3;
+  localparam int unsigned REB_OVERRUN_BEAT = 0;
+
+  typedef struct packed {
+    logic      valid;
+    abs_slot_t abs_slot;
+  } reb_overrun_t;
+
+  typedef reb_overrun_t [N_REB_OVERRUN-1:0] reb_overrun_vec_t;
+
   // Channel estimate set from pxo_chest to pxo_mmse
   typedef struct packed {
     inflight_idx_t                      idx;

@@ -20,11 +20,10 @@ module pxo_ctl_inflight
     input inflight_idx_t retire_inflight_idx,
 
     // Error and clamp events
-    input logic          [N_ANT-1:0] ingress_ctl_drop,
-    input logic                      reb_ctl_overrun,
-    input abs_slot_t                 reb_ctl_overrun_slot,
-    input logic                      mmse_ctl_clamp,
-    input inflight_idx_t             mmse_ctl_clamp_idx,
+    input logic             [N_ANT-1:0] ingress_ctl_drop,
+    input reb_overrun_vec_t             reb_ctl_overrun,
+    input logic                         mmse_ctl_clamp,
+    input inflight_idx_t                mmse_ctl_clamp_idx,
 
     // Table and claim for the back end
     output inflight_table_t ctl_be_table,
@@ -56,8 +55,13 @@ module pxo_ctl_inflight
 
   always_comb begin
     for (int unsigned idx = 0; idx < INFLIGHT_DEPTH; idx++) begin
-      overrun_hit[idx] = reb_ctl_overrun && table_q[idx].valid &&
-          (table_q[idx].desc.slot.abs_slot == reb_ctl_overrun_slot);
+      overrun_hit[idx] = 1'b0;
+      for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+        if (reb_ctl_overrun[lane].valid && table_q[idx].valid &&
+            (table_q[idx].desc.slot.abs_slot == reb_ctl_overrun[lane].abs_slot)) begin
+          overrun_hit[idx] = 1'b1;
+        end
+      end
       clamp_hit[idx] = mmse_ctl_clamp && table_q[idx].valid &&
           (mmse_ctl_clamp_idx == INFLIGHT_W'(idx)) && (clamp_count_q[idx] != CLAMP_MAX);
     end

@@ -53,13 +53,13 @@ module pxo_ctl_regs
     input  logic      [AXI_ADDR_W-1:0] axi_regs_addr,
 
     // Status and events
-    input logic [  INFLIGHT_W:0] inflight_regs_count,
-    input logic [COMP_CNT_W-1:0] retire_regs_comp_count,
-    input logic                  queue_regs_late,
-    input logic                  retire_regs_overrun,
-    input logic [     N_ANT-1:0] ingress_ctl_drop,
-    input logic                  ingress_ctl_align_lost,
-    input logic                  reb_ctl_overrun,
+    input logic             [  INFLIGHT_W:0] inflight_regs_count,
+    input logic             [COMP_CNT_W-1:0] retire_regs_comp_count,
+    input logic                              queue_regs_late,
+    input logic                              retire_regs_overrun,
+    input logic             [     N_ANT-1:0] ingress_ctl_drop,
+    input logic                              ingress_ctl_align_lost,
+    input reb_overrun_vec_t                  reb_ctl_overrun,
 
     // Channel measurements
     input logic        chest_ctl_meas_valid,

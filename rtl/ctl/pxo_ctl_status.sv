@@ -37,14 +37,14 @@ module pxo_ctl_status
     input  logic      [AXI_ADDR_W-1:0] axi_regs_addr,
 
     // Events
-    input logic             queue_regs_late,
-    input logic             retire_regs_overrun,
-    input logic [N_ANT-1:0] ingress_ctl_drop,
-    input logic             ingress_ctl_align_lost,
-    input logic             reb_ctl_overrun,
-    input logic             srch_ctl_done,
-    input logic             sr_regs_done,
-    input logic             sr_regs_clear,
+    input logic                         queue_regs_late,
+    input logic                         retire_regs_overrun,
+    input logic             [N_ANT-1:0] ingress_ctl_drop,
+    input logic                         ingress_ctl_align_lost,
+    input reb_overrun_vec_t             reb_ctl_overrun,
+    input logic                         srch_ctl_done,
+    input logic                         sr_regs_done,
+    input logic                         sr_regs_clear,
 
     // Channel measurements
     input logic        chest_ctl_meas_valid,
@@ -93,7 +93,9 @@ module pxo_ctl_status
     irq_event = '0;
     irq_event[IRQ_COMPLETION] = axi_regs_done;
     irq_event[IRQ_INPUT_OVERFLOW] = |ingress_ctl_drop;
-    irq_event[IRQ_REB_OVERRUN] = reb_ctl_overrun;
+    for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+      irq_event[IRQ_REB_OVERRUN] = irq_event[IRQ_REB_OVERRUN] || reb_ctl_overrun[lane].valid;
+    end
     irq_event[IRQ_AXI_ERROR] = axi_regs_done && axi_regs_error;
     irq_event[IRQ_LATE] = queue_regs_late;
     irq_event[IRQ_SEARCH_DONE] = srch_ctl_done;

@@ -42,9 +42,8 @@ module pxo_reb
     input  logic                eq_reb_release,
     input  reb_pos_t            eq_reb_release_pos,
 
-    output reb_sym_table_t reb_sym_table,
-    output logic           reb_ctl_overrun,
-    output abs_slot_t      reb_ctl_overrun_slot
+    output reb_sym_table_t   reb_sym_table,
+    output reb_overrun_vec_t reb_ctl_overrun
 );
 
   localparam int unsigned N_HALF = 2;
@@ -251,8 +250,7 @@ module pxo_reb
       .eq_reb_release      (eq_reb_release),
       .eq_reb_release_pos  (eq_reb_release_pos),
       .reb_sym_table       (reb_sym_table),
-      .reb_ctl_overrun     (reb_ctl_overrun),
-      .reb_ctl_overrun_slot(reb_ctl_overrun_slot)
+      .reb_ctl_overrun     (reb_ctl_overrun)
   );
 
 endmodule

@@ -34,8 +34,7 @@ module pxo_reb_chk
     input logic     done_valid_q,
     input reb_pos_t done_pos_q,
 
-    input logic      reb_ctl_overrun,
-    input abs_slot_t reb_ctl_overrun_slot
+    input reb_overrun_vec_t reb_ctl_overrun
 );
 
   localparam int unsigned READ_FIELDS_W = REB_POS_W + SC_W;
@@ -148,10 +147,13 @@ module pxo_reb_chk
   )) && (bank_we[wr_pos_q][wr_ant_q] == wr_half_en_q));
 
   // Overrun reports carry a known slot
-  a_overrun_known :
-  assert property (@(posedge clk) disable iff (!checking) reb_ctl_overrun |-> !$isunknown(
-      reb_ctl_overrun_slot
-  ));
+  for (genvar lane = 0; lane < N_REB_OVERRUN; lane++) begin : g_overrun_known
+    a_overrun_known :
+    assert property (@(posedge clk) disable iff (!checking)
+        reb_ctl_overrun[lane].valid |-> !$isunknown(
+        reb_ctl_overrun[lane].abs_slot
+    ));
+  end
 
   // A done record follows the beats of its own symbol, from the first edge after reset on
   logic     beat_seen_q;

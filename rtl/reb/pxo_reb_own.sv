@@ -26,9 +26,8 @@ module pxo_reb_own
     input logic     eq_reb_release,
     input reb_pos_t eq_reb_release_pos,
 
-    output reb_sym_table_t reb_sym_table,
-    output logic           reb_ctl_overrun,
-    output abs_slot_t      reb_ctl_overrun_slot
+    output reb_sym_table_t   reb_sym_table,
+    output reb_overrun_vec_t reb_ctl_overrun
 );
 
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
@@ -41,47 +40,43 @@ module pxo_reb_own
     return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
   endfunction
 
-  reb_sym_table_t                            table_q;
-  reb_sym_table_t                            table_next;
-  reb_count_t                                need_q;
-  reb_count_t                                need_next;
-  reb_count_t                                skip_q;
-  reb_count_t                                skip_next;
-  reb_pending_t   [  N_CLAIM-1:0]            pending_q;
-  reb_pending_t   [  N_CLAIM-1:0]            pending_next;
+  reb_sym_table_t                              table_q;
+  reb_sym_table_t                              table_next;
+  reb_count_t                                  need_q;
+  reb_count_t                                  need_next;
+  reb_count_t                                  skip_q;
+  reb_count_t                                  skip_next;
+  reb_pending_t     [  N_CLAIM-1:0]            pending_q;
+  reb_pending_t     [  N_CLAIM-1:0]            pending_next;
 
-  logic           [ N_READER-1:0][N_SYM-1:0] claim_mask;
-  logic           [ N_READER-1:0]            release_valid;
-  reb_pos_t       [ N_READER-1:0]            release_pos;
-  logic           [    N_SYM-1:0]            written_now;
-  reb_pos_t       [    N_SYM-1:0]            claim_pos;
-  logic           [  N_CLAIM-1:0]            claim_match;
-  logic                                      claim_merge;
-  logic                                      claim_index;
-  logic           [N_REB_POS-1:0]            need_any;
-  logic           [N_REB_POS-1:0]            claim_new;
+  logic             [ N_READER-1:0][N_SYM-1:0] claim_mask;
+  logic             [ N_READER-1:0]            release_valid;
+  reb_pos_t         [ N_READER-1:0]            release_pos;
+  logic             [    N_SYM-1:0]            written_now;
+  reb_pos_t         [    N_SYM-1:0]            claim_pos;
+  logic             [  N_CLAIM-1:0]            claim_match;
+  logic                                        claim_merge;
+  logic                                        claim_index;
+  logic             [N_REB_POS-1:0]            need_any;
+  logic             [N_REB_POS-1:0]            claim_new;
 
-  logic                                      beat_hold_q;
-  logic                                      done_hold_q;
-  logic                                      beat_hold;
-  logic                                      done_hold;
-  logic                                      wr_take;
-  logic                                      done_take;
+  logic                                        beat_hold_q;
+  logic                                        done_hold_q;
+  logic                                        beat_hold;
+  logic                                        done_hold;
+  logic                                        wr_take;
+  logic                                        done_take;
 
-  logic           [N_REB_POS-1:0]            beat_victim;
-  logic           [  N_CLAIM-1:0]            pending_done;
-  logic           [  N_CLAIM-1:0]            done_hit;
-  logic           [  N_CLAIM-1:0]            done_drop;
-  reb_pos_t       [  N_CLAIM-1:0]            drop_pos;
+  logic             [N_REB_POS-1:0]            beat_victim;
+  logic             [  N_CLAIM-1:0]            pending_done;
+  logic             [  N_CLAIM-1:0]            done_hit;
+  logic             [  N_CLAIM-1:0]            done_drop;
+  reb_pos_t         [  N_CLAIM-1:0]            drop_pos;
 
-  logic                                      victim_beat;
-  abs_slot_t                                 victim_beat_slot;
-  logic                                      victim_drop;
-  abs_slot_t                                 victim_drop_slot;
-  logic                                      report_q;
-  abs_slot_t                                 report_slot_q;
-  logic                                      report_next_q;
-  abs_slot_t                                 report_next_slot_q;
+  logic                                        victim_beat;
+  abs_slot_t                                   victim_beat_slot;
+  reb_overrun_vec_t                            victim;
+  reb_overrun_vec_t                            report_q;
 
   assign claim_mask[READER_DMRS] = ctl_reb_claim.dmrs_mask;
   assign claim_mask[READER_EQ] = ctl_reb_claim.eq_mask;
@@ -179,8 +174,6 @@ module pxo_reb_own
           pxo_slot_after(done.abs_slot, pending_q[entry].abs_slot);
       drop_pos[entry] = pxo_reb_pos(pending_q[entry].abs_slot, done.sym);
     end
-    victim_drop = |done_drop;
-    victim_drop_slot = done_drop[0] ? pending_q[0].abs_slot : pending_q[1].abs_slot;
   end
 
   // Mark the positions of the claimed symbols already written
@@ -300,32 +293,32 @@ module pxo_reb_own
 
   assign reb_sym_table = table_q;
 
-  // Report victims one per cycle, a beat victim first
+  // Give each victim source its own report lane
+  always_comb begin
+    victim[REB_OVERRUN_BEAT].valid = victim_beat;
+    victim[REB_OVERRUN_BEAT].abs_slot = victim_beat_slot;
+    for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+      victim[REB_OVERRUN_BEAT+1+entry].valid = done_drop[entry];
+      victim[REB_OVERRUN_BEAT+1+entry].abs_slot = pending_q[entry].abs_slot;
+    end
+  end
+
+  // Report every victim of a cycle in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_q           <= 1'b0;
-      report_slot_q      <= '0;
-      report_next_q      <= 1'b0;
-      report_next_slot_q <= '0;
+      report_q <= '0;
     end else if (ctl_dp_clear) begin
-      report_q           <= 1'b0;
-      report_slot_q      <= '0;
-      report_next_q      <= 1'b0;
-      report_next_slot_q <= '0;
+      report_q <= '0;
     end else begin
-      report_q      <= victim_beat || victim_drop || report_next_q;
-      report_next_q <= victim_beat && victim_drop;
-      if (victim_beat || victim_drop || report_next_q) begin
-        report_slot_q <= report_next_q ? report_next_slot_q :
-            (victim_beat ? victim_beat_slot : victim_drop_slot);
-      end
-      if (victim_beat && victim_drop) begin
-        report_next_slot_q <= victim_drop_slot;
+      for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+        report_q[lane].valid <= victim[lane].valid;
+        if (victim[lane].valid) begin
+          report_q[lane].abs_slot <= victim[lane].abs_slot;
+        end
       end
     end
   end
 
-  assign reb_ctl_overrun      = report_q;
-  assign reb_ctl_overrun_slot = report_slot_q;
+  assign reb_ctl_overrun = report_q;
 
 endmodule

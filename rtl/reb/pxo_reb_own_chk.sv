@@ -28,10 +28,8 @@ module pxo_reb_own_chk
     input logic           [        1:0][N_REB_POS-1:0][INFLIGHT_W:0] skip_q,
     input reb_pending_t   [N_CLAIM-1:0]                              pending_q,
 
-    input logic victim_beat,
-    input logic victim_drop,
-    input logic report_next_q,
-    input logic reb_ctl_overrun
+    input logic             victim_beat,
+    input reb_overrun_vec_t reb_ctl_overrun
 );
 
   logic out_of_reset_q;
@@ -57,20 +55,70 @@ module pxo_reb_own_chk
   assert property (@(posedge clk) !checking || !new_slot_write || !needed || victim_beat);
   a_overrun_seen :
   assert property (@(posedge clk) disable iff (!checking)
-      new_slot_write && needed |=> reb_ctl_overrun);
+      new_slot_write && needed |=> reb_ctl_overrun[REB_OVERRUN_BEAT].valid);
 
-  // Overrun pulses come only from a victim
-  a_overrun_cause :
-  assert property (@(posedge clk) disable iff (!checking) reb_ctl_overrun |-> $past(
-      victim_beat || victim_drop || report_next_q
-  ));
+  // Size the report for a beat victim and a drop of every pending claim
+  if (N_REB_OVERRUN != 1 + N_CLAIM) begin : g_report_size
+    $error("N_REB_OVERRUN must be 1 + N_CLAIM");
+  end
 
-  // At most two victims wait for a report
-  f_report_room :
-  assert property (@(posedge clk) !checking || !(report_next_q && (victim_beat || victim_drop)));
-  a_report_room :
-  assert property (@(posedge clk) disable iff (!checking)
-      report_next_q |-> !victim_beat && !victim_drop);
+  // Find this cycle's victims from the table, the needs and the pending claims: the holder of
+  // a needed position that a new slot writes, and every pending claim on the finished symbol
+  // that the finishing slot overtakes
+  reb_overrun_vec_t expected;
+  reb_overrun_vec_t expected_q;
+
+  always_comb begin
+    expected = '0;
+    expected[REB_OVERRUN_BEAT].valid = new_slot_write && needed;
+    expected[REB_OVERRUN_BEAT].abs_slot = table_q[wr_pos].abs_slot;
+    for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+      expected[REB_OVERRUN_BEAT+1+entry].valid = done_take && pending_q[entry].valid &&
+          ((pending_q[entry].count[READER_DMRS][done.sym] != '0) ||
+           (pending_q[entry].count[READER_EQ][done.sym] != '0)) &&
+          pxo_slot_after(done.abs_slot, pending_q[entry].abs_slot);
+      expected[REB_OVERRUN_BEAT+1+entry].abs_slot = pending_q[entry].abs_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+        expected_q[lane].valid <= checking && expected[lane].valid;
+        expected_q[lane].abs_slot <= expected[lane].valid ? expected[lane].abs_slot : '0;
+      end
+    end
+  end
+
+  // Every victim is reported exactly once, in its own lane in the next cycle, and no lane
+  // reports without a victim
+  logic [N_REB_OVERRUN-1:0] report_exact;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+      report_exact[lane] = (reb_ctl_overrun[lane].valid == expected_q[lane].valid) &&
+          (!expected_q[lane].valid ||
+           (reb_ctl_overrun[lane].abs_slot == expected_q[lane].abs_slot));
+    end
+  end
+
+  f_report_exact :
+  assert property (@(posedge clk) !checking || (&report_exact));
+
+  for (genvar lane = 0; lane < N_REB_OVERRUN; lane++) begin : g_report
+    a_victim_reported :
+    assert property (@(posedge clk) disable iff (!checking)
+        expected[lane].valid |=> reb_ctl_overrun[lane].valid &&
+        (reb_ctl_overrun[lane].abs_slot == $past(
+        expected[lane].abs_slot
+    )));
+    a_report_has_victim :
+    assert property (@(posedge clk) disable iff (!checking) reb_ctl_overrun[lane].valid |-> $past(
+        expected[lane].valid
+    ));
+  end
 
   // No pending claim waits for a symbol that the table holds written with the claim's slot
   logic [N_CLAIM-1:0][N_SYM-1:0] pending_stale;

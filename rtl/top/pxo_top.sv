@@ -132,8 +132,7 @@ module pxo_top
 
   // Resource-element buffer
   reb_sym_table_t                    reb_sym_table;
-  logic                              reb_ctl_overrun;
-  abs_slot_t                         reb_ctl_overrun_slot;
+  reb_overrun_vec_t                  reb_ctl_overrun;
 
   logic                              dmrs_reb_rd_valid;
   reb_pos_t                          dmrs_reb_rd_pos;
@@ -270,7 +269,6 @@ module pxo_top
       .ingress_ctl_align_lost(ingress_ctl_align_lost),
       .reb_sym_table         (reb_sym_table),
       .reb_ctl_overrun       (reb_ctl_overrun),
-      .reb_ctl_overrun_slot  (reb_ctl_overrun_slot),
       .mmse_ctl_clamp        (mmse_ctl_clamp),
       .mmse_ctl_clamp_idx    (mmse_ctl_clamp_idx),
       .eq_ctl_stats_valid    (eq_ctl_stats_valid),
@@ -532,8 +530,7 @@ module pxo_top
       .eq_reb_release      (eq_reb_release),
       .eq_reb_release_pos  (eq_reb_release_pos),
       .reb_sym_table       (reb_sym_table),
-      .reb_ctl_overrun     (reb_ctl_overrun),
-      .reb_ctl_overrun_slot(reb_ctl_overrun_slot)
+      .reb_ctl_overrun     (reb_ctl_overrun)
   );
 
   // DMRS extraction

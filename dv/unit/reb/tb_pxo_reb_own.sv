@@ -7,30 +7,29 @@ module tb_pxo_reb_own;
   localparam abs_slot_t SLOT = abs_slot_t'(100);
   localparam int unsigned READER_EQ = 1;
 
-  logic           clk;
-  logic           rst_n;
-  logic           flush;
-  logic           wr_valid;
-  reb_pos_t       wr_pos;
-  abs_slot_t      wr_slot;
-  logic           done_valid;
-  fft_reb_done_t  done;
-  reb_pos_t       done_pos;
-  logic           claim_valid;
-  reb_claim_t     claim;
-  logic           dmrs_release;
-  reb_pos_t       dmrs_release_pos;
-  logic           eq_release;
-  reb_pos_t       eq_release_pos;
-  reb_sym_table_t sym_table;
-  logic           overrun;
-  abs_slot_t      overrun_slot;
+  logic             clk;
+  logic             rst_n;
+  logic             flush;
+  logic             wr_valid;
+  reb_pos_t         wr_pos;
+  abs_slot_t        wr_slot;
+  logic             done_valid;
+  fft_reb_done_t    done;
+  reb_pos_t         done_pos;
+  logic             claim_valid;
+  reb_claim_t       claim;
+  logic             dmrs_release;
+  reb_pos_t         dmrs_release_pos;
+  logic             eq_release;
+  reb_pos_t         eq_release_pos;
+  reb_sym_table_t   sym_table;
+  reb_overrun_vec_t overrun;
 
-  int unsigned    checks;
-  int unsigned    errors;
-  int unsigned    overruns;
-  abs_slot_t      last_overrun_slot;
-  string          test_name;
+  int unsigned      checks;
+  int unsigned      errors;
+  int unsigned      overruns;
+  abs_slot_t        last_overrun_slot;
+  string            test_name;
 
   pxo_reb_own u_dut (
       .clk                 (clk),
@@ -50,8 +49,7 @@ module tb_pxo_reb_own;
       .eq_reb_release      (eq_release),
       .eq_reb_release_pos  (eq_release_pos),
       .reb_sym_table       (sym_table),
-      .reb_ctl_overrun     (overrun),
-      .reb_ctl_overrun_slot(overrun_slot)
+      .reb_ctl_overrun     (overrun)
   );
 
   // Drive the clock
@@ -62,9 +60,11 @@ module tb_pxo_reb_own;
 
   // Count overrun reports
   always @(posedge clk) begin
-    if (rst_n && overrun) begin
-      overruns++;
-      last_overrun_slot = overrun_slot;
+    for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+      if (rst_n && overrun[lane].valid) begin
+        overruns++;
+        last_overrun_slot = overrun[lane].abs_slot;
+      end
     end
   end
 

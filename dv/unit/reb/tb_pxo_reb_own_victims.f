@@ -1,0 +1,1 @@
+dv/unit/reb/tb_pxo_reb_own_victims.sv

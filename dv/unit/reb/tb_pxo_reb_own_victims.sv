@@ -1,0 +1,300 @@
+// Buffer ownership victims testbench
+
+module tb_pxo_reb_own_victims;
+  import pxo_pkg::*;
+
+  localparam int unsigned CLOCK_HALF_NS = 5;
+  localparam int unsigned REPORT_WAIT = 4;
+
+  logic             clk;
+  logic             rst_n;
+  logic             wr_valid;
+  reb_pos_t         wr_pos;
+  abs_slot_t        wr_slot;
+  logic             done_valid;
+  fft_reb_done_t    done;
+  reb_pos_t         done_pos;
+  logic             claim_valid;
+  reb_claim_t       claim;
+  logic             eq_release;
+  reb_pos_t         eq_release_pos;
+  reb_sym_table_t   sym_table;
+  reb_overrun_vec_t overrun;
+
+  int unsigned      checks;
+  int unsigned      errors;
+  int unsigned      cycle_count;
+  string            test_name;
+
+  // Reference state of the buffer, kept by the rules of the unit page
+  abs_slot_t        model_slot     [ N_REB_POS];
+  bit               model_written  [ N_REB_POS];
+  int unsigned      model_need     [ N_REB_POS];
+  int unsigned      model_pending  [abs_slot_t] [N_SYM];
+
+  // Expected and reported victims, each with the cycle of its report
+  typedef struct {
+    int unsigned cycle;
+    abs_slot_t   slot;
+  } victim_t;
+
+  victim_t expected[$];
+  victim_t reported[$];
+
+  pxo_reb_own u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_clear        (1'b0),
+      .ctl_reb_flush       (1'b0),
+      .wr_valid            (wr_valid),
+      .wr_pos              (wr_pos),
+      .wr_slot             (wr_slot),
+      .done_valid          (done_valid),
+      .done                (done),
+      .done_pos            (done_pos),
+      .ctl_reb_claim_valid (claim_valid),
+      .ctl_reb_claim       (claim),
+      .dmrs_reb_release    (1'b0),
+      .dmrs_reb_release_pos('0),
+      .eq_reb_release      (eq_release),
+      .eq_reb_release_pos  (eq_release_pos),
+      .reb_sym_table       (sym_table),
+      .reb_ctl_overrun     (overrun)
+  );
+
+  // Drive the clock
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF_NS) clk = ~clk;
+  end
+
+  // Collect the overrun reports with the number of the edge that samples them
+  always @(posedge clk) begin
+    for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+      if (rst_n && overrun[lane].valid) begin
+        reported.push_back('{cycle: cycle_count, slot: overrun[lane].abs_slot});
+      end
+    end
+    cycle_count++;
+  end
+
+  // Compare one value
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL: %s at %0t", what, $time);
+    end
+  endtask
+
+  // Clear every input for the next cycle
+  task automatic idle();
+    wr_valid    = 1'b0;
+    done_valid  = 1'b0;
+    claim_valid = 1'b0;
+    eq_release  = 1'b0;
+  endtask
+
+  // Tell whether slot a is later than slot b by the half-range rule
+  function automatic bit later(input abs_slot_t a, input abs_slot_t b);
+    int unsigned diff;
+    diff = (int'(a) - int'(b) + ABS_SLOT_MOD) % ABS_SLOT_MOD;
+    return (diff >= 1) && (diff < ABS_SLOT_MOD / 2);
+  endfunction
+
+  // Slot n after a slot, across the wrap
+  function automatic abs_slot_t slot_plus(input abs_slot_t slot, input int unsigned n);
+    return abs_slot_t'((int'(slot) + n) % ABS_SLOT_MOD);
+  endfunction
+
+  // Ring position of a symbol
+  function automatic reb_pos_t ring_pos(input abs_slot_t slot, input int unsigned sym);
+    return REB_POS_W'((int'(slot) % 2) * N_SYM + sym);
+  endfunction
+
+  // Apply one cycle: an optional beat, done record and single-symbol claim, and predict its
+  // victims from the reference state
+  task automatic cycle(input bit beat, input abs_slot_t beat_slot, input int unsigned beat_sym,
+                       input bit fin, input abs_slot_t fin_slot, input int unsigned fin_sym,
+                       input bit take, input abs_slot_t take_slot, input int unsigned take_sym);
+    reb_pos_t  pos;
+    abs_slot_t waiting[$];
+
+    wr_valid = beat;
+    wr_slot = beat_slot;
+    wr_pos = ring_pos(beat_slot, beat_sym);
+    done_valid = fin;
+    done = '0;
+    done.abs_slot = fin_slot;
+    done.sym = SYM_W'(fin_sym);
+    done_pos = ring_pos(fin_slot, fin_sym);
+    claim_valid = take;
+    claim = '0;
+    claim.abs_slot = take_slot;
+    claim.eq_mask = N_SYM'(1) << take_sym;
+
+    // Overwrite a needed symbol of another slot
+    if (beat) begin
+      pos = ring_pos(beat_slot, beat_sym);
+      if ((model_slot[pos] != beat_slot) && (model_need[pos] != 0)) begin
+        expected.push_back('{cycle: cycle_count + 1, slot: model_slot[pos]});
+        model_need[pos] = 0;
+      end
+      model_slot[pos] = beat_slot;
+      model_written[pos] = 1'b0;
+    end
+
+    // Finish a symbol, moving its own claims to needs and dropping older claims
+    if (fin) begin
+      pos = ring_pos(fin_slot, fin_sym);
+      model_slot[pos] = fin_slot;
+      model_written[pos] = 1'b1;
+      foreach (model_pending[slot]) begin
+        if (model_pending[slot][fin_sym] != 0) begin
+          if (slot == fin_slot) begin
+            model_need[pos] += model_pending[slot][fin_sym];
+            model_pending[slot][fin_sym] = 0;
+          end else if (later(fin_slot, slot)) begin
+            expected.push_back('{cycle: cycle_count + 1, slot: slot});
+            model_pending[slot][fin_sym] = 0;
+          end
+        end
+      end
+    end
+
+    // Claim against the state after this cycle's beat and done record
+    if (take) begin
+      pos = ring_pos(take_slot, take_sym);
+      if (model_written[pos] && (model_slot[pos] == take_slot)) begin
+        model_need[pos]++;
+      end else begin
+        model_pending[take_slot][take_sym]++;
+      end
+    end
+    foreach (model_pending[slot]) begin
+      if (model_pending[slot].sum() == 0) waiting.push_back(slot);
+    end
+    foreach (waiting[idx]) model_pending.delete(waiting[idx]);
+
+    @(negedge clk);
+    idle();
+  endtask
+
+  // Write one symbol with a beat and its done record
+  task automatic write_symbol(input abs_slot_t slot, input int unsigned sym);
+    cycle(1'b1, slot, sym, 1'b0, slot, sym, 1'b0, slot, sym);
+    cycle(1'b0, slot, sym, 1'b1, slot, sym, 1'b0, slot, sym);
+  endtask
+
+  // Claim one symbol in a cycle of its own
+  task automatic claim_symbol(input abs_slot_t slot, input int unsigned sym);
+    cycle(1'b0, slot, sym, 1'b0, slot, sym, 1'b1, slot, sym);
+  endtask
+
+  // Compare the reports with the expected victims, as sets per cycle
+  task automatic compare(input string step);
+    repeat (REPORT_WAIT) @(negedge clk);
+    check(reported.size() == expected.size(), $sformatf(
+          "%s: %0d victims expected, %0d reported", step, expected.size(), reported.size()));
+    foreach (expected[idx]) begin
+      int found[$];
+      found = reported.find_first_index(item)
+          with (item.cycle == expected[idx].cycle && item.slot == expected[idx].slot);
+      check(found.size() == 1, $sformatf(
+            "%s: victim slot %0d of report cycle %0d %s",
+            step,
+            expected[idx].slot,
+            expected[idx].cycle,
+            (found.size() == 1) ? "reported" : "not reported in its cycle"
+            ));
+      if (found.size() == 1) reported.delete(found[0]);
+    end
+    foreach (reported[idx]) begin
+      check(1'b0, $sformatf(
+            "%s: report of slot %0d in cycle %0d has no victim",
+            step,
+            reported[idx].slot,
+            reported[idx].cycle
+            ));
+    end
+    expected.delete();
+    reported.delete();
+  endtask
+
+  // A beat victim and two dropped claims in one cycle, and again in the next cycle
+  task automatic three_victims_twice(input abs_slot_t base);
+    abs_slot_t owner;
+    abs_slot_t first_claim;
+    abs_slot_t second_claim;
+    abs_slot_t later_slot;
+
+    owner = base;
+    first_claim = slot_plus(base, 1);
+    second_claim = slot_plus(base, 2);
+    later_slot = slot_plus(base, 3);
+
+    // Written and claimed symbols 5 and 6 of the owner
+    write_symbol(owner, 5);
+    write_symbol(owner, 6);
+    claim_symbol(owner, 5);
+    claim_symbol(owner, 6);
+
+    // Two pending claims that wait for symbols 8 and 9
+    claim_symbol(first_claim, 8);
+    claim_symbol(first_claim, 9);
+    claim_symbol(second_claim, 8);
+    claim_symbol(second_claim, 9);
+
+    // First beats of a later slot's symbols 8 and 9
+    cycle(1'b1, later_slot, 8, 1'b0, later_slot, 8, 1'b0, later_slot, 8);
+    cycle(1'b1, later_slot, 9, 1'b0, later_slot, 9, 1'b0, later_slot, 9);
+    check(expected.size() == 0, "setup makes no victim");
+    check(u_dut.pending_q[0].valid && u_dut.pending_q[1].valid, "two claims wait");
+
+    // Overwrite symbol 5 and drop both claims of symbol 8, then symbol 6 and symbol 9
+    cycle(1'b1, second_claim, 5, 1'b1, later_slot, 8, 1'b0, owner, 0);
+    cycle(1'b1, second_claim, 6, 1'b1, later_slot, 9, 1'b0, owner, 0);
+    check(expected.size() == 6, $sformatf("six victims predicted, %0d", expected.size()));
+    compare($sformatf("three victims in two cycles from slot %0d", base));
+    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid, "no claim waits afterwards");
+    check(sym_table[ring_pos(later_slot, 9)].written && (sym_table[ring_pos(later_slot, 9
+          )].abs_slot == later_slot), "the later slot's symbol 9 reads written");
+    $display("progress: three victims in each of two cycles from slot %0d checked", base);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reb_own_victims_unit";
+    checks = 0;
+    errors = 0;
+    cycle_count = 0;
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+      model_slot[pos] = '0;
+      model_written[pos] = 1'b0;
+      model_need[pos] = 0;
+    end
+    idle();
+    wr_pos = '0;
+    wr_slot = '0;
+    done = '0;
+    done_pos = '0;
+    claim = '0;
+    eq_release_pos = '0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Run the case on both ring halves and across the slot wrap
+    three_victims_twice(abs_slot_t'(100));
+    three_victims_twice(abs_slot_t'(205));
+    three_victims_twice(abs_slot_t'(ABS_SLOT_MOD - 2));
+
+    if (errors == 0 && checks > 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d errors in %0d checks", test_name, errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
