@@ -87,6 +87,10 @@ the rounding bound, two cycles after the dispatch, until the post stage takes th
 FIFOs are the common ``pxo_fifo`` kept in flops. Their depths follow from the accept spacing,
 which the bound checker asserts, together with the absence of overflow.
 
+``pxo_mmse_recip`` carries a side band of ``SIDE_W`` bits through its own valid chain, so a
+flag that belongs to the operand leaves with the result. The LDL columns pass the clamp flag
+of the pivot this way, and the post stage the flag of a zero error.
+
 Ports
 -----
 

@@ -71,13 +71,13 @@ module pxo_mmse_ldl_col
   } update_t;
 
   logic pivot_valid_q;
-  logic [RECIP_LAT-2:0] recip_stage_q;
   logic [R_W-1:0] pivot_q;
   logic clamp_q;
 
   logic recip_valid;
   logic [R_W-1:0] recip_r;
   logic [K_W-1:0] recip_k;
+  logic recip_clamp;
 
   ldl_state_t head;
   logic fifo_pop;
@@ -111,13 +111,10 @@ module pxo_mmse_ldl_col
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pivot_valid_q <= 1'b0;
-      recip_stage_q <= '0;
     end else if (clear) begin
       pivot_valid_q <= 1'b0;
-      recip_stage_q <= '0;
     end else begin
       pivot_valid_q <= in_valid;
-      recip_stage_q <= {recip_stage_q[RECIP_LAT-3:0], pivot_valid_q};
     end
   end
 
@@ -128,16 +125,20 @@ module pxo_mmse_ldl_col
     end
   end
 
-  // Invert the pivot
-  pxo_mmse_recip u_recip (
+  // Invert the pivot, with its clamp flag beside it
+  pxo_mmse_recip #(
+      .SIDE_W(1)
+  ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
       .in_valid (pivot_valid_q),
       .in_value (pivot_q),
+      .in_side  (clamp_q),
       .out_valid(recip_valid),
       .out_r    (recip_r),
-      .out_k    (recip_k)
+      .out_k    (recip_k),
+      .out_side (recip_clamp)
   );
 
   // Keep the held state in flops, because it is read at fixed offsets from its
@@ -146,23 +147,6 @@ module pxo_mmse_ldl_col
   assign unused_fifo_flags = ^{fifo_in_ready, fifo_out_valid, fifo_full, fifo_empty, fifo_count};
 
   if (ROWS == 0) begin : g_last
-
-    logic recip_clamp_q;
-    logic [RECIP_LAT-1:0] clamp_pipe_q;
-
-    // Carry the clamp flag beside the reciprocal
-    always_ff @(posedge clk) begin
-      if (pivot_valid_q) begin
-        clamp_pipe_q[0] <= clamp_q;
-      end
-      for (int unsigned stage = 1; stage < RECIP_LAT; stage++) begin
-        if (recip_stage_q[stage-1]) begin
-          clamp_pipe_q[stage] <= clamp_pipe_q[stage-1];
-        end
-      end
-    end
-
-    assign recip_clamp_q = clamp_pipe_q[RECIP_LAT-1];
 
     // Hold the state while the pivot is inverted
     assign fifo_pop = recip_valid;
@@ -190,7 +174,7 @@ module pxo_mmse_ldl_col
       out_state = head;
       out_state.r[COL] = recip_r;
       out_state.k[COL] = recip_k;
-      out_state.clamp = head.clamp || recip_clamp_q;
+      out_state.clamp = head.clamp || recip_clamp;
     end
 
     assign out_valid = recip_valid;
@@ -200,7 +184,7 @@ module pxo_mmse_ldl_col
     logic [4:0] valid_q;
     logic [R_W-1:0] r_q[3];
     logic [K_W-1:0] k_q[3];
-    logic [RECIP_LAT+4:0] clamp_pipe_q;
+    logic [4:0] clamp_pipe_q;
     l_wide_t [ROWS-1:0] l_product_q;
     l_wide_t [ROWS-1:0] l_pre_q;
     cplx_l_t [ROWS-1:0] l_q;
@@ -228,19 +212,11 @@ module pxo_mmse_ldl_col
 
     // Carry the clamp flag beside the arithmetic
     always_ff @(posedge clk) begin
-      if (pivot_valid_q) begin
-        clamp_pipe_q[0] <= clamp_q;
-      end
-      for (int unsigned stage = 1; stage < RECIP_LAT; stage++) begin
-        if (recip_stage_q[stage-1]) begin
-          clamp_pipe_q[stage] <= clamp_pipe_q[stage-1];
-        end
-      end
       if (recip_valid) begin
-        clamp_pipe_q[RECIP_LAT] <= clamp_pipe_q[RECIP_LAT-1];
+        clamp_pipe_q[0] <= recip_clamp;
       end
-      for (int unsigned stage = RECIP_LAT + 1; stage <= RECIP_LAT + 4; stage++) begin
-        if (valid_q[stage-RECIP_LAT-1]) begin
+      for (int unsigned stage = 1; stage <= 4; stage++) begin
+        if (valid_q[stage-1]) begin
           clamp_pipe_q[stage] <= clamp_pipe_q[stage-1];
         end
       end
@@ -416,7 +392,7 @@ module pxo_mmse_ldl_col
         end
         state_q.r[COL] <= r_q[2];
         state_q.k[COL] <= k_q[2];
-        state_q.clamp  <= head.clamp || clamp_pipe_q[RECIP_LAT+4];
+        state_q.clamp  <= head.clamp || clamp_pipe_q[4];
       end
     end
 

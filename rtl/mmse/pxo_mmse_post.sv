@@ -131,7 +131,9 @@ module pxo_mmse_post
   logic [R_W-1:0] report_mse;
   logic [R_W-1:0] mse_in_q;
   logic [R_W-1:0] beta_q;
-  logic [RECIP_LAT:0] mse_zero_q;
+  logic mse_zero_q;
+  logic recip_e_zero;
+  logic unused_recip_b_side;
 
   logic recip_e_valid;
   logic [R_W-1:0] recip_e_r;
@@ -307,41 +309,45 @@ module pxo_mmse_post
 
   always_ff @(posedge clk) begin
     if (row_valid_q[2]) begin
-      mse_zero_q[0] <= (report_mse == '0);
-    end
-    for (int unsigned stage = 1; stage <= RECIP_LAT; stage++) begin
-      if (row_valid_q[stage+2]) begin
-        mse_zero_q[stage] <= mse_zero_q[stage-1];
-      end
+      mse_zero_q <= (report_mse == '0);
     end
   end
 
-  pxo_mmse_recip u_recip_mse (
+  pxo_mmse_recip #(
+      .SIDE_W(1)
+  ) u_recip_mse (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
       .in_valid (row_valid_q[3]),
       .in_value (mse_in_q),
+      .in_side  (mse_zero_q),
       .out_valid(recip_e_valid),
       .out_r    (recip_e_r),
-      .out_k    (recip_e_k)
+      .out_k    (recip_e_k),
+      .out_side (recip_e_zero)
   );
 
-  pxo_mmse_recip u_recip_beta (
+  // The bias needs no side band, so its flops are constant and removed in synthesis
+  pxo_mmse_recip #(
+      .SIDE_W(1)
+  ) u_recip_beta (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
       .in_valid (row_valid_q[3]),
       .in_value (beta_q),
+      .in_side  (1'b0),
       .out_valid(recip_b_valid),
       .out_r    (recip_b_r),
-      .out_k    (recip_b_k)
+      .out_k    (recip_b_k),
+      .out_side (unused_recip_b_side)
   );
 
   // Scale the SINR and multiply the row by 1 / beta
   always_ff @(posedge clk) begin
     if (recip_e_valid) begin
-      sinr_max_q <= mse_zero_q[RECIP_LAT] || (recip_e_k < K_W'(3'd4));
+      sinr_max_q <= recip_e_zero || (recip_e_k < K_W'(3'd4));
       sinr_pre_q <= {recip_e_r, 1'b0} >> (recip_e_k - K_W'(3'd4));
     end
   end

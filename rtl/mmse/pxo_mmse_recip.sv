@@ -2,17 +2,21 @@
 
 module pxo_mmse_recip
   import pxo_mmse_pkg::*;
-(
+#(
+    parameter int unsigned SIDE_W = 1
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
-    input logic           in_valid,
-    input logic [R_W-1:0] in_value,
+    input logic              in_valid,
+    input logic [   R_W-1:0] in_value,
+    input logic [SIDE_W-1:0] in_side,
 
-    output logic           out_valid,
-    output logic [R_W-1:0] out_r,
-    output logic [K_W-1:0] out_k
+    output logic              out_valid,
+    output logic [   R_W-1:0] out_r,
+    output logic [   K_W-1:0] out_k,
+    output logic [SIDE_W-1:0] out_side
 );
 
   localparam int unsigned M_W = 24;
@@ -22,27 +26,29 @@ module pxo_mmse_recip
   localparam logic [T_W:0] HALF_T = (T_W + 1)'(1'b1) << (TABLE_W - 1);
   localparam logic [P_W-1:0] HALF_P = P_W'(1'b1) << (TABLE_W - 1);
 
-  logic [RECIP_LAT-1:0] valid_q;
+  logic [RECIP_LAT-1:0]             valid_q;
 
-  logic [      M_W-1:0] norm_s1;
-  logic [      K_W-1:0] k_s1;
-  logic [      M_W-1:0] norm_s2;
-  logic [  TABLE_W-1:0] seed_s2;
-  logic [      K_W-1:0] k_s2;
-  logic [      T_W-1:0] product_s3;
-  logic [  TABLE_W-1:0] seed_s3;
-  logic [      K_W-1:0] k_s3;
-  logic [      V_W-1:0] correction_s4;
-  logic [  TABLE_W-1:0] seed_s4;
-  logic [      K_W-1:0] k_s4;
-  logic [      P_W-1:0] product_s5;
-  logic [      K_W-1:0] k_s5;
-  logic [      R_W-1:0] r_s6;
-  logic [      K_W-1:0] k_s6;
+  logic [      M_W-1:0]             norm_s1;
+  logic [      K_W-1:0]             k_s1;
+  logic [      M_W-1:0]             norm_s2;
+  logic [  TABLE_W-1:0]             seed_s2;
+  logic [      K_W-1:0]             k_s2;
+  logic [      T_W-1:0]             product_s3;
+  logic [  TABLE_W-1:0]             seed_s3;
+  logic [      K_W-1:0]             k_s3;
+  logic [      V_W-1:0]             correction_s4;
+  logic [  TABLE_W-1:0]             seed_s4;
+  logic [      K_W-1:0]             k_s4;
+  logic [      P_W-1:0]             product_s5;
+  logic [      K_W-1:0]             k_s5;
+  logic [      R_W-1:0]             r_s6;
+  logic [      K_W-1:0]             k_s6;
 
-  logic [      K_W-1:0] k_in;
-  logic [  TABLE_W-1:0] seed_lookup;
-  logic [        T_W:0] error_s3;
+  logic [RECIP_LAT-1:0][SIDE_W-1:0] side_q;
+
+  logic [      K_W-1:0]             k_in;
+  logic [  TABLE_W-1:0]             seed_lookup;
+  logic [        T_W:0]             error_s3;
 
   // Track valid through the stages
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,8 +121,21 @@ module pxo_mmse_recip
     end
   end
 
+  // Carry the side band with its operand
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      side_q[0] <= in_side;
+    end
+    for (int unsigned stage = 1; stage < RECIP_LAT; stage++) begin
+      if (valid_q[stage-1]) begin
+        side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
   assign out_valid = valid_q[RECIP_LAT-1];
   assign out_r = r_s6;
   assign out_k = k_s6;
+  assign out_side = side_q[RECIP_LAT-1];
 
 endmodule
