@@ -191,8 +191,9 @@ the cyclic prefix of symbol 0 of a slot. That slot takes the number last written
 the NR symbol lengths for the configured FFT size N. The cyclic prefix is 9N/128 samples, and
 N/64 samples longer (11N/128, 352 at N = 4,096) for symbol 0 of every slot.
 
-The FFT window of every symbol starts ``TIMING.BACKOFF`` samples before the end of the cyclic
-prefix. A window slip, requested through ``SLIP``, lengthens (retard) or shortens (advance) the
+The FFT window of every symbol starts B samples before the end of the cyclic prefix, with
+B = min(max(``TIMING.BACKOFF``, 1), 9N/128). So a ``BACKOFF`` of 0 acts as 1, and one above
+the normal cyclic prefix acts as 9N/128. A window slip, requested through ``SLIP``, lengthens (retard) or shortens (advance) the
 span of the next symbol that starts after the request is seen by the framer by one sample. The
 slip is applied at that symbol boundary, never inside a symbol. Within a slot the framer
 compensates every slip exactly, so all symbols of a slot are transformed against the window
@@ -252,7 +253,9 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``CARRIER``
      - RW, locked
      - 0x01110003
-     - 1:0 ``FFT_SIZE`` (0: 512, 1: 1,024, 2: 2,048, 3: 4,096). 24:16 ``N_RB``
+     - 1:0 ``FFT_SIZE`` (0: 512, 1: 1,024, 2: 2,048, 3: 4,096). 24:16 ``N_RB``, 1 to 273
+       with 12 ``N_RB`` at most the FFT size (42, 85, 170 and 273 RBs at most), checked when
+       ``CTRL.ENABLE`` is set
    * - 0x024
      - ``F0_PHASE``
      - RW, locked
@@ -264,7 +267,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - 0
      - 11:0 ``SC``, subcarrier of the SSB centre in the carrier grid, used by the search. 16
        ``HALF``, the SSB lies half a subcarrier (15 kHz) above that subcarrier, for an odd
-       k_SSB
+       k_SSB. The SSB must lie inside the carrier when a search starts
    * - 0x02C
      - ``INGRESS``
      - RW
@@ -279,7 +282,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``TIMING``
      - RW, locked
      - 0
-     - 15:0 ``GRID_OFFSET`` in vectors. 24:16 ``BACKOFF`` in samples
+     - 15:0 ``GRID_OFFSET`` in vectors. 24:16 ``BACKOFF`` in samples, see `Symbol timing`_
    * - 0x038
      - ``SLIP``
      - RW
@@ -353,7 +356,9 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``RING_RPTR``
      - RW
      - 0
-     - 15:0 index of the next record firmware reads
+     - 15:0 index of the next record firmware reads, below ``RING_SIZE``. A larger value
+       never equals the next write index, so the ring never counts as full and records are
+       written over unread ones
    * - 0x0E0
      - ``AXI_ERR_ADDR``
      - RO
@@ -682,6 +687,11 @@ no side effect, in exactly these cases:
 - a write to ``NCO_FREQ`` while ``TRK_CTRL.FLL_EN`` is set, and a write to ``SLIP`` while
   ``TRK_CTRL.DLL_EN`` is set or a slip of the timing loop is pending,
 - a write to ``RING_SIZE`` of less than 2,
+- a write to ``CTRL`` with ``ENABLE`` set and ``SOFT_RESET`` clear, outside a soft reset,
+  while ``CARRIER.N_RB`` is 0, above 273 or above N/12 for the FFT size N in ``CARRIER``,
+- a write to ``SRCH_CTRL`` that sets ``START`` while the SSB does not lie inside the carrier,
+  that is while ``SSB_CENTER.SC`` is below 120 or ``SC`` + 120 + ``HALF`` exceeds
+  12 ``CARRIER.N_RB``,
 - a write to ``DESC_PUSH`` or ``SLIP`` while a search runs (``SRCH_CTRL.START`` reads 1),
 - a write to ``ABS_SLOT`` whose bits 14:0 exceed 20,479, or while a slot is in flight
   (``STATUS.INFLIGHT_COUNT`` not zero),
@@ -883,7 +893,7 @@ descriptors need only the words that change. Word k holds bits 32k+31 to 32k of
    * - 2
      - 25:24
      - ``prg_size``
-     - 0 two RBs, 1 four RBs, 2 wideband
+     - 0 two RBs, 1 four RBs, 2 wideband. 3 is reserved and refused
    * - 2
      - 28
      - ``n_scid``
@@ -899,7 +909,8 @@ descriptors need only the words that change. Word k holds bits 32k+31 to 32k of
    * - 4
      - 15:0
      - ``port[3:0]``
-     - Four 4-bit DMRS ports, layer v uses antenna port 1000 + ``port[v]``
+     - Four 4-bit DMRS ports, layer v uses antenna port 1000 + ``port[v]``. The ports of
+       layers from ``layers`` up are ignored
    * - 4
      - 31:16
      - ``n_id``
@@ -948,6 +959,10 @@ carrier RB 0. For a PDSCH of SIB1 scheduled in CORESET 0 it is the lowest RB of 
 ``ref_rb`` is minus the carrier RB index of that RB. The sequence element used on carrier RB r
 is then counted from RB r + ``ref_rb``, which must not be negative for an allocated RB.
 
+The SSB and rate-matching fields only remove REs of the allocation. Their RB ranges may
+extend past the allocation or the carrier, an ``rb_count`` of 0 marks no RB, and bits of
+``ssb_sym_mask`` and ``rm[p].sym_mask`` for symbols outside the PDSCH symbols have no effect.
+
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
 
@@ -966,6 +981,7 @@ A push is refused with ``pslverr`` unless the staged descriptor meets every rule
   its CDM group is below ``cdm_no_data``, ports with a time-domain cover (4 and up for type
   1, 6 and up for type 2) need ``dmrs_double``, and the used ports are all different.
 - ``ref_rb + rb_start`` is not negative.
+- ``prg_size`` is 0, 1 or 2.
 
 Descriptor ordering and dispatch
 --------------------------------

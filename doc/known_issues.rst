@@ -392,7 +392,6 @@ Weaknesses
   elaboration, so their lines count as uncovered in every simulation.
 - The saturation of u in ``pxo_eq_demap`` cannot act, because K is below 2^16 for every
   modulation and z' is a 16-bit value, so rnd(z' K, 16) never leaves 16 bits.
-- ``prg_size`` 3 is neither refused by the descriptor checks nor defined on the interface page.
 - The channel sets of a group that serves no RE (the group of a last occasion at symbol 13 in
   HOLD) reach ``pxo_mmse`` after the slot's record. No rule of the pages orders them, and
   ``top_e2e_chest_edges`` shows that they follow without a further descriptor, but a testbench

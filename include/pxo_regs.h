@@ -137,6 +137,7 @@
 #define PXO_CARRIER_N_RB_SHIFT 16u
 #define PXO_CARRIER_N_RB_MASK 0x01FF0000u
 #define PXO_CARRIER_RESET 0x01110003u
+/* ENABLE is refused unless N_RB is 1 to 273 and 12 N_RB is at most the FFT size */
 #define PXO_FFT_512 0u
 #define PXO_FFT_1024 1u
 #define PXO_FFT_2048 2u
@@ -393,6 +394,7 @@ static inline uint32_t pxo_trk_dll_gain(double dll_bw_hz)
 #define PXO_PRG_2 0u
 #define PXO_PRG_4 1u
 #define PXO_PRG_WIDEBAND 2u
+/* PRG size 3 is reserved, and a push with it is refused */
 #define PXO_DESC_N_SCID_WORD 2u
 #define PXO_DESC_N_SCID_SHIFT 28u
 #define PXO_DESC_N_SCID_MASK 0x10000000u

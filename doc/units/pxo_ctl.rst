@@ -160,6 +160,13 @@ writes are ignored (they are still accepted without ``pslverr``). A write that r
 ``ENABLE`` from 0 to 1 clears ``DROP_COUNT0`` to ``3``. A drop pulse in the cycle of that write
 is not counted.
 
+Outside a soft reset, a ``CTRL`` write with ``ENABLE`` set and ``SOFT_RESET`` clear is refused
+with ``pslverr`` unless ``CARRIER.N_RB`` is 1 to 273 and 12 ``N_RB`` is at most the FFT size,
+because the buffer's bin mapping holds no wider carrier. A ``SRCH_CTRL`` write (window address
+0x180) with ``START`` set is refused by this unit with ``pslverr``, and never reaches the
+search, unless ``SSB_CENTER.SC`` is at least 120 and ``SC`` + 120 + ``HALF`` is at most
+12 ``N_RB``, so that every SSB subcarrier lies inside the carrier.
+
 ``STATUS.SLOT_VALID`` is set in the cycle after ``fram_ctl_slot_start`` while ``ENABLE`` is
 high, and it is clear while ``ENABLE`` is low, after a soft reset and from the cycle after the
 search's slot alignment until the next slot start. The queue head is examined only while it
@@ -307,9 +314,11 @@ The rules are evaluated as follows, with v below ``layers`` for the port rules.
      - 13-bit signed plus 9-bit unsigned, must not be negative
    * - ``abs_slot``
      - 15-bit unsigned, at most 20,479
+   * - ``prg_size``
+     - 0, 1 or 2, so the reserved encoding 3 is refused
 
-Fields outside these rules, such as ``prg_size``, ``qam`` and the rate-matching patterns, are
-not checked.
+Fields outside these rules, such as ``qam``, the SSB fields and the rate-matching patterns, are
+not checked, because every encoding of them has a meaning on the interface page.
 
 Queue and dispatch
 ------------------

@@ -39,6 +39,72 @@ module pxo_test_desc_checks
     return desc_default(100, 1);
   endfunction
 
+  // Write CARRIER while disabled, then try to enable
+  task automatic enable_case(input int unsigned fft_code, input int unsigned n_rb,
+                             input bit expect_ok);
+    logic  [31:0] status;
+    string        label;
+    label = $sformatf("enable with N_RB %0d at FFT %0d", n_rb, fft_points(fft_code));
+    tb.apb.write(REG_CARRIER, (32'(n_rb) << 16) | 32'(fft_code));
+    if (expect_ok) begin
+      tb.apb.write(REG_CTRL, 32'h1);
+    end else begin
+      tb.apb.write_err(REG_CTRL, 32'h1);
+    end
+    tb.apb.read(REG_STATUS, status);
+    tb.check(status[1] == expect_ok, {"STATUS.ENABLED after ", label});
+    tb.apb.write(REG_CTRL, 32'h0);
+    if (expect_ok) begin
+      accepted++;
+    end else begin
+      refused++;
+    end
+    $display("desc_checks: %s %s", expect_ok ? "accepted" : "refused ", label);
+  endtask
+
+  // Write SSB_CENTER while disabled, enable, then try to start a search
+  task automatic search_case(input int unsigned center, input bit half, input bit expect_ok);
+    logic  [31:0] value;
+    string        label;
+    label = $sformatf("search start with SSB_CENTER %0d%s at N_RB 24", center,
+                      half ? " and HALF" : "");
+    tb.apb.write(REG_SSB_CENTER, 32'(center) | (32'(half) << 16));
+    tb.apb.write(REG_CTRL, 32'h1);
+    if (expect_ok) begin
+      tb.apb.write(REG_SRCH_CTRL, SRCH_CTRL_RESET | 32'h1);
+    end else begin
+      tb.apb.write_err(REG_SRCH_CTRL, SRCH_CTRL_RESET | 32'h1);
+    end
+    tb.apb.read(REG_SRCH_CTRL, value);
+    tb.check(value[0] == expect_ok, {"SRCH_CTRL.START after ", label});
+    tb.apb.write(REG_CTRL, 32'h0);
+    if (expect_ok) begin
+      accepted++;
+    end else begin
+      refused++;
+    end
+    $display("desc_checks: %s %s", expect_ok ? "accepted" : "refused ", label);
+  endtask
+
+  // Carriers that the FFT size cannot hold, and SSB positions outside the carrier
+  task automatic register_cases();
+    enable_case(0, 0, 1'b0);
+    enable_case(0, 43, 1'b0);
+    enable_case(0, 42, 1'b1);
+    enable_case(1, 86, 1'b0);
+    enable_case(1, 85, 1'b1);
+    enable_case(2, 171, 1'b0);
+    enable_case(2, 170, 1'b1);
+    enable_case(3, 274, 1'b0);
+    enable_case(3, 511, 1'b0);
+    enable_case(3, 273, 1'b1);
+    tb.apb.write(REG_CARRIER, (32'd24 << 16) | 32'd0);
+    search_case(119, 1'b0, 1'b0);
+    search_case(169, 1'b0, 1'b0);
+    search_case(168, 1'b1, 1'b0);
+    search_case(4095, 1'b0, 1'b0);
+  endtask
+
   task automatic refused_cases();
     slot_desc_t d;
     int         bad_layers[4];
@@ -182,6 +248,11 @@ module pxo_test_desc_checks
     d = base();
     d.dmrs_ref.ref_rb = -13'sd1;
     try_push(d, 1'b0, "ref_rb -1 at rb_start 0");
+
+    // Reserved PRG size
+    d = base();
+    d.mode.prg_size = prg_size_e'(2'd3);
+    try_push(d, 1'b0, "prg_size 3");
     d = base();
     d.alloc.rb_start = 9'd4;
     d.dmrs_ref.ref_rb = -13'sd5;
@@ -262,6 +333,9 @@ module pxo_test_desc_checks
     d.mode.prg_size = PRG_WB;
     try_push(d, 1'b1, "INTERP, 256QAM, wideband PRG");
     d = base();
+    d.mode.prg_size = PRG_4;
+    try_push(d, 1'b1, "PRG size 4 RBs");
+    d = base();
     d.slot.abs_slot = abs_slot_t'(ABS_SLOT_MOD - 1);
     try_push(d, 1'b1, "slot 20,479");
     d = base();
@@ -276,8 +350,13 @@ module pxo_test_desc_checks
       accepted = 0;
       refused = 0;
       tb.setup_basic(0, 24, 100);
+      register_cases();
       refused_cases();
       accepted_cases();
+
+      // Start a search with the SSB at the carrier's upper edge, from an empty queue
+      tb.fw.pxo_soft_reset();
+      search_case(168, 1'b0, 1'b1);
       $display("desc_checks: %0d refused and %0d accepted as specified", refused, accepted);
       tb.pass();
     end

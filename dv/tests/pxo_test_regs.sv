@@ -325,6 +325,9 @@ module pxo_test_regs
     fill_pattern(7);
     tb.apb.write(REG_RING_SIZE, 32'd8);
 
+    // Keep a carrier that the enable takes
+    tb.apb.write(REG_CARRIER, 32'h0018_0000);
+
     // Keep the tracking loops off, so that NCO_FREQ takes writes
     tb.apb.write(REG_TRK_CTRL, 32'h0);
     snapshot(saved);

@@ -248,6 +248,7 @@ module pxo_ctl
       .regs_dmrs_sym_mask(regs_staged_desc.masks.dmrs_sym_mask),
       .regs_port         (regs_staged_desc.dmrs.port),
       .regs_ref_rb       (regs_staged_desc.dmrs_ref.ref_rb),
+      .regs_prg_size     (regs_staged_desc.mode.prg_size),
       .regs_n_rb         (regs_carrier_cfg.n_rb),
       .chk_desc_ok       (chk_desc_ok),
       .chk_eq_mask       (chk_eq_mask),

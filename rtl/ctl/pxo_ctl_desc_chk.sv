@@ -19,6 +19,7 @@ module pxo_ctl_desc_chk
     input logic        [  N_SYM-1:0]      regs_dmrs_sym_mask,
     input logic        [N_LAYER-1:0][3:0] regs_port,
     input logic signed [       12:0]      regs_ref_rb,
+    input prg_size_e                      regs_prg_size,
     input logic        [   RB_W-1:0]      regs_n_rb,
 
     output logic             chk_desc_ok,
@@ -149,6 +150,11 @@ module pxo_ctl_desc_chk
     end
   end
 
+  // PRG size other than the reserved encoding
+  logic prg_ok;
+
+  assign prg_ok = (regs_prg_size == PRG_2) || (regs_prg_size == PRG_4) || (regs_prg_size == PRG_WB);
+
   // Reference RB of the first allocated RB
   logic signed [REF_SUM_W-1:0] ref_first;
   logic                        ref_ok;
@@ -160,7 +166,7 @@ module pxo_ctl_desc_chk
   logic desc_ok;
 
   assign desc_ok = slot_ok && layers_ok && rb_ok && sym_ok && dmrs_ok && cdm_ok && (&port_ok) &&
-      ports_differ && ref_ok;
+      ports_differ && ref_ok && prg_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -98,6 +98,11 @@ module pxo_ctl_regs
   localparam abs_slot_t SLOT_LAST = abs_slot_t'(ABS_SLOT_MOD - 1);
   // The search window's SRCH_FRAME, refused here because it renumbers the slots
   localparam logic [APB_ADDR_W-1:0] REG_SRCH_FRAME = REG_WIN_SRCH + 12'h024;
+  // The search window's SRCH_CTRL, whose START is refused here for an SSB outside the carrier
+  localparam logic [APB_ADDR_W-1:0] REG_SRCH_CTRL = REG_WIN_SRCH;
+  localparam int unsigned FFT_POINTS_MIN = 512;
+  localparam int unsigned SSB_HALF_WIDTH = 120;
+  localparam int unsigned CARRIER_SC_W = SC_W + 2;
 
   // Register state
   logic                             enable_q;
@@ -154,6 +159,23 @@ module pxo_ctl_regs
   assign fe_busy = fram_ctl_busy || fft_ctl_busy;
   assign locked = enable_q || sr_regs_busy || slots_held || fe_busy;
 
+  // Carrier that the FFT size holds: 1 to 273 RBs and 12 N_RB at most N
+  logic [CARRIER_SC_W-1:0] carrier_sc;
+  logic [CARRIER_SC_W-1:0] fft_points;
+  logic                    carrier_ok;
+
+  assign carrier_sc = CARRIER_SC_W'(n_rb_q) * CARRIER_SC_W'(SC_PER_RB);
+  assign fft_points = CARRIER_SC_W'(FFT_POINTS_MIN) << fft_size_q;
+  assign carrier_ok = (n_rb_q != '0) && (n_rb_q <= RB_W'(N_RB_MAX)) && (carrier_sc <= fft_points);
+
+  // SSB inside the carrier: 120 subcarriers below its centre, 120 above and a half step
+  logic [CARRIER_SC_W-1:0] ssb_top;
+  logic                    ssb_ok;
+
+  assign ssb_top = CARRIER_SC_W'(ssb_center_q) + CARRIER_SC_W'(SSB_HALF_WIDTH) +
+      CARRIER_SC_W'(ssb_half_q);
+  assign ssb_ok = (ssb_center_q >= SC_W'(SSB_HALF_WIDTH)) && (ssb_top <= carrier_sc);
+
   always_comb begin
     addr_valid = paddr[1:0] == 2'b00;
     addr_read_only = 1'b0;
@@ -209,6 +231,12 @@ module pxo_ctl_regs
     if (paddr == REG_SRCH_FRAME) begin
       write_refused = write_refused || slots_in_flight;
     end
+    if (paddr == REG_CTRL) begin
+      write_refused = write_refused || (pwdata[0] && !pwdata[1] && !sr_regs_busy && !carrier_ok);
+    end
+    if (paddr == REG_SRCH_CTRL) begin
+      write_refused = write_refused || (pwdata[0] && !ssb_ok);
+    end
   end
 
   assign pslverr  = access && !win_wait && (!addr_valid || (pwrite && write_refused));
@@ -223,6 +251,7 @@ module pxo_ctl_regs
     logic                  write;
     logic                  write_ok;
     logic                  srch_frame;
+    logic                  srch_ctrl;
     logic [WIN_ADDR_W-1:0] addr;
     logic [31:0]           wdata;
   } win_stage_t;
@@ -246,6 +275,7 @@ module pxo_ctl_regs
           write: pwrite,
           write_ok: (pstrb == STRB_ALL) && (paddr[1:0] == 2'b00),
           srch_frame: paddr == REG_SRCH_FRAME,
+          srch_ctrl: paddr == REG_SRCH_CTRL,
           addr: paddr[WIN_ADDR_W-1:0],
           wdata: pwdata
       };
@@ -265,7 +295,8 @@ module pxo_ctl_regs
   end
 
   assign win_commit = win_stage_q.write && win_stage_q.write_ok && win_rsp.valid &&
-      !win_rsp.refused && !(win_stage_q.srch_frame && slots_in_flight);
+      !win_rsp.refused && !(win_stage_q.srch_frame && slots_in_flight) &&
+      !(win_stage_q.srch_ctrl && win_stage_q.wdata[0] && !ssb_ok);
 
   always_comb begin
     for (int unsigned win = 0; win < N_WIN; win++) begin

@@ -184,6 +184,8 @@ def descriptor_errors(desc, n_rb):
         errors.append("ports repeat")
     if desc.ref_rb + desc.rb_start < 0:
         errors.append("ref_rb + rb_start negative")
+    if desc.prg_size not in (0, 1, 2):
+        errors.append("prg_size %d reserved" % desc.prg_size)
     return errors
 
 
