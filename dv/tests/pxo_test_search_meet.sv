@@ -11,6 +11,15 @@ module pxo_test_search_meet
   localparam logic [31:0] CtrlFirst = 32'h0000_002D;
   localparam logic [31:0] CtrlSecond = 32'h0000_003D;
 
+  // SSB centre of the search cases, inside the 24-RB carrier as a search start needs
+  localparam int unsigned SSB_CENTER = 150;
+
+  // Configure the carrier of every case, with its SSB inside it
+  task automatic setup_search();
+    tb.setup_basic(0, 24, 100);
+    tb.apb.write(REG_SSB_CENTER, 32'(SSB_CENTER));
+  endtask
+
   task automatic check_idle_window(input string when);
     tb.apb.read_check(REG_SRCH_STATUS, 32'h0, '1, {"SRCH_STATUS ", when});
     tb.apb.read_check(REG_SRCH_CTRL, SRCH_CTRL_RESET, '1, {"SRCH_CTRL ", when});
@@ -37,7 +46,7 @@ module pxo_test_search_meet
       search_result_t   r;
 
       tb.dog.set_limit(64'd40 * 23040);
-      tb.setup_basic(0, 24, 100);
+      setup_search();
 
       // START while the datapath is disabled, and fields out of range
       tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b1);
@@ -196,7 +205,7 @@ module pxo_test_search_meet
   // the start
   task automatic start_fast_search();
     tb.dog.set_limit(64'd40 * 23040);
-    tb.setup_basic(0, 24, 100);
+    setup_search();
     tb.fw.irq_enable(8'(1 << IRQ_SEARCH_DONE));
     tb.fw.pxo_enable();
     tb.ant.wait_vectors(600);
@@ -301,7 +310,7 @@ module pxo_test_search_meet
       search_result_t r;
 
       tb.dog.set_limit(64'd40 * 23040);
-      tb.setup_basic(0, 24, 100);
+      setup_search();
       tb.ant.set_pace(REAL_PACE);
       tb.fw.pxo_enable();
       tb.ant.wait_vectors(tb.ant.accepted_min() + 600);
