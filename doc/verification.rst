@@ -286,10 +286,13 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        disabled
    * - ``top_desc_checks``
      - 202
-     - Every rule of the descriptor checks refused on its own (36 cases, slots 20,480 and
-       32,767 among them) with no change to
-       the queue or the sequence number, and 17 boundary cases accepted, among them unused
-       ports that repeat, reserved bits set, INTERP and slot 20,479
+     - Every rule of the descriptor checks refused on its own (39 cases, slots 20,480 and
+       32,767 and ``prg_size`` 3 among them) with no change to
+       the queue or the sequence number, and 18 boundary cases accepted, among them unused
+       ports that repeat, reserved bits set, INTERP and slot 20,479. An enable refused for
+       ``N_RB`` 0, 43 at FFT 512, 86 at 1,024, 171 at 2,048, and 274 and 511 at 4,096, and
+       accepted at 42, 85, 170 and 273. A search start refused for ``SSB_CENTER`` 119, 169,
+       168 with ``HALF`` and 4,095 at 24 RBs, and accepted at 168
    * - ``top_queue``
      - 203
      - Queue count, full flag and sequence numbers while filling 16 descriptors, a push to the
