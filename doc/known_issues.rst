@@ -412,6 +412,12 @@ Weaknesses
   for the candidate ``SRCH_THR`` factors are not checked against a target.
 - ``model_back_evm`` stops at its first missed figure (type 1, HOLD), so while it is a known
   failure the other three figures are printed but not checked.
+- The interface page's meanings for SSB and rate-matching ranges that reach past the allocation
+  or the carrier, for an ``rb_count`` of 0, for mask bits of symbols outside the PDSCH and for
+  a ``RING_RPTR`` of ``RING_SIZE`` or more come from reading ``pxo_eq_walk`` and
+  ``pxo_ctl_axi``. No test drives these values. With ``HALF`` set, the SSB limit of a search
+  start (``SC`` + 120 + ``HALF`` at most 12 ``N_RB``) refuses one centre more than the reads of
+  ``pxo_sss`` need, because they stay within subcarriers ``SC`` - 120 to ``SC`` + 119.
 
 Failing tests
 -------------
