@@ -38,13 +38,13 @@ module pxo_reb_fv
   localparam int unsigned HALF_FFT = 256;
   localparam int unsigned N_RB_FIT = 42;
 
-  logic           reb_dmrs_rd_ready;
-  logic           reb_dmrs_rd_valid;
-  ant_vec_t       reb_dmrs_rd_data;
-  logic           reb_eq_rd_ready;
-  logic           reb_eq_rd_valid;
-  ant_vec_t       reb_eq_rd_data;
-  reb_sym_table_t reb_sym_table;
+  logic             reb_dmrs_rd_ready;
+  logic             reb_dmrs_rd_valid;
+  ant_vec_t         reb_dmrs_rd_data;
+  logic             reb_eq_rd_ready;
+  logic             reb_eq_rd_valid;
+  ant_vec_t         reb_eq_rd_data;
+  reb_sym_table_t   reb_sym_table;
   reb_overrun_vec_t reb_ctl_overrun;
 
   pxo_reb u_reb (.*);

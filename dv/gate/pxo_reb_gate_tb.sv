@@ -69,7 +69,8 @@ module pxo_reb_gate_tb;
       `PXO_GATE_CHECK("reb_eq_rd_ready", dut.reb_eq_rd_ready)
       `PXO_GATE_CHECK("reb_eq_rd_valid", dut.reb_eq_rd_valid)
       for (entry = 0; entry < N_REB_OVERRUN; entry = entry + 1) begin
-        `PXO_GATE_CHECK("reb_ctl_overrun valid", dut.reb_ctl_overrun[entry*REB_REPORT_W+REB_REPORT_W-1])
+        `PXO_GATE_CHECK("reb_ctl_overrun valid",
+                        dut.reb_ctl_overrun[entry*REB_REPORT_W+REB_REPORT_W-1])
       end
       for (entry = 0; entry < N_REB_POS; entry = entry + 1) begin
         `PXO_GATE_CHECK("reb_sym_table written", dut.reb_sym_table[entry*REB_INFO_W+REB_INFO_W-1])
