@@ -201,11 +201,6 @@ Weaknesses
   without a beat, because the second half of each block drains out of them after the input run
   of an antenna has ended. They therefore have no flop enable and also switch between symbols.
   An enable from the beats in flight was not built.
-- When ``pxo_reb_own`` finds two overrun victims in one cycle (a written-over beat and a
-  dropped claim), it reports the second in the next cycle from a register of its own. No test
-  reaches that case, so the register's enable rests on reading the code. A third victim in the
-  cycle of that second report would not be reported. No sequence is known to reach it, and
-  none was searched for.
 - The synthesis flow inserts no clock gates, so every flop enable is built as a multiplexer in
   front of the flop. The enables added to ``pxo_chest`` cost 7.4% of its cells and 2.0% of its
   area in a run of ``make synth-pxo_chest``.
@@ -390,7 +385,6 @@ Weaknesses
   elaboration, so their lines count as uncovered in every simulation.
 - The saturation of u in ``pxo_eq_demap`` cannot act, because K is below 2^16 for every
   modulation and z' is a 16-bit value, so rnd(z' K, 16) never leaves 16 bits.
-- ``prg_size`` 3 is neither refused by the descriptor checks nor defined on the interface page.
 - The memory macro models of the gate runs are the project's own. The platform's Verilog view
   of the register files has a different port list from its Liberty view, so it cannot be used.
 - The mutant runner finds a row's line by its old text, nearest the recorded number. The old
@@ -418,6 +412,12 @@ Weaknesses
   budget (``make model-evm-budget``, table in :doc:`verification`) shows that the pivot floor
   of ``pxo_mmse`` (2^-12 of the diagonal) costs most of it on the few subcarriers whose
   pivots it clamps, and that the twin alone reaches only about -47.6 dB.
+- The interface page's meanings for SSB and rate-matching ranges that reach past the allocation
+  or the carrier, for an ``rb_count`` of 0, for mask bits of symbols outside the PDSCH and for
+  a ``RING_RPTR`` of ``RING_SIZE`` or more come from reading ``pxo_eq_walk`` and
+  ``pxo_ctl_axi``. No test drives these values. With ``HALF`` set, the SSB limit of a search
+  start (``SC`` + 120 + ``HALF`` at most 12 ``N_RB``) refuses one centre more than the reads of
+  ``pxo_sss`` need, because they stay within subcarriers ``SC`` - 120 to ``SC`` + 119.
 
 Failing tests
 -------------

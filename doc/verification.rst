@@ -288,10 +288,13 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        disabled
    * - ``top_desc_checks``
      - 202
-     - Every rule of the descriptor checks refused on its own (36 cases, slots 20,480 and
-       32,767 among them) with no change to
-       the queue or the sequence number, and 17 boundary cases accepted, among them unused
-       ports that repeat, reserved bits set, INTERP and slot 20,479
+     - Every rule of the descriptor checks refused on its own (39 cases, slots 20,480 and
+       32,767 and ``prg_size`` 3 among them) with no change to
+       the queue or the sequence number, and 18 boundary cases accepted, among them unused
+       ports that repeat, reserved bits set, INTERP and slot 20,479. An enable refused for
+       ``N_RB`` 0, 43 at FFT 512, 86 at 1,024, 171 at 2,048, and 274 and 511 at 4,096, and
+       accepted at 42, 85, 170 and 273. A search start refused for ``SSB_CENTER`` 119, 169,
+       168 with ``HALF`` and 4,095 at 24 RBs, and accepted at 168
    * - ``top_queue``
      - 203
      - Queue count, full flag and sequence numbers while filling 16 descriptors, a push to the
@@ -695,6 +698,16 @@ a done record of X + 2 after the first beat of the new symbol 0), that the claim
 the symbols of X and X + 1 are written in order, and that after the new symbol 0 a done record of X + 3 again drops
 a waiting claim of X + 1. The expected values come from the ownership rules of
 :doc:`units/pxo_reb`.
+
+``make test-reb_own_victims_unit`` (seed 302) drives ``pxo_reb_own`` with its checker into the
+worst cycle of the overrun report. Slot s has symbols 5 and 6 written and claimed, and slots
+s + 1 and s + 2 each wait for symbols 8 and 9 in the two pending claims. In one cycle a beat of
+s + 2 writes over symbol 5 while the done record of symbol 8 of s + 3 drops both claims, and in
+the next cycle the same happens to symbol 6 and symbol 9. The testbench keeps its own record
+of the table, the needs and the pending claims by the rules of :doc:`units/pxo_reb`, predicts
+the victims of every cycle from it, and checks that each is reported exactly once, in the
+cycle after it was found, and that no other report appears. The case runs at s = 100, 205 and
+20,478, on both ring halves and across the wrap of the slot number.
 
 Buffer data unit test
 ---------------------

@@ -19,3 +19,8 @@ $(eval $(call pxo_sv_test,reb_own_unit,tb_pxo_reb_own,$(REB_F) $(REB_CHK_F) dv/u
 # Every bin of three carriers written as the FFT sends it and read back on both ports
 TESTS += reb_data_unit
 $(eval $(call pxo_sv_test,reb_data_unit,tb_pxo_reb_data,$(REB_F) $(REB_CHK_F) dv/unit/reb/tb_pxo_reb_data.f,303))
+
+# A written-over beat and two dropped claims in one cycle, twice, against a reference of the
+# buffer's victims
+TESTS += reb_own_victims_unit
+$(eval $(call pxo_sv_test,reb_own_victims_unit,tb_pxo_reb_own_victims,$(REB_F) $(REB_CHK_F) dv/unit/reb/tb_pxo_reb_own_victims.f,302))
