@@ -25,7 +25,9 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
 - Known-timing symbol grid for FFT sizes 512 to 4,096, the long cyclic prefix of symbol 0 of
   every slot, window back-off, one-sample slips compensated within the slot, and the carrier
   phase of TS 38.211 section 5.4.
-- One 2-parallel radix-2^2 FFT for four antennas with one block exponent per symbol.
+- One 2-parallel radix-2^2 FFT for four antennas with one block exponent per symbol and a
+  resource element of 19-bit I and Q from its output through the buffer, the channel estimator
+  and the equalizer.
 - A resource-element buffer of two slots, a ring of 28 symbol positions in 224 one-port banks,
   with ownership and overrun reporting, so that two or three PDSCHs per slot are read before
   they are overwritten.
@@ -112,10 +114,10 @@ because it repeats every simulation and that command already runs close to its t
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, 256QAM, DMRS type 1, automatic set, HOLD and INTERP (bit-true model) | -38 dB or better | -35.5 dB (HOLD) and -35.6 dB (INTERP) (missed) | `make test-model_back_evm` |
-| Same, DMRS type 2 (bit-true model) | -38 dB or better | -34.8 dB (missed) | `make test-model_back_evm` |
-| Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz, automatic set, HOLD and INTERP | within 0.2 dB | 0.047 dB worst (reduced sweep of 24 points) | `make test-model_back_sinr` |
-| Same, full sweep of 66 points | within 0.2 dB | 0.032 dB worst (reported SINR, 100 ns, 30 dB, HOLD and INTERP), 0.008 dB for the measured SINR | `make model-sinr` |
+| Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, 256QAM, DMRS type 1, automatic set, HOLD and INTERP (bit-true model, 19-bit resource element) | -38 dB or better | -48.0 dB (HOLD and INTERP), twin -53.6 dB | `make test-model_back_evm` |
+| Same, DMRS type 2 (bit-true model) | -38 dB or better | -39.0 dB (HOLD and INTERP), twin -47.6 dB, so a margin of only 1 dB (known issues) | `make test-model_back_evm` |
+| Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz, automatic set, HOLD and INTERP | within 0.2 dB | 0.006 dB worst reported, 0.004 dB measured (reduced sweep of 24 points) | `make test-model_back_sinr` |
+| Same, full sweep of 66 points | within 0.2 dB | 0.006 dB worst for the reported SINR (HOLD, 300 ns, 30 dB), 0.008 dB for the measured SINR (HOLD, 30 ns, 3 dB) | `make model-sinr` |
 | FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
