@@ -163,6 +163,10 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- With the 19-bit LS path, ``make synth-pxo_chest`` meets setup by only +34.8 ps before
+  placement (761,580 cells, 128 macros). The worst path is the rotation back in
+  ``pxo_chest_out``, a 28 x 16 product of Pr and the scaled factor in one stage. It was not
+  split, so a layout of the unit may need that multiplier pipelined.
 - ``chest_unit`` runs ``pxo_chest`` with fixed coefficient sets, so the automatic set choice
   on 19-bit LS values is checked only by the top-level ``top_e2e_auto_*`` tests.
 - The bit-true model does not compute the occasion correlation X of ``chest_trk_meas``.
