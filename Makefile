@@ -44,20 +44,25 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -x-assign unique -x-init
 VERILATOR_USER_FLAGS ?=
 RUN_FLAGS := +verilator+rand+reset+2
 
-# Coverage builds (make coverage) count lines, branches and cover points. The binary then sits
-# behind a wrapper that gives every run its own data file in COV_DATA.
-COVERAGE ?= 0
+# Simulations count lines, branches and cover points unless COVERAGE=0, so that make coverage
+# reads the runs of make test. A counting build's binary sits behind a wrapper that gives every
+# run its own data file in COV_DATA. A test named on a "test" line of the exclusions list runs
+# in a plain build, and so does every build in COV_PLAIN_BUILDS.
+COVERAGE ?= 1
 COV_DATA := $(BUILD)/coverage
+COV_EXCLUSIONS := dv/tests/coverage_exclusions.list
+COV_PLAIN_TESTS := $(shell awk '$$1 == "test" { print $$2 }' $(COV_EXCLUSIONS))
+COV_PLAIN_BUILDS :=
 ifeq ($(COVERAGE),1)
+export PXO_COV_DIR := $(abspath $(COV_DATA))
+endif
+
+# Coverage flags and binary name of a build, decided when it is built
+pxo_counts = $(if $(filter 1,$(COVERAGE)),$(if $(filter $(1),$(COV_PLAIN_BUILDS) $(COV_PLAIN_TESTS)),,1))
 # The counters keep Verilator from splitting the window request and response structs, so it
 # reports a false loop through them (UNOPTFLAT), which only costs simulation speed.
-VERILATOR_COV_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
-SIM_BINARY := sim.bin
-export PXO_COV_DIR := $(abspath $(COV_DATA))
-else
-VERILATOR_COV_FLAGS :=
-SIM_BINARY := sim
-endif
+pxo_cov_flags = $(if $(call pxo_counts,$(1)),--coverage-line --coverage-user -Wno-UNOPTFLAT)
+pxo_sim_binary = $(if $(call pxo_counts,$(1)),sim.bin,sim)
 
 # Registries filled by the fragments
 LINT_BUILDS :=
@@ -69,18 +74,25 @@ LONG_TESTS :=
 # List every source named by file lists, following nested -f lines
 pxo_flist = $(shell dv/scripts/flist $(1))
 
-# Build a Verilator binary: name, top module, file lists, extra flags
+# Build a Verilator binary: name, top module, file lists, extra flags. A marker file names
+# the kind of build, so that switching COVERAGE rebuilds it.
 define pxo_verilate
-$(BUILD)/$(1)/obj_dir/sim: $(call pxo_flist,$(3)) $(VLT_WAIVERS) | $(RESULTS)
-	@echo "build $(1): verilator $(2)"
+$(BUILD)/$(1)/counts-on $(BUILD)/$(1)/counts-off:
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VERILATOR_COV_FLAGS) $(VERILATOR_USER_FLAGS) \
-	  --top-module $(2) -Mdir $(BUILD)/$(1)/obj_dir -o $(SIM_BINARY) $(VLT_WAIVERS) $(4) \
+	@rm -f $(BUILD)/$(1)/counts-on $(BUILD)/$(1)/counts-off
+	@touch $$@
+
+$(BUILD)/$(1)/obj_dir/sim: $(call pxo_flist,$(3)) $(VLT_WAIVERS) \
+  $(BUILD)/$(1)/counts-$(if $(call pxo_counts,$(1)),on,off) | $(RESULTS)
+	@echo "build $(1): verilator $(2)$$(if $$(call pxo_counts,$(1)),, without coverage counters)"
+	@mkdir -p $(BUILD)/$(1)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $$(call pxo_cov_flags,$(1)) $(VERILATOR_USER_FLAGS) \
+	  --top-module $(2) -Mdir $(BUILD)/$(1)/obj_dir -o $$(call pxo_sim_binary,$(1)) $(VLT_WAIVERS) $(4) \
 	  $(addprefix -f ,$(3)) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(BUILD)/$(1)/build.log; echo FAIL > $(RESULTS)/$(1).status; \
 	       echo "build failed" > $(RESULTS)/$(1).reason; \
 	       cp $(BUILD)/$(1)/build.log $(RESULTS)/$(1).log; exit 1; }
-	$(if $(filter 1,$(COVERAGE)),@cp dv/scripts/cov_sim $$@)
+	$$(if $$(call pxo_counts,$(1)),@cp dv/scripts/cov_sim $$@)
 endef
 
 # Register a Verilator test: name, top module, file lists, seed, plusargs, extra flags
@@ -123,8 +135,8 @@ include $(sort $(wildcard dv/mk/*.mk))
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab venv mutants formal coverage synth gate gate-top pnr clean"
-	@echo "single runs: lint-<build> elab-<build> test-<test> synth-<unit>, pnr PNR_UNIT=<unit>"
+	@echo "targets: lint test elab coverage formal mutants venv synth gate gate-top pnr clean"
+	@echo "single runs: lint-<build> elab-<build> test-<test> synth-<unit>, pnr PNR_UNIT=<unit>, test TEST_SET=\"<tests>\""
 	@echo "lint builds: $(LINT_BUILDS)"
 	@echo "elab builds: $(ELAB_BUILDS)"
 	@echo "tests: $(TESTS)"
@@ -167,13 +179,18 @@ elab-%:
 	  || { echo "elab $*: FAIL, see $(BUILD)/elab/$*.log"; exit 1; }
 	@echo "elab $*: clean"
 
-# Run every registered test and summarize. The longest tests go first, so that they start as
-# soon as their testbench is built and the short ones fill the other cores.
-TEST_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+# Run every registered test, or the tests named in TEST_SET, and summarize. The longest tests
+# go first, so that they start as soon as their testbench is built and the short ones fill the
+# other cores.
+TEST_SET ?=
+RUN_TESTS = $(if $(strip $(TEST_SET)),$(TEST_SET),$(TESTS))
+TEST_ORDER = $(filter $(LONG_TESTS),$(RUN_TESTS)) $(filter-out $(LONG_TESTS),$(RUN_TESTS))
 test:
-	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(TESTS)))
-	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TEST_ORDER)) || true,true)
-	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(TESTS)
+	@$(if $(filter-out $(TESTS),$(TEST_SET)),echo "test: not a test of make test: $(filter-out $(TESTS),$(TEST_SET))"; exit 1,true)
+	@$(if $(strip $(TEST_SET)),echo "test: $(words $(RUN_TESTS)) of the $(words $(TESTS)) tests (TEST_SET)",true)
+	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .status,$(RUN_TESTS)))
+	@$(if $(strip $(RUN_TESTS)),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(TEST_ORDER)) || true,true)
+	@dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(RUN_TESTS)
 
 # Python environment
 venv: $(VENV_STAMP)

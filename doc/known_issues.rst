@@ -11,17 +11,17 @@ a build error or another check) fails the run like any other test.
 Features not built or not covered
 ---------------------------------
 
-- ``make coverage`` runs outside the CI command, because that command already runs close to its aim
-  of thirty minutes and a coverage build repeats every simulation with counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
-  one but ``top_load`` (40 full-load slots, about 18 minutes in the plain build) finished and
-  passed. ``top_load`` was stopped unfinished after 32 minutes in the coverage build. ``top_e2e_chest_edges``, added after the run started,
-  ran as ``make test-top_e2e_chest_edges`` in the same build and passed, and
-  ``make coverage-report`` merged the 113 of the 114 simulation tests other than
-  ``top_load``. The figures (99.3% of lines, 98.6% of branches, 40 of 40 cover points) are
-  that subset's, on the RTL before the explicit flop enables were added. The coverage build
-  has not run since that change. Adding a test can only raise
-  them, so they are lower bounds for the whole set. ``pxo_dmrs`` stays under 90% of lines
-  (89.1%) because of the constant functions of ``pxo_dmrs_gold`` (see below).
+- ``make coverage`` reads the runs of ``make test``, and neither has run over the whole suite
+  since the two were joined, so the coverage figures of the current RTL and the time of CI with
+  counters are not measured. The last figures (99.3% of lines, 98.6% of branches, 40 of 40
+  cover points) came from a separate coverage run of 113 of the 114 simulation tests on the RTL
+  before the explicit flop enables, in which ``pxo_dmrs`` had 89.1% of its lines, mostly
+  because of the constant functions of ``pxo_dmrs_gold`` that are now excluded. The limit for
+  each unit was not checked in that run.
+- ``top_load`` (40 full-load slots, about 18 minutes in the plain build) runs without coverage
+  counters, because in a coverage build it was stopped unfinished after 32 minutes, so with
+  counters the test alone would take longer than the time aim of CI. It never contributes to
+  the coverage figures, and the report names it.
 - Every cover point of the test plan is written (:doc:`verification`, Cover points), some
   looser than their events.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each

@@ -443,10 +443,9 @@ Cover points
 
 Each cover point below is a named ``cover property`` in the testbench monitor
 ``pxo_tb_cover``, which reads the control unit's internal signals by hierarchical names.
-Coverage builds (``make coverage``) add the monitor to the top-level testbench, and the
-coverage report lists every point with its count and fails on a zero. The plain build of
-``make test`` does not contain the monitor, so there a change of the design's timing can move an
-event past its test without notice.
+The top-level testbench of ``make test`` contains the monitor whenever it carries coverage
+counters, and ``make coverage`` lists every point with its count and fails on a zero. The plain
+build (``COVERAGE=0``, and the build that serves ``top_load``) does not contain it.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -2807,16 +2806,26 @@ unknowns.
 Coverage
 --------
 
-``make coverage`` rebuilds every simulation of ``make test`` (the unit testbenches and the
-top-level testbench) in ``build/cov`` with Verilator's line and user coverage
-(``--coverage-line --coverage-user``), runs the tests there, merges the data files with
-``verilator_coverage --write`` and reports the RTL with ``dv/scripts/coverage_report``. The
-model self-tests (``model_*``) simulate no RTL and are left out. A coverage build places its
+The simulations of ``make test`` (the unit testbenches and the top-level testbench) are built
+with Verilator's line and user coverage (``--coverage-line --coverage-user``) and with
+assertions on, so the pass or fail of each test and its coverage come from the same run.
+``make coverage`` then merges the data files of the tests that contribute with
+``verilator_coverage --write`` and reports the RTL with ``dv/scripts/coverage_report``. It
+runs no simulation itself, and named in one command with ``test`` it waits for the tests. The
+model self-tests (``model_*``) simulate no RTL and are left out. A counting build places its
 binary behind the wrapper ``dv/scripts/cov_sim``, so that every run, including each run of a
-script-driven unit test, writes its own data file. The top-level testbench of a coverage build
-also contains the cover-point monitor ``pxo_tb_cover`` (`Cover points`_). Coverage is not part
-of the CI command, because that command already runs close to its time aim and the coverage
-build repeats every simulation.
+script-driven unit test, writes its own data file in ``build/coverage``. ``dv/scripts/run_test``
+removes a test's earlier data files before it runs the test. The top-level testbench with
+counters also contains the cover-point monitor ``pxo_tb_cover`` (`Cover points`_).
+
+A test named on a ``test`` line of ``dv/tests/coverage_exclusions.list`` runs in a plain build
+without counters and does not contribute. Today that is ``top_load``, whose 40 full-load slots
+run about 18 minutes in the plain build and did not finish in 32 minutes with counters, so
+that with counters the test alone would take longer than the time aim of CI. It runs in the
+plain top-level build ``top_tb_plain``, still with assertions on. ``COVERAGE=0`` builds every
+simulation without counters, which ``make mutants`` uses in its copies and ``make coverage``
+refuses. A marker file in each build folder records the kind of build, so that a change of
+``COVERAGE`` rebuilds it.
 
 .. list-table:: Coverage figures
    :header-rows: 1
@@ -2842,32 +2851,32 @@ folder under ``rtl/``) and in total, lists the files under the limit, the genera
 with the share of the uncovered lines that are their entries, the files of ``rtl/pxo_top.f``
 that have no line point (packages and files of instances only), the excluded points, every
 cover point of the test plan with its count, and the checker cover points that were never
-reached. It writes the same text to ``build/cov/coverage_report.txt``.
+reached. It writes the same text to ``build/coverage_report.txt``.
 
-``make coverage`` fails when a build or a test fails (a test in
-``dv/tests/known_failures.list`` excepted), when a test leaves no data file, when the merged
-file is missing or has a line it cannot parse, when the line or the branch figure of ``rtl/``
-is under 90%, or when a cover point of the test plan has a count of zero. Expression and toggle
+The report first lists the tests that contribute and every test that does not, with the
+reason. ``make coverage`` fails when a test has no result, when a test failed (a test of
+``dv/tests/known_failures.list`` is named and not counted instead), when a passed test left no
+data file, when ``verilator_coverage`` fails or the merged file is missing or has a line that
+the report cannot parse, when an exclusion has no reason, when a unit of ``rtl/pxo_top.f`` has
+no line point, when the line or the branch figure of ``rtl/`` as a whole or of any unit is
+under 90%, or when a cover point of the test plan has a count of zero. Expression and toggle
 coverage are not collected.
 
-The last measurement covered 113 of the 114 simulation tests, every one but ``top_load``,
-whose coverage run had not finished when the other tests were merged with
-``make coverage-report``. It gave 99.3% of the lines (10,466 of 10,537) and 98.6% of the
-branches (6,808 of 6,907) of ``rtl/`` and reached all 40 cover points of the test plan. Of the
-71 uncovered lines, 2 are entries of generated tables. :doc:`known_issues` lists what the
-figures miss.
+The last measurement, with ``make coverage`` run separately on the RTL before the explicit flop
+enables, covered 113 of the 114 simulation tests, every one but ``top_load``. It gave 99.3% of
+the lines (10,466 of 10,537) and 98.6% of the branches (6,808 of 6,907) of ``rtl/`` and reached
+all 40 cover points of the test plan. Of the 71 uncovered lines, 2 are entries of generated
+tables. :doc:`known_issues` lists what the figures miss.
 
-``make coverage COV_TESTS="..."`` runs a subset, and the report then names the tests left out.
-``make coverage-report`` merges and reports the data of the tests already run in ``build/cov``
-without running them again. Each test has a wall-clock limit of ``COV_TEST_TIMEOUT`` (1,800 s)
-unless it has a longer limit of its own, because a coverage build runs slower than the plain
-one.
+``make test TEST_SET="..."`` runs the named tests only, and ``make coverage TEST_SET="..."``
+reads the same subset. The report then names the tests left out, and the limits still apply,
+so a subset normally fails them.
 
 .. list-table:: Exclusions (``dv/tests/coverage_exclusions.list``)
    :header-rows: 1
    :widths: 36 64
 
-   * - Files
+   * - Files or test
      - Reason
    * - Outside ``rtl/``
      - Testbench, unit testbenches and test programs
@@ -2878,3 +2887,8 @@ one.
    * - ``rtl/common/pxo_ram_macro.sv``, ``rtl/common/pxo_rf_macro.sv``
      - Only the simulation model of the PDK macro runs in simulation, and synthesis
        instantiates the macro in its place
+   * - ``step_matrix``, ``mat_mul`` and ``mat_pow`` of ``rtl/dmrs/pxo_dmrs_gold.sv``
+     - Constant functions of the jump matrices, which run only during elaboration. An
+       exclusion of a function fails the report when the file no longer has that function
+   * - ``test top_load``
+     - Runs without counters (see above)

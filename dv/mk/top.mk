@@ -3,25 +3,28 @@
 TOP_TB_F := rtl/pxo_top.f rtl/pxo_top_chk.f dv/tb/pxo_tb.f dv/tests/top_tests.f
 TOP_TB_FLAGS := --no-sched-zero-delay -DPXO_TB_UNIT_MON dv/tb/pxo_tb.vlt
 
-# Coverage builds add the test plan's cover points, which read internal signals
+# One build serves every top-level test. With counters it also holds the test plan's cover
+# points, which read internal signals, and a plain build serves the tests that run without.
 ifeq ($(COVERAGE),1)
-TOP_TB_F += dv/tb/pxo_tb_cover.f
-TOP_TB_FLAGS += -DPXO_TB_COVER
-endif
-
-# One build serves every top-level test
+$(eval $(call pxo_verilate,top_tb,pxo_top_tests,$(TOP_TB_F) dv/tb/pxo_tb_cover.f, \
+  $(TOP_TB_FLAGS) -DPXO_TB_COVER))
+COV_PLAIN_BUILDS += top_tb_plain
+$(eval $(call pxo_verilate,top_tb_plain,pxo_top_tests,$(TOP_TB_F),$(TOP_TB_FLAGS)))
+else
 $(eval $(call pxo_verilate,top_tb,pxo_top_tests,$(TOP_TB_F),$(TOP_TB_FLAGS)))
+endif
+top_tb_sim = $(BUILD)/$(if $(filter 1,$(COVERAGE)),$(if $(call pxo_counts,$(1)),top_tb,top_tb_plain),top_tb)/obj_dir/sim
 
 # Register a top-level test: name, seed, plusargs, and a wall-clock limit in seconds when
 # the test needs more than TEST_TIMEOUT
 define pxo_top_test
 TESTS += $(1)
 .PHONY: test-$(1)
-test-$(1): $(BUILD)/top_tb/obj_dir/sim
-	@echo "run $(1): seed $(2)"
+test-$(1): $(call top_tb_sim,$(1))
+	@echo "run $(1): seed $(2)$(if $(call pxo_counts,$(1)),, without coverage counters)"
 	@mkdir -p $(BUILD)/$(1)
 	@dv/scripts/run_test $(1) $(or $(4),$(TEST_TIMEOUT)) $(RESULTS) -- \
-	  $(BUILD)/top_tb/obj_dir/sim +verilator+seed+$(2) $(RUN_FLAGS) +seed=$(2) $(3)
+	  $(call top_tb_sim,$(1)) +verilator+seed+$(2) $(RUN_FLAGS) +seed=$(2) $(3)
 endef
 
 # Register a replay of a case directory: name, seed, case directory

@@ -13,7 +13,8 @@ $(GATE)/pxo_ctl/pxo_ctl_generic.v: $(BUILD)/synth/pxo_ctl/pxo_ctl.v dv/gate/pxo_
 	  -c dv/gate/pxo_gate_generic.tcl > /dev/null \
 	  || { echo "gate pxo_ctl: yosys failed, see $(GATE)/pxo_ctl/generic.log"; exit 1; }
 
-# The top-level testbench around that netlist
+# The top-level testbench around that netlist, without coverage counters
+COV_PLAIN_BUILDS += top_tb_gate_ctl
 $(eval $(call pxo_verilate,top_tb_gate_ctl,pxo_top_tests,dv/gate/pxo_top_gate_ctl.f \
   dv/tb/pxo_tb.f dv/tests/top_tests.f,$(TOP_TB_FLAGS) dv/gate/pxo_gate.vlt \
   $(GATE)/pxo_ctl/pxo_ctl_generic.v))

@@ -71,7 +71,7 @@ finding and feature that no test covers yet.
 The test command is:
 
 ```
-make lint test elab mutants formal
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build and compares every offset,
@@ -79,11 +79,13 @@ field, reset value and interrupt bit of `include/pxo_regs.h` with the register, 
 record tables of `doc/interface.rst`, the addresses of `rtl/common/pxo_pkg.sv` and the offsets
 that the units decode in their register windows (`dv/scripts/check_regs`), `make test` runs every unit
 and top-level test and ends with a `test: N passed, N failed` line, `make elab` has Yosys
-check the whole design for latches, loops and bad drivers, and `make mutants` runs the drawn
+check the whole design for latches, loops and bad drivers, `make coverage` reports the
+coverage of those same runs, and `make mutants` runs the drawn
 rows of the mutant table (deliberate one-line faults, each applied to a copy) against their
 tests, and `make formal` runs the SymbiYosys proofs of the framer's sample accounting, of the
 buffer's writes after the FFT and of the in-order retirement of descriptors. `.ci/run` installs what these need
-and runs the command, with `make test` in one stream and the other targets in another. The
+and runs the command, with `make test` and then `make coverage` in one stream and the other
+targets in another. The
 Python model runs in `build/venv`, which `make venv` creates with NumPy and py3gpp from PyPI.
 
 `make synth` synthesizes every unit alone with Yosys, at most four at a time, and times it with
@@ -100,11 +102,15 @@ control output is unknown after reset. `make gate-top` runs eight control tests 
 top-level testbench with the netlist of `pxo_ctl` in place of its RTL. Both synthesize the
 units they need first, and [syn/README.md](syn/README.md) describes them.
 
-`make coverage` rebuilds the simulations of `make test` with Verilator's line, branch and
-user coverage in `build/cov`, runs them there and reports the line and branch figures of
-`rtl/` per unit against 90%, together with the count of every cover point of the test plan.
-`make coverage COV_TESTS="..."` runs a subset. Coverage is not part of the test command,
-because it repeats every simulation and that command already runs close to its time aim. The
+The simulations of `make test` are built with Verilator's line, branch and user coverage
+counters and with assertions on, and every run writes its own data file. `make coverage`
+merges the data of the last `make test` and reports the line and branch figures of `rtl/`
+against 90%, for the whole and for each unit, together with the count of every cover point of
+the test plan. It fails when a test's data is missing or a test failed, and it names every test
+that did not contribute, with the reason. `top_load` runs in a plain build, because with
+counters it alone would take longer than the time aim of CI. `make test TEST_SET="..."` runs a
+subset, and a following `make coverage TEST_SET="..."` reports that subset. `COVERAGE=0`
+builds every simulation without counters, as `make mutants` does in its copies. The
 [verification page](doc/verification.rst) says what is counted and what is excluded.
 
 ## Measured results
@@ -123,7 +129,7 @@ because it repeats every simulation and that command already runs close to its t
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +127.6 ps, every unit alone met (least +98.2 ps on `pxo_sss`) | `make synth` |
-| Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (reported with `make coverage-report`) |
+| Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (a separate coverage run at the time) |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
