@@ -17,7 +17,8 @@ BUILD := build
 RESULTS := $(BUILD)/results
 VLT_WAIVERS := rtl/lint/pxo.vlt
 KNOWN_FAILURES := dv/tests/known_failures.list
-TEST_TIMEOUT ?= 900
+# Wall-clock limit of one test in seconds, sized for the slower builds with coverage counters
+TEST_TIMEOUT ?= 1800
 
 # Python environment for the model and the waveform generator
 VENV := $(BUILD)/venv

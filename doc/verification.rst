@@ -2868,6 +2868,9 @@ the lines (10,466 of 10,537) and 98.6% of the branches (6,808 of 6,907) of ``rtl
 all 40 cover points of the test plan. Of the 71 uncovered lines, 2 are entries of generated
 tables. :doc:`known_issues` lists what the figures miss.
 
+Every test has a wall-clock limit of ``TEST_TIMEOUT`` (1,800 s) unless it has a longer limit
+of its own, because a build with counters runs slower than a plain one.
+
 ``make test TEST_SET="..."`` runs the named tests only, and ``make coverage TEST_SET="..."``
 reads the same subset. The report then names the tests left out, and the limits still apply,
 so a subset normally fails them.
