@@ -175,7 +175,12 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
-- CI runs close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
+- ``make test`` now carries coverage counters, which slow the top-level tests by a factor of
+  about 4 in processor time (3.8 to 7.2 on ``top_regs``, ``top_e2e_4l`` and ``top_queue``, see
+  :doc:`verification`, Coverage). The time of ``.ci/run`` with counters has not been measured,
+  and it is likely to exceed the aim of thirty minutes. Only ``top_load`` runs without
+  counters. The runs below were made before the counters joined ``make test``.
+- CI ran close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
   28.4 minutes (1,705 s, beside a gate-level build), the run before it 32.2 minutes (1,932 s,
   beside a full ``make synth``, a layout and three long simulations), and earlier runs 40.9 to
   48.4 minutes. The mutants (21.4 minutes in the last run) and the tests are its two streams.

@@ -2868,6 +2868,54 @@ the lines (10,466 of 10,537) and 98.6% of the branches (6,808 of 6,907) of ``rtl
 all 40 cover points of the test plan. Of the 71 uncovered lines, 2 are entries of generated
 tables. :doc:`known_issues` lists what the figures miss.
 
+The counters slow the top-level tests by a factor of about 4 and the unit tests hardly at all.
+The table gives the processor time of the simulation of ``make test-<test>`` in the build with
+counters and in the plain build (``top_tb_plain`` for the top-level tests, ``COVERAGE=0`` for
+the unit tests), on the current RTL, with the two runs of each test at the same time on a
+machine that other jobs kept loaded at about twice its 8 cores.
+
+.. list-table:: Cost of the coverage counters (processor seconds)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - With counters
+     - Plain
+     - Ratio
+   * - ``top_regs``
+     - 3.10
+     - 0.43
+     - 7.2
+   * - ``top_e2e_4l``
+     - 28.84
+     - 7.68
+     - 3.8
+   * - ``top_queue``
+     - 147.61
+     - 36.28
+     - 4.1
+   * - ``fft_unit``
+     - 8.44
+     - 7.84
+     - 1.08
+   * - ``trk_unit``
+     - 11.55
+     - 10.96
+     - 1.05
+   * - ``pss_unit``
+     - 6.83
+     - 6.49
+     - 1.05
+
+The unit tests spend most of their time in the Python model, and ``mmse_unit`` took 44.5 s
+with counters and 56.9 s without, which shows the noise of the loaded machine. The top-level
+testbench took 18 minutes 19 s to build with counters and 19 minutes 31 s without, with
+``JOBS=2`` on the same machine (20.3 and 14.6 minutes of processor time). The counters keep
+Verilator from splitting the window request and response structs, so it reports a
+combinational loop through ``pxo_ctl_regs`` (UNOPTFLAT, waived in the counting builds). How
+much of the factor that loop costs, and how much the line and cover-point counters themselves
+cost, was not measured.
+
 Every test has a wall-clock limit of ``TEST_TIMEOUT`` (1,800 s) unless it has a longer limit
 of its own, because a build with counters runs slower than a plain one.
 
