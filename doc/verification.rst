@@ -2796,12 +2796,21 @@ except the unit register window requests, which ``pxo_ctl`` drives known from re
 test fails if any control output of the unit is unknown in any cycle from two cycles after
 ``rst_n`` falls to 256 cycles after the release, and otherwise prints ``PASS gate_<unit>``.
 
-The top-level runs (``make gate-top``) build the top-level testbench with ``pxo_ctl``
-replaced by its netlist, flattened by Yosys into generic gates and flops, and run
-``top_regs``, ``top_queue``, ``top_dispatch``, ``top_inflight``, ``top_axi_err``,
-``top_irq``, ``top_soft_reset`` and ``top_hard_reset`` with their usual seeds and
-expectations. Verilator has two states, so these runs check the netlist's function, not its
-unknowns.
+The netlist of ``pxo_mmse`` is simulated together with the netlists of its lane and
+post-processing parts. The glue of ``pxo_top`` is simulated with every unit replaced by a stub
+that drives its outputs low, and with the block's data inputs low, and the test fails if a
+control output of the block or any input bit of any unit is unknown in that window.
+
+The top-level runs build the top-level testbench with one unit replaced by its netlist,
+flattened by Yosys into generic gates and flops, and without that unit's checkers.
+``make gate-top`` runs ``top_regs``, ``top_queue``, ``top_dispatch``, ``top_inflight``,
+``top_axi_err``, ``top_irq``, ``top_soft_reset`` and ``top_hard_reset`` with the netlist of
+``pxo_ctl``. ``make gate-e2e-<unit>`` runs ``top_e2e_4l`` (two slots of four layers of 256QAM,
+compared with the bit-true model on every LLR, record and interface dump) with the netlist of
+that unit, for each of the twelve units, and ``make gate-e2e`` runs them one after the other,
+smallest netlist first. The tests keep their seeds and expectations. Verilator has two states,
+so these runs check the netlist's function, not its unknowns. :doc:`known_issues` lists the
+units whose runs were not made.
 
 Coverage
 --------
@@ -2894,6 +2903,14 @@ machine that other jobs kept loaded at about twice its 8 cores.
      - 147.61
      - 36.28
      - 4.1
+   * - ``top_e2e_256qam``
+     - 53.49
+     - 15.51
+     - 3.4
+   * - ``top_fe_4096``
+     - 107.20
+     - 24.13
+     - 4.4
    * - ``fft_unit``
      - 8.44
      - 7.84
