@@ -8,3 +8,6 @@ lint_off -file "*_generic.v"
 
 // The macro shapes share one file and one pair of macros.
 lint_off -rule DECLFILENAME -file "dv/gate/pxo_gate_vlt_macros.sv"
+
+// The package of the unit that a netlist replaces keeps constants that only its RTL reads.
+lint_off -rule UNUSEDPARAM -file "rtl/*_pkg.sv"

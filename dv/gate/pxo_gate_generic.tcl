@@ -10,8 +10,10 @@ foreach lib $::env(PXO_MACRO_LIBS) {
   yosys read_liberty -lib $lib
 }
 
-# Flatten the cells into gates and flops
-yosys read_verilog $::env(PXO_NETLIST)
+# Flatten the cells and the unit's parts into gates and flops
+foreach netlist $::env(PXO_NETLISTS) {
+  yosys read_verilog $netlist
+}
 yosys hierarchy -check -top $top
 yosys flatten
 yosys opt_clean -purge

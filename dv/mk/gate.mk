@@ -3,7 +3,8 @@
 GATE := $(BUILD)/gate
 IVERILOG ?= iverilog
 VVP ?= vvp
-GATE_UNITS ?= pxo_ctl pxo_dmrs pxo_ingress pxo_fram pxo_eq pxo_fft pxo_reb pxo_sss pxo_trk pxo_pss
+GATE_UNITS ?= pxo_ctl pxo_dmrs pxo_ingress pxo_fram pxo_eq pxo_fft pxo_reb pxo_sss pxo_trk pxo_pss \
+  pxo_chest pxo_mmse pxo_top
 GATE_TIMEOUT ?= 1800
 GATE_CELLS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_MODELS := dv/gate/pxo_gate_macros.v
@@ -14,8 +15,11 @@ pkg_constant = $(shell sed -n 's/^ *localparam int unsigned $(1) = \([0-9]*\);.*
 GATE_CONSTANTS := INFLIGHT_DEPTH=$(call pkg_constant,INFLIGHT_DEPTH) \
   N_WIN=$(call pkg_constant,N_WIN) N_SYM=$(call pkg_constant,N_SYM)
 
-# Netlist of a unit, which you can point at a copy with GATE_NETLIST_<unit>
+# Netlist of a unit, which you can point at a copy with GATE_NETLIST_<unit>, and the netlists
+# that it links: the parts that make synth maps alone, and for the glue of pxo_top, stubs of
+# the units (GATE_LINK_pxo_top, from dv/mk/top_gate.mk)
 gate_netlist = $(or $(GATE_NETLIST_$(1)),$(BUILD)/synth/$(1)/$(1).v)
+gate_links = $(filter-out $(BUILD)/synth/$(1)/$(1).v,$(call synth_netlists,$(1))) $(GATE_LINK_$(1))
 
 # Build and run one unit: unit name
 define pxo_gate
@@ -30,6 +34,7 @@ $(GATE)/$(1)/sim.vvp: $(call gate_netlist,$(1)) dv/gate/$(1)_gate_tb.sv dv/gate/
 	  print "`define PXO_W_" name " " width }' $$< > $(GATE)/$(1)/$(1)_ports.vh
 	@$(IVERILOG) -g2012 -o $$@ -s $(1)_gate_tb -I dv/gate -I $(GATE)/$(1) \
 	  $(addprefix -P$(1)_gate_tb.,$(GATE_CONSTANTS)) $(GATE_CELLS) $(GATE_MODELS) $$< \
+	  $$(call gate_links,$(1)) \
 	  dv/gate/$(1)_gate_tb.sv > $(GATE)/$(1)/build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE)/$(1)/build.log; echo "gate $(1): build failed"; exit 1; }
 

@@ -1,26 +1,69 @@
-# Top-level tests with pxo_ctl replaced by its synthesized netlist
+# Top-level tests with one unit replaced by its synthesized netlist
 
 GATE_TOP_TESTS :=
 GATE_CELL_LIBS = $(sort $(wildcard $(BUILD)/synth/lib/asap7sc7p5t_*.lib))
 
-# Turn the mapped netlist into generic gates and flops that Verilator can build
-$(GATE)/pxo_ctl/pxo_ctl_generic.v: $(BUILD)/synth/pxo_ctl/pxo_ctl.v dv/gate/pxo_gate_generic.tcl
-	@[ -n "$(GATE_CELL_LIBS)" ] || { echo "gate pxo_ctl: no cell views in $(BUILD)/synth/lib"; exit 1; }
-	@echo "gate pxo_ctl: yosys, generic netlist for Verilator"
-	@mkdir -p $(GATE)/pxo_ctl
-	@TMPDIR=/tmp PXO_TOP=pxo_ctl PXO_NETLIST=$< PXO_OUT=$@ PXO_CELL_LIBS="$(GATE_CELL_LIBS)" \
-	  PXO_MACRO_LIBS="$(MACRO_LIBS)" $(YOSYS) -q -l $(GATE)/pxo_ctl/generic.log \
-	  -c dv/gate/pxo_gate_generic.tcl > /dev/null \
-	  || { echo "gate pxo_ctl: yosys failed, see $(GATE)/pxo_ctl/generic.log"; exit 1; }
+# The end-to-end case that every unit's netlist runs: four layers of 256QAM against the model
+GATE_E2E_CASE := top_e2e_4l
+GATE_E2E_SEED := 407
 
-# The top-level testbench around that netlist, without coverage counters
-COV_PLAIN_BUILDS += top_tb_gate_ctl
-$(eval $(call pxo_verilate,top_tb_gate_ctl,pxo_top_tests,dv/gate/pxo_top_gate_ctl.f \
-  dv/tb/pxo_tb.f dv/tests/top_tests.f,$(TOP_TB_FLAGS) dv/gate/pxo_gate.vlt \
-  $(GATE)/pxo_ctl/pxo_ctl_generic.v))
-$(BUILD)/top_tb_gate_ctl/obj_dir/sim: $(GATE)/pxo_ctl/pxo_ctl_generic.v dv/gate/pxo_gate.vlt
+# Units in the order their runs start, smallest netlist first
+GATE_E2E_UNITS ?= pxo_dmrs pxo_fram pxo_ctl pxo_reb pxo_ingress pxo_trk pxo_sss pxo_fft \
+  pxo_eq pxo_pss pxo_chest pxo_mmse
 
-# Run a control test on it with the seed and expectations of its RTL run
+# The generated C++ of a netlist is compiled without optimization, which builds several times
+# faster and costs run time that these short tests can spare
+GATE_TOP_OPT ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# RTL of the shipped build without the unit's top module and the unit's checkers, whose
+# signals are gone from the netlist
+gate_top_rtl = $(filter-out rtl/$(1:pxo_%=%)/$(1).sv,$(filter %.sv,$(call pxo_flist,rtl/pxo_top.f))) \
+  dv/gate/pxo_gate_vlt_macros.sv \
+  $(filter-out $(call pxo_flist,rtl/$(1:pxo_%=%)/$(1:pxo_%=%)_chk.f),$(filter %.sv,$(call pxo_flist,rtl/pxo_top_chk.f)))
+
+# Turn a unit's mapped netlists, with its parts, into one module of generic gates and flops
+# that Verilator can build, and the testbench around it, without coverage counters
+define pxo_gate_top_build
+$(GATE)/$(1)/$(1)_generic.v: $(call synth_netlists,$(1)) dv/gate/pxo_gate_generic.tcl
+	@[ -n "$$(GATE_CELL_LIBS)" ] || { echo "gate $(1): no cell views in $(BUILD)/synth/lib"; exit 1; }
+	@echo "gate $(1): yosys, generic netlist for Verilator"
+	@mkdir -p $(GATE)/$(1)
+	@TMPDIR=/tmp PXO_TOP=$(1) PXO_NETLISTS="$(call synth_netlists,$(1))" PXO_OUT=$$@ \
+	  PXO_CELL_LIBS="$$(GATE_CELL_LIBS)" PXO_MACRO_LIBS="$(MACRO_LIBS)" \
+	  $(YOSYS) -q -l $(GATE)/$(1)/generic.log -c dv/gate/pxo_gate_generic.tcl > /dev/null \
+	  || { echo "gate $(1): yosys failed, see $(GATE)/$(1)/generic.log"; exit 1; }
+	@echo "gate $(1): $$$$(awk '$$$$2 == "cells" { print $$$$1; exit }' $$@.stat) generic cells"
+
+$(call pxo_verilate,top_tb_gate_$(1:pxo_%=%),pxo_top_tests,dv/tb/pxo_tb.f dv/tests/top_tests.f,\
+  $(TOP_TB_FLAGS) $(GATE_TOP_OPT) dv/gate/pxo_gate.vlt $(call gate_top_rtl,$(1)) $(GATE)/$(1)/$(1)_generic.v)
+$(BUILD)/top_tb_gate_$(1:pxo_%=%)/obj_dir/sim: $(call gate_top_rtl,$(1)) \
+  $(GATE)/$(1)/$(1)_generic.v dv/gate/pxo_gate.vlt
+
+# Run the end-to-end case with the seed and expectations of its RTL run
+.PHONY: gate-e2e-$(1)
+gate-e2e-$(1): $(BUILD)/top_tb_gate_$(1:pxo_%=%)/obj_dir/sim $(BUILD)/$(GATE_E2E_CASE)/case/.made
+	@echo "run gate_e2e_$(1): $(GATE_E2E_CASE) with the $(1) netlist, seed $(GATE_E2E_SEED)"
+	@mkdir -p $(BUILD)/gate_e2e_$(1)
+	@dv/scripts/run_test gate_e2e_$(1) $(GATE_TIMEOUT) $(RESULTS) -- \
+	  $(BUILD)/top_tb_gate_$(1:pxo_%=%)/obj_dir/sim +verilator+seed+$(GATE_E2E_SEED) $(RUN_FLAGS) \
+	  +seed=$(GATE_E2E_SEED) +test=top_case +name=gate_e2e_$(1) \
+	  +case=$(BUILD)/$(GATE_E2E_CASE)/case +dump=$(BUILD)/gate_e2e_$(1)
+endef
+COV_PLAIN_BUILDS += $(foreach unit,$(SYNTH_UNITS),top_tb_gate_$(unit:pxo_%=%))
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call pxo_gate_top_build,$(unit))))
+
+# The units' parts, which the reset check links with the unit netlist
+$(foreach unit,$(SYNTH_UNITS),$(eval $(GATE)/$(unit)/sim.vvp: $(call synth_netlists,$(unit))))
+
+# Stubs of every unit, from the ports of its netlist, for the reset check of the glue
+GATE_LINK_pxo_top := $(GATE)/pxo_top/pxo_top_stubs.v
+$(GATE_LINK_pxo_top): $(foreach unit,$(SYNTH_UNITS),$(SYNTH)/$(unit)/$(unit).v) dv/gate/pxo_gate_stub.awk
+	@echo "gate pxo_top: stubs of $(words $(SYNTH_UNITS)) units"
+	@mkdir -p $(@D)
+	@awk -f dv/gate/pxo_gate_stub.awk $(filter %.v,$^) > $@
+$(GATE)/pxo_top/sim.vvp: $(GATE_LINK_pxo_top)
+
+# Run a control test with pxo_ctl's netlist, with the seed and expectations of its RTL run
 define pxo_gate_top_test
 GATE_TOP_TESTS += $(1)
 .PHONY: gate-$(1)
@@ -39,6 +82,12 @@ $(eval $(call pxo_gate_top_test,top_irq,208))
 $(eval $(call pxo_gate_top_test,top_soft_reset,209))
 $(eval $(call pxo_gate_top_test,top_hard_reset,210))
 
-.PHONY: gate-top
+.PHONY: gate-top gate-e2e
 gate-top: $(addprefix gate-,$(GATE_TOP_TESTS))
 	@echo "gate-top: $(words $(GATE_TOP_TESTS)) top-level tests pass with the pxo_ctl netlist"
+
+# Run the end-to-end case once per unit, one after the other, because each build is large
+gate-e2e:
+	@for unit in $(GATE_E2E_UNITS); do \
+	  $(MAKE) --no-print-directory gate-e2e-$$unit || true; done; \
+	dv/scripts/test_summary $(RESULTS) $(KNOWN_FAILURES) $(addprefix gate_e2e_,$(GATE_E2E_UNITS))

@@ -97,10 +97,12 @@ Wires, the clock tree, hold and the fast corner are left to `make pnr PNR_UNIT=<
 lays out one unit. The page
 [syn/README.md](syn/README.md) gives the details.
 
-`make gate` simulates ten unit netlists in Icarus Verilog from unknown state and fails if a
-control output is unknown after reset. `make gate-top` runs eight control tests in the
-top-level testbench with the netlist of `pxo_ctl` in place of its RTL. Both synthesize the
-units they need first, and [syn/README.md](syn/README.md) describes them.
+`make gate` simulates the twelve unit netlists and the glue of `pxo_top` in Icarus Verilog
+from unknown state and fails if a control output is unknown after reset. `make gate-top` runs
+eight control tests in the top-level testbench with the netlist of `pxo_ctl` in place of its
+RTL, and `make gate-e2e-<unit>` runs the end-to-end case `top_e2e_4l` with the netlist of one
+unit in place of its RTL (`make gate-e2e` runs all twelve). They synthesize the units they
+need first, run outside `make test`, and [syn/README.md](syn/README.md) describes them.
 
 The simulations of `make test` are built with Verilator's line, branch and user coverage
 counters and with assertions on, and every run writes its own data file. `make coverage`

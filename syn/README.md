@@ -91,9 +91,11 @@ starts unknown.
 | Command | Result |
 |---|---|
 | `make gate-pxo_ctl` | Synthesizes `pxo_ctl` if it is out of date and runs its reset check |
-| `make gate` | Runs the reset check of every unit in `GATE_UNITS` (`pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss`) |
+| `make gate` | Runs the reset check of every unit in `GATE_UNITS` (all twelve units and the glue of `pxo_top`) |
 | `make gate-top_regs` | Runs the top-level test `top_regs` with `pxo_ctl` replaced by its netlist |
 | `make gate-top` | Runs `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` that way |
+| `make gate-e2e-pxo_dmrs` | Runs the end-to-end case `top_e2e_4l` with `pxo_dmrs` replaced by its netlist, likewise for every unit |
+| `make gate-e2e` | Runs `gate-e2e-<unit>` for every unit in `GATE_E2E_UNITS`, one after the other, smallest netlist first |
 
 The reset check of a unit (`dv/gate/<unit>_gate_tb.sv`) leaves `rst_n` unknown for 3 cycles,
 holds it low for 16 cycles with the clock running and releases it after a falling edge. The
@@ -109,6 +111,15 @@ handshakes, `irq` and the configuration registers. Sideband outputs (`tlast`, `t
 and `wlast`) are checked only while their valid is high, as the bus rules allow. The testbench
 then prints how many bits of each data output are unknown, for information.
 
+The netlist of `pxo_mmse` is linked with the netlists of its parts `pxo_mmse_lane` and
+`pxo_mmse_post`, as `make synth` maps them. The glue of `pxo_top` is checked with every unit
+replaced by a stub that drives each output low (`dv/gate/pxo_gate_stub.awk` writes the stubs
+from the ports of the unit netlists, so the check needs all twelve). The block's data inputs
+are driven low as well, because the glue passes them straight to the units. The testbench then
+checks the block's control outputs and every input bit of every stub, so an unknown value there
+can only come from the glue itself (the reset synchronizer, the owner pipeline of the REB read
+port and the registers of `pxo_chest_regs`).
+
 The macro models give an unknown output after every cycle without a read and on a read of the
 word being written, and they lose every word on a write with an unknown enable or address.
 The check builds in under a minute for `pxo_ctl` and runs in about one more. You can point it
@@ -116,13 +127,17 @@ at another netlist with `GATE_NETLIST_<unit>=<file>`, and keep that run apart wi
 `GATE=<folder>` and `RESULTS=<folder>`.
 
 For the top-level runs, Yosys reads the cell Liberty views with their functions and flattens
-the `pxo_ctl` netlist into generic gates and flops (`dv/gate/pxo_gate_generic.tcl`). The
-top-level testbench is then built with that netlist in place of the RTL of `pxo_ctl` and its
-checkers (`dv/gate/pxo_top_gate_ctl.f`), with the project's register-file model behind the
-platform's macro names (`dv/gate/pxo_gate_vlt_macros.sv`). The tests keep their seeds and
-their expectations. Verilator has two states, so these runs check the netlist's function, not
-its unknowns. The Verilator build took about 20 minutes with `JOBS=2` on a shared machine,
-and the tests ran in 1 s to 97 s each.
+the unit's netlists, parts included, into one module of generic gates and flops
+(`dv/gate/pxo_gate_generic.tcl`). The top-level testbench is then built without coverage
+counters from the files of `rtl/pxo_top.f` and `rtl/pxo_top_chk.f`, less the unit's top module
+and the unit's checkers, whose signals are gone from the netlist, with that netlist in their
+place and the project's memory models behind the platform's macro names
+(`dv/gate/pxo_gate_vlt_macros.sv`). The generated C++ is compiled without optimization
+(`GATE_TOP_OPT`), which builds several times faster. The tests keep their seeds and their
+expectations, and `top_e2e_4l` (two slots of four layers of 256QAM on 24 RBs at FFT 512,
+300 ns rms, compared on every LLR, record and interface dump with the bit-true model) is the
+end-to-end case of every unit. Verilator has two states, so these runs check the netlist's
+function, not its unknowns. They are outside `make test`.
 
 ## Layout
 
