@@ -1,6 +1,6 @@
 # Unit stubs for the reset check of the glue of pxo_top
-# Each stub takes the ports of a unit netlist, drives every output low and has a task that
-# reports every unknown input to the testbench.
+# Each stub of a module named in units takes the module's ports, drives every output low and
+# has a task that reports every unknown input to the testbench.
 
 function emit_task(    index_) {
   print "  task check_inputs;"
@@ -14,19 +14,36 @@ function emit_task(    index_) {
   print ""
 }
 
-FNR == 1 {
-  header = 1
-  count = 0
+BEGIN {
+  split(units, names, " ")
+  for (index_ in names) {
+    wanted[names[index_]] = 1
+  }
 }
 
-header && /^module / {
+/^module / {
   unit = $2
   sub(/\(.*/, "", unit)
-  print
+  header = (unit in wanted)
+  count = 0
+  port_list = !/\);$/
+  if (header) {
+    print
+  }
   next
 }
 
-header && /^  input / {
+!header {
+  next
+}
+
+port_list {
+  print
+  port_list = !/\);$/
+  next
+}
+
+/^  input / {
   print
   name = $NF
   sub(/;$/, "", name)
@@ -36,7 +53,7 @@ header && /^  input / {
   next
 }
 
-header && /^  output / {
+/^  output / {
   print
   name = $NF
   sub(/;$/, "", name)
@@ -44,12 +61,11 @@ header && /^  output / {
   next
 }
 
-header && (/^  wire / || /^\/\*/ || /^$/) {
+/^  wire / || /^$/ {
   next
 }
 
-header {
+{
   emit_task()
   header = 0
-  nextfile
 }

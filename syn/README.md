@@ -113,8 +113,9 @@ then prints how many bits of each data output are unknown, for information.
 
 The netlist of `pxo_mmse` is linked with the netlists of its parts `pxo_mmse_lane` and
 `pxo_mmse_post`, as `make synth` maps them. The glue of `pxo_top` is checked with every unit
-replaced by a stub that drives each output low (`dv/gate/pxo_gate_stub.awk` writes the stubs
-from the ports of the unit netlists, so the check needs all twelve). The block's data inputs
+replaced by a stub that drives each output low. Yosys reads the port lists of the units from
+the RTL (`dv/gate/pxo_gate_ports.tcl`) and `dv/gate/pxo_gate_stub.awk` writes the stubs, so the
+check needs the netlist of the glue only. The block's data inputs
 are driven low as well, because the glue passes them straight to the units. The testbench then
 checks the block's control outputs and every input bit of every stub, so an unknown value there
 can only come from the glue itself (the reset synchronizer, the owner pipeline of the REB read
