@@ -53,18 +53,20 @@ COV_PLAIN_BUILDS += $(foreach unit,$(SYNTH_UNITS),top_tb_gate_$(unit:pxo_%=%))
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call pxo_gate_top_build,$(unit))))
 
 # The units' parts, which the reset check links with the unit netlist
-$(foreach unit,$(SYNTH_UNITS),$(eval $(GATE)/$(unit)/sim.vvp: $(call synth_netlists,$(unit))))
+$(foreach unit,$(SYNTH_UNITS),$(eval $(GATE)/$(unit)/sim.vvp: \
+  $(filter-out $(SYNTH)/$(unit)/$(unit).v,$(call synth_netlists,$(unit)))))
 
 # Stubs of every unit, from the ports that the RTL gives, for the reset check of the glue
 GATE_LINK_pxo_top := $(GATE)/pxo_top/pxo_top_stubs.v
-$(GATE_LINK_pxo_top): $(call pxo_flist,$(SYNTH_TOP_F)) dv/gate/pxo_gate_ports.tcl dv/gate/pxo_gate_stub.awk
+$(GATE_LINK_pxo_top): $(call gate_netlist,pxo_top) $(call pxo_flist,$(SYNTH_TOP_F)) \
+  dv/gate/pxo_gate_ports.tcl dv/gate/pxo_gate_stub.awk
 	@echo "gate pxo_top: yosys, ports of $(words $(SYNTH_UNITS)) units for their stubs"
 	@mkdir -p $(@D)
 	@TMPDIR=/tmp PXO_UNITS="$(SYNTH_UNITS)" PXO_FLISTS="$(SYNTH_TOP_F)" PXO_MACRO_LIBS="$(MACRO_LIBS)" \
 	  PXO_OUT=$(GATE)/pxo_top/pxo_top_units.v $(YOSYS) -q -l $(GATE)/pxo_top/ports.log \
 	  -c dv/gate/pxo_gate_ports.tcl > /dev/null \
 	  || { echo "gate pxo_top: yosys failed, see $(GATE)/pxo_top/ports.log"; exit 1; }
-	@awk -v units="$(SYNTH_UNITS)" -f dv/gate/pxo_gate_stub.awk $(GATE)/pxo_top/pxo_top_units.v > $@
+	@awk -v units="$(SYNTH_UNITS)" -f dv/gate/pxo_gate_stub.awk $< $(GATE)/pxo_top/pxo_top_units.v > $@
 	@[ "$$(grep -c '^module ' $@)" = $(words $(SYNTH_UNITS)) ] \
 	  || { echo "gate pxo_top: stubs for $$(grep -c '^module ' $@) of $(words $(SYNTH_UNITS)) units"; exit 1; }
 $(GATE)/pxo_top/sim.vvp: $(GATE_LINK_pxo_top)
