@@ -95,20 +95,65 @@ Features not built or not covered
   FIFO with forwarding, whose equal timing is shown in simulation only. The stream that the
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
-- The gate-level reset check (``make gate``) runs ten unit netlists: ``pxo_ctl``, ``pxo_dmrs``,
-  ``pxo_ingress``, ``pxo_fram``, ``pxo_eq``, ``pxo_fft``, ``pxo_reb``, ``pxo_sss``, ``pxo_trk``
-  and ``pxo_pss``. ``pxo_chest`` (621,399 cells), ``pxo_mmse`` (whose netlist is split into
-  parts) and the glue of ``pxo_top`` have no such run, and the whole design (2.9 million cells)
-  is not simulated at gate level, because Icarus cannot run it in useful time. Each unit is
-  checked alone, idle, with its inputs idle or unknown rather than driven by its neighbours,
-  and only through one reset from power-up, not a reset in mid-traffic, with no access after
-  the release.
-- The top-level gate runs (``make gate-top``) replace ``pxo_ctl`` only, and run eight of the
-  control tests only (listed in :doc:`verification`). The bound checkers of ``pxo_ctl`` are
-  left out of that build, because their signals are gone from the netlist. Verilator has two
-  states, so the runs check the netlist's function and not its unknowns. Yosys takes the cell
-  behaviour from the Liberty functions, not from the cell Verilog models that the Icarus check
-  uses, and the simulation has no delays.
+- The gate-level reset check (``make gate``) covers the twelve units and the glue of
+  ``pxo_top``. On the current RTL it ran and passed on ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``
+  and ``pxo_ingress``. The other units last passed on earlier RTL, except ``pxo_chest``,
+  ``pxo_mmse`` and the glue, whose checks have never run on a netlist: their netlists of the
+  current RTL were not made, because the machine's syntheses share one lock and ``pxo_chest``
+  and ``pxo_mmse`` take about 40 and 35 minutes alone.
+  The whole design (2.9 million cells) is not simulated at gate level, because Icarus cannot
+  run it in useful time. Each unit is checked alone, idle, with its inputs idle or unknown
+  rather than driven by its neighbours, and only through one reset from power-up, not a reset
+  in mid-traffic, with no access after the release. The glue is checked with its units as
+  stubs whose outputs are low and with the block's data inputs low, so it shows only that the
+  glue itself leaves reset known. That check was tried only on a Yosys elaboration of the glue
+  RTL, not on a netlist, where it passed and failed when the reset of one register of
+  ``pxo_chest_regs`` was removed.
+- The top-level gate runs replace one unit at a time. ``make gate-top`` runs eight of the
+  control tests with ``pxo_ctl`` only (listed in :doc:`verification`), and
+  ``make gate-e2e-<unit>`` runs the end-to-end case ``top_e2e_4l`` only. The table lists the
+  units whose end-to-end run was not made on the current RTL. The bound checkers of the
+  replaced unit are left out of its build, because their signals are gone from the netlist.
+  Verilator has two states, so the runs check the netlist's function and not its unknowns.
+  Yosys takes the cell behaviour from the Liberty functions, not from the cell Verilog models
+  that the Icarus check uses, and the simulation has no delays.
+
+  .. list-table:: Units without an end-to-end run with their netlist
+     :header-rows: 1
+     :widths: 16 22 62
+
+     * - Unit
+       - Netlist (cells)
+       - Reason
+     * - ``pxo_ctl``
+       - 40,037
+       - No netlist of the current RTL
+     * - ``pxo_trk``
+       - 65,058
+       - No netlist of the current RTL
+     * - ``pxo_sss``
+       - 103,231
+       - No netlist of the current RTL
+     * - ``pxo_fft``
+       - 152,767
+       - No netlist of the current RTL
+     * - ``pxo_eq``
+       - 207,901
+       - No netlist of the current RTL
+     * - ``pxo_pss``
+       - 324,421
+       - No netlist of the current RTL
+     * - ``pxo_chest``
+       - 667,200
+       - No netlist of the current RTL, and a Verilator build of this size not tried
+     * - ``pxo_mmse``
+       - 1,239,202 (unit, two lanes and post-processing)
+       - No netlist of the current RTL, and a Verilator build of this size not tried
+
+  The syntheses of the machine share one lock, which other syntheses held for most of the time
+  available, so these netlists were not made. The cell counts are those of the last full
+  ``make synth``, on earlier RTL. The runs of
+  ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed (:doc:`verification`).
 - The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on
   the RTL before the explicit flop enables, and routed every net with positive setup and hold
   slack at both corners, but it fails on 2 metal spacing violations that the detailed router
@@ -176,7 +221,7 @@ Weaknesses
 ----------
 
 - ``make test`` now carries coverage counters, which slow the top-level tests by a factor of
-  about 4 in processor time (3.8 to 7.2 on ``top_regs``, ``top_e2e_4l`` and ``top_queue``, see
+  about 4 in processor time (3.4 to 7.2 on five top-level tests, see
   :doc:`verification`, Coverage). The time of ``.ci/run`` with counters has not been measured,
   and it is likely to exceed the aim of thirty minutes. Only ``top_load`` runs without
   counters. The runs below were made before the counters joined ``make test``.
@@ -385,8 +430,6 @@ Weaknesses
   ``m_axis_llr_tlast`` of ``pxo_eq`` is unknown while ``m_axis_llr_tvalid`` is low after reset.
 - The reset checks of ``pxo_sss`` and ``pxo_trk`` drive the unit register window request zero,
   not unknown, so they do not show how the window response behaves on an unknown request.
-- ``dv/gate/pxo_top_gate_ctl.f`` repeats the file lists of ``rtl/pxo_top.f`` and
-  ``rtl/pxo_top_chk.f`` without ``pxo_ctl``, so a new unit must be added to it as well.
 - The unit pages give no row order for the noise ROM of ``pxo_chest`` and no packing for the
   words of the noise and PSS tables. ``chest_rom_unit`` and ``pss_rom_unit`` follow the layout
   that the generator scripts write, so that layout is checked against nothing but the design

@@ -2812,6 +2812,46 @@ smallest netlist first. The tests keep their seeds and expectations. Verilator h
 so these runs check the netlist's function, not its unknowns. :doc:`known_issues` lists the
 units whose runs were not made.
 
+The table gives the runs made on the current RTL, each with ``make gate-<unit>`` and
+``make gate-e2e-<unit>`` on a machine that other jobs kept loaded. Every end-to-end run matched
+both slots and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of the
+model.
+
+.. list-table:: Gate-level runs on the current RTL
+   :header-rows: 1
+   :widths: 16 16 18 16 17 17
+
+   * - Unit
+     - Netlist cells
+     - Generic cells (Verilator)
+     - Reset check
+     - ``top_e2e_4l`` build
+     - ``top_e2e_4l`` run
+   * - ``pxo_dmrs``
+     - 23,455
+     - 60,936
+     - PASS, 16 s
+     - 477 s
+     - PASS, 101 s (52 s processor)
+   * - ``pxo_fram``
+     - 32,539
+     - 92,866
+     - PASS, 25 s
+     - 521 s
+     - PASS, 185 s (79 s processor)
+   * - ``pxo_reb``
+     - 48,432
+     - 128,254
+     - PASS, 35 s
+     - 555 s
+     - PASS, 147 s (71 s processor)
+   * - ``pxo_ingress``
+     - 52,156
+     - 138,197
+     - PASS, 60 s
+     - 444 s
+     - PASS, 44 s (44 s processor)
+
 Coverage
 --------
 
