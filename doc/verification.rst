@@ -2969,9 +2969,10 @@ with counters and 56.9 s without, which shows the noise of the loaded machine. T
 testbench took 18 minutes 19 s to build with counters and 19 minutes 31 s without, with
 ``JOBS=2`` on the same machine (20.3 and 14.6 minutes of processor time). The counters keep
 Verilator from splitting the window request and response structs, so it reports a
-combinational loop through ``pxo_ctl_regs`` (UNOPTFLAT, waived in the counting builds). How
-much of the factor that loop costs, and how much the line and cover-point counters themselves
-cost, was not measured.
+combinational loop through ``pxo_ctl_regs`` (UNOPTFLAT, waived in the counting builds). Most
+of the factor comes from the cover properties: a build with ``--coverage-user`` alone ran
+``top_e2e_4l`` in 23.2 processor seconds against 8.0 for the plain build at the same time, and
+the line counters add the rest.
 
 Every test has a wall-clock limit of ``TEST_TIMEOUT`` (1,800 s) unless it has a longer limit
 of its own, because a build with counters runs slower than a plain one.
