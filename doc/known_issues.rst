@@ -96,19 +96,19 @@ Features not built or not covered
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
-  ``pxo_top``. On the current RTL it ran and passed on ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``
-  and ``pxo_ingress``. The other units last passed on earlier RTL, except ``pxo_chest``,
-  ``pxo_mmse`` and the glue, whose checks have never run on a netlist: their netlists of the
-  current RTL were not made, because the machine's syntheses share one lock and ``pxo_chest``
-  and ``pxo_mmse`` take about 40 and 35 minutes alone.
+  ``pxo_top``. On the current RTL it ran and passed on ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``,
+  ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
+  ``pxo_chest`` and ``pxo_mmse``, whose checks have never run: their netlists of the current
+  RTL were not made, because the machine's syntheses share one lock and ``pxo_chest`` and
+  ``pxo_mmse`` take about 40 and 35 minutes alone.
   The whole design (2.9 million cells) is not simulated at gate level, because Icarus cannot
   run it in useful time. Each unit is checked alone, idle, with its inputs idle or unknown
   rather than driven by its neighbours, and only through one reset from power-up, not a reset
   in mid-traffic, with no access after the release. The glue is checked with its units as
   stubs whose outputs are low and with the block's data inputs low, so it shows only that the
-  glue itself leaves reset known. That check was tried only on a Yosys elaboration of the glue
-  RTL, not on a netlist, where it passed and failed when the reset of one register of
-  ``pxo_chest_regs`` was removed.
+  glue itself leaves reset known. On a Yosys elaboration of the glue RTL with the reset of one
+  register of ``pxo_chest_regs`` removed, the check failed, but with the reset of the REB read
+  owner pipeline removed it passed, because that pipeline shifts in a known value in reset.
 - The top-level gate runs replace one unit at a time. ``make gate-top`` runs eight of the
   control tests with ``pxo_ctl`` only (listed in :doc:`verification`), and
   ``make gate-e2e-<unit>`` runs the end-to-end case ``top_e2e_4l`` only. The table lists the

@@ -2851,6 +2851,12 @@ model.
      - PASS, 60 s
      - 444 s
      - PASS, 44 s (44 s processor)
+   * - Glue of ``pxo_top``
+     - 685
+     - none
+     - PASS, 2 s (53,116 checks)
+     - none
+     - none
 
 Coverage
 --------
