@@ -11,17 +11,17 @@ a build error or another check) fails the run like any other test.
 Features not built or not covered
 ---------------------------------
 
-- ``make coverage`` runs outside the CI command, because that command already runs close to its aim
-  of thirty minutes and a coverage build repeats every simulation with counters. Its last run started the 113 simulation tests that ``make test`` then held. Every
-  one but ``top_load`` (40 full-load slots, about 18 minutes in the plain build) finished and
-  passed. ``top_load`` was stopped unfinished after 32 minutes in the coverage build. ``top_e2e_chest_edges``, added after the run started,
-  ran as ``make test-top_e2e_chest_edges`` in the same build and passed, and
-  ``make coverage-report`` merged the 113 of the 114 simulation tests other than
-  ``top_load``. The figures (99.3% of lines, 98.6% of branches, 40 of 40 cover points) are
-  that subset's, on the RTL before the explicit flop enables were added. The coverage build
-  has not run since that change. Adding a test can only raise
-  them, so they are lower bounds for the whole set. ``pxo_dmrs`` stays under 90% of lines
-  (89.1%) because of the constant functions of ``pxo_dmrs_gold`` (see below).
+- ``make coverage`` reads the runs of ``make test``, and neither has run over the whole suite
+  since the two were joined, so the coverage figures of the current RTL and the time of CI with
+  counters are not measured. The last figures (99.3% of lines, 98.6% of branches, 40 of 40
+  cover points) came from a separate coverage run of 113 of the 114 simulation tests on the RTL
+  before the explicit flop enables, in which ``pxo_dmrs`` had 89.1% of its lines, mostly
+  because of the constant functions of ``pxo_dmrs_gold`` that are now excluded. The limit for
+  each unit was not checked in that run.
+- ``top_load`` (40 full-load slots, about 18 minutes in the plain build) runs without coverage
+  counters, because in a coverage build it was stopped unfinished after 32 minutes, so with
+  counters the test alone would take longer than the time aim of CI. It never contributes to
+  the coverage figures, and the report names it.
 - Every cover point of the test plan is written (:doc:`verification`, Cover points), some
   looser than their events.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
@@ -98,20 +98,65 @@ Features not built or not covered
 - The FFT proof places every control register at a fixed offset from the run it carries, so a
   change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
   ``pxo_fft_fv`` changed with it. A change of the data widths does not.
-- The gate-level reset check (``make gate``) runs ten unit netlists: ``pxo_ctl``, ``pxo_dmrs``,
-  ``pxo_ingress``, ``pxo_fram``, ``pxo_eq``, ``pxo_fft``, ``pxo_reb``, ``pxo_sss``, ``pxo_trk``
-  and ``pxo_pss``. ``pxo_chest`` (621,399 cells), ``pxo_mmse`` (whose netlist is split into
-  parts) and the glue of ``pxo_top`` have no such run, and the whole design (2.9 million cells)
-  is not simulated at gate level, because Icarus cannot run it in useful time. Each unit is
-  checked alone, idle, with its inputs idle or unknown rather than driven by its neighbours,
-  and only through one reset from power-up, not a reset in mid-traffic, with no access after
-  the release.
-- The top-level gate runs (``make gate-top``) replace ``pxo_ctl`` only, and run eight of the
-  control tests only (listed in :doc:`verification`). The bound checkers of ``pxo_ctl`` are
-  left out of that build, because their signals are gone from the netlist. Verilator has two
-  states, so the runs check the netlist's function and not its unknowns. Yosys takes the cell
-  behaviour from the Liberty functions, not from the cell Verilog models that the Icarus check
-  uses, and the simulation has no delays.
+- The gate-level reset check (``make gate``) covers the twelve units and the glue of
+  ``pxo_top``. On the current RTL it ran and passed on ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``,
+  ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
+  ``pxo_chest`` and ``pxo_mmse``, whose checks have never run: their netlists of the current
+  RTL were not made, because the machine's syntheses share one lock and ``pxo_chest`` and
+  ``pxo_mmse`` take about 40 and 35 minutes alone.
+  The whole design (2.9 million cells) is not simulated at gate level, because Icarus cannot
+  run it in useful time. Each unit is checked alone, idle, with its inputs idle or unknown
+  rather than driven by its neighbours, and only through one reset from power-up, not a reset
+  in mid-traffic, with no access after the release. The glue is checked with its units as
+  stubs whose outputs are low and with the block's data inputs low, so it shows only that the
+  glue itself leaves reset known. On a Yosys elaboration of the glue RTL with the reset of one
+  register of ``pxo_chest_regs`` removed, the check failed, but with the reset of the REB read
+  owner pipeline removed it passed, because that pipeline shifts in a known value in reset.
+- The top-level gate runs replace one unit at a time. ``make gate-top`` runs eight of the
+  control tests with ``pxo_ctl`` only (listed in :doc:`verification`), and
+  ``make gate-e2e-<unit>`` runs the end-to-end case ``top_e2e_4l`` only. The table lists the
+  units whose end-to-end run was not made on the current RTL. The bound checkers of the
+  replaced unit are left out of its build, because their signals are gone from the netlist.
+  Verilator has two states, so the runs check the netlist's function and not its unknowns.
+  Yosys takes the cell behaviour from the Liberty functions, not from the cell Verilog models
+  that the Icarus check uses, and the simulation has no delays.
+
+  .. list-table:: Units without an end-to-end run with their netlist
+     :header-rows: 1
+     :widths: 16 22 62
+
+     * - Unit
+       - Netlist (cells)
+       - Reason
+     * - ``pxo_ctl``
+       - 40,037
+       - No netlist of the current RTL
+     * - ``pxo_trk``
+       - 65,058
+       - No netlist of the current RTL
+     * - ``pxo_sss``
+       - 103,231
+       - No netlist of the current RTL
+     * - ``pxo_fft``
+       - 152,767
+       - No netlist of the current RTL
+     * - ``pxo_eq``
+       - 207,901
+       - No netlist of the current RTL
+     * - ``pxo_pss``
+       - 324,421
+       - No netlist of the current RTL
+     * - ``pxo_chest``
+       - 667,200
+       - No netlist of the current RTL, and a Verilator build of this size not tried
+     * - ``pxo_mmse``
+       - 1,239,202 (unit, two lanes and post-processing)
+       - No netlist of the current RTL, and a Verilator build of this size not tried
+
+  The syntheses of the machine share one lock, which other syntheses held for most of the time
+  available, so these netlists were not made. The cell counts are those of the last full
+  ``make synth``, on earlier RTL. The runs of
+  ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed (:doc:`verification`).
 - The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on
   the RTL before the explicit flop enables, and routed every net with positive setup and hold
   slack at both corners, but it fails on 2 metal spacing violations that the detailed router
@@ -176,7 +221,12 @@ Weaknesses
 - The bit-true model does not compute the occasion correlation X of ``chest_trk_meas``.
   ``chest_unit`` checks X against the sum of the :doc:`units/pxo_chest` page, computed in its
   script from the model's stored values, and no top-level test compares X.
-- CI runs close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
+- ``make test`` now carries coverage counters, which slow the top-level tests by a factor of
+  about 4 in processor time (3.4 to 7.2 on five top-level tests, see
+  :doc:`verification`, Coverage). The time of ``.ci/run`` with counters has not been measured,
+  and it is likely to exceed the aim of thirty minutes. Only ``top_load`` runs without
+  counters. The runs below were made before the counters joined ``make test``.
+- CI ran close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
   28.4 minutes (1,705 s, beside a gate-level build), the run before it 32.2 minutes (1,932 s,
   beside a full ``make synth``, a layout and three long simulations), and earlier runs 40.9 to
   48.4 minutes. The mutants (21.4 minutes in the last run) and the tests are its two streams.
@@ -372,8 +422,6 @@ Weaknesses
   ``m_axis_llr_tlast`` of ``pxo_eq`` is unknown while ``m_axis_llr_tvalid`` is low after reset.
 - The reset checks of ``pxo_sss`` and ``pxo_trk`` drive the unit register window request zero,
   not unknown, so they do not show how the window response behaves on an unknown request.
-- ``dv/gate/pxo_top_gate_ctl.f`` repeats the file lists of ``rtl/pxo_top.f`` and
-  ``rtl/pxo_top_chk.f`` without ``pxo_ctl``, so a new unit must be added to it as well.
 - The unit pages give no row order for the noise ROM of ``pxo_chest`` and no packing for the
   words of the noise and PSS tables. ``chest_rom_unit`` and ``pss_rom_unit`` follow the layout
   that the generator scripts write, so that layout is checked against nothing but the design
