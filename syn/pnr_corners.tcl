@@ -14,6 +14,24 @@ foreach corner_name $::env(CORNERS) {
   puts $corners_file $line
 }
 
+# Report recovery and removal at the asynchronous pins of each corner
+set async_pins [all_registers -async_pins]
+foreach corner_name $::env(CORNERS) {
+  set checks {}
+  foreach delay {max min} {
+    set paths [find_timing_paths -path_delay $delay -to $async_pins -scenes $corner_name]
+    if { [llength $paths] == 0 } {
+      lappend checks none
+    } else {
+      lappend checks [format "%.2f ps" [get_property [lindex $paths 0] slack]]
+    }
+  }
+  set line [format "corner %s recovery worst slack %s removal worst slack %s" \
+    $corner_name {*}$checks]
+  puts $line
+  puts $corners_file $line
+}
+
 # Report whether every net is routed
 if { [design_is_routed] } {
   set line "routed every net"
@@ -24,11 +42,15 @@ puts $line
 puts $corners_file $line
 close $corners_file
 
-# Append the worst setup and hold path of each corner
+# Append the worst paths of each corner, overall, from the inputs and to the outputs
 foreach corner_name $::env(CORNERS) {
   foreach delay {max min} {
     puts "corner $corner_name worst $delay path"
     report_checks -path_delay $delay -scenes $corner_name -fields {slew cap fanout} \
+      -format full_clock_expanded >> $corners_report
+    report_checks -path_delay $delay -scenes $corner_name -from [all_inputs] \
+      -format full_clock_expanded >> $corners_report
+    report_checks -path_delay $delay -scenes $corner_name -to [all_outputs] \
       -format full_clock_expanded >> $corners_report
   }
 }

@@ -14,6 +14,10 @@ foreach netlist $::env(PXO_NETLISTS) {
   read_verilog $netlist
 }
 link_design $top
+
+# Time the ports against the clock edge and leave every reset untimed. The clock
+# has no tree and the reset nets have no buffers before placement.
+set pxo_pre_placement 1
 read_sdc syn/constraint.sdc
 
 # Time data pins only. The reset nets are not buffered before placement, so recovery
