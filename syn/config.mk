@@ -29,6 +29,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Let constant tables through the memory check. The sine and cosine table of
+# pxo_sincos_rom (1,024 words) is read as a ROM and is mapped to logic, as in make
+# synth. Writable arrays over 4,096 bits are macros behind the RAM wrappers.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
 # Keep adders as the generic mapping gives them
 export ADDER_MAP_FILE :=
 
