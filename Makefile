@@ -209,7 +209,7 @@ else
 	  DESIGN_CONFIG=$(abspath syn/config.mk) PXO_ROOT=$(abspath .) \
 	  PXO_PNR_TOP=$(PNR_UNIT) PXO_PNR_F="rtl/common/common.f rtl/$(PNR_DIR)/$(PNR_DIR).f" \
 	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(abspath $(BUILD)/pnr/$(PNR_UNIT))
-	@syn/pnr_check $(BUILD)/pnr/$(PNR_UNIT) $(PNR_UNIT)
+	@syn/pnr_check $(BUILD)/pnr/$(PNR_UNIT)
 endif
 
 clean:

@@ -1,6 +1,7 @@
 # Slack per corner after the final report
 
 set corners_report $::env(REPORTS_DIR)/6_finish_corners.rpt
+set paths_report $::env(REPORTS_DIR)/6_finish_paths.rpt
 set corners_file [open $corners_report w]
 
 # Report the worst setup and hold slack of each corner
@@ -42,15 +43,16 @@ puts $line
 puts $corners_file $line
 close $corners_file
 
-# Append the worst paths of each corner, overall, from the inputs and to the outputs
+# Write the worst paths of each corner, overall, from the inputs and to the outputs
+close [open $paths_report w]
 foreach corner_name $::env(CORNERS) {
   foreach delay {max min} {
     puts "corner $corner_name worst $delay path"
     report_checks -path_delay $delay -scenes $corner_name -fields {slew cap fanout} \
-      -format full_clock_expanded >> $corners_report
+      -format full_clock_expanded >> $paths_report
     report_checks -path_delay $delay -scenes $corner_name -from [all_inputs] \
-      -format full_clock_expanded >> $corners_report
+      -format full_clock_expanded >> $paths_report
     report_checks -path_delay $delay -scenes $corner_name -to [all_outputs] \
-      -format full_clock_expanded >> $corners_report
+      -format full_clock_expanded >> $paths_report
   }
 }
