@@ -4,9 +4,20 @@
 set clock_period 2713
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Clock insertion delay of a unit's flops after the clock tree, per corner
-set insertion_bc 180
-set insertion_wc 330
+# Clock insertion delay of a unit's flops after the clock tree, BC and WC
+# The delay depends on the unit's die and macros, so each unit has its own pair,
+# measured at the flops that the inputs reach in its own layout. A unit not
+# listed takes the pair of pxo_dmrs, and make pnr fails when a pair lies outside
+# the delays measured in the layout.
+set insertion {
+  pxo_dmrs {180 330}
+  pxo_fram {480 680}
+}
+set unit_insertion [dict get $insertion pxo_dmrs]
+if {[dict exists $insertion [current_design]]} {
+  set unit_insertion [dict get $insertion [current_design]]
+}
+lassign $unit_insertion insertion_bc insertion_wc
 
 # The synthesis timing run sets pxo_pre_placement before it reads this file.
 set pre_placement [expr {[info exists ::pxo_pre_placement] && $::pxo_pre_placement}]

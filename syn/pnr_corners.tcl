@@ -33,6 +33,29 @@ foreach corner_name $::env(CORNERS) {
   puts $corners_file $line
 }
 
+# Report the clock insertion delay at the flops that the inputs reach
+foreach corner_name $::env(CORNERS) {
+  set delays {}
+  foreach delay {max min} {
+    set paths [find_timing_paths -path_delay $delay -from [all_inputs] \
+      -to [all_registers -data_pins] -scenes $corner_name \
+      -group_path_count 1000000 -endpoint_path_count 1]
+    foreach path $paths {
+      lappend delays [sta::time_sta_ui [$path target_clk_delay]]
+    }
+  }
+  if { [llength $delays] == 0 } {
+    set line "corner $corner_name insertion none"
+  } else {
+    set delays [lsort -real $delays]
+    set line [format "corner %s insertion min %.2f ps median %.2f ps max %.2f ps" \
+      $corner_name [lindex $delays 0] [lindex $delays [expr {[llength $delays] / 2}]] \
+      [lindex $delays end]]
+  }
+  puts $line
+  puts $corners_file $line
+}
+
 # Report whether every net is routed
 if { [design_is_routed] } {
   set line "routed every net"
