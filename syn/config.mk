@@ -38,12 +38,16 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 export ADDER_MAP_FILE :=
 
 # Floorplan and placement
-# The units carry wide tables on their ports (5,684 pins on pxo_dmrs), so the
-# die is sized for its pins rather than its cells. A low utilization and pins
-# one track apart leave room for every pin on the die edge.
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.55
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Size the die of pxo_dmrs for its pins
+# Its ports carry wide tables (5,684 pins). Pins one track apart fit a die at 25%,
+# but the router then left the clock net too close to two of them on M4, so the
+# pins keep the default spacing of two tracks and the die is grown to hold them.
+ifeq ($(PXO_PNR_TOP),pxo_dmrs)
+export CORE_UTILIZATION = 12
+endif
 
 # Report the slack of each corner after the final report
 export POST_FINAL_REPORT_TCL = $(PXO_ROOT)/syn/pnr_corners.tcl
