@@ -96,8 +96,8 @@ Features not built or not covered
   framer finishes after a disable is allowed by the proof, but no cover reaches it, because
   the first stream starts far beyond the cover depth.
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
-  ``pxo_top``. On the current RTL it ran and passed on ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``,
-  ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
+  ``pxo_top``. On the current RTL it ran and passed on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``,
+  ``pxo_reb``, ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
   ``pxo_chest`` and ``pxo_mmse``, whose checks have never run: their netlists of the current
   RTL were not made, because the machine's syntheses share one lock and ``pxo_chest`` and
   ``pxo_mmse`` take about 40 and 35 minutes alone.
@@ -125,9 +125,6 @@ Features not built or not covered
      * - Unit
        - Netlist (cells)
        - Reason
-     * - ``pxo_ctl``
-       - 40,037
-       - No netlist of the current RTL
      * - ``pxo_trk``
        - 65,058
        - No netlist of the current RTL
@@ -153,7 +150,8 @@ Features not built or not covered
   The syntheses of the machine share one lock, which other syntheses held for most of the time
   available, so these netlists were not made. The cell counts are those of the last full
   ``make synth``, on earlier RTL. The runs of
-  ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed (:doc:`verification`).
+  ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed
+  (:doc:`verification`).
 - The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on
   the RTL before the explicit flop enables, and routed every net with positive setup and hold
   slack at both corners, but it fails on 2 metal spacing violations that the detailed router

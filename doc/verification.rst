@@ -2827,6 +2827,12 @@ model.
      - Reset check
      - ``top_e2e_4l`` build
      - ``top_e2e_4l`` run
+   * - ``pxo_ctl``
+     - 40,037
+     - 103,616
+     - PASS, 38 s
+     - 275 s
+     - PASS, 68 s
    * - ``pxo_dmrs``
      - 23,455
      - 60,936
