@@ -2832,7 +2832,7 @@ model.
      - 103,616
      - PASS, 38 s
      - 275 s
-     - PASS, 68 s
+     - PASS, 68 s (64 s processor)
    * - ``pxo_dmrs``
      - 23,455
      - 60,936
