@@ -99,8 +99,8 @@ Features not built or not covered
   change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
   ``pxo_fft_fv`` changed with it. A change of the data widths does not.
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
-  ``pxo_top``. On the current RTL it ran and passed on ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``,
-  ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
+  ``pxo_top``. On the current RTL it ran and passed on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``,
+  ``pxo_reb``, ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
   ``pxo_chest`` and ``pxo_mmse``, whose checks have never run: their netlists of the current
   RTL were not made, because the machine's syntheses share one lock and ``pxo_chest`` and
   ``pxo_mmse`` take about 40 and 35 minutes alone.
@@ -128,9 +128,6 @@ Features not built or not covered
      * - Unit
        - Netlist (cells)
        - Reason
-     * - ``pxo_ctl``
-       - 40,037
-       - No netlist of the current RTL
      * - ``pxo_trk``
        - 65,058
        - No netlist of the current RTL
@@ -156,7 +153,8 @@ Features not built or not covered
   The syntheses of the machine share one lock, which other syntheses held for most of the time
   available, so these netlists were not made. The cell counts are those of the last full
   ``make synth``, on earlier RTL. The runs of
-  ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed (:doc:`verification`).
+  ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed
+  (:doc:`verification`).
 - The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on
   the RTL before the explicit flop enables, and routed every net with positive setup and hold
   slack at both corners, but it fails on 2 metal spacing violations that the detailed router
