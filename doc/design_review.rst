@@ -9,8 +9,12 @@ the test or run that covers the case, or says that none exists yet.
 
 Two later changes of the architecture were reviewed the same way, from the requirements, the
 plan and the specification pages: the resource-element ring with the channel-estimation modes,
-and the cell search. Their findings are in the last two tables. Most of them are open, and the
+and the cell search. Their findings are in the next two tables. Most of them are open, and the
 known-issues list carries each open one.
+
+A reading of the RTL after the units were wired together found the faults of the last table.
+Each was fixed at its cause with a test that fails on the code before the fix, except where the
+table says otherwise.
 
 First review
 ------------
@@ -374,3 +378,78 @@ Review of the cell search
        within one LSB of ``NCO_FREQ`` plus the reported CFO), ``top_search_frame_found``
        (``TRK_NCO`` reads the model's alignment word after the search and after an
        ``NCO_FREQ`` write)
+
+Review of the landed RTL
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - ``pxo_reb_own`` reports one overrun victim per cycle and defers a second by a register.
+       A written-over beat and two dropped claims in one cycle, repeated in the next, lose
+       reports, so a slot whose data was overwritten retires ``OK``
+     - Serious
+     - Every victim source has its own report lane (one beat, one per pending claim), and
+       ``pxo_ctl`` compares every lane with every in-flight entry
+     - ``reb_own_victims_unit`` (fails on the old code with 3 of 6 victims reported), the
+       exactly-once properties of ``pxo_reb_own_chk``, ``top_overrun``
+   * - L2
+     - The look-ahead stages of the window walk and the occasion-weight stages of
+       ``pxo_chest`` load in a state window and are correct only because the noise wait lasts
+       at least 20 cycles
+     - Minor
+     - Valid chains on both, with bound checkers of their fill order and their loads
+     - ``pxo_chest_walk_chk``, ``pxo_chest_setup_chk``, ``chest_unit`` and every end-to-end
+       test
+   * - L3
+     - ``prg_size`` 3, an enable with a carrier wider than the FFT or 273 RBs and a search
+       start with the SSB outside the carrier have no stated outcome
+     - Minor
+     - Refused at the push or the write, and the meaning of every other field stated on the
+       interface page
+     - ``top_desc_checks`` (fails on the old code at the enable with ``N_RB`` 0)
+   * - L4
+     - The channel sets of a group that serves no RE reach ``pxo_mmse`` after the slot's
+       record, read the in-flight entry after it is freed and can add their clamps to the
+       slot that takes the entry next
+     - Serious
+     - No channel sets for the groups after the group of the last PDSCH symbol, with the
+       weight-buffer group count of ``pxo_eq`` following the same rule
+     - ``top_e2e_chest_edges`` without its trailing slot, ``a_set_group`` of
+       ``pxo_chest_chk``, ``chest_unit``
+   * - L5
+     - ``pxo_mmse_ldl_col`` and ``pxo_mmse_post`` copy the valid chain of ``pxo_mmse_recip``
+       to carry their flags, and repeat the first stages of the clamp pipe
+     - Minor
+     - A side band carried on the reciprocal's own valid chain
+     - ``mmse_unit`` and ``mmse_unit_full`` (bit-exact with the model), ``make synth-pxo_mmse``
+   * - L6
+     - ``pxo_dmrs`` holds about 616 lines of logic, and ``pxo_sss_seq`` runs the search
+       sequence in one block of about 250 lines
+     - Minor
+     - ``pxo_dmrs`` split into its occasion, walk and pipe modules, and the sequencer into one
+       block per step, with no change of behaviour
+     - ``dmrs_ls_unit``, ``dmrs_release_unit``, ``sss_unit``, ``sss_proc_unit`` and the
+       end-to-end tests
+   * - L7
+     - The 16-bit buffer word keeps 54 to 60 dB of quantization SNR on a full-band symbol,
+       which the near-ZF solve of a noiseless 4x4 channel amplifies, so the EVM target is
+       missed (-35.5 dB)
+     - Serious
+     - A 19-bit resource element from the last FFT stage through the buffer, the DMRS LS values,
+       the LS store and W y
+     - ``model_back_evm`` (-48.0 dB type 1, -39.0 dB type 2), ``fft_unit``, ``reb_data_unit``,
+       ``dmrs_ls_unit``, ``chest_unit``, ``eq_mac_unit`` and the end-to-end tests
+   * - L8
+     - A grid restart load for symbol 14 or 15 is accepted by the framer, which then runs its
+       grid on a symbol that does not exist
+     - Minor
+     - None yet. The framer proof assumes symbols 0 to 13
+     - ``a_grid_load_sym`` in simulation only
