@@ -23,8 +23,7 @@ module tb_pxo_reb_data;
   logic           [N_READER-1:0]           out_valid;
   re_vec_t        [N_READER-1:0]           out_data;
   reb_sym_table_t                          sym_table;
-  logic                                    overrun;
-  abs_slot_t                               overrun_slot;
+  reb_overrun_vec_t                        overrun;
 
   // Expected contents from the bin mapping of the microarchitecture page
   cplx_re_t                                expect_re    [N_REB_POS][   N_ANT] [N_SC_MAX];
@@ -64,8 +63,7 @@ module tb_pxo_reb_data;
       .eq_reb_release      (1'b0),
       .eq_reb_release_pos  ('0),
       .reb_sym_table       (sym_table),
-      .reb_ctl_overrun     (overrun),
-      .reb_ctl_overrun_slot(overrun_slot)
+      .reb_ctl_overrun(overrun)
   );
 
   initial begin
@@ -163,9 +161,12 @@ module tb_pxo_reb_data;
 
   // Compare each read two cycles after its accept, and expect no overrun without claims
   always @(posedge clk) begin
-    if (rst_n && overrun) begin
-      $display("FAIL: overrun of slot %0d without a claim", overrun_slot);
-      errors++;
+    for (int lane = 0; lane < N_REB_OVERRUN; lane++) begin
+      if (rst_n && overrun[lane].valid) begin
+        $display("FAIL: overrun of slot %0d on lane %0d without a claim", overrun[lane].abs_slot,
+                 lane);
+        errors++;
+      end
     end
     for (int reader = 0; reader < N_READER; reader++) begin
       if (rst_n && out_valid[reader]) begin
