@@ -126,14 +126,14 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Same, DMRS type 2 (bit-true model) | -38 dB or better | -39.0 dB (HOLD and INTERP), twin -47.6 dB, so a margin of only 1 dB (known issues) | `make test-model_back_evm` |
 | Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz, automatic set, HOLD and INTERP | within 0.2 dB | 0.006 dB worst reported, 0.004 dB measured (reduced sweep of 24 points) | `make test-model_back_sinr` |
 | Same, full sweep of 66 points | within 0.2 dB | 0.006 dB worst for the reported SINR (HOLD, 300 ns, 30 dB), 0.008 dB for the measured SINR (HOLD, 30 ns, 3 dB) | `make model-sinr` |
-| FFT against numpy.fft, 72 symbols at all sizes | within the exponent-predicted bound | mean-square error at most 0.82 of the bound, bit-exact with the model | `make test-fft_unit` |
+| FFT against numpy.fft, 72 symbols at all sizes, 19-bit output | within the exponent-predicted bound | mean-square error at most 0.78 of the bound, largest error 4.94 output LSB, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Same load in INTERP, DMRS at 2 and 11 | no target (the 60 us target is for HOLD; the interface page gives a lower bound of 210 us) | 302.76 us (111,596 clocks) worst, no RE lost, every LLR checksum and record exact | `make load-interp` |
 | Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN and 100% on 300 ns rms with 100 Hz Doppler at the reset `SRCH_THR` of 0x0900, twin 100% and 100%. The false-alarm figure of the `pxo_pss` page is missed on one-layer and uplink inputs (known issues) | `make model-search` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +127.6 ps, every unit alone met (least +98.2 ps on `pxo_sss`) | `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +34.8 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
 | Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (a separate coverage run at the time) |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
@@ -142,36 +142,36 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 
 ### Synthesis
 
-The table gives one full run of `make synth` (every unit with `make synth-<unit>`, then the
-whole design with `make synth-pxo_top`) on the current RTL. Cells include the macros, and the
-area includes the macro area. Slack is the worst setup slack at 368.64 MHz at the slow corner
-before placement. The unit runs budget 30% of the period outside the unit on every data port,
-and the whole-design run drops these budgets inside the design. The run took 44 minutes 52
-seconds (2,692 s), with at most three Yosys runs at once beside the CI command and three long
-simulations on the same machine.
+The table gives the latest run of `make synth-<unit>` for every unit, each on the RTL named in
+the last column. Cells include the macros, and the area includes the macro area. Slack is the
+worst setup slack at 368.64 MHz at the slow corner before placement. The unit runs budget 30%
+of the period outside the unit on every data port. `pxo_ctl`, `pxo_reb`, `pxo_sss` and `pxo_eq`
+were run on the current RTL. `pxo_fft`, `pxo_dmrs`, `pxo_chest` and `pxo_mmse` were run on
+their own changes before they were merged, and `pxo_fram`, `pxo_ingress`, `pxo_pss` and
+`pxo_trk`, which have not changed since, come from the last full `make synth`. The whole
+design (`make synth-pxo_top`) has not been timed again since that full run, which met with
++127.6 ps and 2,957,072 cells on the RTL before the 19-bit resource element.
 
-| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Yosys time (s) |
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | RTL |
 |---|---|---|---|---|---|---|
-| `pxo_chest` | 667,200 | 44,227 | 64 | 172,628 | +209.7 | 2,314 |
-| `pxo_ctl` | 40,037 | 9,110 | 16 | 7,585 | +476.2 | 70 |
-| `pxo_dmrs` | 23,455 | 2,410 | 0 | 3,048 | +756.8 | 50 |
-| `pxo_eq` | 207,901 | 16,988 | 0 | 26,878 | +287.7 | 574 |
-| `pxo_fft` | 152,767 | 19,133 | 16 | 31,577 | +634.7 | 164 |
-| `pxo_fram` | 32,539 | 2,856 | 16 | 57,829 | +616.9 | 46 |
-| `pxo_ingress` | 52,156 | 6,466 | 0 | 7,015 | +113.6 | 55 |
-| `pxo_mmse` (unit, two lanes, post) | 1,239,202 | 73,795 | 60 | 357,669 | +127.6 | 941, 833 and 341 |
-| `pxo_pss` | 324,421 | 30,214 | 1 | 44,802 | +342.7 | 907 |
-| `pxo_reb` | 48,432 | 2,312 | 224 | 756,582 | +270.7 | 60 |
-| `pxo_sss` | 103,231 | 5,393 | 3 | 13,744 | +98.2 | 120 |
-| `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +369.0 (hold -30.0) | 331 |
-| Whole design (`pxo_top`) | 2,957,072 | 217,495 | 401 | 1,489,301 | +127.6 | 5 (glue only) |
+| `pxo_chest` | 761,580 | 47,950 | 128 | 206,486 | +34.8 | 19-bit LS path, valid chains, before the merge |
+| `pxo_ctl` | 40,500 | 9,111 | 16 | 7,722 | +428.0 | current |
+| `pxo_dmrs` | 25,962 | 2,722 | 0 | 3,389 | +755.2 | 19-bit LS path and split, before the merge |
+| `pxo_eq` | 217,126 | 17,312 | 0 | 28,023 | +316.4 | current |
+| `pxo_fft` | 169,585 | 21,269 | 18 | 34,035 | +468.5 | 19-bit output, before the merge |
+| `pxo_fram` | 32,539 | 2,856 | 16 | 57,829 | +616.9 | unchanged since the full run |
+| `pxo_ingress` | 52,156 | 6,466 | 0 | 7,015 | +113.6 | unchanged since the full run |
+| `pxo_mmse` (unit, two lanes, post) | 1,238,391 | 73,794 | 60 | 357,589 | +107.1 | reciprocal side band, before the merge |
+| `pxo_pss` | 324,421 | 30,214 | 1 | 44,802 | +342.7 | unchanged since the full run |
+| `pxo_reb` | 53,230 | 2,388 | 224 | 757,054 | +246.1 | current |
+| `pxo_sss` | 103,064 | 5,393 | 3 | 13,728 | +172.4 | current |
+| `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +369.0 (hold -30.0) | unchanged since the full run |
 
-The worst path of the whole design is inside `pxo_mmse`, from the weight read ready into a
-Schur product register of the first LDL column. `pxo_sss` has the least margin of the units
-alone (+98.2 ps), from its port `pss_srch_det` with the 30% input budget, and `pxo_ingress`
-follows (+113.6 ps) from its port `trk_ingress_nco_own`. The hold figure of `pxo_trk` is into
-its RAM macro and depends on the clock tree, so it is left to the layout. The known issues
-list what is not signed off.
+`pxo_chest` has the least margin (+34.8 ps), on the rotation back of `pxo_chest_out`, a 28 x 16
+product in one stage. The worst path of `pxo_mmse` runs from the weight read ready into a Schur
+product register of the first LDL column. The hold figure of `pxo_trk` is into its RAM macro
+and depends on the clock tree, so it is left to the layout. The known issues list what is not
+signed off.
 
 ### Layout
 
