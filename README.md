@@ -137,7 +137,8 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (a separate coverage run at the time) |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
-| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
+| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release: `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress` and the glue of `pxo_top` on the RTL before this release's changes were merged, `pxo_fft`, `pxo_dmrs`, `pxo_sss`, `pxo_reb` and `pxo_eq` on their 19-bit RTL before the merge, `pxo_trk` and `pxo_pss` on earlier RTL. `pxo_chest` and `pxo_mmse` have targets but were not run (known issues) | `make gate` |
+| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test passes | passes with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb` or `pxo_ingress`, on the RTL before this release's changes were merged, every LLR and record exact. The other seven units were not run (known issues) | `make gate-e2e-<unit>` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
 
 ### Synthesis
