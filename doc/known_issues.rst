@@ -109,16 +109,41 @@ Features not built or not covered
   states, so the runs check the netlist's function and not its unknowns. Yosys takes the cell
   behaviour from the Liberty functions, not from the cell Verilog models that the Icarus check
   uses, and the simulation has no delays.
-- The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on
-  the RTL before the explicit flop enables, and routed every net with positive setup and hold
-  slack at both corners, but it fails on 2 metal spacing violations that the detailed router
-  left on M4 between the clock net and two pins of ``ctl_be_table`` (figures in the README).
-  The pins are placed one track apart, which the die edge needs for the unit's 5,684 pins. The
-  other eleven units were not laid out, among them ``pxo_fram``, the smallest unit with
-  macros, so the placement of the memory macros has not been through the flow. The whole
+- The layout sign-off of ``make pnr`` is not done, and no unit has passed it. The whole
   design (about 2.9 million cells) is not laid out, and ``make pnr`` without ``PNR_UNIT`` stops
-  with a message. The paths between units are timed only before placement
-  (``make synth-pxo_top``).
+  with a message. The six largest units are synthesized and timed with ``make synth`` only,
+  because each is far past the 60,000 cells that already need about 18 GB in the flow, on a
+  machine of 24 GB shared with other work: ``pxo_sss`` (103,231 cells), ``pxo_fft``
+  (152,767), ``pxo_eq`` (207,901), ``pxo_pss`` (324,421), ``pxo_chest`` (667,200) and
+  ``pxo_mmse`` (1,239,202). No reduced copy of a unit is laid out in their place.
+  ``pxo_ctl``, ``pxo_reb`` (224 macros), ``pxo_trk`` and ``pxo_ingress`` have not been laid
+  out. The paths between units are timed only before placement (``make synth-pxo_top``).
+- ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on the RTL before the explicit flop enables and
+  with the earlier constraints, and routed every net with positive setup and hold slack at both
+  corners, but it failed on 2 metal spacing violations that the detailed router left on M4
+  between the clock net and two pins of ``ctl_be_table`` (figures in the README). Its 5,684
+  pins were placed one track apart on a die at 25% utilization. The configuration now keeps
+  the default spacing of two tracks and sizes the die of ``pxo_dmrs`` at 12%, which has not
+  been run, so the fix is not shown.
+- The first attempt of ``make pnr PNR_UNIT=pxo_fram`` used port clock latencies taken from
+  ``pxo_dmrs`` (180 ps at BC, 330 ps at WC), while the unit's own tree gave 436 to 496 ps at BC
+  and 652 to 731 ps at WC at the flops that the inputs reach. Hold repair inserted 11,205 hold
+  buffers, and a chain of them on the reset input made its recovery check fail by 6.7 ps at WC
+  after global routing. The attempt was stopped in detailed routing for lack of time.
+- The second attempt of ``make pnr PNR_UNIT=pxo_fram`` used the pair measured in the first
+  (480 ps and 680 ps), which its own tree matched, and met setup (+8.7 ps) and hold at both
+  corners after global routing, but it was stopped in detailed routing for lack of time. No
+  unit with macros therefore has a routed figure or a DRC count, and the two attempts leave
+  ``pxo_fram`` not signed off.
+- The clock tree of ``pxo_fram`` reaches the clock pins of its macros about 620 ps later than
+  the earliest flops (1,052 ps against 434 ps at BC in both attempts). Paths from the macros
+  to flops lose that much setup margin, and paths from flops into the macros needed hundreds
+  of hold buffers. The macros sit along two edges of a die that the 25% utilization of all
+  units makes 487 um square, far larger than 16 macros and 38,000 cells need, and neither the
+  die nor the tree was tuned for the macros.
+- The flow's own synthesis maps ``pxo_fram`` to 37,790 cells against 32,539 in
+  ``make synth``, because it maps with its own abc script, so the layout figures and the
+  synthesis table count different netlists of the same RTL.
 
 Missed targets and unmeasured figures
 -------------------------------------
@@ -168,9 +193,10 @@ Missed targets and unmeasured figures
   alone, with the least margin on ``pxo_sss`` (+98.2 ps). ``pxo_trk`` has 30 ps of negative
   hold slack from ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and
   is left to the layout. The figures exclude wires and the clock tree.
-- The whole-design timing script leaves the synchronized reset untimed (a false path through
-  its driver) and turns off recovery and removal checks, because neither reset net is buffered
-  before placement. The unit runs leave their reset ports untimed for the same reason.
+- The timing of ``make synth`` leaves every reset untimed (the reset port of each unit and the
+  synchronized reset of the whole-design run are false paths, and recovery and removal checks
+  are off), because no reset net is buffered before placement. ``make pnr`` times the reset
+  port of a unit.
 
 Weaknesses
 ----------
@@ -187,16 +213,20 @@ Weaknesses
   module reached it in any test. Continuous assignments and the functions of packages
   (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and
   expression and toggle coverage are not collected.
-- The minimum delay of 20 ps on the input ports is taken against the ideal clock edge, while
-  in the layout the capturing flops see the clock insertion delay (about 180 ps at BC on
-  ``pxo_dmrs``). Hold repair after the clock tree therefore inserted 3,244 hold buffers on
-  paths from the ports of ``pxo_dmrs``, and the worst setup slack fell from +760.3 ps after
-  placement to +15.5 ps. In the whole design the launching flop of a neighbouring unit sees a
-  similar insertion delay, so most of these buffers would not be needed. Port delays taken
-  against a virtual clock whose latency is the insertion delay would model this, but that is
-  a change of the constraints that was not made or run.
-- The layout leaves the reset port of a unit untimed, as synthesis does, so the recovery and
-  removal of the synchronized reset at the flops of a unit are not checked anywhere.
+- The layout times the ports of a unit against virtual clocks whose source latency stands for
+  the clock insertion delay of the flops in the neighbouring units (syn/README.md,
+  Constraints). One SDC serves both corners, so each check uses the delay of its critical
+  corner (WC for setup, BC for hold). Input hold at WC is then pessimistic and output setup at
+  BC and output hold at WC are optimistic, each by the difference of the two corners' delays.
+  The model also takes the neighbour's insertion delay to equal the unit's own, which the
+  layout of the whole design would have to confirm. Each unit's pair is the median over the
+  flops that its inputs reach, so a flop whose clock comes earlier sees a pessimistic input
+  hold check (up to about 40 ps on ``pxo_fram``, where 1,106 hold buffers still went behind the
+  inputs). A unit gets its pair only from a layout of its own, and until then it takes the pair
+  of ``pxo_dmrs``, whose WC figure is an estimate, not a measurement.
+- Recovery and removal of the synchronized reset are checked only in the layout of a unit.
+  The top-level tree that distributes it from the synchronizer to the units is not built or
+  timed anywhere, and each unit assumes that tree within its 30% input budget.
 - The fast-corner library set of the platform gives some cells timing arcs that the slow
   corner lacks (warning STA-1111 on ``HAxp5``, ``XOR2`` and ``XNOR2`` cells), so the two
   corners are not timed on identical arcs.

@@ -125,6 +125,7 @@ because it repeats every simulation and that command already runs close to its t
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | whole design +127.6 ps, every unit alone met (least +98.2 ps on `pxo_sss`) | `make synth` |
 | Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (reported with `make coverage-report`) |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
+| Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed: after global routing setup +8.7 ps and hold +0.0 ps worst over both corners, detailed routing stopped unfinished (missed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release, on `pxo_ctl`, `pxo_dmrs`, `pxo_ingress`, `pxo_fram`, `pxo_eq`, `pxo_fft`, `pxo_reb`, `pxo_sss`, `pxo_trk` and `pxo_pss` (`pxo_chest` and `pxo_mmse` not run) | `make gate` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
@@ -165,26 +166,75 @@ list what is not signed off.
 ### Layout
 
 `make pnr PNR_UNIT=<unit>` lays out one unit with the OpenROAD flow (see
-[syn/README.md](syn/README.md)). Only `pxo_dmrs` has been laid out, once, with three threads,
-on the RTL before the explicit flop enables were added. The run took 7,774 s. Every net is
-routed and both corners meet setup and hold, but the detailed router left 2 metal spacing
-violations on M4, between the clock net and two pins of the port `ctl_be_table`, so
-`make pnr` fails. The table gives the flow's figures after each step, as the worst over both
-corners.
+[syn/README.md](syn/README.md)), and `syn/pnr_check` prints one line per unit and corner from
+the reports of one or more layouts. The whole design is too large for the flow on these
+machines, so it is signed off unit by unit. The six largest units are synthesized and timed with
+`make synth` only and are not laid out, because each is well past the 60,000 cells that already
+need about 18 GB in the flow, on a machine of 24 GB shared with other work:
 
-| Step of `make pnr PNR_UNIT=pxo_dmrs` | Instances | Worst setup slack (ps) | Worst hold slack (ps) | Step time (s) |
-|---|---|---|---|---|
-| Placement | 30,045 | +760.3 | +33.6 | 794 |
-| Clock tree and hold repair | 33,569 | +15.5 | +0.2 | 230 |
-| Global route | 33,568 | +8.0 | +32.2 | 526 |
-| Detailed route and final report | 33,568 and 59,404 fill and tap cells | +22.7 | +32.6 | 5,098 and 973 |
+| Unit | Cells after synthesis |
+|---|---|
+| `pxo_sss` | 103,231 |
+| `pxo_fft` | 152,767 |
+| `pxo_eq` | 207,901 |
+| `pxo_pss` | 324,421 |
+| `pxo_chest` | 667,200 |
+| `pxo_mmse` | 1,239,202 |
 
-The die is 14,381 um2 at 27.8% utilization. Hold repair after the clock tree inserted 3,244
-hold buffers, on paths from input ports whose 20 ps minimum delay is taken against the ideal
-clock edge while the capturing flops see about 180 ps of clock insertion delay at BC. Those
-buffers cost most of the setup margin. The worst setup path at WC runs from the port
-`ctl_be_table` through the occasion decode into `occ_left_q`, and most of its cells are hold
-buffers. The known issues give the consequences.
+No reduced copy of a unit is laid out in their place. Of the other six units, `pxo_ctl`,
+`pxo_reb` and `pxo_trk` have not been laid out, and `pxo_ingress` has not been laid out yet. No
+unit has passed `make pnr`. The table gives each run, as the worst figure over both corners
+after each step of the flow.
+
+| Run | RTL | Step | Instances | Setup slack (ps) | Hold slack (ps) | Step time (s) |
+|---|---|---|---|---|---|---|
+| `make pnr PNR_UNIT=pxo_dmrs` | before the flop enables | Placement | 30,045 | +760.3 | +33.6 | 794 |
+| | | Clock tree and hold repair | 33,569 | +15.5 | +0.2 | 230 |
+| | | Global route | 33,568 | +8.0 | +32.2 | 526 |
+| | | Detailed route and final report | 33,568 and 59,404 fill and tap cells | +22.7 | +32.6 | 5,098 and 973 |
+| `make pnr PNR_UNIT=pxo_fram`, first attempt | `e3af300` | Placement | 54,185 | +149.3 | +35.2 | 1,703 |
+| | | Clock tree and hold repair | 65,764 | +19.6 | +0.0 | 726 |
+| | | Global route | 66,154 | -6.7 | +36.5 | 2,197 |
+| | | Detailed route | stopped in pin access | | | |
+| `make pnr PNR_UNIT=pxo_fram`, second attempt | `e3af300` | Placement | 54,190 | +117.0 | +35.4 | 1,624 |
+| | | Clock tree and hold repair | 61,698 | +18.3 | +0.0 | 347 |
+| | | Global route | 62,635 | +8.7 | +0.0 | 1,396 |
+| | | Detailed route | stopped, not finished | | | |
+
+The `pxo_dmrs` run used the earlier constraints, with the port delays against the ideal clock
+edge and the pins one track apart on a die at 25% utilization (14,381 um2, 27.8% used), with
+three threads, and took 7,774 s. Every net was routed and both corners met setup and hold, but
+the detailed router left 2 metal spacing violations on M4, between the clock net and two pins of
+the port `ctl_be_table`, so `make pnr` failed. Hold repair inserted 3,244 hold buffers on paths
+from the input ports, because the capturing flops saw about 180 ps of clock insertion delay at
+BC against the ideal edge of the ports, and those buffers cost most of the setup margin. The
+configuration now keeps the pins two tracks apart and sizes the die of `pxo_dmrs` at 12%
+utilization, which has not been run.
+
+`pxo_fram` is the first unit laid out with memory macros. Its instance counts include 15,638 tap
+and end-cap cells. The die is 487 um square at 25% utilization, and the 16 macros of 2,048 x 39
+take 54,192 um2 of it. The macro placer put them in two rows of eight along the bottom and top
+edges, 4 um apart (a halo of 2 um on each side), and every standard-cell row beside a macro ends
+in an end cap. Both attempts ran with four threads on a shared machine.
+
+The first attempt used the first version of the virtual clocks, whose latency (180 ps at BC, 330
+ps at WC) came from `pxo_dmrs`. The unit's own tree came out far deeper. The flops that the
+inputs reach saw 436 to 496 ps at BC and 652 to 731 ps at WC. Hold repair inserted 11,205 hold
+buffers (counted in the database after the clock tree, because the flow's log counts only its
+last pass), 3,703 of them behind input ports. A chain of them on the reset input, whose removal
+check was pessimistic by 300 ps at BC and 500 ps at WC, made the recovery check of the reset
+fail by 6.7 ps at WC after global routing. The attempt was stopped in the detailed router's pin
+access, because it could no longer finish in time and its constraints were known to be wrong.
+The SDC now carries a measured pair of delays per unit (480 ps and 680 ps for `pxo_fram`).
+
+The second attempt used that pair, and its own tree matched it (438 to 494 ps at BC and 657 to
+729 ps at WC at the flops that the inputs reach). Hold repair inserted 7,137 hold buffers, 1,106
+of them behind input ports. Most of the rest are on paths between flops and into the macros,
+because the tree reaches the clock pins of the macros about 620 ps later than the earliest flops
+(1,052 ps against 434 ps at BC). After global routing it met setup and hold at both corners,
+with 212 more hold buffers, and the recovery and removal checks of the reset were met. The
+detailed router could not finish in the time left and was stopped, so no unit with macros has a
+routed figure, a DRC count or a `pnr_check` result yet.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their

@@ -59,10 +59,16 @@ The files of one run are placed in `build/synth/<unit>/`.
 Timing is at the slow corner (RVT, SS) at 368.64 MHz with an ideal clock and no wires, so it is
 an estimate before placement. Every path between flops and macros inside a unit is timed. In the
 unit runs, every data port has 30% of the period outside the unit as its maximum delay and 20 ps
-as its minimum, which budgets the paths between units. The top-level run drops these budgets
+as its minimum, which budgets the paths between units. The port delays are given against the
+virtual clocks `clk_launch` and `clk_capture` (see Constraints below), which carry no latency in
+this run, so the ports are timed against the clock edge. The top-level run drops these budgets
 inside the design and times the paths between units through both unit netlists, and only the
-ports of `pxo_top` keep them. The asynchronous reset input is not timed, because it is released
-through the synchronizer.
+ports of `pxo_top` keep them.
+
+No reset is timed before placement, because the reset nets have no buffer tree yet. `sta.tcl`
+sets `pxo_pre_placement` before it reads the SDC, which then makes the reset port of a unit a
+false path, and it turns off recovery and removal checks. In the top-level run the synchronized
+reset is a false path through its driver as well. The layout times the synchronized reset.
 
 Some things are left out and come only from `make pnr`:
 
@@ -146,32 +152,90 @@ unit, and the paths between units are timed only by `make synth-pxo_top`.
 
 The flow times the slow (WC, SS) and fast (BC, FF) corners together from placement on, and
 repairs setup and hold against both. After the flow's final report, `pnr_corners.tcl` writes
-`6_finish_corners.rpt` beside the flow's reports. It gives the worst setup and hold slack of each
-corner, whether every net is routed, and the worst setup and hold path of each corner.
-`pnr_check` then reads that report and the detailed router's metrics (`5_2_route.json`), prints
-one line per figure and fails the target on any of these:
+`6_finish_corners.rpt` beside the flow's reports. It gives the worst setup, hold, recovery and
+removal slack of each corner and whether every net is routed. The worst paths of each corner,
+overall, from the inputs and to the outputs, go to `6_finish_paths.rpt`. `pnr_check` then reads
+the corner report, the detailed router's metrics (`5_2_route.json`), the final metrics
+(`6_report.json`) and the final constraints (`6_final.sdc`). It prints one line per unit and
+corner with the routing, the DRC count, the four slacks, the instance count and the
+utilization, and it fails the target on any of these:
 
 - a net that is not routed
 - a DRC violation left by the detailed router
-- negative setup or hold slack at WC or at BC, including a slack rounded to -0.00 ps
-- a corner at which no setup or no hold path was timed
-- a missing report, metric or corner
+- negative setup, hold, recovery or removal slack at WC or at BC, including a slack rounded to
+  -0.00 ps
+- a corner at which no setup, hold, recovery or removal path was timed
+- a port clock without its source latency in the final constraints, or with a latency outside
+  the insertion delays measured at its corner
+- a missing report, metric or corner, or a line of the corner report that it cannot read
+
+`make pnr` runs it on the unit it has laid out. You can also run it alone on the layout folders of
+several units:
+
+```
+syn/pnr_check build/pnr/pxo_fram build/pnr/pxo_dmrs
+```
 
 ### Constraints
 
-The layout uses the same SDC as synthesis. Every data port has a maximum delay of 30% of the
-period and a minimum delay of 20 ps, both against the ideal clock edge. The reset port is a
-false path, so recovery and removal at the flops are not checked in the layout either.
+The layout uses the same SDC as synthesis, with the same budgets on every port: a maximum delay
+of 30% of the period and a minimum of 20 ps. In the whole design the flops that drive a unit's
+inputs and take its outputs sit in other units and see about the same clock insertion delay as
+the unit's own flops. The port delays are therefore taken against two virtual clocks that carry
+that delay as source latency. `clk_launch` starts every input path and `clk_capture` ends every
+output path. A latency given without `-source` is dropped when the flow propagates the clock
+after the tree is built, so only source latency serves here. The final report prints the paths
+from the inputs and to the outputs with the clocks expanded (`6_finish_paths.rpt`), and
+`pnr_check` reads the latencies back from the constraints of the routed design
+(`6_final.sdc`).
 
-The units carry wide tables on their ports (`pxo_dmrs` has 5,684 pins, of which 3,936 drive
-nothing inside the unit). At 40% utilization and the default pin spacing of two tracks they did
-not fit on the die edge, so the die is sized at 25% utilization and the pins are placed one
-track apart.
+One SDC serves both corners, so each check takes the insertion delay of the corner at which it
+is critical, setup the WC delay and hold the BC delay:
+
+| Check | Latency used | Exact at | At the other corner |
+|---|---|---|---|
+| Input setup | `clk_launch` late, WC delay | WC | BC is pessimistic |
+| Input hold | `clk_launch` early, BC delay | BC | WC is pessimistic |
+| Output setup | `clk_capture` early, WC delay | WC | BC is optimistic |
+| Output hold | `clk_capture` late, BC delay | BC | WC is optimistic |
+
+The error at the other corner is the difference of the two delays. The optimistic checks have a
+real margin far larger than that error, because setup at BC has about a nanosecond to spare and
+the hold path from a flop of the unit to one of another unit at WC has the clock-to-output delay
+and the 20 ps budget on top of equal clock arrivals. The pessimistic hold check at WC can make
+the flow add hold buffers behind inputs. Until the tree is built the ideal clock carries the BC
+delay as latency, so hold on the ports matches the layout during placement, and setup on the
+ports is off by the difference of the corners until then.
+
+The insertion delay depends on the die, the macros and where the clock pin lands, so every unit
+has its own pair of delays in the SDC, measured in its own layout:
+
+| Unit | BC (ps) | WC (ps) | Source |
+|---|---|---|---|
+| `pxo_fram` | 480 | 680 | Median at the flops that the inputs reach, after the clock tree of `make pnr PNR_UNIT=pxo_fram` |
+| `pxo_dmrs` | 180 | 330 | BC measured after the clock tree of the earlier `make pnr PNR_UNIT=pxo_dmrs`, WC taken as the BC figure times the ratio of the clock buffer delays of the two libraries (about 1.85) |
+| Any other unit | 180 | 330 | The pair of `pxo_dmrs`, until the unit has been laid out |
+
+The final report measures the insertion delay at every flop that an input reaches, at each
+corner, and `pnr_check` fails the run when a latency of the SDC lies outside the range measured
+at its corner. A unit laid out for the first time can therefore fail on its latency alone. You
+then take the median from the report into the table and lay the unit out again.
+
+The reset input of a unit is driven by the synchronizer of `pxo_top`, so it is a timed input with
+the same budgets as a data port, and the layout checks recovery and removal at every flop after
+the flow has buffered the reset net. Only the reset input of `pxo_top` is asynchronous and stays
+a false path.
+
+The die is sized at 25% utilization and the pins are placed at the flow's default spacing of two
+tracks. `pxo_dmrs` carries wide tables on its ports (5,684 pins, of which 3,936 drive nothing
+inside the unit), which do not fit on the edge of that die, so its die is sized at 12%. Its
+earlier layout placed the pins one track apart on a die at 25%, and the detailed router left
+the clock net too close to two pins on M4.
 
 ### Units laid out
 
-Only `pxo_dmrs`, the smallest unit (about 23,000 cells after synthesis and no macros), has been
-laid out. The run routed every net and met setup and hold at both corners, and `pnr_check`
-failed it on 2 spacing violations that the detailed router left next to the clock net. The
-README gives its figures. `pxo_fram`, with its 16 memory macros, and the other units have not
-been laid out.
+`pxo_dmrs` and `pxo_fram` have been laid out, and neither has passed `make pnr`. The six
+largest units (`pxo_sss`, `pxo_fft`, `pxo_eq`, `pxo_pss`, `pxo_chest` and `pxo_mmse`, 103,231
+to 1,239,202 cells) are synthesized and timed with `make synth` only, because the flow cannot
+place and route them in the memory of these machines. The README gives the figures of every
+run, and the known issues say what is not signed off.
