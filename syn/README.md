@@ -234,7 +234,8 @@ the clock net too close to two pins on M4.
 
 ### Units laid out
 
-`pxo_dmrs` and `pxo_fram` have been laid out, and neither has passed `make pnr`. The six
+`pxo_dmrs` has been laid out once, and `pxo_fram` has been placed and globally routed twice
+without finishing the detailed route, so no unit has passed `make pnr`. The six
 largest units (`pxo_sss`, `pxo_fft`, `pxo_eq`, `pxo_pss`, `pxo_chest` and `pxo_mmse`, 103,231
 to 1,239,202 cells) are synthesized and timed with `make synth` only, because the flow cannot
 place and route them in the memory of these machines. The README gives the figures of every
