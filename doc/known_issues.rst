@@ -155,16 +155,41 @@ Features not built or not covered
   ``make synth``, on earlier RTL. The runs of
   ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed
   (:doc:`verification`).
-- The layout sign-off of ``make pnr`` is not done. ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on
-  the RTL before the explicit flop enables, and routed every net with positive setup and hold
-  slack at both corners, but it fails on 2 metal spacing violations that the detailed router
-  left on M4 between the clock net and two pins of ``ctl_be_table`` (figures in the README).
-  The pins are placed one track apart, which the die edge needs for the unit's 5,684 pins. The
-  other eleven units were not laid out, among them ``pxo_fram``, the smallest unit with
-  macros, so the placement of the memory macros has not been through the flow. The whole
+- The layout sign-off of ``make pnr`` is not done, and no unit has passed it. The whole
   design (about 2.9 million cells) is not laid out, and ``make pnr`` without ``PNR_UNIT`` stops
-  with a message. The paths between units are timed only before placement
-  (``make synth-pxo_top``).
+  with a message. The six largest units are synthesized and timed with ``make synth`` only,
+  because each is far past the 60,000 cells that already need about 18 GB in the flow, on a
+  machine of 24 GB shared with other work: ``pxo_sss`` (103,231 cells), ``pxo_fft``
+  (152,767), ``pxo_eq`` (207,901), ``pxo_pss`` (324,421), ``pxo_chest`` (667,200) and
+  ``pxo_mmse`` (1,239,202). No reduced copy of a unit is laid out in their place.
+  ``pxo_ctl``, ``pxo_reb`` (224 macros), ``pxo_trk`` and ``pxo_ingress`` have not been laid
+  out. The paths between units are timed only before placement (``make synth-pxo_top``).
+- ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on the RTL before the explicit flop enables and
+  with the earlier constraints, and routed every net with positive setup and hold slack at both
+  corners, but it failed on 2 metal spacing violations that the detailed router left on M4
+  between the clock net and two pins of ``ctl_be_table`` (figures in the README). Its 5,684
+  pins were placed one track apart on a die at 25% utilization. The configuration now keeps
+  the default spacing of two tracks and sizes the die of ``pxo_dmrs`` at 12%, which has not
+  been run, so the fix is not shown.
+- The first attempt of ``make pnr PNR_UNIT=pxo_fram`` used port clock latencies taken from
+  ``pxo_dmrs`` (180 ps at BC, 330 ps at WC), while the unit's own tree gave 436 to 496 ps at BC
+  and 652 to 731 ps at WC at the flops that the inputs reach. Hold repair inserted 11,205 hold
+  buffers, and a chain of them on the reset input made its recovery check fail by 6.7 ps at WC
+  after global routing. The attempt was stopped in detailed routing for lack of time.
+- The second attempt of ``make pnr PNR_UNIT=pxo_fram`` used the pair measured in the first
+  (480 ps and 680 ps), which its own tree matched, and met setup (+8.7 ps) and hold at both
+  corners after global routing, but it was stopped in detailed routing for lack of time. No
+  unit with macros therefore has a routed figure or a DRC count, and the two attempts leave
+  ``pxo_fram`` not signed off.
+- The clock tree of ``pxo_fram`` reaches the clock pins of its macros about 620 ps later than
+  the earliest flops (1,052 ps against 434 ps at BC in both attempts). Paths from the macros
+  to flops lose that much setup margin, and paths from flops into the macros needed hundreds
+  of hold buffers. The macros sit along two edges of a die that the 25% utilization of all
+  units makes 487 um square, far larger than 16 macros and 38,000 cells need, and neither the
+  die nor the tree was tuned for the macros.
+- The flow's own synthesis maps ``pxo_fram`` to 37,790 cells against 32,539 in
+  ``make synth``, because it maps with its own abc script, so the layout figures and the
+  synthesis table count different netlists of the same RTL.
 
 Missed targets and unmeasured figures
 -------------------------------------
