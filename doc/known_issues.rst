@@ -228,9 +228,10 @@ Missed targets and unmeasured figures
   alone, with the least margin on ``pxo_sss`` (+98.2 ps). ``pxo_trk`` has 30 ps of negative
   hold slack from ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and
   is left to the layout. The figures exclude wires and the clock tree.
-- The whole-design timing script leaves the synchronized reset untimed (a false path through
-  its driver) and turns off recovery and removal checks, because neither reset net is buffered
-  before placement. The unit runs leave their reset ports untimed for the same reason.
+- The timing of ``make synth`` leaves every reset untimed (the reset port of each unit and the
+  synchronized reset of the whole-design run are false paths, and recovery and removal checks
+  are off), because no reset net is buffered before placement. ``make pnr`` times the reset
+  port of a unit.
 
 Weaknesses
 ----------
@@ -261,16 +262,20 @@ Weaknesses
   module reached it in any test. Continuous assignments and the functions of packages
   (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and
   expression and toggle coverage are not collected.
-- The minimum delay of 20 ps on the input ports is taken against the ideal clock edge, while
-  in the layout the capturing flops see the clock insertion delay (about 180 ps at BC on
-  ``pxo_dmrs``). Hold repair after the clock tree therefore inserted 3,244 hold buffers on
-  paths from the ports of ``pxo_dmrs``, and the worst setup slack fell from +760.3 ps after
-  placement to +15.5 ps. In the whole design the launching flop of a neighbouring unit sees a
-  similar insertion delay, so most of these buffers would not be needed. Port delays taken
-  against a virtual clock whose latency is the insertion delay would model this, but that is
-  a change of the constraints that was not made or run.
-- The layout leaves the reset port of a unit untimed, as synthesis does, so the recovery and
-  removal of the synchronized reset at the flops of a unit are not checked anywhere.
+- The layout times the ports of a unit against virtual clocks whose source latency stands for
+  the clock insertion delay of the flops in the neighbouring units (syn/README.md,
+  Constraints). One SDC serves both corners, so each check uses the delay of its critical
+  corner (WC for setup, BC for hold). Input hold at WC is then pessimistic and output setup at
+  BC and output hold at WC are optimistic, each by the difference of the two corners' delays.
+  The model also takes the neighbour's insertion delay to equal the unit's own, which the
+  layout of the whole design would have to confirm. Each unit's pair is the median over the
+  flops that its inputs reach, so a flop whose clock comes earlier sees a pessimistic input
+  hold check (up to about 40 ps on ``pxo_fram``, where 1,106 hold buffers still went behind the
+  inputs). A unit gets its pair only from a layout of its own, and until then it takes the pair
+  of ``pxo_dmrs``, whose WC figure is an estimate, not a measurement.
+- Recovery and removal of the synchronized reset are checked only in the layout of a unit.
+  The top-level tree that distributes it from the synchronizer to the units is not built or
+  timed anywhere, and each unit assumes that tree within its 30% input budget.
 - The fast-corner library set of the platform gives some cells timing arcs that the slow
   corner lacks (warning STA-1111 on ``HAxp5``, ``XOR2`` and ``XNOR2`` cells), so the two
   corners are not timed on identical arcs.
