@@ -421,9 +421,12 @@ Review of the landed RTL
        slot that takes the entry next
      - Serious
      - No channel sets for the groups after the group of the last PDSCH symbol, with the
-       weight-buffer group count of ``pxo_eq`` following the same rule
+       weight-buffer group count of ``pxo_eq`` following the same rule. A slot without a data
+       RE still streams its used groups, so ``pxo_eq`` also ends a slot only after every group
+       release of it is taken
      - ``top_e2e_chest_edges`` without its trailing slot, ``a_set_group`` of
-       ``pxo_chest_chk``, ``chest_unit``
+       ``pxo_chest_chk`` (which stopped ``top_llr_count`` at its slot of one DMRS symbol
+       without data before the second part of the fix), ``chest_unit``
    * - L5
      - ``pxo_mmse_ldl_col`` and ``pxo_mmse_post`` copy the valid chain of ``pxo_mmse_recip``
        to carry their flags, and repeat the first stages of the clamp pipe

@@ -231,8 +231,9 @@ end for a last group without PDSCH symbols, and every weight read of g has been 
 queues the release and goes on. The head of the queue (four groups deep) is released once its
 half's stamp shows the slot, group g and a count of 12 ``rb_count``, and the pulse follows
 ``WBUF_RD_LAT`` cycles later. So the unit waits for ``pxo_mmse`` to finish every group before
-it frees the half, but neither the stream nor the statistics of the slot wait for a group that
-holds no data RE.
+it frees the half. The slot end, with its last beat and its statistics, also waits until the
+queue is empty, so the record of a slot follows every channel set and weight set of the slot,
+even when a group holds no data RE (a slot of DMRS symbols only, for example).
 
 Equalization
 ------------

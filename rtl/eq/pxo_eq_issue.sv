@@ -183,8 +183,12 @@ module pxo_eq_issue
   assign group_queue = walk_issue_ent_valid && !rb_valid_q && !eq_abort && w_idle && rel_in_ready &&
       (((walk_issue_ent.kind == ENT_EOS) && walk_issue_ent.group_last && eos_reb_done_q) ||
        ((walk_issue_ent.kind == ENT_END) && (group_q < walk_issue_n_groups)));
+
+  // End a slot only after every group release of it is taken, so that its record follows
+  // every channel set of the slot, also when a group serves no RE
   assign end_fire = walk_issue_ent_valid && (walk_issue_ent.kind == ENT_END) && !rb_valid_q &&
-      !eq_abort && (group_q >= walk_issue_n_groups) && (tok_out_q < DATA_CNT_W'(DATA_DEPTH)) &&
+      !eq_abort && (group_q >= walk_issue_n_groups) && rel_empty &&
+      (tok_out_q < DATA_CNT_W'(DATA_DEPTH)) &&
       ({1'b0, beats_q} + (OUT_CNT_W + 1)'(end_beat) <= (OUT_CNT_W + 1)'(OUT_DEPTH));
 
   always_comb begin
@@ -372,7 +376,7 @@ module pxo_eq_issue
   );
 
   assign rel_head = rel_t'(rel_head_bits);
-  assign unused_rel_flags = ^{rel_full, rel_empty, rel_count};
+  assign unused_rel_flags = ^{rel_full, rel_count};
 
   // Release after the last read data has returned
   always_ff @(posedge clk or negedge rst_n) begin
