@@ -56,6 +56,10 @@ COV_PLAIN_TESTS := $(shell awk '$$1 == "test" { print $$2 }' $(COV_EXCLUSIONS))
 COV_PLAIN_BUILDS :=
 ifeq ($(COVERAGE),1)
 export PXO_COV_DIR := $(abspath $(COV_DATA))
+else
+# A plain build writes no coverage data, so its runs must not remove the data files of the
+# build that called it (make mutants runs its copies inside a counting make test)
+unexport PXO_COV_DIR
 endif
 
 # Coverage flags and binary name of a build, decided when it is built

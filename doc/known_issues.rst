@@ -245,19 +245,22 @@ Weaknesses
 - The bit-true model does not compute the occasion correlation X of ``chest_trk_meas``.
   ``chest_unit`` checks X against the sum of the :doc:`units/pxo_chest` page, computed in its
   script from the model's stored values, and no top-level test compares X.
-- ``make test`` now carries coverage counters, which slow the top-level tests by a factor of
-  about 4 in processor time (3.4 to 7.2 on five top-level tests, see
-  :doc:`verification`, Coverage). The time of ``.ci/run`` with counters has not been measured,
-  and it is likely to exceed the aim of thirty minutes. Only ``top_load`` runs without
-  counters. The runs below were made before the counters joined ``make test``.
-- CI ran close to its aim of thirty minutes. The last clean-clone run of ``.ci/run`` took
-  28.4 minutes (1,705 s, beside a gate-level build), the run before it 32.2 minutes (1,932 s,
-  beside a full ``make synth``, a layout and three long simulations), and earlier runs 40.9 to
-  48.4 minutes. The mutants (21.4 minutes in the last run) and the tests are its two streams.
-  The full-load test alone runs about 18 minutes after a build of several minutes, and the
-  mutants build their own unoptimized top-level testbench in each copy, so the figure depends
-  on the machine's other load. A compiler cache was tried for the mutants and dropped, because
-  a mutant changes the root header that every generated file includes.
+- CI misses its aim of thirty minutes. ``make test`` now carries coverage counters, which slow
+  the top-level tests by a factor of about 4 in processor time (3.4 to 7.2 on five top-level
+  tests, see :doc:`verification`, Coverage), and only ``top_load`` runs without them. A
+  clean-clone run of ``.ci/run`` on 2026-12-21 took 3,359 s (56 minutes) on 8 cores, beside a
+  layout and other jobs. Before the counters, clean-clone runs took 28.4 to 48.4 minutes. The
+  mutants build their own unoptimized top-level testbench in each copy, and the full-load test
+  runs about 35 minutes in that run, so the figure depends on the machine's other load.
+- That run of ``.ci/run`` failed in three places, each fixed after it: ``reb_data_unit`` still
+  used the buffer's old overrun port, the new ``a_set_group`` check stopped ``top_llr_count``
+  at a slot of one DMRS symbol without a data RE (fixed in ``pxo_eq``, see
+  :doc:`design_review`, L4), and ``make coverage`` found no data for the 15 tests that the
+  mutants also run, because the plain builds of the mutant copies removed those data files.
+  The fixed tests and the two streams' separation of the coverage data were run alone after
+  the fixes, but the whole command was not run again. The coverage figures of that run are
+  therefore not complete (99.3% of lines and 98.0% of branches from 103 of the 120 simulation
+  tests).
 - The coverage figures count a point as reached when any instance or parameter set of its
   module reached it in any test. Continuous assignments and the functions of packages
   (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and
