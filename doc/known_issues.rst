@@ -250,8 +250,9 @@ Weaknesses
   tests, see :doc:`verification`, Coverage), and only ``top_load`` runs without them. A
   clean-clone run of ``.ci/run`` on 2026-12-21 took 3,359 s (56 minutes) on 8 cores, beside a
   layout and other jobs. Before the counters, clean-clone runs took 28.4 to 48.4 minutes. The
-  mutants build their own unoptimized top-level testbench in each copy, and the full-load test
-  runs about 35 minutes in that run, so the figure depends on the machine's other load.
+  full-load test alone ran 2,373 s in that run after the build of its plain testbench, and the
+  mutants (28 killed, 2 waived, 31.7 minutes) build their own unoptimized top-level testbench in
+  each copy, so the figure depends on the machine's other load.
 - That run of ``.ci/run`` failed in three places, each fixed after it: ``reb_data_unit`` still
   used the buffer's old overrun port, the new ``a_set_group`` check stopped ``top_llr_count``
   at a slot of one DMRS symbol without a data RE (fixed in ``pxo_eq``, see
