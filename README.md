@@ -134,7 +134,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +34.8 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
-| Line and branch coverage of `rtl/`, 113 of the 114 simulation tests of `make test` (all but `top_load`), RTL before the flop enables | 90% of lines and of branches, every cover point of the test plan reached | 99.3% of lines (10,466 of 10,537), 98.6% of branches (6,808 of 6,907), 40 of 40 cover points reached | `make coverage` (a separate coverage run at the time) |
+| Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.3% of lines and 98.5% of branches from 107 of the 120 simulation tests, every unit over 90% and every cover point reached, in the CI run of 2026-12-21 with four tests run again; `top_load` runs without counters, and the other 12 tests had no data in that run for the reasons in the known issues | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed: after global routing setup +8.7 ps and hold +0.0 ps worst over both corners, detailed routing stopped unfinished (missed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
