@@ -186,12 +186,12 @@ need about 18 GB in the flow, on a machine of 24 GB shared with other work:
 
 | Unit | Cells after synthesis |
 |---|---|
-| `pxo_sss` | 103,231 |
-| `pxo_fft` | 152,767 |
-| `pxo_eq` | 207,901 |
+| `pxo_sss` | 103,064 |
+| `pxo_fft` | 169,585 |
+| `pxo_eq` | 217,126 |
 | `pxo_pss` | 324,421 |
-| `pxo_chest` | 667,200 |
-| `pxo_mmse` | 1,239,202 |
+| `pxo_chest` | 761,580 |
+| `pxo_mmse` | 1,238,391 |
 
 No reduced copy of a unit is laid out in their place. Of the other six units, `pxo_ctl`,
 `pxo_reb` and `pxo_trk` have not been laid out, and `pxo_ingress` has not been laid out yet. No
