@@ -454,5 +454,9 @@ Review of the landed RTL
      - A grid restart load for symbol 14 or 15 is accepted by the framer, which then runs its
        grid on a symbol that does not exist
      - Minor
-     - None yet. The framer proof assumes symbols 0 to 13
-     - ``a_grid_load_sym`` in simulation only
+     - Closed at the sources. The framer still accepts any symbol, but its loads come only from
+       ``pxo_trk`` (symbol 6 at acquisition) and, through it, from ``pxo_sss_seq`` (7, 2 or 8),
+       and both are proved to name symbols 0 to 13, which is the framer proof's assumption
+     - ``grid-prove`` (``f_regrid_sym`` and ``f_grid_sym`` on ``pxo_sss_seq`` joined to
+       ``pxo_trk``, every input free), ``a_regrid_sym`` and ``a_grid_sym`` of ``pxo_trk_chk``
+       in ``trk_unit`` and the top-level simulations, ``a_grid_load_sym`` of the framer checker

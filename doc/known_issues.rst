@@ -85,16 +85,22 @@ Features not built or not covered
 - The DMRS frequency estimate uses occasions 0 and 1 only and is reported in the record. It
   does not steer the NCO, which only the CP-correlation FLL does.
 - ``make formal`` proves the sample accounting from ``pxo_fram`` through ``pxo_fft`` into the
-  writes of ``pxo_reb`` as a chain of three proofs, and the in-order retirement of ``pxo_ctl``,
-  by k-induction at N = 512, but not progress, not the stored buffer contents and not the FFT's
+  writes of ``pxo_reb`` as a chain of three proofs, the in-order retirement of ``pxo_ctl`` and
+  the symbol of every grid load, by k-induction at N = 512 (the grid proof at any FFT size), but not progress, not the stored buffer contents and not the FFT's
   values, exponent values or saturation counts. The control proof uses a flop reference FIFO in place
   of the register-file FIFO with forwarding, whose equal timing is shown in simulation only.
   The stream that the framer finishes after a disable is allowed by the proof, but no cover
   reaches it, because the first stream starts far beyond the cover depth. The FFT's
   reachability checks stop at its first output beats and reach no done record.
-- The framer proof takes every grid restart to name a symbol from 0 to 13, which
-  ``a_grid_load_sym`` checks in simulation only. The framer itself accepts a load for symbol 14
-  or 15 and then runs its grid on a symbol that does not exist.
+- The framer itself accepts a grid load for symbol 14 or 15 and then runs its grid on a symbol
+  that does not exist. Its proof takes every load to name a symbol from 0 to 13, which
+  ``grid-prove`` proves at the sources (``pxo_sss_seq`` and ``pxo_trk`` joined as in
+  ``pxo_top``) and ``a_grid_sym`` and ``a_regrid_sym`` of ``pxo_trk_chk`` check in simulation.
+  The joining ports of ``pxo_sss`` and ``pxo_top`` are copied into the proof harness, not
+  proved, and a new source of grid loads would need the proof extended. In ``make test``
+  ``trk_unit`` issues one acquisition load, and the search tests on ``pxo_top`` run on noise or
+  on samples too fast for a search and are not built to reach an acquisition, so the search
+  sequencer's loads reach ``a_regrid_sym`` in the whole searches of ``make top-search`` only.
 - The FFT proof places every control register at a fixed offset from the run it carries, so a
   change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
   ``pxo_fft_fv`` changed with it. A change of the data widths does not.

@@ -2581,8 +2581,10 @@ the sample accounting from the framer to the resource-element buffer: the window
 most one sample per symbol, and no sample is skipped or repeated on its way through the framer,
 the FFT and the buffer's writes. The second is the control unit's retirement order. The
 accounting is proved in three parts, one per unit, which form a chain: every assumption that one
-part makes about its input is an assertion that the part before it proves about its output.
-``make formal`` runs a proof and a reachability check for each of the four harnesses, and it
+part makes about its input is an assertion that the part before it proves about its output. A
+fourth proof, of the grid loads that the search sequencer and the tracking unit send to the
+framer, gives the framer proof its one assumption about the restart symbol.
+``make formal`` runs a proof and a reachability check for each of the five harnesses, and it
 fails if any run ends in anything but a pass, including a failed assertion, an error, a time-out
 or an undecided proof. A proof whose design holds no assertion, or a reachability check whose
 design holds no cover, stops with an error before the solver runs, so that it cannot pass
@@ -2654,15 +2656,29 @@ aids, not requirements, so they have no concurrent form.
      - bounded, 24 cycles
      - 3 of 3 reached
      - 102 s
+   * - ``grid-prove``
+     - ``pxo_grid_fv``
+     - smtbmc with Bitwuzla
+     - k-induction over 4 cycles
+     - proved
+     - 7 s
+   * - ``grid-cover``
+     - ``pxo_grid_fv``
+     - smtbmc with Yices
+     - bounded, 40 cycles
+     - 3 of 3 reached
+     - 177 s
 
-The four proofs hold for every reachable state, not only up to a depth. The times are wall
-clock times of one ``make formal`` on a shared machine with 8 cores and a load of about 15,
-513 s in all, and they vary with the load. An earlier run of ``make formal-ctl-prove`` with a
+The five proofs hold for every reachable state, not only up to a depth. The times of the first
+eight runs are wall clock times of one ``make formal`` on a shared machine with 8 cores and a
+load of about 15, 513 s in all, and they vary with the load. The two grid runs were timed alone
+(``make formal-grid-prove`` and ``make formal-grid-cover``) at a load of about 7. An earlier run of ``make formal-ctl-prove`` with a
 load of about 30 took 586 s (150 s of process time). The cover runs show that the assumptions leave the harnesses room to act:
 they reach window starts, slot starts, slips of both directions, a slip requested by tracking,
 a span report of a slip, a grid restart and a restart that cuts a window in the framer, the
-first output beats of the FFT after a clear, and a LATE record, a dispatched slot's record and
-a record after a soft reset in the control unit.
+first output beats of the FFT after a clear, a LATE record, a dispatched slot's record and
+a record after a soft reset in the control unit, and a grid load of each kind (acquisition,
+confirmation and the search's final restart).
 
 Proof chain
 ~~~~~~~~~~~
@@ -2679,7 +2695,7 @@ Proof chain
      - Time
    * - ``fram-prove``
      - The framer environment below, with grid restarts free in time
-     - Environment. The restart symbol range is checked by ``a_grid_load_sym`` in simulation
+     - Environment. The restart symbol range is ``f_grid_sym``, proved by ``grid-prove``
      - The framer properties below, among them ``f_stream_reset``, ``f_stream_first``,
        ``f_stream_antenna`` and ``f_stream_last`` on the FFT stream
      - k-induction, 14
@@ -2708,6 +2724,12 @@ Proof chain
      - ``f_record_order``, ``f_held_count``, ``f_record_late`` and ``f_record_tag``
      - k-induction, 3
      - 151 s
+   * - ``grid-prove``
+     - Nothing but a reset in the first cycle
+     - Environment
+     - ``f_regrid_sym`` and ``f_grid_sym`` of ``pxo_trk_chk``
+     - k-induction, 4
+     - 7 s
 
 The links of the chain are exact rather than copied. The FFT harness counts the input beats
 with the same counter as ``pxo_fram_chk`` (cleared by reset and ``ctl_dp_clear``, advanced by
@@ -2812,8 +2834,10 @@ the same values.
 A restart can come at any point of a span, also in the window or right after it, so the proof
 covers windows that a restart cuts and restart windows that start in the vector after the
 window before. The symbol range is what ``pxo_trk`` gives (symbol 6 at acquisition, otherwise
-the symbol of the search's alignment), and ``a_grid_load_sym`` checks it in simulation. The
-architecture's rule for the load time (at least 64 cycles ahead, one at a time) is not assumed.
+the symbol of the search's alignment). ``grid-prove`` proves it at the output of ``pxo_trk``
+(`Grid load symbol`_), and ``a_grid_load_sym`` of the framer checker and ``a_grid_sym`` of the
+tracking checker check it in simulation. The architecture's rule for the load time (at least 64
+cycles ahead, one at a time) is not assumed.
 
 The framer has no size parameter, because the buffer and the grid are sized by the package's
 ``FFT_MAX``, so N = 512 is the carrier configuration, not a smaller build. Larger carriers use
@@ -2985,6 +3009,37 @@ The assumption on aborted statistics is needed, because statistics with ``aborte
 outside a soft reset remove the retire head without writing a record, as the control unit
 page says.
 
+Grid load symbol
+~~~~~~~~~~~~~~~~
+
+The framer restarts its grid on a load from ``pxo_trk`` and does not check the load's symbol,
+so a load for symbol 14 or 15 would run the grid on a symbol that does not exist. Every load
+has one of three sources: the acquisition load of ``pxo_trk`` (symbol 6), and the confirmation
+and final restarts of ``pxo_sss_seq`` (symbol 7, and 2 or 8 by the SSB index), which
+``pxo_sss`` and ``pxo_top`` pass to ``pxo_trk`` by port connection. ``pxo_grid_fv`` connects
+``pxo_sss_seq`` to ``pxo_trk`` and its checker as ``pxo_top`` does and leaves every other input
+free, with the tracking RAM as a cut point. The proof therefore needs no assumption but the
+first reset.
+
+.. list-table:: Grid load properties
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - Property
+     - Meaning
+     - Concurrent form
+   * - ``f_regrid_sym``
+     - Every grid load of the search sequencer names a symbol from 0 to 13
+     - ``a_regrid_sym``
+   * - ``f_grid_sym``
+     - Every grid load of ``pxo_trk`` to the framer names a symbol from 0 to 13
+     - ``a_grid_sym``
+
+Both properties hold out of reset. In reset the two load valids are low, because they are
+reset flops, so ``f_grid_sym`` gives the framer proof's assumption in every cycle. The
+reachability checks reach an acquisition load in cycle 6, a confirmation load at the framer in
+cycle 7 and a final restart of the search in cycle 25.
+
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2996,8 +3051,10 @@ What the proofs leave out
   the sharing of one exponent but no values, exponent values or saturation counts.
 - The FFT proof reaches no done record in its reachability checks, which stop at the first
   output beats.
-- The framer proof takes the restart symbol to be 0 to 13, and the buffer proof takes a flush
-  to meet no slot in flight. Both are checked in simulation only.
+- The buffer proof takes a flush to meet no slot in flight, which is checked in simulation
+  only. The framer proof's restart symbol range is proved by ``grid-prove``, and the port
+  connections between ``pxo_sss_seq``, ``pxo_sss``, ``pxo_top`` and ``pxo_trk`` that it copies
+  are checked only by the concurrent form in the top-level simulations.
 - Record fields other than the sequence number, the tag and the LATE status are not
   checked by the proof.
 - The register-file form of ``pxo_fifo`` is not in the control unit proof, which uses the

@@ -646,7 +646,12 @@ Checks
   load's vector has been emitted,
 - ``trk_ingress_nco_own`` falls only in a disable or a soft-reset clear,
 - a load issued outside a search names the first vector of the span after the last reported
-  one.
+  one,
+- every grid load, the one that ``pxo_sss`` sends (``srch_trk_regrid``) and the one that the
+  unit sends to the framer (``trk_fram_grid``), names a symbol from 0 to 13.
 
-The properties are concurrent assertions for Verilator. No SymbiYosys proof covers the unit.
+The properties are concurrent assertions for Verilator. The grid load rule is also written in
+single-expression form (``f_regrid_sym`` and ``f_grid_sym``), and ``make formal-grid-prove``
+proves it on the unit joined to ``pxo_sss_seq`` (:doc:`../verification`, Grid load symbol).
+No other SymbiYosys proof covers the unit.
 

@@ -139,7 +139,7 @@ module pxo_fram_fv
     assume (!slip_done_q || !(slip_advance || slip_retard));
 
     // Grid restarts are free in time: any load in any cycle, accepted or ignored by the framer's
-    // rule. A load names one of the 14 symbols, which a_grid_load_sym checks in simulation.
+    // rule. A load names one of the 14 symbols, which grid.sby proves at its source.
     assume (!trk_fram_grid_valid || (trk_fram_grid.sym <= SYM_W'(N_SYM - 1)));
   end
 

@@ -7,7 +7,8 @@ FORMAL_TIMEOUT ?= 1200
 # Each run is one task of one unit's sby file: the proof, then the reachability checks. The
 # framer, FFT and buffer proofs form one chain, each taking the assertions of the one before
 # as its assumptions.
-FORMAL_RUNS := fram-prove fram-cover fft-prove fft-cover reb-prove reb-cover ctl-prove ctl-cover
+FORMAL_RUNS := fram-prove fram-cover fft-prove fft-cover reb-prove reb-cover ctl-prove ctl-cover \
+  grid-prove grid-cover
 
 # Register a run: name, sby file, task. Any result but PASS (a failed assertion, an
 # error, a time-out or an undecided proof) fails it.

@@ -24,11 +24,20 @@ module pxo_trk_chk
     input logic trk_ingress_nco_own,
     input logic trk_fram_slip_advance,
     input logic trk_fram_slip_retard,
-    input logic trk_ctl_dll_on
+    input logic trk_ctl_dll_on,
+
+    // Only the symbol of a grid load is checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input grid_load_t srch_trk_regrid,
+    input grid_load_t trk_fram_grid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       srch_trk_regrid_valid,
+    input logic       trk_fram_grid_valid
 );
 
   localparam vec_idx_t LOAD_LEAD = 22;
   localparam vec_idx_t HALF_RANGE = 32'h8000_0000;
+  localparam logic [SYM_W-1:0] LAST_SYM = SYM_W'(N_SYM - 1);
 
   logic active;
 
@@ -105,6 +114,26 @@ module pxo_trk_chk
 
   assign slip = trk_fram_slip_advance || trk_fram_slip_retard;
 
+  // Single-expression forms of the grid load rule for the proof flow
+
+  // Every grid load from the search and to the framer names one of the 14 symbols
+  f_regrid_sym :
+  assert property (@(posedge clk)
+      !rst_n || !srch_trk_regrid_valid || (srch_trk_regrid.sym <= LAST_SYM));
+  f_grid_sym :
+  assert property (@(posedge clk)
+      !rst_n || !trk_fram_grid_valid || (trk_fram_grid.sym <= LAST_SYM));
+
+  // Concurrent forms, which the proof flow does not read
+`ifndef FORMAL
+
+  a_regrid_sym :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srch_trk_regrid_valid |-> (srch_trk_regrid.sym <= LAST_SYM));
+  a_grid_sym :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_fram_grid_valid |-> (trk_fram_grid.sym <= LAST_SYM));
+
   a_slip_one_direction :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(trk_fram_slip_advance && trk_fram_slip_retard));
@@ -149,5 +178,7 @@ module pxo_trk_chk
   ) |-> $past(
       !active
   ));
+
+`endif
 
 endmodule
