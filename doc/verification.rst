@@ -706,7 +706,11 @@ the next cycle the same happens to symbol 6 and symbol 9. The testbench keeps it
 of the table, the needs and the pending claims by the rules of :doc:`units/pxo_reb`, predicts
 the victims of every cycle from it, and checks that each is reported exactly once, in the
 cycle after it was found, and that no other report appears. The case runs at s = 100, 205 and
-20,478, on both ring halves and across the wrap of the slot number.
+20,478, on both ring halves and across the wrap of the slot number. A second case lets a claim
+of slot s + 1 wait for symbol 9 while slot s + 3 writes symbol 8 and then symbol 9, and checks
+that only the done record of symbol 9 drops it, at s = 300 and 20,479. A drop rule that
+ignored which symbols a claim waits for fails this case in the testbench's comparison and in
+``f_report_exact`` of the checker.
 
 Buffer data unit test
 ---------------------

@@ -341,7 +341,10 @@ claim of one slot. ``pxo_ctl`` marks every in-flight entry of a slot that any va
 ``OVERRUN``, so a repeated slot has no further effect. The checker of ``pxo_reb_own`` derives
 the victims of each cycle from the table, the need counts and the pending claims, and asserts
 that every lane of the next cycle is valid exactly when its victim was found, with that
-victim's slot.
+victim's slot. It finds the dropped claims from the rules above and not from the unit's own
+terms: a done record is applied unless the flush hold ignores it, a claim waits for symbol l
+while one of its reader counts for l is above zero, and the done record's slot is later when
+its distance ahead of the claim's slot, modulo 20,480, is from 1 to 10,239.
 
 The readers of the victim slot go on reading, and see in ``reb_sym_table`` that the entry now
 carries a later slot, so every such descriptor still produces its full LLR count. Its LLR
@@ -429,13 +432,15 @@ Checks
 ``pxo_reb_chk`` holds a collision check for each of the 224 banks (accepted reads against the
 write), the read handshakes, the two-cycle latency, the arbitration order and the rule that a
 beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a new slot
-over a needed symbol is reported, that every report has a victim, that the report queue
-never overflows, and that no pending claim waits for a symbol that the table already holds
-written with the claim's slot. For the flush it checks that the pulse meets no claim, pending
-claim, need or stale release, that no entry reads written and no need is held while done
-records are ignored, that an ignored beat leaves the slot number of its entry, and that the
-symbol 0 that ends the beat hold is followed by symbol 1 of the same slot, which an old symbol
-0 followed by the restart symbol would not be. The REB
-proof (``make formal``, runs ``reb-prove`` and ``reb-cover``) proves the second of these from
-the first, which it takes as an assumption.
+over a needed symbol is reported, that every report has a victim, that the report queue never
+overflows, and that no pending claim waits for a symbol that the table already holds written
+with the claim's slot. It also checks that a pending claim is held exactly while one of its
+counts is above zero, that the two pending claims never name one slot, and that a done record is
+applied exactly when the flush rules apply it. For the flush it checks that the pulse meets no
+claim, pending claim, need or stale release, that no entry reads written and no need is held
+while done records are ignored, that an ignored beat leaves the slot number of its entry, and
+that the symbol 0 that ends the beat hold is followed by symbol 1 of the same slot, which an old
+symbol 0 followed by the restart symbol would not be. The REB proof (``make formal``, runs
+``reb-prove`` and ``reb-cover``) proves the second of these from the first, which it takes as an
+assumption.
 

@@ -62,9 +62,57 @@ module pxo_reb_own_chk
     $error("N_REB_OVERRUN must be 1 + N_CLAIM");
   end
 
-  // Find this cycle's victims from the table, the needs and the pending claims: the holder of
-  // a needed position that a new slot writes, and every pending claim on the finished symbol
-  // that the finishing slot overtakes
+  // Apply a done record unless the flush hold ignores it, as the page's flush rules give
+  logic done_applied;
+
+  assign done_applied = done_valid && (done.sym == '0 || !(ctl_reb_flush || done_hold_q));
+
+  a_done_applied :
+  assert property (@(posedge clk) disable iff (!checking) done_take == done_applied);
+
+  // Measure how far the done record's slot is ahead of each pending claim's slot, modulo the
+  // slot count, and find the claims that still wait for the done record's symbol
+  logic [N_CLAIM-1:0][ABS_SLOT_W:0] claim_lead;
+  logic [N_CLAIM-1:0]               claim_behind;
+  logic [N_CLAIM-1:0]               claim_waits;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+      claim_lead[entry] = {1'b0, done.abs_slot} + (ABS_SLOT_W + 1)'(ABS_SLOT_MOD) -
+          {1'b0, pending_q[entry].abs_slot};
+      if (claim_lead[entry] >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) begin
+        claim_lead[entry] = claim_lead[entry] - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD);
+      end
+      claim_behind[entry] = (claim_lead[entry] != '0) &&
+          (claim_lead[entry] < (ABS_SLOT_W + 1)'(ABS_SLOT_HALF));
+      claim_waits[entry] = 1'b0;
+      for (int unsigned reader = 0; reader < N_READER; reader++) begin
+        claim_waits[entry] = claim_waits[entry] || (pending_q[entry].count[reader][done.sym] != '0);
+      end
+    end
+  end
+
+  // A pending claim is held exactly while one of its counts is above zero, and two pending
+  // claims never name one slot
+  logic [N_CLAIM-1:0] pending_counted;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+      pending_counted[entry] = (pending_q[entry].count != '0);
+    end
+  end
+
+  a_pending_valid :
+  assert property (@(posedge clk) disable iff (!checking)
+      pending_q[0].valid == pending_counted[0] && pending_q[1].valid == pending_counted[1]);
+  a_pending_apart :
+  assert property (@(posedge clk) disable iff (!checking)
+      pending_q[0].valid && pending_q[1].valid |->
+      pending_q[0].abs_slot != pending_q[1].abs_slot);
+
+  // Find this cycle's victims from the rules of the overrun lanes: the holder of a needed
+  // position that a write beat of another slot takes, and every pending claim that still waits
+  // for symbol l when an applied done record of a later slot finishes symbol l
   reb_overrun_vec_t expected;
   reb_overrun_vec_t expected_q;
 
@@ -73,10 +121,8 @@ module pxo_reb_own_chk
     expected[REB_OVERRUN_BEAT].valid = new_slot_write && needed;
     expected[REB_OVERRUN_BEAT].abs_slot = table_q[wr_pos].abs_slot;
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
-      expected[REB_OVERRUN_BEAT+1+entry].valid = done_take && pending_q[entry].valid &&
-          ((pending_q[entry].count[READER_DMRS][done.sym] != '0) ||
-           (pending_q[entry].count[READER_EQ][done.sym] != '0)) &&
-          pxo_slot_after(done.abs_slot, pending_q[entry].abs_slot);
+      expected[REB_OVERRUN_BEAT+1+entry].valid =
+          done_applied && claim_waits[entry] && claim_behind[entry];
       expected[REB_OVERRUN_BEAT+1+entry].abs_slot = pending_q[entry].abs_slot;
     end
   end

@@ -262,6 +262,28 @@ module tb_pxo_reb_own_victims;
     $display("progress: three victims in each of two cycles from slot %0d checked", base);
   endtask
 
+  // A later slot's symbol that a pending claim does not wait for drops nothing, and the
+  // symbol it waits for drops it
+  task automatic drop_only_waiting(input abs_slot_t base);
+    abs_slot_t claimant;
+    abs_slot_t later_slot;
+
+    claimant = slot_plus(base, 1);
+    later_slot = slot_plus(base, 3);
+
+    claim_symbol(claimant, 9);
+    write_symbol(later_slot, 8);
+    check(expected.size() == 0, "a symbol not waited for predicts no victim");
+    compare($sformatf("symbol 8 of slot %0d after a claim of symbol 9", later_slot));
+    check(u_dut.pending_q[0].valid || u_dut.pending_q[1].valid, "the claim still waits");
+
+    write_symbol(later_slot, 9);
+    check(expected.size() == 1, $sformatf("one victim predicted, %0d", expected.size()));
+    compare($sformatf("symbol 9 of slot %0d after a claim of symbol 9", later_slot));
+    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid, "no claim waits afterwards");
+    $display("progress: a claim dropped only by the symbol it waits for from slot %0d", base);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reb_own_victims_unit";
     checks = 0;
@@ -288,6 +310,8 @@ module tb_pxo_reb_own_victims;
     three_victims_twice(abs_slot_t'(100));
     three_victims_twice(abs_slot_t'(205));
     three_victims_twice(abs_slot_t'(ABS_SLOT_MOD - 2));
+    drop_only_waiting(abs_slot_t'(300));
+    drop_only_waiting(abs_slot_t'(ABS_SLOT_MOD - 1));
 
     if (errors == 0 && checks > 0) begin
       $display("PASS %s", test_name);
