@@ -426,7 +426,8 @@ Review of the landed RTL
        release of it is taken
      - ``top_e2e_chest_edges`` without its trailing slot, ``a_set_group`` of
        ``pxo_chest_chk`` (which stopped ``top_llr_count`` at its slot of one DMRS symbol
-       without data before the second part of the fix), ``chest_unit``
+       without data before the second part of the fix), ``chest_unit``, and
+       ``a_end_after_releases`` of ``pxo_eq_chk`` for the slot end in every top-level test
    * - L5
      - ``pxo_mmse_ldl_col`` and ``pxo_mmse_post`` copy the valid chain of ``pxo_mmse_recip``
        to carry their flags, and repeat the first stages of the clamp pipe

@@ -498,11 +498,15 @@ Checks
 ------
 
 The bound checker ``pxo_eq_chk`` asserts the AXI4-Stream rules of the LLR port (data stable
-while stalled, ``tkeep`` filled from byte 0 and full except on the last beat, zero bytes
-outside ``tkeep``, no value -128, first-beat and tag rules, the abort beat format), the
-valid/ready rules of both read ports and of the statistics, that the statistics follow the
-ring order, the token credit, a single abort acknowledge inside the abort, silence of the port
-after it, and no new read once the abort is seen. It assumes the read data arrive exactly at
-the stated latencies. Each FIFO carries the common FIFO checker. The token, y, W, statistics
-and beat FIFOs are filled without a look at their ready, so ``pxo_fifo_flow_chk`` also asserts
-that none of them refuses a push or is popped while empty.
+while stalled, ``tkeep`` filled from byte 0 and full except on the last beat, zero bytes outside
+``tkeep``, no value -128, first-beat and tag rules, the abort beat format), the valid/ready
+rules of both read ports and of the statistics, that the statistics follow the ring order, the
+token credit, a single abort acknowledge inside the abort, silence of the port after it, and no
+new read once the abort is seen. It also counts the ``eq_mmse_release`` pulses against the
+walk's group count (``walk_issue_n_groups``) of every slot that has ended, and asserts that
+``WBUF_RD_LAT`` cycles after every slot end (the issue stage's ``issue_walk_slot_done``) the two
+are equal, so a slot ends only after every group release of it is taken and no group is released
+twice. It assumes the read data arrive exactly at the stated latencies. Each FIFO carries the
+common FIFO checker. The token, y, W, statistics and beat FIFOs are filled without a look at
+their ready, so ``pxo_fifo_flow_chk`` also asserts that none of them refuses a push or is popped
+while empty.

@@ -27,6 +27,10 @@ module pxo_eq_chk
     input logic            mmse_eq_rd_ready,
     input logic            mmse_eq_rd_valid,
 
+    input logic             issue_walk_slot_done,
+    input logic [OCC_W:0]   walk_issue_n_groups,
+    input logic             eq_mmse_release,
+
     input logic issue_join_tok_valid,
     input logic join_issue_tok_pop,
     input logic out_issue_beat_pop,
@@ -240,6 +244,45 @@ module pxo_eq_chk
     out_stats_closed |-> m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tlast);
   a_beat_pop :
   assert property (@(posedge clk) disable iff (!rst_n) out_issue_beat_pop |-> !abort_seen);
+
+  // Count the group releases and the groups of the ended slots. A release is taken
+  // WBUF_RD_LAT cycles before its pulse, so a slot end is checked that many cycles later.
+  logic [31:0] released_q;
+  logic [31:0] owed_q;
+  logic [31:0] owed_now;
+  logic [WBUF_RD_LAT-1:0] end_q;
+  logic [WBUF_RD_LAT-1:0][31:0] end_owed_q;
+
+  assign owed_now = owed_q + 32'(walk_issue_n_groups);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= '0;
+      owed_q     <= '0;
+      end_q      <= '0;
+      end_owed_q <= '0;
+    end else if (ctl_dp_clear) begin
+      released_q <= '0;
+      owed_q     <= '0;
+      end_q      <= '0;
+      end_owed_q <= '0;
+    end else begin
+      released_q <= released_q + 32'(eq_mmse_release);
+      if (issue_walk_slot_done) begin
+        owed_q <= owed_now;
+      end
+      end_q         <= {end_q[WBUF_RD_LAT-2:0], issue_walk_slot_done};
+      end_owed_q[0] <= owed_now;
+      for (int unsigned stage = 1; stage < WBUF_RD_LAT; stage++) begin
+        end_owed_q[stage] <= end_owed_q[stage-1];
+      end
+    end
+  end
+
+  // End a slot only after every group release of it is taken, and release no group twice
+  a_end_after_releases :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+    end_q[WBUF_RD_LAT-1] |-> (released_q + 32'(eq_mmse_release) == end_owed_q[WBUF_RD_LAT-1]));
 
   // Cover the interesting stream events
   c_abort_beat :
