@@ -66,8 +66,15 @@ module pxo_test_desc_checks
   task automatic search_case(input int unsigned center, input bit half, input bit expect_ok);
     logic  [31:0] value;
     string        label;
-    label = $sformatf("search start with SSB_CENTER %0d%s at N_RB 24", center,
-                      half ? " and HALF" : "");
+    string        half_text;
+
+    // Pick the suffix in a string, because a choice between two literals is a packed value
+    // that %s prints with the empty one padded by spaces
+    half_text = "";
+    if (half) begin
+      half_text = " and HALF";
+    end
+    label = $sformatf("search start with SSB_CENTER %0d%s at N_RB 24", center, half_text);
     tb.apb.write(REG_SSB_CENTER, 32'(center) | (32'(half) << 16));
     tb.apb.write(REG_CTRL, 32'h1);
     if (expect_ok) begin
