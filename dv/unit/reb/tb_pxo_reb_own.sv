@@ -3,117 +3,39 @@
 module tb_pxo_reb_own;
   import pxo_pkg::*;
 
-  localparam int unsigned CLOCK_HALF_NS = 5;
   localparam abs_slot_t SLOT = abs_slot_t'(100);
   localparam int unsigned READER_EQ = 1;
 
-  logic             clk;
-  logic             rst_n;
-  logic             flush;
-  logic             wr_valid;
-  reb_pos_t         wr_pos;
-  abs_slot_t        wr_slot;
-  logic             done_valid;
-  fft_reb_done_t    done;
-  reb_pos_t         done_pos;
-  logic             claim_valid;
-  reb_claim_t       claim;
-  logic             dmrs_release;
-  reb_pos_t         dmrs_release_pos;
-  logic             eq_release;
-  reb_pos_t         eq_release_pos;
-  reb_sym_table_t   sym_table;
-  reb_overrun_vec_t overrun;
+  int unsigned overruns;
+  abs_slot_t   last_overrun_slot;
+  string       test_name;
 
-  int unsigned      checks;
-  int unsigned      errors;
-  int unsigned      overruns;
-  abs_slot_t        last_overrun_slot;
-  string            test_name;
-
-  pxo_reb_own u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctl_dp_clear        (1'b0),
-      .ctl_reb_flush       (flush),
-      .wr_valid            (wr_valid),
-      .wr_pos              (wr_pos),
-      .wr_slot             (wr_slot),
-      .done_valid          (done_valid),
-      .done                (done),
-      .done_pos            (done_pos),
-      .ctl_reb_claim_valid (claim_valid),
-      .ctl_reb_claim       (claim),
-      .dmrs_reb_release    (dmrs_release),
-      .dmrs_reb_release_pos(dmrs_release_pos),
-      .eq_reb_release      (eq_release),
-      .eq_reb_release_pos  (eq_release_pos),
-      .reb_sym_table       (sym_table),
-      .reb_ctl_overrun     (overrun)
-  );
-
-  // Drive the clock
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF_NS) clk = ~clk;
-  end
+  tb_pxo_reb_own_bench bench ();
 
   // Count overrun reports
-  always @(posedge clk) begin
+  always @(posedge bench.clk) begin
     for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
-      if (rst_n && overrun[lane].valid) begin
+      if (bench.rst_n && bench.overrun[lane].valid) begin
         overruns++;
-        last_overrun_slot = overrun[lane].abs_slot;
+        last_overrun_slot = bench.overrun[lane].abs_slot;
       end
     end
   end
-
-  // Compare one value
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $display("FAIL: %s at %0t", what, $time);
-    end
-  endtask
-
-  // Clear every input for the next cycle
-  task automatic idle();
-    flush        = 1'b0;
-    wr_valid     = 1'b0;
-    done_valid   = 1'b0;
-    claim_valid  = 1'b0;
-    dmrs_release = 1'b0;
-    eq_release   = 1'b0;
-  endtask
 
   // Apply the inputs of one cycle: a beat, a done record and a claim, each optional
   task automatic cycle(input bit beat, input abs_slot_t beat_slot, input logic [SYM_W-1:0] beat_sym,
                        input bit fin, input abs_slot_t fin_slot, input logic [SYM_W-1:0] fin_sym,
                        input bit take, input abs_slot_t take_slot,
                        input logic [SYM_W-1:0] take_sym);
-    wr_valid = beat;
-    wr_slot = beat_slot;
-    wr_pos = pxo_reb_pos(beat_slot, beat_sym);
-    done_valid = fin;
-    done = '0;
-    done.abs_slot = fin_slot;
-    done.sym = fin_sym;
-    done_pos = pxo_reb_pos(fin_slot, fin_sym);
-    claim_valid = take;
-    claim = '0;
-    claim.abs_slot = take_slot;
-    claim.eq_mask = N_SYM'(1) << take_sym;
-    @(negedge clk);
-    idle();
+    bench.drive(beat, beat_slot, pxo_reb_pos(beat_slot, beat_sym), fin, fin_slot, fin_sym,
+                pxo_reb_pos(fin_slot, fin_sym), take, take_slot, take_sym);
+    @(negedge bench.clk);
+    bench.idle();
   endtask
 
   // Release one symbol for the equalizer
   task automatic release_eq(input abs_slot_t slot, input logic [SYM_W-1:0] sym);
-    eq_release = 1'b1;
-    eq_release_pos = pxo_reb_pos(slot, sym);
-    @(negedge clk);
-    idle();
+    bench.pulse_eq_release(pxo_reb_pos(slot, sym));
   endtask
 
   // Claim a symbol at an offset from its done record and check that it is counted once
@@ -123,21 +45,21 @@ module tb_pxo_reb_own;
     for (int step = -4; step <= 4; step++) begin
       cycle(step == -3, SLOT, sym, step == 0, SLOT, sym, step == offset, SLOT, sym);
     end
-    repeat (2) @(negedge clk);
-    check(sym_table[pos].written && (sym_table[pos].abs_slot == SLOT), $sformatf(
-          "symbol %0d reads written with its slot", sym));
-    check(u_dut.need_q[READER_EQ][pos] == 1, $sformatf(
-          "claim %0d cycles from the done record of symbol %0d counts one need, count %0d",
-          offset,
-          sym,
-          u_dut.need_q[READER_EQ][pos]
-          ));
-    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid, $sformatf(
-          "no claim pending after the done record, offset %0d", offset));
+    repeat (2) @(negedge bench.clk);
+    bench.check(bench.sym_table[pos].written && (bench.sym_table[pos].abs_slot == SLOT), $sformatf(
+                "symbol %0d reads written with its slot", sym));
+    bench.check(bench.u_dut.need_q[READER_EQ][pos] == 1, $sformatf(
+                "claim %0d cycles from the done record of symbol %0d counts one need, count %0d",
+                offset,
+                sym,
+                bench.u_dut.need_q[READER_EQ][pos]
+                ));
+    bench.check(!bench.u_dut.pending_q[0].valid && !bench.u_dut.pending_q[1].valid, $sformatf(
+                "no claim pending after the done record, offset %0d", offset));
     release_eq(SLOT, sym);
-    @(negedge clk);
-    check(u_dut.need_q[READER_EQ][pos] == 0, $sformatf("release of symbol %0d clears its need", sym
-          ));
+    @(negedge bench.clk);
+    bench.check(bench.u_dut.need_q[READER_EQ][pos] == 0, $sformatf(
+                "release of symbol %0d clears its need", sym));
     $display("progress: claim %0d cycles from the done record checked", offset);
   endtask
 
@@ -168,26 +90,26 @@ module tb_pxo_reb_own;
     write_symbol(first, SYM_W'(3));
     write_symbol(first + 3, SYM_W'(4));
     cycle(1'b1, first, SYM_W'(9), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
-    @(negedge clk);
-    check(sym_table[pos_x3].written && (sym_table[pos_x3].abs_slot == first),
-          "before the flush the old symbol reads written with the first aligned slot's number");
+    @(negedge bench.clk);
+    bench.check(
+        bench.sym_table[pos_x3].written && (bench.sym_table[pos_x3].abs_slot == first),
+        "before the flush the old symbol reads written with the first aligned slot's number");
 
     // Flush, then claim symbols 3 and 9 of the first aligned slot and 4 of the next
-    flush = 1'b1;
-    @(negedge clk);
-    idle();
+    bench.pulse_flush();
     for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
-      check(!sym_table[pos].written, $sformatf("position %0d reads not written after the flush", pos
-            ));
+      bench.check(!bench.sym_table[pos].written, $sformatf(
+                  "position %0d reads not written after the flush", pos));
     end
-    check(sym_table[pos_x3].abs_slot == first, "the flush keeps the slot numbers of the table");
+    bench.check(bench.sym_table[pos_x3].abs_slot == first,
+                "the flush keeps the slot numbers of the table");
     cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(3));
     cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(9));
     cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first + 1, SYM_W'(4));
-    @(negedge clk);
-    check(u_dut.need_q == '0, "claims after the flush take no need from old symbols");
-    check(u_dut.pending_q[0].valid && u_dut.pending_q[1].valid,
-          "claims of both aligned slots wait");
+    @(negedge bench.clk);
+    bench.check(bench.u_dut.need_q == '0, "claims after the flush take no need from old symbols");
+    bench.check(bench.u_dut.pending_q[0].valid && bench.u_dut.pending_q[1].valid,
+                "claims of both aligned slots wait");
     $display("progress: flush over old symbols with the first aligned slot's number checked");
 
     // Old beats and done records that trail the flush are ignored
@@ -196,27 +118,29 @@ module tb_pxo_reb_own;
     cycle(1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(9), 1'b0, first, SYM_W'(0));
     cycle(1'b0, first, SYM_W'(0), 1'b1, first + 2, SYM_W'(3), 1'b0, first, SYM_W'(0));
     cycle(1'b0, first, SYM_W'(0), 1'b1, first + 3, SYM_W'(4), 1'b0, first, SYM_W'(0));
-    @(negedge clk);
-    check(!sym_table[pos_x9].written, "an old done record after the flush writes nothing");
-    check(sym_table[pxo_reb_pos(first, SYM_W'(10))].abs_slot == SLOT,
-          "an old beat after the flush leaves the slot number of its position");
-    check(
-        u_dut.pending_q[0].valid && u_dut.pending_q[1].valid &&
-          (u_dut.pending_q[0].count != '0) && (u_dut.pending_q[1].count != '0),
+    @(negedge bench.clk);
+    bench.check(!bench.sym_table[pos_x9].written,
+                "an old done record after the flush writes nothing");
+    bench.check(bench.sym_table[pxo_reb_pos(first, SYM_W'(10))].abs_slot == SLOT,
+                "an old beat after the flush leaves the slot number of its position");
+    bench.check(
+        bench.u_dut.pending_q[0].valid && bench.u_dut.pending_q[1].valid &&
+          (bench.u_dut.pending_q[0].count != '0) && (bench.u_dut.pending_q[1].count != '0),
         "old done records of later slots drop no claim");
-    check(overruns == overruns_before, "old writes after the flush report no overrun");
+    bench.check(overruns == overruns_before, "old writes after the flush report no bench.overrun");
 
     // The first aligned slot's symbol 0 ends the beat hold, and an old done record that
     // trails its first beat is still ignored
     cycle(1'b1, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
     cycle(1'b0, first, SYM_W'(0), 1'b1, first + 2, SYM_W'(9), 1'b0, first, SYM_W'(0));
     cycle(1'b0, first, SYM_W'(0), 1'b1, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
-    @(negedge clk);
-    check(sym_table[pxo_reb_pos(first, SYM_W'(0))].written && (sym_table[pxo_reb_pos(
-          first, SYM_W'(0))].abs_slot == first),
-          "symbol 0 of the first aligned slot reads written");
-    check(!sym_table[pos_x9].written, "the trailing old done record writes nothing");
-    check(overruns == overruns_before, "no overrun up to symbol 0 of the first aligned slot");
+    @(negedge bench.clk);
+    bench.check(bench.sym_table[pxo_reb_pos(first, SYM_W'(0)
+                )].written && (bench.sym_table[pxo_reb_pos(first, SYM_W'(0))].abs_slot == first),
+                "symbol 0 of the first aligned slot reads written");
+    bench.check(!bench.sym_table[pos_x9].written, "the trailing old done record writes nothing");
+    bench.check(overruns == overruns_before,
+                "no bench.overrun up to symbol 0 of the first aligned slot");
 
     // The claimed symbols complete as the aligned slots are written in order
     for (int sym = 1; sym < N_SYM; sym++) begin
@@ -225,92 +149,79 @@ module tb_pxo_reb_own;
     for (int sym = 0; sym <= 4; sym++) begin
       write_symbol(first + 1, SYM_W'(sym));
     end
-    @(negedge clk);
-    check(u_dut.need_q[READER_EQ][pos_x3] == 1, "symbol 3 of the first aligned slot counts a need");
-    check(u_dut.need_q[READER_EQ][pos_x9] == 1, "symbol 9 of the first aligned slot counts a need");
-    check(u_dut.need_q[READER_EQ][pos_y4] == 1, "symbol 4 of the next slot counts a need");
-    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid, "no claim waits any more");
-    check(overruns == overruns_before, "the aligned claims complete without an overrun");
+    @(negedge bench.clk);
+    bench.check(bench.u_dut.need_q[READER_EQ][pos_x3] == 1,
+                "symbol 3 of the first aligned slot counts a need");
+    bench.check(bench.u_dut.need_q[READER_EQ][pos_x9] == 1,
+                "symbol 9 of the first aligned slot counts a need");
+    bench.check(bench.u_dut.need_q[READER_EQ][pos_y4] == 1,
+                "symbol 4 of the next slot counts a need");
+    bench.check(!bench.u_dut.pending_q[0].valid && !bench.u_dut.pending_q[1].valid,
+                "no claim waits any more");
+    bench.check(overruns == overruns_before,
+                "the aligned claims complete without an bench.overrun");
     release_eq(first, SYM_W'(3));
     release_eq(first, SYM_W'(9));
     release_eq(first + 1, SYM_W'(4));
-    @(negedge clk);
-    check(u_dut.need_q == '0, "the releases clear the needs");
+    @(negedge bench.clk);
+    bench.check(bench.u_dut.need_q == '0, "the releases clear the needs");
     $display("progress: claims of the aligned slots after the flush checked");
 
     // After symbol 0 the usual rule is back: a later slot's done record drops a waiting claim
     cycle(1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0), 1'b1, first + 1, SYM_W'(7));
     cycle(1'b1, first + 3, SYM_W'(7), 1'b0, first, SYM_W'(0), 1'b0, first, SYM_W'(0));
     cycle(1'b0, first, SYM_W'(0), 1'b1, first + 3, SYM_W'(7), 1'b0, first, SYM_W'(0));
-    repeat (3) @(negedge clk);
-    check(overruns == overruns_before + 1, $sformatf(
-          "a later slot's done record after the hold drops the claim, %0d reports",
-          overruns - overruns_before
-          ));
-    check(last_overrun_slot == first + 1, "the dropped claim names its slot");
-    check(sym_table[pos_y7].written && (sym_table[pos_y7].abs_slot == first + 3),
-          "the later slot's symbol reads written");
+    repeat (3) @(negedge bench.clk);
+    bench.check(overruns == overruns_before + 1, $sformatf(
+                "a later slot's done record after the hold drops the claim, %0d reports",
+                overruns - overruns_before
+                ));
+    bench.check(last_overrun_slot == first + 1, "the dropped claim names its slot");
+    bench.check(bench.sym_table[pos_y7].written && (bench.sym_table[pos_y7].abs_slot == first + 3),
+                "the later slot's symbol reads written");
     release_eq(first + 1, SYM_W'(7));
     $display("progress: the usual rule after the hold checked");
   endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reb_own_unit";
-    checks = 0;
-    errors = 0;
     overruns = 0;
     last_overrun_slot = '0;
-    idle();
-    wr_pos = '0;
-    wr_slot = '0;
-    done = '0;
-    done_pos = '0;
-    claim = '0;
-    dmrs_release_pos = '0;
-    eq_release_pos = '0;
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
+    bench.start();
 
     // Claims before, in and after the cycle of the done record
     for (int offset = -4; offset <= 4; offset++) begin
       claim_at_offset(offset, SYM_W'(offset + 6));
     end
-    check(overruns == 0, $sformatf("no overrun while claims meet done records, %0d seen", overruns
-          ));
+    bench.check(overruns == 0, $sformatf(
+                "no bench.overrun while claims meet done records, %0d seen", overruns));
 
     // A claim in the cycle of a later slot's first beat over its symbol is lost and reported
     cycle(1'b1, SLOT, SYM_W'(1), 1'b0, SLOT, SYM_W'(0), 1'b0, SLOT, SYM_W'(0));
     cycle(1'b0, SLOT, SYM_W'(0), 1'b1, SLOT, SYM_W'(1), 1'b0, SLOT, SYM_W'(0));
-    repeat (2) @(negedge clk);
+    repeat (2) @(negedge bench.clk);
     cycle(1'b1, SLOT + 2, SYM_W'(1), 1'b0, SLOT, SYM_W'(0), 1'b1, SLOT, SYM_W'(1));
-    repeat (2) @(negedge clk);
-    check(u_dut.need_q[READER_EQ][pxo_reb_pos(SLOT, SYM_W'(1))] == 0,
-          "a claim that meets the overwriting beat takes no need");
-    check(overruns == 0, "no overrun before the later slot's done record");
+    repeat (2) @(negedge bench.clk);
+    bench.check(bench.u_dut.need_q[READER_EQ][pxo_reb_pos(SLOT, SYM_W'(1))] == 0,
+                "a claim that meets the overwriting beat takes no need");
+    bench.check(overruns == 0, "no bench.overrun before the later slot's done record");
     cycle(1'b0, SLOT, SYM_W'(0), 1'b1, SLOT + 2, SYM_W'(1), 1'b0, SLOT, SYM_W'(0));
-    repeat (3) @(negedge clk);
-    check(overruns == 1, $sformatf("the lost claim is reported once, %0d reports", overruns));
-    check(last_overrun_slot == SLOT, $sformatf(
-          "the report names slot %0d, got %0d", SLOT, last_overrun_slot));
-    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid,
-          "the lost claim leaves nothing pending");
+    repeat (3) @(negedge bench.clk);
+    bench.check(overruns == 1, $sformatf("the lost claim is reported once, %0d reports", overruns));
+    bench.check(last_overrun_slot == SLOT, $sformatf(
+                "the report names slot %0d, got %0d", SLOT, last_overrun_slot));
+    bench.check(!bench.u_dut.pending_q[0].valid && !bench.u_dut.pending_q[1].valid,
+                "the lost claim leaves nothing pending");
     $display("progress: claim meeting an overwriting beat checked");
 
     // The victim's reader gives its release back, so nothing is owed before the flush
     release_eq(SLOT, SYM_W'(1));
-    @(negedge clk);
-    check(u_dut.skip_q == '0, "the victim's release clears the stale count");
+    @(negedge bench.clk);
+    bench.check(bench.u_dut.skip_q == '0, "the victim's release clears the stale count");
 
     flush_case();
 
-    if (errors == 0 && checks > 0) begin
-      $display("PASS %s", test_name);
-    end else begin
-      $display("FAIL %s: %0d errors in %0d checks", test_name, errors, checks);
-    end
-    $finish;
+    bench.finish(test_name);
   end
 
 endmodule

@@ -1,1 +1,2 @@
+dv/unit/reb/tb_pxo_reb_own_bench.sv
 dv/unit/reb/tb_pxo_reb_own_victims.sv

@@ -3,34 +3,18 @@
 module tb_pxo_reb_own_victims;
   import pxo_pkg::*;
 
-  localparam int unsigned CLOCK_HALF_NS = 5;
   localparam int unsigned REPORT_WAIT = 4;
 
-  logic             clk;
-  logic             rst_n;
-  logic             wr_valid;
-  reb_pos_t         wr_pos;
-  abs_slot_t        wr_slot;
-  logic             done_valid;
-  fft_reb_done_t    done;
-  reb_pos_t         done_pos;
-  logic             claim_valid;
-  reb_claim_t       claim;
-  logic             eq_release;
-  reb_pos_t         eq_release_pos;
-  reb_sym_table_t   sym_table;
-  reb_overrun_vec_t overrun;
+  int unsigned cycle_count;
+  string       test_name;
 
-  int unsigned      checks;
-  int unsigned      errors;
-  int unsigned      cycle_count;
-  string            test_name;
+  tb_pxo_reb_own_bench bench ();
 
   // Reference state of the buffer, kept by the rules of the unit page
-  abs_slot_t        model_slot     [ N_REB_POS];
-  bit               model_written  [ N_REB_POS];
-  int unsigned      model_need     [ N_REB_POS];
-  int unsigned      model_pending  [abs_slot_t] [N_SYM];
+  abs_slot_t   model_slot   [ N_REB_POS];
+  bit          model_written[ N_REB_POS];
+  int unsigned model_need   [ N_REB_POS];
+  int unsigned model_pending[abs_slot_t] [N_SYM];
 
   // Expected and reported victims, each with the cycle of its report
   typedef struct {
@@ -41,59 +25,15 @@ module tb_pxo_reb_own_victims;
   victim_t expected[$];
   victim_t reported[$];
 
-  pxo_reb_own u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctl_dp_clear        (1'b0),
-      .ctl_reb_flush       (1'b0),
-      .wr_valid            (wr_valid),
-      .wr_pos              (wr_pos),
-      .wr_slot             (wr_slot),
-      .done_valid          (done_valid),
-      .done                (done),
-      .done_pos            (done_pos),
-      .ctl_reb_claim_valid (claim_valid),
-      .ctl_reb_claim       (claim),
-      .dmrs_reb_release    (1'b0),
-      .dmrs_reb_release_pos('0),
-      .eq_reb_release      (eq_release),
-      .eq_reb_release_pos  (eq_release_pos),
-      .reb_sym_table       (sym_table),
-      .reb_ctl_overrun     (overrun)
-  );
-
-  // Drive the clock
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_HALF_NS) clk = ~clk;
-  end
-
   // Collect the overrun reports with the number of the edge that samples them
-  always @(posedge clk) begin
+  always @(posedge bench.clk) begin
     for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
-      if (rst_n && overrun[lane].valid) begin
-        reported.push_back('{cycle: cycle_count, slot: overrun[lane].abs_slot});
+      if (bench.rst_n && bench.overrun[lane].valid) begin
+        reported.push_back('{cycle: cycle_count, slot: bench.overrun[lane].abs_slot});
       end
     end
     cycle_count++;
   end
-
-  // Compare one value
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $display("FAIL: %s at %0t", what, $time);
-    end
-  endtask
-
-  // Clear every input for the next cycle
-  task automatic idle();
-    wr_valid    = 1'b0;
-    done_valid  = 1'b0;
-    claim_valid = 1'b0;
-    eq_release  = 1'b0;
-  endtask
 
   // Tell whether slot a is later than slot b by the half-range rule
   function automatic bit later(input abs_slot_t a, input abs_slot_t b);
@@ -120,18 +60,8 @@ module tb_pxo_reb_own_victims;
     reb_pos_t  pos;
     abs_slot_t waiting[$];
 
-    wr_valid = beat;
-    wr_slot = beat_slot;
-    wr_pos = ring_pos(beat_slot, beat_sym);
-    done_valid = fin;
-    done = '0;
-    done.abs_slot = fin_slot;
-    done.sym = SYM_W'(fin_sym);
-    done_pos = ring_pos(fin_slot, fin_sym);
-    claim_valid = take;
-    claim = '0;
-    claim.abs_slot = take_slot;
-    claim.eq_mask = N_SYM'(1) << take_sym;
+    bench.drive(beat, beat_slot, ring_pos(beat_slot, beat_sym), fin, fin_slot, SYM_W'(fin_sym),
+                ring_pos(fin_slot, fin_sym), take, take_slot, SYM_W'(take_sym));
 
     // Overwrite a needed symbol of another slot
     if (beat) begin
@@ -176,8 +106,8 @@ module tb_pxo_reb_own_victims;
     end
     foreach (waiting[idx]) model_pending.delete(waiting[idx]);
 
-    @(negedge clk);
-    idle();
+    @(negedge bench.clk);
+    bench.idle();
   endtask
 
   // Write one symbol with a beat and its done record
@@ -193,29 +123,29 @@ module tb_pxo_reb_own_victims;
 
   // Compare the reports with the expected victims, as sets per cycle
   task automatic compare(input string step);
-    repeat (REPORT_WAIT) @(negedge clk);
-    check(reported.size() == expected.size(), $sformatf(
-          "%s: %0d victims expected, %0d reported", step, expected.size(), reported.size()));
+    repeat (REPORT_WAIT) @(negedge bench.clk);
+    bench.check(reported.size() == expected.size(), $sformatf(
+                "%s: %0d victims expected, %0d reported", step, expected.size(), reported.size()));
     foreach (expected[idx]) begin
       int found[$];
       found = reported.find_first_index(item)
           with (item.cycle == expected[idx].cycle && item.slot == expected[idx].slot);
-      check(found.size() == 1, $sformatf(
-            "%s: victim slot %0d of report cycle %0d %s",
-            step,
-            expected[idx].slot,
-            expected[idx].cycle,
-            (found.size() == 1) ? "reported" : "not reported in its cycle"
-            ));
+      bench.check(found.size() == 1, $sformatf(
+                  "%s: victim slot %0d of report cycle %0d %s",
+                  step,
+                  expected[idx].slot,
+                  expected[idx].cycle,
+                  (found.size() == 1) ? "reported" : "not reported in its cycle"
+                  ));
       if (found.size() == 1) reported.delete(found[0]);
     end
     foreach (reported[idx]) begin
-      check(1'b0, $sformatf(
-            "%s: report of slot %0d in cycle %0d has no victim",
-            step,
-            reported[idx].slot,
-            reported[idx].cycle
-            ));
+      bench.check(1'b0, $sformatf(
+                  "%s: report of slot %0d in cycle %0d has no victim",
+                  step,
+                  reported[idx].slot,
+                  reported[idx].cycle
+                  ));
     end
     expected.delete();
     reported.delete();
@@ -248,17 +178,19 @@ module tb_pxo_reb_own_victims;
     // First beats of a later slot's symbols 8 and 9
     cycle(1'b1, later_slot, 8, 1'b0, later_slot, 8, 1'b0, later_slot, 8);
     cycle(1'b1, later_slot, 9, 1'b0, later_slot, 9, 1'b0, later_slot, 9);
-    check(expected.size() == 0, "setup makes no victim");
-    check(u_dut.pending_q[0].valid && u_dut.pending_q[1].valid, "two claims wait");
+    bench.check(expected.size() == 0, "setup makes no victim");
+    bench.check(bench.u_dut.pending_q[0].valid && bench.u_dut.pending_q[1].valid,
+                "two claims wait");
 
     // Overwrite symbol 5 and drop both claims of symbol 8, then symbol 6 and symbol 9
     cycle(1'b1, second_claim, 5, 1'b1, later_slot, 8, 1'b0, owner, 0);
     cycle(1'b1, second_claim, 6, 1'b1, later_slot, 9, 1'b0, owner, 0);
-    check(expected.size() == 6, $sformatf("six victims predicted, %0d", expected.size()));
+    bench.check(expected.size() == 6, $sformatf("six victims predicted, %0d", expected.size()));
     compare($sformatf("three victims in two cycles from slot %0d", base));
-    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid, "no claim waits afterwards");
-    check(sym_table[ring_pos(later_slot, 9)].written && (sym_table[ring_pos(later_slot, 9
-          )].abs_slot == later_slot), "the later slot's symbol 9 reads written");
+    bench.check(!bench.u_dut.pending_q[0].valid && !bench.u_dut.pending_q[1].valid,
+                "no claim waits afterwards");
+    bench.check(bench.sym_table[ring_pos(later_slot, 9)].written && (bench.sym_table[ring_pos(
+                later_slot, 9)].abs_slot == later_slot), "the later slot's symbol 9 reads written");
     $display("progress: three victims in each of two cycles from slot %0d checked", base);
   endtask
 
@@ -268,43 +200,33 @@ module tb_pxo_reb_own_victims;
     abs_slot_t claimant;
     abs_slot_t later_slot;
 
-    claimant = slot_plus(base, 1);
+    claimant   = slot_plus(base, 1);
     later_slot = slot_plus(base, 3);
 
     claim_symbol(claimant, 9);
     write_symbol(later_slot, 8);
-    check(expected.size() == 0, "a symbol not waited for predicts no victim");
+    bench.check(expected.size() == 0, "a symbol not waited for predicts no victim");
     compare($sformatf("symbol 8 of slot %0d after a claim of symbol 9", later_slot));
-    check(u_dut.pending_q[0].valid || u_dut.pending_q[1].valid, "the claim still waits");
+    bench.check(bench.u_dut.pending_q[0].valid || bench.u_dut.pending_q[1].valid,
+                "the claim still waits");
 
     write_symbol(later_slot, 9);
-    check(expected.size() == 1, $sformatf("one victim predicted, %0d", expected.size()));
+    bench.check(expected.size() == 1, $sformatf("one victim predicted, %0d", expected.size()));
     compare($sformatf("symbol 9 of slot %0d after a claim of symbol 9", later_slot));
-    check(!u_dut.pending_q[0].valid && !u_dut.pending_q[1].valid, "no claim waits afterwards");
+    bench.check(!bench.u_dut.pending_q[0].valid && !bench.u_dut.pending_q[1].valid,
+                "no claim waits afterwards");
     $display("progress: a claim dropped only by the symbol it waits for from slot %0d", base);
   endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reb_own_victims_unit";
-    checks = 0;
-    errors = 0;
     cycle_count = 0;
     for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
       model_slot[pos] = '0;
       model_written[pos] = 1'b0;
       model_need[pos] = 0;
     end
-    idle();
-    wr_pos = '0;
-    wr_slot = '0;
-    done = '0;
-    done_pos = '0;
-    claim = '0;
-    eq_release_pos = '0;
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
+    bench.start();
 
     // Run the case on both ring halves and across the slot wrap
     three_victims_twice(abs_slot_t'(100));
@@ -313,12 +235,7 @@ module tb_pxo_reb_own_victims;
     drop_only_waiting(abs_slot_t'(300));
     drop_only_waiting(abs_slot_t'(ABS_SLOT_MOD - 1));
 
-    if (errors == 0 && checks > 0) begin
-      $display("PASS %s", test_name);
-    end else begin
-      $display("FAIL %s: %0d errors in %0d checks", test_name, errors, checks);
-    end
-    $finish;
+    bench.finish(test_name);
   end
 
 endmodule
