@@ -15,11 +15,11 @@ module pxo_grid_fv
     input inflight_table_t ctl_be_table,
     input win_req_t        ctl_win_req,
 
-    input logic      regs_seq_start,
-    input srch_cfg_t regs_seq_cfg,
-    input logic      regs_seq_frame_write,
-    input logic [9:0] regs_seq_sfn,
-    input logic      regs_seq_half,
+    input logic            regs_seq_start,
+    input srch_cfg_t       regs_seq_cfg,
+    input logic            regs_seq_frame_write,
+    input logic      [9:0] regs_seq_sfn,
+    input logic            regs_seq_half,
 
     input logic      pss_srch_start_valid,
     input vec_idx_t  pss_srch_start,
@@ -46,57 +46,57 @@ module pxo_grid_fv
 );
 
   // Links from the search sequencer to tracking
-  logic        srch_pss_run;
-  pss_cfg_t    srch_pss_cfg;
-  logic        srch_trk_acq_valid;
-  srch_acq_t   srch_trk_acq;
-  logic        srch_trk_regrid_valid;
-  grid_load_t  srch_trk_regrid;
-  logic        srch_trk_align_valid;
-  srch_align_t srch_trk_align;
-  logic        srch_trk_unshift;
-  logic        srch_trk_hold;
-  logic        trk_srch_load_open;
-  logic        trk_srch_unshift_valid;
-  vec_idx_t    trk_srch_unshift_at;
+  logic               srch_pss_run;
+  pss_cfg_t           srch_pss_cfg;
+  logic               srch_trk_acq_valid;
+  srch_acq_t          srch_trk_acq;
+  logic               srch_trk_regrid_valid;
+  grid_load_t         srch_trk_regrid;
+  logic               srch_trk_align_valid;
+  srch_align_t        srch_trk_align;
+  logic               srch_trk_unshift;
+  logic               srch_trk_hold;
+  logic               trk_srch_load_open;
+  logic               trk_srch_unshift_valid;
+  vec_idx_t           trk_srch_unshift_at;
 
   // Outputs that the proof does not read
-  logic         seq_proc_clear;
-  logic         seq_proc_start;
-  logic         seq_proc_drop;
-  abs_slot_t    seq_proc_slot;
-  logic         seq_proc_first;
-  logic  [ 1:0] seq_proc_n_id2;
-  logic         srch_ctl_busy;
-  logic         srch_ctl_done;
-  logic         srch_ctl_slot_valid;
-  abs_slot_t    srch_ctl_slot;
-  logic         seq_regs_running;
-  srch_state_e  seq_regs_state;
-  logic  [ 3:0] seq_regs_bursts_seen;
-  logic         seq_regs_rate_error;
-  vec_idx_t     seq_regs_start;
-  logic  [31:0] seq_regs_pci;
-  logic  [31:0] seq_regs_cfo;
-  logic  [31:0] seq_regs_cfo_parts;
-  logic  [31:0] seq_regs_t_off;
-  vec_idx_t     seq_regs_pss_at;
-  logic  [31:0] seq_regs_sss_metric;
-  logic  [31:0] seq_regs_pbch_metric;
-  vec_idx_t     seq_regs_acq_at;
-  logic  [31:0] seq_regs_acq_metric;
-  win_rsp_t     win_ctl_rsp;
-  logic         trk_ingress_nco_valid;
-  nco_load_t    trk_ingress_nco;
-  logic         trk_ingress_nco_own;
-  logic         trk_fram_grid_valid;
-  grid_load_t   trk_fram_grid;
-  logic         trk_fram_slip_advance;
-  logic         trk_fram_slip_retard;
-  trk_stats_t   trk_ctl_stats;
-  logic  [15:0] trk_ctl_drift;
-  logic         trk_ctl_fll_on;
-  logic         trk_ctl_dll_on;
+  logic               seq_proc_clear;
+  logic               seq_proc_start;
+  logic               seq_proc_drop;
+  abs_slot_t          seq_proc_slot;
+  logic               seq_proc_first;
+  logic        [ 1:0] seq_proc_n_id2;
+  logic               srch_ctl_busy;
+  logic               srch_ctl_done;
+  logic               srch_ctl_slot_valid;
+  abs_slot_t          srch_ctl_slot;
+  logic               seq_regs_running;
+  srch_state_e        seq_regs_state;
+  logic        [ 3:0] seq_regs_bursts_seen;
+  logic               seq_regs_rate_error;
+  vec_idx_t           seq_regs_start;
+  logic        [31:0] seq_regs_pci;
+  logic        [31:0] seq_regs_cfo;
+  logic        [31:0] seq_regs_cfo_parts;
+  logic        [31:0] seq_regs_t_off;
+  vec_idx_t           seq_regs_pss_at;
+  logic        [31:0] seq_regs_sss_metric;
+  logic        [31:0] seq_regs_pbch_metric;
+  vec_idx_t           seq_regs_acq_at;
+  logic        [31:0] seq_regs_acq_metric;
+  win_rsp_t           win_ctl_rsp;
+  logic               trk_ingress_nco_valid;
+  nco_load_t          trk_ingress_nco;
+  logic               trk_ingress_nco_own;
+  logic               trk_fram_grid_valid;
+  grid_load_t         trk_fram_grid;
+  logic               trk_fram_slip_advance;
+  logic               trk_fram_slip_retard;
+  trk_stats_t         trk_ctl_stats;
+  logic        [15:0] trk_ctl_drift;
+  logic               trk_ctl_fll_on;
+  logic               trk_ctl_dll_on;
 
   // Search sequencer, the only source of the search's grid loads
   pxo_sss_seq u_seq (
@@ -226,8 +226,7 @@ module pxo_grid_fv
   always_comb begin
     c_acq_load : cover (rst_n && trk_fram_grid_valid && (trk_fram_grid.sym == SYM_W'(6)));
     c_confirm_load : cover (rst_n && trk_fram_grid_valid && (trk_fram_grid.sym == SYM_W'(7)));
-    c_final_load :
-    cover (rst_n && srch_trk_regrid_valid && (srch_trk_regrid.sym != SYM_W'(7)));
+    c_final_load : cover (rst_n && srch_trk_regrid_valid && (srch_trk_regrid.sym != SYM_W'(7)));
   end
 
 endmodule

@@ -27,9 +27,9 @@ module pxo_eq_chk
     input logic            mmse_eq_rd_ready,
     input logic            mmse_eq_rd_valid,
 
-    input logic             issue_walk_slot_done,
-    input logic [OCC_W:0]   walk_issue_n_groups,
-    input logic             eq_mmse_release,
+    input logic           issue_walk_slot_done,
+    input logic [OCC_W:0] walk_issue_n_groups,
+    input logic           eq_mmse_release,
 
     input logic issue_join_tok_valid,
     input logic join_issue_tok_pop,
