@@ -3,12 +3,14 @@
 
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import unit_run  # noqa: E402
+from unit_run import CheckError  # noqa: E402
 from pxo_model.case import Descriptor  # noqa: E402
 from pxo_model.dmrs import occasions  # noqa: E402
 from pxo_model.eq import occ_starts  # noqa: E402
@@ -23,10 +25,6 @@ SIM_TIMEOUT = 1200
 SINGLE_MASKS = [1 << 2, (1 << 2) | (1 << 11), (1 << 2) | (1 << 7) | (1 << 11),
                 (1 << 2) | (1 << 5) | (1 << 8) | (1 << 11), 1 << 3]
 DOUBLE_MASKS = [0b1100, 0b1100 | (0b11 << 10), 0b11 << 10, 0b1100 | (0b11 << 7)]
-
-
-class CheckError(Exception):
-    pass
 
 
 def re_word(re_value, im_value):
@@ -190,13 +188,7 @@ def run(args):
 
     command = [args.sim, f"+stim={stim_path}", f"+out={out_path}"] + args.plusargs
     print("dmrs ls test: running " + " ".join(command), flush=True)
-    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                          text=True) as process:
-        for line in process.stdout:
-            print("  sim: " + line.rstrip(), flush=True)
-        process.wait(timeout=SIM_TIMEOUT)
-    if process.returncode != 0:
-        raise CheckError(f"simulation exited with code {process.returncode}")
+    unit_run.run_checked(command, SIM_TIMEOUT)
 
     runs = read_output(out_path)
     if len(runs) != len(cases):
@@ -226,16 +218,7 @@ def main():
     parser.add_argument("--name", default=os.environ.get("PXO_TEST", "dmrs_ls_unit"))
     parser.add_argument("plusargs", nargs="*", help="extra simulator arguments")
     args = parser.parse_args()
-    try:
-        failures = run(args)
-    except CheckError as error:
-        print(f"FAIL {error}")
-        return 1
-    if failures:
-        print(f"FAIL {args.name}: {failures} cases failed")
-        return 1
-    print(f"PASS {args.name}")
-    return 0
+    return unit_run.finish(args.name, run, args, "cases failed")
 
 
 if __name__ == "__main__":

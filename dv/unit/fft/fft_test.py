@@ -4,12 +4,14 @@
 import argparse
 import math
 import os
-import subprocess
 import sys
 
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import unit_run  # noqa: E402
+from unit_run import CheckError  # noqa: E402
 from pxo_model import fft as fft_model  # noqa: E402
 
 SIZE_CODES = {512: 0, 1024: 1, 2048: 2, 4096: 3}
@@ -246,10 +248,6 @@ def read_output(path):
     return beats, dones
 
 
-class CheckError(Exception):
-    pass
-
-
 def signed_part(word):
     return word - (1 << RE_W) if word >> (RE_W - 1) & 1 else word
 
@@ -379,13 +377,7 @@ def run(args):
 
     command = [args.sim, f"+stim={stim_path}", f"+out={out_path}"] + args.plusargs
     print("fft test: running " + " ".join(command), flush=True)
-    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                          text=True) as process:
-        for line in process.stdout:
-            print("  sim: " + line.rstrip(), flush=True)
-        process.wait(timeout=SIM_TIMEOUT)
-    if process.returncode != 0:
-        raise CheckError(f"simulation exited with code {process.returncode}")
+    unit_run.run_checked(command, SIM_TIMEOUT)
 
     beats, dones = read_output(out_path)
     failures = 0
@@ -423,16 +415,7 @@ def main():
     parser.add_argument("--name", default=os.environ.get("PXO_TEST", "fft_unit"))
     parser.add_argument("plusargs", nargs="*", help="extra simulator arguments")
     args = parser.parse_args()
-    try:
-        failures = run(args)
-    except CheckError as error:
-        print(f"FAIL {error}")
-        return 1
-    if failures:
-        print(f"FAIL {args.name}: {failures} symbols failed")
-        return 1
-    print(f"PASS {args.name}")
-    return 0
+    return unit_run.finish(args.name, run, args, "symbols failed")
 
 
 if __name__ == "__main__":

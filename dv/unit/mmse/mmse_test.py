@@ -3,11 +3,13 @@
 
 import argparse
 import importlib
-import subprocess
 import sys
 from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+import unit_run  # noqa: E402
 
 N = 4
 KAPPA_LIMIT = 1024.0
@@ -354,20 +356,7 @@ def main():
 
     cmd = [args.sim, f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2",
            f"+cases={cases}", f"+out={out}"]
-    log(f"{args.name}: running the testbench")
-    proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    sim_fail = False
-    for line in proc.stdout:
-        line = line.rstrip()
-        print(f"  {line}", flush=True)
-        if line.startswith("FAIL") or "%Error" in line or "%Fatal" in line:
-            sim_fail = True
-    rc = proc.wait()
-    if rc != 0 or sim_fail:
-        log(f"FAIL {args.name}: testbench exit code {rc}")
-        return 1
-    if not out.exists():
-        log(f"FAIL {args.name}: no testbench output")
+    if not unit_run.run_logged(cmd, out, args.name, log):
         return 1
 
     results, written, accepted = parse(out)

@@ -4,10 +4,13 @@
 import argparse
 import math
 import os
-import subprocess
 import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import unit_run  # noqa: E402
+from unit_run import CheckError  # noqa: E402
 
 SIZE_CODES = {512: 0, 1024: 1, 2048: 2, 4096: 3}
 SIM_TIMEOUT = 1800
@@ -16,10 +19,6 @@ ARM = 256
 WINDOW = 128
 PEAK_BACK = 131
 THR_SHIFT = 12
-
-
-class CheckError(Exception):
-    pass
 
 
 # Arithmetic of the microarchitecture page, on int64 arrays
@@ -322,11 +321,7 @@ def run(args):
     write_stimulus(stim, all_cases)
     print(f"running {args.sim}")
     command = [args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs
-    result = subprocess.run(command, timeout=SIM_TIMEOUT, capture_output=True, text=True)
-    sys.stdout.write(result.stdout)
-    if result.returncode != 0:
-        sys.stdout.write(result.stderr)
-        raise CheckError(f"simulator exit code {result.returncode}")
+    unit_run.run_captured(command, SIM_TIMEOUT)
     print("comparing with the reference")
     return check(all_cases, read_output(out))
 
@@ -339,16 +334,7 @@ def main():
     parser.add_argument("--name", default=os.environ.get("PXO_TEST", "pss_unit"))
     parser.add_argument("plusargs", nargs="*", help="extra simulator arguments")
     args = parser.parse_args()
-    try:
-        failures = run(args)
-    except CheckError as error:
-        print(f"FAIL {error}")
-        return 1
-    if failures:
-        print(f"FAIL {args.name}: {failures} cases failed")
-        return 1
-    print(f"PASS {args.name}")
-    return 0
+    return unit_run.finish(args.name, run, args, "cases failed")
 
 
 if __name__ == "__main__":

@@ -4,17 +4,16 @@
 import argparse
 import math
 import os
-import subprocess
 import sys
 
 import numpy as np
 from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import unit_run  # noqa: E402
+from unit_run import CheckError  # noqa: E402
+
 SIM_TIMEOUT = 1200
-
-
-class CheckError(Exception):
-    pass
 
 
 def rnd(value, shift):
@@ -333,12 +332,7 @@ def run(args):
             if 2 * backoff == 36 << fft_code and old[1] != plan["ssb"]:
                 old_misses.append(number)
     print(f"running {args.sim}")
-    result = subprocess.run([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs,
-                            timeout=SIM_TIMEOUT, capture_output=True, text=True)
-    sys.stdout.write(result.stdout)
-    if result.returncode != 0:
-        sys.stdout.write(result.stderr)
-        raise CheckError(f"simulator exit code {result.returncode}")
+    unit_run.run_captured([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs, SIM_TIMEOUT)
     got = []
     with open(out) as handle:
         for line in handle:
@@ -391,16 +385,7 @@ def main():
     parser.add_argument("--name", default=os.environ.get("PXO_TEST", "sss_proc_unit"))
     parser.add_argument("plusargs", nargs="*")
     args = parser.parse_args()
-    try:
-        failures = run(args)
-    except CheckError as error:
-        print(f"FAIL {error}")
-        return 1
-    if failures:
-        print(f"FAIL {args.name}: {failures} checks failed")
-        return 1
-    print(f"PASS {args.name}")
-    return 0
+    return unit_run.finish(args.name, run, args, "checks failed")
 
 
 if __name__ == "__main__":

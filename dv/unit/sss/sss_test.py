@@ -3,12 +3,14 @@
 
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import unit_run  # noqa: E402
+from unit_run import CheckError  # noqa: E402
 from sss_proc_test import Reference, effective_backoff, make_grid  # noqa: E402
 
 SIM_TIMEOUT = 1200
@@ -17,10 +19,6 @@ RE_FRAC_W = 3
 CTRL, THR, STATUS, START, PCI, CFO, PARTS, T_OFF, PSS_AT, FRAME = (
     0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24)
 SSS_METRIC, PBCH_METRIC, ACQ_AT, ACQ_METRIC = 0x28, 0x2C, 0x30, 0x34
-
-
-class CheckError(Exception):
-    pass
 
 
 # REB values carry three fraction bits that the search floors away at its input
@@ -367,12 +365,7 @@ def run(args):
     with open(stim, "w") as handle:
         handle.write("\n".join(script.commands) + "\n")
     print(f"running {args.sim}")
-    result = subprocess.run([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs,
-                            timeout=SIM_TIMEOUT, capture_output=True, text=True)
-    sys.stdout.write(result.stdout)
-    if result.returncode != 0:
-        sys.stdout.write(result.stderr)
-        raise CheckError(f"simulator exit code {result.returncode}")
+    unit_run.run_captured([args.sim, f"+stim={stim}", f"+out={out}"] + args.plusargs, SIM_TIMEOUT)
     with open(out) as handle:
         got = [line.strip() for line in handle if line.strip()]
     failures = 0
@@ -398,16 +391,7 @@ def main():
     parser.add_argument("--name", default=os.environ.get("PXO_TEST", "sss_unit"))
     parser.add_argument("plusargs", nargs="*")
     args = parser.parse_args()
-    try:
-        failures = run(args)
-    except CheckError as error:
-        print(f"FAIL {error}")
-        return 1
-    if failures:
-        print(f"FAIL {args.name}: {failures} log lines differ")
-        return 1
-    print(f"PASS {args.name}")
-    return 0
+    return unit_run.finish(args.name, run, args, "log lines differ")
 
 
 if __name__ == "__main__":
