@@ -2105,7 +2105,9 @@ starts a search 30 vectors after a span report, while that report's FLL load is 
 testbench playing the sequencer's start rule. It checks the run rise at c = A + 1, the search
 start, acquisition and alignment loads (the whole CFO with its 12 fraction bits, which the FLL
 then continues from), the hold of the FLL during the search, and a second search whose unshift
-load removes the shift at the vector the page names.
+load removes the shift at the vector the page names. The acquisition's grid load (symbol 6) is
+the one grid load of the test, so ``a_grid_sym`` of the checker sees one load and
+``a_regrid_sym`` none, because the testbench holds the sequencer's grid load input idle.
 
 Mutants
 -------
