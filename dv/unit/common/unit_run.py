@@ -38,6 +38,17 @@ def run_logged(command, out_path, name, log):
     return True
 
 
+def report(name, failures, log):
+    """Log the first 30 failures and the result line, and return the script's exit code."""
+    if failures:
+        for failure in failures[:30]:
+            log(f"FAIL {name}: {failure}")
+        log(f"FAIL {name}: {len(failures)} failed checks")
+        return 1
+    log(f"PASS {name}")
+    return 0
+
+
 def run_checked(command, timeout):
     """Run the testbench, and raise CheckError unless it exits with code 0."""
     code, _ = stream(command, "  sim: ", timeout)

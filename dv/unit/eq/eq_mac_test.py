@@ -260,12 +260,7 @@ def main():
     if failures:
         log(f"{args.name}: mismatches by kind and their range of E: "
             + ", ".join(f"{k} {v}" for k, v in sorted(per_kind.items())))
-        for f in failures[:30]:
-            log(f"FAIL {args.name}: {f}")
-        log(f"FAIL {args.name}: {len(failures)} failed checks")
-        return 1
-    log(f"PASS {args.name}")
-    return 0
+    return unit_run.report(args.name, failures, log)
 
 
 if __name__ == "__main__":

@@ -380,13 +380,7 @@ def main():
     else:
         log(f"{args.name}: bit-exact comparison with the model, {len(model_failures)} mismatches")
         failures += model_failures
-    if failures:
-        for f in failures[:30]:
-            log(f"FAIL {args.name}: {f}")
-        log(f"FAIL {args.name}: {len(failures)} failed checks")
-        return 1
-    log(f"PASS {args.name}")
-    return 0
+    return unit_run.report(args.name, failures, log)
 
 
 if __name__ == "__main__":
