@@ -2587,9 +2587,9 @@ the sample accounting from the framer to the resource-element buffer: the window
 most one sample per symbol, and no sample is skipped or repeated on its way through the framer,
 the FFT and the buffer's writes. The second is the control unit's retirement order. The
 accounting is proved in three parts, one per unit, which form a chain: every assumption that one
-part makes about its input is an assertion that the part before it proves about its output. A
-fourth proof, of the grid loads that the search sequencer and the tracking unit send to the
-framer, gives the framer proof its one assumption about the restart symbol.
+part makes about its input is an assertion that the part before it proves about its output. One
+more proof, of the grid loads that the search sequencer and the tracking unit send to the
+framer, gives the framer proof its assumption about the restart symbol.
 ``make formal`` runs a proof and a reachability check for each of the five harnesses, and it
 fails if any run ends in anything but a pass, including a failed assertion, an error, a time-out
 or an undecided proof. A proof whose design holds no assertion, or a reachability check whose
