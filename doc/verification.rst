@@ -2689,7 +2689,7 @@ confirmation and the search's final restart).
 Proof chain
 ~~~~~~~~~~~
 
-.. list-table:: Proofs of the sample accounting and of the retirement order
+.. list-table:: Proofs of the sample accounting, the retirement order and the grid load symbol
    :header-rows: 1
    :widths: 10 26 16 28 10 10
 
@@ -3052,9 +3052,10 @@ What the proofs leave out
 - Progress is not proved. The proofs show that no sample and no descriptor is lost,
   duplicated or reordered, but not that a record is eventually written, because that depends
   on the statistics, the ring space and the AXI4 responses.
-- Every proof runs at N = 512 only. The symbol buffer's contents, the phase rotation, the peak
-  and the energy are not in the framer proof, and the FFT proof covers labels, counts, order and
-  the sharing of one exponent but no values, exponent values or saturation counts.
+- Every proof but the grid proof, whose carrier is free, runs at N = 512 only. The symbol
+  buffer's contents, the phase rotation, the peak and the energy are not in the framer proof,
+  and the FFT proof covers labels, counts, order and the sharing of one exponent but no values,
+  exponent values or saturation counts.
 - The FFT proof reaches no done record in its reachability checks, which stop at the first
   output beats.
 - The buffer proof takes a flush to meet no slot in flight, which is checked in simulation
