@@ -251,136 +251,133 @@ module pxo_sss_seq
   assign end_report = running && !abort && end_wait_q && unshift_seen_q && fram_trk_sym_valid &&
       (fram_trk_sym.sym == '0) && !end_distance[VEC_IDX_W-1];
 
+  // Steps of the sequence, decided once for every block below
+  logic step_run;
+  logic acq_take;
+  logic acq_fail;
+  logic confirm_step;
+  logic confirm_take;
+  logic bursts_end;
+  logic bursts_fail;
+  logic bursts_pass;
+  logic give_up;
+  logic fin_report;
+
+  assign step_run = !regs_seq_start && !abort && running;
+  assign acq_take = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q;
+  assign acq_fail = (state_q == SRCH_ACQUIRE) && !acq_take && acq_late;
+  assign confirm_step = (state_q == SRCH_CONFIRM) && (det_match || confirm_late);
+  assign confirm_take = confirm_step && det_match;
+  assign bursts_end = bursts_done_q && !proc_active_q && !pss_srch_rate_error;
+  assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass);
+  assign bursts_pass = bursts_end && !bursts_fail;
+  assign give_up = acq_fail || pss_srch_rate_error || bursts_fail;
+  assign fin_report = (fin_q == FIN_REPORT);
+
+  // Sequence state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q               <= SRCH_IDLE;
-      srch_pss_run          <= 1'b0;
-      start_seen_q          <= 1'b0;
-      n0_q                  <= '0;
-      predicted_q           <= '0;
-      span_q                <= '0;
-      slot_seen_q           <= 1'b0;
-      slot_q                <= '0;
-      burst_q               <= '0;
-      processed_q           <= '0;
-      confirm_open_q        <= 1'b0;
-      bursts_done_q         <= 1'b0;
-      proc_active_q         <= 1'b0;
-      proc_timed_q          <= 1'b0;
-      proc_deadline_q       <= '0;
-      align_wait_q          <= 1'b0;
-      n_id2_q               <= '0;
-      hyp_q                 <= '0;
-      last_at_q             <= '0;
-      srch_trk_acq_valid    <= 1'b0;
-      srch_trk_acq          <= '0;
-      srch_trk_regrid_valid <= 1'b0;
-      srch_trk_regrid       <= '0;
-      srch_trk_align_valid  <= 1'b0;
-      srch_trk_align        <= '0;
-      srch_trk_unshift      <= 1'b0;
-      run_wait_q            <= 1'b0;
-      end_wait_q            <= 1'b0;
-      unshift_seen_q        <= 1'b0;
-      unshift_at_q          <= '0;
-      seq_proc_start        <= 1'b0;
-      seq_proc_slot         <= '0;
-      seq_proc_first        <= 1'b0;
-      srch_ctl_done         <= 1'b0;
-      seq_regs_bursts_seen  <= '0;
-      seq_regs_rate_error   <= 1'b0;
-      seq_regs_acq_at       <= '0;
-      seq_regs_acq_metric   <= '0;
-      fin_q                 <= FIN_IDLE;
-      reduce_step_q         <= '0;
-      offset_q              <= '0;
-      ssb_q                 <= '0;
-      hf_bit_q              <= 1'b0;
-      n_id1_q               <= '0;
-      found_q               <= 1'b0;
-      final_at_q            <= '0;
+      state_q <= SRCH_IDLE;
+    end else if (regs_seq_start) begin
+      state_q <= SRCH_ACQUIRE;
+    end else if (abort) begin
+      state_q <= SRCH_ABORTED;
+    end else if (running) begin
+      if (acq_take) begin
+        state_q <= SRCH_CONFIRM;
+      end
+      if ((give_up && !ctl_ssb_half) || end_report) begin
+        state_q <= SRCH_NOT_FOUND;
+      end
+      if (final_event) begin
+        state_q <= SRCH_FOUND;
+      end
+    end
+  end
+
+  // Detector run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srch_pss_run <= 1'b0;
+      run_wait_q   <= 1'b0;
+    end else if (regs_seq_start) begin
+      srch_pss_run <= !trk_srch_load_open;
+      run_wait_q   <= trk_srch_load_open;
+    end else if (abort) begin
+      srch_pss_run <= 1'b0;
+      run_wait_q   <= 1'b0;
+    end else if (running) begin
+      // Start the detector once no NCO load of the tracking unit is open
+      if (run_wait_q && !trk_srch_load_open) begin
+        srch_pss_run <= 1'b1;
+        run_wait_q   <= 1'b0;
+      end
+      if (give_up || fin_report) begin
+        srch_pss_run <= 1'b0;
+      end
+    end
+  end
+
+  // Acquisition and confirmation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q         <= 1'b0;
+      n0_q                 <= '0;
+      predicted_q          <= '0;
+      span_q               <= '0;
+      slot_seen_q          <= 1'b0;
+      slot_q               <= '0;
+      burst_q              <= '0;
+      confirm_open_q       <= 1'b0;
+      bursts_done_q        <= 1'b0;
+      n_id2_q              <= '0;
+      hyp_q                <= '0;
+      last_at_q            <= '0;
+      srch_trk_acq_valid   <= 1'b0;
+      srch_trk_acq         <= '0;
+      seq_regs_bursts_seen <= '0;
+      seq_regs_rate_error  <= 1'b0;
+      seq_regs_acq_at      <= '0;
+      seq_regs_acq_metric  <= '0;
     end else begin
-      srch_trk_acq_valid    <= 1'b0;
-      srch_trk_regrid_valid <= 1'b0;
-      srch_trk_align_valid  <= 1'b0;
-      srch_trk_unshift      <= 1'b0;
-      seq_proc_start        <= 1'b0;
-      srch_ctl_done         <= 1'b0;
+      srch_trk_acq_valid <= 1'b0;
 
       if (regs_seq_start) begin
-        state_q              <= SRCH_ACQUIRE;
-        srch_pss_run         <= !trk_srch_load_open;
-        run_wait_q           <= trk_srch_load_open;
-        end_wait_q           <= 1'b0;
-        unshift_seen_q       <= 1'b0;
         start_seen_q         <= 1'b0;
         confirm_open_q       <= 1'b0;
         bursts_done_q        <= 1'b0;
-        proc_active_q        <= 1'b0;
-        proc_timed_q         <= 1'b0;
-        align_wait_q         <= 1'b0;
-        processed_q          <= '0;
         seq_regs_bursts_seen <= '0;
         seq_regs_rate_error  <= 1'b0;
         seq_regs_acq_at      <= '0;
         seq_regs_acq_metric  <= '0;
-        fin_q                <= FIN_IDLE;
-        found_q              <= 1'b0;
       end else if (abort) begin
-        found_q        <= 1'b0;
-        state_q        <= SRCH_ABORTED;
-        srch_pss_run   <= 1'b0;
-        run_wait_q     <= 1'b0;
-        end_wait_q     <= 1'b0;
         confirm_open_q <= 1'b0;
         bursts_done_q  <= 1'b0;
-        proc_active_q  <= 1'b0;
-        proc_timed_q   <= 1'b0;
-        align_wait_q   <= 1'b0;
-        fin_q          <= FIN_IDLE;
       end else if (running) begin
-        // Start the detector once no NCO load of the tracking unit is open
-        if (run_wait_q && !trk_srch_load_open) begin
-          srch_pss_run <= 1'b1;
-          run_wait_q   <= 1'b0;
-        end
-
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
           n0_q         <= pss_srch_start;
         end
 
         // Acquire on the first detection
-        if (state_q == SRCH_ACQUIRE) begin
-          if (pss_srch_det_valid && start_seen_q) begin
-            state_q <= SRCH_CONFIRM;
-            n_id2_q <= pss_srch_det.n_id2;
-            hyp_q <= pss_srch_det.cfo_hyp;
-            last_at_q <= pss_srch_det.pss_at;
-            predicted_q <= pss_srch_det.pss_at + period;
-            span_q <= pss_srch_det.pss_at + period_less_cp;
-            slot_seen_q <= 1'b0;
-            burst_q <= 4'd1;
-            confirm_open_q <= 1'b1;
-            seq_regs_bursts_seen <= 4'd1;
-            seq_regs_acq_at <= pss_srch_det.pss_at;
-            seq_regs_acq_metric <= pss_srch_det.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
-            srch_trk_acq_valid <= 1'b1;
-            srch_trk_acq <= '{
-                pss_at: pss_srch_det.pss_at,
-                n_id2: pss_srch_det.n_id2,
-                cfo_hyp: pss_srch_det.cfo_hyp
-            };
-          end else if (acq_late) begin
-            srch_pss_run <= 1'b0;
-            if (ctl_ssb_half) begin
-              end_wait_q       <= 1'b1;
-              srch_trk_unshift <= 1'b1;
-            end else begin
-              state_q       <= SRCH_NOT_FOUND;
-              srch_ctl_done <= 1'b1;
-            end
-          end
+        if (acq_take) begin
+          n_id2_q <= pss_srch_det.n_id2;
+          hyp_q <= pss_srch_det.cfo_hyp;
+          last_at_q <= pss_srch_det.pss_at;
+          predicted_q <= pss_srch_det.pss_at + period;
+          span_q <= pss_srch_det.pss_at + period_less_cp;
+          slot_seen_q <= 1'b0;
+          burst_q <= 4'd1;
+          confirm_open_q <= 1'b1;
+          seq_regs_bursts_seen <= 4'd1;
+          seq_regs_acq_at <= pss_srch_det.pss_at;
+          seq_regs_acq_metric <= pss_srch_det.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+          srch_trk_acq_valid <= 1'b1;
+          srch_trk_acq <= '{
+              pss_at: pss_srch_det.pss_at,
+              n_id2: pss_srch_det.n_id2,
+              cfo_hyp: pss_srch_det.cfo_hyp
+          };
         end
 
         // Find the slot of the predicted PSS symbol
@@ -391,7 +388,7 @@ module pxo_sss_seq
         end
 
         // Confirm the predicted burst, or skip it when its window has passed
-        if ((state_q == SRCH_CONFIRM) && (det_match || confirm_late)) begin
+        if (confirm_step) begin
           slot_seen_q <= 1'b0;
           burst_q     <= burst_q + 1'b1;
           if (last_burst) begin
@@ -403,21 +400,72 @@ module pxo_sss_seq
             last_at_q <= pss_srch_det.pss_at;
             predicted_q <= pss_srch_det.pss_at + period;
             span_q <= pss_srch_det.pss_at + period_less_cp;
-            srch_trk_regrid_valid <= 1'b1;
-            srch_trk_regrid <= '{at: pss_srch_det.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
-            if (slot_seen_q && !proc_active_q) begin
-              seq_proc_start  <= 1'b1;
-              seq_proc_slot   <= slot_q;
-              seq_proc_first  <= (processed_q == '0);
-              proc_active_q   <= 1'b1;
-              proc_timed_q    <= 1'b1;
-              proc_deadline_q <= pss_srch_det.pss_at + proc_wait;
-            end
           end else begin
             last_at_q   <= predicted_q;
             predicted_q <= predicted_q + period;
             span_q      <= predicted_q + period_less_cp;
           end
+        end
+
+        if (pss_srch_rate_error) begin
+          confirm_open_q      <= 1'b0;
+          bursts_done_q       <= 1'b0;
+          seq_regs_rate_error <= 1'b1;
+        end
+
+        if (bursts_end) begin
+          bursts_done_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Grid restarts at a confirmation and at the end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srch_trk_regrid_valid <= 1'b0;
+      srch_trk_regrid       <= '0;
+    end else begin
+      srch_trk_regrid_valid <= 1'b0;
+      if (step_run && confirm_take) begin
+        srch_trk_regrid_valid <= 1'b1;
+        srch_trk_regrid <= '{at: pss_srch_det.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
+      end
+      if (step_run && fin_report) begin
+        srch_trk_regrid_valid <= 1'b1;
+        srch_trk_regrid <= '{at: last_at_q + period_less_cp, sym: final_sym};
+      end
+    end
+  end
+
+  // Burst processing hand-off
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_proc_start  <= 1'b0;
+      seq_proc_slot   <= '0;
+      seq_proc_first  <= 1'b0;
+      processed_q     <= '0;
+      proc_active_q   <= 1'b0;
+      proc_timed_q    <= 1'b0;
+      proc_deadline_q <= '0;
+    end else begin
+      seq_proc_start <= 1'b0;
+
+      if (regs_seq_start) begin
+        processed_q   <= '0;
+        proc_active_q <= 1'b0;
+        proc_timed_q  <= 1'b0;
+      end else if (abort) begin
+        proc_active_q <= 1'b0;
+        proc_timed_q  <= 1'b0;
+      end else if (running) begin
+        if (confirm_take && slot_seen_q && !proc_active_q) begin
+          seq_proc_start  <= 1'b1;
+          seq_proc_slot   <= slot_q;
+          seq_proc_first  <= (processed_q == '0);
+          proc_active_q   <= 1'b1;
+          proc_timed_q    <= 1'b1;
+          proc_deadline_q <= pss_srch_det.pss_at + proc_wait;
         end
 
         // Drop a burst whose symbols were not written in time
@@ -428,46 +476,69 @@ module pxo_sss_seq
           end
         end
 
-        if (pss_srch_rate_error) begin
-          srch_pss_run        <= 1'b0;
-          confirm_open_q      <= 1'b0;
-          bursts_done_q       <= 1'b0;
-          seq_regs_rate_error <= 1'b1;
-          if (ctl_ssb_half) begin
-            end_wait_q       <= 1'b1;
-            srch_trk_unshift <= 1'b1;
-          end else begin
-            state_q       <= SRCH_NOT_FOUND;
-            srch_ctl_done <= 1'b1;
-          end
-        end
-
         if (proc_seq_done) begin
           processed_q   <= processed_q + 1'b1;
           proc_active_q <= 1'b0;
           proc_timed_q  <= 1'b0;
         end
+      end
+    end
+  end
 
-        // After the last burst, end without a cell or reduce the timing offset
-        if (bursts_done_q && !proc_active_q && !pss_srch_rate_error) begin
-          bursts_done_q <= 1'b0;
-          if ((processed_q == '0) || !proc_seq_result.sss_pass) begin
-            srch_pss_run <= 1'b0;
-            if (ctl_ssb_half) begin
-              end_wait_q       <= 1'b1;
-              srch_trk_unshift <= 1'b1;
-            end else begin
-              state_q       <= SRCH_NOT_FOUND;
-              srch_ctl_done <= 1'b1;
-            end
+  // End of the search
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_q                <= FIN_IDLE;
+      reduce_step_q        <= '0;
+      offset_q             <= '0;
+      ssb_q                <= '0;
+      hf_bit_q             <= 1'b0;
+      n_id1_q              <= '0;
+      align_wait_q         <= 1'b0;
+      final_at_q           <= '0;
+      srch_trk_align_valid <= 1'b0;
+      srch_trk_align       <= '0;
+      srch_trk_unshift     <= 1'b0;
+      end_wait_q           <= 1'b0;
+      unshift_seen_q       <= 1'b0;
+      unshift_at_q         <= '0;
+      srch_ctl_done        <= 1'b0;
+      found_q              <= 1'b0;
+    end else begin
+      srch_trk_align_valid <= 1'b0;
+      srch_trk_unshift     <= 1'b0;
+      srch_ctl_done        <= 1'b0;
+
+      if (regs_seq_start) begin
+        fin_q          <= FIN_IDLE;
+        align_wait_q   <= 1'b0;
+        end_wait_q     <= 1'b0;
+        unshift_seen_q <= 1'b0;
+        found_q        <= 1'b0;
+      end else if (abort) begin
+        fin_q        <= FIN_IDLE;
+        align_wait_q <= 1'b0;
+        end_wait_q   <= 1'b0;
+        found_q      <= 1'b0;
+      end else if (running) begin
+        // End without a cell, after taking a half-subcarrier shift out
+        if (give_up) begin
+          if (ctl_ssb_half) begin
+            end_wait_q       <= 1'b1;
+            srch_trk_unshift <= 1'b1;
           end else begin
-            fin_q         <= FIN_REDUCE;
-            reduce_step_q <= '0;
-            ssb_q         <= ssb_index;
-            hf_bit_q      <= half_frame_bit;
-            n_id1_q       <= proc_seq_result.n_id1;
-            offset_q      <= $signed(OFFSET_W'(last_at_q - n0_q)) - $signed(OFFSET_W'(delta));
+            srch_ctl_done <= 1'b1;
           end
+        end
+
+        // Reduce the timing offset of a passing search
+        if (bursts_pass) begin
+          fin_q         <= FIN_REDUCE;
+          reduce_step_q <= '0;
+          ssb_q         <= ssb_index;
+          hf_bit_q      <= half_frame_bit;
+          n_id1_q       <= proc_seq_result.n_id1;
+          offset_q      <= $signed(OFFSET_W'(last_at_q - n0_q)) - $signed(OFFSET_W'(delta));
         end
         if (fin_q == FIN_REDUCE) begin
           if (offset_q < 0) begin
@@ -484,13 +555,10 @@ module pxo_sss_seq
         end
 
         // Ask for the final restart and run until the framer reaches it
-        if (fin_q == FIN_REPORT) begin
+        if (fin_report) begin
           fin_q <= FIN_IDLE;
-          srch_pss_run <= 1'b0;
           align_wait_q <= 1'b1;
           final_at_q <= last_at_q + period_less_cp;
-          srch_trk_regrid_valid <= 1'b1;
-          srch_trk_regrid <= '{at: last_at_q + period_less_cp, sym: final_sym};
           srch_trk_align_valid <= 1'b1;
           srch_trk_align <= '{
               at: last_at_q + period_less_cp,
@@ -498,6 +566,7 @@ module pxo_sss_seq
               cfo_frac: proc_seq_result.cfo_frac
           };
         end
+
         // Wait for the vector of the unshift load, then for the next slot start
         if (end_wait_q && trk_srch_unshift_valid) begin
           unshift_seen_q <= 1'b1;
@@ -506,13 +575,11 @@ module pxo_sss_seq
         if (end_report) begin
           end_wait_q     <= 1'b0;
           unshift_seen_q <= 1'b0;
-          state_q        <= SRCH_NOT_FOUND;
           srch_ctl_done  <= 1'b1;
         end
 
         if (final_event) begin
           align_wait_q  <= 1'b0;
-          state_q       <= SRCH_FOUND;
           srch_ctl_done <= 1'b1;
           found_q       <= 1'b1;
         end
