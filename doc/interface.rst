@@ -507,10 +507,11 @@ thresholds.
    * - 0x180
      - ``SRCH_CTRL``
      - RW
-     - 0x0000024C
+     - 0x0000424C
      - 0 ``START``, write 1 to start a search, reads 1 while it runs. 3:2 ``N_ID2``, 0 to 2
        fixes N_ID(2), 3 allows any. 7:4 ``BURSTS``, 2 to 15. 10:8 ``PERIOD``, SSB period of 5,
-       10, 20, 40, 80 or 160 ms for 0 to 5. 11 ``LMAX4``, the band has at most four SSBs
+       10, 20, 40, 80 or 160 ms for 0 to 5. 11 ``LMAX4``, the band has at most four SSBs.
+       15:12 ``MAX_RESTARTS``, the number of returns to acquisition that a search may make
    * - 0x184
      - ``SRCH_THR``
      - RW
@@ -522,7 +523,9 @@ thresholds.
      - 0
      - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM (bursts and the wait for the slot
        alignment), 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4 ``BURSTS_SEEN``, bursts detected so
-       far. 8 ``RATE_ERROR``
+       far in the current round. 8 ``RATE_ERROR``. 15:12 ``RESTARTS``, returns to acquisition
+       so far. 23:16 ``EXCLUDED``, detections that the exclusion list matched, saturating at
+       255
    * - 0x18C
      - ``SRCH_START``
      - RO
@@ -564,7 +567,7 @@ thresholds.
      - ``SRCH_SSS_METRIC``
      - RO
      - 0
-     - Bits 39:8 of the winning accumulated SSS metric
+     - The winning accumulated SSS metric, saturated to 0xFFFFFFFF
    * - 0x1AC
      - ``SRCH_PBCH_METRIC``
      - RO
@@ -742,20 +745,25 @@ one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed n
 per sample. Bursts in the feed are allowed only within the bound of the ``pxo_pss`` page. The
 first detected burst acquires timing and frequency, and each later burst is
 predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. A
-burst that is not confirmed is skipped, so a search of B bursts accumulates up to B - 1 SSBs.
-A search lasts at most B + 2 periods from ``SRCH_START``, the last one being the wait for the
-slot alignment of a found cell.
+burst that is not confirmed is skipped, so a round of B bursts accumulates up to B - 1 SSBs.
+A round ends ``FOUND`` only when its SSS and PBCH DMRS metrics both pass their checks. A round
+that fails them is rejected, and while fewer than ``MAX_RESTARTS`` returns have been made the
+search goes back to acquisition with that timing and N_ID(2) excluded, so a false acquisition
+costs time rather than giving a wrong cell. A search lasts at most (R + 1)(B + 2) + 1 periods
+from ``SRCH_START``, with R = ``MAX_RESTARTS``, the last one being the wait for the slot
+alignment of a found cell.
 
 At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
 FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
 and leaves the symbol grid on the cell's true symbol numbers and the NCO corrected by the whole
 offset of ``SRCH_CFO`` (15 kHz steps and fractional part) from the final grid restart on. The result
 values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
-:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when no PSS is detected
-within two periods of the start, when no later burst could be confirmed and processed, or when
-the SSS metric does not stand out from the other hypotheses, and its result registers read
-zero. A found cell ends the search only at the slot alignment, so ``SEARCH_DONE`` comes with
-the slot counter aligned and no slot has started on provisional numbers.
+:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when a round sees no
+acquisition within two periods of its start, or when its last allowed round fails its end
+checks (no burst confirmed and processed, or an SSS or PBCH DMRS metric that does not stand
+out from the other hypotheses), and its result registers read zero. A found cell ends the
+search only at the slot alignment, so ``SEARCH_DONE`` comes with the slot counter aligned and
+no slot has started on provisional numbers.
 
 An SSB whose subcarriers lie half a subcarrier off the carrier grid (an odd k_SSB, which
 counts 15 kHz subcarriers in FR1) is described by ``SSB_CENTER`` set to the carrier subcarrier

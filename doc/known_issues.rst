@@ -46,6 +46,10 @@ Features not built or not covered
   model.
 - ``SRCH_SSS_METRIC`` reads 0 in every top-level search case, because the accumulated metric is
   below 256 at their signal level, so that register comparison catches little.
+- The search pages give rounds with a return to acquisition, the exclusion list, the PBCH DMRS
+  end check, ``SRCH_CTRL.MAX_RESTARTS``, ``SRCH_STATUS.RESTARTS`` and ``EXCLUDED``, and the
+  unscaled ``SRCH_SSS_METRIC``. The RTL of ``pxo_sss`` and the search model do not implement
+  them yet, so the search tests still run against the single-round sequence.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``

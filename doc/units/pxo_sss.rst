@@ -6,7 +6,9 @@ pxo_sss
 confirms it by its PSS, and reads the four SSB symbols of every confirmed burst from the
 resource-element buffer. It detects the SSS over the 336 N_ID(1) hypotheses coherently against
 the channel of the PSS symbol, correlates the PBCH DMRS over the 8 SSB-index hypotheses, and
-accumulates both metrics over the bursts. The results (PCI, SSB index, CFO and timing offset)
+accumulates both metrics over the bursts. A search ends ``FOUND`` only on a cell whose SSS and
+PBCH DMRS metrics both pass their checks, and an acquisition that fails them is excluded while
+the search goes back to acquisition. The results (PCI, SSB index, CFO and timing offset)
 are in the search registers, and ``IRQ_STATUS.SEARCH_DONE`` is raised at the end. It also holds
 the register block of the search window and aligns the absolute slot counter of ``pxo_ctl``.
 
@@ -125,21 +127,26 @@ Search sequence
 ---------------
 
 A search is started by a write of ``SRCH_CTRL`` with ``START`` set, with the number of bursts B
-(2 to 15), the period P and the N_ID(2) selection. The sequence has four phases. The search
-runs, and ``srch_ctl_busy`` is high, from the start until the slot alignment of a found cell or
-until the search ends without one.
+(2 to 15), the period P, the N_ID(2) selection and the number of restarts R
+(``MAX_RESTARTS``, 0 to 15). It runs in rounds k = 0 to at most R. Each round acquires a
+timing, confirms it over the following bursts and applies the end checks. A round that fails
+its end checks is rejected: its timing and N_ID(2) are excluded for the rest of the search and
+the search goes back to acquisition, so a false acquisition costs time and never gives a
+wrong cell. The search runs, and ``srch_ctl_busy`` is high, from the start until the slot
+alignment of a found cell or until the search ends without one.
 
 Acquisition
 ~~~~~~~~~~~
 
-``pxo_pss`` is started and reports the start vector n0. ``srch_pss_run`` rises in the cycle
+``pxo_pss`` is started and reports the start vector n_k. ``srch_pss_run`` rises in the cycle
 after the ``START`` write, or later while an NCO load of ``pxo_trk`` is still open (see the
 search start of the ``pxo_trk`` page). ``srch_ctl_busy`` and ``srch_trk_hold`` rise in the cycle
-after the write. Its first detection is the acquisition.
-Its values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go to ``pxo_trk``, which loads
-the NCO and the grid (see the acquisition section of the ``pxo_trk`` page). If the tick with
-``at`` at or after n0 + 2T arrives with no acquisition before it or in its cycle, the search
-ends ``NOT_FOUND``. With the unarmed first 256 decimated samples, this lets every search see at
+after the write. n_0 is the start vector of the search (``SRCH_START``). The first detection
+that the exclusion list does not match (see `Exclusion`_) is the acquisition of the round. Its
+values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go to ``pxo_trk``, which loads the
+NCO and the grid (see the acquisition section of the ``pxo_trk`` page). If the tick with
+``at`` at or after n_k + 2T arrives with no acquisition before it or in its cycle, the search
+ends ``NOT_FOUND``. With the unarmed first 256 decimated samples, this lets every round see at
 least one full SSB period.
 
 Confirmation
@@ -177,47 +184,150 @@ from ``fram_trk_sym``. After the confirmation, the processor waits until the sym
 symbols 2 to 5 of that slot written with that slot number. If it still waits in the cycle of
 the tick with ``at`` at or after p'_b + 2,048D (16N vectors, about a slot after the PSS), the
 burst is dropped. Otherwise the processor reads them from the REB, runs the SSS and PBCH DMRS
-passes below, and then updates the accumulated metrics. A dropped burst leaves the accumulated metrics
-unchanged, because nothing is accumulated before all four symbols are there.
+passes below, and then updates the accumulated metrics. A dropped burst leaves the accumulated
+metrics unchanged, because nothing is accumulated before all four symbols are there.
 
-Bursts are processed in order. Burst 0 is never processed, so a search of B bursts accumulates
-at most B - 1 SSBs. A processed burst is the first processed burst of the search when no
-earlier burst of the search has been processed.
+Bursts are processed in order. Burst 0 of a round is never processed, so a round of B bursts
+accumulates at most B - 1 SSBs. A processed burst is the first processed burst of its round
+when no earlier burst of the round has been processed, so every round accumulates from zero.
 
-End
-~~~
+End checks
+~~~~~~~~~~
 
-The bursts end when burst B - 1 has been missed, dropped or processed and no earlier burst is
-still being processed. The search then ends ``NOT_FOUND`` unless at least one burst has been
-processed and the SSS check holds for the results of the last processed burst:
+The bursts of a round end when burst B - 1 has been missed, dropped or processed and no earlier
+burst is still being processed. The round passes when all three checks hold for the results of
+its last processed burst, and fails otherwise:
 
-  21 S(n) > sum over n' = 0 to 335 of S(n'),
+- at least one burst of the round has been processed,
+- the SSS share, 21 S(n) > sum over n' = 0 to 335 of S(n'),
+- the PBCH share, 16 T(ī) > 3 x (sum over i = 0 to 7 of T(i)),
 
-with n the final N_ID(1) and S the accumulated SSS metrics, both after the last processed burst,
-compared exactly. The winner must hold more than 1/21 of the total metric. With noise alone the
-largest of the 336 metrics of one burst exceeds that share with a probability of about
-4 x 10^-5, and an estimate from the processing gain of the SSS puts a cell at an SNR of -3 dB
-about 5 dB above it on one burst without fading.
+with n the final N_ID(1), ī the final DMRS hypothesis, and S and T the accumulated metrics of
+the round, all compared exactly. The winner of the SSS must hold more than 1/21 of the total
+SSS metric, and the winning DMRS hypothesis more than 3/16 of the total PBCH metric, which is
+1.5 times the mean over the hypotheses. A round that passes goes on to the results and the slot
+alignment below. A round that fails is rejected (see `Return to acquisition`_) when k < R, and
+the search ends ``NOT_FOUND`` when k = R.
 
-When the check holds, the results are computed, ``pxo_pss`` is stopped, and ``pxo_sss`` asks
-for the final grid restart (see `Slot alignment`_). The search keeps running until the framer
-reports the span of that restart. In the cycle after that report the slot counter is loaded,
-``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result registers written.
-Slots that start during the wait carry provisional numbers, but no descriptor can be pushed
-while the search runs, so the first descriptor that firmware pushes after ``SEARCH_DONE``
-meets the aligned slot numbers, and it can be for the first aligned slot.
+False pass under noise
+~~~~~~~~~~~~~~~~~~~~~~
+
+With noise alone, each X_b(n) is close to a circular Gaussian of one variance for every n,
+because the 336 SSS sequences are nearly orthogonal and the 127-term sum is long, so after K
+processed bursts S(n) follows a Gamma law of shape K and mean K mu. The share holds for n when
+20 S(n) exceeds the sum of the 335 others, which lies within a few percent of 335 K mu. Taking
+that sum at its mean, the probability that some n passes is
+
+  P_SSS(K) = 336 x Q(K, 16.75 K),  Q(k, x) = exp(-x) x (sum over j = 0 to k - 1 of x^j / j!),
+
+which is 1.8 x 10^-5 for K = 1 and 3.3 x 10^-11 for K = 2. In the same way each W is a
+circular Gaussian, T(i) after K bursts is a sum of 96 K exponentials (24 blocks and four
+antennas a burst) with a Gamma law of shape 96 K, and the PBCH share holds for i when
+13 T(i) exceeds three times the sum of the seven others, that is T(i) > (21 / 13) 96 K theta
+with theta the mean of one term:
+
+  P_PBCH(K) = 8 x Q(96 K, 155.08 K),
+
+which is 1.1 x 10^-6 for K = 1 and 1.7 x 10^-12 for K = 2. The two metrics come from different
+resource elements, so a round on noise passes both with about 2 x 10^-11 at K = 1, and a
+search of R + 1 rounds at most R + 1 times that.
+
+When one waveform reaches all four antennas (one layer of downlink on a flat channel, or the
+terminal's own uplink), the antennas add no degrees of freedom. T(i) then has a Gamma law of
+shape 24 K, and the same formula gives 8 x Q(24 K, 38.77 K), which is 3.5 x 10^-2 for K = 1,
+1.0 x 10^-3 for K = 2 and 3.3 x 10^-5 for K = 3. The SSS is combined coherently over the
+antennas with the channel of the PSS symbol, and its figure stays close to the one above. The
+search-level figure (at most one search in 1,000 ends ``FOUND`` on inputs without a cell) is
+set on the ``pxo_pss`` page and is a measurement of the search model, not of this estimate.
+
+A cell at an SNR of -3 dB gives about 2.2 times the mean over the hypotheses on its DMRS
+hypothesis without fading (an estimate from the six-RE coherent sum of a block), against the
+1.5 of the check, and its SSS stands about 5 dB above the SSS share on one burst.
+
+Return to acquisition
+~~~~~~~~~~~~~~~~~~~~~
+
+In the cycle in which round k fails its end checks with k < R, the search goes back to
+acquisition:
+
+- the entry (x, u) with x = r_(B-1), the reference of the last burst of the round, and the
+  acquired u is written into the exclusion list,
+- ``SRCH_STATUS.STATE`` reads ``ACQUIRE`` and ``SRCH_STATUS.BURSTS_SEEN`` reads 0 from the
+  next cycle, and ``SRCH_STATUS.RESTARTS`` reads k + 1,
+- the burst processor is cleared, so round k + 1 accumulates its metrics from zero,
+- ``srch_pss_run`` falls in the next cycle and rises again in the cycle after the first cycle
+  in which ``trk_srch_load_open`` is low, so it is low for at least one cycle.
+
+The rise of ``srch_pss_run`` restarts ``pxo_pss``, which reports the start vector n_(k+1) of
+the new round and detects all allowed sequences with the full factor again. The same rise makes
+``pxo_trk`` issue its search-start load, so the NCO returns to W_0 (``NCO_FREQ`` and, with
+``SSB_CENTER.HALF``, the half-subcarrier shift) from n_(k+1) on, and the detector's five
+hypotheses are centred on the carrier again rather than on the rejected offset. ``pxo_sss``
+requests no grid restart at the return. The grid keeps the last restart of the rejected round
+until the acquisition load of the next round, which restarts it. The slots that start in
+between carry provisional numbers, and no descriptor can be pushed while the search runs.
+``srch_trk_hold`` stays high through the return, so the FLL and the DLL stay held for the whole
+search.
+
+``SRCH_START`` keeps n_0, and ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` are written again at the
+acquisition of every round.
+
+Exclusion
+~~~~~~~~~
+
+The exclusion list holds the entries of the last four rejections of the search. A fifth
+rejection replaces the oldest entry. The list is emptied at ``START``. A detection of
+``pxo_pss`` that comes while the search acquires is excluded when, for some entry (x, u'), its
+``n_id2`` is u' and
+
+  ((``pss_at`` - x) mod T) <= 8D  or  ((``pss_at`` - x) mod T) >= T - 8D,
+
+which is the confirmation window around every image of the rejected timing one period apart. A
+detection that matches is not an acquisition. Because ``pxo_pss`` narrows its detection to the
+detected N_ID(2) after its first detection, ``pxo_sss`` restarts it the same way as at a
+return: ``srch_pss_run`` falls in the next cycle and rises again once no load is open, and
+``SRCH_STATUS.EXCLUDED`` counts the detection. The restart does not move the acquisition
+deadline of the round, which stays n_k + 2T. A restart leaves the detector unarmed for 256
+decimated samples, so a cell whose PSS falls within about 256D after an excluded detection is
+acquired one period later.
+
+The list holds the vector x of the rejected burst itself, not its position modulo T. The
+hardware keeps each entry at the image nearest the detector's time: at every tick whose ``at``
+lies T/2 or more after the entry (as a signed 32-bit difference), the entry moves one period on.
+Detections name a ``pss_at`` at most about 300D before their tick, so the match above is exact.
+
+Deadline
+~~~~~~~~
+
+A round ends at most about B + 1 periods and one burst-processing time after its start vector
+(two periods of acquisition, B - 1 bursts, and the drop deadline of the last burst). A search
+therefore ends within (R + 1)(B + 2) + 1 periods of ``SRCH_START``, the last period being the
+wait for the slot alignment of a found cell. With R = 0 the search has a single round and ends
+as a search without restarts.
+
+Results and end
+~~~~~~~~~~~~~~~
+
+When a round passes its end checks, the results are computed, ``pxo_pss`` is stopped, and
+``pxo_sss`` asks for the final grid restart (see `Slot alignment`_). The search keeps running
+until the framer reports the span of that restart. In the cycle after that report the slot
+counter is loaded, ``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result
+registers written. Slots that start during the wait carry provisional numbers, but no
+descriptor can be pushed while the search runs, so the first descriptor that firmware pushes
+after ``SEARCH_DONE`` meets the aligned slot numbers, and it can be for the first aligned slot.
 
 A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
 its result registers read zero. The burst processor stops whenever the search does not run, so
 such a search leaves no read behind.
 
 With ``SSB_CENTER.HALF`` set, the NCO still carries the 15 kHz shift of the search when the
-search decides to end ``NOT_FOUND`` (at the acquisition deadline, after the last burst, or on a
-rate error). ``pxo_pss`` is stopped in that cycle, and ``srch_trk_unshift`` asks ``pxo_trk`` to
-take the shift out from a vector e that it names (see the ``pxo_trk`` page). The search keeps
-running until the framer reports a span of symbol 0 that starts at or after e, and the status
-changes to ``NOT_FOUND`` with ``srch_ctl_done`` in the cycle after that report. Pushes stay
-refused until then, so no slot with a shifted vector can be given a descriptor.
+search decides to end ``NOT_FOUND`` (at the acquisition deadline of a round, when the last
+round fails its end checks, or on a rate error). ``pxo_pss`` is stopped in that cycle, and
+``srch_trk_unshift`` asks ``pxo_trk`` to take the shift out from a vector e that it names (see
+the ``pxo_trk`` page). The search keeps running until the framer reports a span of symbol 0
+that starts at or after e, and the status changes to ``NOT_FOUND`` with ``srch_ctl_done`` in
+the cycle after that report. Pushes stay refused until then, so no slot with a shifted vector
+can be given a descriptor. A return to acquisition keeps the shift.
 
 SSB resource elements
 ---------------------
@@ -377,8 +487,8 @@ that ``NCO_FREQ`` already removes. The half-subcarrier shift is not part of it.
 Results
 -------
 
-The results are those of the last processed burst, with r = r_(B-1), the reference of the last
-burst, confirmed or not.
+The results are those of the last processed burst of the round that passed, with r = r_(B-1),
+the reference of its last burst, confirmed or not.
 
 .. list-table:: Result registers at ``FOUND``
    :header-rows: 1
@@ -395,8 +505,10 @@ burst, confirmed or not.
      - r
    * - ``SRCH_T_OFF``
      - (r - n0 - Delta) mod 150N, the vector offset from n0 of the half-frame starts
-   * - ``SRCH_SSS_METRIC``, ``SRCH_PBCH_METRIC``
-     - Bits 39:8 of S(n) and bits 31:0 of T(i) of the winners
+   * - ``SRCH_SSS_METRIC``
+     - S(n) of the winner, saturated to 2^32 - 1
+   * - ``SRCH_PBCH_METRIC``
+     - T(ī) of the winner
 
 Delta is the distance from a half-frame start to the first useful sample of the PSS of SSB
 index i, in case C: the PSS is symbol l_p = 2 + 6 (i mod 2) of slot floor(i / 2), so

@@ -66,7 +66,7 @@ package pxo_sss_pkg;
   localparam logic [WIN_ADDR_W-1:0] SRCH_ACQ_AT = 6'h30;
   localparam logic [WIN_ADDR_W-1:0] SRCH_ACQ_METRIC = 6'h34;
 
-  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_024C;
+  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_424C;
   localparam logic [PSS_THR_W-1:0] SRCH_THR_RESET = 16'h0900;
 
   typedef enum logic [2:0] {
