@@ -66,6 +66,8 @@ module pxo_sss
   srch_state_e         seq_regs_state;
   logic         [ 3:0] seq_regs_bursts_seen;
   logic                seq_regs_rate_error;
+  logic         [ 3:0] seq_regs_restarts;
+  logic         [ 7:0] seq_regs_excluded;
   vec_idx_t            seq_regs_start;
   logic         [31:0] seq_regs_pci;
   logic         [31:0] seq_regs_cfo;
@@ -113,6 +115,8 @@ module pxo_sss
       .seq_regs_state      (seq_regs_state),
       .seq_regs_bursts_seen(seq_regs_bursts_seen),
       .seq_regs_rate_error (seq_regs_rate_error),
+      .seq_regs_restarts   (seq_regs_restarts),
+      .seq_regs_excluded   (seq_regs_excluded),
       .seq_regs_start      (seq_regs_start),
       .seq_regs_pci        (seq_regs_pci),
       .seq_regs_cfo        (seq_regs_cfo),
@@ -183,6 +187,8 @@ module pxo_sss
       .seq_regs_state        (seq_regs_state),
       .seq_regs_bursts_seen  (seq_regs_bursts_seen),
       .seq_regs_rate_error   (seq_regs_rate_error),
+      .seq_regs_restarts     (seq_regs_restarts),
+      .seq_regs_excluded     (seq_regs_excluded),
       .seq_regs_start        (seq_regs_start),
       .seq_regs_pci          (seq_regs_pci),
       .seq_regs_cfo          (seq_regs_cfo),

@@ -5,6 +5,7 @@ module pxo_sss_dmrs
   import pxo_sss_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     input logic proc_dmrs_sss_update,
     input logic proc_dmrs_sss_best,
@@ -41,6 +42,7 @@ module pxo_sss_dmrs
     output logic   [          2:0] dmrs_proc_block_step,
     output logic   [SSB_HYP_W-1:0] dmrs_proc_best_i,
     output logic   [      T_W-1:0] dmrs_proc_best_t,
+    output logic   [  T_SUM_W-1:0] dmrs_proc_total_t,
     output logic                   dmrs_proc_coarse_in_range,
     output sss_z_t                 dmrs_proc_v,
     output logic   [    SEQ_W-1:0] dmrs_corr_pss_idx
@@ -244,6 +246,32 @@ module pxo_sss_dmrs
   assign dmrs_proc_block_step = block_step_q;
   assign dmrs_proc_best_i = best_i_q;
   assign dmrs_proc_best_t = best_t_q;
+
+  // Sum the accumulated metrics of the eight hypotheses a cycle after each is written
+  logic               t_added_q;
+  logic               t_first_q;
+  logic [    T_W-1:0] t_written_q;
+  logic [T_SUM_W-1:0] t_total_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_added_q <= 1'b0;
+    end else begin
+      t_added_q <= proc_dmrs_hyp_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (proc_dmrs_hyp_end) begin
+      t_written_q <= t_new;
+      t_first_q   <= (hyp_q == '0);
+    end
+    if (t_added_q) begin
+      t_total_q <= (t_first_q ? '0 : t_total_q) + T_SUM_W'(t_written_q);
+    end
+  end
+
+  assign dmrs_proc_total_t = t_total_q;
   assign dmrs_proc_coarse_in_range = coarse_in_range;
   assign dmrs_proc_v = v_burst_q;
   assign dmrs_corr_pss_idx = coarse_pss_idx;

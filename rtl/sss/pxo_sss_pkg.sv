@@ -40,6 +40,8 @@ package pxo_sss_pkg;
   localparam int unsigned R_SHIFT = 15;
   localparam int unsigned PHASE_W = 12;
   localparam int unsigned T_W = 32;
+  localparam int unsigned T_SUM_W = T_W + 3;
+  localparam int unsigned PBCH_SHARE_W = T_SUM_W + 2;
 
   // Frequency estimate
   localparam int unsigned Z_W = 32;
@@ -84,6 +86,7 @@ package pxo_sss_pkg;
     logic [2:0]           period;
     logic [1:0]           n_id2_sel;
     logic                 lmax4;
+    logic [3:0]           max_restarts;
     logic [PSS_THR_W-1:0] thr;
   } srch_cfg_t;
 
@@ -106,6 +109,7 @@ package pxo_sss_pkg;
     logic [T_W-1:0]       pbch_metric;
     logic signed [15:0]   cfo_frac;
     logic                 sss_pass;
+    logic                 pbch_pass;
   } srch_result_t;
 
   // Bit i of an m-sequence of TS 38.211 section 7.4.2, from its first seven bits and taps

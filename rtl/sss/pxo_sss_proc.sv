@@ -230,6 +230,22 @@ module pxo_sss_proc
     end
   end
 
+  // Share of the winning DMRS hypothesis, 16 T > 3 x the sum
+  logic [     T_SUM_W-1:0] total_t;
+  logic [PBCH_SHARE_W-1:0] pbch_best_q;
+  logic [PBCH_SHARE_W-1:0] pbch_total_q;
+  logic                    pbch_pass_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == F_FREQ) begin
+      pbch_best_q  <= PBCH_SHARE_W'(best_t_q) << 4;
+      pbch_total_q <= PBCH_SHARE_W'(total_t) + (PBCH_SHARE_W'(total_t) << 1);
+    end
+    if (state_q == F_WAIT) begin
+      pbch_pass_q <= (pbch_best_q > pbch_total_q);
+    end
+  end
+
   // Step the controller
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,6 +493,7 @@ module pxo_sss_proc
           proc_seq_result.pbch_metric <= best_t_q;
           proc_seq_result.cfo_frac    <= freq_proc_frac;
           proc_seq_result.sss_pass    <= share_pass_q;
+          proc_seq_result.pbch_pass   <= pbch_pass_q;
         end
 
         default: state_q <= P_IDLE;
@@ -529,6 +546,7 @@ module pxo_sss_proc
 
   pxo_sss_dmrs u_dmrs (
       .clk                        (clk),
+      .rst_n                      (rst_n),
       .proc_dmrs_sss_update       (state_q == S_UPDATE),
       .proc_dmrs_sss_best         (!best_set_q || (s_new > best_s_q)),
       .proc_dmrs_hyp_start        (state_q == B_START),
@@ -561,6 +579,7 @@ module pxo_sss_proc
       .dmrs_proc_block_step       (block_step_q),
       .dmrs_proc_best_i           (best_i_q),
       .dmrs_proc_best_t           (best_t_q),
+      .dmrs_proc_total_t          (total_t),
       .dmrs_proc_coarse_in_range  (coarse_in_range),
       .dmrs_proc_v                (v_burst_q),
       .dmrs_corr_pss_idx          (coarse_pss_idx)

@@ -17,6 +17,8 @@ module pxo_sss_regs
     input srch_state_e        seq_regs_state,
     input logic        [ 3:0] seq_regs_bursts_seen,
     input logic               seq_regs_rate_error,
+    input logic        [ 3:0] seq_regs_restarts,
+    input logic        [ 7:0] seq_regs_excluded,
     input vec_idx_t           seq_regs_start,
     input logic        [31:0] seq_regs_pci,
     input logic        [31:0] seq_regs_cfo,
@@ -62,7 +64,8 @@ module pxo_sss_regs
         SRCH_CTRL: begin
           win_ctl_rsp.refused = ctl_win_req.write && ctrl_refused;
           win_ctl_rsp.rdata = {
-            20'd0,
+            16'd0,
+            regs_seq_cfg.max_restarts,
             regs_seq_cfg.lmax4,
             regs_seq_cfg.period,
             regs_seq_cfg.bursts,
@@ -78,7 +81,14 @@ module pxo_sss_regs
         SRCH_STATUS: begin
           win_ctl_rsp.refused = ctl_win_req.write && ro_refused;
           win_ctl_rsp.rdata = {
-            23'd0, seq_regs_rate_error, seq_regs_bursts_seen, 1'b0, seq_regs_state
+            8'd0,
+            seq_regs_excluded,
+            seq_regs_restarts,
+            3'd0,
+            seq_regs_rate_error,
+            seq_regs_bursts_seen,
+            1'b0,
+            seq_regs_state
           };
         end
         SRCH_START: begin
@@ -145,19 +155,21 @@ module pxo_sss_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_seq_cfg.bursts    <= SRCH_CTRL_RESET[7:4];
-      regs_seq_cfg.period    <= SRCH_CTRL_RESET[10:8];
-      regs_seq_cfg.n_id2_sel <= SRCH_CTRL_RESET[3:2];
-      regs_seq_cfg.lmax4     <= SRCH_CTRL_RESET[11];
-      regs_seq_cfg.thr       <= SRCH_THR_RESET;
-      sfn_q                  <= '0;
-      half_q                 <= 1'b0;
+      regs_seq_cfg.bursts       <= SRCH_CTRL_RESET[7:4];
+      regs_seq_cfg.period       <= SRCH_CTRL_RESET[10:8];
+      regs_seq_cfg.n_id2_sel    <= SRCH_CTRL_RESET[3:2];
+      regs_seq_cfg.lmax4        <= SRCH_CTRL_RESET[11];
+      regs_seq_cfg.max_restarts <= SRCH_CTRL_RESET[15:12];
+      regs_seq_cfg.thr          <= SRCH_THR_RESET;
+      sfn_q                     <= '0;
+      half_q                    <= 1'b0;
     end else begin
       if (take && (ctl_win_req.addr == SRCH_CTRL)) begin
-        regs_seq_cfg.bursts    <= bursts_field;
-        regs_seq_cfg.period    <= period_field;
-        regs_seq_cfg.n_id2_sel <= ctl_win_req.wdata[3:2];
-        regs_seq_cfg.lmax4     <= ctl_win_req.wdata[11];
+        regs_seq_cfg.bursts       <= bursts_field;
+        regs_seq_cfg.period       <= period_field;
+        regs_seq_cfg.n_id2_sel    <= ctl_win_req.wdata[3:2];
+        regs_seq_cfg.lmax4        <= ctl_win_req.wdata[11];
+        regs_seq_cfg.max_restarts <= ctl_win_req.wdata[15:12];
       end
       if (take && (ctl_win_req.addr == SRCH_THR)) begin
         regs_seq_cfg.thr <= ctl_win_req.wdata[PSS_THR_W-1:0];

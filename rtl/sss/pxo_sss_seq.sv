@@ -64,6 +64,8 @@ module pxo_sss_seq
     output srch_state_e        seq_regs_state,
     output logic        [ 3:0] seq_regs_bursts_seen,
     output logic               seq_regs_rate_error,
+    output logic        [ 3:0] seq_regs_restarts,
+    output logic        [ 7:0] seq_regs_excluded,
     output vec_idx_t           seq_regs_start,
     output logic        [31:0] seq_regs_pci,
     output logic        [31:0] seq_regs_cfo,
@@ -83,6 +85,7 @@ module pxo_sss_seq
   localparam int unsigned LOAD_AHEAD = 676;
   localparam int unsigned LOAD_SYM = 7;
   localparam int unsigned PROC_WAIT = 2048;
+  localparam int unsigned EXCL_ENTRIES = 4;
 
   // Vector counts of the carrier: D, CP, T and the half-frame. They are registered, because
   // the carrier and the period are stable long before a search can start.
@@ -95,6 +98,7 @@ module pxo_sss_seq
   vec_idx_t    confirm_span;
   vec_idx_t    load_ahead;
   vec_idx_t    proc_wait;
+  vec_idx_t    excl_advance;
 
   always_comb begin
     case (regs_seq_cfg.period)
@@ -117,6 +121,7 @@ module pxo_sss_seq
       confirm_span   <= '0;
       load_ahead     <= '0;
       proc_wait      <= '0;
+      excl_advance   <= '0;
     end else begin
       decim_log2 <= 5'd2 + 5'(ctl_fft_size);
       period <= vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size));
@@ -127,6 +132,8 @@ module pxo_sss_seq
       confirm_span <= vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size));
       load_ahead <= vec_idx_t'(LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
       proc_wait <= vec_idx_t'(PROC_WAIT) << (5'd2 + 5'(ctl_fft_size));
+      excl_advance <= (vec_idx_t'(period_units) << (5'd8 + 5'(ctl_fft_size)))
+          + (vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size)));
     end
   end
 
@@ -148,7 +155,10 @@ module pxo_sss_seq
   logic              running;
   logic              abort;
   logic              start_seen_q;
+  logic              start_first_q;
+  logic              round_new_q;
   vec_idx_t          n0_q;
+  vec_idx_t          round_at_q;
   vec_idx_t          predicted_q;
   vec_idx_t          span_q;
   logic              slot_seen_q;
@@ -187,7 +197,7 @@ module pxo_sss_seq
   logic     confirm_before;
   logic     proc_before;
 
-  assign acq_deadline = n0_q + (period << 1);
+  assign acq_deadline = round_at_q + (period << 1);
   assign confirm_deadline = predicted_q + confirm_wait;
   // A tick is before a deadline when their difference is negative as a 32-bit number
   assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
@@ -251,6 +261,28 @@ module pxo_sss_seq
   assign end_report = running && !abort && end_wait_q && unshift_seen_q && fram_trk_sym_valid &&
       (fram_trk_sym.sym == '0) && !end_distance[VEC_IDX_W-1];
 
+  // Exclusion list, each entry held as its window start x - 8D
+  logic     [EXCL_ENTRIES-1:0] excl_valid_q;
+  vec_idx_t                    excl_low_q      [EXCL_ENTRIES];
+  vec_idx_t                    excl_move_q     [EXCL_ENTRIES];
+  vec_idx_t                    excl_move_diff  [EXCL_ENTRIES];
+  logic     [             1:0] excl_n_id2_q    [EXCL_ENTRIES];
+  logic     [             1:0] excl_next_q;
+  logic     [EXCL_ENTRIES-1:0] excl_hit_entry;
+  logic     [EXCL_ENTRIES-1:0] excl_move_entry;
+  logic                        det_excluded;
+
+  always_comb begin
+    for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+      excl_hit_entry[e] = excl_valid_q[e] && (pss_srch_det.n_id2 == excl_n_id2_q[e])
+          && ((pss_srch_det.pss_at - excl_low_q[e]) <= (confirm_span << 1));
+      excl_move_diff[e] = pss_srch_tick.at - excl_move_q[e];
+      excl_move_entry[e] = pss_srch_tick_valid && !excl_move_diff[e][VEC_IDX_W-1];
+    end
+  end
+
+  assign det_excluded = |excl_hit_entry;
+
   // Steps of the sequence, decided once for every block below
   logic step_run;
   logic acq_take;
@@ -262,16 +294,25 @@ module pxo_sss_seq
   logic bursts_pass;
   logic give_up;
   logic fin_report;
+  logic excl_restart;
+  logic reject;
+  logic pss_restart;
 
   assign step_run = !regs_seq_start && !abort && running;
-  assign acq_take = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q;
+  assign acq_take = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q
+      && !det_excluded;
   assign acq_fail = (state_q == SRCH_ACQUIRE) && !acq_take && acq_late;
   assign confirm_step = (state_q == SRCH_CONFIRM) && (det_match || confirm_late);
   assign confirm_take = confirm_step && det_match;
   assign bursts_end = bursts_done_q && !proc_active_q && !pss_srch_rate_error;
-  assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass);
+  assign excl_restart = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q
+      && det_excluded && !acq_late && !pss_srch_rate_error;
+  assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass
+      || !proc_seq_result.pbch_pass);
   assign bursts_pass = bursts_end && !bursts_fail;
-  assign give_up = acq_fail || pss_srch_rate_error || bursts_fail;
+  assign reject = bursts_fail && (seq_regs_restarts < regs_seq_cfg.max_restarts);
+  assign give_up = acq_fail || pss_srch_rate_error || (bursts_fail && !reject);
+  assign pss_restart = excl_restart || reject;
   assign fin_report = (fin_q == FIN_REPORT);
 
   // Sequence state
@@ -285,6 +326,9 @@ module pxo_sss_seq
     end else if (running) begin
       if (acq_take) begin
         state_q <= SRCH_CONFIRM;
+      end
+      if (reject) begin
+        state_q <= SRCH_ACQUIRE;
       end
       if ((give_up && !ctl_ssb_half) || end_report) begin
         state_q <= SRCH_NOT_FOUND;
@@ -312,6 +356,11 @@ module pxo_sss_seq
         srch_pss_run <= 1'b1;
         run_wait_q   <= 1'b0;
       end
+      // Restart the detector after a rejection or an excluded detection
+      if (pss_restart) begin
+        srch_pss_run <= 1'b0;
+        run_wait_q   <= 1'b1;
+      end
       if (give_up || fin_report) begin
         srch_pss_run <= 1'b0;
       end
@@ -322,7 +371,12 @@ module pxo_sss_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q         <= 1'b0;
+      start_first_q        <= 1'b0;
+      round_new_q          <= 1'b0;
       n0_q                 <= '0;
+      round_at_q           <= '0;
+      seq_regs_restarts    <= '0;
+      seq_regs_excluded    <= '0;
       predicted_q          <= '0;
       span_q               <= '0;
       slot_seen_q          <= 1'b0;
@@ -344,6 +398,10 @@ module pxo_sss_seq
 
       if (regs_seq_start) begin
         start_seen_q         <= 1'b0;
+        start_first_q        <= 1'b1;
+        round_new_q          <= 1'b1;
+        seq_regs_restarts    <= '0;
+        seq_regs_excluded    <= '0;
         confirm_open_q       <= 1'b0;
         bursts_done_q        <= 1'b0;
         seq_regs_bursts_seen <= '0;
@@ -354,9 +412,17 @@ module pxo_sss_seq
         confirm_open_q <= 1'b0;
         bursts_done_q  <= 1'b0;
       end else if (running) begin
+        // Keep the first start vector of the search and the first of each round
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
-          n0_q         <= pss_srch_start;
+          if (start_first_q) begin
+            start_first_q <= 1'b0;
+            n0_q          <= pss_srch_start;
+          end
+          if (round_new_q) begin
+            round_new_q <= 1'b0;
+            round_at_q  <= pss_srch_start;
+          end
         end
 
         // Acquire on the first detection
@@ -416,6 +482,53 @@ module pxo_sss_seq
         if (bursts_end) begin
           bursts_done_q <= 1'b0;
         end
+
+        // Wait for the start of the restarted detector
+        if (excl_restart) begin
+          start_seen_q <= 1'b0;
+          if (seq_regs_excluded != '1) begin
+            seq_regs_excluded <= seq_regs_excluded + 1'b1;
+          end
+        end
+        if (reject) begin
+          start_seen_q         <= 1'b0;
+          round_new_q          <= 1'b1;
+          seq_regs_bursts_seen <= '0;
+          seq_regs_restarts    <= seq_regs_restarts + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Exclusion list
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excl_valid_q <= '0;
+      excl_next_q  <= '0;
+      for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+        excl_low_q[e]   <= '0;
+        excl_move_q[e]  <= '0;
+        excl_n_id2_q[e] <= '0;
+      end
+    end else if (regs_seq_start) begin
+      excl_valid_q <= '0;
+      excl_next_q  <= '0;
+    end else if (running) begin
+      // Move every entry one period on once the detector is half a period past it
+      for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+        if (excl_move_entry[e]) begin
+          excl_low_q[e]  <= excl_low_q[e] + period;
+          excl_move_q[e] <= excl_move_q[e] + period;
+        end
+      end
+
+      // Write the rejected burst over the oldest entry
+      if (step_run && reject) begin
+        excl_valid_q[excl_next_q] <= 1'b1;
+        excl_low_q[excl_next_q]   <= last_at_q - confirm_span;
+        excl_move_q[excl_next_q]  <= last_at_q - confirm_span + excl_advance;
+        excl_n_id2_q[excl_next_q] <= n_id2_q;
+        excl_next_q               <= excl_next_q + 1'b1;
       end
     end
   end
@@ -480,6 +593,11 @@ module pxo_sss_seq
           processed_q   <= processed_q + 1'b1;
           proc_active_q <= 1'b0;
           proc_timed_q  <= 1'b0;
+        end
+
+        // Accumulate a new round from zero
+        if (reject) begin
+          processed_q <= '0;
         end
       end
     end
@@ -663,7 +781,7 @@ module pxo_sss_seq
         seq_regs_start <= '0;
       end
     end else begin
-      if (running && pss_srch_start_valid) begin
+      if (running && pss_srch_start_valid && start_first_q) begin
         seq_regs_start <= pss_srch_start;
       end
       if (final_event) begin
@@ -674,22 +792,24 @@ module pxo_sss_seq
         seq_regs_cfo_parts <= {proc_seq_result.cfo_frac, 13'd0, hyp_q};
         seq_regs_t_off <= $unsigned(32'(offset_q));
         seq_regs_pss_at <= last_at_q;
-        seq_regs_sss_metric <= proc_seq_result.sss_metric[S_W-1:8];
+        seq_regs_sss_metric <= (|proc_seq_result.sss_metric[S_W-1:32]) ? '1
+            : proc_seq_result.sss_metric[31:0];
         seq_regs_pbch_metric <= proc_seq_result.pbch_metric;
       end
     end
   end
 
   // The configuration registers cannot change while the search runs
-  assign srch_pss_cfg     = '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
+  assign srch_pss_cfg = '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
   assign seq_regs_running = running;
-  assign seq_regs_state   = state_q;
-  assign srch_ctl_busy    = running;
-  assign srch_trk_hold    = running;
-  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q;
-  assign seq_proc_n_id2   = n_id2_q;
+  assign seq_regs_state = state_q;
+  assign srch_ctl_busy = running;
+  assign srch_trk_hold = running;
+  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q
+      || reject;
+  assign seq_proc_n_id2 = n_id2_q;
 
   // Drop in the cycle of the deadline tick, so that a burst cannot start while it is dropped
-  assign seq_proc_drop    = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
+  assign seq_proc_drop = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
 
 endmodule

@@ -248,9 +248,10 @@ module pxo_sss_proc_tb;
         end
       end
       @(posedge clk);
-      $fdisplay(out_fd, "result %0d %0d %0d %0d %0d %0d", proc_seq_result.n_id1,
+      $fdisplay(out_fd, "result %0d %0d %0d %0d %0d %0d %0d", proc_seq_result.n_id1,
                 proc_seq_result.ssb_idx, proc_seq_result.sss_metric, proc_seq_result.pbch_metric,
-                int'(proc_seq_result.cfo_frac), proc_seq_result.sss_pass);
+                int'(proc_seq_result.cfo_frac), proc_seq_result.sss_pass,
+                proc_seq_result.pbch_pass);
       $display("burst of slot %0d done in %0d cycles with %0d reads: N_ID(1) %0d, SSB %0d", slot,
                waited, reads, proc_seq_result.n_id1, proc_seq_result.ssb_idx);
       reads = 0;

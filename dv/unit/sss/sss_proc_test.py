@@ -219,7 +219,8 @@ class Reference:
         branch = 0 if abs(error) < 16384 else (1 if phi < 0 else -1)
         frac = ((phi * 14015 + (1 << 15)) >> 16) + 14015 * branch
         sss_pass = int(21 * self.s_acc[n_b] > sum(self.s_acc))
-        return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac, sss_pass)
+        pbch_pass = int(16 * self.t_acc[ssb] > 3 * sum(self.t_acc))
+        return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac, sss_pass, pbch_pass)
 
 
 # SSB grids from py3gpp with a flat channel per antenna, a timing slope, the slope of the window

@@ -100,9 +100,10 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
         first = False
         reference_at = confirmed
         confirmed_count += 1
-    n1, hypothesis, s_metric, t_metric, frac, sss_pass = results
-    if (3 * n1 + u, hypothesis, sss_pass) != (pci, ssb, 1):
-        raise CheckError(f"reference found PCI {3 * n1 + u} SSB {hypothesis} check {sss_pass}, "
+    n1, hypothesis, s_metric, t_metric, frac, sss_pass, pbch_pass = results
+    if (3 * n1 + u, hypothesis, sss_pass, pbch_pass) != (pci, ssb, 1, 1):
+        raise CheckError(f"reference found PCI {3 * n1 + u} SSB {hypothesis} checks {sss_pass} "
+                         f"{pbch_pass}, "
                          f"sent {pci} {ssb}")
     ssb_found = hypothesis % 4 if lmax4 else hypothesis
     half = hypothesis // 4 if lmax4 else 0
@@ -130,7 +131,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     script.read(PARTS, ((frac & 0xFFFF) << 16) | (hyp & 7))
     script.read(T_OFF, t_off)
     script.read(PSS_AT, last_at)
-    script.read(SSS_METRIC, s_metric >> 8)
+    script.read(SSS_METRIC, min(s_metric, 0xFFFFFFFF))
     script.read(PBCH_METRIC, t_metric)
     script.read(ACQ_AT, p0)
     script.read(ACQ_METRIC, 4660)
