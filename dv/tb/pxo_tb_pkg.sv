@@ -60,7 +60,7 @@ package pxo_tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SRCH_ACQ_AT       = 12'h1B0;
   localparam logic [APB_ADDR_W-1:0] REG_SRCH_ACQ_METRIC   = 12'h1B4;
   localparam int unsigned SRCH_WORDS = 14;
-  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_024C;
+  localparam logic [31:0] SRCH_CTRL_RESET = 32'h0000_424C;
   localparam logic [31:0] SRCH_THR_RESET = 32'h0000_0900;
   localparam int unsigned SRCH_N_ID2_ANY = 3;
 

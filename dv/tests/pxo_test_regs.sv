@@ -45,7 +45,7 @@ module pxo_test_regs
   localparam logic [11:0] REG_TRK_RATE = REG_WIN_TRK + 12'h02C;
 
   // Writable fields of SRCH_CTRL without START
-  localparam logic [31:0] SRCH_CTRL_MASK = 32'h0000_0FFC;
+  localparam logic [31:0] SRCH_CTRL_MASK = 32'h0000_FFFC;
 
   function automatic void add(input logic [11:0] addr, input string name, input access_e access,
                               input logic [31:0] reset, input logic [31:0] mask);

@@ -21,8 +21,12 @@ class CheckError(Exception):
     pass
 
 
-def ctrl(start, n_id2, bursts, period, lmax4=0):
-    return start | (n_id2 << 2) | (bursts << 4) | (period << 8) | (lmax4 << 11)
+def ctrl(start, n_id2, bursts, period, lmax4=0, restarts=0):
+    return start | (n_id2 << 2) | (bursts << 4) | (period << 8) | (lmax4 << 11) | (restarts << 12)
+
+
+def status(state, bursts_seen=0, rate_error=0, restarts=0, excluded=0):
+    return state | (bursts_seen << 4) | (rate_error << 8) | (restarts << 12) | (excluded << 16)
 
 
 class Script:
@@ -173,6 +177,140 @@ def weak_case(script, rng, fft_code):
     script.expect("done")
     script.read(STATUS, 4 | (2 << 4))
     script.read(PCI, 0)
+
+
+def pbch_noise_grid(rng, pci, ssb, fft_code):
+    """A cell whose PSS and SSS are there but whose PBCH symbols carry only noise."""
+    grid = make_grid(rng, pci, ssb, 10, 3000, 0, 0, backoff=effective_backoff(0, fft_code),
+                     fft=512 << fft_code)
+    noise = rng.normal(size=grid.shape) + 1j * rng.normal(size=grid.shape)
+    noise = np.round(noise * 3000 / np.sqrt(2))
+    pbch = np.zeros(grid.shape[:2], dtype=bool)
+    pbch[1, :] = True
+    pbch[3, :] = True
+    pbch[2, :48] = True
+    pbch[2, 192:] = True
+    grid[pbch] = noise[pbch]
+    return grid
+
+
+def send_burst(script, slot, grid):
+    script.cmd(f"burst {slot}")
+    for l in range(4):
+        for k in range(240):
+            script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
+
+
+def restart_cases(script, rng, fft_code):
+    fft = 512 << fft_code
+    decim = fft // 128
+    period = 150 * fft
+    cp = 9 * decim
+    window = effective_backoff(0, fft_code)
+    span = 8 * decim
+    script.cmd("backoff 0")
+
+    # A cell that passes the SSS share and fails the PBCH share ends without a cell
+    script.note("pbch_check")
+    grid = pbch_noise_grid(rng, 3 * 70 + 1, 2, fft_code)
+    results = Reference().burst(grid, 1, backoff=window, fft_code=fft_code)
+    if (results[0], results[5], results[6]) != (70, 1, 0):
+        raise CheckError(f"the PBCH noise burst gives N_ID(1) {results[0]} and checks "
+                         f"{results[5]} {results[6]} in the reference")
+    p0 = 6000
+    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.cmd("start 0")
+    script.cmd(f"det {p0} 1 0 9")
+    script.expect(f"acq {p0} 1 0")
+    script.cmd(f"span 2 {p0 + period - cp} 30")
+    send_burst(script, 30, grid)
+    script.cmd(f"det {p0 + period} 1 0 9")
+    script.expect(f"regrid {p0 + period + 676 * decim} 7")
+    script.expect("proc 30 1")
+    script.cmd("waitproc")
+    script.expect("done")
+    script.read(STATUS, status(4, 2))
+    script.read(PCI, 0)
+
+    # The failed round returns to acquisition with its burst excluded, and the last round ends
+    script.note("restart")
+    n0 = 2 * fft
+    p0 = n0 + 5000
+    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=1), False)
+    script.read(CTRL, ctrl(1, 3, 2, 0, restarts=1))
+    script.cmd(f"start {n0}")
+    script.cmd(f"det {p0} 1 0 9")
+    script.expect(f"acq {p0} 1 0")
+    script.cmd(f"span 2 {p0 + period - cp} 40")
+    grid = pbch_noise_grid(rng, 3 * 90 + 1, 5, fft_code)
+    results = Reference().burst(grid, 1, backoff=window, fft_code=fft_code)
+    if (results[5], results[6]) != (1, 0):
+        raise CheckError(f"the PBCH noise burst gives checks {results[5]} {results[6]}")
+    send_burst(script, 40, grid)
+    rejected = p0 + period + 2 * decim
+    script.cmd(f"det {rejected} 1 0 9")
+    script.expect(f"regrid {rejected + 676 * decim} 7")
+    script.expect("proc 40 1")
+    script.cmd("open 1")
+    script.cmd("waitproc")
+    script.read(STATUS, status(1, restarts=1))
+    script.cmd("checkrun")
+    script.expect("run 0")
+    script.cmd("open 0")
+    script.cmd("checkrun")
+    script.expect("run 1")
+    n1 = (rejected // fft + 40) * fft
+    script.cmd(f"start {n1}")
+    script.read(START, n0)
+
+    # The upper edge of the window around the next image is excluded, one vector later is not
+    script.cmd(f"tick {rejected + period // 2}")
+    script.cmd("open 1")
+    script.cmd(f"det {rejected + period + span} 1 0 9")
+    script.cmd("checkrun")
+    script.expect("run 0")
+    script.read(STATUS, status(1, restarts=1, excluded=1))
+    script.cmd("open 0")
+    script.cmd("checkrun")
+    script.expect("run 1")
+    script.cmd(f"start {n1 + 100 * fft}")
+    acquired = rejected + period + span + 1
+    script.cmd(f"det {acquired} 1 0 7")
+    script.expect(f"acq {acquired} 1 0")
+    script.read(STATUS, status(2, 1, restarts=1, excluded=1))
+    script.read(ACQ_AT, acquired)
+    script.read(ACQ_METRIC, 7)
+
+    # A miss of the only predicted burst fails the last round
+    script.cmd(f"tick {acquired + period + 271 * decim}")
+    script.read(STATUS, status(2, 1, restarts=1, excluded=1))
+    script.cmd(f"tick {acquired + period + 272 * decim}")
+    script.expect("done")
+    script.read(STATUS, status(4, 1, restarts=1, excluded=1))
+    script.read(PCI, 0)
+
+    # A round with every burst missed is rejected at once, and the acquisition deadline of the
+    # next round counts from its first start vector, not from a restart after an exclusion
+    script.note("restart_deadline")
+    p0 = n0 + 9000
+    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=1), False)
+    script.cmd(f"start {n0}")
+    script.cmd(f"det {p0} 0 0 9")
+    script.expect(f"acq {p0} 0 0")
+    rejected = p0 + period
+    script.cmd(f"tick {rejected + 272 * decim}")
+    script.read(STATUS, status(1, restarts=1))
+    n1 = (rejected // fft + 40) * fft
+    script.cmd(f"start {n1}")
+    script.cmd(f"tick {rejected + period // 2}")
+    script.cmd(f"det {rejected + period - span} 0 0 9")
+    script.read(STATUS, status(1, restarts=1, excluded=1))
+    script.cmd(f"start {n1 + 50 * fft}")
+    script.cmd(f"tick {n1 + 2 * period - decim}")
+    script.read(STATUS, status(1, restarts=1, excluded=1))
+    script.cmd(f"tick {n1 + 2 * period}")
+    script.expect("done")
+    script.read(STATUS, status(4, restarts=1, excluded=1))
 
 
 def miss_cases(script, fft_code):
@@ -333,11 +471,13 @@ def run(args):
     script = Script()
     script.cmd("carrier 0 24 300")
     print("building the script")
+    script.read(CTRL, 0x0000424C)
     # Half the cyclic prefix, and a register value above the whole prefix
     truth = found_case(script, rng, 0, backoff=18)
     found_case(script, rng, 0, name="found_lmax4", pci=3 * 200 + 2, ssb=6, lmax4=1,
                plan=((60, 1),), backoff=300)
     weak_case(script, rng, 0)
+    restart_cases(script, rng, 0)
     miss_cases(script, 0)
     half_cases(script, 0)
     with open(stim, "w") as handle:
