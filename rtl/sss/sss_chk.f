@@ -1,2 +1,3 @@
 rtl/sss/pxo_sss_chk.sv
+rtl/sss/pxo_sss_seq_chk.sv
 rtl/sss/pxo_sss_bind.sv
