@@ -44,12 +44,16 @@ Features not built or not covered
   ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
   ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
   model.
-- ``SRCH_SSS_METRIC`` reads 0 in every top-level search case, because the accumulated metric is
-  below 256 at their signal level, so that register comparison catches little.
-- The search pages give rounds with a return to acquisition, the exclusion list, the PBCH DMRS
-  end check, ``SRCH_CTRL.MAX_RESTARTS``, ``SRCH_STATUS.RESTARTS`` and ``EXCLUDED``, and the
-  unscaled ``SRCH_SSS_METRIC``. The RTL of ``pxo_sss`` and the search model do not implement
-  them yet, so the search tests still run against the single-round sequence.
+- The search model and the top-level search tests do not yet follow the rounds of the
+  ``pxo_sss`` page (return to acquisition, exclusion list, PBCH DMRS share in the end checks,
+  ``SRCH_CTRL.MAX_RESTARTS``, ``SRCH_STATUS.RESTARTS`` and ``EXCLUDED``, and
+  ``SRCH_SSS_METRIC`` as S(n) saturated to 32 bits instead of bits 39:8). The RTL does, and
+  ``sss_unit`` checks it against the page, but the whole-search tests (``make top-search``)
+  have not been run on it and compare ``SRCH_SSS_METRIC`` with the old scaling until the model
+  changes.
+- ``sss_unit`` does not cover a return to acquisition with ``SSB_CENTER.HALF`` set, the fifth
+  rejection that replaces the oldest exclusion entry, the saturation of ``EXCLUDED``, a found
+  cell after a return, or a detection of another N_ID(2) at an excluded timing.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
@@ -142,20 +146,17 @@ Missed targets and unmeasured figures
   reset ``SRCH_THR`` of 0x0900 (``make model-search``, 200 of 200 on AWGN and on the fading
   channel). Its runs use a 5 ms SSB period and carry the SSB alone, so they do not show the
   false acquisitions of the next item.
-- The false-alarm figure of the ``pxo_pss`` page (at most one false first detection in 1,000
-  searches on traffic without an SSB) is not met at any factor from 0x0900 to 0x0C00
-  (``make model-search-threshold``, which fails). One layer of downlink on a flat channel, or
-  the terminal's own uplink in the uplink symbols of a TDD pattern, puts the same waveform on
-  all four antennas up to one gain each, so the non-coherent sum over the antennas adds no
-  diversity and the normalized metric has a far heavier tail than on independent noise. Every
-  such input had a first detection within the two acquisition periods at every factor (22 to
-  24 of 24), and 1 to 8 of 24 whole searches on them ended ``FOUND`` with a cell that is not
+- The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
+  ``FOUND`` on inputs without a cell) has not been measured on the sequence with rounds. On the
+  single-round sequence (``make model-search-threshold``, which fails) one layer of downlink
+  on a flat channel, or the terminal's own uplink in the uplink symbols of a TDD pattern, gave
+  a first detection within the two acquisition periods at every factor from 0x0900 to 0x0C00
+  (22 to 24 of 24), and 1 to 8 of 24 whole searches ended ``FOUND`` with a cell that is not
   there. One layer on the 300 ns channel gave a detection in 9 of 24 acquisition windows at
-  0x0900 and 2 of 24 at 0x0A00, none at 0x0B00. A search on a real cell that also carries such
-  traffic loses the search to the false acquisition, which the 200-search target (SSB only)
-  does not show. No factor that meets the search target can fix this, so the detector or the
-  sequence needs a change, for example a search that goes back to acquisition when the first
-  confirmation fails, which would turn a false acquisition into a delay.
+  0x0900 and 2 of 24 at 0x0A00, none at 0x0B00. The search model does not have the rounds and
+  the PBCH DMRS share yet, so the run still measures the old sequence. The ``pxo_sss`` page
+  estimates the PBCH share's false pass on such inputs at 3.5 x 10^-2 for one processed burst,
+  so a search that accumulates a single burst relies mostly on the SSS share.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.

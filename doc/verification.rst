@@ -1741,8 +1741,9 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
      - The burst processor of ``pxo_sss`` on five SSB grids made with py3gpp (two cells, a
        timing slope, a frequency offset, -6 to 25 dB), served by a REB model with its read
        latency and a ready low 30% of cycles. N_ID(1), SSB index, both accumulated metrics and
-       the fractional CFO must match after each burst, including a change of the N_ID(1)
-       decision, and the last burst must find the cell. Three more grids carry an SSB half a
+       the fractional CFO and both end checks (the SSS share and the PBCH share) must match
+       after each burst, including a change of the N_ID(1) decision, and the last burst must
+       find the cell. Three more grids carry an SSB half a
        subcarrier off the grid after the 15 kHz shift of the NCO, each symbol turned by the
        shift's phase at its useful start, and their fractional CFO must land within 300 Hz of
        the applied offset. Seven more grids carry the slope of a window back-off: half the
@@ -1758,7 +1759,17 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        the found search, a start that waits for an open NCO load, and with ``HALF`` set the
        unshift request of a search without a cell and its end at the first symbol 0 from the
        unshift vector on. The found search runs with ``BACKOFF`` at half the cyclic prefix and
-       the second with a value above the prefix, which the unit clamps as the framer does
+       the second with a value above the prefix, which the unit clamps as the framer does.
+       A cell whose SSS passes and whose PBCH symbols carry noise ends ``NOT_FOUND`` on the
+       PBCH share. With ``MAX_RESTARTS`` = 1, the same burst makes the search return to
+       acquisition (``RESTARTS``, the detector held low while a load is open and restarted,
+       ``SRCH_START`` kept), a detection at the upper edge of the window around the next
+       image of the rejected burst is excluded and restarts the detector, one vector past the
+       edge is acquired, and the last round ends ``NOT_FOUND`` on a missed burst. A second
+       search rejects a round whose only burst is missed, excludes a detection at the lower
+       edge of the window, and ends at the acquisition deadline counted from the first start
+       vector of the round, not from the restart after the exclusion. The expected values
+       come from the ``pxo_sss`` page and the NumPy evaluation of the burst processor
 
 Top-level search tests
 ----------------------
