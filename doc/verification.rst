@@ -1768,7 +1768,9 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        edge is acquired, and the last round ends ``NOT_FOUND`` on a missed burst. A second
        search rejects a round whose only burst is missed, excludes a detection at the lower
        edge of the window, and ends at the acquisition deadline counted from the first start
-       vector of the round, not from the restart after the exclusion. The expected values
+       vector of the round, not from the restart after the exclusion. A found search of two
+       bursts follows a first round whose bursts are all missed, and its results, its timing
+       offset from the first start vector and its ``RESTARTS`` are checked. The expected values
        come from the ``pxo_sss`` page and the NumPy evaluation of the burst processor
 
 Top-level search tests

@@ -56,7 +56,7 @@ class Script:
 
 
 def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4=0,
-               plan=((40, 3), (None, None), (80, -5)), backoff=0):
+               plan=((40, 3), (None, None), (80, -5)), backoff=0, restarted=False):
     fft = 512 << fft_code
     decim = fft // 128
     cp = 9 * decim
@@ -66,15 +66,28 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     bursts = len(plan) + 1
     n0 = 2 * fft
     p0 = n0 + 9000
+    restarts = int(restarted)
     script.note(name)
     script.cmd(f"backoff {backoff}")
     script.write(THR, 0x0B00, False)
-    script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4), False)
+    script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4, restarts), False)
     script.read(STATUS, 1)
     script.write(THR, 0x0900, True)
-    script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4), True)
+    script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4, restarts), True)
     script.cmd(f"start {n0}")
     script.cmd(f"tick {n0 + decim}")
+    if restarted:
+        # Miss every predicted burst of a first acquisition, then acquire in the next round
+        other = (u + 1) % 3
+        script.cmd(f"det {p0} {other} -1 77")
+        script.expect(f"acq {p0} {other} -1")
+        for b in range(1, bursts):
+            script.cmd(f"tick {p0 + b * period + 272 * decim}")
+        script.read(STATUS, status(1, restarts=1))
+        n1 = (p0 + (bursts - 1) * period) // fft * fft + 40 * fft
+        p0 = n1 + 9000
+        script.cmd(f"start {n1}")
+        script.cmd(f"tick {n1 + decim}")
     script.cmd(f"det {p0} {u} {hyp} 4660")
     script.expect(f"acq {p0} {u} {hyp}")
     reference = Reference()
@@ -118,8 +131,8 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     script.expect(f"align {final_at} {hyp} {frac}")
 
     # The search runs until the framer reaches the final restart
-    script.read(STATUS, 2 | (confirmed_count << 4))
-    script.read(CTRL, ctrl(1, 3, bursts, 0, lmax4))
+    script.read(STATUS, status(2, confirmed_count, restarts=restarts))
+    script.read(CTRL, ctrl(1, 3, bursts, 0, lmax4, restarts))
     script.read(PCI, 0)
     script.write(CTRL, ctrl(1, 3, 2, 0), True)
     script.write(FRAME, 100 | (1 << 16), False)
@@ -128,7 +141,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     script.expect(f"slot {20 * 100 + 10 + ssb_found // 2 + 1}")
     delta = (1920 * (ssb_found // 2) + (1107 if ssb_found % 2 else 285)) * decim
     t_off = (last_at - n0 - delta) % (150 * fft)
-    script.read(STATUS, 3 | (confirmed_count << 4))
+    script.read(STATUS, status(3, confirmed_count, restarts=restarts))
     script.read(START, n0)
     script.read(PCI, (3 * n1 + u) | (ssb_found << 16) | (half << 19) | (u << 20))
     script.read(CFO, 15000 * hyp + frac)
@@ -139,7 +152,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     script.read(PBCH_METRIC, t_metric)
     script.read(ACQ_AT, p0)
     script.read(ACQ_METRIC, 4660)
-    script.read(CTRL, ctrl(0, 3, bursts, 0, lmax4))
+    script.read(CTRL, ctrl(0, 3, bursts, 0, lmax4, restarts))
 
     # Slot counter realigned by SRCH_FRAME, counting the slots since the restart
     script.cmd("slotstart")
@@ -476,6 +489,8 @@ def run(args):
     truth = found_case(script, rng, 0, backoff=18)
     found_case(script, rng, 0, name="found_lmax4", pci=3 * 200 + 2, ssb=6, lmax4=1,
                plan=((60, 1),), backoff=300)
+    found_case(script, rng, 0, name="found_after_restart", pci=3 * 120 + 2, ssb=1,
+               plan=((70, 2),), backoff=18, restarted=True)
     weak_case(script, rng, 0)
     restart_cases(script, rng, 0)
     miss_cases(script, 0)
