@@ -1770,7 +1770,9 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        edge of the window, and ends at the acquisition deadline counted from the first start
        vector of the round, not from the restart after the exclusion. A found search of two
        bursts follows a first round whose bursts are all missed, and its results, its timing
-       offset from the first start vector and its ``RESTARTS`` are checked. The expected values
+       offset from the first start vector and its ``RESTARTS`` are checked. Five rounds
+       rejected at five timings leave the second excluded and the first replaced by the fifth,
+       with ticks every quarter period moving the entries. The expected values
        come from the ``pxo_sss`` page and the NumPy evaluation of the burst processor
 
 Top-level search tests

@@ -326,6 +326,49 @@ def restart_cases(script, rng, fft_code):
     script.read(STATUS, status(4, restarts=1, excluded=1))
 
 
+def ticks(script, first, stop, step):
+    for at in range(first, stop, step):
+        script.cmd(f"tick {at}")
+
+
+def exclusion_fifo_case(script, fft_code):
+    fft = 512 << fft_code
+    decim = fft // 128
+    period = 150 * fft
+    step = period // 4
+
+    # Five rejected rounds, each one at its own timing modulo the period
+    script.note("exclusion_fifo")
+    n0 = 2 * fft
+    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=6), False)
+    starts = [n0 + 4 * i * period for i in range(6)]
+    for i in range(5):
+        q = starts[i] + (3000 + 2000 * i) * decim
+        miss = q + period + 272 * decim
+        script.cmd(f"start {starts[i]}")
+        ticks(script, starts[i], q - 300 * decim, step)
+        script.cmd(f"det {q} 0 0 9")
+        script.expect(f"acq {q} 0 0")
+        ticks(script, q + 300 * decim, miss, step)
+        script.cmd(f"tick {miss}")
+        script.read(STATUS, status(1, restarts=i + 1))
+        ticks(script, miss + step, starts[i + 1], step)
+
+    # The second rejection is still held, the first was replaced by the fifth
+    n5 = starts[5]
+    script.cmd(f"start {n5}")
+    ticks(script, n5, n5 + 4700 * decim, step)
+    script.cmd(f"det {n5 + 5000 * decim} 0 0 9")
+    script.read(STATUS, status(1, restarts=5, excluded=1))
+    script.cmd(f"start {n5 + 64 * fft}")
+    acquired = n5 + period + 3000 * decim
+    ticks(script, n5 + 64 * fft, acquired - 300 * decim, step)
+    script.cmd(f"det {acquired} 0 0 9")
+    script.expect(f"acq {acquired} 0 0")
+    script.read(STATUS, status(2, 1, restarts=5, excluded=1))
+    script.cmd("clear")
+
+
 def miss_cases(script, fft_code):
     fft = 512 << fft_code
     decim = fft // 128
@@ -493,6 +536,7 @@ def run(args):
                plan=((70, 2),), backoff=18, restarted=True)
     weak_case(script, rng, 0)
     restart_cases(script, rng, 0)
+    exclusion_fifo_case(script, 0)
     miss_cases(script, 0)
     half_cases(script, 0)
     with open(stim, "w") as handle:
