@@ -51,8 +51,8 @@ Features not built or not covered
   ``sss_unit`` checks it against the page, but the whole-search tests (``make top-search``)
   have not been run on it and compare ``SRCH_SSS_METRIC`` with the old scaling until the model
   changes.
-- ``sss_unit`` does not cover a return to acquisition with ``SSB_CENTER.HALF`` set, the
-  saturation of ``EXCLUDED``, or a detection of another N_ID(2) at an excluded timing.
+- ``sss_unit`` does not cover the saturation of ``SRCH_STATUS.EXCLUDED`` or a detection of
+  another N_ID(2) at an excluded timing.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``

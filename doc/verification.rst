@@ -1772,7 +1772,8 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        bursts follows a first round whose bursts are all missed, and its results, its timing
        offset from the first start vector and its ``RESTARTS`` are checked. Five rounds
        rejected at five timings leave the second excluded and the first replaced by the fifth,
-       with ticks every quarter period moving the entries. The expected values
+       with ticks every quarter period moving the entries. With ``HALF`` set a return
+       requests no unshift, and the failed last round does. The expected values
        come from the ``pxo_sss`` page and the NumPy evaluation of the burst processor
 
 Top-level search tests

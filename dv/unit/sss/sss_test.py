@@ -516,6 +516,34 @@ def half_cases(script, fft_code):
     script.cmd(f"span 0 {4 * fft} 3")
     script.expect("done")
     script.read(STATUS, 4 | (1 << 8))
+
+    # With HALF a return keeps the shift, and only the end of the last round takes it out
+    script.note("half_restart")
+    decim = fft // 128
+    n0 = 2 * fft
+    p0 = n0 + 4000
+    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=1), False)
+    script.cmd(f"start {n0}")
+    script.cmd(f"det {p0} 2 1 9")
+    script.expect(f"acq {p0} 2 1")
+    script.cmd(f"tick {p0 + period + 272 * decim}")
+    script.cmd("wait 3")
+    script.read(STATUS, status(1, restarts=1))
+    script.cmd("checkrun")
+    script.expect("run 1")
+    n1 = (p0 + period) // fft * fft + 40 * fft
+    p1 = n1 + 4000
+    script.cmd(f"start {n1}")
+    script.cmd(f"det {p1} 0 -2 9")
+    script.expect(f"acq {p1} 0 -2")
+    script.cmd(f"tick {p1 + period + 272 * decim}")
+    script.expect("unshift")
+    script.read(STATUS, status(2, 1, restarts=1))
+    e = p1 + period + 300 * decim
+    script.cmd(f"unshifted {e}")
+    script.cmd(f"span 0 {e} 3")
+    script.expect("done")
+    script.read(STATUS, status(4, 1, restarts=1))
     script.cmd("half 0")
 
 
