@@ -740,7 +740,7 @@ Cell search
 A search finds the cell, its timing and its frequency offset while slot processing is stopped.
 Firmware sets ``CARRIER`` and ``SSB_CENTER`` (the carrier subcarrier of subcarrier 120 of the
 SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number of bursts, the
-SSB period and the N_ID(2) selection. The samples must then arrive at the carrier's real rate,
+SSB period, the N_ID(2) selection and the number of restarts. The samples must then arrive at the carrier's real rate,
 one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
 per sample. Bursts in the feed are allowed only within the bound of the ``pxo_pss`` page. The
 first detected burst acquires timing and frequency, and each later burst is
