@@ -524,13 +524,13 @@ thresholds.
      - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM (bursts and the wait for the slot
        alignment), 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4 ``BURSTS_SEEN``, bursts detected so
        far in the current round. 8 ``RATE_ERROR``. 15:12 ``RESTARTS``, returns to acquisition
-       so far. 23:16 ``EXCLUDED``, detections that the exclusion list matched, saturating at
-       255
+       so far. A taken ``START`` zeroes every field but ``STATE``
    * - 0x18C
      - ``SRCH_START``
      - RO
      - 0
-     - Vector index of the start vector n0
+     - Vector index of the start vector of the current round, at FOUND of the round that
+       passed
    * - 0x190
      - ``SRCH_PCI``
      - RO
@@ -567,7 +567,7 @@ thresholds.
      - ``SRCH_SSS_METRIC``
      - RO
      - 0
-     - The winning accumulated SSS metric, saturated to 0xFFFFFFFF
+     - Bits 39:8 of the winning accumulated SSS metric
    * - 0x1AC
      - ``SRCH_PBCH_METRIC``
      - RO
@@ -743,23 +743,25 @@ SSB), enables the datapath, and writes ``SRCH_CTRL`` with ``START``, the number 
 SSB period, the N_ID(2) selection and the number of restarts. The samples must then arrive at the carrier's real rate,
 one vector per 3 x 4,096/N clocks, because the PSS correlator works on a fixed number of clocks
 per sample. Bursts in the feed are allowed only within the bound of the ``pxo_pss`` page. The
-first detected burst acquires timing and frequency, and each later burst is
-predicted one period ahead, confirmed by its PSS and transformed on the corrected grid. A
-burst that is not confirmed is skipped, so a round of B bursts accumulates up to B - 1 SSBs.
-A round ends ``FOUND`` only when its SSS and PBCH DMRS metrics both pass their checks. A round
-that fails them is rejected, and while fewer than ``MAX_RESTARTS`` returns have been made the
-search goes back to acquisition with that timing and N_ID(2) excluded, so a false acquisition
-costs time rather than giving a wrong cell. A search lasts at most (R + 1)(B + 2) + 1 periods
-from ``SRCH_START``, with R = ``MAX_RESTARTS``, the last one being the wait for the slot
-alignment of a found cell.
+search runs in rounds. A round accepts the strongest PSS detection of one full period, which
+sets timing and frequency, and each later burst is predicted one period ahead, confirmed by
+its PSS and transformed on the corrected grid. A burst that is not confirmed is skipped, so a
+round of B bursts accumulates up to B - 1 SSBs. A round ends ``FOUND`` only when its SSS and
+PBCH DMRS metrics both pass their checks. A round that fails them is
+rejected, and while fewer than ``MAX_RESTARTS`` returns have been made the search goes back to
+acquisition with that timing and N_ID(2) excluded from the next round (and from every later
+round after a second rejection), so a false acquisition costs time rather than giving a wrong
+cell. A search lasts at most (R + 1)(B + 3) + 1 periods from the start vector of its first
+round, with R = ``MAX_RESTARTS``, the last one being the wait for the slot alignment of a
+found cell.
 
 At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_DONE`` is set.
 FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
 and leaves the symbol grid on the cell's true symbol numbers and the NCO corrected by the whole
 offset of ``SRCH_CFO`` (15 kHz steps and fractional part) from the final grid restart on. The result
 values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
-:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when a round sees no
-acquisition within two periods of its start, or when its last allowed round fails its end
+:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when the acquisition window
+of a round (one period) holds no detection, or when its last allowed round fails its end
 checks (no burst confirmed and processed, or an SSS or PBCH DMRS metric that does not stand
 out from the other hypotheses), and its result registers read zero. A found cell ends the
 search only at the slot alignment, so ``SEARCH_DONE`` comes with the slot counter aligned and

@@ -44,15 +44,20 @@ Features not built or not covered
   ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
   ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
   model.
-- The search model and the top-level search tests do not yet follow the rounds of the
-  ``pxo_sss`` page (return to acquisition, exclusion list, PBCH DMRS share in the end checks,
-  ``SRCH_CTRL.MAX_RESTARTS``, ``SRCH_STATUS.RESTARTS`` and ``EXCLUDED``, and
-  ``SRCH_SSS_METRIC`` as S(n) saturated to 32 bits instead of bits 39:8). The RTL does, and
-  ``sss_unit`` checks it against the page, but the whole-search tests (``make top-search``)
-  have not been run on it and compare ``SRCH_SSS_METRIC`` with the old scaling until the model
-  changes.
-- ``sss_unit`` does not cover the saturation of ``SRCH_STATUS.EXCLUDED`` or a detection of
-  another N_ID(2) at an excluded timing.
+- The RTL of ``pxo_sss`` on this branch implements an earlier form of the rounds, not the
+  search sequence of the ``pxo_sss`` and ``pxo_pss`` pages: it acquires on the first
+  detection that the exclusion list does not match instead of the strongest detection of a
+  full period, restarts ``pxo_pss`` after an excluded detection instead of masking excluded
+  candidates inside ``pxo_pss`` (which blinds the detector to a cell that follows a recurring
+  excluded source by about 383D to 513D), excludes every rejected timing for the rest of the
+  search instead of one round after a first rejection, counts excluded detections in
+  ``SRCH_STATUS`` bits 23:16, and keeps the first start vector in ``SRCH_START`` and
+  ``SRCH_T_OFF``. Its burst processor still rounds S_b(n) by 2^16, so at the REB level of a
+  real SSB the SSS share check fails open, and ``SRCH_SSS_METRIC`` shows S(n) saturated to 32
+  bits instead of bits 39:8 of the unrounded metric. ``pxo_pss`` has no accept or exclusion
+  port yet. ``sss_unit`` tests that
+  earlier form. The search model and the top-level search tests follow neither, and the
+  whole-search tests (``make top-search``) have not been run on this RTL.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
@@ -154,7 +159,7 @@ Missed targets and unmeasured figures
   there. One layer on the 300 ns channel gave a detection in 9 of 24 acquisition windows at
   0x0900 and 2 of 24 at 0x0A00, none at 0x0B00. The search model does not have the rounds and
   the PBCH DMRS share yet, so the run still measures the old sequence. The ``pxo_sss`` page
-  estimates the PBCH share's false pass on such inputs at 3.5 x 10^-2 for one processed burst,
+  bounds the PBCH share's false pass on such inputs at 6.9 x 10^-2 for one processed burst,
   so a search that accumulates a single burst relies mostly on the SSS share.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the

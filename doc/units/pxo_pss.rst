@@ -78,6 +78,14 @@ Ports
      - in
      - ``pss_cfg_t``
      - N_ID(2) selection and threshold factor, sampled in the cycle ``srch_pss_run`` rises
+   * - ``srch_pss_accept``, ``srch_pss_accept_id``
+     - in
+     - 1, 2
+     - Pulse, the search has accepted a timing of this N_ID(2)
+   * - ``srch_pss_excl``
+     - in
+     - ``srch_excl_t``
+     - Exclusion windows of the search, each a valid bit, an N_ID(2) and a window start
    * - ``pss_srch_start_valid``, ``pss_srch_start``
      - out
      - 1, ``vec_idx_t``
@@ -249,12 +257,23 @@ For each decimated sample j, the candidate is the largest M[u][h] over the allow
 and h = -2 to 2. The metrics are visited with u ascending and h ascending from -2, and a later
 one replaces the candidate only when it is strictly larger, so the earliest wins a tie.
 
-Until the first detection, the allowed sequences are all three, or only the one that
+Until the search accepts a timing, the allowed sequences are all three, or only the one that
 ``SRCH_CTRL.N_ID2`` fixes, and the factor is F = ``THR``, the 16-bit factor of ``SRCH_THR``.
-From sample j_1 + 128 on, where j_1 is the best sample of the first detection, the only allowed
-sequence is the N_ID(2) of that detection and F = floor(``THR`` / 2). The search confirms later
-bursts with these detections inside a narrow prediction window (see the ``pxo_sss`` page), where
-the lower factor keeps a faded burst and still gives few false confirmations.
+The unit reports every detection in that time and does not narrow on its own. From the first
+sample whose tick leaves after the cycle of ``srch_pss_accept`` on, the only allowed sequence
+is ``srch_pss_accept_id`` and F = floor(``THR`` / 2). A peak window that is open at the accept
+keeps its best. The search confirms later bursts with these detections inside a narrow
+prediction window (see the ``pxo_sss`` page), where the lower factor keeps a faded burst and
+still gives few false confirmations.
+
+A metric of sequence u at sample j is also not allowed when ``srch_pss_excl`` holds a valid
+entry of N_ID(2) u whose window contains v = n0 + (j - 131) D, the ``pss_at`` that a detection
+with its best at j would report. With w the window start of the entry, the window contains v
+when the 32-bit difference v - w, taken as unsigned, is at most 16D. The search keeps w on the
+image of the rejected burst nearest the detector's time (see the ``pxo_sss`` page), so this is
+the rule of the ``pxo_sss`` page modulo the SSB period. An excluded metric neither opens nor
+extends a peak window, so a source that the search has rejected cannot hide a cell that follows
+it within 127 samples.
 
 The detector is armed from j = 256 on. While it is idle, a candidate at j opens a peak window
 when 2^12 M > F W[j] and becomes the window's best. In the window, a candidate that is strictly
@@ -284,9 +303,9 @@ a detector that combines the antennas non-coherently, because one layer of traff
 terminal's own uplink puts one waveform on all four antennas, and the combined metric then
 has the tail of two degrees of freedom rather than eight. Such an input gives a first
 detection within two periods at every factor that meets the search target. The search
-therefore treats a first detection as a candidate: ``pxo_sss`` confirms it over the later
-bursts, checks its SSS and PBCH DMRS metrics, and goes back to acquisition with that timing
-excluded when the checks fail (see the ``pxo_sss`` page).
+therefore accepts the strongest detection of a full SSB period rather than the first one,
+confirms it over the later bursts, checks its SSS and PBCH DMRS metrics, and goes back to
+acquisition with that timing excluded when the checks fail (see the ``pxo_sss`` page).
 
 The reset value was chosen from ``make model-search-threshold``, which repeats the 200 searches
 of the target at four factors. On the fading channel 0x0900 found 200 of 200, 0x0A00 199,

@@ -73,6 +73,15 @@ Ports
      - out
      - 1, ``pss_cfg_t``
      - Run level and configuration of ``pxo_pss``
+   * - ``srch_pss_accept``, ``srch_pss_accept_id``
+     - out
+     - 1, 2
+     - Pulse, the round has accepted a timing of this N_ID(2), so ``pxo_pss`` narrows to it
+   * - ``srch_pss_excl``
+     - out
+     - ``srch_excl_t``
+     - The exclusion entries that apply in the current round: valid, N_ID(2) and the window
+       start x - 8D of each, moved on by T as the ticks pass
    * - ``srch_trk_hold``
      - out
      - 1
@@ -128,36 +137,55 @@ Search sequence
 
 A search is started by a write of ``SRCH_CTRL`` with ``START`` set, with the number of bursts B
 (2 to 15), the period P, the N_ID(2) selection and the number of restarts R
-(``MAX_RESTARTS``, 0 to 15). It runs in rounds k = 0 to at most R. Each round acquires a
-timing, confirms it over the following bursts and applies the end checks. A round that fails
-its end checks is rejected: its timing and N_ID(2) are excluded for the rest of the search and
-the search goes back to acquisition, so a false acquisition costs time and never gives a
-wrong cell. The search runs, and ``srch_ctl_busy`` is high, from the start until the slot
-alignment of a found cell or until the search ends without one.
+(``MAX_RESTARTS``, 0 to 15). It runs in rounds k = 0 to at most R. Each round watches one full
+SSB period and accepts its strongest detection, confirms that timing over the following
+bursts and applies the end checks. A round that fails its end checks is rejected: its timing
+and N_ID(2) are excluded from the next round, and from every later round once they have been
+rejected twice, and the search goes back to acquisition. A false acquisition therefore costs
+time and never gives a wrong cell. The search runs, and ``srch_ctl_busy`` is high, from the
+start until the slot alignment of a found cell or until the search ends without one.
 
 Acquisition
 ~~~~~~~~~~~
 
-``pxo_pss`` is started and reports the start vector n_k. ``srch_pss_run`` rises in the cycle
-after the ``START`` write, or later while an NCO load of ``pxo_trk`` is still open (see the
-search start of the ``pxo_trk`` page). ``srch_ctl_busy`` and ``srch_trk_hold`` rise in the cycle
-after the write. n_0 is the start vector of the search (``SRCH_START``). The first detection
-that the exclusion list does not match (see `Exclusion`_) is the acquisition of the round. Its
-values p_0 = ``pss_at``, u = ``n_id2`` and h = ``cfo_hyp`` go to ``pxo_trk``, which loads the
-NCO and the grid (see the acquisition section of the ``pxo_trk`` page). If the tick with
-``at`` at or after n_k + 2T arrives with no acquisition before it or in its cycle, the search
-ends ``NOT_FOUND``. With the unarmed first 256 decimated samples, this lets every round see at
-least one full SSB period.
+``pxo_pss`` is started and reports the start vector n_k of the round. ``srch_pss_run`` rises
+in the cycle after the ``START`` write, or later while an NCO load of ``pxo_trk`` is still open
+(see the search start of the ``pxo_trk`` page). ``srch_ctl_busy`` and ``srch_trk_hold`` rise in
+the cycle after the write. Until the round accepts a timing, ``pxo_pss`` reports the detections
+of every allowed sequence at the full threshold factor, and it drops every candidate that the
+exclusion list covers (see `Exclusion`_), so an excluded source neither opens a peak window
+nor hides a cell behind it.
+
+The acquisition window of round k closes with the first tick whose ``at`` is at or after
+n_k + T + 384D. The detector is armed from decimated sample 256, so its detections in the
+window cover every ``pss_at`` in one full period, n_k + 125D to n_k + 125D + T, and each
+detection comes with the tick 258D after its ``pss_at``. The best detection of the window is
+the one with the largest M / W (``metric`` / ``level`` of ``pss_det_t``), compared exactly as
+M_a W_b > M_b W_a, the earlier one winning a tie. If the window closes without a detection,
+the search ends ``NOT_FOUND``.
+
+In the cycle of the closing tick, with a = its ``at`` and p_0, u and h the ``pss_at``, ``n_id2``
+and ``cfo_hyp`` of the best detection, the round accepts the timing:
+
+- p^ = p_0 + T when p_0 + T >= a (as a signed 32-bit difference), otherwise p^ = p_0 + 2T,
+  the first image of the detection that has not yet been received,
+- ``srch_pss_accept`` pulses with u, and from then on ``pxo_pss`` allows only u and uses half
+  the factor (see the ``pxo_pss`` page),
+- ``srch_trk_acq`` carries ``pss_at`` = p^, u and h to ``pxo_trk``, which loads the NCO and the
+  grid from p^ + 4N + 27N/128 on (see the acquisition section of the ``pxo_trk`` page). That
+  vector is more than 4N after a, so the load is always early enough.
+
+``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` take p_0 and bits 42:11 of its M in the next cycle.
 
 Confirmation
 ~~~~~~~~~~~~
 
-Bursts b = 1 to B - 1 follow. Each burst has a reference r_b, the vector of its PSS, with
-r_0 = p_0. Burst b is predicted at p_b = r_(b-1) + T. A detection confirms it when its
-``n_id2`` is u and the signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D. The first
-such detection gives p'_b, and every other detection is ignored. After the acquisition,
-``pxo_pss`` detects only u and with half the threshold factor, so a faded burst is still
-confirmed inside this narrow window.
+Bursts b = 0 to B - 1 follow. Each burst has a reference r_b, the vector of its PSS. Burst 0
+is predicted at p_0' = p^ and burst b >= 1 at p_b = r_(b-1) + T. A detection confirms a burst
+when its ``n_id2`` is u and the signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D.
+The first such detection gives p'_b, and every other detection is ignored. After the
+acceptance, ``pxo_pss`` detects only u and with half the threshold factor, so a faded burst is
+still confirmed inside this narrow window.
 
 If the tick with ``at`` at or after p_b + 272D arrives before a confirmation, burst b is
 missed, and r_b = p_b. A missed burst is skipped: the grid is not restarted, nothing is
@@ -170,10 +198,11 @@ load, and the restart lies more than one symbol after the end of its last symbol
 for every p'_b in the window, so a confirmation up to 8D early cuts only symbol 6, which the
 search does not use.
 
-The confirmed burst is handed to the burst processor when the framer has reported the span of
-its predicted PSS symbol (see below) by the cycle of the confirmation and the processor is idle
-in that cycle. Otherwise the burst is dropped. A dropped burst keeps its grid restart and its
-reference but is not processed.
+Burst 0 lies before the acquisition load takes effect, so it is confirmed but never
+processed. A confirmed burst b >= 1 is handed to the burst processor when the framer has
+reported the span of its predicted PSS symbol (see below) by the cycle of the confirmation and
+the processor is idle in that cycle. Otherwise the burst is dropped. A dropped burst keeps its
+grid restart and its reference but is not processed.
 
 Burst processing
 ~~~~~~~~~~~~~~~~
@@ -187,9 +216,9 @@ burst is dropped. Otherwise the processor reads them from the REB, runs the SSS 
 passes below, and then updates the accumulated metrics. A dropped burst leaves the accumulated
 metrics unchanged, because nothing is accumulated before all four symbols are there.
 
-Bursts are processed in order. Burst 0 of a round is never processed, so a round of B bursts
-accumulates at most B - 1 SSBs. A processed burst is the first processed burst of its round
-when no earlier burst of the round has been processed, so every round accumulates from zero.
+Bursts are processed in order, so a round of B bursts accumulates at most B - 1 SSBs. A
+processed burst is the first processed burst of its round when no earlier burst of the round
+has been processed, so every round accumulates from zero.
 
 End checks
 ~~~~~~~~~~
@@ -203,46 +232,65 @@ its last processed burst, and fails otherwise:
 - the PBCH share, 16 T(ī) > 3 x (sum over i = 0 to 7 of T(i)),
 
 with n the final N_ID(1), ī the final DMRS hypothesis, and S and T the accumulated metrics of
-the round, all compared exactly. The winner of the SSS must hold more than 1/21 of the total
-SSS metric, and the winning DMRS hypothesis more than 3/16 of the total PBCH metric, which is
-1.5 times the mean over the hypotheses. A round that passes goes on to the results and the slot
-alignment below. A round that fails is rejected (see `Return to acquisition`_) when k < R, and
-the search ends ``NOT_FOUND`` when k = R.
+the round, all compared exactly (T(i) saturated as accumulated, their sum exact). The winner of
+the SSS must hold more than 1/21 of the total SSS metric, and the winning DMRS hypothesis more
+than 3/16 of the total PBCH metric, which is 1.5 times the mean over the hypotheses. A round
+that passes goes on to the results and the slot alignment below. A round that fails is
+rejected (see `Return to acquisition`_) when k < R, and the search ends ``NOT_FOUND`` when
+k = R.
 
 False pass under noise
 ~~~~~~~~~~~~~~~~~~~~~~
 
 With noise alone, each X_b(n) is close to a circular Gaussian of one variance for every n,
-because the 336 SSS sequences are nearly orthogonal and the 127-term sum is long, so after K
-processed bursts S(n) follows a Gamma law of shape K and mean K mu. The share holds for n when
-20 S(n) exceeds the sum of the 335 others, which lies within a few percent of 335 K mu. Taking
-that sum at its mean, the probability that some n passes is
+because the 336 SSS sequences are nearly orthogonal and the 127-term sum is long. After K
+processed bursts each S(n) then follows a Gamma law of shape K and one scale, so the share of
+one hypothesis, S(n) / sum S, follows a Beta law of parameters K and 335K. In the same way each
+W is a circular Gaussian, and T(i) is a sum of 96K exponentials (24 blocks and four antennas a
+burst), so T(i) / sum T follows a Beta law of parameters 96K and 672K. T restarts when n_b
+changes, which under noise it often does, so the K of the PBCH figure is the number of trailing
+bursts with the same n_b, and mostly 1. With I_x the upper tail of the Beta law, the
+probability that some hypothesis passes is at most
 
-  P_SSS(K) = 336 x Q(K, 16.75 K),  Q(k, x) = exp(-x) x (sum over j = 0 to k - 1 of x^j / j!),
+  P_SSS(K) = 336 x I(1/21; K, 335K),  P_PBCH(K) = 8 x I(3/16; 96K, 672K).
 
-which is 1.8 x 10^-5 for K = 1 and 3.3 x 10^-11 for K = 2. In the same way each W is a
-circular Gaussian, T(i) after K bursts is a sum of 96 K exponentials (24 blocks and four
-antennas a burst) with a Gamma law of shape 96 K, and the PBCH share holds for i when
-13 T(i) exceeds three times the sum of the seven others, that is T(i) > (21 / 13) 96 K theta
-with theta the mean of one term:
+.. list-table:: False pass of the end checks under noise (union bound, exact Beta tails)
+   :header-rows: 1
 
-  P_PBCH(K) = 8 x Q(96 K, 155.08 K),
+   * - K
+     - P_SSS
+     - P_PBCH, independent antennas
+     - P_PBCH, one waveform on four antennas
+   * - 1
+     - 2.7 x 10^-5
+     - 1.1 x 10^-5
+     - 6.9 x 10^-2
+   * - 2
+     - 7.0 x 10^-11
+     - 1.5 x 10^-10
+     - 3.4 x 10^-3
+   * - 3
+     - 2.0 x 10^-16
+     - below 10^-15
+     - 1.9 x 10^-4
 
-which is 1.1 x 10^-6 for K = 1 and 1.7 x 10^-12 for K = 2. The two metrics come from different
-resource elements, so a round on noise passes both with about 2 x 10^-11 at K = 1, and a
-search of R + 1 rounds at most R + 1 times that.
-
-When one waveform reaches all four antennas (one layer of downlink on a flat channel, or the
-terminal's own uplink), the antennas add no degrees of freedom. T(i) then has a Gamma law of
-shape 24 K, and the same formula gives 8 x Q(24 K, 38.77 K), which is 3.5 x 10^-2 for K = 1,
-1.0 x 10^-3 for K = 2 and 3.3 x 10^-5 for K = 3. The SSS is combined coherently over the
-antennas with the channel of the PSS symbol, and its figure stays close to the one above. The
+The two metrics come from different resource elements, so a round on noise passes both with
+at most about 3 x 10^-10 at K = 1, and a search of R + 1 rounds at most R + 1 times that. When
+one waveform reaches all four antennas (one layer of downlink on a flat channel, or the
+terminal's own uplink), the antennas add no degrees of freedom, and T(i) / sum T follows a Beta
+law of parameters 24K and 168K (last column). The SSS is combined coherently over the antennas
+with the channel of the PSS symbol, and its figure stays close to the one above, so such an
+input passes a round with about 2.7 x 10^-5 x 6.9 x 10^-2 = 1.9 x 10^-6 at K = 1. The
 search-level figure (at most one search in 1,000 ends ``FOUND`` on inputs without a cell) is
-set on the ``pxo_pss`` page and is a measurement of the search model, not of this estimate.
+set on the ``pxo_pss`` page and is measured on the search model, not taken from this bound.
 
 A cell at an SNR of -3 dB gives about 2.2 times the mean over the hypotheses on its DMRS
 hypothesis without fading (an estimate from the six-RE coherent sum of a block), against the
-1.5 of the check, and its SSS stands about 5 dB above the SSS share on one burst.
+1.5 of the check, and its SSS stands about 5 dB above the SSS share on one burst. On a fading
+channel a true cell can still fail a round (the SSS share fails more often than its N_ID(1)
+decision is wrong), which is why a first rejection excludes its timing from the next round
+only. The miss of the end checks on the fading channel of the search target is measured on the
+search model.
 
 Return to acquisition
 ~~~~~~~~~~~~~~~~~~~~~
@@ -250,8 +298,8 @@ Return to acquisition
 In the cycle in which round k fails its end checks with k < R, the search goes back to
 acquisition:
 
-- the entry (x, u) with x = r_(B-1), the reference of the last burst of the round, and the
-  acquired u is written into the exclusion list,
+- the rejection (x, u), with x = r_(B-1) the reference of the last burst of the round and u the
+  accepted N_ID(2), updates the exclusion list (see `Exclusion`_),
 - ``SRCH_STATUS.STATE`` reads ``ACQUIRE`` and ``SRCH_STATUS.BURSTS_SEEN`` reads 0 from the
   next cycle, and ``SRCH_STATUS.RESTARTS`` reads k + 1,
 - the burst processor is cleared, so round k + 1 accumulates its metrics from zero,
@@ -259,51 +307,52 @@ acquisition:
   in which ``trk_srch_load_open`` is low, so it is low for at least one cycle.
 
 The rise of ``srch_pss_run`` restarts ``pxo_pss``, which reports the start vector n_(k+1) of
-the new round and detects all allowed sequences with the full factor again. The same rise makes
-``pxo_trk`` issue its search-start load, so the NCO returns to W_0 (``NCO_FREQ`` and, with
-``SSB_CENTER.HALF``, the half-subcarrier shift) from n_(k+1) on, and the detector's five
-hypotheses are centred on the carrier again rather than on the rejected offset. ``pxo_sss``
-requests no grid restart at the return. The grid keeps the last restart of the rejected round
-until the acquisition load of the next round, which restarts it. The slots that start in
-between carry provisional numbers, and no descriptor can be pushed while the search runs.
-``srch_trk_hold`` stays high through the return, so the FLL and the DLL stay held for the whole
-search.
-
-``SRCH_START`` keeps n_0, and ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` are written again at the
-acquisition of every round.
+the new round and again detects all allowed sequences at the full factor until the round
+accepts a timing. The same rise makes ``pxo_trk`` issue its search-start load, so the NCO
+returns to W_0 (``NCO_FREQ`` and, with ``SSB_CENTER.HALF``, the half-subcarrier shift) from
+n_(k+1) on, and the detector's five hypotheses are centred on the carrier again rather than on
+the rejected offset. ``pxo_sss`` requests no grid restart at the return. The grid keeps the last
+restart of the rejected round until the acquisition load of the next round, which restarts it.
+The slots that start in between carry provisional numbers, and no descriptor can be pushed
+while the search runs. ``srch_trk_hold`` stays high through the return, so the FLL and the DLL
+stay held for the whole search. The return is the only restart of ``pxo_pss`` within a search.
 
 Exclusion
 ~~~~~~~~~
 
-The exclusion list holds the entries of the last four rejections of the search. A fifth
-rejection replaces the oldest entry. The list is emptied at ``START``. A detection of
-``pxo_pss`` that comes while the search acquires is excluded when, for some entry (x, u'), its
-``n_id2`` is u' and
+The exclusion list holds four entries (x, u, s), each with a strike count s of 1 or 2. It is
+emptied at ``START``. A rejection (x, u) of round k first looks for an entry of the same u whose
+window holds x (the match below). If there is one, its strike count becomes 2 and its x is
+replaced by the new x. Otherwise (x, u, 1) is written over the oldest entry, or into a free
+one. An entry with s = 2 excludes in every later round. An entry with s = 1 excludes only in
+round k + 1, the round right after its rejection.
 
-  ((``pss_at`` - x) mod T) <= 8D  or  ((``pss_at`` - x) mod T) >= T - 8D,
+A candidate of ``pxo_pss`` for sequence u' whose ``pss_at`` would be v is excluded in round k
+when an entry that excludes in round k has u = u' and
 
-which is the confirmation window around every image of the rejected timing one period apart. A
-detection that matches is not an acquisition. Because ``pxo_pss`` narrows its detection to the
-detected N_ID(2) after its first detection, ``pxo_sss`` restarts it the same way as at a
-return: ``srch_pss_run`` falls in the next cycle and rises again once no load is open, and
-``SRCH_STATUS.EXCLUDED`` counts the detection. The restart does not move the acquisition
-deadline of the round, which stays n_k + 2T. A restart leaves the detector unarmed for 256
-decimated samples, so a cell whose PSS falls within about 256D after an excluded detection is
-acquired one period later.
+  ((v - x) mod T) <= 8D  or  ((v - x) mod T) >= T - 8D,
 
-The list holds the vector x of the rejected burst itself, not its position modulo T. The
-hardware keeps each entry at the image nearest the detector's time: at every tick whose ``at``
-lies T/2 or more after the entry (as a signed 32-bit difference), the entry moves one period on.
-Detections name a ``pss_at`` at most about 300D before their tick, so the match above is exact.
+which is the confirmation window around every image of the rejected burst one period apart.
+``pxo_pss`` applies this to every metric before its peak detector, for v = n_k + (j - 131)D at
+decimated sample j (see the ``pxo_pss`` page), so an excluded candidate is never a detection.
+A source that recurs at the SSB period (for example the terminal's own uplink in a TDD pattern
+whose period divides P) is rejected in two rounds and then never acquired again, while a true
+cell that fails one round through fading is tried again one round later. The exclusion list
+is the ``srch_pss_excl`` port of ``pxo_pss``.
+
+Each entry is held as its window start w = x - 8D and moved on one image at a time: at every
+tick whose ``at`` lies T/2 + 8D or more after w (as a signed 32-bit difference), w becomes
+w + T. The candidate of sample j lies 131D before that sample's tick, so w is always the image
+nearest the candidates, and the unsigned test v - w <= 16D of the ``pxo_pss`` page is the rule
+above.
 
 Deadline
 ~~~~~~~~
 
-A round ends at most about B + 1 periods and one burst-processing time after its start vector
-(two periods of acquisition, B - 1 bursts, and the drop deadline of the last burst). A search
-therefore ends within (R + 1)(B + 2) + 1 periods of ``SRCH_START``, the last period being the
-wait for the slot alignment of a found cell. With R = 0 the search has a single round and ends
-as a search without restarts.
+A round ends at most about B + 2 periods after its start vector: the acquisition window of one
+period and 384D, up to two periods to p^, the B - 1 later bursts, and the drop deadline of the
+last burst. A search therefore ends within (R + 1)(B + 3) + 1 periods of ``SRCH_START`` of its
+first round, the last period being the wait for the slot alignment of a found cell.
 
 Results and end
 ~~~~~~~~~~~~~~~
@@ -316,18 +365,30 @@ registers written. Slots that start during the wait carry provisional numbers, b
 descriptor can be pushed while the search runs, so the first descriptor that firmware pushes
 after ``SEARCH_DONE`` meets the aligned slot numbers, and it can be for the first aligned slot.
 
-A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes, and
-its result registers read zero. The burst processor stops whenever the search does not run, so
-such a search leaves no read behind.
+A search that ends ``NOT_FOUND`` pulses ``srch_ctl_done`` in the cycle the status changes. The
+burst processor stops whenever the search does not run, so such a search leaves no read
+behind.
 
 With ``SSB_CENTER.HALF`` set, the NCO still carries the 15 kHz shift of the search when the
-search decides to end ``NOT_FOUND`` (at the acquisition deadline of a round, when the last
-round fails its end checks, or on a rate error). ``pxo_pss`` is stopped in that cycle, and
-``srch_trk_unshift`` asks ``pxo_trk`` to take the shift out from a vector e that it names (see
-the ``pxo_trk`` page). The search keeps running until the framer reports a span of symbol 0
-that starts at or after e, and the status changes to ``NOT_FOUND`` with ``srch_ctl_done`` in
-the cycle after that report. Pushes stay refused until then, so no slot with a shifted vector
-can be given a descriptor. A return to acquisition keeps the shift.
+search decides to end ``NOT_FOUND`` (at the close of an acquisition window without a
+detection, when the last round fails its end checks, or on a rate error). ``pxo_pss`` is
+stopped in that cycle, and ``srch_trk_unshift`` asks ``pxo_trk`` to take the shift out from a
+vector e that it names (see the ``pxo_trk`` page). The search keeps running until the framer
+reports a span of symbol 0 that starts at or after e, and the status changes to ``NOT_FOUND``
+with ``srch_ctl_done`` in the cycle after that report. Pushes stay refused until then, so no
+slot with a shifted vector can be given a descriptor. A return to acquisition keeps the shift.
+
+Register values
+~~~~~~~~~~~~~~~
+
+A ``START`` that is taken sets every field of ``SRCH_STATUS`` except ``STATE`` (which reads
+``ACQUIRE``) to zero, and zeroes ``SRCH_START``, ``SRCH_ACQ_AT``, ``SRCH_ACQ_METRIC`` and the
+result registers. The result registers are ``SRCH_PCI``, ``SRCH_CFO``, ``SRCH_CFO_PARTS``,
+``SRCH_T_OFF``, ``SRCH_PSS_AT``, ``SRCH_SSS_METRIC`` and ``SRCH_PBCH_METRIC``. They are written
+only at ``FOUND`` and read zero at ``NOT_FOUND`` and after an abort. ``SRCH_START`` takes n_k
+at the start of every round, so it names the start vector of the current round, and at
+``FOUND`` that of the round that passed. ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` keep the last
+accepted detection, also of a rejected round, at ``NOT_FOUND`` and after an abort.
 
 SSB resource elements
 ---------------------
@@ -352,8 +413,14 @@ For each N_ID(1) = n from 0 to 335, with s_n(m) the SSS of TS 38.211 section 7.4
 N_ID = 3n + u:
 
 - X_b(n) = sum over m of s_n(m) G[m], exact,
-- S_b(n) = rnd(X.re^2 + X.im^2, 16),
+- S_b(n) = min(X.re^2 + X.im^2, 2^40 - 1), exact and not rounded,
 - S(n) = sum over the processed bursts of S_b(n), saturating at 2^40 - 1.
+
+S_b keeps every bit because the REB holds the SSB near the all-bin RMS of the ``pxo_fft`` page
+(2^7.5 to 2^8.5). A cell at an SNR of -3 dB then gives G of about 8 and X of about 1,000 on its
+N_ID(1), so S_b is about 2^20, and the noise of the other hypotheses gives S_b of about 10^3.
+A rounding by 2^16 would leave the noise hypotheses at 0 or 1, and a share check on such
+values passes a burst without any SSS.
 
 After burst b, n_b is the n with the largest S(n), the lowest n winning a tie. The combination
 is coherent over the antennas, because each antenna's term is turned by the same common phase,
@@ -487,8 +554,9 @@ that ``NCO_FREQ`` already removes. The half-subcarrier shift is not part of it.
 Results
 -------
 
-The results are those of the last processed burst of the round that passed, with r = r_(B-1),
-the reference of its last burst, confirmed or not.
+The results are those of the last processed burst of the round k that passed, with
+r = r_(B-1), the reference of its last burst, confirmed or not. r - n_k is below (B + 3)T, far
+below 2^32, so the 32-bit difference is exact.
 
 .. list-table:: Result registers at ``FOUND``
    :header-rows: 1
@@ -504,9 +572,10 @@ the reference of its last burst, confirmed or not.
    * - ``SRCH_PSS_AT``
      - r
    * - ``SRCH_T_OFF``
-     - (r - n0 - Delta) mod 150N, the vector offset from n0 of the half-frame starts
+     - (r - n_k - Delta) mod 150N, the vector offset of the half-frame starts from the start
+       vector n_k of the round that passed
    * - ``SRCH_SSS_METRIC``
-     - S(n) of the winner, saturated to 2^32 - 1
+     - Bits 39:8 of S(n) of the winner, about 2^12 a processed burst at -3 dB
    * - ``SRCH_PBCH_METRIC``
      - T(ī) of the winner
 
