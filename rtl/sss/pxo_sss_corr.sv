@@ -123,9 +123,14 @@ module pxo_sss_corr
   assign corr_proc_lane_id = lane_id;
   assign corr_proc_lane_x  = lane_x_q[lane_q];
   assign corr_proc_s_burst = s_burst_q;
-  assign corr_dmrs_re      = sss_re_q;
-  assign corr_dmrs_g_re    = g_re_q;
-  assign corr_dmrs_g_im    = g_im_q;
+
+  // Keep every bit of the SSS power, saturated to the accumulator
+  logic [2*X_W:0] s_full;
+
+  assign s_full         = (2 * X_W + 1)'(sq_re_q) + (2 * X_W + 1)'(sq_im_q);
+  assign corr_dmrs_re   = sss_re_q;
+  assign corr_dmrs_g_re = g_re_q;
+  assign corr_dmrs_g_im = g_im_q;
 
   // Walk the SSS subcarriers and lanes
   always_ff @(posedge clk) begin
@@ -253,8 +258,7 @@ module pxo_sss_corr
       );
     end
     if (proc_corr_fetch) begin
-      s_burst_q <= S_W'(((2 * X_W + 1)'(sq_re_q) + (2 * X_W + 1)'(sq_im_q)
-          + (2 * X_W + 1)'(32'd1 << (S_SHIFT - 1))) >> S_SHIFT);
+      s_burst_q <= (|s_full[2*X_W:S_W]) ? '1 : s_full[S_W-1:0];
     end
   end
 

@@ -792,8 +792,7 @@ module pxo_sss_seq
         seq_regs_cfo_parts <= {proc_seq_result.cfo_frac, 13'd0, hyp_q};
         seq_regs_t_off <= $unsigned(32'(offset_q));
         seq_regs_pss_at <= last_at_q;
-        seq_regs_sss_metric <= (|proc_seq_result.sss_metric[S_W-1:32]) ? '1
-            : proc_seq_result.sss_metric[31:0];
+        seq_regs_sss_metric <= proc_seq_result.sss_metric[S_W-1:8];
         seq_regs_pbch_metric <= proc_seq_result.pbch_metric;
       end
     end

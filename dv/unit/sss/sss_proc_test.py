@@ -137,7 +137,7 @@ class Reference:
             xr = int((s * g_re).sum())
             xi = int((s * g_im).sum())
             x_all.append((xr, xi))
-            s_burst.append(rnd(xr * xr + xi * xi, 16))
+            s_burst.append(min(xr * xr + xi * xi, (1 << 40) - 1))
         if self.s_acc is None or first:
             self.s_acc = s_burst
         else:

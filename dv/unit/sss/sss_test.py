@@ -148,7 +148,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     script.read(PARTS, ((frac & 0xFFFF) << 16) | (hyp & 7))
     script.read(T_OFF, t_off)
     script.read(PSS_AT, last_at)
-    script.read(SSS_METRIC, min(s_metric, 0xFFFFFFFF))
+    script.read(SSS_METRIC, s_metric >> 8)
     script.read(PBCH_METRIC, t_metric)
     script.read(ACQ_AT, p0)
     script.read(ACQ_METRIC, 4660)
