@@ -50,11 +50,7 @@ Features not built or not covered
   full period, restarts ``pxo_pss`` after an excluded detection instead of masking excluded
   candidates inside ``pxo_pss`` (which blinds the detector to a cell that follows a recurring
   excluded source by about 383D to 513D), excludes every rejected timing for the rest of the
-  search instead of one round after a first rejection, counts excluded detections in
-  ``SRCH_STATUS`` bits 23:16, and keeps the first start vector in ``SRCH_START`` and
-  ``SRCH_T_OFF``. Its burst processor still rounds S_b(n) by 2^16, so at the REB level of a
-  real SSB the SSS share check fails open, and ``SRCH_SSS_METRIC`` shows S(n) saturated to 32
-  bits instead of bits 39:8 of the unrounded metric. ``pxo_pss`` has no accept or exclusion
+  search instead of one round after a first rejection. ``pxo_pss`` has no accept or exclusion
   port yet. ``sss_unit`` tests that
   earlier form. The search model and the top-level search tests follow neither, and the
   whole-search tests (``make top-search``) have not been run on this RTL.

@@ -1763,14 +1763,14 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        A cell whose SSS passes and whose PBCH symbols carry noise ends ``NOT_FOUND`` on the
        PBCH share. With ``MAX_RESTARTS`` = 1, the same burst makes the search return to
        acquisition (``RESTARTS``, the detector held low while a load is open and restarted,
-       ``SRCH_START`` kept), a detection at the upper edge of the window around the next
+       ``SRCH_START`` on the start vector of the new round), a detection at the upper edge of the window around the next
        image of the rejected burst is excluded and restarts the detector, one vector past the
        edge is acquired, and the last round ends ``NOT_FOUND`` on a missed burst. A second
        search rejects a round whose only burst is missed, excludes a detection at the lower
        edge of the window, and ends at the acquisition deadline counted from the first start
        vector of the round, not from the restart after the exclusion. A found search of two
        bursts follows a first round whose bursts are all missed, and its results, its timing
-       offset from the first start vector and its ``RESTARTS`` are checked. Five rounds
+       offset from the start vector of its own round and its ``RESTARTS`` are checked. Five rounds
        rejected at five timings leave the second excluded and the first replaced by the fifth,
        with ticks every quarter period moving the entries. With ``HALF`` set a return
        requests no unshift, and the failed last round does. The expected values

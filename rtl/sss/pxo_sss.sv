@@ -67,7 +67,6 @@ module pxo_sss
   logic         [ 3:0] seq_regs_bursts_seen;
   logic                seq_regs_rate_error;
   logic         [ 3:0] seq_regs_restarts;
-  logic         [ 7:0] seq_regs_excluded;
   vec_idx_t            seq_regs_start;
   logic         [31:0] seq_regs_pci;
   logic         [31:0] seq_regs_cfo;
@@ -116,7 +115,6 @@ module pxo_sss
       .seq_regs_bursts_seen(seq_regs_bursts_seen),
       .seq_regs_rate_error (seq_regs_rate_error),
       .seq_regs_restarts   (seq_regs_restarts),
-      .seq_regs_excluded   (seq_regs_excluded),
       .seq_regs_start      (seq_regs_start),
       .seq_regs_pci        (seq_regs_pci),
       .seq_regs_cfo        (seq_regs_cfo),
@@ -188,7 +186,6 @@ module pxo_sss
       .seq_regs_bursts_seen  (seq_regs_bursts_seen),
       .seq_regs_rate_error   (seq_regs_rate_error),
       .seq_regs_restarts     (seq_regs_restarts),
-      .seq_regs_excluded     (seq_regs_excluded),
       .seq_regs_start        (seq_regs_start),
       .seq_regs_pci          (seq_regs_pci),
       .seq_regs_cfo          (seq_regs_cfo),

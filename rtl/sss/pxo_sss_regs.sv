@@ -18,7 +18,6 @@ module pxo_sss_regs
     input logic        [ 3:0] seq_regs_bursts_seen,
     input logic               seq_regs_rate_error,
     input logic        [ 3:0] seq_regs_restarts,
-    input logic        [ 7:0] seq_regs_excluded,
     input vec_idx_t           seq_regs_start,
     input logic        [31:0] seq_regs_pci,
     input logic        [31:0] seq_regs_cfo,
@@ -81,8 +80,7 @@ module pxo_sss_regs
         SRCH_STATUS: begin
           win_ctl_rsp.refused = ctl_win_req.write && ro_refused;
           win_ctl_rsp.rdata = {
-            8'd0,
-            seq_regs_excluded,
+            16'd0,
             seq_regs_restarts,
             3'd0,
             seq_regs_rate_error,

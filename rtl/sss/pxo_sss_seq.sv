@@ -65,7 +65,6 @@ module pxo_sss_seq
     output logic        [ 3:0] seq_regs_bursts_seen,
     output logic               seq_regs_rate_error,
     output logic        [ 3:0] seq_regs_restarts,
-    output logic        [ 7:0] seq_regs_excluded,
     output vec_idx_t           seq_regs_start,
     output logic        [31:0] seq_regs_pci,
     output logic        [31:0] seq_regs_cfo,
@@ -155,7 +154,6 @@ module pxo_sss_seq
   logic              running;
   logic              abort;
   logic              start_seen_q;
-  logic              start_first_q;
   logic              round_new_q;
   vec_idx_t          n0_q;
   vec_idx_t          round_at_q;
@@ -371,12 +369,10 @@ module pxo_sss_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q         <= 1'b0;
-      start_first_q        <= 1'b0;
       round_new_q          <= 1'b0;
       n0_q                 <= '0;
       round_at_q           <= '0;
       seq_regs_restarts    <= '0;
-      seq_regs_excluded    <= '0;
       predicted_q          <= '0;
       span_q               <= '0;
       slot_seen_q          <= 1'b0;
@@ -398,10 +394,8 @@ module pxo_sss_seq
 
       if (regs_seq_start) begin
         start_seen_q         <= 1'b0;
-        start_first_q        <= 1'b1;
         round_new_q          <= 1'b1;
         seq_regs_restarts    <= '0;
-        seq_regs_excluded    <= '0;
         confirm_open_q       <= 1'b0;
         bursts_done_q        <= 1'b0;
         seq_regs_bursts_seen <= '0;
@@ -412,16 +406,13 @@ module pxo_sss_seq
         confirm_open_q <= 1'b0;
         bursts_done_q  <= 1'b0;
       end else if (running) begin
-        // Keep the first start vector of the search and the first of each round
+        // Keep the first start vector of each round
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
-          if (start_first_q) begin
-            start_first_q <= 1'b0;
-            n0_q          <= pss_srch_start;
-          end
           if (round_new_q) begin
             round_new_q <= 1'b0;
             round_at_q  <= pss_srch_start;
+            n0_q        <= pss_srch_start;
           end
         end
 
@@ -486,9 +477,6 @@ module pxo_sss_seq
         // Wait for the start of the restarted detector
         if (excl_restart) begin
           start_seen_q <= 1'b0;
-          if (seq_regs_excluded != '1) begin
-            seq_regs_excluded <= seq_regs_excluded + 1'b1;
-          end
         end
         if (reject) begin
           start_seen_q         <= 1'b0;
@@ -781,7 +769,7 @@ module pxo_sss_seq
         seq_regs_start <= '0;
       end
     end else begin
-      if (running && pss_srch_start_valid && start_first_q) begin
+      if (running && pss_srch_start_valid && round_new_q) begin
         seq_regs_start <= pss_srch_start;
       end
       if (final_event) begin

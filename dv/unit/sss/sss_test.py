@@ -25,8 +25,8 @@ def ctrl(start, n_id2, bursts, period, lmax4=0, restarts=0):
     return start | (n_id2 << 2) | (bursts << 4) | (period << 8) | (lmax4 << 11) | (restarts << 12)
 
 
-def status(state, bursts_seen=0, rate_error=0, restarts=0, excluded=0):
-    return state | (bursts_seen << 4) | (rate_error << 8) | (restarts << 12) | (excluded << 16)
+def status(state, bursts_seen=0, rate_error=0, restarts=0):
+    return state | (bursts_seen << 4) | (rate_error << 8) | (restarts << 12)
 
 
 class Script:
@@ -86,6 +86,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
         script.read(STATUS, status(1, restarts=1))
         n1 = (p0 + (bursts - 1) * period) // fft * fft + 40 * fft
         p0 = n1 + 9000
+        n0 = n1
         script.cmd(f"start {n1}")
         script.cmd(f"tick {n1 + decim}")
     script.cmd(f"det {p0} {u} {hyp} 4660")
@@ -274,7 +275,7 @@ def restart_cases(script, rng, fft_code):
     script.expect("run 1")
     n1 = (rejected // fft + 40) * fft
     script.cmd(f"start {n1}")
-    script.read(START, n0)
+    script.read(START, n1)
 
     # The upper edge of the window around the next image is excluded, one vector later is not
     script.cmd(f"tick {rejected + period // 2}")
@@ -282,7 +283,7 @@ def restart_cases(script, rng, fft_code):
     script.cmd(f"det {rejected + period + span} 1 0 9")
     script.cmd("checkrun")
     script.expect("run 0")
-    script.read(STATUS, status(1, restarts=1, excluded=1))
+    script.read(STATUS, status(1, restarts=1))
     script.cmd("open 0")
     script.cmd("checkrun")
     script.expect("run 1")
@@ -290,16 +291,16 @@ def restart_cases(script, rng, fft_code):
     acquired = rejected + period + span + 1
     script.cmd(f"det {acquired} 1 0 7")
     script.expect(f"acq {acquired} 1 0")
-    script.read(STATUS, status(2, 1, restarts=1, excluded=1))
+    script.read(STATUS, status(2, 1, restarts=1))
     script.read(ACQ_AT, acquired)
     script.read(ACQ_METRIC, 7)
 
     # A miss of the only predicted burst fails the last round
     script.cmd(f"tick {acquired + period + 271 * decim}")
-    script.read(STATUS, status(2, 1, restarts=1, excluded=1))
+    script.read(STATUS, status(2, 1, restarts=1))
     script.cmd(f"tick {acquired + period + 272 * decim}")
     script.expect("done")
-    script.read(STATUS, status(4, 1, restarts=1, excluded=1))
+    script.read(STATUS, status(4, 1, restarts=1))
     script.read(PCI, 0)
 
     # A round with every burst missed is rejected at once, and the acquisition deadline of the
@@ -317,13 +318,13 @@ def restart_cases(script, rng, fft_code):
     script.cmd(f"start {n1}")
     script.cmd(f"tick {rejected + period // 2}")
     script.cmd(f"det {rejected + period - span} 0 0 9")
-    script.read(STATUS, status(1, restarts=1, excluded=1))
+    script.read(STATUS, status(1, restarts=1))
     script.cmd(f"start {n1 + 50 * fft}")
     script.cmd(f"tick {n1 + 2 * period - decim}")
-    script.read(STATUS, status(1, restarts=1, excluded=1))
+    script.read(STATUS, status(1, restarts=1))
     script.cmd(f"tick {n1 + 2 * period}")
     script.expect("done")
-    script.read(STATUS, status(4, restarts=1, excluded=1))
+    script.read(STATUS, status(4, restarts=1))
 
 
 def ticks(script, first, stop, step):
@@ -359,13 +360,13 @@ def exclusion_fifo_case(script, fft_code):
     script.cmd(f"start {n5}")
     ticks(script, n5, n5 + 4700 * decim, step)
     script.cmd(f"det {n5 + 5000 * decim} 0 0 9")
-    script.read(STATUS, status(1, restarts=5, excluded=1))
+    script.read(STATUS, status(1, restarts=5))
     script.cmd(f"start {n5 + 64 * fft}")
     acquired = n5 + period + 3000 * decim
     ticks(script, n5 + 64 * fft, acquired - 300 * decim, step)
     script.cmd(f"det {acquired} 0 0 9")
     script.expect(f"acq {acquired} 0 0")
-    script.read(STATUS, status(2, 1, restarts=5, excluded=1))
+    script.read(STATUS, status(2, 1, restarts=5))
     script.cmd("clear")
 
 
