@@ -265,15 +265,24 @@ module pxo_sss_seq
   vec_idx_t                    excl_move_q     [EXCL_ENTRIES];
   vec_idx_t                    excl_move_diff  [EXCL_ENTRIES];
   logic     [             1:0] excl_n_id2_q    [EXCL_ENTRIES];
+  logic     [EXCL_ENTRIES-1:0] excl_second_q;
+  logic     [             3:0] excl_round_q    [EXCL_ENTRIES];
   logic     [             1:0] excl_next_q;
+  logic     [EXCL_ENTRIES-1:0] excl_active;
   logic     [EXCL_ENTRIES-1:0] excl_hit_entry;
+  logic     [EXCL_ENTRIES-1:0] excl_same_entry;
   logic     [EXCL_ENTRIES-1:0] excl_move_entry;
   logic                        det_excluded;
 
+  // A first strike excludes in the next round only, a second one for the rest of the search
   always_comb begin
     for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-      excl_hit_entry[e] = excl_valid_q[e] && (pss_srch_det.n_id2 == excl_n_id2_q[e])
+      excl_active[e] = excl_valid_q[e]
+          && (excl_second_q[e] || (excl_round_q[e] == seq_regs_restarts));
+      excl_hit_entry[e] = excl_active[e] && (pss_srch_det.n_id2 == excl_n_id2_q[e])
           && ((pss_srch_det.pss_at - excl_low_q[e]) <= (confirm_span << 1));
+      excl_same_entry[e] = excl_valid_q[e] && (n_id2_q == excl_n_id2_q[e])
+          && ((last_at_q - excl_low_q[e]) <= (confirm_span << 1));
       excl_move_diff[e] = pss_srch_tick.at - excl_move_q[e];
       excl_move_entry[e] = pss_srch_tick_valid && !excl_move_diff[e][VEC_IDX_W-1];
     end
@@ -491,16 +500,19 @@ module pxo_sss_seq
   // Exclusion list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      excl_valid_q <= '0;
-      excl_next_q  <= '0;
+      excl_valid_q  <= '0;
+      excl_second_q <= '0;
+      excl_next_q   <= '0;
       for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
         excl_low_q[e]   <= '0;
         excl_move_q[e]  <= '0;
         excl_n_id2_q[e] <= '0;
+        excl_round_q[e] <= '0;
       end
     end else if (regs_seq_start) begin
-      excl_valid_q <= '0;
-      excl_next_q  <= '0;
+      excl_valid_q  <= '0;
+      excl_second_q <= '0;
+      excl_next_q   <= '0;
     end else if (running) begin
       // Move every entry one period on once the detector is half a period past it
       for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
@@ -510,13 +522,23 @@ module pxo_sss_seq
         end
       end
 
-      // Write the rejected burst over the oldest entry
-      if (step_run && reject) begin
-        excl_valid_q[excl_next_q] <= 1'b1;
-        excl_low_q[excl_next_q]   <= last_at_q - confirm_span;
-        excl_move_q[excl_next_q]  <= last_at_q - confirm_span + excl_advance;
-        excl_n_id2_q[excl_next_q] <= n_id2_q;
-        excl_next_q               <= excl_next_q + 1'b1;
+      // Give a matching entry its second strike, or write the rejection over the oldest
+      if (step_run && reject && (excl_same_entry != '0)) begin
+        for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+          if (excl_same_entry[e]) begin
+            excl_second_q[e] <= 1'b1;
+            excl_low_q[e]    <= last_at_q - confirm_span;
+            excl_move_q[e]   <= last_at_q - confirm_span + excl_advance;
+          end
+        end
+      end else if (step_run && reject) begin
+        excl_valid_q[excl_next_q]  <= 1'b1;
+        excl_second_q[excl_next_q] <= 1'b0;
+        excl_round_q[excl_next_q]  <= seq_regs_restarts + 1'b1;
+        excl_low_q[excl_next_q]    <= last_at_q - confirm_span;
+        excl_move_q[excl_next_q]   <= last_at_q - confirm_span + excl_advance;
+        excl_n_id2_q[excl_next_q]  <= n_id2_q;
+        excl_next_q                <= excl_next_q + 1'b1;
       end
     end
   end

@@ -332,42 +332,47 @@ def ticks(script, first, stop, step):
         script.cmd(f"tick {at}")
 
 
-def exclusion_fifo_case(script, fft_code):
+def exclusion_strike_case(script, fft_code):
     fft = 512 << fft_code
     decim = fft // 128
     period = 150 * fft
     step = period // 4
 
-    # Five rejected rounds, each one at its own timing modulo the period
-    script.note("exclusion_fifo")
+    # One round each: (timing offset from the round start, excluded detection first or not)
+    script.note("exclusion_strikes")
     n0 = 2 * fft
     script.write(CTRL, ctrl(1, 3, 2, 0, restarts=6), False)
-    starts = [n0 + 4 * i * period for i in range(6)]
-    for i in range(5):
-        q = starts[i] + (3000 + 2000 * i) * decim
-        miss = q + period + 272 * decim
-        script.cmd(f"start {starts[i]}")
-        ticks(script, starts[i], q - 300 * decim, step)
+    starts = [n0 + 4 * i * period for i in range(5)]
+    offset_a = 3000 * decim
+    offset_b = 7000 * decim
+    # Round 0 rejects A, round 1 excludes A and rejects B, round 2 takes A again (its first
+    # strike excluded only round 1) and rejects it a second time, round 3 excludes A and takes
+    # B (its first strike excluded only round 2)
+    plan = [(None, offset_a), (offset_a, offset_b), (None, offset_a), (offset_a, offset_b)]
+    for k, (excluded, taken) in enumerate(plan):
+        start = starts[k]
+        script.cmd(f"start {start}")
+        at = start
+        if excluded is not None:
+            ticks(script, start, start + excluded - 300 * decim, step)
+            script.cmd(f"det {start + excluded} 0 0 9")
+            script.cmd("wait 3")
+            script.read(STATUS, status(1, restarts=k))
+            script.cmd(f"start {start + 32 * fft}")
+            at = start + excluded + 300 * decim
+        q = start + taken
+        ticks(script, at, q - 300 * decim, step)
         script.cmd(f"det {q} 0 0 9")
         script.expect(f"acq {q} 0 0")
+        if k == len(plan) - 1:
+            script.read(STATUS, status(2, 1, restarts=k))
+            script.cmd("clear")
+            break
+        miss = q + period + 272 * decim
         ticks(script, q + 300 * decim, miss, step)
         script.cmd(f"tick {miss}")
-        script.read(STATUS, status(1, restarts=i + 1))
-        ticks(script, miss + step, starts[i + 1], step)
-
-    # The second rejection is still held, the first was replaced by the fifth
-    n5 = starts[5]
-    script.cmd(f"start {n5}")
-    ticks(script, n5, n5 + 4700 * decim, step)
-    script.cmd(f"det {n5 + 5000 * decim} 0 0 9")
-    script.read(STATUS, status(1, restarts=5))
-    script.cmd(f"start {n5 + 64 * fft}")
-    acquired = n5 + period + 3000 * decim
-    ticks(script, n5 + 64 * fft, acquired - 300 * decim, step)
-    script.cmd(f"det {acquired} 0 0 9")
-    script.expect(f"acq {acquired} 0 0")
-    script.read(STATUS, status(2, 1, restarts=5))
-    script.cmd("clear")
+        script.read(STATUS, status(1, restarts=k + 1))
+        ticks(script, miss + step, starts[k + 1], step)
 
 
 def miss_cases(script, fft_code):
@@ -565,7 +570,7 @@ def run(args):
                plan=((70, 2),), backoff=18, restarted=True)
     weak_case(script, rng, 0)
     restart_cases(script, rng, 0)
-    exclusion_fifo_case(script, 0)
+    exclusion_strike_case(script, 0)
     miss_cases(script, 0)
     half_cases(script, 0)
     with open(stim, "w") as handle:
