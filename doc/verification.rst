@@ -1770,11 +1770,15 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        edge of the window, and ends at the acquisition deadline counted from the first start
        vector of the round, not from the restart after the exclusion. A found search of two
        bursts follows a first round whose bursts are all missed, and its results, its timing
-       offset from the start vector of its own round and its ``RESTARTS`` are checked. Five rounds
-       rejected at five timings leave the second excluded and the first replaced by the fifth,
-       with ticks every quarter period moving the entries. With ``HALF`` set a return
-       requests no unshift, and the failed last round does. The expected values
-       come from the ``pxo_sss`` page and the NumPy evaluation of the burst processor
+       offset from the start vector of its own round and its ``RESTARTS`` are checked. Four
+       rounds at two timings check the strikes: a first rejection excludes its timing in the
+       next round only, and a second rejection of the same timing excludes it for good, with
+       ticks every quarter period moving the entries. With ``HALF`` set a return
+       requests no unshift, and the failed last round does. The expected values come from
+       the ``pxo_sss`` page and the NumPy evaluation of the burst processor, except that the
+       acquisition of every round follows the earlier form of the rounds that the RTL
+       implements (first detection not excluded, a restart of the detector after an excluded
+       one), not the full-period acquisition of the page (see the known issues)
 
 Top-level search tests
 ----------------------
