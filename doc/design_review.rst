@@ -374,3 +374,61 @@ Review of the cell search
        within one LSB of ``NCO_FREQ`` plus the reported CFO), ``top_search_frame_found``
        (``TRK_NCO`` reads the model's alignment word after the search and after an
        ``NCO_FREQ`` write)
+
+Review of the search rounds
+---------------------------
+
+The rounds of the cell search (return to acquisition, exclusion of rejected timings and the
+PBCH DMRS end check) were reviewed the same way, from their first version of the ``pxo_sss``
+and ``pxo_pss`` pages. The pages carry every fix below. The RTL carries R4, R5, R6 and the
+strike rule of R3, and the acquisition of R1 and R2 is open (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A source that recurs at the SSB period and was excluded restarts the detector at every
+       period, and the unarmed samples after the restart hide a cell about 383D to 513D later,
+       so the cell is never acquired
+     - Serious
+     - ``pxo_pss`` narrows only on an accept from ``pxo_sss`` and drops excluded candidates
+       before its peak detector, so no restart follows an excluded detection
+     - None yet (RTL open)
+   * - R2
+     - One layer of traffic in the SSB band crosses the threshold about 73 times a period, so
+       acquiring on the first detection finds a real cell at -3 dB in about 1.5% of rounds
+     - Serious
+     - A round accepts the detection with the largest M/W over one full SSB period
+     - None yet (RTL open)
+   * - R3
+     - On a fading channel a true cell fails the SSS share in about 0.7% of rounds at K = 3,
+       and its exclusion for the rest of the search loses it
+     - Serious
+     - A first rejection excludes its timing from the next round only, a second one for the
+       rest of the search. The miss of the end checks on the fading channel is to be measured
+       on the search model
+     - ``sss_unit`` case ``exclusion_strikes``. The fading miss has no run yet
+   * - R4
+     - The stated false-pass figures take the other hypotheses at their mean and are 1.5 to
+       100 times too low
+     - Minor
+     - Exact Beta-tail union bounds in the page
+     - Reading
+   * - R5
+     - ``START`` clears no status field but the exclusion list, and the result registers and
+       ``SRCH_ACQ_*`` have no defined value at ``NOT_FOUND``
+     - Minor
+     - One rule for the clears and the values, the ``EXCLUDED`` count dropped
+     - ``sss_unit`` (status reads after each ``START``)
+   * - R6
+     - A search with many rounds can end more than 2^32 vectors after its first start, and
+       ``SRCH_T_OFF`` then wraps
+     - Minor
+     - ``SRCH_START`` and ``SRCH_T_OFF`` use the start vector of the round
+     - ``sss_unit`` case ``found_after_restart``
