@@ -380,7 +380,7 @@ Review of the search rounds
 
 The rounds of the cell search (return to acquisition, exclusion of rejected timings and the
 PBCH DMRS end check) were reviewed the same way, from their first version of the ``pxo_sss``
-and ``pxo_pss`` pages. The pages carry every fix below. The RTL carries R4, R5, R6 and the
+and ``pxo_pss`` pages. The pages carry every fix below. The RTL carries R5, R6, R7 and the
 strike rule of R3, and the acquisition of R1 and R2 is open (see the known issues).
 
 .. list-table::
@@ -432,3 +432,11 @@ strike rule of R3, and the acquisition of R1 and R2 is open (see the known issue
      - Minor
      - ``SRCH_START`` and ``SRCH_T_OFF`` use the start vector of the round
      - ``sss_unit`` case ``found_after_restart``
+   * - R7
+     - At the REB level of a real SSB the rounding of S_b(n) by 2^16 leaves the noise
+       hypotheses at 0 or 1, so a burst without an SSS passes the SSS share (found while the
+       search model was written, not by the review)
+     - Serious
+     - S_b(n) is kept unrounded and saturated to 40 bits
+     - ``sss_proc_unit`` checks the new rule, but at the levels of its grids, not at the REB
+       level of a real SSB. No test at that level yet
