@@ -522,7 +522,7 @@ thresholds.
      - RO
      - 0
      - 2:0 ``STATE``: 0 IDLE, 1 ACQUIRE, 2 CONFIRM (bursts and the wait for the slot
-       alignment), 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4 ``BURSTS_SEEN``, bursts detected so
+       alignment), 3 FOUND, 4 NOT_FOUND, 5 ABORTED. 7:4 ``BURSTS_SEEN``, bursts confirmed so
        far in the current round. 8 ``RATE_ERROR``. 15:12 ``RESTARTS``, returns to acquisition
        so far. A taken ``START`` zeroes every field but ``STATE``
    * - 0x18C

@@ -157,9 +157,10 @@ exclusion list covers (see `Exclusion`_), so an excluded source neither opens a 
 nor hides a cell behind it.
 
 The acquisition window of round k closes with the first tick whose ``at`` is at or after
-n_k + T + 384D. The detector is armed from decimated sample 256, so its detections in the
-window cover every ``pss_at`` in one full period, n_k + 125D to n_k + 125D + T, and each
-detection comes with the tick 258D after its ``pss_at``. The best detection of the window is
+n_k + T + 383D. Its detections are those that come with a tick before the closing tick. Each
+detection comes with the tick 258D after its ``pss_at``, and the detector is armed from
+decimated sample 256, so the window covers every ``pss_at`` from n_k + 125D to
+n_k + 124D + T, one full period. A detection that comes with the closing tick is not in it. The best detection of the window is
 the one with the largest M / W (``metric`` / ``level`` of ``pss_det_t``), compared exactly as
 M_a W_b > M_b W_a, the earlier one winning a tie. If the window closes without a detection,
 the search ends ``NOT_FOUND``.
@@ -173,7 +174,7 @@ and ``cfo_hyp`` of the best detection, the round accepts the timing:
   the factor (see the ``pxo_pss`` page),
 - ``srch_trk_acq`` carries ``pss_at`` = p^, u and h to ``pxo_trk``, which loads the NCO and the
   grid from p^ + 4N + 27N/128 on (see the acquisition section of the ``pxo_trk`` page). That
-  vector is more than 4N after a, so the load is always early enough.
+  vector is at least 4N after a, so the load is always early enough.
 
 ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` take p_0 and bits 42:11 of its M in the next cycle.
 
@@ -301,7 +302,7 @@ acquisition:
 - the rejection (x, u), with x = r_(B-1) the reference of the last burst of the round and u the
   accepted N_ID(2), updates the exclusion list (see `Exclusion`_),
 - ``SRCH_STATUS.STATE`` reads ``ACQUIRE`` and ``SRCH_STATUS.BURSTS_SEEN`` reads 0 from the
-  next cycle, and ``SRCH_STATUS.RESTARTS`` reads k + 1,
+  next cycle (it counts the confirmed bursts 0 to B - 1 of the round, not the acceptance), and ``SRCH_STATUS.RESTARTS`` reads k + 1,
 - the burst processor is cleared, so round k + 1 accumulates its metrics from zero,
 - ``srch_pss_run`` falls in the next cycle and rises again in the cycle after the first cycle
   in which ``trk_srch_load_open`` is low, so it is low for at least one cycle.
@@ -323,8 +324,8 @@ Exclusion
 The exclusion list holds four entries (x, u, s), each with a strike count s of 1 or 2. It is
 emptied at ``START``. A rejection (x, u) of round k first looks for an entry of the same u whose
 window holds x (the match below). If there is one, its strike count becomes 2 and its x is
-replaced by the new x. Otherwise (x, u, 1) is written over the oldest entry, or into a free
-one. An entry with s = 2 excludes in every later round. An entry with s = 1 excludes only in
+replaced by the new x. Otherwise (x, u, 1) is written into a free entry, or over the entry whose
+last write is the oldest. A second strike is a write, so it makes its entry the newest. An entry with s = 2 excludes in every later round. An entry with s = 1 excludes only in
 round k + 1, the round right after its rejection.
 
 A candidate of ``pxo_pss`` for sequence u' whose ``pss_at`` would be v is excluded in round k
@@ -350,8 +351,8 @@ Deadline
 ~~~~~~~~
 
 A round ends at most about B + 2 periods after its start vector: the acquisition window of one
-period and 384D, up to two periods to p^, the B - 1 later bursts, and the drop deadline of the
-last burst. A search therefore ends within (R + 1)(B + 3) + 1 periods of ``SRCH_START`` of its
+period and 383D, up to two periods to p^, the B - 1 later bursts, and the drop deadline of the
+last burst. A search therefore ends within (R + 1)(B + 3) + 1 periods of the start vector of its
 first round, the last period being the wait for the slot alignment of a found cell.
 
 Results and end
