@@ -51,8 +51,7 @@ Features not built or not covered
   candidates inside ``pxo_pss`` (which blinds the detector to a cell that follows a recurring
   excluded source by about 383D to 513D). ``pxo_pss`` has no accept or exclusion port yet.
   The strike rule of the exclusion list is the page's.
-- ``sss_unit`` does not cover the replacement of the oldest exclusion entry by a fifth
-  rejection, or a detection of another N_ID(2) at an excluded timing. ``sss_unit`` tests that
+- ``sss_unit`` does not cover a detection of another N_ID(2) at an excluded timing. ``sss_unit`` tests that
   earlier form. The search model and the top-level search tests follow neither, and the
   whole-search tests (``make top-search``) have not been run on this RTL.
 - No top-level search test covers a search that ends during the soft-reset drain, or a

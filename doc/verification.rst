@@ -1773,7 +1773,8 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        offset from the start vector of its own round and its ``RESTARTS`` are checked. Four
        rounds at two timings check the strikes: a first rejection excludes its timing in the
        next round only, and a second rejection of the same timing excludes it for good, with
-       ticks every quarter period moving the entries. With ``HALF`` set a return
+       ticks every quarter period moving the entries. Seven rounds check that a second strike
+       renews its entry, so the fifth timing replaces the entry written before it. With ``HALF`` set a return
        requests no unshift, and the failed last round does. The expected values come from
        the ``pxo_sss`` page and the NumPy evaluation of the burst processor, except that the
        acquisition of every round follows the earlier form of the rounds that the RTL

@@ -267,7 +267,9 @@ module pxo_sss_seq
   logic     [             1:0] excl_n_id2_q    [EXCL_ENTRIES];
   logic     [EXCL_ENTRIES-1:0] excl_second_q;
   logic     [             3:0] excl_round_q    [EXCL_ENTRIES];
-  logic     [             1:0] excl_next_q;
+  logic     [             1:0] excl_age_q      [EXCL_ENTRIES];
+  logic     [             1:0] excl_write;
+  logic     [             2:0] excl_write_age;
   logic     [EXCL_ENTRIES-1:0] excl_active;
   logic     [EXCL_ENTRIES-1:0] excl_hit_entry;
   logic     [EXCL_ENTRIES-1:0] excl_same_entry;
@@ -289,6 +291,27 @@ module pxo_sss_seq
   end
 
   assign det_excluded = |excl_hit_entry;
+
+  // Entry of a rejection: the matching one, else a free one, else the oldest by its last write
+  always_comb begin
+    excl_write = '0;
+    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
+      if (excl_valid_q[e] && (excl_age_q[e] == 2'(EXCL_ENTRIES - 1))) begin
+        excl_write = 2'($unsigned(e));
+      end
+    end
+    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
+      if (!excl_valid_q[e]) begin
+        excl_write = 2'($unsigned(e));
+      end
+    end
+    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
+      if (excl_same_entry[e]) begin
+        excl_write = 2'($unsigned(e));
+      end
+    end
+    excl_write_age = excl_valid_q[excl_write] ? {1'b0, excl_age_q[excl_write]} : 3'(EXCL_ENTRIES);
+  end
 
   // Steps of the sequence, decided once for every block below
   logic step_run;
@@ -502,8 +525,8 @@ module pxo_sss_seq
     if (!rst_n) begin
       excl_valid_q  <= '0;
       excl_second_q <= '0;
-      excl_next_q   <= '0;
       for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+        excl_age_q[e]   <= '0;
         excl_low_q[e]   <= '0;
         excl_move_q[e]  <= '0;
         excl_n_id2_q[e] <= '0;
@@ -512,7 +535,6 @@ module pxo_sss_seq
     end else if (regs_seq_start) begin
       excl_valid_q  <= '0;
       excl_second_q <= '0;
-      excl_next_q   <= '0;
     end else if (running) begin
       // Move every entry one period on once the detector is half a period past it
       for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
@@ -523,22 +545,24 @@ module pxo_sss_seq
       end
 
       // Give a matching entry its second strike, or write the rejection over the oldest
-      if (step_run && reject && (excl_same_entry != '0)) begin
+      if (step_run && reject) begin
+        excl_valid_q[excl_write]  <= 1'b1;
+        excl_second_q[excl_write] <= (excl_same_entry != '0);
+        excl_low_q[excl_write]    <= last_at_q - confirm_span;
+        excl_move_q[excl_write]   <= last_at_q - confirm_span + excl_advance;
+        excl_n_id2_q[excl_write]  <= n_id2_q;
+        if (excl_same_entry == '0) begin
+          excl_round_q[excl_write] <= seq_regs_restarts + 1'b1;
+        end
+
+        // Make the written entry the newest
         for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-          if (excl_same_entry[e]) begin
-            excl_second_q[e] <= 1'b1;
-            excl_low_q[e]    <= last_at_q - confirm_span;
-            excl_move_q[e]   <= last_at_q - confirm_span + excl_advance;
+          if (2'(e) == excl_write) begin
+            excl_age_q[e] <= '0;
+          end else if (excl_valid_q[e] && ({1'b0, excl_age_q[e]} < excl_write_age)) begin
+            excl_age_q[e] <= excl_age_q[e] + 1'b1;
           end
         end
-      end else if (step_run && reject) begin
-        excl_valid_q[excl_next_q]  <= 1'b1;
-        excl_second_q[excl_next_q] <= 1'b0;
-        excl_round_q[excl_next_q]  <= seq_regs_restarts + 1'b1;
-        excl_low_q[excl_next_q]    <= last_at_q - confirm_span;
-        excl_move_q[excl_next_q]   <= last_at_q - confirm_span + excl_advance;
-        excl_n_id2_q[excl_next_q]  <= n_id2_q;
-        excl_next_q                <= excl_next_q + 1'b1;
       end
     end
   end

@@ -332,23 +332,19 @@ def ticks(script, first, stop, step):
         script.cmd(f"tick {at}")
 
 
-def exclusion_strike_case(script, fft_code):
+def exclusion_strike_case(script, fft_code, name, plan):
     fft = 512 << fft_code
     decim = fft // 128
     period = 150 * fft
     step = period // 4
 
-    # One round each: (timing offset from the round start, excluded detection first or not)
-    script.note("exclusion_strikes")
+    # Each round: an excluded detection or none, then the detection it takes, as offsets in
+    # decimated samples from the round's start vector
+    script.note(name)
     n0 = 2 * fft
-    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=6), False)
-    starts = [n0 + 4 * i * period for i in range(5)]
-    offset_a = 3000 * decim
-    offset_b = 7000 * decim
-    # Round 0 rejects A, round 1 excludes A and rejects B, round 2 takes A again (its first
-    # strike excluded only round 1) and rejects it a second time, round 3 excludes A and takes
-    # B (its first strike excluded only round 2)
-    plan = [(None, offset_a), (offset_a, offset_b), (None, offset_a), (offset_a, offset_b)]
+    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=len(plan)), False)
+    starts = [n0 + 4 * i * period for i in range(len(plan))]
+    plan = [(None if e is None else e * decim, t * decim) for e, t in plan]
     for k, (excluded, taken) in enumerate(plan):
         start = starts[k]
         script.cmd(f"start {start}")
@@ -570,7 +566,13 @@ def run(args):
                plan=((70, 2),), backoff=18, restarted=True)
     weak_case(script, rng, 0)
     restart_cases(script, rng, 0)
-    exclusion_strike_case(script, 0)
+    # A first strike excludes the next round only, a second one for good
+    exclusion_strike_case(script, 0, "exclusion_strikes",
+                          [(None, 3000), (3000, 7000), (None, 3000), (3000, 7000)])
+    # A second strike renews its entry, so a fifth timing replaces the entry written before it
+    exclusion_strike_case(script, 0, "exclusion_oldest",
+                          [(None, 3000), (3000, 7000), (None, 3000), (3000, 10000),
+                           (3000, 13000), (3000, 16000), (3000, 5000)])
     miss_cases(script, 0)
     half_cases(script, 0)
     with open(stim, "w") as handle:
