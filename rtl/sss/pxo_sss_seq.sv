@@ -84,7 +84,6 @@ module pxo_sss_seq
   localparam int unsigned LOAD_AHEAD = 676;
   localparam int unsigned LOAD_SYM = 7;
   localparam int unsigned PROC_WAIT = 2048;
-  localparam int unsigned EXCL_ENTRIES = 4;
 
   // Vector counts of the carrier: D, CP, T and the half-frame. They are registered, because
   // the carrier and the period are stable long before a search can start.
@@ -259,59 +258,9 @@ module pxo_sss_seq
   assign end_report = running && !abort && end_wait_q && unshift_seen_q && fram_trk_sym_valid &&
       (fram_trk_sym.sym == '0) && !end_distance[VEC_IDX_W-1];
 
-  // Exclusion list, each entry held as its window start x - 8D
-  logic     [EXCL_ENTRIES-1:0] excl_valid_q;
-  vec_idx_t                    excl_low_q      [EXCL_ENTRIES];
-  vec_idx_t                    excl_move_q     [EXCL_ENTRIES];
-  vec_idx_t                    excl_move_diff  [EXCL_ENTRIES];
-  logic     [             1:0] excl_n_id2_q    [EXCL_ENTRIES];
-  logic     [EXCL_ENTRIES-1:0] excl_second_q;
-  logic     [             3:0] excl_round_q    [EXCL_ENTRIES];
-  logic     [             1:0] excl_age_q      [EXCL_ENTRIES];
-  logic     [             1:0] excl_write;
-  logic     [             2:0] excl_write_age;
-  logic     [EXCL_ENTRIES-1:0] excl_active;
-  logic     [EXCL_ENTRIES-1:0] excl_hit_entry;
-  logic     [EXCL_ENTRIES-1:0] excl_same_entry;
-  logic     [EXCL_ENTRIES-1:0] excl_move_entry;
-  logic                        det_excluded;
 
-  // A first strike excludes in the next round only, a second one for the rest of the search
-  always_comb begin
-    for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-      excl_active[e] = excl_valid_q[e]
-          && (excl_second_q[e] || (excl_round_q[e] == seq_regs_restarts));
-      excl_hit_entry[e] = excl_active[e] && (pss_srch_det.n_id2 == excl_n_id2_q[e])
-          && ((pss_srch_det.pss_at - excl_low_q[e]) <= (confirm_span << 1));
-      excl_same_entry[e] = excl_valid_q[e] && (n_id2_q == excl_n_id2_q[e])
-          && ((last_at_q - excl_low_q[e]) <= (confirm_span << 1));
-      excl_move_diff[e] = pss_srch_tick.at - excl_move_q[e];
-      excl_move_entry[e] = pss_srch_tick_valid && !excl_move_diff[e][VEC_IDX_W-1];
-    end
-  end
 
-  assign det_excluded = |excl_hit_entry;
-
-  // Entry of a rejection: the matching one, else a free one, else the oldest by its last write
-  always_comb begin
-    excl_write = '0;
-    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
-      if (excl_valid_q[e] && (excl_age_q[e] == 2'(EXCL_ENTRIES - 1))) begin
-        excl_write = 2'($unsigned(e));
-      end
-    end
-    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
-      if (!excl_valid_q[e]) begin
-        excl_write = 2'($unsigned(e));
-      end
-    end
-    for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
-      if (excl_same_entry[e]) begin
-        excl_write = 2'($unsigned(e));
-      end
-    end
-    excl_write_age = excl_valid_q[excl_write] ? {1'b0, excl_age_q[excl_write]} : 3'(EXCL_ENTRIES);
-  end
+  logic det_excluded;
 
   // Steps of the sequence, decided once for every block below
   logic step_run;
@@ -520,52 +469,26 @@ module pxo_sss_seq
     end
   end
 
+
   // Exclusion list
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      excl_valid_q  <= '0;
-      excl_second_q <= '0;
-      for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-        excl_age_q[e]   <= '0;
-        excl_low_q[e]   <= '0;
-        excl_move_q[e]  <= '0;
-        excl_n_id2_q[e] <= '0;
-        excl_round_q[e] <= '0;
-      end
-    end else if (regs_seq_start) begin
-      excl_valid_q  <= '0;
-      excl_second_q <= '0;
-    end else if (running) begin
-      // Move every entry one period on once the detector is half a period past it
-      for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-        if (excl_move_entry[e]) begin
-          excl_low_q[e]  <= excl_low_q[e] + period;
-          excl_move_q[e] <= excl_move_q[e] + period;
-        end
-      end
-
-      // Give a matching entry its second strike, or write the rejection over the oldest
-      if (step_run && reject) begin
-        excl_valid_q[excl_write]  <= 1'b1;
-        excl_second_q[excl_write] <= (excl_same_entry != '0);
-        excl_low_q[excl_write]    <= last_at_q - confirm_span;
-        excl_move_q[excl_write]   <= last_at_q - confirm_span + excl_advance;
-        excl_n_id2_q[excl_write]  <= n_id2_q;
-        if (excl_same_entry == '0) begin
-          excl_round_q[excl_write] <= seq_regs_restarts + 1'b1;
-        end
-
-        // Make the written entry the newest
-        for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
-          if (2'(e) == excl_write) begin
-            excl_age_q[e] <= '0;
-          end else if (excl_valid_q[e] && ({1'b0, excl_age_q[e]} < excl_write_age)) begin
-            excl_age_q[e] <= excl_age_q[e] + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  pxo_sss_excl u_excl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_excl_clear     (regs_seq_start),
+      .seq_excl_running   (running),
+      .seq_excl_round     (seq_regs_restarts),
+      .seq_excl_period    (period),
+      .seq_excl_span      (confirm_span),
+      .seq_excl_advance   (excl_advance),
+      .seq_excl_tick_valid(pss_srch_tick_valid),
+      .seq_excl_tick_at   (pss_srch_tick.at),
+      .seq_excl_det_n_id2 (pss_srch_det.n_id2),
+      .seq_excl_det_at    (pss_srch_det.pss_at),
+      .seq_excl_write     (step_run && reject),
+      .seq_excl_n_id2     (n_id2_q),
+      .seq_excl_at        (last_at_q),
+      .excl_seq_hit       (det_excluded)
+  );
 
   // Grid restarts at a confirmation and at the end
   always_ff @(posedge clk or negedge rst_n) begin

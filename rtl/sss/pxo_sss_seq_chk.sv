@@ -20,8 +20,7 @@ module pxo_sss_seq_chk
     input logic               srch_pss_run,
     input logic               srch_trk_acq_valid,
     input logic               srch_ctl_done,
-    input logic         [3:0] seq_regs_restarts,
-    input logic         [3:0] excl_valid_q
+    input logic         [3:0] seq_regs_restarts
 );
 
   logic unused_fields;
@@ -50,7 +49,7 @@ module pxo_sss_seq_chk
 
   reject_to_acquire_a :
   assert property (@(posedge clk) disable iff (!rst_n) (step_run && reject) |=> (state_q
-      == SRCH_ACQUIRE) && !srch_ctl_done && (excl_valid_q != '0));
+      == SRCH_ACQUIRE) && !srch_ctl_done);
 
   // The detector stops for at least one cycle at a return or an excluded detection
   restart_stops_run_a :
