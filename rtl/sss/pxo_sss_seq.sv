@@ -135,15 +135,39 @@ module pxo_sss_seq
     end
   end
 
+  // Register the detector's reports, so that no sequence step starts at a port
+  logic      tick_valid_q;
+  pss_tick_t tick_q;
+  logic      det_valid_q;
+  pss_det_t  det_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_valid_q <= 1'b0;
+      tick_q       <= '0;
+      det_valid_q  <= 1'b0;
+      det_q        <= '0;
+    end else begin
+      tick_valid_q <= pss_srch_tick_valid;
+      det_valid_q  <= pss_srch_det_valid;
+      if (pss_srch_tick_valid) begin
+        tick_q <= pss_srch_tick;
+      end
+      if (pss_srch_det_valid) begin
+        det_q <= pss_srch_det;
+      end
+    end
+  end
+
   // The metrics and slips are for the registers and tracking, not for the sequence
   logic unused_fields;
 
   assign unused_fields = ^{
-    pss_srch_tick.metric,
-    pss_srch_tick.n_id2,
-    pss_srch_tick.cfo_hyp,
-    pss_srch_det.level,
-    pss_srch_det.metric[PSS_METRIC_W-33:0],
+    tick_q.metric,
+    tick_q.n_id2,
+    tick_q.cfo_hyp,
+    det_q.level,
+    det_q.metric[PSS_METRIC_W-33:0],
     fram_trk_sym.slip_advance,
     fram_trk_sym.slip_retard
   };
@@ -197,14 +221,14 @@ module pxo_sss_seq
   assign acq_deadline = round_at_q + (period << 1);
   assign confirm_deadline = predicted_q + confirm_wait;
   // A tick is before a deadline when their difference is negative as a 32-bit number
-  assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
-  assign confirm_before = (pss_srch_tick.at - confirm_deadline) >= 32'h8000_0000;
-  assign proc_before = (pss_srch_tick.at - proc_deadline_q) >= 32'h8000_0000;
-  assign acq_late = pss_srch_tick_valid && start_seen_q && !acq_before;
-  assign confirm_late = pss_srch_tick_valid && confirm_open_q && !confirm_before;
-  assign proc_late = pss_srch_tick_valid && proc_timed_q && !proc_before;
-  assign det_offset = pss_srch_det.pss_at - predicted_q + confirm_span;
-  assign det_match = pss_srch_det_valid && confirm_open_q && (pss_srch_det.n_id2 == n_id2_q)
+  assign acq_before = (tick_q.at - acq_deadline) >= 32'h8000_0000;
+  assign confirm_before = (tick_q.at - confirm_deadline) >= 32'h8000_0000;
+  assign proc_before = (tick_q.at - proc_deadline_q) >= 32'h8000_0000;
+  assign acq_late = tick_valid_q && start_seen_q && !acq_before;
+  assign confirm_late = tick_valid_q && confirm_open_q && !confirm_before;
+  assign proc_late = tick_valid_q && proc_timed_q && !proc_before;
+  assign det_offset = det_q.pss_at - predicted_q + confirm_span;
+  assign det_match = det_valid_q && confirm_open_q && (det_q.n_id2 == n_id2_q)
       && (det_offset <= (confirm_span << 1));
   assign last_burst = (burst_q == regs_seq_cfg.bursts - 1'b1);
 
@@ -278,13 +302,12 @@ module pxo_sss_seq
   logic pss_restart;
 
   assign step_run = !regs_seq_start && !abort && running;
-  assign acq_take = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q
-      && !det_excluded;
+  assign acq_take = (state_q == SRCH_ACQUIRE) && det_valid_q && start_seen_q && !det_excluded;
   assign acq_fail = (state_q == SRCH_ACQUIRE) && !acq_take && acq_late;
   assign confirm_step = (state_q == SRCH_CONFIRM) && (det_match || confirm_late);
   assign confirm_take = confirm_step && det_match;
   assign bursts_end = bursts_done_q && !proc_active_q && !pss_srch_rate_error;
-  assign excl_restart = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q
+  assign excl_restart = (state_q == SRCH_ACQUIRE) && det_valid_q && start_seen_q
       && det_excluded && !acq_late && !pss_srch_rate_error;
   assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass
       || !proc_seq_result.pbch_pass);
@@ -399,23 +422,19 @@ module pxo_sss_seq
 
         // Acquire on the first detection
         if (acq_take) begin
-          n_id2_q <= pss_srch_det.n_id2;
-          hyp_q <= pss_srch_det.cfo_hyp;
-          last_at_q <= pss_srch_det.pss_at;
-          predicted_q <= pss_srch_det.pss_at + period;
-          span_q <= pss_srch_det.pss_at + period_less_cp;
+          n_id2_q <= det_q.n_id2;
+          hyp_q <= det_q.cfo_hyp;
+          last_at_q <= det_q.pss_at;
+          predicted_q <= det_q.pss_at + period;
+          span_q <= det_q.pss_at + period_less_cp;
           slot_seen_q <= 1'b0;
           burst_q <= 4'd1;
           confirm_open_q <= 1'b1;
           seq_regs_bursts_seen <= 4'd1;
-          seq_regs_acq_at <= pss_srch_det.pss_at;
-          seq_regs_acq_metric <= pss_srch_det.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+          seq_regs_acq_at <= det_q.pss_at;
+          seq_regs_acq_metric <= det_q.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
           srch_trk_acq_valid <= 1'b1;
-          srch_trk_acq <= '{
-              pss_at: pss_srch_det.pss_at,
-              n_id2: pss_srch_det.n_id2,
-              cfo_hyp: pss_srch_det.cfo_hyp
-          };
+          srch_trk_acq <= '{pss_at: det_q.pss_at, n_id2: det_q.n_id2, cfo_hyp: det_q.cfo_hyp};
         end
 
         // Find the slot of the predicted PSS symbol
@@ -435,9 +454,9 @@ module pxo_sss_seq
           end
           if (det_match) begin
             seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
-            last_at_q <= pss_srch_det.pss_at;
-            predicted_q <= pss_srch_det.pss_at + period;
-            span_q <= pss_srch_det.pss_at + period_less_cp;
+            last_at_q <= det_q.pss_at;
+            predicted_q <= det_q.pss_at + period;
+            span_q <= det_q.pss_at + period_less_cp;
           end else begin
             last_at_q   <= predicted_q;
             predicted_q <= predicted_q + period;
@@ -480,10 +499,10 @@ module pxo_sss_seq
       .seq_excl_period    (period),
       .seq_excl_span      (confirm_span),
       .seq_excl_advance   (excl_advance),
-      .seq_excl_tick_valid(pss_srch_tick_valid),
-      .seq_excl_tick_at   (pss_srch_tick.at),
-      .seq_excl_det_n_id2 (pss_srch_det.n_id2),
-      .seq_excl_det_at    (pss_srch_det.pss_at),
+      .seq_excl_tick_valid(tick_valid_q),
+      .seq_excl_tick_at   (tick_q.at),
+      .seq_excl_det_n_id2 (det_q.n_id2),
+      .seq_excl_det_at    (det_q.pss_at),
       .seq_excl_write     (step_run && reject),
       .seq_excl_n_id2     (n_id2_q),
       .seq_excl_at        (last_at_q),
@@ -499,7 +518,7 @@ module pxo_sss_seq
       srch_trk_regrid_valid <= 1'b0;
       if (step_run && confirm_take) begin
         srch_trk_regrid_valid <= 1'b1;
-        srch_trk_regrid <= '{at: pss_srch_det.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
+        srch_trk_regrid <= '{at: det_q.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
       end
       if (step_run && fin_report) begin
         srch_trk_regrid_valid <= 1'b1;
@@ -535,7 +554,7 @@ module pxo_sss_seq
           seq_proc_first  <= (processed_q == '0);
           proc_active_q   <= 1'b1;
           proc_timed_q    <= 1'b1;
-          proc_deadline_q <= pss_srch_det.pss_at + proc_wait;
+          proc_deadline_q <= det_q.pss_at + proc_wait;
         end
 
         // Drop a burst whose symbols were not written in time

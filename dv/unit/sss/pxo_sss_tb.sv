@@ -257,6 +257,7 @@ module pxo_sss_tb;
           pss_srch_tick.at    = a0;
           @(negedge clk);
           pss_srch_tick_valid = 1'b0;
+          repeat (2) @(negedge clk);
         end
         "det": begin
           items                = $fscanf(stim_fd, "%d %d %d %d\n", a0, a1, a2, a3);
@@ -270,6 +271,8 @@ module pxo_sss_tb;
           @(negedge clk);
           pss_srch_det_valid  = 1'b0;
           pss_srch_tick_valid = 1'b0;
+          // Let the unit take the registered detection before the next command
+          repeat (2) @(negedge clk);
         end
         "span": begin
           items                 = $fscanf(stim_fd, "%d %d %d\n", a0, a1, a2);
