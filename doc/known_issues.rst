@@ -47,19 +47,13 @@ Features not built or not covered
 - The RTL of ``pxo_sss`` on this branch implements an earlier form of the rounds, not the
   search sequence of the ``pxo_sss`` and ``pxo_pss`` pages: it acquires on the first
   detection that the exclusion list does not match instead of the strongest detection of a
-  full period, restarts ``pxo_pss`` after an excluded detection instead of masking excluded
+  full period, and restarts ``pxo_pss`` after an excluded detection instead of masking excluded
   candidates inside ``pxo_pss`` (which blinds the detector to a cell that follows a recurring
-  excluded source by about 383D to 513D). ``pxo_pss`` has no accept or exclusion port yet.
-  The strike rule of the exclusion list is the page's.
+  excluded source by about 383D to 513D). ``pxo_pss`` has no accept or exclusion port yet. The
+  strike rule and the replacement order of the exclusion list are the page's. ``sss_unit``
+  tests that earlier form. The search model and the top-level search tests follow neither,
+  and the whole-search tests (``make top-search``) have not been run on this RTL.
 - ``sss_unit`` does not cover a detection of another N_ID(2) at an excluded timing.
-- ``make synth-pxo_sss`` on the rounds (before the detector's reports were registered) missed
-  368.64 MHz at the slow corner: WNS -86.3 ps, TNS -4,086.6 ps on 114 or more endpoints, all
-  from the ``pss_srch_det`` input port (30% input delay) through the confirmation and exclusion
-  compares, 107,954 cells, 5,847 flops, hold +1.1 ps. The sequencer now registers the tick and
-  the detection of ``pxo_pss`` before any step uses them, which takes those paths off the port,
-  but it has not been synthesized again, so its timing is not known. ``sss_unit`` tests that
-  earlier form. The search model and the top-level search tests follow neither, and the
-  whole-search tests (``make top-search``) have not been run on this RTL.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
