@@ -1826,8 +1826,9 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
      - The burst processor of ``pxo_sss`` on five SSB grids made with py3gpp (two cells, a
        timing slope, a frequency offset, -6 to 25 dB), served by a REB model with its read
        latency and a ready low 30% of cycles. N_ID(1), SSB index, both accumulated metrics and
-       the fractional CFO must match after each burst, including a change of the N_ID(1)
-       decision, and the last burst must find the cell. Three more grids carry an SSB half a
+       the fractional CFO and both end checks (the SSS share and the PBCH share) must match
+       after each burst, including a change of the N_ID(1) decision, and the last burst must
+       find the cell. Three more grids carry an SSB half a
        subcarrier off the grid after the 15 kHz shift of the NCO, each symbol turned by the
        shift's phase at its useful start, and their fractional CFO must land within 300 Hz of
        the applied offset. Seven more grids carry the slope of a window back-off: half the
@@ -1843,7 +1844,27 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        the found search, a start that waits for an open NCO load, and with ``HALF`` set the
        unshift request of a search without a cell and its end at the first symbol 0 from the
        unshift vector on. The found search runs with ``BACKOFF`` at half the cyclic prefix and
-       the second with a value above the prefix, which the unit clamps as the framer does
+       the second with a value above the prefix, which the unit clamps as the framer does.
+       A cell whose SSS passes and whose PBCH symbols carry noise ends ``NOT_FOUND`` on the
+       PBCH share. With ``MAX_RESTARTS`` = 1, the same burst makes the search return to
+       acquisition (``RESTARTS``, the detector held low while a load is open and restarted,
+       ``SRCH_START`` on the start vector of the new round), a detection at the upper edge of the window around the next
+       image of the rejected burst is excluded and restarts the detector, one vector past the
+       edge is acquired, and the last round ends ``NOT_FOUND`` on a missed burst. A second
+       search rejects a round whose only burst is missed, excludes a detection at the lower
+       edge of the window, and ends at the acquisition deadline counted from the first start
+       vector of the round, not from the restart after the exclusion. A found search of two
+       bursts follows a first round whose bursts are all missed, and its results, its timing
+       offset from the start vector of its own round and its ``RESTARTS`` are checked. Four
+       rounds at two timings check the strikes: a first rejection excludes its timing in the
+       next round only, and a second rejection of the same timing excludes it for good, with
+       ticks every quarter period moving the entries. Seven rounds check that a second strike
+       renews its entry, so the fifth timing replaces the entry written before it. With ``HALF`` set a return
+       requests no unshift, and the failed last round does. The expected values come from
+       the ``pxo_sss`` page and the NumPy evaluation of the burst processor, except that the
+       acquisition of every round follows the earlier form of the rounds that the RTL
+       implements (first detection not excluded, a restart of the detector after an excluded
+       one), not the full-period acquisition of the page (see the known issues)
 
 Top-level search tests
 ----------------------

@@ -64,6 +64,7 @@ module pxo_sss_seq
     output srch_state_e        seq_regs_state,
     output logic        [ 3:0] seq_regs_bursts_seen,
     output logic               seq_regs_rate_error,
+    output logic        [ 3:0] seq_regs_restarts,
     output vec_idx_t           seq_regs_start,
     output logic        [31:0] seq_regs_pci,
     output logic        [31:0] seq_regs_cfo,
@@ -95,6 +96,7 @@ module pxo_sss_seq
   vec_idx_t    confirm_span;
   vec_idx_t    load_ahead;
   vec_idx_t    proc_wait;
+  vec_idx_t    excl_advance;
 
   always_comb begin
     case (regs_seq_cfg.period)
@@ -117,6 +119,7 @@ module pxo_sss_seq
       confirm_span   <= '0;
       load_ahead     <= '0;
       proc_wait      <= '0;
+      excl_advance   <= '0;
     end else begin
       decim_log2 <= 5'd2 + 5'(ctl_fft_size);
       period <= vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size));
@@ -127,6 +130,32 @@ module pxo_sss_seq
       confirm_span <= vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size));
       load_ahead <= vec_idx_t'(LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
       proc_wait <= vec_idx_t'(PROC_WAIT) << (5'd2 + 5'(ctl_fft_size));
+      excl_advance <= (vec_idx_t'(period_units) << (5'd8 + 5'(ctl_fft_size)))
+          + (vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size)));
+    end
+  end
+
+  // Register the detector's reports, so that no sequence step starts at a port
+  logic      tick_valid_q;
+  pss_tick_t tick_q;
+  logic      det_valid_q;
+  pss_det_t  det_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_valid_q <= 1'b0;
+      tick_q       <= '0;
+      det_valid_q  <= 1'b0;
+      det_q        <= '0;
+    end else begin
+      tick_valid_q <= pss_srch_tick_valid;
+      det_valid_q  <= pss_srch_det_valid;
+      if (pss_srch_tick_valid) begin
+        tick_q <= pss_srch_tick;
+      end
+      if (pss_srch_det_valid) begin
+        det_q <= pss_srch_det;
+      end
     end
   end
 
@@ -134,11 +163,11 @@ module pxo_sss_seq
   logic unused_fields;
 
   assign unused_fields = ^{
-    pss_srch_tick.metric,
-    pss_srch_tick.n_id2,
-    pss_srch_tick.cfo_hyp,
-    pss_srch_det.level,
-    pss_srch_det.metric[PSS_METRIC_W-33:0],
+    tick_q.metric,
+    tick_q.n_id2,
+    tick_q.cfo_hyp,
+    det_q.level,
+    det_q.metric[PSS_METRIC_W-33:0],
     fram_trk_sym.slip_advance,
     fram_trk_sym.slip_retard
   };
@@ -148,7 +177,9 @@ module pxo_sss_seq
   logic              running;
   logic              abort;
   logic              start_seen_q;
+  logic              round_new_q;
   vec_idx_t          n0_q;
+  vec_idx_t          round_at_q;
   vec_idx_t          predicted_q;
   vec_idx_t          span_q;
   logic              slot_seen_q;
@@ -187,17 +218,17 @@ module pxo_sss_seq
   logic     confirm_before;
   logic     proc_before;
 
-  assign acq_deadline = n0_q + (period << 1);
+  assign acq_deadline = round_at_q + (period << 1);
   assign confirm_deadline = predicted_q + confirm_wait;
   // A tick is before a deadline when their difference is negative as a 32-bit number
-  assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
-  assign confirm_before = (pss_srch_tick.at - confirm_deadline) >= 32'h8000_0000;
-  assign proc_before = (pss_srch_tick.at - proc_deadline_q) >= 32'h8000_0000;
-  assign acq_late = pss_srch_tick_valid && start_seen_q && !acq_before;
-  assign confirm_late = pss_srch_tick_valid && confirm_open_q && !confirm_before;
-  assign proc_late = pss_srch_tick_valid && proc_timed_q && !proc_before;
-  assign det_offset = pss_srch_det.pss_at - predicted_q + confirm_span;
-  assign det_match = pss_srch_det_valid && confirm_open_q && (pss_srch_det.n_id2 == n_id2_q)
+  assign acq_before = (tick_q.at - acq_deadline) >= 32'h8000_0000;
+  assign confirm_before = (tick_q.at - confirm_deadline) >= 32'h8000_0000;
+  assign proc_before = (tick_q.at - proc_deadline_q) >= 32'h8000_0000;
+  assign acq_late = tick_valid_q && start_seen_q && !acq_before;
+  assign confirm_late = tick_valid_q && confirm_open_q && !confirm_before;
+  assign proc_late = tick_valid_q && proc_timed_q && !proc_before;
+  assign det_offset = det_q.pss_at - predicted_q + confirm_span;
+  assign det_match = det_valid_q && confirm_open_q && (det_q.n_id2 == n_id2_q)
       && (det_offset <= (confirm_span << 1));
   assign last_burst = (burst_q == regs_seq_cfg.bursts - 1'b1);
 
@@ -251,6 +282,10 @@ module pxo_sss_seq
   assign end_report = running && !abort && end_wait_q && unshift_seen_q && fram_trk_sym_valid &&
       (fram_trk_sym.sym == '0) && !end_distance[VEC_IDX_W-1];
 
+
+
+  logic det_excluded;
+
   // Steps of the sequence, decided once for every block below
   logic step_run;
   logic acq_take;
@@ -262,16 +297,24 @@ module pxo_sss_seq
   logic bursts_pass;
   logic give_up;
   logic fin_report;
+  logic excl_restart;
+  logic reject;
+  logic pss_restart;
 
   assign step_run = !regs_seq_start && !abort && running;
-  assign acq_take = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q;
+  assign acq_take = (state_q == SRCH_ACQUIRE) && det_valid_q && start_seen_q && !det_excluded;
   assign acq_fail = (state_q == SRCH_ACQUIRE) && !acq_take && acq_late;
   assign confirm_step = (state_q == SRCH_CONFIRM) && (det_match || confirm_late);
   assign confirm_take = confirm_step && det_match;
   assign bursts_end = bursts_done_q && !proc_active_q && !pss_srch_rate_error;
-  assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass);
+  assign excl_restart = (state_q == SRCH_ACQUIRE) && det_valid_q && start_seen_q
+      && det_excluded && !acq_late && !pss_srch_rate_error;
+  assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass
+      || !proc_seq_result.pbch_pass);
   assign bursts_pass = bursts_end && !bursts_fail;
-  assign give_up = acq_fail || pss_srch_rate_error || bursts_fail;
+  assign reject = bursts_fail && (seq_regs_restarts < regs_seq_cfg.max_restarts);
+  assign give_up = acq_fail || pss_srch_rate_error || (bursts_fail && !reject);
+  assign pss_restart = excl_restart || reject;
   assign fin_report = (fin_q == FIN_REPORT);
 
   // Sequence state
@@ -285,6 +328,9 @@ module pxo_sss_seq
     end else if (running) begin
       if (acq_take) begin
         state_q <= SRCH_CONFIRM;
+      end
+      if (reject) begin
+        state_q <= SRCH_ACQUIRE;
       end
       if ((give_up && !ctl_ssb_half) || end_report) begin
         state_q <= SRCH_NOT_FOUND;
@@ -312,6 +358,11 @@ module pxo_sss_seq
         srch_pss_run <= 1'b1;
         run_wait_q   <= 1'b0;
       end
+      // Restart the detector after a rejection or an excluded detection
+      if (pss_restart) begin
+        srch_pss_run <= 1'b0;
+        run_wait_q   <= 1'b1;
+      end
       if (give_up || fin_report) begin
         srch_pss_run <= 1'b0;
       end
@@ -322,7 +373,10 @@ module pxo_sss_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q         <= 1'b0;
+      round_new_q          <= 1'b0;
       n0_q                 <= '0;
+      round_at_q           <= '0;
+      seq_regs_restarts    <= '0;
       predicted_q          <= '0;
       span_q               <= '0;
       slot_seen_q          <= 1'b0;
@@ -344,6 +398,8 @@ module pxo_sss_seq
 
       if (regs_seq_start) begin
         start_seen_q         <= 1'b0;
+        round_new_q          <= 1'b1;
+        seq_regs_restarts    <= '0;
         confirm_open_q       <= 1'b0;
         bursts_done_q        <= 1'b0;
         seq_regs_bursts_seen <= '0;
@@ -354,30 +410,31 @@ module pxo_sss_seq
         confirm_open_q <= 1'b0;
         bursts_done_q  <= 1'b0;
       end else if (running) begin
+        // Keep the first start vector of each round
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
-          n0_q         <= pss_srch_start;
+          if (round_new_q) begin
+            round_new_q <= 1'b0;
+            round_at_q  <= pss_srch_start;
+            n0_q        <= pss_srch_start;
+          end
         end
 
         // Acquire on the first detection
         if (acq_take) begin
-          n_id2_q <= pss_srch_det.n_id2;
-          hyp_q <= pss_srch_det.cfo_hyp;
-          last_at_q <= pss_srch_det.pss_at;
-          predicted_q <= pss_srch_det.pss_at + period;
-          span_q <= pss_srch_det.pss_at + period_less_cp;
+          n_id2_q <= det_q.n_id2;
+          hyp_q <= det_q.cfo_hyp;
+          last_at_q <= det_q.pss_at;
+          predicted_q <= det_q.pss_at + period;
+          span_q <= det_q.pss_at + period_less_cp;
           slot_seen_q <= 1'b0;
           burst_q <= 4'd1;
           confirm_open_q <= 1'b1;
           seq_regs_bursts_seen <= 4'd1;
-          seq_regs_acq_at <= pss_srch_det.pss_at;
-          seq_regs_acq_metric <= pss_srch_det.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+          seq_regs_acq_at <= det_q.pss_at;
+          seq_regs_acq_metric <= det_q.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
           srch_trk_acq_valid <= 1'b1;
-          srch_trk_acq <= '{
-              pss_at: pss_srch_det.pss_at,
-              n_id2: pss_srch_det.n_id2,
-              cfo_hyp: pss_srch_det.cfo_hyp
-          };
+          srch_trk_acq <= '{pss_at: det_q.pss_at, n_id2: det_q.n_id2, cfo_hyp: det_q.cfo_hyp};
         end
 
         // Find the slot of the predicted PSS symbol
@@ -397,9 +454,9 @@ module pxo_sss_seq
           end
           if (det_match) begin
             seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
-            last_at_q <= pss_srch_det.pss_at;
-            predicted_q <= pss_srch_det.pss_at + period;
-            span_q <= pss_srch_det.pss_at + period_less_cp;
+            last_at_q <= det_q.pss_at;
+            predicted_q <= det_q.pss_at + period;
+            span_q <= det_q.pss_at + period_less_cp;
           end else begin
             last_at_q   <= predicted_q;
             predicted_q <= predicted_q + period;
@@ -416,9 +473,41 @@ module pxo_sss_seq
         if (bursts_end) begin
           bursts_done_q <= 1'b0;
         end
+
+        // Wait for the start of the restarted detector
+        if (excl_restart) begin
+          start_seen_q <= 1'b0;
+        end
+        if (reject) begin
+          start_seen_q         <= 1'b0;
+          round_new_q          <= 1'b1;
+          seq_regs_bursts_seen <= '0;
+          seq_regs_restarts    <= seq_regs_restarts + 1'b1;
+        end
       end
     end
   end
+
+
+  // Exclusion list
+  pxo_sss_excl u_excl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_excl_clear     (regs_seq_start),
+      .seq_excl_running   (running),
+      .seq_excl_round     (seq_regs_restarts),
+      .seq_excl_period    (period),
+      .seq_excl_span      (confirm_span),
+      .seq_excl_advance   (excl_advance),
+      .seq_excl_tick_valid(tick_valid_q),
+      .seq_excl_tick_at   (tick_q.at),
+      .seq_excl_det_n_id2 (det_q.n_id2),
+      .seq_excl_det_at    (det_q.pss_at),
+      .seq_excl_write     (step_run && reject),
+      .seq_excl_n_id2     (n_id2_q),
+      .seq_excl_at        (last_at_q),
+      .excl_seq_hit       (det_excluded)
+  );
 
   // Grid restarts at a confirmation and at the end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -429,7 +518,7 @@ module pxo_sss_seq
       srch_trk_regrid_valid <= 1'b0;
       if (step_run && confirm_take) begin
         srch_trk_regrid_valid <= 1'b1;
-        srch_trk_regrid <= '{at: pss_srch_det.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
+        srch_trk_regrid <= '{at: det_q.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
       end
       if (step_run && fin_report) begin
         srch_trk_regrid_valid <= 1'b1;
@@ -465,7 +554,7 @@ module pxo_sss_seq
           seq_proc_first  <= (processed_q == '0);
           proc_active_q   <= 1'b1;
           proc_timed_q    <= 1'b1;
-          proc_deadline_q <= pss_srch_det.pss_at + proc_wait;
+          proc_deadline_q <= det_q.pss_at + proc_wait;
         end
 
         // Drop a burst whose symbols were not written in time
@@ -480,6 +569,11 @@ module pxo_sss_seq
           processed_q   <= processed_q + 1'b1;
           proc_active_q <= 1'b0;
           proc_timed_q  <= 1'b0;
+        end
+
+        // Accumulate a new round from zero
+        if (reject) begin
+          processed_q <= '0;
         end
       end
     end
@@ -663,7 +757,7 @@ module pxo_sss_seq
         seq_regs_start <= '0;
       end
     end else begin
-      if (running && pss_srch_start_valid) begin
+      if (running && pss_srch_start_valid && round_new_q) begin
         seq_regs_start <= pss_srch_start;
       end
       if (final_event) begin
@@ -681,15 +775,16 @@ module pxo_sss_seq
   end
 
   // The configuration registers cannot change while the search runs
-  assign srch_pss_cfg     = '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
+  assign srch_pss_cfg = '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
   assign seq_regs_running = running;
-  assign seq_regs_state   = state_q;
-  assign srch_ctl_busy    = running;
-  assign srch_trk_hold    = running;
-  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q;
-  assign seq_proc_n_id2   = n_id2_q;
+  assign seq_regs_state = state_q;
+  assign srch_ctl_busy = running;
+  assign srch_trk_hold = running;
+  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q
+      || reject;
+  assign seq_proc_n_id2 = n_id2_q;
 
   // Drop in the cycle of the deadline tick, so that a burst cannot start while it is dropped
-  assign seq_proc_drop    = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
+  assign seq_proc_drop = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
 
 endmodule

@@ -137,7 +137,7 @@ class Reference:
             xr = int((s * g_re).sum())
             xi = int((s * g_im).sum())
             x_all.append((xr, xi))
-            s_burst.append(rnd(xr * xr + xi * xi, 16))
+            s_burst.append(min(xr * xr + xi * xi, (1 << 40) - 1))
         if self.s_acc is None or first:
             self.s_acc = s_burst
         else:
@@ -219,7 +219,8 @@ class Reference:
         branch = 0 if abs(error) < 16384 else (1 if phi < 0 else -1)
         frac = ((phi * 14015 + (1 << 15)) >> 16) + 14015 * branch
         sss_pass = int(21 * self.s_acc[n_b] > sum(self.s_acc))
-        return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac, sss_pass)
+        pbch_pass = int(16 * self.t_acc[ssb] > 3 * sum(self.t_acc))
+        return (n_b, ssb, self.s_acc[n_b], self.t_acc[ssb], frac, sss_pass, pbch_pass)
 
 
 # SSB grids from py3gpp with a flat channel per antenna, a timing slope, the slope of the window
