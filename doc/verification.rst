@@ -115,8 +115,12 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
 
    * - Command
      - Action
-   * - ``carrier d:fft_size d:n_rb h:f0_phase d:ssb_center``
-     - Write ``CARRIER`` (``fft_size`` 0 to 3), ``F0_PHASE`` and ``SSB_CENTER``
+   * - ``carrier d:fft_points d:scs_khz d:n_rb d:n_rx f:f0_hz d:ssb_center``
+     - The firmware call ``pxo_carrier``, which writes ``CARRIER`` and ``F0_PHASE``
+       (round(2^32 frac(f0 / (N x 30 kHz)))) and stops the test on a spacing other than
+       30 kHz, other than four antennas, an FFT size outside 512 to 4,096 or more RBs than the
+       FFT holds, then ``pxo_ssb_center``. A case made from a phase word names the lowest f0
+       that gives it, because the block sees f0 only through that word
    * - ``ingress d:dc_enable h:gain h:nco_freq``
      - Write ``INGRESS`` and ``NCO_FREQ``
    * - ``timing d:grid_offset d:backoff``
@@ -161,7 +165,14 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
        vectors have been sent since the enable
    * - ``track h:ctrl h:fll_gain h:dll_gain h:cp_thr h:dl_slots h:dl_special h:dl_syms h:dll_target``
      - Write ``TRK_FLL_GAIN``, ``TRK_DLL_GAIN``, ``TRK_CP_THR``, ``TRK_DL_SLOTS``,
-       ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``
+       ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``. Cases
+       write this line only for gains that no whole-Hz bandwidth gives (a raised ``KP``)
+   * - ``loops d:enable d:fll_bw_hz d:dll_bw_hz``
+     - The firmware call ``pxo_track``, which turns the loop bandwidths into ``TRK_FLL_GAIN``
+       and ``TRK_DLL_GAIN`` by the rule of the ``pxo_trk`` page and the register header,
+       writes them and then ``TRK_CTRL`` (each loop enabled when ``enable`` is set and its
+       bandwidth is above 0). A case writes ``TRK_CP_THR``, the masks and ``TRK_DLL_TARGET``
+       with ``write`` lines before it
    * - ``latency d:clocks``
      - Time every LLR slot from the cycle in which the last vector of its slot (by
        ``ABS_SLOT`` and the grid of ``TIMING``) is taken on every port to the cycle in which its
@@ -1791,7 +1802,8 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
    * - Line
      - Meaning
    * - ``carrier d:fft_code d:n_rb d:ssb_center``
-     - ``CARRIER`` and ``SSB_CENTER``
+     - ``pxo_carrier`` with the FFT points of the code, 30 kHz, four antennas and f0 0, then
+       ``pxo_ssb_center``
    * - ``ssb_half d:half``
      - ``SSB_CENTER.HALF``, written with ``SSB_CENTER``
    * - ``timing d:grid_offset d:backoff``

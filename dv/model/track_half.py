@@ -181,8 +181,7 @@ def build(seed, out, progress=print):
              "search %d %d %d" % (N_ID2, PERIOD_CODE, BURSTS),
              "cell %d %d %d" % (PCI, SSB_INDEX, int(CFO_HZ)),
              "bound %d" % CFO_BOUND_HZ,
-             "track %x %x %x" % (regs.fll_en | regs.dll_en << 1, regs.kp_f | regs.ki_f << 16,
-                                 regs.kp_t | regs.ki_t << 16)]
+             "loops %d %d %d" % regs.loop_call()]
     for reg in ("SRCH_PCI", "SRCH_CFO", "SRCH_CFO_PARTS", "SRCH_T_OFF", "SRCH_PSS_AT"):
         lines.append("reg %s %08x" % (reg, result.registers()[reg] & MASK32))
     for desc in descs:

@@ -5,6 +5,15 @@ module pxo_tb_fw
   import pxo_tb_pkg::*;
 ();
 
+  localparam logic [APB_ADDR_W-1:0] RegTrkFllGain = REG_WIN_TRK + 12'h4;
+  localparam logic [APB_ADDR_W-1:0] RegTrkDllGain = REG_WIN_TRK + 12'h8;
+
+  // Loop gain per Hz and per Hz squared of the register header
+  localparam real TrkFllKpPerHz = 6.2350222;
+  localparam real TrkFllKiPerHz2 = 1.2148594;
+  localparam real TrkDllKpPerHz = 87.381333;
+  localparam real TrkDllKiPerHz2 = 17.043521;
+
   // Shadow of what firmware has written
   slot_desc_t  staged;
   bit          staged_valid;
@@ -30,15 +39,86 @@ module pxo_tb_fw
     refused = 0;
   end
 
-  // Carrier: FFT size code 0 to 3 (512 to 4,096), RBs, f0 phase word, SSB centre
-  task automatic pxo_carrier(input int unsigned fft, input int unsigned rbs,
-                             input logic [31:0] f0_phase, input int unsigned ssb_center);
-    apb.write(REG_CARRIER, (32'(rbs) << 16) | 32'(fft & 3));
+  // Carrier: FFT points, subcarrier spacing, RBs, receive antennas and f0 in Hz
+  task automatic pxo_carrier(input int unsigned fft, input int unsigned scs_khz,
+                             input int unsigned rbs, input int unsigned n_rx, input real f0_hz);
+    int unsigned code;
+    real         ratio;
+    real         word;
+    logic [31:0] f0_phase;
+
+    // Refuse what the block does not support
+    if (scs_khz != 30) begin
+      $fatal(1, "FAIL fw: pxo_carrier with %0d kHz subcarrier spacing, the block supports 30 kHz only",
+             scs_khz);
+    end
+    if (n_rx != 4) begin
+      $fatal(1, "FAIL fw: pxo_carrier with %0d receive antennas, the block has four", n_rx);
+    end
+    code = 4;
+    for (int k = 0; k < 4; k++) begin
+      if (fft_points(k) == fft) begin
+        code = k;
+      end
+    end
+    if (code == 4) begin
+      $fatal(1, "FAIL fw: pxo_carrier with a %0d-point FFT, the block supports 512 to 4,096", fft);
+    end
+    if (rbs < 1 || 12 * rbs > fft) begin
+      $fatal(1, "FAIL fw: pxo_carrier with %0d RB, which a %0d-point FFT cannot hold", rbs, fft);
+    end
+    if (f0_hz < 0.0) begin
+      $fatal(1, "FAIL fw: pxo_carrier with a negative carrier frequency");
+    end
+
+    // Phase word round(2^32 frac(f0 / (N x 30 kHz)))
+    ratio = f0_hz / (real'(fft) * 30.0e3);
+    ratio = ratio - $floor(ratio);
+    word = $floor(ratio * 4294967296.0 + 0.5);
+    f0_phase = word >= 4294967296.0 ? 32'h0 : 32'(longint'(word));
+    apb.write(REG_CARRIER, (32'(rbs) << 16) | 32'(code));
     apb.write(REG_F0_PHASE, f0_phase);
-    apb.write(REG_SSB_CENTER, 32'(ssb_center));
-    fft_code = fft;
+    fft_code = code;
     n_rb = rbs;
-    $display("fw: carrier fft %0d, %0d RB", fft_points(fft), rbs);
+    $display("fw: carrier fft %0d, %0d kHz, %0d RB, %0d antennas, f0 %0.0f Hz (F0_PHASE %08h)",
+             fft, scs_khz, rbs, n_rx, f0_hz, f0_phase);
+  endtask
+
+  // SSB centre subcarrier of the carrier grid, HALF for an SSB half a subcarrier above it
+  task automatic pxo_ssb_center(input int unsigned subcarrier, input bit half);
+    apb.write(REG_SSB_CENTER, 32'(subcarrier & 12'hFFF) | (32'(half) << 16));
+  endtask
+
+  // Loops: gains from the loop bandwidths by the rule of the register header, then TRK_CTRL
+  function automatic logic [15:0] trk_gain(input real value);
+    if (value <= 0.0) begin
+      return 16'd0;
+    end
+    if (value >= 65535.0) begin
+      return 16'hFFFF;
+    end
+    return 16'(int'($floor(value + 0.5)));
+  endfunction
+
+  task automatic pxo_track(input bit enable, input real fll_bw_hz, input real dll_bw_hz);
+    logic [15:0] kp_f;
+    logic [15:0] ki_f;
+    logic [15:0] kp_t;
+    logic [15:0] ki_t;
+    logic [31:0] ctrl;
+    if (fll_bw_hz < 0.0 || dll_bw_hz < 0.0) begin
+      $fatal(1, "FAIL fw: pxo_track with a negative loop bandwidth");
+    end
+    kp_f = trk_gain(TrkFllKpPerHz * fll_bw_hz);
+    ki_f = trk_gain(TrkFllKiPerHz2 * fll_bw_hz * fll_bw_hz);
+    kp_t = trk_gain(TrkDllKpPerHz * dll_bw_hz);
+    ki_t = trk_gain(TrkDllKiPerHz2 * dll_bw_hz * dll_bw_hz);
+    ctrl = enable ? {30'd0, dll_bw_hz > 0.0, fll_bw_hz > 0.0} : 32'd0;
+    apb.write(RegTrkFllGain, {ki_f, kp_f});
+    apb.write(RegTrkDllGain, {ki_t, kp_t});
+    apb.write(REG_WIN_TRK, ctrl);
+    $display("fw: track %s, FLL %0.1f Hz (KP %0d KI %0d), DLL %0.1f Hz (KP %0d KI %0d)",
+             enable ? "on" : "off", fll_bw_hz, kp_f, ki_f, dll_bw_hz, kp_t, ki_t);
   endtask
 
   task automatic pxo_ingress(input bit dc_enable, input logic [15:0] gain,

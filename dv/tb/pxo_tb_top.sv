@@ -408,7 +408,8 @@ module pxo_tb_top
   task automatic setup_basic(input int unsigned fft_code, input int unsigned n_rb,
                              input int unsigned first_slot);
     wait_reset_done();
-    fw.pxo_carrier(fft_code, n_rb, 32'h0, 0);
+    fw.pxo_carrier(fft_points(fft_code), 30, n_rb, 4, 0.0);
+    fw.pxo_ssb_center(0, 1'b0);
     fw.pxo_timing(0, 4);
     fw.pxo_ring(32'h1000_0000, 64);
     fw.pxo_abs_slot(first_slot);

@@ -326,8 +326,18 @@ module pxo_test_case
       $display("[%0d] case: %s", tb.clk_rst.cycle, line);
       case (cmd)
         "carrier": begin
-          if ($sscanf(line, "%s %d %d %h %d", word, a, b, h, c) != 5) bad_line(line);
-          tb.fw.pxo_carrier(a, b, h, c);
+          int unsigned scs_khz;
+          int unsigned n_rx;
+          real         f0_hz;
+          if ($sscanf(line, "%s %d %d %d %d %f %d", word, a, scs_khz, b, n_rx, f0_hz, c) != 7) begin
+            bad_line(line);
+          end
+          tb.fw.pxo_carrier(a, scs_khz, b, n_rx, f0_hz);
+          tb.fw.pxo_ssb_center(c, 1'b0);
+        end
+        "loops": begin
+          if ($sscanf(line, "%s %d %d %d", word, a, b, c) != 4) bad_line(line);
+          tb.fw.pxo_track(a != 0, real'(b), real'(c));
         end
         "ingress": begin
           logic [31:0] gain;

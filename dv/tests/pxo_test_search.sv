@@ -189,7 +189,8 @@ module pxo_test_search
 
   // Carrier, ingress without DC removal or gain, timing, frame, ring, then enable from line 0
   task automatic configure_and_enable();
-    tb.fw.pxo_carrier(fft_code, n_rb, 32'h0, ssb_center | (ssb_half << 16));
+    tb.fw.pxo_carrier(fft_points(fft_code), 30, n_rb, 4, 0.0);
+    tb.fw.pxo_ssb_center(ssb_center, ssb_half != 0);
     tb.fw.pxo_ingress(1'b0, 16'h1000, 32'h0);
     tb.fw.pxo_timing(grid_offset, backoff);
     tb.apb.write(REG_SRCH_FRAME, 32'(sfn & 10'h3FF) | (32'(half & 1) << 16));

@@ -5,8 +5,6 @@ module pxo_test_track_half
   import pxo_tb_pkg::*;
 ();
 
-  localparam logic [APB_ADDR_W-1:0] RegTrkFllGain = REG_WIN_TRK + 12'h4;
-  localparam logic [APB_ADDR_W-1:0] RegTrkDllGain = REG_WIN_TRK + 12'h8;
   localparam logic [APB_ADDR_W-1:0] RegTrkNco = REG_WIN_TRK + 12'h24;
 
   // Case settings
@@ -25,9 +23,9 @@ module pxo_test_track_half
   int unsigned ssb_index;
   int          cfo_hz;
   int          bound_hz;
-  logic [31:0] trk_ctrl;
-  logic [31:0] trk_fll_gain;
-  logic [31:0] trk_dll_gain;
+  int unsigned trk_enable;
+  int unsigned fll_bw_hz;
+  int unsigned dll_bw_hz;
   longint      vectors;
   string       reg_names[$];
   logic [31:0] reg_values[$];
@@ -104,7 +102,7 @@ module pxo_test_track_half
         "search": void'($sscanf(line, "%s %d %d %d", word, n_id2, period_code, bursts));
         "cell": void'($sscanf(line, "%s %d %d %d", word, pci, ssb_index, cfo_hz));
         "bound": void'($sscanf(line, "%s %d", word, bound_hz));
-        "track": void'($sscanf(line, "%s %h %h %h", word, trk_ctrl, trk_fll_gain, trk_dll_gain));
+        "loops": void'($sscanf(line, "%s %d %d %d", word, trk_enable, fll_bw_hz, dll_bw_hz));
         "vectors": void'($sscanf(line, "%s %d", word, vectors));
         "reg": begin
           if ($sscanf(line, "%s %s %h", word, name, h) != 3) begin
@@ -221,7 +219,8 @@ module pxo_test_track_half
   task automatic run_search();
     search_result_t r;
     logic [31:0]    value;
-    tb.fw.pxo_carrier(0, n_rb, 32'h0, ssb_center);
+    tb.fw.pxo_carrier(fft_points(0), 30, n_rb, 4, 0.0);
+    tb.fw.pxo_ssb_center(ssb_center, 1'b0);
     // DC removal off, as the search model of the case has it
     tb.fw.pxo_ingress(1'b0, 16'h1000, 32'h0);
     tb.fw.pxo_timing(0, backoff);
@@ -263,9 +262,7 @@ module pxo_test_track_half
   // Loops on, descriptors pushed, every slot expected by count and every record under a mask
   task automatic start_tracking();
     int unsigned seq;
-    tb.apb.write(RegTrkFllGain, trk_fll_gain);
-    tb.apb.write(RegTrkDllGain, trk_dll_gain);
-    tb.apb.write(REG_WIN_TRK, trk_ctrl);
+    tb.fw.pxo_track(trk_enable != 0, real'(fll_bw_hz), real'(dll_bw_hz));
     tb.ant.set_pace(track_pace);
     foreach (descs[i]) begin
       tb.fw.pxo_slot(descs[i], seq);

@@ -5,9 +5,11 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .common import FFT_SIZES, N_ANT, split_word, to_signed
+from .common import FFT_SIZES, N_ANT, f0_phase_word, sample_rate, split_word, to_signed
 from .fram import FramConfig
 from .ingress import IngressConfig
+
+TRK_WINDOW = 0x1C0
 
 
 def _rm_default():
@@ -111,7 +113,7 @@ class Descriptor:
 
 # Command fields: name -> list of field kinds, "d" decimal, "h" hexadecimal, "s" word
 COMMANDS = {
-    "carrier": "ddhd",
+    "carrier": "ddddfd",
     "ingress": "dhh",
     "timing": "dd",
     "abs_slot": "d",
@@ -129,6 +131,7 @@ COMMANDS = {
     "latency": "d",
     "slip": "s",
     "track": "hhhhhhhh",
+    "loops": "ddd",
     "soft_reset": "",
     "hard_reset": "",
     "write": "hh",
@@ -157,8 +160,17 @@ class Scenario:
         self.header.append(line)
         return self
 
-    def carrier(self, n_fft, n_rb, f0_phase=0, ssb_center=0):
-        return self.add("carrier", FFT_SIZES.index(n_fft), n_rb, f0_phase, ssb_center)
+    def carrier(self, n_fft, n_rb, f0_phase=0, ssb_center=0, f0_hz=None):
+        """The call pxo_carrier in its own terms: FFT points, 30 kHz, RBs, four antennas, f0.
+
+        Without ``f0_hz`` the line names the lowest carrier frequency whose F0_PHASE word is
+        ``f0_phase``, because the block sees f0 only through that word.
+        """
+        if f0_hz is None:
+            f0_hz = round((f0_phase & 0xFFFFFFFF) * sample_rate(n_fft) / 2.0 ** 32, 6)
+        if f0_phase_word(f0_hz, n_fft) != f0_phase & 0xFFFFFFFF and f0_phase:
+            raise ValueError("f0 %.6f Hz does not give F0_PHASE %08x" % (f0_hz, f0_phase))
+        return self.add("carrier", n_fft, 30, n_rb, N_ANT, f0_hz, ssb_center)
 
     def ingress(self, dc_enable=1, gain=0x1000, nco_freq=0):
         return self.add("ingress", dc_enable, gain, nco_freq & 0xFFFFFFFF)
@@ -193,7 +205,18 @@ class Scenario:
 
     def track(self, regs):
         """Write the tracking window: TRK_FLL_GAIN, TRK_DLL_GAIN, TRK_CP_THR, the three
-        downlink masks and TRK_DLL_TARGET, then TRK_CTRL."""
+        downlink masks and TRK_DLL_TARGET, then TRK_CTRL.
+
+        Gains that the bandwidth rule gives for whole-Hz bandwidths go through the call
+        pxo_track: the threshold, masks and target are written first, then a ``loops`` line.
+        """
+        loops = regs.loop_call()
+        if loops is not None:
+            for offset, value in ((0xC, regs.cp_thr), (0x10, regs.dl_slots),
+                                  (0x14, regs.dl_special), (0x18, regs.dl_syms),
+                                  (0x1C, regs.dll_target & 0xFFFF)):
+                self.add("write", TRK_WINDOW + offset, value)
+            return self.add("loops", *loops)
         return self.add("track", regs.fll_en | regs.dll_en << 1, regs.kp_f | regs.ki_f << 16,
                         regs.kp_t | regs.ki_t << 16, regs.cp_thr, regs.dl_slots, regs.dl_special,
                         regs.dl_syms, regs.dll_target & 0xFFFF)
@@ -236,6 +259,8 @@ class Scenario:
                         fields.append("%x" % (int(value) & 0xFFFFFFFF))
                     elif kind == "d":
                         fields.append("%d" % int(value))
+                    elif kind == "f":
+                        fields.append("%.6f" % float(value))
                     else:
                         fields.append(str(value))
             line = " ".join([command] + fields)
@@ -265,7 +290,8 @@ class Scenario:
                 raise ValueError("scenario line %d cannot be parsed: %s" % (number, raw))
             args = []
             for kind, value in zip(COMMANDS[command], fields):
-                args.append(int(value, 16) if kind == "h" else int(value) if kind == "d" else value)
+                args.append(int(value, 16) if kind == "h" else int(value) if kind == "d"
+                            else float(value) if kind == "f" else value)
             scenario.add(command, *args)
         return scenario
 
@@ -330,7 +356,10 @@ def front_setup(scenario, margin=64):
     next_line = 0
     for segment, vector, command, args in scenario.timeline():
         if command == "carrier":
-            carrier = args
+            if args[1] != 30 or args[3] != N_ANT:
+                raise ValueError("carrier of %d kHz and %d antennas" % (args[1], args[3]))
+            carrier = (FFT_SIZES.index(args[0]), args[2], f0_phase_word(args[4], args[0]),
+                       args[5])
         elif command == "ingress":
             config = IngressConfig(dc_enable=args[0], gain=args[1], nco_freq=args[2])
             if current is None:

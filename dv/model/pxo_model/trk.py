@@ -54,6 +54,27 @@ class TrkRegs:
     dl_special: int = 0
     dl_syms: int = 0
     dll_target: int = 0
+    fll_bw_hz: float = None
+    dll_bw_hz: float = None
+
+    def loop_call(self):
+        """(enable, FLL Hz, DLL Hz) of the call pxo_track that writes these gains and enables,
+        or None when whole-Hz bandwidths and the rule do not give them."""
+        if self.fll_bw_hz is None or self.dll_bw_hz is None:
+            return None
+        if self.fll_bw_hz != int(self.fll_bw_hz) or self.dll_bw_hz != int(self.dll_bw_hz):
+            return None
+        rule = TrkRegs.from_bandwidths(self.fll_bw_hz, self.dll_bw_hz)
+        if (self.kp_f, self.ki_f, self.kp_t, self.ki_t) != (rule.kp_f, rule.ki_f, rule.kp_t,
+                                                             rule.ki_t):
+            return None
+        if (self.fll_en, self.dll_en) == (rule.fll_en, rule.dll_en):
+            enable = 1
+        elif (self.fll_en, self.dll_en) == (0, 0):
+            enable = 0
+        else:
+            return None
+        return enable, int(self.fll_bw_hz), int(self.dll_bw_hz)
 
     @classmethod
     def from_bandwidths(cls, fll_bw_hz, dll_bw_hz, **fields):
@@ -63,7 +84,7 @@ class TrkRegs:
         return cls(fll_en=int(fll_bw_hz > 0), dll_en=int(dll_bw_hz > 0),
                    kp_f=gain(6.2350222 * fll_bw_hz), ki_f=gain(1.2148594 * fll_bw_hz ** 2),
                    kp_t=gain(87.381333 * dll_bw_hz), ki_t=gain(17.043521 * dll_bw_hz ** 2),
-                   **fields)
+                   fll_bw_hz=fll_bw_hz, dll_bw_hz=dll_bw_hz, **fields)
 
     def write(self, addr, value):
         """Take a write of the tracking window that is not TRK_CTRL."""
