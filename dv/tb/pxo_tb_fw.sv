@@ -13,6 +13,7 @@ module pxo_tb_fw
   localparam real TrkFllKiPerHz2 = 1.2148594;
   localparam real TrkDllKpPerHz = 87.381333;
   localparam real TrkDllKiPerHz2 = 17.043521;
+  localparam int unsigned SrchRestartsReset = 4;
 
   // Shadow of what firmware has written
   slot_desc_t  staged;
@@ -25,6 +26,7 @@ module pxo_tb_fw
   int unsigned ring_size;
   int unsigned pushes;
   int unsigned refused;
+  int unsigned srch_restarts;
 
   initial begin
     staged = '0;
@@ -37,6 +39,7 @@ module pxo_tb_fw
     ring_size = 0;
     pushes = 0;
     refused = 0;
+    srch_restarts = SrchRestartsReset;
   end
 
   // Carrier: FFT points, subcarrier spacing, RBs, receive antennas and f0 in Hz
@@ -246,16 +249,25 @@ module pxo_tb_fw
     result.done_vector = ant.accepted_min();
   endtask
 
-  // Write SRCH_CTRL with START, N_ID2 (3 for any), the SSB period in ms and the bursts
+  // Returns to acquisition that later searches may make, SRCH_CTRL.MAX_RESTARTS
+  task automatic pxo_search_restarts(input int unsigned restarts);
+    if (restarts > 15) begin
+      $fatal(1, "FAIL fw: %0d restarts, SRCH_CTRL.MAX_RESTARTS holds 0 to 15", restarts);
+    end
+    srch_restarts = restarts;
+  endtask
+
+  // Write SRCH_CTRL with START, N_ID2 (3 for any), the SSB period in ms, the bursts and the
+  // restarts
   task automatic pxo_search_start(input int unsigned n_id2, input int unsigned period_ms,
                                   input int unsigned bursts, input bit expect_err);
     logic [31:0] value;
     value = 32'h1 | (32'(n_id2 & 3) << 2) | (32'(bursts & 15) << 4) |
-        (32'(srch_period_code(period_ms) & 7) << 8);
+        (32'(srch_period_code(period_ms) & 7) << 8) | (32'(srch_restarts & 15) << 12);
     apb.write_expect(REG_SRCH_CTRL, value, expect_err);
-    $display("fw: search N_ID2 %s, %0d ms, %0d bursts %s",
+    $display("fw: search N_ID2 %s, %0d ms, %0d bursts, %0d restarts %s",
              n_id2 == SRCH_N_ID2_ANY ? "any" : $sformatf("%0d", n_id2), period_ms, bursts,
-             expect_err ? "refused as expected" : "started");
+             srch_restarts, expect_err ? "refused as expected" : "started");
   endtask
 
   // Poll SRCH_STATUS until the search has ended, then read the window

@@ -21,6 +21,7 @@ module pxo_test_search
   int unsigned n_id2;
   int unsigned period_code;
   int unsigned bursts;
+  int unsigned restarts;
   longint      vectors;
 
   // Expected outcome from the model
@@ -100,6 +101,7 @@ module pxo_test_search
     end
     done_first = -1;
     done_last = -1;
+    restarts = 16;
     abort_at = -1;
     ssb_half = 0;
     exp_trk_nco_valid = 1'b0;
@@ -122,6 +124,7 @@ module pxo_test_search
         "start_at": fields = $sscanf(line, "%s %d", word, start_at) - 1;
         "frame": fields = $sscanf(line, "%s %d %d", word, sfn, half) - 2;
         "search": fields = $sscanf(line, "%s %d %d %d", word, n_id2, period_code, bursts) - 3;
+        "restarts": fields = $sscanf(line, "%s %d", word, restarts) - 1;
         "done_window": fields = $sscanf(line, "%s %d %d", word, done_first, done_last) - 2;
         "abort_at": fields = $sscanf(line, "%s %d", word, abort_at) - 1;
         "vectors": fields = $sscanf(line, "%s %d", word, vectors) - 1;
@@ -183,6 +186,9 @@ module pxo_test_search
     if (done_first < 0) begin
       tb.fail({path, " has no done_window line"});
     end
+    if (restarts > 15) begin
+      tb.fail({path, " has no restarts line"});
+    end
     $display("search: case expects %s with %0d bursts seen, SEARCH_DONE from vector %0d to %0d",
              srch_state_name(int'(exp_reg[2][2:0])), exp_reg[2][7:4], done_first, done_last);
   endtask
@@ -191,6 +197,7 @@ module pxo_test_search
   task automatic configure_and_enable();
     tb.fw.pxo_carrier(fft_points(fft_code), 30, n_rb, 4, 0.0);
     tb.fw.pxo_ssb_center(ssb_center, ssb_half != 0);
+    tb.fw.pxo_search_restarts(restarts);
     tb.fw.pxo_ingress(1'b0, 16'h1000, 32'h0);
     tb.fw.pxo_timing(grid_offset, backoff);
     tb.apb.write(REG_SRCH_FRAME, 32'(sfn & 10'h3FF) | (32'(half & 1) << 16));
@@ -201,6 +208,11 @@ module pxo_test_search
     tb.ant.start_at(0);
     $display("search: datapath enabled, samples from line 0 at one vector per %0d clocks", pace);
   endtask
+
+  // The longest search, (R + 1)(B + 2) + 1 periods
+  function automatic longint search_periods();
+    return longint'(restarts + 1) * longint'(bursts + 2) + 1;
+  endfunction
 
   function automatic longint period_vectors();
     return longint'(30) * fft_points(fft_code) * srch_period_ms(period_code);
@@ -280,7 +292,7 @@ module pxo_test_search
   endtask
 
   task automatic run_search(output search_result_t r);
-    tb.dog.arm(longint'(bursts + 2) * period_vectors() * pace, "the search to end");
+    tb.dog.arm(search_periods() * period_vectors() * pace, "the search to end");
     tb.ant.wait_vectors(start_at);
     tb.fw.pxo_search(n_id2, srch_period_ms(period_code), bursts, r);
     tb.dog.disarm();

@@ -37,7 +37,17 @@ Top-level use
   slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
   slots past ``align_at``. ``slot_number(start, srch_frame)`` gives the number after a later
   ``SRCH_FRAME`` write for the slots that start after the write.
-- For debugging: ``acq``, ``detections`` (the detections of ``pxo_pss`` on the corrected
+- Rounds: ``cfg.restarts`` is ``MAX_RESTARTS``. A round that fails its end checks writes
+  (r_(B-1), u) into ``exclusions`` (the last four) and starts the next round, whose start vector
+  is in ``pss_starts`` with the search-start load of the NCO. A detection that the list matches
+  while the search acquires restarts ``pxo_pss`` in the same way and counts in ``excluded``.
+  ``rounds`` logs each round that acquired (its bursts and the end-check outcome), and
+  ``restarts`` counts the returns. The start vector after a decision depends on the decision's
+  cycle; where the allowance of the decision spans two start vectors, ``ambiguous`` says so and
+  the model takes the earlier, so a test case must have no such entry. The decision after a
+  processed last burst lies anywhere in the burst's budget, so a case whose round fails on a
+  processed burst is always ambiguous.
+- For debugging: ``acq`` (of the last round that acquired), ``detections`` (the detections of ``pxo_pss`` on the corrected
   input), ``references`` (r_b), ``confirmed`` (the p'_b), ``burst_log`` (each burst after the
   acquisition with its outcome: processed, missed or dropped), ``bursts`` (the processed
   ones with n_b, S_b, T_b, the slot number and the vector after their last SSB window),
@@ -46,7 +56,7 @@ Top-level use
 Choices where the pages are silent: ``BURSTS_SEEN`` counts the acquisition and every
 confirmation, not the missed bursts. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC``
 are not result registers, so they keep their values when the search ends NOT_FOUND or ABORTED
-(``SRCH_ACQ_*`` read zero without an acquisition). The burst processor is taken to be idle at
+(``SRCH_ACQ_*`` read zero without an acquisition, and hold the last round's acquisition). The burst processor is taken to be idle at
 every confirmation and to find the four SSB symbols written before its deadline whenever the
 framer has their spans, because the symbols are written within about 5N vectors of the PSS and
 the deadline is 16N. A burst ends within one slot (15N vectors) of its last SSB window, the
@@ -85,6 +95,8 @@ HALF_PHI = 4608
 HALF_PSI = 35072
 FRAC_TO_NCO = 586406201
 FLL_MOD = 1 << 44
+EXCLUSIONS = 4
+RESTARTS_RESET = 4
 
 
 # Sequences of TS 38.211
@@ -211,6 +223,7 @@ class SearchConfig:
     abort_at: int = None
     rate_error_at: int = None
     lmax4: int = 0
+    restarts: int = RESTARTS_RESET
     ssb_half: int = 0
     open_load_at: int = None
     loads_before: list = field(default_factory=list)
@@ -224,7 +237,7 @@ class SearchConfig:
     def ctrl(self):
         """SRCH_CTRL as it reads once the search has ended."""
         return ((self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
-                | (self.lmax4 & 1) << 11)
+                | (self.lmax4 & 1) << 11 | (self.restarts & 15) << 12)
 
 
 STATE_CODES = dict(IDLE=0, ACQUIRE=1, CONFIRM=2, FOUND=3, NOT_FOUND=4, ABORTED=5)
@@ -248,6 +261,14 @@ class SearchResult:
     sss_share: float = 0.0
     bursts_seen: int = 0
     rate_error: bool = False
+    restarts: int = 0
+    excluded: int = 0
+    exclusions: list = field(default_factory=list)
+    excluded_log: list = field(default_factory=list)
+    rounds: list = field(default_factory=list)
+    pss_starts: list = field(default_factory=list)
+    ambiguous: list = field(default_factory=list)
+    pbch_share: float = 0.0
     pci: int = 0
     ssb_index: int = 0
     half_frame: int = 0
@@ -277,7 +298,8 @@ class SearchResult:
     def status(self):
         """SRCH_STATUS after the end."""
         return (STATE_CODES.get(self.state, 0) | min(self.bursts_seen, 15) << 4
-                | int(self.rate_error) << 8)
+                | int(self.rate_error) << 8 | (self.restarts & 15) << 12
+                | min(self.excluded, 255) << 16)
 
     def registers(self):
         """Every register of the search window after the end, by name."""
@@ -296,7 +318,7 @@ class SearchResult:
                         SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (int(self.cfo_frac) & 0xFFFF) << 16,
                         SRCH_T_OFF=self.t_off & 0xFFFFF,
                         SRCH_PSS_AT=self.pss_at & MASK32,
-                        SRCH_SSS_METRIC=(int(self.sss_metric) >> 8) & MASK32,
+                        SRCH_SSS_METRIC=min(int(self.sss_metric), MASK32),
                         SRCH_PBCH_METRIC=int(self.pbch_metric) & MASK32)
         else:
             regs.update({name: 0 for name in RESULT_REGISTERS})
@@ -680,6 +702,229 @@ def tick_vectors(n_fft, cycles):
     return -(-cycles // per_vector)
 
 
+def restart_vector(cfg, window, result, what):
+    """Start vector of pxo_pss after a decision between the vectors of ``window``.
+
+    ``srch_pss_run`` rises a few cycles after the decision, so c lies from window[0] + 1 to
+    window[1] + 1. A start vector that depends on where in that span the decision falls is
+    recorded in ``result.ambiguous``, because the NCO phase of the next round depends on it.
+    """
+    first = start_vector(cfg.n_fft, window[0] + 1)
+    last = start_vector(cfg.n_fft, window[1] + 1)
+    if first != last:
+        result.ambiguous.append("%s: start vector %d to %d" % (what, first, last))
+    result.pss_starts.append(first)
+    return first
+
+
+def excluded(det, exclusions, period, d):
+    """True when a detection matches an entry (x, u) of the exclusion list."""
+    for x, u in exclusions:
+        offset = (det["pss_at"] - x) % period
+        if det["u"] == u and (offset <= 8 * d or offset >= period - 8 * d):
+            return True
+    return False
+
+
+def search_round(re, im, cfg, result, round_start, w_0, exact, stopped, incomplete):
+    """One round from its start vector: acquisition, confirmation, processing and end checks.
+
+    Returns None when the search stopped or the samples ended, else a dict whose ``kind`` is
+    ``not_found`` (no acquisition), ``fail`` (end checks failed) or ``pass``.
+    """
+    n_fft = cfg.n_fft
+    d = n_fft // 128
+    cp = 9 * n_fft // 128
+    period = 30 * n_fft * PERIODS_MS[cfg.period]
+    n_vectors = re.shape[1]
+    half = 1 if cfg.ssb_half else 0
+    step = (1 << 31) // n_fft
+    slack = tick_vectors(n_fft, TICK_LATENCY)
+    budget = BURST_BUDGET_SLOTS * 15 * n_fft
+    deadline = round_start + 2 * period
+
+    # Acquisition, pxo_pss restarted after every excluded detection
+    run_start = round_start
+    while True:
+        if run_start + 256 * d > deadline:
+            if stopped(deadline):
+                return None
+            end = max(deadline, run_start)
+            return dict(kind="not_found", window=(end, end + slack),
+                        reason="no acquisition in round %d" % result.restarts)
+        horizon = min(n_vectors, deadline + 512 * d)
+        x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
+        detections, last_tick = run_pss(x, cfg, run_start, exact)
+        if not detections or detections[0]["tick_at"] > deadline:
+            if last_tick < deadline:
+                incomplete("samples end before the acquisition deadline")
+                return None
+            if stopped(deadline):
+                return None
+            return dict(kind="not_found", window=(deadline, deadline + slack),
+                        reason="no acquisition in round %d" % result.restarts)
+        first = detections[0]
+        if stopped(first["tick_at"]):
+            return None
+        if not excluded(first, result.exclusions, period, d):
+            break
+        result.excluded += 1
+        result.excluded_log.append((result.restarts, first["pss_at"], first["u"]))
+        result.status_history.append((first["tick_at"], result.status()))
+        run_start = restart_vector(cfg, (first["tick_at"], first["tick_at"] + slack), result,
+                                   "excluded detection at %d" % first["pss_at"])
+        result.nco_loads.append((run_start, w_0))
+    acq = first
+    result.acq = acq
+    result.acq_at = acq["pss_at"]
+    result.acq_metric = acq["metric"]
+    result.bursts_seen = 1
+    result.status_history.append((acq["tick_at"], result.status() & ~7 | STATE_CODES["CONFIRM"]))
+    u = acq["u"]
+    h = acq["h"]
+    at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
+    freq = (cfg.nco_freq + (h + half) * step) & MASK32
+    result.nco_loads.append((at, freq))
+    result.grid_loads.append((at, 6))
+
+    # Detections on the corrected input
+    horizon = min(n_vectors, acq["pss_at"] + (cfg.bursts - 1) * period + 2048 * d + 8 * n_fft)
+    x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
+    detections, last_tick = run_pss(x, cfg, run_start, exact)
+    if detections[0]["peak"] != acq["peak"]:
+        raise ArithmeticError("the NCO load changed the acquisition")
+    later = detections[1:]
+    result.detections = detections
+
+    # Confirmation, a missed burst keeps its prediction as reference
+    references = [acq["pss_at"]]
+    result.references = references
+    result.confirmed = []
+    result.burst_log = []
+    result.bursts = []
+    position = 0
+    for b in range(1, cfg.bursts):
+        predicted = references[-1] + period
+        limit = predicted + 272 * d
+        found = None
+        while position < len(later) and later[position]["tick_at"] <= limit:
+            det = later[position]
+            position += 1
+            offset = to_signed(det["pss_at"] - predicted, 32)
+            if det["u"] == u and -8 * d <= offset <= 8 * d:
+                found = det
+                break
+        if found is None:
+            if last_tick < limit:
+                incomplete("samples end before burst %d" % b)
+                return None
+            if stopped(limit):
+                return None
+            references.append(predicted)
+            result.burst_log.append(dict(b=b, outcome="missed", predicted=predicted, at=limit))
+            continue
+        if stopped(found["tick_at"]):
+            return None
+        references.append(found["pss_at"])
+        result.confirmed.append(found["pss_at"])
+        result.bursts_seen += 1
+        result.status_history.append((found["tick_at"], result.status() & ~7
+                                      | STATE_CODES["CONFIRM"]))
+        result.grid_loads.append((found["pss_at"] + 5 * n_fft + 36 * n_fft // 128, 7))
+        result.burst_log.append(dict(b=b, outcome="confirmed", predicted=predicted,
+                                     pss_at=found["pss_at"], at=found["tick_at"]))
+
+    # Burst processing and accumulation on the framer's spans
+    spans = search_grid(cfg, result.grid_loads, [], horizon)
+    total_s = None
+    total_t = None
+    z = 0
+    v = 0
+    previous = None
+    previous_hypothesis = None
+    end_window = None
+    for entry in result.burst_log:
+        if entry["outcome"] == "missed":
+            end_window = (entry["at"], entry["at"] + slack)
+            continue
+        sym_start = entry["predicted"] - cp
+        if sym_start + 4 * (n_fft + cp) > n_vectors:
+            incomplete("samples end inside burst %d" % entry["b"])
+            return None
+        spans_b = burst_spans(spans, sym_start)
+        if spans_b is None:
+            entry["outcome"] = "dropped"
+            at = entry["pss_at"] + 2048 * d
+            end_window = (at, at + slack)
+            if stopped(*end_window):
+                return None
+            continue
+        y = ssb_elements(x, cfg, spans_b, exact)
+        s_b, x_b = sss_pass(y, u, exact)
+        if total_s is None:
+            total_s = s_b
+        else:
+            total_s = total_s + s_b
+            if exact:
+                total_s = np.minimum(total_s, (1 << 40) - 1)
+        n_b = int(np.argmax(total_s))
+        n_id = 3 * n_b + u
+        t_b = pbch_pass(y, n_id, n_fft, cfg.backoff, exact)
+        if previous is None or n_b != previous:
+            total_t = list(t_b)
+            z = x_b[n_b]
+        else:
+            total_t = [a + c for a, c in zip(total_t, t_b)]
+            z = z + x_b[n_b]
+            if exact:
+                total_t = [min(v, MASK32) for v in total_t]
+                z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
+
+        # Coarse phase on the chosen hypothesis
+        hypothesis = int(np.argmax(total_t))
+        v_b = coarse_pass(y, u, n_id, hypothesis, exact)
+        if previous is None or n_b != previous or hypothesis != previous_hypothesis:
+            v = v_b
+        else:
+            v = v + v_b
+            if exact:
+                v = sat(int(v.real), 32) + 1j * sat(int(v.imag), 32)
+        previous = n_b
+        previous_hypothesis = hypothesis
+        written = spans_b[-1]["window"] + n_fft
+        end_window = (written, written + budget)
+        if stopped(*end_window):
+            return None
+        entry["outcome"] = "processed"
+        result.bursts.append(dict(b=entry["b"], n_b=n_b, sss=s_b, pbch=t_b,
+                                  slot=spans_b[0]["abs_slot"], written=written))
+
+    # End checks on the last processed burst
+    out = dict(kind="fail", window=end_window, x=references[-1], u=u, h=h)
+    log = dict(round=result.restarts, acq_at=acq["pss_at"], u=u, h=h,
+               bursts="".join(e["outcome"][0] for e in result.burst_log))
+    result.rounds.append(log)
+    if total_s is None:
+        out["reason"] = log["reason"] = "no burst processed"
+        return out
+    if exact:
+        sss_ok = 21 * int(total_s[previous]) > int(total_s.sum())
+    else:
+        sss_ok = 21 * total_s[previous] > total_s.sum()
+    hypothesis = int(np.argmax(total_t))
+    pbch_ok = 16 * total_t[hypothesis] > 3 * sum(total_t)
+    result.sss_share = float(total_s[previous]) / max(float(total_s.sum()), 1e-30)
+    result.pbch_share = float(total_t[hypothesis]) / max(float(sum(total_t)), 1e-30)
+    log.update(sss_share=result.sss_share, pbch_share=result.pbch_share)
+    if not sss_ok or not pbch_ok:
+        out["reason"] = log["reason"] = "%s check failed, SSS share %.4f, PBCH share %.4f" % (
+            "SSS" if not sss_ok else "PBCH", result.sss_share, result.pbch_share)
+        return out
+    log["reason"] = "passed"
+    out.update(kind="pass", total_s=total_s, total_t=total_t, n=previous, z=z, v=v)
+    return out
+
+
 def search(re, im, cfg, exact=True):
     """Run one search over antenna samples re, im of shape (4, n), vector 0 at enable.
 
@@ -768,151 +1013,43 @@ def search(re, im, cfg, exact=True):
         result.state = "INCOMPLETE"
         result.reason = reason
 
-    # Acquisition
-    x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
-    detections, last_tick = run_pss(x, cfg, n0, exact)
-    deadline = n0 + 2 * period
-    if not detections or detections[0]["tick_at"] > deadline:
-        if last_tick < deadline:
-            incomplete("samples end before the acquisition deadline")
-        elif not stopped(deadline):
-            finish_not_found((deadline, deadline + slack), "no acquisition")
-        return result
-    acq = detections[0]
-    if stopped(acq["tick_at"]):
-        return result
-    result.acq = acq
-    result.acq_at = acq["pss_at"]
-    result.acq_metric = acq["metric"]
-    result.bursts_seen = 1
-    result.status_history.append((acq["tick_at"], result.status() & ~7 | STATE_CODES["CONFIRM"]))
-    u = acq["u"]
-    h = acq["h"]
-    at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
-    freq = (cfg.nco_freq + (h + half) * step) & MASK32
-    result.nco_loads.append((at, freq))
-    result.grid_loads.append((at, 6))
-
-    # Detections on the corrected input
-    x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
-    detections, last_tick = run_pss(x, cfg, n0, exact)
-    if detections[0]["peak"] != acq["peak"]:
-        raise ArithmeticError("the NCO load changed the acquisition")
-    later = detections[1:]
-    result.detections = detections
-
-    # Confirmation, a missed burst keeps its prediction as reference
-    references = [acq["pss_at"]]
-    result.references = references
-    position = 0
-    for b in range(1, cfg.bursts):
-        predicted = references[-1] + period
-        limit = predicted + 272 * d
-        found = None
-        while position < len(later) and later[position]["tick_at"] <= limit:
-            det = later[position]
-            position += 1
-            offset = to_signed(det["pss_at"] - predicted, 32)
-            if det["u"] == u and -8 * d <= offset <= 8 * d:
-                found = det
-                break
-        if found is None:
-            if last_tick < limit:
-                incomplete("samples end before burst %d" % b)
-                return result
-            if stopped(limit):
-                return result
-            references.append(predicted)
-            result.burst_log.append(dict(b=b, outcome="missed", predicted=predicted, at=limit))
-            continue
-        if stopped(found["tick_at"]):
+    # Rounds until a pass, the acquisition deadline or the last allowed failure
+    w_0 = (cfg.nco_freq + half * step) & MASK32
+    round_start = n0
+    while True:
+        outcome = search_round(re, im, cfg, result, round_start, w_0, exact, stopped,
+                               incomplete)
+        if outcome is None:
             return result
-        references.append(found["pss_at"])
-        result.confirmed.append(found["pss_at"])
-        result.bursts_seen += 1
-        result.status_history.append((found["tick_at"], result.status() & ~7
-                                      | STATE_CODES["CONFIRM"]))
-        result.grid_loads.append((found["pss_at"] + 5 * n_fft + 36 * n_fft // 128, 7))
-        result.burst_log.append(dict(b=b, outcome="confirmed", predicted=predicted,
-                                     pss_at=found["pss_at"], at=found["tick_at"]))
-
-    # Burst processing and accumulation on the framer's spans
-    spans = search_grid(cfg, result.grid_loads, [], n_vectors)
-    total_s = None
-    total_t = None
-    z = 0
-    v = 0
-    previous = None
-    previous_hypothesis = None
-    end_window = None
-    for entry in result.burst_log:
-        if entry["outcome"] == "missed":
-            end_window = (entry["at"], entry["at"] + slack)
-            continue
-        sym_start = entry["predicted"] - cp
-        if sym_start + 4 * (n_fft + cp) > n_vectors:
-            incomplete("samples end inside burst %d" % entry["b"])
+        if outcome["kind"] == "not_found":
+            finish_not_found(outcome["window"], outcome["reason"])
             return result
-        spans_b = burst_spans(spans, sym_start)
-        if spans_b is None:
-            entry["outcome"] = "dropped"
-            at = entry["pss_at"] + 2048 * d
-            end_window = (at, at + slack)
-            if stopped(*end_window):
-                return result
-            continue
-        y = ssb_elements(x, cfg, spans_b, exact)
-        s_b, x_b = sss_pass(y, u, exact)
-        if total_s is None:
-            total_s = s_b
-        else:
-            total_s = total_s + s_b
-            if exact:
-                total_s = np.minimum(total_s, (1 << 40) - 1)
-        n_b = int(np.argmax(total_s))
-        n_id = 3 * n_b + u
-        t_b = pbch_pass(y, n_id, n_fft, cfg.backoff, exact)
-        if previous is None or n_b != previous:
-            total_t = list(t_b)
-            z = x_b[n_b]
-        else:
-            total_t = [a + c for a, c in zip(total_t, t_b)]
-            z = z + x_b[n_b]
-            if exact:
-                total_t = [min(v, MASK32) for v in total_t]
-                z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
-
-        # Coarse phase on the chosen hypothesis
-        hypothesis = int(np.argmax(total_t))
-        v_b = coarse_pass(y, u, n_id, hypothesis, exact)
-        if previous is None or n_b != previous or hypothesis != previous_hypothesis:
-            v = v_b
-        else:
-            v = v + v_b
-            if exact:
-                v = sat(int(v.real), 32) + 1j * sat(int(v.imag), 32)
-        previous = n_b
-        previous_hypothesis = hypothesis
-        written = spans_b[-1]["window"] + n_fft
-        end_window = (written, written + budget)
-        if stopped(*end_window):
+        if outcome["kind"] == "pass":
+            break
+        if result.restarts >= cfg.restarts:
+            finish_not_found(outcome["window"], outcome["reason"])
             return result
-        entry["outcome"] = "processed"
-        result.bursts.append(dict(b=entry["b"], n_b=n_b, sss=s_b, pbch=t_b,
-                                  slot=spans_b[0]["abs_slot"], written=written))
 
-    # SSS check on the last processed burst
-    if total_s is None:
-        finish_not_found(end_window, "no burst processed")
-        return result
-    if exact:
-        passed = 21 * int(total_s[previous]) > int(total_s.sum())
-    else:
-        passed = 21 * total_s[previous] > total_s.sum()
-    result.sss_share = float(total_s[previous]) / max(float(total_s.sum()), 1e-30)
-    if not passed:
-        finish_not_found(end_window, "SSS check failed, share %.4f" % result.sss_share)
-        return result
+        # Return to acquisition with the round's timing and N_ID(2) excluded
+        result.exclusions = (result.exclusions + [(outcome["x"], outcome["u"])])[-EXCLUSIONS:]
+        decided = outcome["window"]
+        if stopped(*decided):
+            return result
+        result.restarts += 1
+        result.bursts_seen = 0
+        result.status_history.append((decided[0], result.status() & ~7
+                                      | STATE_CODES["ACQUIRE"]))
+        round_start = restart_vector(cfg, decided, result, "return after round %d"
+                                     % (result.restarts - 1))
+        result.nco_loads.append((round_start, w_0))
+    total_s = outcome["total_s"]
+    total_t = outcome["total_t"]
+    previous = outcome["n"]
+    z = outcome["z"]
+    v = outcome["v"]
+    u = outcome["u"]
+    h = outcome["h"]
+    references = result.references
 
     # Results of the last processed burst
     hypothesis = int(np.argmax(total_t))

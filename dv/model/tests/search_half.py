@@ -81,7 +81,7 @@ def no_cell(t):
                        bursts=2, period=0, nco_freq=nco, ssb_half=1, grid_offset=333)
     r = search(re, im, cfg)
     deadline = r.n0 + 2 * PERIOD
-    t.check(r.state == "NOT_FOUND" and r.reason == "no acquisition", "noise: %s (%s)"
+    t.check(r.state == "NOT_FOUND" and r.reason.startswith("no acquisition"), "noise: %s (%s)"
             % (r.state, r.reason))
     e_lo, e_hi, word = r.unshift
     t.check(word == nco and r.nco_loads == [(r.n0, (nco + STEP) & MASK32), (e_lo, nco)],

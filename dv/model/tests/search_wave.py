@@ -32,7 +32,7 @@ def ssb_block(pci, ssb_index, rng, sss=True, dmrs_index=None):
 
 def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_start, length,
                     cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0,
-                    f0_phase=0, omit=(), sss=True, dmrs_index=None, half=False):
+                    f0_phase=0, omit=(), sss=True, dmrs_index=None, half=False, traffic=None):
     """Antenna samples (re, im) of SSB bursts whose half-frames start at hf_start + kT.
 
     Without a channel every antenna sees the bursts with unit gain (AWGN only). The
@@ -41,6 +41,9 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     ``omit`` lists bursts to leave out, counted from 0 for the first burst whose slot starts
     at or after vector 0, and ``sss`` False leaves the SSS out of every burst. ``dmrs_index``
     replaces the SSB index in the PBCH DMRS, as i + 4 n_hf of a band with four SSBs.
+    ``traffic``, a ``Tdd``, adds one layer of 64QAM PDSCH on every downlink RE of the carrier
+    outside the SSB at the SSB's power per RE, through the same channel, and the TDD
+    pattern's uplink in its uplink symbols (slot s of the half-frame follows the pattern).
     ``half`` puts the SSB half a subcarrier (15 kHz) above the grid, an odd k_SSB. Each
     symbol's phase is referenced to the start of its useful part (TS 38.211 section 5.3.1).
     """
@@ -88,6 +91,10 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
             hi = min(slot_start + per_slot + depth, length)
             rx[a, lo:hi] += out[lo - slot_start:hi - slot_start]
 
+    # Downlink traffic around the SSB and the TDD uplink
+    if traffic is not None:
+        add_traffic(rx, n_fft, n_rb, ssb_center, ssb_index, hf_start, traffic, channel, rng)
+
     # Carrier offset, noise per RE and quantization
     n = np.arange(length)
     rx *= np.exp(2j * np.pi * cfo_hz * n / fs)[None, :]
@@ -99,6 +106,52 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     re = np.clip(np.rint(rx.real * scale), -32767, 32767).astype(np.int64)
     im = np.clip(np.rint(rx.imag * scale), -32767, 32767).astype(np.int64)
     return re, im
+
+
+def add_traffic(rx, n_fft, n_rb, ssb_center, ssb_index, hf_start, tdd, channel, rng):
+    """Add one layer of PDSCH on every downlink RE but the SSB's, then the uplink, in place."""
+    per_slot = slot_vectors(n_fft)
+    n_sc = SC_PER_RB * n_rb
+    n_rx, length = rx.shape
+    fs = sample_rate(n_fft)
+    first_sym = 2 + 6 * (ssb_index % 2)
+    first = -(-(0 - hf_start) // per_slot) - 1
+    last = -(-(length - hf_start) // per_slot)
+    slots = list(range(first, last + 1))
+    if channel is None:
+        delays = np.array([0])
+        gains = np.ones((n_rx, 1, 1, len(slots)), dtype=np.complex128)
+    else:
+        delays, gains = fading_gains(channel, n_fft, 1,
+                                     [(hf_start + m * per_slot) / fs for m in slots], rng)
+    depth = int(delays.max())
+    for index, m in enumerate(slots):
+        slot = m % 10
+        bits = rng.integers(0, 2, (14 * n_sc, 6))
+        grid = qam_map(bits, 6).reshape(1, 14, n_sc)
+        if slot == ssb_index // 2:
+            grid[0, first_sym:first_sym + 4, ssb_center - 120:ssb_center + 120] = 0
+        tdd.apply(grid, slot)
+        tx = ofdm_modulate(grid, n_fft, slot)[0]
+        start = hf_start + m * per_slot
+        for a in range(n_rx):
+            out = np.zeros(per_slot + depth, dtype=np.complex128)
+            for t, delay in enumerate(delays):
+                out[delay:delay + per_slot] += gains[a, 0, t, index] * tx
+            lo = max(start, 0)
+            hi = min(start + per_slot + depth, length)
+            if hi > lo:
+                rx[a, lo:hi] += out[lo - start:hi - start]
+    power = float(np.mean(np.abs(rx) ** 2))
+    for m in slots:
+        part = tdd.uplink_content(n_fft, n_rb, n_rx, m % 10, power, rng)
+        start = hf_start + m * per_slot
+        if part is None:
+            continue
+        lo = max(start, 0)
+        hi = min(length, start + part.shape[1])
+        if hi > lo:
+            rx[:, lo:hi] += part[:, lo - start:hi - start]
 
 
 def half_ramp(n_fft):
@@ -116,3 +169,22 @@ def true_pss_at(n_fft, ssb_index, hf_start, period_code, after):
     first = hf_start + delta_vectors(n_fft, ssb_index)
     k = -(-(after - first) // period)
     return first + k * period
+
+
+def return_waveform(n_fft, n_rb, ssb_center, period_code, first_a, pci_a, pci_b, ssb_index_b,
+                    offset_b, length, cfo_hz=0.0, snr_db=None, seed=1):
+    """A lone SSB of cell A with its first PSS at ``first_a``, and cell B every period.
+
+    The PSS of B lies ``offset_b`` vectors after that of A in every period. A search acquires
+    A, misses its next burst and returns to acquisition, then finds B.
+    """
+    period = 30 * n_fft * PERIODS_MS[period_code]
+    hf_a = first_a - delta_vectors(n_fft, 0)
+    whole = 0 if first_a - delta_vectors(n_fft, 0) >= 0 else 1
+    omit_a = [b - whole for b in range(1, length // period + 3)]
+    re_a, im_a = search_waveform(n_fft, n_rb, ssb_center, pci_a, 0, period_code, hf_a, length,
+                                 cfo_hz=cfo_hz, snr_db=snr_db, seed=seed, omit=omit_a)
+    hf_b = (first_a + offset_b - delta_vectors(n_fft, ssb_index_b)) % period
+    re_b, im_b = search_waveform(n_fft, n_rb, ssb_center, pci_b, ssb_index_b, period_code, hf_b,
+                                 length, cfo_hz=cfo_hz, snr_db=snr_db, seed=seed + 1)
+    return (np.clip(re_a + re_b, -32767, 32767), np.clip(im_a + im_b, -32767, 32767))

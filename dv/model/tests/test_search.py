@@ -13,11 +13,11 @@ import numpy as np
 from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
 
 from checks import Checks
-from search_wave import search_waveform, true_pss_at
+from search_wave import return_waveform, search_waveform, true_pss_at
 from pxo_model.fram import FramConfig, grid
 from pxo_model.search import (STATE_CODES, SearchConfig, backoff_rotation, cordic_angle,
                               delta_vectors, fir_taps, pbch_dmrs, pbch_dmrs_positions,
-                              pss_sequence, pss_waveform, search, sss_sequence)
+                              pss_sequence, pss_waveform, search, sss_sequence, start_vector)
 from pxo_model.slots import dispatch_status, half_states
 from pxo_model.wavegen import Channel
 
@@ -189,8 +189,8 @@ def check_alignment(t, case):
         regs = r.registers()
         t.check(regs["SRCH_STATUS"] == STATE_CODES["FOUND"] | 3 << 4,
                 "%s: SRCH_STATUS 0x%x" % (name, regs["SRCH_STATUS"]))
-        t.check(regs["SRCH_CTRL"] == 3 << 2 | 3 << 4, "%s: SRCH_CTRL 0x%x" % (name,
-                                                                        regs["SRCH_CTRL"]))
+        t.check(regs["SRCH_CTRL"] == 3 << 2 | 3 << 4 | 4 << 12,
+                "%s: SRCH_CTRL 0x%x" % (name, regs["SRCH_CTRL"]))
         t.check(regs["SRCH_FRAME"] == (1 << 16) | 1000 and regs["SRCH_START"] == r.n0
                 and regs["SRCH_ACQ_AT"] == r.acq["pss_at"], "%s: window registers" % name)
         states = [v & 7 for _, v in r.status_history]
@@ -287,16 +287,77 @@ def check_skip(t):
                 % (name, r.references, r.grid_loads))
         t.check(r.registers()["SRCH_STATUS"] == 3 | 3 << 4, "%s: status" % name)
 
-    # Without an SSS the check ends the search NOT_FOUND after the last burst
+    # Without an SSS and without restarts the check ends the search after the last burst
     cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=3, sss=False)
+    cfg.restarts = 0
     for exact in (True, False):
         name = "model" if exact else "twin"
         r = search(re, im, cfg, exact=exact)
         regs = r.registers()
         print("no SSS %s: %s, %s, IRQ %s" % (name, r.state, r.reason, r.irq_window))
-        t.check(r.state == "NOT_FOUND" and "SSS check" in r.reason and regs["SRCH_PCI"] == 0
+        t.check(r.state == "NOT_FOUND" and "check failed" in r.reason and regs["SRCH_PCI"] == 0
                 and regs["SRCH_STATUS"] == 4 | 3 << 4 and r.irq_window[0] == r.bursts[-1]["written"]
                 and r.align_at is None, "%s: no SSS gives %s %s" % (name, r.state, r.reason))
+
+
+def check_rounds(t):
+    # Without an SSS the round fails, and the cell's later bursts are excluded in the next
+    n_fft = 512
+    period = 30 * n_fft * 5
+    d = n_fft // 128
+    cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=3, sss=False)
+    length = 8 * period
+    re, im = search_waveform(n_fft, cfg.n_rb, cfg.ssb_center, pci, ssb_index, 0, hf_start,
+                             length, cfo_hz=-12_345.0, snr_db=0.0, seed=4,
+                             f0_phase=cfg.f0_phase, sss=False)
+    cfg.restarts = 1
+    for exact in (True, False):
+        name = "model" if exact else "twin"
+        r = search(re, im, cfg, exact=exact)
+        regs = r.registers()
+        print("rounds %s: %s (%s), rounds %s, excluded %d, list %s, start vectors %s"
+              % (name, r.state, r.reason, [x["reason"] for x in r.rounds], r.excluded,
+                 r.exclusions, r.pss_starts))
+        t.check(r.state == "NOT_FOUND" and r.reason == "no acquisition in round 1"
+                and len(r.rounds) == 1 and "check failed" in r.rounds[0]["reason"],
+                "%s: a round without SSS then %s (%s)" % (name, r.state, r.reason))
+        t.check(r.exclusions == [(r.references[-1], r.acq["u"])] and r.excluded >= 1,
+                "%s: exclusion list %s, %d excluded" % (name, r.exclusions, r.excluded))
+        t.check(regs["SRCH_STATUS"] == 4 | 1 << 12 | min(r.excluded, 255) << 16
+                and regs["SRCH_PCI"] == 0 and regs["SRCH_SSS_METRIC"] == 0,
+                "%s: SRCH_STATUS 0x%x" % (name, regs["SRCH_STATUS"]))
+        n_1 = r.pss_starts[0]
+        t.check(n_1 % n_fft == 0 and (n_1, r.nco_loads[0][1]) in r.nco_loads[1:]
+                and r.irq_window[0] == n_1 + 2 * period,
+                "%s: second round from %d, NCO loads %s, IRQ %s"
+                % (name, n_1, r.nco_loads, r.irq_window))
+        states = [(v & 7, v >> 12 & 15) for _, v in r.status_history]
+        t.check(states[:4] == [(1, 0), (2, 0), (2, 0), (2, 0)] and states[4] == (1, 1)
+                and states[-1] == (4, 1), "%s: status history %s" % (name, states))
+
+    # A lone burst of one cell is acquired and missed, then a second cell is found
+    first = start_vector(n_fft, 800) + 2500
+    re, im = return_waveform(n_fft, 24, 150, 0, first, 100, 203, 3, 4500, 4 * period + 60_000,
+                             cfo_hz=8_000.0, snr_db=6.0, seed=21)
+    cfg = SearchConfig(n_fft=n_fft, n_rb=24, ssb_center=150, period=0, bursts=2,
+                       start_count=800, backoff=4)
+    for exact in (True, False):
+        name = "model" if exact else "twin"
+        r = search(re, im, cfg, exact=exact)
+        regs = r.registers()
+        print("return %s: %s PCI %d SSB %d, rounds %s, restarts %d, excluded %d, "
+              "start vectors %s, SSS metric 0x%x"
+              % (name, r.state, r.pci, r.ssb_index, r.rounds, r.restarts, r.excluded,
+                 r.pss_starts, regs["SRCH_SSS_METRIC"]))
+        t.check(r.state == "FOUND" and r.pci == 203 and r.ssb_index == 3 and r.restarts == 1
+                and r.rounds[0]["reason"] == "no burst processed" and not r.ambiguous,
+                "%s: return then %s PCI %d, ambiguous %s" % (name, r.state, r.pci, r.ambiguous))
+        t.check(abs(r.rounds[0]["acq_at"] - first) <= 2 * d and r.acq["u"] == 203 % 3,
+                "%s: first acquisition at %d, true %d" % (name, r.rounds[0]["acq_at"], first))
+        t.check(regs["SRCH_STATUS"] >> 12 & 15 == 1 and regs["SRCH_STATUS"] & 0xF7 == 3 | 2 << 4
+                and regs["SRCH_ACQ_AT"] == r.acq["pss_at"]
+                and regs["SRCH_SSS_METRIC"] == min(int(r.sss_metric), 0xFFFFFFFF),
+                "%s: registers %s" % (name, regs))
 
 
 def check_branch_lmax4(t):
@@ -392,6 +453,7 @@ def main():
     check_alignment(t, case)
     check_stops(t, case)
     check_skip(t)
+    check_rounds(t)
     t.done()
 
 
