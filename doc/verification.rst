@@ -1167,8 +1167,21 @@ acquisition, prediction and confirmation of every later burst, skipped bursts an
 of the search and the slot numbers that ``pxo_ctl`` gives from ``ABS_SLOT``, so each confirmed
 burst's four SSB symbols are windowed, turned by the carrier phase of their own slot parity and
 transformed as the framer and the FFT do. It then runs the SSS pass, the PBCH DMRS pass, the
-coarse phase, the accumulation, the SSS check and the two CORDIC angles, and places the final
+coarse phase, the accumulation, the end checks and the two CORDIC angles, and places the final
 restart and the slot alignment.
+
+The search runs in rounds. A round that fails its end checks (no burst processed, the SSS
+share, or the PBCH share) writes the reference of its last burst and its N_ID(2) into the
+exclusion list, keeps the last four entries, and starts the next round while fewer than
+``MAX_RESTARTS`` returns have been made. The next round's start vector follows from the
+decision vector as the first start vector does from the ``START`` write, and the NCO returns to
+the search-start word from that vector on. A detection that the list matches while the search
+acquires restarts ``pxo_pss`` in the same way and counts in ``EXCLUDED``. The decision after a
+processed last burst can fall anywhere in the burst's budget of one slot, and the start vector
+of the next round, with the NCO phase that the bit-true metrics depend on, then depends on
+that cycle. The model marks such a restart as ambiguous (``SearchResult.ambiguous``), and the
+case generator refuses a case with one, so the top-level cases return only after a missed or
+dropped last burst or an excluded detection.
 
 ``SearchResult.registers`` gives every register of the search window once the search has ended,
 ``status_history`` the values of ``SRCH_STATUS`` as the search runs, ``irq_window`` the vectors
@@ -1218,7 +1231,14 @@ back-off. Only the SSB is transmitted.
        acquisition, between the acquisition and the first confirmation and during the wait for
        the alignment, a rate error, a missing burst that must be skipped and bursts without an
        SSS that must fail the SSS check each give their state, status, loads and result
-       registers, and an abort next to an event must be refused as undecided
+       registers, and an abort next to an event must be refused as undecided. With
+       ``MAX_RESTARTS`` 1, bursts without an SSS must fail the end checks of round 0, write one
+       exclusion entry, start round 1 at a multiple of N with the search-start NCO word, exclude
+       the cell's later bursts and end ``NOT_FOUND`` at the second round's deadline with
+       ``RESTARTS`` 1 and ``EXCLUDED`` in ``SRCH_STATUS``. A lone SSB of one cell followed by a
+       second cell 4,500 vectors later in every period must return after the missed burst and
+       find the second cell with ``RESTARTS`` 1, the last acquisition in ``SRCH_ACQ_AT`` and
+       ``SRCH_SSS_METRIC`` equal to S(n) saturated to 32 bits
    * - ``model_search_half``
      - Two cells half a subcarrier above the grid (``SSB_CENTER.HALF``, +11.2 and -29.9 kHz)
        and one on it, each with ``NCO_FREQ`` at 2 kHz, 6 dB AWGN and three bursts: model and
@@ -1238,8 +1258,12 @@ back-off. Only the SSB is transmitted.
        the PCI and SSB index, and the PBCH metric of the winning hypothesis must lie within
        0.5 dB of the model's on the same waveform with ``BACKOFF`` 1
    * - ``model_search_rate``
-     - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
-       Run by ``make model-search``, outside ``make test``
+     - Random searches on AWGN, on the 300 ns rms, 100 Hz Doppler channel, and on a cell that
+       also carries one layer of PDSCH and TDD uplink (see below). Run by ``make model-search``,
+       outside ``make test``
+   * - ``model_search_false``
+     - Searches on inputs without a cell, 1,000 of each kind (see below). Run by
+       ``make model-search-false``, outside ``make test``
 
 Search target
 ~~~~~~~~~~~~~
@@ -1267,6 +1291,20 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
      - 200 of 200 (100.0%)
      - 99%
 
+The third input of ``make model-search`` is a cell that also carries one layer of 64QAM PDSCH
+on every other RE of the carrier at the SSB's power per RE and, in the uplink symbols of DDDSU
+(special slot of 10 downlink, 2 guard and 2 uplink symbols), a terminal's own uplink 20 dB
+above the mean downlink power, the same on all four antennas (``search_wave.add_traffic`` with
+the ``Tdd`` of ``wavegen``). Its SSB index is drawn from 0 to 6, because index 7 would reach
+the guard symbols of the special slot. Every search now has samples for all
+(R + 1)(B + 2) + 2 periods that its rounds can take.
+
+The table above was measured before the search ran in rounds. A search of SSB alone that
+passes its first round has the same outcome in the single-round model, but the run of the
+current model on all three inputs (200 searches each, model and twin) had not finished when
+this page was written, and :doc:`known_issues` gives how far it got. No figure of the current
+model is claimed for the 200-search target until that run ends.
+
 The figures were measured by ``make model-search`` on the search pages with the review fixes
 (window-energy threshold, half factor after the first detection, restart into symbol 7,
 skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch,
@@ -1288,6 +1326,22 @@ search, so the loss comes from the detector threshold, not from the fixed-point 
 ``model_search_rate`` also prints the CFO error of the correct searches, for which the
 requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 129 Hz rms and
 352 Hz at most on the fading channel, with the twin within 4 Hz of these.
+
+False alarms of the search
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``pxo_pss`` page sets the false-alarm figure for the whole search: at most one search in
+1,000 ends ``FOUND`` on inputs without a cell, for each of four inputs. ``make
+model-search-false`` (``dv/model/tests/search_false.py``) runs 1,000 bit-true searches of each
+at the reset ``SRCH_THR`` and ``MAX_RESTARTS`` (FFT 512, 40 RBs, four bursts of 5 ms), with
+the inputs of ``search_threshold.py``: noise alone, one layer of 64QAM downlink at 10 dB on a
+flat channel with 100 Hz Doppler and on the 300 ns channel, and four-layer downlink at 10 dB in
+DDDSU with a terminal's own uplink 20 dB above it. The kinds are interleaved, so a run stopped
+early has covered each. The target fails when more than one search of a kind ends ``FOUND``,
+when a search runs out of samples, or when fewer than 1,000 searches of each kind have run. It
+prints each search's rounds (a letter per burst: processed, missed or dropped), its restarts
+and its exclusions. The run takes many hours on two processes, and :doc:`known_issues` gives
+how far it got.
 
 Threshold factor
 ~~~~~~~~~~~~~~~~
@@ -1816,6 +1870,8 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
      - ``SRCH_FRAME``, written before the search
    * - ``search d:n_id2 d:period d:bursts``
      - The ``SRCH_CTRL`` fields
+   * - ``restarts d:count``
+     - ``SRCH_CTRL.MAX_RESTARTS``, set by ``pxo_search_restarts`` before the search
    * - ``reg NAME h:value``
      - Every window register once the search has ended, from ``SearchResult.registers``
    * - ``done_window d:first d:last``
@@ -1904,8 +1960,27 @@ its W1C must clear it.
    * - ``top_search_false_first``
      - 604
      - PCI 333, SSB index 1, -9 kHz, two bursts, with the second burst left out of the
-       waveform. The first burst acquires, the predicted one is missing, and the search ends
-       ``NOT_FOUND`` with one burst seen
+       waveform. The first burst acquires, the predicted one is missing, and the round fails.
+       The search returns to acquisition with that timing excluded, every later burst of the
+       cell is an excluded detection, and the search ends ``NOT_FOUND`` at the second round's
+       deadline with ``RESTARTS`` 1 and ``EXCLUDED`` counted
+   * - ``top_search_return``
+     - 609
+     - In ``make test``. A lone SSB of PCI 100 (N_ID(2) 1) 2,500 vectors after n0, and PCI 203
+       (N_ID(2) 2), SSB index 3, 4,500 vectors later in every period, +8 kHz, 6 dB, two bursts.
+       The lone SSB is acquired and its next burst missed, so the search returns to acquisition
+       at the tick of the missed burst (start vector 81,920), acquires PCI 203 and ends
+       ``FOUND`` with ``RESTARTS`` 1, which includes ``SRCH_SSS_METRIC`` and ``SRCH_ACQ_AT``
+       of the second round. 264,644 vectors, about 16 ms at the real rate
+   * - ``top_search_traffic_cell``
+     - 610
+     - PCI 390, SSB index 4, -21 kHz, 6 dB, two bursts, with one layer of 64QAM PDSCH on every
+       other RE and a terminal's own uplink 20 dB above the downlink in the uplink symbols of
+       DDDSU, the same on all four antennas. Outcome, rounds and registers from the model
+   * - ``top_search_traffic_no_cell``
+     - 611
+     - The traffic and uplink of ``top_search_traffic_cell`` without a cell, ``MAX_RESTARTS``
+       1, which must end ``NOT_FOUND`` as the model gives
    * - ``top_search_skip_middle``
      - 606
      - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the second left out. It is
@@ -1943,7 +2018,9 @@ its W1C must clear it.
        status is ``FOUND``, with descriptors under the new numbers (see below)
 
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
-alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
+alignment. The watchdog of a whole search allows (R + 1)(B + 2) + 1 periods, the longest search
+of the interface specification. The cases run with ``MAX_RESTARTS`` at its reset value of 4
+unless the table says otherwise, so ``RESTARTS`` and ``EXCLUDED`` are compared in every case. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
 Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
 to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build

@@ -11,16 +11,18 @@ $(eval $(call pxo_py_test,model_search_half,dv/model/tests/search_half.py,))
 TESTS += model_search_backoff
 $(eval $(call pxo_py_test,model_search_backoff,dv/model/tests/search_backoff.py,))
 
-# Detection rate of 200 searches on AWGN and on the fading channel, outside make test. The run
-# takes about half an hour on two processes, so it has its own time limit.
+# Detection rate of 200 searches on each of three inputs (AWGN, the fading channel, and a cell
+# with one layer of traffic and TDD uplink), outside make test. The run takes hours on two
+# processes, so it has its own time limit.
 SEARCH_RATE_TIMEOUT ?= 7200
+SEARCH_LONG_TIMEOUT ?= 172800
 SEARCH_RATE_JOBS ?= 2
 
 .PHONY: test-model_search_rate model-search
 test-model_search_rate: $(VENV_STAMP) | $(RESULTS)
 	@echo "run model_search_rate: dv/model/tests/search_rate.py"
 	@mkdir -p $(BUILD)/model_search_rate
-	@dv/scripts/run_test model_search_rate $(SEARCH_RATE_TIMEOUT) $(RESULTS) -- \
+	@dv/scripts/run_test model_search_rate $(SEARCH_LONG_TIMEOUT) $(RESULTS) -- \
 	  $(PYTHON) dv/model/tests/search_rate.py --searches 200 --jobs $(SEARCH_RATE_JOBS)
 
 model-search: test-model_search_rate
@@ -35,3 +37,14 @@ test-model_search_threshold: $(VENV_STAMP) | $(RESULTS)
 	  $(PYTHON) dv/model/tests/search_threshold.py --jobs $(SEARCH_RATE_JOBS)
 
 model-search-threshold: test-model_search_threshold
+
+# Searches without a cell that end FOUND, 1,000 of each of four inputs at the reset SRCH_THR and
+# MAX_RESTARTS, outside make test. Many hours on two processes.
+.PHONY: test-model_search_false model-search-false
+test-model_search_false: $(VENV_STAMP) | $(RESULTS)
+	@echo "run model_search_false: dv/model/tests/search_false.py"
+	@mkdir -p $(BUILD)/model_search_false
+	@dv/scripts/run_test model_search_false $(SEARCH_LONG_TIMEOUT) $(RESULTS) -- \
+	  $(PYTHON) dv/model/tests/search_false.py --searches 1000 --jobs $(SEARCH_RATE_JOBS)
+
+model-search-false: test-model_search_false

@@ -1,6 +1,7 @@
 # Cell searches on pxo_top, compared with the bit-true search model
 
-SEARCH_CASE_SRC := $(MODEL_SRC) $(MODEL_DIR)/search_case.py $(MODEL_DIR)/tests/search_wave.py
+SEARCH_CASE_SRC := $(MODEL_SRC) $(MODEL_DIR)/search_case.py $(MODEL_DIR)/tests/search_wave.py \
+  $(MODEL_DIR)/tests/search_rate.py
 SEARCH_TIMEOUT := 7200
 
 # Make a search case directory and replay it: test name, case type, seed, extra plusargs
@@ -23,11 +24,16 @@ $(eval $(call pxo_top_test,top_search_end_start,622,+test=top_search_end +name=t
 $(eval $(call pxo_top_test,top_search_end_start_after,622,+test=top_search_end +name=top_search_end_start_after +meet=start_after +end_file=$(SEARCH_END_FILE)))
 test-top_search_end_start test-top_search_end_start_after: test-top_search_end_measure
 
+# A return to acquisition after a missed burst, then a found cell, in make test. The whole
+# search is about 16 ms at the real rate of FFT 512.
+$(eval $(call pxo_search_case,top_search_return,return_found,609,))
+
 # Whole searches at the real sample rate, each several milliseconds of simulated time, run
 # with make top-search
 TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \
   top_search_false_first top_search_skip_middle top_search_no_cell top_search_soft_reset \
-  top_search_hard_reset top_search_half_plus12k top_search_frame_found top_search_backoff_half
+  top_search_hard_reset top_search_half_plus12k top_search_frame_found top_search_backoff_half \
+  top_search_traffic_cell top_search_traffic_no_cell
 $(eval $(call pxo_search_case,top_search_any_plus35,any_plus35,601,))
 $(eval $(call pxo_search_case,top_search_fixed_minus35,fixed_minus35,602,+push=done))
 $(eval $(call pxo_search_case,top_search_cfo_15k,cfo_15k,603,))
@@ -45,6 +51,9 @@ $(eval $(call pxo_search_case,top_search_frame_found,frame_found,601,))
 
 # FFT window backed off by half the cyclic prefix
 $(eval $(call pxo_search_case,top_search_backoff_half,backoff_half,608,))
+# One layer of PDSCH and TDD uplink, with a cell and without one
+$(eval $(call pxo_search_case,top_search_traffic_cell,traffic_cell,610,))
+$(eval $(call pxo_search_case,top_search_traffic_no_cell,traffic_no_cell,611,))
 TESTS := $(filter-out $(TOP_SEARCH_LONG),$(TESTS))
 
 .PHONY: top-search

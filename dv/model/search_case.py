@@ -17,10 +17,11 @@ import time  # noqa: E402
 
 import numpy as np  # noqa: E402
 
-from pxo_model.search import (MASK32, PERIODS_MS, SearchConfig, delta_vectors,  # noqa: E402
-                              search, start_vector)
+from pxo_model.search import (MASK32, PERIODS_MS, RESTARTS_RESET, SearchConfig,  # noqa: E402
+                              delta_vectors, search, start_vector)
 from pxo_model.slots import dispatch_status, half_states  # noqa: E402
-from search_wave import search_waveform  # noqa: E402
+from search_rate import TRAFFIC  # noqa: E402
+from search_wave import return_waveform, search_waveform  # noqa: E402
 
 # Carrier of every search case: 512-point FFT, 24 RB, SSB off the carrier centre
 N_FFT = 512
@@ -67,6 +68,18 @@ CASES = {
                          backoff=CP // 2, frame=(88, 0)),
     "frame_found": dict(pci=501, ssb_index=0, cfo_hz=34_800.0, snr_db=6.0, n_id2=3, bursts=2,
                         backoff=4, frame=(205, 1), slots_after=9),
+
+    # A lone SSB of PCI 100 is acquired and its next burst missed, so the search returns to
+    # acquisition and finds PCI 203, whose PSS lies 4,500 vectors later in every period
+    "return_found": dict(pci=203, ssb_index=3, cfo_hz=8_000.0, snr_db=6.0, n_id2=3, bursts=2,
+                         backoff=4, frame=(40, 0), lone=100, lone_offset=4500),
+
+    # One layer of PDSCH on every other RE and a terminal's own uplink in DDDSU, with and
+    # without a cell
+    "traffic_cell": dict(pci=390, ssb_index=4, cfo_hz=-21_000.0, snr_db=6.0, n_id2=3, bursts=2,
+                         backoff=4, frame=(9, 0), traffic=True),
+    "traffic_no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=4, frame=(0, 0), traffic=True,
+                            restarts=1),
 }
 
 
@@ -136,10 +149,17 @@ def make(name, seed, out):
     if start_vector(N_FFT, START_ACCEPTED - 200) != n0:
         raise SystemExit("search_case: the start vector depends on the ingress latency")
     bursts = spec["bursts"]
+    restarts = spec.get("restarts", RESTARTS_RESET)
+    longest = (restarts + 1) * (bursts + 2) + 1
 
     # Waveform long enough for the search and the slots after its alignment
-    if spec["pci"] is None:
-        length = n0 + 2 * period + 2048
+    if spec["pci"] is None and spec.get("traffic"):
+        length = n0 + longest * period + 2048
+        re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, 0, 0, period_code, 0, length,
+                                 snr_db=6.0, seed=seed, omit=range(length // period + 2),
+                                 traffic=TRAFFIC)
+    elif spec["pci"] is None:
+        length = n0 + longest * period + 2048
         rng = np.random.default_rng(seed)
         re = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
         im = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
@@ -147,20 +167,36 @@ def make(name, seed, out):
         first = n0 + FIRST_PSS
         hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
         length = first + bursts * period + spec.get("slots_after", 4) * 15 * N_FFT
+        if "omit" in spec:
+            length = n0 + longest * period + 2048
+        if "lone" in spec:
+            length += period
         # Bursts to leave out, counted from the first whose slot starts at vector 0 or later
         whole = 0 if first - delta_vectors(N_FFT, spec["ssb_index"] % 2) >= 0 else 1
         omit = [b - whole for b in spec.get("omit", [])]
-        re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, spec["pci"], spec["ssb_index"],
-                                 period_code, hf_start, length, cfo_hz=spec["cfo_hz"],
-                                 snr_db=spec["snr_db"], seed=seed, omit=omit,
-                                 half=bool(spec.get("half", 0)))
+        if "lone" in spec:
+            re, im = return_waveform(N_FFT, N_RB, SSB_CENTER, period_code, first, spec["lone"],
+                                     spec["pci"], spec["ssb_index"], spec["lone_offset"], length,
+                                     cfo_hz=spec["cfo_hz"], snr_db=spec["snr_db"], seed=seed)
+        else:
+            re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, spec["pci"], spec["ssb_index"],
+                                     period_code, hf_start, length, cfo_hz=spec["cfo_hz"],
+                                     snr_db=spec["snr_db"], seed=seed, omit=omit,
+                                     half=bool(spec.get("half", 0)),
+                                     traffic=TRAFFIC if spec.get("traffic") else None)
 
     # Bit-true search on the same vectors
     frame = spec["frame"][0] | spec["frame"][1] << 16
     cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, start_count=START_ACCEPTED,
                        bursts=bursts, period=period_code, n_id2=spec["n_id2"],
-                       backoff=spec["backoff"], srch_frame=frame, ssb_half=spec.get("half", 0))
+                       backoff=spec["backoff"], srch_frame=frame, ssb_half=spec.get("half", 0),
+                       restarts=restarts)
     result = search(re, im, cfg, exact=True)
+    print("search_case %s: rounds %s, restarts %d, excluded %d, pxo_pss starts %s"
+          % (name, result.rounds, result.restarts, result.excluded, result.pss_starts))
+    if result.ambiguous:
+        raise SystemExit("search_case: the model cannot place a restart: %s"
+                         % "; ".join(result.ambiguous))
     print("search_case %s: state %s (%s), n0 %d, acquisition %s, confirmed %s, SEARCH_DONE in %s"
           % (name, result.state, result.reason, result.n0,
              None if result.acq is None else result.acq["pss_at"], result.confirmed,
@@ -188,7 +224,8 @@ def make(name, seed, out):
              "pace %d" % PACE,
              "start_at %d" % START_ACCEPTED,
              "frame %d %d" % spec["frame"],
-             "search %d %d %d" % (spec["n_id2"], period_code, bursts)]
+             "search %d %d %d" % (spec["n_id2"], period_code, bursts),
+             "restarts %d" % restarts]
     for reg, value in sorted(result.registers().items()):
         lines.append("reg %s %08x" % (reg, value & MASK32))
     lines.append("done_window %d %d" % result.irq_window)

@@ -16,8 +16,8 @@ import numpy as np
 
 import checks  # noqa: F401  (sets the module path)
 from search_wave import search_waveform
-from pxo_model.search import PERIODS_MS, SearchConfig, search, start_vector
-from pxo_model.wavegen import Channel
+from pxo_model.search import PERIODS_MS, RESTARTS_RESET, SearchConfig, search, start_vector
+from pxo_model.wavegen import Channel, Tdd
 
 N_FFT = 512
 N_RB = 40
@@ -29,12 +29,23 @@ TARGET = 0.99
 CHANNELS = {"awgn": None,
             "fading": Channel(profile="exp", delay_spread_ns=300.0, doppler_hz=100.0)}
 
+# The cell also carries one layer of PDSCH on every other RE and a terminal's own uplink in the
+# uplink symbols of DDDSU, 20 dB above the downlink. SSB index 7 would reach the guard symbols
+# of the special slot, so that input draws 0 to 6.
+INPUTS = ("awgn", "fading", "traffic")
+TRAFFIC = Tdd(pattern="DDDSU", uplink="self", uplink_db=20.0)
+
+
+def search_length(n0, period, bursts=BURSTS, restarts=RESTARTS_RESET):
+    """Vectors for a search that uses every allowed round and its slot alignment."""
+    return n0 + ((restarts + 1) * (bursts + 2) + 2) * period + 6 * N_FFT
+
 
 def one_search(job):
     channel_name, index, seed = job
     rng = np.random.default_rng(seed)
     pci = int(rng.integers(0, 1008))
-    ssb_index = int(rng.integers(0, 8))
+    ssb_index = int(rng.integers(0, 7 if channel_name == "traffic" else 8))
     cfo = float(rng.uniform(-35_000, 35_000))
     period = 30 * N_FFT * PERIODS_MS[PERIOD]
     hf_start = int(rng.integers(0, period))
@@ -42,17 +53,18 @@ def one_search(job):
     cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, period=PERIOD,
                        bursts=BURSTS, start_count=start_count)
 
-    # Enough vectors for an acquisition at the last chance and every confirmation
+    # Enough vectors for every round the search may take
     n0 = start_vector(N_FFT, start_count)
-    length = n0 + (BURSTS + 1) * period + 6 * N_FFT
+    length = search_length(n0, period)
     re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, pci, ssb_index, PERIOD, hf_start, length,
-                             cfo_hz=cfo, channel=CHANNELS[channel_name], snr_db=SNR_DB,
-                             seed=seed)
+                             cfo_hz=cfo, channel=CHANNELS.get(channel_name), snr_db=SNR_DB,
+                             seed=seed, traffic=TRAFFIC if channel_name == "traffic" else None)
     out = []
     for exact in (True, False):
         r = search(re, im, cfg, exact=exact)
         state = r.state if not r.reason else "%s (%s)" % (r.state, r.reason)
-        state += " " + "".join(e["outcome"][0] for e in r.burst_log)
+        state += " " + "/".join(x["bursts"] for x in r.rounds)
+        state += " restarts %d excluded %d" % (r.restarts, r.excluded)
         ok = r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index
         out.append((state, ok, r.cfo_hz - cfo if ok else None))
     return channel_name, index, seed, pci, ssb_index, cfo, out
@@ -63,17 +75,20 @@ def main():
     parser.add_argument("--searches", type=int, default=200)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1000)
+    parser.add_argument("--inputs", default=",".join(INPUTS),
+                        help="inputs to run, of %s" % ", ".join(INPUTS))
     parser.add_argument("--first", type=int, default=0,
                         help="index of the first search, to split a run in parts")
     args = parser.parse_args()
     print("search rate: searches %d to %d per channel, FFT %d, %d bursts of %d ms, SNR %.1f dB"
           % (args.first, args.first + args.searches - 1, N_FFT, BURSTS, PERIODS_MS[PERIOD],
              SNR_DB))
-    jobs = [(name, k, args.seed + 2 * k + (name == "fading"))
-            for k in range(args.first, args.first + args.searches) for name in CHANNELS]
-    correct = {name: [0, 0] for name in CHANNELS}
-    errors = {name: ([], []) for name in CHANNELS}
-    done = {name: 0 for name in CHANNELS}
+    names = args.inputs.split(",")
+    jobs = [(name, k, args.seed + 2 * k + (name == "fading") + 100_000 * (name == "traffic"))
+            for k in range(args.first, args.first + args.searches) for name in names]
+    correct = {name: [0, 0] for name in names}
+    errors = {name: ([], []) for name in names}
+    done = {name: 0 for name in names}
     with multiprocessing.Pool(args.jobs) as pool:
         for name, index, seed, pci, ssb, cfo, out in pool.imap_unordered(one_search, jobs):
             done[name] += 1
@@ -89,9 +104,9 @@ def main():
             if sum(done.values()) % 20 == 0:
                 print("so far: " + ", ".join("%s model %d/%d twin %d/%d"
                                              % (n, correct[n][0], done[n], correct[n][1], done[n])
-                                             for n in CHANNELS), flush=True)
+                                             for n in names), flush=True)
     failed = False
-    for name in CHANNELS:
+    for name in names:
         model = correct[name][0] / done[name]
         twin = correct[name][1] / done[name]
         print("result %s: model %d/%d (%.1f%%), twin %d/%d (%.1f%%), target %.0f%%"
@@ -104,9 +119,9 @@ def main():
                 print("CFO error %s %s: rms %.0f Hz, largest %.0f Hz, %d above 1 kHz (no target)"
                       % (name, label, math.sqrt(float(np.mean(e ** 2))), e.max(),
                          int((e > 1000).sum())))
-    if args.searches < 200:
-        print("FAIL model_search_rate: %d searches per channel, the target needs 200"
-              % args.searches)
+    if args.searches < 200 or set(names) != set(INPUTS):
+        print("FAIL model_search_rate: %d searches on %s, the target needs 200 on each of %s"
+              % (args.searches, ", ".join(names), ", ".join(INPUTS)))
         sys.exit(1)
     if failed:
         print("FAIL model_search_rate: below %.0f%%" % (100 * TARGET))
