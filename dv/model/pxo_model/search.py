@@ -37,26 +37,28 @@ Top-level use
   slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
   slots past ``align_at``. ``slot_number(start, srch_frame)`` gives the number after a later
   ``SRCH_FRAME`` write for the slots that start after the write.
-- Rounds: ``cfg.restarts`` is ``MAX_RESTARTS``. A round that fails its end checks writes
-  (r_(B-1), u) into ``exclusions`` (the last four) and starts the next round, whose start vector
-  is in ``pss_starts`` with the search-start load of the NCO. A detection that the list matches
-  while the search acquires restarts ``pxo_pss`` in the same way and counts in ``excluded``.
-  ``rounds`` logs each round that acquired (its bursts and the end-check outcome), and
-  ``restarts`` counts the returns. The start vector after a decision depends on the decision's
-  cycle; where the allowance of the decision spans two start vectors, ``ambiguous`` says so and
-  the model takes the earlier, so a test case must have no such entry. The decision after a
-  processed last burst lies anywhere in the burst's budget, so a case whose round fails on a
-  processed burst is always ambiguous.
+- Rounds: ``cfg.restarts`` is ``MAX_RESTARTS``. Each round accepts the strongest detection of
+  its acquisition window (``acq``, with ``tick_at`` the closing tick and ``p_hat`` the first
+  image not yet received), confirms bursts 0 to B - 1 from p_hat on and processes bursts 1 to
+  B - 1. A round that fails its end checks enters (r_(B-1), u) into ``exclusions`` (entries with
+  their strike count and the round of their last rejection) and starts the next round, whose
+  start vector is in ``pss_starts`` with the search-start load of the NCO. ``rounds`` logs each
+  round that accepted a timing, ``round_exclusions`` the entries in force in each round, and
+  ``restarts`` counts the returns. The start vector after a failed round depends on the
+  decision's cycle. Where the allowance of the decision spans two start vectors,
+  ``ambiguous`` says so and the model takes the earlier, so a test case must have no such
+  entry. The decision after a processed last burst lies anywhere in the burst's budget, so a
+  case whose round fails on a processed burst is always ambiguous.
 - For debugging: ``acq`` (of the last round that acquired), ``detections`` (the detections of ``pxo_pss`` on the corrected
   input), ``references`` (r_b), ``confirmed`` (the p'_b), ``burst_log`` (each burst after the
   acquisition with its outcome: processed, missed or dropped), ``bursts`` (the processed
   ones with n_b, S_b, T_b, the slot number and the vector after their last SSB window),
   ``sss_share`` (S(n) over the sum of S) and ``end_at``.
 
-Choices where the pages are silent: ``BURSTS_SEEN`` counts the acquisition and every
-confirmation, not the missed bursts. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC``
-are not result registers, so they keep their values when the search ends NOT_FOUND or ABORTED
-(``SRCH_ACQ_*`` read zero without an acquisition, and hold the last round's acquisition). The burst processor is taken to be idle at
+Choices where the pages are silent: ``BURSTS_SEEN`` counts the confirmed bursts of the round,
+not the accepted detection or the missed bursts. A detection whose tick is the closing tick of
+the acquisition window is outside the window. A second strike makes an exclusion entry the
+newest. ``SRCH_ACQ_*`` read zero before the first accepted timing of the search. The burst processor is taken to be idle at
 every confirmation and to find the four SSB symbols written before its deadline whenever the
 framer has their spans, because the symbols are written within about 5N vectors of the PSS and
 the deadline is 16N. A burst ends within one slot (15N vectors) of its last SSB window, the
@@ -262,9 +264,10 @@ class SearchResult:
     bursts_seen: int = 0
     rate_error: bool = False
     restarts: int = 0
-    excluded: int = 0
+    round_start: int = 0
+    writes: int = 0
     exclusions: list = field(default_factory=list)
-    excluded_log: list = field(default_factory=list)
+    round_exclusions: list = field(default_factory=list)
     rounds: list = field(default_factory=list)
     pss_starts: list = field(default_factory=list)
     ambiguous: list = field(default_factory=list)
@@ -298,8 +301,7 @@ class SearchResult:
     def status(self):
         """SRCH_STATUS after the end."""
         return (STATE_CODES.get(self.state, 0) | min(self.bursts_seen, 15) << 4
-                | int(self.rate_error) << 8 | (self.restarts & 15) << 12
-                | min(self.excluded, 255) << 16)
+                | int(self.rate_error) << 8 | (self.restarts & 15) << 12)
 
     def registers(self):
         """Every register of the search window after the end, by name."""
@@ -307,7 +309,7 @@ class SearchResult:
         regs = dict(SRCH_CTRL=self.cfg.ctrl(),
                     SRCH_THR=self.cfg.thr & 0xFFFF,
                     SRCH_STATUS=self.status(),
-                    SRCH_START=self.n0 & MASK32,
+                    SRCH_START=self.round_start & MASK32,
                     SRCH_FRAME=self.cfg.srch_frame & 0x103FF,
                     SRCH_ACQ_AT=self.acq_at & MASK32 if self.acq else 0,
                     SRCH_ACQ_METRIC=(int(self.acq_metric) >> 11) & MASK32 if self.acq else 0)
@@ -318,7 +320,7 @@ class SearchResult:
                         SRCH_CFO_PARTS=(self.cfo_hyp & 7) | (int(self.cfo_frac) & 0xFFFF) << 16,
                         SRCH_T_OFF=self.t_off & 0xFFFFF,
                         SRCH_PSS_AT=self.pss_at & MASK32,
-                        SRCH_SSS_METRIC=min(int(self.sss_metric), MASK32),
+                        SRCH_SSS_METRIC=(int(self.sss_metric) >> 8) & MASK32,
                         SRCH_PBCH_METRIC=int(self.pbch_metric) & MASK32)
         else:
             regs.update({name: 0 for name in RESULT_REGISTERS})
@@ -448,15 +450,19 @@ def pss_metrics(y, exact=True):
     return metric, power
 
 
-def pss_detect(metric, power, thr, n_id2_sel, exact=True):
+def pss_detect(metric, power, thr, n_id2_sel, exact=True, accept=None, excluded=None):
     """Detections of the peak detector: dicts with report, peak, u, h, metric, level.
 
-    Until the first detection the candidate runs over the allowed sequences with the factor
-    THR. From its best sample j_1 + 128 on, only its N_ID(2) is allowed and the factor is
-    floor(THR / 2).
+    Until the accept the candidate runs over the allowed sequences with the factor THR. From
+    the sample after ``accept`` = (j_a, u) on, only u is allowed and the factor is
+    floor(THR / 2), and a window open at the accept keeps its best. ``excluded`` (count, 3)
+    marks the metrics that the exclusion list drops, which neither open nor extend a window.
     """
     count = metric.shape[0]
     allowed = [0, 1, 2] if n_id2_sel == 3 else [n_id2_sel]
+    if excluded is not None and excluded.any():
+        metric = metric.copy()
+        metric[excluded] = -1
     flat = metric[:, allowed, :].reshape(count, -1)
     pick = np.argmax(flat, axis=1)
     first_best = flat[np.arange(count), pick]
@@ -474,14 +480,15 @@ def pss_detect(metric, power, thr, n_id2_sel, exact=True):
     window = energy[index + 1] - energy[np.maximum(index - 127, 0)]
 
     detections = []
-    second_from = None
     factor = thr
     peak = None
     for j in range(256, count):
-        if second_from is not None and j >= second_from:
-            candidate = per_u_best[j, u_1]
-            cand_u = u_1
-            cand_h = per_u_h[j, u_1]
+        if accept is not None and j > accept[0]:
+            u_a = accept[1]
+            candidate = per_u_best[j, u_a]
+            cand_u = u_a
+            cand_h = per_u_h[j, u_a]
+            factor = thr // 2
         else:
             candidate = first_best[j]
             cand_u = first_u[j]
@@ -500,20 +507,28 @@ def pss_detect(metric, power, thr, n_id2_sel, exact=True):
         if peak is not None and j == peak + 127:
             detections.append(dict(report=j, peak=peak, u=best[1], h=best[2], metric=best[0],
                                    level=window[peak]))
-            if second_from is None:
-                second_from = peak + 128
-                u_1 = best[1]
-                factor = thr // 2
             peak = None
     return detections, count
 
 
-def run_pss(x, cfg, n0, exact=True):
+def exclusion_mask(entries, n0, count, period, d):
+    """(count, 3) True where the metric of sequence u at sample j is excluded."""
+    mask = np.zeros((count, 3), dtype=bool)
+    v = n0 + (np.arange(count, dtype=np.int64) - 131) * d
+    for x, u in entries:
+        offset = (v - x) % period
+        mask[:, u] |= (offset <= 8 * d) | (offset >= period - 8 * d)
+    return mask
+
+
+def run_pss(x, cfg, n0, exact=True, accept=None, exclusions=()):
     v = ssb_shift(x, cfg, n0, exact)
     y = decimate(v, cfg.n_fft, exact)
     metric, power = pss_metrics(y, exact)
-    detections, count = pss_detect(metric, power, cfg.thr, cfg.n_id2, exact)
     d = cfg.n_fft // 128
+    period = 30 * cfg.n_fft * PERIODS_MS[cfg.period]
+    excluded = exclusion_mask(exclusions, n0, metric.shape[0], period, d) if exclusions else None
+    detections, count = pss_detect(metric, power, cfg.thr, cfg.n_id2, exact, accept, excluded)
     for det in detections:
         det["pss_at"] = (n0 + (det["peak"] - 131) * d) & MASK32
         det["tick_at"] = n0 + det["report"] * d
@@ -564,10 +579,10 @@ def sss_pass(y, u, exact=True):
         g_im = sat(rnd((y_im * h_re - y_re * h_im).sum(axis=0), 15), 20)
         x_re = _SSS_TABLE[u] @ g_re
         x_im = _SSS_TABLE[u] @ g_im
-        return rnd(x_re * x_re + x_im * x_im, 16), x_re + 1j * x_im
+        return np.minimum(x_re * x_re + x_im * x_im, (1 << 40) - 1), x_re + 1j * x_im
     g = (seg[:, 2, :] * np.conj(h)).sum(axis=0) / 2 ** 15
     x = _SSS_TABLE[u] @ g
-    return np.abs(x) ** 2 / 2 ** 16, x
+    return np.abs(x) ** 2, x
 
 
 def coarse_pass(y, u, n_id, hypothesis, exact=True):
@@ -717,20 +732,40 @@ def restart_vector(cfg, window, result, what):
     return first
 
 
-def excluded(det, exclusions, period, d):
-    """True when a detection matches an entry (x, u) of the exclusion list."""
-    for x, u in exclusions:
-        offset = (det["pss_at"] - x) % period
-        if det["u"] == u and (offset <= 8 * d or offset >= period - 8 * d):
-            return True
-    return False
+def in_window(v, x, period, d):
+    offset = (v - x) % period
+    return offset <= 8 * d or offset >= period - 8 * d
 
 
-def search_round(re, im, cfg, result, round_start, w_0, exact, stopped, incomplete):
-    """One round from its start vector: acquisition, confirmation, processing and end checks.
+def reject(result, x, u, period, d):
+    """Enter the rejection (x, u) of the current round into the exclusion list."""
+    entries = result.exclusions
+    result.writes += 1
+    for entry in entries:
+        if entry["u"] == u and in_window(x, entry["x"], period, d):
+            entry.update(x=x, strikes=2, round=result.restarts, written=result.writes)
+            return
+    entry = dict(x=x, u=u, strikes=1, round=result.restarts, written=result.writes)
+    if len(entries) < EXCLUSIONS:
+        entries.append(entry)
+    else:
+        oldest = min(range(len(entries)), key=lambda k: entries[k]["written"])
+        entries[oldest] = entry
+
+
+def active_exclusions(result):
+    """(x, u) of the entries that exclude in the current round."""
+    return [(e["x"], e["u"]) for e in result.exclusions
+            if e["strikes"] == 2 or e["round"] + 1 == result.restarts]
+
+
+def search_round(re, im, cfg, result, round_start, exact, stopped, incomplete):
+    """One round from its start vector: acquisition window, confirmation, processing and end
+    checks.
 
     Returns None when the search stopped or the samples ended, else a dict whose ``kind`` is
-    ``not_found`` (no acquisition), ``fail`` (end checks failed) or ``pass``.
+    ``not_found`` (no detection in the acquisition window), ``fail`` (end checks failed) or
+    ``pass``.
     """
     n_fft = cfg.n_fft
     d = n_fft // 128
@@ -741,76 +776,75 @@ def search_round(re, im, cfg, result, round_start, w_0, exact, stopped, incomple
     step = (1 << 31) // n_fft
     slack = tick_vectors(n_fft, TICK_LATENCY)
     budget = BURST_BUDGET_SLOTS * 15 * n_fft
-    deadline = round_start + 2 * period
+    close_at = round_start + period + 383 * d
+    close_index = (period + 383 * d) // d
+    exclusions = active_exclusions(result)
+    result.round_exclusions.append(list(exclusions))
 
-    # Acquisition, pxo_pss restarted after every excluded detection
-    run_start = round_start
-    while True:
-        if run_start + 256 * d > deadline:
-            if stopped(deadline):
-                return None
-            end = max(deadline, run_start)
-            return dict(kind="not_found", window=(end, end + slack),
-                        reason="no acquisition in round %d" % result.restarts)
-        horizon = min(n_vectors, deadline + 512 * d)
-        x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
-        detections, last_tick = run_pss(x, cfg, run_start, exact)
-        if not detections or detections[0]["tick_at"] > deadline:
-            if last_tick < deadline:
-                incomplete("samples end before the acquisition deadline")
-                return None
-            if stopped(deadline):
-                return None
-            return dict(kind="not_found", window=(deadline, deadline + slack),
-                        reason="no acquisition in round %d" % result.restarts)
-        first = detections[0]
-        if stopped(first["tick_at"]):
-            return None
-        if not excluded(first, result.exclusions, period, d):
-            break
-        result.excluded += 1
-        result.excluded_log.append((result.restarts, first["pss_at"], first["u"]))
-        result.status_history.append((first["tick_at"], result.status()))
-        run_start = restart_vector(cfg, (first["tick_at"], first["tick_at"] + slack), result,
-                                   "excluded detection at %d" % first["pss_at"])
-        result.nco_loads.append((run_start, w_0))
-    acq = first
+    # Acquisition window of one period, the strongest detection accepted at its close
+    horizon = min(n_vectors, close_at + 8 * d)
+    x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
+    detections, last_tick = run_pss(x, cfg, round_start, exact, exclusions=exclusions)
+    if last_tick < close_at:
+        incomplete("samples end inside the acquisition window of round %d" % result.restarts)
+        return None
+    window = [det for det in detections if det["tick_at"] < close_at]
+    if stopped(close_at):
+        return None
+    if not window:
+        return dict(kind="not_found", window=(close_at, close_at + slack),
+                    reason="no detection in the acquisition window of round %d"
+                    % result.restarts)
+    best = window[0]
+    for det in window[1:]:
+        if exact:
+            stronger = int(det["metric"]) * int(best["level"]) > int(best["metric"]) * int(det["level"])
+        else:
+            stronger = det["metric"] * best["level"] > best["metric"] * det["level"]
+        if stronger:
+            best = det
+    p_0 = best["pss_at"]
+    u = best["u"]
+    h = best["h"]
+    p_hat = p_0 + period if to_signed((p_0 + period - close_at) & MASK32, 32) >= 0 \
+        else p_0 + 2 * period
+    acq = dict(best, tick_at=close_at, detected_at=best["tick_at"], p_hat=p_hat)
     result.acq = acq
-    result.acq_at = acq["pss_at"]
-    result.acq_metric = acq["metric"]
-    result.bursts_seen = 1
-    result.status_history.append((acq["tick_at"], result.status() & ~7 | STATE_CODES["CONFIRM"]))
-    u = acq["u"]
-    h = acq["h"]
-    at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
+    result.acq_at = p_0
+    result.acq_metric = best["metric"]
+    result.bursts_seen = 0
+    result.status_history.append((close_at, result.status() & ~7 | STATE_CODES["CONFIRM"]))
+    at = p_hat + 4 * n_fft + 27 * n_fft // 128
     freq = (cfg.nco_freq + (h + half) * step) & MASK32
     result.nco_loads.append((at, freq))
     result.grid_loads.append((at, 6))
 
-    # Detections on the corrected input
-    horizon = min(n_vectors, acq["pss_at"] + (cfg.bursts - 1) * period + 2048 * d + 8 * n_fft)
+    # Detections on the corrected input, only u at half the factor after the accept
+    horizon = min(n_vectors, p_hat + (cfg.bursts - 1) * period + 2048 * d + 8 * n_fft)
     x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
-    detections, last_tick = run_pss(x, cfg, run_start, exact)
-    if detections[0]["peak"] != acq["peak"]:
-        raise ArithmeticError("the NCO load changed the acquisition")
-    later = detections[1:]
+    detections, last_tick = run_pss(x, cfg, round_start, exact, accept=(close_index, u),
+                                    exclusions=exclusions)
+    if [det["peak"] for det in detections if det["tick_at"] < close_at] \
+            != [det["peak"] for det in window]:
+        raise ArithmeticError("the NCO load changed the acquisition window")
+    later = [det for det in detections if det["tick_at"] > close_at]
     result.detections = detections
 
-    # Confirmation, a missed burst keeps its prediction as reference
-    references = [acq["pss_at"]]
+    # Confirmation of bursts 0 to B - 1, a missed burst keeps its prediction as reference
+    references = []
     result.references = references
     result.confirmed = []
     result.burst_log = []
     result.bursts = []
     position = 0
-    for b in range(1, cfg.bursts):
-        predicted = references[-1] + period
+    for b in range(cfg.bursts):
+        predicted = p_hat if b == 0 else references[-1] + period
         limit = predicted + 272 * d
         found = None
         while position < len(later) and later[position]["tick_at"] <= limit:
             det = later[position]
             position += 1
-            offset = to_signed(det["pss_at"] - predicted, 32)
+            offset = to_signed((det["pss_at"] - predicted) & MASK32, 32)
             if det["u"] == u and -8 * d <= offset <= 8 * d:
                 found = det
                 break
@@ -834,7 +868,7 @@ def search_round(re, im, cfg, result, round_start, w_0, exact, stopped, incomple
         result.burst_log.append(dict(b=b, outcome="confirmed", predicted=predicted,
                                      pss_at=found["pss_at"], at=found["tick_at"]))
 
-    # Burst processing and accumulation on the framer's spans
+    # Burst processing and accumulation on the framer's spans, burst 0 never processed
     spans = search_grid(cfg, result.grid_loads, [], horizon)
     total_s = None
     total_t = None
@@ -846,6 +880,9 @@ def search_round(re, im, cfg, result, round_start, w_0, exact, stopped, incomple
     for entry in result.burst_log:
         if entry["outcome"] == "missed":
             end_window = (entry["at"], entry["at"] + slack)
+            continue
+        if entry["b"] == 0:
+            entry["outcome"] = "first"
             continue
         sym_start = entry["predicted"] - cp
         if sym_start + 4 * (n_fft + cp) > n_vectors:
@@ -901,7 +938,7 @@ def search_round(re, im, cfg, result, round_start, w_0, exact, stopped, incomple
 
     # End checks on the last processed burst
     out = dict(kind="fail", window=end_window, x=references[-1], u=u, h=h)
-    log = dict(round=result.restarts, acq_at=acq["pss_at"], u=u, h=h,
+    log = dict(round=result.restarts, start=round_start, acq_at=p_0, p_hat=p_hat, u=u, h=h,
                bursts="".join(e["outcome"][0] for e in result.burst_log))
     result.rounds.append(log)
     if total_s is None:
@@ -1013,12 +1050,12 @@ def search(re, im, cfg, exact=True):
         result.state = "INCOMPLETE"
         result.reason = reason
 
-    # Rounds until a pass, the acquisition deadline or the last allowed failure
+    # Rounds until a pass, an empty acquisition window or the last allowed failure
     w_0 = (cfg.nco_freq + half * step) & MASK32
     round_start = n0
     while True:
-        outcome = search_round(re, im, cfg, result, round_start, w_0, exact, stopped,
-                               incomplete)
+        result.round_start = round_start
+        outcome = search_round(re, im, cfg, result, round_start, exact, stopped, incomplete)
         if outcome is None:
             return result
         if outcome["kind"] == "not_found":
@@ -1031,10 +1068,10 @@ def search(re, im, cfg, exact=True):
             return result
 
         # Return to acquisition with the round's timing and N_ID(2) excluded
-        result.exclusions = (result.exclusions + [(outcome["x"], outcome["u"])])[-EXCLUSIONS:]
         decided = outcome["window"]
         if stopped(*decided):
             return result
+        reject(result, outcome["x"], outcome["u"], period, d)
         result.restarts += 1
         result.bursts_seen = 0
         result.status_history.append((decided[0], result.status() & ~7
@@ -1106,7 +1143,8 @@ def search(re, im, cfg, exact=True):
     result.cfo_frac = frac
     result.cfo_hz = 15000 * h + frac
     result.pss_at = reference & MASK32
-    result.t_off = (reference - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
+    result.t_off = ((reference - result.round_start - delta_vectors(n_fft, ssb_index))
+                    % (HALF_FRAME * n_fft))
     result.sss_metric = total_s[previous]
     result.pbch_metric = total_t[hypothesis]
     finish("FOUND", (result.align_at, result.align_at + slack))

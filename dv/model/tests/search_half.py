@@ -80,8 +80,8 @@ def no_cell(t):
     cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, start_count=start_count,
                        bursts=2, period=0, nco_freq=nco, ssb_half=1, grid_offset=333)
     r = search(re, im, cfg)
-    deadline = r.n0 + 2 * PERIOD
-    t.check(r.state == "NOT_FOUND" and r.reason.startswith("no acquisition"), "noise: %s (%s)"
+    deadline = r.n0 + PERIOD + 383 * (N_FFT // 128)
+    t.check(r.state == "NOT_FOUND" and r.reason.startswith("no detection"), "noise: %s (%s)"
             % (r.state, r.reason))
     e_lo, e_hi, word = r.unshift
     t.check(word == nco and r.nco_loads == [(r.n0, (nco + STEP) & MASK32), (e_lo, nco)],

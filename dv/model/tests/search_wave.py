@@ -32,7 +32,8 @@ def ssb_block(pci, ssb_index, rng, sss=True, dmrs_index=None):
 
 def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_start, length,
                     cfo_hz=0.0, channel=None, snr_db=None, seed=1, backoff_db=15.0,
-                    f0_phase=0, omit=(), sss=True, dmrs_index=None, half=False, traffic=None):
+                    f0_phase=0, omit=(), sss=True, dmrs_index=None, half=False, traffic=None,
+                    raw=False):
     """Antenna samples (re, im) of SSB bursts whose half-frames start at hf_start + kT.
 
     Without a channel every antenna sees the bursts with unit gain (AWGN only). The
@@ -44,6 +45,7 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     ``traffic``, a ``Tdd``, adds one layer of 64QAM PDSCH on every downlink RE of the carrier
     outside the SSB at the SSB's power per RE, through the same channel, and the TDD
     pattern's uplink in its uplink symbols (slot s of the half-frame follows the pattern).
+    ``raw`` returns the complex samples after the carrier offset, before noise and quantization.
     ``half`` puts the SSB half a subcarrier (15 kHz) above the grid, an odd k_SSB. Each
     symbol's phase is referenced to the start of its useful part (TS 38.211 section 5.3.1).
     """
@@ -98,6 +100,13 @@ def search_waveform(n_fft, n_rb, ssb_center, pci, ssb_index, period_code, hf_sta
     # Carrier offset, noise per RE and quantization
     n = np.arange(length)
     rx *= np.exp(2j * np.pi * cfo_hz * n / fs)[None, :]
+    if raw:
+        return rx
+    return noise_and_quantize(rx, n_fft, snr_db, rng, backoff_db)
+
+
+def noise_and_quantize(rx, n_fft, snr_db, rng, backoff_db=15.0):
+    """Noise at the per-antenna SNR per RE of unit-power REs, then 16-bit samples."""
     if snr_db is not None:
         sigma = math.sqrt(10 ** (-snr_db / 10) / n_fft / 2)
         rx += sigma * (rng.standard_normal(rx.shape) + 1j * rng.standard_normal(rx.shape))
@@ -172,19 +181,21 @@ def true_pss_at(n_fft, ssb_index, hf_start, period_code, after):
 
 
 def return_waveform(n_fft, n_rb, ssb_center, period_code, first_a, pci_a, pci_b, ssb_index_b,
-                    offset_b, length, cfo_hz=0.0, snr_db=None, seed=1):
+                    offset_b, length, cfo_hz=0.0, snr_db=None, seed=1, gain_a_db=6.0):
     """A lone SSB of cell A with its first PSS at ``first_a``, and cell B every period.
 
-    The PSS of B lies ``offset_b`` vectors after that of A in every period. A search acquires
-    A, misses its next burst and returns to acquisition, then finds B.
+    A is ``gain_a_db`` stronger than B, and the PSS of B lies ``offset_b`` vectors after that of
+    A in every period. A search accepts A, misses its next bursts and returns to acquisition,
+    then finds B.
     """
     period = 30 * n_fft * PERIODS_MS[period_code]
     hf_a = first_a - delta_vectors(n_fft, 0)
     whole = 0 if first_a - delta_vectors(n_fft, 0) >= 0 else 1
     omit_a = [b - whole for b in range(1, length // period + 3)]
-    re_a, im_a = search_waveform(n_fft, n_rb, ssb_center, pci_a, 0, period_code, hf_a, length,
-                                 cfo_hz=cfo_hz, snr_db=snr_db, seed=seed, omit=omit_a)
+    rx_a = search_waveform(n_fft, n_rb, ssb_center, pci_a, 0, period_code, hf_a, length,
+                           cfo_hz=cfo_hz, seed=seed, omit=omit_a, raw=True)
     hf_b = (first_a + offset_b - delta_vectors(n_fft, ssb_index_b)) % period
-    re_b, im_b = search_waveform(n_fft, n_rb, ssb_center, pci_b, ssb_index_b, period_code, hf_b,
-                                 length, cfo_hz=cfo_hz, snr_db=snr_db, seed=seed + 1)
-    return (np.clip(re_a + re_b, -32767, 32767), np.clip(im_a + im_b, -32767, 32767))
+    rx_b = search_waveform(n_fft, n_rb, ssb_center, pci_b, ssb_index_b, period_code, hf_b,
+                           length, cfo_hz=cfo_hz, seed=seed + 1, raw=True)
+    rx = rx_a * 10 ** (gain_a_db / 20) + rx_b
+    return noise_and_quantize(rx, n_fft, snr_db, np.random.default_rng(seed + 2))

@@ -139,7 +139,7 @@ def alignment_case(seed=4, bursts=3, omit=(), sss=True):
     cfg = SearchConfig(n_fft=n_fft, n_rb=n_rb, ssb_center=center, period=period, bursts=bursts,
                        start_count=5000, grid_offset=1777, abs_slot=20_470,
                        srch_frame=(1 << 16) | 1000, f0_phase=f0_phase, backoff=4)
-    length = 5 * 30 * n_fft * 5 + 4 * n_fft
+    length = 8 * 30 * n_fft * 5 + 4 * n_fft
     re, im = search_waveform(n_fft, n_rb, center, pci, ssb_index, period, hf_start, length,
                              cfo_hz=-12_345.0, snr_db=0.0, seed=seed, f0_phase=f0_phase,
                              omit=omit, sss=sss)
@@ -194,7 +194,7 @@ def check_alignment(t, case):
         t.check(regs["SRCH_FRAME"] == (1 << 16) | 1000 and regs["SRCH_START"] == r.n0
                 and regs["SRCH_ACQ_AT"] == r.acq["pss_at"], "%s: window registers" % name)
         states = [v & 7 for _, v in r.status_history]
-        t.check(states == [1, 2, 2, 2, 3] and [v for _, v in r.status_history][-1] == regs[
+        t.check(states == [1, 2, 2, 2, 2, 3] and [v for _, v in r.status_history][-1] == regs[
             "SRCH_STATUS"], "%s: status history %s" % (name, r.status_history))
         first, last = r.irq_window
         t.check(first == r.align_at and last > first, "%s: IRQ window %s"
@@ -209,15 +209,16 @@ def check_stops(t, case):
     cfg, re, im, pci, ssb_index, hf_start = case
     full = search(re, im, cfg)
     acq_tick = full.acq["tick_at"]
+    between = (acq_tick + full.burst_log[0]["at"]) // 2
     second = full.detections[1]["tick_at"] if len(full.detections) > 1 else None
 
-    # Aborted between the acquisition and the first confirmation
-    cfg.abort_at = acq_tick + 5000
+    # Aborted between the acceptance and the first confirmation
+    cfg.abort_at = between
     r = search(re, im, cfg)
     regs = r.registers()
     print("abort: state %s, bursts seen %d, loads %s" % (r.state, r.bursts_seen, r.grid_loads))
     t.check(r.state == "ABORTED" and r.irq_window is None, "abort: %s" % r.state)
-    t.check(regs["SRCH_STATUS"] == STATE_CODES["ABORTED"] | 1 << 4,
+    t.check(regs["SRCH_STATUS"] == STATE_CODES["ABORTED"],
             "abort: SRCH_STATUS 0x%x" % regs["SRCH_STATUS"])
     t.check(all(regs[k] == 0 for k in ("SRCH_PCI", "SRCH_CFO", "SRCH_T_OFF", "SRCH_PSS_AT")),
             "abort: result registers %s" % regs)
@@ -249,12 +250,12 @@ def check_stops(t, case):
     cfg.abort_at = None
 
     # A rate error ends NOT_FOUND with the flag and SEARCH_DONE
-    cfg.rate_error_at = acq_tick + 5000
+    cfg.rate_error_at = between
     r = search(re, im, cfg)
     regs = r.registers()
     print("rate error: state %s, status 0x%x, IRQ %s" % (r.state, regs["SRCH_STATUS"],
                                                         r.irq_window))
-    t.check(r.state == "NOT_FOUND" and regs["SRCH_STATUS"] == 4 | 1 << 4 | 1 << 8
+    t.check(r.state == "NOT_FOUND" and regs["SRCH_STATUS"] == 4 | 1 << 8
             and r.irq_window[0] == cfg.rate_error_at and regs["SRCH_PCI"] == 0,
             "rate error: %s 0x%x" % (r.state, regs["SRCH_STATUS"]))
     cfg.rate_error_at = None
@@ -270,20 +271,20 @@ def check_skip(t):
     while first - (9 + 2 * 137) * cfg.n_fft // 128 - delta_vectors(cfg.n_fft, ssb_index) \
             + (ssb_index // 2) * 15 * cfg.n_fft < 0:
         first += period
-    acquired = round((full.acq["pss_at"] - first) / period)
-    cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=4, omit=(acquired + 2,))
+    acquired = round((full.acq["p_hat"] - first) / period)
+    cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=4, omit=(acquired + 1,))
     for exact in (True, False):
         name = "model" if exact else "twin"
         r = search(re, im, cfg, exact=exact)
         outcomes = [e["outcome"] for e in r.burst_log]
         print("skip %s: %s, bursts %s, PCI %d SSB %d" % (name, r.state, outcomes, r.pci,
                                                          r.ssb_index))
-        t.check(outcomes == ["processed", "missed", "processed"], "%s: bursts %s"
+        t.check(outcomes == ["first", "missed", "processed", "processed"], "%s: bursts %s"
                 % (name, outcomes))
         t.check(r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index,
                 "%s: skip gives %s PCI %d SSB %d" % (name, r.state, r.pci, r.ssb_index))
-        t.check(r.references[2] == r.references[1] + period and r.bursts_seen == 3
-                and len(r.grid_loads) == 4, "%s: missed burst reference %s, loads %s"
+        t.check(r.references[1] == r.references[0] + period and r.bursts_seen == 3
+                and len(r.grid_loads) == 5, "%s: missed burst reference %s, loads %s"
                 % (name, r.references, r.grid_loads))
         t.check(r.registers()["SRCH_STATUS"] == 3 | 3 << 4, "%s: status" % name)
 
@@ -301,43 +302,45 @@ def check_skip(t):
 
 
 def check_rounds(t):
-    # Without an SSS the round fails, and the cell's later bursts are excluded in the next
+    # Without an SSS the round fails, and the cell is excluded in the next round
     n_fft = 512
     period = 30 * n_fft * 5
     d = n_fft // 128
     cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=3, sss=False)
-    length = 8 * period
-    re, im = search_waveform(n_fft, cfg.n_rb, cfg.ssb_center, pci, ssb_index, 0, hf_start,
-                             length, cfo_hz=-12_345.0, snr_db=0.0, seed=4,
-                             f0_phase=cfg.f0_phase, sss=False)
     cfg.restarts = 1
     for exact in (True, False):
         name = "model" if exact else "twin"
         r = search(re, im, cfg, exact=exact)
         regs = r.registers()
-        print("rounds %s: %s (%s), rounds %s, excluded %d, list %s, start vectors %s"
-              % (name, r.state, r.reason, [x["reason"] for x in r.rounds], r.excluded,
-                 r.exclusions, r.pss_starts))
-        t.check(r.state == "NOT_FOUND" and r.reason == "no acquisition in round 1"
+        print("rounds %s: %s (%s), rounds %s, list %s, start vectors %s"
+              % (name, r.state, r.reason, [x["reason"] for x in r.rounds], r.exclusions,
+                 r.pss_starts))
+        t.check(r.state == "NOT_FOUND"
+                and r.reason == "no detection in the acquisition window of round 1"
                 and len(r.rounds) == 1 and "check failed" in r.rounds[0]["reason"],
                 "%s: a round without SSS then %s (%s)" % (name, r.state, r.reason))
-        t.check(r.exclusions == [(r.references[-1], r.acq["u"])] and r.excluded >= 1,
-                "%s: exclusion list %s, %d excluded" % (name, r.exclusions, r.excluded))
-        t.check(regs["SRCH_STATUS"] == 4 | 1 << 12 | min(r.excluded, 255) << 16
-                and regs["SRCH_PCI"] == 0 and regs["SRCH_SSS_METRIC"] == 0,
-                "%s: SRCH_STATUS 0x%x" % (name, regs["SRCH_STATUS"]))
+        t.check(r.exclusions == [dict(x=r.references[-1], u=r.acq["u"], strikes=1, round=0,
+                                      written=1)]
+                and r.round_exclusions == [[], [(r.references[-1], r.acq["u"])]],
+                "%s: exclusion list %s" % (name, r.exclusions))
         n_1 = r.pss_starts[0]
+        t.check(regs["SRCH_STATUS"] == 4 | 1 << 12 and regs["SRCH_PCI"] == 0
+                and regs["SRCH_SSS_METRIC"] == 0 and regs["SRCH_START"] == n_1
+                and regs["SRCH_ACQ_AT"] == r.acq["pss_at"],
+                "%s: SRCH_STATUS 0x%x, SRCH_START %d" % (name, regs["SRCH_STATUS"],
+                                                        regs["SRCH_START"]))
         t.check(n_1 % n_fft == 0 and (n_1, r.nco_loads[0][1]) in r.nco_loads[1:]
-                and r.irq_window[0] == n_1 + 2 * period,
+                and r.irq_window[0] == n_1 + period + 383 * d,
                 "%s: second round from %d, NCO loads %s, IRQ %s"
                 % (name, n_1, r.nco_loads, r.irq_window))
         states = [(v & 7, v >> 12 & 15) for _, v in r.status_history]
-        t.check(states[:4] == [(1, 0), (2, 0), (2, 0), (2, 0)] and states[4] == (1, 1)
+        t.check(states[:5] == [(1, 0), (2, 0), (2, 0), (2, 0), (2, 0)] and states[5] == (1, 1)
                 and states[-1] == (4, 1), "%s: status history %s" % (name, states))
 
-    # A lone burst of one cell is acquired and missed, then a second cell is found
+    # A stronger lone SSB of one cell is accepted and its bursts missed, then a second cell is
+    # found in the next round
     first = start_vector(n_fft, 800) + 2500
-    re, im = return_waveform(n_fft, 24, 150, 0, first, 100, 203, 3, 4500, 4 * period + 60_000,
+    re, im = return_waveform(n_fft, 24, 150, 0, first, 100, 203, 3, 4500, 6 * period + 40_000,
                              cfo_hz=8_000.0, snr_db=6.0, seed=21)
     cfg = SearchConfig(n_fft=n_fft, n_rb=24, ssb_center=150, period=0, bursts=2,
                        start_count=800, backoff=4)
@@ -345,18 +348,19 @@ def check_rounds(t):
         name = "model" if exact else "twin"
         r = search(re, im, cfg, exact=exact)
         regs = r.registers()
-        print("return %s: %s PCI %d SSB %d, rounds %s, restarts %d, excluded %d, "
-              "start vectors %s, SSS metric 0x%x"
-              % (name, r.state, r.pci, r.ssb_index, r.rounds, r.restarts, r.excluded,
-                 r.pss_starts, regs["SRCH_SSS_METRIC"]))
+        print("return %s: %s PCI %d SSB %d, rounds %s, restarts %d, start vectors %s, "
+              "SSS metric 0x%x" % (name, r.state, r.pci, r.ssb_index, r.rounds, r.restarts,
+                                   r.pss_starts, regs["SRCH_SSS_METRIC"]))
         t.check(r.state == "FOUND" and r.pci == 203 and r.ssb_index == 3 and r.restarts == 1
                 and r.rounds[0]["reason"] == "no burst processed" and not r.ambiguous,
                 "%s: return then %s PCI %d, ambiguous %s" % (name, r.state, r.pci, r.ambiguous))
-        t.check(abs(r.rounds[0]["acq_at"] - first) <= 2 * d and r.acq["u"] == 203 % 3,
-                "%s: first acquisition at %d, true %d" % (name, r.rounds[0]["acq_at"], first))
-        t.check(regs["SRCH_STATUS"] >> 12 & 15 == 1 and regs["SRCH_STATUS"] & 0xF7 == 3 | 2 << 4
+        t.check(abs(r.rounds[0]["acq_at"] - first) <= 2 * d and r.rounds[0]["u"] == 100 % 3
+                and r.acq["u"] == 203 % 3,
+                "%s: first acceptance at %d, true %d" % (name, r.rounds[0]["acq_at"], first))
+        t.check(regs["SRCH_STATUS"] == 3 | 2 << 4 | 1 << 12
+                and regs["SRCH_START"] == r.pss_starts[0]
                 and regs["SRCH_ACQ_AT"] == r.acq["pss_at"]
-                and regs["SRCH_SSS_METRIC"] == min(int(r.sss_metric), 0xFFFFFFFF),
+                and regs["SRCH_SSS_METRIC"] == (int(r.sss_metric) >> 8) & 0xFFFFFFFF,
                 "%s: registers %s" % (name, regs))
 
 
@@ -401,7 +405,8 @@ def check_not_found(t):
         r = search(re, im, cfg, exact=exact)
         print("noise %s: state %s" % ("model" if exact else "twin", r.state))
         t.check(r.state == "NOT_FOUND", "noise alone gives %s" % r.state)
-        t.check(r.irq_window[0] == r.n0 + 2 * 30 * n_fft * 5 and r.bursts_seen == 0
+        t.check(r.irq_window[0] == r.n0 + 30 * n_fft * 5 + 383 * (n_fft // 128)
+                and r.bursts_seen == 0
                 and r.registers()["SRCH_STATUS"] == 4, "noise alone: IRQ %s, status 0x%x"
                 % (r.irq_window, r.registers()["SRCH_STATUS"]))
 
