@@ -40,12 +40,18 @@ Features not built or not covered
   processed burst within one slot of its last SSB window. It takes the burst processor to be
   idle at every confirmation and the SSB symbols to be written before the processor's deadline,
   so it never drops a burst whose spans the framer has. It does not model the samples after an
-  abort. Where the pages are silent it counts the acquisition and every confirmation in
-  ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
-  ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
-  model.
-- ``SRCH_SSS_METRIC`` reads 0 in every top-level search case, because the accumulated metric is
-  below 256 at their signal level, so that register comparison catches little.
+  abort. A stop within 1,000 clocks of an event has no outcome in the model.
+- The start vector of a round after a failed round depends on the cycle of the decision. After
+  a missed or dropped last burst that cycle lies within 1,000 clocks of a known tick, but after
+  a processed last burst it lies anywhere in the burst's budget of one slot, and with it the NCO
+  phase from which the next round's metrics are computed bit for bit. The model therefore
+  predicts the next round exactly only after a missed or dropped last burst, and no top-level
+  case returns after a round whose end checks failed on its SSS or PBCH share. That return is
+  checked in the model alone (``model_search``) and in the unit tests of ``pxo_sss``.
+- A top-level search case reaches a return to acquisition only with a source that stops after
+  one burst (``top_search_return``) or a cell whose next two bursts are left out
+  (``top_search_false_first``). No top-level case gives an exclusion entry its second strike,
+  fills the four entries of the list, or returns more than once.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
@@ -134,24 +140,15 @@ Missed targets and unmeasured figures
   2^-12 of the diagonal. The next step is a 19-bit REB word, which still fits the 39-bit macro.
   The budget table was drawn before the model took the three-exponential design profile of the
   channel-estimation page and has not been drawn again.
-- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is met at the
-  reset ``SRCH_THR`` of 0x0900 (``make model-search``, 200 of 200 on AWGN and on the fading
-  channel). Its runs use a 5 ms SSB period and carry the SSB alone, so they do not show the
-  false acquisitions of the next item.
-- The false-alarm figure of the ``pxo_pss`` page (at most one false first detection in 1,000
-  searches on traffic without an SSB) is not met at any factor from 0x0900 to 0x0C00
-  (``make model-search-threshold``, which fails). One layer of downlink on a flat channel, or
-  the terminal's own uplink in the uplink symbols of a TDD pattern, puts the same waveform on
-  all four antennas up to one gain each, so the non-coherent sum over the antennas adds no
-  diversity and the normalized metric has a far heavier tail than on independent noise. Every
-  such input had a first detection within the two acquisition periods at every factor (22 to
-  24 of 24), and 1 to 8 of 24 whole searches on them ended ``FOUND`` with a cell that is not
-  there. One layer on the 300 ns channel gave a detection in 9 of 24 acquisition windows at
-  0x0900 and 2 of 24 at 0x0A00, none at 0x0B00. A search on a real cell that also carries such
-  traffic loses the search to the false acquisition, which the 200-search target (SSB only)
-  does not show. No factor that meets the search target can fix this, so the detector or the
-  sequence needs a change, for example a search that goes back to acquisition when the first
-  confirmation fails, which would turn a false acquisition into a delay.
+- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) was met at the
+  reset ``SRCH_THR`` of 0x0900 by the search before it ran in rounds (``make model-search``,
+  200 of 200 on AWGN and on the fading channel, SSB alone). The search now accepts the strongest
+  detection of a full period and runs in rounds, and ``make model-search`` adds a third input,
+  a cell that also carries one layer of PDSCH and TDD uplink. RATE_PROGRESS
+- The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
+  ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
+  channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
+  FALSE_PROGRESS
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.

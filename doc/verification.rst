@@ -1170,18 +1170,23 @@ transformed as the framer and the FFT do. It then runs the SSS pass, the PBCH DM
 coarse phase, the accumulation, the end checks and the two CORDIC angles, and places the final
 restart and the slot alignment.
 
-The search runs in rounds. A round that fails its end checks (no burst processed, the SSS
-share, or the PBCH share) writes the reference of its last burst and its N_ID(2) into the
-exclusion list, keeps the last four entries, and starts the next round while fewer than
-``MAX_RESTARTS`` returns have been made. The next round's start vector follows from the
-decision vector as the first start vector does from the ``START`` write, and the NCO returns to
-the search-start word from that vector on. A detection that the list matches while the search
-acquires restarts ``pxo_pss`` in the same way and counts in ``EXCLUDED``. The decision after a
-processed last burst can fall anywhere in the burst's budget of one slot, and the start vector
-of the next round, with the NCO phase that the bit-true metrics depend on, then depends on
-that cycle. The model marks such a restart as ambiguous (``SearchResult.ambiguous``), and the
-case generator refuses a case with one, so the top-level cases return only after a missed or
-dropped last burst or an excluded detection.
+The search runs in rounds. Each round runs the detector from its start vector n_k over an
+acquisition window of one period, accepts the detection with the largest M / W at the tick of
+n_k + T + 383D, and predicts burst 0 at the first image of that detection not yet received.
+After the accept the detector allows only the accepted N_ID(2) at half the factor. Bursts 0 to
+B - 1 are confirmed or missed, and bursts 1 to B - 1 are processed. A round that fails its end
+checks (no burst processed, the SSS share, or the PBCH share) enters the reference of its last
+burst and its N_ID(2) into the exclusion list with one strike, or gives a matching entry its
+second strike, and the next round starts while fewer than ``MAX_RESTARTS`` returns have been
+made. The detector drops every metric that an entry in force covers, an entry of one strike
+in the round after its rejection and an entry of two strikes in every later round. The next
+round's start vector follows from the decision vector as the first start vector does from the
+``START`` write, and the NCO returns to the search-start word from that vector on. The decision
+after a processed last burst can fall anywhere in the burst's budget of one slot, and the start
+vector of the next round, with the NCO phase that the bit-true metrics depend on, then depends
+on that cycle. The model marks such a restart as ambiguous (``SearchResult.ambiguous``), and
+the case generator refuses a case with one, so the top-level cases return only after a missed
+or dropped last burst.
 
 ``SearchResult.registers`` gives every register of the search window once the search has ended,
 ``status_history`` the values of ``SRCH_STATUS`` as the search runs, ``irq_window`` the vectors
@@ -1221,7 +1226,7 @@ back-off. Only the SSB is transmitted.
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
-       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + 2T.
+       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + T + 383D.
        Residuals of 7.3 and 7.2 kHz after the hypothesis must give the CFO within 300 Hz, and
        ``LMAX4`` must report the SSB index and half-frame of a DMRS hypothesis i + 4. A search
        with ``GRID_OFFSET``, ``ABS_SLOT`` near the wrap, ``SRCH_FRAME``, ``F0_PHASE`` and
@@ -1232,13 +1237,14 @@ back-off. Only the SSB is transmitted.
        the alignment, a rate error, a missing burst that must be skipped and bursts without an
        SSS that must fail the SSS check each give their state, status, loads and result
        registers, and an abort next to an event must be refused as undecided. With
-       ``MAX_RESTARTS`` 1, bursts without an SSS must fail the end checks of round 0, write one
-       exclusion entry, start round 1 at a multiple of N with the search-start NCO word, exclude
-       the cell's later bursts and end ``NOT_FOUND`` at the second round's deadline with
-       ``RESTARTS`` 1 and ``EXCLUDED`` in ``SRCH_STATUS``. A lone SSB of one cell followed by a
-       second cell 4,500 vectors later in every period must return after the missed burst and
-       find the second cell with ``RESTARTS`` 1, the last acquisition in ``SRCH_ACQ_AT`` and
-       ``SRCH_SSS_METRIC`` equal to S(n) saturated to 32 bits
+       ``MAX_RESTARTS`` 1, bursts without an SSS must fail the end checks of round 0, enter one
+       exclusion entry of one strike, start round 1 at a multiple of N with the search-start
+       NCO word and ``SRCH_START`` on it, drop every metric of the cell in round 1 and end
+       ``NOT_FOUND`` at the close of round 1's acquisition window with ``RESTARTS`` 1 and the
+       rejected acceptance in ``SRCH_ACQ_AT``. A lone SSB of one cell, 6 dB stronger than a
+       second cell 4,500 vectors later in every period, must be accepted, its bursts missed,
+       and the second cell found in round 1 with ``RESTARTS`` 1 and ``SRCH_SSS_METRIC`` equal to
+       bits 39:8 of S(n)
    * - ``model_search_half``
      - Two cells half a subcarrier above the grid (``SSB_CENTER.HALF``, +11.2 and -29.9 kHz)
        and one on it, each with ``NCO_FREQ`` at 2 kHz, 6 dB AWGN and three bursts: model and
@@ -1297,7 +1303,7 @@ on every other RE of the carrier at the SSB's power per RE and, in the uplink sy
 above the mean downlink power, the same on all four antennas (``search_wave.add_traffic`` with
 the ``Tdd`` of ``wavegen``). Its SSB index is drawn from 0 to 6, because index 7 would reach
 the guard symbols of the special slot. Every search now has samples for all
-(R + 1)(B + 2) + 2 periods that its rounds can take.
+(R + 1)(B + 3) + 2 periods that its rounds can take.
 
 The table above was measured before the search ran in rounds. A search of SSB alone that
 passes its first round has the same outcome in the single-round model, but the run of the
@@ -1959,36 +1965,38 @@ its W1C must clear it.
      - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
    * - ``top_search_false_first``
      - 604
-     - PCI 333, SSB index 1, -9 kHz, two bursts, with the second burst left out of the
-       waveform. The first burst acquires, the predicted one is missing, and the round fails.
-       The search returns to acquisition with that timing excluded, every later burst of the
-       cell is an excluded detection, and the search ends ``NOT_FOUND`` at the second round's
-       deadline with ``RESTARTS`` 1 and ``EXCLUDED`` counted
+     - PCI 333, SSB index 1, -9 kHz, two bursts, with the second and third burst of the
+       waveform left out. The first burst is accepted, both predicted bursts are missing, and
+       the round fails. The search returns to acquisition with that timing excluded, the
+       detector drops the cell's later bursts in round 1, and the search ends ``NOT_FOUND`` at
+       the close of round 1's acquisition window with ``RESTARTS`` 1
    * - ``top_search_return``
      - 609
-     - In ``make test``. A lone SSB of PCI 100 (N_ID(2) 1) 2,500 vectors after n0, and PCI 203
-       (N_ID(2) 2), SSB index 3, 4,500 vectors later in every period, +8 kHz, 6 dB, two bursts.
-       The lone SSB is acquired and its next burst missed, so the search returns to acquisition
-       at the tick of the missed burst (start vector 81,920), acquires PCI 203 and ends
-       ``FOUND`` with ``RESTARTS`` 1, which includes ``SRCH_SSS_METRIC`` and ``SRCH_ACQ_AT``
-       of the second round. 264,644 vectors, about 16 ms at the real rate
+     - In ``make test``. A lone SSB of PCI 100 (N_ID(2) 1) 2,500 vectors after n0, 6 dB above
+       PCI 203 (N_ID(2) 2), SSB index 3, which lies 4,500 vectors later in every period, +8 kHz,
+       6 dB, two bursts. The lone SSB is accepted and both predicted bursts are missed, so the
+       search returns to acquisition at the tick of the second missed burst, accepts PCI 203 in
+       round 1 and ends ``FOUND`` with ``RESTARTS`` 1, ``SRCH_START`` of round 1 and
+       ``SRCH_SSS_METRIC`` of the found cell. About 27 ms at the real rate
    * - ``top_search_traffic_cell``
      - 610
-     - PCI 390, SSB index 4, -21 kHz, 6 dB, two bursts, with one layer of 64QAM PDSCH on every
-       other RE and a terminal's own uplink 20 dB above the downlink in the uplink symbols of
-       DDDSU, the same on all four antennas. Outcome, rounds and registers from the model
+     - PCI 390, SSB index 4, -21 kHz, 6 dB, two bursts, ``MAX_RESTARTS`` 1, with one layer of
+       64QAM PDSCH on every other RE and a terminal's own uplink 20 dB above the downlink in the
+       uplink symbols of DDDSU, the same on all four antennas. Outcome, rounds and registers
+       from the model
    * - ``top_search_traffic_no_cell``
      - 611
      - The traffic and uplink of ``top_search_traffic_cell`` without a cell, ``MAX_RESTARTS``
        1, which must end ``NOT_FOUND`` as the model gives
    * - ``top_search_skip_middle``
      - 606
-     - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the second left out. It is
-       skipped, and the third, predicted from the second's prediction, is confirmed and
-       processed
+     - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the third burst of the
+       waveform (burst 1 of the round) left out. It is skipped, and burst 2, predicted from
+       burst 1's prediction, is confirmed and processed
    * - ``top_search_no_cell``
      - 605
-     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + 2T
+     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + T + 383D, the close of
+       the acquisition window
    * - ``top_search_soft_reset``
      - 601
      - The case of ``top_search_any_plus35``. A soft reset at ``abort_at`` with the state
@@ -2018,9 +2026,9 @@ its W1C must clear it.
        status is ``FOUND``, with descriptors under the new numbers (see below)
 
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
-alignment. The watchdog of a whole search allows (R + 1)(B + 2) + 1 periods, the longest search
+alignment. The watchdog of a whole search allows (R + 1)(B + 3) + 1 periods, the longest search
 of the interface specification. The cases run with ``MAX_RESTARTS`` at its reset value of 4
-unless the table says otherwise, so ``RESTARTS`` and ``EXCLUDED`` are compared in every case. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
+unless the table says otherwise, and ``RESTARTS`` is compared in every case. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
 Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
 to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build

@@ -58,9 +58,9 @@ CASES = {
     "cfo_15k": dict(pci=1007, ssb_index=2, cfo_hz=15_000.0, snr_db=3.0, n_id2=3, bursts=3,
                     backoff=4, frame=(7, 1)),
     "false_first": dict(pci=333, ssb_index=1, cfo_hz=-9_000.0, snr_db=6.0, n_id2=3, bursts=2,
-                        backoff=0, frame=(0, 0), omit=[1]),
+                        backoff=0, frame=(0, 0), omit=[1, 2]),
     "skip_middle": dict(pci=250, ssb_index=7, cfo_hz=21_300.0, snr_db=6.0, n_id2=3, bursts=3,
-                        backoff=4, frame=(512, 0), omit=[1]),
+                        backoff=4, frame=(512, 0), omit=[2]),
     "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
     "half_plus12k": dict(pci=733, ssb_index=6, cfo_hz=12_700.0, snr_db=6.0, n_id2=3, bursts=2,
                          backoff=4, frame=(300, 0), half=1),
@@ -69,15 +69,16 @@ CASES = {
     "frame_found": dict(pci=501, ssb_index=0, cfo_hz=34_800.0, snr_db=6.0, n_id2=3, bursts=2,
                         backoff=4, frame=(205, 1), slots_after=9),
 
-    # A lone SSB of PCI 100 is acquired and its next burst missed, so the search returns to
-    # acquisition and finds PCI 203, whose PSS lies 4,500 vectors later in every period
+    # A lone SSB of PCI 100, 6 dB stronger, is accepted and its next bursts missed, so the
+    # search returns to acquisition and finds PCI 203, whose PSS lies 4,500 vectors later in
+    # every period
     "return_found": dict(pci=203, ssb_index=3, cfo_hz=8_000.0, snr_db=6.0, n_id2=3, bursts=2,
                          backoff=4, frame=(40, 0), lone=100, lone_offset=4500),
 
     # One layer of PDSCH on every other RE and a terminal's own uplink in DDDSU, with and
     # without a cell
     "traffic_cell": dict(pci=390, ssb_index=4, cfo_hz=-21_000.0, snr_db=6.0, n_id2=3, bursts=2,
-                         backoff=4, frame=(9, 0), traffic=True),
+                         backoff=4, frame=(9, 0), traffic=True, restarts=1),
     "traffic_no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=4, frame=(0, 0), traffic=True,
                             restarts=1),
 }
@@ -150,7 +151,7 @@ def make(name, seed, out):
         raise SystemExit("search_case: the start vector depends on the ingress latency")
     bursts = spec["bursts"]
     restarts = spec.get("restarts", RESTARTS_RESET)
-    longest = (restarts + 1) * (bursts + 2) + 1
+    longest = (restarts + 1) * (bursts + 3) + 1
 
     # Waveform long enough for the search and the slots after its alignment
     if spec["pci"] is None and spec.get("traffic"):
@@ -159,18 +160,20 @@ def make(name, seed, out):
                                  snr_db=6.0, seed=seed, omit=range(length // period + 2),
                                  traffic=TRAFFIC)
     elif spec["pci"] is None:
-        length = n0 + longest * period + 2048
+        length = n0 + 3 * period
         rng = np.random.default_rng(seed)
         re = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
         im = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
     else:
         first = n0 + FIRST_PSS
         hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
-        length = first + bursts * period + spec.get("slots_after", 4) * 15 * N_FFT
+        length = first + (bursts + 1) * period + spec.get("slots_after", 4) * 15 * N_FFT
         if "omit" in spec:
-            length = n0 + longest * period + 2048
+            length = first + 5 * period
         if "lone" in spec:
-            length += period
+            length = first + 5 * period + 4 * 15 * N_FFT
+        if spec.get("traffic"):
+            length = n0 + longest * period + 2048
         # Bursts to leave out, counted from the first whose slot starts at vector 0 or later
         whole = 0 if first - delta_vectors(N_FFT, spec["ssb_index"] % 2) >= 0 else 1
         omit = [b - whole for b in spec.get("omit", [])]
@@ -192,8 +195,8 @@ def make(name, seed, out):
                        backoff=spec["backoff"], srch_frame=frame, ssb_half=spec.get("half", 0),
                        restarts=restarts)
     result = search(re, im, cfg, exact=True)
-    print("search_case %s: rounds %s, restarts %d, excluded %d, pxo_pss starts %s"
-          % (name, result.rounds, result.restarts, result.excluded, result.pss_starts))
+    print("search_case %s: rounds %s, restarts %d, exclusion list %s, pxo_pss starts %s"
+          % (name, result.rounds, result.restarts, result.exclusions, result.pss_starts))
     if result.ambiguous:
         raise SystemExit("search_case: the model cannot place a restart: %s"
                          % "; ".join(result.ambiguous))

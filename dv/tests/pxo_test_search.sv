@@ -209,9 +209,9 @@ module pxo_test_search
     $display("search: datapath enabled, samples from line 0 at one vector per %0d clocks", pace);
   endtask
 
-  // The longest search, (R + 1)(B + 2) + 1 periods
+  // The longest search, (R + 1)(B + 3) + 1 periods
   function automatic longint search_periods();
-    return longint'(restarts + 1) * longint'(bursts + 2) + 1;
+    return longint'(restarts + 1) * longint'(bursts + 3) + 1;
   endfunction
 
   function automatic longint period_vectors();

@@ -229,8 +229,8 @@ module pxo_test_track_half
     tb.apb.write(REG_SRCH_FRAME, (32'(half) << 16) | 32'(sfn));
     tb.ant.set_pace(search_pace);
     tb.fw.pxo_enable();
-    tb.dog.arm(longint'((tb.fw.srch_restarts + 1) * (bursts + 2) + 1) * 30 * fft_points(0) * srch_period_ms(period_code) *
-               search_pace, "the search to end");
+    tb.dog.arm(longint'((tb.fw.srch_restarts + 1) * (bursts + 3) + 1) * 30 * fft_points(0) *
+               srch_period_ms(period_code) * search_pace, "the search to end");
     tb.ant.wait_vectors(start_at);
     tb.fw.pxo_search(n_id2, srch_period_ms(period_code), bursts, r);
     tb.dog.disarm();

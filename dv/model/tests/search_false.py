@@ -44,7 +44,7 @@ def one_search(job):
                        start_count=start_count)
     r = search(re, im, cfg, exact=True)
     rounds = "/".join(x["bursts"] or "-" for x in r.rounds)
-    return (kind, index, seed, r.state, r.reason, r.restarts, r.excluded, rounds,
+    return (kind, index, seed, r.state, r.reason, r.restarts, len(r.exclusions), rounds,
             r.pci if r.state == "FOUND" else None, time.time() - start)
 
 
@@ -76,7 +76,7 @@ def main():
             found[kind] += state == "FOUND"
             restarted[kind] += restarts > 0
             incomplete[kind] += state not in ("FOUND", "NOT_FOUND")
-            print("search %s %d seed %d: %s (%s), rounds %s, restarts %d, excluded %d%s, %.0f s"
+            print("search %s %d seed %d: %s (%s), rounds %s, restarts %d, exclusion entries %d%s, %.0f s"
                   % (kind, index, seed, state, reason, rounds or "none", restarts, excluded,
                      "" if pci is None else ", PCI %d" % pci, seconds), flush=True)
             if sum(done.values()) % 20 == 0:

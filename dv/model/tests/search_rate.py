@@ -38,7 +38,7 @@ TRAFFIC = Tdd(pattern="DDDSU", uplink="self", uplink_db=20.0)
 
 def search_length(n0, period, bursts=BURSTS, restarts=RESTARTS_RESET):
     """Vectors for a search that uses every allowed round and its slot alignment."""
-    return n0 + ((restarts + 1) * (bursts + 2) + 2) * period + 6 * N_FFT
+    return n0 + ((restarts + 1) * (bursts + 3) + 2) * period + 6 * N_FFT
 
 
 def one_search(job):
@@ -64,7 +64,7 @@ def one_search(job):
         r = search(re, im, cfg, exact=exact)
         state = r.state if not r.reason else "%s (%s)" % (r.state, r.reason)
         state += " " + "/".join(x["bursts"] for x in r.rounds)
-        state += " restarts %d excluded %d" % (r.restarts, r.excluded)
+        state += " restarts %d" % r.restarts
         ok = r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index
         out.append((state, ok, r.cfo_hz - cfo if ok else None))
     return channel_name, index, seed, pci, ssb_index, cfo, out

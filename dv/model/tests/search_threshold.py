@@ -153,7 +153,7 @@ def alarm_job(job):
     kind, index, seed = job
     start_count = int(np.random.default_rng(seed + 7).integers(0, 4 * N_FFT))
     n0 = start_vector(N_FFT, start_count)
-    length = n0 + (BURSTS + 1) * T + 6 * N_FFT
+    length = search_rate.search_length(n0, T)
     re, im = make_input(kind, seed, length)
 
     # Candidate and window energy of every decimated sample
@@ -211,7 +211,7 @@ def target_job(job):
     cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, period=PERIOD,
                        bursts=BURSTS, start_count=start_count)
     n0 = start_vector(N_FFT, start_count)
-    length = n0 + (BURSTS + 1) * T + 6 * N_FFT
+    length = search_rate.search_length(n0, T)
     re, im = search_waveform(N_FFT, N_RB, SSB_CENTER, pci, ssb_index, PERIOD, hf_start, length,
                              cfo_hz=cfo, channel=search_rate.CHANNELS[channel_name],
                              snr_db=search_rate.SNR_DB, seed=seed)
@@ -229,7 +229,7 @@ def target_job(job):
 
 def run_alarm(args, pool):
     print("false alarms: %d inputs of each kind, %d vectors each, factors %s"
-          % (args.inputs, start_vector(N_FFT, 0) + (BURSTS + 1) * T + 6 * N_FFT,
+          % (args.inputs, search_rate.search_length(start_vector(N_FFT, 0), T),
              ", ".join("0x%04X" % f for f in LADDER)), flush=True)
     jobs = [(kind, k, args.seed + 1000 * n + k) for n, kind in enumerate(INPUTS)
             for k in range(args.inputs)]
