@@ -1345,9 +1345,9 @@ flat channel with 100 Hz Doppler and on the 300 ns channel, and four-layer downl
 DDDSU with a terminal's own uplink 20 dB above it. The kinds are interleaved, so a run stopped
 early has covered each. The target fails when more than one search of a kind ends ``FOUND``,
 when a search runs out of samples, or when fewer than 1,000 searches of each kind have run. It
-prints each search's rounds (a letter per burst: processed, missed or dropped), its restarts
-and its exclusions. The run takes many hours on two processes, and :doc:`known_issues` gives
-how far it got.
+prints each search's rounds (a letter per burst: first, processed, missed or dropped), its
+restarts and its exclusion entries. The run takes many hours, and :doc:`known_issues` gives how
+far it got.
 
 Threshold factor
 ~~~~~~~~~~~~~~~~
@@ -1494,6 +1494,12 @@ zero shows a rate below about 1 in 8 windows, not 1 in 1,000, so the second figu
 for any input at any factor. 0x0900 is recommended as the reset value, because it is the only
 candidate that meets the requirement, and a higher factor would not remove the false
 detections of one-layer and uplink inputs (see :doc:`known_issues`).
+
+The figures of this section were measured on the search that acquired on its first detection.
+The ``pxo_pss`` page now sets the false-alarm figure on the whole search, and
+``make model-search-false`` measures it. ``make model-search-threshold`` has not been run on the
+search in rounds. Its inputs are now long enough for every round, and its whole searches
+count only ``FOUND`` against it.
 
 Tracking model
 --------------

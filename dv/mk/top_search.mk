@@ -24,8 +24,8 @@ $(eval $(call pxo_top_test,top_search_end_start,622,+test=top_search_end +name=t
 $(eval $(call pxo_top_test,top_search_end_start_after,622,+test=top_search_end +name=top_search_end_start_after +meet=start_after +end_file=$(SEARCH_END_FILE)))
 test-top_search_end_start test-top_search_end_start_after: test-top_search_end_measure
 
-# A return to acquisition after a missed burst, then a found cell, in make test. The whole
-# search is about 16 ms at the real rate of FFT 512.
+# A return to acquisition after missed bursts, then a found cell, in make test. The whole
+# search is about 27 ms at the real rate of FFT 512.
 $(eval $(call pxo_search_case,top_search_return,return_found,609,))
 
 # Whole searches at the real sample rate, each several milliseconds of simulated time, run
