@@ -2036,12 +2036,17 @@ alignment. The watchdog of a whole search allows (R + 1)(B + 3) + 1 periods, the
 of the interface specification. The cases run with ``MAX_RESTARTS`` at its reset value of 4
 unless the table says otherwise, and ``RESTARTS`` is compared in every case. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
-to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
+Both pass in ``make test``. ``top_search_return`` simulates about 27 ms and is the only whole
+search in ``make test``. The thirteen whole searches of ``make top-search`` now each simulate
+about one period more than before the rounds (the acquisition window and the wait for the first
+unreceived image), and the run times below were measured before that change. The eleven older
+ones each simulated 5 to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
 (``top_search_false_first`` took 1,457 s for 5 ms), so they run with ``make top-search`` and not
 in ``make test``. In the default build, three at a time on a loaded machine, they took 412 s
 (``top_search_half_plus12k``) to 783 s (``top_search_fixed_minus35``) each, and all eleven
-passed on the current RTL, together with ``top_track_half`` (357 s).
+passed on the RTL before the rounds, together with ``top_track_half`` (357 s). The cases have
+been made again from the search model in rounds, and :doc:`known_issues` says which of them
+have run against the RTL in rounds.
 
 ``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
 lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000
