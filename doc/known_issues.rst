@@ -27,7 +27,13 @@ Features not built or not covered
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 5 to 14 ms at the real sample rate, 4 to 14 minutes per test in the default build, so
   they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All eleven
-  whole-search tests and ``top_track_half`` passed on the current RTL, three at a time.
+  whole-search tests and ``top_track_half`` passed on the RTL before the search ran in rounds,
+  three at a time. Since then the search runs in rounds and the cases have been made again. Against the RTL of the
+  search in rounds as it stood when these pages were written, top_search_return,
+  top_search_false_first and top_search_no_cell ran and failed (see Failing tests): every window
+  register but SRCH_START matched, and the RTL returned to acquisition one burst early and ended
+  an empty acquisition window one period late. The other whole-search tests, the two traffic cases
+  and top_track_half have not run against the search in rounds.
   Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
   of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
   level.
@@ -48,6 +54,9 @@ Features not built or not covered
   predicts the next round exactly only after a missed or dropped last burst, and no top-level
   case returns after a round whose end checks failed on its SSS or PBCH share. That return is
   checked in the model alone (``model_search``) and in the unit tests of ``pxo_sss``.
+- The refusals of the firmware call ``pxo_carrier`` (a spacing other than 30 kHz, other than
+  four antennas, an FFT size outside 512 to 4,096, more RBs than the FFT holds) stop the
+  simulation with ``$fatal``, and no test makes such a call.
 - A top-level search case reaches a return to acquisition only with a source that stops after
   one burst (``top_search_return``) or a cell whose next two bursts are left out
   (``top_search_false_first``). No top-level case gives an exclusion entry its second strike,
@@ -144,11 +153,24 @@ Missed targets and unmeasured figures
   reset ``SRCH_THR`` of 0x0900 by the search before it ran in rounds (``make model-search``,
   200 of 200 on AWGN and on the fading channel, SSB alone). The search now accepts the strongest
   detection of a full period and runs in rounds, and ``make model-search`` adds a third input,
-  a cell that also carries one layer of PDSCH and TDD uplink. RATE_PROGRESS
+  a cell that also carries one layer of PDSCH and TDD uplink. Its run of the current model (one process at the lowest priority, started after the last change
+  of the search pages) had finished 39 searches on AWGN, 38 on the fading channel and 38 on the
+  cell with traffic by 20:05 UTC, of the 200 each that the target needs. The bit-true model found
+  the right PCI and SSB index in 39, 34 and 38 of them, and the twin in 39, 34 and 38. The misses
+  ended ``NOT_FOUND`` without a detection in the acquisition window of round 0, which now watches
+  one period where the search before the rounds waited two periods for a first detection. The
+  figure of the target is not measured until the run ends, but four misses on the fading channel
+  already exceed the two of 200 that 99% allows, so the search of the current pages misses the
+  target on that channel whatever the rest of the run gives (seeds 1005, 1043, 1069 and 1071 of
+  ``model_search_rate``, the same in the model and the twin).
 - The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
   ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
   channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
-  FALSE_PROGRESS
+  Its run (one process at the lowest priority) had finished 22 searches on noise, 21 on one layer
+  on a flat channel, 21 on one layer on the 300 ns channel and 21 on TDD uplink by 20:05 UTC, of
+  the 1,000 each that the figure needs. None of them ended ``FOUND``. Searches returned to
+  acquisition after a failed round in 0, 21, 5 and 21 of them, and every accepted timing on these
+  inputs was rejected by its end checks or its missed bursts. The figure is not measured until the run ends.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -419,5 +441,15 @@ Weaknesses
 Failing tests
 -------------
 
+- ``top_search_return`` (in ``make test``) fails at its first register comparison:
+  ``SRCH_START`` reads 0x14000 (81,920) where the model gives 0x26c00 (158,720). The accepted
+  lone SSB has no later burst, and the RTL returns to acquisition after burst 0 of the round is
+  missed, where the ``pxo_sss`` page ends the round only when burst B - 1 (here burst 1) has
+  been missed. ``SRCH_STATUS`` and the result registers match, and the RTL ends ``FOUND`` one
+  period earlier than the model. ``top_search_false_first`` (``make top-search``) fails the same
+  way, and ``top_search_no_cell`` (``make top-search``) matches every register but ends at
+  n0 + 2T instead of at the close of the one-period acquisition window (n0 + T + 383D). These
+  were run on the design merged from the search RTL under change, and the two tests of
+  ``make top-search`` are not in the known-failures list because that target does not read it.
 - ``model_back_evm`` fails on the missed EVM target above: -35.5 dB (type 1, HOLD), -35.6 dB
   (type 1, INTERP), -34.8 dB (type 2) against -38 dB, with the twin at -53.6 dB and -47.6 dB.
