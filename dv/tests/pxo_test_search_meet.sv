@@ -8,7 +8,7 @@ module pxo_test_search_meet
   localparam int unsigned REAL_PACE = 24;
 
   // SRCH_CTRL of the search that ends, and of the START written at its end (three bursts)
-  localparam logic [31:0] CtrlFirst = 32'h0000_002D;
+  localparam logic [31:0] CtrlFirst = 32'h0000_402D;
   localparam logic [31:0] CtrlSecond = 32'h0000_003D;
 
   task automatic check_idle_window(input string when);
@@ -92,7 +92,7 @@ module pxo_test_search_meet
       tb.ant.set_pace(REAL_PACE);
       tb.ant.wait_vectors(tb.ant.accepted_min() + 600);
       tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b0);
-      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_002D, '1, "SRCH_CTRL after the start on noise");
+      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_402D, '1, "SRCH_CTRL after the start on noise");
       d = desc_default(2000, 3);
       tb.fw.pxo_slot_refused(d, "a search runs");
       tb.fw.queue_count(queue);
@@ -100,7 +100,7 @@ module pxo_test_search_meet
       tb.apb.write_err(REG_SRCH_CTRL, 32'h0000_0125);
       tb.apb.write_err(REG_SRCH_THR, 32'h0000_0400);
       tb.apb.read_check(REG_SRCH_THR, SRCH_THR_RESET, '1, "SRCH_THR after a write in a search");
-      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_002D, '1, "SRCH_CTRL after a write in a search");
+      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_402D, '1, "SRCH_CTRL after a write in a search");
       tb.apb.write_err(REG_SLIP, 32'h0000_0001);
       tb.apb.read_check(REG_SLIP, 32'h0, '1, "SLIP after a write in a search");
       $display("search_meet: push, SRCH_CTRL, SRCH_THR and SLIP writes refused during the search");
@@ -113,7 +113,7 @@ module pxo_test_search_meet
       tb.fw.pxo_search_read(r);
       tb.ant.stop();
       tb.check_eq(r.state, SRCH_ABORTED, "SRCH_STATUS.STATE after the disable");
-      tb.check_eq(r.window[0], 32'h0000_002C, "SRCH_CTRL after the disable");
+      tb.check_eq(r.window[0], 32'h0000_402C, "SRCH_CTRL after the disable");
       check_zero_results(r, "after the disable");
       tb.fw.irq_status(irq_status);
       tb.check(!irq_status[IRQ_SEARCH_DONE], "SEARCH_DONE set by an aborted search");
@@ -319,7 +319,7 @@ module pxo_test_search_meet
 
       // During the search both directions get pslverr and nothing is pending
       tb.fw.pxo_search_start(SRCH_N_ID2_ANY, 5, 2, 1'b0);
-      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_002D, '1, "SRCH_CTRL after the start on noise");
+      tb.apb.read_check(REG_SRCH_CTRL, 32'h0000_402D, '1, "SRCH_CTRL after the start on noise");
       tb.apb.write_err(REG_SLIP, 32'h1);
       tb.apb.read_check(REG_SLIP, 32'h0, '1, "SLIP after an ADVANCE write during the search");
       tb.ant.wait_vectors(tb.ant.accepted_min() + 1000);
