@@ -153,24 +153,26 @@ Missed targets and unmeasured figures
   reset ``SRCH_THR`` of 0x0900 by the search before it ran in rounds (``make model-search``,
   200 of 200 on AWGN and on the fading channel, SSB alone). The search now accepts the strongest
   detection of a full period and runs in rounds, and ``make model-search`` adds a third input,
-  a cell that also carries one layer of PDSCH and TDD uplink. Its run of the current model (one process at the lowest priority, started after the last change
-  of the search pages) had finished 39 searches on AWGN, 38 on the fading channel and 38 on the
-  cell with traffic by 20:05 UTC, of the 200 each that the target needs. The bit-true model found
-  the right PCI and SSB index in 39, 34 and 38 of them, and the twin in 39, 34 and 38. The misses
-  ended ``NOT_FOUND`` without a detection in the acquisition window of round 0, which now watches
-  one period where the search before the rounds waited two periods for a first detection. The
-  figure of the target is not measured until the run ends, but four misses on the fading channel
-  already exceed the two of 200 that 99% allows, so the search of the current pages misses the
-  target on that channel whatever the rest of the run gives (seeds 1005, 1043, 1069 and 1071 of
-  ``model_search_rate``, the same in the model and the twin).
+  a cell that also carries one layer of PDSCH and TDD uplink. Its run of the current model (one process at the lowest
+  priority, started after the last change of the search pages) had finished 44 searches on each
+  input by 20:14 UTC, of the 200 each that the target needs, and was stopped there. The bit-true model found the right
+  PCI and SSB index in 44 of 44 on AWGN, 38 of 44 on the fading channel and 44 of 44 on the cell
+  with traffic, and the twin gave the same outcome in every search. Every miss ended
+  ``NOT_FOUND`` without a detection in the acquisition window of round 0, which now watches one
+  period where the search before the rounds waited two periods for a first detection. The
+  figure of the target is not measured until the run ends, but six misses on the fading
+  channel already exceed the two of 200 that 99% allows, so the search of the current pages
+  misses the target on that channel whatever the rest of the run gives (seeds 1005, 1043, 1069,
+  1071, 1083 and 1087 of ``model_search_rate``).
 - The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
   ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
   channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
-  Its run (one process at the lowest priority) had finished 22 searches on noise, 21 on one layer
-  on a flat channel, 21 on one layer on the 300 ns channel and 21 on TDD uplink by 20:05 UTC, of
-  the 1,000 each that the figure needs. None of them ended ``FOUND``. Searches returned to
-  acquisition after a failed round in 0, 21, 5 and 21 of them, and every accepted timing on these
-  inputs was rejected by its end checks or its missed bursts. The figure is not measured until the run ends.
+  Its run (one process at the lowest priority) had finished 25 searches on noise and 24 on each of
+  the other three inputs by 20:14 UTC, of the 1,000 each that the figure needs, and was
+  stopped there. None of them ended
+  ``FOUND``. Searches returned to acquisition after a failed round in 0, 24, 5 and 24 of them
+  (noise, flat, 300 ns, TDD uplink), and every accepted timing on these inputs was rejected by
+  its end checks or its missed bursts. The figure is not measured until the run ends.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
