@@ -27,7 +27,13 @@ Features not built or not covered
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 5 to 14 ms at the real sample rate, 4 to 14 minutes per test in the default build, so
   they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All eleven
-  whole-search tests and ``top_track_half`` passed on the current RTL, three at a time.
+  whole-search tests and ``top_track_half`` passed on the RTL before the search ran in rounds,
+  three at a time. Since then the search runs in rounds and the cases have been made again. Against the RTL of the
+  search in rounds as it stood when these pages were written, top_search_return,
+  top_search_false_first and top_search_no_cell ran and failed (see Failing tests): every window
+  register but SRCH_START matched, and the RTL returned to acquisition one burst early and ended
+  an empty acquisition window one period late. The other whole-search tests, the two traffic cases
+  and top_track_half have not run against the search in rounds.
   Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
   of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
   level.
@@ -40,10 +46,7 @@ Features not built or not covered
   processed burst within one slot of its last SSB window. It takes the burst processor to be
   idle at every confirmation and the SSB symbols to be written before the processor's deadline,
   so it never drops a burst whose spans the framer has. It does not model the samples after an
-  abort. Where the pages are silent it counts the acquisition and every confirmation in
-  ``SRCH_STATUS.BURSTS_SEEN``, and it keeps ``SRCH_START`` and ``SRCH_ACQ_*`` when a search ends
-  ``NOT_FOUND`` or ``ABORTED``. A stop within 1,000 clocks of an event has no outcome in the
-  model.
+  abort. A stop within 1,000 clocks of an event has no outcome in the model.
 - The RTL of ``pxo_sss`` on this branch implements an earlier form of the rounds, not the
   search sequence of the ``pxo_sss`` and ``pxo_pss`` pages: it acquires on the first
   detection that the exclusion list does not match instead of the strongest detection of a
@@ -54,6 +57,20 @@ Features not built or not covered
   tests that earlier form. The search model and the top-level search tests follow neither,
   and the whole-search tests (``make top-search``) have not been run on this RTL.
 - ``sss_unit`` does not cover a detection of another N_ID(2) at an excluded timing.
+- The start vector of a round after a failed round depends on the cycle of the decision. After
+  a missed or dropped last burst that cycle lies within 1,000 clocks of a known tick, but after
+  a processed last burst it lies anywhere in the burst's budget of one slot, and with it the NCO
+  phase from which the next round's metrics are computed bit for bit. The model therefore
+  predicts the next round exactly only after a missed or dropped last burst, and no top-level
+  case returns after a round whose end checks failed on its SSS or PBCH share. That return is
+  checked in the model alone (``model_search``) and in the unit tests of ``pxo_sss``.
+- The refusals of the firmware call ``pxo_carrier`` (a spacing other than 30 kHz, other than
+  four antennas, an FFT size outside 512 to 4,096, more RBs than the FFT holds) stop the
+  simulation with ``$fatal``, and no test makes such a call.
+- A top-level search case reaches a return to acquisition only with a source that stops after
+  one burst (``top_search_return``) or a cell whose next two bursts are left out
+  (``top_search_false_first``). No top-level case gives an exclusion entry its second strike,
+  fills the four entries of the list, or returns more than once.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``
@@ -202,21 +219,30 @@ Features not built or not covered
 Missed targets and unmeasured figures
 -------------------------------------
 
-- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) is met at the
-  reset ``SRCH_THR`` of 0x0900 (``make model-search``, 200 of 200 on AWGN and on the fading
-  channel). Its runs use a 5 ms SSB period and carry the SSB alone, so they do not show the
-  false acquisitions of the next item.
+- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) was met at the
+  reset ``SRCH_THR`` of 0x0900 by the search before it ran in rounds (``make model-search``,
+  200 of 200 on AWGN and on the fading channel, SSB alone). The search now accepts the strongest
+  detection of a full period and runs in rounds, and ``make model-search`` adds a third input,
+  a cell that also carries one layer of PDSCH and TDD uplink. Its run of the current model (one process at the lowest
+  priority, started after the last change of the search pages) had finished 44 searches on each
+  input by 20:14 UTC, of the 200 each that the target needs, and was stopped there. The bit-true model found the right
+  PCI and SSB index in 44 of 44 on AWGN, 38 of 44 on the fading channel and 44 of 44 on the cell
+  with traffic, and the twin gave the same outcome in every search. Every miss ended
+  ``NOT_FOUND`` without a detection in the acquisition window of round 0, which now watches one
+  period where the search before the rounds waited two periods for a first detection. The
+  figure of the target is not measured until the run ends, but six misses on the fading
+  channel already exceed the two of 200 that 99% allows, so the search of the current pages
+  misses the target on that channel whatever the rest of the run gives (seeds 1005, 1043, 1069,
+  1071, 1083 and 1087 of ``model_search_rate``).
 - The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
-  ``FOUND`` on inputs without a cell) has not been measured on the sequence with rounds. On the
-  single-round sequence (``make model-search-threshold``, which fails) one layer of downlink
-  on a flat channel, or the terminal's own uplink in the uplink symbols of a TDD pattern, gave
-  a first detection within the two acquisition periods at every factor from 0x0900 to 0x0C00
-  (22 to 24 of 24), and 1 to 8 of 24 whole searches ended ``FOUND`` with a cell that is not
-  there. One layer on the 300 ns channel gave a detection in 9 of 24 acquisition windows at
-  0x0900 and 2 of 24 at 0x0A00, none at 0x0B00. The search model does not have the rounds and
-  the PBCH DMRS share yet, so the run still measures the old sequence. The ``pxo_sss`` page
-  bounds the PBCH share's false pass on such inputs at 6.9 x 10^-2 for one processed burst,
-  so a search that accumulates a single burst relies mostly on the SSS share.
+  ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
+  channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
+  Its run (one process at the lowest priority) had finished 25 searches on noise and 24 on each of
+  the other three inputs by 20:14 UTC, of the 1,000 each that the figure needs, and was
+  stopped there. None of them ended
+  ``FOUND``. Searches returned to acquisition after a failed round in 0, 24, 5 and 24 of them
+  (noise, flat, 300 ns, TDD uplink), and every accepted timing on these inputs was rejected by
+  its end checks or its missed bursts. The figure is not measured until the run ends.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -511,5 +537,15 @@ Weaknesses
 Failing tests
 -------------
 
-No test of ``make test`` fails. ``model_search_threshold`` (``make model-search-threshold``,
-outside ``make test``) fails on the false alarms of the missed targets above.
+- ``top_search_return`` (in ``make test``) fails at its first register comparison:
+  ``SRCH_START`` reads 0x14000 (81,920) where the model gives 0x26c00 (158,720). The accepted
+  lone SSB has no later burst, and the RTL returns to acquisition after burst 0 of the round is
+  missed, where the ``pxo_sss`` page ends the round only when burst B - 1 (here burst 1) has
+  been missed. ``SRCH_STATUS`` and the result registers match, and the RTL ends ``FOUND`` one
+  period earlier than the model. ``top_search_false_first`` (``make top-search``) fails the same
+  way, and ``top_search_no_cell`` (``make top-search``) matches every register but ends at
+  n0 + 2T instead of at the close of the one-period acquisition window (n0 + T + 383D). These
+  were run on the design merged from the search RTL under change, and the two tests of
+  ``make top-search`` are not in the known-failures list because that target does not read it.
+- ``model_search_threshold`` (``make model-search-threshold``, outside ``make test``) fails on
+  the false first detections of the single-round detector figure.
