@@ -770,9 +770,8 @@ FOUND gives the PCI, the SSB index, the frequency offset and the timing in the s
 and leaves the symbol grid on the cell's true symbol numbers and the NCO corrected by the whole
 offset of ``SRCH_CFO`` (15 kHz steps and fractional part) from the final grid restart on. The result
 values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
-:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when the acquisition window
-of a round (one period) holds no detection, or when its last allowed round fails its end
-checks (no burst confirmed and processed, or an SSS or PBCH DMRS metric that does not stand
+:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when its last allowed round
+holds no detection in its acquisition window (one period) or fails its end checks (no burst confirmed and processed, or an SSS or PBCH DMRS metric that does not stand
 out from the other hypotheses), and its result registers read zero. A found cell ends the
 search only at the slot alignment, so ``SEARCH_DONE`` comes with the slot counter aligned and
 no slot has started on provisional numbers.

@@ -139,7 +139,8 @@ A search is started by a write of ``SRCH_CTRL`` with ``START`` set, with the num
 (2 to 15), the period P, the N_ID(2) selection and the number of restarts R
 (``MAX_RESTARTS``, 0 to 15). It runs in rounds k = 0 to at most R. Each round watches one full
 SSB period and accepts its strongest detection, confirms that timing over the following
-bursts and applies the end checks. A round that fails its end checks is rejected: its timing
+bursts and applies the end checks. A round whose window holds no detection fails without an
+exclusion. A round that fails its end checks is rejected: its timing
 and N_ID(2) are excluded from the next round, and from every later round once they have been
 rejected twice, and the search goes back to acquisition. A false acquisition therefore costs
 time and never gives a wrong cell. The search runs, and ``srch_ctl_busy`` is high, from the
@@ -162,8 +163,11 @@ detection comes with the tick 258D after its ``pss_at``, and the detector is arm
 decimated sample 256, so the window covers every ``pss_at`` from n_k + 125D to
 n_k + 124D + T, one full period. A detection that comes with the closing tick is not in it. The best detection of the window is
 the one with the largest M / W (``metric`` / ``level`` of ``pss_det_t``), compared exactly as
-M_a W_b > M_b W_a, the earlier one winning a tie. If the window closes without a detection,
-the search ends ``NOT_FOUND``.
+M_a W_b > M_b W_a, the earlier one winning a tie. A window that closes without a detection
+fails round k with nothing to exclude. When k < R the search returns to acquisition as after a
+rejected round (see `Return to acquisition`_) without a change of the exclusion list, and when
+k = R it ends ``NOT_FOUND``. A cell whose every burst of one period has faded below the factor
+is therefore looked for again in the next round.
 
 In the cycle of the closing tick, with a = its ``at`` and p_0, u and h the ``pss_at``, ``n_id2``
 and ``cfo_hyp`` of the best detection, the round accepts the timing:
@@ -296,11 +300,12 @@ search model.
 Return to acquisition
 ~~~~~~~~~~~~~~~~~~~~~
 
-In the cycle in which round k fails its end checks with k < R, the search goes back to
-acquisition:
+In the cycle in which round k with k < R fails its end checks, or closes its acquisition window
+without a detection, the search goes back to acquisition:
 
-- the rejection (x, u), with x = r_(B-1) the reference of the last burst of the round and u the
-  accepted N_ID(2), updates the exclusion list (see `Exclusion`_),
+- after failed end checks, the rejection (x, u), with x = r_(B-1) the reference of the last
+  burst of the round and u the accepted N_ID(2), updates the exclusion list (see
+  `Exclusion`_). An empty acquisition window leaves the list as it is,
 - ``SRCH_STATUS.STATE`` reads ``ACQUIRE`` and ``SRCH_STATUS.BURSTS_SEEN`` reads 0 from the
   next cycle (it counts the confirmed bursts 0 to B - 1 of the round, not the acceptance), and ``SRCH_STATUS.RESTARTS`` reads k + 1,
 - the burst processor is cleared, so round k + 1 accumulates its metrics from zero,
@@ -371,8 +376,8 @@ burst processor stops whenever the search does not run, so such a search leaves 
 behind.
 
 With ``SSB_CENTER.HALF`` set, the NCO still carries the 15 kHz shift of the search when the
-search decides to end ``NOT_FOUND`` (at the close of an acquisition window without a
-detection, when the last round fails its end checks, or on a rate error). ``pxo_pss`` is
+search decides to end ``NOT_FOUND`` (when the last round closes its acquisition window without
+a detection or fails its end checks, or on a rate error). ``pxo_pss`` is
 stopped in that cycle, and ``srch_trk_unshift`` asks ``pxo_trk`` to take the shift out from a
 vector e that it names (see the ``pxo_trk`` page). The search keeps running until the framer
 reports a span of symbol 0 that starts at or after e, and the status changes to ``NOT_FOUND``
