@@ -537,6 +537,17 @@ package pxo_pkg;
     logic [PSS_LEVEL_W-1:0]             level;
   } pss_det_t;
 
+  // Search exclusion windows for the PSS detector, each start x - 8D of a rejected burst
+  localparam int unsigned SRCH_EXCL_N = 4;
+
+  typedef struct packed {
+    logic                               valid;
+    logic [1:0]                         n_id2;
+    vec_idx_t                           start;
+  } srch_excl_entry_t;
+
+  typedef srch_excl_entry_t [SRCH_EXCL_N-1:0] srch_excl_t;
+
   // Register byte addresses
   localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_VERSION      = 12'h004;
