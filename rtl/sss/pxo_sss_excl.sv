@@ -15,17 +15,15 @@ module pxo_sss_excl
 
     input logic           seq_excl_tick_valid,
     input vec_idx_t       seq_excl_tick_at,
-    input logic     [1:0] seq_excl_det_n_id2,
-    input vec_idx_t       seq_excl_det_at,
 
     input logic           seq_excl_write,
     input logic     [1:0] seq_excl_n_id2,
     input vec_idx_t       seq_excl_at,
 
-    output logic excl_seq_hit
+    output srch_excl_t srch_pss_excl
 );
 
-  localparam int unsigned EXCL_ENTRIES = 4;
+  localparam int unsigned EXCL_ENTRIES = SRCH_EXCL_N;
 
   // Entries, each held as its window start x - 8D
   logic     [EXCL_ENTRIES-1:0] excl_valid_q;
@@ -39,7 +37,6 @@ module pxo_sss_excl
   logic     [             1:0] excl_write;
   logic     [             2:0] excl_write_age;
   logic     [EXCL_ENTRIES-1:0] excl_active;
-  logic     [EXCL_ENTRIES-1:0] excl_hit_entry;
   logic     [EXCL_ENTRIES-1:0] excl_same_entry;
   logic     [EXCL_ENTRIES-1:0] excl_move_entry;
 
@@ -47,8 +44,6 @@ module pxo_sss_excl
   always_comb begin
     for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
       excl_active[e] = excl_valid_q[e] && (excl_second_q[e] || (excl_round_q[e] == seq_excl_round));
-      excl_hit_entry[e] = excl_active[e] && (seq_excl_det_n_id2 == excl_n_id2_q[e])
-          && ((seq_excl_det_at - excl_low_q[e]) <= (seq_excl_span << 1));
       excl_same_entry[e] = excl_valid_q[e] && (seq_excl_n_id2 == excl_n_id2_q[e])
           && ((seq_excl_at - excl_low_q[e]) <= (seq_excl_span << 1));
       excl_move_diff[e] = seq_excl_tick_at - excl_move_q[e];
@@ -56,7 +51,18 @@ module pxo_sss_excl
     end
   end
 
-  assign excl_seq_hit = |excl_hit_entry;
+  // Present the entries of the current round to the detector
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srch_pss_excl <= '0;
+    end else begin
+      for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+        srch_pss_excl[e].valid <= excl_active[e] && seq_excl_running && !seq_excl_clear;
+        srch_pss_excl[e].n_id2 <= excl_n_id2_q[e];
+        srch_pss_excl[e].start <= excl_low_q[e];
+      end
+    end
+  end
 
   // Entry of a rejection: the matching one, else a free one, else the oldest by its last write
   always_comb begin

@@ -18,8 +18,11 @@ module pxo_sss_seq
     input logic      [9:0] regs_seq_sfn,
     input logic            regs_seq_half,
 
-    output logic     srch_pss_run,
-    output pss_cfg_t srch_pss_cfg,
+    output logic       srch_pss_run,
+    output pss_cfg_t   srch_pss_cfg,
+    output logic       srch_pss_accept,
+    output logic [1:0] srch_pss_accept_id,
+    output srch_excl_t srch_pss_excl,
 
     input logic      pss_srch_start_valid,
     input vec_idx_t  pss_srch_start,
@@ -80,6 +83,7 @@ module pxo_sss_seq
   localparam int unsigned REDUCE_STEPS = 18;
   localparam int unsigned OFFSET_W = 40;
   localparam int unsigned CONFIRM_SPAN = 8;
+  localparam int unsigned ACQ_AFTER = 383;
   localparam int unsigned CONFIRM_WAIT = 272;
   localparam int unsigned LOAD_AHEAD = 676;
   localparam int unsigned LOAD_SYM = 7;
@@ -91,6 +95,8 @@ module pxo_sss_seq
   logic [12:0] period_units;
   vec_idx_t    period;
   vec_idx_t    period_less_cp;
+  vec_idx_t    cp_length;
+  vec_idx_t    acq_span;
   vec_idx_t    half_frame;
   vec_idx_t    confirm_wait;
   vec_idx_t    confirm_span;
@@ -114,6 +120,8 @@ module pxo_sss_seq
       decim_log2     <= '0;
       period         <= '0;
       period_less_cp <= '0;
+      cp_length      <= '0;
+      acq_span       <= '0;
       half_frame     <= '0;
       confirm_wait   <= '0;
       confirm_span   <= '0;
@@ -125,6 +133,9 @@ module pxo_sss_seq
       period <= vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size));
       period_less_cp <= (vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size)))
           - (vec_idx_t'(9) << (5'd2 + 5'(ctl_fft_size)));
+      cp_length <= vec_idx_t'(9) << (5'd2 + 5'(ctl_fft_size));
+      acq_span <= (vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size)))
+          + (vec_idx_t'(ACQ_AFTER) << (5'd2 + 5'(ctl_fft_size)));
       half_frame <= vec_idx_t'(19200) << (5'd2 + 5'(ctl_fft_size));
       confirm_wait <= vec_idx_t'(CONFIRM_WAIT) << (5'd2 + 5'(ctl_fft_size));
       confirm_span <= vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size));
@@ -166,8 +177,6 @@ module pxo_sss_seq
     tick_q.metric,
     tick_q.n_id2,
     tick_q.cfo_hyp,
-    det_q.level,
-    det_q.metric[PSS_METRIC_W-33:0],
     fram_trk_sym.slip_advance,
     fram_trk_sym.slip_retard
   };
@@ -177,9 +186,7 @@ module pxo_sss_seq
   logic              running;
   logic              abort;
   logic              start_seen_q;
-  logic              round_new_q;
   vec_idx_t          n0_q;
-  vec_idx_t          round_at_q;
   vec_idx_t          predicted_q;
   vec_idx_t          span_q;
   logic              slot_seen_q;
@@ -218,13 +225,12 @@ module pxo_sss_seq
   logic     confirm_before;
   logic     proc_before;
 
-  assign acq_deadline = round_at_q + (period << 1);
   assign confirm_deadline = predicted_q + confirm_wait;
   // A tick is before a deadline when their difference is negative as a 32-bit number
   assign acq_before = (tick_q.at - acq_deadline) >= 32'h8000_0000;
   assign confirm_before = (tick_q.at - confirm_deadline) >= 32'h8000_0000;
   assign proc_before = (tick_q.at - proc_deadline_q) >= 32'h8000_0000;
-  assign acq_late = tick_valid_q && start_seen_q && !acq_before;
+  assign acq_late = tick_valid_q && start_seen_q && (state_q == SRCH_ACQUIRE) && !acq_before;
   assign confirm_late = tick_valid_q && confirm_open_q && !confirm_before;
   assign proc_late = tick_valid_q && proc_timed_q && !proc_before;
   assign det_offset = det_q.pss_at - predicted_q + confirm_span;
@@ -282,40 +288,82 @@ module pxo_sss_seq
   assign end_report = running && !abort && end_wait_q && unshift_seen_q && fram_trk_sym_valid &&
       (fram_trk_sym.sym == '0) && !end_distance[VEC_IDX_W-1];
 
+  // Acquisition window of the round
+  logic     close_pending_q;
+  vec_idx_t close_at_q;
+  logic     close_seen;
+  vec_idx_t close_at;
+  logic     window_det;
+  logic     acq_clear;
+  logic     acq_busy;
+  logic     best_valid;
+  pss_det_t best;
+  vec_idx_t best_next_at;
+  vec_idx_t best_after_at;
+  logic     next_late;
+  vec_idx_t accept_at;
+  vec_idx_t accept_span;
 
+  // A closing tick that meets a running compare waits for it, and later detections are not
+  // in the window
+  assign close_seen = acq_late || close_pending_q;
+  assign close_at = close_pending_q ? close_at_q : tick_q.at;
+  assign window_det = (state_q == SRCH_ACQUIRE) && start_seen_q && det_valid_q && !close_seen;
+  assign next_late = (best_next_at - close_at) >= 32'h8000_0000;
+  assign accept_at = next_late ? best_after_at : best_next_at;
+  assign accept_span = next_late ? (best_after_at - cp_length) : (best_next_at - cp_length);
 
-  logic det_excluded;
+  // The lower metric bits and the level serve only the compare
+  logic unused_best;
+
+  assign unused_best = ^{best.metric[PSS_METRIC_W-33:0], best.level};
+
+  pxo_sss_acq u_acq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_acq_clear     (acq_clear),
+      .seq_acq_period    (period),
+      .seq_acq_det_valid (window_det),
+      .seq_acq_det       (det_q),
+      .acq_seq_busy      (acq_busy),
+      .acq_seq_best_valid(best_valid),
+      .acq_seq_best      (best),
+      .acq_seq_next_at   (best_next_at),
+      .acq_seq_after_at  (best_after_at)
+  );
 
   // Steps of the sequence, decided once for every block below
   logic step_run;
+  logic acq_close;
   logic acq_take;
-  logic acq_fail;
+  logic acq_empty;
   logic confirm_step;
   logic confirm_take;
   logic bursts_end;
   logic bursts_fail;
   logic bursts_pass;
+  logic round_fail;
+  logic round_return;
   logic give_up;
   logic fin_report;
-  logic excl_restart;
   logic reject;
-  logic pss_restart;
 
   assign step_run = !regs_seq_start && !abort && running;
-  assign acq_take = (state_q == SRCH_ACQUIRE) && det_valid_q && start_seen_q && !det_excluded;
-  assign acq_fail = (state_q == SRCH_ACQUIRE) && !acq_take && acq_late;
+  assign acq_close = (state_q == SRCH_ACQUIRE) && close_seen && !acq_busy;
+  assign acq_take = acq_close && best_valid && !pss_srch_rate_error;
+  assign acq_empty = acq_close && !best_valid && !pss_srch_rate_error;
   assign confirm_step = (state_q == SRCH_CONFIRM) && (det_match || confirm_late);
   assign confirm_take = confirm_step && det_match;
   assign bursts_end = bursts_done_q && !proc_active_q && !pss_srch_rate_error;
-  assign excl_restart = (state_q == SRCH_ACQUIRE) && det_valid_q && start_seen_q
-      && det_excluded && !acq_late && !pss_srch_rate_error;
   assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass
       || !proc_seq_result.pbch_pass);
   assign bursts_pass = bursts_end && !bursts_fail;
-  assign reject = bursts_fail && (seq_regs_restarts < regs_seq_cfg.max_restarts);
-  assign give_up = acq_fail || pss_srch_rate_error || (bursts_fail && !reject);
-  assign pss_restart = excl_restart || reject;
+  assign round_fail = acq_empty || bursts_fail;
+  assign round_return = round_fail && (seq_regs_restarts < regs_seq_cfg.max_restarts);
+  assign reject = bursts_fail && round_return;
+  assign give_up = pss_srch_rate_error || (round_fail && !round_return);
   assign fin_report = (fin_q == FIN_REPORT);
+  assign acq_clear = regs_seq_start || abort || !running || round_return || acq_take;
 
   // Sequence state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,7 +377,7 @@ module pxo_sss_seq
       if (acq_take) begin
         state_q <= SRCH_CONFIRM;
       end
-      if (reject) begin
+      if (round_return) begin
         state_q <= SRCH_ACQUIRE;
       end
       if ((give_up && !ctl_ssb_half) || end_report) begin
@@ -358,8 +406,8 @@ module pxo_sss_seq
         srch_pss_run <= 1'b1;
         run_wait_q   <= 1'b0;
       end
-      // Restart the detector after a rejection or an excluded detection
-      if (pss_restart) begin
+      // Restart the detector for the next round
+      if (round_return) begin
         srch_pss_run <= 1'b0;
         run_wait_q   <= 1'b1;
       end
@@ -373,9 +421,10 @@ module pxo_sss_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q         <= 1'b0;
-      round_new_q          <= 1'b0;
       n0_q                 <= '0;
-      round_at_q           <= '0;
+      acq_deadline         <= '0;
+      close_pending_q      <= 1'b0;
+      close_at_q           <= '0;
       seq_regs_restarts    <= '0;
       predicted_q          <= '0;
       span_q               <= '0;
@@ -387,6 +436,7 @@ module pxo_sss_seq
       n_id2_q              <= '0;
       hyp_q                <= '0;
       last_at_q            <= '0;
+      srch_pss_accept      <= 1'b0;
       srch_trk_acq_valid   <= 1'b0;
       srch_trk_acq         <= '0;
       seq_regs_bursts_seen <= '0;
@@ -394,11 +444,12 @@ module pxo_sss_seq
       seq_regs_acq_at      <= '0;
       seq_regs_acq_metric  <= '0;
     end else begin
+      srch_pss_accept    <= 1'b0;
       srch_trk_acq_valid <= 1'b0;
 
       if (regs_seq_start) begin
         start_seen_q         <= 1'b0;
-        round_new_q          <= 1'b1;
+        close_pending_q      <= 1'b0;
         seq_regs_restarts    <= '0;
         confirm_open_q       <= 1'b0;
         bursts_done_q        <= 1'b0;
@@ -407,34 +458,39 @@ module pxo_sss_seq
         seq_regs_acq_at      <= '0;
         seq_regs_acq_metric  <= '0;
       end else if (abort) begin
-        confirm_open_q <= 1'b0;
-        bursts_done_q  <= 1'b0;
+        close_pending_q <= 1'b0;
+        confirm_open_q  <= 1'b0;
+        bursts_done_q   <= 1'b0;
       end else if (running) begin
-        // Keep the first start vector of each round
+        // Keep the start vector of the round and the close of its window
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
-          if (round_new_q) begin
-            round_new_q <= 1'b0;
-            round_at_q  <= pss_srch_start;
-            n0_q        <= pss_srch_start;
-          end
+          n0_q         <= pss_srch_start;
+          acq_deadline <= pss_srch_start + acq_span;
         end
 
-        // Acquire on the first detection
+        if (acq_late && acq_busy) begin
+          close_pending_q <= 1'b1;
+          close_at_q      <= tick_q.at;
+        end
+        if (acq_close) begin
+          close_pending_q <= 1'b0;
+        end
+
+        // Accept the best detection of the window at its first image not yet received
         if (acq_take) begin
-          n_id2_q <= det_q.n_id2;
-          hyp_q <= det_q.cfo_hyp;
-          last_at_q <= det_q.pss_at;
-          predicted_q <= det_q.pss_at + period;
-          span_q <= det_q.pss_at + period_less_cp;
+          n_id2_q <= best.n_id2;
+          hyp_q <= best.cfo_hyp;
+          predicted_q <= accept_at;
+          span_q <= accept_span;
           slot_seen_q <= 1'b0;
-          burst_q <= 4'd1;
+          burst_q <= '0;
           confirm_open_q <= 1'b1;
-          seq_regs_bursts_seen <= 4'd1;
-          seq_regs_acq_at <= det_q.pss_at;
-          seq_regs_acq_metric <= det_q.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+          seq_regs_acq_at <= best.pss_at;
+          seq_regs_acq_metric <= best.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+          srch_pss_accept <= 1'b1;
           srch_trk_acq_valid <= 1'b1;
-          srch_trk_acq <= '{pss_at: det_q.pss_at, n_id2: det_q.n_id2, cfo_hyp: det_q.cfo_hyp};
+          srch_trk_acq <= '{pss_at: accept_at, n_id2: best.n_id2, cfo_hyp: best.cfo_hyp};
         end
 
         // Find the slot of the predicted PSS symbol
@@ -475,12 +531,9 @@ module pxo_sss_seq
         end
 
         // Wait for the start of the restarted detector
-        if (excl_restart) begin
-          start_seen_q <= 1'b0;
-        end
-        if (reject) begin
+        if (round_return) begin
           start_seen_q         <= 1'b0;
-          round_new_q          <= 1'b1;
+          close_pending_q      <= 1'b0;
           seq_regs_bursts_seen <= '0;
           seq_regs_restarts    <= seq_regs_restarts + 1'b1;
         end
@@ -488,6 +541,7 @@ module pxo_sss_seq
     end
   end
 
+  assign srch_pss_accept_id = n_id2_q;
 
   // Exclusion list
   pxo_sss_excl u_excl (
@@ -501,14 +555,11 @@ module pxo_sss_seq
       .seq_excl_advance   (excl_advance),
       .seq_excl_tick_valid(tick_valid_q),
       .seq_excl_tick_at   (tick_q.at),
-      .seq_excl_det_n_id2 (det_q.n_id2),
-      .seq_excl_det_at    (det_q.pss_at),
       .seq_excl_write     (step_run && reject),
       .seq_excl_n_id2     (n_id2_q),
       .seq_excl_at        (last_at_q),
-      .excl_seq_hit       (det_excluded)
+      .srch_pss_excl      (srch_pss_excl)
   );
-
   // Grid restarts at a confirmation and at the end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,7 +599,8 @@ module pxo_sss_seq
         proc_active_q <= 1'b0;
         proc_timed_q  <= 1'b0;
       end else if (running) begin
-        if (confirm_take && slot_seen_q && !proc_active_q) begin
+        // Burst 0 comes before the acquisition load and is never processed
+        if (confirm_take && (burst_q != '0) && slot_seen_q && !proc_active_q) begin
           seq_proc_start  <= 1'b1;
           seq_proc_slot   <= slot_q;
           seq_proc_first  <= (processed_q == '0);
@@ -572,7 +624,7 @@ module pxo_sss_seq
         end
 
         // Accumulate a new round from zero
-        if (reject) begin
+        if (round_return) begin
           processed_q <= '0;
         end
       end
@@ -757,7 +809,7 @@ module pxo_sss_seq
         seq_regs_start <= '0;
       end
     end else begin
-      if (running && pss_srch_start_valid && round_new_q) begin
+      if (running && pss_srch_start_valid) begin
         seq_regs_start <= pss_srch_start;
       end
       if (final_event) begin
@@ -781,7 +833,7 @@ module pxo_sss_seq
   assign srch_ctl_busy = running;
   assign srch_trk_hold = running;
   assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q
-      || reject;
+      || round_return;
   assign seq_proc_n_id2 = n_id2_q;
 
   // Drop in the cycle of the deadline tick, so that a burst cannot start while it is dropped

@@ -1,6 +1,7 @@
 // Search sequencer checker
 
 module pxo_sss_seq_chk
+  import pxo_pkg::*;
   import pxo_sss_pkg::*;
 (
     input logic clk,
@@ -8,16 +9,27 @@ module pxo_sss_seq_chk
 
     input srch_cfg_t          regs_seq_cfg,
     input srch_result_t       proc_seq_result,
+    input logic               regs_seq_start,
+    input logic         [4:0] decim_log2,
     input srch_state_e        state_q,
     input logic               running,
     input logic               step_run,
+    input logic               round_return,
     input logic               reject,
-    input logic               excl_restart,
     input logic               give_up,
-    input logic               det_excluded,
     input logic               acq_take,
+    input logic               acq_empty,
+    input logic               close_seen,
+    input vec_idx_t           close_at,
+    input vec_idx_t           acq_deadline,
+    input logic               acq_busy,
+    input logic               window_det,
+    input logic               det_valid_q,
+    input pss_det_t           det_q,
+    input logic               pss_srch_start_valid,
     input logic               bursts_pass,
     input logic               srch_pss_run,
+    input logic               srch_pss_accept,
     input logic               srch_trk_acq_valid,
     input logic               srch_ctl_done,
     input logic         [3:0] seq_regs_restarts
@@ -35,8 +47,44 @@ module pxo_sss_seq_chk
     proc_seq_result.ssb_idx,
     proc_seq_result.sss_metric,
     proc_seq_result.pbch_metric,
-    proc_seq_result.cfo_frac
+    proc_seq_result.cfo_frac,
+    det_q.n_id2,
+    det_q.cfo_hyp,
+    det_q.metric,
+    det_q.level
   };
+
+  // Track the accept of the round and the last detection of the detector run
+  logic     accepted_q;
+  logic     det_seen_q;
+  vec_idx_t det_at_q;
+  vec_idx_t det_spacing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= 1'b0;
+      det_seen_q <= 1'b0;
+      det_at_q   <= '0;
+    end else begin
+      if (regs_seq_start || (step_run && round_return)) begin
+        accepted_q <= 1'b0;
+      end else if (srch_pss_accept) begin
+        accepted_q <= 1'b1;
+      end
+      if (pss_srch_start_valid) begin
+        det_seen_q <= 1'b0;
+      end else if (det_valid_q) begin
+        det_seen_q <= 1'b1;
+        det_at_q   <= det_q.pss_at;
+      end
+    end
+  end
+
+  assign det_spacing = det_q.pss_at - det_at_q;
+
+  logic close_before_deadline;
+
+  assign close_before_deadline = (close_at - acq_deadline) >= 32'h8000_0000;
 
   // A search returns to acquisition at most MAX_RESTARTS times
   restarts_bounded_a :
@@ -44,24 +92,42 @@ module pxo_sss_seq_chk
       <= regs_seq_cfg.max_restarts));
 
   // A return ends the round without ending the search
-  reject_not_end_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (step_run && reject) |-> !give_up);
+  return_not_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (step_run && round_return) |-> !give_up);
 
-  reject_to_acquire_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (step_run && reject) |=> (state_q
+  return_to_acquire_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (step_run && round_return) |=> (state_q
       == SRCH_ACQUIRE) && !srch_ctl_done);
 
-  // The detector stops for at least one cycle at a return or an excluded detection
-  restart_stops_run_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (step_run && (reject || excl_restart))
+  // The detector stops for at least one cycle at a return
+  return_stops_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (step_run && round_return)
       |=> !srch_pss_run);
 
-  // An excluded detection is never an acquisition
-  excluded_not_taken_a :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_take |-> !det_excluded);
+  // An empty window returns without a write of the exclusion list
+  empty_no_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (step_run && acq_empty) |-> !reject);
 
-  acq_from_take_a :
-  assert property (@(posedge clk) disable iff (!rst_n) srch_trk_acq_valid |-> $past(acq_take));
+  // One accept per round, only at the closing tick of its window
+  accept_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_pss_accept |-> !accepted_q);
+
+  accept_at_close_a :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_pss_accept |-> $past(
+      acq_take && close_seen && (state_q == SRCH_ACQUIRE) && !close_before_deadline
+  ));
+
+  acq_with_accept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_trk_acq_valid == srch_pss_accept);
+
+  // Detections of one run are at least 127 decimated samples apart, which the compare of the
+  // window relies on
+  det_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (det_valid_q && det_seen_q)
+      |-> !det_spacing[VEC_IDX_W-1] && (det_spacing >= (vec_idx_t'(127) << decim_log2)));
+
+  window_compare_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) window_det |-> !acq_busy);
 
   // A round ends FOUND only when both shares pass
   found_checks_a :
