@@ -5,5 +5,6 @@ rtl/pss/pxo_pss_mix.sv
 rtl/pss/pxo_pss_fir.sv
 rtl/pss/pxo_pss_corr.sv
 rtl/pss/pxo_pss_comb.sv
+rtl/pss/pxo_pss_mask.sv
 rtl/pss/pxo_pss_det.sv
 rtl/pss/pxo_pss.sv

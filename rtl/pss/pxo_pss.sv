@@ -14,8 +14,11 @@ module pxo_pss
     input logic     ingress_fram_valid,
     input ant_vec_t ingress_fram_vec,
 
-    input logic     srch_pss_run,
-    input pss_cfg_t srch_pss_cfg,
+    input logic       srch_pss_run,
+    input pss_cfg_t   srch_pss_cfg,
+    input logic       srch_pss_accept,
+    input logic [1:0] srch_pss_accept_id,
+    input srch_excl_t srch_pss_excl,
 
     output logic      pss_srch_start_valid,
     output vec_idx_t  pss_srch_start,
@@ -168,7 +171,26 @@ module pxo_pss
       .comb_det_metric(comb_det_metric)
   );
 
+  // Mark the excluded sequences
+  logic [PSS_SEQS-1:0] mask_det_excl;
+
+  pxo_pss_mask u_mask (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pss_clear          (pss_clear),
+      .top_mask_start     (start_q),
+      .top_mask_decim_log2(pss_decim_log2(ctl_carrier_cfg.fft_size)),
+      .srch_pss_excl      (srch_pss_excl),
+      .comb_det_valid     (comb_det_valid),
+      .comb_det_metric    (comb_det_metric),
+      .mask_det_excl      (mask_det_excl)
+  );
+
   // Detect
+  logic accept;
+
+  assign accept = srch_pss_accept && !pss_clear;
+
   pxo_pss_det u_det (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -178,8 +200,11 @@ module pxo_pss
       .top_det_decim_log2 (pss_decim_log2(ctl_carrier_cfg.fft_size)),
       .fir_corr_valid     (fir_corr_valid),
       .fir_corr_vec       (fir_corr_vec),
+      .top_det_accept     (accept),
+      .top_det_accept_id  (srch_pss_accept_id),
       .comb_det_valid     (comb_det_valid),
       .comb_det_metric    (comb_det_metric),
+      .mask_det_excl      (mask_det_excl),
       .pss_srch_tick_valid(pss_srch_tick_valid),
       .pss_srch_tick      (pss_srch_tick),
       .pss_srch_det_valid (pss_srch_det_valid),

@@ -16,6 +16,9 @@ module pxo_pss_tb;
   ant_vec_t     ingress_fram_vec;
   logic         srch_pss_run;
   pss_cfg_t     srch_pss_cfg;
+  logic         srch_pss_accept;
+  logic [1:0]   srch_pss_accept_id;
+  srch_excl_t   srch_pss_excl;
   logic         pss_srch_start_valid;
   vec_idx_t     pss_srch_start;
   logic         pss_srch_tick_valid;
@@ -40,6 +43,9 @@ module pxo_pss_tb;
       .ingress_fram_vec    (ingress_fram_vec),
       .srch_pss_run        (srch_pss_run),
       .srch_pss_cfg        (srch_pss_cfg),
+      .srch_pss_accept     (srch_pss_accept),
+      .srch_pss_accept_id  (srch_pss_accept_id),
+      .srch_pss_excl       (srch_pss_excl),
       .pss_srch_start_valid(pss_srch_start_valid),
       .pss_srch_start      (pss_srch_start),
       .pss_srch_tick_valid (pss_srch_tick_valid),
@@ -118,6 +124,9 @@ module pxo_pss_tb;
     ingress_fram_vec   = '0;
     srch_pss_run       = 1'b0;
     srch_pss_cfg       = '0;
+    srch_pss_accept    = 1'b0;
+    srch_pss_accept_id = '0;
+    srch_pss_excl      = '0;
     pace               = 3;
     run_at             = 0;
     sent               = 0;
