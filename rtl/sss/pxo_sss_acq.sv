@@ -33,22 +33,22 @@ module pxo_sss_acq
     CMP_DECIDE
   } cmp_e;
 
-  cmp_e                              cmp_q;
-  pss_det_t                          cand_q;
-  logic     [     PSS_LEVEL_W-1:0]   best_bits_q;
-  logic     [     PSS_LEVEL_W-1:0]   cand_bits_q;
-  logic     [         COUNT_W-1:0]   term_count_q;
-  logic                              term_valid_q;
-  logic     [         COUNT_W-1:0]   sum_count_q;
-  logic signed [      TERM_W-1:0]    term_q;
-  logic signed [      TERM_W-1:0]    acc_q;
-  logic                              sticky_q;
-  logic signed [       SUM_W-1:0]    sum;
-  logic        [      TERM_W-1:0]    term_plus;
-  logic        [      TERM_W-1:0]    term_minus;
-  logic                              take_first;
-  logic                              take_cmp;
-  logic                              replace;
+  cmp_e                          cmp_q;
+  pss_det_t                      cand_q;
+  logic        [PSS_LEVEL_W-1:0] best_bits_q;
+  logic        [PSS_LEVEL_W-1:0] cand_bits_q;
+  logic        [    COUNT_W-1:0] term_count_q;
+  logic                          term_valid_q;
+  logic        [    COUNT_W-1:0] sum_count_q;
+  logic signed [     TERM_W-1:0] term_q;
+  logic signed [     TERM_W-1:0] acc_q;
+  logic                          sticky_q;
+  logic signed [      SUM_W-1:0] sum;
+  logic        [     TERM_W-1:0] term_plus;
+  logic        [     TERM_W-1:0] term_minus;
+  logic                          take_first;
+  logic                          take_cmp;
+  logic                          replace;
 
   assign take_first = seq_acq_det_valid && !acq_seq_best_valid && (cmp_q == CMP_IDLE);
   assign take_cmp   = seq_acq_det_valid && acq_seq_best_valid && (cmp_q == CMP_IDLE);

@@ -13,8 +13,8 @@ module pxo_sss_excl
     input vec_idx_t       seq_excl_span,
     input vec_idx_t       seq_excl_advance,
 
-    input logic           seq_excl_tick_valid,
-    input vec_idx_t       seq_excl_tick_at,
+    input logic     seq_excl_tick_valid,
+    input vec_idx_t seq_excl_tick_at,
 
     input logic           seq_excl_write,
     input logic     [1:0] seq_excl_n_id2,

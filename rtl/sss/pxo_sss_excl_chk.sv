@@ -12,7 +12,7 @@ module pxo_sss_excl_chk
     input logic       [3:0] seq_excl_round,
     input logic       [3:0] excl_valid_q,
     input logic       [3:0] excl_second_q,
-    input logic       [3:0] excl_round_q   [SRCH_EXCL_N],
+    input logic       [3:0] excl_round_q    [SRCH_EXCL_N],
     input logic       [3:0] excl_same_entry,
     input logic       [1:0] excl_write,
     input srch_excl_t       srch_pss_excl
@@ -38,7 +38,11 @@ module pxo_sss_excl_chk
   // The list changes only at a rejection or a start
   list_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) (!seq_excl_write && !seq_excl_clear)
-      |=> $stable(excl_valid_q) && $stable(excl_second_q));
+      |=> $stable(
+      excl_valid_q
+  ) && $stable(
+      excl_second_q
+  ));
 
   // The detector sees only valid entries of the current round, and none after a start
   logic [SRCH_EXCL_N-1:0] entry_applies;
@@ -53,14 +57,14 @@ module pxo_sss_excl_chk
   generate
     for (genvar e = 0; e < SRCH_EXCL_N; e++) begin : g_entry
       excl_out_valid_a :
-      assert property (@(posedge clk) disable iff (!rst_n) srch_pss_excl[e].valid
-          |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n) srch_pss_excl[e].valid |-> $past(
           entry_applies[e]
       ));
 
       excl_out_cleared_a :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(seq_excl_clear)
-          |-> !srch_pss_excl[e].valid);
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          seq_excl_clear
+      ) |-> !srch_pss_excl[e].valid);
     end
   endgenerate
 

@@ -18,11 +18,11 @@ module pxo_sss_seq
     input logic      [9:0] regs_seq_sfn,
     input logic            regs_seq_half,
 
-    output logic       srch_pss_run,
-    output pss_cfg_t   srch_pss_cfg,
-    output logic       srch_pss_accept,
-    output logic [1:0] srch_pss_accept_id,
-    output srch_excl_t srch_pss_excl,
+    output logic             srch_pss_run,
+    output pss_cfg_t         srch_pss_cfg,
+    output logic             srch_pss_accept,
+    output logic       [1:0] srch_pss_accept_id,
+    output srch_excl_t       srch_pss_excl,
 
     input logic      pss_srch_start_valid,
     input vec_idx_t  pss_srch_start,

@@ -81,6 +81,9 @@ module pxo_top
   abs_slot_t                         srch_ctl_slot;
   logic                              srch_pss_run;
   pss_cfg_t                          srch_pss_cfg;
+  logic                              srch_pss_accept;
+  logic [1:0]                        srch_pss_accept_id;
+  srch_excl_t                        srch_pss_excl;
   logic                              pss_srch_start_valid;
   vec_idx_t                          pss_srch_start;
   logic                              pss_srch_tick_valid;
@@ -316,6 +319,9 @@ module pxo_top
       .ingress_fram_vec    (ingress_fram_vec),
       .srch_pss_run        (srch_pss_run),
       .srch_pss_cfg        (srch_pss_cfg),
+      .srch_pss_accept     (srch_pss_accept),
+      .srch_pss_accept_id  (srch_pss_accept_id),
+      .srch_pss_excl       (srch_pss_excl),
       .pss_srch_start_valid(pss_srch_start_valid),
       .pss_srch_start      (pss_srch_start),
       .pss_srch_tick_valid (pss_srch_tick_valid),
@@ -341,6 +347,9 @@ module pxo_top
       .srch_ctl_slot         (srch_ctl_slot),
       .srch_pss_run          (srch_pss_run),
       .srch_pss_cfg          (srch_pss_cfg),
+      .srch_pss_accept       (srch_pss_accept),
+      .srch_pss_accept_id    (srch_pss_accept_id),
+      .srch_pss_excl         (srch_pss_excl),
       .pss_srch_start_valid  (pss_srch_start_valid),
       .pss_srch_start        (pss_srch_start),
       .pss_srch_tick_valid   (pss_srch_tick_valid),
