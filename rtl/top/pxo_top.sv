@@ -82,7 +82,7 @@ module pxo_top
   logic                              srch_pss_run;
   pss_cfg_t                          srch_pss_cfg;
   logic                              srch_pss_accept;
-  logic [1:0]                        srch_pss_accept_id;
+  logic             [           1:0] srch_pss_accept_id;
   srch_excl_t                        srch_pss_excl;
   logic                              pss_srch_start_valid;
   vec_idx_t                          pss_srch_start;

@@ -24,6 +24,9 @@ module pxo_sss_tb;
   abs_slot_t                   srch_ctl_slot;
   logic                        srch_pss_run;
   pss_cfg_t                    srch_pss_cfg;
+  logic                        srch_pss_accept;
+  logic            [      1:0] srch_pss_accept_id;
+  srch_excl_t                  srch_pss_excl;
   logic                        pss_srch_start_valid;
   vec_idx_t                    pss_srch_start;
   logic                        pss_srch_tick_valid;
@@ -109,6 +112,9 @@ module pxo_sss_tb;
       $fdisplay(out_fd, "acq %0d %0d %0d", srch_trk_acq.pss_at, srch_trk_acq.n_id2,
                 int'(srch_trk_acq.cfo_hyp));
     end
+    if (srch_pss_accept) begin
+      $fdisplay(out_fd, "accept %0d", srch_pss_accept_id);
+    end
     if (srch_trk_regrid_valid) begin
       $fdisplay(out_fd, "regrid %0d %0d", srch_trk_regrid.at, srch_trk_regrid.sym);
     end
@@ -169,7 +175,8 @@ module pxo_sss_tb;
     logic  [31:0] a0;
     logic  [31:0] a1;
     logic  [31:0] a2;
-    logic  [31:0] a3;
+    logic  [63:0] a3;
+    logic  [63:0] a4;
     /* verilator lint_on UNUSEDSIGNAL */
     logic         refused;
     logic  [31:0] rdata;
@@ -260,12 +267,13 @@ module pxo_sss_tb;
           repeat (2) @(negedge clk);
         end
         "det": begin
-          items                = $fscanf(stim_fd, "%d %d %d %d\n", a0, a1, a2, a3);
+          items                = $fscanf(stim_fd, "%d %d %d %h %h\n", a0, a1, a2, a3, a4);
           pss_srch_det_valid   = 1'b1;
           pss_srch_det.pss_at  = a0;
           pss_srch_det.n_id2   = a1[1:0];
           pss_srch_det.cfo_hyp = a2[2:0];
-          pss_srch_det.metric  = PSS_METRIC_W'(a3) << 11;
+          pss_srch_det.metric  = a3[PSS_METRIC_W-1:0];
+          pss_srch_det.level   = a4[PSS_LEVEL_W-1:0];
           pss_srch_tick_valid  = 1'b1;
           pss_srch_tick.at     = a0 + 32'(258 << (2 + 32'(ctl_carrier_cfg.fft_size)));
           @(negedge clk);
@@ -300,6 +308,16 @@ module pxo_sss_tb;
         end
         "checkrun": begin
           $fdisplay(out_fd, "run %0d", srch_pss_run);
+        end
+        "checkexcl": begin
+          repeat (2) @(negedge clk);
+          for (int e = 0; e < SRCH_EXCL_N; e++) begin
+            if (srch_pss_excl[e].valid) begin
+              $fdisplay(out_fd, "excl %0d %0d %0d", e, srch_pss_excl[e].n_id2,
+                        srch_pss_excl[e].start);
+            end
+          end
+          $fdisplay(out_fd, "excl end");
         end
         "unshifted": begin
           items = $fscanf(stim_fd, "%d\n", a0);

@@ -53,12 +53,71 @@ def status(state, bursts_seen=0, rate_error=0, restarts=0):
     return state | (bursts_seen << 4) | (rate_error << 8) | (restarts << 12)
 
 
+MASK32 = 0xFFFFFFFF
+LEVEL = 1 << 30
+
+
+def signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value >> 31 else value
+
+
+class Exclusion:
+    """The exclusion list as the Exclusion section of the pxo_sss page reads."""
+
+    ENTRIES = 4
+
+    def __init__(self, fft):
+        self.decim = fft // 128
+        self.period = 150 * fft
+        self.clear()
+
+    def clear(self):
+        self.entries = [None] * self.ENTRIES
+        self.writes = 0
+
+    def tick(self, at):
+        for entry in self.entries:
+            if entry is not None and signed32(at - entry["w"]) >= self.period // 2 + 8 * self.decim:
+                entry["w"] = (entry["w"] + self.period) & MASK32
+
+    def matches(self, entry, x, u):
+        offset = (x - entry["x"]) % self.period
+        span = 8 * self.decim
+        return entry["u"] == u and (offset <= span or offset >= self.period - span)
+
+    def reject(self, x, u, round_index):
+        hits = [i for i, e in enumerate(self.entries) if e is not None and self.matches(e, x, u)]
+        if hits:
+            index = hits[0]
+            strikes, first_round = 2, self.entries[index]["round"]
+        else:
+            free = [i for i, e in enumerate(self.entries) if e is None]
+            if free:
+                index = free[0]
+            else:
+                index = min(range(self.ENTRIES), key=lambda i: self.entries[i]["written"])
+            strikes, first_round = 1, round_index
+        self.writes += 1
+        self.entries[index] = dict(x=x & MASK32, u=u, s=strikes, round=first_round,
+                                   w=(x - 8 * self.decim) & MASK32, written=self.writes)
+
+    def applying(self, round_index):
+        return [(i, e["u"], e["w"]) for i, e in enumerate(self.entries)
+                if e is not None and (e["s"] == 2 or e["round"] + 1 == round_index)]
+
+
 class Script:
     """Commands for the testbench and the log lines the pages predict."""
 
-    def __init__(self):
+    def __init__(self, fft):
         self.commands = []
         self.expected = []
+        self.fft = fft
+        self.decim = fft // 128
+        self.period = 150 * fft
+        self.exclusion = Exclusion(fft)
+        self.round = 0
 
     def cmd(self, text):
         self.commands.append(text)
@@ -73,10 +132,80 @@ class Script:
     def write(self, addr, value, refused):
         self.cmd(f"write {addr:x} {value & 0xFFFFFFFF:x}")
         self.expect(f"write {addr:x} {int(refused)}")
+        if addr == CTRL and value & 1 and not refused:
+            self.exclusion.clear()
+            self.round = 0
 
     def read(self, addr, value):
         self.cmd(f"read {addr:x}")
         self.expect(f"read {addr:x} {value & 0xFFFFFFFF}")
+
+    def tick(self, at):
+        self.cmd(f"tick {at & MASK32}")
+        self.exclusion.tick(at)
+
+    def det(self, at, u, hyp, metric=9 << 11, level=LEVEL):
+        self.cmd(f"det {at & MASK32} {u} {hyp} {metric:x} {level:x}")
+        self.exclusion.tick(at + 258 * self.decim)
+
+    def reject(self, x, u):
+        """A failed round with k < R: the list takes (x, u) and the next round begins."""
+        self.exclusion.reject(x, u, self.round)
+        self.round += 1
+
+    def empty_return(self):
+        self.round += 1
+
+    def check_exclusion(self):
+        self.cmd("checkexcl")
+        for index, u, w in self.exclusion.applying(self.round):
+            self.expect(f"excl {index} {u} {w}")
+        self.expect("excl end")
+
+    def acquire(self, start, detections, closing_det=False):
+        """Send a window's detections (at, u, hyp, metric, level) and its closing tick.
+
+        The window closes at the first tick at or after start + T + 383D, and holds the
+        detections whose tick comes before it. The best has the largest M / W, the earlier one
+        winning a tie. With closing_det the last detection comes with the closing tick.
+        Returns p^ and the accepted detection, or None for an empty window.
+        """
+        close = start + self.period + 383 * self.decim
+        best = None
+        for index, (at, u, hyp, metric, level) in enumerate(detections):
+            # Space the detections as the detector does, at least 127 samples of 96 cycles
+            if index:
+                self.cmd("wait 100")
+            self.det(at, u, hyp, metric, level)
+            tick_at = at + 258 * self.decim
+            if closing_det and index == len(detections) - 1:
+                if signed32(tick_at - close) < 0:
+                    raise CheckError("the closing detection comes before the closing tick")
+                close = tick_at
+                continue
+            if signed32(tick_at - close) >= 0:
+                raise CheckError("a window detection comes after the closing tick")
+            if best is None or metric * best[4] > best[3] * level:
+                best = (at, u, hyp, metric, level)
+        if not closing_det:
+            self.tick(close)
+        # Let a compare that the closing tick met finish
+        self.cmd("wait 60")
+        if best is None:
+            return None, None
+        p_hat = best[0] + self.period
+        if signed32(p_hat - close) < 0:
+            p_hat = best[0] + 2 * self.period
+        self.expect(f"acq {p_hat & MASK32} {best[1]} {best[2]}")
+        self.expect(f"accept {best[1]}")
+        return p_hat, best
+
+
+def send_grid(script, slot, grid):
+    script.cmd(f"burst {slot}")
+    for l in range(4):
+        for k in range(240):
+            script.cmd(" ".join(f"{re_word(grid[l, k, a]):010x}" for a in range(4)))
 
 
 def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4=0,
@@ -99,43 +228,43 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     script.write(THR, 0x0900, True)
     script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4, restarts), True)
     script.cmd(f"start {n0}")
-    script.cmd(f"tick {n0 + decim}")
+    script.tick(n0 + decim)
     if restarted:
-        # Miss every predicted burst of a first acquisition, then acquire in the next round
+        # Miss every burst of a first acquisition, then acquire in the next round
         other = (u + 1) % 3
-        script.cmd(f"det {p0} {other} -1 77")
-        script.expect(f"acq {p0} {other} -1")
-        for b in range(1, bursts):
-            script.cmd(f"tick {p0 + b * period + 272 * decim}")
+        p_hat, _ = script.acquire(n0, [(p0, other, -1, 77 << 11, LEVEL)])
+        for b in range(bursts):
+            script.tick(p_hat + b * period + 272 * decim)
+        script.reject(p_hat + (bursts - 1) * period, other)
         script.read(STATUS, status(1, restarts=1))
-        n1 = (p0 + (bursts - 1) * period) // fft * fft + 40 * fft
+        n1 = (p_hat + (bursts - 1) * period) // fft * fft + 40 * fft
         p0 = n1 + 9000
         n0 = n1
         script.cmd(f"start {n1}")
-        script.cmd(f"tick {n1 + decim}")
-    script.cmd(f"det {p0} {u} {hyp} 4660")
-    script.expect(f"acq {p0} {u} {hyp}")
+        script.tick(n1 + decim)
+    p_hat, _ = script.acquire(n0, [(p0, u, hyp, 4660 << 11, LEVEL)])
+
+    # Burst 0 is confirmed and restarts the grid, but is never processed
+    script.det(p_hat, u, hyp)
+    script.expect(f"regrid {p_hat + 676 * decim} 7")
     reference = Reference()
     results = None
-    reference_at = p0
+    reference_at = p_hat
     first = True
     confirmed_count = 1
     for slot, shift in plan:
         predicted = reference_at + period
         if slot is None:
-            script.cmd(f"tick {predicted + 271 * decim}")
-            script.cmd(f"tick {predicted + 272 * decim}")
+            script.tick(predicted + 271 * decim)
+            script.tick(predicted + 272 * decim)
             reference_at = predicted
             continue
         confirmed = predicted + shift * decim
         script.cmd(f"span 2 {predicted - cp} {slot}")
         grid = script.widener.widen(make_grid(rng, pci, ssb, 5, 4000, 1500, 3, backoff=window, fft=fft))
-        script.cmd(f"burst {slot}")
-        for l in range(4):
-            for k in range(240):
-                script.cmd(" ".join(f"{re_word(grid[l, k, a]):010x}" for a in range(4)))
+        send_grid(script, slot, grid)
         results = reference.burst(narrow(grid), u, backoff=window, fft_code=fft_code)
-        script.cmd(f"det {confirmed} {u} {hyp} 1")
+        script.det(confirmed, u, hyp)
         script.expect(f"regrid {confirmed + 676 * decim} 7")
         script.expect(f"proc {slot} {int(first)}")
         script.cmd("waitproc")
@@ -145,8 +274,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     n1, hypothesis, s_metric, t_metric, frac, sss_pass, pbch_pass = results
     if (3 * n1 + u, hypothesis, sss_pass, pbch_pass) != (pci, ssb, 1, 1):
         raise CheckError(f"reference found PCI {3 * n1 + u} SSB {hypothesis} checks {sss_pass} "
-                         f"{pbch_pass}, "
-                         f"sent {pci} {ssb}")
+                         f"{pbch_pass}, sent {pci} {ssb}")
     ssb_found = hypothesis % 4 if lmax4 else hypothesis
     half = hypothesis // 4 if lmax4 else 0
     sym = 8 if ssb_found % 2 else 2
@@ -188,6 +316,11 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     return dict(pci=pci, ssb=ssb, cfo=15000 * hyp + frac)
 
 
+def confirm_burst0(script, p_hat, u, hyp=0):
+    script.det(p_hat, u, hyp)
+    script.expect(f"regrid {p_hat + 676 * script.decim} 7")
+
+
 def weak_case(script, rng, fft_code):
     fft = 512 << fft_code
     decim = fft // 128
@@ -197,23 +330,20 @@ def weak_case(script, rng, fft_code):
     script.cmd("backoff 0")
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
     script.cmd("start 0")
-    script.cmd(f"det {p0} 2 0 9")
-    script.expect(f"acq {p0} 2 0")
-    script.cmd(f"span 2 {p0 + period - 9 * decim} 50")
+    p_hat, _ = script.acquire(0, [(p0, 2, 0, 9 << 11, LEVEL)])
+    confirm_burst0(script, p_hat, 2)
+    script.cmd(f"span 2 {p_hat + period - 9 * decim} 50")
     grid = script.widener.widen(make_grid(rng, 3 * 20 + 2, 1, -30, 2000, 0, 0))
-    script.cmd("burst 50")
-    for l in range(4):
-        for k in range(240):
-            script.cmd(" ".join(f"{re_word(grid[l, k, a]):010x}" for a in range(4)))
+    send_grid(script, 50, grid)
     results = Reference().burst(narrow(grid), 2, backoff=1, fft_code=fft_code)
     if results[5] != 0:
         raise CheckError("the noise burst passes the SSS check in the reference")
-    script.cmd(f"det {p0 + period} 2 0 9")
-    script.expect(f"regrid {p0 + period + 676 * decim} 7")
+    script.det(p_hat + period, 2, 0)
+    script.expect(f"regrid {p_hat + period + 676 * decim} 7")
     script.expect("proc 50 1")
     script.cmd("waitproc")
     script.expect("done")
-    script.read(STATUS, 4 | (2 << 4))
+    script.read(STATUS, status(4, 2))
     script.read(PCI, 0)
 
 
@@ -232,20 +362,12 @@ def pbch_noise_grid(rng, pci, ssb, fft_code):
     return grid
 
 
-def send_burst(script, slot, grid):
-    script.cmd(f"burst {slot}")
-    for l in range(4):
-        for k in range(240):
-            script.cmd(" ".join(f"{word(grid[l, k, a]):08x}" for a in range(4)))
-
-
 def restart_cases(script, rng, fft_code):
     fft = 512 << fft_code
     decim = fft // 128
     period = 150 * fft
     cp = 9 * decim
     window = effective_backoff(0, fft_code)
-    span = 8 * decim
     script.cmd("backoff 0")
 
     # A cell that passes the SSS share and fails the PBCH share ends without a cell
@@ -258,141 +380,233 @@ def restart_cases(script, rng, fft_code):
     p0 = 6000
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
     script.cmd("start 0")
-    script.cmd(f"det {p0} 1 0 9")
-    script.expect(f"acq {p0} 1 0")
-    script.cmd(f"span 2 {p0 + period - cp} 30")
-    send_burst(script, 30, grid)
-    script.cmd(f"det {p0 + period} 1 0 9")
-    script.expect(f"regrid {p0 + period + 676 * decim} 7")
+    p_hat, _ = script.acquire(0, [(p0, 1, 0, 9 << 11, LEVEL)])
+    confirm_burst0(script, p_hat, 1)
+    script.cmd(f"span 2 {p_hat + period - cp} 30")
+    send_grid(script, 30, script.widener.widen(grid))
+    script.det(p_hat + period, 1, 0)
+    script.expect(f"regrid {p_hat + period + 676 * decim} 7")
     script.expect("proc 30 1")
     script.cmd("waitproc")
     script.expect("done")
     script.read(STATUS, status(4, 2))
     script.read(PCI, 0)
 
-    # The failed round returns to acquisition with its burst excluded, and the last round ends
-    script.note("restart")
+    # A failed round writes the list, and the detector sees the window of the rejected burst,
+    # moved on by T once a tick is half a period past it
+    script.note("reject_list")
     n0 = 2 * fft
     p0 = n0 + 5000
     script.write(CTRL, ctrl(1, 3, 2, 0, restarts=1), False)
     script.read(CTRL, ctrl(1, 3, 2, 0, restarts=1))
     script.cmd(f"start {n0}")
-    script.cmd(f"det {p0} 1 0 9")
-    script.expect(f"acq {p0} 1 0")
-    script.cmd(f"span 2 {p0 + period - cp} 40")
+    p_hat, _ = script.acquire(n0, [(p0, 1, 0, 9 << 11, LEVEL)])
+    script.check_exclusion()
+    confirm_burst0(script, p_hat, 1)
+    script.cmd(f"span 2 {p_hat + period - cp} 40")
     grid = pbch_noise_grid(rng, 3 * 90 + 1, 5, fft_code)
     results = Reference().burst(grid, 1, backoff=window, fft_code=fft_code)
     if (results[5], results[6]) != (1, 0):
         raise CheckError(f"the PBCH noise burst gives checks {results[5]} {results[6]}")
-    send_burst(script, 40, grid)
-    rejected = p0 + period + 2 * decim
-    script.cmd(f"det {rejected} 1 0 9")
+    send_grid(script, 40, script.widener.widen(grid))
+    rejected = p_hat + period + 2 * decim
+    script.det(rejected, 1, 0)
     script.expect(f"regrid {rejected + 676 * decim} 7")
     script.expect("proc 40 1")
     script.cmd("open 1")
     script.cmd("waitproc")
+    script.reject(rejected, 1)
     script.read(STATUS, status(1, restarts=1))
     script.cmd("checkrun")
     script.expect("run 0")
     script.cmd("open 0")
     script.cmd("checkrun")
     script.expect("run 1")
+    script.check_exclusion()
     n1 = (rejected // fft + 40) * fft
     script.cmd(f"start {n1}")
     script.read(START, n1)
+    script.tick(rejected + period // 2 - 1)
+    script.check_exclusion()
+    script.tick(rejected + period // 2)
+    script.check_exclusion()
 
-    # The upper edge of the window around the next image is excluded, one vector later is not
-    script.cmd(f"tick {rejected + period // 2}")
+    # The window holds a detection next to the excluded one, the only predicted bursts are
+    # missed, and the last round ends without a cell
+    acquired = rejected + period + 8 * decim + 1
+    p_hat, _ = script.acquire(n1, [(acquired, 1, 0, 7 << 11, LEVEL)])
+    script.check_exclusion()
+    script.read(STATUS, status(2, 0, restarts=1))
+    script.read(ACQ_AT, acquired)
+    script.read(ACQ_METRIC, 7)
+    script.tick(p_hat + 272 * decim)
+    script.tick(p_hat + period + 271 * decim)
+    script.read(STATUS, status(2, 0, restarts=1))
+    script.tick(p_hat + period + 272 * decim)
+    script.expect("done")
+    script.read(STATUS, status(4, 0, restarts=1))
+    script.read(PCI, 0)
+    script.cmd("checkexcl")
+    script.expect("excl end")
+
+
+def window_cases(script, rng, fft_code):
+    fft = 512 << fft_code
+    decim = fft // 128
+    period = 150 * fft
+    n0 = 2 * fft
+
+    def window(name, detections, closing_det=False):
+        script.note(name)
+        script.write(CTRL, ctrl(1, 3, 2, 0), False)
+        script.cmd(f"start {n0}")
+        p_hat, best = script.acquire(n0, detections, closing_det)
+        script.read(STATUS, status(2))
+        script.read(ACQ_AT, best[0])
+        script.read(ACQ_METRIC, best[3] >> 11)
+        script.cmd("clear")
+        return p_hat, best
+
+    # A weaker first detection gives way to a stronger one, and a tie keeps the earlier
+    _, best = window("window_strongest", [
+        (n0 + 1000 * decim, 0, 1, 1000 << 11, LEVEL),
+        (n0 + 3000 * decim, 2, -1, 3000 << 11, LEVEL),
+        (n0 + 5000 * decim, 1, 0, 6000 << 11, 2 * LEVEL),
+        (n0 + 7000 * decim, 0, 2, 2000 << 11, LEVEL)])
+    if best[0] != n0 + 3000 * decim:
+        raise CheckError("the reading of the window does not keep the earlier of a tie")
+
+    # Cross products one apart at the full widths
+    m_b, w_b = (1 << 42) + 123457, (1 << 41) + 777
+    m_c = pow(w_b, -1, m_b)
+    w_c = (m_c * w_b - 1) // m_b
+    if m_c * w_b - m_b * w_c != 1:
+        raise CheckError("no pair one apart")
+    window("window_wide_greater", [
+        (n0 + 2000 * decim, 1, 0, m_b, w_b),
+        (n0 + 4000 * decim, 2, 1, m_c, w_c)])
+    window("window_wide_less", [
+        (n0 + 2000 * decim, 2, 1, m_c, w_c),
+        (n0 + 4000 * decim, 1, 0, m_b, w_b),
+        (n0 + 6000 * decim, 0, 0, m_c * 2 - 1, w_c * 2)])
+
+    # Random wide metrics and levels
+    for index in range(6):
+        count = int(rng.integers(2, 6))
+        detections = []
+        at = n0 + 130 * decim + int(rng.integers(0, 2000))
+        for _ in range(count):
+            metric = int(rng.integers(1 << 20, 1 << 43))
+            level = int(rng.integers(1 << 10, 1 << 42))
+            detections.append((at, int(rng.integers(0, 3)), int(rng.integers(-2, 3)), metric, level))
+            at += (127 + int(rng.integers(0, 3000))) * decim
+            if at + 258 * decim >= n0 + period + 383 * decim:
+                break
+        window(f"window_random_{index}", detections)
+
+    # The first image not yet received, on both sides of the closing tick
+    window("window_image_two", [(n0 + 382 * decim, 0, 0, 9 << 11, LEVEL)])
+    window("window_image_one", [(n0 + 383 * decim, 0, 0, 9 << 11, LEVEL)])
+
+    # The last detection before the closing tick is in the window, and the closing tick's is
+    # not. The closing tick follows the stronger detection while its compare runs.
+    last = n0 + period + 124 * decim
+    window("window_last_in", [(n0 + 1000 * decim, 1, 0, 50 << 11, LEVEL),
+                              (last, 2, 1, 90 << 11, LEVEL)])
+    window("window_closing_out", [(n0 + 1000 * decim, 1, 0, 50 << 11, LEVEL),
+                                  (last + decim, 2, 1, 90 << 11, LEVEL)], closing_det=True)
+
+
+def empty_cases(script, fft_code):
+    fft = 512 << fft_code
+    decim = fft // 128
+    period = 150 * fft
+
+    # An empty window returns to acquisition with the list unchanged, and the last one ends
+    script.note("empty_window")
+    n0 = 2 * fft
+    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=1), False)
+    script.cmd(f"start {n0}")
+    script.tick(n0 + 300 * decim)
+    script.tick(n0 + period + 382 * decim)
+    script.read(STATUS, status(1))
     script.cmd("open 1")
-    script.cmd(f"det {rejected + period + span} 1 0 9")
+    script.tick(n0 + period + 383 * decim)
+    script.empty_return()
+    script.read(STATUS, status(1, restarts=1))
     script.cmd("checkrun")
     script.expect("run 0")
-    script.read(STATUS, status(1, restarts=1))
     script.cmd("open 0")
     script.cmd("checkrun")
     script.expect("run 1")
-    script.cmd(f"start {n1 + 100 * fft}")
-    acquired = rejected + period + span + 1
-    script.cmd(f"det {acquired} 1 0 7")
-    script.expect(f"acq {acquired} 1 0")
-    script.read(STATUS, status(2, 1, restarts=1))
-    script.read(ACQ_AT, acquired)
-    script.read(ACQ_METRIC, 7)
-
-    # A miss of the only predicted burst fails the last round
-    script.cmd(f"tick {acquired + period + 271 * decim}")
-    script.read(STATUS, status(2, 1, restarts=1))
-    script.cmd(f"tick {acquired + period + 272 * decim}")
-    script.expect("done")
-    script.read(STATUS, status(4, 1, restarts=1))
-    script.read(PCI, 0)
-
-    # A round with every burst missed is rejected at once, and the acquisition deadline of the
-    # next round counts from its first start vector, not from a restart after an exclusion
-    script.note("restart_deadline")
-    p0 = n0 + 9000
-    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=1), False)
-    script.cmd(f"start {n0}")
-    script.cmd(f"det {p0} 0 0 9")
-    script.expect(f"acq {p0} 0 0")
-    rejected = p0 + period
-    script.cmd(f"tick {rejected + 272 * decim}")
-    script.read(STATUS, status(1, restarts=1))
-    n1 = (rejected // fft + 40) * fft
+    script.check_exclusion()
+    n1 = n0 + period + 400 * decim
     script.cmd(f"start {n1}")
-    script.cmd(f"tick {rejected + period // 2}")
-    script.cmd(f"det {rejected + period - span} 0 0 9")
-    script.read(STATUS, status(1, restarts=1))
-    script.cmd(f"start {n1 + 50 * fft}")
-    script.cmd(f"tick {n1 + 2 * period - decim}")
-    script.read(STATUS, status(1, restarts=1))
-    script.cmd(f"tick {n1 + 2 * period}")
+    script.read(START, n1)
+    script.tick(n1 + period + 383 * decim)
     script.expect("done")
     script.read(STATUS, status(4, restarts=1))
+    script.read(ACQ_AT, 0)
+    script.read(START, n1)
+
+    # The round ends when burst B - 1 is missed, not before
+    script.note("last_burst")
+    p0 = n0 + 9000
+    script.write(CTRL, ctrl(1, 3, 3, 0, restarts=1), False)
+    script.cmd(f"start {n0}")
+    p_hat, _ = script.acquire(n0, [(p0, 2, 0, 9 << 11, LEVEL)])
+    script.tick(p_hat + 272 * decim)
+    script.read(STATUS, status(2))
+    script.tick(p_hat + period + 272 * decim)
+    script.read(STATUS, status(2))
+    script.tick(p_hat + 2 * period + 271 * decim)
+    script.read(STATUS, status(2))
+    script.tick(p_hat + 2 * period + 272 * decim)
+    script.reject(p_hat + 2 * period, 2)
+    script.read(STATUS, status(1, restarts=1))
+    script.check_exclusion()
+    n1 = (p_hat + 2 * period) // fft * fft + 40 * fft
+    script.cmd(f"start {n1}")
+    script.read(START, n1)
+    script.tick(n1 + period + 383 * decim)
+    script.expect("done")
+    script.read(STATUS, status(4, restarts=1))
+    script.read(ACQ_AT, p0)
 
 
-def ticks(script, first, stop, step):
-    for at in range(first, stop, step):
-        script.cmd(f"tick {at}")
-
-
-def exclusion_strike_case(script, fft_code, name, plan):
+def exclusion_case(script, fft_code, name, offsets):
     fft = 512 << fft_code
     decim = fft // 128
     period = 150 * fft
     step = period // 4
 
-    # Each round: an excluded detection or none, then the detection it takes, as offsets in
+    # Each round accepts one timing, misses both bursts and is rejected; the offsets are in
     # decimated samples from the round's start vector
     script.note(name)
     n0 = 2 * fft
-    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=len(plan)), False)
-    starts = [n0 + 4 * i * period for i in range(len(plan))]
-    plan = [(None if e is None else e * decim, t * decim) for e, t in plan]
-    for k, (excluded, taken) in enumerate(plan):
-        start = starts[k]
+    script.write(CTRL, ctrl(1, 3, 2, 0, restarts=len(offsets)), False)
+    start = n0
+    for k, offset in enumerate(offsets):
         script.cmd(f"start {start}")
-        at = start
-        if excluded is not None:
-            ticks(script, start, start + excluded - 300 * decim, step)
-            script.cmd(f"det {start + excluded} 0 0 9")
-            script.cmd("wait 3")
-            script.read(STATUS, status(1, restarts=k))
-            script.cmd(f"start {start + 32 * fft}")
-            at = start + excluded + 300 * decim
-        q = start + taken
-        ticks(script, at, q - 300 * decim, step)
-        script.cmd(f"det {q} 0 0 9")
-        script.expect(f"acq {q} 0 0")
-        if k == len(plan) - 1:
-            script.read(STATUS, status(2, 1, restarts=k))
-            script.cmd("clear")
-            break
-        miss = q + period + 272 * decim
-        ticks(script, q + 300 * decim, miss, step)
-        script.cmd(f"tick {miss}")
+        script.tick(start + decim)
+        script.check_exclusion()
+        at = start + offset * decim
+        for tick_at in range(start + step, at, step):
+            script.tick(tick_at)
+        p_hat, _ = script.acquire(start, [(at, 0, 0, 9 << 11, LEVEL)])
+        script.check_exclusion()
+        close = start + period + 383 * decim
+        for tick_at in range(close + step, p_hat, step):
+            script.tick(tick_at)
+        script.tick(p_hat + 272 * decim)
+        for tick_at in range(p_hat + step, p_hat + period, step):
+            script.tick(tick_at)
+        script.tick(p_hat + period + 272 * decim)
+        script.reject(p_hat + period, 0)
         script.read(STATUS, status(1, restarts=k + 1))
-        ticks(script, miss + step, starts[k + 1], step)
+        script.check_exclusion()
+        start = (p_hat + period) // fft * fft + 40 * fft
+    script.cmd("clear")
 
 
 def miss_cases(script, fft_code):
@@ -403,53 +617,55 @@ def miss_cases(script, fft_code):
     script.note("acquisition_timeout")
     script.write(CTRL, ctrl(1, 0, 2, 0), False)
     script.cmd("start 0")
-    script.cmd(f"tick {2 * period - decim}")
+    script.tick(period + 382 * decim)
     script.read(STATUS, 1)
-    script.cmd(f"tick {2 * period}")
+    script.tick(period + 383 * decim)
     script.expect("done")
     script.read(STATUS, 4)
     script.read(PCI, 0)
 
     script.note("confirm_timeout")
     p0 = 7000
-    script.write(CTRL, ctrl(1, 3, 2, 0), False)
+    script.write(CTRL, ctrl(1, 3, 3, 0), False)
     script.cmd("start 0")
-    script.cmd(f"det {p0} 0 -1 9")
-    script.expect(f"acq {p0} 0 -1")
-    script.cmd(f"span 2 {p0 + period - 9 * decim} 12")
-    script.cmd(f"det {p0 + period} 2 0 9")
-    script.cmd(f"det {p0 + period + 9 * decim} 0 0 9")
-    script.cmd(f"tick {p0 + period + 271 * decim}")
-    script.read(STATUS, 2 | (1 << 4))
-    script.cmd(f"tick {p0 + period + 272 * decim}")
+    p_hat, _ = script.acquire(0, [(p0, 0, -1, 9 << 11, LEVEL)])
+    script.det(p_hat, 2, 0)
+    script.tick(p_hat + 272 * decim)
+    script.cmd(f"span 2 {p_hat + period - 9 * decim} 12")
+    script.det(p_hat + period + 9 * decim, 0, 0)
+    script.tick(p_hat + period + 271 * decim)
+    script.read(STATUS, status(2))
+    script.tick(p_hat + period + 272 * decim)
+    script.det(p_hat + 2 * period - 9 * decim, 0, 0)
+    script.tick(p_hat + 2 * period + 272 * decim)
     script.expect("done")
-    script.read(STATUS, 4 | (1 << 4))
+    script.read(STATUS, status(4))
 
     script.note("missing_span")
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
     script.cmd("start 0")
-    script.cmd(f"det {p0} 1 0 9")
-    script.expect(f"acq {p0} 1 0")
-    script.cmd(f"span 2 {p0 + period - 9 * decim + 1} 12")
-    script.cmd(f"det {p0 + period - 8 * decim} 1 0 9")
-    script.expect(f"regrid {p0 + period - 8 * decim + 676 * decim} 7")
+    p_hat, _ = script.acquire(0, [(p0, 1, 0, 9 << 11, LEVEL)])
+    confirm_burst0(script, p_hat, 1)
+    script.cmd(f"span 2 {p_hat + period - 9 * decim + 1} 12")
+    script.det(p_hat + period - 8 * decim, 1, 0)
+    script.expect(f"regrid {p_hat + period - 8 * decim + 676 * decim} 7")
     script.expect("done")
-    script.read(STATUS, 4 | (2 << 4))
+    script.read(STATUS, status(4, 2))
 
     script.note("symbols_late")
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
     script.cmd("start 0")
-    script.cmd(f"det {p0} 0 1 9")
-    script.expect(f"acq {p0} 0 1")
-    script.cmd(f"span 2 {p0 + period - 9 * decim} 44")
-    script.cmd(f"det {p0 + period} 0 0 9")
-    script.expect(f"regrid {p0 + period + 676 * decim} 7")
+    p_hat, _ = script.acquire(0, [(p0, 0, 1, 9 << 11, LEVEL)])
+    confirm_burst0(script, p_hat, 0, 0)
+    script.cmd(f"span 2 {p_hat + period - 9 * decim} 44")
+    script.det(p_hat + period, 0, 0)
+    script.expect(f"regrid {p_hat + period + 676 * decim} 7")
     script.expect("proc 44 1")
-    script.cmd(f"tick {p0 + period + 2047 * decim}")
-    script.read(STATUS, 2 | (2 << 4))
-    script.cmd(f"tick {p0 + period + 2048 * decim}")
+    script.tick(p_hat + period + 2047 * decim)
+    script.read(STATUS, status(2, 2))
+    script.tick(p_hat + period + 2048 * decim)
     script.expect("done")
-    script.read(STATUS, 4 | (2 << 4))
+    script.read(STATUS, status(4, 2))
 
     script.note("rate_error")
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
@@ -461,10 +677,9 @@ def miss_cases(script, fft_code):
     script.note("abort")
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
     script.cmd("start 0")
-    script.cmd(f"det {p0} 1 1 9")
-    script.expect(f"acq {p0} 1 1")
+    script.acquire(0, [(p0, 1, 1, 9 << 11, LEVEL)])
     script.cmd("clear")
-    script.read(STATUS, 5 | (1 << 4))
+    script.read(STATUS, status(5))
     script.read(ACQ_AT, p0)
     script.read(PCI, 0)
 
@@ -478,11 +693,12 @@ def miss_cases(script, fft_code):
     script.write(CTRL, ctrl(0, 3, 2, 6), True)
     script.write(STATUS, 0, True)
     script.write(0x38, 0, True)
-    script.read(STATUS, 5 | (1 << 4))
+    script.read(STATUS, status(5))
 
 
 def half_cases(script, fft_code):
     fft = 512 << fft_code
+    decim = fft // 128
     period = 150 * fft
 
     # The detector starts only once the NCO load of the tracking unit has reached its vector
@@ -509,18 +725,19 @@ def half_cases(script, fft_code):
     script.cmd("wait 3")
     script.expect("done")
 
-    # With HALF a search without a cell ends at the first slot start from the unshift vector on
+    # With HALF an empty last window ends the search at the first slot start from the
+    # unshift vector on
     script.note("half_not_found")
     script.cmd("half 1")
     script.write(CTRL, ctrl(1, 0, 2, 0), False)
     script.cmd("start 0")
-    script.cmd(f"tick {2 * period}")
+    script.tick(period + 383 * decim)
     script.cmd("wait 3")
     script.expect("unshift")
     script.cmd("checkrun")
     script.expect("run 0")
     script.read(STATUS, 1)
-    e = 2 * period + 3 * fft
+    e = period + 400 * decim + 3 * fft
     script.cmd(f"span 0 {e + 7} 30")
     script.cmd(f"unshifted {e}")
     script.cmd(f"span 0 {e - 5} 30")
@@ -545,32 +762,42 @@ def half_cases(script, fft_code):
 
     # With HALF a return keeps the shift, and only the end of the last round takes it out
     script.note("half_restart")
-    decim = fft // 128
     n0 = 2 * fft
     p0 = n0 + 4000
     script.write(CTRL, ctrl(1, 3, 2, 0, restarts=1), False)
     script.cmd(f"start {n0}")
-    script.cmd(f"det {p0} 2 1 9")
-    script.expect(f"acq {p0} 2 1")
-    script.cmd(f"tick {p0 + period + 272 * decim}")
+    p_hat, _ = script.acquire(n0, [(p0, 2, 1, 9 << 11, LEVEL)])
+    script.tick(p_hat + 272 * decim)
+    script.tick(p_hat + period + 272 * decim)
     script.cmd("wait 3")
     script.read(STATUS, status(1, restarts=1))
     script.cmd("checkrun")
     script.expect("run 1")
-    n1 = (p0 + period) // fft * fft + 40 * fft
+    n1 = (p_hat + period) // fft * fft + 40 * fft
     p1 = n1 + 4000
     script.cmd(f"start {n1}")
-    script.cmd(f"det {p1} 0 -2 9")
-    script.expect(f"acq {p1} 0 -2")
-    script.cmd(f"tick {p1 + period + 272 * decim}")
+    p_hat, _ = script.acquire(n1, [(p1, 0, -2, 9 << 11, LEVEL)])
+    script.tick(p_hat + 272 * decim)
+    script.tick(p_hat + period + 272 * decim)
     script.expect("unshift")
-    script.read(STATUS, status(2, 1, restarts=1))
-    e = p1 + period + 300 * decim
+    script.read(STATUS, status(2, 0, restarts=1))
+    e = p_hat + period + 300 * decim
     script.cmd(f"unshifted {e}")
     script.cmd(f"span 0 {e} 3")
     script.expect("done")
-    script.read(STATUS, status(4, 1, restarts=1))
+    script.read(STATUS, status(4, 0, restarts=1))
     script.cmd("half 0")
+
+
+def split_cases(lines):
+    cases = {"setup": []}
+    name = "setup"
+    for line in lines:
+        if line.startswith("note "):
+            name = line[5:]
+            cases[name] = []
+        cases[name].append(line)
+    return cases
 
 
 def run(args):
@@ -578,7 +805,7 @@ def run(args):
     os.makedirs(args.work, exist_ok=True)
     stim = os.path.join(args.work, "stim.txt")
     out = os.path.join(args.work, "out.txt")
-    script = Script()
+    script = Script(512)
     script.widener = Widener(args.seed + 1)
     script.cmd("carrier 0 24 300")
     print("building the script")
@@ -591,13 +818,13 @@ def run(args):
                plan=((70, 2),), backoff=18, restarted=True)
     weak_case(script, rng, 0)
     restart_cases(script, rng, 0)
+    window_cases(script, rng, 0)
+    empty_cases(script, 0)
     # A first strike excludes the next round only, a second one for good
-    exclusion_strike_case(script, 0, "exclusion_strikes",
-                          [(None, 3000), (3000, 7000), (None, 3000), (3000, 7000)])
+    exclusion_case(script, 0, "exclusion_strikes", [3000, 7000, 3000, 7000, 11000])
     # A second strike renews its entry, so a fifth timing replaces the entry written before it
-    exclusion_strike_case(script, 0, "exclusion_oldest",
-                          [(None, 3000), (3000, 7000), (None, 3000), (3000, 10000),
-                           (3000, 13000), (3000, 16000), (3000, 5000)])
+    exclusion_case(script, 0, "exclusion_oldest",
+                   [3000, 7000, 3000, 10000, 13000, 16000, 5000, 16000])
     miss_cases(script, 0)
     half_cases(script, 0)
     with open(stim, "w") as handle:
@@ -612,14 +839,19 @@ def run(args):
     with open(out) as handle:
         got = [line.strip() for line in handle if line.strip()]
     failures = 0
-    for index in range(max(len(got), len(script.expected))):
-        g = got[index] if index < len(got) else "(nothing)"
-        e = script.expected[index] if index < len(script.expected) else "(nothing)"
-        if g != e:
-            print(f"FAIL line {index}: got '{g}', expected '{e}'")
-            failures += 1
-            if failures > 10:
+    cases_got = split_cases(got)
+    cases_expected = split_cases(script.expected)
+    for name, lines in cases_expected.items():
+        have = cases_got.get(name, [])
+        for index in range(max(len(have), len(lines))):
+            g = have[index] if index < len(have) else "(nothing)"
+            e = lines[index] if index < len(lines) else "(nothing)"
+            if g != e:
+                print(f"FAIL case {name} line {index}: got '{g}', expected '{e}'")
+                failures += 1
                 break
+        else:
+            print(f"case {name}: {len(lines)} log lines match")
     if not failures:
         print(f"{len(got)} log lines match, found PCI {truth['pci']} SSB {truth['ssb']} "
               f"CFO {truth['cfo']} Hz")
