@@ -64,12 +64,23 @@ module pxo_sss_excl
     end
   end
 
-  // Entry of a rejection: the matching one, else a free one, else the oldest by its last write
+  // Entry of a rejection: the lowest matching one, else the lowest free one, else the oldest
+  // by its last write among the first strikes, and the oldest of all only when every entry
+  // holds a second strike
+  logic [2:0] first_age;
+
   always_comb begin
     excl_write = '0;
+    first_age  = '0;
     for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin
       if (excl_valid_q[e] && (excl_age_q[e] == 2'(EXCL_ENTRIES - 1))) begin
         excl_write = 2'($unsigned(e));
+      end
+    end
+    for (int unsigned e = 0; e < EXCL_ENTRIES; e++) begin
+      if (excl_valid_q[e] && !excl_second_q[e] && ({1'b0, excl_age_q[e]} >= first_age)) begin
+        excl_write = 2'($unsigned(e));
+        first_age  = {1'b0, excl_age_q[e]} + 3'd1;
       end
     end
     for (int e = EXCL_ENTRIES - 1; e >= 0; e--) begin

@@ -18,11 +18,15 @@ module pxo_sss_excl_chk
     input srch_excl_t       srch_pss_excl
 );
 
-  // Entries never overlap, so a rejection matches at most one
-  same_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_excl_write |-> $onehot0(
-      excl_same_entry
-  ));
+  // A rejection that matches strikes the lowest matching entry
+  strike_lowest_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_excl_write && (excl_same_entry != '0))
+      |-> excl_same_entry[excl_write] && ((excl_same_entry & ((4'd1 << excl_write) - 4'd1)) == '0));
+
+  // A second strike is replaced only when every entry holds one
+  second_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_excl_write && (excl_same_entry == '0)
+      && excl_valid_q[excl_write] && excl_second_q[excl_write]) |-> (excl_second_q == 4'hF));
 
   // A written entry is valid from the next cycle until the next start
   written_valid_a :

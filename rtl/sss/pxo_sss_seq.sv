@@ -86,6 +86,7 @@ module pxo_sss_seq
   localparam int unsigned ACQ_AFTER = 383;
   localparam int unsigned CONFIRM_WAIT = 272;
   localparam int unsigned LOAD_AHEAD = 676;
+  localparam int unsigned ACQ_LOAD_AHEAD = 539;
   localparam int unsigned LOAD_SYM = 7;
   localparam int unsigned PROC_WAIT = 2048;
 
@@ -101,6 +102,7 @@ module pxo_sss_seq
   vec_idx_t    confirm_wait;
   vec_idx_t    confirm_span;
   vec_idx_t    load_ahead;
+  vec_idx_t    acq_load_ahead;
   vec_idx_t    proc_wait;
   vec_idx_t    excl_advance;
 
@@ -126,6 +128,7 @@ module pxo_sss_seq
       confirm_wait   <= '0;
       confirm_span   <= '0;
       load_ahead     <= '0;
+      acq_load_ahead <= '0;
       proc_wait      <= '0;
       excl_advance   <= '0;
     end else begin
@@ -140,6 +143,7 @@ module pxo_sss_seq
       confirm_wait <= vec_idx_t'(CONFIRM_WAIT) << (5'd2 + 5'(ctl_fft_size));
       confirm_span <= vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size));
       load_ahead <= vec_idx_t'(LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
+      acq_load_ahead <= vec_idx_t'(ACQ_LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
       proc_wait <= vec_idx_t'(PROC_WAIT) << (5'd2 + 5'(ctl_fft_size));
       excl_advance <= (vec_idx_t'(period_units) << (5'd8 + 5'(ctl_fft_size)))
           + (vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size)));
@@ -332,21 +336,36 @@ module pxo_sss_seq
       .acq_seq_after_at  (best_after_at)
   );
 
+  // Grid restarts known to the search
+  vec_idx_t restart_at_q;
+  logic     restart_pending_q;
+  vec_idx_t restart_distance;
+  logic     restart_passed;
+  logic     restart_open;
+  logic     held_q;
+  vec_idx_t held_at_q;
+  logic     final_wait_q;
+  logic     confirm_issue;
+  logic     confirm_hold;
+  logic     held_issue;
+  logic     final_issue;
+  vec_idx_t accept_load_at;
+
   // Steps of the sequence, decided once for every block below
-  logic step_run;
-  logic acq_close;
-  logic acq_take;
-  logic acq_empty;
-  logic confirm_step;
-  logic confirm_take;
-  logic bursts_end;
-  logic bursts_fail;
-  logic bursts_pass;
-  logic round_fail;
-  logic round_return;
-  logic give_up;
-  logic fin_report;
-  logic reject;
+  logic     step_run;
+  logic     acq_close;
+  logic     acq_take;
+  logic     acq_empty;
+  logic     confirm_step;
+  logic     confirm_take;
+  logic     bursts_end;
+  logic     bursts_fail;
+  logic     bursts_pass;
+  logic     round_fail;
+  logic     round_return;
+  logic     give_up;
+  logic     fin_report;
+  logic     reject;
 
   assign step_run = !regs_seq_start && !abort && running;
   assign acq_close = (state_q == SRCH_ACQUIRE) && close_seen && !acq_busy;
@@ -411,7 +430,7 @@ module pxo_sss_seq
         srch_pss_run <= 1'b0;
         run_wait_q   <= 1'b1;
       end
-      if (give_up || fin_report) begin
+      if (give_up || final_issue) begin
         srch_pss_run <= 1'b0;
       end
     end
@@ -560,6 +579,73 @@ module pxo_sss_seq
       .seq_excl_at        (last_at_q),
       .srch_pss_excl      (srch_pss_excl)
   );
+
+  // The framer takes one grid restart at a time. A new request waits for the first tick past
+  // the last restart of the search, which includes the acquisition restart of pxo_trk.
+  assign restart_distance = tick_q.at - restart_at_q;
+  assign restart_passed = tick_valid_q && !restart_distance[VEC_IDX_W-1] && (restart_distance != '0);
+  assign restart_open = restart_pending_q && !restart_passed;
+  assign confirm_issue = step_run && confirm_take && !restart_open && !held_q;
+  assign confirm_hold = step_run && confirm_take && !confirm_issue;
+  assign held_issue = step_run && held_q && !restart_open;
+  assign final_issue = step_run && (fin_report || final_wait_q) && !restart_open && !held_q
+      && !confirm_take;
+  assign accept_load_at = next_late ? (best_after_at + acq_load_ahead)
+      : (best_next_at + acq_load_ahead);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_at_q      <= '0;
+      restart_pending_q <= 1'b0;
+      held_q            <= 1'b0;
+      held_at_q         <= '0;
+      final_wait_q      <= 1'b0;
+    end else if (regs_seq_start || abort) begin
+      restart_pending_q <= 1'b0;
+      held_q            <= 1'b0;
+      final_wait_q      <= 1'b0;
+    end else if (running) begin
+      if (restart_passed) begin
+        restart_pending_q <= 1'b0;
+      end
+
+      // Note the restarts of the search
+      if (step_run && acq_take) begin
+        restart_at_q      <= accept_load_at;
+        restart_pending_q <= 1'b1;
+      end
+      if (confirm_issue) begin
+        restart_at_q      <= det_q.pss_at + load_ahead;
+        restart_pending_q <= 1'b1;
+      end
+      if (held_issue) begin
+        restart_at_q      <= held_at_q;
+        restart_pending_q <= 1'b1;
+        held_q            <= 1'b0;
+      end
+      if (final_issue) begin
+        restart_at_q      <= last_at_q + period_less_cp;
+        restart_pending_q <= 1'b1;
+        final_wait_q      <= 1'b0;
+      end
+
+      // Hold a request while a restart is open
+      if (confirm_hold) begin
+        held_q    <= 1'b1;
+        held_at_q <= det_q.pss_at + load_ahead;
+      end
+      if (step_run && fin_report && !final_issue) begin
+        final_wait_q <= 1'b1;
+      end
+
+      // Drop a held request at a return or at the end
+      if (round_return || give_up) begin
+        held_q       <= 1'b0;
+        final_wait_q <= 1'b0;
+      end
+    end
+  end
+
   // Grid restarts at a confirmation and at the end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,11 +653,15 @@ module pxo_sss_seq
       srch_trk_regrid       <= '0;
     end else begin
       srch_trk_regrid_valid <= 1'b0;
-      if (step_run && confirm_take) begin
+      if (confirm_issue) begin
         srch_trk_regrid_valid <= 1'b1;
         srch_trk_regrid <= '{at: det_q.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
       end
-      if (step_run && fin_report) begin
+      if (held_issue) begin
+        srch_trk_regrid_valid <= 1'b1;
+        srch_trk_regrid <= '{at: held_at_q, sym: SYM_W'(LOAD_SYM)};
+      end
+      if (final_issue) begin
         srch_trk_regrid_valid <= 1'b1;
         srch_trk_regrid <= '{at: last_at_q + period_less_cp, sym: final_sym};
       end
@@ -703,6 +793,8 @@ module pxo_sss_seq
         // Ask for the final restart and run until the framer reaches it
         if (fin_report) begin
           fin_q <= FIN_IDLE;
+        end
+        if (final_issue) begin
           align_wait_q <= 1'b1;
           final_at_q <= last_at_q + period_less_cp;
           srch_trk_align_valid <= 1'b1;

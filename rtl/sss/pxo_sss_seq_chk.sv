@@ -31,6 +31,12 @@ module pxo_sss_seq_chk
     input logic               srch_pss_run,
     input logic               srch_pss_accept,
     input logic               srch_trk_acq_valid,
+    input srch_acq_t          srch_trk_acq,
+    input logic               srch_trk_regrid_valid,
+    input grid_load_t         srch_trk_regrid,
+    input logic               tick_valid_q,
+    input pss_tick_t          tick_q,
+    input vec_idx_t           acq_load_ahead,
     input logic               srch_ctl_done,
     input logic         [3:0] seq_regs_restarts
 );
@@ -51,7 +57,13 @@ module pxo_sss_seq_chk
     det_q.n_id2,
     det_q.cfo_hyp,
     det_q.metric,
-    det_q.level
+    det_q.level,
+    srch_trk_acq.n_id2,
+    srch_trk_acq.cfo_hyp,
+    srch_trk_regrid.sym,
+    tick_q.metric,
+    tick_q.n_id2,
+    tick_q.cfo_hyp
   };
 
   // Track the accept of the round and the last detection of the detector run
@@ -85,6 +97,38 @@ module pxo_sss_seq_chk
   logic close_before_deadline;
 
   assign close_before_deadline = (close_at - acq_deadline) >= 32'h8000_0000;
+
+  // Follow the last grid restart of the search until a tick passes it
+  logic     restart_open_q;
+  vec_idx_t restart_at_q;
+  vec_idx_t restart_distance;
+
+  assign restart_distance = tick_q.at - restart_at_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_open_q <= 1'b0;
+      restart_at_q   <= '0;
+    end else if (regs_seq_start) begin
+      restart_open_q <= 1'b0;
+    end else begin
+      if (tick_valid_q && !restart_distance[VEC_IDX_W-1] && (restart_distance != '0)) begin
+        restart_open_q <= 1'b0;
+      end
+      if (srch_trk_acq_valid) begin
+        restart_open_q <= 1'b1;
+        restart_at_q   <= srch_trk_acq.pss_at + acq_load_ahead;
+      end
+      if (srch_trk_regrid_valid) begin
+        restart_open_q <= 1'b1;
+        restart_at_q   <= srch_trk_regrid.at;
+      end
+    end
+  end
+
+  // No restart is requested while another one of the search is open in the framer
+  restart_one_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_trk_regrid_valid |-> !restart_open_q);
 
   // A search returns to acquisition at most MAX_RESTARTS times
   restarts_bounded_a :

@@ -93,8 +93,11 @@ class Exclusion:
             strikes, first_round = 2, self.entries[index]["round"]
         else:
             free = [i for i, e in enumerate(self.entries) if e is None]
+            first = [i for i, e in enumerate(self.entries) if e is not None and e["s"] == 1]
             if free:
                 index = free[0]
+            elif first:
+                index = min(first, key=lambda i: self.entries[i]["written"])
             else:
                 index = min(range(self.ENTRIES), key=lambda i: self.entries[i]["written"])
             strikes, first_round = 1, round_index
@@ -118,6 +121,9 @@ class Script:
         self.period = 150 * fft
         self.exclusion = Exclusion(fft)
         self.round = 0
+        self.restart = None
+        self.held = None
+        self.held_final = None
 
     def cmd(self, text):
         self.commands.append(text)
@@ -135,23 +141,63 @@ class Script:
         if addr == CTRL and value & 1 and not refused:
             self.exclusion.clear()
             self.round = 0
+            self.restart = None
+            self.held = None
+            self.held_final = None
 
     def read(self, addr, value):
         self.cmd(f"read {addr:x}")
         self.expect(f"read {addr:x} {value & 0xFFFFFFFF}")
 
+    def pass_tick(self, at):
+        """A tick past the last grid restart of the search releases a held request."""
+        self.exclusion.tick(at)
+        if self.restart is None or signed32(at - self.restart) <= 0:
+            return
+        self.restart = None
+        if self.held is not None:
+            self.expect(f"regrid {self.held & MASK32} 7")
+            self.restart, self.held = self.held, None
+        elif self.held_final is not None:
+            for line in self.held_final[1]:
+                self.expect(line)
+            self.restart, self.held_final = self.held_final[0], None
+
     def tick(self, at):
         self.cmd(f"tick {at & MASK32}")
-        self.exclusion.tick(at)
+        self.pass_tick(at)
 
     def det(self, at, u, hyp, metric=9 << 11, level=LEVEL):
         self.cmd(f"det {at & MASK32} {u} {hyp} {metric:x} {level:x}")
-        self.exclusion.tick(at + 258 * self.decim)
+        self.pass_tick(at + 258 * self.decim)
+
+    def confirm(self, at, u, hyp):
+        """A confirming detection, whose grid restart waits while another one is open."""
+        self.det(at, u, hyp)
+        target = at + 676 * self.decim
+        if self.restart is not None:
+            self.held = target
+        else:
+            self.expect(f"regrid {target & MASK32} 7")
+            self.restart = target
+
+    def final(self, at, lines):
+        if self.restart is not None or self.held is not None:
+            self.held_final = (at, lines)
+        else:
+            for line in lines:
+                self.expect(line)
+            self.restart = at
+
+    def drop_held(self):
+        self.held = None
+        self.held_final = None
 
     def reject(self, x, u):
         """A failed round with k < R: the list takes (x, u) and the next round begins."""
         self.exclusion.reject(x, u, self.round)
         self.round += 1
+        self.drop_held()
 
     def empty_return(self):
         self.round += 1
@@ -198,6 +244,7 @@ class Script:
             p_hat = best[0] + 2 * self.period
         self.expect(f"acq {p_hat & MASK32} {best[1]} {best[2]}")
         self.expect(f"accept {best[1]}")
+        self.restart = p_hat + 539 * self.decim
         return p_hat, best
 
 
@@ -244,9 +291,11 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
         script.tick(n1 + decim)
     p_hat, _ = script.acquire(n0, [(p0, u, hyp, 4660 << 11, LEVEL)])
 
-    # Burst 0 is confirmed and restarts the grid, but is never processed
-    script.det(p_hat, u, hyp)
-    script.expect(f"regrid {p_hat + 676 * decim} 7")
+    # Burst 0 is confirmed and restarts the grid, but is never processed. Its restart waits
+    # for the first tick past the acquisition restart.
+    script.confirm(p_hat, u, hyp)
+    script.tick(p_hat + 539 * decim)
+    script.tick(p_hat + 540 * decim)
     reference = Reference()
     results = None
     reference_at = p_hat
@@ -260,12 +309,18 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
             reference_at = predicted
             continue
         confirmed = predicted + shift * decim
+        if slot == "drop":
+            # Confirmed without the span of its PSS symbol, so the burst is dropped
+            script.confirm(confirmed, u, hyp)
+            script.cmd("wait 200")
+            reference_at = confirmed
+            confirmed_count += 1
+            continue
         script.cmd(f"span 2 {predicted - cp} {slot}")
         grid = script.widener.widen(make_grid(rng, pci, ssb, 5, 4000, 1500, 3, backoff=window, fft=fft))
         send_grid(script, slot, grid)
         results = reference.burst(narrow(grid), u, backoff=window, fft_code=fft_code)
-        script.det(confirmed, u, hyp)
-        script.expect(f"regrid {confirmed + 676 * decim} 7")
+        script.confirm(confirmed, u, hyp)
         script.expect(f"proc {slot} {int(first)}")
         script.cmd("waitproc")
         first = False
@@ -280,8 +335,12 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     sym = 8 if ssb_found % 2 else 2
     last_at = reference_at
     final_at = last_at + period - cp
-    script.expect(f"regrid {final_at} {sym}")
-    script.expect(f"align {final_at} {hyp} {frac}")
+    script.final(final_at, [f"regrid {final_at} {sym}", f"align {final_at} {hyp} {frac}"])
+    if script.restart is not None:
+        # The final restart waits for a tick past the restart of the last burst
+        script.read(STATUS, status(2, confirmed_count, restarts=restarts))
+        script.tick(script.restart)
+        script.tick(script.restart + decim)
 
     # The search runs until the framer reaches the final restart
     script.read(STATUS, status(2, confirmed_count, restarts=restarts))
@@ -317,8 +376,9 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
 
 
 def confirm_burst0(script, p_hat, u, hyp=0):
-    script.det(p_hat, u, hyp)
-    script.expect(f"regrid {p_hat + 676 * script.decim} 7")
+    script.confirm(p_hat, u, hyp)
+    script.tick(p_hat + 539 * script.decim)
+    script.tick(p_hat + 540 * script.decim)
 
 
 def weak_case(script, rng, fft_code):
@@ -338,8 +398,7 @@ def weak_case(script, rng, fft_code):
     results = Reference().burst(narrow(grid), 2, backoff=1, fft_code=fft_code)
     if results[5] != 0:
         raise CheckError("the noise burst passes the SSS check in the reference")
-    script.det(p_hat + period, 2, 0)
-    script.expect(f"regrid {p_hat + period + 676 * decim} 7")
+    script.confirm(p_hat + period, 2, 0)
     script.expect("proc 50 1")
     script.cmd("waitproc")
     script.expect("done")
@@ -384,8 +443,7 @@ def restart_cases(script, rng, fft_code):
     confirm_burst0(script, p_hat, 1)
     script.cmd(f"span 2 {p_hat + period - cp} 30")
     send_grid(script, 30, script.widener.widen(grid))
-    script.det(p_hat + period, 1, 0)
-    script.expect(f"regrid {p_hat + period + 676 * decim} 7")
+    script.confirm(p_hat + period, 1, 0)
     script.expect("proc 30 1")
     script.cmd("waitproc")
     script.expect("done")
@@ -410,8 +468,7 @@ def restart_cases(script, rng, fft_code):
         raise CheckError(f"the PBCH noise burst gives checks {results[5]} {results[6]}")
     send_grid(script, 40, script.widener.widen(grid))
     rejected = p_hat + period + 2 * decim
-    script.det(rejected, 1, 0)
-    script.expect(f"regrid {rejected + 676 * decim} 7")
+    script.confirm(rejected, 1, 0)
     script.expect("proc 40 1")
     script.cmd("open 1")
     script.cmd("waitproc")
@@ -580,17 +637,23 @@ def exclusion_case(script, fft_code, name, offsets):
     period = 150 * fft
     step = period // 4
 
-    # Each round accepts one timing, misses both bursts and is rejected; the offsets are in
-    # decimated samples from the round's start vector
+    # Each round accepts one timing, misses both bursts and is rejected. A timing is an offset
+    # in decimated samples from the round's start vector, or (j, shift), an image of the
+    # rejection of round j moved by shift decimated samples.
     script.note(name)
     n0 = 2 * fft
     script.write(CTRL, ctrl(1, 3, 2, 0, restarts=len(offsets)), False)
     start = n0
+    rejected = []
     for k, offset in enumerate(offsets):
         script.cmd(f"start {start}")
         script.tick(start + decim)
         script.check_exclusion()
-        at = start + offset * decim
+        if isinstance(offset, tuple):
+            base = rejected[offset[0]] + offset[1] * decim
+            at = base + -(-(start + 200 * decim - base) // period) * period
+        else:
+            at = start + offset * decim
         for tick_at in range(start + step, at, step):
             script.tick(tick_at)
         p_hat, _ = script.acquire(start, [(at, 0, 0, 9 << 11, LEVEL)])
@@ -603,6 +666,7 @@ def exclusion_case(script, fft_code, name, offsets):
             script.tick(tick_at)
         script.tick(p_hat + period + 272 * decim)
         script.reject(p_hat + period, 0)
+        rejected.append(p_hat + period)
         script.read(STATUS, status(1, restarts=k + 1))
         script.check_exclusion()
         start = (p_hat + period) // fft * fft + 40 * fft
@@ -647,8 +711,7 @@ def miss_cases(script, fft_code):
     p_hat, _ = script.acquire(0, [(p0, 1, 0, 9 << 11, LEVEL)])
     confirm_burst0(script, p_hat, 1)
     script.cmd(f"span 2 {p_hat + period - 9 * decim + 1} 12")
-    script.det(p_hat + period - 8 * decim, 1, 0)
-    script.expect(f"regrid {p_hat + period - 8 * decim + 676 * decim} 7")
+    script.confirm(p_hat + period - 8 * decim, 1, 0)
     script.expect("done")
     script.read(STATUS, status(4, 2))
 
@@ -658,8 +721,7 @@ def miss_cases(script, fft_code):
     p_hat, _ = script.acquire(0, [(p0, 0, 1, 9 << 11, LEVEL)])
     confirm_burst0(script, p_hat, 0, 0)
     script.cmd(f"span 2 {p_hat + period - 9 * decim} 44")
-    script.det(p_hat + period, 0, 0)
-    script.expect(f"regrid {p_hat + period + 676 * decim} 7")
+    script.confirm(p_hat + period, 0, 0)
     script.expect("proc 44 1")
     script.tick(p_hat + period + 2047 * decim)
     script.read(STATUS, status(2, 2))
@@ -820,11 +882,15 @@ def run(args):
     restart_cases(script, rng, 0)
     window_cases(script, rng, 0)
     empty_cases(script, 0)
-    # A first strike excludes the next round only, a second one for good
-    exclusion_case(script, 0, "exclusion_strikes", [3000, 7000, 3000, 7000, 11000])
-    # A second strike renews its entry, so a fifth timing replaces the entry written before it
+    found_case(script, rng, 0, name="final_after_drop", pci=3 * 33, ssb=2,
+               plan=((50, 1), ("drop", -3)), backoff=18)
+    # A first strike excludes the next round only, a second one for good, and a rejection in
+    # two windows strikes the lower entry
+    exclusion_case(script, 0, "exclusion_strikes",
+                   [3000, (0, 12), (0, 6), 11000, (1, -4), 15000])
+    # Five timings after a second strike replace the oldest first strikes and keep the second
     exclusion_case(script, 0, "exclusion_oldest",
-                   [3000, 7000, 3000, 10000, 13000, 16000, 5000, 16000])
+                   [3000, 7000, (0, 2), 10000, 13000, 16000, 5000, 9000, 2000])
     miss_cases(script, 0)
     half_cases(script, 0)
     with open(stim, "w") as handle:
