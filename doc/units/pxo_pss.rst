@@ -36,6 +36,9 @@ Structure
      - Generated table of the three quantized PSS waveforms
    * - ``pxo_pss_comb``
      - Frequency hypotheses, squared magnitudes and the sum over antennas
+   * - ``pxo_pss_mask``
+     - Exclusion window test of the four entries for every decimated sample, one flag per
+       N_ID(2)
    * - ``pxo_pss_det``
      - Window energy, threshold level and peak detector
    * - ``pxo_pss_pkg``
@@ -269,11 +272,12 @@ still gives few false confirmations.
 A metric of sequence u at sample j is also not allowed when ``srch_pss_excl`` holds a valid
 entry of N_ID(2) u whose window contains v = n0 + (j - 131) D, the ``pss_at`` that a detection
 with its best at j would report. With w the window start of the entry, the window contains v
-when the 32-bit difference v - w, taken as unsigned, is at most 16D. The search keeps w on the
-image of the rejected burst nearest the detector's time (see the ``pxo_sss`` page), so this is
-the rule of the ``pxo_sss`` page modulo the SSB period. An excluded metric neither opens nor
-extends a peak window, so a source that the search has rejected cannot hide a cell that follows
-it within 127 samples.
+when the 32-bit difference v - w, taken as unsigned, is at most 16D. The search moves w on by
+one SSB period at a time, so that it names the image of the rejected burst whose window the
+next candidates fall in (see the ``pxo_sss`` page). An excluded metric neither opens nor
+extends a peak window, so an excluded candidate cannot hide a cell that follows it within 127
+samples. A sample whose every allowed metric is excluded has no candidate, and its tick
+carries ``metric`` 0, ``n_id2`` 0 and ``cfo_hyp`` 0.
 
 The detector is armed from j = 256 on. While it is idle, a candidate at j opens a peak window
 when 2^12 M > F W[j] and becomes the window's best. In the window, a candidate that is strictly
@@ -360,7 +364,8 @@ Pipeline
      - Five cycles per antenna and sequence, one hypothesis each: odd-turn products, rounding,
        quarter turns, sum, squares and the sum over antennas
    * - Detect
-     - Sample energy, window energy, candidate, threshold compare, peak window, report
+     - Sample energy, window energy, exclusion windows, candidate, threshold compare, peak
+       window, report
 
 The correlator issues cycle s = 0 to 95 of a decimated sample as group g = s / 8 (u = g / 4,
 a = g mod 4) and chunk c = s mod 8: taps 16c to 16c + 15 of antenna a against q_u, so part
@@ -383,9 +388,13 @@ Checks
 
 ``pxo_pss_chk`` checks that the start vector index is a multiple of N, that ticks come in order
 and one per decimated sample, that no tick or detection leaves while ``srch_pss_run`` is low,
-that a detection's ``pss_at`` follows from its tick, that every detection after the first of a
-run has the first one's N_ID(2), that the vectors come at least three cycles apart while the
-unit runs, and that the hypothesis is -2 to 2.
+that a detection's ``pss_at`` follows from its tick, that ``srch_pss_accept`` pulses only while
+the unit runs, that a detection has a sequence that ``SRCH_CTRL.N_ID2`` allows, and
+``srch_pss_accept_id`` when the tick of its best sample (``pss_at`` + 131D) is at or after the
+first tick that left after the accept, that no detection's ``pss_at`` lies in a valid window
+of ``srch_pss_excl`` of its N_ID(2) (checked against the entries held in the cycle of the
+report), that the vectors come at least three cycles apart while the unit runs, and that the
+hypothesis is -2 to 2.
 
 Special cases
 -------------

@@ -1,8 +1,9 @@
 pxo_sss
 =======
 
-``pxo_sss`` runs the cell search. It starts ``pxo_pss``, hands the first PSS detection to
-``pxo_trk`` for the acquisition loads, predicts each later burst one SSB period ahead and
+``pxo_sss`` runs the cell search. It starts ``pxo_pss``, hands the strongest PSS detection of
+each round to ``pxo_trk`` for the acquisition loads, predicts each later burst one SSB period
+ahead and
 confirms it by its PSS, and reads the four SSB symbols of every confirmed burst from the
 resource-element buffer. It detects the SSS over the 336 N_ID(1) hypotheses coherently against
 the channel of the PSS symbol, correlates the PBCH DMRS over the 8 SSB-index hypotheses, and
@@ -80,8 +81,9 @@ Ports
    * - ``srch_pss_excl``
      - out
      - ``srch_excl_t``
-     - The exclusion entries that apply in the current round: valid, N_ID(2) and the window
-       start x - 8D of each, moved on by T as the ticks pass
+     - The exclusion entries that apply in the current round, index 0 to 3 as in the list:
+       ``valid``, ``n_id2`` and ``start``, the window start w of the entry (see `Exclusion`_).
+       Registered, and no entry is valid while the search does not run
    * - ``srch_trk_hold``
      - out
      - 1
@@ -97,7 +99,8 @@ Ports
    * - ``srch_trk_acq_valid``, ``srch_trk_acq``
      - out
      - 1, ``srch_acq_t``
-     - First detection, for the acquisition loads of ``pxo_trk``
+     - The accepted detection of the round at its image p^, for the acquisition loads of
+       ``pxo_trk``
    * - ``srch_trk_regrid_valid``, ``srch_trk_regrid``
      - out
      - 1, ``grid_load_t``
@@ -154,8 +157,8 @@ in the cycle after the ``START`` write, or later while an NCO load of ``pxo_trk`
 (see the search start of the ``pxo_trk`` page). ``srch_ctl_busy`` and ``srch_trk_hold`` rise in
 the cycle after the write. Until the round accepts a timing, ``pxo_pss`` reports the detections
 of every allowed sequence at the full threshold factor, and it drops every candidate that the
-exclusion list covers (see `Exclusion`_), so an excluded source neither opens a peak window
-nor hides a cell behind it.
+exclusion list covers (see `Exclusion`_), so an excluded candidate neither opens nor extends
+a peak window.
 
 The acquisition window of round k closes with the first tick whose ``at`` is at or after
 n_k + T + 383D. Its detections are those that come with a tick before the closing tick. Each
@@ -186,7 +189,7 @@ Confirmation
 ~~~~~~~~~~~~
 
 Bursts b = 0 to B - 1 follow. Each burst has a reference r_b, the vector of its PSS. Burst 0
-is predicted at p_0' = p^ and burst b >= 1 at p_b = r_(b-1) + T. A detection confirms a burst
+is predicted at p^ and burst b >= 1 at p_b = r_(b-1) + T. A detection confirms a burst
 when its ``n_id2`` is u and the signed 32-bit difference ``pss_at`` - p_b lies in -8D to 8D.
 The first such detection gives p'_b, and every other detection is ignored. After the
 acceptance, ``pxo_pss`` detects only u and with half the threshold factor, so a faded burst is
@@ -199,9 +202,19 @@ processed, and the search goes on with burst b + 1. A confirmed burst has r_b = 
 On each confirmation, ``pxo_sss`` asks ``pxo_trk`` for a grid restart at vector
 p'_b + 5N + 36N/128 as symbol 7, which is the cyclic prefix of the symbol five after the PSS.
 The NCO is not changed. The SSB of burst b itself was transformed on the grid of the previous
-load, and the restart lies more than one symbol after the end of its last symbol (symbol 5)
-for every p'_b in the window, so a confirmation up to 8D early cuts only symbol 6, which the
-search does not use.
+load, and the restart lies one symbol +/- 8D after the end of its last symbol (symbol 5), so
+an early confirmation cuts symbol 6 and a late one the cyclic prefix of symbol 7, neither of
+which the search uses.
+
+The framer takes one grid restart at a time, so ``pxo_sss`` keeps the vector v of the last
+grid restart of the search: its own requests and the acquisition restart p^ + 4N + 27N/128
+that ``pxo_trk`` issues for it. A restart is open until the first tick with at - v > 0 (as a
+signed 32-bit difference). A confirmation restart or the final restart (with its
+``srch_trk_align``) that falls while a restart is open is held, and it is requested, unchanged,
+in the cycle of that tick. Every burst 0 is held in this way, because its confirmation comes
+before the acquisition restart, and so is the final restart of a round whose burst B - 1 was
+confirmed less than 5N + 36N/128 vectors before the round passed. A return to acquisition or
+the end of the search drops a held request.
 
 Burst 0 lies before the acquisition load takes effect, so it is confirmed but never
 processed. A confirmed burst b >= 1 is handed to the burst processor when the framer has
@@ -326,31 +339,40 @@ stay held for the whole search. The return is the only restart of ``pxo_pss`` wi
 Exclusion
 ~~~~~~~~~
 
-The exclusion list holds four entries (x, u, s), each with a strike count s of 1 or 2. It is
-emptied at ``START``. A rejection (x, u) of round k first looks for an entry of the same u whose
-window holds x (the match below). If there is one, its strike count becomes 2 and its x is
-replaced by the new x. Otherwise (x, u, 1) is written into a free entry, or over the entry whose
-last write is the oldest. A second strike is a write, so it makes its entry the newest. An entry with s = 2 excludes in every later round. An entry with s = 1 excludes only in
-round k + 1, the round right after its rejection.
+The exclusion list holds four entries, index 0 to 3, each with a N_ID(2) u, a window start w
+and a strike count s of 1 or 2. It is emptied at ``START``. A rejection (x, u) of round k is
+written as follows:
 
-A candidate of ``pxo_pss`` for sequence u' whose ``pss_at`` would be v is excluded in round k
-when an entry that excludes in round k has u = u' and
+- When entries of the same u hold x in their window, that is (x - w) mod 2^32 <= 16D, the
+  lowest-index one takes the strike: its s becomes 2 and its w becomes x - 8D. Other matching
+  entries are left as they are.
+- Otherwise (x - 8D, u, 1) is written into the lowest-index free entry. When none is free it
+  is written over the entry with s = 1 whose last write is the oldest, and only when all four
+  have s = 2 over the entry whose last write is the oldest. A second strike is a write, so it
+  makes its entry the newest.
 
-  ((v - x) mod T) <= 8D  or  ((v - x) mod T) >= T - 8D,
+An entry with s = 2 excludes in every later round. An entry with s = 1 excludes only in round
+k + 1, the round right after its rejection.
 
-which is the confirmation window around every image of the rejected burst one period apart.
-``pxo_pss`` applies this to every metric before its peak detector, for v = n_k + (j - 131)D at
-decimated sample j (see the ``pxo_pss`` page), so an excluded candidate is never a detection.
-A source that recurs at the SSB period (for example the terminal's own uplink in a TDD pattern
-whose period divides P) is rejected in two rounds and then never acquired again, while a true
-cell that fails one round through fading is tried again one round later. The exclusion list
-is the ``srch_pss_excl`` port of ``pxo_pss``.
+Each entry's w is moved on one image at a time: at every tick whose ``at`` lies T/2 + 8D or
+more after w (as a signed 32-bit difference), w becomes w + T modulo 2^32. A candidate of
+``pxo_pss`` for sequence u' whose ``pss_at`` would be v is excluded in round k when an entry
+that excludes in round k has u = u' and (v - w) mod 2^32 <= 16D. ``pxo_pss`` applies this to
+every metric before its peak detector, for v = n_k + (j - 131)D at decimated sample j (see the
+``pxo_pss`` page), so an excluded candidate is never a detection. On indices that do not wrap,
+this is the confirmation window around every image of the rejected burst one period apart,
+((v - x) mod T) <= 8D or >= T - 8D. The 32-bit form is the rule, because 2^32 is not a
+multiple of T and a search may last more than 2^32 vectors. The move happens about 131D before
+the candidates pass the midpoint between two images, which changes no exclusion because every
+excluded candidate lies within 8D of an image.
 
-Each entry is held as its window start w = x - 8D and moved on one image at a time: at every
-tick whose ``at`` lies T/2 + 8D or more after w (as a signed 32-bit difference), w becomes
-w + T. The candidate of sample j lies 131D before that sample's tick, so w is always the image
-nearest the candidates, and the unsigned test v - w <= 16D of the ``pxo_pss`` page is the rule
-above.
+The exclusion suppresses a source whose peak recurs at the same vector (within 8D) from period
+to period, and a true cell that fails one round through fading is tried again one round
+later. A data-like source (one layer of traffic, or the terminal's own uplink) peaks at a new
+vector in every period, so it is rarely struck twice and can be acquired again in a later
+round, and outside the 17 excluded samples it can still hide a cell that follows it. The end
+checks still keep it from giving a wrong cell, so it costs rounds, not a wrong result.
+Rejected entries are the ``srch_pss_excl`` port of ``pxo_pss``.
 
 Deadline
 ~~~~~~~~
@@ -363,8 +385,9 @@ first round, the last period being the wait for the slot alignment of a found ce
 Results and end
 ~~~~~~~~~~~~~~~
 
-When a round passes its end checks, the results are computed, ``pxo_pss`` is stopped, and
-``pxo_sss`` asks for the final grid restart (see `Slot alignment`_). The search keeps running
+When a round passes its end checks, the results are computed and ``pxo_sss`` asks for the
+final grid restart (see `Slot alignment`_), held while a restart is open (see `Confirmation`_).
+``pxo_pss`` is stopped in the cycle of that request. The search keeps running
 until the framer reports the span of that restart. In the cycle after that report the slot
 counter is loaded, ``srch_ctl_done`` pulses, and the status reads ``FOUND`` with the result
 registers written. Slots that start during the wait carry provisional numbers, but no
@@ -395,6 +418,13 @@ only at ``FOUND`` and read zero at ``NOT_FOUND`` and after an abort. ``SRCH_STAR
 at the start of every round, so it names the start vector of the current round, and at
 ``FOUND`` that of the round that passed. ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC`` keep the last
 accepted detection, also of a rejected round, at ``NOT_FOUND`` and after an abort.
+
+``STATE`` reads ``CONFIRM`` from the cycle of ``srch_pss_accept`` on. ``SRCH_START`` changes
+in the cycle after ``pxo_pss`` reports the start vector, so after a return it names the
+previous round until then. While a search with ``SSB_CENTER.HALF`` waits for the unshift before
+it ends ``NOT_FOUND``, ``STATE`` keeps the value it had when the search decided to end. An abort
+keeps every field of ``SRCH_STATUS`` but ``STATE`` and keeps ``SRCH_START``, and an abort in the
+cycle of a return takes precedence over the return, so ``RESTARTS`` keeps k.
 
 SSB resource elements
 ---------------------
@@ -629,6 +659,11 @@ aligned slot.
 
 Schedule
 --------
+
+The compare of two detections of an acquisition window takes one bit of the levels a cycle,
+45 cycles in all, because detections come at least 127 decimated samples apart. A closing tick
+that meets a running compare closes the window when the compare ends, which cannot happen at
+the real sample rate.
 
 The burst processor reads one RE at a time and waits for its data, because its budget is the
 life of the SSB symbols in the REB (one slot, 184,320 cycles at FFT size 4,096) rather than a
