@@ -384,8 +384,9 @@ Review of the search rounds
 
 The rounds of the cell search (return to acquisition, exclusion of rejected timings and the
 PBCH DMRS end check) were reviewed the same way, from their first version of the ``pxo_sss``
-and ``pxo_pss`` pages. The pages carry every fix below. The RTL carries R5, R6, R7 and the
-strike rule of R3, and the acquisition of R1 and R2 is open (see the known issues).
+and ``pxo_pss`` pages. The pages carry every fix below, and so does the RTL, with the masking
+of R1 inside ``pxo_pss``. The covering tests named below are unit tests, and the top-level
+search tests have not run on this RTL (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -403,13 +404,17 @@ strike rule of R3, and the acquisition of R1 and R2 is open (see the known issue
      - Serious
      - ``pxo_pss`` narrows only on an accept from ``pxo_sss`` and drops excluded candidates
        before its peak detector, so no restart follows an excluded detection
-     - None yet (RTL open)
+     - ``sss_unit`` cases ``reject_list``, ``exclusion_strikes`` and ``exclusion_oldest`` (the
+       windows on ``srch_pss_excl``, and the only restart of ``pxo_pss`` is a return). The
+       masking inside ``pxo_pss`` is not covered by these
    * - R2
      - One layer of traffic in the SSB band crosses the threshold about 73 times a period, so
        acquiring on the first detection finds a real cell at -3 dB in about 1.5% of rounds
      - Serious
      - A round accepts the detection with the largest M/W over one full SSB period
-     - None yet (RTL open)
+     - ``sss_unit`` cases ``window_strongest``, ``window_wide_greater``, ``window_wide_less``,
+       ``window_random_*``, ``window_image_*``, ``window_last_in`` and ``window_closing_out``.
+       The traffic input of the search model is not run on this RTL
    * - R3
      - On a fading channel a true cell fails the SSS share in about 0.7% of rounds at K = 3,
        and its exclusion for the rest of the search loses it
@@ -417,7 +422,8 @@ strike rule of R3, and the acquisition of R1 and R2 is open (see the known issue
      - A first rejection excludes its timing from the next round only, a second one for the
        rest of the search. The miss of the end checks on the fading channel is to be measured
        on the search model
-     - ``sss_unit`` case ``exclusion_strikes``. The fading miss has no run yet
+     - ``sss_unit`` cases ``exclusion_strikes`` and ``exclusion_oldest``. The fading miss has
+       no run yet
    * - R4
      - The stated false-pass figures take the other hypotheses at their mean and are 1.5 to
        100 times too low

@@ -32,7 +32,8 @@ Features not built or not covered
   search in rounds as it stood when these pages were written, top_search_return,
   top_search_false_first and top_search_no_cell ran and failed (see Failing tests): every window
   register but SRCH_START matched, and the RTL returned to acquisition one burst early and ended
-  an empty acquisition window one period late. The other whole-search tests, the two traffic cases
+  an empty acquisition window one period late. The RTL of ``pxo_sss`` now runs bursts 0 to B - 1
+  and closes an empty window at n_k + T + 383D, but these tests have not been run again on it. The other whole-search tests, the two traffic cases
   and top_track_half have not run against the search in rounds.
   Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
   of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
@@ -47,16 +48,19 @@ Features not built or not covered
   idle at every confirmation and the SSB symbols to be written before the processor's deadline,
   so it never drops a burst whose spans the framer has. It does not model the samples after an
   abort. A stop within 1,000 clocks of an event has no outcome in the model.
-- The RTL of ``pxo_sss`` on this branch implements an earlier form of the rounds, not the
-  search sequence of the ``pxo_sss`` and ``pxo_pss`` pages: it acquires on the first
-  detection that the exclusion list does not match instead of the strongest detection of a
-  full period, and restarts ``pxo_pss`` after an excluded detection instead of masking excluded
-  candidates inside ``pxo_pss`` (which blinds the detector to a cell that follows a recurring
-  excluded source by about 383D to 513D). ``pxo_pss`` has no accept or exclusion port yet. The
-  strike rule and the replacement order of the exclusion list are the page's. ``sss_unit``
-  tests that earlier form. The search model and the top-level search tests follow neither,
-  and the whole-search tests (``make top-search``) have not been run on this RTL.
-- ``sss_unit`` does not cover a detection of another N_ID(2) at an excluded timing.
+- The search sequence of ``pxo_sss`` (the one-period acquisition window, bursts 0 to B - 1,
+  the empty-window return, the held grid restarts and the exclusion windows on
+  ``srch_pss_excl``) is checked by ``sss_unit`` against the test's own reading of the pages,
+  with the detections, ticks and framer reports driven by the testbench. The top-level search
+  tests (``top_search_return`` in ``make test`` and ``make top-search``) have not been run on
+  this RTL together with ``pxo_pss`` and the model, so that agreement is not shown.
+- ``sss_unit`` checks the exclusion windows at the ``srch_pss_excl`` port only. The masking of
+  candidates is done in ``pxo_pss``, so a detection at an excluded timing is not part of it.
+- ``sss_unit`` drives ticks only where a case needs them and sends detections about 100 cycles
+  apart, not one tick per 96 cycles, so the cycle spacing of a real detector is not exercised.
+  Its exclusion cases replace first strikes after a second strike, but no case fills all four
+  entries with second strikes, so the replacement of a second strike is checked only by the
+  bound assertion of ``pxo_sss_excl_chk``.
 - The start vector of a round after a failed round depends on the cycle of the decision. After
   a missed or dropped last burst that cycle lies within 1,000 clocks of a known tick, but after
   a processed last burst it lies anywhere in the burst's budget of one slot, and with it the NCO
@@ -360,7 +364,12 @@ Weaknesses
   pass the threshold through cross-correlation; a metric that keeps growing keeps the peak
   window open; the fractional CFO has no target at -3 dB (``model_search_rate`` prints its
   error, 132 Hz rms on the fading channel); the timing carries the 4D-sample quantization of
-  the decimated correlator; acquisition takes the first beam of a burst, not the strongest.
+  the decimated correlator.
+- The exclusion list suppresses only a source whose peak recurs within 8D from period to period.
+  A data-like source (one layer of traffic or the terminal's own uplink) peaks at a new vector in
+  each period, is rarely struck twice, can be accepted again in later rounds and can still hide
+  a cell outside its 17 excluded samples, so it can cost up to R + 1 rounds. The end checks keep
+  it from giving a wrong cell. No figure of that cost has been measured.
 - A search started while an FLL load is open starts ``pxo_pss`` only once that load's vector
   has left the ingress, up to about one symbol after the ``START`` write, which
   ``SRCH_START`` shows. No top-level test starts a search while ``FLL_EN`` is set.
