@@ -58,9 +58,6 @@ Features not built or not covered
   candidates is done in ``pxo_pss``, so a detection at an excluded timing is not part of it.
 - ``sss_unit`` drives ticks only where a case needs them and sends detections about 100 cycles
   apart, not one tick per 96 cycles, so the cycle spacing of a real detector is not exercised.
-  Its exclusion cases replace first strikes after a second strike, but no case fills all four
-  entries with second strikes, so the replacement of a second strike is checked only by the
-  bound assertion of ``pxo_sss_excl_chk``.
 - The start vector of a round after a failed round depends on the cycle of the decision. After
   a missed or dropped last burst that cycle lies within 1,000 clocks of a known tick, but after
   a processed last burst it lies anywhere in the burst's budget of one slot, and with it the NCO

@@ -891,6 +891,9 @@ def run(args):
     # Five timings after a second strike replace the oldest first strikes and keep the second
     exclusion_case(script, 0, "exclusion_oldest",
                    [3000, 7000, (0, 2), 10000, 13000, 16000, 5000, 9000, 2000])
+    # With four second strikes a new timing replaces the oldest of them
+    exclusion_case(script, 0, "exclusion_full",
+                   [3000, 6000, 9000, 12000, (0, 1), (1, -1), (2, 2), (3, 0), 15000, 4500])
     miss_cases(script, 0)
     half_cases(script, 0)
     with open(stim, "w") as handle:
