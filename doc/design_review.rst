@@ -422,8 +422,8 @@ search tests have not run on this RTL (see the known issues).
      - A first rejection excludes its timing from the next round only, a second one for the
        rest of the search. The miss of the end checks on the fading channel is to be measured
        on the search model
-     - ``sss_unit`` cases ``exclusion_strikes`` and ``exclusion_oldest``. The fading miss has
-       no run yet
+     - ``sss_unit`` cases ``exclusion_strikes``, ``exclusion_oldest`` and ``exclusion_full``.
+       The fading miss has no run yet
    * - R4
      - The stated false-pass figures take the other hypotheses at their mean and are 1.5 to
        100 times too low

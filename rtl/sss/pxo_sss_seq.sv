@@ -87,7 +87,6 @@ module pxo_sss_seq
   localparam int unsigned CONFIRM_WAIT = 272;
   localparam int unsigned LOAD_AHEAD = 676;
   localparam int unsigned ACQ_LOAD_AHEAD = 539;
-  localparam int unsigned LOAD_SYM = 7;
   localparam int unsigned PROC_WAIT = 2048;
 
   // Vector counts of the carrier: D, CP, T and the half-frame. They are registered, because
@@ -272,18 +271,10 @@ module pxo_sss_seq
       + (ssb_index[0] ? vec_idx_t'(1107) : vec_idx_t'(285))) << decim_log2;
 
   // Slot alignment after the final restart
-  vec_idx_t                 final_at_q;
-  logic                     final_seen_q;
-  logic                     final_event;
-  logic                     found_q;
-  abs_slot_t                k_count_q;
-  abs_slot_t                reference;
-  logic      [ABS_SLOT_W:0] next_sum;
+  vec_idx_t final_at_q;
+  logic     final_event;
+  logic     found_q;
 
-  assign reference = abs_slot_t'(20 * 32'(regs_seq_sfn) + 10 * 32'(regs_seq_half)
-      + 32'(ssb_q[2:1]));
-  assign next_sum = (ABS_SLOT_W + 1)'(reference) + (ABS_SLOT_W + 1)'(k_count_q)
-      + (ABS_SLOT_W + 1)'(fram_ctl_slot_start) + 16'd1;
   assign final_event = running && !abort && align_wait_q && fram_trk_sym_valid
       && (fram_trk_sym.start == final_at_q);
 
@@ -336,20 +327,11 @@ module pxo_sss_seq
       .acq_seq_after_at  (best_after_at)
   );
 
-  // Grid restarts known to the search
-  vec_idx_t restart_at_q;
-  logic     restart_pending_q;
-  vec_idx_t restart_distance;
-  logic     restart_passed;
-  logic     restart_open;
-  logic     held_q;
-  vec_idx_t held_at_q;
-  logic     final_wait_q;
-  logic     confirm_issue;
-  logic     confirm_hold;
-  logic     held_issue;
+  // Grid restart requests
   logic     final_issue;
   vec_idx_t accept_load_at;
+  vec_idx_t confirm_at;
+  vec_idx_t final_at;
 
   // Steps of the sequence, decided once for every block below
   logic     step_run;
@@ -580,93 +562,32 @@ module pxo_sss_seq
       .srch_pss_excl      (srch_pss_excl)
   );
 
-  // The framer takes one grid restart at a time. A new request waits for the first tick past
-  // the last restart of the search, which includes the acquisition restart of pxo_trk.
-  assign restart_distance = tick_q.at - restart_at_q;
-  assign restart_passed = tick_valid_q && !restart_distance[VEC_IDX_W-1] && (restart_distance != '0);
-  assign restart_open = restart_pending_q && !restart_passed;
-  assign confirm_issue = step_run && confirm_take && !restart_open && !held_q;
-  assign confirm_hold = step_run && confirm_take && !confirm_issue;
-  assign held_issue = step_run && held_q && !restart_open;
-  assign final_issue = step_run && (fin_report || final_wait_q) && !restart_open && !held_q
-      && !confirm_take;
+  // Grid restarts at a confirmation and at the end, one open at a time
   assign accept_load_at = next_late ? (best_after_at + acq_load_ahead)
       : (best_next_at + acq_load_ahead);
+  assign confirm_at = det_q.pss_at + load_ahead;
+  assign final_at = last_at_q + period_less_cp;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restart_at_q      <= '0;
-      restart_pending_q <= 1'b0;
-      held_q            <= 1'b0;
-      held_at_q         <= '0;
-      final_wait_q      <= 1'b0;
-    end else if (regs_seq_start || abort) begin
-      restart_pending_q <= 1'b0;
-      held_q            <= 1'b0;
-      final_wait_q      <= 1'b0;
-    end else if (running) begin
-      if (restart_passed) begin
-        restart_pending_q <= 1'b0;
-      end
-
-      // Note the restarts of the search
-      if (step_run && acq_take) begin
-        restart_at_q      <= accept_load_at;
-        restart_pending_q <= 1'b1;
-      end
-      if (confirm_issue) begin
-        restart_at_q      <= det_q.pss_at + load_ahead;
-        restart_pending_q <= 1'b1;
-      end
-      if (held_issue) begin
-        restart_at_q      <= held_at_q;
-        restart_pending_q <= 1'b1;
-        held_q            <= 1'b0;
-      end
-      if (final_issue) begin
-        restart_at_q      <= last_at_q + period_less_cp;
-        restart_pending_q <= 1'b1;
-        final_wait_q      <= 1'b0;
-      end
-
-      // Hold a request while a restart is open
-      if (confirm_hold) begin
-        held_q    <= 1'b1;
-        held_at_q <= det_q.pss_at + load_ahead;
-      end
-      if (step_run && fin_report && !final_issue) begin
-        final_wait_q <= 1'b1;
-      end
-
-      // Drop a held request at a return or at the end
-      if (round_return || give_up) begin
-        held_q       <= 1'b0;
-        final_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  // Grid restarts at a confirmation and at the end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      srch_trk_regrid_valid <= 1'b0;
-      srch_trk_regrid       <= '0;
-    end else begin
-      srch_trk_regrid_valid <= 1'b0;
-      if (confirm_issue) begin
-        srch_trk_regrid_valid <= 1'b1;
-        srch_trk_regrid <= '{at: det_q.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
-      end
-      if (held_issue) begin
-        srch_trk_regrid_valid <= 1'b1;
-        srch_trk_regrid <= '{at: held_at_q, sym: SYM_W'(LOAD_SYM)};
-      end
-      if (final_issue) begin
-        srch_trk_regrid_valid <= 1'b1;
-        srch_trk_regrid <= '{at: last_at_q + period_less_cp, sym: final_sym};
-      end
-    end
-  end
+  pxo_sss_regrid u_regrid (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_regrid_clear     (regs_seq_start || abort),
+      .seq_regrid_running   (running),
+      .seq_regrid_step      (step_run),
+      .seq_regrid_drop      (round_return || give_up),
+      .seq_regrid_tick_valid(tick_valid_q),
+      .seq_regrid_tick_at   (tick_q.at),
+      .seq_regrid_accept    (acq_take),
+      .seq_regrid_accept_at (accept_load_at),
+      .seq_regrid_confirm   (confirm_take),
+      .seq_regrid_confirm_at(confirm_at),
+      .seq_regrid_final     (fin_report),
+      .seq_regrid_final_at  (final_at),
+      .seq_regrid_final_sym (final_sym),
+      .regrid_seq_final     (final_issue),
+      .srch_trk_regrid_valid(srch_trk_regrid_valid),
+      .srch_trk_regrid      (srch_trk_regrid)
+  );
 
   // Burst processing hand-off
   always_ff @(posedge clk or negedge rst_n) begin
@@ -827,52 +748,23 @@ module pxo_sss_seq
     end
   end
 
-  // Count slot starts after the final restart and load the slot counter
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      final_seen_q <= 1'b0;
-      k_count_q    <= '0;
-    end else if (regs_seq_start || ctl_dp_clear || !ctl_dp_enable) begin
-      final_seen_q <= 1'b0;
-      k_count_q    <= '0;
-    end else if (final_event) begin
-      final_seen_q <= 1'b1;
-      k_count_q    <= '0;
-    end else if (final_seen_q && fram_ctl_slot_start) begin
-      k_count_q <= (k_count_q == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : k_count_q + 1'b1;
-    end
-  end
-
-  // Register the slot load, so that a SRCH_FRAME write does not reach pxo_ctl in its own cycle.
-  // A slot start in the cycle of the load adds one, as it would to an ABS_SLOT write.
-  logic                     slot_load_q;
-  abs_slot_t                slot_value_q;
-  abs_slot_t                slot_value_next_q;
-  logic                     slot_load;
-  logic      [ABS_SLOT_W:0] load_sum;
-  abs_slot_t                load_value;
-
-  assign slot_load = final_event || (found_q && final_seen_q && regs_seq_frame_write);
-  assign load_sum = final_event ? (ABS_SLOT_W + 1)'(reference) + 16'd1 : next_sum;
-  assign load_value = (load_sum >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD))
-      ? abs_slot_t'(load_sum - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) : abs_slot_t'(load_sum);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_load_q       <= 1'b0;
-      slot_value_q      <= '0;
-      slot_value_next_q <= '0;
-    end else begin
-      slot_load_q <= slot_load && ctl_dp_enable && !ctl_dp_clear;
-      if (slot_load) begin
-        slot_value_q <= load_value;
-        slot_value_next_q <= (load_value == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : load_value + 1'b1;
-      end
-    end
-  end
-
-  assign srch_ctl_slot_valid = slot_load_q;
-  assign srch_ctl_slot       = fram_ctl_slot_start ? slot_value_next_q : slot_value_q;
+  // Slot counter load
+  pxo_sss_slot u_slot (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_enable       (ctl_dp_enable),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .regs_seq_start      (regs_seq_start),
+      .regs_seq_frame_write(regs_seq_frame_write),
+      .regs_seq_sfn        (regs_seq_sfn),
+      .regs_seq_half       (regs_seq_half),
+      .fram_ctl_slot_start (fram_ctl_slot_start),
+      .seq_slot_pair       (ssb_q[2:1]),
+      .seq_slot_found      (found_q),
+      .seq_slot_final      (final_event),
+      .srch_ctl_slot_valid (srch_ctl_slot_valid),
+      .srch_ctl_slot       (srch_ctl_slot)
+  );
 
   // Results
   logic signed [31:0] cfo_hz;
