@@ -15,7 +15,7 @@ ELAB_F_pss := $(PSS_F)
 
 # Unit test against a direct NumPy evaluation of the unit page
 TESTS += pss_unit
-$(eval $(call pxo_verilate,pss_unit_tb,pxo_pss_tb,$(PSS_F) $(PSS_CHK_F) dv/unit/pss/pss_tb.f))
+$(eval $(call pxo_verilate,pss_unit_tb,pxo_pss_tb,$(PSS_F) $(PSS_CHK_F) dv/unit/pss/pss_tb.f,dv/unit/pss/pss_tb.vlt))
 $(eval $(call pxo_py_test,pss_unit,dv/unit/pss/pss_test.py,--sim $(BUILD)/pss_unit_tb/obj_dir/sim \
   --work $(BUILD)/pss_unit --seed 17 -- $(RUN_FLAGS) +verilator+seed+17))
 test-pss_unit: $(BUILD)/pss_unit_tb/obj_dir/sim

@@ -14,11 +14,11 @@ module pxo_pss
     input logic     ingress_fram_valid,
     input ant_vec_t ingress_fram_vec,
 
-    input logic       srch_pss_run,
-    input pss_cfg_t   srch_pss_cfg,
-    input logic       srch_pss_accept,
-    input logic [1:0] srch_pss_accept_id,
-    input srch_excl_t srch_pss_excl,
+    input logic             srch_pss_run,
+    input pss_cfg_t         srch_pss_cfg,
+    input logic             srch_pss_accept,
+    input logic       [1:0] srch_pss_accept_id,
+    input srch_excl_t       srch_pss_excl,
 
     output logic      pss_srch_start_valid,
     output vec_idx_t  pss_srch_start,

@@ -8,23 +8,28 @@ module pxo_pss_chk
 
     input logic         ctl_dp_enable,
     input logic         ctl_dp_clear,
-    // Only the FFT size is checked here.
+    // Only some fields are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input carrier_cfg_t ctl_carrier_cfg,
     input pss_det_t     pss_srch_det,
     input pss_tick_t    pss_srch_tick,
+    input pss_cfg_t     srch_pss_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic     ingress_fram_valid,
-    input logic     srch_pss_run,
-    input logic     pss_srch_start_valid,
-    input vec_idx_t pss_srch_start,
-    input logic     pss_srch_tick_valid,
-    input logic     pss_srch_det_valid,
-    input logic     pss_srch_rate_error
+    input logic             ingress_fram_valid,
+    input logic             srch_pss_run,
+    input logic             srch_pss_accept,
+    input logic       [1:0] srch_pss_accept_id,
+    input srch_excl_t       srch_pss_excl,
+    input logic             pss_srch_start_valid,
+    input vec_idx_t         pss_srch_start,
+    input logic             pss_srch_tick_valid,
+    input logic             pss_srch_det_valid,
+    input logic             pss_srch_rate_error
 );
 
   localparam vec_idx_t DET_BACK = 258;
+  localparam int unsigned PEAK_BACK = 131;
 
   logic     [4:0] decim_log2;
   vec_idx_t       fft_mask;
@@ -93,26 +98,74 @@ module pxo_pss_chk
       pss_srch_det.cfo_hyp
   ) <= 3'sd2));
 
-  // After the first detection of a run, every detection has its N_ID(2)
-  logic       det_seen_q;
-  logic [1:0] det_n_id2_q;
+  // Accept only while the unit runs
+  accept_running_a :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_pss_accept |-> running);
+
+  // Detections of the configured sequences, and after an accept only of its N_ID(2) unless the
+  // best lies before the first narrowed sample
+  logic           run_q;
+  logic     [1:0] n_id2_sel_q;
+  logic           accepted_q;
+  logic           narrowed_q;
+  logic     [1:0] accept_id_q;
+  vec_idx_t       narrow_at_q;
+  vec_idx_t       det_peak_at;
+  logic           det_narrowed;
+
+  assign det_peak_at  = pss_srch_det.pss_at + (vec_idx_t'(PEAK_BACK) << decim_log2);
+  assign det_narrowed = narrowed_q && $signed(det_peak_at - narrow_at_q) >= 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      det_seen_q  <= 1'b0;
-      det_n_id2_q <= '0;
-    end else if (!running) begin
-      det_seen_q <= 1'b0;
-    end else if (pss_srch_det_valid && !det_seen_q) begin
-      det_seen_q  <= 1'b1;
-      det_n_id2_q <= pss_srch_det.n_id2;
+      run_q       <= 1'b0;
+      n_id2_sel_q <= '0;
+      accepted_q  <= 1'b0;
+      narrowed_q  <= 1'b0;
+      accept_id_q <= '0;
+      narrow_at_q <= '0;
+    end else begin
+      run_q <= running;
+      if (!running || !run_q) begin
+        n_id2_sel_q <= srch_pss_cfg.n_id2_sel;
+        accepted_q  <= 1'b0;
+        narrowed_q  <= 1'b0;
+      end else begin
+        if (srch_pss_accept) begin
+          accepted_q  <= 1'b1;
+          accept_id_q <= srch_pss_accept_id;
+        end
+        if (pss_srch_tick_valid && accepted_q && !narrowed_q) begin
+          narrowed_q  <= 1'b1;
+          narrow_at_q <= pss_srch_tick.at;
+        end
+      end
     end
   end
 
-  det_same_n_id2_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (pss_srch_det_valid && det_seen_q && $past(
-      running
-  )) |-> (pss_srch_det.n_id2 == det_n_id2_q));
+  det_configured_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (pss_srch_det_valid && !det_narrowed) |->
+      ((n_id2_sel_q == 2'd3) || (pss_srch_det.n_id2 == n_id2_sel_q)));
+
+  det_accepted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pss_srch_det_valid && det_narrowed) |-> (pss_srch_det.n_id2 == accept_id_q));
+
+  // No detection lies in an exclusion window of its N_ID(2)
+  vec_idx_t                   excl_span;
+  logic     [SRCH_EXCL_N-1:0] det_excluded;
+
+  assign excl_span = vec_idx_t'(1) << (decim_log2 + 5'd4);
+
+  always_comb begin
+    for (int unsigned e = 0; e < SRCH_EXCL_N; e++) begin
+      det_excluded[e] = srch_pss_excl[e].valid && (srch_pss_excl[e].n_id2 == pss_srch_det.n_id2)
+          && ((pss_srch_det.pss_at - srch_pss_excl[e].start) <= excl_span);
+    end
+  end
+
+  det_not_excluded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pss_srch_det_valid |-> (det_excluded == '0));
 
   // Vectors come at least three cycles apart while the unit runs
   vector_spacing_a :

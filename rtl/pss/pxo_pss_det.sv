@@ -287,10 +287,10 @@ module pxo_pss_det
   localparam int unsigned CANDS = PSS_SEQS + 1;
   localparam logic [1:0] CAND_BASE = 2'(PSS_SEQS);
 
-  logic  metric_first;
-  logic  metric_last;
-  logic  seq_first;
-  cand_t seq_cand_q [PSS_SEQS];
+  logic metric_first;
+  logic metric_last;
+  logic seq_first;
+  cand_t seq_cand_q[PSS_SEQS];
   cand_t seq_next;
 
   assign metric_first = (comb_det_metric.n_id2 == 2'd0) && (comb_det_metric.cfo_hyp == -3'sd2);
@@ -388,16 +388,16 @@ module pxo_pss_det
 
   // Compare every candidate with its level and with the best of the window. The best changes
   // only at the previous sample's decision, so both compares can run ahead of the accept.
-  logic                    open_q;
-  cand_t                   best_q;
-  logic                    e2_valid_q;
-  cand_t                   e2_cand_q   [CANDS];
-  logic  [      CANDS-1:0] e2_passes_q;
-  logic  [      CANDS-1:0] e2_better_q;
-  logic  [           31:0] e2_j_q;
-  logic  [  PSS_CMP_W-1:0] cand_level  [CANDS];
-  logic  [      CANDS-1:0] passes_next;
-  logic  [      CANDS-1:0] better_next;
+  logic                  open_q;
+  cand_t                 best_q;
+  logic                  e2_valid_q;
+  cand_t                 e2_cand_q   [CANDS];
+  logic  [    CANDS-1:0] e2_passes_q;
+  logic  [    CANDS-1:0] e2_better_q;
+  logic  [         31:0] e2_j_q;
+  logic  [PSS_CMP_W-1:0] cand_level  [CANDS];
+  logic  [    CANDS-1:0] passes_next;
+  logic  [    CANDS-1:0] better_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,10 +7,10 @@ module pxo_pss_mask
     input logic clk,
     input logic rst_n,
 
-    input logic           pss_clear,
-    input vec_idx_t       top_mask_start,
-    input logic     [2:0] top_mask_decim_log2,
-    input srch_excl_t     srch_pss_excl,
+    input logic             pss_clear,
+    input vec_idx_t         top_mask_start,
+    input logic       [2:0] top_mask_decim_log2,
+    input srch_excl_t       srch_pss_excl,
 
     input logic        comb_det_valid,
     // Only the sample index and the order of the metrics are used here.
@@ -29,8 +29,8 @@ module pxo_pss_mask
       && (comb_det_metric.cfo_hyp == -3'sd2);
 
   // Step back to the first useful sample of the PSS
-  logic            x0_valid_q;
-  logic     [31:0] x0_back_q;
+  logic        x0_valid_q;
+  logic [31:0] x0_back_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
