@@ -320,11 +320,12 @@ Review of the cell search
    * - S6
      - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
      - Serious
-     - Fixed in the design. After the first detection the PSS detector allows only its
+     - Fixed in the design. After the search accepts a timing the PSS detector allows only its
        N_ID(2) at half the threshold factor, and a burst that is not confirmed is skipped.
        The 200-search statistic has not been measured again
-     - ``pss_unit`` (second PSS of the same N_ID(2) detected, others not), ``sss_unit`` case
-       ``found`` (a missed burst between two confirmed ones)
+     - ``pss_unit`` cases 7 and 10 (after an accept only its N_ID(2), a weak PSS between the
+       two factors detected), ``sss_unit`` case ``found`` (a missed burst between two confirmed
+       ones)
    * - S7
      - A second search between FOUND and the final realignment loses its grid restart
      - Minor
@@ -403,7 +404,9 @@ strike rule of R3, and the acquisition of R1 and R2 is open (see the known issue
      - Serious
      - ``pxo_pss`` narrows only on an accept from ``pxo_sss`` and drops excluded candidates
        before its peak detector, so no restart follows an excluded detection
-     - None yet (RTL open)
+     - ``pss_unit`` cases 8 and 9 for ``pxo_pss`` (an excluded recurring source followed by a
+       cell within 127 samples: the cell is detected, the source is not). None yet for the
+       whole search
    * - R2
      - One layer of traffic in the SSB band crosses the threshold about 73 times a period, so
        acquiring on the first detection finds a real cell at -3 dB in about 1.5% of rounds

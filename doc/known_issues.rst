@@ -52,7 +52,8 @@ Features not built or not covered
   detection that the exclusion list does not match instead of the strongest detection of a
   full period, and restarts ``pxo_pss`` after an excluded detection instead of masking excluded
   candidates inside ``pxo_pss`` (which blinds the detector to a cell that follows a recurring
-  excluded source by about 383D to 513D). ``pxo_pss`` has no accept or exclusion port yet. The
+  excluded source by about 383D to 513D). ``pxo_pss`` itself has the accept and exclusion
+  ports of its page and narrows only on the accept (``pss_unit``). The
   strike rule and the replacement order of the exclusion list are the page's. ``sss_unit``
   tests that earlier form. The search model and the top-level search tests follow neither,
   and the whole-search tests (``make top-search``) have not been run on this RTL.
@@ -336,11 +337,21 @@ Weaknesses
   symbol's phase to the start of its useful part, as TS 38.211 section 5.3.1 does. A
   transmitter that shifts a whole on-grid waveform by 15 kHz instead gives a fractional CFO off
   by about 985 Hz and can take the wrong branch.
-- After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
-  the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
-  cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
-  so such a detection confirms a burst only when it lands there and is larger than the
-  burst's own PSS.
+- After an accept ``pxo_pss`` reports the accepted N_ID(2) at half the threshold factor, so a
+  sidelobe of a strong PSS of that N_ID(2) can be reported too. No ``pss_unit`` case shows one,
+  so this follows from the factor alone. The sequencer takes only detections within 8D of a
+  prediction, so such a detection confirms a burst only when it lands there and is larger than
+  the burst's own PSS.
+- The ``pxo_pss`` page does not say what a tick carries when every allowed metric of its
+  sample is excluded. The RTL and ``pss_unit`` give a metric, N_ID(2) and hypothesis of zero.
+- ``pss_unit`` reaches the wrap of the 32-bit vector index (case 9, an exclusion window across
+  it) only by forcing the vector count of ``pxo_pss`` before the run, because the 2^32 vectors
+  after an enable would take hours to send. No test sends them.
+- The exclusion assertion of ``pxo_pss_chk`` compares a detection with the entries of
+  ``srch_pss_excl`` in the cycle of its report, 127 samples after its best, not with those in
+  force at the best. The two agree while entries only move by T as the ``pxo_sss`` page
+  moves them. An entry that becomes valid or changes its N_ID(2) within a run can make the
+  assertion fail on a correct design.
 - A search runs for up to one more SSB period, until the slot alignment, and the REB read port
   stays with the search for that time.
 - The search's slot-counter load at its final grid restart cannot be refused, and pushes are

@@ -1897,8 +1897,19 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
      - ``pxo_pss`` at all four FFT sizes, fed at the real rate: OFDM symbols with PSS symbols,
        data outside the SSB, noise from 20 to -3 dB and offsets of -31 to +34 kHz. The start
        vector, every tick (best metric, N_ID(2) and hypothesis of every decimated sample) and
-       every detection must match. One case runs at full scale, one with N_ID(2) fixed. The
-       bound checker runs
+       every detection must match. One case runs at full scale, one with N_ID(2) fixed. Five more
+       cases follow the search: two sequences detected while no timing is accepted (case 6),
+       an accept of N_ID(2) 0 one cycle before a tick while the window of a sequence-1 PSS is
+       open, after which that window reports its own best, a strong sequence-1 PSS is not
+       detected and a weak sequence-0 PSS between THR / 2 and THR is (case 7), a source
+       excluded at two images and followed 50 samples later by a weaker cell of the same
+       N_ID(2), with a valid entry of another N_ID(2) and an invalid one over the cells (case
+       8), the same at FFT 512 with the vector count forced so that the window crosses the
+       32-bit wrap (case 9), and an accept in the cycle of a tick followed by a new run, which
+       detects two sequences and not a weak PSS below THR (case 10). The test derives the first
+       narrowed sample from the cycles of the accept and the ticks and checks that each case
+       exercises its rule (the weak PSS lies between the two factors, the source hides the cell
+       without its entries). The bound checker runs with its accept and exclusion assertions
    * - ``sss_proc_unit``
      - The burst processor of ``pxo_sss`` on five SSB grids made with py3gpp (two cells, a
        timing slope, a frequency offset, -6 to 25 dB), served by a REB model with its read
