@@ -1906,7 +1906,8 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        N_ID(2), with a valid entry of another N_ID(2) and an invalid one over the cells (case
        8), the same at FFT 512 with the vector count forced so that the window crosses the
        32-bit wrap (case 9), and an accept in the cycle of a tick followed by a new run, which
-       detects two sequences and not a weak PSS below THR (case 10). The test derives the first
+       detects two sequences and not a weak PSS scaled to just below an odd THR, which a factor
+       of 2 floor(THR / 2) would pass (case 10). The test derives the first
        narrowed sample from the cycles of the accept and the ticks and checks that each case
        exercises its rule (the weak PSS lies between the two factors, the source hides the cell
        without its entries). The bound checker runs with its accept and exclusion assertions

@@ -324,6 +324,37 @@ def tune_weak(seed, number, plan, case, run_count, extra=()):
     raise CheckError(f"{case['name']}: no amplitude puts the weak PSS between 0.6 and 0.9 THR")
 
 
+def tune_edge(seed, number, plan, case, run_count, extra=()):
+    """Scale the weak PSS by bisection so that its largest ratio lies just below an odd THR,
+    (THR - 1) W < 2^12 M <= THR W, where a factor taken as 2 floor(THR / 2) would pass it."""
+    fft = case["fft"]
+    decim = fft // 128
+    sym, u = plan["weak"]
+    thr = case["thr"]
+    if thr % 2 == 0:
+        raise CheckError(f"{case['name']}: THR must be odd")
+
+    def peak(amp):
+        vectors = generate(seed, number, plan, case["ssb_center"], extra, amp)
+        n0, offset = start_of(case, run_count)
+        metric, window = front(case, vectors, offset, n0)
+        centre = (pss_vector(fft, sym) - offset) // decim + PEAK_BACK
+        j = max(range(centre - 6, centre + 7), key=lambda k: ratio(metric, window, k, u))
+        return vectors, int(metric[j, u].max()) << THR_SHIFT, int(window[j])
+
+    low, high = 0.3, 2.0
+    for _ in range(60):
+        amp = (low + high) / 2
+        vectors, scaled, level = peak(amp)
+        if scaled > thr * level:
+            high = amp
+        elif scaled <= (thr - 1) * level:
+            low = amp
+        else:
+            return vectors, scaled / level
+    raise CheckError(f"{case['name']}: no amplitude puts the weak PSS just below THR")
+
+
 def search_cases(seed):
     out = []
 
@@ -337,7 +368,7 @@ def search_cases(seed):
 
     # (b) Accept of N_ID(2) 0 while the window of a sequence-1 PSS is open, one cycle before
     # the next tick. Later a strong sequence-1 PSS is not detected and a weak sequence-0 PSS is.
-    plan = dict(fft=512, n_rb=24, sel=3, thr=0x4000, cfo=12e3, snr=0, level=2500,
+    plan = dict(fft=512, n_rb=24, sel=3, thr=0x4001, cfo=12e3, snr=0, level=2500,
                 pss={3: 1, 5: 0, 7: 1}, weak=(9, 0), run_at=3)
     case = base_case(plan, 150)
     case["name"] = "accept narrows to one sequence at half the factor"
@@ -376,15 +407,15 @@ def search_cases(seed):
     out.append((case, generate(seed, 4, plan, 130, extra)))
 
     # (e) Accept of sequence 1 in the cycle of the next tick, then a new run: two sequences
-    # at the full factor again, and a weak PSS below it is not detected
-    plan = dict(fft=512, n_rb=24, sel=3, thr=0x4000, cfo=-3e3, snr=0, level=2500,
+    # at the full factor again, and a weak PSS just below it is not detected
+    plan = dict(fft=512, n_rb=24, sel=3, thr=0x4001, cfo=-3e3, snr=0, level=2500,
                 pss={3: 1, 5: 0, 9: 2, 11: 0}, weak=(13, 1), run_at=9, symbols=15)
     case = base_case(plan, 160)
     case["name"] = "a new run after an accept starts again"
     case["accept"] = dict(id=1, det=0, after_peak=127, delay=95)
     case["rerun_at"] = pss_vector(plan["fft"], 6)
     case["expect"] = "rerun"
-    vectors, peak = tune_weak(seed, 5, plan, case, case["rerun_at"])
+    vectors, peak = tune_edge(seed, 5, plan, case, case["rerun_at"])
     case["weak_ratio"] = peak
     out.append((case, vectors))
     return out
@@ -643,7 +674,7 @@ def check(all_cases, runs):
                     print(f"    detection at vector {det['at']}, N_ID(2) {det['u']}, "
                           f"hypothesis {det['h']}")
             if "weak_ratio" in case:
-                print(f"  weak PSS at 2^12 M / W = {case['weak_ratio']:.0f}, THR {case['thr']}")
+                print(f"  weak PSS at 2^12 M / W = {case['weak_ratio']:.3f}, THR {case['thr']}")
     return failures
 
 
