@@ -342,8 +342,6 @@ Weaknesses
   so this follows from the factor alone. The sequencer takes only detections within 8D of a
   prediction, so such a detection confirms a burst only when it lands there and is larger than
   the burst's own PSS.
-- The ``pxo_pss`` page does not say what a tick carries when every allowed metric of its
-  sample is excluded. The RTL and ``pss_unit`` give a metric, N_ID(2) and hypothesis of zero.
 - ``pss_unit`` reaches the wrap of the 32-bit vector index (case 9, an exclusion window across
   it) only by forcing the vector count of ``pxo_pss`` before the run, because the 2^32 vectors
   after an enable would take hours to send. No test sends them.
