@@ -55,7 +55,8 @@ Features not built or not covered
   tests (``top_search_return`` in ``make test`` and ``make top-search``) have not been run on
   this RTL together with ``pxo_pss`` and the model, so that agreement is not shown.
 - ``sss_unit`` checks the exclusion windows at the ``srch_pss_excl`` port only. The masking of
-  candidates is done in ``pxo_pss``, so a detection at an excluded timing is not part of it.
+  candidates is done in ``pxo_pss`` and checked by ``pss_unit``, so a detection at an excluded
+  timing is not part of ``sss_unit``.
 - ``sss_unit`` drives ticks only where a case needs them and sends detections about 100 cycles
   apart, not one tick per 96 cycles, so the cycle spacing of a real detector is not exercised.
 - The start vector of a round after a failed round depends on the cycle of the decision. After
@@ -337,11 +338,19 @@ Weaknesses
   symbol's phase to the start of its useful part, as TS 38.211 section 5.3.1 does. A
   transmitter that shifts a whole on-grid waveform by 15 kHz instead gives a fractional CFO off
   by about 985 Hz and can take the wrong branch.
-- After the first detection ``pxo_pss`` reports at half the threshold factor, so sidelobes and
-  the cross-correlation of a strong PSS of another N_ID(2) are reported too (``pss_unit``
-  cases 3 and 4 each show one). The sequencer takes only detections within 8D of a prediction,
-  so such a detection confirms a burst only when it lands there and is larger than the
-  burst's own PSS.
+- After an accept ``pxo_pss`` reports the accepted N_ID(2) at half the threshold factor, so a
+  sidelobe of a strong PSS of that N_ID(2) can be reported too. No ``pss_unit`` case shows one,
+  so this follows from the factor alone. The sequencer takes only detections within 8D of a
+  prediction, so such a detection confirms a burst only when it lands there and is larger than
+  the burst's own PSS.
+- ``pss_unit`` reaches the wrap of the 32-bit vector index (case 9, an exclusion window across
+  it) only by forcing the vector count of ``pxo_pss`` before the run, because the 2^32 vectors
+  after an enable would take hours to send. No test sends them.
+- The exclusion assertion of ``pxo_pss_chk`` compares a detection with the entries of
+  ``srch_pss_excl`` in the cycle of its report, 127 samples after its best, not with those in
+  force at the best. The two agree while entries only move by T as the ``pxo_sss`` page
+  moves them. An entry that becomes valid or changes its N_ID(2) within a run can make the
+  assertion fail on a correct design.
 - A search runs for up to one more SSB period, until the slot alignment, and the REB read port
   stays with the search for that time.
 - The search's slot-counter load at its final grid restart cannot be refused, and pushes are
