@@ -1926,34 +1926,28 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        the test also evaluates the sums without the rotation and fails unless they choose the
        wrong SSB index in every burst at half the prefix
    * - ``sss_unit``
-     - ``pxo_sss`` with a scripted PSS detector and framer: the window's access rules, a found
-       search of three bursts with every result register and the slot counter loads, the
-       acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
-       clear and the refusals of ``SRCH_CTRL``. The alignment request (a_f, h and f_frac) of
-       the found search, a start that waits for an open NCO load, and with ``HALF`` set the
-       unshift request of a search without a cell and its end at the first symbol 0 from the
-       unshift vector on. The found search runs with ``BACKOFF`` at half the cyclic prefix and
-       the second with a value above the prefix, which the unit clamps as the framer does.
-       A cell whose SSS passes and whose PBCH symbols carry noise ends ``NOT_FOUND`` on the
-       PBCH share. With ``MAX_RESTARTS`` = 1, the same burst makes the search return to
-       acquisition (``RESTARTS``, the detector held low while a load is open and restarted,
-       ``SRCH_START`` on the start vector of the new round), a detection at the upper edge of the window around the next
-       image of the rejected burst is excluded and restarts the detector, one vector past the
-       edge is acquired, and the last round ends ``NOT_FOUND`` on a missed burst. A second
-       search rejects a round whose only burst is missed, excludes a detection at the lower
-       edge of the window, and ends at the acquisition deadline counted from the first start
-       vector of the round, not from the restart after the exclusion. A found search of two
-       bursts follows a first round whose bursts are all missed, and its results, its timing
-       offset from the start vector of its own round and its ``RESTARTS`` are checked. Four
-       rounds at two timings check the strikes: a first rejection excludes its timing in the
-       next round only, and a second rejection of the same timing excludes it for good, with
-       ticks every quarter period moving the entries. Seven rounds check that a second strike
-       renews its entry, so the fifth timing replaces the entry written before it. With ``HALF`` set a return
-       requests no unshift, and the failed last round does. The expected values come from
-       the ``pxo_sss`` page and the NumPy evaluation of the burst processor, except that the
-       acquisition of every round follows the earlier form of the rounds that the RTL
-       implements (first detection not excluded, a restart of the detector after an excluded
-       one), not the full-period acquisition of the page (see the known issues)
+     - ``pxo_sss`` with a scripted PSS detector and framer, checked case by case against the
+       test's own reading of the ``pxo_sss`` page and the NumPy evaluation of the burst
+       processor. Register window: the access rules, the refusals of ``SRCH_CTRL``, the
+       clears of a ``START`` and the values after an abort. Acquisition windows: a weaker first
+       detection and a stronger later one, a tie that keeps the earlier, cross products one
+       apart at the full metric and level widths, six windows of random wide values, the image
+       p^ on both sides of the closing tick, the last detection before the closing tick and
+       one that comes with it, and a closing tick that meets a running compare. An empty
+       window returns with the list unchanged and the last one ends ``NOT_FOUND``, also with
+       ``HALF`` set through the unshift. Bursts 0 to B - 1 from p^: the round ends only when
+       burst B - 1 is missed, burst 0 is confirmed and never processed, and its grid restart
+       is held until the first tick past the acquisition restart. A found search of three
+       bursts with every result register and the slot counter loads, one with ``LMAX4``, one
+       after a first round whose bursts are all missed, and one whose last burst is dropped at
+       its confirmation, so its final restart is held. The confirmation, missing-span,
+       late-symbol and rate-error ends, and the start that waits for an open NCO load. A
+       rejection writes the list, and ``srch_pss_excl`` shows the window start moved on by T
+       at the tick half a period past it and the entries that apply in each round. Strikes
+       over up to ten rounds: a first strike applies in the next round only, a second for
+       good, a rejection in two windows strikes the lower entry, five timings after a second
+       strike replace the oldest first strikes, and with four second strikes a new timing
+       replaces the oldest. ``BACKOFF`` runs at half the cyclic prefix and above it
 
 Top-level search tests
 ----------------------
