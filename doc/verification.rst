@@ -1933,7 +1933,8 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        detection and a stronger later one, a tie that keeps the earlier, cross products one
        apart at the full metric and level widths, six windows of random wide values, the image
        p^ on both sides of the closing tick, the last detection before the closing tick and
-       one that comes with it, and a closing tick that meets a running compare. An empty
+       one that comes with it, and a closing tick, followed by a second one, that meets a running
+       compare. An empty
        window returns with the list unchanged and the last one ends ``NOT_FOUND``, also with
        ``HALF`` set through the unshift. Bursts 0 to B - 1 from p^: the round ends only when
        burst B - 1 is missed, burst 0 is confirmed and never processed, and its grid restart

@@ -470,7 +470,7 @@ module pxo_sss_seq
           acq_deadline <= pss_srch_start + acq_span;
         end
 
-        if (acq_late && acq_busy) begin
+        if (acq_late && acq_busy && !close_pending_q) begin
           close_pending_q <= 1'b1;
           close_at_q      <= tick_q.at;
         end

@@ -208,7 +208,7 @@ class Script:
             self.expect(f"excl {index} {u} {w}")
         self.expect("excl end")
 
-    def acquire(self, start, detections, closing_det=False):
+    def acquire(self, start, detections, closing_det=False, later_ticks=()):
         """Send a window's detections (at, u, hyp, metric, level) and its closing tick.
 
         The window closes at the first tick at or after start + T + 383D, and holds the
@@ -235,6 +235,8 @@ class Script:
                 best = (at, u, hyp, metric, level)
         if not closing_det:
             self.tick(close)
+        for at in later_ticks:
+            self.tick(at)
         # Let a compare that the closing tick met finish
         self.cmd("wait 60")
         if best is None:
@@ -513,11 +515,11 @@ def window_cases(script, rng, fft_code):
     period = 150 * fft
     n0 = 2 * fft
 
-    def window(name, detections, closing_det=False):
+    def window(name, detections, closing_det=False, later_ticks=()):
         script.note(name)
         script.write(CTRL, ctrl(1, 3, 2, 0), False)
         script.cmd(f"start {n0}")
-        p_hat, best = script.acquire(n0, detections, closing_det)
+        p_hat, best = script.acquire(n0, detections, closing_det, later_ticks)
         script.read(STATUS, status(2))
         script.read(ACQ_AT, best[0])
         script.read(ACQ_METRIC, best[3] >> 11)
@@ -572,6 +574,14 @@ def window_cases(script, rng, fft_code):
                               (last, 2, 1, 90 << 11, LEVEL)])
     window("window_closing_out", [(n0 + 1000 * decim, 1, 0, 50 << 11, LEVEL),
                                   (last + decim, 2, 1, 90 << 11, LEVEL)], closing_det=True)
+
+    # Two ticks meet a running compare, and the first one is the closing tick that p^ uses
+    close = n0 + period + 383 * decim
+    p_hat, _ = window("window_pending_close", [(n0 + 200 * decim, 1, 0, 50 << 11, LEVEL),
+                                               (n0 + 383 * decim, 2, 1, 90 << 11, LEVEL)],
+                      later_ticks=(close + decim,))
+    if p_hat != n0 + 383 * decim + period:
+        raise CheckError("the reading of the window takes p^ from the wrong tick")
 
 
 def empty_cases(script, fft_code):
