@@ -552,7 +552,8 @@ Weaknesses
 Failing tests
 -------------
 
-- ``top_search_return`` (in ``make test``) fails at its first register comparison:
+- On the RTL of ``pxo_sss`` before it followed the search sequence of the pages,
+  ``top_search_return`` (in ``make test``) failed at its first register comparison:
   ``SRCH_START`` reads 0x14000 (81,920) where the model gives 0x26c00 (158,720). The accepted
   lone SSB has no later burst, and the RTL returns to acquisition after burst 0 of the round is
   missed, where the ``pxo_sss`` page ends the round only when burst B - 1 (here burst 1) has
@@ -562,5 +563,6 @@ Failing tests
   n0 + 2T instead of at the close of the one-period acquisition window (n0 + T + 383D). These
   were run on the design merged from the search RTL under change, and the two tests of
   ``make top-search`` are not in the known-failures list because that target does not read it.
+  None of the three has been run on the current RTL, so whether they now pass is not known.
 - ``model_search_threshold`` (``make model-search-threshold``, outside ``make test``) fails on
   the false first detections of the single-round detector figure.

@@ -212,8 +212,8 @@ that ``pxo_trk`` issues for it. A restart is open until the first tick with at -
 signed 32-bit difference). A confirmation restart or the final restart (with its
 ``srch_trk_align``) that falls while a restart is open is held, and it is requested, unchanged,
 in the cycle of that tick. Every burst 0 is held in this way, because its confirmation comes
-before the acquisition restart, and so is the final restart of a round whose burst B - 1 was
-confirmed less than 5N + 36N/128 vectors before the round passed. A return to acquisition or
+before the acquisition restart, and so is the final restart of a round that passes before a
+tick has passed the restart of its burst B - 1. A return to acquisition or
 the end of the search drops a held request.
 
 Burst 0 lies before the acquisition load takes effect, so it is confirmed but never
