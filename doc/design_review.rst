@@ -320,11 +320,12 @@ Review of the cell search
    * - S6
      - Under fading one missed confirmation ends the search, 5% to 16% of 4-burst searches
      - Serious
-     - Fixed in the design. After the first detection the PSS detector allows only its
+     - Fixed in the design. After the search accepts a timing the PSS detector allows only its
        N_ID(2) at half the threshold factor, and a burst that is not confirmed is skipped.
        The 200-search statistic has not been measured again
-     - ``pss_unit`` (second PSS of the same N_ID(2) detected, others not), ``sss_unit`` case
-       ``found`` (a missed burst between two confirmed ones)
+     - ``pss_unit`` cases 7 and 10 (after an accept only its N_ID(2), a weak PSS between the
+       two factors detected), ``sss_unit`` case ``found`` (a missed burst between two confirmed
+       ones)
    * - S7
      - A second search between FOUND and the final realignment loses its grid restart
      - Minor
@@ -378,6 +379,80 @@ Review of the cell search
        within one LSB of ``NCO_FREQ`` plus the reported CFO), ``top_search_frame_found``
        (``TRK_NCO`` reads the model's alignment word after the search and after an
        ``NCO_FREQ`` write)
+
+Review of the search rounds
+---------------------------
+
+The rounds of the cell search (return to acquisition, exclusion of rejected timings and the
+PBCH DMRS end check) were reviewed the same way, from their first version of the ``pxo_sss``
+and ``pxo_pss`` pages. The pages carry every fix below, and so does the RTL, with the masking
+of R1 inside ``pxo_pss``. The covering tests named below are unit tests, and the top-level
+search tests have not run on this RTL (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A source that recurs at the SSB period and was excluded restarts the detector at every
+       period, and the unarmed samples after the restart hide a cell about 383D to 513D later,
+       so the cell is never acquired
+     - Serious
+     - ``pxo_pss`` narrows only on an accept from ``pxo_sss`` and drops excluded candidates
+       before its peak detector, so no restart follows an excluded detection
+     - ``sss_unit`` cases ``reject_list``, ``exclusion_strikes``, ``exclusion_oldest`` and
+       ``exclusion_full`` for ``pxo_sss`` (the windows on ``srch_pss_excl``, and the only
+       restart of ``pxo_pss`` is a return). ``pss_unit`` cases 8 and 9 for ``pxo_pss`` (an
+       excluded recurring source followed by a cell within 127 samples: the cell is detected,
+       the source is not). None yet for the whole search
+   * - R2
+     - One layer of traffic in the SSB band crosses the threshold about 73 times a period, so
+       acquiring on the first detection finds a real cell at -3 dB in about 1.5% of rounds
+     - Serious
+     - A round accepts the detection with the largest M/W over one full SSB period
+     - ``sss_unit`` cases ``window_strongest``, ``window_wide_greater``, ``window_wide_less``,
+       ``window_random_*``, ``window_image_*``, ``window_last_in`` and ``window_closing_out``.
+       The traffic input of the search model is not run on this RTL
+   * - R3
+     - On a fading channel a true cell fails the SSS share in about 0.7% of rounds at K = 3,
+       and its exclusion for the rest of the search loses it
+     - Serious
+     - A first rejection excludes its timing from the next round only, a second one for the
+       rest of the search. The miss of the end checks on the fading channel is to be measured
+       on the search model
+     - ``sss_unit`` cases ``exclusion_strikes``, ``exclusion_oldest`` and ``exclusion_full``.
+       The fading miss has no run yet
+   * - R4
+     - The stated false-pass figures take the other hypotheses at their mean and are 1.5 to
+       100 times too low
+     - Minor
+     - Exact Beta-tail union bounds in the page
+     - Reading
+   * - R5
+     - ``START`` clears no status field but the exclusion list, and the result registers and
+       ``SRCH_ACQ_*`` have no defined value at ``NOT_FOUND``
+     - Minor
+     - One rule for the clears and the values, the ``EXCLUDED`` count dropped
+     - ``sss_unit`` (status reads after each ``START``)
+   * - R6
+     - A search with many rounds can end more than 2^32 vectors after its first start, and
+       ``SRCH_T_OFF`` then wraps
+     - Minor
+     - ``SRCH_START`` and ``SRCH_T_OFF`` use the start vector of the round
+     - ``sss_unit`` case ``found_after_restart``
+   * - R7
+     - At the REB level of a real SSB the rounding of S_b(n) by 2^16 leaves the noise
+       hypotheses at 0 or 1, so a burst without an SSS passes the SSS share (found while the
+       search model was written, not by the review)
+     - Serious
+     - S_b(n) is kept unrounded and saturated to 40 bits
+     - ``sss_proc_unit`` checks the new rule, but at the levels of its grids, not at the REB
+       level of a real SSB. No test at that level yet
 
 Review of the landed RTL
 ------------------------

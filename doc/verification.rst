@@ -115,8 +115,12 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
 
    * - Command
      - Action
-   * - ``carrier d:fft_size d:n_rb h:f0_phase d:ssb_center``
-     - Write ``CARRIER`` (``fft_size`` 0 to 3), ``F0_PHASE`` and ``SSB_CENTER``
+   * - ``carrier d:fft_points d:scs_khz d:n_rb d:n_rx f:f0_hz d:ssb_center``
+     - The firmware call ``pxo_carrier``, which writes ``CARRIER`` and ``F0_PHASE``
+       (round(2^32 frac(f0 / (N x 30 kHz)))) and stops the test on a spacing other than
+       30 kHz, other than four antennas, an FFT size outside 512 to 4,096 or more RBs than the
+       FFT holds, then ``pxo_ssb_center``. A case made from a phase word names the lowest f0
+       that gives it, because the block sees f0 only through that word
    * - ``ingress d:dc_enable h:gain h:nco_freq``
      - Write ``INGRESS`` and ``NCO_FREQ``
    * - ``timing d:grid_offset d:backoff``
@@ -161,7 +165,14 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
        vectors have been sent since the enable
    * - ``track h:ctrl h:fll_gain h:dll_gain h:cp_thr h:dl_slots h:dl_special h:dl_syms h:dll_target``
      - Write ``TRK_FLL_GAIN``, ``TRK_DLL_GAIN``, ``TRK_CP_THR``, ``TRK_DL_SLOTS``,
-       ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``
+       ``TRK_DL_SPECIAL``, ``TRK_DL_SYMS`` and ``TRK_DLL_TARGET``, then ``TRK_CTRL``. Cases
+       write this line only for gains that no whole-Hz bandwidth gives (a raised ``KP``)
+   * - ``loops d:enable d:fll_bw_hz d:dll_bw_hz``
+     - The firmware call ``pxo_track``, which turns the loop bandwidths into ``TRK_FLL_GAIN``
+       and ``TRK_DLL_GAIN`` by the rule of the ``pxo_trk`` page and the register header,
+       writes them and then ``TRK_CTRL`` (each loop enabled when ``enable`` is set and its
+       bandwidth is above 0). A case writes ``TRK_CP_THR``, the masks and ``TRK_DLL_TARGET``
+       with ``write`` lines before it
    * - ``latency d:clocks``
      - Time every LLR slot from the cycle in which the last vector of its slot (by
        ``ABS_SLOT`` and the grid of ``TIMING``) is taken on every port to the cycle in which its
@@ -1244,8 +1255,26 @@ acquisition, prediction and confirmation of every later burst, skipped bursts an
 of the search and the slot numbers that ``pxo_ctl`` gives from ``ABS_SLOT``, so each confirmed
 burst's four SSB symbols are windowed, turned by the carrier phase of their own slot parity and
 transformed as the framer and the FFT do. It then runs the SSS pass, the PBCH DMRS pass, the
-coarse phase, the accumulation, the SSS check and the two CORDIC angles, and places the final
+coarse phase, the accumulation, the end checks and the two CORDIC angles, and places the final
 restart and the slot alignment.
+
+The search runs in rounds. Each round runs the detector from its start vector n_k over an
+acquisition window of one period, accepts the detection with the largest M / W at the tick of
+n_k + T + 383D, and predicts burst 0 at the first image of that detection not yet received.
+After the accept the detector allows only the accepted N_ID(2) at half the factor. Bursts 0 to
+B - 1 are confirmed or missed, and bursts 1 to B - 1 are processed. A round that fails its end
+checks (no burst processed, the SSS share, or the PBCH share) enters the reference of its last
+burst and its N_ID(2) into the exclusion list with one strike, or gives a matching entry its
+second strike, and the next round starts while fewer than ``MAX_RESTARTS`` returns have been
+made. The detector drops every metric that an entry in force covers, an entry of one strike
+in the round after its rejection and an entry of two strikes in every later round. The next
+round's start vector follows from the decision vector as the first start vector does from the
+``START`` write, and the NCO returns to the search-start word from that vector on. The decision
+after a processed last burst can fall anywhere in the burst's budget of one slot, and the start
+vector of the next round, with the NCO phase that the bit-true metrics depend on, then depends
+on that cycle. The model marks such a restart as ambiguous (``SearchResult.ambiguous``), and
+the case generator refuses a case with one, so the top-level cases return only after a missed
+or dropped last burst.
 
 ``SearchResult.registers`` gives every register of the search window once the search has ended,
 ``status_history`` the values of ``SRCH_STATUS`` as the search runs, ``irq_window`` the vectors
@@ -1285,7 +1314,7 @@ back-off. Only the SSB is transmitted.
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
-       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + 2T.
+       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + T + 383D.
        Residuals of 7.3 and 7.2 kHz after the hypothesis must give the CFO within 300 Hz, and
        ``LMAX4`` must report the SSB index and half-frame of a DMRS hypothesis i + 4. A search
        with ``GRID_OFFSET``, ``ABS_SLOT`` near the wrap, ``SRCH_FRAME``, ``F0_PHASE`` and
@@ -1295,7 +1324,15 @@ back-off. Only the SSB is transmitted.
        acquisition, between the acquisition and the first confirmation and during the wait for
        the alignment, a rate error, a missing burst that must be skipped and bursts without an
        SSS that must fail the SSS check each give their state, status, loads and result
-       registers, and an abort next to an event must be refused as undecided
+       registers, and an abort next to an event must be refused as undecided. With
+       ``MAX_RESTARTS`` 1, bursts without an SSS must fail the end checks of round 0, enter one
+       exclusion entry of one strike, start round 1 at a multiple of N with the search-start
+       NCO word and ``SRCH_START`` on it, drop every metric of the cell in round 1 and end
+       ``NOT_FOUND`` at the close of round 1's acquisition window with ``RESTARTS`` 1 and the
+       rejected acceptance in ``SRCH_ACQ_AT``. A lone SSB of one cell, 6 dB stronger than a
+       second cell 4,500 vectors later in every period, must be accepted, its bursts missed,
+       and the second cell found in round 1 with ``RESTARTS`` 1 and ``SRCH_SSS_METRIC`` equal to
+       bits 39:8 of S(n)
    * - ``model_search_half``
      - Two cells half a subcarrier above the grid (``SSB_CENTER.HALF``, +11.2 and -29.9 kHz)
        and one on it, each with ``NCO_FREQ`` at 2 kHz, 6 dB AWGN and three bursts: model and
@@ -1315,8 +1352,12 @@ back-off. Only the SSB is transmitted.
        the PCI and SSB index, and the PBCH metric of the winning hypothesis must lie within
        0.5 dB of the model's on the same waveform with ``BACKOFF`` 1
    * - ``model_search_rate``
-     - Random searches on AWGN and on the 300 ns rms, 100 Hz Doppler channel (see below).
-       Run by ``make model-search``, outside ``make test``
+     - Random searches on AWGN, on the 300 ns rms, 100 Hz Doppler channel, and on a cell that
+       also carries one layer of PDSCH and TDD uplink (see below). Run by ``make model-search``,
+       outside ``make test``
+   * - ``model_search_false``
+     - Searches on inputs without a cell, 1,000 of each kind (see below). Run by
+       ``make model-search-false``, outside ``make test``
 
 Search target
 ~~~~~~~~~~~~~
@@ -1344,6 +1385,20 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
      - 200 of 200 (100.0%)
      - 99%
 
+The third input of ``make model-search`` is a cell that also carries one layer of 64QAM PDSCH
+on every other RE of the carrier at the SSB's power per RE and, in the uplink symbols of DDDSU
+(special slot of 10 downlink, 2 guard and 2 uplink symbols), a terminal's own uplink 20 dB
+above the mean downlink power, the same on all four antennas (``search_wave.add_traffic`` with
+the ``Tdd`` of ``wavegen``). Its SSB index is drawn from 0 to 6, because index 7 would reach
+the guard symbols of the special slot. Every search now has samples for all
+(R + 1)(B + 3) + 2 periods that its rounds can take.
+
+The table above was measured before the search ran in rounds. A search of SSB alone that
+passes its first round has the same outcome in the single-round model, but the run of the
+current model on all three inputs (200 searches each, model and twin) had not finished when
+this page was written, and :doc:`known_issues` gives how far it got. No figure of the current
+model is claimed for the 200-search target until that run ends.
+
 The figures were measured by ``make model-search`` on the search pages with the review fixes
 (window-energy threshold, half factor after the first detection, restart into symbol 7,
 skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch,
@@ -1366,6 +1421,22 @@ search, so the loss comes from the detector threshold, not from the fixed-point 
 ``model_search_rate`` also prints the CFO error of the correct searches, for which the
 requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 129 Hz rms and
 352 Hz at most on the fading channel, with the twin within 4 Hz of these.
+
+False alarms of the search
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``pxo_pss`` page sets the false-alarm figure for the whole search: at most one search in
+1,000 ends ``FOUND`` on inputs without a cell, for each of four inputs. ``make
+model-search-false`` (``dv/model/tests/search_false.py``) runs 1,000 bit-true searches of each
+at the reset ``SRCH_THR`` and ``MAX_RESTARTS`` (FFT 512, 40 RBs, four bursts of 5 ms), with
+the inputs of ``search_threshold.py``: noise alone, one layer of 64QAM downlink at 10 dB on a
+flat channel with 100 Hz Doppler and on the 300 ns channel, and four-layer downlink at 10 dB in
+DDDSU with a terminal's own uplink 20 dB above it. The kinds are interleaved, so a run stopped
+early has covered each. The target fails when more than one search of a kind ends ``FOUND``,
+when a search runs out of samples, or when fewer than 1,000 searches of each kind have run. It
+prints each search's rounds (a letter per burst: first, processed, missed or dropped), its
+restarts and its exclusion entries. The run takes many hours, and :doc:`known_issues` gives how
+far it got.
 
 Threshold factor
 ~~~~~~~~~~~~~~~~
@@ -1512,6 +1583,12 @@ zero shows a rate below about 1 in 8 windows, not 1 in 1,000, so the second figu
 for any input at any factor. 0x0900 is recommended as the reset value, because it is the only
 candidate that meets the requirement, and a higher factor would not remove the false
 detections of one-layer and uplink inputs (see :doc:`known_issues`).
+
+The figures of this section were measured on the search that acquired on its first detection.
+The ``pxo_pss`` page now sets the false-alarm figure on the whole search, and
+``make model-search-false`` measures it. ``make model-search-threshold`` has not been run on the
+search in rounds. Its inputs are now long enough for every round, and its whole searches
+count only ``FOUND`` against it.
 
 Tracking model
 --------------
@@ -1824,14 +1901,27 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
      - ``pxo_pss`` at all four FFT sizes, fed at the real rate: OFDM symbols with PSS symbols,
        data outside the SSB, noise from 20 to -3 dB and offsets of -31 to +34 kHz. The start
        vector, every tick (best metric, N_ID(2) and hypothesis of every decimated sample) and
-       every detection must match. One case runs at full scale, one with N_ID(2) fixed. The
-       bound checker runs
+       every detection must match. One case runs at full scale, one with N_ID(2) fixed. Five more
+       cases follow the search: two sequences detected while no timing is accepted (case 6),
+       an accept of N_ID(2) 0 one cycle before a tick while the window of a sequence-1 PSS is
+       open, after which that window reports its own best, a strong sequence-1 PSS is not
+       detected and a weak sequence-0 PSS between THR / 2 and THR is (case 7), a source
+       excluded at two images and followed 50 samples later by a weaker cell of the same
+       N_ID(2), with a valid entry of another N_ID(2) and an invalid one over the cells (case
+       8), the same at FFT 512 with the vector count forced so that the window crosses the
+       32-bit wrap (case 9), and an accept in the cycle of a tick followed by a new run, which
+       detects two sequences and not a weak PSS scaled to just below an odd THR, which a factor
+       of 2 floor(THR / 2) would pass (case 10). The test derives the first
+       narrowed sample from the cycles of the accept and the ticks and checks that each case
+       exercises its rule (the weak PSS lies between the two factors, the source hides the cell
+       without its entries). The bound checker runs with its accept and exclusion assertions
    * - ``sss_proc_unit``
      - The burst processor of ``pxo_sss`` on five SSB grids made with py3gpp (two cells, a
        timing slope, a frequency offset, -6 to 25 dB), served by a REB model with its read
        latency and a ready low 30% of cycles. N_ID(1), SSB index, both accumulated metrics and
-       the fractional CFO must match after each burst, including a change of the N_ID(1)
-       decision, and the last burst must find the cell. Three more grids carry an SSB half a
+       the fractional CFO and both end checks (the SSS share and the PBCH share) must match
+       after each burst, including a change of the N_ID(1) decision, and the last burst must
+       find the cell. Three more grids carry an SSB half a
        subcarrier off the grid after the 15 kHz shift of the NCO, each symbol turned by the
        shift's phase at its useful start, and their fractional CFO must land within 300 Hz of
        the applied offset. Seven more grids carry the slope of a window back-off: half the
@@ -1840,14 +1930,29 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        the test also evaluates the sums without the rotation and fails unless they choose the
        wrong SSB index in every burst at half the prefix
    * - ``sss_unit``
-     - ``pxo_sss`` with a scripted PSS detector and framer: the window's access rules, a found
-       search of three bursts with every result register and the slot counter loads, the
-       acquisition and confirmation deadlines, a missing span, a rate error, an abort by the
-       clear and the refusals of ``SRCH_CTRL``. The alignment request (a_f, h and f_frac) of
-       the found search, a start that waits for an open NCO load, and with ``HALF`` set the
-       unshift request of a search without a cell and its end at the first symbol 0 from the
-       unshift vector on. The found search runs with ``BACKOFF`` at half the cyclic prefix and
-       the second with a value above the prefix, which the unit clamps as the framer does
+     - ``pxo_sss`` with a scripted PSS detector and framer, checked case by case against the
+       test's own reading of the ``pxo_sss`` page and the NumPy evaluation of the burst
+       processor. Register window: the access rules, the refusals of ``SRCH_CTRL``, the
+       clears of a ``START`` and the values after an abort. Acquisition windows: a weaker first
+       detection and a stronger later one, a tie that keeps the earlier, cross products one
+       apart at the full metric and level widths, six windows of random wide values, the image
+       p^ on both sides of the closing tick, the last detection before the closing tick and
+       one that comes with it, and a closing tick, followed by a second one, that meets a running
+       compare. An empty
+       window returns with the list unchanged and the last one ends ``NOT_FOUND``, also with
+       ``HALF`` set through the unshift. Bursts 0 to B - 1 from p^: the round ends only when
+       burst B - 1 is missed, burst 0 is confirmed and never processed, and its grid restart
+       is held until the first tick past the acquisition restart. A found search of three
+       bursts with every result register and the slot counter loads, one with ``LMAX4``, one
+       after a first round whose bursts are all missed, and one whose last burst is dropped at
+       its confirmation, so its final restart is held. The confirmation, missing-span,
+       late-symbol and rate-error ends, and the start that waits for an open NCO load. A
+       rejection writes the list, and ``srch_pss_excl`` shows the window start moved on by T
+       at the tick half a period past it and the entries that apply in each round. Strikes
+       over up to ten rounds: a first strike applies in the next round only, a second for
+       good, a rejection in two windows strikes the lower entry, five timings after a second
+       strike replace the oldest first strikes, and with four second strikes a new timing
+       replaces the oldest. ``BACKOFF`` runs at half the cyclic prefix and above it
 
 Top-level search tests
 ----------------------
@@ -1880,7 +1985,8 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
    * - Line
      - Meaning
    * - ``carrier d:fft_code d:n_rb d:ssb_center``
-     - ``CARRIER`` and ``SSB_CENTER``
+     - ``pxo_carrier`` with the FFT points of the code, 30 kHz, four antennas and f0 0, then
+       ``pxo_ssb_center``
    * - ``ssb_half d:half``
      - ``SSB_CENTER.HALF``, written with ``SSB_CENTER``
    * - ``timing d:grid_offset d:backoff``
@@ -1893,6 +1999,8 @@ the state, ``BURSTS_SEEN``, ``RATE_ERROR`` and every window word.
      - ``SRCH_FRAME``, written before the search
    * - ``search d:n_id2 d:period d:bursts``
      - The ``SRCH_CTRL`` fields
+   * - ``restarts d:count``
+     - ``SRCH_CTRL.MAX_RESTARTS``, set by ``pxo_search_restarts`` before the search
    * - ``reg NAME h:value``
      - Every window register once the search has ended, from ``SearchResult.registers``
    * - ``done_window d:first d:last``
@@ -1980,17 +2088,38 @@ its W1C must clear it.
      - PCI 1,007, SSB index 2, exactly +15 kHz, 3 dB, ``N_ID2`` any, three bursts
    * - ``top_search_false_first``
      - 604
-     - PCI 333, SSB index 1, -9 kHz, two bursts, with the second burst left out of the
-       waveform. The first burst acquires, the predicted one is missing, and the search ends
-       ``NOT_FOUND`` with one burst seen
+     - PCI 333, SSB index 1, -9 kHz, two bursts, with the second and third burst of the
+       waveform left out. The first burst is accepted, both predicted bursts are missing, and
+       the round fails. The search returns to acquisition with that timing excluded, the
+       detector drops the cell's later bursts in round 1, and the search ends ``NOT_FOUND`` at
+       the close of round 1's acquisition window with ``RESTARTS`` 1
+   * - ``top_search_return``
+     - 609
+     - In ``make test``. A lone SSB of PCI 100 (N_ID(2) 1) 2,500 vectors after n0, 6 dB above
+       PCI 203 (N_ID(2) 2), SSB index 3, which lies 4,500 vectors later in every period, +8 kHz,
+       6 dB, two bursts. The lone SSB is accepted and both predicted bursts are missed, so the
+       search returns to acquisition at the tick of the second missed burst, accepts PCI 203 in
+       round 1 and ends ``FOUND`` with ``RESTARTS`` 1, ``SRCH_START`` of round 1 and
+       ``SRCH_SSS_METRIC`` of the found cell. About 27 ms at the real rate
+   * - ``top_search_traffic_cell``
+     - 610
+     - PCI 390, SSB index 4, -21 kHz, 6 dB, two bursts, ``MAX_RESTARTS`` 1, with one layer of
+       64QAM PDSCH on every other RE and a terminal's own uplink 20 dB above the downlink in the
+       uplink symbols of DDDSU, the same on all four antennas. Outcome, rounds and registers
+       from the model
+   * - ``top_search_traffic_no_cell``
+     - 611
+     - The traffic and uplink of ``top_search_traffic_cell`` without a cell, ``MAX_RESTARTS``
+       1, which must end ``NOT_FOUND`` as the model gives
    * - ``top_search_skip_middle``
      - 606
-     - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the second left out. It is
-       skipped, and the third, predicted from the second's prediction, is confirmed and
-       processed
+     - PCI 250, SSB index 7, +21.3 kHz, 6 dB, three bursts with the third burst of the
+       waveform (burst 1 of the round) left out. It is skipped, and burst 2, predicted from
+       burst 1's prediction, is confirmed and processed
    * - ``top_search_no_cell``
      - 605
-     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + 2T
+     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + T + 383D, the close of
+       the acquisition window
    * - ``top_search_soft_reset``
      - 601
      - The case of ``top_search_any_plus35``. A soft reset at ``abort_at`` with the state
@@ -2020,14 +2149,21 @@ its W1C must clear it.
        status is ``FOUND``, with descriptors under the new numbers (see below)
 
 Every case that finds the cell also reads ``ABS_SLOT`` in the first two slots after the slot
-alignment. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
+alignment. The watchdog of a whole search allows (R + 1)(B + 3) + 1 periods, the longest search
+of the interface specification. The cases run with ``MAX_RESTARTS`` at its reset value of 4
+unless the table says otherwise, and ``RESTARTS`` is compared in every case. ``top_search_meet`` simulates 0.42 ms and runs in ``make test`` (135 s of processor
 time in the unoptimized build), and so does ``top_search_slip``, which simulates 0.14 ms (37 s).
-Both pass in ``make test``. The eleven whole searches of ``make top-search`` each simulate 5
-to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
+Both pass in ``make test``. ``top_search_return`` simulates about 27 ms and is the only whole
+search in ``make test``. The thirteen whole searches of ``make top-search`` now each simulate
+about one period more than before the rounds (the acquisition window and the wait for the first
+unreceived image), and the run times below were measured before that change. The eleven older
+ones each simulated 5 to 14 ms, about 25 to 65 minutes of processor time each in the unoptimized build
 (``top_search_false_first`` took 1,457 s for 5 ms), so they run with ``make top-search`` and not
 in ``make test``. In the default build, three at a time on a loaded machine, they took 412 s
 (``top_search_half_plus12k``) to 783 s (``top_search_fixed_minus35``) each, and all eleven
-passed on the current RTL, together with ``top_track_half`` (357 s).
+passed on the RTL before the rounds, together with ``top_track_half`` (357 s). The cases have
+been made again from the search model in rounds, and :doc:`known_issues` says which of them
+have run against the RTL in rounds.
 
 ``top_search_frame_found`` runs what firmware does once it has decoded the PBCH. The case file
 lists the steps with their vectors, each at least 256 vectors after a slot start and 3,000

@@ -36,6 +36,9 @@ Structure
      - Generated table of the three quantized PSS waveforms
    * - ``pxo_pss_comb``
      - Frequency hypotheses, squared magnitudes and the sum over antennas
+   * - ``pxo_pss_mask``
+     - Exclusion window test of the four entries for every decimated sample, one flag per
+       N_ID(2)
    * - ``pxo_pss_det``
      - Window energy, threshold level and peak detector
    * - ``pxo_pss_pkg``
@@ -78,6 +81,14 @@ Ports
      - in
      - ``pss_cfg_t``
      - N_ID(2) selection and threshold factor, sampled in the cycle ``srch_pss_run`` rises
+   * - ``srch_pss_accept``, ``srch_pss_accept_id``
+     - in
+     - 1, 2
+     - Pulse, the search has accepted a timing of this N_ID(2)
+   * - ``srch_pss_excl``
+     - in
+     - ``srch_excl_t``
+     - Exclusion windows of the search, each a valid bit, an N_ID(2) and a window start
    * - ``pss_srch_start_valid``, ``pss_srch_start``
      - out
      - 1, ``vec_idx_t``
@@ -249,12 +260,24 @@ For each decimated sample j, the candidate is the largest M[u][h] over the allow
 and h = -2 to 2. The metrics are visited with u ascending and h ascending from -2, and a later
 one replaces the candidate only when it is strictly larger, so the earliest wins a tie.
 
-Until the first detection, the allowed sequences are all three, or only the one that
+Until the search accepts a timing, the allowed sequences are all three, or only the one that
 ``SRCH_CTRL.N_ID2`` fixes, and the factor is F = ``THR``, the 16-bit factor of ``SRCH_THR``.
-From sample j_1 + 128 on, where j_1 is the best sample of the first detection, the only allowed
-sequence is the N_ID(2) of that detection and F = floor(``THR`` / 2). The search confirms later
-bursts with these detections inside a narrow prediction window (see the ``pxo_sss`` page), where
-the lower factor keeps a faded burst and still gives few false confirmations.
+The unit reports every detection in that time and does not narrow on its own. From the first
+sample whose tick leaves after the cycle of ``srch_pss_accept`` on, the only allowed sequence
+is ``srch_pss_accept_id`` and F = floor(``THR`` / 2). A peak window that is open at the accept
+keeps its best. The search confirms later bursts with these detections inside a narrow
+prediction window (see the ``pxo_sss`` page), where the lower factor keeps a faded burst and
+still gives few false confirmations.
+
+A metric of sequence u at sample j is also not allowed when ``srch_pss_excl`` holds a valid
+entry of N_ID(2) u whose window contains v = n0 + (j - 131) D, the ``pss_at`` that a detection
+with its best at j would report. With w the window start of the entry, the window contains v
+when the 32-bit difference v - w, taken as unsigned, is at most 16D. The search moves w on by
+one SSB period at a time, so that it names the image of the rejected burst whose window the
+next candidates fall in (see the ``pxo_sss`` page). An excluded metric neither opens nor
+extends a peak window, so an excluded candidate cannot hide a cell that follows it within 127
+samples. A sample whose every allowed metric is excluded has no candidate, and its tick
+carries ``metric`` 0, ``n_id2`` 0 and ``cfo_hyp`` 0.
 
 The detector is armed from j = 256 on. While it is idle, a candidate at j opens a peak window
 when 2^12 M > F W[j] and becomes the window's best. In the window, a candidate that is strictly
@@ -275,17 +298,24 @@ near 6 x 10^-11. Half of it gives about 8 x 10^-5 per metric, or about 7 x 10^-3
 metrics of a prediction window. A PSS alone reaches 2^12 M / W = 36,552 at most, and a PSS at
 an SNR of -3 dB in its band about a third of that.
 
-The reset value of ``THR`` must meet two figures at once: the search target of the
-requirements (the design aims at 0.4% misses), and at most one false first detection in 1,000
-searches, counted over the two SSB periods in which a search waits for its acquisition, both
-on noise alone and on downlink traffic without an SSB (including TDD switching). A false first
-detection of a search on a real cell costs that search, so it counts against the miss budget.
+The reset value of ``THR`` must meet the search target of the requirements (the design aims
+at 0.4% misses). The false-alarm figure is set for the whole search, not for the detector: at
+most one search in 1,000 ends ``FOUND`` on inputs without a cell, for each of noise alone, one
+layer of downlink on a flat channel and on the 300 ns channel, and a terminal's own uplink in
+the uplink symbols of a TDD pattern. A figure for the first detection alone cannot be met by
+a detector that combines the antennas non-coherently, because one layer of traffic or the
+terminal's own uplink puts one waveform on all four antennas, and the combined metric then
+has the tail of two degrees of freedom rather than eight. Such an input gives a first
+detection within two periods at every factor that meets the search target. The search
+therefore accepts the strongest detection of a full SSB period rather than the first one,
+confirms it over the later bursts, checks its SSS and PBCH DMRS metrics, and goes back to
+acquisition with that timing excluded when the checks fail (see the ``pxo_sss`` page).
 
 The reset value was chosen from ``make model-search-threshold``, which repeats the 200 searches
 of the target at four factors. On the fading channel 0x0900 found 200 of 200, 0x0A00 199,
-0x0B00 191 and 0x0C00 176. The false-alarm figure is met on noise alone and on four-layer
-traffic, but not on one layer of traffic or on a terminal's own uplink, which give the same
-signal on every antenna, at any of the four factors. The known issues carry that miss.
+0x0B00 191 and 0x0C00 176. On noise alone and on four-layer traffic the first detection is
+rare at every factor. On one layer of traffic or on a terminal's own uplink it is not, and
+the search-level figure depends on the end checks of ``pxo_sss``.
 
 Detection report
 ~~~~~~~~~~~~~~~~
@@ -334,7 +364,8 @@ Pipeline
      - Five cycles per antenna and sequence, one hypothesis each: odd-turn products, rounding,
        quarter turns, sum, squares and the sum over antennas
    * - Detect
-     - Sample energy, window energy, candidate, threshold compare, peak window, report
+     - Sample energy, window energy, exclusion windows, candidate, threshold compare, peak
+       window, report
 
 The correlator issues cycle s = 0 to 95 of a decimated sample as group g = s / 8 (u = g / 4,
 a = g mod 4) and chunk c = s mod 8: taps 16c to 16c + 15 of antenna a against q_u, so part
@@ -357,9 +388,13 @@ Checks
 
 ``pxo_pss_chk`` checks that the start vector index is a multiple of N, that ticks come in order
 and one per decimated sample, that no tick or detection leaves while ``srch_pss_run`` is low,
-that a detection's ``pss_at`` follows from its tick, that every detection after the first of a
-run has the first one's N_ID(2), that the vectors come at least three cycles apart while the
-unit runs, and that the hypothesis is -2 to 2.
+that a detection's ``pss_at`` follows from its tick, that ``srch_pss_accept`` pulses only while
+the unit runs, that a detection has a sequence that ``SRCH_CTRL.N_ID2`` allows, and
+``srch_pss_accept_id`` when the tick of its best sample (``pss_at`` + 131D) is at or after the
+first tick that left after the accept, that no detection's ``pss_at`` lies in a valid window
+of ``srch_pss_excl`` of its N_ID(2) (checked against the entries held in the cycle of the
+report), that the vectors come at least three cycles apart while the unit runs, and that the
+hypothesis is -2 to 2.
 
 Special cases
 -------------

@@ -18,8 +18,11 @@ module pxo_sss_seq
     input logic      [9:0] regs_seq_sfn,
     input logic            regs_seq_half,
 
-    output logic     srch_pss_run,
-    output pss_cfg_t srch_pss_cfg,
+    output logic             srch_pss_run,
+    output pss_cfg_t         srch_pss_cfg,
+    output logic             srch_pss_accept,
+    output logic       [1:0] srch_pss_accept_id,
+    output srch_excl_t       srch_pss_excl,
 
     input logic      pss_srch_start_valid,
     input vec_idx_t  pss_srch_start,
@@ -64,6 +67,7 @@ module pxo_sss_seq
     output srch_state_e        seq_regs_state,
     output logic        [ 3:0] seq_regs_bursts_seen,
     output logic               seq_regs_rate_error,
+    output logic        [ 3:0] seq_regs_restarts,
     output vec_idx_t           seq_regs_start,
     output logic        [31:0] seq_regs_pci,
     output logic        [31:0] seq_regs_cfo,
@@ -79,9 +83,10 @@ module pxo_sss_seq
   localparam int unsigned REDUCE_STEPS = 18;
   localparam int unsigned OFFSET_W = 40;
   localparam int unsigned CONFIRM_SPAN = 8;
+  localparam int unsigned ACQ_AFTER = 383;
   localparam int unsigned CONFIRM_WAIT = 272;
   localparam int unsigned LOAD_AHEAD = 676;
-  localparam int unsigned LOAD_SYM = 7;
+  localparam int unsigned ACQ_LOAD_AHEAD = 539;
   localparam int unsigned PROC_WAIT = 2048;
 
   // Vector counts of the carrier: D, CP, T and the half-frame. They are registered, because
@@ -90,11 +95,15 @@ module pxo_sss_seq
   logic [12:0] period_units;
   vec_idx_t    period;
   vec_idx_t    period_less_cp;
+  vec_idx_t    cp_length;
+  vec_idx_t    acq_span;
   vec_idx_t    half_frame;
   vec_idx_t    confirm_wait;
   vec_idx_t    confirm_span;
   vec_idx_t    load_ahead;
+  vec_idx_t    acq_load_ahead;
   vec_idx_t    proc_wait;
+  vec_idx_t    excl_advance;
 
   always_comb begin
     case (regs_seq_cfg.period)
@@ -112,21 +121,55 @@ module pxo_sss_seq
       decim_log2     <= '0;
       period         <= '0;
       period_less_cp <= '0;
+      cp_length      <= '0;
+      acq_span       <= '0;
       half_frame     <= '0;
       confirm_wait   <= '0;
       confirm_span   <= '0;
       load_ahead     <= '0;
+      acq_load_ahead <= '0;
       proc_wait      <= '0;
+      excl_advance   <= '0;
     end else begin
       decim_log2 <= 5'd2 + 5'(ctl_fft_size);
       period <= vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size));
       period_less_cp <= (vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size)))
           - (vec_idx_t'(9) << (5'd2 + 5'(ctl_fft_size)));
+      cp_length <= vec_idx_t'(9) << (5'd2 + 5'(ctl_fft_size));
+      acq_span <= (vec_idx_t'(period_units) << (5'd9 + 5'(ctl_fft_size)))
+          + (vec_idx_t'(ACQ_AFTER) << (5'd2 + 5'(ctl_fft_size)));
       half_frame <= vec_idx_t'(19200) << (5'd2 + 5'(ctl_fft_size));
       confirm_wait <= vec_idx_t'(CONFIRM_WAIT) << (5'd2 + 5'(ctl_fft_size));
       confirm_span <= vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size));
       load_ahead <= vec_idx_t'(LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
+      acq_load_ahead <= vec_idx_t'(ACQ_LOAD_AHEAD) << (5'd2 + 5'(ctl_fft_size));
       proc_wait <= vec_idx_t'(PROC_WAIT) << (5'd2 + 5'(ctl_fft_size));
+      excl_advance <= (vec_idx_t'(period_units) << (5'd8 + 5'(ctl_fft_size)))
+          + (vec_idx_t'(CONFIRM_SPAN) << (5'd2 + 5'(ctl_fft_size)));
+    end
+  end
+
+  // Register the detector's reports, so that no sequence step starts at a port
+  logic      tick_valid_q;
+  pss_tick_t tick_q;
+  logic      det_valid_q;
+  pss_det_t  det_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_valid_q <= 1'b0;
+      tick_q       <= '0;
+      det_valid_q  <= 1'b0;
+      det_q        <= '0;
+    end else begin
+      tick_valid_q <= pss_srch_tick_valid;
+      det_valid_q  <= pss_srch_det_valid;
+      if (pss_srch_tick_valid) begin
+        tick_q <= pss_srch_tick;
+      end
+      if (pss_srch_det_valid) begin
+        det_q <= pss_srch_det;
+      end
     end
   end
 
@@ -134,11 +177,9 @@ module pxo_sss_seq
   logic unused_fields;
 
   assign unused_fields = ^{
-    pss_srch_tick.metric,
-    pss_srch_tick.n_id2,
-    pss_srch_tick.cfo_hyp,
-    pss_srch_det.level,
-    pss_srch_det.metric[PSS_METRIC_W-33:0],
+    tick_q.metric,
+    tick_q.n_id2,
+    tick_q.cfo_hyp,
     fram_trk_sym.slip_advance,
     fram_trk_sym.slip_retard
   };
@@ -187,17 +228,16 @@ module pxo_sss_seq
   logic     confirm_before;
   logic     proc_before;
 
-  assign acq_deadline = n0_q + (period << 1);
   assign confirm_deadline = predicted_q + confirm_wait;
   // A tick is before a deadline when their difference is negative as a 32-bit number
-  assign acq_before = (pss_srch_tick.at - acq_deadline) >= 32'h8000_0000;
-  assign confirm_before = (pss_srch_tick.at - confirm_deadline) >= 32'h8000_0000;
-  assign proc_before = (pss_srch_tick.at - proc_deadline_q) >= 32'h8000_0000;
-  assign acq_late = pss_srch_tick_valid && start_seen_q && !acq_before;
-  assign confirm_late = pss_srch_tick_valid && confirm_open_q && !confirm_before;
-  assign proc_late = pss_srch_tick_valid && proc_timed_q && !proc_before;
-  assign det_offset = pss_srch_det.pss_at - predicted_q + confirm_span;
-  assign det_match = pss_srch_det_valid && confirm_open_q && (pss_srch_det.n_id2 == n_id2_q)
+  assign acq_before = (tick_q.at - acq_deadline) >= 32'h8000_0000;
+  assign confirm_before = (tick_q.at - confirm_deadline) >= 32'h8000_0000;
+  assign proc_before = (tick_q.at - proc_deadline_q) >= 32'h8000_0000;
+  assign acq_late = tick_valid_q && start_seen_q && (state_q == SRCH_ACQUIRE) && !acq_before;
+  assign confirm_late = tick_valid_q && confirm_open_q && !confirm_before;
+  assign proc_late = tick_valid_q && proc_timed_q && !proc_before;
+  assign det_offset = det_q.pss_at - predicted_q + confirm_span;
+  assign det_match = det_valid_q && confirm_open_q && (det_q.n_id2 == n_id2_q)
       && (det_offset <= (confirm_span << 1));
   assign last_burst = (burst_q == regs_seq_cfg.bursts - 1'b1);
 
@@ -231,18 +271,10 @@ module pxo_sss_seq
       + (ssb_index[0] ? vec_idx_t'(1107) : vec_idx_t'(285))) << decim_log2;
 
   // Slot alignment after the final restart
-  vec_idx_t                 final_at_q;
-  logic                     final_seen_q;
-  logic                     final_event;
-  logic                     found_q;
-  abs_slot_t                k_count_q;
-  abs_slot_t                reference;
-  logic      [ABS_SLOT_W:0] next_sum;
+  vec_idx_t final_at_q;
+  logic     final_event;
+  logic     found_q;
 
-  assign reference = abs_slot_t'(20 * 32'(regs_seq_sfn) + 10 * 32'(regs_seq_half)
-      + 32'(ssb_q[2:1]));
-  assign next_sum = (ABS_SLOT_W + 1)'(reference) + (ABS_SLOT_W + 1)'(k_count_q)
-      + (ABS_SLOT_W + 1)'(fram_ctl_slot_start) + 16'd1;
   assign final_event = running && !abort && align_wait_q && fram_trk_sym_valid
       && (fram_trk_sym.start == final_at_q);
 
@@ -251,28 +283,88 @@ module pxo_sss_seq
   assign end_report = running && !abort && end_wait_q && unshift_seen_q && fram_trk_sym_valid &&
       (fram_trk_sym.sym == '0) && !end_distance[VEC_IDX_W-1];
 
+  // Acquisition window of the round
+  logic     close_pending_q;
+  vec_idx_t close_at_q;
+  logic     close_seen;
+  vec_idx_t close_at;
+  logic     window_det;
+  logic     acq_clear;
+  logic     acq_busy;
+  logic     best_valid;
+  pss_det_t best;
+  vec_idx_t best_next_at;
+  vec_idx_t best_after_at;
+  logic     next_late;
+  vec_idx_t accept_at;
+  vec_idx_t accept_span;
+
+  // A closing tick that meets a running compare waits for it, and later detections are not
+  // in the window
+  assign close_seen = acq_late || close_pending_q;
+  assign close_at = close_pending_q ? close_at_q : tick_q.at;
+  assign window_det = (state_q == SRCH_ACQUIRE) && start_seen_q && det_valid_q && !close_seen;
+  assign next_late = (best_next_at - close_at) >= 32'h8000_0000;
+  assign accept_at = next_late ? best_after_at : best_next_at;
+  assign accept_span = next_late ? (best_after_at - cp_length) : (best_next_at - cp_length);
+
+  // The lower metric bits and the level serve only the compare
+  logic unused_best;
+
+  assign unused_best = ^{best.metric[PSS_METRIC_W-33:0], best.level};
+
+  pxo_sss_acq u_acq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_acq_clear     (acq_clear),
+      .seq_acq_period    (period),
+      .seq_acq_det_valid (window_det),
+      .seq_acq_det       (det_q),
+      .acq_seq_busy      (acq_busy),
+      .acq_seq_best_valid(best_valid),
+      .acq_seq_best      (best),
+      .acq_seq_next_at   (best_next_at),
+      .acq_seq_after_at  (best_after_at)
+  );
+
+  // Grid restart requests
+  logic     final_issue;
+  vec_idx_t accept_load_at;
+  vec_idx_t confirm_at;
+  vec_idx_t final_at;
+
   // Steps of the sequence, decided once for every block below
-  logic step_run;
-  logic acq_take;
-  logic acq_fail;
-  logic confirm_step;
-  logic confirm_take;
-  logic bursts_end;
-  logic bursts_fail;
-  logic bursts_pass;
-  logic give_up;
-  logic fin_report;
+  logic     step_run;
+  logic     acq_close;
+  logic     acq_take;
+  logic     acq_empty;
+  logic     confirm_step;
+  logic     confirm_take;
+  logic     bursts_end;
+  logic     bursts_fail;
+  logic     bursts_pass;
+  logic     round_fail;
+  logic     round_return;
+  logic     give_up;
+  logic     fin_report;
+  logic     reject;
 
   assign step_run = !regs_seq_start && !abort && running;
-  assign acq_take = (state_q == SRCH_ACQUIRE) && pss_srch_det_valid && start_seen_q;
-  assign acq_fail = (state_q == SRCH_ACQUIRE) && !acq_take && acq_late;
+  assign acq_close = (state_q == SRCH_ACQUIRE) && close_seen && !acq_busy;
+  assign acq_take = acq_close && best_valid && !pss_srch_rate_error;
+  assign acq_empty = acq_close && !best_valid && !pss_srch_rate_error;
   assign confirm_step = (state_q == SRCH_CONFIRM) && (det_match || confirm_late);
   assign confirm_take = confirm_step && det_match;
   assign bursts_end = bursts_done_q && !proc_active_q && !pss_srch_rate_error;
-  assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass);
+  assign bursts_fail = bursts_end && ((processed_q == '0) || !proc_seq_result.sss_pass
+      || !proc_seq_result.pbch_pass);
   assign bursts_pass = bursts_end && !bursts_fail;
-  assign give_up = acq_fail || pss_srch_rate_error || bursts_fail;
+  assign round_fail = acq_empty || bursts_fail;
+  assign round_return = round_fail && (seq_regs_restarts < regs_seq_cfg.max_restarts);
+  assign reject = bursts_fail && round_return;
+  assign give_up = pss_srch_rate_error || (round_fail && !round_return);
   assign fin_report = (fin_q == FIN_REPORT);
+  assign acq_clear = regs_seq_start || abort || !running || round_return || acq_take;
 
   // Sequence state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -285,6 +377,9 @@ module pxo_sss_seq
     end else if (running) begin
       if (acq_take) begin
         state_q <= SRCH_CONFIRM;
+      end
+      if (round_return) begin
+        state_q <= SRCH_ACQUIRE;
       end
       if ((give_up && !ctl_ssb_half) || end_report) begin
         state_q <= SRCH_NOT_FOUND;
@@ -312,7 +407,12 @@ module pxo_sss_seq
         srch_pss_run <= 1'b1;
         run_wait_q   <= 1'b0;
       end
-      if (give_up || fin_report) begin
+      // Restart the detector for the next round
+      if (round_return) begin
+        srch_pss_run <= 1'b0;
+        run_wait_q   <= 1'b1;
+      end
+      if (give_up || final_issue) begin
         srch_pss_run <= 1'b0;
       end
     end
@@ -323,6 +423,10 @@ module pxo_sss_seq
     if (!rst_n) begin
       start_seen_q         <= 1'b0;
       n0_q                 <= '0;
+      acq_deadline         <= '0;
+      close_pending_q      <= 1'b0;
+      close_at_q           <= '0;
+      seq_regs_restarts    <= '0;
       predicted_q          <= '0;
       span_q               <= '0;
       slot_seen_q          <= 1'b0;
@@ -333,6 +437,7 @@ module pxo_sss_seq
       n_id2_q              <= '0;
       hyp_q                <= '0;
       last_at_q            <= '0;
+      srch_pss_accept      <= 1'b0;
       srch_trk_acq_valid   <= 1'b0;
       srch_trk_acq         <= '0;
       seq_regs_bursts_seen <= '0;
@@ -340,10 +445,13 @@ module pxo_sss_seq
       seq_regs_acq_at      <= '0;
       seq_regs_acq_metric  <= '0;
     end else begin
+      srch_pss_accept    <= 1'b0;
       srch_trk_acq_valid <= 1'b0;
 
       if (regs_seq_start) begin
         start_seen_q         <= 1'b0;
+        close_pending_q      <= 1'b0;
+        seq_regs_restarts    <= '0;
         confirm_open_q       <= 1'b0;
         bursts_done_q        <= 1'b0;
         seq_regs_bursts_seen <= '0;
@@ -351,33 +459,39 @@ module pxo_sss_seq
         seq_regs_acq_at      <= '0;
         seq_regs_acq_metric  <= '0;
       end else if (abort) begin
-        confirm_open_q <= 1'b0;
-        bursts_done_q  <= 1'b0;
+        close_pending_q <= 1'b0;
+        confirm_open_q  <= 1'b0;
+        bursts_done_q   <= 1'b0;
       end else if (running) begin
+        // Keep the start vector of the round and the close of its window
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
           n0_q         <= pss_srch_start;
+          acq_deadline <= pss_srch_start + acq_span;
         end
 
-        // Acquire on the first detection
+        if (acq_late && acq_busy && !close_pending_q) begin
+          close_pending_q <= 1'b1;
+          close_at_q      <= tick_q.at;
+        end
+        if (acq_close) begin
+          close_pending_q <= 1'b0;
+        end
+
+        // Accept the best detection of the window at its first image not yet received
         if (acq_take) begin
-          n_id2_q <= pss_srch_det.n_id2;
-          hyp_q <= pss_srch_det.cfo_hyp;
-          last_at_q <= pss_srch_det.pss_at;
-          predicted_q <= pss_srch_det.pss_at + period;
-          span_q <= pss_srch_det.pss_at + period_less_cp;
+          n_id2_q <= best.n_id2;
+          hyp_q <= best.cfo_hyp;
+          predicted_q <= accept_at;
+          span_q <= accept_span;
           slot_seen_q <= 1'b0;
-          burst_q <= 4'd1;
+          burst_q <= '0;
           confirm_open_q <= 1'b1;
-          seq_regs_bursts_seen <= 4'd1;
-          seq_regs_acq_at <= pss_srch_det.pss_at;
-          seq_regs_acq_metric <= pss_srch_det.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+          seq_regs_acq_at <= best.pss_at;
+          seq_regs_acq_metric <= best.metric[PSS_METRIC_W-1:PSS_METRIC_W-32];
+          srch_pss_accept <= 1'b1;
           srch_trk_acq_valid <= 1'b1;
-          srch_trk_acq <= '{
-              pss_at: pss_srch_det.pss_at,
-              n_id2: pss_srch_det.n_id2,
-              cfo_hyp: pss_srch_det.cfo_hyp
-          };
+          srch_trk_acq <= '{pss_at: accept_at, n_id2: best.n_id2, cfo_hyp: best.cfo_hyp};
         end
 
         // Find the slot of the predicted PSS symbol
@@ -397,9 +511,9 @@ module pxo_sss_seq
           end
           if (det_match) begin
             seq_regs_bursts_seen <= seq_regs_bursts_seen + 1'b1;
-            last_at_q <= pss_srch_det.pss_at;
-            predicted_q <= pss_srch_det.pss_at + period;
-            span_q <= pss_srch_det.pss_at + period_less_cp;
+            last_at_q <= det_q.pss_at;
+            predicted_q <= det_q.pss_at + period;
+            span_q <= det_q.pss_at + period_less_cp;
           end else begin
             last_at_q   <= predicted_q;
             predicted_q <= predicted_q + period;
@@ -416,27 +530,64 @@ module pxo_sss_seq
         if (bursts_end) begin
           bursts_done_q <= 1'b0;
         end
+
+        // Wait for the start of the restarted detector
+        if (round_return) begin
+          start_seen_q         <= 1'b0;
+          close_pending_q      <= 1'b0;
+          seq_regs_bursts_seen <= '0;
+          seq_regs_restarts    <= seq_regs_restarts + 1'b1;
+        end
       end
     end
   end
 
-  // Grid restarts at a confirmation and at the end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      srch_trk_regrid_valid <= 1'b0;
-      srch_trk_regrid       <= '0;
-    end else begin
-      srch_trk_regrid_valid <= 1'b0;
-      if (step_run && confirm_take) begin
-        srch_trk_regrid_valid <= 1'b1;
-        srch_trk_regrid <= '{at: pss_srch_det.pss_at + load_ahead, sym: SYM_W'(LOAD_SYM)};
-      end
-      if (step_run && fin_report) begin
-        srch_trk_regrid_valid <= 1'b1;
-        srch_trk_regrid <= '{at: last_at_q + period_less_cp, sym: final_sym};
-      end
-    end
-  end
+  assign srch_pss_accept_id = n_id2_q;
+
+  // Exclusion list
+  pxo_sss_excl u_excl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_excl_clear     (regs_seq_start),
+      .seq_excl_running   (running),
+      .seq_excl_round     (seq_regs_restarts),
+      .seq_excl_period    (period),
+      .seq_excl_span      (confirm_span),
+      .seq_excl_advance   (excl_advance),
+      .seq_excl_tick_valid(tick_valid_q),
+      .seq_excl_tick_at   (tick_q.at),
+      .seq_excl_write     (step_run && reject),
+      .seq_excl_n_id2     (n_id2_q),
+      .seq_excl_at        (last_at_q),
+      .srch_pss_excl      (srch_pss_excl)
+  );
+
+  // Grid restarts at a confirmation and at the end, one open at a time
+  assign accept_load_at = next_late ? (best_after_at + acq_load_ahead)
+      : (best_next_at + acq_load_ahead);
+  assign confirm_at = det_q.pss_at + load_ahead;
+  assign final_at = last_at_q + period_less_cp;
+
+  pxo_sss_regrid u_regrid (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_regrid_clear     (regs_seq_start || abort),
+      .seq_regrid_running   (running),
+      .seq_regrid_step      (step_run),
+      .seq_regrid_drop      (round_return || give_up),
+      .seq_regrid_tick_valid(tick_valid_q),
+      .seq_regrid_tick_at   (tick_q.at),
+      .seq_regrid_accept    (acq_take),
+      .seq_regrid_accept_at (accept_load_at),
+      .seq_regrid_confirm   (confirm_take),
+      .seq_regrid_confirm_at(confirm_at),
+      .seq_regrid_final     (fin_report),
+      .seq_regrid_final_at  (final_at),
+      .seq_regrid_final_sym (final_sym),
+      .regrid_seq_final     (final_issue),
+      .srch_trk_regrid_valid(srch_trk_regrid_valid),
+      .srch_trk_regrid      (srch_trk_regrid)
+  );
 
   // Burst processing hand-off
   always_ff @(posedge clk or negedge rst_n) begin
@@ -459,13 +610,14 @@ module pxo_sss_seq
         proc_active_q <= 1'b0;
         proc_timed_q  <= 1'b0;
       end else if (running) begin
-        if (confirm_take && slot_seen_q && !proc_active_q) begin
+        // Burst 0 comes before the acquisition load and is never processed
+        if (confirm_take && (burst_q != '0) && slot_seen_q && !proc_active_q) begin
           seq_proc_start  <= 1'b1;
           seq_proc_slot   <= slot_q;
           seq_proc_first  <= (processed_q == '0);
           proc_active_q   <= 1'b1;
           proc_timed_q    <= 1'b1;
-          proc_deadline_q <= pss_srch_det.pss_at + proc_wait;
+          proc_deadline_q <= det_q.pss_at + proc_wait;
         end
 
         // Drop a burst whose symbols were not written in time
@@ -480,6 +632,11 @@ module pxo_sss_seq
           processed_q   <= processed_q + 1'b1;
           proc_active_q <= 1'b0;
           proc_timed_q  <= 1'b0;
+        end
+
+        // Accumulate a new round from zero
+        if (round_return) begin
+          processed_q <= '0;
         end
       end
     end
@@ -557,6 +714,8 @@ module pxo_sss_seq
         // Ask for the final restart and run until the framer reaches it
         if (fin_report) begin
           fin_q <= FIN_IDLE;
+        end
+        if (final_issue) begin
           align_wait_q <= 1'b1;
           final_at_q <= last_at_q + period_less_cp;
           srch_trk_align_valid <= 1'b1;
@@ -589,52 +748,23 @@ module pxo_sss_seq
     end
   end
 
-  // Count slot starts after the final restart and load the slot counter
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      final_seen_q <= 1'b0;
-      k_count_q    <= '0;
-    end else if (regs_seq_start || ctl_dp_clear || !ctl_dp_enable) begin
-      final_seen_q <= 1'b0;
-      k_count_q    <= '0;
-    end else if (final_event) begin
-      final_seen_q <= 1'b1;
-      k_count_q    <= '0;
-    end else if (final_seen_q && fram_ctl_slot_start) begin
-      k_count_q <= (k_count_q == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : k_count_q + 1'b1;
-    end
-  end
-
-  // Register the slot load, so that a SRCH_FRAME write does not reach pxo_ctl in its own cycle.
-  // A slot start in the cycle of the load adds one, as it would to an ABS_SLOT write.
-  logic                     slot_load_q;
-  abs_slot_t                slot_value_q;
-  abs_slot_t                slot_value_next_q;
-  logic                     slot_load;
-  logic      [ABS_SLOT_W:0] load_sum;
-  abs_slot_t                load_value;
-
-  assign slot_load = final_event || (found_q && final_seen_q && regs_seq_frame_write);
-  assign load_sum = final_event ? (ABS_SLOT_W + 1)'(reference) + 16'd1 : next_sum;
-  assign load_value = (load_sum >= (ABS_SLOT_W + 1)'(ABS_SLOT_MOD))
-      ? abs_slot_t'(load_sum - (ABS_SLOT_W + 1)'(ABS_SLOT_MOD)) : abs_slot_t'(load_sum);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_load_q       <= 1'b0;
-      slot_value_q      <= '0;
-      slot_value_next_q <= '0;
-    end else begin
-      slot_load_q <= slot_load && ctl_dp_enable && !ctl_dp_clear;
-      if (slot_load) begin
-        slot_value_q <= load_value;
-        slot_value_next_q <= (load_value == abs_slot_t'(ABS_SLOT_MOD - 1)) ? '0 : load_value + 1'b1;
-      end
-    end
-  end
-
-  assign srch_ctl_slot_valid = slot_load_q;
-  assign srch_ctl_slot       = fram_ctl_slot_start ? slot_value_next_q : slot_value_q;
+  // Slot counter load
+  pxo_sss_slot u_slot (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_dp_enable       (ctl_dp_enable),
+      .ctl_dp_clear        (ctl_dp_clear),
+      .regs_seq_start      (regs_seq_start),
+      .regs_seq_frame_write(regs_seq_frame_write),
+      .regs_seq_sfn        (regs_seq_sfn),
+      .regs_seq_half       (regs_seq_half),
+      .fram_ctl_slot_start (fram_ctl_slot_start),
+      .seq_slot_pair       (ssb_q[2:1]),
+      .seq_slot_found      (found_q),
+      .seq_slot_final      (final_event),
+      .srch_ctl_slot_valid (srch_ctl_slot_valid),
+      .srch_ctl_slot       (srch_ctl_slot)
+  );
 
   // Results
   logic signed [31:0] cfo_hz;
@@ -681,15 +811,16 @@ module pxo_sss_seq
   end
 
   // The configuration registers cannot change while the search runs
-  assign srch_pss_cfg     = '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
+  assign srch_pss_cfg = '{n_id2_sel: regs_seq_cfg.n_id2_sel, thr: regs_seq_cfg.thr};
   assign seq_regs_running = running;
-  assign seq_regs_state   = state_q;
-  assign srch_ctl_busy    = running;
-  assign srch_trk_hold    = running;
-  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q;
-  assign seq_proc_n_id2   = n_id2_q;
+  assign seq_regs_state = state_q;
+  assign srch_ctl_busy = running;
+  assign srch_trk_hold = running;
+  assign seq_proc_clear   = regs_seq_start || abort || ctl_dp_clear || !running || end_wait_q
+      || round_return;
+  assign seq_proc_n_id2 = n_id2_q;
 
   // Drop in the cycle of the deadline tick, so that a burst cannot start while it is dropped
-  assign seq_proc_drop    = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
+  assign seq_proc_drop = running && !abort && !regs_seq_start && proc_late && proc_seq_waiting;
 
 endmodule

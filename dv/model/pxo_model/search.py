@@ -37,16 +37,28 @@ Top-level use
   slot), provisional before ``align_at`` and R + 1, R + 2, ... after it, for at least four
   slots past ``align_at``. ``slot_number(start, srch_frame)`` gives the number after a later
   ``SRCH_FRAME`` write for the slots that start after the write.
-- For debugging: ``acq``, ``detections`` (the detections of ``pxo_pss`` on the corrected
+- Rounds: ``cfg.restarts`` is ``MAX_RESTARTS``. Each round accepts the strongest detection of
+  its acquisition window (``acq``, with ``tick_at`` the closing tick and ``p_hat`` the first
+  image not yet received), confirms bursts 0 to B - 1 from p_hat on and processes bursts 1 to
+  B - 1. A round that fails its end checks enters (r_(B-1), u) into ``exclusions`` (entries with
+  their strike count and the round of their last rejection) and starts the next round, whose
+  start vector is in ``pss_starts`` with the search-start load of the NCO. ``rounds`` logs each
+  round that accepted a timing, ``round_exclusions`` the entries in force in each round, and
+  ``restarts`` counts the returns. The start vector after a failed round depends on the
+  decision's cycle. Where the allowance of the decision spans two start vectors,
+  ``ambiguous`` says so and the model takes the earlier, so a test case must have no such
+  entry. The decision after a processed last burst lies anywhere in the burst's budget, so a
+  case whose round fails on a processed burst is always ambiguous.
+- For debugging: ``acq`` (of the last round that acquired), ``detections`` (the detections of ``pxo_pss`` on the corrected
   input), ``references`` (r_b), ``confirmed`` (the p'_b), ``burst_log`` (each burst after the
   acquisition with its outcome: processed, missed or dropped), ``bursts`` (the processed
   ones with n_b, S_b, T_b, the slot number and the vector after their last SSB window),
   ``sss_share`` (S(n) over the sum of S) and ``end_at``.
 
-Choices where the pages are silent: ``BURSTS_SEEN`` counts the acquisition and every
-confirmation, not the missed bursts. ``SRCH_START``, ``SRCH_ACQ_AT`` and ``SRCH_ACQ_METRIC``
-are not result registers, so they keep their values when the search ends NOT_FOUND or ABORTED
-(``SRCH_ACQ_*`` read zero without an acquisition). The burst processor is taken to be idle at
+Choices where the pages are silent: ``BURSTS_SEEN`` counts the confirmed bursts of the round,
+not the accepted detection or the missed bursts. A detection whose tick is the closing tick of
+the acquisition window is outside the window. A second strike makes an exclusion entry the
+newest. ``SRCH_ACQ_*`` read zero before the first accepted timing of the search. The burst processor is taken to be idle at
 every confirmation and to find the four SSB symbols written before its deadline whenever the
 framer has their spans, because the symbols are written within about 5N vectors of the PSS and
 the deadline is 16N. A burst ends within one slot (15N vectors) of its last SSB window, the
@@ -85,6 +97,8 @@ HALF_PHI = 4608
 HALF_PSI = 35072
 FRAC_TO_NCO = 586406201
 FLL_MOD = 1 << 44
+EXCLUSIONS = 4
+RESTARTS_RESET = 4
 
 
 # Sequences of TS 38.211
@@ -211,6 +225,7 @@ class SearchConfig:
     abort_at: int = None
     rate_error_at: int = None
     lmax4: int = 0
+    restarts: int = RESTARTS_RESET
     ssb_half: int = 0
     open_load_at: int = None
     loads_before: list = field(default_factory=list)
@@ -224,7 +239,7 @@ class SearchConfig:
     def ctrl(self):
         """SRCH_CTRL as it reads once the search has ended."""
         return ((self.n_id2 & 3) << 2 | (self.bursts & 15) << 4 | (self.period & 7) << 8
-                | (self.lmax4 & 1) << 11)
+                | (self.lmax4 & 1) << 11 | (self.restarts & 15) << 12)
 
 
 STATE_CODES = dict(IDLE=0, ACQUIRE=1, CONFIRM=2, FOUND=3, NOT_FOUND=4, ABORTED=5)
@@ -248,6 +263,15 @@ class SearchResult:
     sss_share: float = 0.0
     bursts_seen: int = 0
     rate_error: bool = False
+    restarts: int = 0
+    round_start: int = 0
+    writes: int = 0
+    exclusions: list = field(default_factory=list)
+    round_exclusions: list = field(default_factory=list)
+    rounds: list = field(default_factory=list)
+    pss_starts: list = field(default_factory=list)
+    ambiguous: list = field(default_factory=list)
+    pbch_share: float = 0.0
     pci: int = 0
     ssb_index: int = 0
     half_frame: int = 0
@@ -277,7 +301,7 @@ class SearchResult:
     def status(self):
         """SRCH_STATUS after the end."""
         return (STATE_CODES.get(self.state, 0) | min(self.bursts_seen, 15) << 4
-                | int(self.rate_error) << 8)
+                | int(self.rate_error) << 8 | (self.restarts & 15) << 12)
 
     def registers(self):
         """Every register of the search window after the end, by name."""
@@ -285,7 +309,7 @@ class SearchResult:
         regs = dict(SRCH_CTRL=self.cfg.ctrl(),
                     SRCH_THR=self.cfg.thr & 0xFFFF,
                     SRCH_STATUS=self.status(),
-                    SRCH_START=self.n0 & MASK32,
+                    SRCH_START=self.round_start & MASK32,
                     SRCH_FRAME=self.cfg.srch_frame & 0x103FF,
                     SRCH_ACQ_AT=self.acq_at & MASK32 if self.acq else 0,
                     SRCH_ACQ_METRIC=(int(self.acq_metric) >> 11) & MASK32 if self.acq else 0)
@@ -426,15 +450,19 @@ def pss_metrics(y, exact=True):
     return metric, power
 
 
-def pss_detect(metric, power, thr, n_id2_sel, exact=True):
+def pss_detect(metric, power, thr, n_id2_sel, exact=True, accept=None, excluded=None):
     """Detections of the peak detector: dicts with report, peak, u, h, metric, level.
 
-    Until the first detection the candidate runs over the allowed sequences with the factor
-    THR. From its best sample j_1 + 128 on, only its N_ID(2) is allowed and the factor is
-    floor(THR / 2).
+    Until the accept the candidate runs over the allowed sequences with the factor THR. From
+    the sample after ``accept`` = (j_a, u) on, only u is allowed and the factor is
+    floor(THR / 2), and a window open at the accept keeps its best. ``excluded`` (count, 3)
+    marks the metrics that the exclusion list drops, which neither open nor extend a window.
     """
     count = metric.shape[0]
     allowed = [0, 1, 2] if n_id2_sel == 3 else [n_id2_sel]
+    if excluded is not None and excluded.any():
+        metric = metric.copy()
+        metric[excluded] = -1
     flat = metric[:, allowed, :].reshape(count, -1)
     pick = np.argmax(flat, axis=1)
     first_best = flat[np.arange(count), pick]
@@ -452,14 +480,15 @@ def pss_detect(metric, power, thr, n_id2_sel, exact=True):
     window = energy[index + 1] - energy[np.maximum(index - 127, 0)]
 
     detections = []
-    second_from = None
     factor = thr
     peak = None
     for j in range(256, count):
-        if second_from is not None and j >= second_from:
-            candidate = per_u_best[j, u_1]
-            cand_u = u_1
-            cand_h = per_u_h[j, u_1]
+        if accept is not None and j > accept[0]:
+            u_a = accept[1]
+            candidate = per_u_best[j, u_a]
+            cand_u = u_a
+            cand_h = per_u_h[j, u_a]
+            factor = thr // 2
         else:
             candidate = first_best[j]
             cand_u = first_u[j]
@@ -478,20 +507,28 @@ def pss_detect(metric, power, thr, n_id2_sel, exact=True):
         if peak is not None and j == peak + 127:
             detections.append(dict(report=j, peak=peak, u=best[1], h=best[2], metric=best[0],
                                    level=window[peak]))
-            if second_from is None:
-                second_from = peak + 128
-                u_1 = best[1]
-                factor = thr // 2
             peak = None
     return detections, count
 
 
-def run_pss(x, cfg, n0, exact=True):
+def exclusion_mask(entries, n0, count, period, d):
+    """(count, 3) True where the metric of sequence u at sample j is excluded."""
+    mask = np.zeros((count, 3), dtype=bool)
+    v = n0 + (np.arange(count, dtype=np.int64) - 131) * d
+    for x, u in entries:
+        offset = (v - x) % period
+        mask[:, u] |= (offset <= 8 * d) | (offset >= period - 8 * d)
+    return mask
+
+
+def run_pss(x, cfg, n0, exact=True, accept=None, exclusions=()):
     v = ssb_shift(x, cfg, n0, exact)
     y = decimate(v, cfg.n_fft, exact)
     metric, power = pss_metrics(y, exact)
-    detections, count = pss_detect(metric, power, cfg.thr, cfg.n_id2, exact)
     d = cfg.n_fft // 128
+    period = 30 * cfg.n_fft * PERIODS_MS[cfg.period]
+    excluded = exclusion_mask(exclusions, n0, metric.shape[0], period, d) if exclusions else None
+    detections, count = pss_detect(metric, power, cfg.thr, cfg.n_id2, exact, accept, excluded)
     for det in detections:
         det["pss_at"] = (n0 + (det["peak"] - 131) * d) & MASK32
         det["tick_at"] = n0 + det["report"] * d
@@ -544,10 +581,10 @@ def sss_pass(y, u, exact=True):
         g_im = sat(rnd((y_im * h_re - y_re * h_im).sum(axis=0), 15), 20)
         x_re = _SSS_TABLE[u] @ g_re
         x_im = _SSS_TABLE[u] @ g_im
-        return rnd(x_re * x_re + x_im * x_im, 16), x_re + 1j * x_im
+        return np.minimum(x_re * x_re + x_im * x_im, (1 << 40) - 1), x_re + 1j * x_im
     g = (seg[:, 2, :] * np.conj(h)).sum(axis=0) / 2 ** 15
     x = _SSS_TABLE[u] @ g
-    return np.abs(x) ** 2 / 2 ** 16, x
+    return np.abs(x) ** 2, x
 
 
 def coarse_pass(y, u, n_id, hypothesis, exact=True):
@@ -682,6 +719,251 @@ def tick_vectors(n_fft, cycles):
     return -(-cycles // per_vector)
 
 
+def restart_vector(cfg, window, result, what):
+    """Start vector of pxo_pss after a decision between the vectors of ``window``.
+
+    ``srch_pss_run`` rises a few cycles after the decision, so c lies from window[0] + 1 to
+    window[1] + 1. A start vector that depends on where in that span the decision falls is
+    recorded in ``result.ambiguous``, because the NCO phase of the next round depends on it.
+    """
+    first = start_vector(cfg.n_fft, window[0] + 1)
+    last = start_vector(cfg.n_fft, window[1] + 1)
+    if first != last:
+        result.ambiguous.append("%s: start vector %d to %d" % (what, first, last))
+    result.pss_starts.append(first)
+    return first
+
+
+def in_window(v, x, period, d):
+    offset = (v - x) % period
+    return offset <= 8 * d or offset >= period - 8 * d
+
+
+def reject(result, x, u, period, d):
+    """Enter the rejection (x, u) of the current round into the exclusion list."""
+    entries = result.exclusions
+    result.writes += 1
+    for entry in entries:
+        if entry["u"] == u and in_window(x, entry["x"], period, d):
+            entry.update(x=x, strikes=2, round=result.restarts, written=result.writes)
+            return
+    entry = dict(x=x, u=u, strikes=1, round=result.restarts, written=result.writes)
+    if len(entries) < EXCLUSIONS:
+        entries.append(entry)
+    else:
+        oldest = min(range(len(entries)), key=lambda k: entries[k]["written"])
+        entries[oldest] = entry
+
+
+def active_exclusions(result):
+    """(x, u) of the entries that exclude in the current round."""
+    return [(e["x"], e["u"]) for e in result.exclusions
+            if e["strikes"] == 2 or e["round"] + 1 == result.restarts]
+
+
+def search_round(re, im, cfg, result, round_start, exact, stopped, incomplete):
+    """One round from its start vector: acquisition window, confirmation, processing and end
+    checks.
+
+    Returns None when the search stopped or the samples ended, else a dict whose ``kind`` is
+    ``not_found`` (no detection in the acquisition window), ``fail`` (end checks failed) or
+    ``pass``.
+    """
+    n_fft = cfg.n_fft
+    d = n_fft // 128
+    cp = 9 * n_fft // 128
+    period = 30 * n_fft * PERIODS_MS[cfg.period]
+    n_vectors = re.shape[1]
+    half = 1 if cfg.ssb_half else 0
+    step = (1 << 31) // n_fft
+    slack = tick_vectors(n_fft, TICK_LATENCY)
+    budget = BURST_BUDGET_SLOTS * 15 * n_fft
+    close_at = round_start + period + 383 * d
+    close_index = (period + 383 * d) // d
+    exclusions = active_exclusions(result)
+    result.round_exclusions.append(list(exclusions))
+
+    # Acquisition window of one period, the strongest detection accepted at its close
+    horizon = min(n_vectors, close_at + 8 * d)
+    x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
+    detections, last_tick = run_pss(x, cfg, round_start, exact, exclusions=exclusions)
+    if last_tick < close_at:
+        incomplete("samples end inside the acquisition window of round %d" % result.restarts)
+        return None
+    window = [det for det in detections if det["tick_at"] < close_at]
+    if stopped(close_at):
+        return None
+    if not window:
+        return dict(kind="not_found", window=(close_at, close_at + slack),
+                    reason="no detection in the acquisition window of round %d"
+                    % result.restarts)
+    best = window[0]
+    for det in window[1:]:
+        if exact:
+            stronger = int(det["metric"]) * int(best["level"]) > int(best["metric"]) * int(det["level"])
+        else:
+            stronger = det["metric"] * best["level"] > best["metric"] * det["level"]
+        if stronger:
+            best = det
+    p_0 = best["pss_at"]
+    u = best["u"]
+    h = best["h"]
+    p_hat = p_0 + period if to_signed((p_0 + period - close_at) & MASK32, 32) >= 0 \
+        else p_0 + 2 * period
+    acq = dict(best, tick_at=close_at, detected_at=best["tick_at"], p_hat=p_hat)
+    result.acq = acq
+    result.acq_at = p_0
+    result.acq_metric = best["metric"]
+    result.bursts_seen = 0
+    result.status_history.append((close_at, result.status() & ~7 | STATE_CODES["CONFIRM"]))
+    at = p_hat + 4 * n_fft + 27 * n_fft // 128
+    freq = (cfg.nco_freq + (h + half) * step) & MASK32
+    result.nco_loads.append((at, freq))
+    result.grid_loads.append((at, 6))
+
+    # Detections on the corrected input, only u at half the factor after the accept
+    horizon = min(n_vectors, p_hat + (cfg.bursts - 1) * period + 2048 * d + 8 * n_fft)
+    x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
+    detections, last_tick = run_pss(x, cfg, round_start, exact, accept=(close_index, u),
+                                    exclusions=exclusions)
+    if [det["peak"] for det in detections if det["tick_at"] < close_at] \
+            != [det["peak"] for det in window]:
+        raise ArithmeticError("the NCO load changed the acquisition window")
+    later = [det for det in detections if det["tick_at"] > close_at]
+    result.detections = detections
+
+    # Confirmation of bursts 0 to B - 1, a missed burst keeps its prediction as reference
+    references = []
+    result.references = references
+    result.confirmed = []
+    result.burst_log = []
+    result.bursts = []
+    position = 0
+    for b in range(cfg.bursts):
+        predicted = p_hat if b == 0 else references[-1] + period
+        limit = predicted + 272 * d
+        found = None
+        while position < len(later) and later[position]["tick_at"] <= limit:
+            det = later[position]
+            position += 1
+            offset = to_signed((det["pss_at"] - predicted) & MASK32, 32)
+            if det["u"] == u and -8 * d <= offset <= 8 * d:
+                found = det
+                break
+        if found is None:
+            if last_tick < limit:
+                incomplete("samples end before burst %d" % b)
+                return None
+            if stopped(limit):
+                return None
+            references.append(predicted)
+            result.burst_log.append(dict(b=b, outcome="missed", predicted=predicted, at=limit))
+            continue
+        if stopped(found["tick_at"]):
+            return None
+        references.append(found["pss_at"])
+        result.confirmed.append(found["pss_at"])
+        result.bursts_seen += 1
+        result.status_history.append((found["tick_at"], result.status() & ~7
+                                      | STATE_CODES["CONFIRM"]))
+        result.grid_loads.append((found["pss_at"] + 5 * n_fft + 36 * n_fft // 128, 7))
+        result.burst_log.append(dict(b=b, outcome="confirmed", predicted=predicted,
+                                     pss_at=found["pss_at"], at=found["tick_at"]))
+
+    # Burst processing and accumulation on the framer's spans, burst 0 never processed
+    spans = search_grid(cfg, result.grid_loads, [], horizon)
+    total_s = None
+    total_t = None
+    z = 0
+    v = 0
+    previous = None
+    previous_hypothesis = None
+    end_window = None
+    for entry in result.burst_log:
+        if entry["outcome"] == "missed":
+            end_window = (entry["at"], entry["at"] + slack)
+            continue
+        if entry["b"] == 0:
+            entry["outcome"] = "first"
+            continue
+        sym_start = entry["predicted"] - cp
+        if sym_start + 4 * (n_fft + cp) > n_vectors:
+            incomplete("samples end inside burst %d" % entry["b"])
+            return None
+        spans_b = burst_spans(spans, sym_start)
+        if spans_b is None:
+            entry["outcome"] = "dropped"
+            at = entry["pss_at"] + 2048 * d
+            end_window = (at, at + slack)
+            if stopped(*end_window):
+                return None
+            continue
+        y = ssb_elements(x, cfg, spans_b, exact)
+        s_b, x_b = sss_pass(y, u, exact)
+        if total_s is None:
+            total_s = s_b
+        else:
+            total_s = total_s + s_b
+            if exact:
+                total_s = np.minimum(total_s, (1 << 40) - 1)
+        n_b = int(np.argmax(total_s))
+        n_id = 3 * n_b + u
+        t_b = pbch_pass(y, n_id, n_fft, cfg.backoff, exact)
+        if previous is None or n_b != previous:
+            total_t = list(t_b)
+            z = x_b[n_b]
+        else:
+            total_t = [a + c for a, c in zip(total_t, t_b)]
+            z = z + x_b[n_b]
+            if exact:
+                total_t = [min(v, MASK32) for v in total_t]
+                z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
+
+        # Coarse phase on the chosen hypothesis
+        hypothesis = int(np.argmax(total_t))
+        v_b = coarse_pass(y, u, n_id, hypothesis, exact)
+        if previous is None or n_b != previous or hypothesis != previous_hypothesis:
+            v = v_b
+        else:
+            v = v + v_b
+            if exact:
+                v = sat(int(v.real), 32) + 1j * sat(int(v.imag), 32)
+        previous = n_b
+        previous_hypothesis = hypothesis
+        written = spans_b[-1]["window"] + n_fft
+        end_window = (written, written + budget)
+        if stopped(*end_window):
+            return None
+        entry["outcome"] = "processed"
+        result.bursts.append(dict(b=entry["b"], n_b=n_b, sss=s_b, pbch=t_b,
+                                  slot=spans_b[0]["abs_slot"], written=written))
+
+    # End checks on the last processed burst
+    out = dict(kind="fail", window=end_window, x=references[-1], u=u, h=h)
+    log = dict(round=result.restarts, start=round_start, acq_at=p_0, p_hat=p_hat, u=u, h=h,
+               bursts="".join(e["outcome"][0] for e in result.burst_log))
+    result.rounds.append(log)
+    if total_s is None:
+        out["reason"] = log["reason"] = "no burst processed"
+        return out
+    if exact:
+        sss_ok = 21 * int(total_s[previous]) > int(total_s.sum())
+    else:
+        sss_ok = 21 * total_s[previous] > total_s.sum()
+    hypothesis = int(np.argmax(total_t))
+    pbch_ok = 16 * total_t[hypothesis] > 3 * sum(total_t)
+    result.sss_share = float(total_s[previous]) / max(float(total_s.sum()), 1e-30)
+    result.pbch_share = float(total_t[hypothesis]) / max(float(sum(total_t)), 1e-30)
+    log.update(sss_share=result.sss_share, pbch_share=result.pbch_share)
+    if not sss_ok or not pbch_ok:
+        out["reason"] = log["reason"] = "%s check failed, SSS share %.4f, PBCH share %.4f" % (
+            "SSS" if not sss_ok else "PBCH", result.sss_share, result.pbch_share)
+        return out
+    log["reason"] = "passed"
+    out.update(kind="pass", total_s=total_s, total_t=total_t, n=previous, z=z, v=v)
+    return out
+
+
 def search(re, im, cfg, exact=True):
     """Run one search over antenna samples re, im of shape (4, n), vector 0 at enable.
 
@@ -770,151 +1052,43 @@ def search(re, im, cfg, exact=True):
         result.state = "INCOMPLETE"
         result.reason = reason
 
-    # Acquisition
-    x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
-    detections, last_tick = run_pss(x, cfg, n0, exact)
-    deadline = n0 + 2 * period
-    if not detections or detections[0]["tick_at"] > deadline:
-        if last_tick < deadline:
-            incomplete("samples end before the acquisition deadline")
-        elif not stopped(deadline):
-            finish_not_found((deadline, deadline + slack), "no acquisition")
-        return result
-    acq = detections[0]
-    if stopped(acq["tick_at"]):
-        return result
-    result.acq = acq
-    result.acq_at = acq["pss_at"]
-    result.acq_metric = acq["metric"]
-    result.bursts_seen = 1
-    result.status_history.append((acq["tick_at"], result.status() & ~7 | STATE_CODES["CONFIRM"]))
-    u = acq["u"]
-    h = acq["h"]
-    at = acq["pss_at"] + 4 * n_fft + 27 * n_fft // 128
-    freq = (cfg.nco_freq + (h + half) * step) & MASK32
-    result.nco_loads.append((at, freq))
-    result.grid_loads.append((at, 6))
-
-    # Detections on the corrected input
-    x = ingress_loaded(re, im, cfg, result.nco_loads, exact)
-    detections, last_tick = run_pss(x, cfg, n0, exact)
-    if detections[0]["peak"] != acq["peak"]:
-        raise ArithmeticError("the NCO load changed the acquisition")
-    later = detections[1:]
-    result.detections = detections
-
-    # Confirmation, a missed burst keeps its prediction as reference
-    references = [acq["pss_at"]]
-    result.references = references
-    position = 0
-    for b in range(1, cfg.bursts):
-        predicted = references[-1] + period
-        limit = predicted + 272 * d
-        found = None
-        while position < len(later) and later[position]["tick_at"] <= limit:
-            det = later[position]
-            position += 1
-            offset = to_signed(det["pss_at"] - predicted, 32)
-            if det["u"] == u and -8 * d <= offset <= 8 * d:
-                found = det
-                break
-        if found is None:
-            if last_tick < limit:
-                incomplete("samples end before burst %d" % b)
-                return result
-            if stopped(limit):
-                return result
-            references.append(predicted)
-            result.burst_log.append(dict(b=b, outcome="missed", predicted=predicted, at=limit))
-            continue
-        if stopped(found["tick_at"]):
+    # Rounds until a pass, an empty acquisition window or the last allowed failure
+    w_0 = (cfg.nco_freq + half * step) & MASK32
+    round_start = n0
+    while True:
+        result.round_start = round_start
+        outcome = search_round(re, im, cfg, result, round_start, exact, stopped, incomplete)
+        if outcome is None:
             return result
-        references.append(found["pss_at"])
-        result.confirmed.append(found["pss_at"])
-        result.bursts_seen += 1
-        result.status_history.append((found["tick_at"], result.status() & ~7
-                                      | STATE_CODES["CONFIRM"]))
-        result.grid_loads.append((found["pss_at"] + 5 * n_fft + 36 * n_fft // 128, 7))
-        result.burst_log.append(dict(b=b, outcome="confirmed", predicted=predicted,
-                                     pss_at=found["pss_at"], at=found["tick_at"]))
-
-    # Burst processing and accumulation on the framer's spans
-    spans = search_grid(cfg, result.grid_loads, [], n_vectors)
-    total_s = None
-    total_t = None
-    z = 0
-    v = 0
-    previous = None
-    previous_hypothesis = None
-    end_window = None
-    for entry in result.burst_log:
-        if entry["outcome"] == "missed":
-            end_window = (entry["at"], entry["at"] + slack)
-            continue
-        sym_start = entry["predicted"] - cp
-        if sym_start + 4 * (n_fft + cp) > n_vectors:
-            incomplete("samples end inside burst %d" % entry["b"])
+        if outcome["kind"] == "not_found":
+            finish_not_found(outcome["window"], outcome["reason"])
             return result
-        spans_b = burst_spans(spans, sym_start)
-        if spans_b is None:
-            entry["outcome"] = "dropped"
-            at = entry["pss_at"] + 2048 * d
-            end_window = (at, at + slack)
-            if stopped(*end_window):
-                return result
-            continue
-        y = ssb_elements(x, cfg, spans_b, exact)
-        s_b, x_b = sss_pass(y, u, exact)
-        if total_s is None:
-            total_s = s_b
-        else:
-            total_s = total_s + s_b
-            if exact:
-                total_s = np.minimum(total_s, (1 << 40) - 1)
-        n_b = int(np.argmax(total_s))
-        n_id = 3 * n_b + u
-        t_b = pbch_pass(y, n_id, n_fft, cfg.backoff, exact)
-        if previous is None or n_b != previous:
-            total_t = list(t_b)
-            z = x_b[n_b]
-        else:
-            total_t = [a + c for a, c in zip(total_t, t_b)]
-            z = z + x_b[n_b]
-            if exact:
-                total_t = [min(v, MASK32) for v in total_t]
-                z = sat(int(z.real), 32) + 1j * sat(int(z.imag), 32)
-
-        # Coarse phase on the chosen hypothesis
-        hypothesis = int(np.argmax(total_t))
-        v_b = coarse_pass(y, u, n_id, hypothesis, exact)
-        if previous is None or n_b != previous or hypothesis != previous_hypothesis:
-            v = v_b
-        else:
-            v = v + v_b
-            if exact:
-                v = sat(int(v.real), 32) + 1j * sat(int(v.imag), 32)
-        previous = n_b
-        previous_hypothesis = hypothesis
-        written = spans_b[-1]["window"] + n_fft
-        end_window = (written, written + budget)
-        if stopped(*end_window):
+        if outcome["kind"] == "pass":
+            break
+        if result.restarts >= cfg.restarts:
+            finish_not_found(outcome["window"], outcome["reason"])
             return result
-        entry["outcome"] = "processed"
-        result.bursts.append(dict(b=entry["b"], n_b=n_b, sss=s_b, pbch=t_b,
-                                  slot=spans_b[0]["abs_slot"], written=written))
 
-    # SSS check on the last processed burst
-    if total_s is None:
-        finish_not_found(end_window, "no burst processed")
-        return result
-    if exact:
-        passed = 21 * int(total_s[previous]) > int(total_s.sum())
-    else:
-        passed = 21 * total_s[previous] > total_s.sum()
-    result.sss_share = float(total_s[previous]) / max(float(total_s.sum()), 1e-30)
-    if not passed:
-        finish_not_found(end_window, "SSS check failed, share %.4f" % result.sss_share)
-        return result
+        # Return to acquisition with the round's timing and N_ID(2) excluded
+        decided = outcome["window"]
+        if stopped(*decided):
+            return result
+        reject(result, outcome["x"], outcome["u"], period, d)
+        result.restarts += 1
+        result.bursts_seen = 0
+        result.status_history.append((decided[0], result.status() & ~7
+                                      | STATE_CODES["ACQUIRE"]))
+        round_start = restart_vector(cfg, decided, result, "return after round %d"
+                                     % (result.restarts - 1))
+        result.nco_loads.append((round_start, w_0))
+    total_s = outcome["total_s"]
+    total_t = outcome["total_t"]
+    previous = outcome["n"]
+    z = outcome["z"]
+    v = outcome["v"]
+    u = outcome["u"]
+    h = outcome["h"]
+    references = result.references
 
     # Results of the last processed burst
     hypothesis = int(np.argmax(total_t))
@@ -971,7 +1145,8 @@ def search(re, im, cfg, exact=True):
     result.cfo_frac = frac
     result.cfo_hz = 15000 * h + frac
     result.pss_at = reference & MASK32
-    result.t_off = (reference - n0 - delta_vectors(n_fft, ssb_index)) % (HALF_FRAME * n_fft)
+    result.t_off = ((reference - result.round_start - delta_vectors(n_fft, ssb_index))
+                    % (HALF_FRAME * n_fft))
     result.sss_metric = total_s[previous]
     result.pbch_metric = total_t[hypothesis]
     finish("FOUND", (result.align_at, result.align_at + slack))
