@@ -42,9 +42,11 @@ Top-level use
   image not yet received), confirms bursts 0 to B - 1 from p_hat on and processes bursts 1 to
   B - 1. A round that fails its end checks enters (r_(B-1), u) into ``exclusions`` (entries with
   their strike count and the round of their last rejection) and starts the next round, whose
-  start vector is in ``pss_starts`` with the search-start load of the NCO. ``rounds`` logs each
-  round that accepted a timing, ``round_exclusions`` the entries in force in each round, and
-  ``restarts`` counts the returns. The start vector after a failed round depends on the
+  start vector is in ``pss_starts`` with the search-start load of the NCO. A round whose
+  acquisition window holds no detection starts the next round with the list unchanged. Either
+  failure of round R ends the search ``NOT_FOUND``. ``rounds`` logs each round (an empty one
+  with ``acq_at`` None and ``bursts`` ""), ``round_exclusions`` the entries in force in each
+  round, and ``restarts`` counts the returns. The start vector after a failed round depends on the
   decision's cycle. Where the allowance of the decision spans two start vectors,
   ``ambiguous`` says so and the model takes the earlier, so a test case must have no such
   entry. The decision after a processed last burst lies anywhere in the burst's budget, so a
@@ -766,7 +768,7 @@ def search_round(re, im, cfg, result, round_start, exact, stopped, incomplete):
     checks.
 
     Returns None when the search stopped or the samples ended, else a dict whose ``kind`` is
-    ``not_found`` (no detection in the acquisition window), ``fail`` (end checks failed) or
+    ``empty`` (no detection in the acquisition window), ``fail`` (end checks failed) or
     ``pass``.
     """
     n_fft = cfg.n_fft
@@ -794,9 +796,10 @@ def search_round(re, im, cfg, result, round_start, exact, stopped, incomplete):
     if stopped(close_at):
         return None
     if not window:
-        return dict(kind="not_found", window=(close_at, close_at + slack),
-                    reason="no detection in the acquisition window of round %d"
-                    % result.restarts)
+        reason = "no detection in the acquisition window of round %d" % result.restarts
+        result.rounds.append(dict(round=result.restarts, start=round_start, acq_at=None,
+                                  bursts="", reason=reason))
+        return dict(kind="empty", window=(close_at, close_at + slack), reason=reason)
     best = window[0]
     for det in window[1:]:
         if exact:
@@ -1052,7 +1055,7 @@ def search(re, im, cfg, exact=True):
         result.state = "INCOMPLETE"
         result.reason = reason
 
-    # Rounds until a pass, an empty acquisition window or the last allowed failure
+    # Rounds until a pass or the failure of the last allowed round
     w_0 = (cfg.nco_freq + half * step) & MASK32
     round_start = n0
     while True:
@@ -1060,20 +1063,18 @@ def search(re, im, cfg, exact=True):
         outcome = search_round(re, im, cfg, result, round_start, exact, stopped, incomplete)
         if outcome is None:
             return result
-        if outcome["kind"] == "not_found":
-            finish_not_found(outcome["window"], outcome["reason"])
-            return result
         if outcome["kind"] == "pass":
             break
         if result.restarts >= cfg.restarts:
             finish_not_found(outcome["window"], outcome["reason"])
             return result
 
-        # Return to acquisition with the round's timing and N_ID(2) excluded
+        # Return to acquisition, the timing and N_ID(2) of failed end checks excluded
         decided = outcome["window"]
         if stopped(*decided):
             return result
-        reject(result, outcome["x"], outcome["u"], period, d)
+        if outcome["kind"] == "fail":
+            reject(result, outcome["x"], outcome["u"], period, d)
         result.restarts += 1
         result.bursts_seen = 0
         result.status_history.append((decided[0], result.status() & ~7

@@ -78,7 +78,8 @@ def no_cell(t):
     im = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
     nco = nco_word(NCO_HZ, N_FFT)
     cfg = SearchConfig(n_fft=N_FFT, n_rb=N_RB, ssb_center=SSB_CENTER, start_count=start_count,
-                       bursts=2, period=0, nco_freq=nco, ssb_half=1, grid_offset=333)
+                       bursts=2, period=0, nco_freq=nco, ssb_half=1, grid_offset=333,
+                       restarts=0)
     r = search(re, im, cfg)
     deadline = r.n0 + PERIOD + 383 * (N_FFT // 128)
     t.check(r.state == "NOT_FOUND" and r.reason.startswith("no detection"), "noise: %s (%s)"

@@ -317,7 +317,8 @@ def check_rounds(t):
                  r.pss_starts))
         t.check(r.state == "NOT_FOUND"
                 and r.reason == "no detection in the acquisition window of round 1"
-                and len(r.rounds) == 1 and "check failed" in r.rounds[0]["reason"],
+                and len(r.rounds) == 2 and "check failed" in r.rounds[0]["reason"]
+                and r.rounds[1]["acq_at"] is None,
                 "%s: a round without SSS then %s (%s)" % (name, r.state, r.reason))
         t.check(r.exclusions == [dict(x=r.references[-1], u=r.acq["u"], strikes=1, round=0,
                                       written=1)]
@@ -395,20 +396,73 @@ def check_branch_lmax4(t):
 
 
 def check_not_found(t):
+    # Every round of noise alone closes an empty window, the last one ends the search
     n_fft = 512
+    d = n_fft // 128
+    period = 30 * n_fft * 5
     cfg = SearchConfig(n_fft=n_fft, n_rb=40, ssb_center=200, period=0, bursts=4)
     rng = np.random.default_rng(9)
-    length = 3 * 30 * n_fft * 5
+    length = 6 * period
     re = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
     im = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
     for exact in (True, False):
+        name = "model" if exact else "twin"
         r = search(re, im, cfg, exact=exact)
-        print("noise %s: state %s" % ("model" if exact else "twin", r.state))
-        t.check(r.state == "NOT_FOUND", "noise alone gives %s" % r.state)
-        t.check(r.irq_window[0] == r.n0 + 30 * n_fft * 5 + 383 * (n_fft // 128)
-                and r.bursts_seen == 0
-                and r.registers()["SRCH_STATUS"] == 4, "noise alone: IRQ %s, status 0x%x"
-                % (r.irq_window, r.registers()["SRCH_STATUS"]))
+        regs = r.registers()
+        starts = [r.n0] + r.pss_starts
+        print("noise %s: state %s (%s), start vectors %s" % (name, r.state, r.reason, starts))
+        t.check(r.state == "NOT_FOUND" and r.restarts == 4 and not r.exclusions
+                and r.reason == "no detection in the acquisition window of round 4"
+                and all(x["acq_at"] is None for x in r.rounds) and len(r.rounds) == 5,
+                "%s: noise alone gives %s (%s), rounds %s" % (name, r.state, r.reason, r.rounds))
+        t.check(all(b == start_vector(n_fft, a + period + 383 * d + 1)
+                    for a, b in zip(starts, starts[1:])),
+                "%s: noise alone, start vectors %s" % (name, starts))
+        t.check(r.irq_window[0] == starts[-1] + period + 383 * d and r.bursts_seen == 0
+                and regs["SRCH_STATUS"] == 4 | 4 << 12 and regs["SRCH_START"] == starts[-1]
+                and regs["SRCH_ACQ_AT"] == 0 and regs["SRCH_ACQ_METRIC"] == 0,
+                "%s: noise alone, IRQ %s, status 0x%x" % (name, r.irq_window,
+                                                         regs["SRCH_STATUS"]))
+        states = [(v & 7, v >> 12 & 15) for _, v in r.status_history]
+        t.check(states == [(1, 0), (1, 1), (1, 2), (1, 3), (1, 4), (4, 4)],
+                "%s: noise alone, status history %s" % (name, states))
+
+    # Without restarts the first empty window ends the search
+    cfg.restarts = 0
+    r = search(re, im, cfg)
+    t.check(r.state == "NOT_FOUND" and r.restarts == 0 and not r.pss_starts
+            and r.irq_window[0] == r.n0 + period + 383 * d
+            and r.registers()["SRCH_STATUS"] == 4, "noise without restarts: %s, IRQ %s"
+            % (r.state, r.irq_window))
+
+
+def check_empty_window(t):
+    # The only burst of the first window is left out, and the next round finds the cell
+    n_fft = 512
+    d = n_fft // 128
+    period = 30 * n_fft * 5
+    cfg, re, im, pci, ssb_index, hf_start = alignment_case(bursts=3, omit=(0,))
+    for exact in (True, False):
+        name = "model" if exact else "twin"
+        r = search(re, im, cfg, exact=exact)
+        regs = r.registers()
+        print("empty window %s: %s PCI %d SSB %d, rounds %s, start vectors %s"
+              % (name, r.state, r.pci, r.ssb_index, [x["reason"] for x in r.rounds],
+                 r.pss_starts))
+        t.check(r.state == "FOUND" and r.pci == pci and r.ssb_index == ssb_index
+                and r.restarts == 1 and not r.exclusions and not r.ambiguous
+                and r.round_exclusions == [[], []]
+                and r.rounds[0]["acq_at"] is None and r.rounds[1]["reason"] == "passed",
+                "%s: empty window then %s PCI %d, rounds %s" % (name, r.state, r.pci, r.rounds))
+        n_1 = start_vector(n_fft, r.n0 + period + 383 * d + 1)
+        t.check(r.pss_starts == [n_1] and regs["SRCH_START"] == n_1
+                and (n_1, r.nco_loads[0][1]) in r.nco_loads[1:]
+                and regs["SRCH_STATUS"] == 3 | 3 << 4 | 1 << 12
+                and regs["SRCH_ACQ_AT"] == r.acq["pss_at"] and regs["SRCH_SSS_METRIC"] > 0,
+                "%s: empty window, registers %s" % (name, regs))
+        states = [(v & 7, v >> 12 & 15) for _, v in r.status_history]
+        t.check(states == [(1, 0), (1, 1), (2, 1), (2, 1), (2, 1), (2, 1), (3, 1)],
+                "%s: empty window, status history %s" % (name, states))
 
 
 def check_ring_halves(t):
@@ -459,6 +513,7 @@ def main():
     check_stops(t, case)
     check_skip(t)
     check_rounds(t)
+    check_empty_window(t)
     t.done()
 
 
