@@ -48,3 +48,15 @@ test-model_search_false: $(VENV_STAMP) | $(RESULTS)
 	  $(PYTHON) dv/model/tests/search_false.py --searches 1000 --jobs $(SEARCH_RATE_JOBS)
 
 model-search-false: test-model_search_false
+
+# Every output field of the search model on the first ten searches of each statistics input,
+# against the digests recorded before the model was sped up, outside make test. A few minutes
+# on two processes.
+.PHONY: test-model_search_same model-search-same
+test-model_search_same: $(VENV_STAMP) | $(RESULTS)
+	@echo "run model_search_same: dv/model/tests/search_same.py"
+	@dv/scripts/run_test model_search_same $(SEARCH_RATE_TIMEOUT) $(RESULTS) -- \
+	  $(PYTHON) dv/model/tests/search_same.py --seeds 10 --jobs $(SEARCH_RATE_JOBS) \
+	  --against dv/model/tests/search_same.json
+
+model-search-same: test-model_search_same

@@ -79,7 +79,9 @@ from scipy.signal import fftconvolve
 from .common import ABS_SLOT_MOD, RE_FRAC_W, SC_PER_RB, phase_factor, rnd, sat, to_signed
 from .fft import fft_symbol
 from .fram import FramConfig, effective_backoff, grid, phase_word
-from .ingress import IngressConfig, block_configs, ingress, ingress_double
+from .common import INGRESS_BLOCK
+from .ingress import (IngressBlocks, IngressConfig, block_configs, ingress, ingress_double,
+                      nco_phases, nco_words)
 
 # Search constants
 PSS_LEN = 127
@@ -342,20 +344,68 @@ class SearchResult:
 
 
 # Ingress with the NCO loads of pxo_trk
-def ingress_loaded(re, im, cfg, loads, exact=True):
-    """Ingress output with NCO_FREQ, the loads before the search and loads [(at, freq)].
+def ingress_loaded(re, im, cfg, loads, exact=True, horizon=None):
+    """Ingress output of vectors 0 to ``horizon`` with NCO_FREQ, the loads before the search
+    and loads [(at, freq)].
 
     The word is ``NCO_FREQ`` from vector 0 and changes at the vector ``at`` of every load, the
     phase continuous. DC removal and gain follow the ingress page.
     """
-    n = re.shape[1]
+    n = re.shape[1] if horizon is None else min(horizon, re.shape[1])
     configs = block_configs(n, [], IngressConfig(cfg.dc_enable, cfg.gain, cfg.nco_freq & MASK32))
     words = [(0, cfg.nco_freq & MASK32)] + sorted(cfg.loads_before) + list(loads)
     own = [True] * len(configs)
-    if not exact:
-        return ingress_double(re, im, configs, loads=words, own=own)
-    out_re, out_im, _ = ingress(re, im, configs, loads=words, own=own)
-    return out_re + 1j * out_im
+    if cfg.dc_enable:
+        if not exact:
+            return ingress_double(re[:, :n], im[:, :n], configs, loads=words, own=own)
+        out_re, out_im, _ = ingress(re[:, :n], im[:, :n], configs, loads=words, own=own)
+        return out_re + 1j * out_im
+    return _INGRESS_CACHE.output(re, im, n, configs, words, own, exact)
+
+
+class IngressCache:
+    """Ingress output kept from the previous call on the same samples.
+
+    Without DC removal every output vector depends only on its input, the gain and its NCO
+    phase, so a call recomputes only the blocks from the first vector whose word differs
+    from the kept call's. The blocks are those of ``ingress``, so the twin rounds alike.
+    """
+
+    def __init__(self):
+        self.kept = {}
+
+    def output(self, re, im, n, configs, loads, own, exact):
+        words = nco_words(n, configs, loads, own)
+        phases, _ = nco_phases(words)
+        kept = self.kept.get(exact)
+        first = 0
+        if kept is not None and kept["re"] is re and kept["im"] is im \
+                and kept["gain"] == configs[0].gain:
+            common = min(n, kept["words"].size)
+            differ = np.flatnonzero(words[:common] != kept["words"][:common])
+            first = int(differ[0]) if differ.size else common
+            first -= first % INGRESS_BLOCK
+        out = np.zeros((re.shape[0], n), dtype=np.complex128)
+        if first:
+            out[:, :first] = kept["out"][:, :first]
+        blocks = IngressBlocks(re.shape[0], exact=exact)
+        blocks.position = first
+        config = configs[0]
+        for lo in range(first, n, INGRESS_BLOCK):
+            hi = min(n, lo + INGRESS_BLOCK)
+            if exact:
+                part_re, part_im = blocks.run(np.asarray(re[:, lo:hi], dtype=np.int64),
+                                              np.asarray(im[:, lo:hi], dtype=np.int64),
+                                              phases[lo:hi], config)
+                out[:, lo:hi] = part_re + 1j * part_im
+            else:
+                out[:, lo:hi] = blocks.run(re[:, lo:hi], im[:, lo:hi], phases[lo:hi] / 2 ** 32,
+                                           config)
+        self.kept[exact] = dict(re=re, im=im, gain=config.gain, words=words, out=out)
+        return out
+
+
+_INGRESS_CACHE = IngressCache()
 
 
 # pxo_pss
@@ -363,13 +413,13 @@ def start_vector(n_fft, start_count):
     return -(-(start_count + 32) // n_fft) * n_fft
 
 
-def ssb_shift(x, cfg, n0, exact=True):
-    """v_a[t]: vectors from n0 on, turned by -k(t) 2^-12 turn."""
+def ssb_shift(x, cfg, n0, exact=True, first=0):
+    """v_a[t]: vectors from n0 + ``first`` on, turned by -k(t) 2^-12 turn."""
     s = 4096 // cfg.n_fft
     d = cfg.ssb_center - 1 - 6 * cfg.n_rb
     u = (d * s) % 4096
-    v = x[:, n0:]
-    t = np.arange(v.shape[1], dtype=np.int64)
+    v = x[:, n0 + first:]
+    t = first + np.arange(v.shape[1], dtype=np.int64)
     k = (t * u) % 4096
     if not exact:
         return v * np.exp(-2j * np.pi * k / 4096)
@@ -410,8 +460,11 @@ def turn_eighths(z_re, z_im, r, exact=True):
     return z_re, z_im
 
 
-def pss_metrics(y, exact=True):
-    """M[j, u, h] (h index 0 to 4 for -2 to 2) and E[j]."""
+def pss_metrics(y, exact=True, sequences=(0, 1, 2)):
+    """M[j, u, h] (h index 0 to 4 for -2 to 2) and E[j].
+
+    Only the metrics of ``sequences`` are computed, the others read zero.
+    """
     count = y.shape[1]
     metric = np.zeros((count, 3, N_HYP), dtype=np.int64 if exact else np.float64)
     q = np.stack([pss_waveform(u, exact) for u in range(3)], axis=1)
@@ -421,7 +474,9 @@ def pss_metrics(y, exact=True):
             # Correlate by FFT, then round. The sums are integers below 2^31, so the
             # rounding restores them exactly while the FFT error stays far below 0.5.
             taps = np.conj(q[32 * p:32 * p + 32, :])[::-1]
-            acc = np.stack([fftconvolve(y[a], taps[:, k])[:count] for k in range(3)], axis=1)
+            zero = np.zeros(count, dtype=np.complex128)
+            acc = np.stack([fftconvolve(y[a], taps[:, k])[:count] if k in sequences else zero
+                            for k in range(3)], axis=1)
             shift = 127 - 32 * p - 31
             acc = np.concatenate([np.zeros((shift, 3), dtype=acc.dtype), acc[:count - shift]])
             if exact:
@@ -481,35 +536,49 @@ def pss_detect(metric, power, thr, n_id2_sel, exact=True, accept=None, excluded=
     index = np.arange(count)
     window = energy[index + 1] - energy[np.maximum(index - 127, 0)]
 
+    # Candidate and factor of every sample, the accepted sequence at half the factor after
+    # the accept
+    candidate = first_best.copy()
+    cand_u = first_u.copy()
+    cand_h = first_h.copy()
+    if exact:
+        factor = np.full(count, thr, dtype=np.int64)
+    else:
+        factor = np.full(count, float(thr))
+    if accept is not None and accept[0] + 1 < count:
+        later = slice(accept[0] + 1, count)
+        candidate[later] = per_u_best[later, accept[1]]
+        cand_u[later] = accept[1]
+        cand_h[later] = per_u_h[later, accept[1]]
+        factor[later] = thr // 2
+
+    # Samples that open a peak window from the idle detector
+    if exact:
+        opens = np.flatnonzero(4096 * candidate > factor * window)
+    else:
+        opens = np.flatnonzero(4096.0 * candidate > factor * window)
+    opens = opens[opens >= 256]
+
+    # Follow the best until 127 samples pass without a larger candidate
     detections = []
-    factor = thr
-    peak = None
-    for j in range(256, count):
-        if accept is not None and j > accept[0]:
-            u_a = accept[1]
-            candidate = per_u_best[j, u_a]
-            cand_u = u_a
-            cand_h = per_u_h[j, u_a]
-            factor = thr // 2
-        else:
-            candidate = first_best[j]
-            cand_u = first_u[j]
-            cand_h = first_h[j]
-        if peak is None:
-            if exact:
-                opens = 4096 * int(candidate) > factor * int(window[j])
-            else:
-                opens = 4096.0 * candidate > factor * window[j]
-            if opens:
-                peak = j
-                best = (candidate, int(cand_u), int(cand_h))
-        elif candidate > best[0]:
-            peak = j
-            best = (candidate, int(cand_u), int(cand_h))
-        if peak is not None and j == peak + 127:
-            detections.append(dict(report=j, peak=peak, u=best[1], h=best[2], metric=best[0],
-                                   level=window[peak]))
-            peak = None
+    position = 256
+    while True:
+        k = np.searchsorted(opens, position)
+        if k == opens.size:
+            break
+        peak = int(opens[k])
+        while True:
+            stretch = candidate[peak + 1:min(count, peak + 128)]
+            larger = np.flatnonzero(stretch > candidate[peak])
+            if larger.size == 0:
+                break
+            peak = peak + 1 + int(larger[0])
+        if peak + 127 >= count:
+            break
+        detections.append(dict(report=peak + 127, peak=peak, u=int(cand_u[peak]),
+                               h=int(cand_h[peak]), metric=candidate[peak],
+                               level=window[peak]))
+        position = peak + 128
     return detections, count
 
 
@@ -523,12 +592,37 @@ def exclusion_mask(entries, n0, count, period, d):
     return mask
 
 
-def run_pss(x, cfg, n0, exact=True, accept=None, exclusions=()):
-    v = ssb_shift(x, cfg, n0, exact)
-    y = decimate(v, cfg.n_fft, exact)
-    metric, power = pss_metrics(y, exact)
+def run_pss(x, cfg, n0, exact=True, accept=None, exclusions=(), kept=None):
+    """Detections of pxo_pss started at n0 on the ingress output x, and the last tick.
+
+    ``kept`` (metric, power) of an earlier run from the same n0 on the same vectors, which a
+    later NCO load leaves unchanged, spares their correlation. The bit-true run then
+    correlates only the later samples, and after the accept only the accepted sequence. The
+    metrics and energies of the run are left in ``kept`` when it is a list.
+    """
     d = cfg.n_fft // 128
     period = 30 * cfg.n_fft * PERIODS_MS[cfg.period]
+    sequences = (0, 1, 2) if cfg.n_id2 == 3 else (cfg.n_id2,)
+    reuse = exact and kept is not None and len(kept) == 2 and kept[0].shape[0] > 135
+    if reuse:
+        # Samples from j_from on need y from j_from - 127 and the filter 8 samples earlier
+        old_metric, old_power = kept
+        j_from = old_metric.shape[0]
+        start = j_from - 135
+        v = ssb_shift(x, cfg, n0, exact, first=start * d)
+        y = decimate(v, cfg.n_fft, exact)[:, 8:]
+        later = sequences
+        if accept is not None and accept[0] < j_from:
+            later = (accept[1],)
+        metric, power = pss_metrics(y, exact, later)
+        metric = np.concatenate([old_metric, metric[127:]])
+        power = np.concatenate([old_power, power[127:]])
+    else:
+        v = ssb_shift(x, cfg, n0, exact)
+        y = decimate(v, cfg.n_fft, exact)
+        metric, power = pss_metrics(y, exact, sequences)
+    if isinstance(kept, list):
+        kept[:] = [metric, power]
     excluded = exclusion_mask(exclusions, n0, metric.shape[0], period, d) if exclusions else None
     detections, count = pss_detect(metric, power, cfg.thr, cfg.n_id2, exact, accept, excluded)
     for det in detections:
@@ -787,8 +881,9 @@ def search_round(re, im, cfg, result, round_start, exact, stopped, incomplete):
 
     # Acquisition window of one period, the strongest detection accepted at its close
     horizon = min(n_vectors, close_at + 8 * d)
-    x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
-    detections, last_tick = run_pss(x, cfg, round_start, exact, exclusions=exclusions)
+    x = ingress_loaded(re, im, cfg, result.nco_loads, exact, horizon)
+    kept = []
+    detections, last_tick = run_pss(x, cfg, round_start, exact, exclusions=exclusions, kept=kept)
     if last_tick < close_at:
         incomplete("samples end inside the acquisition window of round %d" % result.restarts)
         return None
@@ -826,9 +921,9 @@ def search_round(re, im, cfg, result, round_start, exact, stopped, incomplete):
 
     # Detections on the corrected input, only u at half the factor after the accept
     horizon = min(n_vectors, p_hat + (cfg.bursts - 1) * period + 2048 * d + 8 * n_fft)
-    x = ingress_loaded(re[:, :horizon], im[:, :horizon], cfg, result.nco_loads, exact)
+    x = ingress_loaded(re, im, cfg, result.nco_loads, exact, horizon)
     detections, last_tick = run_pss(x, cfg, round_start, exact, accept=(close_index, u),
-                                    exclusions=exclusions)
+                                    exclusions=exclusions, kept=kept)
     if [det["peak"] for det in detections if det["tick_at"] < close_at] \
             != [det["peak"] for det in window]:
         raise ArithmeticError("the NCO load changed the acquisition window")

@@ -60,12 +60,13 @@ class MetricCache:
         self.store = {}
         self.inner = srch.pss_metrics
 
-    def __call__(self, y, exact=True):
-        key = (hashlib.sha1(np.ascontiguousarray(y).tobytes()).hexdigest(), exact)
+    def __call__(self, y, exact=True, sequences=(0, 1, 2)):
+        key = (hashlib.sha1(np.ascontiguousarray(y).tobytes()).hexdigest(), exact,
+               tuple(sequences))
         if key not in self.store:
             if len(self.store) > 4:
                 self.store.clear()
-            self.store[key] = self.inner(y, exact)
+            self.store[key] = self.inner(y, exact, sequences)
         return self.store[key]
 
 

@@ -1,5 +1,6 @@
 """SSB bursts of one cell through the project's channel, for the search tests."""
 
+import functools
 import math
 
 import numpy as np
@@ -10,13 +11,22 @@ from pxo_model.search import PERIODS_MS, delta_vectors
 from pxo_model.wavegen import fading_gains, ofdm_modulate, qam_map
 
 
+@functools.lru_cache(maxsize=16)
+def ssb_sequences(pci, dmrs_index):
+    """PSS, SSS, PBCH DMRS indices and values of one cell from py3gpp, kept for every burst."""
+    index = np.asarray(nrPBCHDMRSIndices(pci), dtype=np.int64).ravel()
+    return nrPSS(pci), nrSSS(pci), index, nrPBCHDMRS(pci, dmrs_index)
+
+
 def ssb_block(pci, ssb_index, rng, sss=True, dmrs_index=None):
     """The 4 x 240 SSB of TS 38.211 section 7.4.3.1, sequences and DMRS from py3gpp."""
+    dmrs_index = ssb_index % 8 if dmrs_index is None else dmrs_index
+    pss, sss_values, index, dmrs = ssb_sequences(pci, dmrs_index)
     block = np.zeros((4, 240), dtype=np.complex128)
     k = np.arange(56, 183)
-    block[0, k] = nrPSS(pci)
+    block[0, k] = pss
     if sss:
-        block[2, k] = nrSSS(pci)
+        block[2, k] = sss_values
     pbch = np.zeros((4, 240), dtype=bool)
     pbch[1, :] = True
     pbch[3, :] = True
@@ -24,9 +34,7 @@ def ssb_block(pci, ssb_index, rng, sss=True, dmrs_index=None):
     pbch[2, 192:] = True
     bits = rng.integers(0, 2, (int(pbch.sum()), 2))
     block[pbch] = qam_map(bits, 2)
-    index = np.asarray(nrPBCHDMRSIndices(pci), dtype=np.int64).ravel()
-    dmrs_index = ssb_index % 8 if dmrs_index is None else dmrs_index
-    block[index // 240, index % 240] = nrPBCHDMRS(pci, dmrs_index)
+    block[index // 240, index % 240] = dmrs
     return block
 
 
