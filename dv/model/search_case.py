@@ -62,6 +62,11 @@ CASES = {
     "skip_middle": dict(pci=250, ssb_index=7, cfo_hz=21_300.0, snr_db=6.0, n_id2=3, bursts=3,
                         backoff=4, frame=(512, 0), omit=[2]),
     "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
+
+    # The only SSB of the first acquisition window is left out, so round 0 closes an empty
+    # window and returns with the list unchanged, and round 1 finds the cell
+    "empty_first": dict(pci=812, ssb_index=2, cfo_hz=-27_500.0, snr_db=6.0, n_id2=3, bursts=2,
+                        backoff=4, frame=(64, 1), omit=[0], whole_search=True),
     "half_plus12k": dict(pci=733, ssb_index=6, cfo_hz=12_700.0, snr_db=6.0, n_id2=3, bursts=2,
                          backoff=4, frame=(300, 0), half=1),
     "backoff_half": dict(pci=614, ssb_index=3, cfo_hz=-18_400.0, snr_db=6.0, n_id2=3, bursts=2,
@@ -160,7 +165,7 @@ def make(name, seed, out):
                                  snr_db=6.0, seed=seed, omit=range(length // period + 2),
                                  traffic=TRAFFIC)
     elif spec["pci"] is None:
-        length = n0 + 3 * period
+        length = n0 + (restarts + 1) * (period + 2048) + 2048
         rng = np.random.default_rng(seed)
         re = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
         im = np.rint(rng.standard_normal((4, length)) * 2000).astype(np.int64)
@@ -169,7 +174,7 @@ def make(name, seed, out):
         hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
         length = first + (bursts + 1) * period + spec.get("slots_after", 4) * 15 * N_FFT
         if "omit" in spec:
-            length = first + 5 * period
+            length = first + (6 if spec.get("whole_search") else 5) * period
         if "lone" in spec:
             length = first + 5 * period + 4 * 15 * N_FFT
         if spec.get("traffic"):
@@ -213,6 +218,12 @@ def make(name, seed, out):
             raise SystemExit("search_case: the model does not find PCI %d SSB %d (%s, %d, %d)"
                              % (spec["pci"], spec["ssb_index"], result.state, result.pci,
                                 result.ssb_index))
+        if result.registers()["SRCH_SSS_METRIC"] == 0:
+            raise SystemExit("search_case: SRCH_SSS_METRIC of the found cell reads zero")
+        if spec.get("whole_search") and (result.restarts != 1 or result.exclusions
+                                         or result.rounds[0]["acq_at"] is not None):
+            raise SystemExit("search_case: %s does not return from an empty first window "
+                             "(rounds %s)" % (name, result.rounds))
         print("search_case %s: PCI %d SSB %d CFO %d Hz (h %d, frac %d), T_OFF %d, true CFO %.0f"
               % (name, result.pci, result.ssb_index, result.cfo_hz, result.cfo_hyp,
                  result.cfo_frac, result.t_off, spec["cfo_hz"]))
