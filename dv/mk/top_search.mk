@@ -33,7 +33,7 @@ $(eval $(call pxo_search_case,top_search_return,return_found,609,))
 TOP_SEARCH_LONG := top_search_any_plus35 top_search_fixed_minus35 top_search_cfo_15k \
   top_search_false_first top_search_skip_middle top_search_no_cell top_search_soft_reset \
   top_search_hard_reset top_search_half_plus12k top_search_frame_found top_search_backoff_half \
-  top_search_traffic_cell top_search_traffic_no_cell
+  top_search_traffic_cell top_search_traffic_no_cell top_search_empty_first
 $(eval $(call pxo_search_case,top_search_any_plus35,any_plus35,601,))
 $(eval $(call pxo_search_case,top_search_fixed_minus35,fixed_minus35,602,+push=done))
 $(eval $(call pxo_search_case,top_search_cfo_15k,cfo_15k,603,))
@@ -54,6 +54,9 @@ $(eval $(call pxo_search_case,top_search_backoff_half,backoff_half,608,))
 # One layer of PDSCH and TDD uplink, with a cell and without one
 $(eval $(call pxo_search_case,top_search_traffic_cell,traffic_cell,610,))
 $(eval $(call pxo_search_case,top_search_traffic_no_cell,traffic_no_cell,611,))
+
+# An empty first acquisition window, then the cell found in the next round
+$(eval $(call pxo_search_case,top_search_empty_first,empty_first,612,))
 TESTS := $(filter-out $(TOP_SEARCH_LONG),$(TESTS))
 
 .PHONY: top-search
