@@ -161,7 +161,7 @@ def main():
                 del entry["fields"]
     if args.record:
         with open(args.record, "w") as handle:
-            json.dump(dict(generator="written by dv/model/tests/search_same.py --record",
+            json.dump(dict(generator="dv/model/tests/search_same.py --record",
                            searches=results), handle, indent=1, sort_keys=True)
         print("recorded %d searches in %s" % (len(results), args.record))
     if not args.against:
