@@ -60,7 +60,9 @@ Top-level use
 Choices where the pages are silent: ``BURSTS_SEEN`` counts the confirmed bursts of the round,
 not the accepted detection or the missed bursts. A detection whose tick is the closing tick of
 the acquisition window is outside the window. A second strike makes an exclusion entry the
-newest. ``SRCH_ACQ_*`` read zero before the first accepted timing of the search. The burst processor is taken to be idle at
+newest. ``SRCH_ACQ_*`` read zero before the first accepted timing of the search. Exclusion
+windows are tested modulo T on indices that do not wrap, which is the 32-bit rule of the page
+for a search shorter than 2^32 vectors. The burst processor is taken to be idle at
 every confirmation and to find the four SSB symbols written before its deadline whenever the
 framer has their spans, because the symbols are written within about 5N vectors of the PSS and
 the deadline is 16N. A burst ends within one slot (15N vectors) of its last SSB window, the
@@ -836,7 +838,12 @@ def in_window(v, x, period, d):
 
 
 def reject(result, x, u, period, d):
-    """Enter the rejection (x, u) of the current round into the exclusion list."""
+    """Enter the rejection (x, u) of the current round into the exclusion list.
+
+    The lowest-index entry of u whose window holds x takes the strike. Otherwise the new entry
+    goes into the lowest-index free entry, else over the oldest-written entry of one strike,
+    else over the oldest-written entry. The list index of an entry is its place in the list.
+    """
     entries = result.exclusions
     result.writes += 1
     for entry in entries:
@@ -846,9 +853,11 @@ def reject(result, x, u, period, d):
     entry = dict(x=x, u=u, strikes=1, round=result.restarts, written=result.writes)
     if len(entries) < EXCLUSIONS:
         entries.append(entry)
-    else:
-        oldest = min(range(len(entries)), key=lambda k: entries[k]["written"])
-        entries[oldest] = entry
+        return
+    pool = [k for k in range(len(entries)) if entries[k]["strikes"] == 1] \
+        or list(range(len(entries)))
+    oldest = min(pool, key=lambda k: entries[k]["written"])
+    entries[oldest] = entry
 
 
 def active_exclusions(result):

@@ -15,9 +15,10 @@ from py3gpp import nrPBCHDMRS, nrPBCHDMRSIndices, nrPSS, nrSSS
 from checks import Checks
 from search_wave import return_waveform, search_waveform, true_pss_at
 from pxo_model.fram import FramConfig, grid
-from pxo_model.search import (STATE_CODES, SearchConfig, backoff_rotation, cordic_angle,
-                              delta_vectors, fir_taps, pbch_dmrs, pbch_dmrs_positions,
-                              pss_sequence, pss_waveform, search, sss_sequence, start_vector)
+from pxo_model.search import (STATE_CODES, SearchConfig, SearchResult, active_exclusions,
+                              backoff_rotation, cordic_angle, delta_vectors, fir_taps,
+                              pbch_dmrs, pbch_dmrs_positions, pss_sequence, pss_waveform,
+                              reject, search, sss_sequence, start_vector)
 from pxo_model.slots import dispatch_status, half_states
 from pxo_model.wavegen import Channel
 
@@ -436,6 +437,52 @@ def check_not_found(t):
             % (r.state, r.irq_window))
 
 
+def check_exclusion_order(t):
+    # Strikes and replacements of the list over eight rejections of one search
+    period = 30 * 512 * 5
+    d = 4
+    r = SearchResult(state="ACQUIRE", n0=0)
+    steps = [
+        (100_000, 0, [(100_000, 0, 1)]),
+        (100_000 + period + 2 * d, 0, [(100_000 + period + 2 * d, 0, 2)]),
+        (130_000, 1, [(100_000 + period + 2 * d, 0, 2), (130_000, 1, 1)]),
+        (150_000, 2, [(100_000 + period + 2 * d, 0, 2), (130_000, 1, 1), (150_000, 2, 1)]),
+        (170_000, 0, [(100_000 + period + 2 * d, 0, 2), (130_000, 1, 1), (150_000, 2, 1),
+                      (170_000, 0, 1)]),
+        # Full: over the oldest-written entry of one strike, entry 1
+        (190_000, 1, [(100_000 + period + 2 * d, 0, 2), (190_000, 1, 1), (150_000, 2, 1),
+                      (170_000, 0, 1)]),
+        (150_000 + 2 * period - 8 * d, 2, [(100_000 + period + 2 * d, 0, 2), (190_000, 1, 1),
+                                            (150_000 + 2 * period - 8 * d, 2, 2),
+                                            (170_000, 0, 1)]),
+        # Entry 3 is now the oldest of one strike, entry 0 of two strikes is kept
+        (210_000, 2, [(100_000 + period + 2 * d, 0, 2), (190_000, 1, 1),
+                      (150_000 + 2 * period - 8 * d, 2, 2), (210_000, 2, 1)]),
+        (190_000 + period, 1, [(100_000 + period + 2 * d, 0, 2), (190_000 + period, 1, 2),
+                               (150_000 + 2 * period - 8 * d, 2, 2), (210_000, 2, 1)]),
+        (210_000 - period - 8 * d, 2, [(100_000 + period + 2 * d, 0, 2), (190_000 + period, 1, 2),
+                                       (150_000 + 2 * period - 8 * d, 2, 2),
+                                       (210_000 - period - 8 * d, 2, 2)]),
+        # All four of two strikes: over the oldest-written, entry 0
+        (250_000, 0, [(250_000, 0, 1), (190_000 + period, 1, 2),
+                      (150_000 + 2 * period - 8 * d, 2, 2), (210_000 - period - 8 * d, 2, 2)]),
+    ]
+    for k, (x, u, want) in enumerate(steps):
+        r.restarts = k
+        reject(r, x, u, period, d)
+        got = [(e["x"], e["u"], e["strikes"]) for e in r.exclusions]
+        t.check(got == want, "exclusion list after rejection %d: %s, the page gives %s"
+                % (k, got, want))
+    r.restarts = len(steps)
+    in_force = active_exclusions(r)
+    t.check(in_force == [(x, u) for x, u, _ in steps[-1][2]],
+            "entries in force after the last rejection: %s" % in_force)
+    r.restarts += 1
+    t.check(len(active_exclusions(r)) == 3, "one-strike entry still in force two rounds on")
+    print("exclusion list: strikes and replacements over %d rejections as the page orders them"
+          % len(steps))
+
+
 def check_empty_window(t):
     # The only burst of the first window is left out, and the next round finds the cell
     n_fft = 512
@@ -513,6 +560,7 @@ def main():
     check_stops(t, case)
     check_skip(t)
     check_rounds(t)
+    check_exclusion_order(t)
     check_empty_window(t)
     t.done()
 
