@@ -57,8 +57,10 @@ CASES = {
                           backoff=0, frame=(1000, 0)),
     "cfo_15k": dict(pci=1007, ssb_index=2, cfo_hz=15_000.0, snr_db=3.0, n_id2=3, bursts=3,
                     backoff=4, frame=(7, 1)),
+    # The first burst is accepted and the next two are left out, so round 0 fails, the cell is
+    # excluded from round 1, whose window is empty, and round 2 finds it
     "false_first": dict(pci=333, ssb_index=1, cfo_hz=-9_000.0, snr_db=6.0, n_id2=3, bursts=2,
-                        backoff=0, frame=(0, 0), omit=[1, 2]),
+                        backoff=0, frame=(0, 0), omit=[1, 2], periods=8),
     "skip_middle": dict(pci=250, ssb_index=7, cfo_hz=21_300.0, snr_db=6.0, n_id2=3, bursts=3,
                         backoff=4, frame=(512, 0), omit=[2]),
     "no_cell": dict(pci=None, n_id2=3, bursts=2, backoff=0, frame=(0, 0)),
@@ -174,7 +176,7 @@ def make(name, seed, out):
         hf_start = first - delta_vectors(N_FFT, spec["ssb_index"])
         length = first + (bursts + 1) * period + spec.get("slots_after", 4) * 15 * N_FFT
         if "omit" in spec:
-            length = first + (6 if spec.get("whole_search") else 5) * period
+            length = first + spec.get("periods", 6 if spec.get("whole_search") else 5) * period
         if "lone" in spec:
             length = first + 5 * period + 4 * 15 * N_FFT
         if spec.get("traffic"):
@@ -212,7 +214,7 @@ def make(name, seed, out):
     if result.state not in ("FOUND", "NOT_FOUND"):
         raise SystemExit("search_case: the model ends the search %s (%s)"
                          % (result.state, result.reason))
-    if spec["pci"] is not None and name != "false_first":
+    if spec["pci"] is not None:
         if result.state != "FOUND" or result.pci != spec["pci"] \
                 or result.ssb_index != spec["ssb_index"]:
             raise SystemExit("search_case: the model does not find PCI %d SSB %d (%s, %d, %d)"
@@ -224,6 +226,10 @@ def make(name, seed, out):
                                          or result.rounds[0]["acq_at"] is not None):
             raise SystemExit("search_case: %s does not return from an empty first window "
                              "(rounds %s)" % (name, result.rounds))
+        if name == "false_first" and (result.restarts != 2 or len(result.exclusions) != 1
+                                      or result.rounds[1]["acq_at"] is not None):
+            raise SystemExit("search_case: %s does not find the cell after its excluded "
+                             "round (rounds %s)" % (name, result.rounds))
         print("search_case %s: PCI %d SSB %d CFO %d Hz (h %d, frac %d), T_OFF %d, true CFO %.0f"
               % (name, result.pci, result.ssb_index, result.cfo_hz, result.cfo_hyp,
                  result.cfo_frac, result.t_off, spec["cfo_hz"]))
