@@ -68,9 +68,16 @@ Features not built or not covered
   four antennas, an FFT size outside 512 to 4,096, more RBs than the FFT holds) stop the
   simulation with ``$fatal``, and no test makes such a call.
 - A top-level search case reaches a return to acquisition only with a source that stops after
-  one burst (``top_search_return``) or a cell whose next two bursts are left out
-  (``top_search_false_first``). No top-level case gives an exclusion entry its second strike,
-  fills the four entries of the list, or returns more than once.
+  one burst (``top_search_return``), a cell whose next two bursts are left out, so that the cell
+  is excluded from round 1 and found in round 2 (``top_search_false_first``), a cell whose only
+  burst in the first acquisition window is left out (``top_search_empty_first``), and noise
+  alone through five empty windows (``top_search_no_cell``). No top-level case gives an
+  exclusion entry its second strike or fills the four entries of the list. The write order of
+  the list is checked in the model alone (``model_search``) and in the unit tests of
+  ``pxo_sss``.
+- The search model tests the exclusion windows modulo T on vector indices that do not wrap,
+  which is the 32-bit rule of the ``pxo_sss`` page only for a search shorter than 2^32 vectors.
+  No model test or top-level case reaches the wrap.
 - No top-level search test covers a search that ends during the soft-reset drain, or a
   ``SRCH_FRAME`` write in the cycle of the alignment, in the slot of the alignment or in the
   cycle a slot starts. ``top_search_frame_found`` (``make top-search``) covers ``SRCH_FRAME``

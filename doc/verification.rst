@@ -1260,9 +1260,12 @@ n_k + T + 383D, and predicts burst 0 at the first image of that detection not ye
 After the accept the detector allows only the accepted N_ID(2) at half the factor. Bursts 0 to
 B - 1 are confirmed or missed, and bursts 1 to B - 1 are processed. A round that fails its end
 checks (no burst processed, the SSS share, or the PBCH share) enters the reference of its last
-burst and its N_ID(2) into the exclusion list with one strike, or gives a matching entry its
-second strike, and the next round starts while fewer than ``MAX_RESTARTS`` returns have been
-made. The detector drops every metric that an entry in force covers, an entry of one strike
+burst and its N_ID(2) into the exclusion list with one strike, or gives the lowest-index
+matching entry its second strike, and the next round starts while fewer than
+``MAX_RESTARTS`` returns have been made. A new entry takes the lowest free entry, else the
+oldest-written entry of one strike, else the oldest-written entry. A round whose acquisition
+window closes without a detection starts the next round in the same way with the list
+unchanged, and the last allowed round ends the search ``NOT_FOUND`` on either failure. The detector drops every metric that an entry in force covers, an entry of one strike
 in the round after its rejection and an entry of two strikes in every later round. The next
 round's start vector follows from the decision vector as the first start vector does from the
 ``START`` write, and the NCO returns to the search-start word from that vector on. The decision
@@ -1285,6 +1288,15 @@ failure.
 The double-precision twin is the same function with ``exact=False``: the exact SSB shift and
 NCO phase, the unquantized filter and PSS waveforms, exact eighth turns, no rounding or
 saturation, the DFT by ``numpy.fft`` and the angles of Z and V by ``numpy.angle``.
+
+For the statistics runs the model avoids repeated work without changing a result. Without DC
+removal each ingress output depends only on its input and its NCO phase, so the model keeps
+the ingress output of the previous run on the same samples and recomputes it only from the
+block in which the NCO words first differ. The run after the accept takes the metrics of the
+acquisition run unchanged and correlates the later samples for the accepted sequence alone,
+because the detector can use no other. The peak detector jumps from one crossing of the
+threshold to the next. ``make model-search-same`` shows that the input samples and every
+output field are the same as before on 70 searches of the statistics inputs.
 
 The test waveforms come from ``dv/model/tests/search_wave.py``. It places the SSB of
 TS 38.211 section 7.4.3.1 (PSS, SSS and PBCH DMRS from py3gpp, random QPSK for the PBCH) in its
@@ -1310,7 +1322,11 @@ back-off. Only the SSB is transmitted.
        (FFT 512, 40 RBs, ``SSB_CENTER`` 200, 5 ms, four bursts, flat Rayleigh channel, SNR
        10, 0 and -3 dB, CFO +23.4, -34 and +4 kHz) in which model and twin must report
        ``FOUND``, the right PCI and SSB index, the CFO within 300 Hz and the PSS position and
-       ``SRCH_T_OFF`` within 2D vectors. Noise alone must end ``NOT_FOUND`` at n0 + T + 383D.
+       ``SRCH_T_OFF`` within 2D vectors, with a nonzero ``SRCH_SSS_METRIC`` in the model. Noise alone must close five empty acquisition windows,
+       each round starting at the first multiple of N after the closing tick of the one
+       before with the list empty, and end ``NOT_FOUND`` at n_4 + T + 383D with ``RESTARTS``
+       4, ``SRCH_START`` n_4 and ``SRCH_ACQ_AT`` 0, and with ``MAX_RESTARTS`` 0 at
+       n0 + T + 383D.
        Residuals of 7.3 and 7.2 kHz after the hypothesis must give the CFO within 300 Hz, and
        ``LMAX4`` must report the SSB index and half-frame of a DMRS hypothesis i + 4. A search
        with ``GRID_OFFSET``, ``ABS_SLOT`` near the wrap, ``SRCH_FRAME``, ``F0_PHASE`` and
@@ -1328,7 +1344,10 @@ back-off. Only the SSB is transmitted.
        rejected acceptance in ``SRCH_ACQ_AT``. A lone SSB of one cell, 6 dB stronger than a
        second cell 4,500 vectors later in every period, must be accepted, its bursts missed,
        and the second cell found in round 1 with ``RESTARTS`` 1 and ``SRCH_SSS_METRIC`` equal to
-       bits 39:8 of S(n)
+       bits 39:8 of S(n). A cell whose only burst in the first acquisition window is left out
+       must be found in round 1 with the list empty, ``RESTARTS`` 1, ``SRCH_START`` n_1 and a
+       nonzero ``SRCH_SSS_METRIC``. Eleven rejections written directly must strike and
+       replace the entries of the list in the order of the ``pxo_sss`` page
    * - ``model_search_half``
      - Two cells half a subcarrier above the grid (``SSB_CENTER.HALF``, +11.2 and -29.9 kHz)
        and one on it, each with ``NCO_FREQ`` at 2 kHz, 6 dB AWGN and three bursts: model and
@@ -1354,6 +1373,12 @@ back-off. Only the SSB is transmitted.
    * - ``model_search_false``
      - Searches on inputs without a cell, 1,000 of each kind (see below). Run by
        ``make model-search-false``, outside ``make test``
+   * - ``model_search_same``
+     - The first ten searches of each input of ``model_search_rate`` and ``model_search_false``
+       (70 searches, model and twin on the first three): the input samples and every field of
+       each ``SearchResult`` and its registers must have the digests recorded on the model
+       before its speed-up (``dv/model/tests/search_same.json``). Run by
+       ``make model-search-same``, outside ``make test``
 
 Search target
 ~~~~~~~~~~~~~
@@ -1952,7 +1977,8 @@ bit-true search model. ``dv/model/search_case.py`` builds each case: it places S
 ``search_wave.py`` on a 512-point carrier of 24 RBs with ``SSB_CENTER`` 150, applies the
 frequency offset and AWGN on four antennas, runs ``search`` of the model on the same vectors
 and writes ``antenna.hex`` and ``search.txt``. The generator stops when the model does not
-reach the outcome that the case is made for, so a case never expects a wrong cell. The SSB
+reach the outcome that the case is made for, or when the ``SRCH_SSS_METRIC`` of a found cell
+reads zero, so a case never expects a wrong cell. The SSB
 period is 5 ms to keep the runs short, and the first PSS lies 2,500 vectors after the start
 vector.
 
@@ -2080,8 +2106,9 @@ its W1C must clear it.
      - PCI 333, SSB index 1, -9 kHz, two bursts, with the second and third burst of the
        waveform left out. The first burst is accepted, both predicted bursts are missing, and
        the round fails. The search returns to acquisition with that timing excluded, the
-       detector drops the cell's later bursts in round 1, and the search ends ``NOT_FOUND`` at
-       the close of round 1's acquisition window with ``RESTARTS`` 1
+       detector drops the cell's burst in round 1, whose acquisition window closes empty, and
+       round 2, in which the entry of one strike no longer applies, finds the cell with
+       ``RESTARTS`` 2. About 32 ms at the real rate
    * - ``top_search_return``
      - 609
      - In ``make test``. A lone SSB of PCI 100 (N_ID(2) 1) 2,500 vectors after n0, 6 dB above
@@ -2107,8 +2134,15 @@ its W1C must clear it.
        burst 1's prediction, is confirmed and processed
    * - ``top_search_no_cell``
      - 605
-     - Noise alone. ``NOT_FOUND`` with no burst seen at the tick of n0 + T + 383D, the close of
-       the acquisition window
+     - Noise alone. Five empty acquisition windows, the first four each followed by a return
+       with the list empty, and ``NOT_FOUND`` with no burst seen at the tick of n_4 + T + 383D,
+       ``RESTARTS`` 4 and ``SRCH_START`` n_4
+   * - ``top_search_empty_first``
+     - 612
+     - PCI 812, SSB index 2, -27.5 kHz, 6 dB, two bursts, with the only burst of the first
+       acquisition window left out. Round 0 closes its window empty and returns with the list
+       unchanged, and round 1 finds the cell with ``RESTARTS`` 1, ``SRCH_START`` n_1 and a
+       nonzero ``SRCH_SSS_METRIC``. About 24 ms at the real rate
    * - ``top_search_soft_reset``
      - 601
      - The case of ``top_search_any_plus35``. A soft reset at ``abort_at`` with the state
@@ -2118,7 +2152,7 @@ its W1C must clear it.
    * - ``top_search_hard_reset``
      - 601
      - The same case with ``rst_n`` pulsed at ``abort_at`` with the state reading CONFIRM:
-       every window register at its reset value (``SRCH_CTRL`` 0x24C, ``SRCH_THR`` 0xB00, the
+       every window register at its reset value (``SRCH_CTRL`` 0x424C, ``SRCH_THR`` 0x900, the
        others zero) and ``IRQ_STATUS`` zero. Then the whole configuration is written again and the search must
        find the model's result
    * - ``top_search_half_plus12k``

@@ -117,6 +117,10 @@ def check_found(t, seed, pci, ssb_index, cfo_hz, hf_start, snr_db, start_count):
         if exact:
             regs = r.registers()
             t.check(regs["SRCH_PCI"] & 0x3FF == pci, "register PCI")
+            t.check(regs["SRCH_SSS_METRIC"] > 0, "seed %d at %.0f dB: SRCH_SSS_METRIC reads zero"
+                    % (seed, snr_db))
+            print("found model seed %d: SRCH_SSS_METRIC 0x%x at %.0f dB"
+                  % (seed, regs["SRCH_SSS_METRIC"], snr_db))
 
 
 def check_boundary_restart(t):
