@@ -769,12 +769,14 @@ At the end ``SRCH_STATUS.STATE`` is FOUND or NOT_FOUND and ``IRQ_STATUS.SEARCH_D
 FOUND gives the PCI, the SSB index, the frequency offset and the timing in the search window,
 and leaves the symbol grid on the cell's true symbol numbers and the NCO corrected by the whole
 offset of ``SRCH_CFO`` (15 kHz steps and fractional part) from the final grid restart on. The result
-values are defined in :doc:`units/pxo_sss`. The grid and NCO loads are defined in
-:doc:`units/pxo_pss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when its last allowed round
+values are defined in :doc:`units/pxo_sss`. The grid restarts and NCO loads of the search are
+defined in :doc:`units/pxo_sss` and :doc:`units/pxo_trk`. The search ends NOT_FOUND when its last allowed round
 holds no detection in its acquisition window (one period) or fails its end checks (no burst confirmed and processed, or an SSS or PBCH DMRS metric that does not stand
 out from the other hypotheses), and its result registers read zero. A found cell ends the
-search only at the slot alignment, so ``SEARCH_DONE`` comes with the slot counter aligned and
-no slot has started on provisional numbers.
+search only at the slot alignment, so ``SEARCH_DONE`` comes with the slot counter aligned.
+Slots that start during the search carry provisional numbers, but no descriptor can be pushed
+before the counter is aligned, so the first slot that firmware can describe carries an aligned
+number.
 
 An SSB whose subcarriers lie half a subcarrier off the carrier grid (an odd k_SSB, which
 counts 15 kHz subcarriers in FR1) is described by ``SSB_CENTER`` set to the carrier subcarrier

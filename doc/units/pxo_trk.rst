@@ -166,31 +166,38 @@ Ports
 Acquisition
 -----------
 
-A search starts with the word of ``NCO_FREQ``. ``pxo_pss`` chooses the start vector n0 as the
-smallest multiple of N at or after c + 32, where c is the number of vectors that left
-``pxo_ingress`` since enable before the first cycle in which ``srch_pss_run`` is high.
+Every round of a search starts with the word of ``NCO_FREQ``. At each rise of
+``srch_pss_run`` (the ``START`` of a search and every return to acquisition), ``pxo_pss``
+chooses the start vector n0 of the round as the smallest multiple of N at or after c + 32,
+where c is the number of vectors that left ``pxo_ingress`` since enable before the cycle of
+that rise.
 ``pxo_trk`` computes the same n0 and W_0 = (``NCO_FREQ`` + H 2^31 / N) mod 2^32 in that cycle,
 and in the next cycle it issues the load of W_0 from vector n0 on and raises
 ``trk_ingress_nco_own``. H is ``SSB_CENTER.HALF`` (``ssb_half`` of ``carrier_cfg_t``), so with
 H = 1 the word also removes 15 kHz and the SSB, which lies half a subcarrier above
 ``SSB_CENTER``, reaches ``pxo_pss`` and the framer on the carrier's subcarrier grid. At most one
 vector leaves in the cycle between, so the load leads n0 by at least 31 vectors (93 cycles). So a
-word held from an earlier search is dropped at n0, and every search measures the offset against
-``NCO_FREQ``.
+word held from an earlier search or from the acquisition of a rejected round is dropped at n0,
+and every round measures the offset against ``NCO_FREQ``.
 
-On the acquisition, with p_0 = ``pss_at`` and h = ``cfo_hyp``, ``pxo_trk`` issues together, in
-the cycle after ``srch_trk_acq_valid``:
+On the acquisition of a round, with p^ = ``pss_at`` (the image of the accepted detection that
+``pxo_sss`` names, see the ``pxo_sss`` page) and h = ``cfo_hyp``, ``pxo_trk`` issues together,
+in the cycle after ``srch_trk_acq_valid``:
 
 - an NCO load with ``freq`` = (``NCO_FREQ`` + (h + H) 2^31 / N) mod 2^32, which removes 15h kHz
-  exactly on top of the half-subcarrier shift, and ``at`` = p_0 + 4N + 27N/128,
+  exactly on top of the half-subcarrier shift, and ``at`` = p^ + 4N + 27N/128,
 - a grid restart with the same ``at`` and ``sym`` = 6.
 
 ``at`` is the first vector of the cyclic prefix of the fourth symbol after the PSS, taking the
-PSS as symbol 2. The detection comes at most 258D vectors plus the pipeline after p_0, so the
-loads lead their vector by more than 2N vectors. The NCO phase is continuous across every load.
+PSS as symbol 2. ``pxo_sss`` names p^ at or after the tick that closes its acquisition window,
+so the loads lead their vector by at least 4N vectors. The NCO phase is continuous across every
+load.
 
 Grid restarts that ``pxo_sss`` requests are passed on to ``pxo_fram`` unchanged in the cycle
-after the request. The sequencer names vectors at least 2N ahead, so they are early enough.
+after the request. ``pxo_fram`` ignores a restart that arrives while another is pending, so
+``pxo_sss`` holds a request until the restart before it, the acquisition restart above
+included, has been taken (see the ``pxo_sss`` page). The sequencer names vectors at least N
+ahead, so they are early enough.
 
 Alignment load
 ~~~~~~~~~~~~~~
@@ -232,6 +239,14 @@ correction of a found cell stays in force. A write to ``NCO_FREQ`` is then taken
 register but has no effect until the next search start, a disable or a soft reset. A disable
 or a soft-reset clear drops ``trk_ingress_nco_own``, and the ingress returns to ``NCO_FREQ``
 at its next block boundary.
+
+After a search that ends ``NOT_FOUND`` the word is that of the last load of its last round.
+After an acquisition window without a detection it is W_0 (with ``SSB_CENTER.HALF`` set, the
+unshift load takes the 15 kHz shift out again, so it is ``NCO_FREQ``). After a last round that
+failed its end checks it is the acquisition word of that round, up to 30 kHz off ``NCO_FREQ``
+(with ``SSB_CENTER.HALF``, that word minus the shift). ``SRCH_CFO`` reads zero then, so
+firmware that wants to process slots after a search without a cell disables the datapath or
+issues a soft reset first, which returns the ingress to ``NCO_FREQ``.
 
 A search that is aborted (see the interface specification) issues no further load. Loads
 already issued stay in force, but the abort is a disable or a soft-reset clear, which drops
