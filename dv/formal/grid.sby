@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top pxo_grid_fv -f rtl/common/common.f rtl/sss/pxo_sss_pkg.sv rtl/sss/pxo_sss_seq.sv -f rtl/trk/trk.f -f rtl/trk/trk_chk.f dv/formal/pxo_grid_fv.sv
+read_slang --no-synthesis-define -DFORMAL --blackboxed-module pxo_ram_sp --top pxo_grid_fv -f rtl/common/common.f rtl/sss/pxo_sss_pkg.sv rtl/sss/pxo_sss_acq.sv rtl/sss/pxo_sss_excl.sv rtl/sss/pxo_sss_regrid.sv rtl/sss/pxo_sss_slot.sv rtl/sss/pxo_sss_seq.sv -f rtl/trk/trk.f -f rtl/trk/trk_chk.f dv/formal/pxo_grid_fv.sv
 cutpoint -blackbox
 prep -top pxo_grid_fv
 

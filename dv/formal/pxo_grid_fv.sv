@@ -85,6 +85,10 @@ module pxo_grid_fv
   logic        [31:0] seq_regs_pbch_metric;
   vec_idx_t           seq_regs_acq_at;
   logic        [31:0] seq_regs_acq_metric;
+  logic         [3:0] seq_regs_restarts;
+  logic               srch_pss_accept;
+  logic         [1:0] srch_pss_accept_id;
+  srch_excl_t         srch_pss_excl;
   win_rsp_t           win_ctl_rsp;
   logic               trk_ingress_nco_valid;
   nco_load_t          trk_ingress_nco;
@@ -113,6 +117,9 @@ module pxo_grid_fv
       .regs_seq_half         (regs_seq_half),
       .srch_pss_run          (srch_pss_run),
       .srch_pss_cfg          (srch_pss_cfg),
+      .srch_pss_accept       (srch_pss_accept),
+      .srch_pss_accept_id    (srch_pss_accept_id),
+      .srch_pss_excl         (srch_pss_excl),
       .pss_srch_start_valid  (pss_srch_start_valid),
       .pss_srch_start        (pss_srch_start),
       .pss_srch_tick_valid   (pss_srch_tick_valid),
@@ -160,7 +167,8 @@ module pxo_grid_fv
       .seq_regs_sss_metric   (seq_regs_sss_metric),
       .seq_regs_pbch_metric  (seq_regs_pbch_metric),
       .seq_regs_acq_at       (seq_regs_acq_at),
-      .seq_regs_acq_metric   (seq_regs_acq_metric)
+      .seq_regs_acq_metric   (seq_regs_acq_metric),
+      .seq_regs_restarts     (seq_regs_restarts)
   );
 
   // Tracking, the only driver of the framer's grid load, with its bound checker
