@@ -34,14 +34,8 @@ module pxo_ctl_gate_tb;
       $display("FAIL %0s: a struct port does not split into its entries", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end
-    win_ctl_rsp = {WIN_RSPS_W{1'bx}};
-    for (entry = 0; entry < N_WIN; entry = entry + 1) begin
-      win_ctl_rsp[entry*WIN_RSP_W+WIN_RSP_W-1-:2] = 2'b00;
-    end
-    reb_sym_table = {REB_TABLE_W{1'bx}};
-    for (entry = 0; entry < N_REB_POS; entry = entry + 1) begin
-      reb_sym_table[entry*REB_INFO_W+REB_INFO_W-1] = 1'b0;
-    end
+    `PXO_GATE_IDLE_ENTRIES(win_ctl_rsp, N_WIN, WIN_RSP_W, 2)
+    `PXO_GATE_IDLE_ENTRIES(reb_sym_table, N_REB_POS, REB_INFO_W, 1)
   end
 
   // Run the netlist with idle handshakes and unknown data

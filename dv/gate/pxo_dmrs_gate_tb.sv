@@ -17,9 +17,8 @@ module pxo_dmrs_gate_tb;
   localparam TABLE_ENTRY_W = TABLE_W / INFLIGHT_DEPTH;
   localparam REB_INFO_W = REB_TABLE_W / N_REB_POS;
 
-  reg     [    TABLE_W-1:0] ctl_be_table;
-  reg     [REB_TABLE_W-1:0] reb_sym_table;
-  integer                   entry;
+  reg [    TABLE_W-1:0] ctl_be_table;
+  reg [REB_TABLE_W-1:0] reb_sym_table;
 
   // Idle the in-flight table and the buffer status, leaving their data unknown
   initial begin
@@ -27,14 +26,8 @@ module pxo_dmrs_gate_tb;
       $display("FAIL %0s: a struct port does not split into its entries", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end
-    ctl_be_table = {TABLE_W{1'bx}};
-    for (entry = 0; entry < INFLIGHT_DEPTH; entry = entry + 1) begin
-      ctl_be_table[entry*TABLE_ENTRY_W+TABLE_ENTRY_W-1] = 1'b0;
-    end
-    reb_sym_table = {REB_TABLE_W{1'bx}};
-    for (entry = 0; entry < N_REB_POS; entry = entry + 1) begin
-      reb_sym_table[entry*REB_INFO_W+REB_INFO_W-1] = 1'b0;
-    end
+    `PXO_GATE_IDLE_ENTRIES(ctl_be_table, INFLIGHT_DEPTH, TABLE_ENTRY_W, 1)
+    `PXO_GATE_IDLE_ENTRIES(reb_sym_table, N_REB_POS, REB_INFO_W, 1)
   end
 
   // Run the netlist with idle handshakes and unknown data

@@ -20,10 +20,9 @@ module pxo_eq_gate_tb;
   localparam REB_INFO_W = REB_TABLE_W / N_REB_POS;
   localparam STAMP_W = STAMPS_W / N_WEIGHT_HALVES;
 
-  reg     [    TABLE_W-1:0] ctl_be_table;
-  reg     [REB_TABLE_W-1:0] reb_sym_table;
-  reg     [   STAMPS_W-1:0] mmse_eq_stamp;
-  integer                   entry;
+  reg [    TABLE_W-1:0] ctl_be_table;
+  reg [REB_TABLE_W-1:0] reb_sym_table;
+  reg [   STAMPS_W-1:0] mmse_eq_stamp;
 
   // Idle the table, the buffer status and the weight stamps, leaving their data unknown
   initial begin
@@ -33,18 +32,9 @@ module pxo_eq_gate_tb;
       $display("FAIL %0s: a struct port does not split into its entries", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end
-    ctl_be_table = {TABLE_W{1'bx}};
-    for (entry = 0; entry < INFLIGHT_DEPTH; entry = entry + 1) begin
-      ctl_be_table[entry*TABLE_ENTRY_W+TABLE_ENTRY_W-1] = 1'b0;
-    end
-    reb_sym_table = {REB_TABLE_W{1'bx}};
-    for (entry = 0; entry < N_REB_POS; entry = entry + 1) begin
-      reb_sym_table[entry*REB_INFO_W+REB_INFO_W-1] = 1'b0;
-    end
-    mmse_eq_stamp = {STAMPS_W{1'bx}};
-    for (entry = 0; entry < N_WEIGHT_HALVES; entry = entry + 1) begin
-      mmse_eq_stamp[entry*STAMP_W+STAMP_W-1] = 1'b0;
-    end
+    `PXO_GATE_IDLE_ENTRIES(ctl_be_table, INFLIGHT_DEPTH, TABLE_ENTRY_W, 1)
+    `PXO_GATE_IDLE_ENTRIES(reb_sym_table, N_REB_POS, REB_INFO_W, 1)
+    `PXO_GATE_IDLE_ENTRIES(mmse_eq_stamp, N_WEIGHT_HALVES, STAMP_W, 1)
   end
 
   // Run the netlist with idle handshakes and unknown data and configuration

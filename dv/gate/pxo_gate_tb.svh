@@ -27,6 +27,7 @@
   integer check_cycles;
   integer unknown;
   integer bit_index;
+  integer idle_entry;
   reg [NOTE_MAX_W-1:0] note_value;
 
   // Check one control output in the current cycle
@@ -43,6 +44,14 @@
   `define PXO_GATE_CHECK_WITH(NAME, VALID, VALUE) \
     if (VALID !== 1'b0) begin \
       `PXO_GATE_CHECK(NAME, VALUE) \
+    end
+
+  // Idle a struct port of COUNT entries: every bit unknown except the FIELD_W valid or
+  // handshake bits at the top of each entry, which are low
+  `define PXO_GATE_IDLE_ENTRIES(VECTOR, COUNT, ENTRY_W, FIELD_W) \
+    VECTOR = {$bits(VECTOR){1'bx}}; \
+    for (idle_entry = 0; idle_entry < (COUNT); idle_entry = idle_entry + 1) begin \
+      VECTOR[idle_entry*(ENTRY_W)+(ENTRY_W)-1-:(FIELD_W)] = {(FIELD_W){1'b0}}; \
     end
 
   // Report the unknown bits of an output that carries data

@@ -19,7 +19,6 @@ module pxo_mmse_gate_tb;
   localparam STAMP_W = STAMPS_W / N_WEIGHT_HALVES;
 
   reg     [TABLE_W-1:0] ctl_be_table;
-  integer               entry;
   integer               half;
 
   // Idle the in-flight table, leaving its data unknown
@@ -28,10 +27,7 @@ module pxo_mmse_gate_tb;
       $display("FAIL %0s: a struct port does not split into its entries", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end
-    ctl_be_table = {TABLE_W{1'bx}};
-    for (entry = 0; entry < INFLIGHT_DEPTH; entry = entry + 1) begin
-      ctl_be_table[entry*TABLE_ENTRY_W+TABLE_ENTRY_W-1] = 1'b0;
-    end
+    `PXO_GATE_IDLE_ENTRIES(ctl_be_table, INFLIGHT_DEPTH, TABLE_ENTRY_W, 1)
   end
 
   // Run the netlist with idle handshakes and unknown data and configuration

@@ -16,8 +16,7 @@ module pxo_sss_gate_tb;
   // Entry widths
   localparam REB_INFO_W = REB_TABLE_W / N_REB_POS;
 
-  reg     [REB_TABLE_W-1:0] reb_sym_table;
-  integer                   entry;
+  reg [REB_TABLE_W-1:0] reb_sym_table;
 
   // Idle the buffer status, leaving its data unknown
   initial begin
@@ -25,10 +24,7 @@ module pxo_sss_gate_tb;
       $display("FAIL %0s: a struct port does not split into its entries", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end
-    reb_sym_table = {REB_TABLE_W{1'bx}};
-    for (entry = 0; entry < N_REB_POS; entry = entry + 1) begin
-      reb_sym_table[entry*REB_INFO_W+REB_INFO_W-1] = 1'b0;
-    end
+    `PXO_GATE_IDLE_ENTRIES(reb_sym_table, N_REB_POS, REB_INFO_W, 1)
   end
 
   // Run the netlist with idle handshakes and unknown data and configuration. The window

@@ -16,8 +16,7 @@ module pxo_trk_gate_tb;
   // Entry widths
   localparam TABLE_ENTRY_W = TABLE_W / INFLIGHT_DEPTH;
 
-  reg     [TABLE_W-1:0] ctl_be_table;
-  integer               entry;
+  reg [TABLE_W-1:0] ctl_be_table;
 
   // Idle the in-flight table, leaving its data unknown
   initial begin
@@ -25,10 +24,7 @@ module pxo_trk_gate_tb;
       $display("FAIL %0s: a struct port does not split into its entries", TEST);
       $fatal(1, "FAIL %0s", TEST);
     end
-    ctl_be_table = {TABLE_W{1'bx}};
-    for (entry = 0; entry < INFLIGHT_DEPTH; entry = entry + 1) begin
-      ctl_be_table[entry*TABLE_ENTRY_W+TABLE_ENTRY_W-1] = 1'b0;
-    end
+    `PXO_GATE_IDLE_ENTRIES(ctl_be_table, INFLIGHT_DEPTH, TABLE_ENTRY_W, 1)
   end
 
   // Run the netlist with idle handshakes and unknown data and configuration. The window
