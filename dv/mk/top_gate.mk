@@ -8,7 +8,7 @@ GATE_E2E_CASE := top_e2e_4l
 GATE_E2E_SEED := 407
 
 # Units in the order their runs start, smallest netlist first
-GATE_E2E_UNITS ?= pxo_dmrs pxo_fram pxo_ctl pxo_reb pxo_ingress pxo_trk pxo_sss pxo_fft \
+GATE_E2E_UNITS ?= pxo_dmrs pxo_fram pxo_ctl pxo_ingress pxo_reb pxo_trk pxo_sss pxo_fft \
   pxo_eq pxo_pss pxo_chest pxo_mmse
 
 # The generated C++ of a netlist is compiled without optimization, which builds several times

@@ -129,7 +129,9 @@ port and the registers of `pxo_chest_regs`).
 
 The macro models give an unknown output after every cycle without a read and on a read of the
 word being written, and they lose every word on a write with an unknown enable or address.
-The check builds in under a minute for `pxo_ctl` and runs in about one more. You can point it
+The check of `pxo_ctl` builds and runs in under a minute. Icarus needs about 12 KB of memory
+per netlist cell, so `make gate-pxo_fft` peaks at 2 GB, and the checks of `pxo_chest` and
+`pxo_mmse` need about 9 GB and 15 GB. You can point it
 at another netlist with `GATE_NETLIST_<unit>=<file>`, and keep that run apart with
 `GATE=<folder>` and `RESULTS=<folder>`.
 
