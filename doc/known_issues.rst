@@ -99,11 +99,35 @@ Features not built or not covered
   change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
   ``pxo_fft_fv`` changed with it. A change of the data widths does not.
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
-  ``pxo_top``. On the current RTL it ran and passed on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``,
-  ``pxo_reb``, ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
-  ``pxo_chest`` and ``pxo_mmse``, whose checks have never run: their netlists of the current
-  RTL were not made, because the machine's syntheses share one lock and ``pxo_chest`` and
-  ``pxo_mmse`` take about 40 and 35 minutes alone.
+  ``pxo_top``. On the RTL of ``9f693f5`` it passed on ``pxo_ctl``, ``pxo_dmrs``,
+  ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``, ``pxo_trk``, ``pxo_fft``, ``pxo_eq``,
+  ``pxo_mmse`` with its parts and the glue (:doc:`verification`). The other units did not
+  pass:
+
+  .. list-table:: Units without a passing reset check on the RTL of 9f693f5
+     :header-rows: 1
+     :widths: 16 22 62
+
+     * - Unit
+       - Netlist (cells)
+       - Result and reason
+     * - ``pxo_chest``
+       - 761,580
+       - FAIL (``gate_pxo_chest`` in ``dv/tests/known_failures.list``). ``dmrs_chest_ready``
+         is unknown in every checked cycle, 271 of 1,355 checks, and every other control
+         output is known. ``pxo_chest_ingest`` decodes the ready from the beat and from the
+         in-flight entry that the beat names (``beat.first`` and the entry's DMRS
+         configuration), and both are unknown while ``dmrs_chest_valid`` is low after reset.
+         ``pxo_dmrs`` leaves all 181 bits of that beat unknown after reset, so the whole
+         design behaves the same way
+     * - ``pxo_sss``
+       - 103,231 (earlier RTL)
+       - Not run. The unit is being changed on other branches, so no netlist of ``9f693f5``
+         was made
+     * - ``pxo_pss``
+       - 324,421 (earlier RTL)
+       - Not run, for the same reason
+
   The whole design (2.9 million cells) is not simulated at gate level, because Icarus cannot
   run it in useful time. Each unit is checked alone, idle, with its inputs idle or unknown
   rather than driven by its neighbours, and only through one reset from power-up, not a reset

@@ -129,9 +129,9 @@ port and the registers of `pxo_chest_regs`).
 
 The macro models give an unknown output after every cycle without a read and on a read of the
 word being written, and they lose every word on a write with an unknown enable or address.
-The check of `pxo_ctl` builds and runs in under a minute. Icarus needs about 12 KB of memory
-per netlist cell, so `make gate-pxo_fft` peaks at 2 GB, and the checks of `pxo_chest` and
-`pxo_mmse` need about 9 GB and 15 GB. You can point it
+The check of `pxo_ctl` builds and runs in under a minute. Icarus needs about 11 KB of memory
+per netlist cell, so `make gate-pxo_fft` peaks at 2.0 GB, `make gate-pxo_chest` at 8.6 GB and
+`make gate-pxo_mmse` at 13.3 GB, which runs for about 8 minutes. You can point it
 at another netlist with `GATE_NETLIST_<unit>=<file>`, and keep that run apart with
 `GATE=<folder>` and `RESULTS=<folder>`.
 
