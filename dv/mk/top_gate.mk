@@ -22,7 +22,8 @@ gate_top_rtl = $(filter-out rtl/$(1:pxo_%=%)/$(1).sv,$(filter %.sv,$(call pxo_fl
   $(filter-out $(call pxo_flist,rtl/$(1:pxo_%=%)/$(1:pxo_%=%)_chk.f),$(filter %.sv,$(call pxo_flist,rtl/pxo_top_chk.f)))
 
 # Turn a unit's mapped netlists, with its parts, into one module of generic gates and flops
-# that Verilator can build, and the testbench around it, without coverage counters
+# that Verilator can build, and the testbench around it, without coverage counters.
+# PXO_GATE_NETLIST_<unit> lets a test leave out what it reads inside the replaced unit.
 define pxo_gate_top_build
 $(GATE)/$(1)/$(1)_generic.v: $(call synth_netlists,$(1)) dv/gate/pxo_gate_generic.tcl
 	@[ -n "$$(GATE_CELL_LIBS)" ] || { echo "gate $(1): no cell views in $(BUILD)/synth/lib"; exit 1; }
@@ -35,7 +36,8 @@ $(GATE)/$(1)/$(1)_generic.v: $(call synth_netlists,$(1)) dv/gate/pxo_gate_generi
 	@echo "gate $(1): $$$$(awk '$$$$2 == "cells" { print $$$$1; exit }' $$@.stat) generic cells"
 
 $(call pxo_verilate,top_tb_gate_$(1:pxo_%=%),pxo_top_tests,dv/tb/pxo_tb.f dv/tests/top_tests.f,\
-  $(TOP_TB_FLAGS) $(GATE_TOP_OPT) dv/gate/pxo_gate.vlt $(call gate_top_rtl,$(1)) $(GATE)/$(1)/$(1)_generic.v)
+  $(TOP_TB_FLAGS) $(GATE_TOP_OPT) -DPXO_GATE_NETLIST_$(1:pxo_%=%) dv/gate/pxo_gate.vlt \
+  $(call gate_top_rtl,$(1)) $(GATE)/$(1)/$(1)_generic.v)
 $(BUILD)/top_tb_gate_$(1:pxo_%=%)/obj_dir/sim: $(call gate_top_rtl,$(1)) \
   $(GATE)/$(1)/$(1)_generic.v dv/gate/pxo_gate.vlt
 

@@ -14,6 +14,7 @@ module pxo_test_abort_beat
   int unsigned port_beats;
   int unsigned expected_beats;
   bit          skid_at_abort;
+  bit          skid_valid;
 
   always @(posedge tb.clk) begin
     if (watching) begin
@@ -23,11 +24,15 @@ module pxo_test_abort_beat
       if (tb.dut.ctl_eq_abort && !abort_seen) begin
         abort_seen = 1'b1;
         expected_beats = port_beats + ((tb.m_axis_llr_tvalid && !tb.m_axis_llr_tready) ? 1 : 0);
-        skid_at_abort = tb.dut.u_eq.u_out.skid_valid_q && tb.m_axis_llr_tvalid &&
-            tb.m_axis_llr_tready;
+`ifdef PXO_GATE_NETLIST_eq
+        // Show the skid as empty, because the netlist of pxo_eq has no skid register to read
+        skid_valid = 1'b0;
+`else
+        skid_valid = tb.dut.u_eq.u_out.skid_valid_q;
+`endif
+        skid_at_abort = skid_valid && tb.m_axis_llr_tvalid && tb.m_axis_llr_tready;
         $display("abort: ctl_eq_abort rises after %0d beats, port valid %0d ready %0d, skid %0d",
-                 port_beats, tb.m_axis_llr_tvalid, tb.m_axis_llr_tready,
-                 tb.dut.u_eq.u_out.skid_valid_q);
+                 port_beats, tb.m_axis_llr_tvalid, tb.m_axis_llr_tready, skid_valid);
       end
     end
   end
