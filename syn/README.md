@@ -142,11 +142,16 @@ counters from the files of `rtl/pxo_top.f` and `rtl/pxo_top_chk.f`, less the uni
 and the unit's checkers, whose signals are gone from the netlist, with that netlist in their
 place and the project's memory models behind the platform's macro names
 (`dv/gate/pxo_gate_vlt_macros.sv`). The generated C++ is compiled without optimization
-(`GATE_TOP_OPT`), which builds several times faster. The tests keep their seeds and their
-expectations, and `top_e2e_4l` (two slots of four layers of 256QAM on 24 RBs at FFT 512,
+(`GATE_TOP_OPT`), which builds several times faster. The build defines
+`PXO_GATE_NETLIST_<unit>` (`PXO_GATE_NETLIST_eq` for `pxo_eq`), so that a test that reads a
+signal inside that unit can leave it out. `top_abort_beat` reads the skid register of `pxo_eq`
+for its progress message only, and shows it empty in that build. The tests keep their seeds
+and their expectations, and `top_e2e_4l` (two slots of four layers of 256QAM on 24 RBs at FFT 512,
 300 ns rms, compared on every LLR, record and interface dump with the bit-true model) is the
 end-to-end case of every unit. Verilator has two states, so these runs check the netlist's
-function, not its unknowns. They are outside `make test`.
+function, not its unknowns. They are outside `make test`. The build of `pxo_fft`
+(494,934 generic cells) took about 10 minutes and 3.6 GB, and the generic netlist steps of
+`pxo_chest` and `pxo_mmse` did not fit in 10 GB.
 
 ## Layout
 
