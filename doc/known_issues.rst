@@ -101,10 +101,11 @@ Features not built or not covered
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
   ``pxo_top``. On the RTL of ``9f693f5`` it passed on ``pxo_ctl``, ``pxo_dmrs``,
   ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``, ``pxo_trk``, ``pxo_fft``, ``pxo_eq``,
-  ``pxo_mmse`` with its parts and the glue (:doc:`verification`). The other units did not
-  pass:
+  ``pxo_mmse`` with its parts, ``pxo_sss``, ``pxo_pss`` and the glue (:doc:`verification`).
+  ``pxo_sss`` and ``pxo_pss`` are being changed on other branches, so their passes hold for
+  ``9f693f5`` only. ``pxo_chest`` did not pass:
 
-  .. list-table:: Units without a passing reset check on the RTL of 9f693f5
+  .. list-table:: Unit without a passing reset check on the RTL of 9f693f5
      :header-rows: 1
      :widths: 16 22 62
 
@@ -118,15 +119,9 @@ Features not built or not covered
          output is known. ``pxo_chest_ingest`` decodes the ready from the beat and from the
          in-flight entry that the beat names (``beat.first`` and the entry's DMRS
          configuration), and both are unknown while ``dmrs_chest_valid`` is low after reset.
-         ``pxo_dmrs`` leaves all 181 bits of that beat unknown after reset, so the whole
-         design behaves the same way
-     * - ``pxo_sss``
-       - 103,231 (earlier RTL)
-       - Not run. The unit is being changed on other branches, so no netlist of ``9f693f5``
-         was made
-     * - ``pxo_pss``
-       - 324,421 (earlier RTL)
-       - Not run, for the same reason
+         ``pxo_dmrs`` leaves all 181 bits of that beat unknown after reset, so the same
+         unknown ready is to be expected in the whole design, which is not simulated at gate
+         level
 
   The whole design (2.9 million cells) is not simulated at gate level, because Icarus cannot
   run it in useful time. Each unit is checked alone, idle, with its inputs idle or unknown
@@ -139,7 +134,7 @@ Features not built or not covered
 - The top-level gate runs replace one unit at a time. ``make gate-top`` runs eight of the
   control tests with ``pxo_ctl`` only (listed in :doc:`verification`), and
   ``make gate-e2e-<unit>`` runs the end-to-end case ``top_e2e_4l`` only. The table lists the
-  units whose end-to-end run was not made on the current RTL. The bound checkers of the
+  units whose end-to-end run was not made on the RTL of ``9f693f5``. The bound checkers of the
   replaced unit are left out of its build, because their signals are gone from the netlist.
   Verilator has two states, so the runs check the netlist's function and not its unknowns.
   Yosys takes the cell behaviour from the Liberty functions, not from the cell Verilog models
@@ -152,33 +147,27 @@ Features not built or not covered
      * - Unit
        - Netlist (cells)
        - Reason
-     * - ``pxo_trk``
-       - 65,058
-       - No netlist of the current RTL
+     * - ``pxo_chest``
+       - 761,580
+       - Not built. The generic netlist step (``dv/gate/pxo_gate_generic.tcl``), limited to
+         10 GB of address space so that it could not take the memory of the other jobs on
+         the machine, stopped in ``flatten`` after 220 s at 9.7 GB. Verilator would then have
+         to build 2.0 to 2.5 million generic cells (the other units have 2.6 to 3.3 per cell),
+         against 494,934 for ``pxo_fft``, whose build took 3.6 GB
+     * - ``pxo_mmse``
+       - 1,238,391 (unit, two lanes and post-processing)
+       - Not built. The generic netlist step, limited the same way, stopped in ``flatten``
+         after 280 s at 9.8 GB
      * - ``pxo_sss``
-       - 103,231
-       - No netlist of the current RTL
-     * - ``pxo_fft``
-       - 152,767
-       - No netlist of the current RTL
-     * - ``pxo_eq``
-       - 207,901
-       - No netlist of the current RTL
+       - 103,064
+       - Not run. The unit is being changed on other branches, so its netlist of ``9f693f5``
+         was made last, for the reset check only, and no time was left for the build
      * - ``pxo_pss``
        - 324,421
-       - No netlist of the current RTL
-     * - ``pxo_chest``
-       - 667,200
-       - No netlist of the current RTL, and a Verilator build of this size not tried
-     * - ``pxo_mmse``
-       - 1,239,202 (unit, two lanes and post-processing)
-       - No netlist of the current RTL, and a Verilator build of this size not tried
+       - Not run, for the same reason
 
-  The syntheses of the machine share one lock, which other syntheses held for most of the time
-  available, so these netlists were not made. The cell counts are those of the last full
-  ``make synth``, on earlier RTL. The runs of
-  ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb`` and ``pxo_ingress`` passed
-  (:doc:`verification`).
+  The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``,
+  ``pxo_trk``, ``pxo_fft`` and ``pxo_eq`` passed on that RTL (:doc:`verification`).
 - The layout sign-off of ``make pnr`` is not done, and no unit has passed it. The whole
   design (about 2.9 million cells) is not laid out, and ``make pnr`` without ``PNR_UNIT`` stops
   with a message. The six largest units are synthesized and timed with ``make synth`` only,

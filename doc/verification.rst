@@ -3036,57 +3036,130 @@ smallest netlist first. The tests keep their seeds and expectations. Verilator h
 so these runs check the netlist's function, not its unknowns. :doc:`known_issues` lists the
 units whose runs were not made.
 
-The table gives the runs made on the current RTL, each with ``make gate-<unit>`` and
-``make gate-e2e-<unit>`` on a machine that other jobs kept loaded. Every end-to-end run matched
-both slots and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of the
-model.
+The table gives the runs on the RTL of commit ``9f693f5``, each with ``make gate-<unit>`` and
+``make gate-e2e-<unit>`` on a machine that a layout and other jobs kept loaded. A netlist
+synthesized from an earlier commit was used where ``git diff <commit> 9f693f5`` over every file
+of the unit's file lists, ``rtl/common`` included, changes nothing that the unit reads. The
+column "Netlist from" names that commit. Between those commits and ``9f693f5`` the package
+gained the REB overrun report types and ``pxo_used_groups`` and widened the resource element of
+``fft_reb_beat_t`` and ``dmrs_chest_beat_t`` to 19 bits, and the units of those rows read none of
+them. The other netlists were synthesized from ``9f693f5``. Reset-check times are those of the
+Icarus run, with the build of the simulation and the count of control checks in parentheses.
+Build times include the generic netlist. Every end-to-end run that was made matched both slots
+and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of the model.
 
-.. list-table:: Gate-level runs on the current RTL
+.. list-table:: Gate-level runs on the RTL of 9f693f5
    :header-rows: 1
-   :widths: 16 16 18 16 17 17
+   :widths: 13 11 11 11 20 17 17
 
    * - Unit
+     - Netlist from
      - Netlist cells
      - Generic cells (Verilator)
      - Reset check
      - ``top_e2e_4l`` build
      - ``top_e2e_4l`` run
    * - ``pxo_ctl``
-     - 40,037
-     - 103,616
-     - PASS, 38 s
-     - 275 s
-     - PASS, 68 s (64 s processor)
+     - ``9f693f5``
+     - 40,500
+     - 122,344
+     - PASS, 24 s (build 11 s, 8,401 checks)
+     - 320 s
+     - PASS, 48 s (44 s processor)
    * - ``pxo_dmrs``
-     - 23,455
-     - 60,936
-     - PASS, 16 s
-     - 477 s
-     - PASS, 101 s (52 s processor)
+     - ``87645eb``
+     - 25,962
+     - 66,487
+     - PASS, 4 s (build 7 s, 813 checks)
+     - 190 s
+     - PASS, 46 s (42 s processor)
    * - ``pxo_fram``
+     - ``6634b80``
      - 32,539
      - 92,866
-     - PASS, 25 s
-     - 521 s
-     - PASS, 185 s (79 s processor)
+     - PASS, 7 s (build 6 s, 1,355 checks)
+     - 206 s
+     - PASS, 42 s (41 s processor)
    * - ``pxo_reb``
-     - 48,432
-     - 128,254
-     - PASS, 35 s
-     - 555 s
-     - PASS, 147 s (71 s processor)
+     - ``9f693f5``
+     - 53,230
+     - 138,820
+     - PASS, 13 s (build 15 s, 9,485 checks)
+     - 271 s
+     - PASS, 34 s (33 s processor)
    * - ``pxo_ingress``
+     - ``6634b80``
      - 52,156
      - 138,197
-     - PASS, 60 s
-     - 444 s
-     - PASS, 44 s (44 s processor)
+     - PASS, 15 s (build 11 s, 1,084 checks)
+     - 241 s
+     - PASS, 53 s (53 s processor)
+   * - ``pxo_trk``
+     - ``9f693f5``
+     - 65,058
+     - 217,190
+     - PASS, 13 s (build 21 s, 2,710 checks)
+     - 332 s
+     - PASS, 67 s (66 s processor)
+   * - ``pxo_fft``
+     - ``5af5bb8``
+     - 169,585
+     - 494,934
+     - PASS, 36 s (build 37 s, 813 checks)
+     - 619 s
+     - PASS, 124 s (123 s processor)
+   * - ``pxo_eq``
+     - ``9f693f5``
+     - 216,965
+     - 658,131
+     - PASS, 77 s (build 81 s, 1,897 checks)
+     - 599 s
+     - PASS, 180 s (179 s processor)
+   * - ``pxo_sss``
+     - ``9f693f5``
+     - 103,064
+     - not made
+     - PASS, 18 s (build 25 s, 2,981 checks)
+     - not made (known issues)
+     - none
+   * - ``pxo_pss``
+     - ``9f693f5``
+     - 324,421
+     - not made
+     - PASS, 120 s (build 103 s, 1,084 checks)
+     - not made (known issues)
+     - none
+   * - ``pxo_chest``
+     - ``07bb7c8``
+     - 761,580
+     - not made
+     - FAIL, 142 s (build 267 s, 271 of 1,355 checks unknown, known issues)
+     - not made (known issues)
+     - none
+   * - ``pxo_mmse``
+     - ``4057fcb``, lane ``dac9f11``
+     - 1,238,391 (unit, two lanes and post-processing)
+     - not made
+     - PASS, 223 s (build 265 s, 1,626 checks)
+     - not made (known issues)
+     - none
    * - Glue of ``pxo_top``
+     - ``9f693f5``
      - 685
      - none
-     - PASS, 2 s (53,116 checks)
+     - PASS, 1 s (build 21 s, 52,845 checks)
      - none
      - none
+
+``make gate-top`` passed its eight tests with the netlist of ``pxo_ctl`` of ``9f693f5`` (416
+test, 3,032 APB and 2,816 scoreboard checks), in 512 s with two tests at a time.
+
+The reset check of ``pxo_chest`` fails on ``dmrs_chest_ready``, which is unknown in every
+checked cycle, and :doc:`known_issues` gives the cause. Icarus peaked at 8.6 GB on
+``pxo_chest`` and at 13.3 GB on ``pxo_mmse``. The end-to-end runs of ``pxo_chest`` and
+``pxo_mmse`` were not built, because the generic netlist step alone did not fit in 10 GB.
+:doc:`known_issues` lists them with the end-to-end runs of ``pxo_sss`` and ``pxo_pss``, whose
+netlists were made last because both units are being changed on other branches.
 
 Coverage
 --------
