@@ -160,11 +160,13 @@ Features not built or not covered
          after 280 s at 9.8 GB
      * - ``pxo_sss``
        - 103,064
-       - Not run. The unit is being changed on other branches, so its netlist of ``9f693f5``
-         was made last, for the reset check only, and no time was left for the build
+       - Not built. The unit is being changed on other branches, so its build was started
+         last. It was stopped during verilation of its 341,749 generic cells, at 2.4 GB, when
+         the memory left beside a layout of 12.5 GB fell under 5 GB
      * - ``pxo_pss``
        - 324,421
-       - Not run, for the same reason
+       - Not run. The unit is being changed on other branches, so it was left to the end,
+         and no time was left for a build of about a million generic cells
 
   The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``,
   ``pxo_trk``, ``pxo_fft`` and ``pxo_eq`` passed on that RTL (:doc:`verification`).

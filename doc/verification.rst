@@ -3118,7 +3118,7 @@ and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of
    * - ``pxo_sss``
      - ``9f693f5``
      - 103,064
-     - not made
+     - 341,749
      - PASS, 18 s (build 25 s, 2,981 checks)
      - not made (known issues)
      - none
