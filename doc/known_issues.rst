@@ -563,8 +563,9 @@ Failing tests
   n0 + 2T instead of at the close of the one-period acquisition window (n0 + T + 383D). These
   were run on the design merged from the search RTL under change, and the two tests of
   ``make top-search`` are not in the known-failures list because that target does not read it.
-  On the RTL that follows the pages, ``top_search_return`` has passed once (every window
-  register and the end window as the model gives) on a merge with the search detector and
-  the model. The other two have not been run on it.
+  On the RTL that follows the pages, ``top_search_return`` and ``top_search_false_first``
+  have passed once each (every window register and the end window as the model gives) on a
+  merge with the search detector and the model. ``top_search_no_cell`` had not finished on it
+  when this was written.
 - ``model_search_threshold`` (``make model-search-threshold``, outside ``make test``) fails on
   the false first detections of the single-round detector figure.
