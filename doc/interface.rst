@@ -761,7 +761,8 @@ PBCH DMRS metrics both pass their checks. A round that fails them is
 rejected, and while fewer than ``MAX_RESTARTS`` returns have been made the search goes back to
 acquisition with that timing and N_ID(2) excluded from the next round (and from every later
 round after a second rejection), so a false acquisition costs time rather than giving a wrong
-cell. A search lasts at most (R + 1)(B + 3) + 1 periods from the start vector of its first
+cell. A round whose acquisition window holds no detection also returns to acquisition while
+fewer than ``MAX_RESTARTS`` returns have been made, with the exclusion list unchanged. A search lasts at most (R + 1)(B + 3) + 1 periods from the start vector of its first
 round, with R = ``MAX_RESTARTS``, the last one being the wait for the slot alignment of a
 found cell.
 

@@ -196,8 +196,9 @@ load.
 Grid restarts that ``pxo_sss`` requests are passed on to ``pxo_fram`` unchanged in the cycle
 after the request. ``pxo_fram`` ignores a restart that arrives while another is pending, so
 ``pxo_sss`` holds a request until the restart before it, the acquisition restart above
-included, has been taken (see the ``pxo_sss`` page). The sequencer names vectors at least N
-ahead, so they are early enough.
+included, has been taken (see the ``pxo_sss`` page). The sequencer names vectors about N
+ahead at the least (a held confirmation restart leads its vector by N less the latency of the
+detector's tick, about 60 vectors at N = 4,096), far more than the framer needs.
 
 Alignment load
 ~~~~~~~~~~~~~~
