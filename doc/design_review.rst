@@ -454,6 +454,119 @@ search tests have not run on this RTL (see the known issues).
      - ``sss_proc_unit`` checks the new rule, but at the levels of its grids, not at the REB
        level of a real SSB. No test at that level yet
 
+Second review of the search rounds
+----------------------------------
+
+The pages of the search rounds were reviewed again after the fixes above, by a reviewer who read
+only the requirements and the search sections of the ``pxo_sss``, ``pxo_pss`` and ``pxo_trk``
+pages and of the interface, and worked concrete cases through them (a false acquisition next
+to a real cell, a failed confirmation at the deadline, a reset, an abort and a ``SLIP`` during a
+return, an NCO load open at a restart, empty windows with and without ``SSB_CENTER.HALF``, a
+faded cell rejected once, the 32-bit wrap of the exclusion windows, and the register values).
+No case gave a wrong cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - The exclusion removes only a source whose peak repeats at the same vector each period. A
+       data-like source (one layer of traffic, the terminal's uplink) peaks somewhere new every
+       period, seldom gets a second strike and can still hide a cell outside the 17 masked
+       samples, so the pages' claims about it were false
+     - Minor
+     - The claims restated on the ``pxo_sss`` page. Such sources cost time, up to R + 1 rounds,
+       and never a wrong cell (listed in the known issues)
+     - ``make model-search`` (the cell with one-layer traffic and TDD uplink, 200 of 200)
+   * - Q2
+     - Replacing the oldest entry of a full list can evict an entry with two strikes
+     - Minor
+     - A new entry goes to the lowest free index, else over the oldest entry with one strike,
+       and over an entry with two strikes only when all four have two
+     - ``sss_unit`` strike cases, ``pxo_sss_excl_chk``, ``model_search`` (write order)
+   * - Q3
+     - A rejection that matches two entries, and the choice of a free entry, have no stated
+       outcome, so ``srch_pss_excl`` cannot be predicted
+     - Minor
+     - The lowest-index matching entry takes the strike, and the lowest free index is written
+       first
+     - ``sss_unit`` strike cases, ``pxo_sss_excl_chk``
+   * - Q4
+     - ``pxo_fram`` ignores a grid restart that arrives while another is pending, and burst 0 is
+       confirmed while the acquisition restart of ``pxo_trk`` is still pending, so burst 1 could
+       be dropped in every round. The restart of burst B - 1 can likewise be pending when a
+       passing round asks for the final restart
+     - Serious
+     - ``pxo_sss`` holds a confirmation or final restart request until the first tick past the
+       last restart of the search that it knows of, the acquisition restart included, and
+       drops a held request at a return or at the end
+     - ``sss_unit`` cases of held restarts, ``pxo_sss_seq_chk`` (no request while a restart is
+       open), the framer checker's rule on every whole search (``top_search_return``,
+       ``top_search_empty_first``, ``top_search_false_first``)
+   * - Q5
+     - The rise of ``trk_srch_load_open`` is not stated, so an FLL load issued in the cycle of
+       the ``START`` write might meet the search-start load
+     - Minor
+     - None needed: the flag is high from the cycle a load is formed (the port row), so the
+       search waits for that load
+     - ``top_search_meet``
+   * - Q6
+     - The ``pxo_trk`` page still described a search of one round and took the acquisition
+       vector from the detection, and the interface named the wrong pages for the loads
+     - Minor
+     - The search-start load of every round, the acquisition load from the accepted image and
+       the cross-references stated
+     - Reading
+   * - Q7
+     - Several register values of a search were not given at the cycle level (the change to
+       ``CONFIRM``, ``SRCH_START`` during a return, the fields after an abort)
+     - Minor
+     - Stated in the register values of the ``pxo_sss`` page, an abort in the cycle of a return
+       included. A disable in the last cycle of a found search has no stated outcome (known
+       issues)
+     - ``sss_unit`` (status reads after each step)
+   * - Q8
+     - A search that ends ``NOT_FOUND`` after failed end checks leaves the NCO at the rejected
+       round's offset, which no register shows
+     - Minor
+     - The word after such a search stated on the ``pxo_trk`` page, with the disable or soft
+       reset that returns it to ``NCO_FREQ`` (listed in the known issues)
+     - Reading
+   * - Q9
+     - The exclusion rule in its mod-T form is wrong for 32-bit indices once a search lasts
+       past 2^32 vectors
+     - Minor
+     - The rule stated in the 32-bit form that ``pxo_pss`` uses
+     - ``pss_unit`` case 9 (window across the wrap)
+   * - Q10
+     - "More than one symbol after symbol 5" is false for an on-time or early confirmation
+     - Minor
+     - The distance stated as one symbol plus or minus 8D
+     - Reading
+   * - Q11
+     - The interface said no slot starts on provisional numbers, against the ``pxo_sss`` page
+     - Minor
+     - Restated: slots start on provisional numbers, but no descriptor can be pushed before the
+       counter is aligned
+     - Reading
+   * - Q12
+     - Symbols reused with other meanings (R, T, p'_0)
+     - Minor
+     - The prediction of burst 0 renamed. R and T keep both meanings, each defined where used
+       (listed)
+     - Reading
+   * - Q13
+     - "w is always the nearest image" is false for 262 ticks a period, with no effect on a
+       mask
+     - Minor
+     - The sentence corrected
+     - Reading
+
 Review of the landed RTL
 ------------------------
 

@@ -297,6 +297,18 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- After a search that ends ``NOT_FOUND`` because its last round failed its end checks, the NCO
+  keeps that round's acquisition word, up to 30 kHz off ``NCO_FREQ``, and no register shows it
+  (``SRCH_CFO`` reads zero). An ``NCO_FREQ`` write has no effect until the next search, a
+  disable or a soft reset, so firmware must disable or soft-reset before it processes slots
+  after such a search (``pxo_trk`` page, After the search). A load back to ``NCO_FREQ`` at
+  ``NOT_FOUND`` would remove the need and is not built.
+- A datapath disable in the last cycle of a search that ends ``FOUND`` (the cycle of the
+  framer report of the final restart) has no stated outcome on the pages, and no test makes
+  one.
+- On the ``pxo_sss`` page R names both ``MAX_RESTARTS`` and the reference slot number, and T
+  both the SSB period and the PBCH metric. Each is defined where it is used.
+
 - With the 19-bit LS path, ``make synth-pxo_chest`` meets setup by only +34.8 ps before
   placement (761,580 cells, 128 macros). The worst path is the rotation back in
   ``pxo_chest_out``, a 28 x 16 product of Pr and the scaled factor in one stage. It was not
