@@ -138,8 +138,8 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed: after global routing setup +8.7 ps and hold +0.0 ps worst over both corners, detailed routing stopped unfinished (missed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
-| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release: `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress` and the glue of `pxo_top` on the RTL before this release's changes were merged, `pxo_fft`, `pxo_dmrs`, `pxo_sss`, `pxo_reb` and `pxo_eq` on their 19-bit RTL before the merge, `pxo_trk` and `pxo_pss` on earlier RTL. `pxo_chest` and `pxo_mmse` have targets but were not run (known issues) | `make gate` |
-| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test passes | passes with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb` or `pxo_ingress`, on the RTL before this release's changes were merged, every LLR and record exact. The other seven units were not run (known issues) | `make gate-e2e-<unit>` |
+| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss`, `pxo_pss`, `pxo_mmse` with its parts and the glue of `pxo_top`. `pxo_chest` fails: its DMRS input ready is unknown after reset (known issues) | `make gate-<unit>` |
+| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passes, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft` or `pxo_eq`. `pxo_chest` and `pxo_mmse` do not build within 10 GB, and `pxo_sss` and `pxo_pss` were not run (known issues) | `make gate-e2e-<unit>` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
 
 ### Synthesis
