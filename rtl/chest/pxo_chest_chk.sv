@@ -54,6 +54,12 @@ module pxo_chest_chk
   a_beat_hold :
   assume property (p_beat_hold);
 
+  // Drive a known ready out of reset. Verilator is two-state, so only a four-state simulator
+  // can see this fail.
+  a_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dmrs_chest_ready))
+  else $error("dmrs_chest_ready is unknown");
+
   // Never write and read one store page in the same cycle
   a_store_owner :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)

@@ -178,7 +178,9 @@ module pxo_chest_ingest
       rec_count
   )'(REC_DEPTH)) && !busy_q[next_page_q] && !(double_symbol && busy_q[second_page]) &&
       !((beat.occ == '0) && auto_pending);
-  assign beat_ready = open_q || first_ok;
+
+  // Gate the opening ready with valid, because the payload is unknown while valid is low
+  assign beat_ready = open_q || (beat_valid && first_ok);
   assign accept = beat_valid && beat_ready;
   assign opening = accept && !open_q;
   assign set_now = wiener_auto ? auto_set : wiener_set;
