@@ -145,11 +145,14 @@ single-symbol occasion takes the next page. A double-symbol occasion takes the n
 the sum beats in the first and the difference beats in the second (modulo 4). Four pages hold
 the two occasions that INTERP needs at once, also for double-symbol DMRS.
 
-``dmrs_chest_ready`` is low for the first beat of an occasion until all of these hold, and then
-high until the last beat:
+Between occasions ``dmrs_chest_ready`` is low while ``dmrs_chest_valid`` is low, so it never
+depends on the beat's fields, which are unknown after a reset until the first beat. It is high
+for the first beat of an occasion once all of these hold, and it then stays high until the last
+beat:
 
 - the occasion's pages are free,
-- the previous occasion's record is complete (eight cycles after its last beat),
+- the previous occasion's record is written (ten cycles after its last beat) and the record
+  FIFO of four entries has room,
 - for occasion 0, the set choice of every earlier slot is done (see `Set selection`_).
 
 An occasion's pages are freed 24 cycles after the last filter operation of the last group that
