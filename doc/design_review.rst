@@ -112,7 +112,8 @@ First review
      - Minor
      - Recursions update at block boundaries, statistics run as their own targets, and the
        design aims at 0.4% misses
-     - ``make model-search`` (200 of 200 on both channels)
+     - ``make model-search`` (200 of 200 on each of its three inputs, about 2,550 s on three
+       processes), ``make model-search-same`` (the sped-up model unchanged)
    * - 14
      - CSI-RS or TRS REs inside the allocation would be demapped as PDSCH
      - Minor

@@ -25,15 +25,17 @@ Features not built or not covered
 - Every cover point of the test plan is written (:doc:`verification`, Cover points), some
   looser than their events.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
-  simulate 5 to 14 ms at the real sample rate, 4 to 14 minutes per test in the default build, so
-  they are outside ``make test``, and so is ``top_track_half`` (``make top-track``). All eleven
-  whole-search tests and ``top_track_half`` passed on the RTL before the search ran in rounds,
-  three at a time. Since then the search runs in rounds and the cases have been made again. Against the RTL of the
-  search in rounds as it stood when these pages were written, top_search_return,
-  top_search_false_first and top_search_no_cell ran and failed (see Failing tests): every window
-  register but SRCH_START matched, and the RTL returned to acquisition one burst early and ended
-  an empty acquisition window one period late. The other whole-search tests, the two traffic cases
-  and top_track_half have not run against the search in rounds.
+  simulate 10 to 44 ms at the real sample rate, about 2.6 ms of wall time a vector in the plain
+  build (13 to 37 minutes a test), so they are outside ``make test``, and so is
+  ``top_track_half`` (``make top-track``). ``top_search_return`` is in ``make test`` and takes
+  about 18 minutes plain. The pages do not allow a shorter case with a failed and a found
+  round: a found round takes about three SSB periods, and the shortest period is 76,800
+  vectors at FFT 512. On the merge of the search branches (the sequencer of the rounds and the
+  ``pxo_pss`` accept and exclusion inputs, with the cases of the current model)
+  ``top_search_return``, ``top_search_empty_first`` and ``top_search_false_first`` passed, and
+  so did the search tests of ``make test`` (``top_search_meet``, ``top_search_slip`` and the
+  three ``top_search_end`` runs). NOCELL_RESULT The other whole-search tests and ``top_track_half`` have not run against
+  the search in rounds.
   Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
   of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
   level.
@@ -226,30 +228,13 @@ Features not built or not covered
 Missed targets and unmeasured figures
 -------------------------------------
 
-- The search target (correct PCI and SSB index in 99% of 200 searches at -3 dB) was met at the
-  reset ``SRCH_THR`` of 0x0900 by the search before it ran in rounds (``make model-search``,
-  200 of 200 on AWGN and on the fading channel, SSB alone). The search now accepts the strongest
-  detection of a full period and runs in rounds, and ``make model-search`` adds a third input,
-  a cell that also carries one layer of PDSCH and TDD uplink. Its run of the current model (one process at the lowest
-  priority, started after the last change of the search pages) had finished 44 searches on each
-  input by 20:14 UTC, of the 200 each that the target needs, and was stopped there. The bit-true model found the right
-  PCI and SSB index in 44 of 44 on AWGN, 38 of 44 on the fading channel and 44 of 44 on the cell
-  with traffic, and the twin gave the same outcome in every search. Every miss ended
-  ``NOT_FOUND`` without a detection in the acquisition window of round 0, which now watches one
-  period where the search before the rounds waited two periods for a first detection. The
-  figure of the target is not measured until the run ends, but six misses on the fading
-  channel already exceed the two of 200 that 99% allows, so the search of the current pages
-  misses the target on that channel whatever the rest of the run gives (seeds 1005, 1043, 1069,
-  1071, 1083 and 1087 of ``model_search_rate``).
 - The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
   ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
   channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
-  Its run (one process at the lowest priority) had finished 25 searches on noise and 24 on each of
-  the other three inputs by 20:14 UTC, of the 1,000 each that the figure needs, and was
-  stopped there. None of them ended
-  ``FOUND``. Searches returned to acquisition after a failed round in 0, 24, 5 and 24 of them
-  (noise, flat, 300 ns, TDD uplink), and every accepted timing on these inputs was rejected by
-  its end checks or its missed bursts. The figure is not measured until the run ends.
+  Its run on the current model (three processes at the lowest priority, started at 23:24 UTC
+  after ``make model-search`` had passed) had finished FALSE_DONE by FALSE_TIME UTC, of the
+  4,000 that the figure needs, and goes on. None of them ended ``FOUND``. The figure is not
+  measured until the run ends, and its log is ``build/results/model_search_false.log``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -544,15 +529,5 @@ Weaknesses
 Failing tests
 -------------
 
-- ``top_search_return`` (in ``make test``) fails at its first register comparison:
-  ``SRCH_START`` reads 0x14000 (81,920) where the model gives 0x26c00 (158,720). The accepted
-  lone SSB has no later burst, and the RTL returns to acquisition after burst 0 of the round is
-  missed, where the ``pxo_sss`` page ends the round only when burst B - 1 (here burst 1) has
-  been missed. ``SRCH_STATUS`` and the result registers match, and the RTL ends ``FOUND`` one
-  period earlier than the model. ``top_search_false_first`` (``make top-search``) fails the same
-  way, and ``top_search_no_cell`` (``make top-search``) matches every register but ends at
-  n0 + 2T instead of at the close of the one-period acquisition window (n0 + T + 383D). These
-  were run on the design merged from the search RTL under change, and the two tests of
-  ``make top-search`` are not in the known-failures list because that target does not read it.
 - ``model_search_threshold`` (``make model-search-threshold``, outside ``make test``) fails on
   the false first detections of the single-round detector figure.

@@ -1389,11 +1389,11 @@ and -3 dB per-antenna SNR. Every search of ``make model-search`` draws the PCI, 
 the CFO, the half-frame timing and the start count from its seed, at FFT 512 with a 5 ms SSB
 period. A search counts as correct when it ends ``FOUND`` with the right PCI and SSB index.
 
-.. list-table:: Search target, ``make model-search``, 200 searches per channel
+.. list-table:: Search target, ``make model-search``, 200 searches per input
    :header-rows: 1
    :widths: 34 22 22 22
 
-   * - Channel
+   * - Input
      - Bit-true model
      - Twin
      - Target
@@ -1405,43 +1405,38 @@ period. A search counts as correct when it ends ``FOUND`` with the right PCI and
      - 200 of 200 (100.0%)
      - 200 of 200 (100.0%)
      - 99%
+   * - Cell with one layer of traffic and TDD uplink
+     - 200 of 200 (100.0%)
+     - 200 of 200 (100.0%)
+     - 99%
 
 The third input of ``make model-search`` is a cell that also carries one layer of 64QAM PDSCH
 on every other RE of the carrier at the SSB's power per RE and, in the uplink symbols of DDDSU
 (special slot of 10 downlink, 2 guard and 2 uplink symbols), a terminal's own uplink 20 dB
 above the mean downlink power, the same on all four antennas (``search_wave.add_traffic`` with
 the ``Tdd`` of ``wavegen``). Its SSB index is drawn from 0 to 6, because index 7 would reach
-the guard symbols of the special slot. Every search now has samples for all
+the guard symbols of the special slot. Every search has samples for all
 (R + 1)(B + 3) + 2 periods that its rounds can take.
 
-The table above was measured before the search ran in rounds. A search of SSB alone that
-passes its first round has the same outcome in the single-round model, but the run of the
-current model on all three inputs (200 searches each, model and twin) had not finished when
-this page was written, and :doc:`known_issues` gives how far it got. No figure of the current
-model is claimed for the 200-search target until that run ends.
-
-The figures were measured by ``make model-search`` on the search pages with the review fixes
-(window-energy threshold, half factor after the first detection, restart into symbol 7,
-skipped bursts, SSS check, the wait for the slot alignment, the one-symbol frequency branch,
-the half-subcarrier shift, the whole CFO at the alignment and the back-off rotation of the
-PBCH DMRS), with ``SRCH_THR`` at its reset value of 0x0900. Its searches run with ``BACKOFF``
-0, which the framer takes as 1, so the rotation there is 1/128 turn per DMRS RE. The last run,
-on the model with the 19-bit resource element and the floor shift at the ``pxo_sss`` input,
-gave the same figures and took 3,014 s on two processes beside other model runs. An earlier run at the former reset value of 0x0B00 missed the target on the
-fading channel with 191 of 200 (95.5%) in the model and the twin alike. Every failed
-search ended ``NOT_FOUND`` without an acquisition, in the model and in the twin alike, and no
-search reported a wrong PCI or SSB index. Every search that acquired confirmed and processed all
-three later bursts. In the two failures examined (seeds 1033 and 1037) the PSS of every burst
-peaked at 2,050 to 4,890 in 2^12 M / W, and each burst inside the acquisition window of two
-periods stayed below the factor of 2,816. On AWGN the bursts of seed 1033 peak at 6,997 to
-8,513, well below the third of 36,552 that the ``pxo_pss`` page expects at -3 dB, and the
-300 ns channel spreads the correlation peak over the taps. The nine failed searches are all
-found with ``SRCH_THR`` at 0x0900 (see below). Model and twin gave the same outcome in every
-search, so the loss comes from the detector threshold, not from the fixed-point arithmetic.
+The table was measured by ``make model-search`` on the search in rounds of the ``pxo_sss``
+page (the strongest detection of one period, a return after an empty acquisition window or
+failed end checks, the exclusion list), with ``SRCH_THR`` at its reset value of 0x0900 and
+``MAX_RESTARTS`` at 4, in 2,549 s on three processes at the lowest priority. Its searches run
+with ``BACKOFF`` 0, which the framer takes as 1, so the PBCH DMRS rotation is 1/128 turn per RE.
+On the fading channel 23 searches closed the acquisition window of round 0 without a
+detection, because every burst of that period had faded below the factor, and found the cell
+in a later round (19 in round 1, 3 in round 2 and 1 in round 3). On the cell with traffic one
+search accepted a timing whose bursts were missed in two rounds and found the cell in round 2.
+Every other search was found in round 0. No search ended with a wrong PCI or SSB index, and
+model and twin gave the same outcome in every search. Before the search ran in rounds, when an
+empty acquisition window of two periods ended the search, the same seeds gave 200 of 200 on
+AWGN and on the fading channel at 0x0900, and 191 of 200 on the fading channel at the former
+reset value of 0x0B00.
 
 ``model_search_rate`` also prints the CFO error of the correct searches, for which the
-requirements give no search target: 119 Hz rms and 396 Hz at most on AWGN, 129 Hz rms and
-352 Hz at most on the fading channel, with the twin within 4 Hz of these.
+requirements give no search target: 113 Hz rms and 379 Hz at most on AWGN, 122 Hz rms and
+361 Hz at most on the fading channel and 127 Hz rms and 384 Hz at most on the cell with
+traffic, with the twin within 3 Hz rms of these.
 
 False alarms of the search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1464,7 +1459,7 @@ Threshold factor
 
 ``make model-search-threshold`` (``dv/model/tests/search_threshold.py``, outside ``make
 test``) measures the two figures that the reset value of ``SRCH_THR`` must meet, on the
-bit-true model at the factors 0x0900, 0x0A00, 0x0B00 (the reset value) and 0x0C00. The first
+bit-true model at the factors 0x0900, 0x0A00, 0x0B00 (the former reset value) and 0x0C00. The first
 part repeats the 200 searches per channel of ``make model-search`` (same seeds, same draws) at
 each factor.
 
