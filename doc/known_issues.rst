@@ -34,7 +34,7 @@ Features not built or not covered
   ``pxo_pss`` accept and exclusion inputs, with the cases of the current model)
   ``top_search_return``, ``top_search_empty_first`` and ``top_search_false_first`` passed, and
   so did the search tests of ``make test`` (``top_search_meet``, ``top_search_slip`` and the
-  three ``top_search_end`` runs). NOCELL_RESULT The other whole-search tests and ``top_track_half`` have not run against
+  three ``top_search_end`` runs). ``top_search_no_cell`` had not finished when this was written. The other whole-search tests and ``top_track_half`` have not run against
   the search in rounds.
   Review finding S4 (``top_search_half_plus12k``) and S5 (the pushes at ``SEARCH_DONE``
   of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``) are shown there, at the top
@@ -232,7 +232,7 @@ Missed targets and unmeasured figures
   ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
   channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
   Its run on the current model (three processes at the lowest priority, started at 23:24 UTC
-  after ``make model-search`` had passed) had finished FALSE_DONE by FALSE_TIME UTC, of the
+  after ``make model-search`` had passed) had finished 420 searches (106, 105, 105 and 104 of the four inputs) by 23:54 UTC, of the
   4,000 that the figure needs, and goes on. None of them ended ``FOUND``. The figure is not
   measured until the run ends, and its log is ``build/results/model_search_false.log``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
