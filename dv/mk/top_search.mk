@@ -27,6 +27,7 @@ test-top_search_end_start test-top_search_end_start_after: test-top_search_end_m
 # A return to acquisition after missed bursts, then a found cell, in make test. The whole
 # search is about 27 ms at the real rate of FFT 512.
 $(eval $(call pxo_search_case,top_search_return,return_found,609,))
+LONG_TESTS += top_search_return
 
 # Whole searches at the real sample rate, each several milliseconds of simulated time, run
 # with make top-search
