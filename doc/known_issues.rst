@@ -22,6 +22,8 @@ Features not built or not covered
   counters, because in a coverage build it was stopped unfinished after 32 minutes, so with
   counters the test alone would take longer than the time aim of CI. It never contributes to
   the coverage figures, and the report names it.
+- ``top_search_return`` (1,082 s in the plain build) also runs without coverage counters and
+  starts first in ``make test``, so it contributes nothing to the coverage figures either.
 - Every cover point of the test plan is written (:doc:`verification`, Cover points), some
   looser than their events.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
