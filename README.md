@@ -48,7 +48,11 @@ completion record per descriptor over AXI4. The target is ASAP7 at 368.64 MHz, t
   per clock over three sequences, four antennas and five frequency hypotheses, and an
   adaptive threshold. SSS detection over 336 hypotheses on the PSS channel, PBCH DMRS over 8
   SSB indices, accumulation over bursts, the search sequence and its registers, and the
-  acquisition loads of the NCO and the grid.
+  acquisition loads of the NCO and the grid. The search runs in rounds: each round accepts the
+  strongest detection of one SSB period, confirms it over the following bursts and ends
+  `FOUND` only when both the SSS and the PBCH DMRS metric stand out. A round that fails
+  returns to acquisition with its timing excluded, so a false acquisition costs time rather
+  than a wrong cell.
 - Tracking loops: CP correlation on every symbol gated by a downlink mask and a normalized
   threshold, a second-order FLL that owns the NCO word, DMRS timing and frequency estimates per
   slot, and a second-order DLL that requests one-sample slips and supplies the drift. Every
@@ -130,7 +134,8 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Same load in INTERP, DMRS at 2 and 11 | no target (the 60 us target is for HOLD; the interface page gives a lower bound of 210 us) | 302.76 us (111,596 clocks) worst, no RE lost, every LLR checksum and record exact | `make load-interp` |
-| Correct PCI and SSB index, 200 searches, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period (bit-true model) | 99% or more | 100% on AWGN and 100% on 300 ns rms with 100 Hz Doppler at the reset `SRCH_THR` of 0x0900, twin 100% and 100%. The false-alarm figure of the `pxo_pss` page is missed on one-layer and uplink inputs (known issues) | `make model-search` |
+| Correct PCI and SSB index, 200 searches on each of three inputs, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period, reset `SRCH_THR` 0x0900 and `MAX_RESTARTS` 4 (bit-true model, search in rounds) | 99% or more on each input | 200 of 200 on AWGN, 200 of 200 on 300 ns rms with 100 Hz Doppler and 200 of 200 on a cell that also carries full-band one-layer PDSCH and TDD uplink, twin the same (run of 2026-12-21 on the current model) | `make model-search` |
+| Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | FALSE_ALARM_PLACEHOLDER | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +34.8 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
