@@ -27,8 +27,8 @@ Features not built or not covered
 - Every cover point of the test plan is written (:doc:`verification`, Cover points), some
   looser than their events.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
-  simulate 14 to 44 ms at the real sample rate, about 2.6 ms of wall time a vector in the plain
-  build (19 to 26 minutes for the four that ran), so they are outside ``make test``, and so is
+  simulate 17 to 55 ms at the real sample rate, about 2.6 ms of wall time a vector in the plain
+  build (18 to 26 minutes for the four that ran), so they are outside ``make test``, and so is
   ``top_track_half`` (``make top-track``). ``top_search_return`` is in ``make test`` and takes
   about 18 minutes plain. The pages do not allow a shorter case with a failed and a found
   round: a found round takes about three SSB periods, and the shortest period is 76,800
