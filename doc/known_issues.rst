@@ -234,7 +234,7 @@ Missed targets and unmeasured figures
   ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
   channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
   Its run on the current model (three processes at the lowest priority, started at 23:24 UTC
-  after ``make model-search`` had passed) had finished 420 searches (106, 105, 105 and 104 of the four inputs) by 23:54 UTC, of the
+  after ``make model-search`` had passed) had finished 594 searches (149, 148, 149 and 148 of the four inputs) by 00:13 UTC, of the
   4,000 that the figure needs, and goes on. None of them ended ``FOUND``. The figure is not
   measured until the run ends, and its log is ``build/results/model_search_false.log``.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
