@@ -28,19 +28,19 @@ Features not built or not covered
   looser than their events.
 - The whole-search tests on ``pxo_top`` (``make top-search``, see :doc:`verification`) each
   simulate 17 to 55 ms at the real sample rate, about 2.6 ms of wall time a vector in the plain
-  build (18 to 26 minutes for the four that ran), so they are outside ``make test``, and so is
+  build (12 to 26 minutes for the five that ran), so they are outside ``make test``, and so is
   ``top_track_half`` (``make top-track``). ``top_search_return`` is in ``make test`` and takes
   about 18 minutes plain. The pages do not allow a shorter case with a failed and a found
   round: a found round takes about three SSB periods, and the shortest period is 76,800
   vectors at FFT 512. On the merge of the search branches (the sequencer of the rounds and the
   ``pxo_pss`` accept and exclusion inputs, with the cases of the current model)
-  ``top_search_return``, ``top_search_empty_first``, ``top_search_false_first`` and
-  ``top_search_no_cell`` passed, and so did the search tests of ``make test``
+  ``top_search_return``, ``top_search_empty_first``, ``top_search_false_first``,
+  ``top_search_no_cell`` and ``top_search_fixed_minus35`` passed, and so did the search tests of ``make test``
   (``top_search_meet``, ``top_search_slip`` and the three ``top_search_end`` runs). The other
   whole-search tests, among them the two traffic cases, and ``top_track_half`` have not run
-  against the search in rounds. Review findings S4 (``top_search_half_plus12k``) and S5 (the
-  pushes at ``SEARCH_DONE`` of ``top_search_fixed_minus35`` and ``top_search_half_plus12k``)
-  are therefore shown at the top level only by runs on the search before the rounds.
+  against the search in rounds. Review finding S5 (the push at ``SEARCH_DONE``) is shown on
+  the rounds by ``top_search_fixed_minus35``, and S4 (``top_search_half_plus12k``) and the push
+  of ``top_search_half_plus12k`` only by runs on the search before the rounds.
 - The flush relies on the framer sending no symbol 0 of the provisional numbering to the FFT
   after the alignment. The pages argue this from the grid (the restart cuts provisional symbol
   1 or 2 short), and ``pxo_reb_own_chk`` checks in simulation that the symbol 0 that ends the
