@@ -236,9 +236,13 @@ Features not built or not covered
   after global routing. The attempt was stopped in detailed routing for lack of time.
 - The second attempt of ``make pnr PNR_UNIT=pxo_fram`` used the pair measured in the first
   (480 ps and 680 ps), which its own tree matched, and met setup (+8.7 ps) and hold at both
-  corners after global routing, but it was stopped in detailed routing for lack of time. No
-  unit with macros therefore has a routed figure or a DRC count, and the two attempts leave
-  ``pxo_fram`` not signed off.
+  corners after global routing, but it was stopped in detailed routing for lack of time.
+  Resumed from its saved global route (the flow's synthesis of the current RTL gives the same
+  netlist), its detailed router was killed by the kernel at 18.4 GB, half-way through the
+  first iteration with 4,125 violations, on the 24 GB machine shared with other work. No unit
+  with macros therefore has a routed figure or a DRC count, and after two attempts
+  ``pxo_fram`` is a listed miss, with setup +8.7 ps and hold +0.0 ps after global routing as
+  its best figure.
 - The clock tree of ``pxo_fram`` reaches the clock pins of its macros about 620 ps later than
   the earliest flops (1,052 ps against 434 ps at BC in both attempts). Paths from the macros
   to flops lose that much setup margin, and paths from flops into the macros needed hundreds

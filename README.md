@@ -141,7 +141,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +34.8 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.3% of lines and 98.5% of branches from 107 of the 120 simulation tests, every unit over 90% and every cover point reached, in the CI run of 2026-12-21 with four tests run again; `top_load` runs without counters, and the other 12 tests had no data in that run for the reasons in the known issues | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
-| Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed: after global routing setup +8.7 ps and hold +0.0 ps worst over both corners, detailed routing stopped unfinished (missed) | `make pnr PNR_UNIT=pxo_fram` |
+| Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss`, `pxo_pss`, `pxo_mmse` with its parts and the glue of `pxo_top`. `pxo_chest` fails: its DMRS input ready is unknown after reset (known issues) | `make gate-<unit>` |
 | End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passes, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft` or `pxo_eq`. `pxo_chest` and `pxo_mmse` do not build within 10 GB, and `pxo_sss` and `pxo_pss` were not run (known issues) | `make gate-e2e-<unit>` |
@@ -217,6 +217,7 @@ after each step of the flow.
 | | | Clock tree and hold repair | 61,698 | +18.3 | +0.0 | 347 |
 | | | Global route | 62,635 | +8.7 | +0.0 | 1,396 |
 | | | Detailed route | stopped, not finished | | | |
+| | | Detailed route, resumed from the global route | killed by the kernel at 18.4 GB, half-way through the first iteration with 4,125 violations | | | 2,625 |
 
 The `pxo_dmrs` run used the earlier constraints, with the port delays against the ideal clock
 edge and the pins one track apart on a die at 25% utilization (14,381 um2, 27.8% used), with
@@ -250,8 +251,13 @@ of them behind input ports. Most of the rest are on paths between flops and into
 because the tree reaches the clock pins of the macros about 620 ps later than the earliest flops
 (1,052 ps against 434 ps at BC). After global routing it met setup and hold at both corners,
 with 212 more hold buffers, and the recovery and removal checks of the reset were met. The
-detailed router could not finish in the time left and was stopped, so no unit with macros has a
-routed figure, a DRC count or a `pnr_check` result yet.
+detailed router could not finish in the time left and was stopped. It was resumed later from
+its saved global route, on a netlist that the flow's synthesis of the current RTL reproduces
+line for line (only the source-location attributes differ), and the router grew to 18.4 GB
+half-way through its first iteration, with 4,125 violations, when the kernel killed it for
+lack of memory on the 24 GB machine shared with other work. After these two attempts
+`pxo_fram` is listed as a miss with its best figure (setup +8.7 ps and hold +0.0 ps after global
+routing), so no unit with macros has a routed figure, a DRC count or a `pnr_check` pass.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
