@@ -101,9 +101,13 @@ Features not built or not covered
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
   ``pxo_top``. On the current RTL it ran and passed on ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``,
   ``pxo_reb``, ``pxo_ingress`` and the glue. The other units last passed on earlier RTL, except
-  ``pxo_chest`` and ``pxo_mmse``, whose checks have never run: their netlists of the current
-  RTL were not made, because the machine's syntheses share one lock and ``pxo_chest`` and
-  ``pxo_mmse`` take about 40 and 35 minutes alone.
+  ``pxo_chest`` and ``pxo_mmse``. The check of ``pxo_mmse`` has never run, because its netlist
+  of the current RTL was not made (the machine's syntheses share one lock and ``pxo_mmse``
+  takes about 35 minutes alone). The check of ``pxo_chest`` failed on the RTL before the
+  current one, with ``dmrs_chest_ready`` unknown in every cycle after reset, because the intake
+  decoded the fields of the unknown beat while ``dmrs_chest_valid`` was low. That ready is now
+  low while valid is low. The check has not been run on the current RTL, because its Icarus
+  run needs about 9 GB and the machine had less free while the netlist was available.
   The whole design (2.9 million cells) is not simulated at gate level, because Icarus cannot
   run it in useful time. Each unit is checked alone, idle, with its inputs idle or unknown
   rather than driven by its neighbours, and only through one reset from power-up, not a reset
