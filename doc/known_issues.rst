@@ -142,29 +142,13 @@ Features not built or not covered
   change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
   ``pxo_fft_fv`` changed with it. A change of the data widths does not.
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
-  ``pxo_top``. On the RTL of ``9f693f5`` it passed on ``pxo_ctl``, ``pxo_dmrs``,
-  ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``, ``pxo_trk``, ``pxo_fft``, ``pxo_eq``,
-  ``pxo_mmse`` with its parts, ``pxo_sss``, ``pxo_pss`` and the glue (:doc:`verification`).
-  ``pxo_sss`` and ``pxo_pss`` are being changed on other branches, so their passes hold for
-  ``9f693f5`` only. ``pxo_chest`` did not pass:
-
-  .. list-table:: Unit without a passing reset check on the RTL of 9f693f5
-     :header-rows: 1
-     :widths: 16 22 62
-
-     * - Unit
-       - Netlist (cells)
-       - Result and reason
-     * - ``pxo_chest``
-       - 761,580
-       - FAIL (``gate_pxo_chest`` in ``dv/tests/known_failures.list``). ``dmrs_chest_ready``
-         is unknown in every checked cycle, 271 of 1,355 checks, and every other control
-         output is known. ``pxo_chest_ingest`` decodes the ready from the beat and from the
-         in-flight entry that the beat names (``beat.first`` and the entry's DMRS
-         configuration), and both are unknown while ``dmrs_chest_valid`` is low after reset.
-         ``pxo_dmrs`` leaves all 181 bits of that beat unknown after reset, so the same
-         unknown ready is to be expected in the whole design, which is not simulated at gate
-         level
+  ``pxo_top``, and every unit passes it: ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``,
+  ``pxo_ingress``, ``pxo_trk``, ``pxo_fft``, ``pxo_eq``, ``pxo_mmse`` with its parts and the
+  glue on the RTL of ``9f693f5``, which those units still have, and ``pxo_sss``, ``pxo_pss``
+  and ``pxo_chest`` on the current RTL (:doc:`verification`). On ``9f693f5`` the check of
+  ``pxo_chest`` failed with ``dmrs_chest_ready`` unknown in every checked cycle, because the
+  intake decoded the fields of the unknown beat while ``dmrs_chest_valid`` was low. That ready
+  is now low while valid is low.
 
   The whole design (2.9 million cells) is not simulated at gate level, because Icarus cannot
   run it in useful time. Each unit is checked alone, idle, with its inputs idle or unknown
@@ -222,13 +206,18 @@ Features not built or not covered
   ``pxo_mmse`` (1,239,202). No reduced copy of a unit is laid out in their place.
   ``pxo_ctl``, ``pxo_reb`` (224 macros), ``pxo_trk`` and ``pxo_ingress`` have not been laid
   out. The paths between units are timed only before placement (``make synth-pxo_top``).
-- ``make pnr PNR_UNIT=pxo_dmrs`` ran once, on the RTL before the explicit flop enables and
-  with the earlier constraints, and routed every net with positive setup and hold slack at both
-  corners, but it failed on 2 metal spacing violations that the detailed router left on M4
-  between the clock net and two pins of ``ctl_be_table`` (figures in the README). Its 5,684
-  pins were placed one track apart on a die at 25% utilization. The configuration now keeps
-  the default spacing of two tracks and sizes the die of ``pxo_dmrs`` at 12%, which has not
-  been run, so the fix is not shown.
+- ``make pnr PNR_UNIT=pxo_dmrs`` has not passed in two attempts. The first, on the RTL before
+  the explicit flop enables and with the earlier constraints, routed every net with positive
+  setup and hold slack at both corners but left 2 metal spacing violations on M4 between the
+  clock net and two pins of ``ctl_be_table``, with the pins one track apart on a die at 25%
+  utilization. The second, on the current RTL with the pins two tracks apart on a die at 12%
+  and the virtual clocks, routed every net with no DRC violation and met setup (+518.9 ps WC),
+  hold (+35.9 ps BC), recovery and removal at both corners, but ``syn/pnr_check`` fails it:
+  the SDC's latency pair for ``pxo_dmrs`` (180 ps BC, 330 ps WC) is an estimate, and the
+  unit's own tree measured 136 to 166 ps and 221 to 265 ps at the flops that the inputs reach.
+  The input hold checks at BC are therefore optimistic by up to 44 ps. The measured medians
+  (145 ps and 235 ps) have not been put into the SDC, because every unit without a pair of its
+  own takes this one and the synthesis figures of the README would change with it.
 - The first attempt of ``make pnr PNR_UNIT=pxo_fram`` used port clock latencies taken from
   ``pxo_dmrs`` (180 ps at BC, 330 ps at WC), while the unit's own tree gave 436 to 496 ps at BC
   and 652 to 731 ps at WC at the flops that the inputs reach. Hold repair inserted 11,205 hold

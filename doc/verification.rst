@@ -3265,7 +3265,7 @@ smallest netlist first. The tests keep their seeds and expectations. Verilator h
 so these runs check the netlist's function, not its unknowns. :doc:`known_issues` lists the
 units whose runs were not made.
 
-The table gives the runs on the RTL of commit ``9f693f5``, each with ``make gate-<unit>`` and
+The table gives the runs on the RTL of commit ``9f693f5``, except the three rows named below it, each with ``make gate-<unit>`` and
 ``make gate-e2e-<unit>`` on a machine that a layout and other jobs kept loaded. A netlist
 synthesized from an earlier commit was used where ``git diff <commit> 9f693f5`` over every file
 of the unit's file lists, ``rtl/common`` included, changes nothing that the unit reads. The
@@ -3277,7 +3277,7 @@ Icarus run, with the build of the simulation and the count of control checks in 
 Build times include the generic netlist. Every end-to-end run that was made matched both slots
 and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of the model.
 
-.. list-table:: Gate-level runs on the RTL of 9f693f5
+.. list-table:: Gate-level runs
    :header-rows: 1
    :widths: 13 11 11 11 20 17 17
 
@@ -3345,24 +3345,24 @@ and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of
      - 599 s
      - PASS, 180 s (179 s processor)
    * - ``pxo_sss``
-     - ``9f693f5``
-     - 103,064
-     - 341,749
-     - PASS, 18 s (build 25 s, 2,981 checks)
-     - not made (known issues)
-     - none
+     - search rounds (see below)
+     - 111,786
+     - 372,443
+     - PASS, 27 s (2,981 checks)
+     - included in the run time
+     - PASS, 62 s
    * - ``pxo_pss``
-     - ``9f693f5``
-     - 324,421
-     - not made
-     - PASS, 120 s (build 103 s, 1,084 checks)
-     - not made (known issues)
-     - none
+     - search rounds (see below)
+     - 330,257
+     - 1,164,571
+     - PASS, 125 s (1,084 checks)
+     - E2E_PSS_BUILD
+     - E2E_PSS_RUN
    * - ``pxo_chest``
-     - ``07bb7c8``
-     - 761,580
+     - intake ready fix (see below)
+     - 761,362
      - not made
-     - FAIL, 142 s (build 267 s, 271 of 1,355 checks unknown, known issues)
+     - PASS, 168 s (1,355 checks)
      - not made (known issues)
      - none
    * - ``pxo_mmse``
@@ -3380,15 +3380,20 @@ and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of
      - none
      - none
 
+The rows of ``pxo_sss``, ``pxo_pss`` and ``pxo_chest`` are of the current RTL, which changed
+after ``9f693f5``: the search in rounds (``pxo_sss`` and ``pxo_pss``, netlists of their last
+RTL changes) and the intake ready of ``pxo_chest``, which no longer decodes the unknown beat
+while ``dmrs_chest_valid`` is low. On ``9f693f5`` the reset check of ``pxo_chest`` had failed
+with ``dmrs_chest_ready`` unknown in every checked cycle (271 of 1,355 checks). The glue
+netlist is of ``9f693f5``. The later change of ``pxo_top`` adds three port connections
+between ``pxo_sss`` and ``pxo_pss`` and no logic.
+
 ``make gate-top`` passed its eight tests with the netlist of ``pxo_ctl`` of ``9f693f5`` (416
 test, 3,032 APB and 2,816 scoreboard checks), in 512 s with two tests at a time.
 
-The reset check of ``pxo_chest`` fails on ``dmrs_chest_ready``, which is unknown in every
-checked cycle, and :doc:`known_issues` gives the cause. Icarus peaked at 8.6 GB on
-``pxo_chest`` and at 13.3 GB on ``pxo_mmse``. The end-to-end runs of ``pxo_chest`` and
-``pxo_mmse`` were not built, because the generic netlist step alone did not fit in 10 GB.
-:doc:`known_issues` lists them with the end-to-end runs of ``pxo_sss`` and ``pxo_pss``, whose
-netlists were made last because both units are being changed on other branches.
+Icarus peaked at 8.6 GB on ``pxo_chest`` and at 13.3 GB on ``pxo_mmse``. The end-to-end runs of ``pxo_chest`` and
+``pxo_mmse`` were not built, because the generic netlist step alone did not fit in 10 GB
+(:doc:`known_issues`).
 
 Coverage
 --------

@@ -140,7 +140,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +34.8 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.3% of lines and 98.5% of branches from 107 of the 120 simulation tests, every unit over 90% and every cover point reached, in the CI run of 2026-12-21 with four tests run again; `top_load` runs without counters, and the other 12 tests had no data in that run for the reasons in the known issues | `make test` then `make coverage` |
-| Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, RTL before the flop enables | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, setup +22.7 ps (WC) and +1,065.5 ps (BC), hold +67.1 ps (WC) and +32.6 ps (BC), but 2 router DRC violations left (missed) | `make pnr PNR_UNIT=pxo_dmrs` |
+| Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | second attempt: every net routed, 0 router DRC violations, setup +518.9 ps (WC) and +1,086.0 ps (BC), hold +82.0 ps (WC) and +35.9 ps (BC), reset recovery and removal met, but `syn/pnr_check` fails it because the port clock latency of the SDC (180 and 330 ps, an estimate) lies outside the insertion delay the layout measured (136 to 166 ps BC, 221 to 265 ps WC); first attempt left 2 DRC violations (missed after two attempts, listed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss`, `pxo_pss`, `pxo_mmse` with its parts and the glue of `pxo_top`. `pxo_chest` fails: its DMRS input ready is unknown after reset (known issues) | `make gate-<unit>` |
@@ -199,8 +199,9 @@ need about 18 GB in the flow, on a machine of 24 GB shared with other work:
 | `pxo_mmse` | 1,238,391 |
 
 No reduced copy of a unit is laid out in their place. Of the other six units, `pxo_ctl`,
-`pxo_reb` and `pxo_trk` have not been laid out, and `pxo_ingress` has not been laid out yet. No
-unit has passed `make pnr`. The table gives each run, as the worst figure over both corners
+`pxo_reb`, `pxo_trk` and `pxo_ingress` have not been laid out. No unit has passed `make pnr`:
+`pxo_dmrs` is routed clean and meets timing at both corners but fails the check of its port
+latency, and `pxo_fram` did not finish detailed routing in two attempts. The table gives each run, as the worst figure over both corners
 after each step of the flow.
 
 | Run | RTL | Step | Instances | Setup slack (ps) | Hold slack (ps) | Step time (s) |
@@ -209,6 +210,10 @@ after each step of the flow.
 | | | Clock tree and hold repair | 33,569 | +15.5 | +0.2 | 230 |
 | | | Global route | 33,568 | +8.0 | +32.2 | 526 |
 | | | Detailed route and final report | 33,568 and 59,404 fill and tap cells | +22.7 | +32.6 | 5,098 and 973 |
+| `make pnr PNR_UNIT=pxo_dmrs`, second attempt | current | Placement | 34,587 | +407.8 | +43.0 | 1,239 |
+| | | Clock tree and hold repair | 36,012 | +596.2 | +0.0 | 465 |
+| | | Global route | 36,012 | +484.5 | +41.4 | 941 |
+| | | Detailed route and final report | 36,012 and 122,428 fill and tap cells | +518.9 | +35.9 | 4,158 and 1,959 |
 | `make pnr PNR_UNIT=pxo_fram`, first attempt | `e3af300` | Placement | 54,185 | +149.3 | +35.2 | 1,703 |
 | | | Clock tree and hold repair | 65,764 | +19.6 | +0.0 | 726 |
 | | | Global route | 66,154 | -6.7 | +36.5 | 2,197 |
@@ -219,7 +224,7 @@ after each step of the flow.
 | | | Detailed route | stopped, not finished | | | |
 | | | Detailed route, resumed from the global route | killed by the kernel at 18.4 GB, half-way through the first iteration with 4,125 violations | | | 2,625 |
 
-The `pxo_dmrs` run used the earlier constraints, with the port delays against the ideal clock
+The first `pxo_dmrs` run used the earlier constraints, with the port delays against the ideal clock
 edge and the pins one track apart on a die at 25% utilization (14,381 um2, 27.8% used), with
 three threads, and took 7,774 s. Every net was routed and both corners met setup and hold, but
 the detailed router left 2 metal spacing violations on M4, between the clock net and two pins of
@@ -227,7 +232,17 @@ the port `ctl_be_table`, so `make pnr` failed. Hold repair inserted 3,244 hold b
 from the input ports, because the capturing flops saw about 180 ps of clock insertion delay at
 BC against the ideal edge of the ports, and those buffers cost most of the setup margin. The
 configuration now keeps the pins two tracks apart and sizes the die of `pxo_dmrs` at 12%
-utilization, which has not been run.
+utilization. The second attempt ran with that configuration and with the virtual clocks, on
+four threads beside other jobs, and took about 2 h 30 min. Its detailed router needed 15.4 GB and
+cleared every violation in its iterations, so every net is routed with no DRC violation, and
+both corners meet setup, hold, recovery and removal (worst figures over the steps in the table,
+flow corner; final figures from `syn/pnr_check`). The check still fails the run, because the
+SDC gives `pxo_dmrs` an estimated latency pair of 180 ps (BC) and 330 ps (WC), while its own
+tree measured 136 to 166 ps and 221 to 265 ps at the flops that the inputs reach. With the
+estimate the input hold checks at BC assume a launch up to 44 ps later than the tree gives,
+so they are optimistic by up to that much against a hold slack of +35.9 ps. The measured
+medians (145 ps and 235 ps) are the pair for a next run. After two attempts `pxo_dmrs` is
+listed as a miss with these figures.
 
 `pxo_fram` is the first unit laid out with memory macros. Its instance counts include 15,638 tap
 and end-cap cells. The die is 487 um square at 25% utilization, and the 16 macros of 2,048 x 39
