@@ -161,7 +161,7 @@ Features not built or not covered
 - The top-level gate runs replace one unit at a time. ``make gate-top`` runs eight of the
   control tests with ``pxo_ctl`` only (listed in :doc:`verification`), and
   ``make gate-e2e-<unit>`` runs the end-to-end case ``top_e2e_4l`` only. The table lists the
-  units whose end-to-end run was not made on the RTL of ``9f693f5``. The bound checkers of the
+  units whose end-to-end run was not made. The bound checkers of the
   replaced unit are left out of its build, because their signals are gone from the netlist.
   Verilator has two states, so the runs check the netlist's function and not its unknowns.
   Yosys takes the cell behaviour from the Liberty functions, not from the cell Verilog models
@@ -185,18 +185,10 @@ Features not built or not covered
        - 1,238,391 (unit, two lanes and post-processing)
        - Not built. The generic netlist step, limited the same way, stopped in ``flatten``
          after 280 s at 9.8 GB
-     * - ``pxo_sss``
-       - 103,064
-       - Not built. The unit is being changed on other branches, so its build was started
-         last. It was stopped during verilation of its 341,749 generic cells, at 2.4 GB, when
-         the memory left beside a layout of 12.5 GB fell under 5 GB
-     * - ``pxo_pss``
-       - 324,421
-       - Not run. The unit is being changed on other branches, so it was left to the end,
-         and no time was left for a build of about a million generic cells
 
   The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``,
-  ``pxo_trk``, ``pxo_fft`` and ``pxo_eq`` passed on that RTL (:doc:`verification`).
+  ``pxo_trk``, ``pxo_fft`` and ``pxo_eq`` passed on that RTL, and those of ``pxo_sss`` and
+  ``pxo_pss`` on the current RTL (:doc:`verification`).
 - The layout sign-off of ``make pnr`` is not done, and no unit has passed it. The whole
   design (about 2.9 million cells) is not laid out, and ``make pnr`` without ``PNR_UNIT`` stops
   with a message. The six largest units are synthesized and timed with ``make synth`` only,
@@ -288,8 +280,9 @@ Weaknesses
 - On the ``pxo_sss`` page R names both ``MAX_RESTARTS`` and the reference slot number, and T
   both the SSB period and the PBCH metric. Each is defined where it is used.
 
-- With the 19-bit LS path, ``make synth-pxo_chest`` meets setup by only +34.8 ps before
-  placement (761,580 cells, 128 macros). The worst path is the rotation back in
+- With the 19-bit LS path, ``make synth-pxo_chest`` meets setup by only +76.7 ps before
+  placement in its latest run (761,362 cells, 128 macros) and by +34.8 ps in the run before,
+  on the same path. The worst path is the rotation back in
   ``pxo_chest_out``, a 28 x 16 product of Pr and the scaled factor in one stage. It was not
   split, so a layout of the unit may need that multiplier pipelined.
 - ``chest_unit`` runs ``pxo_chest`` with fixed coefficient sets, so the automatic set choice

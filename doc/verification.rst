@@ -3349,15 +3349,15 @@ and records (221,184 LLRs, 13,827 scoreboard checks) and every interface dump of
      - 111,786
      - 372,443
      - PASS, 27 s (2,981 checks)
-     - included in the run time
+     - about 620 s
      - PASS, 62 s
    * - ``pxo_pss``
      - search rounds (see below)
      - 330,257
      - 1,164,571
      - PASS, 125 s (1,084 checks)
-     - E2E_PSS_BUILD
-     - E2E_PSS_RUN
+     - about 1,500 s
+     - PASS, 291 s
    * - ``pxo_chest``
      - intake ready fix (see below)
      - 761,362

@@ -138,13 +138,13 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | FALSE_ALARM_PLACEHOLDER | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +34.8 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +76.7 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.3% of lines and 98.5% of branches from 107 of the 120 simulation tests, every unit over 90% and every cover point reached, in the CI run of 2026-12-21 with four tests run again; `top_load` runs without counters, and the other 12 tests had no data in that run for the reasons in the known issues | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | second attempt: every net routed, 0 router DRC violations, setup +518.9 ps (WC) and +1,086.0 ps (BC), hold +82.0 ps (WC) and +35.9 ps (BC), reset recovery and removal met, but `syn/pnr_check` fails it because the port clock latency of the SDC (180 and 330 ps, an estimate) lies outside the insertion delay the layout measured (136 to 166 ps BC, 221 to 265 ps WC); first attempt left 2 DRC violations (missed after two attempts, listed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss`, `pxo_pss`, `pxo_mmse` with its parts and the glue of `pxo_top`. `pxo_chest` fails: its DMRS input ready is unknown after reset (known issues) | `make gate-<unit>` |
-| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passes, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft` or `pxo_eq`. `pxo_chest` and `pxo_mmse` do not build within 10 GB, and `pxo_sss` and `pxo_pss` were not run (known issues) | `make gate-e2e-<unit>` |
+| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passes, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss`. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
 
 ### Synthesis
@@ -152,30 +152,30 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 The table gives the latest run of `make synth-<unit>` for every unit, each on the RTL named in
 the last column. Cells include the macros, and the area includes the macro area. Slack is the
 worst setup slack at 368.64 MHz at the slow corner before placement. The unit runs budget 30%
-of the period outside the unit on every data port. `pxo_ctl`, `pxo_reb`, `pxo_sss` and `pxo_eq`
-were run on the current RTL. `pxo_fft`, `pxo_dmrs`, `pxo_chest` and `pxo_mmse` were run on
-their own changes before they were merged, and `pxo_fram`, `pxo_ingress`, `pxo_pss` and
-`pxo_trk`, which have not changed since, come from the last full `make synth`. The whole
+of the period outside the unit on every data port. `pxo_ctl`, `pxo_reb`, `pxo_sss`, `pxo_pss`, `pxo_chest`,
+`pxo_eq` and `pxo_trk` were run on the current RTL. `pxo_fft`, `pxo_dmrs` and `pxo_mmse` were run on
+their own changes before they were merged, and `pxo_fram` and `pxo_ingress`, which have not
+changed since, come from the last full `make synth`. The whole
 design (`make synth-pxo_top`) has not been timed again since that full run, which met with
 +127.6 ps and 2,957,072 cells on the RTL before the 19-bit resource element.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | RTL |
 |---|---|---|---|---|---|---|
-| `pxo_chest` | 761,580 | 47,950 | 128 | 206,486 | +34.8 | 19-bit LS path, valid chains, before the merge |
+| `pxo_chest` | 761,362 | 47,950 | 128 | 206,473 | +76.7 | current (intake ready gated by valid) |
 | `pxo_ctl` | 40,500 | 9,111 | 16 | 7,722 | +428.0 | current |
 | `pxo_dmrs` | 25,962 | 2,722 | 0 | 3,389 | +755.2 | 19-bit LS path and split, before the merge |
-| `pxo_eq` | 217,126 | 17,312 | 0 | 28,023 | +316.4 | current |
+| `pxo_eq` | 216,965 | 17,312 | 0 | 28,013 | +325.5 | current |
 | `pxo_fft` | 169,585 | 21,269 | 18 | 34,035 | +468.5 | 19-bit output, before the merge |
 | `pxo_fram` | 32,539 | 2,856 | 16 | 57,829 | +616.9 | unchanged since the full run |
 | `pxo_ingress` | 52,156 | 6,466 | 0 | 7,015 | +113.6 | unchanged since the full run |
 | `pxo_mmse` (unit, two lanes, post) | 1,238,391 | 73,794 | 60 | 357,589 | +107.1 | reciprocal side band, before the merge |
-| `pxo_pss` | 324,421 | 30,214 | 1 | 44,802 | +342.7 | unchanged since the full run |
+| `pxo_pss` | 330,257 | 31,213 | 1 | 45,672 | +318.1 | current (accept and exclusion inputs) |
 | `pxo_reb` | 53,230 | 2,388 | 224 | 757,054 | +246.1 | current |
-| `pxo_sss` | 103,064 | 5,393 | 3 | 13,728 | +172.4 | current |
-| `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +369.0 (hold -30.0) | unchanged since the full run |
+| `pxo_sss` | 111,786 | 6,796 | 3 | 15,006 | +140.6 | current (search in rounds) |
+| `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +369.0 (hold -30.0) | current |
 
-`pxo_chest` has the least margin (+34.8 ps), on the rotation back of `pxo_chest_out`, a 28 x 16
-product in one stage. The worst path of `pxo_mmse` runs from the weight read ready into a Schur
+`pxo_chest` has the least margin (+76.7 ps in its latest run, +34.8 ps in the run before on the
+same path), on the rotation back of `pxo_chest_out`, a 28 x 16 product in one stage. The worst path of `pxo_mmse` runs from the weight read ready into a Schur
 product register of the first LDL column. The hold figure of `pxo_trk` is into its RAM macro
 and depends on the clock tree, so it is left to the layout. The known issues list what is not
 signed off.
