@@ -89,8 +89,8 @@ check the whole design for latches, loops and bad drivers, `make coverage` repor
 coverage of those same runs, and `make mutants` runs the drawn
 rows of the mutant table (deliberate one-line faults, each applied to a copy) against their
 tests, and `make formal` runs the SymbiYosys proofs of the framer's sample accounting, of the
-FFT's output accounting, of the buffer's writes after the FFT and of the in-order retirement of
-descriptors. `.ci/run` installs what these need
+FFT's output accounting, of the buffer's writes after the FFT, of the in-order retirement of
+descriptors and of the symbol of every grid load from the search through the tracking unit. `.ci/run` installs what these need
 and runs the command, with `make test` and then `make coverage` in one stream and the other
 targets in another. The
 Python model runs in `build/venv`, which `make venv` creates with NumPy and py3gpp from PyPI.
