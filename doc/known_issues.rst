@@ -239,11 +239,14 @@ Missed targets and unmeasured figures
 
 - The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
   ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
-  channel and on the 300 ns channel, and TDD uplink) is measured by ``make model-search-false``.
-  Its run on the current model (three processes at the lowest priority, started at 23:24 UTC
-  after ``make model-search`` had passed) had finished 594 searches (149, 148, 149 and 148 of the four inputs) by 00:13 UTC, of the
-  4,000 that the figure needs, and goes on. None of them ended ``FOUND``. The figure is not
-  measured until the run ends, and its log is ``build/results/model_search_false.log``.
+  channel and on the 300 ns channel, and TDD uplink) is not measured to its 1,000 searches per
+  input. ``make model-search-false`` on the current model (three processes at the lowest
+  priority, beside other work) had run 252 searches on noise, 250 on each of the one-layer
+  inputs and 248 on TDD uplink (1,000 of the 4,000) when the release was made, and none of
+  them ended ``FOUND``. The run was stopped once and resumed from search index 181, so
+  indices 179 and 180 of TDD uplink and 180 of the one-layer inputs were not run. Zero in
+  about 250 bounds the rate only to about 1.2% per input (95% confidence), far above the
+  target of 0.1%.
 - With two or three PDSCHs per slot the later ones miss the 60 us latency target (about
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
@@ -290,23 +293,16 @@ Weaknesses
 - The bit-true model does not compute the occasion correlation X of ``chest_trk_meas``.
   ``chest_unit`` checks X against the sum of the :doc:`units/pxo_chest` page, computed in its
   script from the model's stored values, and no top-level test compares X.
-- CI misses its aim of thirty minutes. ``make test`` now carries coverage counters, which slow
+- CI misses its aim of thirty minutes. ``make test`` carries coverage counters, which slow
   the top-level tests by a factor of about 4 in processor time (3.4 to 7.2 on five top-level
-  tests, see :doc:`verification`, Coverage), and only ``top_load`` runs without them. A
-  clean-clone run of ``.ci/run`` on 2026-12-21 took 3,359 s (56 minutes) on 8 cores, beside a
-  layout and other jobs. Before the counters, clean-clone runs took 28.4 to 48.4 minutes. The
-  full-load test alone ran 2,373 s in that run after the build of its plain testbench, and the
-  mutants (28 killed, 2 waived, 31.7 minutes) build their own unoptimized top-level testbench in
-  each copy, so the figure depends on the machine's other load.
-- That run of ``.ci/run`` failed in three places, each fixed after it: ``reb_data_unit`` still
-  used the buffer's old overrun port, the new ``a_set_group`` check stopped ``top_llr_count``
-  at a slot of one DMRS symbol without a data RE (fixed in ``pxo_eq``, see
-  :doc:`design_review`, L4), and ``make coverage`` found no data for the 15 tests that the
-  mutants also run, because the plain builds of the mutant copies removed those data files.
-  The fixed tests and the two streams' separation of the coverage data were run alone after
-  the fixes, but the whole command was not run again. The coverage figures of that run are
-  therefore not complete (99.3% of lines and 98.0% of branches from 103 of the 120 simulation
-  tests).
+  tests, see :doc:`verification`, Coverage), and ``top_load`` and ``top_search_return`` run
+  without them. A clean-clone run of ``.ci/run`` (empty ``HOME``, ``CI=true``) on 2026-12-22
+  passed in 4,287 s (71 minutes) on 8 cores, beside a layout's final report, gate-level runs
+  and three statistics processes: test 137 passed and 0 failed, lint 30 builds and elab 20
+  builds clean, formal 10 runs passed, mutants 28 killed, 0 survived and 2 waived (34.9
+  minutes), coverage 99.5% of lines and 98.8% of branches. ``top_search_return`` ran 3,242 s
+  and ``top_load`` 3,057 s in it (1,082 s and about 1,100 s on a quiet machine), and they set
+  the length of the test stream. The CI run of the landing before took 2,766 s.
 - The coverage figures count a point as reached when any instance or parameter set of its
   module reached it in any test. Continuous assignments and the functions of packages
   (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and

@@ -116,8 +116,9 @@ counters and with assertions on, and every run writes its own data file. `make c
 merges the data of the last `make test` and reports the line and branch figures of `rtl/`
 against 90%, for the whole and for each unit, together with the count of every cover point of
 the test plan. It fails when a test's data is missing or a test failed, and it names every test
-that did not contribute, with the reason. `top_load` runs in a plain build, because with
-counters it alone would take longer than the time aim of CI. `make test TEST_SET="..."` runs a
+that did not contribute, with the reason. `top_load` and `top_search_return` run in a plain
+build, because with counters each alone would take longer than the time aim of CI. A clean-clone
+run of `.ci/run` took 71 minutes on a loaded machine, past the 30-minute aim (known issues). `make test TEST_SET="..."` runs a
 subset, and a following `make coverage TEST_SET="..."` reports that subset. `COVERAGE=0`
 builds every simulation without counters, as `make mutants` does in its copies. The
 [verification page](doc/verification.rst) says what is counted and what is excluded.
@@ -135,11 +136,11 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
 | Same load in INTERP, DMRS at 2 and 11 | no target (the 60 us target is for HOLD; the interface page gives a lower bound of 210 us) | 302.76 us (111,596 clocks) worst, no RE lost, every LLR checksum and record exact | `make load-interp` |
 | Correct PCI and SSB index, 200 searches on each of three inputs, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period, reset `SRCH_THR` 0x0900 and `MAX_RESTARTS` 4 (bit-true model, search in rounds) | 99% or more on each input | 200 of 200 on AWGN, 200 of 200 on 300 ns rms with 100 Hz Doppler and 200 of 200 on a cell that also carries full-band one-layer PDSCH and TDD uplink, twin the same (run of 2026-12-21 on the current model) | `make model-search` |
-| Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | FALSE_ALARM_PLACEHOLDER | `make model-search-false` |
+| Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | not measured to 1,000: 0 `FOUND` in 252 searches on noise, 250 on each one-layer input and 248 on TDD uplink, run stopped at the release (known issues) | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +76.7 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
-| Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.3% of lines and 98.5% of branches from 107 of the 120 simulation tests, every unit over 90% and every cover point reached, in the CI run of 2026-12-21 with four tests run again; `top_load` runs without counters, and the other 12 tests had no data in that run for the reasons in the known issues | `make test` then `make coverage` |
+| Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 119 of the 121 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run of 2026-12-22; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | second attempt: every net routed, 0 router DRC violations, setup +518.9 ps (WC) and +1,086.0 ps (BC), hold +82.0 ps (WC) and +35.9 ps (BC), reset recovery and removal met, but `syn/pnr_check` fails it because the port clock latency of the SDC (180 and 330 ps, an estimate) lies outside the insertion delay the layout measured (136 to 166 ps BC, 221 to 265 ps WC); first attempt left 2 DRC violations (missed after two attempts, listed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
