@@ -717,13 +717,9 @@ module pxo_sss_seq
         end
         if (final_issue) begin
           align_wait_q <= 1'b1;
-          final_at_q <= last_at_q + period_less_cp;
+          final_at_q <= final_at;
           srch_trk_align_valid <= 1'b1;
-          srch_trk_align <= '{
-              at: last_at_q + period_less_cp,
-              cfo_hyp: hyp_q,
-              cfo_frac: proc_seq_result.cfo_frac
-          };
+          srch_trk_align <= '{at: final_at, cfo_hyp: hyp_q, cfo_frac: proc_seq_result.cfo_frac};
         end
 
         // Wait for the vector of the unshift load, then for the next slot start
