@@ -37,6 +37,12 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # Keep adders as the generic mapping gives them
 export ADDER_MAP_FILE :=
 
+# Repair hold past the edge jitter that the SDC allows for
+# Hold is repaired on estimated wires after the clock tree and after global
+# routing, and detailed routing changes the wires again, so the repair aims 20 ps
+# above the SDC's allowance instead of at it.
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.55

@@ -1,7 +1,9 @@
 # Timing constraints
 
 # Clock, 368.64 MHz in picoseconds
-set clock_period 2713
+# The exact period is 2,712.67 ps. It is rounded down, so that every check is at
+# least as strict as at the stated clock.
+set clock_period 2712
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Clock insertion delay of a unit's flops after the clock tree, BC and WC
@@ -10,7 +12,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # listed takes the pair of pxo_dmrs, and make pnr fails when a pair lies outside
 # the delays measured in the layout.
 set insertion {
-  pxo_dmrs {180 330}
+  pxo_dmrs {145 235}
   pxo_fram {480 680}
 }
 set unit_insertion [dict get $insertion pxo_dmrs]
@@ -46,13 +48,43 @@ if {!$pre_placement} {
   set_clock_latency $insertion_bc [get_clocks clk]
 }
 
-# Budget 30% of the period outside the unit on every port
+# Clock jitter
+# Setup loses up to one period jitter of the clock source in every cycle. Hold
+# compares two edges of the same cycle, which differ only by the jitter and noise
+# that the tree adds between launch and capture. The clock source is not part of
+# the block, so 50 ps of period jitter and 20 ps of edge jitter are assumed here.
+set jitter_setup 50
+set jitter_hold 20
+foreach clock_name {clk clk_launch clk_capture} {
+  set_clock_uncertainty -setup $jitter_setup [get_clocks $clock_name]
+  set_clock_uncertainty -hold $jitter_hold [get_clocks $clock_name]
+}
+
+# Port budgets
+# A path between two units crosses the output of one and the input of the next.
+# Each side is given 40% of the period, so that a path between two registered
+# ports takes at most 80% of it and the remaining 20% is left for one unit on
+# the way whose output follows its input within the cycle (a ready decoded from
+# the offered beat). Both external delays are therefore 60% of the period.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set reset_port [get_ports -quiet rst_n]
-set_input_delay -clock clk_launch -max [expr {0.3 * $clock_period}] $data_inputs
+set port_external [expr {0.6 * $clock_period}]
+set port_through [expr {0.2 * $clock_period}]
+set_input_delay -clock clk_launch -max $port_external $data_inputs
 set_input_delay -clock clk_launch -min 20 $data_inputs
-set_output_delay -clock clk_capture -max [expr {0.3 * $clock_period}] [all_outputs]
+set_output_delay -clock clk_capture -max $port_external [all_outputs]
 set_output_delay -clock clk_capture -min 20 [all_outputs]
+
+# Limit a path from an input straight to an output to its 20%. The timer adds
+# both external delays to such a path, so the limit is their sum plus the budget.
+set_max_delay [expr {2 * $port_external + $port_through}] -from $data_inputs -to [all_outputs]
+
+# Neighbour cells
+# Every input is driven by an output buffer of the neighbouring unit, and every
+# output drives an input buffer of the neighbour and the wire to it, taken as
+# 2 fF.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
 
 # The reset input of pxo_top is asynchronous and released through the
 # synchronizer, so only the synchronized reset is timed. A unit's rst_n comes

@@ -67,12 +67,12 @@ set abc_args {}
 if {[info exists ::env(PXO_ABC_QUICK)] && $::env(PXO_ABC_QUICK) ne ""} {
   set script $out/abc.script
   set handle [open $script w]
-  puts $handle "strash; dc2; &get -n; &dch -f; &nf -D 2713; &put"
-  puts $handle "buffer; upsize -D 2713; dnsize -D 2713; stime -p"
+  puts $handle "strash; dc2; &get -n; &dch -f; &nf -D 2712; &put"
+  puts $handle "buffer; upsize -D 2712; dnsize -D 2712; stime -p"
   close $handle
   lappend abc_args -script $script
 }
-yosys abc -D 2713 -constr $constr {*}$abc_args {*}$lib_args {*}$dont_use
+yosys abc -D 2712 -constr $constr {*}$abc_args {*}$lib_args {*}$dont_use
 yosys opt_clean
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys setundef -zero
