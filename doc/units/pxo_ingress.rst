@@ -118,7 +118,7 @@ port that arrive in the same cycle count, so a constant skew of 16 samples betwe
 send at the same pace loses nothing.
 
 A discarded sample's number is kept as a hole, and ``ingress_ctl_drop`` pulses for that port in
-the next cycle. When the vector with that number reaches the heads, it is discarded on all four
+cycle t + 2. When the vector with that number reaches the heads, it is discarded on all four
 ports. Discarding a vector does not use an output slot, so holes are consumed at up to one per
 clock.
 
