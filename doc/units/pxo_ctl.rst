@@ -303,7 +303,7 @@ The rules are evaluated as follows, with v below ``layers`` for the port rules.
    * - Occasions
      - ``pxo_occ_starts`` gives the occasion starts. Without ``dmrs_double`` at most four bits
        of ``dmrs_sym_mask`` may be set. With it, each start s needs bit s + 1 set and s below
-       13, and at most four starts may exist
+       13, and at most two starts may exist
    * - CDM group of a port
      - Type 1: (p mod 4) / 2. Type 2: (p mod 6) / 2
    * - Time-domain cover
