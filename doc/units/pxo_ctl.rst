@@ -129,9 +129,20 @@ Ports
      - 1 each
      - A write to ``NCO_FREQ`` gets ``pslverr`` while ``trk_ctl_fll_on`` is high, and a write to
        ``SLIP`` while ``trk_ctl_dll_on`` is high (see :doc:`pxo_trk`)
+   * - ``ctl_win_req``, ``win_ctl_rsp``
+     - out, in
+     - ``win_req_t``, ``win_rsp_t`` per window
+     - Unit register windows (see :doc:`../architecture`)
+   * - ``ctl_srch_idle``
+     - out
+     - 1
+     - No descriptor queued or in flight and no soft reset running, to :doc:`pxo_sss`
+   * - ``srch_ctl_busy``, ``srch_ctl_done``, ``srch_ctl_slot_valid``, ``srch_ctl_slot``
+     - in
+     - 1, 1, 1, ``abs_slot_t``
+     - Search running, end of a search and slot counter load, from :doc:`pxo_sss`
 
-There are no other ports. ``IRQ_STATUS.SEARCH_DONE`` has no source while the search is not
-built, so it stays low.
+There are no other ports.
 
 Registers
 ---------
@@ -277,7 +288,7 @@ event in the cycle of the clearing write keeps the bit set. ``irq`` is the OR of
    * - ``LATE``
      - A descriptor retired LATE by the dispatch decision
    * - ``SEARCH_DONE``
-     - None while the search is not built
+     - ``srch_ctl_done``, the end of a search as ``FOUND`` or ``NOT_FOUND``
    * - ``SOFT_RESET_DONE``
      - End of a soft reset
    * - ``ALIGN_LOST``
