@@ -93,8 +93,8 @@ First review
      - Serious
      - None possible with a 128-bit LLR port. 60 us is measured in HOLD and the INTERP figure
        is a known issue
-     - ``top_e2e_interp_*`` check INTERP's LLRs. ``make load-interp`` measured 302.76 us
-       worst at full load
+     - ``top_e2e_interp_*`` check INTERP's LLRs. ``make load-interp`` measures the INTERP
+       latency at full load (:doc:`interface`)
    * - 11
      - The PSS correlator has 16 MACs per clock, so small carriers fed at the full rate make
        search results depend on the feed rate

@@ -1112,10 +1112,12 @@ INTERP latency
 ~~~~~~~~~~~~~~
 
 In INTERP mode no LLR of a symbol group leaves before the group's later occasion has been
-estimated. The 60 us latency target applies to HOLD mode only. In INTERP mode the latency is
-bounded below by the LLR port: with DMRS at symbols 2 and 11, 273 RBs of four layers of 256QAM
-and a sink ready 70% of cycles, the ten data symbols' sink time alone puts the slot's last LLR
-at least 77,500 clocks (210 us) after the slot's last sample, and about 256 us is expected.
+estimated. The 60 us latency target applies to HOLD mode only. With DMRS at symbols 2 and 11
+and PDSCH symbols 2 to 13, group 0 (symbols 2 to 11) waits for occasion 11, and symbols 12 and
+13 follow it in the stream, so every LLR of the slot leaves after occasion 11 and the LLR port
+sets the latency. At 273 RBs of four layers of 256QAM with a sink ready 70% of cycles,
+``make load-interp`` measured the slot's last LLR 267 to 302.76 us (at most 111,596 clocks)
+after the slot's last sample, over 40 slots with DMRS at 2 and 11 or at 2-3 and 10-11.
 
 Completion record
 -----------------

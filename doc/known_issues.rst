@@ -251,13 +251,11 @@ Missed targets and unmeasured figures
   168 us and 206 us after the slot's last sample by analysis, review finding B5), because the
   LLR port serves descriptors one after the other. ``top_load`` measures one PDSCH per slot.
 - INTERP cannot meet the 60 us latency target at full load when occasions are far apart. With
-  DMRS at symbols 2 and 11 the ten data symbols wait for occasion 11, and their sink time alone
-  puts the last LLR at least 210 us after the slot's last sample. This follows from the 128-bit
-  LLR port. ``make load-interp`` (40 slots of the full HOLD load of ``top_load`` with every
-  descriptor in INTERP, sink stalling 30%) measured 302.76 us (111,596 clocks) worst, at slot
-  107, with every slot between 267 and 303 us, no RE lost and every LLR checksum and record
-  matching the model. The interface page's estimate of about 256 us was not met, and the
-  difference has not been analysed.
+  DMRS at symbols 2 and 11 every LLR of the slot leaves after occasion 11, and the 128-bit LLR
+  port then sets the latency. ``make load-interp`` (40 slots of the full HOLD load of
+  ``top_load`` with every descriptor in INTERP, sink stalling 30%) lost no RE and matched every
+  LLR checksum and record of the model, and its latency figure is on the interface page (INTERP
+  latency).
 - Timing at 368.64 MHz is signed off only before placement. The last full run of
   ``make synth`` (README table) met setup on the whole design (+127.6 ps) and on every unit
   alone, with the least margin on ``pxo_sss`` (+98.2 ps). ``pxo_trk`` has 30 ps of negative

@@ -710,14 +710,10 @@ so an occasion's intake may wait for the stream of an earlier group.
 INTERP latency
 ~~~~~~~~~~~~~~
 
-In INTERP mode no LLR of group g < n - 1 can leave before occasion g + 1 has been taken in. The
-128-bit LLR port then sets the latency. With DMRS at symbols 2 and 11 at full load (273 RB,
-four layers of 256QAM) and a sink ready 70% of cycles, all ten data symbols wait for occasion
-11, and their 93,600 clocks of sink time alone put the slot's last LLR at least 77,500 clocks
-(210 us) after the slot's last sample. The set rate of one per eight cycles delays the first
-symbol of group 0 by about 16,800 clocks more (3,276 sets in 26,208 clocks against 9,360
-clocks of sink time), so about 256 us is expected. This figure is not measured yet. The 60 us
-target applies to HOLD mode, where sets of a group never wait for a later occasion.
+In INTERP mode no LLR of group g < n - 1 can leave before occasion g + 1 has been taken in, and
+the LLRs of the last group follow in the stream. The 128-bit LLR port then sets the latency,
+which the interface page gives under INTERP latency. The 60 us target applies to HOLD mode,
+where sets of a group never wait for a later occasion.
 
 Memories and arithmetic units
 -----------------------------

@@ -134,7 +134,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | FFT against numpy.fft, 72 symbols at all sizes, 19-bit output | within the exponent-predicted bound | mean-square error at most 0.78 of the bound, largest error 4.94 output LSB, bit-exact with the model | `make test-fft_unit` |
 | MMSE residual against double precision | under the bound of the MMSE page | 0.24 of the bound worst over 4,018 sets, bit-exact with the model | `make test-mmse_unit` |
 | Last LLR after the slot's last sample, 40 slots of four layers of 256QAM on 273 RB, sink stalling 30%, HOLD | within 60 us (22,118 clocks) | 53.04 us (19,551 clocks) worst, no RE lost, every LLR checksum and record exact | `make test-top_load` |
-| Same load in INTERP, DMRS at 2 and 11 | no target (the 60 us target is for HOLD; the interface page gives a lower bound of 210 us) | 302.76 us (111,596 clocks) worst, no RE lost, every LLR checksum and record exact | `make load-interp` |
+| Same load in INTERP, DMRS at 2 and 11 | no target (the 60 us target is for HOLD, see INTERP latency on the interface page) | 302.76 us (111,596 clocks) worst, no RE lost, every LLR checksum and record exact | `make load-interp` |
 | Correct PCI and SSB index, 200 searches on each of three inputs, four bursts, -3 dB, up to +/-35 kHz, 5 ms SSB period, reset `SRCH_THR` 0x0900 and `MAX_RESTARTS` 4 (bit-true model, search in rounds) | 99% or more on each input | 200 of 200 on AWGN, 200 of 200 on 300 ns rms with 100 Hz Doppler and 200 of 200 on a cell that also carries full-band one-layer PDSCH and TDD uplink, twin the same (run of 2026-12-21 on the current model) | `make model-search` |
 | Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | not measured to 1,000: 0 `FOUND` in 252 searches on noise, 250 on each one-layer input and 248 on TDD uplink, run stopped at the release (known issues) | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
