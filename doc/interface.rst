@@ -438,7 +438,8 @@ plus a few cycles after ``CTRL.ENABLE`` is cleared (about 1,330 cycles at N = 51
 at N = 4,096). Firmware that reconfigures the carrier after a disable polls it.
 
 The ``MEAS_*`` registers hold the measurements of the last DMRS occasion that ``pxo_chest``
-finished, as its page defines them.
+finished, as its page defines them. The measurements of an occasion whose group holds no PDSCH
+symbol can reach them after the descriptor's completion record.
 
 After reset ``pxo_chest`` chooses the coefficient set of each slot itself. Firmware written
 for the earlier register map keeps working, because it writes ``CHEST`` with bit 3 clear, which
