@@ -448,8 +448,9 @@ from its first vector on.
 The unit holds the estimates of two slots, one entry per slot parity. A measurement of slot m
 goes into entry m mod 2 (replacing what it held for another slot), unless slot m is not later
 than the last slot whose estimates were due; then it is late, dropped and counted in
-``TRK_STATUS.LATE``. At the report of symbol 13 of slot k, the entry of slot k - 1 is applied
-if it holds that slot and is then emptied. Applying the estimates sets the statistics (see
+``TRK_STATUS.LATE``. A later measurement of the same slot replaces the estimate it carries
+(timing or frequency) and keeps the other. At the report of symbol 13 of slot k, the entry of
+slot k - 1 is applied if it holds that slot and is then emptied. Applying the estimates sets the statistics (see
 `Statistics`_) whatever the enables, and updates the DLL while ``DLL_EN`` is set. A measurement reported by ``pxo_chest`` at least 64
 cycles before the first vector of that span is taken is always in time. In normal operation the
 last LLR of a slot leaves within 60 us of its last sample, long before symbol 13 of the next
