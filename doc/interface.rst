@@ -174,12 +174,13 @@ with that sample number is then discarded on all four ports, so the antennas sta
 count of discarded vectors is kept per port in ``DROP_COUNTn`` and ``IRQ_STATUS.INPUT_OVERFLOW``
 is set. A slot in flight while a vector is discarded completes with status ``INPUT_ERROR``. If
 more than 65,535 samples are pending discard on one port, alignment is lost,
-``IRQ_STATUS.ALIGN_LOST`` is set and firmware must disable and re-enable the datapath. A port
-that stays more than 16 samples ahead of the slowest port has every new sample discarded, and
-with it every vector, because each of its samples is again too far ahead. The holes are
-consumed as the other ports catch up, so alignment is not lost, and no vector reaches the
-framer until the lead falls to 16 again. Firmware sees ``INPUT_OVERFLOW`` at the first discard
-and ``DROP_COUNTn`` counting every sample of that port.
+``IRQ_STATUS.ALIGN_LOST`` is set and firmware must disable and re-enable the datapath.
+``DROP_COUNTn`` counts neither the discard that loses alignment nor any later one until the
+datapath is enabled again. A port that stays more than 16 samples ahead of the slowest port
+has every new sample discarded, and with it every vector, because each of its samples is again
+too far ahead. The holes are consumed as the other ports catch up, so alignment is not lost,
+and no vector reaches the framer until the lead falls to 16 again. Firmware sees
+``INPUT_OVERFLOW`` at the first discard and ``DROP_COUNTn`` counting every sample of that port.
 
 Symbol timing
 -------------
