@@ -61,23 +61,69 @@ foreach clock_name {clk clk_launch clk_capture} {
 }
 
 # Port budgets
-# A path between two units crosses the output of one and the input of the next.
-# Each side is given 40% of the period, so that a path between two registered
-# ports takes at most 80% of it and the remaining 20% is left for one unit on
-# the way whose output follows its input within the cycle (a ready decoded from
-# the offered beat). Both external delays are therefore 60% of the period.
+# A path between two units leaves one through an output and enters the next
+# through an input, and each side is given half of the period, so the two
+# budgets add up to one period. Both external delays are therefore half of the
+# period.
+#
+# A few outputs follow an input within the cycle (a ready decoded from the
+# offered beat or request). Such a path may take 20% of the period, and the
+# ports at either end of it, in the neighbouring units, are given 40% instead of
+# half, so that the three parts still add up to one period. The table lists
+# those end ports of every unit. The register window of pxo_ctl passes through
+# two units within the cycle (a request decoded by the window's owner and its
+# answer decoded again by pxo_ctl), which no split of one period into unit
+# budgets can cover, so it is timed only with the whole design (make
+# synth-pxo_top).
+set through_ends {
+  pxo_ctl {ctl_be_table ctl_dp_clear srch_ctl_slot_valid srch_ctl_slot}
+  pxo_dmrs {dmrs_chest_valid dmrs_chest_beat dmrs_chest_ready dmrs_reb_rd_valid
+    dmrs_reb_rd_pos dmrs_reb_rd_sc reb_dmrs_rd_ready}
+  pxo_sss {srch_dmrs_rd_valid srch_dmrs_rd_pos srch_dmrs_rd_sc dmrs_srch_rd_ready
+    srch_pss_run srch_trk_acq_valid srch_trk_hold trk_srch_load_open}
+  pxo_fram {fram_ctl_slot_start}
+  pxo_trk {trk_ctl_drift trk_ctl_dll_on}
+  pxo_chest {chest_mmse_set chest_mmse_ready ctl_be_cfg}
+  pxo_mmse {ctl_be_cfg}
+  pxo_eq {eq_mmse_rd_half eq_mmse_rd_sc mmse_eq_rd_ready eq_reb_rd_valid eq_reb_rd_pos
+    eq_reb_rd_sc reb_eq_rd_ready ctl_be_cfg}
+}
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set reset_port [get_ports -quiet rst_n]
-set port_external [expr {0.6 * $clock_period}]
+set port_half [expr {0.5 * $clock_period}]
+set port_tight [expr {0.6 * $clock_period}]
 set port_through [expr {0.2 * $clock_period}]
-set_input_delay -clock clk_launch -max $port_external $data_inputs
+set end_inputs {}
+set end_outputs {}
+if {[dict exists $through_ends [current_design]]} {
+  foreach name [dict get $through_ends [current_design]] {
+    set bits [get_ports -quiet [list $name "$name\\\[*\\\]"]]
+    if {[llength $bits] == 0} {
+      error "constraint.sdc: [current_design] has no port $name"
+    }
+    foreach bit $bits {
+      if {[get_property $bit direction] eq "input"} {
+        lappend end_inputs $bit
+      } else {
+        lappend end_outputs $bit
+      }
+    }
+  }
+}
+set_input_delay -clock clk_launch -max $port_half $data_inputs
 set_input_delay -clock clk_launch -min 20 $data_inputs
-set_output_delay -clock clk_capture -max $port_external [all_outputs]
+set_output_delay -clock clk_capture -max $port_half [all_outputs]
 set_output_delay -clock clk_capture -min 20 [all_outputs]
+if {[llength $end_inputs] > 0} {
+  set_input_delay -clock clk_launch -max $port_tight $end_inputs
+}
+if {[llength $end_outputs] > 0} {
+  set_output_delay -clock clk_capture -max $port_tight $end_outputs
+}
 
 # Limit a path from an input straight to an output to its 20%. The timer adds
 # both external delays to such a path, so the limit is their sum plus the budget.
-set_max_delay [expr {2 * $port_external + $port_through}] -from $data_inputs -to [all_outputs]
+set_max_delay [expr {2 * $port_half + $port_through}] -from $data_inputs -to [all_outputs]
 
 # Neighbour cells
 # Every input is driven by an output buffer of the neighbouring unit, and every
