@@ -125,6 +125,22 @@ if {[llength $end_outputs] > 0} {
 # both external delays to such a path, so the limit is their sum plus the budget.
 set_max_delay [expr {2 * $port_half + $port_through}] -from $data_inputs -to [all_outputs]
 
+# Locked configuration
+# pxo_ctl refuses writes to the carrier and timing registers while the datapath
+# is enabled or busy (a_locked_stable in pxo_ctl_chk checks that they hold), and
+# the units act on them only after a later APB write sets CTRL.ENABLE or
+# SRCH_CTRL.START. An APB transfer takes at least two cycles, so every path from
+# these registers is given two cycles.
+if {[current_design] eq "pxo_top"} {
+  set locked_config [get_pins -quiet {u_ctl/ctl_carrier_cfg\[*\] u_ctl/ctl_fram_cfg\[*\]}]
+} else {
+  set locked_config [get_ports -quiet {ctl_carrier_cfg ctl_carrier_cfg\[*\] ctl_fram_cfg ctl_fram_cfg\[*\]}]
+}
+if {[llength $locked_config] > 0} {
+  set_multicycle_path -setup 2 -through $locked_config
+  set_multicycle_path -hold 1 -through $locked_config
+}
+
 # Neighbour cells
 # Every input is driven by an output buffer of the neighbouring unit, and every
 # output drives an input buffer of the neighbour and the wire to it, taken as
