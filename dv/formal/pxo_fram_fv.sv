@@ -129,6 +129,9 @@ module pxo_fram_fv
     // Timing registers written at least two cycles before the enable
     assume (!active || ((ctl_fram_cfg == cfg_1_q) && (cfg_1_q == cfg_2_q)));
 
+    // Effective back-off that pxo_ctl forms for the carrier
+    assume ((ctl_fram_cfg.backoff != '0) && (ctl_fram_cfg.backoff <= 9'(CP_NORMAL)));
+
     // Ingress delivers at most one vector every three clocks
     assume (!ingress_fram_valid || !(valid_1_q || valid_2_q));
 
@@ -295,15 +298,9 @@ module pxo_fram_fv
 
   // While enabled the held timing constants are those of the stable registers, which a single
   // disabled cycle reloads from the same values
-  logic [POS_W-1:0] backoff_expect;
-
-  assign backoff_expect = (ctl_fram_cfg.backoff == '0) ? POS_W'(1) :
-      ((POS_W'(ctl_fram_cfg.backoff) > POS_W'(CP_NORMAL)) ? POS_W'(CP_NORMAL) :
-      POS_W'(ctl_fram_cfg.backoff));
-
   always_comb begin
     lemma_timing :
-    assert (!rst_n || !active || !loaded_q[1] || ((backoff == backoff_expect) &&
+    assert (!rst_n || !active || !loaded_q[1] || ((backoff == POS_W'(ctl_fram_cfg.backoff)) &&
         (u_fram.grid_offset_q == ctl_fram_cfg.grid_offset)));
   end
 

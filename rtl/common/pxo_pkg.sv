@@ -301,6 +301,7 @@ package pxo_pkg;
     logic [31:0]                        nco_freq;
   } ingress_cfg_t;
 
+  // The back-off is the effective B of 1 to 9N/128 that pxo_ctl forms, never the written field
   typedef struct packed {
     logic [15:0]                        grid_offset;
     logic [8:0]                         backoff;

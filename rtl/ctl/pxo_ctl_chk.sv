@@ -240,6 +240,11 @@ module pxo_ctl_chk
       ctl_fram_cfg
   ));
 
+  // Back-off is the effective B of the carrier while the datapath runs
+  a_backoff_effective :
+  assert property (ctl_dp_enable |-> (ctl_fram_cfg.backoff != '0) &&
+                   (ctl_fram_cfg.backoff <= (9'd36 << ctl_carrier_cfg.fft_size)));
+
   // In-flight table: count matches valid entries, allocation into a free entry
   logic [INFLIGHT_W:0] valid_entries;
 

@@ -101,6 +101,7 @@ module pxo_ctl_regs
   // The search window's SRCH_CTRL, whose START is refused here for an SSB outside the carrier
   localparam logic [APB_ADDR_W-1:0] REG_SRCH_CTRL = REG_WIN_SRCH;
   localparam int unsigned FFT_POINTS_MIN = 512;
+  localparam int unsigned CP_NORMAL_MIN = 36;
   localparam int unsigned SSB_HALF_WIDTH = 120;
   localparam int unsigned CARRIER_SC_W = SC_W + 2;
 
@@ -488,6 +489,24 @@ module pxo_ctl_regs
     end
   end
 
+  // Form the effective back-off B that every unit uses
+  // B follows TIMING and CARRIER a cycle late. Both are locked while the datapath runs, and the
+  // next APB access phase comes two cycles after a write at the earliest, so no unit sees the lag.
+  logic [8:0] cp_normal;
+  logic [8:0] backoff_floor;
+  logic [8:0] backoff_eff_q;
+
+  assign cp_normal = 9'(CP_NORMAL_MIN) << fft_size_q;
+  assign backoff_floor = (backoff_q == '0) ? 9'd1 : backoff_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backoff_eff_q <= 9'd1;
+    end else begin
+      backoff_eff_q <= (backoff_floor > cp_normal) ? cp_normal : backoff_floor;
+    end
+  end
+
   // Back-end configuration
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -642,7 +661,7 @@ module pxo_ctl_regs
           ssb_half: ssb_half_q
       };
   assign regs_ingress_cfg = '{dc_enable: dc_enable_q, gain: gain_q, nco_freq: nco_freq_q};
-  assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_q};
+  assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_eff_q};
   assign regs_be_cfg = '{
           wiener_auto: wiener_auto_q,
           wiener_set: wiener_set_q,

@@ -42,7 +42,6 @@ module pxo_fram
   logic                         active;
   logic           [  POS_W-1:0] unit;
   logic           [  POS_W-1:0] cp_normal;
-  logic           [  POS_W-1:0] backoff_min;
 
   logic           [        1:0] size_q;
   logic           [  POS_W-1:0] length_q;
@@ -69,10 +68,9 @@ module pxo_fram
 
   assign active = ctl_dp_enable && !ctl_dp_clear;
 
-  // Derive the cyclic prefixes and clamp the back-off
+  // Derive the cyclic prefixes
   assign unit = POS_W'(4'd4) << ctl_carrier_cfg.fft_size;
   assign cp_normal = unit * POS_W'(4'd9);
-  assign backoff_min = (ctl_fram_cfg.backoff == '0) ? POS_W'(1'b1) : POS_W'(ctl_fram_cfg.backoff);
 
   // Hold the carrier constants while enabled
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,7 +87,7 @@ module pxo_fram
       length_q      <= POS_W'(10'd512) << ctl_carrier_cfg.fft_size;
       cp_normal_q   <= cp_normal;
       cp_long_q     <= unit * POS_W'(4'd11);
-      backoff_q     <= (backoff_min > cp_normal) ? cp_normal : backoff_min;
+      backoff_q     <= POS_W'(ctl_fram_cfg.backoff);
       grid_offset_q <= ctl_fram_cfg.grid_offset;
       f0_phase_q    <= ctl_carrier_cfg.f0_phase;
     end

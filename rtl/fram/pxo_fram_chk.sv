@@ -320,6 +320,10 @@ module pxo_fram_chk
   f_span_member :
   assert property (@(posedge clk) !checking || !tagged_q || !offset_done_now || (pos_now < span_now));
 
+  // The back-off from pxo_ctl is an effective one, 1 to 9N/128
+  f_backoff_range :
+  assert property (@(posedge clk) !checking || ((backoff_q != '0) && (backoff_q <= cp_normal_q)));
+
   // The window of each span is where the specification puts it
   f_window_place :
   assert property (@(posedge clk) !checking || !tagged_q || (tag_q.window == expect_window));

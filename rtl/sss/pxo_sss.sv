@@ -92,19 +92,11 @@ module pxo_sss
   logic                proc_seq_done;
   srch_result_t        proc_seq_result;
   logic                unused_carrier;
-  logic         [ 8:0] cp_normal;
-  logic         [ 8:0] backoff_floor;
-  logic         [ 8:0] backoff;
 
   // Unused fields, and the busy flag of the burst processor for its testbench and checker
   assign unused_carrier = ^{
     ctl_carrier_cfg.f0_phase, ctl_carrier_cfg.n_rb, ctl_fram_cfg.grid_offset, proc_seq_busy
   };
-
-  // Clamp the back-off as the framer does
-  assign cp_normal = 9'd36 << ctl_carrier_cfg.fft_size;
-  assign backoff_floor = (ctl_fram_cfg.backoff == '0) ? 9'd1 : ctl_fram_cfg.backoff;
-  assign backoff = (backoff_floor > cp_normal) ? cp_normal : backoff_floor;
 
   // Register window
   pxo_sss_regs u_regs (
@@ -221,7 +213,7 @@ module pxo_sss
       .ctl_ssb_center    (ctl_carrier_cfg.ssb_center),
       .ctl_ssb_half      (ctl_carrier_cfg.ssb_half),
       .ctl_fft_size      (ctl_carrier_cfg.fft_size),
-      .ctl_backoff       (backoff),
+      .ctl_backoff       (ctl_fram_cfg.backoff),
       .seq_proc_start    (seq_proc_start),
       .seq_proc_drop     (seq_proc_drop),
       .seq_proc_slot     (seq_proc_slot),

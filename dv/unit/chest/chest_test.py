@@ -198,7 +198,7 @@ def main():
     rng = np.random.default_rng(args.seed)
 
     # Runs: FFT size, back-off, set, LS amplitude, SNR, input gaps and output stalls (%)
-    runs = [(1024, 0, 0, 2.0 ** 11, 30.0, 10, 20),
+    runs = [(1024, 1, 0, 2.0 ** 11, 30.0, 10, 20),
             (4096, 37, 5, 2.0 ** 14, 50.0, 0, 60),
             (512, 5, 2, 2.0 ** 17.9, 10.0, 40, 0),
             (2048, 12, 7, 2.0 ** 8, 200.0, 20, 30)]

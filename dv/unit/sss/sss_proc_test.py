@@ -66,7 +66,7 @@ def dmrs_positions(v):
 
 
 def effective_backoff(backoff, fft_code):
-    """The framer's clamp of TIMING.BACKOFF to 1 to 9N/128."""
+    """B that pxo_ctl forms from TIMING.BACKOFF, 1 to 9N/128."""
     return min(max(backoff, 1), 36 << fft_code)
 
 

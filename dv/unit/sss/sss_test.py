@@ -268,7 +268,7 @@ def found_case(script, rng, fft_code, name="found", pci=3 * 55 + 1, ssb=3, lmax4
     p0 = n0 + 9000
     restarts = int(restarted)
     script.note(name)
-    script.cmd(f"backoff {backoff}")
+    script.cmd(f"backoff {window}")
     script.write(THR, 0x0B00, False)
     script.write(CTRL, ctrl(1, 3, bursts, 0, lmax4, restarts), False)
     script.read(STATUS, 1)
@@ -387,7 +387,7 @@ def weak_case(script, rng, fft_code):
     period = 150 * fft
     p0 = 5000
     script.note("sss_check")
-    script.cmd("backoff 0")
+    script.cmd(f"backoff {effective_backoff(0, fft_code)}")
     script.write(CTRL, ctrl(1, 3, 2, 0), False)
     script.cmd("start 0")
     p_hat, _ = script.acquire(0, [(p0, 2, 0, 9 << 11, LEVEL)])
@@ -427,7 +427,7 @@ def restart_cases(script, rng, fft_code):
     period = 150 * fft
     cp = 9 * decim
     window = effective_backoff(0, fft_code)
-    script.cmd("backoff 0")
+    script.cmd(f"backoff {window}")
 
     # A cell that passes the SSS share and fails the PBCH share ends without a cell
     script.note("pbch_check")
@@ -880,7 +880,7 @@ def run(args):
     script.cmd("carrier 0 24 300")
     print("building the script")
     script.read(CTRL, 0x0000424C)
-    # Half the cyclic prefix, and a register value above the whole prefix
+    # Half the cyclic prefix, and the B of a register value above the whole prefix
     truth = found_case(script, rng, 0, backoff=18)
     found_case(script, rng, 0, name="found_lmax4", pci=3 * 200 + 2, ssb=6, lmax4=1,
                plan=((60, 1),), backoff=300)

@@ -368,7 +368,7 @@ def cases(seed):
         events.sort(key=lambda item: item[0])
         out.append({"fft": fft, "nco_freq": int(rng.integers(0, 1 << 32)), "slot0": slot0, "regs": regs,
                     "vectors": vec, "descs": descs, "events": events, "eps": eps,
-                    "backoff": int(rng.integers(0, 512))})
+                    "backoff": int(rng.integers(1, 9 * fft // 128 + 1))})
     return out
 
 
@@ -560,7 +560,7 @@ def search_case(rng):
     regs = {REG_CTRL: 1, REG_FLL_GAIN: (3000 << 16) | 1500, REG_DLL_GAIN: 0, REG_CP_THR: 40,
             REG_DL_SLOTS: 0xFFFFF, REG_DL_SPECIAL: 0, REG_DL_SYMS: 0, REG_DLL_TARGET: 0}
     case = {"fft": fft, "nco_freq": int(rng.integers(0, 1 << 32)), "slot0": 100, "regs": regs,
-            "vectors": vec, "descs": {}, "events": [], "eps": eps, "backoff": 0, "half": 1,
+            "vectors": vec, "descs": {}, "events": [], "eps": eps, "backoff": 1, "half": 1,
             "search": []}
     total = len(vec)
     starts = span_starts(fft, total)
