@@ -124,7 +124,7 @@ Control and configuration
      - DC enable, gain, NCO word. Sampled by ``pxo_ingress`` at its block boundaries
    * - ``ctl_fram_cfg``
      - ``fram_cfg_t``
-     - Grid offset and back-off. Stable while enabled
+     - Grid offset and the effective back-off B of the interface page. Stable while enabled
    * - ``ctl_be_cfg``
      - ``be_cfg_t``
      - Wiener set, noise floor, drift, LLR scale. Sampled by each back-end unit at the start of

@@ -1426,7 +1426,7 @@ The table was measured by ``make model-search`` on the search in rounds of the `
 page (the strongest detection of one period, a return after an empty acquisition window or
 failed end checks, the exclusion list), with ``SRCH_THR`` at its reset value of 0x0900 and
 ``MAX_RESTARTS`` at 4, in 2,549 s on three processes at the lowest priority. Its searches run
-with ``BACKOFF`` 0, which the framer takes as 1, so the PBCH DMRS rotation is 1/128 turn per RE.
+with ``BACKOFF`` 0, which acts as B = 1, so the PBCH DMRS rotation is 1/128 turn per RE.
 On the fading channel 23 searches closed the acquisition window of round 0 without a
 detection, because every burst of that period had faded below the factor, and found the cell
 in a later round (19 in round 1, 3 in round 2 and 1 in round 3). On the cell with traffic one
@@ -1972,7 +1972,8 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        over up to ten rounds: a first strike applies in the next round only, a second for
        good, a rejection in two windows strikes the lower entry, five timings after a second
        strike replace the oldest first strikes, and with four second strikes a new timing
-       replaces the oldest. ``BACKOFF`` runs at half the cyclic prefix and above it
+       replaces the oldest. The testbench gives the unit the B that ``pxo_ctl`` forms from
+       ``BACKOFF`` values at half the cyclic prefix and above it
 
 Top-level search tests
 ----------------------
@@ -2262,6 +2263,7 @@ signal with a constant CFO, one empty slot and one special slot, so updates and 
 occur. ``dv/unit/trk/trk_test.py`` evaluates the loop rules of the unit page on the same
 stream and compares every span report (start, symbol, slot, slip, residual CFO, timing error
 and drift), every NCO load, the read-only registers, a refused write and an unmapped offset.
+Each case takes a random effective back-off B from 1 to 9N/128, as ``pxo_ctl`` gives it.
 The test fails if a case has no slip, no FLL update, no hold or no late measurement. Every NCO
 load must close (``trk_srch_load_open`` fall) exactly when its vector has left.
 

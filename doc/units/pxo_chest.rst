@@ -55,7 +55,8 @@ Ports
    * - ``ctl_fram_cfg``
      - in
      - ``fram_cfg_t``
-     - ``backoff``, the window back-off ``TIMING.BACKOFF`` in samples
+     - ``backoff``, the effective window back-off B in samples (see Symbol timing in
+       :doc:`../interface`)
    * - ``ctl_be_cfg``
      - in
      - ``be_cfg_t``
@@ -159,7 +160,8 @@ An occasion's pages are freed 24 cycles after the last filter operation of the l
 needs them (see `Group order`_).
 
 Every stored value is derotated by the phase ramp of the window back-off and of the centre of
-the set's delay window. With b = ``backoff``, n = 9 + ``fft_size`` (log2 of the FFT size) and
+the set's delay window. With b = B, the effective back-off of ``ctl_fram_cfg.backoff``, n = 9 +
+``fft_size`` (log2 of the FFT size) and
 C the set's centre word (42,467 for sets 0 to 3, 15,729 for sets 4 to 7), the phase slope in
 units of 2^-20 turn per subcarrier is
 

@@ -181,6 +181,12 @@ nothing to the queue, the in-flight table, the retire FIFO, the completion FIFO
 or the AXI4 master, so slots in flight complete and their records are written as the
 interface page describes under disabling the datapath.
 
+``ctl_fram_cfg.backoff`` is the effective back-off B (see Symbol timing in :doc:`../interface`),
+formed from ``TIMING.BACKOFF`` and ``CARRIER.FFT_SIZE``. It is registered, so it takes a new
+value in the cycle after either register does. ``pxo_fram``, ``pxo_sss``, ``pxo_chest`` and
+``pxo_trk`` all take B from it, and none of them clamps the value again. A read of ``TIMING``
+returns ``BACKOFF`` as it was written.
+
 ``DROP_COUNTn``, ``LATE_CNT``, ``OVERRUN_CNT`` and ``AXI_ERR_CNT`` are 32-bit counters that
 stop at 2^32 - 1. A hardware reset clears them. A soft reset does not.
 

@@ -61,7 +61,7 @@ Ports
    * - ``ctl_fram_cfg``
      - in
      - ``fram_cfg_t``
-     - ``GRID_OFFSET`` and ``BACKOFF``, stable while enabled
+     - ``GRID_OFFSET`` and the effective back-off B, stable while enabled
    * - ``ctl_fram_slip_advance``, ``ctl_fram_slip_retard``
      - in
      - 1 each
@@ -159,7 +159,8 @@ the buffer. Symbols whose streams were sent before the restart are not affected.
 Window
 ------
 
-The effective back-off is B = min(max(``BACKOFF``, 1), 9N/128). The window of symbol l is the
+B is the effective back-off (see Symbol timing in :doc:`../interface`), which ``pxo_ctl``
+forms and the framer takes from ``ctl_fram_cfg.backoff``. The window of symbol l is the
 N vectors at positions CP(l) - B to CP(l) - B + N - 1 of its span (position 0 is the first
 vector of the span). In a slip symbol the added or missing vector is at the end of the span,
 after the window, so the slip moves the spans of the symbols that follow.
@@ -187,7 +188,7 @@ transformed against the window position that the slot started with. Because d re
 in the next slot, the new position takes effect from its symbol 0.
 
 The rotation is exact when the samples it wraps lie in the cyclic prefix, that is when
-``BACKOFF`` is at least the largest abs(d) of the slot.
+B is at least the largest abs(d) of the slot.
 
 Span reports
 ------------

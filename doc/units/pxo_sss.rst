@@ -44,7 +44,7 @@ Ports
    * - ``ctl_fram_cfg``
      - in
      - ``fram_cfg_t``
-     - ``BACKOFF``, for the rotation of the PBCH DMRS
+     - The effective back-off B, for the rotation of the PBCH DMRS
    * - ``ctl_ingress_cfg``
      - in
      - ``ingress_cfg_t``
@@ -488,8 +488,8 @@ by -2 pi k B / N. Across a block that is a slope of 4B/N turn per DMRS RE, 0.7 t
 block at half the cyclic prefix of FFT size 512, so every RE is first turned back by
 4jB/N turn, relative to the first RE of its block:
 
-- B = min(max(``BACKOFF``, 1), 9N/128), the effective back-off of the ``pxo_fram`` page, with
-  ``BACKOFF`` the field of ``TIMING``.
+- B is the effective back-off (see Symbol timing in :doc:`../interface`), which the unit takes
+  from ``ctl_fram_cfg.backoff``.
 - d = (B x 2^(5 - f)) mod 4,096, with f the ``FFT_SIZE`` field of ``CARRIER`` (N = 512 x 2^f).
   This is the step of 4B/N turn in units of 2^-12 turn, exact for every N.
 - p_j = (j d) mod 4,096, the phase index of RE j of a block. The quadrant is q = p_j >> 10 and

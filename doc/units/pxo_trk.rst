@@ -75,7 +75,7 @@ Ports
    * - ``ctl_fram_cfg``
      - in
      - ``fram_cfg_t``
-     - ``TIMING.BACKOFF``, for the derotation of the DMRS lag phase
+     - The effective back-off B, for the derotation of the DMRS lag phase
    * - ``ctl_be_table``
      - in
      - ``inflight_table_t``
@@ -403,7 +403,8 @@ fixes the centre of the derotation that ``pxo_chest`` applied.
 Timing, from occasion 0. With Cc = (``corr_re``, ``corr_im``), the lag correlation of combo 0
 across frequency, the estimate exists when Cc is nonzero. ``pxo_chest`` forms Cc from the beat
 values before its derotation, so the phase of Cc still holds the back-off. The unit adds the
-derotation's own phase over the lag back in, with b = ``TIMING.BACKOFF``, Z the centre word of
+derotation's own phase over the lag back in, with b = B, the effective back-off of
+``ctl_fram_cfg.backoff`` (see Symbol timing in :doc:`../interface`), Z the centre word of
 the slot's set (42,467 for sets 0 to 3 and 15,729 for sets 4 to 7, as in :doc:`pxo_chest`) and
 L the lag in subcarriers (4 for DMRS type 1, 6 for type 2):
 
@@ -421,8 +422,7 @@ the target, in units of 2^-16 sample. d is that delay measured from the centre o
 delay window, Z N / 2^20 samples, and the second term adds the centre back. A positive e_T
 means the signal arrives later than wanted. Because u wraps around the window centre, the
 estimate is unambiguous for a delay within N / 8 (type 1) or N / 12 (type 2) samples of that
-centre. ``TIMING.BACKOFF`` is locked while the datapath runs, so it is the value that
-``pxo_chest`` used.
+centre. B is stable while the datapath runs, so it is the value that ``pxo_chest`` used.
 
 Frequency, from occasion 1. With X = (``occ_corr_re``, ``occ_corr_im``), the estimate exists
 when ``occ_corr_valid`` is set and X is nonzero. With the same normalization, theta_F the angle
@@ -490,9 +490,9 @@ symbol. A decision waits while a request is still held, which happens only when 
 disable delays the framer.
 
 The framer compensates slips inside a slot, so the window keeps its position in the cyclic
-prefix given by ``TIMING.BACKOFF`` and moves at the next slot start. The DLL steers the
-channel's centre of gravity to ``TRK_DLL_TARGET`` samples after the end of the cyclic prefix,
-and the window stays ``BACKOFF`` samples ahead of that point.
+prefix given by B and moves at the next slot start. The DLL steers the channel's centre of
+gravity to ``TRK_DLL_TARGET`` samples after the end of the cyclic prefix, and the window stays B
+samples ahead of that point.
 
 Drift
 ~~~~~
