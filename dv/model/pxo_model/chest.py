@@ -8,6 +8,7 @@ import numpy as np
 from .common import RE_FRAC_W, RE_W
 from .dmrs import combos, gold_rho, occasions
 from .eq import occ_starts, used_groups
+from .fram import effective_backoff
 from .mmse import bitlen, rnd_v, sat_v
 
 SC_PER_RB = 12
@@ -634,6 +635,7 @@ def channel_twin(desc, reb, n_fft, n_rb, backoff, wiener_set, stages=(), exponen
     n_re = const["R"] * desc.rb_count
     n = SC_PER_RB * desc.rb_count
     window = WINDOWS[wiener_set // 4]
+    backoff = effective_backoff(n_fft, backoff)
     turns_per_sc = backoff / n_fft + SCS_HZ * (window[0] + window[1]) / 2
     beta = math.sqrt(desc.cdm_no_data)
     theta = theta_word(backoff, FFT_CODES[n_fft], wiener_set)

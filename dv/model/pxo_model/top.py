@@ -6,6 +6,7 @@ import numpy as np
 
 from .common import FFT_SIZES, cp_length
 from .eq import SlotWeights, equalize_slot, used_groups
+from .fram import effective_backoff
 from .mmse import mmse_sets
 from .records import (STATUS_OK, Push, dispatch, grid_from_front, late_record_words,
                       llr_block, llr_sum_block, record_line, record_words)
@@ -166,7 +167,7 @@ class SlotContext:
     written: np.ndarray
     n_fft: int
     n_rb: int
-    backoff: int
+    backoff: int  # the effective back-off B, not the TIMING field
     regs: dict
 
 
@@ -231,7 +232,7 @@ def run_back(scenario, front, chest=None, progress=None, sums=False, reuse=False
             raise ValueError("slot %d symbols %s are not in the waveform" % (desc.abs_slot, missing))
         context = SlotContext(reb_re=re, reb_im=im, exponent=exponent, sat_count=sat_count,
                               written=written, n_fft=n_fft, n_rb=front.n_rb,
-                              backoff=setup.fram.backoff, regs=regs)
+                              backoff=effective_backoff(n_fft, setup.fram.backoff), regs=regs)
 
         # Channel sets, weights and LLRs of the slot
         arrays = (re, im, exponent, sat_count, written)

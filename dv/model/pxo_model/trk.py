@@ -10,6 +10,7 @@ from .chest import (CENTRE_WORD, SEL_DS_THR_RESET, SEL_SNR_THR_RESET, WINDOWS, c
 from .common import ABS_SLOT_MOD, N_SYM, SC_PER_RB, SCS_HZ, cp_length, rnd, sat
 from .dmrs import combos, gold_rho, occasions
 from .eq import occ_starts
+from .fram import effective_backoff
 
 CORDIC_A = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 MASK44 = (1 << 44) - 1
@@ -237,7 +238,9 @@ class TrkModel:
         self.writes = sorted(writes, key=lambda item: item[0])
         self.n_fft = n_fft
         self.log2n = n_fft.bit_length() - 1
-        self.backoff = backoff
+
+        # The derotation of pxo_chest and the lag phase use B, never the raw field
+        self.backoff = effective_backoff(n_fft, backoff)
         self.desc_of = desc_of
         self.chest_reg = chest_reg
         self.next_set = 0
