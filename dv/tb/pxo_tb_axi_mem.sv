@@ -135,9 +135,9 @@ module pxo_tb_axi_mem
   function automatic void check_aw();
     if (awid != '0 || awlen != 8'd3 || awsize != 3'd4 || awburst != 2'b01 || awlock != 1'b0 ||
         awcache != 4'b0010 || awprot != 3'b000 || awqos != 4'd0) begin
-      $fatal(1, {"FAIL axi: address attributes id %0d len %0d size %0d burst %0d lock %0d ",
-                 "cache %04b prot %03b qos %0d"}, awid, awlen, awsize, awburst, awlock, awcache,
-             awprot, awqos);
+      $fatal(1, "FAIL axi: address attributes id %0d len %0d size %0d burst %0d lock %0d %s",
+             awid, awlen, awsize, awburst, awlock,
+             $sformatf("cache %04b prot %03b qos %0d", awcache, awprot, awqos));
     end
     if (awaddr[5:0] != 6'd0) begin
       $fatal(1, "FAIL axi: address %08h is not 64-byte aligned", awaddr);

@@ -399,9 +399,10 @@ module pxo_tb_scoreboard
       entry = exp_recs.pop_front();
       for (int k = 0; k < REC_WORDS; k++) begin
         if ((burst.words[k] & entry.mask[k]) != (entry.words[k] & entry.mask[k])) begin
-          $fatal(1, {"FAIL scoreboard: record %0d word %0d is %08h, expected %08h under mask ",
-                     "%08h (%s)"}, records_done, k, burst.words[k], entry.words[k],
-                 entry.mask[k], rec_string(got));
+          // Print through one literal format, which Verilator needs to read the arguments
+          $fatal(1, "FAIL scoreboard: record %0d word %0d is %08h, %s", records_done, k,
+                 burst.words[k], $sformatf("expected %08h under mask %08h (%s)", entry.words[k],
+                                           entry.mask[k], rec_string(got)));
         end
       end
       records_done++;
