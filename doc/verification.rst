@@ -1844,6 +1844,40 @@ interface dump matching the model. They took 125 to 218 s each (six slots) and 4
 running at once, which is what they add to ``make test``. A copy of ``top_e2e_track_disable`` with one expected
 ``TRK_NCO`` value changed by one failed at that read, so the register reads can fail.
 
+Effective back-off and occasion correlation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases hold the derotation of ``pxo_chest`` and the lag phase of ``pxo_trk`` to the
+effective back-off B of the interface page, and the occasion correlation X to the J REs of the
+group of combo 0. All run at FFT 512 in ``make test`` and compare every LLR, record and
+interface dump with the model.
+
+.. list-table:: Back-off and occasion correlation cases, in ``make test``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (seed)
+     - Scenario and what it shows
+   * - ``top_e2e_backoff_36``, ``top_e2e_backoff_80`` (461)
+     - One waveform, replayed from a hardware reset with ``TIMING.BACKOFF`` 36 (9N/128) and
+       80. ``CARRIER.N_RB`` 42, two layers of 16QAM on RBs 0 to 41, symbols 2 to 13, DMRS type
+       1 at symbols 2 and 11, a flat noiseless channel and ``LLR_SCALE`` 0x0030. B is 36 in
+       both, so the expected files of the two cases are the same (40,320 LLRs, 36.1 dB per
+       layer)
+   * - ``top_e2e_track_backoff_min`` (462)
+     - ``BACKOFF`` 0, so B is 1. One layer of QPSK on 24 RB, DMRS type 1 at symbols 2 and 11,
+       100 ns rms at 30 dB, both loops on with zero gains and Wiener set 1 forced. The record
+       of slot 40 carries the timing error of slot 38 (319, in 2^-8 sample)
+   * - ``top_e2e_track_xcorr_type1`` (463)
+     - One layer of QPSK on port 1002 (CDM group 1, two groups without data) on a carrier of 42
+       RB, 18 RBs from RB 3 and 27 RBs from RB 10 in turn, so that J is no multiple of 16 and
+       the group's region of the LS store does not start on one. A carrier offset of -146 Hz
+       that the NCO leaves in, 100 ns rms at 30 dB, both loops on with zero gains. The records
+       of slots 40 and 41 carry the residual CFO of slots 38 and 39 (-146 Hz)
+   * - ``top_e2e_track_xcorr_type2`` (464)
+     - The same with DMRS type 2: port 1002 over 18 RBs from RB 3, then four layers on ports
+       1002 to 1005 over 22 RBs from RB 7 with three CDM groups without data
+
 Half a subcarrier
 ~~~~~~~~~~~~~~~~~
 

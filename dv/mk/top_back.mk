@@ -42,6 +42,11 @@ $(eval $(call pxo_back_case,top_e2e_chest_edges,e2e_chest_edges,440))
 $(eval $(call pxo_back_case,top_e2e_pdsch2,e2e_pdsch2,423))
 $(eval $(call pxo_back_case,top_e2e_pdsch3,e2e_pdsch3,424))
 
+# One waveform at BACKOFF 36 (9N/128 at FFT 512) and at 80, which acts as 36, so both replays
+# expect the same LLRs and records
+$(eval $(call pxo_back_case,top_e2e_backoff_36,e2e_backoff_36,461))
+$(eval $(call pxo_back_case,top_e2e_backoff_80,e2e_backoff_80,461))
+
 # Longer cases, also run alone with make model-back-cases
 TOP_BACK_LONG := top_e2e_64qam top_e2e_256qam top_e2e_2l top_e2e_3l top_e2e_type1_double \
   top_e2e_positions top_e2e_ssb_rm top_e2e_sink_random top_e2e_sink_long top_e2e_sco \

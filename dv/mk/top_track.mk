@@ -26,6 +26,14 @@ $(eval $(call pxo_track_case,top_e2e_track_dmrs_slip,e2e_track_dmrs_slip,444))
 $(eval $(call pxo_track_case,top_e2e_track_soft_reset,e2e_track_soft_reset,445))
 $(eval $(call pxo_track_case,top_e2e_track_hard_reset,e2e_track_hard_reset,446))
 
+# BACKOFF 0, which acts as 1, with the record's timing error, and the residual CFO of the
+# record from a CDM group 1 port on allocations whose REs per group are no multiple of 16,
+# DMRS types 1 and 2, each at FFT 512 with both loops on at zero gains, in make test
+TOP_TRACK += top_e2e_track_backoff_min top_e2e_track_xcorr_type1 top_e2e_track_xcorr_type2
+$(eval $(call pxo_track_case,top_e2e_track_backoff_min,e2e_track_backoff_min,462))
+$(eval $(call pxo_track_case,top_e2e_track_xcorr_type1,e2e_track_xcorr_type1,463))
+$(eval $(call pxo_track_case,top_e2e_track_xcorr_type2,e2e_track_xcorr_type2,464))
+
 # A cell exactly half a subcarrier (15 kHz) off, found by a search at the real sample rate and
 # then tracked, with the LLRs' hard decisions against the sent bits. It simulates about 11 ms,
 # most of it at the real rate, so it runs only in make top-track.

@@ -874,6 +874,21 @@ def _multi(count):
     return make
 
 
+def _backoff(backoff):
+    """The same waveform at every BACKOFF, so that a value above the normal cyclic prefix
+    (36 at FFT 512) gives the LLRs and records of 36."""
+    def make():
+        desc = pdsch(0, 42, layers=2, qam=1, sym_start=2, sym_count=12)
+        return BackCase(name="e2e_backoff_%d" % backoff, n_fft=512, n_rb=42, slots=[[desc]],
+                        backoff=backoff, llr_scale=0x0030,
+                        channel=Channel(profile="flat", doppler_hz=0.0, snr_db=None),
+                        notes=["BACKOFF %d, effective back-off %d, two layers of 16QAM on RBs 0 "
+                               "to 41, symbols 2 to 13, DMRS type 1 at symbols 2 and 11"
+                               % (backoff, min(max(backoff, 1), 36)),
+                               "flat noiseless channel, LLR_SCALE 0x0030"])
+    return make
+
+
 def _dispatch():
     late = pdsch(0, 24, layers=1, qam=1)
     late.abs_slot = 20470
@@ -948,6 +963,8 @@ CASE_TYPES = {
     "e2e_auto_30ns_low": _auto("e2e_auto_30ns_low", 30.0, 5.0, layers=1, qam=0, n_fft=1024,
                                dmrs_type=1),
     "e2e_auto_narrow_later": _auto_narrow_later,
+    "e2e_backoff_36": _backoff(36),
+    "e2e_backoff_80": _backoff(80),
 }
 
 # Full-load cases: HOLD, checked against 60 us, and INTERP, whose latency is only reported

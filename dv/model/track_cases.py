@@ -61,11 +61,14 @@ class TrackCase:
     slots: one descriptor template per slot, or None for a slot without one. nco_error_hz:
     NCO_FREQ against the carrier offset at the first sample. regs: the tracking window.
     tdd: optional TDD pattern of the waveform. events: register accesses while the loops run.
-    reset: optional reset and second enable.
+    reset: optional reset and second enable. n_rb: CARRIER.N_RB, by default the carrier of the
+    FFT size. wiener_set: a Wiener set forced through CHEST, by default the automatic choice.
     """
 
     name: str
     n_fft: int = 512
+    n_rb: int = None
+    wiener_set: int = None
     first_slot: int = 38
     slots: list = field(default_factory=list)
     grid_offset: int = 211
@@ -107,6 +110,8 @@ def configure(scenario, params, regs, abs_slot, nco, f0_phase, n_rb):
     scenario.ingress(1, 0x1000, nco)
     scenario.timing(params.grid_offset, params.backoff)
     scenario.abs_slot(abs_slot)
+    if params.wiener_set is not None:
+        scenario.add("chest", params.wiener_set)
     scenario.ring(RING_BASE, RING_SIZE)
     scenario.pace(params.pace)
     scenario.track(regs)
@@ -143,8 +148,9 @@ def run_segment(params, segment, wave, nco, f0_phase, n_rb, progress):
               for e in segment.events if e.command == "write"]
     by_slot = {d.abs_slot: d for d in segment.descs}
     setups = front_setup(scenario)
+    chest_reg = 0x8 if params.wiener_set is None else params.wiener_set
     trk = TrkModel(copy.deepcopy(segment.regs), n_fft, params.backoff, nco,
-                   lambda slot: by_slot.get(slot), writes=writes)
+                   lambda slot: by_slot.get(slot), chest_reg=chest_reg, writes=writes)
     lane = Lane(TrackSetup(n_fft=n_fft, n_rb=n_rb, grid_offset=params.grid_offset,
                            backoff=params.backoff, f0_phase=f0_phase, abs_slot=abs_first,
                            ingress=setups[0].ingress_initial), trk, keep_slots=True)
@@ -210,7 +216,7 @@ def run_segment(params, segment, wave, nco, f0_phase, n_rb, progress):
 def build(params, seed, progress=print):
     """Waveform, closed-loop front end, back end and the records with the tracking figures."""
     n_fft = params.n_fft
-    n_rb = CARRIER_RBS[n_fft]
+    n_rb = params.n_rb or CARRIER_RBS[n_fft]
     f0_phase = f0_phase_word(3.5e9, n_fft)
     descs = []
     on_air = []
@@ -462,6 +468,49 @@ def _track_reset(kind):
                             "again from slot 45 with the loops on" % kind])
 
 
+def _zero_gains():
+    """Both loops on with zero gains, so that the NCO word and the window hold and the records
+    carry the DMRS estimates of the slot two slots earlier."""
+    return TrkRegs(fll_en=1, dll_en=1)
+
+
+def _track_backoff_min():
+    n_rb = CARRIER_RBS[512]
+    return TrackCase(name="e2e_track_backoff_min", backoff=0, wiener_set=1,
+                     slots=[pdsch(0, n_rb, layers=1, qam=0)] * 3,
+                     channel=Channel(delay_spread_ns=100.0, snr_db=30.0, cfo_hz=300.0),
+                     nco_error_hz=0.0, regs=_zero_gains(),
+                     notes=["BACKOFF 0, so the effective back-off B is 1, one layer of QPSK, "
+                            "DMRS type 1 at symbols 2 and 11,",
+                            "both loops on with zero gains, Wiener set 1 forced, the record of "
+                            "slot 40 carries the timing error of slot 38"])
+
+
+def _track_xcorr(dmrs_type):
+    """One CDM group 1 port, so that the group's region of the LS store does not start on a
+    multiple of 16, with allocations whose REs per group are no multiple of 16."""
+    def make():
+        if dmrs_type == 0:
+            first = pdsch(3, 18, layers=1, qam=0, ports=[2, 0, 0, 0], cdm_no_data=2)
+            second = pdsch(10, 27, layers=1, qam=0, ports=[2, 0, 0, 0], cdm_no_data=2)
+            text = "DMRS type 1 on port 1002, 18 RBs from RB 3 and 27 RBs from RB 10"
+        else:
+            first = pdsch(3, 18, layers=1, qam=0, dmrs_type=1, ports=[2, 0, 0, 0], cdm_no_data=2)
+            second = pdsch(7, 22, layers=4, qam=0, dmrs_type=1, ports=[2, 3, 4, 5],
+                           cdm_no_data=3)
+            text = ("DMRS type 2 on port 1002 over 18 RBs from RB 3, and on ports 1002 to 1005 "
+                    "over 22 RBs from RB 7")
+        return TrackCase(name="e2e_track_xcorr_type%d" % (dmrs_type + 1), n_rb=42,
+                         slots=[first, second] * 2,
+                         channel=Channel(delay_spread_ns=100.0, snr_db=30.0, cfo_hz=-146.0),
+                         nco_error_hz=146.0, regs=_zero_gains(),
+                         notes=[text + ", QPSK, DMRS at symbols 2 and 11,",
+                                "a carrier offset of -146 Hz that the NCO leaves in, both loops "
+                                "on with zero gains, the records of slots 40 and 41 carry the "
+                                "residual CFO of slots 38 and 39"])
+    return make
+
+
 CASE_TYPES = {
     "e2e_track": _tracked,
     "e2e_track_tdd": _tracked_tdd,
@@ -471,6 +520,9 @@ CASE_TYPES = {
     "e2e_track_dmrs_slip": _track_dmrs_slip,
     "e2e_track_soft_reset": lambda: _track_reset("soft"),
     "e2e_track_hard_reset": lambda: _track_reset("hard"),
+    "e2e_track_backoff_min": _track_backoff_min,
+    "e2e_track_xcorr_type1": _track_xcorr(0),
+    "e2e_track_xcorr_type2": _track_xcorr(1),
 }
 
 
