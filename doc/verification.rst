@@ -1426,7 +1426,7 @@ The table was measured by ``make model-search`` on the search in rounds of the `
 page (the strongest detection of one period, a return after an empty acquisition window or
 failed end checks, the exclusion list), with ``SRCH_THR`` at its reset value of 0x0900 and
 ``MAX_RESTARTS`` at 4, in 2,549 s on three processes at the lowest priority. Its searches run
-with ``BACKOFF`` 0, which the framer takes as 1, so the PBCH DMRS rotation is 1/128 turn per RE.
+with ``BACKOFF`` 0, which acts as B = 1, so the PBCH DMRS rotation is 1/128 turn per RE.
 On the fading channel 23 searches closed the acquisition window of round 0 without a
 detection, because every burst of that period had faded below the factor, and found the cell
 in a later round (19 in round 1, 3 in round 2 and 1 in round 3). On the cell with traffic one
@@ -1844,6 +1844,40 @@ interface dump matching the model. They took 125 to 218 s each (six slots) and 4
 running at once, which is what they add to ``make test``. A copy of ``top_e2e_track_disable`` with one expected
 ``TRK_NCO`` value changed by one failed at that read, so the register reads can fail.
 
+Effective back-off and occasion correlation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases hold the derotation of ``pxo_chest`` and the lag phase of ``pxo_trk`` to the
+effective back-off B of the interface page, and the occasion correlation X to the J REs of the
+group of combo 0. All run at FFT 512 in ``make test`` and compare every LLR, record and
+interface dump with the model.
+
+.. list-table:: Back-off and occasion correlation cases, in ``make test``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (seed)
+     - Scenario and what it shows
+   * - ``top_e2e_backoff_36``, ``top_e2e_backoff_80`` (461)
+     - One waveform, replayed from a hardware reset with ``TIMING.BACKOFF`` 36 (9N/128) and
+       80. ``CARRIER.N_RB`` 42, two layers of 16QAM on RBs 0 to 41, symbols 2 to 13, DMRS type
+       1 at symbols 2 and 11, a flat noiseless channel and ``LLR_SCALE`` 0x0030. B is 36 in
+       both, so the expected files of the two cases are the same (40,320 LLRs, 36.1 dB per
+       layer)
+   * - ``top_e2e_track_backoff_min`` (462)
+     - ``BACKOFF`` 0, so B is 1. One layer of QPSK on 24 RB, DMRS type 1 at symbols 2 and 11,
+       100 ns rms at 30 dB, both loops on with zero gains and Wiener set 1 forced. The record
+       of slot 40 carries the timing error of slot 38 (319, in 2^-8 sample)
+   * - ``top_e2e_track_xcorr_type1`` (463)
+     - One layer of QPSK on port 1002 (CDM group 1, two groups without data) on a carrier of 42
+       RB, 18 RBs from RB 3 and 27 RBs from RB 10 in turn, so that J is no multiple of 16 and
+       the group's region of the LS store does not start on one. A carrier offset of -146 Hz
+       that the NCO leaves in, 100 ns rms at 30 dB, both loops on with zero gains. The records
+       of slots 40 and 41 carry the residual CFO of slots 38 and 39 (-146 Hz)
+   * - ``top_e2e_track_xcorr_type2`` (464)
+     - The same with DMRS type 2: port 1002 over 18 RBs from RB 3, then four layers on ports
+       1002 to 1005 over 22 RBs from RB 7 with three CDM groups without data
+
 Half a subcarrier
 ~~~~~~~~~~~~~~~~~
 
@@ -1972,7 +2006,8 @@ NumPy code, which follows the page's formulas and not the RTL's schedule.
        over up to ten rounds: a first strike applies in the next round only, a second for
        good, a rejection in two windows strikes the lower entry, five timings after a second
        strike replace the oldest first strikes, and with four second strikes a new timing
-       replaces the oldest. ``BACKOFF`` runs at half the cyclic prefix and above it
+       replaces the oldest. The testbench gives the unit the B that ``pxo_ctl`` forms from
+       ``BACKOFF`` values at half the cyclic prefix and above it
 
 Top-level search tests
 ----------------------
@@ -2262,6 +2297,7 @@ signal with a constant CFO, one empty slot and one special slot, so updates and 
 occur. ``dv/unit/trk/trk_test.py`` evaluates the loop rules of the unit page on the same
 stream and compares every span report (start, symbol, slot, slip, residual CFO, timing error
 and drift), every NCO load, the read-only registers, a refused write and an unmapped offset.
+Each case takes a random effective back-off B from 1 to 9N/128, as ``pxo_ctl`` gives it.
 The test fails if a case has no slip, no FLL update, no hold or no late measurement. Every NCO
 load must close (``trk_srch_load_open`` fall) exactly when its vector has left.
 
