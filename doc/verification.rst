@@ -634,10 +634,12 @@ Channel estimation unit test
 
 ``make test-chest_unit`` (seed 41) drives ``pxo_chest`` alone with its checkers in four runs
 (FFT sizes 512 to 4,096, back-offs, fixed sets 0, 2, 5 and 7, LS amplitudes from 2^8 to near
-full scale of the 19-bit word, and SNRs from 10 dB to noiseless). Each run holds six
-descriptors in the in-flight table: DMRS types 1 and 2, single and double symbols, PRG sizes
-2, 4 and wideband, HOLD and INTERP, one to four layers, an allocation of 1 RB and a last
-occasion at symbol 13 whose group streams no sets. The LS values are two ports of a
+full scale of the 19-bit word, and SNRs from 10 dB to noiseless). Each run holds eight
+descriptors in the in-flight table: DMRS types 1 and 2, single and double symbols, PRG sizes 2,
+4 and wideband, HOLD and INTERP, one to four layers, an allocation of 1 RB, a last occasion at
+symbol 13 whose group streams no sets, and two descriptors whose combo 0 lies in CDM group 1
+(15 RBs of type 1 and 7 RBs of type 2), so that the correlation walk ends in a partial row of a
+store region that does not start on a multiple of 16. The LS values are two ports of a
 multipath channel per CDM group with noise, in the beat order of the model's DMRS read walk.
 Beats arrive with random gaps and the set port stalls at random. Every channel set and both
 report streams are compared line by line with the bit-true model of the :doc:`units/pxo_chest`

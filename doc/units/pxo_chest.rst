@@ -145,6 +145,11 @@ single-symbol occasion takes the next page. A double-symbol occasion takes the n
 the sum beats in the first and the difference beats in the second (modulo 4). Four pages hold
 the two occasions that INTERP needs at once, also for double-symbol DMRS.
 
+A read returns the sixteen REs that start at a base address, RE i of them from bank
+(base + i) mod 16. The regions of groups 1 and 2 do not start on a multiple of 16, so every
+reader (the filter taps, the noise walk and the correlation walk) takes RE i from that bank and
+not from bank i.
+
 Between occasions ``dmrs_chest_ready`` is low while ``dmrs_chest_valid`` is low, so it never
 depends on the beat's fields, which are unknown after a reset until the first beat. It is high
 for the first beat of an occasion once all of these hold, and it then stays high until the last
@@ -757,7 +762,10 @@ The bound checker ``pxo_chest_chk`` asserts that a set is held until accepted, t
 a slot in flight and a group below u, that a store page is never written and read in the same
 cycle, that the sets in flight never exceed the output FIFO, that the sets of a group run from
 subcarrier 0 without gaps with ``first`` and ``last`` in place, and that layer 3 is zero when
-the slot has fewer than four layers. It assumes that ``pxo_dmrs`` holds a beat until accepted.
+the slot has fewer than four layers. It also asserts that every row of the correlation walk
+lies inside the region of the CDM group of combo 0, from g J_MAX to g J_MAX + J, and
+``pxo_chest_xcorr_chk`` asserts that the correlation keeps exactly the row's REs, in the banks
+from the base's bank on. It assumes that ``pxo_dmrs`` holds a beat until accepted.
 
 The walk computes the window of the next frame in three look-ahead stages and the weight alpha
 of the group in five stages. Each stage has a valid bit, which is cleared when the stage's

@@ -58,6 +58,7 @@ module pxo_chest
   logic                                 row_valid_q;
   logic                                 row_prev_q;
   logic        [        BANK_W:0]       row_count_q;
+  logic        [      BANK_W-1:0]       row_low_q;
   logic                                 row_end_q;
   logic signed [      CORR_W-1:0]       occ_corr_re;
   logic signed [      CORR_W-1:0]       occ_corr_im;
@@ -243,6 +244,7 @@ module pxo_chest
     if (op_valid && op.corr) begin
       row_prev_q  <= op.corr_prev;
       row_count_q <= op.corr_count;
+      row_low_q   <= op.base[BANK_W-1:0];
       row_end_q   <= op.corr_end;
     end
   end
@@ -255,6 +257,7 @@ module pxo_chest
       .row_valid (row_valid_q),
       .row_prev  (row_prev_q),
       .row_count (row_count_q),
+      .row_low   (row_low_q),
       .row_end   (row_end_q),
       .rd_data   (rd_data),
       .corr_done (corr_done),

@@ -19,15 +19,19 @@ module pxo_chest_chk
     input chest_set_t chest_mmse_set,
 
     // Internal state
-    input logic                    wr_valid,
-    input logic    [   PAGE_W-1:0] wr_page,
-    input logic                    op_valid,
-    // Only the page of an operation is checked
+    input logic                     wr_valid,
+    input logic     [   PAGE_W-1:0] wr_page,
+    input logic                     op_valid,
+    // Only the page and the correlation row of an operation are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input mac_op_t                 op,
+    input mac_op_t                  op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [OUT_CNT_W-1:0] sets_open_q,
-    input logic                    set_issue
+    input logic     [OUT_CNT_W-1:0] sets_open_q,
+    input logic                     set_issue,
+    // Only the slot of the group in the walk is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input occ_rec_t                 cfg_rec
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [SC_W-1:0] next_sc_q;
@@ -103,5 +107,37 @@ module pxo_chest_chk
     chest_mmse_valid && ctl_be_table[chest_mmse_set.idx].valid |->
       (ctl_be_table[chest_mmse_set.idx].desc.mode.layers >= 3'd4 ||
        chest_mmse_set.h[N_LAYER-1] == '0));
+
+  // Read correlation rows inside the region of combo 0's CDM group
+  logic corr_type2;
+  logic [3:0] corr_port;
+  logic [RB_W-1:0] corr_rb_count;
+  logic [1:0] corr_group;
+  logic [STORE_ADDR_W:0] corr_region_lo;
+  logic [STORE_ADDR_W:0] corr_region_hi;
+  logic [STORE_ADDR_W:0] corr_row_end;
+
+  assign corr_type2 = (ctl_be_table[cfg_rec.idx].desc.mode.dmrs_type == DMRS_TYPE2);
+  assign corr_port = ctl_be_table[cfg_rec.idx].desc.dmrs.port[0];
+  assign corr_rb_count = ctl_be_table[cfg_rec.idx].desc.alloc.rb_count;
+
+  always_comb begin
+    if (corr_type2) begin
+      corr_group = (corr_port >= 4'd6) ? 2'((corr_port - 4'd6) >> 1) : 2'(corr_port >> 1);
+      corr_region_lo = (STORE_ADDR_W + 1)'(REGION_TYPE2) * (STORE_ADDR_W + 1)'(corr_group);
+      corr_region_hi = corr_region_lo + (STORE_ADDR_W + 1)'(corr_rb_count) * 4;
+    end else begin
+      corr_group = {1'b0, corr_port[1]};
+      corr_region_lo = (STORE_ADDR_W + 1)'(REGION_TYPE1) * (STORE_ADDR_W + 1)'(corr_group);
+      corr_region_hi = corr_region_lo + (STORE_ADDR_W + 1)'(corr_rb_count) * 6;
+    end
+  end
+
+  assign corr_row_end = (STORE_ADDR_W + 1)'(op.base) + (STORE_ADDR_W + 1)'(op.corr_count);
+
+  a_corr_region :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_dp_clear)
+    op_valid && op.corr |-> (op.corr_count != '0) && (op.corr_count <= (BANK_W + 1)'(N_BANK)) &&
+      ((STORE_ADDR_W + 1)'(op.base) >= corr_region_lo) && (corr_row_end <= corr_region_hi));
 
 endmodule

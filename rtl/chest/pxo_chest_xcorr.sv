@@ -14,6 +14,7 @@ module pxo_chest_xcorr
     input logic                 row_valid,
     input logic                 row_prev,
     input logic    [  BANK_W:0] row_count,
+    input logic    [BANK_W-1:0] row_low,
     input logic                 row_end,
     input ls_vec_t [N_BANK-1:0] rd_data,
 
@@ -38,7 +39,8 @@ module pxo_chest_xcorr
 
   ls_vec_t     [N_BANK-1:0]                 cur_q;
   ls_vec_t     [N_BANK-1:0]                 prev_q;
-  logic        [  BANK_W:0]                 count_q;
+  logic        [N_BANK-1:0]                 row_keep;
+  logic        [N_BANK-1:0]                 keep_lanes_q;
   logic                                     end_q;
   logic                                     run_q;
   logic        [STEP_W-1:0]                 step_q;
@@ -53,15 +55,26 @@ module pxo_chest_xcorr
   logic signed [CORR_W-1:0]                 acc_re_q;
   logic signed [CORR_W-1:0]                 acc_im_q;
 
+  // Mark the banks that hold the row's REs
+  // A row starts in the bank of the base's low bits, so bank b holds its RE (b - low) mod 16.
+  // The mask is formed as the row is taken, which keeps the compare out of the multiply stage.
+  always_comb begin
+    for (int unsigned b = 0; b < N_BANK; b++) begin
+      logic [BANK_W-1:0] offset;
+      offset = BANK_W'(b) - row_low;
+      row_keep[b] = ({1'b0, offset} < row_count);
+    end
+  end
+
   // Take the two rows and run the eight steps
   always_ff @(posedge clk) begin
     if (row_valid && !row_prev) begin
       cur_q <= rd_data;
     end
     if (row_valid && row_prev) begin
-      prev_q  <= rd_data;
-      count_q <= row_count;
-      end_q   <= row_end;
+      prev_q       <= rd_data;
+      keep_lanes_q <= row_keep;
+      end_q        <= row_end;
     end
   end
 
@@ -89,7 +102,7 @@ module pxo_chest_xcorr
       for (int unsigned r = 0; r < 2; r++) begin
         logic [BANK_W-1:0] index;
         index = {step_q, 1'b0} + BANK_W'(r);
-        keep_q[r] <= ({1'b0, index} < count_q);
+        keep_q[r] <= keep_lanes_q[index];
         for (int unsigned a = 0; a < N_ANT; a++) begin
           prod_q[r][a][0] <= prod_t'(cur_q[index][a].re) * prod_t'(prev_q[index][a].re);
           prod_q[r][a][1] <= prod_t'(cur_q[index][a].im) * prod_t'(prev_q[index][a].im);

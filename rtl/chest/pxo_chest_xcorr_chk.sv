@@ -11,6 +11,13 @@ module pxo_chest_xcorr_chk
     input logic clear,
     input logic corr_start,
 
+    // Rows and the banks kept of them
+    input logic              row_valid,
+    input logic              row_prev,
+    input logic [  BANK_W:0] row_count,
+    input logic [BANK_W-1:0] row_low,
+    input logic [N_BANK-1:0] keep_lanes_q,
+
     // Only the last stage's valid steps the accumulators
     /* verilator lint_off UNUSEDSIGNAL */
     input logic        [       2:0]            valid_q,
@@ -38,6 +45,24 @@ module pxo_chest_xcorr_chk
       expect_re
   )) && (acc_im_q == $past(
       expect_im
+  )));
+
+  // Keep the count banks from the base's bank on, wrapping past bank 15
+  logic [N_BANK-1:0] expect_keep;
+
+  always_comb begin
+    expect_keep = '0;
+    for (int unsigned i = 0; i < N_BANK; i++) begin
+      if ((BANK_W + 1)'(i) < row_count) begin
+        expect_keep[row_low+BANK_W'(i)] = 1'b1;
+      end
+    end
+  end
+
+  a_keep_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    row_valid && row_prev |=> (keep_lanes_q == $past(
+      expect_keep
   )));
 
 endmodule

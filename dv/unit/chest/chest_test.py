@@ -36,7 +36,9 @@ def rnd(x, s):
 
 def descriptors():
     """Descriptors that cover both DMRS types, double symbols, PRG sizes, INTERP, four
-    layers and a last group without PDSCH symbols."""
+    layers and a last group without PDSCH symbols. The last two put combo 0 in CDM group 1,
+    whose store region starts at 1,638 (type 1) or 1,092 (type 2), off a multiple of 16, with
+    a count of REs that leaves a partial last row in the correlation walk."""
     return [
         Descriptor(abs_slot=1, rb_start=2, rb_count=12, layers=2, dmrs_type=0, ports=[0, 1, 2, 3],
                    dmrs_sym_mask=(1 << 2) | (1 << 11), prg_size=2, cdm_no_data=2, n_id=11),
@@ -54,6 +56,11 @@ def descriptors():
         Descriptor(abs_slot=6, rb_start=3, rb_count=1, layers=2, dmrs_type=1, ports=[0, 1, 0, 0],
                    dmrs_sym_mask=(1 << 3) | (1 << 8), sym_start=1, sym_count=9, prg_size=0,
                    cdm_no_data=1, time_mode=1, n_id=16),
+        Descriptor(abs_slot=7, rb_start=5, rb_count=15, layers=1, dmrs_type=0, ports=[2, 0, 0, 0],
+                   dmrs_sym_mask=(1 << 2) | (1 << 11), prg_size=2, cdm_no_data=2, n_id=17),
+        Descriptor(abs_slot=8, rb_start=2, rb_count=7, layers=2, dmrs_type=1, ports=[3, 4, 0, 0],
+                   dmrs_sym_mask=(1 << 2) | (1 << 7) | (1 << 11), prg_size=1, cdm_no_data=3,
+                   n_id=18),
     ]
 
 
