@@ -290,9 +290,11 @@ Weaknesses
   split, so a layout of the unit may need that multiplier pipelined.
 - ``chest_unit`` runs ``pxo_chest`` with fixed coefficient sets, so the automatic set choice
   on 19-bit LS values is checked only by the top-level ``top_e2e_auto_*`` tests.
-- The bit-true model does not compute the occasion correlation X of ``chest_trk_meas``.
-  ``chest_unit`` checks X against the sum of the :doc:`units/pxo_chest` page, computed in its
-  script from the model's stored values, and no top-level test compares X.
+- The bit-true model computes the occasion correlation X only inside its tracking model and
+  writes no ``chest_trk_meas`` lines. ``chest_unit`` checks X against the sum of the
+  :doc:`units/pxo_chest` page, computed in its script from the model's stored values, and the
+  top-level tests compare X only through the records' ``residual_cfo`` (the tracked cases,
+  among them ``top_e2e_track_xcorr_type1`` and ``top_e2e_track_xcorr_type2``).
 - CI misses its aim of thirty minutes. ``make test`` carries coverage counters, which slow
   the top-level tests by a factor of about 4 in processor time (3.4 to 7.2 on five top-level
   tests, see :doc:`verification`, Coverage), and ``top_load`` and ``top_search_return`` run
