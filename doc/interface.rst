@@ -1196,8 +1196,9 @@ is when (``RING_WPTR`` + 1) mod ``RING_SIZE`` differs from ``RING_RPTR``. At mos
 outstanding. ``RING_WPTR`` advances when the write response arrives, whatever its value, and
 ``IRQ_STATUS.COMPLETION`` is set at the same time. A response other than OKAY is not retried,
 its address goes to ``AXI_ERR_ADDR``, ``AXI_ERR_CNT`` counts it and ``IRQ_STATUS.AXI_ERROR`` is
-set. While the ring is full, records wait in a 16-entry FIFO. When that FIFO is full, the back
-end stalls at the end of the next slot, which in time leads to an overrun.
+set. While the ring is full, records wait in a 16-entry FIFO. When that FIFO is full, no
+in-flight entry is freed, so the back end stops once it has finished the descriptors in the
+in-flight table, and descriptors of later slots find no free entry and are retired ``LATE``.
 
 Errors
 ------

@@ -165,9 +165,10 @@ Slot walk
 
 The unit keeps its own pointer into the in-flight ring. The pointer is 0 after reset and after
 a clear, and steps by one, modulo 8, when a slot is done. A slot starts when the entry at the
-pointer is valid, no soft reset runs, the previous slot has been walked to its end, and at most
-one earlier slot of the unit still waits for its statistics to be accepted. When the slot
-starts, the unit copies the entry's descriptor and ``drift`` (the drift in force when
+pointer is valid, no soft reset runs, the previous slot has been walked to its end, and the
+unit has not already started that entry, which is the case only while all eight entries wait
+for their statistics to be accepted. A slot therefore never waits for the LLR beats or the
+statistics of the slots before it. When the slot starts, the unit copies the entry's descriptor and ``drift`` (the drift in force when
 ``pxo_ctl`` dispatched the slot) and samples ``ctl_be_cfg.llr_scale``, which hold for the whole
 slot. The descriptor fields ``time_mode``,
 ``port``, ``n_id``, ``n_scid``, ``prg_size`` and ``ref_rb`` are not used.
@@ -414,8 +415,10 @@ Slot statistics
 
 ``eq_ctl_stats_valid`` rises in the cycle after the slot's last beat (the beat with ``tlast``)
 has been accepted by the sink, and ``eq_ctl_stats`` holds until ``ctl_eq_stats_ready`` is high.
-The unit goes on with the next slot meanwhile, but it starts a slot only while at most one
-earlier slot waits, which is how a full completion FIFO stalls the back end at a slot end.
+The unit goes on with the next slots meanwhile. The statistics wait in a FIFO of eight, one
+place per in-flight entry, so the statistics of every started slot fit. While the statistics
+are not accepted, for example because the completion FIFO is full, no in-flight entry is freed,
+and the unit stops once it has walked every entry of the table.
 
 Soft reset
 ----------
@@ -507,6 +510,9 @@ walk's group count (``walk_issue_n_groups``) of every slot that has ended, and a
 ``WBUF_RD_LAT`` cycles after every slot end (the issue stage's ``issue_walk_slot_done``) the two
 are equal, so a slot ends only after every group release of it is taken and no group is released
 twice. It assumes the read data arrive exactly at the stated latencies. Each FIFO carries the
-common FIFO checker. The token, y, W, statistics and beat FIFOs are filled without a look at
+common FIFO checker. The walk checker ``pxo_eq_walk_chk`` keeps its own set of started entries
+whose statistics are not yet accepted, and asserts that the walk, when idle, starts every valid
+entry outside that set at once, never starts an entry of the set, and counts the set as the walk
+does. The token, y, W, statistics and beat FIFOs are filled without a look at
 their ready, so ``pxo_fifo_flow_chk`` also asserts that none of them refuses a push or is popped
 while empty.

@@ -2,6 +2,19 @@
 
 bind pxo_eq pxo_eq_chk u_pxo_eq_chk (.*);
 
+bind pxo_eq_walk pxo_eq_walk_chk u_pxo_eq_walk_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_dp_clear     (ctl_dp_clear),
+    .eq_abort         (eq_abort),
+    .ctl_be_table     (ctl_be_table),
+    .stats_walk_accept(stats_walk_accept),
+    .walk_idle        (state_q == W_IDLE),
+    .ptr_q            (ptr_q),
+    .open_q           (open_q),
+    .slot_start       (slot_start)
+);
+
 // FIFOs whose producers push on credit or on read return, without ready
 bind pxo_eq_join pxo_fifo_flow_chk u_tok_flow_chk (
     .clk      (clk),

@@ -28,8 +28,8 @@ module pxo_eq_stats
 );
 
   localparam int unsigned STATS_W = $bits(eq_slot_stats_t);
-  localparam int unsigned STATS_DEPTH = 2;
-  localparam int unsigned STATS_CNT_W = 2;
+  localparam int unsigned STATS_DEPTH = INFLIGHT_DEPTH;
+  localparam int unsigned STATS_CNT_W = INFLIGHT_W + 1;
 
   logic [31:0] llr_count_q;
   logic [15:0] re_count_q;
@@ -104,7 +104,8 @@ module pxo_eq_stats
       .count    (stats_count)
   );
 
-  // The walk opens at most two slots, so only the checker reads ready and the flags
+  // The walk opens at most one slot per in-flight entry, so only the checker reads ready and the
+  // flags
   assign unused_stats_flags = ^{stats_in_ready, stats_full, stats_empty, stats_count};
 
   // Offer a slot's statistics once its last beat is taken

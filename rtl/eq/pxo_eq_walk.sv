@@ -55,7 +55,7 @@ module pxo_eq_walk
 
   walk_state_e state_q;
   inflight_idx_t ptr_q;
-  logic [1:0] open_q;
+  logic [INFLIGHT_W:0] open_q;
   logic [SETUP_CNT_W-1:0] setup_cnt_q;
 
   // Slot registers
@@ -116,7 +116,11 @@ module pxo_eq_walk
   assign table_desc = ctl_be_table[ptr_q].desc;
   assign sym_pos = pxo_reb_pos(desc_q.slot.abs_slot, sym_q);
   assign sym_info = reb_sym_table[sym_pos];
-  assign slot_start = (state_q == W_IDLE) && !eq_abort && ctl_be_table[ptr_q].valid && (open_q < 2'd2);
+  // Start a slot while the walk has not opened every entry of the table. The statistics of
+  // each opened slot wait in the statistics FIFO, so a held sink keeps no later slot of the table
+  // from reading.
+  assign slot_start = (state_q == W_IDLE) && !eq_abort && ctl_be_table[ptr_q].valid &&
+      (open_q < (INFLIGHT_W + 1)'(INFLIGHT_DEPTH));
 
   // Accept a symbol of this slot, or one already overwritten by a later slot
   // An entry that was never written carries slot 0 after reset, which counts as later than
