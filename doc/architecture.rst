@@ -138,8 +138,8 @@ Control and configuration
      - Number of the slot in progress, updated the cycle after ``fram_ctl_slot_start``
    * - ``ctl_reb_claim_valid``, ``ctl_reb_claim``
      - 1, ``reb_claim_t``
-     - One-cycle claim of the symbols of a dispatched slot: ``eq_mask`` for the PDSCH symbols,
-       ``dmrs_mask`` for the DMRS symbols
+     - One-cycle claim of the symbols of a dispatched slot by its in-flight entry (``idx``):
+       ``eq_mask`` for the PDSCH symbols, ``dmrs_mask`` for the DMRS symbols
    * - ``ctl_reb_flush``
      - 1
      - Pulse in the cycle after the search's slot alignment loads the slot counter. The REB
@@ -185,8 +185,9 @@ Control and configuration
      - Per ring position: written flag, slot number, exponent, saturation count
    * - ``reb_ctl_overrun``
      - ``reb_overrun_vec_t``
-     - Three report lanes, each a valid pulse and a slot. Every valid lane names a slot whose
-       symbol was overwritten while still needed (see :doc:`units/pxo_reb`)
+     - Three report lanes, each a valid pulse, a slot and a mask of in-flight entries. Every
+       valid lane names the entries that still needed a symbol of that slot when it was
+       overwritten (see :doc:`units/pxo_reb`)
    * - ``mmse_ctl_clamp``, ``mmse_ctl_clamp_idx``
      - 1, ``inflight_idx_t``
      - Pulse, one weight set of that in-flight entry was flagged for a lost rank
@@ -247,8 +248,9 @@ FFT write to a bank wins over both reads.
 
 A reader must check ``reb_sym_table`` before it reads a symbol: the entry at the symbol's
 position must be written and carry the reader's slot number. When it has finished with a
-symbol it pulses ``<r>_reb_release`` with ``<r>_reb_release_pos``. ``pxo_dmrs`` releases each DMRS symbol of the
-slot and ``pxo_eq`` each PDSCH symbol, including the ones with no data REs.
+symbol it pulses ``<r>_reb_release`` with ``<r>_reb_release_pos`` and ``<r>_reb_release_idx``,
+the in-flight entry of the slot it read for. ``pxo_dmrs`` releases each DMRS symbol of the slot
+and ``pxo_eq`` each PDSCH symbol, including the ones with no data REs.
 
 Back end
 ~~~~~~~~

@@ -1213,8 +1213,9 @@ Errors
        ``INPUT_ERROR``
    * - FFT writes a symbol that a descriptor has not finished reading (a slot two later
        arrives at its place)
-     - The write goes ahead. Every descriptor of the older slot keeps its LLR count, completes
-       with status ``OVERRUN``, and ``REB_OVERRUN`` is raised
+     - The write goes ahead. Every descriptor that still needed the symbol keeps its LLR count
+       and completes with status ``OVERRUN``, and ``REB_OVERRUN`` is raised. Descriptors of the
+       same slot that had finished reading the symbol are not affected
    * - Descriptor for a past slot, past its cut-off, or without a free in-flight entry
      - Status ``LATE``, no LLRs, ``LATE`` interrupt
    * - Bad register access, locked register, push to a full queue

@@ -362,7 +362,8 @@ A dispatch in cycle n writes the head into entry ``alloc`` of the in-flight tabl
 count zero. The tracking figures ``trk_ctl_stats`` of cycle n are kept with the entry for its
 record. The entry is valid from cycle
 n + 1, and ``ctl_reb_claim_valid`` is high for exactly cycle n + 1 with the slot number, the
-PDSCH symbol mask as ``eq_mask`` and ``dmrs_sym_mask`` as ``dmrs_mask``. ``alloc`` starts at 0
+entry ``alloc`` as ``idx``, the PDSCH symbol mask as ``eq_mask`` and ``dmrs_sym_mask`` as
+``dmrs_mask``. ``alloc`` starts at 0
 after a reset or a soft reset and steps by one modulo 8 on every dispatch. A LATE retirement in
 cycle n raises ``IRQ_STATUS.LATE`` and increments ``LATE_CNT`` in cycle n + 1.
 
@@ -376,8 +377,10 @@ registers themselves.
 
 While an entry is valid, its flags and its clamp count are updated as follows.
 
-- ``overrun`` is set when any lane of ``reb_ctl_overrun`` is valid with its ``abs_slot``
-  equal to the entry's slot. All lanes of a cycle are compared with every entry.
+- ``overrun`` is set when any valid lane of ``reb_ctl_overrun`` names the entry in its
+  ``victims`` mask and carries the entry's slot in its ``abs_slot``. The slot compare keeps a
+  report from marking an entry that was freed and dispatched again. Other entries of the same
+  slot keep their flag.
 - ``input_error`` is set when any bit of ``ingress_ctl_drop`` is high, for every valid entry.
 - The clamp count of entry ``mmse_ctl_clamp_idx`` increments on ``mmse_ctl_clamp`` and stops at
   65,535.
@@ -545,7 +548,10 @@ Checker
   takes only the slot in progress outside a soft reset, and at most one descriptor leaves per
   cycle.
 - The in-flight count equals the number of valid entries, a dispatch writes a free entry, and
-  a claim names the slot of the entry just written, with ``dmrs_mask`` inside ``eq_mask``.
+  a claim names the entry just written and its slot, with ``dmrs_mask`` inside ``eq_mask``.
+- Every entry that a valid lane of ``reb_ctl_overrun`` names is valid and carries the lane's
+  slot, and from one cycle to the next an entry's ``overrun`` flag is set exactly when a lane
+  named it or it was already set.
 - No dispatch takes a slot of a stale ring half, an accepted ``ABS_SLOT`` write finds the
   table empty, ``ctl_reb_flush`` follows exactly the search's slot alignment, which meets no
   slot start, no queued descriptor and an empty table and clears ``STATUS.SLOT_VALID``, and a locked register changes only while the queue and the table are empty,

@@ -79,10 +79,11 @@ Ports
      - in
      - 1, ``re_vec_t``
      - Read data of four antennas, ``REB_RD_LAT`` (2) cycles after the accept
-   * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``
+   * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``, ``dmrs_reb_release_idx``
      - out
-     - 1, ``reb_pos_t``
-     - Pulse, the DMRS symbol at that ring position is no longer needed
+     - 1, ``reb_pos_t``, ``inflight_idx_t``
+     - Pulse, the DMRS symbol at that ring position is no longer needed by the slot of that
+       in-flight entry
    * - ``dmrs_chest_valid``, ``dmrs_chest_ready``, ``dmrs_chest_beat``
      - out, in, out
      - valid/ready, ``dmrs_chest_beat_t``
@@ -150,8 +151,9 @@ any other, so the slot still produces all its beats. The exponent e_s of each sy
 from the table when the wait ends.
 
 After the last read of an occasion has returned its data, the unit pulses ``dmrs_reb_release``
-for the position of symbol l, and for double-symbol DMRS for symbol l + 1 in the next cycle. It then moves to
-the next occasion.
+for the position of symbol l, and for double-symbol DMRS for symbol l + 1 in the next cycle,
+with the slot's in-flight index on ``dmrs_reb_release_idx``. It then moves to the next
+occasion.
 
 Ports and CDM groups
 --------------------

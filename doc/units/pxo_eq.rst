@@ -128,10 +128,11 @@ Ports
      - in
      - 1, ``re_vec_t``
      - REB read data, ``REB_RD_LAT`` (2) cycles after the accept
-   * - ``eq_reb_release``, ``eq_reb_release_pos``
+   * - ``eq_reb_release``, ``eq_reb_release_pos``, ``eq_reb_release_idx``
      - out
-     - 1, ``reb_pos_t``
-     - Pulse, the unit has finished with the symbol at that ring position
+     - 1, ``reb_pos_t``, ``inflight_idx_t``
+     - Pulse, the unit has finished with the symbol at that ring position for the slot of that
+       in-flight entry
    * - ``mmse_eq_stamp``
      - in
      - ``wbuf_stamp_t [1:0]``
@@ -221,7 +222,7 @@ Releases
 ~~~~~~~~
 
 ``eq_reb_release`` is pulsed once for every PDSCH symbol, in symbol order, with the symbol's
-ring position. The pulse comes
+ring position and the slot's in-flight index. The pulse comes
 after the symbol has passed its check and ``REB_RD_LAT`` cycles after the last REB read of the
 symbol was accepted, so the read data have returned. A symbol without data REs is released
 soon after its check.

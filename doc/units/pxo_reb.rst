@@ -4,9 +4,9 @@ pxo_reb
 ``pxo_reb`` is the resource-element buffer. It is a ring of 28 symbol slots, which holds the
 last two slots of four antennas in 224 one-port banks. ``pxo_fft`` writes it two resource
 elements per clock, and ``pxo_dmrs`` and ``pxo_eq`` read it four antennas per clock. A table
-entry per ring position tells readers and ``pxo_ctl`` what the position holds, and need counts
-per position detect when the FFT overwrites a symbol that a reader of an older slot still
-needs.
+entry per ring position tells readers and ``pxo_ctl`` what the position holds, and need masks
+per position, one bit per in-flight entry, detect when the FFT overwrites a symbol that a
+descriptor of an older slot still needs and name that descriptor.
 
 Cycle numbers count rising edges. An event "in cycle n" is sampled at the edge that ends cycle
 n, and a register it updates shows the new value from cycle n + 1.
@@ -20,7 +20,7 @@ Structure
    * - Module
      - Job
    * - ``pxo_reb_own``
-     - Symbol table, pending claims, need counts, overrun detection
+     - Symbol table, pending claims, need masks, overrun detection
    * - ``pxo_reb``
      - Bin mapping, the 224 banks, bank arbitration and the two read ports
 
@@ -44,7 +44,7 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
    * - ``ctl_dp_clear``
      - in
      - 1
-     - Clears the table, the claims and the need counts
+     - Clears the table, the claims and the need masks
    * - ``ctl_reb_flush``
      - in
      - 1
@@ -77,10 +77,10 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
      - out
      - 1, ``re_vec_t``
      - Four antennas of the RE, two cycles after the accept
-   * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``
+   * - ``dmrs_reb_release``, ``dmrs_reb_release_pos``, ``dmrs_reb_release_idx``
      - in
-     - 1, ``reb_pos_t``
-     - ``pxo_dmrs`` has finished with a symbol
+     - 1, ``reb_pos_t``, ``inflight_idx_t``
+     - ``pxo_dmrs`` has finished with a symbol for the descriptor of that in-flight entry
    * - ``eq_reb_rd_valid``, ``eq_reb_rd_pos``, ``eq_reb_rd_sc``
      - in
      - 1, ``reb_pos_t``, 12
@@ -89,10 +89,10 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
      - out
      - 1, 1, ``re_vec_t``
      - As for ``pxo_dmrs``
-   * - ``eq_reb_release``, ``eq_reb_release_pos``
+   * - ``eq_reb_release``, ``eq_reb_release_pos``, ``eq_reb_release_idx``
      - in
-     - 1, ``reb_pos_t``
-     - ``pxo_eq`` has finished with a symbol
+     - 1, ``reb_pos_t``, ``inflight_idx_t``
+     - ``pxo_eq`` has finished with a symbol for the descriptor of that in-flight entry
    * - ``reb_sym_table``
      - out
      - ``reb_sym_table_t``
@@ -100,7 +100,8 @@ Symbols on the read and release ports are ring positions (``reb_pos_t``, see `Ri
    * - ``reb_ctl_overrun``
      - out
      - ``reb_overrun_vec_t``
-     - ``N_REB_OVERRUN`` (3) report lanes of a valid pulse and a slot, see `Overrun`_
+     - ``N_REB_OVERRUN`` (3) report lanes of a valid pulse, a slot and the in-flight entries
+       that lost the symbol, see `Overrun`_
 
 Ring
 ----
@@ -268,40 +269,42 @@ carries slot s, or carries a later slot, in which case the symbol has been overw
 Ownership
 ---------
 
-Each ring position has two need counts, one for ``pxo_dmrs`` and one for ``pxo_eq``, because
-several descriptors of one slot can claim the same symbol and each reader releases it once per
-descriptor. A need count protects the data of the slot that the entry holds. Counts have
-``INFLIGHT_W`` + 1 bits, enough for every entry of the in-flight table, so they never
-saturate.
+Each ring position has two need masks, one for ``pxo_dmrs`` and one for ``pxo_eq``, with one
+bit per in-flight entry (``inflight_mask_t``). Several descriptors of one slot can claim the
+same symbol, and each reader releases it once per descriptor, so a bit of a mask says that the
+descriptor of that entry has claimed the symbol from that reader and not yet released it. A
+need protects the data of the slot that the entry holds.
 
-A claim names a slot, the DMRS symbols (``dmrs_mask``) and the PDSCH symbols (``eq_mask``).
-For each symbol l in a mask, with p = ``pxo_reb_pos(slot, l)``, the claim is tested against
-the table as it will stand after the claim's cycle, that is after the write beats and the done
-record applied in that cycle:
+A claim names a slot, its in-flight entry (``idx``), the DMRS symbols (``dmrs_mask``) and the
+PDSCH symbols (``eq_mask``). For each symbol l in a mask, with p = ``pxo_reb_pos(slot, l)``,
+the claim is tested against the table as it will stand after the claim's cycle, that is after
+the write beats and the done record applied in that cycle:
 
-- If entry p will be written with the claimed slot, the reader's need count of p goes up by
-  one in the cycle after the claim.
-- Otherwise the symbol waits in a pending claim, and the need count goes up in the cycle after
-  the done record of symbol l of that slot is applied to the table.
+- If entry p will be written with the claimed slot, bit ``idx`` of the reader's need mask of p
+  is set in the cycle after the claim.
+- Otherwise the symbol waits in a pending claim, and the bit is set in the cycle after the
+  done record of symbol l of that slot is applied to the table.
 
 A done record on ``fft_reb_done`` in cycle n is applied in cycle n + 1 and shows in
 ``reb_sym_table`` from cycle n + 2. A claim in cycle n or earlier waits for it, and a claim in
-cycle n + 1 or later counts at once, so no claim can wait for a done record that has already
-been applied. A claim in the cycle of a write beat of another slot at p waits, because the
-beat clears the entry. Its symbol is then lost and reported as described under `Overrun`_.
+cycle n + 1 or later takes its need at once, so no claim can wait for a done record that has
+already been applied. A claim in the cycle of a write beat of another slot at p waits, because
+the beat clears the entry. Its symbol is then lost and reported as described under
+`Overrun`_.
 
-The unit keeps two pending claims, each with a count per reader and symbol, because the claims
+The unit keeps two pending claims, each with a mask per reader and symbol, because the claims
 of slot n + 1 arrive while the last symbols of slot n are still in the FFT. A claim for a slot
 that already has a pending claim is added into it. A claim for a new slot takes a free place,
-or else replaces the pending claim of the older slot. A pending claim ends when all its counts
-have moved to the need counts or been dropped.
+or else replaces the pending claim of the older slot. A pending claim ends when all its bits
+have moved to the need masks or been dropped.
 
-A release pulse names a ring position and lowers the reader's need count there by one in the
-next cycle. It carries no slot number, so the unit pairs releases by order, which holds
-because each reader serves the slots in order. Every need that an overrun took away, and every
-pending claim that was dropped, adds to a count of stale releases for that reader and position
-(same width). A release that finds this count above zero lowers it and leaves the need count
-alone, because it is the victim's release.
+A release pulse names a ring position and an in-flight entry, and clears that entry's bit in
+the reader's need mask of the position in the next cycle. Every need that an overrun took away,
+and every pending bit that was dropped, sets the same bit in a stale mask for that reader and
+position. A release whose bit is set in the stale mask clears it there and leaves the need mask
+alone, because it is the victim's release. An entry can hold both bits only if it was freed
+before its victim's release and dispatched again, and the stale bit is then the older one, as
+each reader serves its descriptors in ring order.
 
 When an overrun, a release and a new need meet on one position in one cycle, the overrun is
 applied first, then the release, then the new need.
@@ -310,55 +313,61 @@ Overrun
 -------
 
 There are two kinds of victim, and each is reported once, in the cycle after it is found, on
-a lane of ``reb_ctl_overrun`` with its slot in ``abs_slot``:
+a lane of ``reb_ctl_overrun`` with its slot in ``abs_slot`` and the in-flight entries that
+still needed the symbol, of either reader, in ``victims``:
 
 - A write beat for position p whose slot differs from the entry's slot, while either need
-  count of the entry is above zero. The write goes ahead. The victim is the entry's old slot,
-  reported in the cycle after the beat, and its need counts are cleared. Because the entry then
-  carries the new slot, this happens once per victim symbol, at the first beat of the new
-  slot.
+  mask of the entry is not zero. The write goes ahead. The victims are the entries of the two
+  need masks of the entry's old slot, reported in the cycle after the beat, and the masks are
+  cleared. Because the entry then carries the new slot, this happens once per victim symbol,
+  at the first beat of the new slot.
 - A done record of symbol l of a slot later than a pending claim that still waits for symbol
-  l. The claimed symbol was never written, and the claim's symbol is dropped. The victim is the
-  claim's slot, reported in the cycle after the done record.
+  l. The claimed symbol was never written, and the claim's symbol is dropped. The victims are
+  the entries of the claim's two masks of symbol l, reported in the cycle after the done record
+  with the claim's slot.
 
-Each source of victims has its own lane, so every victim of a cycle is reported in the next
-cycle and nothing has to wait. One write beat arrives per cycle, so it finds at most one
-victim, and one done record arrives per cycle, which can drop each of the ``N_CLAIM`` (2)
-pending claims once. The worst cycle therefore has three victims:
+A descriptor that had released the symbol before it was overwritten is not a victim, even when
+other descriptors of its slot are. Each source of victims has its own lane, so every victim of
+a cycle is reported in the next cycle and nothing has to wait. One write beat arrives per
+cycle, so it finds at most one victim position, and one done record arrives per cycle, which
+can drop each of the ``N_CLAIM`` (2) pending claims once. The worst cycle therefore has three
+reports:
 
 .. list-table:: Overrun report lanes
    :header-rows: 1
 
    * - Lane
-     - Victim
+     - Victims
    * - 0 (``REB_OVERRUN_BEAT``)
-     - The slot of a position that a write beat of another slot takes while it is needed
+     - The entries that needed a position that a write beat of another slot takes
    * - 1 + e
-     - The slot of pending claim e, dropped by the done record of a later slot
+     - The entries of pending claim e, dropped by the done record of a later slot
 
-Two lanes of one cycle can name the same slot, for example a written-over symbol and a dropped
-claim of one slot. ``pxo_ctl`` marks every in-flight entry of a slot that any valid lane names
-``OVERRUN``, so a repeated slot has no further effect. The checker of ``pxo_reb_own`` derives
-the victims of each cycle from the table, the need counts and the pending claims, and asserts
-that every lane of the next cycle is valid exactly when its victim was found, with that
-victim's slot. It finds the dropped claims from the rules above and not from the unit's own
-terms: a done record is applied unless the flush hold ignores it, a claim waits for symbol l
-while one of its reader counts for l is above zero, and the done record's slot is later when
-its distance ahead of the claim's slot, modulo 20,480, is from 1 to 10,239.
+Two lanes of one cycle can name the same entry, for example a written-over symbol and a
+dropped claim of one descriptor. ``pxo_ctl`` marks every in-flight entry that a valid lane
+names, and that carries the lane's slot, ``OVERRUN``, so a repeated entry has no further
+effect. The checker of ``pxo_reb_own`` derives the victims of each cycle from the table, the
+need masks and the pending claims, and asserts that every lane of the next cycle is valid
+exactly when its victims were found, with their slot and entries. It finds the dropped claims
+from the rules above and not from the unit's own terms: a done record is applied unless the
+flush hold ignores it, a claim waits for symbol l while one of its reader masks for l is not
+zero, and the done record's slot is later when its distance ahead of the claim's slot, modulo
+20,480, is from 1 to 10,239. It also asserts that every release names an entry whose bit is set
+in the need or the stale mask of its reader and position.
 
-The readers of the victim slot go on reading, and see in ``reb_sym_table`` that the entry now
-carries a later slot, so every such descriptor still produces its full LLR count. Its LLR
-values are not defined.
+The readers of a victim go on reading, and see in ``reb_sym_table`` that the entry now carries
+a later slot, so every such descriptor still produces its full LLR count. Its LLR values are
+not defined.
 
 No overwrite of a claimed symbol can pass unreported:
 
 - A reader takes its need before it reads, because ``pxo_ctl`` claims at dispatch, and gives
   it back only after the last read of the symbol has returned its data.
 - While any need of a position is held, the first beat of any other slot at that position
-  reports the holder. A need that is still pending when a later slot's symbol l is done reports
-  the claimant.
-- Counts cannot saturate, and a victim's late releases are absorbed by the stale counts, so no
-  release lowers the need of the slot that took the position over.
+  reports the holders. A need that is still pending when a later slot's symbol l is done
+  reports the claimants.
+- A release clears only the bit of its own entry, and a victim's late release is absorbed by
+  the stale mask, so no release lowers the need of the slot that took the position over.
 
 Forcing an overrun
 ~~~~~~~~~~~~~~~~~~
@@ -366,10 +375,12 @@ Forcing an overrun
 Hold ``m_axis_llr_tready`` low from before the first LLR of slot s until after symbol 0 of slot
 s + 2 has started to arrive, that is for more than two slots (368,640 clocks at FFT 4,096,
 scaled with N). ``pxo_eq`` stops once its output is full and keeps the need of the symbol it is
-in, so the first beat of slot s + 2 at that position reports slot s. Every descriptor of slot
-s that still had an RE to read then completes with status ``OVERRUN`` and its full LLR count,
-and ``IRQ_STATUS.REB_OVERRUN`` is set. Whether the descriptors of slot s + 1 and later also
-overrun depends on when the sink resumes.
+in, so the first beat of slot s + 2 at that position reports the descriptor it is reading and
+every later descriptor of slot s that claimed the symbol. Each descriptor of slot s that still
+had an RE to read then completes with status ``OVERRUN`` and its full LLR count, and
+``IRQ_STATUS.REB_OVERRUN`` is set. The descriptors of slot s that were read to their end
+complete ``OK``. Whether the descriptors of slot s + 1 and later also overrun depends on when
+the sink resumes.
 
 The output of ``pxo_eq`` holds 34 beats while the sink is stalled: 32 in its beat FIFO, one in
 the port register and one in the skid register. A descriptor reads all its REs, and completes
@@ -387,7 +398,7 @@ aligns the slot counter, those numbers carry no meaning for the new ones. An old
 equal a new slot's number, and an old done record can count as later than a new claim, so a
 claim could take old data as written or be dropped by an old done record. ``pxo_ctl`` pulses
 ``ctl_reb_flush`` one cycle after the alignment. No slot is in flight then, so there is no
-pending claim, need or stale release.
+pending claim, need or stale need.
 
 In the cycle of the pulse the unit clears ``written`` in every entry and keeps the other
 fields. It then ignores the writes of the old numbering with two holds, which start in that
@@ -432,12 +443,14 @@ Checks
 ``pxo_reb_chk`` holds a collision check for each of the 224 banks (accepted reads against the
 write), the read handshakes, the two-cycle latency, the arbitration order and the rule that a
 beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a new slot
-over a needed symbol is reported, that every report has a victim, that the report queue never
-overflows, and that no pending claim waits for a symbol that the table already holds written
-with the claim's slot. It also checks that a pending claim is held exactly while one of its
-counts is above zero, that the two pending claims never name one slot, and that a done record is
-applied exactly when the flush rules apply it. For the flush it checks that the pulse meets no
-claim, pending claim, need or stale release, that no entry reads written and no need is held
+over a needed symbol is reported, that every report names exactly the entries that needed the
+symbol, that the report queue never overflows, that every release names an entry that needs
+the position or whose need an overrun took, and that no pending claim waits for a symbol that
+the table already holds written with the claim's slot. It also checks that a pending claim is
+held exactly while one of its masks is not zero, that the two pending claims never name one
+slot, and that a done record is applied exactly when the flush rules apply it. For the flush it
+checks that the pulse meets no claim, pending claim, need or stale need, that no entry reads
+written and no need is held
 while done records are ignored, that an ignored beat leaves the slot number of its entry, and
 that the symbol 0 that ends the beat hold is followed by symbol 1 of the same slot, which an old
 symbol 0 followed by the restart symbol would not be. The REB proof (``make formal``, runs

@@ -27,12 +27,14 @@ module pxo_reb_fv
     input logic     [SC_W-1:0] dmrs_reb_rd_sc,
     input logic                dmrs_reb_release,
     input reb_pos_t            dmrs_reb_release_pos,
+    input inflight_idx_t       dmrs_reb_release_idx,
 
     input logic                eq_reb_rd_valid,
     input reb_pos_t            eq_reb_rd_pos,
     input logic     [SC_W-1:0] eq_reb_rd_sc,
     input logic                eq_reb_release,
-    input reb_pos_t            eq_reb_release_pos
+    input reb_pos_t            eq_reb_release_pos,
+    input inflight_idx_t       eq_reb_release_idx
 );
 
   localparam int unsigned HALF_FFT = 256;
@@ -109,7 +111,7 @@ module pxo_reb_fv
     // no need is held and no release is owed
     assume (!ctl_reb_flush || (!ctl_reb_claim_valid && !u_reb.u_own.pending_q[0].valid &&
         !u_reb.u_own.pending_q[1].valid && (u_reb.u_own.need_q == '0) &&
-        (u_reb.u_own.skip_q == '0)));
+        (u_reb.u_own.stale_q == '0)));
 
     // Watch the bin pair and the antenna of the watched subcarrier
     assume (u_reb_chk.watch_sc < (half_band << 1));

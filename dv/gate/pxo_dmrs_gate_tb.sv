@@ -45,6 +45,7 @@ module pxo_dmrs_gate_tb;
       .reb_dmrs_rd_data    ('x),
       .dmrs_reb_release    (),
       .dmrs_reb_release_pos(),
+      .dmrs_reb_release_idx(),
       .dmrs_chest_valid    (),
       .dmrs_chest_ready    (1'b1),
       .dmrs_chest_beat     ()
@@ -65,6 +66,7 @@ module pxo_dmrs_gate_tb;
       `PXO_GATE_NOTE("dmrs_reb_rd_pos", dut.dmrs_reb_rd_pos)
       `PXO_GATE_NOTE("dmrs_reb_rd_sc", dut.dmrs_reb_rd_sc)
       `PXO_GATE_NOTE("dmrs_reb_release_pos", dut.dmrs_reb_release_pos)
+      `PXO_GATE_NOTE("dmrs_reb_release_idx", dut.dmrs_reb_release_idx)
       `PXO_GATE_NOTE("dmrs_chest_beat", dut.dmrs_chest_beat)
     end
   endtask

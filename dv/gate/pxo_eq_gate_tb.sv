@@ -59,6 +59,7 @@ module pxo_eq_gate_tb;
       .reb_eq_rd_data      ('x),
       .eq_reb_release      (),
       .eq_reb_release_pos  (),
+      .eq_reb_release_idx  (),
       .mmse_eq_stamp       (mmse_eq_stamp),
       .eq_mmse_release     (),
       .eq_mmse_release_half(),
@@ -99,6 +100,7 @@ module pxo_eq_gate_tb;
       `PXO_GATE_NOTE("eq_reb_rd_pos", dut.eq_reb_rd_pos)
       `PXO_GATE_NOTE("eq_reb_rd_sc", dut.eq_reb_rd_sc)
       `PXO_GATE_NOTE("eq_reb_release_pos", dut.eq_reb_release_pos)
+      `PXO_GATE_NOTE("eq_reb_release_idx", dut.eq_reb_release_idx)
       `PXO_GATE_NOTE("eq_mmse_release_half", dut.eq_mmse_release_half)
       `PXO_GATE_NOTE("eq_mmse_rd_half", dut.eq_mmse_rd_half)
       `PXO_GATE_NOTE("eq_mmse_rd_sc", dut.eq_mmse_rd_sc)

@@ -49,6 +49,7 @@ module pxo_reb_gate_tb;
       .reb_dmrs_rd_data    (),
       .dmrs_reb_release    (1'b0),
       .dmrs_reb_release_pos('x),
+      .dmrs_reb_release_idx('x),
       .eq_reb_rd_valid     (1'b0),
       .eq_reb_rd_pos       ('x),
       .eq_reb_rd_sc        ('x),
@@ -57,6 +58,7 @@ module pxo_reb_gate_tb;
       .reb_eq_rd_data      (),
       .eq_reb_release      (1'b0),
       .eq_reb_release_pos  ('x),
+      .eq_reb_release_idx  ('x),
       .reb_sym_table       (),
       .reb_ctl_overrun     ()
   );

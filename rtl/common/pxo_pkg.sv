@@ -358,20 +358,26 @@ package pxo_pkg;
 
   typedef reb_sym_info_t [N_REB_POS-1:0] reb_sym_table_t;
 
-  // REB claim for the slot now arriving
+  // One bit per in-flight entry
+  typedef logic [INFLIGHT_DEPTH-1:0] inflight_mask_t;
+
+  // REB claim of a dispatched slot, named by its in-flight entry
   typedef struct packed {
     abs_slot_t                          abs_slot;
+    inflight_idx_t                      idx;
     logic [N_SYM-1:0]                   eq_mask;
     logic [N_SYM-1:0]                   dmrs_mask;
   } reb_claim_t;
 
-  // REB overrun reports of one cycle: a written-over beat and two dropped pending claims
+  // REB overrun reports of one cycle: a written-over beat and two dropped pending claims, each
+  // with the in-flight entries that still needed the symbol
   localparam int unsigned N_REB_OVERRUN = 3;
   localparam int unsigned REB_OVERRUN_BEAT = 0;
 
   typedef struct packed {
-    logic      valid;
-    abs_slot_t abs_slot;
+    logic           valid;
+    abs_slot_t      abs_slot;
+    inflight_mask_t victims;
   } reb_overrun_t;
 
   typedef reb_overrun_t [N_REB_OVERRUN-1:0] reb_overrun_vec_t;

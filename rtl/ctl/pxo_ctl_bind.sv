@@ -28,6 +28,7 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .ctl_reb_claim_valid  (ctl_reb_claim_valid),
     .ctl_reb_claim        (ctl_reb_claim),
     .ctl_be_table         (ctl_be_table),
+    .reb_ctl_overrun      (reb_ctl_overrun),
     .ctl_eq_stats_ready   (ctl_eq_stats_ready),
     .eq_ctl_stats_valid   (eq_ctl_stats_valid),
     .eq_ctl_stats         (eq_ctl_stats),

@@ -36,8 +36,9 @@ module pxo_ctl_chk
     input logic            ctl_fram_slip_retard,
     input logic            ctl_reb_claim_valid,
     input reb_claim_t      ctl_reb_claim,
-    input inflight_table_t ctl_be_table,
-    input logic            ctl_eq_stats_ready,
+    input inflight_table_t  ctl_be_table,
+    input reb_overrun_vec_t reb_ctl_overrun,
+    input logic             ctl_eq_stats_ready,
     input logic            eq_ctl_stats_valid,
     input eq_slot_stats_t  eq_ctl_stats,
     input logic            eq_ctl_abort_done,
@@ -259,9 +260,49 @@ module pxo_ctl_chk
   a_claim_entry :
   assert property (ctl_reb_claim_valid |->
                    ctl_be_table[inflight_alloc - 1'b1].valid &&
+                   ctl_reb_claim.idx == inflight_alloc - 1'b1 &&
                    ctl_be_table[inflight_alloc - 1'b1].desc.slot.abs_slot == ctl_reb_claim.abs_slot &&
                    ctl_reb_claim.eq_mask != '0 &&
                    (ctl_reb_claim.dmrs_mask & ~ctl_reb_claim.eq_mask) == '0);
+
+  // Every entry that an overrun report names is in flight with the report's slot, and it alone
+  // is marked: an entry named by a valid lane reads OVERRUN from the next cycle, and an entry
+  // that no lane names keeps its flag
+  inflight_mask_t victim_hit;
+  inflight_mask_t victim_stray;
+
+  always_comb begin
+    victim_hit   = '0;
+    victim_stray = '0;
+    for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
+      for (int unsigned idx = 0; idx < INFLIGHT_DEPTH; idx++) begin
+        if (reb_ctl_overrun[lane].valid && reb_ctl_overrun[lane].victims[idx]) begin
+          if (ctl_be_table[idx].valid &&
+              (ctl_be_table[idx].desc.slot.abs_slot == reb_ctl_overrun[lane].abs_slot)) begin
+            victim_hit[idx] = 1'b1;
+          end else begin
+            victim_stray[idx] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_overrun_victim_in_flight :
+  assert property (disable iff (!rst_n || ctl_dp_clear) victim_stray == '0);
+
+  for (genvar idx = 0; idx < INFLIGHT_DEPTH; idx++) begin : g_overrun_mark
+    logic entry_stays;
+
+    assign entry_stays = ctl_be_table[idx].valid && !(retire_free && (eq_ctl_stats.idx == idx)) &&
+        !(queue_dispatch && (inflight_alloc == idx));
+
+    a_overrun_marked :
+    assert property (disable iff (!rst_n || ctl_dp_clear)
+                     entry_stays |=> ctl_be_table[idx].overrun == $past(
+        ctl_be_table[idx].overrun || victim_hit[idx]
+    ));
+  end
 
   // Statistics arrive in ring order for a valid entry and are held until taken
   inflight_idx_t free_model_q;

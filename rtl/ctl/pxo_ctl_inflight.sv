@@ -53,11 +53,14 @@ module pxo_ctl_inflight
 
   assign drop_hit = |ingress_ctl_drop;
 
+  // Mark only the entries that a report names as still needing the overwritten symbol. The slot
+  // compare keeps a report from marking an entry that was freed and dispatched again.
   always_comb begin
     for (int unsigned idx = 0; idx < INFLIGHT_DEPTH; idx++) begin
       overrun_hit[idx] = 1'b0;
       for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
-        if (reb_ctl_overrun[lane].valid && table_q[idx].valid &&
+        if (reb_ctl_overrun[lane].valid && reb_ctl_overrun[lane].victims[idx] &&
+            table_q[idx].valid &&
             (table_q[idx].desc.slot.abs_slot == reb_ctl_overrun[lane].abs_slot)) begin
           overrun_hit[idx] = 1'b1;
         end
@@ -165,6 +168,7 @@ module pxo_ctl_inflight
       if (queue_dispatch) begin
         ctl_reb_claim <= '{
             abs_slot: queue_head_desc.slot.abs_slot,
+            idx: alloc_q,
             eq_mask: queue_head_eq_mask,
             dmrs_mask: queue_head_desc.masks.dmrs_sym_mask
         };

@@ -23,8 +23,9 @@ module pxo_dmrs
     input  re_vec_t             reb_dmrs_rd_data,
 
     // REB symbol release
-    output logic     dmrs_reb_release,
-    output reb_pos_t dmrs_reb_release_pos,
+    output logic          dmrs_reb_release,
+    output reb_pos_t      dmrs_reb_release_pos,
+    output inflight_idx_t dmrs_reb_release_idx,
 
     // LS values to channel estimation
     output logic             dmrs_chest_valid,
@@ -84,7 +85,8 @@ module pxo_dmrs
       .gold_cinit_b        (gold_cinit_b),
       .gold_jump_count     (gold_jump_count),
       .dmrs_reb_release    (dmrs_reb_release),
-      .dmrs_reb_release_pos(dmrs_reb_release_pos)
+      .dmrs_reb_release_pos(dmrs_reb_release_pos),
+      .dmrs_reb_release_idx(dmrs_reb_release_idx)
   );
 
   assign pipe_idle = (reads_open_q == '0) && !td1_pending_q && !pipe_done;

@@ -23,8 +23,9 @@ module pxo_dmrs_occ
     output logic [30:0] gold_cinit_b,
     output logic [15:0] gold_jump_count,
 
-    output logic     dmrs_reb_release,
-    output reb_pos_t dmrs_reb_release_pos
+    output logic          dmrs_reb_release,
+    output reb_pos_t      dmrs_reb_release_pos,
+    output inflight_idx_t dmrs_reb_release_idx
 );
 
   localparam logic signed [EXP_W:0] MAX_SHIFT = 9'sd20;
@@ -328,5 +329,6 @@ module pxo_dmrs_occ
   assign dmrs_reb_release_pos = pxo_reb_pos(
       abs_slot_q, (double_q && !release_more_q) ? sym_b_q : sym_a_q
   );
+  assign dmrs_reb_release_idx = ring_ptr_q;
 
 endmodule

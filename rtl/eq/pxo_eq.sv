@@ -33,6 +33,7 @@ module pxo_eq
     input  re_vec_t                   reb_eq_rd_data,
     output logic                      eq_reb_release,
     output reb_pos_t                  eq_reb_release_pos,
+    output inflight_idx_t             eq_reb_release_idx,
 
     // Weight buffer read port
     input  wbuf_stamp_t [     1:0] mmse_eq_stamp,
@@ -178,6 +179,7 @@ module pxo_eq
       .reb_eq_rd_ready     (reb_eq_rd_ready),
       .eq_reb_release      (eq_reb_release),
       .eq_reb_release_pos  (eq_reb_release_pos),
+      .eq_reb_release_idx  (eq_reb_release_idx),
       .mmse_eq_stamp       (mmse_eq_stamp),
       .eq_mmse_rd_valid    (eq_mmse_rd_valid),
       .eq_mmse_rd_half     (eq_mmse_rd_half),

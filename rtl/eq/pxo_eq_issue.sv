@@ -29,6 +29,7 @@ module pxo_eq_issue
     input  logic                reb_eq_rd_ready,
     output logic                eq_reb_release,
     output reb_pos_t            eq_reb_release_pos,
+    output inflight_idx_t       eq_reb_release_idx,
 
     // Weight buffer reads and releases
     input  wbuf_stamp_t [     1:0] mmse_eq_stamp,
@@ -91,6 +92,7 @@ module pxo_eq_issue
   // Release delay lines
   logic [REB_RD_LAT-1:0] reb_rel_valid_q;
   reb_pos_t [REB_RD_LAT-1:0] reb_rel_pos_q;
+  inflight_idx_t [REB_RD_LAT-1:0] reb_rel_idx_q;
   logic [WBUF_RD_LAT-1:0] w_rel_valid_q;
   logic [WBUF_RD_LAT-1:0] w_rel_half_q;
 
@@ -395,10 +397,12 @@ module pxo_eq_issue
   always_ff @(posedge clk) begin
     if (eos_reb_fire) begin
       reb_rel_pos_q[0] <= walk_issue_ent.pos;
+      reb_rel_idx_q[0] <= walk_issue_ctx.idx;
     end
     for (int unsigned s = 1; s < REB_RD_LAT; s++) begin
       if (reb_rel_valid_q[s-1]) begin
         reb_rel_pos_q[s] <= reb_rel_pos_q[s-1];
+        reb_rel_idx_q[s] <= reb_rel_idx_q[s-1];
       end
     end
     if (rel_ready) begin
@@ -413,6 +417,7 @@ module pxo_eq_issue
 
   assign eq_reb_release = reb_rel_valid_q[REB_RD_LAT-1];
   assign eq_reb_release_pos = reb_rel_pos_q[REB_RD_LAT-1];
+  assign eq_reb_release_idx = reb_rel_idx_q[REB_RD_LAT-1];
   assign eq_mmse_release = w_rel_valid_q[WBUF_RD_LAT-1];
   assign eq_mmse_release_half = w_rel_half_q[WBUF_RD_LAT-1];
 

@@ -32,6 +32,7 @@ module pxo_reb
     output re_vec_t             reb_dmrs_rd_data,
     input  logic                dmrs_reb_release,
     input  reb_pos_t            dmrs_reb_release_pos,
+    input  inflight_idx_t       dmrs_reb_release_idx,
 
     input  logic                eq_reb_rd_valid,
     input  reb_pos_t            eq_reb_rd_pos,
@@ -41,6 +42,7 @@ module pxo_reb
     output re_vec_t             reb_eq_rd_data,
     input  logic                eq_reb_release,
     input  reb_pos_t            eq_reb_release_pos,
+    input  inflight_idx_t       eq_reb_release_idx,
 
     output reb_sym_table_t   reb_sym_table,
     output reb_overrun_vec_t reb_ctl_overrun
@@ -247,8 +249,10 @@ module pxo_reb
       .ctl_reb_claim       (ctl_reb_claim),
       .dmrs_reb_release    (dmrs_reb_release),
       .dmrs_reb_release_pos(dmrs_reb_release_pos),
+      .dmrs_reb_release_idx(dmrs_reb_release_idx),
       .eq_reb_release      (eq_reb_release),
       .eq_reb_release_pos  (eq_reb_release_pos),
+      .eq_reb_release_idx  (eq_reb_release_idx),
       .reb_sym_table       (reb_sym_table),
       .reb_ctl_overrun     (reb_ctl_overrun)
   );

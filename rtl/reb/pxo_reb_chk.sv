@@ -146,12 +146,12 @@ module pxo_reb_chk
       wr_half_en_q
   )) && (bank_we[wr_pos_q][wr_ant_q] == wr_half_en_q));
 
-  // Overrun reports carry a known slot
+  // Overrun reports carry a known slot and known victims
   for (genvar lane = 0; lane < N_REB_OVERRUN; lane++) begin : g_overrun_known
     a_overrun_known :
     assert property (@(posedge clk) disable iff (!checking)
         reb_ctl_overrun[lane].valid |-> !$isunknown(
-        reb_ctl_overrun[lane].abs_slot
+        {reb_ctl_overrun[lane].abs_slot, reb_ctl_overrun[lane].victims}
     ));
   end
 

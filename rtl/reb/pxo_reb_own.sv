@@ -21,37 +21,31 @@ module pxo_reb_own
     input logic       ctl_reb_claim_valid,
     input reb_claim_t ctl_reb_claim,
 
-    input logic     dmrs_reb_release,
-    input reb_pos_t dmrs_reb_release_pos,
-    input logic     eq_reb_release,
-    input reb_pos_t eq_reb_release_pos,
+    input logic          dmrs_reb_release,
+    input reb_pos_t      dmrs_reb_release_pos,
+    input inflight_idx_t dmrs_reb_release_idx,
+    input logic          eq_reb_release,
+    input reb_pos_t      eq_reb_release_pos,
+    input inflight_idx_t eq_reb_release_idx,
 
     output reb_sym_table_t   reb_sym_table,
     output reb_overrun_vec_t reb_ctl_overrun
 );
 
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
-
-  // Add two counts, saturating
-  function automatic logic [COUNT_W-1:0] add_sat(input logic [COUNT_W-1:0] first,
-                                                 input logic [COUNT_W-1:0] second);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, first} + {1'b0, second};
-    return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
-  endfunction
-
   reb_sym_table_t                              table_q;
   reb_sym_table_t                              table_next;
-  reb_count_t                                  need_q;
-  reb_count_t                                  need_next;
-  reb_count_t                                  skip_q;
-  reb_count_t                                  skip_next;
+  reb_need_t                                   need_q;
+  reb_need_t                                   need_next;
+  reb_need_t                                   stale_q;
+  reb_need_t                                   stale_next;
   reb_pending_t     [  N_CLAIM-1:0]            pending_q;
   reb_pending_t     [  N_CLAIM-1:0]            pending_next;
 
   logic             [ N_READER-1:0][N_SYM-1:0] claim_mask;
+  inflight_mask_t                              claim_bit;
   logic             [ N_READER-1:0]            release_valid;
   reb_pos_t         [ N_READER-1:0]            release_pos;
+  inflight_mask_t   [ N_READER-1:0]            release_bit;
   logic             [    N_SYM-1:0]            written_now;
   reb_pos_t         [    N_SYM-1:0]            claim_pos;
   logic             [  N_CLAIM-1:0]            claim_match;
@@ -75,13 +69,18 @@ module pxo_reb_own
 
   logic                                        victim_beat;
   abs_slot_t                                   victim_beat_slot;
+  inflight_mask_t                              victim_beat_entries;
+  inflight_mask_t   [  N_CLAIM-1:0]            victim_drop_entries;
   reb_overrun_vec_t                            victim;
   reb_overrun_vec_t                            report_q;
 
   assign claim_mask[READER_DMRS] = ctl_reb_claim.dmrs_mask;
   assign claim_mask[READER_EQ] = ctl_reb_claim.eq_mask;
+  assign claim_bit = INFLIGHT_DEPTH'(1'b1) << ctl_reb_claim.idx;
   assign release_valid = {eq_reb_release, dmrs_reb_release};
   assign release_pos = {eq_reb_release_pos, dmrs_reb_release_pos};
+  assign release_bit = {INFLIGHT_DEPTH'(1'b1) << eq_reb_release_idx,
+                        INFLIGHT_DEPTH'(1'b1) << dmrs_reb_release_idx};
 
   // Ignore the old numbering after a flush: beats until the first beat of a symbol 0, done
   // records until the first done record of a symbol 0. The holds are separate because the done
@@ -161,14 +160,16 @@ module pxo_reb_own
     end
     victim_beat = |beat_victim;
     victim_beat_slot = table_q[wr_pos].abs_slot;
+    victim_beat_entries = need_q[READER_DMRS][wr_pos] | need_q[READER_EQ][wr_pos];
   end
 
   // Apply pending claims when their symbols finish, and drop those a later slot overtook
   always_comb begin
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
+      victim_drop_entries[entry] = pending_q[entry].need[READER_DMRS][done.sym] |
+          pending_q[entry].need[READER_EQ][done.sym];
       pending_done[entry] = done_take && pending_q[entry].valid &&
-          ((pending_q[entry].count[READER_DMRS][done.sym] != '0) ||
-           (pending_q[entry].count[READER_EQ][done.sym] != '0));
+          (victim_drop_entries[entry] != '0);
       done_hit[entry] = pending_done[entry] && (pending_q[entry].abs_slot == done.abs_slot);
       done_drop[entry] = pending_done[entry] &&
           pxo_slot_after(done.abs_slot, pending_q[entry].abs_slot);
@@ -186,44 +187,44 @@ module pxo_reb_own
     end
   end
 
-  // Count needs and stale releases: overrun first, then release, then new needs
+  // Update needs and stale needs: overrun first, then release, then new needs
   always_comb begin
     logic [SYM_W-1:0] pos_sym;
     for (int unsigned reader = 0; reader < N_READER; reader++) begin
       for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
         pos_sym = SYM_W'((pos >= N_SYM) ? pos - N_SYM : pos);
         need_next[reader][pos] = need_q[reader][pos];
-        skip_next[reader][pos] = skip_q[reader][pos];
+        stale_next[reader][pos] = stale_q[reader][pos];
 
-        // Take the needs of an overrun victim away and expect its releases
+        // Take the needs of the victims away and expect their releases
         if (beat_victim[pos]) begin
           need_next[reader][pos] = '0;
-          skip_next[reader][pos] = add_sat(skip_next[reader][pos], need_q[reader][pos]);
+          stale_next[reader][pos] = stale_next[reader][pos] | need_q[reader][pos];
         end
         for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
           if (done_drop[entry] && (drop_pos[entry] == REB_POS_W'(pos))) begin
-            skip_next[reader][pos] =
-                add_sat(skip_next[reader][pos], pending_q[entry].count[reader][pos_sym]);
+            stale_next[reader][pos] = stale_next[reader][pos] |
+                pending_q[entry].need[reader][pos_sym];
           end
         end
 
-        // Release, or swallow a victim's release
+        // Release, or take back a victim's stale need first. Only a victim whose entry retired
+        // before its release and was dispatched again can hold both.
         if (release_valid[reader] && (release_pos[reader] == REB_POS_W'(pos))) begin
-          if (skip_next[reader][pos] != '0) begin
-            skip_next[reader][pos] = skip_next[reader][pos] - 1'b1;
-          end else if (need_next[reader][pos] != '0) begin
-            need_next[reader][pos] = need_next[reader][pos] - 1'b1;
+          if ((stale_next[reader][pos] & release_bit[reader]) != '0) begin
+            stale_next[reader][pos] = stale_next[reader][pos] & ~release_bit[reader];
+          end else begin
+            need_next[reader][pos] = need_next[reader][pos] & ~release_bit[reader];
           end
         end
 
         // Add the needs of a claim on written data and of pending claims now written
         if (ctl_reb_claim_valid && claim_mask[reader][pos_sym] && claim_new[pos]) begin
-          need_next[reader][pos] = add_sat(need_next[reader][pos], COUNT_W'(1));
+          need_next[reader][pos] = need_next[reader][pos] | claim_bit;
         end
         for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
           if (done_hit[entry] && (done_pos == REB_POS_W'(pos))) begin
-            need_next[reader][pos] =
-                add_sat(need_next[reader][pos], pending_q[entry].count[reader][pos_sym]);
+            need_next[reader][pos] = need_next[reader][pos] | pending_q[entry].need[reader][pos_sym];
           end
         end
       end
@@ -232,14 +233,14 @@ module pxo_reb_own
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      need_q <= '0;
-      skip_q <= '0;
+      need_q  <= '0;
+      stale_q <= '0;
     end else if (ctl_dp_clear) begin
-      need_q <= '0;
-      skip_q <= '0;
+      need_q  <= '0;
+      stale_q <= '0;
     end else begin
-      need_q <= need_next;
-      skip_q <= skip_next;
+      need_q  <= need_next;
+      stale_q <= stale_next;
     end
   end
 
@@ -249,24 +250,24 @@ module pxo_reb_own
       pending_next[entry] = pending_q[entry];
       if (pending_done[entry] && (done_hit[entry] || done_drop[entry])) begin
         for (int unsigned reader = 0; reader < N_READER; reader++) begin
-          pending_next[entry].count[reader][done.sym] = '0;
+          pending_next[entry].need[reader][done.sym] = '0;
         end
       end
       if (ctl_reb_claim_valid && (claim_index == entry[0])) begin
         if (!claim_merge) begin
-          pending_next[entry].count = '0;
+          pending_next[entry].need = '0;
         end
         pending_next[entry].abs_slot = ctl_reb_claim.abs_slot;
         for (int unsigned reader = 0; reader < N_READER; reader++) begin
           for (int unsigned sym = 0; sym < N_SYM; sym++) begin
             if (claim_mask[reader][sym] && !written_now[sym]) begin
-              pending_next[entry].count[reader][sym] =
-                  add_sat(pending_next[entry].count[reader][sym], COUNT_W'(1));
+              pending_next[entry].need[reader][sym] = pending_next[entry].need[reader][sym] |
+                  claim_bit;
             end
           end
         end
       end
-      pending_next[entry].valid = (pending_next[entry].count != '0);
+      pending_next[entry].valid = (pending_next[entry].need != '0);
     end
   end
 
@@ -297,9 +298,11 @@ module pxo_reb_own
   always_comb begin
     victim[REB_OVERRUN_BEAT].valid = victim_beat;
     victim[REB_OVERRUN_BEAT].abs_slot = victim_beat_slot;
+    victim[REB_OVERRUN_BEAT].victims = victim_beat_entries;
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
       victim[REB_OVERRUN_BEAT+1+entry].valid = done_drop[entry];
       victim[REB_OVERRUN_BEAT+1+entry].abs_slot = pending_q[entry].abs_slot;
+      victim[REB_OVERRUN_BEAT+1+entry].victims = victim_drop_entries[entry];
     end
   end
 
@@ -314,6 +317,7 @@ module pxo_reb_own
         report_q[lane].valid <= victim[lane].valid;
         if (victim[lane].valid) begin
           report_q[lane].abs_slot <= victim[lane].abs_slot;
+          report_q[lane].victims  <= victim[lane].victims;
         end
       end
     end

@@ -18,15 +18,22 @@ module pxo_reb_own_chk
     input reb_pos_t      done_pos,
     input logic          ctl_reb_claim_valid,
 
+    input logic          dmrs_reb_release,
+    input reb_pos_t      dmrs_reb_release_pos,
+    input inflight_idx_t dmrs_reb_release_idx,
+    input logic          eq_reb_release,
+    input reb_pos_t      eq_reb_release_pos,
+    input inflight_idx_t eq_reb_release_idx,
+
     input logic wr_take,
     input logic done_take,
     input logic beat_hold_q,
     input logic done_hold_q,
 
-    input reb_sym_table_t                                            table_q,
-    input logic           [        1:0][N_REB_POS-1:0][INFLIGHT_W:0] need_q,
-    input logic           [        1:0][N_REB_POS-1:0][INFLIGHT_W:0] skip_q,
-    input reb_pending_t   [N_CLAIM-1:0]                              pending_q,
+    input reb_sym_table_t               table_q,
+    input reb_need_t                    need_q,
+    input reb_need_t                    stale_q,
+    input reb_pending_t   [N_CLAIM-1:0] pending_q,
 
     input logic             victim_beat,
     input reb_overrun_vec_t reb_ctl_overrun
@@ -87,18 +94,18 @@ module pxo_reb_own_chk
           (claim_lead[entry] < (ABS_SLOT_W + 1)'(ABS_SLOT_HALF));
       claim_waits[entry] = 1'b0;
       for (int unsigned reader = 0; reader < N_READER; reader++) begin
-        claim_waits[entry] = claim_waits[entry] || (pending_q[entry].count[reader][done.sym] != '0);
+        claim_waits[entry] = claim_waits[entry] || (pending_q[entry].need[reader][done.sym] != '0);
       end
     end
   end
 
-  // A pending claim is held exactly while one of its counts is above zero, and two pending
-  // claims never name one slot
+  // A pending claim is held exactly while one of its entries waits, and two pending claims never
+  // name one slot
   logic [N_CLAIM-1:0] pending_counted;
 
   always_comb begin
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
-      pending_counted[entry] = (pending_q[entry].count != '0);
+      pending_counted[entry] = (pending_q[entry].need != '0);
     end
   end
 
@@ -110,9 +117,10 @@ module pxo_reb_own_chk
       pending_q[0].valid && pending_q[1].valid |->
       pending_q[0].abs_slot != pending_q[1].abs_slot);
 
-  // Find this cycle's victims from the rules of the overrun lanes: the holder of a needed
-  // position that a write beat of another slot takes, and every pending claim that still waits
-  // for symbol l when an applied done record of a later slot finishes symbol l
+  // Find this cycle's victims from the rules of the overrun lanes: the holders of a needed
+  // position that a write beat of another slot takes, and the entries of every pending claim
+  // that still waits for symbol l when an applied done record of a later slot finishes symbol l.
+  // Each lane names exactly the in-flight entries that still needed the symbol, of either reader.
   reb_overrun_vec_t expected;
   reb_overrun_vec_t expected_q;
 
@@ -120,10 +128,13 @@ module pxo_reb_own_chk
     expected = '0;
     expected[REB_OVERRUN_BEAT].valid = new_slot_write && needed;
     expected[REB_OVERRUN_BEAT].abs_slot = table_q[wr_pos].abs_slot;
+    expected[REB_OVERRUN_BEAT].victims = need_q[READER_DMRS][wr_pos] | need_q[READER_EQ][wr_pos];
     for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin
       expected[REB_OVERRUN_BEAT+1+entry].valid =
           done_applied && claim_waits[entry] && claim_behind[entry];
       expected[REB_OVERRUN_BEAT+1+entry].abs_slot = pending_q[entry].abs_slot;
+      expected[REB_OVERRUN_BEAT+1+entry].victims =
+          pending_q[entry].need[READER_DMRS][done.sym] | pending_q[entry].need[READER_EQ][done.sym];
     end
   end
 
@@ -134,6 +145,7 @@ module pxo_reb_own_chk
       for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
         expected_q[lane].valid <= checking && expected[lane].valid;
         expected_q[lane].abs_slot <= expected[lane].valid ? expected[lane].abs_slot : '0;
+        expected_q[lane].victims <= expected[lane].valid ? expected[lane].victims : '0;
       end
     end
   end
@@ -146,7 +158,9 @@ module pxo_reb_own_chk
     for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
       report_exact[lane] = (reb_ctl_overrun[lane].valid == expected_q[lane].valid) &&
           (!expected_q[lane].valid ||
-           (reb_ctl_overrun[lane].abs_slot == expected_q[lane].abs_slot));
+           ((reb_ctl_overrun[lane].abs_slot == expected_q[lane].abs_slot) &&
+            (reb_ctl_overrun[lane].victims == expected_q[lane].victims) &&
+            (reb_ctl_overrun[lane].victims != '0)));
     end
   end
 
@@ -159,6 +173,8 @@ module pxo_reb_own_chk
         expected[lane].valid |=> reb_ctl_overrun[lane].valid &&
         (reb_ctl_overrun[lane].abs_slot == $past(
         expected[lane].abs_slot
+    )) && (reb_ctl_overrun[lane].victims == $past(
+        expected[lane].victims
     )));
     a_report_has_victim :
     assert property (@(posedge clk) disable iff (!checking) reb_ctl_overrun[lane].valid |-> $past(
@@ -175,8 +191,8 @@ module pxo_reb_own_chk
         reb_pos_t pos;
         pos = pxo_reb_pos(pending_q[entry].abs_slot, SYM_W'(sym));
         pending_stale[entry][sym] = pending_q[entry].valid &&
-            ((pending_q[entry].count[READER_DMRS][sym] != '0) ||
-             (pending_q[entry].count[READER_EQ][sym] != '0)) &&
+            ((pending_q[entry].need[READER_DMRS][sym] != '0) ||
+             (pending_q[entry].need[READER_EQ][sym] != '0)) &&
             table_q[pos].written && (table_q[pos].abs_slot == pending_q[entry].abs_slot);
       end
     end
@@ -212,11 +228,31 @@ module pxo_reb_own_chk
       done.sat_count
   )));
 
+  // Every release names an entry that needs the position or whose need an overrun took, so
+  // no release can free the need of another entry
+  logic [N_READER-1:0] release_valid;
+  logic [N_READER-1:0] release_owned;
+
+  assign release_valid = {eq_reb_release, dmrs_reb_release};
+
+  always_comb begin
+    release_owned[READER_DMRS] = need_q[READER_DMRS][dmrs_reb_release_pos][dmrs_reb_release_idx] ||
+        stale_q[READER_DMRS][dmrs_reb_release_pos][dmrs_reb_release_idx];
+    release_owned[READER_EQ] = need_q[READER_EQ][eq_reb_release_pos][eq_reb_release_idx] ||
+        stale_q[READER_EQ][eq_reb_release_pos][eq_reb_release_idx];
+  end
+
+  for (genvar reader = 0; reader < N_READER; reader++) begin : g_release
+    a_release_owned :
+    assert property (@(posedge clk) disable iff (!checking)
+        release_valid[reader] |-> release_owned[reader]);
+  end
+
   // A flush comes with no claim in flight, no need held and no release owed
   logic flush_idle;
 
   assign flush_idle = !ctl_reb_claim_valid && !pending_q[0].valid && !pending_q[1].valid &&
-      (need_q == '0) && (skip_q == '0);
+      (need_q == '0) && (stale_q == '0);
 
   f_flush_idle :
   assert property (@(posedge clk) !checking || !ctl_reb_flush || flush_idle);

@@ -7,16 +7,15 @@ package pxo_reb_pkg;
   localparam int unsigned N_READER = 2;
   localparam int unsigned READER_DMRS = 0;
   localparam int unsigned READER_EQ = 1;
-  // One count per in-flight entry at most, so counts never saturate in use
-  localparam int unsigned COUNT_W = INFLIGHT_W + 1;
 
-  typedef logic [N_READER-1:0][N_REB_POS-1:0][COUNT_W-1:0] reb_count_t;
-  typedef logic [N_READER-1:0][N_SYM-1:0][COUNT_W-1:0] reb_claim_count_t;
+  // In-flight entries that need each position, per reader
+  typedef inflight_mask_t [N_READER-1:0][N_REB_POS-1:0] reb_need_t;
+  typedef inflight_mask_t [N_READER-1:0][N_SYM-1:0] reb_claim_need_t;
 
   typedef struct packed {
-    logic             valid;
-    abs_slot_t        abs_slot;
-    reb_claim_count_t count;
+    logic            valid;
+    abs_slot_t       abs_slot;
+    reb_claim_need_t need;
   } reb_pending_t;
 
 endpackage

@@ -150,6 +150,7 @@ module pxo_top
   logic                              dmrs_port_rd_data_valid;
   logic                              dmrs_reb_release;
   reb_pos_t                          dmrs_reb_release_pos;
+  inflight_idx_t                     dmrs_reb_release_idx;
 
   logic                              eq_reb_rd_valid;
   reb_pos_t                          eq_reb_rd_pos;
@@ -159,6 +160,7 @@ module pxo_top
   re_vec_t                           reb_eq_rd_data;
   logic                              eq_reb_release;
   reb_pos_t                          eq_reb_release_pos;
+  inflight_idx_t                     eq_reb_release_idx;
 
   // Back end
   logic                              dmrs_chest_valid;
@@ -530,6 +532,7 @@ module pxo_top
       .reb_dmrs_rd_data    (reb_dmrs_rd_data),
       .dmrs_reb_release    (dmrs_reb_release),
       .dmrs_reb_release_pos(dmrs_reb_release_pos),
+      .dmrs_reb_release_idx(dmrs_reb_release_idx),
       .eq_reb_rd_valid     (eq_reb_rd_valid),
       .eq_reb_rd_pos       (eq_reb_rd_pos),
       .eq_reb_rd_sc        (eq_reb_rd_sc),
@@ -538,6 +541,7 @@ module pxo_top
       .reb_eq_rd_data      (reb_eq_rd_data),
       .eq_reb_release      (eq_reb_release),
       .eq_reb_release_pos  (eq_reb_release_pos),
+      .eq_reb_release_idx  (eq_reb_release_idx),
       .reb_sym_table       (reb_sym_table),
       .reb_ctl_overrun     (reb_ctl_overrun)
   );
@@ -557,6 +561,7 @@ module pxo_top
       .reb_dmrs_rd_data    (reb_dmrs_rd_data),
       .dmrs_reb_release    (dmrs_reb_release),
       .dmrs_reb_release_pos(dmrs_reb_release_pos),
+      .dmrs_reb_release_idx(dmrs_reb_release_idx),
       .dmrs_chest_valid    (dmrs_chest_valid),
       .dmrs_chest_ready    (dmrs_chest_ready),
       .dmrs_chest_beat     (dmrs_chest_beat)
@@ -631,6 +636,7 @@ module pxo_top
       .reb_eq_rd_data      (reb_eq_rd_data),
       .eq_reb_release      (eq_reb_release),
       .eq_reb_release_pos  (eq_reb_release_pos),
+      .eq_reb_release_idx  (eq_reb_release_idx),
       .mmse_eq_stamp       (mmse_eq_stamp),
       .eq_mmse_release     (eq_mmse_release),
       .eq_mmse_release_half(eq_mmse_release_half),

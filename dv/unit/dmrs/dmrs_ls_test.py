@@ -138,6 +138,7 @@ def read_output(path):
                 if not runs:
                     raise CheckError("release before the first case")
                 runs[-1]["releases"].append(int(fields[1]))
+                runs[-1].setdefault("release_entries", []).append(int(fields[2]))
             elif fields[0] == "watchdog":
                 raise CheckError("testbench watchdog")
             elif fields[0] == "end":
@@ -170,6 +171,9 @@ def check_case(case, run):
     expect_releases = [parity + s for s in case["symbols"]]
     if run["releases"] != expect_releases:
         raise CheckError(f"releases {run['releases']}, expected {expect_releases}")
+    entries = run.get("release_entries", [])
+    if any(entry != run["entry"] for entry in entries):
+        raise CheckError(f"releases name entries {entries}, expected {run['entry']}")
     saturated = sum(int(np.sum(np.abs(o.ls_re) == RE_MAX) + np.sum(np.abs(o.ls_im) == RE_MAX))
                     for o in case["expected"])
     return len(got), saturated

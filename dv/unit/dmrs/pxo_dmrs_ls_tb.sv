@@ -22,6 +22,7 @@ module pxo_dmrs_ls_tb;
   re_vec_t                           data;
   logic                              release_valid;
   reb_pos_t                          release_pos;
+  inflight_idx_t                     release_idx;
   logic                              beat_valid;
   logic                              beat_ready;
   dmrs_chest_beat_t                  beat;
@@ -51,6 +52,7 @@ module pxo_dmrs_ls_tb;
       .reb_dmrs_rd_data    (data),
       .dmrs_reb_release    (release_valid),
       .dmrs_reb_release_pos(release_pos),
+      .dmrs_reb_release_idx(release_idx),
       .dmrs_chest_valid    (beat_valid),
       .dmrs_chest_ready    (beat_ready),
       .dmrs_chest_beat     (beat)
@@ -91,7 +93,7 @@ module pxo_dmrs_ls_tb;
         quiet_cycles <= 0;
       end
       if (release_valid) begin
-        $fdisplay(out_fd, "release %0d", release_pos);
+        $fdisplay(out_fd, "release %0d %0d", release_pos, release_idx);
         release_count <= release_count + 1;
         quiet_cycles  <= 0;
       end

@@ -20,6 +20,7 @@ module tb_pxo_dmrs_release;
   re_vec_t                           data;
   logic                              release_valid;
   reb_pos_t                          release_pos;
+  inflight_idx_t                     release_idx;
   logic                              beat_valid;
   dmrs_chest_beat_t                  beat;
   logic                              unused_outputs;
@@ -50,6 +51,7 @@ module tb_pxo_dmrs_release;
       .reb_dmrs_rd_data    (data),
       .dmrs_reb_release    (release_valid),
       .dmrs_reb_release_pos(release_pos),
+      .dmrs_reb_release_idx(release_idx),
       .dmrs_chest_valid    (beat_valid),
       .dmrs_chest_ready    (1'b1),
       .dmrs_chest_beat     (beat)
@@ -75,7 +77,12 @@ module tb_pxo_dmrs_release;
     if (rst_n && release_valid) begin
       release_cycle.push_back(cycle);
       release_at.push_back(int'(release_pos));
-      $display("dmrs_release: position %0d in cycle %0d", release_pos, cycle);
+      $display("dmrs_release: position %0d entry %0d in cycle %0d", release_pos, release_idx,
+               cycle);
+      if (release_idx != '0) begin
+        $display("dmrs_release: FAIL release names entry %0d, expected 0", release_idx);
+        errors++;
+      end
     end
   end
 

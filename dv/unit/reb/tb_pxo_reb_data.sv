@@ -54,6 +54,7 @@ module tb_pxo_reb_data;
       .reb_dmrs_rd_data    (out_data[0]),
       .dmrs_reb_release    (1'b0),
       .dmrs_reb_release_pos('0),
+      .dmrs_reb_release_idx('0),
       .eq_reb_rd_valid     (rd_valid[1]),
       .eq_reb_rd_pos       (rd_pos[1]),
       .eq_reb_rd_sc        (rd_sc[1]),
@@ -62,6 +63,7 @@ module tb_pxo_reb_data;
       .reb_eq_rd_data      (out_data[1]),
       .eq_reb_release      (1'b0),
       .eq_reb_release_pos  ('0),
+      .eq_reb_release_idx  ('0),
       .reb_sym_table       (sym_table),
       .reb_ctl_overrun(overrun)
   );

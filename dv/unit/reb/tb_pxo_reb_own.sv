@@ -49,7 +49,7 @@ module tb_pxo_reb_own;
     bench.check(bench.sym_table[pos].written && (bench.sym_table[pos].abs_slot == SLOT), $sformatf(
                 "symbol %0d reads written with its slot", sym));
     bench.check(bench.u_dut.need_q[READER_EQ][pos] == 1, $sformatf(
-                "claim %0d cycles from the done record of symbol %0d counts one need, count %0d",
+                "claim %0d cycles from the done record of symbol %0d sets the need of entry 0, %b",
                 offset,
                 sym,
                 bench.u_dut.need_q[READER_EQ][pos]
@@ -125,7 +125,7 @@ module tb_pxo_reb_own;
                 "an old beat after the flush leaves the slot number of its position");
     bench.check(
         bench.u_dut.pending_q[0].valid && bench.u_dut.pending_q[1].valid &&
-          (bench.u_dut.pending_q[0].count != '0) && (bench.u_dut.pending_q[1].count != '0),
+          (bench.u_dut.pending_q[0].need != '0) && (bench.u_dut.pending_q[1].need != '0),
         "old done records of later slots drop no claim");
     bench.check(overruns == overruns_before, "old writes after the flush report no bench.overrun");
 
@@ -151,11 +151,11 @@ module tb_pxo_reb_own;
     end
     @(negedge bench.clk);
     bench.check(bench.u_dut.need_q[READER_EQ][pos_x3] == 1,
-                "symbol 3 of the first aligned slot counts a need");
+                "symbol 3 of the first aligned slot is needed by entry 0");
     bench.check(bench.u_dut.need_q[READER_EQ][pos_x9] == 1,
-                "symbol 9 of the first aligned slot counts a need");
+                "symbol 9 of the first aligned slot is needed by entry 0");
     bench.check(bench.u_dut.need_q[READER_EQ][pos_y4] == 1,
-                "symbol 4 of the next slot counts a need");
+                "symbol 4 of the next slot is needed by entry 0");
     bench.check(!bench.u_dut.pending_q[0].valid && !bench.u_dut.pending_q[1].valid,
                 "no claim waits any more");
     bench.check(overruns == overruns_before,
@@ -215,9 +215,11 @@ module tb_pxo_reb_own;
     $display("progress: claim meeting an overwriting beat checked");
 
     // The victim's reader gives its release back, so nothing is owed before the flush
+    bench.check(bench.u_dut.stale_q[READER_EQ][pxo_reb_pos(SLOT, SYM_W'(1))] == 1,
+                "the lost claim's entry waits for its release");
     release_eq(SLOT, SYM_W'(1));
     @(negedge bench.clk);
-    bench.check(bench.u_dut.skip_q == '0, "the victim's release clears the stale count");
+    bench.check(bench.u_dut.stale_q == '0, "the victim's release clears its stale need");
 
     flush_case();
 

@@ -18,8 +18,10 @@ module tb_pxo_reb_own_bench;
   reb_claim_t       claim;
   logic             dmrs_release;
   reb_pos_t         dmrs_release_pos;
+  inflight_idx_t    dmrs_release_idx;
   logic             eq_release;
   reb_pos_t         eq_release_pos;
+  inflight_idx_t    eq_release_idx;
   reb_sym_table_t   sym_table;
   reb_overrun_vec_t overrun;
 
@@ -41,8 +43,10 @@ module tb_pxo_reb_own_bench;
       .ctl_reb_claim       (claim),
       .dmrs_reb_release    (dmrs_release),
       .dmrs_reb_release_pos(dmrs_release_pos),
+      .dmrs_reb_release_idx(dmrs_release_idx),
       .eq_reb_release      (eq_release),
       .eq_reb_release_pos  (eq_release_pos),
+      .eq_reb_release_idx  (eq_release_idx),
       .reb_sym_table       (sym_table),
       .reb_ctl_overrun     (overrun)
   );
@@ -72,12 +76,12 @@ module tb_pxo_reb_own_bench;
     eq_release   = 1'b0;
   endtask
 
-  // Set the inputs of one cycle: a beat, a done record and an equalizer claim of one symbol,
-  // each optional, at the positions the testbench gives
+  // Set the inputs of one cycle: a beat, a done record and an equalizer claim of one symbol by
+  // an in-flight entry, each optional, at the positions the testbench gives
   task automatic drive(input bit beat, input abs_slot_t beat_slot, input reb_pos_t beat_pos,
                        input bit fin, input abs_slot_t fin_slot, input logic [SYM_W-1:0] fin_sym,
                        input reb_pos_t fin_pos, input bit take, input abs_slot_t take_slot,
-                       input logic [SYM_W-1:0] take_sym);
+                       input logic [SYM_W-1:0] take_sym, input inflight_idx_t take_idx = '0);
     wr_valid = beat;
     wr_slot = beat_slot;
     wr_pos = beat_pos;
@@ -89,6 +93,7 @@ module tb_pxo_reb_own_bench;
     claim_valid = take;
     claim = '0;
     claim.abs_slot = take_slot;
+    claim.idx = take_idx;
     claim.eq_mask = N_SYM'(1) << take_sym;
   endtask
 
@@ -99,9 +104,10 @@ module tb_pxo_reb_own_bench;
     idle();
   endtask
 
-  task automatic pulse_eq_release(input reb_pos_t pos);
+  task automatic pulse_eq_release(input reb_pos_t pos, input inflight_idx_t idx = '0);
     eq_release = 1'b1;
     eq_release_pos = pos;
+    eq_release_idx = idx;
     @(negedge clk);
     idle();
   endtask
@@ -117,7 +123,9 @@ module tb_pxo_reb_own_bench;
     done_pos = '0;
     claim = '0;
     dmrs_release_pos = '0;
+    dmrs_release_idx = '0;
     eq_release_pos = '0;
+    eq_release_idx = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -10,16 +10,18 @@ module tb_pxo_reb_own_victims;
 
   tb_pxo_reb_own_bench bench ();
 
-  // Reference state of the buffer, kept by the rules of the unit page
-  abs_slot_t   model_slot   [ N_REB_POS];
-  bit          model_written[ N_REB_POS];
-  int unsigned model_need   [ N_REB_POS];
-  int unsigned model_pending[abs_slot_t] [N_SYM];
+  // Reference state of the buffer, kept by the rules of the unit page: the in-flight entries
+  // that need each position, and those of each pending slot and symbol
+  abs_slot_t      model_slot   [ N_REB_POS];
+  bit             model_written[ N_REB_POS];
+  inflight_mask_t model_need   [ N_REB_POS];
+  inflight_mask_t model_pending[abs_slot_t] [N_SYM];
 
-  // Expected and reported victims, each with the cycle of its report
+  // Expected and reported victims, each with the cycle of its report and its entries
   typedef struct {
-    int unsigned cycle;
-    abs_slot_t   slot;
+    int unsigned    cycle;
+    abs_slot_t      slot;
+    inflight_mask_t entries;
   } victim_t;
 
   victim_t expected[$];
@@ -29,7 +31,8 @@ module tb_pxo_reb_own_victims;
   always @(posedge bench.clk) begin
     for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
       if (bench.rst_n && bench.overrun[lane].valid) begin
-        reported.push_back('{cycle: cycle_count, slot: bench.overrun[lane].abs_slot});
+        reported.push_back('{cycle: cycle_count, slot: bench.overrun[lane].abs_slot,
+                             entries: bench.overrun[lane].victims});
       end
     end
     cycle_count++;
@@ -52,22 +55,24 @@ module tb_pxo_reb_own_victims;
     return REB_POS_W'((int'(slot) % 2) * N_SYM + sym);
   endfunction
 
-  // Apply one cycle: an optional beat, done record and single-symbol claim, and predict its
-  // victims from the reference state
+  // Apply one cycle: an optional beat, done record and single-symbol claim of an in-flight
+  // entry, and predict its victims from the reference state
   task automatic cycle(input bit beat, input abs_slot_t beat_slot, input int unsigned beat_sym,
                        input bit fin, input abs_slot_t fin_slot, input int unsigned fin_sym,
-                       input bit take, input abs_slot_t take_slot, input int unsigned take_sym);
+                       input bit take, input abs_slot_t take_slot, input int unsigned take_sym,
+                       input inflight_idx_t take_idx = '0);
     reb_pos_t  pos;
     abs_slot_t waiting[$];
 
     bench.drive(beat, beat_slot, ring_pos(beat_slot, beat_sym), fin, fin_slot, SYM_W'(fin_sym),
-                ring_pos(fin_slot, fin_sym), take, take_slot, SYM_W'(take_sym));
+                ring_pos(fin_slot, fin_sym), take, take_slot, SYM_W'(take_sym), take_idx);
 
     // Overwrite a needed symbol of another slot
     if (beat) begin
       pos = ring_pos(beat_slot, beat_sym);
       if ((model_slot[pos] != beat_slot) && (model_need[pos] != 0)) begin
-        expected.push_back('{cycle: cycle_count + 1, slot: model_slot[pos]});
+        expected.push_back('{cycle: cycle_count + 1, slot: model_slot[pos],
+                             entries: model_need[pos]});
         model_need[pos] = 0;
       end
       model_slot[pos] = beat_slot;
@@ -82,10 +87,11 @@ module tb_pxo_reb_own_victims;
       foreach (model_pending[slot]) begin
         if (model_pending[slot][fin_sym] != 0) begin
           if (slot == fin_slot) begin
-            model_need[pos] += model_pending[slot][fin_sym];
+            model_need[pos] |= model_pending[slot][fin_sym];
             model_pending[slot][fin_sym] = 0;
           end else if (later(fin_slot, slot)) begin
-            expected.push_back('{cycle: cycle_count + 1, slot: slot});
+            expected.push_back('{cycle: cycle_count + 1, slot: slot,
+                                 entries: model_pending[slot][fin_sym]});
             model_pending[slot][fin_sym] = 0;
           end
         end
@@ -96,13 +102,16 @@ module tb_pxo_reb_own_victims;
     if (take) begin
       pos = ring_pos(take_slot, take_sym);
       if (model_written[pos] && (model_slot[pos] == take_slot)) begin
-        model_need[pos]++;
+        model_need[pos][take_idx] = 1'b1;
       end else begin
-        model_pending[take_slot][take_sym]++;
+        if (!model_pending.exists(take_slot)) begin
+          for (int unsigned sym = 0; sym < N_SYM; sym++) model_pending[take_slot][sym] = '0;
+        end
+        model_pending[take_slot][take_sym][take_idx] = 1'b1;
       end
     end
     foreach (model_pending[slot]) begin
-      if (model_pending[slot].sum() == 0) waiting.push_back(slot);
+      if (model_pending[slot].or() == '0) waiting.push_back(slot);
     end
     foreach (waiting[idx]) model_pending.delete(waiting[idx]);
 
@@ -116,9 +125,10 @@ module tb_pxo_reb_own_victims;
     cycle(1'b0, slot, sym, 1'b1, slot, sym, 1'b0, slot, sym);
   endtask
 
-  // Claim one symbol in a cycle of its own
-  task automatic claim_symbol(input abs_slot_t slot, input int unsigned sym);
-    cycle(1'b0, slot, sym, 1'b0, slot, sym, 1'b1, slot, sym);
+  // Claim one symbol for an in-flight entry in a cycle of its own
+  task automatic claim_symbol(input abs_slot_t slot, input int unsigned sym,
+                              input inflight_idx_t idx);
+    cycle(1'b0, slot, sym, 1'b0, slot, sym, 1'b1, slot, sym, idx);
   endtask
 
   // Compare the reports with the expected victims, as sets per cycle
@@ -129,11 +139,13 @@ module tb_pxo_reb_own_victims;
     foreach (expected[idx]) begin
       int found[$];
       found = reported.find_first_index(item)
-          with (item.cycle == expected[idx].cycle && item.slot == expected[idx].slot);
+          with (item.cycle == expected[idx].cycle && item.slot == expected[idx].slot &&
+                item.entries == expected[idx].entries);
       bench.check(found.size() == 1, $sformatf(
-                  "%s: victim slot %0d of report cycle %0d %s",
+                  "%s: victim slot %0d entries %b of report cycle %0d %s",
                   step,
                   expected[idx].slot,
+                  expected[idx].entries,
                   expected[idx].cycle,
                   (found.size() == 1) ? "reported" : "not reported in its cycle"
                   ));
@@ -141,9 +153,10 @@ module tb_pxo_reb_own_victims;
     end
     foreach (reported[idx]) begin
       bench.check(1'b0, $sformatf(
-                  "%s: report of slot %0d in cycle %0d has no victim",
+                  "%s: report of slot %0d entries %b in cycle %0d has no victim",
                   step,
                   reported[idx].slot,
+                  reported[idx].entries,
                   reported[idx].cycle
                   ));
     end
@@ -163,17 +176,22 @@ module tb_pxo_reb_own_victims;
     second_claim = slot_plus(base, 2);
     later_slot = slot_plus(base, 3);
 
-    // Written and claimed symbols 5 and 6 of the owner
+    // Written symbols 5 and 6 of the owner, claimed by two of its entries, of which the first
+    // has already released symbol 5
     write_symbol(owner, 5);
     write_symbol(owner, 6);
-    claim_symbol(owner, 5);
-    claim_symbol(owner, 6);
+    claim_symbol(owner, 5, 1);
+    claim_symbol(owner, 6, 1);
+    claim_symbol(owner, 5, 2);
+    claim_symbol(owner, 6, 2);
+    bench.pulse_eq_release(ring_pos(owner, 5), INFLIGHT_W'(1));
+    model_need[ring_pos(owner, 5)][1] = 1'b0;
 
     // Two pending claims that wait for symbols 8 and 9
-    claim_symbol(first_claim, 8);
-    claim_symbol(first_claim, 9);
-    claim_symbol(second_claim, 8);
-    claim_symbol(second_claim, 9);
+    claim_symbol(first_claim, 8, 3);
+    claim_symbol(first_claim, 9, 3);
+    claim_symbol(second_claim, 8, 4);
+    claim_symbol(second_claim, 9, 4);
 
     // First beats of a later slot's symbols 8 and 9
     cycle(1'b1, later_slot, 8, 1'b0, later_slot, 8, 1'b0, later_slot, 8);
@@ -203,7 +221,7 @@ module tb_pxo_reb_own_victims;
     claimant   = slot_plus(base, 1);
     later_slot = slot_plus(base, 3);
 
-    claim_symbol(claimant, 9);
+    claim_symbol(claimant, 9, 5);
     write_symbol(later_slot, 8);
     bench.check(expected.size() == 0, "a symbol not waited for predicts no victim");
     compare($sformatf("symbol 8 of slot %0d after a claim of symbol 9", later_slot));
