@@ -19,6 +19,7 @@ module pxo_top_tests;
   pxo_test_llr_count test_llr_count ();
   pxo_test_meet test_meet ();
   pxo_test_overrun test_overrun ();
+  pxo_test_hold_beats test_hold_beats ();
   pxo_test_renumber test_renumber ();
   pxo_test_claim test_claim ();
   pxo_test_disable test_disable ();

@@ -12,6 +12,7 @@ dv/tests/pxo_test_hard_reset.sv
 dv/tests/pxo_test_llr_count.sv
 dv/tests/pxo_test_meet.sv
 dv/tests/pxo_test_overrun.sv
+dv/tests/pxo_test_hold_beats.sv
 dv/tests/pxo_test_renumber.sv
 dv/tests/pxo_test_claim.sv
 dv/tests/pxo_test_disable.sv
