@@ -137,8 +137,10 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
      - Stop one port for that many vector periods while the others go on. Then every port
        waits until the held port has caught up at the pace. When the other ports run more
        than 16 samples ahead, the samples beyond 16 are discarded and counted on each of them
-   * - ``sink random d:percent d:seed``, ``sink periodic d:on d:off``, ``sink ready``
-     - LLR sink ready pattern. ``random`` holds ``tready`` low on ``percent`` of the cycles
+   * - ``sink random d:percent d:seed``, ``sink periodic d:on d:off``, ``sink ready``,
+       ``sink hold``
+     - LLR sink ready pattern. ``random`` holds ``tready`` low on ``percent`` of the cycles,
+       and ``hold`` keeps it low until the next ``sink`` command
    * - ``axi d:aw_delay d:w_delay d:b_delay``
      - Cycles the AXI slave waits before each ready and before each response
    * - ``desc h:w0 ... h:w15``
@@ -210,13 +212,21 @@ checksum runs over the slot's LLRs in stream order from h = 0 as h = h x 0x10000
 rule are checked as for a slot with beats, and a wrong checksum is reported at the slot's last
 beat.
 
+A slot whose LLR values are not defined, such as one that completes ``OVERRUN``, is given by
+one line ``count h:tag d:abs_slot d:llr_count flag`` and is checked on its count and the stream
+rules only. A line ``lead h:tag d:abs_slot d:llr_count flag d:low d:high`` followed by the
+slot's beats does the same and also counts the leading LLRs that match the beats, up to the
+first that differs. At ``end`` the testbench prints that count and fails unless it lies from
+``low`` to ``high``.
+
 Expected records
 ~~~~~~~~~~~~~~~~
 
 ``expect_records.txt`` holds one line per pushed descriptor, in push order: a flag (``req``, or
 ``opt`` for a record that a reset may discard) followed by the sixteen 8-digit record words,
 word 0 first. The testbench takes the record at ``RING_BASE + 64 x index`` after each write
-response and compares all sixteen words.
+response and compares all sixteen words. A line ``mask`` with sixteen words before a record
+limits the compare of that record to the bits set in the mask.
 
 LLR magnitude classes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1186,6 +1196,39 @@ the others also after it, where ``mmse_unit`` matched the model bit for bit as w
 ``top_load`` was not run again. The limits of ``top_e2e_same_antennas`` and the register reads of
 ``top_e2e_short_noise`` were shown to fail on copies of their cases with a limit tightened to
 0.001 and with one expected noise register one LSB off.
+
+The held-sink cases (``make top-hold``, and in ``make test``) hold the sink low from before
+enable until 1,000 vectors after the last sample of symbol 13 of slot s + 2, which is more than
+twice the 1,330 clocks in which a symbol is written at FFT 512. Slot s carries descriptors of
+one layer of QPSK on 1 to 4 RBs, and slots s + 1 to s + 3 carry no PDSCH. At the end of slot
+s + 3 the case reads ``IRQ_STATUS.REB_OVERRUN`` and ``OVERRUN_CNT``. Whether a descriptor fits
+in the 34 held beats follows the rule of the interface page, and the cases use only LLR counts
+for which the whole-beat count of the interface page and the full-beat count of the
+``pxo_reb`` page agree.
+
+.. list-table:: Held-sink cases
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Test
+     - Seed
+     - Case
+   * - ``top_hold_three``
+     - 461
+     - Three descriptors of 144, 144 and 60 LLRs (9, 9 and 4 beats). All complete ``OK`` with
+       every LLR, record and interface dump exact, ``REB_OVERRUN`` clear and ``OVERRUN_CNT`` 0
+   * - ``top_hold_boundary``
+     - 462
+     - Five descriptors of 9, 9, 4, 12 and 3 beats. The first four fill the 34 beats and
+       complete ``OK`` with exact LLRs and records. The fifth completes ``OVERRUN`` with its
+       full LLR and RE counts (the FFT saturations, clamped sets and SINR sums of its record
+       are not compared), ``REB_OVERRUN`` is set and ``OVERRUN_CNT`` reads 1
+   * - ``top_hold_measure``
+     - 463
+     - One descriptor of 1,104 LLRs (69 beats) completes ``OVERRUN`` with its full counts.
+       Its leading LLRs that match the model count what the block held during the stall:
+       at least the 544 of 34 whole beats, and at most 558, short of the RE that would end a
+       descriptor of 35 full beats
 
 Full-load latency
 ~~~~~~~~~~~~~~~~~

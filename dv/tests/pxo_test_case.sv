@@ -113,6 +113,9 @@ module pxo_test_case
     logic [127:0] beat;
     int unsigned slots;
     longint unsigned sum;
+    int unsigned lead_low;
+    int unsigned lead_high;
+    int unsigned lead_beats_left;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb.fail({"cannot open ", path});
@@ -120,6 +123,7 @@ module pxo_test_case
     file_name = path;
     line_number = 0;
     beats_left = 0;
+    lead_beats_left = 0;
     slots = 0;
     while ($fgets(line, fd) != 0) begin
       line_number++;
@@ -135,6 +139,14 @@ module pxo_test_case
         beats_left--;
         continue;
       end
+      if (lead_beats_left != 0) begin
+        if ($sscanf(line, "%h", beat) != 1) begin
+          bad_line(line);
+        end
+        test_lead.add_beat(beat);
+        lead_beats_left--;
+        continue;
+      end
       // A checksum line stands for the whole slot
       if ($sscanf(line, "%s %h %d %d %s %h", word, tag, slot, count, flag, sum) == 6 &&
           word == "sum") begin
@@ -142,6 +154,27 @@ module pxo_test_case
           bad_line(line);
         end
         tb.sb.expect_slot_sum(tag, slot, count, flag == "opt", sum);
+        slots++;
+        continue;
+      end
+      // A slot of an overrun is compared by its count, or has its leading LLRs measured
+      if ($sscanf(line, "%s %h %d %d %s", word, tag, slot, count, flag) == 5 &&
+          word == "count") begin
+        if (flag != "req" && flag != "opt") begin
+          bad_line(line);
+        end
+        tb.sb.expect_slot(tag, slot, count, flag == "opt");
+        slots++;
+        continue;
+      end
+      if ($sscanf(line, "%s %h %d %d %s %d %d", word, tag, slot, count, flag, lead_low,
+                  lead_high) == 7 && word == "lead") begin
+        if (flag != "req" && flag != "opt") begin
+          bad_line(line);
+        end
+        tb.sb.expect_slot(tag, slot, count, flag == "opt");
+        test_lead.add_slot(tag, slot, count, lead_low, lead_high);
+        lead_beats_left = (count + LLR_PER_BEAT - 1) / LLR_PER_BEAT;
         slots++;
         continue;
       end
@@ -154,8 +187,8 @@ module pxo_test_case
       slots++;
     end
     $fclose(fd);
-    if (beats_left != 0) begin
-      tb.fail($sformatf("%s ends %0d beats short", path, beats_left));
+    if (beats_left != 0 || lead_beats_left != 0) begin
+      tb.fail($sformatf("%s ends %0d beats short", path, beats_left + lead_beats_left));
     end
     $display("case: %0d expected LLR slots", slots);
   endtask
@@ -165,6 +198,8 @@ module pxo_test_case
     string       line;
     string       flag;
     logic [31:0] w[REC_WORDS];
+    logic [31:0] m[REC_WORDS];
+    bit          masked;
     int unsigned records;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -173,6 +208,7 @@ module pxo_test_case
     file_name = path;
     line_number = 0;
     records = 0;
+    masked = 1'b0;
     overrun_expected = 1'b0;
     while ($fgets(line, fd) != 0) begin
       line_number++;
@@ -182,16 +218,32 @@ module pxo_test_case
       end
       if ($sscanf(line, "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", flag, w[0], w[1],
                   w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], w[10], w[11], w[12], w[13],
-                  w[14], w[15]) != 17 || (flag != "req" && flag != "opt")) begin
+                  w[14], w[15]) != 17 || (flag != "req" && flag != "opt" && flag != "mask") ||
+          (flag == "mask" && masked)) begin
         bad_line(line);
       end
-      tb.sb.expect_record_words(w, flag == "opt");
+
+      // A mask line gives the compared bits of the record on the next line
+      if (flag == "mask") begin
+        m = w;
+        masked = 1'b1;
+        continue;
+      end
+      if (masked) begin
+        tb.sb.expect_record(rec_from_words(w), rec_from_words(m), flag == "opt");
+        masked = 1'b0;
+      end else begin
+        tb.sb.expect_record_words(w, flag == "opt");
+      end
       if (w[0][11:8] == ST_OVERRUN) begin
         overrun_expected = 1'b1;
       end
       records++;
     end
     $fclose(fd);
+    if (masked) begin
+      tb.fail({path, " ends with a mask line"});
+    end
     $display("case: %0d expected records", records);
   endtask
 
@@ -398,8 +450,10 @@ module pxo_test_case
         "sink": begin
           string mode;
           fields = $sscanf(line, "%s %s %d %d", word, mode, a, b);
-          if (mode == "ready" && fields == 2) begin
+          if (mode == "ready" && line == "sink ready") begin
             tb.sink.mode = SINK_READY;
+          end else if (mode == "hold" && line == "sink hold") begin
+            tb.sink.mode = SINK_HOLD;
           end else if (mode == "random" && fields == 4) begin
             tb.sink.set_random(a, b);
           end else if (mode == "periodic" && fields == 4) begin
@@ -482,6 +536,7 @@ module pxo_test_case
           #1ps;
           latency_report();
           check_llr_classes();
+          test_lead.report();
           break;
         end
         default: bad_line(line);

@@ -27,6 +27,7 @@ module pxo_top_tests;
   pxo_test_abort_beat test_abort_beat ();
   pxo_test_dmrs_release test_dmrs_release ();
   pxo_test_case test_case ();
+  pxo_test_lead test_lead ();
   pxo_test_search test_search ();
   pxo_test_search_meet test_search_meet ();
   pxo_test_track_half test_track_half ();

@@ -19,6 +19,7 @@ dv/tests/pxo_test_lock_meet.sv
 dv/tests/pxo_test_carrier_lock.sv
 dv/tests/pxo_test_abort_beat.sv
 dv/tests/pxo_test_dmrs_release.sv
+dv/tests/pxo_test_lead.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_test_search.sv
 dv/tests/pxo_test_search_meet.sv
