@@ -411,12 +411,6 @@ Weaknesses
   slot's descriptors stay in flight past the dispatch of the slot two later, so the third
   descriptor of that slot can be retired ``LATE`` and the backlog is not shown to stay bounded.
   This is analysis from the unit pages, not measured.
-- Under a sink held over two slots, a slot of three or more descriptors completes ``OVERRUN``
-  in every descriptor, also in those that fit in the 34 held beats, and its third descriptor
-  loses its LLRs (``top_hold_three``, ``top_hold_boundary``, under failing tests). The held
-  count itself is measured by ``top_hold_measure``: 558 leading LLRs of one layer of QPSK, 34
-  whole beats and 14 LLRs of the next, match the model, as the count of the ``pxo_reb`` page
-  predicts.
 - The rounding bound that flags a lost rank in ``pxo_mmse`` separates by a small factor. The
   four-layer sets with two identical antennas and no noise that the floor does not clamp reach
   a pivot below 2.7 times its squared row norm, and the unclamped channel sets of the noiseless
@@ -569,7 +563,3 @@ Failing tests
 
 - ``model_search_threshold`` (``make model-search-threshold``, outside ``make test``) fails on
   the false first detections of the single-round detector figure.
-- ``top_hold_three`` and ``top_hold_boundary`` fail at the first LLR of the third descriptor of
-  the held slot, which differs from the model. With the LLRs left out, every record of the slot
-  reads ``OVERRUN``, ``REB_OVERRUN`` is set, and ``OVERRUN_CNT`` counts five for the one slot of
-  ``top_hold_boundary``.

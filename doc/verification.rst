@@ -399,6 +399,14 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        the release, slot 100's stream with its full LLR count and its record with status
        OVERRUN, its full LLR and RE counts and its sequence number, then a later slot with
        status OK, and ``OVERRUN_CNT`` of 1
+   * - ``top_hold_beats``
+     - 223
+     - The sink held low from the enable until symbol 2 of slot 103 over three descriptors of
+       slot 100 of one layer of QPSK: 72, 72 and 552 REs (9, 9 and 69 beats). The equalizer's
+       buffer reads are counted from the enable, must not change between symbols 4 and 12 of
+       slot 101, and must fill the 34 beats of the interface rule (two whole descriptors and
+       the whole beats of the third). After the release the first two complete OK and the
+       third OVERRUN with its full counts, and ``OVERRUN_CNT`` reads 1
    * - ``top_slot_renumber``
      - 214
      - ``ABS_SLOT`` and ``SRCH_FRAME`` writes refused with a slot in flight, with and without a
@@ -623,7 +631,8 @@ in-flight entry of an odd slot holds one layer with double-symbol DMRS at symbol
 at 10 and 11 on three RBs. The symbols are marked written one after the other, and the REB
 read port answers two cycles after each accept with a ready that drops at random. The testbench
 expects the releases of ring positions 16, 17, 24 and 25 in that order, each second release in
-the cycle after the first, as the :doc:`units/pxo_dmrs` page gives them, and 36 LS beats.
+the cycle after the first and each naming entry 0, as the :doc:`units/pxo_dmrs` page gives
+them, and 36 LS beats.
 
 DMRS LS unit test
 -----------------
@@ -635,8 +644,8 @@ n_SCID and DMRS reference point. Their 19-bit REB contents are typical, full-ran
 next to full scale, and the symbol exponents include steps beyond the alignment limit of 20.
 The REB read port and ``dmrs_chest_ready`` drop at random, and a ``ctl_dp_clear`` falls
 between some descriptors. The script compares every LS beat (entry, occasion, first, last,
-group, TD component, RE index, exponent and the four LS values) and every release with the
-bit-true model (``occasions`` in ``dv/model/pxo_model/dmrs.py``), 10,560 beats, with
+group, TD component, RE index, exponent and the four LS values) and every release, with the
+entry it names, with the bit-true model (``occasions`` in ``dv/model/pxo_model/dmrs.py``), 10,560 beats, with
 saturated LS values in 18 of the 40 descriptors.
 
 Channel estimation unit test
@@ -704,10 +713,11 @@ Buffer ownership unit test
 
 ``make test-reb_own_unit`` (seed 301) drives ``pxo_reb_own`` alone with its checker. It makes a
 claim at each offset from -4 to 4 cycles from a symbol's done record, as the unit sees the
-record, and checks that each claim is counted as exactly one need, that nothing stays pending
+record, and checks that each claim sets the need of its entry, that nothing stays pending
 and that one release clears the need. It then makes a claim in the cycle of the first beat of
-the slot two later over the claimed symbol and checks that no need is taken and that the later
-slot's done record reports the claimed slot once as an overrun.
+the slot two later over the claimed symbol and checks that no need is taken, that the later
+slot's done record reports the claimed slot once as an overrun, and that the claim's later
+release clears its stale need.
 
 A last case flushes the unit as the search's slot alignment does, over a written symbol that
 carries the number of the first aligned slot X and one that carries X + 3, later than X + 1,
@@ -720,13 +730,15 @@ a waiting claim of X + 1. The expected values come from the ownership rules of
 :doc:`units/pxo_reb`.
 
 ``make test-reb_own_victims_unit`` (seed 302) drives ``pxo_reb_own`` with its checker into the
-worst cycle of the overrun report. Slot s has symbols 5 and 6 written and claimed, and slots
-s + 1 and s + 2 each wait for symbols 8 and 9 in the two pending claims. In one cycle a beat of
-s + 2 writes over symbol 5 while the done record of symbol 8 of s + 3 drops both claims, and in
-the next cycle the same happens to symbol 6 and symbol 9. The testbench keeps its own record
-of the table, the needs and the pending claims by the rules of :doc:`units/pxo_reb`, predicts
-the victims of every cycle from it, and checks that each is reported exactly once, in the
-cycle after it was found, and that no other report appears. The case runs at s = 100, 205 and
+worst cycle of the overrun report. Slot s has symbols 5 and 6 written and claimed by two
+in-flight entries, of which the first has released symbol 5, and slots s + 1 and s + 2 (one
+entry each) wait for symbols 8 and 9 in the two pending claims. In one cycle a beat of s + 2
+writes over symbol 5 while the done record of symbol 8 of s + 3 drops both claims, and in the
+next cycle the same happens to symbol 6 and symbol 9. The testbench keeps its own record of the
+table, the needing entries and the pending claims by the rules of :doc:`units/pxo_reb`, predicts
+the victims of every cycle with their entries from it, and checks that each is reported
+exactly once, in the cycle after it was found, with exactly those entries (symbol 5 names only
+the second entry of s), and that no other report appears. The case runs at s = 100, 205 and
 20,478, on both ring halves and across the wrap of the slot number. A second case lets a claim
 of slot s + 1 wait for symbol 9 while slot s + 3 writes symbol 8 and then symbol 9, and checks
 that only the done record of symbol 9 drops it, at s = 300 and 20,479. A drop rule that

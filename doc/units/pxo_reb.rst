@@ -382,13 +382,22 @@ had an RE to read then completes with status ``OVERRUN`` and its full LLR count,
 complete ``OK``. Whether the descriptors of slot s + 1 and later also overrun depends on when
 the sink resumes.
 
-The output of ``pxo_eq`` holds 34 beats while the sink is stalled: 32 in its beat FIFO, one in
-the port register and one in the skid register. A descriptor reads all its REs, and completes
-``OK``, when the beats of the hold up to its last RE fit in these 34. Counting from the start
-of the hold, with L_i the LLR count of each earlier descriptor and L its own, that is when the
-sum of max(1, ceil(L_i / 16)) plus floor(L / 16) is at most 34. A slot of a single descriptor
-with fewer than 560 LLRs therefore completes ``OK`` under any hold. This count follows from
-the ``pxo_eq`` page and has not been measured.
+The output of ``pxo_eq`` holds 34 beats while the sink is stalled: one in the port register,
+one in the skid register and the 32 that the issue stage reserves in the beat FIFO, of which the
+packer can keep the last complete beat of a descriptor until it knows whether that beat ends
+the descriptor. ``pxo_eq`` starts every descriptor of the in-flight table while earlier ones
+wait for their last beat, so the count is shared by all descriptors of the hold. A descriptor
+reads all its REs, and completes ``OK``, when the beats of the hold up to its last RE fit in
+these 34. Counting from the start of the hold, with L_i the LLR count of each earlier
+descriptor and L its own, that is when the sum of max(1, ceil(L_i / 16)) plus floor(L / 16) is
+at most 34. A slot of a single descriptor with fewer than 560 LLRs therefore completes ``OK``
+under any hold.
+
+Two top-level tests measure the count. ``top_hold_beats`` counts the buffer reads of
+``pxo_eq`` under a held sink over descriptors of 9, 9 and 69 beats of QPSK: 279 REs, which
+are the two first descriptors and 16 whole beats of the third, 34 in all. ``top_hold_measure``
+counts the leading LLRs of one descriptor of 69 beats that match the model after the sink
+resumes: 558, which are 34 whole beats and 14 LLRs of the next.
 
 Flush at the slot alignment
 ---------------------------
