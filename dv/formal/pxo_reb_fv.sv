@@ -22,19 +22,19 @@ module pxo_reb_fv
     input logic       ctl_reb_claim_valid,
     input reb_claim_t ctl_reb_claim,
 
-    input logic                dmrs_reb_rd_valid,
-    input reb_pos_t            dmrs_reb_rd_pos,
-    input logic     [SC_W-1:0] dmrs_reb_rd_sc,
-    input logic                dmrs_reb_release,
-    input reb_pos_t            dmrs_reb_release_pos,
-    input inflight_idx_t       dmrs_reb_release_idx,
+    input logic                     dmrs_reb_rd_valid,
+    input reb_pos_t                 dmrs_reb_rd_pos,
+    input logic          [SC_W-1:0] dmrs_reb_rd_sc,
+    input logic                     dmrs_reb_release,
+    input reb_pos_t                 dmrs_reb_release_pos,
+    input inflight_idx_t            dmrs_reb_release_idx,
 
-    input logic                eq_reb_rd_valid,
-    input reb_pos_t            eq_reb_rd_pos,
-    input logic     [SC_W-1:0] eq_reb_rd_sc,
-    input logic                eq_reb_release,
-    input reb_pos_t            eq_reb_release_pos,
-    input inflight_idx_t       eq_reb_release_idx
+    input logic                     eq_reb_rd_valid,
+    input reb_pos_t                 eq_reb_rd_pos,
+    input logic          [SC_W-1:0] eq_reb_rd_sc,
+    input logic                     eq_reb_release,
+    input reb_pos_t                 eq_reb_release_pos,
+    input inflight_idx_t            eq_reb_release_idx
 );
 
   localparam int unsigned HALF_FFT = 256;

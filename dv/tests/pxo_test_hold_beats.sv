@@ -40,12 +40,12 @@ module pxo_test_hold_beats
 
   initial begin
     if (tb.test_is("top_hold_beats")) begin
-      slot_desc_t       descs     [3];
-      int unsigned      seqs      [3];
-      int unsigned      reads_mid;
-      int unsigned      held;
-      logic [31:0]      value;
-      logic [IRQ_W-1:0] irq_status;
+      slot_desc_t              descs      [3];
+      int unsigned             seqs       [3];
+      int unsigned             reads_mid;
+      int unsigned             held;
+      logic        [     31:0] value;
+      logic        [IRQ_W-1:0] irq_status;
 
       tb.dog.set_limit(64'd14 * 23040);
       tb.setup_basic(0, 24, 100);
@@ -62,8 +62,8 @@ module pxo_test_hold_beats
       descs[2] = desc_default(100, 8'h43);
       descs[2].alloc.rb_start = 9'd4;
       foreach (descs[i]) begin
-        $display("hold_beats: descriptor %0d tag 0x%02h, %0d REs, %0d LLRs", i,
-                 descs[i].slot.tag, desc_re_count(descs[i]), desc_llr_count(descs[i]));
+        $display("hold_beats: descriptor %0d tag 0x%02h, %0d REs, %0d LLRs", i, descs[i].slot.tag,
+                 desc_re_count(descs[i]), desc_llr_count(descs[i]));
         tb.fw.pxo_slot(descs[i], seqs[i]);
       end
 

@@ -23,13 +23,13 @@ module pxo_eq_issue
     output logic               issue_walk_slot_done,
 
     // Resource-element buffer reads and releases
-    output logic                eq_reb_rd_valid,
-    output reb_pos_t            eq_reb_rd_pos,
-    output logic     [SC_W-1:0] eq_reb_rd_sc,
-    input  logic                reb_eq_rd_ready,
-    output logic                eq_reb_release,
-    output reb_pos_t            eq_reb_release_pos,
-    output inflight_idx_t       eq_reb_release_idx,
+    output logic                     eq_reb_rd_valid,
+    output reb_pos_t                 eq_reb_rd_pos,
+    output logic          [SC_W-1:0] eq_reb_rd_sc,
+    input  logic                     reb_eq_rd_ready,
+    output logic                     eq_reb_release,
+    output reb_pos_t                 eq_reb_release_pos,
+    output inflight_idx_t            eq_reb_release_idx,
 
     // Weight buffer reads and releases
     input  wbuf_stamp_t [     1:0] mmse_eq_stamp,

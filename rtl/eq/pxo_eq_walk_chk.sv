@@ -11,17 +11,17 @@ module pxo_eq_walk_chk
     input inflight_table_t ctl_be_table,
     input logic            stats_walk_accept,
 
-    input logic                walk_idle,
-    input inflight_idx_t       ptr_q,
-    input logic [INFLIGHT_W:0] open_q,
-    input logic                slot_start
+    input logic                         walk_idle,
+    input inflight_idx_t                ptr_q,
+    input logic          [INFLIGHT_W:0] open_q,
+    input logic                         slot_start
 );
 
   // Track the entries the walk has opened and whose statistics are not yet accepted. Statistics
   // are accepted in ring order, so the oldest opened entry closes first.
-  logic [INFLIGHT_DEPTH-1:0] opened_q;
-  inflight_idx_t             close_ptr_q;
-  logic [INFLIGHT_W:0]       opened_count;
+  logic          [INFLIGHT_DEPTH-1:0] opened_q;
+  inflight_idx_t                      close_ptr_q;
+  logic          [      INFLIGHT_W:0] opened_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -79,8 +79,9 @@ module pxo_reb_own
   assign claim_bit = INFLIGHT_DEPTH'(1'b1) << ctl_reb_claim.idx;
   assign release_valid = {eq_reb_release, dmrs_reb_release};
   assign release_pos = {eq_reb_release_pos, dmrs_reb_release_pos};
-  assign release_bit = {INFLIGHT_DEPTH'(1'b1) << eq_reb_release_idx,
-                        INFLIGHT_DEPTH'(1'b1) << dmrs_reb_release_idx};
+  assign release_bit = {
+    INFLIGHT_DEPTH'(1'b1) << eq_reb_release_idx, INFLIGHT_DEPTH'(1'b1) << dmrs_reb_release_idx
+  };
 
   // Ignore the old numbering after a flush: beats until the first beat of a symbol 0, done
   // records until the first done record of a symbol 0. The holds are separate because the done
@@ -198,7 +199,7 @@ module pxo_reb_own
 
         // Take the needs of the victims away and expect their releases
         if (beat_victim[pos]) begin
-          need_next[reader][pos] = '0;
+          need_next[reader][pos]  = '0;
           stale_next[reader][pos] = stale_next[reader][pos] | need_q[reader][pos];
         end
         for (int unsigned entry = 0; entry < N_CLAIM; entry++) begin

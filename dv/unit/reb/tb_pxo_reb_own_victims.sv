@@ -32,7 +32,7 @@ module tb_pxo_reb_own_victims;
     for (int unsigned lane = 0; lane < N_REB_OVERRUN; lane++) begin
       if (bench.rst_n && bench.overrun[lane].valid) begin
         reported.push_back('{cycle: cycle_count, slot: bench.overrun[lane].abs_slot,
-                             entries: bench.overrun[lane].victims});
+                           entries: bench.overrun[lane].victims});
       end
     end
     cycle_count++;
@@ -72,7 +72,7 @@ module tb_pxo_reb_own_victims;
       pos = ring_pos(beat_slot, beat_sym);
       if ((model_slot[pos] != beat_slot) && (model_need[pos] != 0)) begin
         expected.push_back('{cycle: cycle_count + 1, slot: model_slot[pos],
-                             entries: model_need[pos]});
+                           entries: model_need[pos]});
         model_need[pos] = 0;
       end
       model_slot[pos] = beat_slot;
@@ -91,7 +91,7 @@ module tb_pxo_reb_own_victims;
             model_pending[slot][fin_sym] = 0;
           end else if (later(fin_slot, slot)) begin
             expected.push_back('{cycle: cycle_count + 1, slot: slot,
-                                 entries: model_pending[slot][fin_sym]});
+                               entries: model_pending[slot][fin_sym]});
             model_pending[slot][fin_sym] = 0;
           end
         end
