@@ -534,7 +534,7 @@ Weaknesses
   of the former 16-bit REB word, for an RE within 7 LSB of negative full scale. The products
   and sums of the search were read to be wide enough for it, but no test drives such an RE.
 - ``pxo_reb_own_chk`` restates the dropped-claim lanes from the rules of the ``pxo_reb`` page,
-  but it reads the unit's own pending claims and need counts to do so. A fault in how a claim
+  but it reads the unit's own pending claims and need masks to do so. A fault in how a claim
   enters or leaves the pending claims is therefore caught by the testbenches' own records
   (``reb_own_unit`` and ``reb_own_victims_unit``), not by the checker in the top-level tests.
 - The checker of ``pxo_dmrs`` reaches three signals inside ``pxo_dmrs_walk`` and

@@ -563,7 +563,8 @@ Not covered yet
 - No test keeps the reset ring size of 0 and checks that no record is written.
 - ``ALIGN_LOST`` needs more than 65,535 pending discards, about ten slots of a held port, and
   has no test.
-- A full completion FIFO that stalls the back end at the end of a slot has no test.
+- A full completion FIFO, which stops the back end once every in-flight entry has been walked,
+  has no test.
 - Slips, tracking and the LLR values need the model's cases. The search has its own tests,
   see `Top-level search tests`_.
 - A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
@@ -3172,7 +3173,7 @@ buffer's properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_a
 properties as assumptions. It also proves ``p_flush_hold`` (concurrent form
 ``a_hold_unwritten`` of ``pxo_reb_own_chk``): after a flush, until the first done record of a
 symbol 0, no entry reads written and no need is held. It takes as an assumption that a flush
-meets no claim, pending claim, need or stale release, which holds because the search's
+meets no claim, pending claim, need or stale need, which holds because the search's
 alignment leaves no slot in flight. The watched subcarrier and its bin are tied together, and
 the buffer's 224 banks are cut points.
 
