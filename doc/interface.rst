@@ -1200,8 +1200,9 @@ is when (``RING_WPTR`` + 1) mod ``RING_SIZE`` differs from ``RING_RPTR``. At mos
 outstanding. ``RING_WPTR`` advances when the write response arrives, whatever its value, and
 ``IRQ_STATUS.COMPLETION`` is set at the same time. A response other than OKAY is not retried,
 its address goes to ``AXI_ERR_ADDR``, ``AXI_ERR_CNT`` counts it and ``IRQ_STATUS.AXI_ERROR`` is
-set. While the ring is full, records wait in a 16-entry FIFO. When that FIFO is full, the back
-end stalls at the end of the next slot, which in time leads to an overrun.
+set. While the ring is full, records wait in a 16-entry FIFO. When that FIFO is full, no
+in-flight entry is freed, so the back end stops once it has finished the descriptors in the
+in-flight table, and descriptors of later slots find no free entry and are retired ``LATE``.
 
 Errors
 ------
@@ -1216,8 +1217,9 @@ Errors
        ``INPUT_ERROR``
    * - FFT writes a symbol that a descriptor has not finished reading (a slot two later
        arrives at its place)
-     - The write goes ahead. Every descriptor of the older slot keeps its LLR count, completes
-       with status ``OVERRUN``, and ``REB_OVERRUN`` is raised
+     - The write goes ahead. Every descriptor that still needed the symbol keeps its LLR count
+       and completes with status ``OVERRUN``, and ``REB_OVERRUN`` is raised. Descriptors of the
+       same slot that had finished reading the symbol are not affected
    * - Descriptor for a past slot, past its cut-off, or without a free in-flight entry
      - Status ``LATE``, no LLRs, ``LATE`` interrupt
    * - Bad register access, locked register, push to a full queue

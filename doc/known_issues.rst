@@ -411,9 +411,6 @@ Weaknesses
   slot's descriptors stay in flight past the dispatch of the slot two later, so the third
   descriptor of that slot can be retired ``LATE`` and the backlog is not shown to stay bounded.
   This is analysis from the unit pages, not measured.
-- The count of 34 beats that the equalizer holds under a stalled sink, which decides whether a
-  small slot completes ``OK`` under a held sink, is derived from the ``pxo_eq`` page and has not
-  been measured.
 - The rounding bound that flags a lost rank in ``pxo_mmse`` separates by a small factor. The
   four-layer sets with two identical antennas and no noise that the floor does not clamp reach
   a pivot below 2.7 times its squared row norm, and the unclamped channel sets of the noiseless
@@ -537,7 +534,7 @@ Weaknesses
   of the former 16-bit REB word, for an RE within 7 LSB of negative full scale. The products
   and sums of the search were read to be wide enough for it, but no test drives such an RE.
 - ``pxo_reb_own_chk`` restates the dropped-claim lanes from the rules of the ``pxo_reb`` page,
-  but it reads the unit's own pending claims and need counts to do so. A fault in how a claim
+  but it reads the unit's own pending claims and need masks to do so. A fault in how a claim
   enters or leaves the pending claims is therefore caught by the testbenches' own records
   (``reb_own_unit`` and ``reb_own_victims_unit``), not by the checker in the top-level tests.
 - The checker of ``pxo_dmrs`` reaches three signals inside ``pxo_dmrs_walk`` and

@@ -137,8 +137,10 @@ Commands run one after the other. Decimal fields are written as ``d`` and hexade
      - Stop one port for that many vector periods while the others go on. Then every port
        waits until the held port has caught up at the pace. When the other ports run more
        than 16 samples ahead, the samples beyond 16 are discarded and counted on each of them
-   * - ``sink random d:percent d:seed``, ``sink periodic d:on d:off``, ``sink ready``
-     - LLR sink ready pattern. ``random`` holds ``tready`` low on ``percent`` of the cycles
+   * - ``sink random d:percent d:seed``, ``sink periodic d:on d:off``, ``sink ready``,
+       ``sink hold``
+     - LLR sink ready pattern. ``random`` holds ``tready`` low on ``percent`` of the cycles,
+       and ``hold`` keeps it low until the next ``sink`` command
    * - ``axi d:aw_delay d:w_delay d:b_delay``
      - Cycles the AXI slave waits before each ready and before each response
    * - ``desc h:w0 ... h:w15``
@@ -210,13 +212,21 @@ checksum runs over the slot's LLRs in stream order from h = 0 as h = h x 0x10000
 rule are checked as for a slot with beats, and a wrong checksum is reported at the slot's last
 beat.
 
+A slot whose LLR values are not defined, such as one that completes ``OVERRUN``, is given by
+one line ``count h:tag d:abs_slot d:llr_count flag`` and is checked on its count and the stream
+rules only. A line ``lead h:tag d:abs_slot d:llr_count flag d:low d:high`` followed by the
+slot's beats does the same and also counts the leading LLRs that match the beats, up to the
+first that differs. At ``end`` the testbench prints that count and fails unless it lies from
+``low`` to ``high``.
+
 Expected records
 ~~~~~~~~~~~~~~~~
 
 ``expect_records.txt`` holds one line per pushed descriptor, in push order: a flag (``req``, or
 ``opt`` for a record that a reset may discard) followed by the sixteen 8-digit record words,
 word 0 first. The testbench takes the record at ``RING_BASE + 64 x index`` after each write
-response and compares all sixteen words.
+response and compares all sixteen words. A line ``mask`` with sixteen words before a record
+limits the compare of that record to the bits set in the mask.
 
 LLR magnitude classes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -389,6 +399,14 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
        the release, slot 100's stream with its full LLR count and its record with status
        OVERRUN, its full LLR and RE counts and its sequence number, then a later slot with
        status OK, and ``OVERRUN_CNT`` of 1
+   * - ``top_hold_beats``
+     - 223
+     - The sink held low from the enable until symbol 2 of slot 103 over three descriptors of
+       slot 100 of one layer of QPSK: 72, 72 and 552 REs (9, 9 and 69 beats). The equalizer's
+       buffer reads are counted from the enable, must not change between symbols 4 and 12 of
+       slot 101, and must fill the 34 beats of the interface rule (two whole descriptors and
+       the whole beats of the third). After the release the first two complete OK and the
+       third OVERRUN with its full counts, and ``OVERRUN_CNT`` reads 1
    * - ``top_slot_renumber``
      - 214
      - ``ABS_SLOT`` and ``SRCH_FRAME`` writes refused with a slot in flight, with and without a
@@ -545,7 +563,8 @@ Not covered yet
 - No test keeps the reset ring size of 0 and checks that no record is written.
 - ``ALIGN_LOST`` needs more than 65,535 pending discards, about ten slots of a held port, and
   has no test.
-- A full completion FIFO that stalls the back end at the end of a slot has no test.
+- A full completion FIFO, which stops the back end once every in-flight entry has been walked,
+  has no test.
 - Slips, tracking and the LLR values need the model's cases. The search has its own tests,
   see `Top-level search tests`_.
 - A mismatch report names the slot tag, the beat and the LLR index but not the RE index,
@@ -613,7 +632,8 @@ in-flight entry of an odd slot holds one layer with double-symbol DMRS at symbol
 at 10 and 11 on three RBs. The symbols are marked written one after the other, and the REB
 read port answers two cycles after each accept with a ready that drops at random. The testbench
 expects the releases of ring positions 16, 17, 24 and 25 in that order, each second release in
-the cycle after the first, as the :doc:`units/pxo_dmrs` page gives them, and 36 LS beats.
+the cycle after the first and each naming entry 0, as the :doc:`units/pxo_dmrs` page gives
+them, and 36 LS beats.
 
 DMRS LS unit test
 -----------------
@@ -625,8 +645,8 @@ n_SCID and DMRS reference point. Their 19-bit REB contents are typical, full-ran
 next to full scale, and the symbol exponents include steps beyond the alignment limit of 20.
 The REB read port and ``dmrs_chest_ready`` drop at random, and a ``ctl_dp_clear`` falls
 between some descriptors. The script compares every LS beat (entry, occasion, first, last,
-group, TD component, RE index, exponent and the four LS values) and every release with the
-bit-true model (``occasions`` in ``dv/model/pxo_model/dmrs.py``), 10,560 beats, with
+group, TD component, RE index, exponent and the four LS values) and every release, with the
+entry it names, with the bit-true model (``occasions`` in ``dv/model/pxo_model/dmrs.py``), 10,560 beats, with
 saturated LS values in 18 of the 40 descriptors.
 
 Channel estimation unit test
@@ -696,10 +716,11 @@ Buffer ownership unit test
 
 ``make test-reb_own_unit`` (seed 301) drives ``pxo_reb_own`` alone with its checker. It makes a
 claim at each offset from -4 to 4 cycles from a symbol's done record, as the unit sees the
-record, and checks that each claim is counted as exactly one need, that nothing stays pending
+record, and checks that each claim sets the need of its entry, that nothing stays pending
 and that one release clears the need. It then makes a claim in the cycle of the first beat of
-the slot two later over the claimed symbol and checks that no need is taken and that the later
-slot's done record reports the claimed slot once as an overrun.
+the slot two later over the claimed symbol and checks that no need is taken, that the later
+slot's done record reports the claimed slot once as an overrun, and that the claim's later
+release clears its stale need.
 
 A last case flushes the unit as the search's slot alignment does, over a written symbol that
 carries the number of the first aligned slot X and one that carries X + 3, later than X + 1,
@@ -712,13 +733,15 @@ a waiting claim of X + 1. The expected values come from the ownership rules of
 :doc:`units/pxo_reb`.
 
 ``make test-reb_own_victims_unit`` (seed 302) drives ``pxo_reb_own`` with its checker into the
-worst cycle of the overrun report. Slot s has symbols 5 and 6 written and claimed, and slots
-s + 1 and s + 2 each wait for symbols 8 and 9 in the two pending claims. In one cycle a beat of
-s + 2 writes over symbol 5 while the done record of symbol 8 of s + 3 drops both claims, and in
-the next cycle the same happens to symbol 6 and symbol 9. The testbench keeps its own record
-of the table, the needs and the pending claims by the rules of :doc:`units/pxo_reb`, predicts
-the victims of every cycle from it, and checks that each is reported exactly once, in the
-cycle after it was found, and that no other report appears. The case runs at s = 100, 205 and
+worst cycle of the overrun report. Slot s has symbols 5 and 6 written and claimed by two
+in-flight entries, of which the first has released symbol 5, and slots s + 1 and s + 2 (one
+entry each) wait for symbols 8 and 9 in the two pending claims. In one cycle a beat of s + 2
+writes over symbol 5 while the done record of symbol 8 of s + 3 drops both claims, and in the
+next cycle the same happens to symbol 6 and symbol 9. The testbench keeps its own record of the
+table, the needing entries and the pending claims by the rules of :doc:`units/pxo_reb`, predicts
+the victims of every cycle with their entries from it, and checks that each is reported
+exactly once, in the cycle after it was found, with exactly those entries (symbol 5 names only
+the second entry of s), and that no other report appears. The case runs at s = 100, 205 and
 20,478, on both ring halves and across the wrap of the slot number. A second case lets a claim
 of slot s + 1 wait for symbol 9 while slot s + 3 writes symbol 8 and then symbol 9, and checks
 that only the done record of symbol 9 drops it, at s = 300 and 20,479. A drop rule that
@@ -1188,6 +1211,39 @@ the others also after it, where ``mmse_unit`` matched the model bit for bit as w
 ``top_load`` was not run again. The limits of ``top_e2e_same_antennas`` and the register reads of
 ``top_e2e_short_noise`` were shown to fail on copies of their cases with a limit tightened to
 0.001 and with one expected noise register one LSB off.
+
+The held-sink cases (``make top-hold``, and in ``make test``) hold the sink low from before
+enable until 1,000 vectors after the last sample of symbol 13 of slot s + 2, which is more than
+twice the 1,330 clocks in which a symbol is written at FFT 512. Slot s carries descriptors of
+one layer of QPSK on 1 to 4 RBs, and slots s + 1 to s + 3 carry no PDSCH. At the end of slot
+s + 3 the case reads ``IRQ_STATUS.REB_OVERRUN`` and ``OVERRUN_CNT``. Whether a descriptor fits
+in the 34 held beats follows the rule of the interface page, and the cases use only LLR counts
+for which the whole-beat count of the interface page and the full-beat count of the
+``pxo_reb`` page agree.
+
+.. list-table:: Held-sink cases
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Test
+     - Seed
+     - Case
+   * - ``top_hold_three``
+     - 461
+     - Three descriptors of 144, 144 and 60 LLRs (9, 9 and 4 beats). All complete ``OK`` with
+       every LLR, record and interface dump exact, ``REB_OVERRUN`` clear and ``OVERRUN_CNT`` 0
+   * - ``top_hold_boundary``
+     - 462
+     - Five descriptors of 9, 9, 4, 12 and 3 beats. The first four fill the 34 beats and
+       complete ``OK`` with exact LLRs and records. The fifth completes ``OVERRUN`` with its
+       full LLR and RE counts (the FFT saturations, clamped sets and SINR sums of its record
+       are not compared), ``REB_OVERRUN`` is set and ``OVERRUN_CNT`` reads 1
+   * - ``top_hold_measure``
+     - 463
+     - One descriptor of 1,104 LLRs (69 beats) completes ``OVERRUN`` with its full counts.
+       Its leading LLRs that match the model count what the block held during the stall:
+       at least the 544 of 34 whole beats, and at most 558, short of the RE that would end a
+       descriptor of 35 full beats
 
 Full-load latency
 ~~~~~~~~~~~~~~~~~
@@ -3155,7 +3211,7 @@ buffer's properties (``f_reb_write``, ``f_reb_done``, ``f_re_once`` and ``f_re_a
 properties as assumptions. It also proves ``p_flush_hold`` (concurrent form
 ``a_hold_unwritten`` of ``pxo_reb_own_chk``): after a flush, until the first done record of a
 symbol 0, no entry reads written and no need is held. It takes as an assumption that a flush
-meets no claim, pending claim, need or stale release, which holds because the search's
+meets no claim, pending claim, need or stale need, which holds because the search's
 alignment leaves no slot in flight. The watched subcarrier and its bin are tied together, and
 the buffer's 224 banks are cut points.
 

@@ -12,6 +12,7 @@ dv/tests/pxo_test_hard_reset.sv
 dv/tests/pxo_test_llr_count.sv
 dv/tests/pxo_test_meet.sv
 dv/tests/pxo_test_overrun.sv
+dv/tests/pxo_test_hold_beats.sv
 dv/tests/pxo_test_renumber.sv
 dv/tests/pxo_test_claim.sv
 dv/tests/pxo_test_disable.sv
@@ -19,6 +20,7 @@ dv/tests/pxo_test_lock_meet.sv
 dv/tests/pxo_test_carrier_lock.sv
 dv/tests/pxo_test_abort_beat.sv
 dv/tests/pxo_test_dmrs_release.sv
+dv/tests/pxo_test_lead.sv
 dv/tests/pxo_test_case.sv
 dv/tests/pxo_test_search.sv
 dv/tests/pxo_test_search_meet.sv
