@@ -2518,9 +2518,9 @@ seed plus one.
      - 2
      - 1
      - 1
-     - 5001
+     - 5001, 5003
      - End-to-end cases
-     - Drawn, m018 and m019
+     - Drawn, m018 and m032 (m019 left the table when its line was removed)
    * - ``pxo_dmrs``
      - 3
      - 1
