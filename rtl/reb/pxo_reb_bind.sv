@@ -2,7 +2,12 @@
 
 bind pxo_reb pxo_reb_chk u_pxo_reb_chk (.*);
 
-bind pxo_reb_own pxo_reb_own_chk u_pxo_reb_own_chk (.*);
+// The checker holds the table's beats and done records to the page's flush rules
+bind pxo_reb_own pxo_reb_own_chk u_pxo_reb_own_chk (
+    .*,
+    .wr_take  (wr_apply),
+    .done_take(done_apply)
+);
 
 bind pxo_reb pxo_reb_account_chk u_pxo_reb_account_chk (
     .clk               (clk),

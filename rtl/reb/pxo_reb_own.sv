@@ -62,10 +62,13 @@ module pxo_reb_own
 
   logic                                        beat_hold_q;
   logic                                        done_hold_q;
-  logic                                        beat_hold;
-  logic                                        done_hold;
+  logic                                        beat_first;
+  logic                                        done_first;
+  logic                                        wr_apply;
+  logic                                        done_apply;
   logic                                        wr_take;
   logic                                        done_take;
+  reb_sym_table_t                              table_claim;
 
   logic             [N_REB_POS-1:0]            beat_victim;
   logic             [  N_CLAIM-1:0]            pending_done;
@@ -86,10 +89,16 @@ module pxo_reb_own
   // Ignore the old numbering after a flush: beats until the first beat of a symbol 0, done
   // records until the first done record of a symbol 0. The holds are separate because the done
   // record of the last old symbol can trail the first beats of the new symbol 0.
-  assign beat_hold = ctl_reb_flush || beat_hold_q;
-  assign done_hold = ctl_reb_flush || done_hold_q;
-  assign wr_take = wr_valid && (!beat_hold || (wr_pos == '0) || (wr_pos == REB_POS_W'(N_SYM)));
-  assign done_take = done_valid && (!done_hold || (done.sym == '0));
+  assign beat_first = (wr_pos == '0) || (wr_pos == REB_POS_W'(N_SYM));
+  assign done_first = (done.sym == '0);
+  assign wr_apply = wr_valid && (!(ctl_reb_flush || beat_hold_q) || beat_first);
+  assign done_apply = done_valid && (!(ctl_reb_flush || done_hold_q) || done_first);
+
+  // Let claims, needs and pending claims see the holds of the previous cycle only, so that the
+  // flush input reaches the table and the holds alone. A flush meets no claim, pending claim or
+  // need (the checker asserts it), so the two views differ only where nothing depends on them.
+  assign wr_take = wr_valid && (!beat_hold_q || beat_first);
+  assign done_take = done_valid && (!done_hold_q || done_first);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,8 +108,8 @@ module pxo_reb_own
       beat_hold_q <= 1'b0;
       done_hold_q <= 1'b0;
     end else begin
-      beat_hold_q <= beat_hold && !wr_take;
-      done_hold_q <= done_hold && !done_take;
+      beat_hold_q <= (ctl_reb_flush || beat_hold_q) && !wr_apply;
+      done_hold_q <= (ctl_reb_flush || done_hold_q) && !done_apply;
     end
   end
 
@@ -112,15 +121,28 @@ module pxo_reb_own
         table_next[pos].written = 1'b0;
       end
     end
-    if (wr_take) begin
+    if (wr_apply) begin
       table_next[wr_pos].written  = 1'b0;
       table_next[wr_pos].abs_slot = wr_slot;
     end
-    if (done_take) begin
+    if (done_apply) begin
       table_next[done_pos].written   = 1'b1;
       table_next[done_pos].abs_slot  = done.abs_slot;
       table_next[done_pos].exponent  = done.exponent;
       table_next[done_pos].sat_count = done.sat_count;
+    end
+  end
+
+  // Form the same table without the flush for the claim test
+  always_comb begin
+    table_claim = table_q;
+    if (wr_take) begin
+      table_claim[wr_pos].written  = 1'b0;
+      table_claim[wr_pos].abs_slot = wr_slot;
+    end
+    if (done_take) begin
+      table_claim[done_pos].written  = 1'b1;
+      table_claim[done_pos].abs_slot = done.abs_slot;
     end
   end
 
@@ -129,8 +151,8 @@ module pxo_reb_own
   always_comb begin
     for (int unsigned sym = 0; sym < N_SYM; sym++) begin
       claim_pos[sym] = pxo_reb_pos(ctl_reb_claim.abs_slot, SYM_W'(sym));
-      written_now[sym] = table_next[claim_pos[sym]].written &&
-          (table_next[claim_pos[sym]].abs_slot == ctl_reb_claim.abs_slot);
+      written_now[sym] = table_claim[claim_pos[sym]].written &&
+          (table_claim[claim_pos[sym]].abs_slot == ctl_reb_claim.abs_slot);
     end
     for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
       need_any[pos] = (need_q[READER_DMRS][pos] != '0) || (need_q[READER_EQ][pos] != '0);
