@@ -155,8 +155,10 @@ out of reset, so every access phase completes in one cycle. The request to a uni
 window is registered in the setup phase, so the window block answers from flops. An access
 phase to a window that began in reset had no setup cycle out of reset, so ``pready`` stays low
 for one more cycle while the request is captured. ``prdata`` and ``pslverr`` are
-combinational in the access cycle. A read returns the register values of the access cycle, and
-a write takes effect from the next cycle. ``prdata`` is zero outside an access phase and for
+combinational in the access cycle, from the register values of that cycle and from copies of
+``paddr``, ``pwdata`` and ``pstrb`` taken in the cycle before, which APB4 holds unchanged from
+the setup phase. A read therefore returns the register values of the access cycle, and a write
+takes effect from the next cycle. ``prdata`` is zero outside an access phase and for
 writes. A read of ``DESC_PUSH`` returns zero without an error.
 
 The staging words ``DESC_DATA0`` to ``15`` hold only the defined fields of ``slot_desc_t``. The
@@ -523,8 +525,8 @@ Synthesis
 ---------
 
 ``make synth-pxo_ctl`` synthesizes the unit alone at the slow corner and times its data pins
-at 368.64 MHz, with 30% of the period outside the block on every port. The figures are
-estimates before placement.
+at 368.64 MHz with the port budgets of ``syn/constraint.sdc``. The figures are estimates
+before placement.
 
 .. list-table:: Synthesis of ``pxo_ctl`` (``make synth-pxo_ctl``)
    :header-rows: 1
@@ -534,13 +536,14 @@ estimates before placement.
      - Macros
      - Area
      - Worst setup slack
-   * - 39,924
-     - 9,108
+   * - 40,873
+     - 9,168
      - 16 register files of 32 x 46
-     - 7,649 um2
-     - 499.9 ps
+     - 7,758 um2
+     - 94.0 ps
 
-The worst paths run from ``paddr`` through the read multiplexer to ``prdata``. Every path
+The worst paths run from a window answer (``win_ctl_rsp``) through the read multiplexer to
+``prdata``, within the 20% of the period that a path from an input to an output has. Every path
 between flops has more slack.
 
 Checker

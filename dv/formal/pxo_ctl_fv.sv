@@ -322,6 +322,9 @@ module pxo_ctl_fv
   // they are proved like the properties.
 
   always_comb begin
+    lemma_apb_request :
+    assert (!rst_n || !penable || ((u_ctl.u_regs.apb_addr_q == paddr) &&
+        (u_ctl.u_regs.apb_wdata_q == pwdata[15:0]) && (u_ctl.u_regs.apb_strb_q == pstrb)));
     lemma_push_seq : assert (!rst_n || (next_seq == pushed_q));
     f_held_count : assert (!rst_n || (expect_q == next_seq - seq_t'(held)));
   end

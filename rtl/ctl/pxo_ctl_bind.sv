@@ -5,6 +5,7 @@ bind pxo_ctl pxo_ctl_chk u_pxo_ctl_chk (
     .rst_n                (rst_n),
     .psel                 (psel),
     .penable              (penable),
+    .paddr                (paddr),
     .pwrite               (pwrite),
     .pready               (pready),
     .pslverr              (pslverr),

@@ -10,6 +10,7 @@ module pxo_ctl_chk
     // APB4
     input logic                      psel,
     input logic                      penable,
+    input logic     [APB_ADDR_W-1:0] paddr,
     input logic                      pwrite,
     input logic                      pready,
     input logic                      pslverr,
@@ -93,6 +94,10 @@ module pxo_ctl_chk
   assert property (pslverr |-> psel && penable);
   a_apb_rdata_idle :
   assert property (!(psel && penable && !pwrite) |-> prdata == '0);
+
+  // The access phase is decoded from the address of the cycle before, which APB4 holds
+  a_apb_addr_held :
+  assert property (psel && penable |-> $stable(paddr));
 
   // Window requests only in the completing access cycle, one window at a time
   logic [N_WIN-1:0] win_sel;

@@ -104,6 +104,8 @@ module pxo_ctl_regs
   localparam int unsigned CP_NORMAL_MIN = 36;
   localparam int unsigned SSB_HALF_WIDTH = 120;
   localparam int unsigned CARRIER_SC_W = SC_W + 2;
+  // Low data bits that the write checks read
+  localparam int unsigned CHECK_W = 16;
 
   // Register state
   logic                             enable_q;
@@ -127,6 +129,9 @@ module pxo_ctl_regs
   logic      [DESC_WORDS-1:0][31:0] desc_word_q;
 
   // Address decode
+  logic      [APB_ADDR_W-1:0]       apb_addr_q;
+  logic      [   CHECK_W-1:0]       apb_wdata_q;
+  logic      [           3:0]       apb_strb_q;
   logic                             access;
   logic                             hit_desc_data;
   logic                             hit_drop_count;
@@ -148,13 +153,24 @@ module pxo_ctl_regs
   logic                             write_ok;
   logic      [APB_DATA_W-1:0]       read_data;
 
+  // Decode the access phase from the request of the cycle before
+  // APB4 holds the request from the setup phase through the access phase, so these copies equal
+  // the port in every access phase, and the read multiplexer and pslverr start from flops instead
+  // of the port. They load in every cycle and have no reset, because an access phase that began
+  // in reset must find its request in the first cycle out of reset.
+  always_ff @(posedge clk) begin
+    apb_addr_q  <= paddr;
+    apb_wdata_q <= pwdata[CHECK_W-1:0];
+    apb_strb_q  <= pstrb;
+  end
+
   assign pready = rst_n && !win_wait;
   assign access = psel && penable;
-  assign hit_desc_data = (paddr & DESC_SPAN_MASK) == REG_DESC_DATA0;
-  assign hit_drop_count = (paddr & DROP_SPAN_MASK) == REG_DROP_COUNT0;
-  assign hit_win = (paddr[APB_ADDR_W-1:8] == 4'h1) && (paddr[7:6] != 2'b00);
-  assign desc_idx = paddr[DESC_IDX_W+1:2];
-  assign drop_idx = paddr[ANT_W+1:2];
+  assign hit_desc_data = (apb_addr_q & DESC_SPAN_MASK) == REG_DESC_DATA0;
+  assign hit_drop_count = (apb_addr_q & DROP_SPAN_MASK) == REG_DROP_COUNT0;
+  assign hit_win = (apb_addr_q[APB_ADDR_W-1:8] == 4'h1) && (apb_addr_q[7:6] != 2'b00);
+  assign desc_idx = apb_addr_q[DESC_IDX_W+1:2];
+  assign drop_idx = apb_addr_q[ANT_W+1:2];
   assign slots_in_flight = inflight_regs_count != '0;
   assign slots_held = (queue_regs_count != '0) || slots_in_flight;
   assign fe_busy = fram_ctl_busy || fft_ctl_busy;
@@ -178,7 +194,7 @@ module pxo_ctl_regs
   assign ssb_ok = (ssb_center_q >= SC_W'(SSB_HALF_WIDTH)) && (ssb_top <= carrier_sc);
 
   always_comb begin
-    addr_valid = paddr[1:0] == 2'b00;
+    addr_valid = apb_addr_q[1:0] == 2'b00;
     addr_read_only = 1'b0;
     addr_locked = 1'b0;
     if (hit_win) begin
@@ -186,7 +202,7 @@ module pxo_ctl_regs
     end else if (hit_desc_data || hit_drop_count) begin
       addr_read_only = hit_drop_count;
     end else begin
-      case (paddr)
+      case (apb_addr_q)
         REG_ID, REG_VERSION, REG_STATUS, REG_QUEUE_STATUS, REG_RING_WPTR, REG_AXI_ERR_ADDR,
         REG_AXI_ERR_CNT, REG_LATE_CNT, REG_OVERRUN_CNT, REG_MEAS_INFO, REG_MEAS_COUNT,
         REG_MEAS_POWER0, REG_MEAS_POWER0 + 12'h4, REG_MEAS_POWER0 + 12'h8, REG_MEAS_POWER0 + 12'hC,
@@ -206,37 +222,38 @@ module pxo_ctl_regs
   // Refuse writes by the access rules
   always_comb begin
     write_refused = 1'b0;
-    if (pstrb != STRB_ALL || addr_read_only || (addr_locked && locked)) begin
+    if (apb_strb_q != STRB_ALL || addr_read_only || (addr_locked && locked)) begin
       write_refused = 1'b1;
     end
     if (hit_win && win_rsp.refused) begin
       write_refused = 1'b1;
     end
-    if (paddr == REG_DESC_PUSH) begin
+    if (apb_addr_q == REG_DESC_PUSH) begin
       write_refused = write_refused || (queue_regs_count == QUEUE_CNT_W'(QUEUE_DEPTH)) ||
           sr_regs_busy || !chk_regs_desc_ok || srch_ctl_busy;
     end
-    if (paddr == REG_SLIP) begin
-      write_refused = write_refused || (pwdata[1:0] == 2'b11) || slip_advance_q || slip_retard_q ||
-          trk_ctl_dll_on || srch_ctl_busy;
+    if (apb_addr_q == REG_SLIP) begin
+      write_refused = write_refused || (apb_wdata_q[1:0] == 2'b11) || slip_advance_q ||
+          slip_retard_q || trk_ctl_dll_on || srch_ctl_busy;
     end
-    if (paddr == REG_NCO_FREQ) begin
+    if (apb_addr_q == REG_NCO_FREQ) begin
       write_refused = write_refused || trk_ctl_fll_on;
     end
-    if (paddr == REG_RING_SIZE) begin
-      write_refused = write_refused || (pwdata[15:0] < 16'd2);
+    if (apb_addr_q == REG_RING_SIZE) begin
+      write_refused = write_refused || (apb_wdata_q[15:0] < 16'd2);
     end
-    if (paddr == REG_ABS_SLOT) begin
-      write_refused = write_refused || (pwdata[ABS_SLOT_W-1:0] > SLOT_LAST) || slots_in_flight;
+    if (apb_addr_q == REG_ABS_SLOT) begin
+      write_refused = write_refused || (apb_wdata_q[ABS_SLOT_W-1:0] > SLOT_LAST) || slots_in_flight;
     end
-    if (paddr == REG_SRCH_FRAME) begin
+    if (apb_addr_q == REG_SRCH_FRAME) begin
       write_refused = write_refused || slots_in_flight;
     end
-    if (paddr == REG_CTRL) begin
-      write_refused = write_refused || (pwdata[0] && !pwdata[1] && !sr_regs_busy && !carrier_ok);
+    if (apb_addr_q == REG_CTRL) begin
+      write_refused = write_refused ||
+          (apb_wdata_q[0] && !apb_wdata_q[1] && !sr_regs_busy && !carrier_ok);
     end
-    if (paddr == REG_SRCH_CTRL) begin
-      write_refused = write_refused || (pwdata[0] && !ssb_ok);
+    if (apb_addr_q == REG_SRCH_CTRL) begin
+      write_refused = write_refused || (apb_wdata_q[0] && !ssb_ok);
     end
   end
 
@@ -261,7 +278,7 @@ module pxo_ctl_regs
 
   always_comb begin
     for (int unsigned win = 0; win < N_WIN; win++) begin
-      win_sel[win] = hit_win && (paddr[7:6] == 2'(win + 1));
+      win_sel[win] = (paddr[APB_ADDR_W-1:8] == 4'h1) && (paddr[7:6] == 2'(win + 1));
     end
   end
 
@@ -333,26 +350,26 @@ module pxo_ctl_regs
   logic wr_ring_size;
   logic wr_ring_rptr;
 
-  assign wr_ctrl = write_ok && (paddr == REG_CTRL);
-  assign wr_irq_status = write_ok && (paddr == REG_IRQ_STATUS);
-  assign wr_irq_enable = write_ok && (paddr == REG_IRQ_ENABLE);
-  assign wr_carrier = write_ok && (paddr == REG_CARRIER);
-  assign wr_f0_phase = write_ok && (paddr == REG_F0_PHASE);
-  assign wr_ssb_center = write_ok && (paddr == REG_SSB_CENTER);
-  assign wr_ingress = write_ok && (paddr == REG_INGRESS);
-  assign wr_nco_freq = write_ok && (paddr == REG_NCO_FREQ);
-  assign wr_timing = write_ok && (paddr == REG_TIMING);
-  assign wr_slip = write_ok && (paddr == REG_SLIP);
-  assign wr_abs_slot = write_ok && (paddr == REG_ABS_SLOT);
-  assign wr_drift = write_ok && (paddr == REG_DRIFT);
-  assign wr_chest = write_ok && (paddr == REG_CHEST);
-  assign wr_noise_floor = write_ok && (paddr == REG_NOISE_FLOOR);
-  assign wr_llr_scale = write_ok && (paddr == REG_LLR_SCALE);
+  assign wr_ctrl = write_ok && (apb_addr_q == REG_CTRL);
+  assign wr_irq_status = write_ok && (apb_addr_q == REG_IRQ_STATUS);
+  assign wr_irq_enable = write_ok && (apb_addr_q == REG_IRQ_ENABLE);
+  assign wr_carrier = write_ok && (apb_addr_q == REG_CARRIER);
+  assign wr_f0_phase = write_ok && (apb_addr_q == REG_F0_PHASE);
+  assign wr_ssb_center = write_ok && (apb_addr_q == REG_SSB_CENTER);
+  assign wr_ingress = write_ok && (apb_addr_q == REG_INGRESS);
+  assign wr_nco_freq = write_ok && (apb_addr_q == REG_NCO_FREQ);
+  assign wr_timing = write_ok && (apb_addr_q == REG_TIMING);
+  assign wr_slip = write_ok && (apb_addr_q == REG_SLIP);
+  assign wr_abs_slot = write_ok && (apb_addr_q == REG_ABS_SLOT);
+  assign wr_drift = write_ok && (apb_addr_q == REG_DRIFT);
+  assign wr_chest = write_ok && (apb_addr_q == REG_CHEST);
+  assign wr_noise_floor = write_ok && (apb_addr_q == REG_NOISE_FLOOR);
+  assign wr_llr_scale = write_ok && (apb_addr_q == REG_LLR_SCALE);
   assign wr_desc_data = write_ok && hit_desc_data;
-  assign wr_ring_base = write_ok && (paddr == REG_RING_BASE);
-  assign wr_ring_size = write_ok && (paddr == REG_RING_SIZE);
-  assign wr_ring_rptr = write_ok && (paddr == REG_RING_RPTR);
-  assign regs_queue_push = write_ok && (paddr == REG_DESC_PUSH);
+  assign wr_ring_base = write_ok && (apb_addr_q == REG_RING_BASE);
+  assign wr_ring_size = write_ok && (apb_addr_q == REG_RING_SIZE);
+  assign wr_ring_rptr = write_ok && (apb_addr_q == REG_RING_RPTR);
+  assign regs_queue_push = write_ok && (apb_addr_q == REG_DESC_PUSH);
 
   // Control, ignored while a soft reset runs
   logic ctrl_take;
@@ -577,7 +594,7 @@ module pxo_ctl_regs
     end else if (hit_drop_count) begin
       read_data = stat_drop_count[drop_idx];
     end else begin
-      case (paddr)
+      case (apb_addr_q)
         REG_ID: read_data = PXO_ID;
         REG_VERSION: read_data = PXO_VERSION;
         REG_CTRL: read_data[1:0] = {sr_regs_busy, enable_q};
