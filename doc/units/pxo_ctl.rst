@@ -433,7 +433,7 @@ FIFO is not full, and always while a soft reset runs. It depends only on registe
 ``eq_ctl_stats_valid`` and ``ctl_eq_stats_ready`` are both high in cycle n, and no soft reset
 runs, the record is written into the completion FIFO, the entry named by ``idx`` is freed and the
 retire head is removed, all visible from cycle n + 1. ``OVERRUN_CNT`` counts the record in
-cycle n + 1 if its status is OVERRUN.
+cycle n + 1 if its status is OVERRUN, and shows the new count from cycle n + 2.
 
 Statistics that arrive while a soft reset runs are accepted and discarded, and the table is
 left to the clear. Statistics with ``aborted`` set are expected only during a soft reset (the

@@ -289,13 +289,26 @@ module pxo_ctl_status
       .count    (late_cnt_q)
   );
 
+  // Count an OVERRUN record from a flop
+  // Its status follows the overrun reports of the retire cycle, which come late from pxo_reb, so
+  // the count takes it one cycle after the retire.
+  logic overrun_retired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_retired_q <= 1'b0;
+    end else begin
+      overrun_retired_q <= retire_regs_overrun;
+    end
+  end
+
   pxo_sat_count #(
       .WIDTH(COUNT_W)
   ) u_overrun_cnt (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .increment(retire_regs_overrun),
+      .increment(overrun_retired_q),
       .count    (overrun_cnt_q)
   );
 
