@@ -393,8 +393,9 @@ the unit runs, that a detection has a sequence that ``SRCH_CTRL.N_ID2`` allows, 
 ``srch_pss_accept_id`` when the tick of its best sample (``pss_at`` + 131D) is at or after the
 first tick that left after the accept, that no detection's ``pss_at`` lies in a valid window
 of ``srch_pss_excl`` of its N_ID(2) (checked against the entries held in the cycle of the
-report), that the vectors come at least three cycles apart while the unit runs, and that the
-hypothesis is -2 to 2.
+report), that the last metric of a decimated sample comes at least five cycles after its
+first, when the exclusion flags of that sample are ready, that the vectors come at least three
+cycles apart while the unit runs, and that the hypothesis is -2 to 2.
 
 Special cases
 -------------

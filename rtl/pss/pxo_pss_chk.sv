@@ -2,6 +2,7 @@
 
 module pxo_pss_chk
   import pxo_pkg::*;
+  import pxo_pss_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,13 @@ module pxo_pss_chk
     input vec_idx_t         pss_srch_start,
     input logic             pss_srch_tick_valid,
     input logic             pss_srch_det_valid,
-    input logic             pss_srch_rate_error
+    input logic             pss_srch_rate_error,
+
+    input logic        comb_det_valid,
+    // Only the order of the metrics is checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pss_metric_t comb_det_metric
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam vec_idx_t DET_BACK = 258;
@@ -166,6 +173,33 @@ module pxo_pss_chk
 
   det_not_excluded_a :
   assert property (@(posedge clk) disable iff (!rst_n) pss_srch_det_valid |-> (det_excluded == '0));
+
+  // The exclusion flags of a sample are ready five cycles after its first metric, so its last
+  // metric must come later than that
+  localparam int unsigned MASK_LATENCY = 5;
+
+  logic       metric_first;
+  logic       metric_last;
+  logic [7:0] since_first_q;
+
+  assign metric_first = comb_det_valid && (comb_det_metric.n_id2 == 2'd0)
+      && (comb_det_metric.cfo_hyp == -3'sd2);
+  assign metric_last = comb_det_valid && (comb_det_metric.n_id2 == 2'd2)
+      && (comb_det_metric.cfo_hyp == 3'sd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_first_q <= '0;
+    end else if (metric_first) begin
+      since_first_q <= 8'd1;
+    end else if ((since_first_q != '0) && (since_first_q != 8'hff)) begin
+      since_first_q <= since_first_q + 1'b1;
+    end
+  end
+
+  mask_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      metric_last |-> (since_first_q >= 8'(MASK_LATENCY)));
 
   // Vectors come at least three cycles apart while the unit runs
   vector_spacing_a :

@@ -21,7 +21,7 @@ module pxo_pss_mask
     output logic [PSS_SEQS-1:0] mask_det_excl
 );
 
-  // Take the sample index with its first metric. The flags are ready four cycles later, long
+  // Take the sample index with its first metric. The flags are ready five cycles later, long
   // before the last metric of the same sample, which the detector waits for.
   logic metric_first;
 
@@ -64,9 +64,11 @@ module pxo_pss_mask
     end
   end
 
-  // Distance from each window start
+  // Take the window starts at the edge that ends x1. The subtraction is a stage later, so that
+  // the port feeds only flops and every field is still sampled in the cycle it always was.
   logic     x2_valid_q;
-  vec_idx_t x2_offset_q[SRCH_EXCL_N];
+  vec_idx_t x2_at_q;
+  vec_idx_t x2_start_q [SRCH_EXCL_N];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,8 +80,33 @@ module pxo_pss_mask
 
   always_ff @(posedge clk) begin
     if (x1_valid_q) begin
+      x2_at_q <= x1_at_q;
       for (int unsigned e = 0; e < SRCH_EXCL_N; e++) begin
-        x2_offset_q[e] <= x1_at_q - srch_pss_excl[e].start;
+        x2_start_q[e] <= srch_pss_excl[e].start;
+      end
+    end
+  end
+
+  // Distance from each window start, with the entry's sequences
+  logic                                     x3_valid_q;
+  vec_idx_t                                 x3_offset_q[SRCH_EXCL_N];
+  logic     [SRCH_EXCL_N-1:0][PSS_SEQS-1:0] x3_seqs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x3_valid_q <= 1'b0;
+    end else begin
+      x3_valid_q <= x2_valid_q && !pss_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x2_valid_q) begin
+      for (int unsigned e = 0; e < SRCH_EXCL_N; e++) begin
+        x3_offset_q[e] <= x2_at_q - x2_start_q[e];
+        for (int unsigned u = 0; u < PSS_SEQS; u++) begin
+          x3_seqs_q[e][u] <= srch_pss_excl[e].valid && (srch_pss_excl[e].n_id2 == 2'(u));
+        end
       end
     end
   end
@@ -95,11 +122,8 @@ module pxo_pss_mask
   always_comb begin
     hit = '0;
     for (int unsigned e = 0; e < SRCH_EXCL_N; e++) begin
-      for (int unsigned u = 0; u < PSS_SEQS; u++) begin
-        if (srch_pss_excl[e].valid && (srch_pss_excl[e].n_id2 == 2'(u))
-            && (x2_offset_q[e] <= span)) begin
-          hit[u] = 1'b1;
-        end
+      if (x3_offset_q[e] <= span) begin
+        hit = hit | x3_seqs_q[e];
       end
     end
   end
@@ -109,7 +133,7 @@ module pxo_pss_mask
       mask_det_excl <= '0;
     end else if (pss_clear) begin
       mask_det_excl <= '0;
-    end else if (x2_valid_q) begin
+    end else if (x3_valid_q) begin
       mask_det_excl <= hit;
     end
   end
