@@ -418,12 +418,28 @@ module pxo_sss_seq
     end
   end
 
+  // Close the acquisition window a cycle after the start vector is taken, so that the start
+  // port feeds only flops. The first tick of a round comes tens of cycles after its start, long
+  // after the deadline is set.
+  logic start_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_taken_q <= 1'b0;
+      acq_deadline  <= '0;
+    end else begin
+      start_taken_q <= running && !regs_seq_start && !abort && pss_srch_start_valid;
+      if (start_taken_q) begin
+        acq_deadline <= n0_q + acq_span;
+      end
+    end
+  end
+
   // Acquisition and confirmation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q         <= 1'b0;
       n0_q                 <= '0;
-      acq_deadline         <= '0;
       close_pending_q      <= 1'b0;
       close_at_q           <= '0;
       seq_regs_restarts    <= '0;
@@ -467,7 +483,6 @@ module pxo_sss_seq
         if (pss_srch_start_valid) begin
           start_seen_q <= 1'b1;
           n0_q         <= pss_srch_start;
-          acq_deadline <= pss_srch_start + acq_span;
         end
 
         if (acq_late && acq_busy && !close_pending_q) begin

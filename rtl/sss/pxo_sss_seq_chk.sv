@@ -35,6 +35,7 @@ module pxo_sss_seq_chk
     input logic               srch_trk_regrid_valid,
     input grid_load_t         srch_trk_regrid,
     input logic               tick_valid_q,
+    input logic               start_taken_q,
     input pss_tick_t          tick_q,
     input vec_idx_t           acq_load_ahead,
     input logic               srch_ctl_done,
@@ -169,6 +170,10 @@ module pxo_sss_seq_chk
   det_spacing_a :
   assert property (@(posedge clk) disable iff (!rst_n) (det_valid_q && det_seen_q)
       |-> !det_spacing[VEC_IDX_W-1] && (det_spacing >= (vec_idx_t'(127) << decim_log2)));
+
+  // The acquisition deadline is set a cycle after the start, so no tick may meet that cycle
+  deadline_before_tick_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_taken_q |-> !tick_valid_q);
 
   window_compare_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) window_det |-> !acq_busy);
