@@ -18,6 +18,8 @@ module pxo_grid_fv
     input logic            regs_seq_start,
     input srch_cfg_t       regs_seq_cfg,
     input logic            regs_seq_frame_write,
+    input logic      [9:0] regs_seq_frame_sfn,
+    input logic            regs_seq_frame_half,
     input logic      [9:0] regs_seq_sfn,
     input logic            regs_seq_half,
 
@@ -85,9 +87,9 @@ module pxo_grid_fv
   logic        [31:0] seq_regs_pbch_metric;
   vec_idx_t           seq_regs_acq_at;
   logic        [31:0] seq_regs_acq_metric;
-  logic         [3:0] seq_regs_restarts;
+  logic        [ 3:0] seq_regs_restarts;
   logic               srch_pss_accept;
-  logic         [1:0] srch_pss_accept_id;
+  logic        [ 1:0] srch_pss_accept_id;
   srch_excl_t         srch_pss_excl;
   win_rsp_t           win_ctl_rsp;
   logic               trk_ingress_nco_valid;
@@ -113,6 +115,8 @@ module pxo_grid_fv
       .regs_seq_start        (regs_seq_start),
       .regs_seq_cfg          (regs_seq_cfg),
       .regs_seq_frame_write  (regs_seq_frame_write),
+      .regs_seq_frame_sfn    (regs_seq_frame_sfn),
+      .regs_seq_frame_half   (regs_seq_frame_half),
       .regs_seq_sfn          (regs_seq_sfn),
       .regs_seq_half         (regs_seq_half),
       .srch_pss_run          (srch_pss_run),

@@ -64,6 +64,8 @@ module pxo_sss
   logic                regs_seq_start;
   srch_cfg_t           regs_seq_cfg;
   logic                regs_seq_frame_write;
+  logic         [ 9:0] regs_seq_frame_sfn;
+  logic                regs_seq_frame_half;
   logic         [ 9:0] regs_seq_sfn;
   logic                regs_seq_half;
   logic                seq_regs_running;
@@ -124,6 +126,8 @@ module pxo_sss
       .regs_seq_start      (regs_seq_start),
       .regs_seq_cfg        (regs_seq_cfg),
       .regs_seq_frame_write(regs_seq_frame_write),
+      .regs_seq_frame_sfn  (regs_seq_frame_sfn),
+      .regs_seq_frame_half (regs_seq_frame_half),
       .regs_seq_sfn        (regs_seq_sfn),
       .regs_seq_half       (regs_seq_half)
   );
@@ -139,6 +143,8 @@ module pxo_sss
       .regs_seq_start        (regs_seq_start),
       .regs_seq_cfg          (regs_seq_cfg),
       .regs_seq_frame_write  (regs_seq_frame_write),
+      .regs_seq_frame_sfn    (regs_seq_frame_sfn),
+      .regs_seq_frame_half   (regs_seq_frame_half),
       .regs_seq_sfn          (regs_seq_sfn),
       .regs_seq_half         (regs_seq_half),
       .srch_pss_run          (srch_pss_run),

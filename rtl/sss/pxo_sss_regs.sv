@@ -32,6 +32,8 @@ module pxo_sss_regs
     output logic            regs_seq_start,
     output srch_cfg_t       regs_seq_cfg,
     output logic            regs_seq_frame_write,
+    output logic      [9:0] regs_seq_frame_sfn,
+    output logic            regs_seq_frame_half,
     output logic      [9:0] regs_seq_sfn,
     output logic            regs_seq_half
 );
@@ -145,11 +147,17 @@ module pxo_sss_regs
   assign take = ctl_win_req.sel && ctl_win_req.write && ctl_win_req.commit && win_ctl_rsp.valid
       && !win_ctl_rsp.refused;
   assign regs_seq_start = take && (ctl_win_req.addr == SRCH_CTRL) && start_bit;
-  assign regs_seq_frame_write = take && (ctl_win_req.addr == SRCH_FRAME);
 
-  // The slot load of a SRCH_FRAME write uses the written value
-  assign regs_seq_sfn = regs_seq_frame_write ? ctl_win_req.wdata[9:0] : sfn_q;
-  assign regs_seq_half = regs_seq_frame_write ? ctl_win_req.wdata[16] : half_q;
+  // Decode a SRCH_FRAME write apart from take. The register is never refused, and its slot
+  // load must not wait for the refusal checks of the other registers.
+  assign regs_seq_frame_write = ctl_win_req.sel && ctl_win_req.write && ctl_win_req.commit
+      && (ctl_win_req.addr == SRCH_FRAME);
+
+  // Pass the written and the held frame number, the slot load picks one after its sums
+  assign regs_seq_frame_sfn = ctl_win_req.wdata[9:0];
+  assign regs_seq_frame_half = ctl_win_req.wdata[16];
+  assign regs_seq_sfn = sfn_q;
+  assign regs_seq_half = half_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +180,7 @@ module pxo_sss_regs
       if (take && (ctl_win_req.addr == SRCH_THR)) begin
         regs_seq_cfg.thr <= ctl_win_req.wdata[PSS_THR_W-1:0];
       end
-      if (take && (ctl_win_req.addr == SRCH_FRAME)) begin
+      if (regs_seq_frame_write) begin
         sfn_q  <= ctl_win_req.wdata[9:0];
         half_q <= ctl_win_req.wdata[16];
       end

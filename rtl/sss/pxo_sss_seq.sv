@@ -15,6 +15,8 @@ module pxo_sss_seq
     input logic            regs_seq_start,
     input srch_cfg_t       regs_seq_cfg,
     input logic            regs_seq_frame_write,
+    input logic      [9:0] regs_seq_frame_sfn,
+    input logic            regs_seq_frame_half,
     input logic      [9:0] regs_seq_sfn,
     input logic            regs_seq_half,
 
@@ -767,6 +769,8 @@ module pxo_sss_seq
       .ctl_dp_clear        (ctl_dp_clear),
       .regs_seq_start      (regs_seq_start),
       .regs_seq_frame_write(regs_seq_frame_write),
+      .regs_seq_frame_sfn  (regs_seq_frame_sfn),
+      .regs_seq_frame_half (regs_seq_frame_half),
       .regs_seq_sfn        (regs_seq_sfn),
       .regs_seq_half       (regs_seq_half),
       .fram_ctl_slot_start (fram_ctl_slot_start),
