@@ -772,3 +772,7 @@ only when the last look-ahead stage and the last weight stage are valid. ``pxo_c
 and ``pxo_chest_setup_chk`` assert that the valid bits fill in order, that a valid last
 look-ahead stage holds the walk's current position, that the first weight stage holds the
 current descriptor's occasions, and that a frame or a weight is loaded only from a valid stage.
+
+The walk registers the in-flight entry of an occasion when it takes the record and decodes the
+slot configuration from that register in the following cycle. ``pxo_chest_setup_chk`` asserts
+that the register equals the table entry while the walk decodes it and computes the weight.

@@ -16,6 +16,7 @@ module pxo_chest_setup
 
     // Walk steps
     input  logic next_take,
+    input  logic slot_load,
     input  logic group_setup,
     input  logic alpha_run,
     input  logic alpha_load,
@@ -23,6 +24,7 @@ module pxo_chest_setup
 
     // Occasion and the later one of an interpolating group
     output occ_rec_t              rec_q,
+    output logic                  interp,
     output logic                  last_occ_q,
     output logic                  serve_q,
     output logic                  interp_q,
@@ -54,7 +56,7 @@ module pxo_chest_setup
   logic        [             4:0] next_peak_q;
   // Only the allocation, DMRS and PRG fields of the descriptor are read
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_desc_t                     desc;
+  slot_desc_t                     desc_q;
   slot_desc_t                     group_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -68,7 +70,19 @@ module pxo_chest_setup
   logic        [     ALPHA_W-1:0] alpha_q;
   logic        [ALPHA_STAGES-1:0] alpha_valid_q;
 
-  assign desc = ctl_be_table[rec.idx].desc;
+  // Take the table entry at the pop and decode it a cycle later, in WK_NEXT, so that the
+  // table input reaches only this register within the pop cycle
+  always_ff @(posedge clk) begin
+    if (rec_pop) begin
+      desc_q <= ctl_be_table[rec.idx].desc;
+    end
+  end
+
+  // Interpolate unless the mode holds or this is the slot's last occasion
+  assign interp = (desc_q.slot.time_mode == TIME_INTERP) &&
+      ((OCC_W + 1)'(rec_q.occ) + 1'b1 < pxo_occ_count(
+      desc_q
+  ));
 
   // Take the later occasion of an interpolating group without removing it
   always_ff @(posedge clk) begin
@@ -80,9 +94,23 @@ module pxo_chest_setup
     end
   end
 
-  // Latch the occasion and its slot configuration
+  // Latch the occasion and decode its slot configuration
   always_ff @(posedge clk) begin
     if (rec_pop) begin
+      rec_q <= rec;
+      cfg_q.idx <= rec.idx;
+      cfg_q.group <= rec.occ;
+      cfg_q.double_symbol <= rec.double_symbol;
+      cfg_q.theta <= rec.theta;
+      cfg_q.h_shift <= rec.peak_bits + 5'd2;
+      cfg_q.h_exp <= store_exp(
+          rec.exponent
+      ) + exp_t'(rec.peak_bits) - 8'sd14 - (rec.double_symbol ? 8'sd1 : 8'sd0);
+      cfg_q.store_exp <= store_exp(rec.exponent);
+    end
+
+    // Decode the slot configuration of the occasion
+    if (slot_load) begin
       logic type2;
       logic [2:0] layers;
       logic [1:0] count;
@@ -92,18 +120,17 @@ module pxo_chest_setup
       logic [DMRS_RE_W-1:0] res;
       logic [5:0] full;
       logic [5:0] prg_res;
-      type2 = (desc.mode.dmrs_type == DMRS_TYPE2);
-      layers = (desc.mode.layers == '0) ? 3'd1 :
-          ((desc.mode.layers > 3'd4) ? 3'd4 : desc.mode.layers);
-      rec_q <= rec;
+      type2 = (desc_q.mode.dmrs_type == DMRS_TYPE2);
+      layers = (desc_q.mode.layers == '0) ? 3'd1 :
+          ((desc_q.mode.layers > 3'd4) ? 3'd4 : desc_q.mode.layers);
       type2_q <= type2;
-      rb_count_q <= desc.alloc.rb_count;
-      prg_q <= (desc.mode.prg_size == PRG_WB) ? 2'd2 : ((desc.mode.prg_size == PRG_4) ? 2'd1 :
+      rb_count_q <= desc_q.alloc.rb_count;
+      prg_q <= (desc_q.mode.prg_size == PRG_WB) ? 2'd2 : ((desc_q.mode.prg_size == PRG_4) ? 2'd1 :
           2'd0);
       per_rb_q <= type2 ? 4'd4 : 4'd6;
       pair_span_q <= type2 ? 4'd6 : 4'd4;
       pairs_per_rb_q <= type2 ? 3'd2 : 3'd3;
-      start_phase = desc.alloc.rb_start[1:0] + 2'(unsigned'(desc.dmrs_ref.ref_rb));
+      start_phase = desc_q.alloc.rb_start[1:0] + 2'(unsigned'(desc_q.dmrs_ref.ref_rb));
       prg_phase_q <= start_phase;
 
       // Assign combo slots in order of first use by the layers
@@ -117,7 +144,7 @@ module pxo_chest_setup
         logic td;
         logic found;
         logic [1:0] slot;
-        port = desc.dmrs.port[v];
+        port = desc_q.dmrs.port[v];
         if (!type2) begin
           group = {1'b0, port[1]};
           td = port[2];
@@ -156,9 +183,9 @@ module pxo_chest_setup
       end
 
       // Noise window length
-      res  = DMRS_RE_W'(desc.alloc.rb_count) * (type2 ? DMRS_RE_W'(3'd4) : DMRS_RE_W'(3'd6));
+      res  = DMRS_RE_W'(desc_q.alloc.rb_count) * (type2 ? DMRS_RE_W'(3'd4) : DMRS_RE_W'(3'd6));
       full = type2 ? 6'd32 : 6'd16;
-      case (desc.mode.prg_size)
+      case (desc_q.mode.prg_size)
         PRG_2:   prg_res = type2 ? 6'd8 : 6'd12;
         PRG_4:   prg_res = type2 ? 6'd16 : 6'd24;
         PRG_WB:  prg_res = 6'd32;
@@ -170,31 +197,20 @@ module pxo_chest_setup
       noise_len_q <= (res < DMRS_RE_W'(full)) ? 6'(res) : full;
       group_res_q <= res;
 
-      // Interpolate unless the mode holds or this is the slot's last occasion
-      last_occ_q <= ((OCC_W + 1)'(rec.occ) + 1'b1 >= pxo_occ_count(desc));
-      serve_q <= ((OCC_W + 1)'(rec.occ) < pxo_used_groups(desc));
-      interp_q <= (desc.slot.time_mode == TIME_INTERP) &&
-          ((OCC_W + 1)'(rec.occ) + 1'b1 < pxo_occ_count(
-          desc
-      ));
+      last_occ_q <= ((OCC_W + 1)'(rec_q.occ) + 1'b1 >= pxo_occ_count(desc_q));
+      serve_q <= ((OCC_W + 1)'(rec_q.occ) < pxo_used_groups(desc_q));
+      interp_q <= interp;
 
-      cfg_q.idx <= rec.idx;
-      cfg_q.group <= rec.occ;
-      cfg_q.double_symbol <= rec.double_symbol;
       cfg_q.layers <= layers;
-      cfg_q.last_sc <= SC_W'(desc.alloc.rb_count * SC_PER_RB) - 1'b1;
-      case (desc.mode.cdm_no_data)
+      cfg_q.last_sc <= SC_W'(desc_q.alloc.rb_count * SC_PER_RB) - 1'b1;
+      case (desc_q.mode.cdm_no_data)
         2'd1: cfg_q.kappa <= KAPPA_1;
         2'd3: cfg_q.kappa <= KAPPA_3;
         default: cfg_q.kappa <= KAPPA_2;
       endcase
-      cfg_q.theta <= rec.theta;
-      cfg_q.h_shift <= rec.peak_bits + 5'd2;
-      cfg_q.h_exp <= store_exp(
-          rec.exponent
-      ) + exp_t'(rec.peak_bits) - 8'sd14 - (rec.double_symbol ? 8'sd1 : 8'sd0);
-      cfg_q.store_exp <= store_exp(rec.exponent);
     end
+
+    // Set the exponents of the group
     if (group_setup) begin
       exp_t exp_next;
       exp_t exp_out;
@@ -244,7 +260,7 @@ module pxo_chest_setup
   endfunction
 
   // Weight of the later occasion, over five stages while the group runs
-  assign group_desc = ctl_be_table[rec_q.idx].desc;
+  assign group_desc = desc_q;
 
   // Track the weight stages that hold the current occasion
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,6 +8,14 @@ module pxo_chest_setup_chk
     input logic rst_n,
     input logic clear,
 
+    input inflight_table_t ctl_be_table,
+    input logic            slot_load,
+    // Only the entry index of the occasion is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input occ_rec_t        rec_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input slot_desc_t      desc_q,
+
     input logic                          alpha_run,
     input logic                          alpha_load,
     input logic       [ALPHA_STAGES-1:0] alpha_valid_q,
@@ -43,6 +51,11 @@ module pxo_chest_setup_chk
   a_alpha_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
     alpha_valid_q[0] |-> (w_starts_q == starts_now));
+
+  // Keep the registered entry equal to the table while the walk decodes it and weighs the group
+  a_desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    (slot_load || alpha_run) |-> (desc_q == ctl_be_table[rec_q.idx].desc));
 
   // Load the weight only from a valid last stage
   a_alpha_load :

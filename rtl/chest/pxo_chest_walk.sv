@@ -58,6 +58,7 @@ module pxo_chest_walk
   logic                                            next_double_q;
   logic        [     PAGE_W-1:0]                   prev_page_q;
   logic                                            prev_double_q;
+  logic                                            interp;
   logic                                            interp_q;
   logic                                            last_occ_q;
   logic                                            serve_q;
@@ -154,12 +155,14 @@ module pxo_chest_walk
       .ctl_be_table  (ctl_be_table),
       .rec_pop       (rec_pop),
       .rec           (rec),
-      .next_take     ((state_q == WK_NEXT) && interp_q && rec_valid),
+      .next_take     ((state_q == WK_NEXT) && interp && rec_valid),
+      .slot_load     (state_q == WK_NEXT),
       .group_setup   (state_q == WK_SETUP),
       .alpha_run     ((state_q == WK_NOISE) || window_run),
       .alpha_load    (frame_load && first_pending_q),
       .alpha_valid   (alpha_valid),
       .rec_q         (rec_q),
+      .interp        (interp),
       .last_occ_q    (last_occ_q),
       .serve_q       (serve_q),
       .interp_q      (interp_q),
@@ -362,7 +365,7 @@ module pxo_chest_walk
           end
         end
         WK_NEXT: begin
-          if (!interp_q || rec_valid) begin
+          if (!interp || rec_valid) begin
             state_q <= WK_SETUP;
           end
         end
