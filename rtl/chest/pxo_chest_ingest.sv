@@ -64,67 +64,73 @@ module pxo_chest_ingest
 
   // Only the DMRS fields of the descriptor are read
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_desc_t                                         desc;
+  slot_desc_t                                           desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                               type2;
-  logic                                               double_symbol;
-  logic                                               accept;
-  logic                                               first_ok;
-  logic                                               open_q;
-  logic        [             PAGE_W-1:0]              page_q;
-  logic        [             PAGE_W-1:0]              next_page_q;
-  logic        [             PAGE_W-1:0]              second_page;
-  logic        [             N_PAGE-1:0]              busy_q;
-  logic        [             N_PAGE-1:0]              busy_next;
-  logic        [                    2:0]              set_q;
-  logic        [                    2:0]              set_now;
-  logic        [            PHASE_W-1:0]              theta_q;
-  logic        [            PHASE_W-1:0]              theta_now;
-  logic        [               SC_W-1:0]              rot_sc_q;
-  logic                                               opening;
-  logic        [                    1:0]              c0_group;
-  logic                                               c0_td;
+  logic                                                 type2;
+  logic                                                 double_symbol;
+  logic                                                 accept;
+  logic                                                 first_ok;
+  logic                                                 open_q;
+  logic          [             PAGE_W-1:0]              page_q;
+  logic          [             PAGE_W-1:0]              next_page_q;
+  logic          [             PAGE_W-1:0]              second_page;
+  logic          [             N_PAGE-1:0]              busy_q;
+  logic          [             N_PAGE-1:0]              busy_next;
+  logic          [                    2:0]              set_q;
+  logic          [                    2:0]              set_now;
+  logic          [            PHASE_W-1:0]              theta_q;
+  logic          [            PHASE_W-1:0]              theta_now;
+  logic          [               SC_W-1:0]              rot_sc_q;
+  logic                                                 opening;
+  logic          [                    1:0]              c0_group;
+  logic                                                 c0_td;
 
   // Pipeline
-  logic        [              ROT_LAT:0]              wr_valid_q;
-  wr_stage_t   [              ROT_LAT:0]              wr_stage_q;
-  logic signed [              ROT_W-1:0]              rot_cos;
-  logic signed [              ROT_W-1:0]              rot_sin;
-  logic                                               prod_valid_q;
-  logic        [             PAGE_W-1:0]              prod_page_q;
-  logic        [       STORE_ADDR_W-1:0]              prod_addr_q;
-  prod_t       [              N_ANT-1:0][        3:0] prod_q;
-  logic                                               out_valid_q;
-  wr_stage_t                                          out_stage_q;
-  logic        [              MAG_W-1:0]              peak_or_q;
+  logic          [              ROT_LAT:0]              wr_valid_q;
+  wr_stage_t     [              ROT_LAT:0]              wr_stage_q;
+  logic signed   [              ROT_W-1:0]              rot_cos;
+  logic signed   [              ROT_W-1:0]              rot_sin;
+  logic                                                 prod_valid_q;
+  logic          [             PAGE_W-1:0]              prod_page_q;
+  logic          [       STORE_ADDR_W-1:0]              prod_addr_q;
+  prod_t         [              N_ANT-1:0][        3:0] prod_q;
+  logic                                                 out_valid_q;
+  wr_stage_t                                            out_stage_q;
+  logic          [              MAG_W-1:0]              peak_or_q;
 
-  // Measurements
-  logic                                               c0_beat;
-  logic        [        MEAS_STAGES-1:0]              meas_valid_q;
-  logic        [        MEAS_STAGES-1:0]              meas_lag_q;
-  ls_vec_t                                            prev1_q;
-  ls_vec_t                                            prev2_q;
-  ls_vec_t                                            m0_z_q;
-  ls_vec_t                                            m0_prev_q;
-  sq_t         [              N_ANT-1:0][        5:0] m1_prod_q;
-  logic        [              N_ANT-1:0][   SQ_W-1:0] m2_sq_q;
-  sq_t         [              N_ANT-1:0][        1:0] m2_cross_q;
-  logic        [              N_ANT-1:0][POWER_W-1:0] m3_power_q;
-  corr_t       [              N_ANT-1:0][        1:0] m3_cross_q;
-  corr_t       [                    1:0]              m4_cross_q;
-  logic        [          DMRS_RE_W-1:0]              c0_count_q;
-  logic        [              N_ANT-1:0][POWER_W-1:0] power_q;
-  logic signed [             CORR_W-1:0]              corr_re_q;
-  logic signed [             CORR_W-1:0]              corr_im_q;
+  // Measurements, a cycle after the beat
+  logic                                                 accept_q;
+  logic                                                 opening_q;
+  inflight_idx_t                                        meas_idx_q;
+  logic          [                    1:0]              meas_group_q;
+  logic                                                 meas_td_q;
+  logic                                                 meas_type2;
+  logic                                                 c0_beat;
+  logic          [        MEAS_STAGES-1:0]              meas_valid_q;
+  logic          [        MEAS_STAGES-1:0]              meas_lag_q;
+  ls_vec_t                                              prev1_q;
+  ls_vec_t                                              prev2_q;
+  ls_vec_t                                              m0_z_q;
+  ls_vec_t                                              m0_prev_q;
+  sq_t           [              N_ANT-1:0][        5:0] m1_prod_q;
+  logic          [              N_ANT-1:0][   SQ_W-1:0] m2_sq_q;
+  sq_t           [              N_ANT-1:0][        1:0] m2_cross_q;
+  logic          [              N_ANT-1:0][POWER_W-1:0] m3_power_q;
+  corr_t         [              N_ANT-1:0][        1:0] m3_cross_q;
+  corr_t         [                    1:0]              m4_cross_q;
+  logic          [          DMRS_RE_W-1:0]              c0_count_q;
+  logic          [              N_ANT-1:0][POWER_W-1:0] power_q;
+  logic signed   [             CORR_W-1:0]              corr_re_q;
+  logic signed   [             CORR_W-1:0]              corr_im_q;
 
   // Occasion close and records
-  logic        [          CLOSE_LAT-1:0]              close_q;
-  occ_rec_t                                           open_rec_q;
-  occ_rec_t                                           close_rec;
-  logic                                               rec_in_ready;
-  logic                                               rec_full;
-  logic                                               rec_empty;
-  logic        [$clog2(REC_DEPTH+1)-1:0]              rec_count;
+  logic          [          CLOSE_LAT-1:0]              close_q;
+  occ_rec_t                                             open_rec_q;
+  occ_rec_t                                             close_rec;
+  logic                                                 rec_in_ready;
+  logic                                                 rec_full;
+  logic                                                 rec_empty;
+  logic          [$clog2(REC_DEPTH+1)-1:0]              rec_count;
 
   // Saturate a derotated value to the store width
   function automatic ls_t sat_ls(input rot_sum_t value);
@@ -159,10 +165,12 @@ module pxo_chest_ingest
   assign double_symbol = desc.mode.dmrs_double;
 
   // Find the CDM group and TD component of layer 0
+  assign meas_type2 = (ctl_be_table[meas_idx_q].desc.mode.dmrs_type == DMRS_TYPE2);
+
   always_comb begin
     logic [3:0] port;
-    port = desc.dmrs.port[0];
-    if (!type2) begin
+    port = ctl_be_table[meas_idx_q].desc.dmrs.port[0];
+    if (!meas_type2) begin
       c0_group = {1'b0, port[1]};
       c0_td = port[2];
     end else begin
@@ -257,8 +265,10 @@ module pxo_chest_ingest
     end
   end
 
+  // Capture every offered beat to keep the ready off these enables. Only an accepted beat
+  // moves on, because the stages advance with wr_valid_q.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (beat_valid) begin
       logic [STORE_ADDR_W-1:0] region;
       region = type2 ? REGION_TYPE2 : REGION_TYPE1;
       rot_sc_q <= re_subcarrier(type2, beat.group, beat.re);
@@ -326,7 +336,7 @@ module pxo_chest_ingest
 
   // Track the largest stored magnitude of the occasion
   always_ff @(posedge clk) begin
-    if (opening) begin
+    if (opening_q) begin
       peak_or_q <= '0;
     end else if (out_valid_q) begin
       logic [MAG_W-1:0] acc;
@@ -338,14 +348,36 @@ module pxo_chest_ingest
     end
   end
 
+  // Register the accepted beat's combo for the measurements
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q  <= 1'b0;
+      opening_q <= 1'b0;
+    end else if (clear) begin
+      accept_q  <= 1'b0;
+      opening_q <= 1'b0;
+    end else begin
+      accept_q  <= accept;
+      opening_q <= opening;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      meas_idx_q   <= beat.idx;
+      meas_group_q <= beat.group;
+      meas_td_q    <= beat.td;
+    end
+  end
+
   // Take each value of layer 0's combo with the one two REs before it
-  assign c0_beat = accept && (beat.group == c0_group) && (beat.td == c0_td);
+  assign c0_beat = accept_q && (meas_group_q == c0_group) && (meas_td_q == c0_td);
 
   always_ff @(posedge clk) begin
     if (c0_beat) begin
-      prev1_q <= beat.ls;
+      prev1_q <= wr_stage_q[0].ls;
       prev2_q <= prev1_q;
-      m0_z_q <= beat.ls;
+      m0_z_q <= wr_stage_q[0].ls;
       m0_prev_q <= prev2_q;
     end
   end
@@ -404,7 +436,7 @@ module pxo_chest_ingest
     end else begin
       meas_valid_q <= {meas_valid_q[MEAS_STAGES-2:0], c0_beat};
       if (c0_beat) begin
-        meas_lag_q[0] <= !opening && (c0_count_q >= DMRS_RE_W'(2'd2));
+        meas_lag_q[0] <= !opening_q && (c0_count_q >= DMRS_RE_W'(2'd2));
       end
       for (int unsigned stage = 1; stage < MEAS_STAGES; stage++) begin
         if (meas_valid_q[stage-1]) begin
@@ -416,19 +448,19 @@ module pxo_chest_ingest
 
   // Count, and accumulate power and lag correlation, the lag from the third value on
   always_ff @(posedge clk) begin
-    if (opening) begin
+    if (opening_q) begin
       c0_count_q <= DMRS_RE_W'(c0_beat);
     end else if (c0_beat) begin
       c0_count_q <= c0_count_q + 1'b1;
     end
-    if (opening) begin
+    if (opening_q) begin
       power_q <= '0;
     end else if (meas_valid_q[3]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
         power_q[a] <= power_q[a] + m3_power_q[a];
       end
     end
-    if (opening) begin
+    if (opening_q) begin
       corr_re_q <= '0;
       corr_im_q <= '0;
     end else if (meas_valid_q[4] && meas_lag_q[4]) begin
