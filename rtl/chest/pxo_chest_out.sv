@@ -36,6 +36,7 @@ module pxo_chest_out
   localparam int unsigned START_DELAY = ROT_LAT + 1;
   localparam int unsigned START_W = START_DELAY + N_LAYER - 1;
   localparam int unsigned PROD_W = P_W + ROT_W;
+  localparam int unsigned PART_W = P_W + 8;
   localparam int unsigned SUM_W = PROD_W + 1;
   localparam int unsigned LAYER_STAGES = 8;
   localparam int unsigned MIX_W = 16 + ALPHA_W + 1;
@@ -43,6 +44,7 @@ module pxo_chest_out
   typedef logic signed [ACC_W:0] p_full_t;
   typedef logic signed [P_W-1:0] p_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ROT_W-1:0] rot_t;
 
@@ -91,9 +93,8 @@ module pxo_chest_out
   p_full_t     [       N_ANT-1:0][      1:0] s0_p_q;
   rot_t                                      s0_cos_q;
   rot_t                                      s0_sin_q;
-  p_t          [       N_ANT-1:0][      1:0] s1_p_q;
-  rot_t                                      s1_cos_q;
-  rot_t                                      s1_sin_q;
+  part_t       [       N_ANT-1:0][      3:0] s1_low_q;
+  part_t       [       N_ANT-1:0][      3:0] s1_high_q;
   prod_t       [       N_ANT-1:0][      3:0] s2_prod_q;
   sum_t        [       N_ANT-1:0][      1:0] s3_sum_q;
   cplx16_t     [     N_LAYER-1:0][N_ANT-1:0] h_q;
@@ -254,27 +255,42 @@ module pxo_chest_out
     end
   end
 
-  // Round to one fraction bit
+  // Round to one fraction bit and rotate back by the conjugate factor, in two stages
+  // The 28 x 16 product does not fit one stage, so the factor is split into its signed high byte
+  // and its unsigned low byte, and the two partial products are added in the next stage.
   always_ff @(posedge clk) begin
     if (meta_valid_q[0]) begin
-      s1_cos_q <= s0_cos_q;
-      s1_sin_q <= s0_sin_q;
+      part_t cos_low;
+      part_t cos_high;
+      part_t sin_low;
+      part_t sin_high;
+      cos_low  = part_t'(signed'({1'b0, s0_cos_q[7:0]}));
+      cos_high = part_t'(signed'(s0_cos_q[ROT_W-1:8]));
+      sin_low  = part_t'(signed'({1'b0, s0_sin_q[7:0]}));
+      sin_high = part_t'(signed'(s0_sin_q[ROT_W-1:8]));
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        for (int unsigned c = 0; c < 2; c++) begin
-          s1_p_q[a][c] <= P_W'((s0_p_q[a][c] + P_HALF) >>> 12);
-        end
+        p_t p_re;
+        p_t p_im;
+        p_re = P_W'((s0_p_q[a][0] + P_HALF) >>> 12);
+        p_im = P_W'((s0_p_q[a][1] + P_HALF) >>> 12);
+        s1_low_q[a][0]  <= part_t'(p_re) * cos_low;
+        s1_high_q[a][0] <= part_t'(p_re) * cos_high;
+        s1_low_q[a][1]  <= part_t'(p_im) * sin_low;
+        s1_high_q[a][1] <= part_t'(p_im) * sin_high;
+        s1_low_q[a][2]  <= part_t'(p_im) * cos_low;
+        s1_high_q[a][2] <= part_t'(p_im) * cos_high;
+        s1_low_q[a][3]  <= part_t'(p_re) * sin_low;
+        s1_high_q[a][3] <= part_t'(p_re) * sin_high;
       end
     end
   end
 
-  // Rotate back by the conjugate factor
   always_ff @(posedge clk) begin
     if (meta_valid_q[1]) begin
       for (int unsigned a = 0; a < N_ANT; a++) begin
-        s2_prod_q[a][0] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_cos_q);
-        s2_prod_q[a][1] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_sin_q);
-        s2_prod_q[a][2] <= prod_t'(s1_p_q[a][1]) * prod_t'(s1_cos_q);
-        s2_prod_q[a][3] <= prod_t'(s1_p_q[a][0]) * prod_t'(s1_sin_q);
+        for (int unsigned k = 0; k < 4; k++) begin
+          s2_prod_q[a][k] <= (prod_t'(s1_high_q[a][k]) <<< 8) + prod_t'(s1_low_q[a][k]);
+        end
       end
     end
   end
