@@ -281,11 +281,10 @@ Weaknesses
 - On the ``pxo_sss`` page R names both ``MAX_RESTARTS`` and the reference slot number, and T
   both the SSB period and the PBCH metric. Each is defined where it is used.
 
-- With the 19-bit LS path, ``make synth-pxo_chest`` meets setup by only +76.7 ps before
-  placement in its latest run (761,362 cells, 128 macros) and by +34.8 ps in the run before,
-  on the same path. The worst path is the rotation back in
-  ``pxo_chest_out``, a 28 x 16 product of Pr and the scaled factor in one stage. It was not
-  split, so a layout of the unit may need that multiplier pipelined.
+- ``make synth-pxo_chest`` meets setup by only +72.9 ps before placement in its latest run
+  (762,106 cells, 128 macros). The worst path is the multiply stage of the occasion
+  correlation in ``pxo_chest_xcorr``, whose operands pass the row select of the step before the
+  19 x 19 products, so a layout of the unit may need that stage split.
 - ``chest_unit`` runs ``pxo_chest`` with fixed coefficient sets, so the automatic set choice
   on 19-bit LS values is checked only by the top-level ``top_e2e_auto_*`` tests.
 - The bit-true model computes the occasion correlation X only inside its tracking model and

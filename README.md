@@ -139,7 +139,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | not measured to 1,000: 0 `FOUND` in 252 searches on noise, 250 on each one-layer input and 248 on TDD uplink, run stopped at the release (known issues) | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +76.7 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +72.9 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 119 of the 121 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run of 2026-12-22; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | second attempt: every net routed, 0 router DRC violations, setup +518.9 ps (WC) and +1,086.0 ps (BC), hold +82.0 ps (WC) and +35.9 ps (BC), reset recovery and removal met, but `syn/pnr_check` fails it because the port clock latency of the SDC (180 and 330 ps, an estimate) lies outside the insertion delay the layout measured (136 to 166 ps BC, 221 to 265 ps WC); first attempt left 2 DRC violations (missed after two attempts, listed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed) | `make pnr PNR_UNIT=pxo_fram` |
@@ -162,7 +162,7 @@ design (`make synth-pxo_top`) has not been timed again since that full run, whic
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | RTL |
 |---|---|---|---|---|---|---|
-| `pxo_chest` | 761,362 | 47,950 | 128 | 206,473 | +76.7 | current (intake ready gated by valid) |
+| `pxo_chest` | 762,106 | 48,930 | 128 | 206,754 | +72.9 | current, with ports budgeted at 50% of the period |
 | `pxo_ctl` | 40,500 | 9,111 | 16 | 7,722 | +428.0 | current |
 | `pxo_dmrs` | 25,962 | 2,722 | 0 | 3,389 | +755.2 | 19-bit LS path and split, before the merge |
 | `pxo_eq` | 216,965 | 17,312 | 0 | 28,013 | +325.5 | current |
@@ -175,8 +175,8 @@ design (`make synth-pxo_top`) has not been timed again since that full run, whic
 | `pxo_sss` | 111,786 | 6,796 | 3 | 15,006 | +140.6 | current (search in rounds) |
 | `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +369.0 (hold -30.0) | current |
 
-`pxo_chest` has the least margin (+76.7 ps in its latest run, +34.8 ps in the run before on the
-same path), on the rotation back of `pxo_chest_out`, a 28 x 16 product in one stage. The worst path of `pxo_mmse` runs from the weight read ready into a Schur
+`pxo_chest` has the least margin (+72.9 ps in its latest run), on the multiply stage of the
+occasion correlation in `pxo_chest_xcorr`. The worst path of `pxo_mmse` runs from the weight read ready into a Schur
 product register of the first LDL column. The hold figure of `pxo_trk` is into its RAM macro
 and depends on the clock tree, so it is left to the layout. The known issues list what is not
 signed off.
@@ -196,7 +196,7 @@ need about 18 GB in the flow, on a machine of 24 GB shared with other work:
 | `pxo_fft` | 169,585 |
 | `pxo_eq` | 217,126 |
 | `pxo_pss` | 324,421 |
-| `pxo_chest` | 761,580 |
+| `pxo_chest` | 762,106 |
 | `pxo_mmse` | 1,238,391 |
 
 No reduced copy of a unit is laid out in their place. Of the other six units, `pxo_ctl`,
