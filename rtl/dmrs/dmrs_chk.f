@@ -1,2 +1,3 @@
 rtl/dmrs/pxo_dmrs_chk.sv
+rtl/dmrs/pxo_dmrs_occ_chk.sv
 rtl/dmrs/pxo_dmrs_bind.sv

@@ -78,7 +78,9 @@ module pxo_dmrs_occ
   logic          [              30:0]      cinit_b_q;
   logic                                    release_more_q;
 
+  slot_desc_t                              desc_q;
   slot_desc_t                              desc;
+  logic                                    desc_load;
   logic                                    entry_new;
   logic                                    sym_a_ready;
   logic                                    sym_b_ready;
@@ -89,6 +91,18 @@ module pxo_dmrs_occ
 
   assign desc = ctl_be_table[ring_ptr_q].desc;
   assign entry_new = ctl_be_table[ring_ptr_q].valid && !done_q[ring_ptr_q];
+
+  // Take the entry a cycle before the load
+  // The load decodes the descriptor into the slot registers, and doing that straight from the
+  // table's entry multiplexer does not fit in a cycle after the table port's budget. An entry
+  // holds its descriptor while it is valid, so the copy equals the table at the load.
+  assign desc_load = (state_q == ST_LOAD);
+
+  always_ff @(posedge clk) begin
+    if ((state_q == ST_IDLE) && entry_new) begin
+      desc_q <= desc;
+    end
+  end
 
   // Find the first symbol of the next occasion
   always_comb begin
@@ -148,7 +162,7 @@ module pxo_dmrs_occ
           end
         end
         ST_LOAD: begin
-          occ_left_q <= pxo_occ_starts(desc);
+          occ_left_q <= pxo_occ_starts(desc_q);
           occ_q <= '0;
           state_q <= ST_WAIT;
         end
@@ -204,21 +218,21 @@ module pxo_dmrs_occ
 
   // Latch the slot configuration
   always_ff @(posedge clk) begin
-    if (state_q == ST_LOAD) begin
+    if (desc_load) begin
       logic [RB_W+13:0] ref_start;
       logic [ABS_SLOT_W+17:0] slot_quotient;
       logic [2:0] group_used;
-      type_q <= desc.mode.dmrs_type;
-      double_q <= desc.mode.dmrs_double;
-      rb_count_q <= desc.alloc.rb_count;
-      rb_start_q <= desc.alloc.rb_start;
-      abs_slot_q <= desc.slot.abs_slot;
-      n_id_q <= desc.dmrs.n_id;
-      n_scid_q <= desc.mode.n_scid;
-      slot_quotient = (ABS_SLOT_W + 18)'(desc.slot.abs_slot) * (ABS_SLOT_W + 18)'(SLOT_RECIP);
+      type_q <= desc_q.mode.dmrs_type;
+      double_q <= desc_q.mode.dmrs_double;
+      rb_count_q <= desc_q.alloc.rb_count;
+      rb_start_q <= desc_q.alloc.rb_start;
+      abs_slot_q <= desc_q.slot.abs_slot;
+      n_id_q <= desc_q.dmrs.n_id;
+      n_scid_q <= desc_q.mode.n_scid;
+      slot_quotient = (ABS_SLOT_W + 18)'(desc_q.slot.abs_slot) * (ABS_SLOT_W + 18)'(SLOT_RECIP);
       slot_frames_q <= 10'(slot_quotient >> SLOT_RECIP_SHIFT);
-      ref_start = (RB_W + 14)'(desc.alloc.rb_start) + unsigned'((RB_W + 14)'(desc.dmrs_ref.ref_rb));
-      if (desc.mode.dmrs_type == DMRS_TYPE1) begin
+      ref_start = (RB_W + 14)'(desc_q.alloc.rb_start) + unsigned'((RB_W + 14)'(desc_q.dmrs_ref.ref_rb));
+      if (desc_q.mode.dmrs_type == DMRS_TYPE1) begin
         gold_jump_q <= GOLD_OFFSET + 16'(ref_start * (RB_W + 14)'(4'd12));
       end else begin
         gold_jump_q <= GOLD_OFFSET + 16'(ref_start * (RB_W + 14)'(4'd8));
@@ -226,12 +240,12 @@ module pxo_dmrs_occ
       combo_used_q <= '0;
       group_used = '0;
       for (int unsigned v = 0; v < N_LAYER; v++) begin
-        if (3'(v) < desc.mode.layers) begin
+        if (3'(v) < desc_q.mode.layers) begin
           logic [3:0] port;
           logic [1:0] group;
           logic td;
-          port = desc.dmrs.port[v];
-          if (desc.mode.dmrs_type == DMRS_TYPE1) begin
+          port = desc_q.dmrs.port[v];
+          if (desc_q.mode.dmrs_type == DMRS_TYPE1) begin
             group = {1'b0, port[1]};
             td = port[2];
           end else begin
@@ -243,7 +257,7 @@ module pxo_dmrs_occ
         end
       end
       for (int unsigned p = 0; p < SC_PER_RB; p++) begin
-        if (desc.mode.dmrs_type == DMRS_TYPE1) begin
+        if (desc_q.mode.dmrs_type == DMRS_TYPE1) begin
           pos_mask_q[p] <= group_used[p%2];
         end else begin
           pos_mask_q[p] <= group_used[(p%6)/2];
