@@ -101,12 +101,20 @@ module pxo_ingress_dsp
   logic        [TABLE_INDEX_W-1:0]      nco_index;
   logic        [      PHASE_W-1:0]      nco_step;
   logic                                 nco_step_load;
+  logic        [      PHASE_W-1:0]      nco_step_q;
+  logic                                 nco_add_q;
 
   vec_idx_t                             vec_idx_q;
+  vec_idx_t                             vec_idx_last_q;
+  logic                                 offer_valid_q;
+  nco_load_t                            offer_q;
+  logic                                 offer_pending_q;
   vec_idx_t                             load_ahead;
   logic                                 load_accept;
   logic                                 load_pending_q;
   nco_load_t                            load_q;
+  logic                                 load_pending_now;
+  nco_load_t                            load_now;
   logic                                 load_hit_q;
 
   logic                                 take_v_q;
@@ -189,22 +197,45 @@ module pxo_ingress_dsp
     end
   end
 
+  // Register a tracking load as offered, with the vector count and the pending flag of its cycle
+  // The load is accepted a cycle later by the rule of its offer cycle, so the distance subtract
+  // starts from flops instead of the port. In the acceptance cycle the load is passed on
+  // directly (load_now), so the pending flag and the load are in that cycle exactly what a
+  // decision in the offer cycle would have left in the flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q   <= 1'b0;
+      offer_q         <= '0;
+      offer_pending_q <= 1'b0;
+      vec_idx_last_q  <= '0;
+    end else begin
+      offer_valid_q   <= active && trk_ingress_nco_valid && trk_ingress_nco_own;
+      offer_q         <= trk_ingress_nco;
+      offer_pending_q <= load_pending_now;
+      vec_idx_last_q  <= vec_idx_q;
+    end
+  end
+
   // Accept one tracking load at a time, for a vector beyond the next one
-  assign load_ahead = trk_ingress_nco.at - vec_idx_q;
-  assign load_accept = trk_ingress_nco_valid && trk_ingress_nco_own && !load_pending_q &&
-      (load_ahead != '0) && !load_ahead[VEC_IDX_W-1];
+  assign load_ahead = offer_q.at - vec_idx_last_q;
+  assign load_accept = offer_valid_q && !offer_pending_q && (load_ahead != '0) &&
+      !load_ahead[VEC_IDX_W-1];
+  assign load_pending_now = load_pending_q || load_accept;
+  assign load_now = load_accept ? offer_q : load_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_pending_q <= 1'b0;
       load_q         <= '0;
-    end else if (!active) begin
-      load_pending_q <= 1'b0;
-    end else if (load_accept) begin
-      load_pending_q <= 1'b1;
-      load_q         <= trk_ingress_nco;
-    end else if (take_valid && load_hit_q) begin
-      load_pending_q <= 1'b0;
+    end else begin
+      load_q         <= load_now;
+      if (!active) begin
+        load_pending_q <= 1'b0;
+      end else if (take_valid && load_hit_q) begin
+        load_pending_q <= 1'b0;
+      end else begin
+        load_pending_q <= load_pending_now;
+      end
     end
   end
 
@@ -214,7 +245,7 @@ module pxo_ingress_dsp
     if (!rst_n) begin
       load_hit_q <= 1'b0;
     end else begin
-      load_hit_q <= active && load_pending_q && (load_q.at == vec_idx_q) && !take_valid;
+      load_hit_q <= active && load_pending_now && (load_now.at == vec_idx_q) && !take_valid;
     end
   end
 
@@ -256,13 +287,25 @@ module pxo_ingress_dsp
   assign nco_index = nco_phase_q[PHASE_W-1:PHASE_W-TABLE_INDEX_W] +
       TABLE_INDEX_W'(nco_phase_q[PHASE_W-TABLE_INDEX_W-1]);
 
+  // Add the word in the cycle after the take, so that the port paths of the word choice end at
+  // a flop. The phase is next read at the following take, three cycles later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_step_q <= '0;
+      nco_add_q  <= 1'b0;
+    end else begin
+      nco_step_q <= nco_step;
+      nco_add_q  <= active && take_valid;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_phase_q <= '0;
     end else if (!active) begin
       nco_phase_q <= '0;
-    end else if (take_valid) begin
-      nco_phase_q <= nco_phase_q + nco_step;
+    end else if (nco_add_q) begin
+      nco_phase_q <= nco_phase_q + nco_step_q;
     end
   end
 
