@@ -650,3 +650,47 @@ Review of the landed RTL
      - ``grid-prove`` (``f_regrid_sym`` and ``f_grid_sym`` on ``pxo_sss_seq`` joined to
        ``pxo_trk``, every input free), ``a_regrid_sym`` and ``a_grid_sym`` of ``pxo_trk_chk``
        in ``trk_unit`` and the top-level simulations, ``a_grid_load_sym`` of the framer checker
+   * - L9
+     - ``pxo_chest`` (derotation slope) and ``pxo_trk`` (lag-phase correction) use the written
+       ``TIMING.BACKOFF`` instead of the effective back-off B. At FFT 512 a ``BACKOFF`` of 80
+       derotates 44 samples away from the framer's window, and a ``BACKOFF`` of 0 puts the
+       record's ``timing_error`` one sample late
+     - Serious
+     - ``pxo_ctl`` forms B once and every unit takes it from ``ctl_fram_cfg``
+     - ``top_e2e_backoff_36`` and ``top_e2e_backoff_80`` (identical expected files),
+       ``top_e2e_track_backoff_min``, ``a_backoff_effective`` of ``pxo_ctl_chk``
+   * - L10
+     - The occasion correlation of ``pxo_chest`` keeps the LS store's banks below the row's
+       count, while a CDM group's region after group 0 starts off a multiple of 16, so the last
+       row adds REs outside the group and ``residual_cfo`` is wrong for ports of those groups
+     - Serious
+     - The correlation keeps the banks from the base's bank on, as the filter taps do
+     - ``top_e2e_track_xcorr_type1``, ``top_e2e_track_xcorr_type2``, ``chest_unit`` (combo 0
+       in group 1), ``a_corr_region`` and ``a_keep_lanes``
+   * - L11
+     - With the sink held, ``pxo_eq`` starts no third descriptor while two wait for their
+       statistics, so a third descriptor that fits in the 34 held beats loses its symbols, and
+       ``pxo_ctl`` then marks every descriptor of the slot ``OVERRUN``
+     - Serious
+     - ``pxo_eq`` starts every valid in-flight entry and keeps eight statistics in order, and
+       the buffer's ownership names the in-flight entries, so an overrun marks only those that
+       still needed the symbol
+     - ``top_hold_three``, ``top_hold_boundary``, ``top_hold_measure``, ``top_hold_beats``,
+       ``reb_own_victims_unit``, ``pxo_eq_walk_chk``, ``formal-reb-prove``
+   * - L12
+     - Every port had 30% of the period outside its unit, so a path between two units could
+       take 1.4 periods and pass both unit runs, and the paths through a unit within the cycle
+       had no budget of their own. The whole design had not been timed on the current RTL
+     - Serious
+     - Port budgets that add up to one period, 20% for a path through a unit with its end ports
+       at 60%, neighbour driving cell and load, and the whole design timed again (see the
+       synthesis page)
+     - ``make synth`` and ``make synth-pxo_top`` on the release RTL; the window chain through
+       two units is timed by the whole-design run only (known issues)
+   * - L13
+     - The clock period was 2,713 ps instead of 2,712.67 ps and no check allowed for jitter,
+       and hold was repaired to +0.0 ps
+     - Minor
+     - Period 2,712 ps, clock uncertainty of 50 ps (setup) and 20 ps (hold), hold repaired 20
+       ps past it
+     - ``make synth``, ``make pnr PNR_UNIT=pxo_dmrs``

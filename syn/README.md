@@ -56,14 +56,53 @@ The files of one run are placed in `build/synth/<unit>/`.
 
 ## What is timed
 
-Timing is at the slow corner (RVT, SS) at 368.64 MHz with an ideal clock and no wires, so it is
-an estimate before placement. Every path between flops and macros inside a unit is timed. In the
-unit runs, every data port has 30% of the period outside the unit as its maximum delay and 20 ps
-as its minimum, which budgets the paths between units. The port delays are given against the
-virtual clocks `clk_launch` and `clk_capture` (see Constraints below), which carry no latency in
-this run, so the ports are timed against the clock edge. The top-level run drops these budgets
-inside the design and times the paths between units through both unit netlists, and only the
-ports of `pxo_top` keep them.
+Timing is at the slow corner (RVT, SS) with a period of 2,712 ps (368.64 MHz is 2,712.67 ps,
+rounded down) and an ideal clock without wires, so it is an estimate before placement. Every
+check carries the clock uncertainty of the SDC, 50 ps for setup and 20 ps for hold, which stands
+for the jitter of the clock. Every path between flops and macros inside a unit is timed. In the
+unit runs, the ports carry the budgets of the next section, against the virtual clocks
+`clk_launch` and `clk_capture`, which carry no latency in this run, so the ports are timed
+against the clock edge. The top-level run drops these budgets inside the design and times the
+paths between units through both unit netlists, and only the ports of `pxo_top` keep them.
+
+### Port budgets
+
+A path between two units leaves one unit through an output and enters the next through an
+input. Each side gets half of the period, so every data port has a maximum external delay of
+50% of the period and a minimum of 20 ps, and the two budgets of a path add up to one period.
+Some outputs follow an input within the same cycle, as a ready decoded from the offered beat or
+request does. Such a path is limited to 20% of the period by a maximum delay from every input
+to every output (the timer adds both external delays to it, so the limit is their sum plus
+20%). The ports at the two ends of it, in the neighbouring units, get 60% external delay instead
+of 50%, so that the three parts again add up to one period. `through_ends` in the SDC lists those
+end ports per unit:
+
+| Path within the cycle | Unit it passes | End ports with 60% |
+|---|---|---|
+| DMRS beat to intake ready | `pxo_chest` | `pxo_dmrs` beat and ready, `pxo_ctl` `ctl_be_table` |
+| Channel set to set ready, clear to ready | `pxo_mmse` | `pxo_chest` set and ready, `pxo_ctl` `ctl_dp_clear` |
+| Weight read to read ready | `pxo_mmse` | `pxo_eq` read request and ready |
+| Buffer read to read ready | `pxo_reb` | `pxo_dmrs`, `pxo_sss` and `pxo_eq` read requests and readys |
+| Clear to sample `tready` | `pxo_ingress` | `pxo_ctl` `ctl_dp_clear` |
+| Slot start to search slot | `pxo_sss` | `pxo_fram` `fram_ctl_slot_start`, `pxo_ctl` search slot inputs |
+| Search state to load open | `pxo_trk` | `pxo_sss` search outputs and load-open input |
+| Tracked drift to back-end configuration | `pxo_ctl` | `pxo_trk` drift outputs, `ctl_be_cfg` of `pxo_chest`, `pxo_mmse` and `pxo_eq` |
+
+The register window of `pxo_ctl` passes through two units within one cycle: `pxo_sss`,
+`pxo_trk` or the chest registers in the glue decode the request, and `pxo_ctl` decodes their
+answer again for `prdata` and for the write commit. No split of one period into unit budgets
+covers a path through two units, so these paths are timed only by the whole-design run (`make
+synth-pxo_top`). The same holds for the search multiplexer of the buffer's DMRS read port in the
+glue of `pxo_top`.
+
+Every input is driven by a `BUFx2` cell, which stands for the output buffer of the neighbouring
+unit, and every output drives 2 fF, which stands for the input buffer of the neighbour and the
+wire to it.
+
+The carrier and timing registers of `pxo_ctl` (`ctl_carrier_cfg`, `ctl_fram_cfg`) are locked
+while the datapath runs, and the units act on them only after a later APB write, so every path
+through them has two cycles. The checker assertion `a_locked_stable` of `pxo_ctl_chk` checks that
+they hold while locked.
 
 No reset is timed before placement, because the reset nets have no buffer tree yet. `sta.tcl`
 sets `pxo_pre_placement` before it reads the SDC, which then makes the reset port of a unit a
@@ -201,8 +240,9 @@ syn/pnr_check build/pnr/pxo_fram build/pnr/pxo_dmrs
 
 ### Constraints
 
-The layout uses the same SDC as synthesis, with the same budgets on every port: a maximum delay
-of 30% of the period and a minimum of 20 ps. In the whole design the flops that drive a unit's
+The layout uses the same SDC as synthesis, with the port budgets, clock uncertainty, driving
+cell and load described above. The flow repairs hold to 20 ps above the SDC's hold uncertainty
+(`HOLD_SLACK_MARGIN` in `config.mk`), because the wires change again after the last repair. In the whole design the flops that drive a unit's
 inputs and take its outputs sit in other units and see about the same clock insertion delay as
 the unit's own flops. The port delays are therefore taken against two virtual clocks that carry
 that delay as source latency. `clk_launch` starts every input path and `clk_capture` ends every
@@ -236,8 +276,8 @@ has its own pair of delays in the SDC, measured in its own layout:
 | Unit | BC (ps) | WC (ps) | Source |
 |---|---|---|---|
 | `pxo_fram` | 480 | 680 | Median at the flops that the inputs reach, after the clock tree of `make pnr PNR_UNIT=pxo_fram` |
-| `pxo_dmrs` | 180 | 330 | BC measured after the clock tree of the earlier `make pnr PNR_UNIT=pxo_dmrs`, WC taken as the BC figure times the ratio of the clock buffer delays of the two libraries (about 1.85) |
-| Any other unit | 180 | 330 | The pair of `pxo_dmrs`, until the unit has been laid out |
+| `pxo_dmrs` | 145 | 235 | Median at the flops that the inputs reach, after the clock tree of the second `make pnr PNR_UNIT=pxo_dmrs` on the earlier constraints |
+| Any other unit | 145 | 235 | The pair of `pxo_dmrs`, until the unit has been laid out |
 
 The final report measures the insertion delay at every flop that an input reaches, at each
 corner, and `pnr_check` fails the run when a latency of the SDC lies outside the range measured
