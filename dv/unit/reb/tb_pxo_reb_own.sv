@@ -183,6 +183,27 @@ module tb_pxo_reb_own;
     $display("progress: the usual rule after the hold checked");
   endtask
 
+  // A clear ends the holds of a flush, so the next beat is taken whatever its symbol
+  task automatic clear_case();
+    abs_slot_t next;
+    reb_pos_t  pos;
+    next = SLOT + 6;
+    pos  = pxo_reb_pos(next, SYM_W'(5));
+    bench.pulse_flush();
+    bench.pulse_clear();
+    bench.check(bench.sym_table == '0, "the clear empties the table");
+    cycle(1'b1, next, SYM_W'(5), 1'b0, next, SYM_W'(5), 1'b0, next, SYM_W'(5));
+    bench.check(!bench.sym_table[pos].written && (bench.sym_table[pos].abs_slot == next), $sformatf(
+                "a beat of symbol 5 after the clear sets its slot %0d, got %0d",
+                next,
+                bench.sym_table[pos].abs_slot
+                ));
+    cycle(1'b0, next, SYM_W'(5), 1'b1, next, SYM_W'(5), 1'b0, next, SYM_W'(5));
+    bench.check(bench.sym_table[pos].written && (bench.sym_table[pos].abs_slot == next),
+                "its done record marks it written");
+    $display("progress: beats and done records after a clear that follows a flush checked");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reb_own_unit";
     overruns = 0;
@@ -222,6 +243,7 @@ module tb_pxo_reb_own;
     bench.check(bench.u_dut.stale_q == '0, "the victim's release clears its stale need");
 
     flush_case();
+    clear_case();
 
     bench.finish(test_name);
   end

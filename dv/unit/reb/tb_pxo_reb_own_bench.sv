@@ -7,6 +7,7 @@ module tb_pxo_reb_own_bench;
 
   logic             clk;
   logic             rst_n;
+  logic             clear;
   logic             flush;
   logic             wr_valid;
   reb_pos_t         wr_pos;
@@ -31,7 +32,7 @@ module tb_pxo_reb_own_bench;
   pxo_reb_own u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .ctl_dp_clear        (1'b0),
+      .ctl_dp_clear        (clear),
       .ctl_reb_flush       (flush),
       .wr_valid            (wr_valid),
       .wr_pos              (wr_pos),
@@ -68,6 +69,7 @@ module tb_pxo_reb_own_bench;
 
   // Clear every input for the next cycle
   task automatic idle();
+    clear        = 1'b0;
     flush        = 1'b0;
     wr_valid     = 1'b0;
     done_valid   = 1'b0;
@@ -95,6 +97,13 @@ module tb_pxo_reb_own_bench;
     claim.abs_slot = take_slot;
     claim.idx = take_idx;
     claim.eq_mask = N_SYM'(1) << take_sym;
+  endtask
+
+  // Hold the datapath clear for two cycles, as pxo_ctl does
+  task automatic pulse_clear();
+    clear = 1'b1;
+    repeat (2) @(negedge clk);
+    idle();
   endtask
 
   // Pulse one input for a cycle
