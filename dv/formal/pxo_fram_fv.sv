@@ -258,18 +258,18 @@ module pxo_fram_fv
 
   vec_idx_t restart_ahead;
 
-  assign restart_ahead = u_fram.u_grid.restart_q.at - u_fram.u_grid.vec_idx_q;
+  assign restart_ahead = u_fram.u_grid.restart_now.at - u_fram.u_grid.vec_idx_q;
 
   always_comb begin
     lemma_restart_pending :
-    assert (!rst_n || ((u_fram.u_grid.restart_pending_q == u_fram.u_pxo_fram_chk.restart_open_q) &&
-        (!u_fram.u_grid.restart_pending_q ||
-         ((u_fram.u_grid.restart_q == u_fram.u_pxo_fram_chk.restart_q) &&
-          (u_fram.u_grid.restart_q.sym <= SYM_W'(N_SYM - 1)) && !restart_ahead[VEC_IDX_W-1]))));
+    assert (!rst_n || ((u_fram.u_grid.restart_pending_now == u_fram.u_pxo_fram_chk.restart_open_q) &&
+        (!u_fram.u_grid.restart_pending_now ||
+         ((u_fram.u_grid.restart_now == u_fram.u_pxo_fram_chk.restart_q) &&
+          (u_fram.u_grid.restart_now.sym <= SYM_W'(N_SYM - 1)) && !restart_ahead[VEC_IDX_W-1]))));
     lemma_restart_hit :
     assert (!rst_n || ((!u_fram.u_grid.restart_hit_q ||
-        (u_fram.u_grid.restart_pending_q && (restart_ahead == '0))) &&
-        (!(u_fram.u_grid.restart_pending_q && (restart_ahead == '0)) ||
+        (u_fram.u_grid.restart_pending_now && (restart_ahead == '0))) &&
+        (!(u_fram.u_grid.restart_pending_now && (restart_ahead == '0)) ||
          u_fram.u_grid.restart_hit_q ||
          ((u_fram.u_rot.phase_q == PHASE_SQUARE) && vector_tagged)) &&
         (!u_fram.u_grid.restart_hit_q || restart_loaded_q ||
@@ -277,7 +277,7 @@ module pxo_fram_fv
         (!restart_loaded_q || u_fram.u_grid.restart_hit_q)));
     lemma_restart_loaded :
     assert (!rst_n || !restart_loaded_q || ((grid_pos == '0) &&
-        (grid_sym == u_fram.u_grid.restart_q.sym) && u_fram.u_grid.run_q &&
+        (grid_sym == u_fram.u_grid.restart_now.sym) && u_fram.u_grid.run_q &&
         (grid_rotation == '0) && (grid_adjust == '0)));
     lemma_phase : assert (!rst_n || (u_fram.u_rot.phase_q != 2'd3));
     lemma_restart_seen :

@@ -54,10 +54,16 @@ module pxo_fram_grid
   logic                          slot_start_q;
 
   vec_idx_t                      vec_idx_q;
+  vec_idx_t                      vec_idx_last_q;
+  logic                          offer_valid_q;
+  grid_load_t                    offer_q;
+  logic                          offer_pending_q;
   vec_idx_t                      restart_ahead;
   logic                          restart_accept;
   logic                          restart_pending_q;
   grid_load_t                    restart_q;
+  logic                          restart_pending_now;
+  grid_load_t                    restart_now;
   logic                          restart_hit_q;
   logic                          restart_load;
   logic            [  POS_W-1:0] restart_cp;
@@ -116,22 +122,45 @@ module pxo_fram_grid
     end
   end
 
+  // Register a grid restart as offered, with the vector count and the pending flag of its cycle
+  // The restart is accepted a cycle later by the rule of its offer cycle, so the distance
+  // subtract starts from flops instead of the port. In the acceptance cycle the restart is
+  // passed on directly (restart_now), so the pending flag and the restart are in that cycle
+  // exactly what a decision in the offer cycle would have left in the flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q   <= 1'b0;
+      offer_q         <= '0;
+      offer_pending_q <= 1'b0;
+      vec_idx_last_q  <= '0;
+    end else begin
+      offer_valid_q   <= active && trk_fram_grid_valid;
+      offer_q         <= trk_fram_grid;
+      offer_pending_q <= restart_pending_now;
+      vec_idx_last_q  <= vec_idx_q;
+    end
+  end
+
   // Accept one grid restart at a time, for a vector beyond the next one
-  assign restart_ahead = trk_fram_grid.at - vec_idx_q;
-  assign restart_accept = trk_fram_grid_valid && !restart_pending_q && (restart_ahead != '0) &&
+  assign restart_ahead = offer_q.at - vec_idx_last_q;
+  assign restart_accept = offer_valid_q && !offer_pending_q && (restart_ahead != '0) &&
       !restart_ahead[VEC_IDX_W-1];
+  assign restart_pending_now = restart_pending_q || restart_accept;
+  assign restart_now = restart_accept ? offer_q : restart_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_pending_q <= 1'b0;
       restart_q         <= '0;
-    end else if (!active) begin
-      restart_pending_q <= 1'b0;
-    end else if (restart_accept) begin
-      restart_pending_q <= 1'b1;
-      restart_q         <= trk_fram_grid;
-    end else if (take && restart_hit_q) begin
-      restart_pending_q <= 1'b0;
+    end else begin
+      restart_q <= restart_now;
+      if (!active) begin
+        restart_pending_q <= 1'b0;
+      end else if (take && restart_hit_q) begin
+        restart_pending_q <= 1'b0;
+      end else begin
+        restart_pending_q <= restart_pending_now;
+      end
     end
   end
 
@@ -141,7 +170,7 @@ module pxo_fram_grid
     if (!rst_n) begin
       restart_hit_q <= 1'b0;
     end else begin
-      restart_hit_q <= active && restart_pending_q && (restart_q.at == vec_idx_q) && !take;
+      restart_hit_q <= active && restart_pending_now && (restart_now.at == vec_idx_q) && !take;
     end
   end
 
