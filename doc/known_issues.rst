@@ -316,10 +316,10 @@ Weaknesses
   flops that its inputs reach, so a flop whose clock comes earlier sees a pessimistic input
   hold check (up to about 40 ps on ``pxo_fram``, where 1,106 hold buffers still went behind the
   inputs). A unit gets its pair only from a layout of its own, and until then it takes the pair
-  of ``pxo_dmrs``, whose WC figure is an estimate, not a measurement.
+  of ``pxo_dmrs``.
 - Recovery and removal of the synchronized reset are checked only in the layout of a unit.
   The top-level tree that distributes it from the synchronizer to the units is not built or
-  timed anywhere, and each unit assumes that tree within its 30% input budget.
+  timed anywhere, and each unit assumes that tree within the budget of its reset input.
 - The fast-corner library set of the platform gives some cells timing arcs that the slow
   corner lacks (warning STA-1111 on ``HAxp5``, ``XOR2`` and ``XNOR2`` cells), so the two
   corners are not timed on identical arcs.

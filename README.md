@@ -150,36 +150,35 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 
 ### Synthesis
 
-The table gives the latest run of `make synth-<unit>` for every unit, each on the RTL named in
-the last column. Cells include the macros, and the area includes the macro area. Slack is the
-worst setup slack at 368.64 MHz at the slow corner before placement. The unit runs budget 30%
-of the period outside the unit on every data port. `pxo_ctl`, `pxo_reb`, `pxo_sss`, `pxo_pss`, `pxo_chest`,
-`pxo_eq` and `pxo_trk` were run on the current RTL. `pxo_fft`, `pxo_dmrs` and `pxo_mmse` were run on
-their own changes before they were merged, and `pxo_fram` and `pxo_ingress`, which have not
-changed since, come from the last full `make synth`. The whole
-design (`make synth-pxo_top`) has not been timed again since that full run, which met with
-+127.6 ps and 2,957,072 cells on the RTL before the 19-bit resource element.
+The table gives one run of `make synth` over every unit on the RTL of commit `4e89aa9`, with the
+constraints of `syn/constraint.sdc` (period 2,712 ps, 50 ps setup and 20 ps hold uncertainty,
+ports budgeted at half of the period, see [syn/README.md](syn/README.md)), except `pxo_fram`,
+which was run again with `make synth-pxo_fram` on its grid change of commit `04ad8a7`. Cells
+include the macros, and the area includes the macro area. Slack is the worst setup and hold
+slack at the slow corner before placement. Hold is not signed off before placement (the clock
+tree decides it), so its figures are for information.
 
-| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | RTL |
+| Unit | Cells | Flops | Macros | Area (um2) | Setup slack (ps) | Hold slack (ps) |
 |---|---|---|---|---|---|---|
-| `pxo_chest` | 762,106 | 48,930 | 128 | 206,754 | +72.9 | current, with ports budgeted at 50% of the period |
-| `pxo_ctl` | 40,500 | 9,111 | 16 | 7,722 | +428.0 | current |
-| `pxo_dmrs` | 25,962 | 2,722 | 0 | 3,389 | +755.2 | 19-bit LS path and split, before the merge |
-| `pxo_eq` | 216,965 | 17,312 | 0 | 28,013 | +325.5 | current |
-| `pxo_fft` | 169,585 | 21,269 | 18 | 34,035 | +468.5 | 19-bit output, before the merge |
-| `pxo_fram` | 32,539 | 2,856 | 16 | 57,829 | +616.9 | unchanged since the full run |
-| `pxo_ingress` | 52,156 | 6,466 | 0 | 7,015 | +113.6 | unchanged since the full run |
-| `pxo_mmse` (unit, two lanes, post) | 1,238,391 | 73,794 | 60 | 357,589 | +107.1 | reciprocal side band, before the merge |
-| `pxo_pss` | 330,257 | 31,213 | 1 | 45,672 | +318.1 | current (accept and exclusion inputs) |
-| `pxo_reb` | 53,230 | 2,388 | 224 | 757,054 | +246.1 | current |
-| `pxo_sss` | 111,786 | 6,796 | 3 | 15,006 | +140.6 | current (search in rounds) |
-| `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +369.0 (hold -30.0) | current |
+| `pxo_chest` | 762,106 | 48,930 | 128 | 206,754 | +72.9 | +15.0 |
+| `pxo_ctl` | 40,545 | 9,171 | 16 | 7,741 | +68.2 | -12.2 |
+| `pxo_dmrs` | 26,244 | 2,816 | 0 | 3,442 | +296.6 | +34.1 |
+| `pxo_eq` | 222,152 | 18,498 | 0 | 28,830 | +206.8 | +24.0 |
+| `pxo_fft` | 169,585 | 21,269 | 18 | 34,035 | +417.5 | +14.5 |
+| `pxo_fram` | 32,541 | 2,925 | 16 | 57,838 | +137.6 | -14.7 |
+| `pxo_ingress` | 52,544 | 6,597 | 0 | 7,088 | +349.0 | -14.7 |
+| `pxo_mmse` (unit, two lanes, post) | 1,238,391 | 73,794 | 60 | 357,589 | +56.1 | +14.2 |
+| `pxo_pss` | 330,914 | 31,386 | 1 | 45,801 | +185.0 | +14.0 |
+| `pxo_reb` | 53,110 | 3,084 | 224 | 757,175 | -173.5 | -8.0 |
+| `pxo_sss` | 111,967 | 6,797 | 3 | 15,028 | +145.5 | -13.1 |
+| `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +16.4 | -34.0 |
 
-`pxo_chest` has the least margin (+72.9 ps in its latest run), on the multiply stage of the
-occasion correlation in `pxo_chest_xcorr`. The worst path of `pxo_mmse` runs from the weight read ready into a Schur
-product register of the first LDL column. The hold figure of `pxo_trk` is into its RAM macro
-and depends on the clock tree, so it is left to the layout. The known issues list what is not
-signed off.
+`pxo_reb` misses its unit budget on the two paths from a read request to its ready
+(`eq_reb_rd_sc` to `reb_eq_rd_ready` -173.5 ps, `dmrs_reb_rd_sc` to `reb_dmrs_rd_ready`
+-151.2 ps), whose half-band compare does not fit the 20% of a path through a unit (known
+issues). The whole design TOP_SENTENCE The worst path of `pxo_mmse` runs from the LDL column's
+product register into a Schur product register, and that of `pxo_chest` is the multiply stage
+of the occasion correlation. The hold figure of `pxo_trk` is into its RAM macro.
 
 ### Layout
 
