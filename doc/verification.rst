@@ -2560,7 +2560,8 @@ seed plus one.
 The FFT, MMSE and search shares are checked by their unit testbenches, the others by top-level
 tests. Each share was drawn with its seeds in one commit that adds the rows and names each
 row's test, before ``make mutants`` ran it. All 30 rows are drawn, m031 in place of m008,
-whose line a later change of the detector removed (seed 10003, drawn on the current sources). The share of ``pxo_trk``
+whose line a later change of the detector removed (seed 10003, drawn on the current sources),
+and m032 in place of m019, whose need count became a mask of in-flight entries (seed 5003). The share of ``pxo_trk``
 was drawn once its loops passed ``trk_unit``. m029 is killed by ``trk_unit``. m030 changes
 the upper half of the ``TRK_DLL_TARGET`` read data, which ``trk_unit`` does not read back, and
 survived it, so its row names ``top_regs``, which checks the reset value of every register of
@@ -2764,7 +2765,8 @@ two and is killed by the new check (run of ``dv/scripts/mutants run`` on that ro
      - datapath
      - A claim adds two to a need count (``pxo_reb_own``)
      - ``top_dispatch``
-     - killed
+     - killed before the need counts became masks of in-flight entries, which removed its
+       line; the row was removed and m032 drawn in its place
    * - m020
      - ``pxo_dmrs``
      - control
@@ -2837,6 +2839,14 @@ two and is killed by the new check (run of ``dv/scripts/mutants run`` on that ro
      - Rounding bias of the mixer subtracted instead of added (``pxo_pss_mix``)
      - ``pss_unit``
      - killed
+   * - m032
+     - ``pxo_reb``
+     - datapath
+     - A clear starts the beat hold of a flush instead of ending it (``pxo_reb_own``)
+     - ``reb_own_unit``
+     - survived ``top_e2e_4l``, in which the first beat after a clear is a symbol 0, as in
+       every top-level case; killed by ``reb_own_unit`` once it took a beat of symbol 5 after a
+       flush and a clear (run of ``dv/scripts/mutants run`` on that row alone)
 
 Formal
 ------
