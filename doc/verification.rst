@@ -3495,6 +3495,14 @@ between ``pxo_sss`` and ``pxo_pss`` and no logic.
 ``make gate-top`` passed its eight tests with the netlist of ``pxo_ctl`` of ``9f693f5`` (416
 test, 3,032 APB and 2,816 scoreboard checks), in 512 s with two tests at a time.
 
+The table predates the RTL of commit ``4e89aa9`` (the held-sink mends, the effective
+back-off, the occasion correlation and the port paths of the timing closure). On the netlists
+of that commit the reset checks of ``pxo_ctl`` (16 s), ``pxo_dmrs`` (2 s), ``pxo_reb`` (7 s),
+``pxo_ingress`` (12 s), ``pxo_sss`` (19 s), ``pxo_fram`` (5 s), ``pxo_eq`` (30 s) and
+``pxo_pss`` (102 s) passed again. The reset checks of ``pxo_chest``, ``pxo_mmse``, ``pxo_fft``,
+``pxo_trk`` and the glue, ``make gate-top`` and every end-to-end run were not made on it, and
+the grid change of ``pxo_fram`` that followed (commit ``04ad8a7``) has no gate-level run.
+
 Icarus peaked at 8.6 GB on ``pxo_chest`` and at 13.3 GB on ``pxo_mmse``. The end-to-end runs of ``pxo_chest`` and
 ``pxo_mmse`` were not built, because the generic netlist step alone did not fit in 10 GB
 (:doc:`known_issues`).

@@ -144,9 +144,9 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | second attempt: every net routed, 0 router DRC violations, setup +518.9 ps (WC) and +1,086.0 ps (BC), hold +82.0 ps (WC) and +35.9 ps (BC), reset recovery and removal met, but `syn/pnr_check` fails it because the port clock latency of the SDC (180 and 330 ps, an estimate) lies outside the insertion delay the layout measured (136 to 166 ps BC, 221 to 265 ps WC); first attempt left 2 DRC violations (missed after two attempts, listed) | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
-| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on every unit and the glue of `pxo_top`, with the netlists that the verification page lists (`pxo_chest` after its intake ready fix) | `make gate-<unit>` |
-| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passes, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss`. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
-| Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests pass with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks) | `make gate-top` |
+| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on the netlists of commit `4e89aa9` of `pxo_ctl`, `pxo_dmrs`, `pxo_reb`, `pxo_ingress`, `pxo_sss`, `pxo_fram` (before its grid change), `pxo_eq` and `pxo_pss`. `pxo_chest`, `pxo_mmse`, `pxo_fft`, `pxo_trk` and the glue of `pxo_top` passed on earlier RTL and were not run again (verification page) | `make gate-<unit>` |
+| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passed on earlier RTL, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss` (verification page); not run on the current RTL. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
+| Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | on earlier RTL (before the APB access was decoded from the setup phase), 8 of 8 control tests passed with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks); not run on the current RTL | `make gate-top` |
 
 ### Synthesis
 
