@@ -379,7 +379,7 @@ ignore writes. Addresses not listed return ``pslverr``.
      - ``OVERRUN_CNT``
      - RO
      - 0
-     - Slots completed with status OVERRUN, saturating
+     - Descriptors completed with status OVERRUN, saturating
    * - 0x100
      - ``MEAS_INFO``
      - RO

@@ -189,41 +189,27 @@ Features not built or not covered
   The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``,
   ``pxo_trk``, ``pxo_fft`` and ``pxo_eq`` passed on that RTL, and those of ``pxo_sss`` and
   ``pxo_pss`` on the current RTL (:doc:`verification`).
-- The layout sign-off of ``make pnr`` is not done, and no unit has passed it. The whole
-  design (about 2.9 million cells) is not laid out, and ``make pnr`` without ``PNR_UNIT`` stops
-  with a message. The six largest units are synthesized and timed with ``make synth`` only,
-  because each is far past the 60,000 cells that already need about 18 GB in the flow, on a
-  machine of 24 GB shared with other work: ``pxo_sss`` (103,231 cells), ``pxo_fft``
-  (152,767), ``pxo_eq`` (207,901), ``pxo_pss`` (324,421), ``pxo_chest`` (667,200) and
-  ``pxo_mmse`` (1,239,202). No reduced copy of a unit is laid out in their place.
-  ``pxo_ctl``, ``pxo_reb`` (224 macros), ``pxo_trk`` and ``pxo_ingress`` have not been laid
-  out. The paths between units are timed only before placement (``make synth-pxo_top``).
-- ``make pnr PNR_UNIT=pxo_dmrs`` has not passed in two attempts. The first, on the RTL before
-  the explicit flop enables and with the earlier constraints, routed every net with positive
-  setup and hold slack at both corners but left 2 metal spacing violations on M4 between the
-  clock net and two pins of ``ctl_be_table``, with the pins one track apart on a die at 25%
-  utilization. The second, on the current RTL with the pins two tracks apart on a die at 12%
-  and the virtual clocks, routed every net with no DRC violation and met setup (+518.9 ps WC),
-  hold (+35.9 ps BC), recovery and removal at both corners, but ``syn/pnr_check`` fails it:
-  the SDC's latency pair for ``pxo_dmrs`` (180 ps BC, 330 ps WC) is an estimate, and the
-  unit's own tree measured 136 to 166 ps and 221 to 265 ps at the flops that the inputs reach.
-  The input hold checks at BC are therefore optimistic by up to 44 ps. The measured medians
-  (145 ps and 235 ps) have not been put into the SDC, because every unit without a pair of its
-  own takes this one and the synthesis figures of the README would change with it.
-- The first attempt of ``make pnr PNR_UNIT=pxo_fram`` used port clock latencies taken from
-  ``pxo_dmrs`` (180 ps at BC, 330 ps at WC), while the unit's own tree gave 436 to 496 ps at BC
-  and 652 to 731 ps at WC at the flops that the inputs reach. Hold repair inserted 11,205 hold
-  buffers, and a chain of them on the reset input made its recovery check fail by 6.7 ps at WC
-  after global routing. The attempt was stopped in detailed routing for lack of time.
-- The second attempt of ``make pnr PNR_UNIT=pxo_fram`` used the pair measured in the first
-  (480 ps and 680 ps), which its own tree matched, and met setup (+8.7 ps) and hold at both
-  corners after global routing, but it was stopped in detailed routing for lack of time.
-  Resumed from its saved global route (the flow's synthesis of the current RTL gives the same
-  netlist), its detailed router was killed by the kernel at 18.4 GB, half-way through the
-  first iteration with 4,125 violations, on the 24 GB machine shared with other work. No unit
-  with macros therefore has a routed figure or a DRC count, and after two attempts
-  ``pxo_fram`` is a listed miss, with setup +8.7 ps and hold +0.0 ps after global routing as
-  its best figure.
+- The layout sign-off of ``make pnr`` covers ``pxo_dmrs`` only, which passes it on the current
+  RTL and constraints (README, Layout). The whole design (about 2.9 million cells) is not laid
+  out, and ``make pnr`` without ``PNR_UNIT`` stops with a message. The six largest units are
+  synthesized and timed with ``make synth`` only, because each is far past the 60,000 cells that
+  already need about 18 GB in the flow on a machine of 24 GB: ``pxo_sss`` (111,967 cells),
+  ``pxo_fft`` (169,585), ``pxo_eq`` (222,152), ``pxo_pss`` (330,914), ``pxo_chest`` (762,106)
+  and ``pxo_mmse`` (1,238,391). No reduced copy of a unit is laid out in their place.
+  ``pxo_ctl``, ``pxo_reb`` (224 macros), ``pxo_trk`` and ``pxo_ingress`` have not been laid out,
+  and ``pxo_fram`` has not been laid out on the current RTL and constraints. The paths between
+  units are timed only before placement (``make synth-pxo_top``).
+- ``make pnr PNR_UNIT=pxo_fram`` has not passed in two attempts, both on the RTL of commit
+  ``e3af300`` and the earlier constraints. The first used port latencies taken from
+  ``pxo_dmrs``, while the unit's own tree gave 436 to 496 ps at BC and 652 to 731 ps at WC at the
+  flops that the inputs reach; hold repair inserted 11,205 hold buffers, a chain of them on the
+  reset input failed recovery by 6.7 ps at WC after global routing, and the attempt was stopped
+  in detailed routing. The second used the measured pair (480 ps and 680 ps), met setup
+  (+8.7 ps) and hold at both corners after global routing, and its detailed router was killed by
+  the kernel at 18.4 GB, half-way through the first iteration with 4,125 violations, on the
+  24 GB machine shared with other work. After two attempts ``pxo_fram`` is a listed miss, with
+  setup +8.7 ps and hold +0.0 ps after global routing as its best figure. No unit with macros
+  has a routed figure or a DRC count.
 - The clock tree of ``pxo_fram`` reaches the clock pins of its macros about 620 ps later than
   the earliest flops (1,052 ps against 434 ps at BC in both attempts). Paths from the macros
   to flops lose that much setup margin, and paths from flops into the macros needed hundreds
@@ -256,11 +242,35 @@ Missed targets and unmeasured figures
   ``top_load`` with every descriptor in INTERP, sink stalling 30%) lost no RE and matched every
   LLR checksum and record of the model, and its latency figure is on the interface page (INTERP
   latency).
-- Timing at 368.64 MHz is signed off only before placement. The last full run of
-  ``make synth`` (README table) met setup on the whole design (+127.6 ps) and on every unit
-  alone, with the least margin on ``pxo_sss`` (+98.2 ps). ``pxo_trk`` has 30 ps of negative
-  hold slack from ``ingress_fram_vec`` into its RAM macro, which depends on the clock tree and
-  is left to the layout. The figures exclude wires and the clock tree.
+- Timing at 368.64 MHz is signed off before placement for every unit but ``pxo_dmrs``.
+  ``make synth`` on the current RTL and constraints (README, Synthesis) met setup on every unit
+  alone except ``pxo_reb``, and the least positive margin is +16.4 ps on ``pxo_trk``. Hold is
+  reported but not signed off before placement; ``pxo_trk`` (-34.0 ps into its RAM macro),
+  ``pxo_ingress`` (-14.7 ps), ``pxo_fram`` (-14.7 ps), ``pxo_sss`` (-13.1 ps), ``pxo_ctl``
+  (-12.2 ps) and ``pxo_reb`` (-8.0 ps) have negative pre-placement hold slack on paths from an
+  input port with its 20 ps minimum delay, or into a macro, which a layout repairs after the
+  clock tree.
+- ``pxo_reb`` misses its unit budget by 173.5 ps on the path from ``eq_reb_rd_sc`` to
+  ``reb_eq_rd_ready`` and by 151.2 ps from ``dmrs_reb_rd_sc`` to ``reb_dmrs_rd_ready``. A
+  read's ready is decoded from its subcarrier within the cycle (the half-band compare decides
+  the bank), so the path passes through the unit and has 20% of the period, and the 12-bit
+  compare alone takes about 450 ps. Two attempts in ``pxo_reb`` alone (the present form and a
+  registered look-up that reached -105.8 ps) did not meet it; a requester that sends the
+  half-band bit from a flop would, and needs ``pxo_dmrs``, ``pxo_sss`` and ``pxo_eq`` to change
+  with the buffer. The whole-design run does not time this path as failing.
+- The whole design (``make synth-pxo_top`` on commit ``d069e68``) fails setup by 300.3 ps on 12
+  endpoints, all in ``pxo_sss``: from the exclusion list of the sequencer to the read
+  subcarrier register of the burst processor, through the net of ``srch_dmrs_rd_valid``. That
+  net also leaves the unit for the search read port of ``pxo_reb`` through the multiplexer of
+  the glue, and its driver, mapped in the unit run against a load of 2 fF, takes 1,304 ps into
+  the fanout of the whole design. Each unit is mapped alone, so no buffer is placed across a
+  unit boundary, and an output that fans out widely in the next unit is timed unbuffered. Every
+  other path of the whole design meets. The fix (an output register or a load on that port
+  that stands for its real fanout) was not made.
+- The register window of ``pxo_ctl`` passes through two units within one cycle (the request
+  decoded by ``pxo_sss``, ``pxo_trk`` or the chest registers, the answer decoded again by
+  ``pxo_ctl``), and so does the search multiplexer of the buffer's DMRS read port in the glue.
+  No unit budget covers these paths, and only ``make synth-pxo_top`` times them.
 - The timing of ``make synth`` leaves every reset untimed (the reset port of each unit and the
   synchronized reset of the whole-design run are false paths, and recovery and removal checks
   are off), because no reset net is buffered before placement. ``make pnr`` times the reset

@@ -139,10 +139,10 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | not measured to 1,000: 0 `FOUND` in 252 searches on noise, 250 on each one-layer input and 248 on TDD uplink, run stopped at the release (known issues) | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz, slow corner, before placement | no negative slack | every unit alone met, least +72.9 ps on `pxo_chest` (table below); the whole design met with +127.6 ps on the RTL before the 19-bit resource element and has not been timed since | `make synth-<unit>`, `make synth` |
+| Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period | no negative slack | every unit alone met except `pxo_reb` (-173.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -300.3 ps on one path into `pxo_sss` through an output net that drives the search read port of `pxo_reb` from a cell sized for one load (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 119 of the 121 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run of 2026-12-22; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
-| Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL | every net routed, no router DRC violation, no negative setup or hold slack at either corner | second attempt: every net routed, 0 router DRC violations, setup +518.9 ps (WC) and +1,086.0 ps (BC), hold +82.0 ps (WC) and +35.9 ps (BC), reset recovery and removal met, but `syn/pnr_check` fails it because the port clock latency of the SDC (180 and 330 ps, an estimate) lies outside the insertion delay the layout measured (136 to 166 ps BC, 221 to 265 ps WC); first attempt left 2 DRC violations (missed after two attempts, listed) | `make pnr PNR_UNIT=pxo_dmrs` |
-| Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed) | `make pnr PNR_UNIT=pxo_fram` |
+| Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL and constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | passed: every net routed, 0 router DRC violations, setup +31.8 ps (WC) and +588.8 ps (BC), hold +72.2 ps (WC) and +22.3 ps (BC), reset recovery and removal met, port latencies inside the measured insertion delays | `make pnr PNR_UNIT=pxo_dmrs` |
+| Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` and the earlier constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed); not run on the current RTL and constraints | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on the netlists of commit `4e89aa9` of `pxo_ctl`, `pxo_dmrs`, `pxo_reb`, `pxo_ingress`, `pxo_sss`, `pxo_fram` (before its grid change), `pxo_eq` and `pxo_pss`. `pxo_chest`, `pxo_mmse`, `pxo_fft`, `pxo_trk` and the glue of `pxo_top` passed on earlier RTL and were not run again (verification page) | `make gate-<unit>` |
 | End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passed on earlier RTL, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss` (verification page); not run on the current RTL. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
@@ -187,92 +187,48 @@ of the occasion correlation. The hold figure of `pxo_trk` is into its RAM macro.
 the reports of one or more layouts. The whole design is too large for the flow on these
 machines, so it is signed off unit by unit. The six largest units are synthesized and timed with
 `make synth` only and are not laid out, because each is well past the 60,000 cells that already
-need about 18 GB in the flow, on a machine of 24 GB shared with other work:
+need about 18 GB in the flow, on a machine of 24 GB: `pxo_sss` (111,967 cells), `pxo_fft`
+(169,585), `pxo_eq` (222,152), `pxo_pss` (330,914), `pxo_chest` (762,106) and `pxo_mmse`
+(1,238,391). No reduced copy of a unit is laid out in their place. Of the other six units,
+`pxo_ctl`, `pxo_reb`, `pxo_trk` and `pxo_ingress` have not been laid out, and `pxo_fram` has
+not been laid out on the current RTL or constraints.
 
-| Unit | Cells after synthesis |
-|---|---|
-| `pxo_sss` | 103,064 |
-| `pxo_fft` | 169,585 |
-| `pxo_eq` | 217,126 |
-| `pxo_pss` | 324,421 |
-| `pxo_chest` | 762,106 |
-| `pxo_mmse` | 1,238,391 |
+`pxo_dmrs` passes `make pnr` on the current RTL and constraints (RTL of commit `845c430`, which
+the later commits leave unchanged for this unit, and the SDC of commit `83dc031`): every net
+routed, no DRC violation left by the detailed router, and positive setup, hold, recovery and
+removal slack at both corners. Its own clock tree reaches the flops that the inputs reach in
+128 to 148 ps at BC and 210 to 242 ps at WC, which holds the SDC's pair of 145 ps and 235 ps.
+The run took about 50 minutes on four threads.
 
-No reduced copy of a unit is laid out in their place. Of the other six units, `pxo_ctl`,
-`pxo_reb`, `pxo_trk` and `pxo_ingress` have not been laid out. No unit has passed `make pnr`:
-`pxo_dmrs` is routed clean and meets timing at both corners but fails the check of its port
-latency, and `pxo_fram` did not finish detailed routing in two attempts. The table gives each run, as the worst figure over both corners
-after each step of the flow.
+| Figure | WC | BC |
+|---|---|---|
+| Setup slack | +31.8 ps | +588.8 ps |
+| Hold slack | +72.2 ps | +22.3 ps |
+| Recovery and removal slack of the reset | +941.6 ps and +141.6 ps | +1,007.6 ps and +112.6 ps |
+| Insertion delay at the flops that the inputs reach (median) | 223.7 ps | 136.8 ps |
 
-| Run | RTL | Step | Instances | Setup slack (ps) | Hold slack (ps) | Step time (s) |
-|---|---|---|---|---|---|---|
-| `make pnr PNR_UNIT=pxo_dmrs` | before the flop enables | Placement | 30,045 | +760.3 | +33.6 | 794 |
-| | | Clock tree and hold repair | 33,569 | +15.5 | +0.2 | 230 |
-| | | Global route | 33,568 | +8.0 | +32.2 | 526 |
-| | | Detailed route and final report | 33,568 and 59,404 fill and tap cells | +22.7 | +32.6 | 5,098 and 973 |
-| `make pnr PNR_UNIT=pxo_dmrs`, second attempt | current | Placement | 34,587 | +407.8 | +43.0 | 1,239 |
-| | | Clock tree and hold repair | 36,012 | +596.2 | +0.0 | 465 |
-| | | Global route | 36,012 | +484.5 | +41.4 | 941 |
-| | | Detailed route and final report | 36,012 and 122,428 fill and tap cells | +518.9 | +35.9 | 4,158 and 1,959 |
-| `make pnr PNR_UNIT=pxo_fram`, first attempt | `e3af300` | Placement | 54,185 | +149.3 | +35.2 | 1,703 |
-| | | Clock tree and hold repair | 65,764 | +19.6 | +0.0 | 726 |
-| | | Global route | 66,154 | -6.7 | +36.5 | 2,197 |
-| | | Detailed route | stopped in pin access | | | |
-| `make pnr PNR_UNIT=pxo_fram`, second attempt | `e3af300` | Placement | 54,190 | +117.0 | +35.4 | 1,624 |
-| | | Clock tree and hold repair | 61,698 | +18.3 | +0.0 | 347 |
-| | | Global route | 62,635 | +8.7 | +0.0 | 1,396 |
-| | | Detailed route | stopped, not finished | | | |
-| | | Detailed route, resumed from the global route | killed by the kernel at 18.4 GB, half-way through the first iteration with 4,125 violations | | | 2,625 |
+The table gives each step of that run as the worst figure over both corners.
 
-The first `pxo_dmrs` run used the earlier constraints, with the port delays against the ideal clock
-edge and the pins one track apart on a die at 25% utilization (14,381 um2, 27.8% used), with
-three threads, and took 7,774 s. Every net was routed and both corners met setup and hold, but
-the detailed router left 2 metal spacing violations on M4, between the clock net and two pins of
-the port `ctl_be_table`, so `make pnr` failed. Hold repair inserted 3,244 hold buffers on paths
-from the input ports, because the capturing flops saw about 180 ps of clock insertion delay at
-BC against the ideal edge of the ports, and those buffers cost most of the setup margin. The
-configuration now keeps the pins two tracks apart and sizes the die of `pxo_dmrs` at 12%
-utilization. The second attempt ran with that configuration and with the virtual clocks, on
-four threads beside other jobs, and took about 2 h 30 min. Its detailed router needed 15.4 GB and
-cleared every violation in its iterations, so every net is routed with no DRC violation, and
-both corners meet setup, hold, recovery and removal (worst figures over the steps in the table,
-flow corner; final figures from `syn/pnr_check`). The check still fails the run, because the
-SDC gives `pxo_dmrs` an estimated latency pair of 180 ps (BC) and 330 ps (WC), while its own
-tree measured 136 to 166 ps and 221 to 265 ps at the flops that the inputs reach. With the
-estimate the input hold checks at BC assume a launch up to 44 ps later than the tree gives,
-so they are optimistic by up to that much against a hold slack of +35.9 ps. The measured
-medians (145 ps and 235 ps) are the pair for a next run. After two attempts `pxo_dmrs` is
-listed as a miss with these figures.
+| Step | Instances | Setup slack (ps) | Hold slack (ps) | Step time (s) |
+|---|---|---|---|---|
+| Placement and its repair | 34,885 | -107.0 | +23.9 | 384 |
+| Clock tree and hold repair (1,631 hold buffers) | 36,859 | +17.9 | +20.1 | 206 |
+| Global route | 36,859 | +4.6 | +23.6 | 303 |
+| Detailed route (0 violations after 5 iterations) and final report | 36,859 and fill and tap cells | +31.8 | +22.3 | 1,654 and about 600 |
 
-`pxo_fram` is the first unit laid out with memory macros. Its instance counts include 15,638 tap
-and end-cap cells. The die is 487 um square at 25% utilization, and the 16 macros of 2,048 x 39
-take 54,192 um2 of it. The macro placer put them in two rows of eight along the bottom and top
-edges, 4 um apart (a halo of 2 um on each side), and every standard-cell row beside a macro ends
-in an end cap. Both attempts ran with four threads on a shared machine.
+The first layout of `pxo_dmrs` on these constraints, on the RTL before the descriptor copy of
+`pxo_dmrs_occ` (commit `83dc031`), routed every net but missed setup at WC by 38.6 ps on the
+path from `ctl_be_table` into the occasion mask, which the load decoded straight from the
+table's entry multiplexer. That path now starts from a copy of the entry taken a cycle earlier.
+Two layouts of `pxo_dmrs` on the earlier constraints (30% of the period outside the unit on
+every port, 2,713 ps and no clock uncertainty) routed clean and met timing, but failed the
+check of the port latency or left 2 DRC violations.
 
-The first attempt used the first version of the virtual clocks, whose latency (180 ps at BC, 330
-ps at WC) came from `pxo_dmrs`. The unit's own tree came out far deeper. The flops that the
-inputs reach saw 436 to 496 ps at BC and 652 to 731 ps at WC. Hold repair inserted 11,205 hold
-buffers (counted in the database after the clock tree, because the flow's log counts only its
-last pass), 3,703 of them behind input ports. A chain of them on the reset input, whose removal
-check was pessimistic by 300 ps at BC and 500 ps at WC, made the recovery check of the reset
-fail by 6.7 ps at WC after global routing. The attempt was stopped in the detailed router's pin
-access, because it could no longer finish in time and its constraints were known to be wrong.
-The SDC now carries a measured pair of delays per unit (480 ps and 680 ps for `pxo_fram`).
-
-The second attempt used that pair, and its own tree matched it (438 to 494 ps at BC and 657 to
-729 ps at WC at the flops that the inputs reach). Hold repair inserted 7,137 hold buffers, 1,106
-of them behind input ports. Most of the rest are on paths between flops and into the macros,
-because the tree reaches the clock pins of the macros about 620 ps later than the earliest flops
-(1,052 ps against 434 ps at BC). After global routing it met setup and hold at both corners,
-with 212 more hold buffers, and the recovery and removal checks of the reset were met. The
-detailed router could not finish in the time left and was stopped. It was resumed later from
-its saved global route, on a netlist that the flow's synthesis of the current RTL reproduces
-line for line (only the source-location attributes differ), and the router grew to 18.4 GB
-half-way through its first iteration, with 4,125 violations, when the kernel killed it for
-lack of memory on the 24 GB machine shared with other work. After these two attempts
-`pxo_fram` is listed as a miss with its best figure (setup +8.7 ps and hold +0.0 ps after global
-routing), so no unit with macros has a routed figure, a DRC count or a `pnr_check` pass.
+`pxo_fram` was placed and globally routed twice on the earlier constraints and RTL (commit
+`e3af300`), met setup (+8.7 ps) and hold (+0.0 ps) after global routing, and did not finish
+its detailed route: it was stopped once, and killed once by the kernel at 18.4 GB on the 24 GB
+machine shared with other work. Its clock tree reached the macros' clock pins about 620 ps
+after the earliest flops. It is a listed miss with that figure, and its RTL has changed since.
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their

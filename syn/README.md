@@ -242,7 +242,8 @@ syn/pnr_check build/pnr/pxo_fram build/pnr/pxo_dmrs
 
 The layout uses the same SDC as synthesis, with the port budgets, clock uncertainty, driving
 cell and load described above. The flow repairs hold to 20 ps above the SDC's hold uncertainty
-(`HOLD_SLACK_MARGIN` in `config.mk`), because the wires change again after the last repair. In the whole design the flops that drive a unit's
+(`HOLD_SLACK_MARGIN` in `config.mk`), because the wires change again after the last repair.
+In the whole design the flops that drive a unit's
 inputs and take its outputs sit in other units and see about the same clock insertion delay as
 the unit's own flops. The port delays are therefore taken against two virtual clocks that carry
 that delay as source latency. `clk_launch` starts every input path and `clk_capture` ends every
@@ -297,9 +298,10 @@ the clock net too close to two pins on M4.
 
 ### Units laid out
 
-`pxo_dmrs` has been laid out once, and `pxo_fram` has been placed and globally routed twice
-without finishing the detailed route, so no unit has passed `make pnr`. The six
-largest units (`pxo_sss`, `pxo_fft`, `pxo_eq`, `pxo_pss`, `pxo_chest` and `pxo_mmse`, 103,231
-to 1,239,202 cells) are synthesized and timed with `make synth` only, because the flow cannot
-place and route them in the memory of these machines. The README gives the figures of every
-run, and the known issues say what is not signed off.
+`pxo_dmrs` passes `make pnr` on the current RTL and constraints. `pxo_fram` was placed and
+globally routed twice on earlier RTL and constraints without finishing the detailed route. The
+six largest units (`pxo_sss`, `pxo_fft`, `pxo_eq`, `pxo_pss`, `pxo_chest` and `pxo_mmse`,
+111,967 to 1,238,391 cells) are synthesized and timed with `make synth` only, because the flow
+cannot place and route them in the memory of these machines, and `pxo_ctl`, `pxo_reb`,
+`pxo_trk` and `pxo_ingress` have not been laid out. The README gives the figures of every run,
+and the known issues say what is not signed off.
