@@ -198,7 +198,7 @@ the later commits leave unchanged for this unit, and the SDC of commit `83dc031`
 routed, no DRC violation left by the detailed router, and positive setup, hold, recovery and
 removal slack at both corners. Its own clock tree reaches the flops that the inputs reach in
 128 to 148 ps at BC and 210 to 242 ps at WC, which holds the SDC's pair of 145 ps and 235 ps.
-The run took about 50 minutes on four threads.
+The run took 3,725 s (62 minutes) on four threads, and the detailed router peaked at 14.4 GB.
 
 | Figure | WC | BC |
 |---|---|---|
@@ -211,10 +211,10 @@ The table gives each step of that run as the worst figure over both corners.
 
 | Step | Instances | Setup slack (ps) | Hold slack (ps) | Step time (s) |
 |---|---|---|---|---|
-| Placement and its repair | 34,885 | -107.0 | +23.9 | 384 |
+| Floorplan, placement and its repair | 34,885 | -107.0 | +23.9 | 462 |
 | Clock tree and hold repair (1,631 hold buffers) | 36,859 | +17.9 | +20.1 | 206 |
 | Global route | 36,859 | +4.6 | +23.6 | 303 |
-| Detailed route (0 violations after 5 iterations) and final report | 36,859 and fill and tap cells | +31.8 | +22.3 | 1,654 and about 600 |
+| Detailed route (0 violations after 5 iterations) and final report | 36,859 and fill and tap cells | +31.8 | +22.3 | 1,654 and 1,010 |
 
 The first layout of `pxo_dmrs` on these constraints, on the RTL before the descriptor copy of
 `pxo_dmrs_occ` (commit `83dc031`), routed every net but missed setup at WC by 38.6 ps on the
