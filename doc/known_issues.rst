@@ -302,16 +302,19 @@ Weaknesses
   :doc:`units/pxo_chest` page, computed in its script from the model's stored values, and the
   top-level tests compare X only through the records' ``residual_cfo`` (the tracked cases,
   among them ``top_e2e_track_xcorr_type1`` and ``top_e2e_track_xcorr_type2``).
-- CI misses its aim of thirty minutes. ``make test`` carries coverage counters, which slow
-  the top-level tests by a factor of about 4 in processor time (3.4 to 7.2 on five top-level
-  tests, see :doc:`verification`, Coverage), and ``top_load`` and ``top_search_return`` run
-  without them. A clean-clone run of ``.ci/run`` (empty ``HOME``, ``CI=true``) on 2026-12-22
-  passed in 4,287 s (71 minutes) on 8 cores, beside a layout's final report, gate-level runs
-  and three statistics processes: test 137 passed and 0 failed, lint 30 builds and elab 20
-  builds clean, formal 10 runs passed, mutants 28 killed, 0 survived and 2 waived (34.9
-  minutes), coverage 99.5% of lines and 98.8% of branches. ``top_search_return`` ran 3,242 s
-  and ``top_load`` 3,057 s in it (1,082 s and about 1,100 s on a quiet machine), and they set
-  the length of the test stream. The CI run of the landing before took 2,766 s.
+- CI meets its aim of thirty minutes by little. A clean-clone run of ``.ci/run`` (empty
+  ``HOME``, ``CI=true``) on commit ``d069e68`` passed in 1,712 s (28.5 minutes) on 8 cores,
+  beside another job's synthesis runs: test 146 passed and 0 failed, lint 30 builds and elab 20
+  builds clean, formal 10 runs passed, mutants 28 killed, 0 survived and 2 waived (14.6
+  minutes), coverage 99.5% of lines and 98.8% of branches from 128 of 130 simulation tests.
+  ``make test`` carries coverage counters, which slow the top-level tests by a factor of about 4
+  in processor time (:doc:`verification`, Coverage), and ``top_load`` and
+  ``top_search_return`` run without them and set the length of the test stream. On a machine
+  with 2 cores the same run would take several times longer.
+- The checker cover point ``c_stats_stall`` of ``pxo_eq_chk`` (a slot's statistics offered
+  while ``pxo_ctl`` does not take them) was reached by no test in the CI run on commit
+  ``d069e68``, the only checker cover point of 21 left unreached. Since the statistics FIFO of
+  ``pxo_eq`` holds eight slots, no test of ``make test`` fills the completion path far enough.
 - The coverage figures count a point as reached when any instance or parameter set of its
   module reached it in any test. Continuous assignments and the functions of packages
   (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and

@@ -118,7 +118,7 @@ against 90%, for the whole and for each unit, together with the count of every c
 the test plan. It fails when a test's data is missing or a test failed, and it names every test
 that did not contribute, with the reason. `top_load` and `top_search_return` run in a plain
 build, because with counters each alone would take longer than the time aim of CI. A clean-clone
-run of `.ci/run` took 71 minutes on a loaded machine, past the 30-minute aim (known issues). `make test TEST_SET="..."` runs a
+run of `.ci/run` (empty `HOME`, `CI=true`) on commit `d069e68` passed in 1,712 s (28.5 minutes) on 8 cores. `make test TEST_SET="..."` runs a
 subset, and a following `make coverage TEST_SET="..."` reports that subset. `COVERAGE=0`
 builds every simulation without counters, as `make mutants` does in its copies. The
 [verification page](doc/verification.rst) says what is counted and what is excluded.
@@ -140,7 +140,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period | no negative slack | every unit alone met except `pxo_reb` (-173.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -300.3 ps on one path into `pxo_sss` through an output net that drives the search read port of `pxo_reb` from a cell sized for one load (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
-| Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 119 of the 121 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run of 2026-12-22; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
+| Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 128 of the 130 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run on commit `d069e68`; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL and constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | passed: every net routed, 0 router DRC violations, setup +31.8 ps (WC) and +588.8 ps (BC), hold +72.2 ps (WC) and +22.3 ps (BC), reset recovery and removal met, port latencies inside the measured insertion delays | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` and the earlier constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed); not run on the current RTL and constraints | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
