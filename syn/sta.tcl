@@ -32,14 +32,6 @@ if {[llength $reset_drivers] > 0} {
   set_false_path -through $reset_drivers
 }
 
-# Give the reset nets an ideal transition. Without a buffer tree the timer gives them a
-# transition of microseconds, which the false paths do not stop from reaching the data gates
-# that also read the reset, and which then slows those gates' outputs.
-set reset_sources [concat [get_ports -quiet rst_n] $reset_drivers]
-if {[llength $reset_sources] > 0} {
-  set_ideal_network $reset_sources
-}
-
 # Check that every register is clocked
 if {[check_setup -verbose -no_clock -multiple_clock -loops -generated_clocks]} {
   puts "check setup clean"
