@@ -260,13 +260,14 @@ Missed targets and unmeasured figures
   with the buffer. The whole-design run does not time this path as failing.
 - The whole design (``make synth-pxo_top`` on commit ``d069e68``) fails setup by 300.3 ps on 12
   endpoints, all in ``pxo_sss``: from the exclusion list of the sequencer to the read
-  subcarrier register of the burst processor, through the net of ``srch_dmrs_rd_valid``. That
-  net also leaves the unit for the search read port of ``pxo_reb`` through the multiplexer of
-  the glue, and its driver, mapped in the unit run against a load of 2 fF, takes 1,304 ps into
-  the fanout of the whole design. Each unit is mapped alone, so no buffer is placed across a
-  unit boundary, and an output that fans out widely in the next unit is timed unbuffered. Every
-  other path of the whole design meets. The fix (an output register or a load on that port
-  that stands for its real fanout) was not made.
+  subcarrier register of the burst processor. On the path an ``AND3x1`` gate with a load of
+  2.6 fF and a fanout of 3 has an output transition of 7,176 ps, which its own drive cannot
+  produce, so it inherits a transition of microseconds from one of its inputs; the next gate
+  then takes 1,304 ps. The same netlist timed alone (``make synth-pxo_sss``) meets with
+  +145.5 ps. The source of that transition was not found: a reset net without a buffer tree is
+  a likely one, but giving the reset nets an ideal transition (``set_ideal_network``) and
+  disabling the timing of the reset synchronizer's output left the figure unchanged. Every
+  other path of the whole design meets.
 - The register window of ``pxo_ctl`` passes through two units within one cycle (the request
   decoded by ``pxo_sss``, ``pxo_trk`` or the chest registers, the answer decoded again by
   ``pxo_ctl``), and so does the search multiplexer of the buffer's DMRS read port in the glue.

@@ -139,7 +139,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | not measured to 1,000: 0 `FOUND` in 252 searches on noise, 250 on each one-layer input and 248 on TDD uplink, run stopped at the release (known issues) | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period | no negative slack | every unit alone met except `pxo_reb` (-173.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -300.3 ps on one path into `pxo_sss` through an output net that drives the search read port of `pxo_reb` from a cell sized for one load (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
+| Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period | no negative slack | every unit alone met except `pxo_reb` (-173.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -300.3 ps on 12 endpoints inside `pxo_sss`, on a path with a gate whose 7.2 ns output transition comes from an unexplained input transition, while `pxo_sss` alone meets (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 128 of the 130 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run on commit `d069e68`; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL and constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | passed: every net routed, 0 router DRC violations, setup +31.8 ps (WC) and +588.8 ps (BC), hold +72.2 ps (WC) and +22.3 ps (BC), reset recovery and removal met, port latencies inside the measured insertion delays | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` and the earlier constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed); not run on the current RTL and constraints | `make pnr PNR_UNIT=pxo_fram` |
@@ -176,7 +176,7 @@ tree decides it), so its figures are for information.
 `pxo_reb` misses its unit budget on the two paths from a read request to its ready
 (`eq_reb_rd_sc` to `reb_eq_rd_ready` -173.5 ps, `dmrs_reb_rd_sc` to `reb_dmrs_rd_ready`
 -151.2 ps), whose half-band compare does not fit the 20% of a path through a unit (known
-issues). The whole design TOP_SENTENCE The worst path of `pxo_mmse` runs from the LDL column's
+issues). The whole design (`make synth-pxo_top`, commit `d069e68`) misses by 300.3 ps inside `pxo_sss` (known issues), and every other path meets. The worst path of `pxo_mmse` runs from the LDL column's
 product register into a Schur product register, and that of `pxo_chest` is the multiply stage
 of the occasion correlation. The hold figure of `pxo_trk` is into its RAM macro.
 
