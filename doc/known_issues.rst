@@ -316,10 +316,8 @@ Weaknesses
   while ``pxo_ctl`` does not take them) was reached by no test in the CI run on commit
   ``d069e68``, the only checker cover point of 21 left unreached. Since the statistics FIFO of
   ``pxo_eq`` holds eight slots, no test of ``make test`` fills the completion path far enough.
-- Under a held sink the specification leaves two outcomes open: the status of a descriptor
-  whose last, partial beat would be the 35th held beat (545 to 559 LLRs for a descriptor alone),
-  and whether the SINR sums, clamp count and saturation count of an ``OVERRUN`` record are
-  defined. The held-sink tests (``top_hold_*``) check neither.
+- The specification does not say whether the SINR sums, clamp count and saturation count of an
+  ``OVERRUN`` record are defined. The held-sink tests (``top_hold_*``) do not check them.
 - The coverage figures count a point as reached when any instance or parameter set of its
   module reached it in any test. Continuous assignments and the functions of packages
   (``pxo_pkg`` among them) carry no Verilator line point, so their logic is not measured, and
