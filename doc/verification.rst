@@ -446,6 +446,15 @@ with noise on the antennas, one vector per three clocks, so one slot takes 23,04
      - A disable while the first symbol streams to the FFT at N = 512, with nothing queued:
        ``STATUS.FE_BUSY`` high, ``CARRIER`` and ``F0_PHASE`` writes refused and unchanged,
        then accepted once ``FE_BUSY`` falls, and a second enable and disable the same way
+   * - ``top_config_settle``
+     - 224
+     - A write of ``TIMING``, ``CARRIER``, ``F0_PHASE`` or ``SSB_CENTER`` and the write that
+       sets ``CTRL.ENABLE`` in the next access, with no idle cycle between them (FFT 512 and
+       1,024, 42 RBs, ``BACKOFF`` 0, 20, 60 and 100). The checker assertions
+       ``a_config_change_cause`` and ``a_config_settled_at_enable`` of ``pxo_ctl_chk`` hold
+       the premise of the two-cycle timing exception on ``ctl_carrier_cfg`` and
+       ``ctl_fram_cfg``: the ports change only at the edge that ends a write to those
+       registers, and not in the two cycles before the enable
    * - ``top_abort_first_beat``
      - 219
      - A soft reset while the first LLR beat of a slot waits on a held sink: the beat kept

@@ -52,6 +52,7 @@ $(eval $(call pxo_top_test,top_claim_after_done,215,+test=top_claim_after_done,1
 $(eval $(call pxo_top_test,top_disable_inflight,216,+test=top_disable_inflight))
 $(eval $(call pxo_top_test,top_lock_meet,217,+test=top_lock_meet))
 $(eval $(call pxo_top_test,top_carrier_lock,218,+test=top_carrier_lock))
+$(eval $(call pxo_top_test,top_config_settle,224,+test=top_config_settle))
 $(eval $(call pxo_top_test,top_abort_first_beat,219,+test=top_abort_first_beat))
 $(eval $(call pxo_top_test,top_abort_stalling,220,+test=top_abort_stalling +delay=0))
 $(eval $(call pxo_top_test,top_abort_stalling_odd,221,+test=top_abort_stalling +name=top_abort_stalling_odd +delay=1))

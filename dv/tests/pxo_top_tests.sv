@@ -25,6 +25,7 @@ module pxo_top_tests;
   pxo_test_disable test_disable ();
   pxo_test_lock_meet test_lock_meet ();
   pxo_test_carrier_lock test_carrier_lock ();
+  pxo_test_config_settle test_config_settle ();
   pxo_test_abort_beat test_abort_beat ();
   pxo_test_dmrs_release test_dmrs_release ();
   pxo_test_case test_case ();

@@ -18,6 +18,7 @@ dv/tests/pxo_test_claim.sv
 dv/tests/pxo_test_disable.sv
 dv/tests/pxo_test_lock_meet.sv
 dv/tests/pxo_test_carrier_lock.sv
+dv/tests/pxo_test_config_settle.sv
 dv/tests/pxo_test_abort_beat.sv
 dv/tests/pxo_test_dmrs_release.sv
 dv/tests/pxo_test_lead.sv

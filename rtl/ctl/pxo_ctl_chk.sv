@@ -246,6 +246,22 @@ module pxo_ctl_chk
       ctl_fram_cfg
   ));
 
+  // Change the configuration ports only at the end of a write to their registers, and enable the
+  // datapath two cycles after the last change at the earliest, as the timing exception on these
+  // ports assumes
+  logic config_write;
+
+  assign config_write = psel && penable && pready && pwrite && !pslverr &&
+      (paddr == REG_CARRIER || paddr == REG_F0_PHASE || paddr == REG_SSB_CENTER ||
+       paddr == REG_TIMING);
+
+  a_config_change_cause :
+  assert property (!$stable(ctl_carrier_cfg) || !$stable(ctl_fram_cfg) |-> $past(config_write));
+  a_config_settled_at_enable :
+  assert property ($rose(ctl_dp_enable) |->
+                   (ctl_carrier_cfg == $past(ctl_carrier_cfg, 2)) &&
+                   (ctl_fram_cfg == $past(ctl_fram_cfg, 2)));
+
   // Back-off is the effective B of the carrier while the datapath runs
   a_backoff_effective :
   assert property (ctl_dp_enable |-> (ctl_fram_cfg.backoff != '0) &&
