@@ -126,15 +126,37 @@ if {[llength $end_outputs] > 0} {
 set_max_delay [expr {2 * $port_half + $port_through}] -from $data_inputs -to [all_outputs]
 
 # Locked configuration
-# pxo_ctl refuses writes to the carrier and timing registers while the datapath
-# is enabled or busy (a_locked_stable in pxo_ctl_chk checks that they hold), and
-# the units act on them only after a later APB write sets CTRL.ENABLE or
-# SRCH_CTRL.START. An APB transfer takes at least two cycles, so every path from
-# these registers is given two cycles.
+# pxo_ctl decodes ctl_carrier_cfg and ctl_fram_cfg from its CARRIER, F0_PHASE,
+# SSB_CENTER and TIMING registers without a register in between, so the ports
+# change only at the edge that ends a write to one of them. The registers are
+# locked while the datapath is enabled or busy, and the units act on these ports
+# only once CTRL.ENABLE is set, which the next APB access does two cycles after the
+# write at the earliest. Every path through the ports is therefore given two
+# cycles. a_config_change_cause and a_config_settled_at_enable in pxo_ctl_chk check
+# this premise, and a_locked_stable checks that the ports hold while locked.
+#
+# The two cycles are split like the single cycle of the other ports between units:
+# pxo_ctl gets one period from its registers to the ports, and the unit one period
+# from the ports to its flops.
 if {[current_design] eq "pxo_top"} {
   set locked_config [get_pins -quiet {u_ctl/ctl_carrier_cfg\[*\] u_ctl/ctl_fram_cfg\[*\]}]
 } else {
   set locked_config [get_ports -quiet {ctl_carrier_cfg ctl_carrier_cfg\[*\] ctl_fram_cfg ctl_fram_cfg\[*\]}]
+  set locked_inputs {}
+  set locked_outputs {}
+  foreach bit $locked_config {
+    if {[get_property $bit direction] eq "input"} {
+      lappend locked_inputs $bit
+    } else {
+      lappend locked_outputs $bit
+    }
+  }
+  if {[llength $locked_inputs] > 0} {
+    set_input_delay -clock clk_launch -max $clock_period $locked_inputs
+  }
+  if {[llength $locked_outputs] > 0} {
+    set_output_delay -clock clk_capture -max $clock_period $locked_outputs
+  }
 }
 if {[llength $locked_config] > 0} {
   set_multicycle_path -setup 2 -through $locked_config

@@ -195,8 +195,9 @@ or the AXI4 master, so slots in flight complete and their records are written as
 interface page describes under disabling the datapath.
 
 ``ctl_fram_cfg.backoff`` is the effective back-off B (see Symbol timing in :doc:`../interface`),
-formed from ``TIMING.BACKOFF`` and ``CARRIER.FFT_SIZE``. It is registered, so it takes a new
-value in the cycle after either register does. ``pxo_fram``, ``pxo_sss``, ``pxo_chest`` and
+decoded from ``TIMING.BACKOFF`` and ``CARRIER.FFT_SIZE`` without a register of its own, so it
+changes at the edge that writes either register, like every other field of ``ctl_carrier_cfg``
+and ``ctl_fram_cfg``. ``pxo_fram``, ``pxo_sss``, ``pxo_chest`` and
 ``pxo_trk`` all take B from it, and none of them clamps the value again. A read of ``TIMING``
 returns ``BACKOFF`` as it was written.
 

@@ -507,22 +507,16 @@ module pxo_ctl_regs
   end
 
   // Form the effective back-off B that every unit uses
-  // B follows TIMING and CARRIER a cycle late. Both are locked while the datapath runs, and the
-  // next APB access phase comes two cycles after a write at the earliest, so no unit sees the lag.
+  // B is decoded from TIMING and CARRIER without a register of its own, so that it changes at the
+  // edge that writes them, like every other field of the locked configuration. The two-cycle
+  // timing exception on the configuration ports relies on that.
   logic [8:0] cp_normal;
   logic [8:0] backoff_floor;
-  logic [8:0] backoff_eff_q;
+  logic [8:0] backoff_eff;
 
   assign cp_normal = 9'(CP_NORMAL_MIN) << fft_size_q;
   assign backoff_floor = (backoff_q == '0) ? 9'd1 : backoff_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      backoff_eff_q <= 9'd1;
-    end else begin
-      backoff_eff_q <= (backoff_floor > cp_normal) ? cp_normal : backoff_floor;
-    end
-  end
+  assign backoff_eff = (backoff_floor > cp_normal) ? cp_normal : backoff_floor;
 
   // Back-end configuration
   always_ff @(posedge clk or negedge rst_n) begin
@@ -678,7 +672,7 @@ module pxo_ctl_regs
           ssb_half: ssb_half_q
       };
   assign regs_ingress_cfg = '{dc_enable: dc_enable_q, gain: gain_q, nco_freq: nco_freq_q};
-  assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_eff_q};
+  assign regs_fram_cfg = '{grid_offset: grid_offset_q, backoff: backoff_eff};
   assign regs_be_cfg = '{
           wiener_auto: wiener_auto_q,
           wiener_set: wiener_set_q,

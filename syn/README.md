@@ -99,10 +99,15 @@ Every input is driven by a `BUFx2` cell, which stands for the output buffer of t
 unit, and every output drives 2 fF, which stands for the input buffer of the neighbour and the
 wire to it.
 
-The carrier and timing registers of `pxo_ctl` (`ctl_carrier_cfg`, `ctl_fram_cfg`) are locked
-while the datapath runs, and the units act on them only after a later APB write, so every path
-through them has two cycles. The checker assertion `a_locked_stable` of `pxo_ctl_chk` checks that
-they hold while locked.
+The carrier and timing configuration ports of `pxo_ctl` (`ctl_carrier_cfg`, `ctl_fram_cfg`) are
+decoded from its registers without a register in between, so they change only at the edge that
+ends an APB write to `CARRIER`, `F0_PHASE`, `SSB_CENTER` or `TIMING`. Those registers are locked
+while the datapath runs, and the units act on the ports only once a later APB write sets
+`CTRL.ENABLE`, at least two cycles after the change, so every path through the ports has two
+cycles. In a unit run these ports get one period outside the unit instead of half of one, so
+that `pxo_ctl` and the unit that takes a port each have one of the two periods. The checker
+assertions `a_config_change_cause` and `a_config_settled_at_enable` of `pxo_ctl_chk` check the
+premise, and `a_locked_stable` checks that the ports hold while locked.
 
 No reset is timed before placement, because the reset nets have no buffer tree yet. `sta.tcl`
 sets `pxo_pre_placement` before it reads the SDC, which then makes the reset port of a unit a
