@@ -694,3 +694,16 @@ Review of the landed RTL
      - Period 2,712 ps, clock uncertainty of 50 ps (setup) and 20 ps (hold), hold repaired 20
        ps past it
      - ``make synth``, ``make pnr PNR_UNIT=pxo_dmrs``
+   * - L14
+     - The two-cycle exception on ``ctl_carrier_cfg`` and ``ctl_fram_cfg`` assumed that they
+       change only with an APB write, but B was a register a cycle behind ``TIMING`` and
+       ``CARRIER``, and the framer loaded its first window from its own copies of the ports.
+       A write followed at once by the enable left one cycle on both paths. Each unit run also
+       gave these ports half of the period outside the unit, so the two runs allowed three
+       periods on a path of two
+     - Serious
+     - B is decoded without a register, the framer's grid loads from the ports while disabled,
+       and the ports get one period outside the unit
+     - ``top_config_settle``, ``fram_restart_late_unit``, ``a_config_change_cause`` and
+       ``a_config_settled_at_enable`` of ``pxo_ctl_chk``, ``make synth`` and ``make
+       synth-pxo_top``

@@ -603,6 +603,10 @@ symbol's window starts at the restart vector, and 34 in the second test, so that
 vectors later. The testbench checks the first three streams (symbol 0, the restart symbol and
 the one after it) beat by beat against the rotated window vectors at ``F0_PHASE`` 0, with
 their slot, symbol, peak and energy, all computed from the framer page.
+``make test-fram_restart_late_unit`` (seed 508) repeats the first test with the back-off
+changed from 41 to 36 only at the last edge before the enable, the latest that the two-cycle
+timing exception on ``ctl_fram_cfg`` allows, so the first window must come from the port and
+not from a copy of it.
 
 Equalizer output unit test
 --------------------------

@@ -128,12 +128,16 @@ set_max_delay [expr {2 * $port_half + $port_through}] -from $data_inputs -to [al
 # Locked configuration
 # pxo_ctl decodes ctl_carrier_cfg and ctl_fram_cfg from its CARRIER, F0_PHASE,
 # SSB_CENTER and TIMING registers without a register in between, so the ports
-# change only at the edge that ends a write to one of them. The registers are
-# locked while the datapath is enabled or busy, and the units act on these ports
-# only once CTRL.ENABLE is set, which the next APB access does two cycles after the
-# write at the earliest. Every path through the ports is therefore given two
-# cycles. a_config_change_cause and a_config_settled_at_enable in pxo_ctl_chk check
-# this premise, and a_locked_stable checks that the ports hold while locked.
+# change only at the edge that ends a write to one of them. Those registers are
+# locked while the datapath is enabled or busy, and the next APB access can set
+# CTRL.ENABLE two edges after the write at the earliest. A unit uses no value that
+# it took from the ports before the enable edge: a register that loads from them
+# while disabled loads again at that edge, a register that loads from such a copy
+# does so only while enabled, and the datapath pipelines carry no valid data until
+# the first symbol, long after the enable. Every path through the ports is
+# therefore given two cycles. a_config_change_cause and a_config_settled_at_enable
+# in pxo_ctl_chk check the premise at pxo_ctl, and a_locked_stable checks that the
+# ports hold while locked.
 #
 # The two cycles are split like the single cycle of the other ports between units:
 # pxo_ctl gets one period from its registers to the ports, and the unit one period

@@ -136,8 +136,8 @@ module pxo_reb_fv
   always_comb begin
     lemma_carrier :
     assert (!rst_n || since_reset_q == '0 ||
-        ((u_reb.half_band == half_band) && (u_reb.half_fft == BIN_W'(HALF_FFT)) &&
-         (since_reset_q == 2'd1 || (u_reb.lower_first == BIN_W'(HALF_FFT) - BIN_W'(half_band)))));
+        ((u_reb.half_band == half_band) &&
+         (u_reb.lower_first == BIN_W'(HALF_FFT) - BIN_W'(half_band))));
     lemma_bin_hits : assert (!rst_n || (u_fft_chk.watch_bin_hits_q <= 2'd1));
     lemma_beat :
     assert (!rst_n || !u_reb_chk.beat_v_q || (u_reb_chk.beat_q.bin < BIN_W'(HALF_FFT)));

@@ -41,7 +41,10 @@ module pxo_fram
 
   logic                         active;
   logic           [  POS_W-1:0] unit;
-  logic           [  POS_W-1:0] cp_normal;
+  logic           [  POS_W-1:0] cfg_length;
+  logic           [  POS_W-1:0] cfg_cp_normal;
+  logic           [  POS_W-1:0] cfg_cp_long;
+  logic           [  POS_W-1:0] cfg_backoff;
 
   logic           [        1:0] size_q;
   logic           [  POS_W-1:0] length_q;
@@ -68,9 +71,12 @@ module pxo_fram
 
   assign active = ctl_dp_enable && !ctl_dp_clear;
 
-  // Derive the cyclic prefixes
+  // Derive the symbol length and cyclic prefixes
   assign unit = POS_W'(4'd4) << ctl_carrier_cfg.fft_size;
-  assign cp_normal = unit * POS_W'(4'd9);
+  assign cfg_length = POS_W'(10'd512) << ctl_carrier_cfg.fft_size;
+  assign cfg_cp_normal = unit * POS_W'(4'd9);
+  assign cfg_cp_long = unit * POS_W'(4'd11);
+  assign cfg_backoff = POS_W'(ctl_fram_cfg.backoff);
 
   // Hold the carrier constants while enabled
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,10 +90,10 @@ module pxo_fram
       f0_phase_q    <= '0;
     end else if (!active) begin
       size_q        <= ctl_carrier_cfg.fft_size;
-      length_q      <= POS_W'(10'd512) << ctl_carrier_cfg.fft_size;
-      cp_normal_q   <= cp_normal;
-      cp_long_q     <= unit * POS_W'(4'd11);
-      backoff_q     <= POS_W'(ctl_fram_cfg.backoff);
+      length_q      <= cfg_length;
+      cp_normal_q   <= cfg_cp_normal;
+      cp_long_q     <= cfg_cp_long;
+      backoff_q     <= cfg_backoff;
       grid_offset_q <= ctl_fram_cfg.grid_offset;
       f0_phase_q    <= ctl_carrier_cfg.f0_phase;
     end
@@ -104,6 +110,9 @@ module pxo_fram
       .cp_long              (cp_long_q),
       .backoff              (backoff_q),
       .grid_offset          (grid_offset_q),
+      .cfg_length           (cfg_length),
+      .cfg_cp_long          (cfg_cp_long),
+      .cfg_backoff          (cfg_backoff),
       .ctl_fram_slip_advance(ctl_fram_slip_advance),
       .ctl_fram_slip_retard (ctl_fram_slip_retard),
       .ctl_fram_abs_slot    (ctl_fram_abs_slot),

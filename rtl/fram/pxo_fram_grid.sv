@@ -15,6 +15,11 @@ module pxo_fram_grid
     input logic [POS_W-1:0] backoff,
     input logic [     15:0] grid_offset,
 
+    // Decoded from the configuration ports, for the loads while inactive
+    input logic [POS_W-1:0] cfg_length,
+    input logic [POS_W-1:0] cfg_cp_long,
+    input logic [POS_W-1:0] cfg_backoff,
+
     input logic ctl_fram_slip_advance,
     input logic ctl_fram_slip_retard,
     input abs_slot_t ctl_fram_abs_slot,
@@ -205,11 +210,14 @@ module pxo_fram_grid
       rotation_q  <= '0;
       adjust_q    <= '0;
     end else if (!active) begin
+      // Load from the configuration ports, as the framer's hold registers do, not from those
+      // registers. The ports have two cycles to settle before the enable edge, and a load from
+      // a hold register would leave one.
       pos_q       <= '0;
       sym_q       <= '0;
-      span_last_q <= cp_long + length - 1'b1;
-      win_start_q <= cp_long - backoff;
-      win_end_q   <= cp_long - backoff + length - 1'b1;
+      span_last_q <= cfg_cp_long + cfg_length - 1'b1;
+      win_start_q <= cfg_cp_long - cfg_backoff;
+      win_end_q   <= cfg_cp_long - cfg_backoff + cfg_length - 1'b1;
       rotation_q  <= '0;
       adjust_q    <= '0;
     end else if (restart_load) begin

@@ -57,7 +57,8 @@ module pxo_reb
   localparam int unsigned HALF_LOWER = 0;
   localparam int unsigned HALF_UPPER = 1;
 
-  logic          [    BIN_W-1:0]                                     half_fft;
+  logic          [    BIN_W-1:0]                                     cfg_half_fft;
+  logic          [     SC_W-1:0]                                     cfg_half_band;
   logic          [     SC_W-1:0]                                     half_band;
   logic          [    BIN_W-1:0]                                     lower_first;
 
@@ -93,15 +94,18 @@ module pxo_reb
   cplx_re_t      [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_rdata;
 
   // Size the half-bands from the carrier
+  // Both registers load from the configuration ports, which have two cycles to settle, so
+  // neither is computed from the other.
+  assign cfg_half_fft  = BIN_W'(pxo_fft_len(ctl_carrier_cfg.fft_size) >> 1);
+  assign cfg_half_band = SC_W'(ctl_carrier_cfg.n_rb) * SC_W'(SC_PER_RB / 2);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_fft    <= '0;
       half_band   <= '0;
       lower_first <= '0;
     end else begin
-      half_fft    <= BIN_W'(pxo_fft_len(ctl_carrier_cfg.fft_size) >> 1);
-      half_band   <= SC_W'(ctl_carrier_cfg.n_rb) * SC_W'(SC_PER_RB / 2);
-      lower_first <= half_fft - BIN_W'(half_band);
+      half_band   <= cfg_half_band;
+      lower_first <= cfg_half_fft - BIN_W'(cfg_half_band);
     end
   end
 

@@ -17,6 +17,7 @@ module tb_pxo_fram_restart;
   // N - 1 and the restart comes at the next vector, so the restart symbol's window starts gap
   // vectors after the end of the window before it.
   int unsigned     gap;
+  int unsigned     late;
   int unsigned     backoff;
   int unsigned     restart_at;
   string           test_name;
@@ -216,6 +217,9 @@ module tb_pxo_fram_restart;
     if (!$value$plusargs("gap=%d", gap)) begin
       gap = 0;
     end
+    if (!$value$plusargs("late=%d", late)) begin
+      late = 0;
+    end
     backoff = CP_NORMAL - gap;
     restart_at = CP_LONG - backoff + N;
     window_first[0] = CP_LONG - backoff;
@@ -232,13 +236,22 @@ module tb_pxo_fram_restart;
     ctl_dp_clear = 1'b0;
     carrier_cfg = '0;
     carrier_cfg.fft_size = FFT_512;
-    fram_cfg = '{grid_offset: 16'd0, backoff: 9'(backoff)};
+    fram_cfg = '{grid_offset: 16'd0, backoff: 9'(late != 0 ? backoff + 5 : backoff)};
     grid_valid = 1'b0;
     grid_load = '0;
     vec = '0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
+
+    // Settle the back-off only at the last edge before the enable, the latest that the
+    // two-cycle timing exception on the configuration ports allows
+    if (late != 0) begin
+      @(negedge clk);
+      fram_cfg.backoff = 9'(backoff);
+      @(negedge clk);
+      $display("fram_restart: back-off settled at the last edge before the enable");
+    end
     ctl_dp_enable = 1'b1;
     $display("fram_restart: enabled, N = %0d, back-off %0d, restart at vector %0d symbol %0d", N,
              backoff, restart_at, RESTART_SYM);

@@ -102,9 +102,12 @@ wire to it.
 The carrier and timing configuration ports of `pxo_ctl` (`ctl_carrier_cfg`, `ctl_fram_cfg`) are
 decoded from its registers without a register in between, so they change only at the edge that
 ends an APB write to `CARRIER`, `F0_PHASE`, `SSB_CENTER` or `TIMING`. Those registers are locked
-while the datapath runs, and the units act on the ports only once a later APB write sets
-`CTRL.ENABLE`, at least two cycles after the change, so every path through the ports has two
-cycles. In a unit run these ports get one period outside the unit instead of half of one, so
+while the datapath runs, and a later APB write sets `CTRL.ENABLE` at least two cycles after the
+change. A unit uses no value that it took from the ports before the enable edge: a register that
+loads from them while the datapath is disabled loads again at that edge, a register that loads
+from such a copy does so only while the datapath is enabled, and the datapath pipelines carry no
+valid data until the first symbol, long after the enable. Every path through the ports therefore
+has two cycles. In a unit run these ports get one period outside the unit instead of half of one, so
 that `pxo_ctl` and the unit that takes a port each have one of the two periods. The checker
 assertions `a_config_change_cause` and `a_config_settled_at_enable` of `pxo_ctl_chk` check the
 premise, and `a_locked_stable` checks that the ports hold while locked.
