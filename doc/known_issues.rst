@@ -280,6 +280,15 @@ Missed targets and unmeasured figures
 Weaknesses
 ----------
 
+- The two-cycle timing exception on ``ctl_carrier_cfg`` and ``ctl_fram_cfg`` (syn/README.md)
+  also needs every unit that takes these ports to use no value that it took from them before
+  the enable edge. The checker assertions check the side of ``pxo_ctl`` only. The side of the
+  units was established by reading each of them, and ``fram_restart_late_unit`` checks it for
+  the framer alone. Three places hold only because a stable signal masks the port, which no
+  timing check covers: ``pxo_sss_seq`` takes ``ssb_half`` into its state register and its
+  end-of-search outputs only while a search runs, the entry multiplexer of ``pxo_fft`` selects
+  by the FFT size between stages that carry no valid beat, and the CP RAM of ``pxo_trk`` is
+  addressed from the ports while it is disarmed.
 - After a search that ends ``NOT_FOUND`` because its last round failed its end checks, the NCO
   keeps that round's acquisition word, up to 30 kHz off ``NCO_FREQ``, and no register shows it
   (``SRCH_CFO`` reads zero). An ``NCO_FREQ`` write has no effect until the next search, a
