@@ -703,7 +703,9 @@ Review of the landed RTL
        periods on a path of two
      - Serious
      - B is decoded without a register, the framer's grid loads from the ports while disabled,
-       and the ports get one period outside the unit
+       and the ports get one period outside the unit. The buffer's lower half-band start, read
+       a symbol after the enable at the earliest, also loads from the ports now instead of
+       from two copies of them
      - ``top_config_settle``, ``fram_restart_late_unit``, ``a_config_change_cause`` and
        ``a_config_settled_at_enable`` of ``pxo_ctl_chk``, ``make synth`` and ``make
        synth-pxo_top``

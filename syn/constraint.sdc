@@ -141,9 +141,15 @@ set_max_delay [expr {2 * $port_half + $port_through}] -from $data_inputs -to [al
 #
 # The two cycles are split like the single cycle of the other ports between units:
 # pxo_ctl gets one period from its registers to the ports, and the unit one period
-# from the ports to its flops.
+# from the ports to its flops. A path from one of these ports straight to an output
+# keeps the limit of a path through a unit (set_max_delay above, which ranks before
+# this exception), and the one-period external delay leaves it no room, so a unit
+# run fails on such a path. No unit has one.
 if {[current_design] eq "pxo_top"} {
-  set locked_config [get_pins -quiet {u_ctl/ctl_carrier_cfg\[*\] u_ctl/ctl_fram_cfg\[*\]}]
+  set locked_config [get_pins -quiet {u_ctl/ctl_carrier_cfg[*] u_ctl/ctl_fram_cfg[*]}]
+  if {[llength $locked_config] == 0} {
+    error "constraint.sdc: pxo_top has no configuration pins on u_ctl"
+  }
 } else {
   set locked_config [get_ports -quiet {ctl_carrier_cfg ctl_carrier_cfg\[*\] ctl_fram_cfg ctl_fram_cfg\[*\]}]
   set locked_inputs {}

@@ -99,18 +99,10 @@ Every input is driven by a `BUFx2` cell, which stands for the output buffer of t
 unit, and every output drives 2 fF, which stands for the input buffer of the neighbour and the
 wire to it.
 
-The carrier and timing configuration ports of `pxo_ctl` (`ctl_carrier_cfg`, `ctl_fram_cfg`) are
-decoded from its registers without a register in between, so they change only at the edge that
-ends an APB write to `CARRIER`, `F0_PHASE`, `SSB_CENTER` or `TIMING`. Those registers are locked
-while the datapath runs, and a later APB write sets `CTRL.ENABLE` at least two cycles after the
-change. A unit uses no value that it took from the ports before the enable edge: a register that
-loads from them while the datapath is disabled loads again at that edge, a register that loads
-from such a copy does so only while the datapath is enabled, and the datapath pipelines carry no
-valid data until the first symbol, long after the enable. Every path through the ports therefore
-has two cycles. In a unit run these ports get one period outside the unit instead of half of one, so
-that `pxo_ctl` and the unit that takes a port each have one of the two periods. The checker
-assertions `a_config_change_cause` and `a_config_settled_at_enable` of `pxo_ctl_chk` check the
-premise, and `a_locked_stable` checks that the ports hold while locked.
+The carrier and timing configuration ports of `pxo_ctl` (`ctl_carrier_cfg`, `ctl_fram_cfg`) have
+two cycles, for the reason given with the exception in `constraint.sdc`. In a unit run these
+ports get one period outside the unit instead of half of one, so that `pxo_ctl` and the unit that
+takes a port each have one of the two periods.
 
 No reset is timed before placement, because the reset nets have no buffer tree yet. `sta.tcl`
 sets `pxo_pre_placement` before it reads the SDC, which then makes the reset port of a unit a
