@@ -13,7 +13,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # the delays measured in the layout.
 set insertion {
   pxo_dmrs {145 235}
-  pxo_fram {480 680}
+  pxo_fram {290 492}
 }
 set unit_insertion [dict get $insertion pxo_dmrs]
 if {[dict exists $insertion [current_design]]} {
