@@ -236,7 +236,7 @@ module tb_pxo_fram_restart;
     ctl_dp_clear = 1'b0;
     carrier_cfg = '0;
     carrier_cfg.fft_size = FFT_512;
-    fram_cfg = '{grid_offset: 16'd0, backoff: 9'(late != 0 ? backoff + 5 : backoff)};
+    fram_cfg = '{grid_offset: 16'd0, backoff: 9'(late != 0 ? backoff - 5 : backoff)};
     grid_valid = 1'b0;
     grid_load = '0;
     vec = '0;
