@@ -247,27 +247,30 @@ Missed targets and unmeasured figures
   alone except ``pxo_reb``, and the least positive margin is +16.4 ps on ``pxo_trk``. Hold is
   reported but not signed off before placement; ``pxo_trk`` (-34.0 ps into its RAM macro),
   ``pxo_ingress`` (-14.7 ps), ``pxo_fram`` (-14.7 ps), ``pxo_sss`` (-13.1 ps), ``pxo_ctl``
-  (-12.2 ps) and ``pxo_reb`` (-8.0 ps) have negative pre-placement hold slack on paths from an
+  (-12.1 ps) and ``pxo_reb`` (-3.1 ps) have negative pre-placement hold slack on paths from an
   input port with its 20 ps minimum delay, or into a macro, which a layout repairs after the
   clock tree.
-- ``pxo_reb`` misses its unit budget by 173.5 ps on the path from ``eq_reb_rd_sc`` to
-  ``reb_eq_rd_ready`` and by 151.2 ps from ``dmrs_reb_rd_sc`` to ``reb_dmrs_rd_ready``. A
+- ``pxo_reb`` misses its unit budget by 186.5 ps on the path from ``eq_reb_rd_sc`` to
+  ``reb_eq_rd_ready`` and by 66.1 ps from ``dmrs_reb_rd_sc`` to ``reb_dmrs_rd_ready``. A
   read's ready is decoded from its subcarrier within the cycle (the half-band compare decides
   the bank), so the path passes through the unit and has 20% of the period, and the 12-bit
   compare alone takes about 450 ps. Two attempts in ``pxo_reb`` alone (the present form and a
   registered look-up that reached -105.8 ps) did not meet it; a requester that sends the
   half-band bit from a flop would, and needs ``pxo_dmrs``, ``pxo_sss`` and ``pxo_eq`` to change
   with the buffer. The whole-design run does not time this path as failing.
-- The whole design (``make synth-pxo_top`` on commit ``d069e68``) fails setup by 300.3 ps on 12
-  endpoints, all in ``pxo_sss``: from the exclusion list of the sequencer to the read
-  subcarrier register of the burst processor. On the path an ``AND3x1`` gate with a load of
-  2.6 fF and a fanout of 3 has an output transition of 7,176 ps, which its own drive cannot
-  produce, so it inherits a transition of microseconds from one of its inputs; the next gate
-  then takes 1,304 ps. The same netlist timed alone (``make synth-pxo_sss``) meets with
-  +145.5 ps. The source of that transition was not found: a reset net without a buffer tree is
-  a likely one, but giving the reset nets an ideal transition (``set_ideal_network``) and
-  disabling the timing of the reset synchronizer's output left the figure unchanged. Every
-  other path of the whole design meets.
+- The whole design (``make synth-pxo_top`` with the constraints of commit ``ac8495d``) fails
+  setup by 299.8 ps on 12 endpoints, all in ``pxo_sss``: from the exclusion list of the
+  sequencer to the read subcarrier register of the burst processor. On the path a gate takes
+  1,303 ps, and in an earlier run of the same path an ``AND3x1`` gate with a load of 2.6 fF
+  had an output transition of 7,176 ps, which its own drive cannot produce, so it inherits a
+  transition of microseconds from one of its inputs. The same netlist timed alone (``make
+  synth-pxo_sss``) meets with +145.5 ps. The source is not settled. A report to the same
+  register without the false path on the synchronized reset shows that the reset net, with
+  36,768 loads and no buffer tree before placement (a 365 ns transition), reaches the logic in
+  front of that register, which makes it the likely source. Giving the reset nets an ideal
+  transition (``set_ideal_network``) and disabling the timing of the reset synchronizer's
+  output left the figure unchanged in an earlier attempt. Every other path of the whole design
+  meets.
 - The register window of ``pxo_ctl`` passes through two units within one cycle (the request
   decoded by ``pxo_sss``, ``pxo_trk`` or the chest registers, the answer decoded again by
   ``pxo_ctl``), and so does the search multiplexer of the buffer's DMRS read port in the glue.

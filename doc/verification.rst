@@ -604,7 +604,7 @@ vectors later. The testbench checks the first three streams (symbol 0, the resta
 the one after it) beat by beat against the rotated window vectors at ``F0_PHASE`` 0, with
 their slot, symbol, peak and energy, all computed from the framer page.
 ``make test-fram_restart_late_unit`` (seed 508) repeats the first test with the back-off
-changed from 41 to 36 only at the last edge before the enable, the latest that the two-cycle
+changed from 31 to 36 only at the last edge before the enable, the latest that the two-cycle
 timing exception on ``ctl_fram_cfg`` allows, so the first window must come from the port and
 not from a copy of it.
 
@@ -3513,8 +3513,13 @@ back-off, the occasion correlation and the port paths of the timing closure). On
 of that commit the reset checks of ``pxo_ctl`` (16 s), ``pxo_dmrs`` (2 s), ``pxo_reb`` (7 s),
 ``pxo_ingress`` (12 s), ``pxo_sss`` (19 s), ``pxo_fram`` (5 s), ``pxo_eq`` (30 s) and
 ``pxo_pss`` (102 s) passed again. The reset checks of ``pxo_chest``, ``pxo_mmse``, ``pxo_fft``,
-``pxo_trk`` and the glue, ``make gate-top`` and every end-to-end run were not made on it, and
-the grid change of ``pxo_fram`` that followed (commit ``04ad8a7``) has no gate-level run.
+``pxo_trk`` and the glue, ``make gate-top`` and every end-to-end run were not made on it.
+
+On the netlists of commit ``599afe3`` (the configuration ports without a register of B, and the
+grid and half-band loads from the ports) the reset checks of ``pxo_ctl`` (18 s), ``pxo_fram``
+(5 s) and ``pxo_reb`` (7 s) passed, and so did ``make gate-e2e-pxo_ctl``, ``make gate-e2e-pxo_fram`` and ``make gate-e2e-pxo_reb`` (every LLR and record exact, about 27 s each), and
+``make gate-top`` with its eight tests (416 test, 3,032 APB and 2,816 scoreboard checks). The
+other units' RTL has not changed since ``4e89aa9``.
 
 Icarus peaked at 8.6 GB on ``pxo_chest`` and at 13.3 GB on ``pxo_mmse``. The end-to-end runs of ``pxo_chest`` and
 ``pxo_mmse`` were not built, because the generic netlist step alone did not fit in 10 GB

@@ -139,21 +139,23 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Searches without a cell that end `FOUND`, for each of noise, one-layer downlink on a flat and on the 300 ns channel, and TDD uplink (bit-true model) | at most 1 in 1,000 for each input | not measured to 1,000: 0 `FOUND` in 252 searches on noise, 250 on each one-layer input and 248 on TDD uplink, run stopped at the release (known issues) | `make model-search-false` |
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
-| Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period | no negative slack | every unit alone met except `pxo_reb` (-173.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -300.3 ps on 12 endpoints inside `pxo_sss`, on a path with a gate whose 7.2 ns output transition comes from an unexplained input transition, while `pxo_sss` alone meets (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
+| Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period (one period each side on the two-cycle configuration ports) | no negative slack | every unit alone met except `pxo_reb` (-186.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -299.8 ps on 12 endpoints inside `pxo_sss`, on the path of an unexplained slow transition found in an earlier run, while `pxo_sss` alone meets (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 128 of the 130 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run on commit `d069e68`; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL and constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | passed: every net routed, 0 router DRC violations, setup +31.8 ps (WC) and +588.8 ps (BC), hold +72.2 ps (WC) and +22.3 ps (BC), reset recovery and removal met, port latencies inside the measured insertion delays | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` and the earlier constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed); not run on the current RTL and constraints | `make pnr PNR_UNIT=pxo_fram` |
-| Run time of `make synth` on this machine | well under an hour | 44 min 52 s (2,692 s), at most three Yosys runs at once beside the CI command and three simulations | `make synth` |
-| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on the netlists of commit `4e89aa9` of `pxo_ctl`, `pxo_dmrs`, `pxo_reb`, `pxo_ingress`, `pxo_sss`, `pxo_fram` (before its grid change), `pxo_eq` and `pxo_pss`. `pxo_chest`, `pxo_mmse`, `pxo_fft`, `pxo_trk` and the glue of `pxo_top` passed on earlier RTL and were not run again (verification page) | `make gate-<unit>` |
-| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passed on earlier RTL, every LLR and record exact, with the netlist of `pxo_ctl`, `pxo_dmrs`, `pxo_fram`, `pxo_reb`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss` (verification page); not run on the current RTL. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
-| Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | on earlier RTL (before the APB access was decoded from the setup phase), 8 of 8 control tests passed with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,031 APB and 2,816 scoreboard checks); not run on the current RTL | `make gate-top` |
+| Run time of `make synth` on this machine | well under an hour | 20 min 16 s (1,216 s), three Yosys runs at a time beside simulations, on 8 cores | `make synth` |
+| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on the netlists of commit `599afe3` of `pxo_ctl`, `pxo_fram` and `pxo_reb`, and of commit `4e89aa9` of `pxo_dmrs`, `pxo_ingress`, `pxo_sss`, `pxo_eq` and `pxo_pss`, whose RTL has not changed since. `pxo_chest`, `pxo_mmse`, `pxo_fft`, `pxo_trk` and the glue of `pxo_top` passed on earlier RTL and were not run again (verification page) | `make gate-<unit>` |
+| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passed with the netlist of commit `599afe3` of `pxo_ctl`, `pxo_fram` or `pxo_reb`, every LLR and record exact; passed on earlier RTL with the netlist of `pxo_dmrs`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss` (verification page), not run on the current RTL. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
+| Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests passed on the netlist of commit `599afe3` with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,032 APB and 2,816 scoreboard checks) | `make gate-top` |
 
 ### Synthesis
 
-The table gives one run of `make synth` over every unit on the RTL of commit `4e89aa9`, with the
-constraints of `syn/constraint.sdc` (period 2,712 ps, 50 ps setup and 20 ps hold uncertainty,
-ports budgeted at half of the period, see [syn/README.md](syn/README.md)), except `pxo_fram`,
-which was run again with `make synth-pxo_fram` on its grid change of commit `04ad8a7`. Cells
+The table gives one run of `make synth` over every unit on the RTL and constraints of commit
+`599afe3` (period 2,712 ps, 50 ps setup and 20 ps hold uncertainty, ports budgeted at half of the
+period and the configuration ports at one period, see [syn/README.md](syn/README.md)). The run
+took 1,216 s with three Yosys runs at a time. The later changes of the constraints, the pin
+pattern of the whole-design run and the layout's clock latency of `pxo_fram`, do not reach these
+unit runs. Cells
 include the macros, and the area includes the macro area. Slack is the worst setup and hold
 slack at the slow corner before placement. Hold is not signed off before placement (the clock
 tree decides it), so its figures are for information.
@@ -161,22 +163,24 @@ tree decides it), so its figures are for information.
 | Unit | Cells | Flops | Macros | Area (um2) | Setup slack (ps) | Hold slack (ps) |
 |---|---|---|---|---|---|---|
 | `pxo_chest` | 762,106 | 48,930 | 128 | 206,754 | +72.9 | +15.0 |
-| `pxo_ctl` | 40,545 | 9,171 | 16 | 7,741 | +68.2 | -12.2 |
+| `pxo_ctl` | 41,292 | 9,162 | 16 | 7,775 | +93.0 | -12.1 |
 | `pxo_dmrs` | 26,244 | 2,816 | 0 | 3,442 | +296.6 | +34.1 |
 | `pxo_eq` | 222,152 | 18,498 | 0 | 28,830 | +206.8 | +24.0 |
 | `pxo_fft` | 169,585 | 21,269 | 18 | 34,035 | +417.5 | +14.5 |
-| `pxo_fram` | 32,541 | 2,925 | 16 | 57,838 | +137.6 | -14.7 |
+| `pxo_fram` | 32,448 | 2,925 | 16 | 57,829 | +96.1 | -14.7 |
 | `pxo_ingress` | 52,544 | 6,597 | 0 | 7,088 | +349.0 | -14.7 |
 | `pxo_mmse` (unit, two lanes, post) | 1,238,391 | 73,794 | 60 | 357,589 | +56.1 | +14.2 |
 | `pxo_pss` | 330,914 | 31,386 | 1 | 45,801 | +185.0 | +14.0 |
-| `pxo_reb` | 53,110 | 3,084 | 224 | 757,175 | -173.5 | -8.0 |
+| `pxo_reb` | 53,020 | 3,080 | 224 | 757,135 | -186.5 | -3.1 |
 | `pxo_sss` | 111,967 | 6,797 | 3 | 15,028 | +145.5 | -13.1 |
 | `pxo_trk` | 65,058 | 4,451 | 1 | 9,842 | +16.4 | -34.0 |
 
 `pxo_reb` misses its unit budget on the two paths from a read request to its ready
-(`eq_reb_rd_sc` to `reb_eq_rd_ready` -173.5 ps, `dmrs_reb_rd_sc` to `reb_dmrs_rd_ready`
--151.2 ps), whose half-band compare does not fit the 20% of a path through a unit (known
-issues). The whole design (`make synth-pxo_top`, commit `d069e68`) misses by 300.3 ps inside `pxo_sss` (known issues), and every other path meets. The worst path of `pxo_mmse` runs from the LDL column's
+(`eq_reb_rd_sc` to `reb_eq_rd_ready` -186.5 ps, `dmrs_reb_rd_sc` to `reb_dmrs_rd_ready`
+-66.1 ps), whose half-band compare does not fit the 20% of a path through a unit (known
+issues). The whole design (`make synth-pxo_top` on the netlists of that run and the constraints
+of commit `ac8495d`, which apply the two-cycle exception to the configuration pins of `pxo_ctl`)
+misses by 299.8 ps on 12 endpoints inside `pxo_sss` (known issues), and every other path meets. The worst path of `pxo_mmse` runs from the LDL column's
 product register into a Schur product register, and that of `pxo_chest` is the multiply stage
 of the occasion correlation. The hold figure of `pxo_trk` is into its RAM macro.
 
@@ -194,7 +198,9 @@ need about 18 GB in the flow, on a machine of 24 GB: `pxo_sss` (111,967 cells), 
 not been laid out on the current RTL or constraints.
 
 `pxo_dmrs` passes `make pnr` on the current RTL and constraints (RTL of commit `845c430`, which
-the later commits leave unchanged for this unit, and the SDC of commit `83dc031`): every net
+the later commits leave unchanged for this unit, and the SDC of commit `83dc031`, whose later
+changes touch only the configuration ports, which `pxo_dmrs` does not have, the whole-design run
+and the clock latency of `pxo_fram`): every net
 routed, no DRC violation left by the detailed router, and positive setup, hold, recovery and
 removal slack at both corners. Its own clock tree reaches the flops that the inputs reach in
 128 to 148 ps at BC and 210 to 242 ps at WC, which holds the SDC's pair of 145 ps and 235 ps.
