@@ -197,26 +197,25 @@ Features not built or not covered
   ``pxo_fft`` (169,585), ``pxo_eq`` (222,152), ``pxo_pss`` (330,914), ``pxo_chest`` (762,106)
   and ``pxo_mmse`` (1,238,391). No reduced copy of a unit is laid out in their place.
   ``pxo_ctl``, ``pxo_reb`` (224 macros), ``pxo_trk`` and ``pxo_ingress`` have not been laid out,
-  and ``pxo_fram`` has not been laid out on the current RTL and constraints. The paths between
-  units are timed only before placement (``make synth-pxo_top``).
-- ``make pnr PNR_UNIT=pxo_fram`` has not passed in two attempts, both on the RTL of commit
-  ``e3af300`` and the earlier constraints. The first used port latencies taken from
-  ``pxo_dmrs``, while the unit's own tree gave 436 to 496 ps at BC and 652 to 731 ps at WC at the
-  flops that the inputs reach; hold repair inserted 11,205 hold buffers, a chain of them on the
-  reset input failed recovery by 6.7 ps at WC after global routing, and the attempt was stopped
-  in detailed routing. The second used the measured pair (480 ps and 680 ps), met setup
-  (+8.7 ps) and hold at both corners after global routing, and its detailed router was killed by
-  the kernel at 18.4 GB, half-way through the first iteration with 4,125 violations, on the
-  24 GB machine shared with other work. After two attempts ``pxo_fram`` is a listed miss, with
-  setup +8.7 ps and hold +0.0 ps after global routing as its best figure. No unit with macros
-  has a routed figure or a DRC count.
-- The clock tree of ``pxo_fram`` reaches the clock pins of its macros about 620 ps later than
+  and ``pxo_fram`` misses setup in its layout (next item). The paths between units are timed
+  only before placement (``make synth-pxo_top``).
+- ``make pnr PNR_UNIT=pxo_fram`` has not passed in two attempts on the RTL of commit
+  ``599afe3`` and the current constraints. Both routed every net with no DRC violation. The
+  first used the latency pair of an earlier layout and failed on it. The second, with the
+  measured pair, met hold, recovery and removal at both corners and missed setup at WC by
+  31.8 ps on the path from the input ``ctl_dp_clear`` into the vector index register of the
+  grid (README, Layout). That path needs a register between the clear and the index, which
+  was not made. After two attempts ``pxo_fram`` is a listed miss with setup -31.8 ps (WC) as its
+  best figure. Its detailed router peaked at 20.6 GB, so it runs only with nothing else on a
+  24 GB machine. No unit with macros has passed ``make pnr``.
+- In the earlier layouts of ``pxo_fram`` (RTL of commit ``e3af300``), its clock tree reached the
+  clock pins of its macros about 620 ps later than
   the earliest flops (1,052 ps against 434 ps at BC in both attempts). Paths from the macros
   to flops lose that much setup margin, and paths from flops into the macros needed hundreds
   of hold buffers. The macros sit along two edges of a die that the 25% utilization of all
   units makes 487 um square, far larger than 16 macros and 38,000 cells need, and neither the
   die nor the tree was tuned for the macros.
-- The flow's own synthesis maps ``pxo_fram`` to 37,790 cells against 32,539 in
+- In those layouts the flow's own synthesis mapped ``pxo_fram`` to 37,790 cells against 32,539 in
   ``make synth``, because it maps with its own abc script, so the layout figures and the
   synthesis table count different netlists of the same RTL.
 

@@ -142,7 +142,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period (one period each side on the two-cycle configuration ports) | no negative slack | every unit alone met except `pxo_reb` (-186.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -299.8 ps on 12 endpoints inside `pxo_sss`, on the path of an unexplained slow transition found in an earlier run, while `pxo_sss` alone meets (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
 | Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 128 of the 130 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run on commit `d069e68`; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL and constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | passed: every net routed, 0 router DRC violations, setup +31.8 ps (WC) and +588.8 ps (BC), hold +72.2 ps (WC) and +22.3 ps (BC), reset recovery and removal met, port latencies inside the measured insertion delays | `make pnr PNR_UNIT=pxo_dmrs` |
-| Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL `e3af300` and the earlier constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not routed after two attempts: best figure setup +8.7 ps and hold +0.0 ps worst over both corners after global routing; the detailed router was stopped in the first attempt and killed at 18.4 GB for lack of memory in the second (missed, listed); not run on the current RTL and constraints | `make pnr PNR_UNIT=pxo_fram` |
+| Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL of commit `599afe3` and the current constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | missed after two attempts on this RTL: every net routed and 0 router DRC violations in both, and in the second (with the measured clock latency) setup -31.8 ps (WC) and +489.5 ps (BC), hold +65.3 ps (WC) and +18.0 ps (BC), recovery and removal met and the port latencies inside the measured insertion; the setup miss is the path from `ctl_dp_clear` into the vector index of the grid (known issues) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 20 min 16 s (1,216 s), three Yosys runs at a time beside simulations, on 8 cores | `make synth` |
 | Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on the netlists of commit `599afe3` of `pxo_ctl`, `pxo_fram` and `pxo_reb`, and of commit `4e89aa9` of `pxo_dmrs`, `pxo_ingress`, `pxo_sss`, `pxo_eq` and `pxo_pss`, whose RTL has not changed since. `pxo_chest`, `pxo_mmse`, `pxo_fft`, `pxo_trk` and the glue of `pxo_top` passed on earlier RTL and were not run again (verification page) | `make gate-<unit>` |
 | End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passed with the netlist of commit `599afe3` of `pxo_ctl`, `pxo_fram` or `pxo_reb`, every LLR and record exact; passed on earlier RTL with the netlist of `pxo_dmrs`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss` (verification page), not run on the current RTL. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
@@ -194,8 +194,8 @@ machines, so it is signed off unit by unit. The six largest units are synthesize
 need about 18 GB in the flow, on a machine of 24 GB: `pxo_sss` (111,967 cells), `pxo_fft`
 (169,585), `pxo_eq` (222,152), `pxo_pss` (330,914), `pxo_chest` (762,106) and `pxo_mmse`
 (1,238,391). No reduced copy of a unit is laid out in their place. Of the other six units,
-`pxo_ctl`, `pxo_reb`, `pxo_trk` and `pxo_ingress` have not been laid out, and `pxo_fram` has
-not been laid out on the current RTL or constraints.
+`pxo_ctl`, `pxo_reb`, `pxo_trk` and `pxo_ingress` have not been laid out, and `pxo_fram` misses
+setup at WC in its layout.
 
 `pxo_dmrs` passes `make pnr` on the current RTL and constraints (RTL of commit `845c430`, which
 the later commits leave unchanged for this unit, and the SDC of commit `83dc031`, whose later
@@ -230,11 +230,24 @@ Two layouts of `pxo_dmrs` on the earlier constraints (30% of the period outside 
 every port, 2,713 ps and no clock uncertainty) routed clean and met timing, but failed the
 check of the port latency or left 2 DRC violations.
 
-`pxo_fram` was placed and globally routed twice on the earlier constraints and RTL (commit
-`e3af300`), met setup (+8.7 ps) and hold (+0.0 ps) after global routing, and did not finish
-its detailed route: it was stopped once, and killed once by the kernel at 18.4 GB on the 24 GB
-machine shared with other work. Its clock tree reached the macros' clock pins about 620 ps
-after the earliest flops. It is a listed miss with that figure, and its RTL has changed since.
+`pxo_fram` was laid out twice on the RTL of commit `599afe3` and the current constraints. Both
+runs routed every net with no DRC violation left by the detailed router. The first used the
+clock latency pair of an earlier layout (480 ps and 680 ps), while its own tree reached the
+flops that the inputs reach in 274 to 307 ps at BC and 467 to 515 ps at WC, so `syn/pnr_check`
+failed it on the pair, and its setup (-18.8 ps at WC) and hold (-52.8 ps at BC) misses came from
+that pair. The second used the measured medians (290 ps and 492 ps), which its tree held (273 to
+302 ps at BC, 467 to 508 ps at WC), and met hold, recovery and removal at both corners, but
+missed setup at WC by 31.8 ps on the path from the input `ctl_dp_clear` into the vector index
+register of the grid, the unit's worst path before placement too (+96.1 ps). It ran 5,594 s
+(93 minutes) on seven threads, and the detailed router peaked at 20.6 GB with nothing else
+running. The miss is listed in the known issues, with the second run's figures as its best.
+
+| Figure | WC | BC |
+|---|---|---|
+| Setup slack | -31.8 ps | +489.5 ps |
+| Hold slack | +65.3 ps | +18.0 ps |
+| Recovery and removal slack of the reset | +292.1 ps and +320.8 ps | +595.0 ps and +246.7 ps |
+| Insertion delay at the flops that the inputs reach (median) | 484.6 ps | 285.2 ps |
 
 The EVM, SINR, search and tracking figures are measured on the bit-true model. The end-to-end
 tests of `make test` match that model bit for bit on every LLR and completion record of their
