@@ -315,17 +315,17 @@ Weaknesses
   top-level tests compare X only through the records' ``residual_cfo`` (the tracked cases,
   among them ``top_e2e_track_xcorr_type1`` and ``top_e2e_track_xcorr_type2``).
 - CI meets its aim of thirty minutes by little. A clean-clone run of ``.ci/run`` (empty
-  ``HOME``, ``CI=true``) on commit ``d069e68`` passed in 1,712 s (28.5 minutes) on 8 cores,
-  beside another job's synthesis runs: test 146 passed and 0 failed, lint 30 builds and elab 20
-  builds clean, formal 10 runs passed, mutants 28 killed, 0 survived and 2 waived (14.6
-  minutes), coverage 99.5% of lines and 98.8% of branches from 128 of 130 simulation tests.
+  ``HOME``, ``CI=true``) on commit ``d3556b0`` passed in 1,796 s (29.9 minutes) on 8 cores,
+  beside the final report of a layout: test 148 passed and 0 failed, lint 30 builds and elab 20
+  builds clean, formal 10 runs passed, mutants 28 killed, 0 survived and 2 waived (15.9
+  minutes), coverage 99.5% of lines and 98.8% of branches from 130 of 132 simulation tests.
   ``make test`` carries coverage counters, which slow the top-level tests by a factor of about 4
   in processor time (:doc:`verification`, Coverage), and ``top_load`` and
   ``top_search_return`` run without them and set the length of the test stream. On a machine
   with 2 cores the same run would take several times longer.
 - The checker cover point ``c_stats_stall`` of ``pxo_eq_chk`` (a slot's statistics offered
   while ``pxo_ctl`` does not take them) was reached by no test in the CI run on commit
-  ``d069e68``, the only checker cover point of 21 left unreached. Since the statistics FIFO of
+  ``d3556b0``, the only checker cover point of 21 left unreached. Since the statistics FIFO of
   ``pxo_eq`` holds eight slots, no test of ``make test`` fills the completion path far enough.
 - The specification does not say whether the SINR sums, clamp count and saturation count of an
   ``OVERRUN`` record are defined. The held-sink tests (``top_hold_*``) do not check them.

@@ -118,7 +118,7 @@ against 90%, for the whole and for each unit, together with the count of every c
 the test plan. It fails when a test's data is missing or a test failed, and it names every test
 that did not contribute, with the reason. `top_load` and `top_search_return` run in a plain
 build, because with counters each alone would take longer than the time aim of CI. A clean-clone
-run of `.ci/run` (empty `HOME`, `CI=true`) on commit `d069e68` passed in 1,712 s (28.5 minutes) on 8 cores. `make test TEST_SET="..."` runs a
+run of `.ci/run` (empty `HOME`, `CI=true`) on commit `d3556b0` passed in 1,796 s (29.9 minutes) on 8 cores. `make test TEST_SET="..."` runs a
 subset, and a following `make coverage TEST_SET="..."` reports that subset. `COVERAGE=0`
 builds every simulation without counters, as `make mutants` does in its copies. The
 [verification page](doc/verification.rst) says what is counted and what is excluded.
@@ -140,7 +140,7 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Tracked residual CFO, 10 dB, FFT 4,096, walking carrier, 300 ns rms, 100 Hz Doppler, 10 ppm, TDD, FLL 100 Hz and DLL 20 Hz (bit-true model) | 150 Hz rms or less | 11.7 Hz rms, twin 11.7 Hz | `make model-track` |
 | Same, DLL off (bit-true model) | 150 Hz rms or less | 14.9 Hz rms, twin 14.9 Hz | `make model-track-fll` |
 | Setup slack at 368.64 MHz (2,712 ps, 50 ps setup uncertainty), slow corner, before placement, ports budgeted at half of the period (one period each side on the two-cycle configuration ports) | no negative slack | every unit alone met except `pxo_reb` (-186.5 ps on the path from a read request to its ready, a path through the unit with 20% of the period), least positive +16.4 ps on `pxo_trk` (table below); the whole design -299.8 ps on 12 endpoints inside `pxo_sss`, on the path of an unexplained slow transition found in an earlier run, while `pxo_sss` alone meets (known issues) | `make synth-<unit>`, `make synth-pxo_top` |
-| Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 128 of the 130 simulation tests, every unit over 90% and every cover point reached, in the clean-clone CI run on commit `d069e68`; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
+| Line and branch coverage of `rtl/` from the runs of `make test` | 90% of lines and of branches, for the whole and each unit, every cover point of the test plan reached | 99.5% of lines and 98.8% of branches from 130 of the 132 simulation tests, every unit over 90% and every cover point of the test plan reached, in the clean-clone CI run on commit `d3556b0`; `top_load` and `top_search_return` run without counters (known issues) | `make test` then `make coverage` |
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL and constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | passed: every net routed, 0 router DRC violations, setup +31.8 ps (WC) and +588.8 ps (BC), hold +72.2 ps (WC) and +22.3 ps (BC), reset recovery and removal met, port latencies inside the measured insertion delays | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL of commit `599afe3` and the current constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | missed after two attempts on this RTL: every net routed and 0 router DRC violations in both, and in the second (with the measured clock latency) setup -31.8 ps (WC) and +489.5 ps (BC), hold +65.3 ps (WC) and +18.0 ps (BC), recovery and removal met and the port latencies inside the measured insertion; the setup miss is the path from `ctl_dp_clear` into the vector index of the grid (known issues) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 20 min 16 s (1,216 s), three Yosys runs at a time beside simulations, on 8 cores | `make synth` |
