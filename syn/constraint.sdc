@@ -93,33 +93,41 @@ set reset_port [get_ports -quiet rst_n]
 set port_half [expr {0.5 * $clock_period}]
 set port_tight [expr {0.6 * $clock_period}]
 set port_through [expr {0.2 * $clock_period}]
-set end_inputs {}
-set end_outputs {}
+
+# Give the ports in bits another maximum external delay, inputs and outputs alike
+proc set_external_max {bits delay} {
+  set inputs {}
+  set outputs {}
+  foreach bit $bits {
+    if {[get_property $bit direction] eq "input"} {
+      lappend inputs $bit
+    } else {
+      lappend outputs $bit
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock clk_launch -max $delay $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock clk_capture -max $delay $outputs
+  }
+}
+
+set end_ports {}
 if {[dict exists $through_ends [current_design]]} {
   foreach name [dict get $through_ends [current_design]] {
     set bits [get_ports -quiet [list $name "$name\\\[*\\\]"]]
     if {[llength $bits] == 0} {
       error "constraint.sdc: [current_design] has no port $name"
     }
-    foreach bit $bits {
-      if {[get_property $bit direction] eq "input"} {
-        lappend end_inputs $bit
-      } else {
-        lappend end_outputs $bit
-      }
-    }
+    lappend end_ports {*}$bits
   }
 }
 set_input_delay -clock clk_launch -max $port_half $data_inputs
 set_input_delay -clock clk_launch -min 20 $data_inputs
 set_output_delay -clock clk_capture -max $port_half [all_outputs]
 set_output_delay -clock clk_capture -min 20 [all_outputs]
-if {[llength $end_inputs] > 0} {
-  set_input_delay -clock clk_launch -max $port_tight $end_inputs
-}
-if {[llength $end_outputs] > 0} {
-  set_output_delay -clock clk_capture -max $port_tight $end_outputs
-}
+set_external_max $end_ports $port_tight
 
 # Limit a path from an input straight to an output to its 20%. The timer adds
 # both external delays to such a path, so the limit is their sum plus the budget.
@@ -152,21 +160,7 @@ if {[current_design] eq "pxo_top"} {
   }
 } else {
   set locked_config [get_ports -quiet {ctl_carrier_cfg ctl_carrier_cfg\[*\] ctl_fram_cfg ctl_fram_cfg\[*\]}]
-  set locked_inputs {}
-  set locked_outputs {}
-  foreach bit $locked_config {
-    if {[get_property $bit direction] eq "input"} {
-      lappend locked_inputs $bit
-    } else {
-      lappend locked_outputs $bit
-    }
-  }
-  if {[llength $locked_inputs] > 0} {
-    set_input_delay -clock clk_launch -max $clock_period $locked_inputs
-  }
-  if {[llength $locked_outputs] > 0} {
-    set_output_delay -clock clk_capture -max $clock_period $locked_outputs
-  }
+  set_external_max $locked_config $clock_period
 }
 if {[llength $locked_config] > 0} {
   set_multicycle_path -setup 2 -through $locked_config
