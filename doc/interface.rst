@@ -1065,21 +1065,27 @@ Buffer lifetime and overruns
 ----------------------------
 
 The resource-element buffer keeps the symbols of the last two slots. Symbol l of a slot is
-overwritten when symbol l of the slot two later arrives, so a descriptor's data stay readable
-for 28 symbols after they are written. The back end serves the descriptors of a slot one after
-the other. At full load, with two or three PDSCHs sharing the carrier and the LLR sink ready
-70% of cycles, the last descriptor of a slot reads its first symbol at most 25.5 symbols (HOLD)
-or 27.3 symbols (INTERP) after that symbol was written, so every descriptor completes ``OK``.
+overwritten when the slot two later writes its own symbol l, so a descriptor's data stay
+readable for 28 symbols after they are written. The back end serves the descriptors of a slot
+one after the other. At full load, with two or three PDSCHs sharing the carrier and the LLR
+sink ready 70% of cycles, the last descriptor of a slot reads its first symbol at most 25.5
+symbols (HOLD) or 27.3 symbols (INTERP) after that symbol was written, so every descriptor
+completes ``OK``.
 
 When the sink holds ``tready`` low long enough, the front end goes on and overwrites symbols
 that a descriptor has not finished reading. The block never stalls the front end and never
 drops the descriptor. It completes with status ``OVERRUN``, streams its full LLR count, whose
-values are then not defined, and ``IRQ_STATUS.REB_OVERRUN`` is set. A sink held low from before
-a slot's first LLR for more than two slots gives that slot ``OVERRUN``, except for descriptors
-whose LLRs fit, with those streamed before them since the hold began, in the 34 beats that the
-block holds while the sink is stalled (see the forcing of an overrun in
-:doc:`units/pxo_reb`). A slot of a single descriptor with fewer than 560 LLRs always completes
-``OK``. Later slots overrun or not depending on when the sink resumes.
+values are then not defined, and ``IRQ_STATUS.REB_OVERRUN`` is set. While the sink is stalled
+the block holds 34 beats, and a descriptor whose LLRs fit in them, with those streamed before
+it since the hold began, completes ``OK`` under any hold (see the forcing of an overrun in
+:doc:`units/pxo_reb`). A slot of a single descriptor with fewer than 560 LLRs therefore always
+completes ``OK``. For the others, the block stops reading in the symbol l that holds the first
+resource element beyond the 34 beats. A sink held low from before a slot's first LLR until the
+slot two later has started to write symbol l, which it has once the symbol after l has arrived,
+gives ``OVERRUN`` to every descriptor of the slot that still had a resource element to read in
+symbol l or an earlier symbol. A sink that resumes earlier can leave these descriptors ``OK``
+or ``OVERRUN``. A later descriptor whose resource elements all lie after symbol l, and every
+later slot, completes ``OK`` or ``OVERRUN`` depending on when the sink resumes.
 
 The in-flight table has eight entries. Because a slot's descriptors stay in flight into the
 next slot, up to three descriptors per slot find a free entry at full load in HOLD. In the

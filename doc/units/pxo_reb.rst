@@ -372,15 +372,26 @@ No overwrite of a claimed symbol can pass unreported:
 Forcing an overrun
 ~~~~~~~~~~~~~~~~~~
 
-Hold ``m_axis_llr_tready`` low from before the first LLR of slot s until after symbol 0 of slot
-s + 2 has started to arrive, that is for more than two slots (368,640 clocks at FFT 4,096,
-scaled with N). ``pxo_eq`` stops once its output is full and keeps the need of the symbol it is
-in, so the first beat of slot s + 2 at that position reports the descriptor it is reading and
-every later descriptor of slot s that claimed the symbol. Each descriptor of slot s that still
-had an RE to read then completes with status ``OVERRUN`` and its full LLR count, and
-``IRQ_STATUS.REB_OVERRUN`` is set. The descriptors of slot s that were read to their end
-complete ``OK``. Whether the descriptors of slot s + 1 and later also overrun depends on when
-the sink resumes.
+Hold ``m_axis_llr_tready`` low from before the first LLR of slot s. When the LLRs of slot s do
+not all fit in the 34 beats described below, ``pxo_eq`` stops in the symbol l that holds the
+first RE beyond them and keeps the need of that symbol. Keep the sink low until slot s + 2 has
+started to write symbol l. The first beat of slot s + 2 at that position reports the descriptor
+that ``pxo_eq`` is reading and every later descriptor of slot s that claimed the symbol. Each
+descriptor of slot s that still had an RE to read in symbol l or an earlier symbol then
+completes with status ``OVERRUN`` and its full LLR count, and ``IRQ_STATUS.REB_OVERRUN`` is
+set. The descriptors of slot s that were read to their end complete ``OK``.
+
+While samples arrive no faster than one vector per three clocks, the first beat of a symbol is
+written at most L + 30 clocks after the last sample of the symbol's window is accepted. L is
+the FFT latency (293, 551, 1,069 and 2,095 clocks at FFT 512, 1,024, 2,048 and 4,096, see
+:doc:`pxo_fft`), and the 30 clocks are the delays of the ingress, the framer and the input
+register of this unit. That is less than a fifth of the shortest symbol, 3(N + 9N/128) clocks
+(1,644 at FFT 512), so the write has begun once the symbol after l (symbol 0 of slot s + 3 when
+l is 13) has arrived. A sink that resumes earlier can leave slot s ``OK`` or ``OVERRUN``,
+because the outcome then depends on whether ``pxo_eq`` reads the rest of symbol l, and of each
+later symbol, before slot s + 2 writes it. Whether a later descriptor of slot s whose REs all
+lie after symbol l overruns, and whether the descriptors of slot s + 1 and later do, also
+depends on when the sink resumes.
 
 The output of ``pxo_eq`` holds 34 beats while the sink is stalled: one in the port register,
 one in the skid register and the 32 that the issue stage reserves in the beat FIFO, of which the
