@@ -11,13 +11,6 @@ a build error or another check) fails the run like any other test.
 Features not built or not covered
 ---------------------------------
 
-- ``make coverage`` reads the runs of ``make test``, and neither has run over the whole suite
-  since the two were joined, so the coverage figures of the current RTL and the time of CI with
-  counters are not measured. The last figures (99.3% of lines, 98.6% of branches, 40 of 40
-  cover points) came from a separate coverage run of 113 of the 114 simulation tests on the RTL
-  before the explicit flop enables, in which ``pxo_dmrs`` had 89.1% of its lines, mostly
-  because of the constant functions of ``pxo_dmrs_gold`` that are now excluded. The limit for
-  each unit was not checked in that run.
 - ``top_load`` (40 full-load slots, about 18 minutes in the plain build) runs without coverage
   counters, because in a coverage build it was stopped unfinished after 32 minutes, so with
   counters the test alone would take longer than the time aim of CI. It never contributes to

@@ -3584,11 +3584,8 @@ no line point, when the line or the branch figure of ``rtl/`` as a whole or of a
 under 90%, or when a cover point of the test plan has a count of zero. Expression and toggle
 coverage are not collected.
 
-The last measurement, with ``make coverage`` run separately on the RTL before the explicit flop
-enables, covered 113 of the 114 simulation tests, every one but ``top_load``. It gave 99.3% of
-the lines (10,466 of 10,537) and 98.6% of the branches (6,808 of 6,907) of ``rtl/`` and reached
-all 40 cover points of the test plan. Of the 71 uncovered lines, 2 are entries of generated
-tables. :doc:`known_issues` lists what the figures miss.
+The README gives the figures of the last run under Measured results, and :doc:`known_issues`
+lists what they miss.
 
 The counters slow the top-level tests by a factor of about 4 and the unit tests hardly at all.
 The table gives the processor time of the simulation of ``make test-<test>`` in the build with
