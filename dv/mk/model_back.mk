@@ -26,6 +26,13 @@ $(eval $(call pxo_py_test,model_back_evm_budget,dv/model/tests/evm_budget.py,))
 .PHONY: model-evm-budget
 model-evm-budget: test-model_back_evm_budget
 
+# EVM of the noiseless full carrier over 64 channel draws per DMRS type, outside make test.
+# Its 128 slot pairs take about nine minutes on one process, so it has its own time limit.
+$(eval $(call pxo_py_test,model_back_evm_draws,dv/model/tests/evm_draws.py,))
+test-model_back_evm_draws: TEST_TIMEOUT = 3600
+.PHONY: model-evm-draws
+model-evm-draws: test-model_back_evm_draws
+
 # Full SINR sweep, outside make test. Its 66 points take about two hours on one process, so
 # it has its own time limit.
 $(eval $(call pxo_py_test,model_back_sinr_full,dv/model/tests/test_back_sinr.py,--sweep full))
