@@ -709,3 +709,11 @@ Review of the landed RTL
      - ``top_config_settle``, ``fram_restart_late_unit``, ``a_config_change_cause`` and
        ``a_config_settled_at_enable`` of ``pxo_ctl_chk``, ``make synth`` and ``make
        synth-pxo_top``
+   * - L15
+     - The noiseless 300 ns EVM target was shown on one draw of the channel per DMRS type. Most
+       other draws of the same channel have a few subcarriers with a 4x4 condition number of
+       several hundred, whose sets ``pxo_mmse`` flags or loses, and miss -38 dB by up to 13 dB
+     - Serious
+     - None yet. The target is measured over 64 draws per type and listed as missed, with the
+       condition under which it is met
+     - ``make model-evm-draws``

@@ -215,6 +215,22 @@ Features not built or not covered
 Missed targets and unmeasured figures
 -------------------------------------
 
+- The EVM target of the noiseless 300 ns channel (-38 dB or better) is missed. Over 64 draws of
+  the channel per DMRS type (``make model-evm-draws``, HOLD) the ensemble EVM of the bit-true
+  model is -34.7 dB for type 1 and -35.1 dB for type 2, and 25 and 23 of the draws meet -38 dB
+  alone, while the twin reaches -53.9 and -45.4 dB. The target is met on every draw without a
+  flagged ``pxo_mmse`` set and on every draw whose largest condition number of the 4x4 channel
+  over the allocation lies below 238 (type 1) or 227 (type 2). A few subcarriers of most draws
+  have a condition number of several hundred, so their Gram matrix has one of 10^4 to 10^6,
+  and the 24-bit factorization of ``pxo_mmse`` with its pivot floor at 2^-12 of the diagonal
+  loses them. Without the REs and layers that report SINR 0 the ensemble is -44.2 and
+  -42.4 dB. A factorization and solve six bits wider was designed and simulated in the unit
+  testbench, but with it the rounding bound no longer flags every rank-deficient set with two
+  identical antennas, and flagged sets report more SINR on their other layers than their
+  weights give, so it was not adopted. The twin itself misses on 2 of the 64 type 2 draws
+  (seeds 5020 and 5039), so a receiver of these algorithms cannot meet the target on every
+  draw.
+
 - The search-level false-alarm figure of the ``pxo_pss`` page (at most one search in 1,000 ends
   ``FOUND`` on inputs without a cell, for each of noise alone, one layer of downlink on a flat
   channel and on the 300 ns channel, and TDD uplink) is not measured to its 1,000 searches per
@@ -566,10 +582,6 @@ Weaknesses
   only through such an input, or late in a long concatenation, is not reported.
 - ``model_search_threshold`` fails only on false alarms. The detection figures that it prints
   for the candidate ``SRCH_THR`` factors are not checked against a target.
-- The EVM of DMRS type 2 (``make test-model_back_evm``) meets -38 dB by only about 1 dB. The
-  budget (``make model-evm-budget``, table in :doc:`verification`) shows that the pivot floor
-  of ``pxo_mmse`` (2^-12 of the diagonal) costs most of it on the few subcarriers whose
-  pivots it clamps, and that the twin alone reaches only about -47.6 dB.
 - The interface page's meanings for SSB and rate-matching ranges that reach past the allocation
   or the carrier, for an ``rb_count`` of 0, for mask bits of symbols outside the PDSCH and for
   a ``RING_RPTR`` of ``RING_SIZE`` or more come from reading ``pxo_eq_walk`` and
@@ -582,3 +594,5 @@ Failing tests
 
 - ``model_search_threshold`` (``make model-search-threshold``, outside ``make test``) fails on
   the false first detections of the single-round detector figure.
+- ``model_back_evm_draws`` (``make model-evm-draws``, outside ``make test``) fails on the
+  ensemble EVM of the noiseless 300 ns channel (see Missed targets).

@@ -902,7 +902,15 @@ figure before they check it. ``make test`` runs the reduced SINR sweep. The full
        rms exponential delay profile, no Doppler, no noise. A first slot makes the set choice
        and the second is measured
      - Post-equalization EVM of the bit-true model -38 dB or better for each DMRS type and
-       time mode
+       time mode, on one draw of the channel each (seeds 61 and 62)
+   * - ``model_back_evm_draws`` (``make model-evm-draws``)
+     - The ``model_back_evm`` slot in HOLD, DMRS type 1 and type 2, over 64 independent draws
+       of the 300 ns rms channel per type. Draw i uses seed 5000 + i for both types.
+       ``--draws``, ``--types`` and ``--base`` change the count, the types and the first seed.
+       The run takes about nine minutes on one process and is not part of ``make test``
+     - Ensemble EVM of the bit-true model, the mean error power over every RE and layer of
+       every draw, -38 dB or better for each DMRS type. The number of draws that meet -38 dB
+       alone is reported, not checked
    * - ``model_back_sinr``
      - FFT 1,024, 51 RB, four layers of 16QAM, SNR 0, 10, 20 and 30 dB, rms delay 30, 100 and
        300 ns, 100 Hz Doppler, HOLD and INTERP, the automatic set, one measured slot per
@@ -928,13 +936,22 @@ the measured SINRs of the two models agree within 0.004 dB and the reported ones
    * - Measurement
      - Make target
      - Result
-   * - EVM, DMRS type 1, HOLD and INTERP
-     - ``test-model_back_evm``
-     - Bit-true -48.0 dB in both modes, twin -53.6 dB. Target met
-   * - EVM, DMRS type 2, HOLD and INTERP
-     - ``test-model_back_evm``
-     - Bit-true -39.0 dB in both modes, twin -47.6 dB. Target met by 1.0 dB (see
+   * - EVM over 64 channel draws, DMRS type 1, HOLD
+     - ``model-evm-draws``
+     - Bit-true ensemble -34.7 dB, mean of the draws -37.5 dB, draws from -25.4 to -50.7 dB,
+       25 of 64 meet -38 dB. Twin ensemble -53.9 dB, 64 of 64 meet. Target missed (see
        :doc:`known_issues`)
+   * - EVM over 64 channel draws, DMRS type 2, HOLD
+     - ``model-evm-draws``
+     - Bit-true ensemble -35.1 dB, mean of the draws -37.0 dB, draws from -27.0 to -48.6 dB,
+       23 of 64 meet -38 dB. Twin ensemble -45.4 dB, 62 of 64 meet. Target missed (see
+       :doc:`known_issues`)
+   * - EVM on one draw, DMRS type 1, HOLD and INTERP
+     - ``test-model_back_evm``
+     - Bit-true -48.0 dB in both modes, twin -53.6 dB
+   * - EVM on one draw, DMRS type 2, HOLD and INTERP
+     - ``test-model_back_evm``
+     - Bit-true -39.0 dB in both modes, twin -47.6 dB
    * - SINR, reduced sweep, HOLD and INTERP
      - ``test-model_back_sinr``
      - Largest difference 0.006 dB over 24 points (INTERP, 30 ns, 30 dB, reported SINR),
@@ -946,7 +963,14 @@ the measured SINRs of the two models agree within 0.004 dB and the reported ones
        two other model runs on the machine
 
 The EVM slot has no Doppler, so its two occasions carry the same channel and INTERP gives the
-HOLD figure.
+HOLD figure. The target is a property of the channel, so ``model-evm-draws`` measures it over
+draws of the channel, and the two draws of ``model_back_evm`` are among the better ones of their
+types. The draws give 0 to 24 flagged weight sets per slot. Without the REs and layers that
+report SINR 0, the bit-true ensemble is -44.2 dB for type 1 and -42.4 dB for type 2, and every
+draw without a flagged set met -38 dB (3 draws of type 1, 4 of type 2). Every draw whose
+largest condition number of the 4x4 channel over the allocation lies below 238 (type 1, 10
+draws) or 227 (type 2, 8 draws) met -38 dB. The script prints this condition number of the
+generator's channel and of the channel sets that ``pxo_mmse`` solved for every draw.
 
 EVM budget
 ~~~~~~~~~~

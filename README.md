@@ -127,8 +127,8 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, 256QAM, DMRS type 1, automatic set, HOLD and INTERP (bit-true model, 19-bit resource element) | -38 dB or better | -48.0 dB (HOLD and INTERP), twin -53.6 dB | `make test-model_back_evm` |
-| Same, DMRS type 2 (bit-true model) | -38 dB or better | -39.0 dB (HOLD and INTERP), twin -47.6 dB, so a margin of only 1 dB (known issues) | `make test-model_back_evm` |
+| Post-equalization EVM, noiseless 4x4, 300 ns rms, 273 RB, four layers of 256QAM, HOLD, automatic set, over 64 draws of the channel per DMRS type, seeds 5000 to 5063 (bit-true model, ensemble EVM: the mean error power over every RE and layer of every draw) | -38 dB or better for each DMRS type | missed: -34.7 dB (type 1) and -35.1 dB (type 2), twin -53.9 and -45.4 dB. Alone, 25 and 23 of the 64 draws meet -38 dB. Every draw without a flagged MMSE set meets it (3 of type 1, 4 of type 2), and so does every draw whose largest condition number of the 4x4 channel over the allocation lies below 238 (type 1) or 227 (type 2) (known issues) | `make model-evm-draws` |
+| Same slot, one draw per DMRS type (seeds 61 and 62), HOLD and INTERP (bit-true model) | -38 dB or better on each of the two draws | -48.0 dB (type 1) and -39.0 dB (type 2) in both modes, twin -53.6 and -47.6 dB. Two draws do not show the target for the channel (row above) | `make test-model_back_evm` |
 | Mean post-equalization SINR against the double-precision twin, 0 to 30 dB, three delay spreads, 100 Hz, automatic set, HOLD and INTERP | within 0.2 dB | 0.006 dB worst reported, 0.004 dB measured (reduced sweep of 24 points) | `make test-model_back_sinr` |
 | Same, full sweep of 66 points | within 0.2 dB | 0.006 dB worst for the reported SINR (HOLD, 300 ns, 30 dB), 0.008 dB for the measured SINR (HOLD, 30 ns, 3 dB) | `make model-sinr` |
 | FFT against numpy.fft, 72 symbols at all sizes, 19-bit output | within the exponent-predicted bound | mean-square error at most 0.78 of the bound, largest error 4.94 output LSB, bit-exact with the model | `make test-fft_unit` |
