@@ -7,7 +7,6 @@ import time
 import numpy as np
 
 from checks import Checks
-from pxo_model.twin import evm_db
 from pxo_model.wavegen import Channel
 
 TARGET_DB = -38.0
@@ -51,6 +50,7 @@ class Ensemble:
         self.reference = {"bit": 0.0, "twin": 0.0, "unflagged": 0.0}
 
     def add(self, row, out):
+        """Add the error sums of one draw and set its EVMs in ``row`` from the same sums."""
         x = out["x"]
         kept = out["sinr_bit"] != 0
         for name, z, mask in (("bit", out["z_bit"], None), ("twin", out["z_twin"], None),
@@ -59,6 +59,7 @@ class Ensemble:
             reference = np.abs(x) ** 2
             if mask is not None:
                 error, reference = error[mask], reference[mask]
+            row[name] = power_db(error.sum(), reference.sum())
             self.error[name] += float(error.sum())
             self.reference[name] += float(reference.sum())
         self.rows.append(row)
@@ -86,12 +87,9 @@ def run_type(dmrs_type, draws, base):
         start = time.time()
         channel = Channel(delay_spread_ns=300.0, doppler_hz=0.0, snr_db=None)
         out = run_slot(4096, desc, channel, seed=seed)
-        kept = out["sinr_bit"] != 0
-        row = dict(draw=draw, seed=seed, bit=evm_db(out["z_bit"], out["x"]),
-                   twin=evm_db(out["z_twin"], out["x"]),
-                   unflagged=evm_db(out["z_bit"][kept], out["x"][kept]),
-                   clamps=out["slot"].clamp_count, cond=true_condition(out, desc),
-                   cond_sets=estimate_condition(out, desc), wiener_set=out["wiener_set"])
+        row = dict(draw=draw, seed=seed, clamps=out["slot"].clamp_count,
+                   cond=true_condition(out, desc), cond_sets=estimate_condition(out, desc),
+                   wiener_set=out["wiener_set"])
         ensemble.add(row, out)
         print("draws: %-6s %4d %5d %9.2f %9.2f %7d %14.2f %10.1f %10.1f %5.1fs"
               % (label, draw, seed, row["bit"], row["twin"], row["clamps"], row["unflagged"],
