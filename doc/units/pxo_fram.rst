@@ -284,6 +284,12 @@ rotated vector is complete in cycle 4 and written to the buffer in cycle 5, the 
 updated in cycle 7 and the energy in cycle 10. The symbol is then closed, and its stream is
 set up in cycle 12.
 
+The grid forms the next value of each register from its own state and the holding register
+alone. ``ctl_dp_enable`` and ``ctl_dp_clear`` enter only as the clear or hold in front of each
+grid register, and a slip request only chooses between the span end one vector shorter and one
+vector longer, both formed from flops. This keeps those ports, which arrive half a period late
+under the port budget of the synthesis constraints, out of the grid's counters and compares.
+
 The phase table is a register file of 28 entries of 32 bits. It is filled by one pipeline
 (count, two 32 x 6 partial products, index rounding, table read, quadrant map) that issues one
 entry per cycle, so entries for symbol 0 are ready four cycles after enable and all 28 within

@@ -55,6 +55,7 @@ module pxo_fram
   logic           [       31:0] f0_phase_q;
 
   logic                         take;
+  logic                         take_due;
   fram_tag_t                    tag_q;
   fram_sym_info_t               info_q;
   fram_rot_t                    factor;
@@ -121,6 +122,7 @@ module pxo_fram
       .trk_fram_slip_advance(trk_fram_slip_advance),
       .trk_fram_slip_retard (trk_fram_slip_retard),
       .take                 (take),
+      .take_due             (take_due),
       .tag_q                (tag_q),
       .info_q               (info_q),
       .fram_ctl_slot_start  (fram_ctl_slot_start),
@@ -149,6 +151,7 @@ module pxo_fram
       .ingress_fram_valid(ingress_fram_valid),
       .ingress_fram_vec  (ingress_fram_vec),
       .take              (take),
+      .take_due          (take_due),
       .tag_q             (tag_q),
       .info_q            (info_q),
       .factor            (factor),

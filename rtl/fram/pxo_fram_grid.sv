@@ -30,6 +30,7 @@ module pxo_fram_grid
     input logic       trk_fram_slip_retard,
 
     input logic take,
+    input logic take_due,
 
     output fram_tag_t      tag_q,
     output fram_sym_info_t info_q,
@@ -91,12 +92,18 @@ module pxo_fram_grid
   logic                          slip_advance;
   logic                          slip_apply;
   logic signed     [        1:0] slip_step;
+  logic            [  POS_W-1:0] span_last_slipped;
   logic            [  SYM_W-1:0] sym_next;
   logic            [  POS_W-1:0] cp_next;
 
   // Leave the grid offset after GRID_OFFSET vectors
   assign run_now   = run_q || (offset_count_q == grid_offset);
-  assign grid_take = take && run_now;
+
+  // Steer the grid with take_due, which leaves out the enable and the clear. Every register it
+  // steers is cleared or held first while inactive, so those ports reach the flops through the
+  // last multiplexer only and not through the counters and their compares. A register without
+  // that priority (info_q, sym_start_info_q) takes the enable back into its own condition.
+  assign grid_take = take_due && run_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +117,7 @@ module pxo_fram_grid
     end else if (!run_q) begin
       if (run_now) begin
         run_q <= 1'b1;
-      end else if (take) begin
+      end else if (take_due) begin
         offset_count_q <= offset_count_q + 1'b1;
       end
     end
@@ -122,7 +129,7 @@ module pxo_fram_grid
       vec_idx_q <= '0;
     end else if (!active) begin
       vec_idx_q <= '0;
-    end else if (take) begin
+    end else if (take_due) begin
       vec_idx_q <= vec_idx_q + 1'b1;
     end
   end
@@ -161,7 +168,7 @@ module pxo_fram_grid
       restart_q <= restart_now;
       if (!active) begin
         restart_pending_q <= 1'b0;
-      end else if (take && restart_hit_q) begin
+      end else if (take_due && restart_hit_q) begin
         restart_pending_q <= 1'b0;
       end else begin
         restart_pending_q <= restart_pending_now;
@@ -175,11 +182,11 @@ module pxo_fram_grid
     if (!rst_n) begin
       restart_hit_q <= 1'b0;
     end else begin
-      restart_hit_q <= active && restart_pending_now && (restart_now.at == vec_idx_q) && !take;
+      restart_hit_q <= active && restart_pending_now && (restart_now.at == vec_idx_q) && !take_due;
     end
   end
 
-  assign restart_load = restart_hit_q && !take;
+  assign restart_load = restart_hit_q && !take_due;
   assign restart_cp = (restart_q.sym == '0) ? cp_long : cp_normal;
 
   // Classify the vector against the span and the window
@@ -195,6 +202,9 @@ module pxo_fram_grid
   assign slip_advance = ctl_fram_slip_advance || trk_fram_slip_advance;
   assign slip_apply = span_start && slip_seen_q;
   assign slip_step = !slip_apply ? 2'sd0 : (slip_advance ? -2'sd1 : 2'sd1);
+
+  // Form both slipped span ends from the flops, so the slip requests only select one
+  assign span_last_slipped = slip_advance ? span_last_q - 1'b1 : span_last_q + 1'b1;
 
   // Parameters of the next span
   assign sym_next = (sym_q == LAST_SYM) ? '0 : sym_q + 1'b1;
@@ -230,8 +240,10 @@ module pxo_fram_grid
       adjust_q    <= '0;
     end else if (grid_take) begin
       if (span_start) begin
-        adjust_q    <= slip_step;
-        span_last_q <= span_last_q + $unsigned(POS_W'(slip_step));
+        adjust_q <= slip_step;
+        if (slip_apply) begin
+          span_last_q <= span_last_slipped;
+        end
       end
       if (span_end) begin
         pos_q       <= '0;
@@ -281,7 +293,7 @@ module pxo_fram_grid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       info_q <= '0;
-    end else if (grid_take && window_first) begin
+    end else if (active && grid_take && window_first) begin
       info_q.parity   <= parity_q;
       info_q.rotation <= rotation_q;
       info_q.abs_slot <= ctl_fram_abs_slot;
@@ -323,7 +335,7 @@ module pxo_fram_grid
   end
 
   always_ff @(posedge clk) begin
-    if (grid_take && span_start) begin
+    if (active && grid_take && span_start) begin
       sym_start_info_q <= '{
           abs_slot: '0,
           sym: sym_q,

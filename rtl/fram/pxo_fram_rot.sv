@@ -13,6 +13,7 @@ module pxo_fram_rot
     input ant_vec_t ingress_fram_vec,
 
     output logic           take,
+    output logic           take_due,
     input  fram_tag_t      tag_q,
     input  fram_sym_info_t info_q,
     input  fram_rot_t      factor,
@@ -116,7 +117,8 @@ module pxo_fram_rot
   end
 
   // Hold an arriving vector until the next take
-  assign take = active && hold_valid_q && (phase_q == PH_TAKE);
+  assign take_due = hold_valid_q && (phase_q == PH_TAKE);
+  assign take = active && take_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +126,7 @@ module pxo_fram_rot
     end else if (!active) begin
       hold_valid_q <= 1'b0;
     end else begin
-      hold_valid_q <= ingress_fram_valid || (hold_valid_q && !take);
+      hold_valid_q <= ingress_fram_valid || (hold_valid_q && !take_due);
     end
   end
 
@@ -141,7 +143,7 @@ module pxo_fram_rot
     end else if (!active) begin
       take_v_q <= 1'b0;
     end else if (phase_q == PH_TAKE) begin
-      take_v_q <= take;
+      take_v_q <= take_due;
     end
   end
 
