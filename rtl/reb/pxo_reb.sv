@@ -77,7 +77,7 @@ module pxo_reb
   reb_pos_t      [ N_READER-1:0]                                     rd_pos;
   logic          [ N_READER-1:0][  SC_W-1:0]                         rd_sc;
   logic          [ N_READER-1:0]                                     rd_half;
-  logic          [ N_READER-1:0][ADDR_W-1:0]                         rd_addr;
+  logic          [ N_READER-1:0][N_HALF-1:0][ADDR_W-1:0]             rd_addr;
   logic          [ N_READER-1:0]                                     rd_write_block;
   logic          [ N_READER-1:0]                                     rd_ready;
   logic          [ N_READER-1:0]                                     rd_accept;
@@ -88,6 +88,8 @@ module pxo_reb
   logic          [ N_READER-1:0]                                     out_v_q;
   re_vec_t       [ N_READER-1:0]                                     out_data_q;
 
+  logic          [N_REB_POS-1:0]                                     pos_write;
+  logic          [N_REB_POS-1:0]                                     pos_dmrs_read;
   logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_en;
   logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0]             bank_we;
   logic          [N_REB_POS-1:0][ N_ANT-1:0][N_HALF-1:0][ADDR_W-1:0] bank_addr;
@@ -149,37 +151,54 @@ module pxo_reb
   always_comb begin
     for (int unsigned reader = 0; reader < N_READER; reader++) begin
       rd_half[reader] = (rd_sc[reader] >= half_band);
-      rd_addr[reader] = ADDR_W'(rd_half[reader] ? rd_sc[reader] - half_band : rd_sc[reader]);
-      rd_write_block[reader] = wr_valid_q && (wr_pos_q == rd_pos[reader]) &&
-          wr_half_en_q[rd_half[reader]];
+      rd_addr[reader][HALF_LOWER] = ADDR_W'(rd_sc[reader]);
+      rd_addr[reader][HALF_UPPER] = ADDR_W'(rd_sc[reader] - half_band);
+      rd_write_block[reader] = wr_valid_q && (wr_pos_q == rd_pos[reader]);
     end
   end
 
   // Let the FFT write win, then pxo_dmrs over pxo_eq
+  // Both refusals compare whole ring positions. The half-band compare of the subcarrier is
+  // too slow for a ready that answers the request in the same cycle, so it only steers banks.
   assign rd_ready[READER_DMRS] = !rd_write_block[READER_DMRS];
   assign rd_ready[READER_EQ] = !rd_write_block[READER_EQ] &&
-      !(rd_valid[READER_DMRS] && (rd_pos[READER_DMRS] == rd_pos[READER_EQ]) &&
-        (rd_half[READER_DMRS] == rd_half[READER_EQ]));
+      !(rd_valid[READER_DMRS] && (rd_pos[READER_DMRS] == rd_pos[READER_EQ]));
   assign rd_accept = rd_valid & rd_ready;
 
   assign reb_dmrs_rd_ready = rd_ready[READER_DMRS];
   assign reb_eq_rd_ready = rd_ready[READER_EQ];
 
+  // Find the owner of each position
+  always_comb begin
+    for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
+      pos_write[pos] = wr_valid_q && (wr_pos_q == REB_POS_W'(pos));
+      pos_dmrs_read[pos] = rd_valid[READER_DMRS] && (rd_pos[READER_DMRS] == REB_POS_W'(pos));
+    end
+  end
+
   // Drive the banks, one owner each per cycle
+  // An accepted read never meets the write or the other reader on its position, so the
+  // address is chosen by position alone and keeps the accept and the half-band compare off
+  // the address fan-out.
   always_comb begin
     for (int unsigned pos = 0; pos < N_REB_POS; pos++) begin
       for (int unsigned ant = 0; ant < N_ANT; ant++) begin
         for (int unsigned half = 0; half < N_HALF; half++) begin
-          bank_we[pos][ant][half] = wr_valid_q && (wr_pos_q == REB_POS_W'(pos)) &&
-              (wr_ant_q == ANT_W'(ant)) && wr_half_en_q[half];
+          bank_we[pos][ant][half] = pos_write[pos] && (wr_ant_q == ANT_W'(ant)) &&
+              wr_half_en_q[half];
           bank_en[pos][ant][half] = bank_we[pos][ant][half];
-          bank_addr[pos][ant][half] = wr_addr_q[half];
           for (int unsigned reader = 0; reader < N_READER; reader++) begin
             if (rd_accept[reader] && (rd_pos[reader] == REB_POS_W'(pos)) &&
                 (rd_half[reader] == half[0])) begin
-              bank_en[pos][ant][half]   = 1'b1;
-              bank_addr[pos][ant][half] = rd_addr[reader];
+              bank_en[pos][ant][half] = 1'b1;
             end
+          end
+          if (pos_write[pos]) begin
+            bank_addr[pos][ant][half] = wr_addr_q[half];
+          end else if (pos_dmrs_read[pos]) begin
+            bank_addr[pos][ant][half] = rd_addr[READER_DMRS][half];
+          end else begin
+            bank_addr[pos][ant][half] = rd_addr[READER_EQ][half];
           end
         end
       end

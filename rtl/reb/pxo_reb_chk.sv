@@ -100,17 +100,31 @@ module pxo_reb_chk
       rd_accept[0] && rd_accept[1] |-> (dmrs_reb_rd_pos != eq_reb_rd_pos) ||
       (rd_half[0] != rd_half[1]));
 
-  // An FFT write blocks every read of its banks
+  // An FFT write blocks every read of its position
   a_write_wins :
   assert property (@(posedge clk) disable iff (!checking)
-      wr_valid_q && dmrs_reb_rd_valid && (dmrs_reb_rd_pos == wr_pos_q) &&
-      wr_half_en_q[rd_half[0]] |-> !reb_dmrs_rd_ready);
+      wr_valid_q && dmrs_reb_rd_valid && (dmrs_reb_rd_pos == wr_pos_q) |-> !reb_dmrs_rd_ready);
+  a_write_wins_eq :
+  assert property (@(posedge clk) disable iff (!checking)
+      wr_valid_q && eq_reb_rd_valid && (eq_reb_rd_pos == wr_pos_q) |-> !reb_eq_rd_ready);
+
+  // pxo_dmrs blocks pxo_eq on its position
+  a_dmrs_wins :
+  assert property (@(posedge clk) disable iff (!checking)
+      dmrs_reb_rd_valid && eq_reb_rd_valid && (dmrs_reb_rd_pos == eq_reb_rd_pos) |->
+      !reb_eq_rd_ready);
 
   // pxo_dmrs waits only for the FFT
   a_dmrs_first :
   assert property (@(posedge clk) disable iff (!checking)
-      dmrs_reb_rd_valid && !(wr_valid_q && (dmrs_reb_rd_pos == wr_pos_q) &&
-      wr_half_en_q[rd_half[0]]) |-> reb_dmrs_rd_ready);
+      dmrs_reb_rd_valid && !(wr_valid_q && (dmrs_reb_rd_pos == wr_pos_q)) |->
+      reb_dmrs_rd_ready);
+
+  // pxo_eq waits only for the FFT and pxo_dmrs
+  a_eq_second :
+  assert property (@(posedge clk) disable iff (!checking)
+      eq_reb_rd_valid && !(wr_valid_q && (eq_reb_rd_pos == wr_pos_q)) &&
+      !(dmrs_reb_rd_valid && (dmrs_reb_rd_pos == eq_reb_rd_pos)) |-> reb_eq_rd_ready);
 
   // Data returns exactly two cycles after the accept
   a_dmrs_latency :

@@ -197,23 +197,28 @@ module tb_pxo_reb_data;
   end
 
   // Read every written subcarrier of the symbols on both ports at random times
+  // A refused request stays on the port until it is accepted.
   task automatic read_all(abs_slot_t slot, int unsigned n_sc);
     int unsigned next   [N_READER];
     int unsigned sym    [N_READER];
+    logic        held   [N_READER];
     int unsigned waited;
     for (int reader = 0; reader < N_READER; reader++) begin
       next[reader] = 0;
       sym[reader]  = (reader == 0) ? 0 : N_SYMBOL - 1;
+      held[reader] = 1'b0;
     end
     waited = 0;
     while ((next[0] < N_SYMBOL * n_sc) || (next[1] < N_SYMBOL * n_sc)) begin
       for (int reader = 0; reader < N_READER; reader++) begin
-        rd_valid[reader] = (next[reader] < N_SYMBOL * n_sc) && ($urandom_range(0, 3) != 0);
+        rd_valid[reader] = held[reader] ||
+            ((next[reader] < N_SYMBOL * n_sc) && ($urandom_range(0, 3) != 0));
         rd_pos[reader] = pxo_reb_pos(slot, SYM_W'((sym[reader] + next[reader] / n_sc) % N_SYMBOL));
         rd_sc[reader] = SC_W'(next[reader] % n_sc);
       end
       #(0.5);
       for (int reader = 0; reader < N_READER; reader++) begin
+        held[reader] = rd_valid[reader] && !rd_ready[reader];
         if (rd_valid[reader] && rd_ready[reader]) begin
           pending_pos[reader].push_back(rd_pos[reader]);
           pending_sc[reader].push_back(int'(rd_sc[reader]));
