@@ -243,8 +243,9 @@ The buffer is a ring of 28 positions. Symbol l of slot s is at position
 ``<r>_reb_rd_pos`` and ``<r>_reb_rd_sc`` (subcarrier in the carrier) until
 ``reb_<r>_rd_ready`` is high. The four antennas' REs arrive on ``reb_<r>_rd_data``
 (``re_vec_t``) with ``reb_<r>_rd_valid`` exactly ``REB_RD_LAT`` cycles after the accept. When
-both readers want the same bank in one cycle, ``pxo_dmrs`` is served and ``pxo_eq`` waits. An
-FFT write to a bank wins over both reads.
+both readers want the same ring position in one cycle, ``pxo_dmrs`` is served and ``pxo_eq``
+waits, whatever their half-bands. An FFT write beat to a position wins over both reads of that
+position. Ready never depends on the subcarrier.
 
 A reader must check ``reb_sym_table`` before it reads a symbol: the entry at the symbol's
 position must be written and carry the reader's slot number. When it has finished with a

@@ -135,10 +135,10 @@ Features not built or not covered
   change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
   ``pxo_fft_fv`` changed with it. A change of the data widths does not.
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
-  ``pxo_top``, and every unit passes it: ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``,
+  ``pxo_top``, and every unit passes it: ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``,
   ``pxo_ingress``, ``pxo_trk``, ``pxo_fft``, ``pxo_eq``, ``pxo_mmse`` with its parts and the
-  glue on the RTL of ``9f693f5``, which those units still have, and ``pxo_sss``, ``pxo_pss``
-  and ``pxo_chest`` on the current RTL (:doc:`verification`). On ``9f693f5`` the check of
+  glue on the RTL of ``9f693f5``, which those units still have, and ``pxo_sss``, ``pxo_pss``,
+  ``pxo_chest`` and ``pxo_reb`` on the current RTL (:doc:`verification`). On ``9f693f5`` the check of
   ``pxo_chest`` failed with ``dmrs_chest_ready`` unknown in every checked cycle, because the
   intake decoded the fields of the unknown beat while ``dmrs_chest_valid`` was low. That ready
   is now low while valid is low.
@@ -252,20 +252,15 @@ Missed targets and unmeasured figures
   latency).
 - Timing at 368.64 MHz is signed off before placement for every unit but ``pxo_dmrs``.
   ``make synth`` on the current RTL and constraints (README, Synthesis) met setup on every unit
-  alone except ``pxo_reb``, and the least positive margin is +16.4 ps on ``pxo_trk``. Hold is
-  reported but not signed off before placement; ``pxo_trk`` (-34.0 ps into its RAM macro),
-  ``pxo_ingress`` (-14.7 ps), ``pxo_fram`` (-14.7 ps), ``pxo_sss`` (-13.1 ps), ``pxo_ctl``
-  (-12.1 ps) and ``pxo_reb`` (-3.1 ps) have negative pre-placement hold slack on paths from an
-  input port with its 20 ps minimum delay, or into a macro, which a layout repairs after the
-  clock tree.
-- ``pxo_reb`` misses its unit budget by 186.5 ps on the path from ``eq_reb_rd_sc`` to
-  ``reb_eq_rd_ready`` and by 66.1 ps from ``dmrs_reb_rd_sc`` to ``reb_dmrs_rd_ready``. A
-  read's ready is decoded from its subcarrier within the cycle (the half-band compare decides
-  the bank), so the path passes through the unit and has 20% of the period, and the 12-bit
-  compare alone takes about 450 ps. Two attempts in ``pxo_reb`` alone (the present form and a
-  registered look-up that reached -105.8 ps) did not meet it; a requester that sends the
-  half-band bit from a flop would, and needs ``pxo_dmrs``, ``pxo_sss`` and ``pxo_eq`` to change
-  with the buffer. The whole-design run does not time this path as failing.
+  alone except ``pxo_reb``, whose RTL has changed since, and the least positive margin is
+  +16.4 ps on ``pxo_trk``. ``make synth-pxo_reb`` on the buffer's current RTL, whose read ready
+  no longer depends on the subcarrier, meets setup with +233.8 ps on the path from a read
+  request's position to its ready, which passes through the unit with 20% of the period, and
+  with +492.9 ps from a read subcarrier into the bank addresses. Hold is reported but not signed
+  off before placement; ``pxo_trk`` (-34.0 ps into its RAM macro), ``pxo_ingress`` (-14.7 ps),
+  ``pxo_fram`` (-14.7 ps), ``pxo_sss`` (-13.1 ps), ``pxo_ctl`` (-12.1 ps) and ``pxo_reb``
+  (-2.2 ps) have negative pre-placement hold slack on paths from an input port with its 20 ps
+  minimum delay, or into a macro, which a layout repairs after the clock tree.
 - The whole design (``make synth-pxo_top`` with the constraints of commit ``ac8495d``) fails
   setup by 299.8 ps on 12 endpoints, all in ``pxo_sss``: from the exclusion list of the
   sequencer to the read subcarrier register of the burst processor. On the path a gate takes

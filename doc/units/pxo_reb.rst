@@ -444,8 +444,14 @@ A read request names a ring position and a subcarrier of the carrier. It needs t
 antenna banks of that position and half-band. The request is accepted (ready high) in a cycle
 in which
 
-- no FFT write goes to one of those banks, and
-- for ``pxo_eq``, ``pxo_dmrs`` does not request the same position and half-band.
+- no FFT write beat goes to that position, and
+- for ``pxo_eq``, ``pxo_dmrs`` does not request the same position.
+
+Ready depends on the valid and position of the requests and on the registered write beat, never
+on the subcarrier. The half-band compare of the 12-bit subcarrier is too slow for a ready that
+answers its request in the same cycle, so it only selects the banks that an accepted read
+enables. A refusal therefore covers both half-bands of the position, even when the write or the
+other read uses only one of them.
 
 The four REs appear on ``reb_<r>_rd_data`` with ``reb_<r>_rd_valid`` exactly two cycles after
 the accept (``REB_RD_LAT``): the banks are read at the end of the accept cycle, and their
@@ -453,27 +459,32 @@ outputs are selected and registered in the next cycle. Ready may depend on the r
 same cycle, so a reader must not make its valid depend on ready. A read of a subcarrier at or
 above N_sc returns whatever the bank holds there.
 
-A reader that reads the position being written sees the FFT win every cycle in which a beat of
-that position has a bin in its half-band, so it waits until the symbol is written. Readers
-never need to do that, because they check ``reb_sym_table`` first.
+A reader that reads the position being written is refused in every cycle with a beat of that
+position, whichever bins the beat carries, so it waits until the symbol is written (8,192 beats
+at FFT size 4,096, with gaps only between antennas). Readers never need to do that, because they
+check ``reb_sym_table`` first. Only the readers of an overrun victim, which go on reading, meet
+it.
+
+When ``pxo_dmrs`` and ``pxo_eq`` work on the same symbol of a slot at once, ``pxo_eq`` waits
+for the rest of the pass of ``pxo_dmrs`` over that symbol, up to about 3,300 cycles at 273 RBs
+(see :doc:`pxo_dmrs`).
 
 Checks
 ------
 
 ``pxo_reb_chk`` holds a collision check for each of the 224 banks (accepted reads against the
-write), the read handshakes, the two-cycle latency, the arbitration order and the rule that a
-beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a new slot
-over a needed symbol is reported, that every report names exactly the entries that needed the
-symbol, that the report queue never overflows, that every release names an entry that needs
-the position or whose need an overrun took, and that no pending claim waits for a symbol that
-the table already holds written with the claim's slot. It also checks that a pending claim is
-held exactly while one of its masks is not zero, that the two pending claims never name one
+write), the read handshakes, the two-cycle latency, the ready rule of both ports and the rule
+that a beat writes the banks of one antenna. ``pxo_reb_own_chk`` checks that every write of a
+new slot over a needed symbol is reported, that every report names exactly the entries that
+needed the symbol, that the report queue never overflows, that every release names an entry that
+needs the position or whose need an overrun took, and that no pending claim waits for a symbol
+that the table already holds written with the claim's slot. It also checks that a pending claim
+is held exactly while one of its masks is not zero, that the two pending claims never name one
 slot, and that a done record is applied exactly when the flush rules apply it. For the flush it
 checks that the pulse meets no claim, pending claim, need or stale need, that no entry reads
-written and no need is held
-while done records are ignored, that an ignored beat leaves the slot number of its entry, and
-that the symbol 0 that ends the beat hold is followed by symbol 1 of the same slot, which an old
-symbol 0 followed by the restart symbol would not be. The REB proof (``make formal``, runs
-``reb-prove`` and ``reb-cover``) proves the second of these from the first, which it takes as an
-assumption.
+written and no need is held while done records are ignored, that an ignored beat leaves the slot
+number of its entry, and that the symbol 0 that ends the beat hold is followed by symbol 1 of
+the same slot, which an old symbol 0 followed by the restart symbol would not be. The REB proof
+(``make formal``, runs ``reb-prove`` and ``reb-cover``) proves the second of these from the
+first, which it takes as an assumption.
 
