@@ -179,9 +179,9 @@ Features not built or not covered
        - Not built. The generic netlist step, limited the same way, stopped in ``flatten``
          after 280 s at 9.8 GB
 
-  The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_reb``, ``pxo_ingress``,
-  ``pxo_trk``, ``pxo_fft`` and ``pxo_eq`` passed on that RTL, and those of ``pxo_sss`` and
-  ``pxo_pss`` on the current RTL (:doc:`verification`).
+  The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_ingress``, ``pxo_trk``,
+  ``pxo_fft`` and ``pxo_eq`` passed on that RTL, and those of ``pxo_sss``, ``pxo_pss`` and
+  ``pxo_reb`` on the current RTL (:doc:`verification`).
 - The layout sign-off of ``make pnr`` covers ``pxo_dmrs`` only, which passes it on the current
   RTL and constraints (README, Layout). The whole design (about 2.9 million cells) is not laid
   out, and ``make pnr`` without ``PNR_UNIT`` stops with a message. The six largest units are

@@ -3545,6 +3545,9 @@ grid and half-band loads from the ports) the reset checks of ``pxo_ctl`` (18 s),
 ``make gate-top`` with its eight tests (416 test, 3,032 APB and 2,816 scoreboard checks). The
 other units' RTL has not changed since ``4e89aa9``.
 
+On the netlist of ``pxo_reb`` of commit ``91a7bd9`` (the read ready by ring position) the reset
+check (13 s) and ``make gate-e2e-pxo_reb`` (every LLR and record exact, 31 s) passed.
+
 Icarus peaked at 8.6 GB on ``pxo_chest`` and at 13.3 GB on ``pxo_mmse``. The end-to-end runs of ``pxo_chest`` and
 ``pxo_mmse`` were not built, because the generic netlist step alone did not fit in 10 GB
 (:doc:`known_issues`).
