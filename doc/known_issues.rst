@@ -135,10 +135,10 @@ Features not built or not covered
   change of the FFT's pipeline latency (now 293 cycles at N = 512) needs the offsets of
   ``pxo_fft_fv`` changed with it. A change of the data widths does not.
 - The gate-level reset check (``make gate``) covers the twelve units and the glue of
-  ``pxo_top``, and every unit passes it: ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``,
-  ``pxo_ingress``, ``pxo_trk``, ``pxo_fft``, ``pxo_eq``, ``pxo_mmse`` with its parts and the
-  glue on the RTL of ``9f693f5``, which those units still have, and ``pxo_sss``, ``pxo_pss``,
-  ``pxo_chest`` and ``pxo_reb`` on the current RTL (:doc:`verification`). On ``9f693f5`` the check of
+  ``pxo_top``, and every unit passes it: ``pxo_ctl``, ``pxo_dmrs``, ``pxo_ingress``,
+  ``pxo_trk``, ``pxo_fft``, ``pxo_eq``, ``pxo_mmse`` with its parts and the glue on the RTL
+  of ``9f693f5``, which those units still have, and ``pxo_sss``, ``pxo_pss``, ``pxo_chest``,
+  ``pxo_reb`` and ``pxo_fram`` on the current RTL (:doc:`verification`). On ``9f693f5`` the check of
   ``pxo_chest`` failed with ``dmrs_chest_ready`` unknown in every checked cycle, because the
   intake decoded the fields of the unknown beat while ``dmrs_chest_valid`` was low. That ready
   is now low while valid is low.
@@ -179,9 +179,9 @@ Features not built or not covered
        - Not built. The generic netlist step, limited the same way, stopped in ``flatten``
          after 280 s at 9.8 GB
 
-  The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_fram``, ``pxo_ingress``, ``pxo_trk``,
-  ``pxo_fft`` and ``pxo_eq`` passed on that RTL, and those of ``pxo_sss``, ``pxo_pss`` and
-  ``pxo_reb`` on the current RTL (:doc:`verification`).
+  The runs of ``pxo_ctl``, ``pxo_dmrs``, ``pxo_ingress``, ``pxo_trk``, ``pxo_fft`` and
+  ``pxo_eq`` passed on that RTL, and those of ``pxo_sss``, ``pxo_pss``, ``pxo_reb`` and
+  ``pxo_fram`` on the current RTL (:doc:`verification`).
 - The layout sign-off of ``make pnr`` covers ``pxo_dmrs`` only, which passes it on the current
   RTL and constraints (README, Layout). The whole design (about 2.9 million cells) is not laid
   out, and ``make pnr`` without ``PNR_UNIT`` stops with a message. The six largest units are

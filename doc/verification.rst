@@ -3548,6 +3548,10 @@ other units' RTL has not changed since ``4e89aa9``.
 On the netlist of ``pxo_reb`` of commit ``91a7bd9`` (the read ready by ring position) the reset
 check (13 s) and ``make gate-e2e-pxo_reb`` (every LLR and record exact, 31 s) passed.
 
+On the netlist of ``pxo_fram`` of commit ``d096a15`` (the grid's enable and clear in front of
+its registers) the reset check (7 s, 1,355 control checks) and ``make gate-e2e-pxo_fram`` (both
+slots of 110,592 LLRs and both records exact, 43 s) passed.
+
 Icarus peaked at 8.6 GB on ``pxo_chest`` and at 13.3 GB on ``pxo_mmse``. The end-to-end runs of ``pxo_chest`` and
 ``pxo_mmse`` were not built, because the generic netlist step alone did not fit in 10 GB
 (:doc:`known_issues`).

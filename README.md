@@ -144,8 +144,8 @@ builds every simulation without counters, as `make mutants` does in its copies. 
 | Layout of `pxo_dmrs` at 368.64 MHz, slow (WC) and fast (BC) corners, current RTL and constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | passed: every net routed, 0 router DRC violations, setup +31.8 ps (WC) and +588.8 ps (BC), hold +72.2 ps (WC) and +22.3 ps (BC), reset recovery and removal met, port latencies inside the measured insertion delays | `make pnr PNR_UNIT=pxo_dmrs` |
 | Layout of `pxo_fram` at 368.64 MHz, WC and BC corners, RTL of commit `599afe3` and the current constraints | every net routed, no router DRC violation, no negative setup or hold slack at either corner | missed after two attempts on this RTL: every net routed and 0 router DRC violations in both, and in the second (with the measured clock latency) setup -31.8 ps (WC) and +489.5 ps (BC), hold +65.3 ps (WC) and +18.0 ps (BC), recovery and removal met and the port latencies inside the measured insertion; the setup miss is the path from `ctl_dp_clear` into the vector index of the grid (known issues) | `make pnr PNR_UNIT=pxo_fram` |
 | Run time of `make synth` on this machine | well under an hour | 20 min 16 s (1,216 s), three Yosys runs at a time beside simulations, on 8 cores | `make synth` |
-| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on the netlists of commit `599afe3` of `pxo_ctl`, `pxo_fram` and `pxo_reb`, and of commit `4e89aa9` of `pxo_dmrs`, `pxo_ingress`, `pxo_sss`, `pxo_eq` and `pxo_pss`, whose RTL has not changed since. `pxo_chest`, `pxo_mmse`, `pxo_fft`, `pxo_trk` and the glue of `pxo_top` passed on earlier RTL and were not run again (verification page) | `make gate-<unit>` |
-| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passed with the netlist of commit `599afe3` of `pxo_ctl`, `pxo_fram` or `pxo_reb`, every LLR and record exact; passed on earlier RTL with the netlist of `pxo_dmrs`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss` (verification page), not run on the current RTL. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
+| Control outputs after a reset from unknown state, unit netlists in Icarus Verilog | every control output 0 or 1 | 0 or 1 in every cycle from 2 cycles after `rst_n` falls to 256 cycles after its release on the netlist of commit `d096a15` of `pxo_fram` (1,355 control checks), on the netlists of commit `599afe3` of `pxo_ctl` and `pxo_reb`, and of commit `4e89aa9` of `pxo_dmrs`, `pxo_ingress`, `pxo_sss`, `pxo_eq` and `pxo_pss`, whose RTL has not changed since. `pxo_chest`, `pxo_mmse`, `pxo_fft`, `pxo_trk` and the glue of `pxo_top` passed on earlier RTL and were not run again (verification page) | `make gate-<unit>` |
+| End-to-end case `top_e2e_4l` (two slots of four layers of 256QAM) with one unit's netlist as generic gates in place of its RTL (Verilator) | one top-level test for every unit whose netlist Verilator builds here | passed with the netlist of commit `d096a15` of `pxo_fram` and with that of commit `599afe3` of `pxo_ctl` or `pxo_reb`, every LLR and record exact; passed on earlier RTL with the netlist of `pxo_dmrs`, `pxo_ingress`, `pxo_trk`, `pxo_fft`, `pxo_eq`, `pxo_sss` or `pxo_pss` (verification page), not run on the current RTL. The generic netlists of `pxo_chest` (761,362 cells) and `pxo_mmse` (1,238,391) do not fit in 10 GB, so their builds were not made (known issues) | `make gate-e2e-<unit>` |
 | Top-level tests with the synthesized `pxo_ctl` as generic gates, other units RTL (Verilator) | one top-level test passes | 8 of 8 control tests passed on the netlist of commit `599afe3` with their seeds and expectations: `top_regs`, `top_queue`, `top_dispatch`, `top_inflight`, `top_axi_err`, `top_irq`, `top_soft_reset` and `top_hard_reset` (416 test, 3,032 APB and 2,816 scoreboard checks) | `make gate-top` |
 
 ### Synthesis
