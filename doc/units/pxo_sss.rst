@@ -674,6 +674,10 @@ PBCH DMRS Gold sequence is advanced two bits per cycle, 800 cycles per hypothesi
 1,600 bits. The timing offset is reduced modulo 150N by conditional subtraction of 150N 2^k for
 k = 17 down to 0.
 
+Only the valid of a read request (``srch_dmrs_rd_valid``) is reset. Its position and subcarrier
+are loaded with each request and are unknown before the first one, and the reset does not reach
+their load logic.
+
 Special cases
 -------------
 

@@ -288,8 +288,6 @@ module pxo_sss_proc
         S_READ_PSS: begin
           if (!read_valid_q) begin
             read_valid_q <= 1'b1;
-            read_sym_q   <= SYM_W'(SSB_FIRST_SYM);
-            read_sc_q    <= base_sc + SC_W'(SEQ_FIRST_SC) + SC_W'(seq_m_q);
           end else if (dmrs_srch_rd_ready) begin
             read_valid_q <= 1'b0;
             state_q      <= S_WAIT_PSS;
@@ -305,7 +303,6 @@ module pxo_sss_proc
         S_READ_SSS: begin
           if (!read_valid_q) begin
             read_valid_q <= 1'b1;
-            read_sym_q   <= SYM_W'(SSB_FIRST_SYM + 2);
           end else if (dmrs_srch_rd_ready) begin
             read_valid_q <= 1'b0;
             state_q      <= S_WAIT_SSS;
@@ -366,8 +363,6 @@ module pxo_sss_proc
         B_READ: begin
           if (!read_valid_q) begin
             read_valid_q <= 1'b1;
-            read_sym_q   <= dmrs_sym;
-            read_sc_q    <= base_sc + dmrs_k;
           end else if (dmrs_srch_rd_ready) begin
             read_valid_q <= 1'b0;
             state_q      <= B_WAIT;
@@ -430,8 +425,6 @@ module pxo_sss_proc
         C_READ_PSS: begin
           if (!read_valid_q) begin
             read_valid_q <= 1'b1;
-            read_sym_q   <= SYM_W'(SSB_FIRST_SYM);
-            read_sc_q    <= base_sc + dmrs_k;
           end else if (dmrs_srch_rd_ready) begin
             read_valid_q <= 1'b0;
             state_q      <= C_WAIT_PSS;
@@ -447,7 +440,6 @@ module pxo_sss_proc
         C_READ_DMRS: begin
           if (!read_valid_q) begin
             read_valid_q <= 1'b1;
-            read_sym_q   <= SYM_W'(SSB_FIRST_SYM + 1);
           end else if (dmrs_srch_rd_ready) begin
             read_valid_q <= 1'b0;
             state_q      <= C_WAIT_DMRS;
@@ -498,6 +490,28 @@ module pxo_sss_proc
 
         default: state_q <= P_IDLE;
       endcase
+    end
+  end
+
+  // Load the read address with its request
+  // The address stays out of the reset block above. A register without a reset value there is
+  // held through its enable in reset, which puts rst_n into the address logic.
+  always_ff @(posedge clk) begin
+    if (!srch_clear && !read_valid_q) begin
+      if (state_q == S_READ_PSS) begin
+        read_sym_q <= SYM_W'(SSB_FIRST_SYM);
+        read_sc_q  <= base_sc + SC_W'(SEQ_FIRST_SC) + SC_W'(seq_m_q);
+      end else if (state_q == S_READ_SSS) begin
+        read_sym_q <= SYM_W'(SSB_FIRST_SYM + 2);
+      end else if (state_q == B_READ) begin
+        read_sym_q <= dmrs_sym;
+        read_sc_q  <= base_sc + dmrs_k;
+      end else if (state_q == C_READ_PSS) begin
+        read_sym_q <= SYM_W'(SSB_FIRST_SYM);
+        read_sc_q  <= base_sc + dmrs_k;
+      end else if (state_q == C_READ_DMRS) begin
+        read_sym_q <= SYM_W'(SSB_FIRST_SYM + 1);
+      end
     end
   end
 

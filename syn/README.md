@@ -109,6 +109,20 @@ sets `pxo_pre_placement` before it reads the SDC, which then makes the reset por
 false path, and it turns off recovery and removal checks. In the top-level run the synchronized
 reset is a false path through its driver as well. The layout times the synchronized reset.
 
+A false path removes the arrival times of a reset but not its transition, which OpenSTA takes
+from the unbuffered net and passes through every gate that has an input on it. In the
+whole-design run (`make synth-pxo_top`) one `INVx1` drives the synchronized reset into 36,768
+pins, a transition of 365 ns, and in the run of `pxo_sss` alone (`make synth-pxo_sss`) the
+`BUFx2` on `rst_n` drives about 2,260 pins, a transition of 11 ns. A gate on that net hands a
+transition of several nanoseconds to the data path behind it, which then fails setup in the
+whole design although the unit meets alone. A reset must therefore reach no logic in front of
+a flop. A register that an `always_ff` block with an asynchronous reset assigns but does not
+reset is held in reset through its enable, which puts `rst_n` into its load logic, so such a
+register is written in a block without reset. The only gate on a reset net in the present
+netlists holds `pready` of `pxo_ctl` low in reset and drives that output alone. The set and
+clear arcs of a flop to its output are off in OpenSTA by default
+(`sta_preset_clear_arcs_enabled`), so a flop does not pass the reset transition on.
+
 Some things are left out and come only from `make pnr`:
 
 - wire load, placement and the clock tree
@@ -117,7 +131,9 @@ Some things are left out and come only from `make pnr`:
 - optimization across unit and part boundaries, because each is mapped alone
 
 Abc buffers and sizes each unit against a BUFx2 driver on every input and a flop load on every
-output, so that nets with hundreds of loads are buffered as a placer would buffer them. An output
+output, so that nets with hundreds of loads are buffered as a placer would buffer them. Abc
+sees the gates of a unit but not its flops, so it leaves the reset nets, whose loads are the
+flops' asynchronous pins, without buffers. An output
 of a unit that fans out to many loads in other units is sized for one load, so its delay in the
 whole-design run is longer than a placer's buffering would leave.
 
